@@ -1,0 +1,84 @@
+Common cells
+============
+
+Every unit builds on these cells in ``rtl/common``. RAMs, clock gates and synchronizers are
+technology wrappers: the behavioural model here is what simulation and lint see; synthesis maps
+the RAM wrappers to the ASAP7 macros. All cells take ``clk`` and ``rst_n`` (active-low
+asynchronous reset) unless noted. Each has a checker module ``<cell>_chk`` in the same folder,
+bound to it, with the concurrent assertions named below.
+
+Port lists (parameters first)
+-----------------------------
+
+``ebt_ram_1rw #(Width, Depth)`` single-port synchronous RAM
+  ``clk``; ``ram_en``, ``ram_we``, ``ram_addr [AddrW]``, ``ram_wdata [Width]``,
+  ``ram_rdata [Width]``. Read latency 1: ``ram_rdata`` is the word at ``ram_addr`` one cycle
+  after ``ram_en && !ram_we``; it holds until the next read. A write leaves ``ram_rdata``
+  unchanged. No reset, no initial contents (simulation fills with random values when asked).
+
+``ebt_ram_1r1w #(Width, Depth)`` one read and one write port, same clock
+  ``clk``; ``wr_en``, ``wr_addr``, ``wr_data``; ``rd_en``, ``rd_addr``, ``rd_data`` (latency 1).
+  A read of the address written in the same cycle returns the old word. Synthesis builds
+  large instances from single-port banks; the conflict rule of that mapping is documented with
+  the mapping.
+
+``ebt_clock_gate`` latch-based clock gate
+  ``clk``, ``gate_en``, ``test_en``, ``gclk``. The only latch in the design.
+
+``ebt_sync #(Width=1, Stages=2)`` bit synchronizer
+  ``clk``, ``rst_n``, ``sync_d [Width]``, ``sync_q [Width]``. Each bit separately: only for
+  levels or for Gray-coded values.
+
+``ebt_rst_sync #(Stages=2)`` reset synchronizer
+  ``clk``, ``rst_async_n``, ``rst_sync_n``: asynchronous assert, synchronous deassert.
+
+``ebt_pulse_sync`` pulse crossing (toggle and synchronizer)
+  ``src_clk``, ``src_rst_n``, ``src_pulse``; ``dst_clk``, ``dst_rst_n``, ``dst_pulse``.
+  Pulses at most one every four destination cycles.
+
+``ebt_fifo #(Width, Depth, RamBased=0)`` synchronous FIFO, first word fall-through
+  ``in_valid``, ``in_ready``, ``in_data``; ``out_valid``, ``out_ready``, ``out_data``;
+  ``fifo_count [idx_w(Depth+1)]``. Full throughput (one in and one out per cycle). With
+  ``RamBased`` the storage is an ``ebt_ram_1r1w`` and a small output stage hides its latency.
+  Assertions: no push when full is accepted, no pop when empty, count bounds, payload stable
+  while ``out_valid && !out_ready``.
+
+``ebt_async_fifo #(Width, DepthLog2, PacketMode=0, MaxFrameBeats=0)``
+  Write side: ``wr_clk``, ``wr_rst_n``, ``wr_valid``, ``wr_ready``, ``wr_data``, ``wr_last``,
+  ``wr_drop_pulse`` (a frame was dropped). Read side: ``rd_clk``, ``rd_rst_n``, ``rd_valid``,
+  ``rd_ready``, ``rd_data``, ``rd_last``, ``rd_abort``. Gray-coded pointers through ``ebt_sync``.
+  Storage is a flop register file written only in the write domain. In packet
+  mode the write side never stalls (``wr_ready`` is high); a frame whose first beat finds less
+  than ``MaxFrameBeats`` free entries is dropped whole (no beat of it is written) and
+  ``wr_drop_pulse`` is high for one write clock. A frame longer than the room it found is cut:
+  its last written beat carries ``rd_last`` and ``rd_abort``. Reads are cut-through.
+
+``ebt_reg_slice #(Width)`` valid/ready register slice
+  ``in_valid``, ``in_ready``, ``in_data``, ``out_valid``, ``out_ready``, ``out_data``. Full
+  throughput, registered ``out_*`` and ``in_ready`` (two-entry skid buffer).
+
+``ebt_rr_arb #(N)`` round-robin arbiter
+  ``req [N]``, ``grant [N]`` (one-hot or zero), ``grant_idx``, ``grant_valid``,
+  ``grant_accept`` (the grant was used: the priority moves past the winner). Combinational from
+  ``req`` to ``grant``. Assertions: grant one-hot, grant implies request, fairness (a request
+  held high is granted within N accepts).
+
+``ebt_bitmap_rr #(N, Ways=32)`` hierarchical bitmap round-robin search
+  ``set_valid``, ``set_idx`` (make requester eligible), ``clr_valid``, ``clr_idx`` (make it
+  ineligible); ``grant_valid``, ``grant_ready``, ``grant_idx``. The bitmap lives inside in flops
+  (N up to 1,024: 32 words of 32 bits plus a 32-bit summary). Finds the next set bit after the
+  last grant, cyclically; pipelined, one grant per cycle sustained. A granted index is cleared
+  from the bitmap at grant; the user sets it again if the requester stays eligible (so a
+  pipelined search never grants a stale bit). Set and clear of the same index in one cycle:
+  set wins. Latency from set to possible grant: stated in its header.
+
+``ebt_cam #(Entries, KeyW, DataW)`` small CAM in flops
+  Write: ``wr_valid``, ``wr_idx``, ``wr_key``, ``wr_data``, ``wr_entry_valid``. Lookup:
+  ``lk_key`` -> ``lk_hit``, ``lk_idx``, ``lk_data`` (lowest matching index), combinational;
+  ``free_valid``, ``free_idx``: the lowest invalid entry (priority encoder).
+
+``ebt_prio_enc #(N)`` priority encoder
+  ``req [N]`` -> ``found``, ``idx``: lowest set bit.
+
+``ebt_ones_add16`` (in ``rtl/csum``) 16-bit one's-complement add with end-around carry; the
+checksum unit's building block.

@@ -1,0 +1,243 @@
+Inter-unit interfaces
+=====================
+
+This page is the specification of every channel between the units of ``ebt_nic``. The
+fields of every channel are the packed structs of ``ebt_pkg`` (``rtl/pkg/ebt_pkg.sv``); this
+page gives their handshake, ordering and flow control. The host-visible formats are in
+:doc:`host_interface`, the register map in :doc:`registers`.
+
+Conventions
+-----------
+
+Naming
+  A channel from unit ``a`` to unit ``b`` named ``x`` is the port set ``a_b_x_valid``,
+  ``a_b_x_ready`` (when the channel has back-pressure) and ``a_b_x`` (the struct), with the same
+  names on both units and on the wire in ``ebt_nic``. Data beats travel beside the struct as
+  ``a_b_x_data``, ``a_b_x_keep`` and ``a_b_x_last``. Inside a unit, pipelined signals carry a
+  stage suffix ``_s0``, ``_s1``, ... (``_s0`` is the stage where the input is registered); a
+  unit port carries no suffix. A per-port channel of a unit with one instance is an unpacked
+  array ``[NumPorts]``.
+
+Handshake
+  ``valid``/``ready`` channels transfer when both are high at a rising ``core_clk`` edge. Once
+  ``valid`` is high, it and the payload hold until the transfer (checked by assertions on every
+  channel). ``ready`` may depend on ``valid``; ``valid`` never depends on ``ready``. A channel
+  marked *no ready* must be accepted in the cycle it is valid: its receiver has reserved room
+  before the request was made (AXI read data, write responses, pushes, acknowledgements).
+
+Clock and reset
+  Every channel on this page is in the ``core_clk`` domain. Reset is ``core_rst_n``,
+  active low, asserted asynchronously and released synchronously by ``ebt_rst_sync``. All
+  ``valid`` outputs are low in reset. Port-clock signals exist only inside ``ebt_port``.
+
+Configuration
+  Every unit has one parameter ``Cfg`` of type ``ebt_cfg_pkg::ebt_cfg_t``; figures such as the
+  number of ports, queues and the data width come from it. Identifier fields in the structs
+  have the widths of the largest configuration; a smaller one leaves the upper bits zero.
+
+Throughput figures below are the architecture's budget (Dual-100G Server, 500 MHz core).
+
+Register bus (regs -> target)
+-----------------------------
+
+One request/response pair per target: ``regs_<t>_req_valid``, ``regs_<t>_req_ready``,
+``regs_<t>_req`` (``ebt_reg_req_t``) and ``<t>_regs_rsp_valid``, ``<t>_regs_rsp``
+(``ebt_reg_rsp_t``, *no ready*). A target answers every request exactly once, in request
+order, after one or more cycles; it may hold several requests. ``regs`` keeps at most
+``REG_OUTSTANDING`` (4) requests open and has room for all their answers. ``func`` is the page's
+function for the function region (offsets below 0x800) and the function selected by the PF's
+``FSEL`` register for the PF-reserved region (``pf`` set). ``regs`` itself answers SLVERR for the
+PF region of a non-PF page and DECERR above the function count; those requests never reach a
+target. A target answers offsets it does not implement with rdata zero and ``err`` zero.
+
+Targets and their offset ranges are listed in :doc:`registers`.
+
+Function table (fm -> all)
+--------------------------
+
+``fm_all_func_cfg [NumFunc]`` (``ebt_func_cfg_t``), a flop array broadcast to every unit that
+needs it, and ``fm_all_func_cfg_chg`` (one pulse per write, for units that copy a field). A
+unit reads the entry of a function combinationally and registers the result.
+
+Queue configuration push (qm -> units)
+--------------------------------------
+
+``qm_all_qcfg_valid``, ``qm_all_qcfg`` (``ebt_qcfg_t``), *no ready*. ``qm`` sends at most one
+push every ``QCFG_GAP`` (8) cycles, so a receiver may take up to 8 cycles to store it. Receivers:
+dfetch, txsched (every instance; each keeps the queues of its port), txdma, txoff, rxbuf,
+rxdma, cmpl. Each stores the fields it needs (section "State ownership" of :doc:`architecture`).
+
+- ``QOP_ENABLE``: the queue starts with producer, fetch and consumer indices zero, completion
+  producer index zero and phase one, and the epoch given.
+- ``QOP_DISABLE``: stop accepting new work; the push carries the new epoch (old + 1). Each
+  unit in the queue's drain set acknowledges on ``<unit>_qm_qack`` when it holds no work of the
+  queue. TX drain set: dfetch and the txsched instance of the queue's port (its ack means
+  every job granted for the queue has left txoff); RX drain set: dfetch and rxdma. When those
+  acknowledgements are in, qm asks cmpl to drain the queue's completions on
+  ``qm_cmpl_drain_valid``, ``_ready``, ``qm_cmpl_drain`` (``ebt_qack_t``); cmpl acknowledges on
+  ``cmpl_qm_qack`` once every completion it holds for the queue is written and answered
+  (their interrupts included). Then Q_STATUS.drained is set.
+- ``QOP_STOP``: the queue entered error state (qm decided it from an error report); like a
+  disable it carries a new epoch and units stop new work; no acknowledgement.
+- ``QOP_SCRUB``: function-level reset; clear every per-queue field; carries a new epoch.
+
+Epoch rule: every job, descriptor read, payload read, payload write and completion carries the
+epoch of its queue when the work was created. Work whose epoch differs from the queue's
+current epoch in the unit that holds it is discarded silently (no completion); its queue has
+been disabled, stopped or scrubbed, and its rings restart on the next enable. cmpl keeps the
+epoch of the last ``QOP_ENABLE`` (not of the disable) so that in-flight work of a queue being
+drained still completes; a completion of an older epoch than that is discarded.
+
+Drain acknowledgement ``<unit>_qm_qack_valid``, ``<unit>_qm_qack`` (``ebt_qack_t``), *no ready*,
+once per ``QOP_DISABLE`` (cmpl: once per drain request). ``qm`` handles one disable at a time.
+
+Error reports (units -> qm)
+---------------------------
+
+``<unit>_qm_qerr_valid``, ``<unit>_qm_qerr_ready``, ``<unit>_qm_qerr`` (``ebt_qerr_t``) from
+dfetch, txdma, txoff, rxdma and cmpl. qm records the first error of a queue (cause, index),
+sets the queue's error state, sends ``QOP_STOP`` and notifies the function through fm
+(``qm_fm_fn_err``). A source reports a queue's error once; later errors of a stopped queue are
+not reported.
+
+``qm_fm_fn_err_valid``, ``qm_fm_fn_err_ready``, ``qm_fm_fn_err`` (``ebt_fn_err_t``): fm sets
+the function's error status and asks cmpl for an MSI on the function's event vector over
+``fm_cmpl_fn_msi_valid``, ``fm_cmpl_fn_msi_ready``, ``fm_cmpl_fn_msi`` (``ebt_fn_msi_t``).
+An MSI write answered with an error is reported by cmpl on ``cmpl_fm_msi_err_valid``,
+``cmpl_fm_msi_err_func`` (*no ready*); fm sets the function's error state (cause
+``QERR_CMPL_WR``) without another MSI.
+
+Doorbells
+---------
+
+Descriptor doorbell (qm -> dfetch): ``qm_dfetch_fetch_valid``, ``_ready``, ``qm_dfetch_fetch``
+(``ebt_fetch_req_t``). One notification per queue is pending at a time: a doorbell to a queue
+whose notification is still pending updates its producer index and sends nothing more
+(coalescing). The producer index delivered is the latest. Doorbells to disabled, stopped or
+foreign queues are dropped by qm (foreign ones counted). Sustained rate: one per cycle.
+
+Completion-ring doorbell (qm -> cmpl): ``qm_cmpl_cqdb_valid``, ``_ready``, ``qm_cmpl_cqdb``
+(``ebt_cq_db_t``) with the absolute queue after the ownership check.
+
+Descriptor cache (dfetch -> transmit and receive)
+-------------------------------------------------
+
+TX availability, per port: ``dfetch_txsched_avail_valid [NumPorts]``, ``_ready``,
+``dfetch_txsched_avail`` (``ebt_tx_avail_t``): one event per whole packet cached (every
+descriptor of the packet returned, the last with ``eop``), in ring order per queue, on the port
+of the queue. txsched keeps a count of cached packets per queue; the count can never exceed
+16, the cache depth.
+
+TX descriptor read (txdma -> dfetch): ``txdma_dfetch_desc_req_valid``, ``_ready``,
+``txdma_dfetch_desc_req`` (``ebt_tx_desc_req_t``) asks for the next packet of a queue;
+``dfetch_txdma_desc_rsp_valid``, ``dfetch_txdma_desc_rsp`` (``ebt_tx_desc_rsp_t``, *no ready*)
+returns the packet's descriptors one per cycle in ring order, ``last`` on the eop descriptor,
+in request order across requests. The slots are freed as they are read. If the queue's epoch
+differs from the request's (queue disabled after the grant), one response with ``stale`` set
+and ``last`` set is returned instead. txdma reserves room for 16 descriptors per request.
+
+RX availability: ``dfetch_rxdma_avail_valid``, ``_ready``, ``dfetch_rxdma_avail``
+(``ebt_rx_avail_t``): descriptors newly valid in an RX queue's cache, in ring order. rxdma
+keeps a count per queue.
+
+RX descriptor read (rxdma -> dfetch): ``rxdma_dfetch_desc_req_valid``, ``_ready``,
+``rxdma_dfetch_desc_req`` (``ebt_rx_desc_req_t``); ``dfetch_rxdma_desc_rsp_valid``,
+``dfetch_rxdma_desc_rsp`` (``ebt_rx_desc_rsp_t``, *no ready*), ``count`` descriptors one per
+cycle. rxdma only asks for descriptors it has been told are available.
+
+Transmit path
+-------------
+
+Job (txsched -> txdma), per port: ``txsched_txdma_job_valid [NumPorts]``, ``_ready``,
+``txsched_txdma_job`` (``ebt_tx_job_t``). One job is one packet (later one TSO segment). A
+grant needs a credit: each port starts with ``Cfg.tx_jobs_port`` credits, and txoff returns one
+per job when the job has left txoff (sent or dropped) on ``txoff_txsched_credit`` (pulse,
+per port instance). ``seq`` increments by one per job of the port.
+
+Charge (txdma -> txsched), per port: ``txdma_txsched_charge_valid [NumPorts]``,
+``txdma_txsched_charge`` (``ebt_tx_charge_t``, *no ready*): the packet's bytes once its
+descriptors are read; txsched subtracts them from the function's token bucket and deficit.
+
+Job data (txdma -> txoff), per port: meta ``txdma_txoff_meta_valid [NumPorts]``, ``_ready``,
+``txdma_txoff_meta`` (``ebt_tx_meta_t``), then the packet's beats ``txdma_txoff_valid``,
+``_ready``, ``txdma_txoff_data``, ``_keep`` (contiguous from lane 0, all ones but on the last
+beat), ``_last``, ``_err`` (valid with ``last``: a payload read failed, drop the packet). Jobs
+in ``seq`` order. A meta with ``flush`` set has no data beats. Byte 0 of the packet is in lane
+0 of the first beat.
+
+Frame out (txoff -> port), per port instance: ``txoff_port_valid``, ``_ready``,
+``txoff_port_data``, ``_keep``, ``_last``: whole frames only, at one beat per cycle once
+started (the frame is released from the TX buffer only when complete).
+
+TX completion (txoff -> cmpl), per port: ``txoff_cmpl_req_valid [NumPorts]``, ``_ready``,
+``txoff_cmpl_req`` (``ebt_cmpl_req_t``, entry an ``ebt_tx_cmpl_t``): one per packet in the
+queue's ring order, after the frame is committed to the TX buffer or dropped.
+
+Receive path
+------------
+
+Frame in (port -> rxparse), per port instance: ``port_rxparse_valid``, ``_ready``,
+``port_rxparse_data``, ``_keep``, ``_last``, ``_err`` (MAC frame error, with ``last``). The core
+side drains the FIFO faster than the line; ``ready`` low for a few cycles is absorbed by the
+FIFO.
+
+Parsed frame (rxparse -> rxclass, rxbuf), per port instance: headers
+``rxparse_rxclass_hdr_valid``, ``_ready``, ``rxparse_rxclass_hdr`` (``ebt_rx_hdr_t``), once per
+frame; data ``rxparse_rxbuf_valid``, ``_ready``, ``_data``, ``_keep``, ``_last`` (the frame
+unchanged); status ``rxparse_rxbuf_status_valid``, ``_ready``, ``rxparse_rxbuf_status``
+(``ebt_rx_status_t``), once per frame, at most 16 cycles after its last data beat. All three
+are in frame order. A frame's header record is sent no later than its last data beat and no
+later than its ``RX_HDR_BEATS`` (Dual 3, Compact 10) data beat, whichever is first.
+
+Classification (rxclass -> rxbuf), per port: ``rxclass_rxbuf_cls_valid [NumPorts]``,
+``_ready``, ``rxclass_rxbuf_cls`` (``ebt_rx_cls_t``), once per frame in frame order, at most
+``RX_CLS_LAT`` (16) cycles after its header record. Sustained: one per cycle per port.
+rxbuf holds up to ``RX_HDR_BEATS + RX_CLS_LAT`` data beats per port until the frame's
+classification arrives, then admits or drops the frame before writing any cell.
+
+rxbuf to rxdma: internal to the receive buffer and DMA writer pair; specified in
+:doc:`unit_rxbuf`.
+
+RX completion (rxdma -> cmpl): ``rxdma_cmpl_req_valid``, ``_ready``, ``rxdma_cmpl_req``
+(``ebt_cmpl_req_t``, entry an ``ebt_rx_cmpl_t``), per queue in ring order, only after every
+payload write of the frame has its response.
+
+AXI clients (-> axi)
+--------------------
+
+Read clients dfetch (``dfetch_axi_``) and txdma (``txdma_axi_``):
+``<c>_axi_ar_valid``, ``_ready``, ``<c>_axi_ar`` (``ebt_axi_req_t``); ``axi_<c>_r_valid``,
+``axi_<c>_r_data``, ``axi_<c>_r`` (``ebt_axi_rinfo_t``), *no ready*. Write clients rxdma and
+cmpl: ``<c>_axi_aw_valid``, ``_ready``, ``<c>_axi_aw`` (``ebt_axi_req_t``); ``<c>_axi_w_valid``,
+``_ready``, ``<c>_axi_w_data``, ``_strb``, ``_last``; ``axi_<c>_b_valid``, ``axi_<c>_b``
+(``ebt_axi_binfo_t``), *no ready*. A client's W beats follow its AW order; the axi unit sends a
+client's whole W burst after granting its AW and before another client's W. AxID is
+``{client, tag}`` (ID map in :doc:`unit_axi`); AxSIZE is the full beat, AxBURST INCR, AxUSER the
+stream ID of ``func``. A client limits its own outstanding requests to its tag space and keeps
+tags unique among its outstanding requests (rxdma may reuse a write tag: same-ID writes are
+answered in order).
+
+Outstanding per function: ``axi_fm_rd_outst [NumFunc]`` and ``axi_fm_wr_outst [NumFunc]``
+(counts, for function-level reset).
+
+Unit instance summary
+---------------------
+
+======== =========== =================================================================
+unit     instances   channels in / out
+======== =========== =================================================================
+regs     1           AXI4-Lite / register bus to each target
+fm       1           regs, qm fn_err, axi counts / func_cfg, fn_msi
+qm       1           regs, qerr, qack / qcfg, fetch, cqdb, fn_err
+dfetch   1           qcfg, fetch, AXI R, desc requests / AXI AR, avail, desc responses
+txsched  per port    qcfg, avail, charge, credit, regs / job
+txdma    1           qcfg, jobs, desc responses, AXI R / AXI AR, desc requests, meta+data
+txoff    per port    qcfg, meta+data / frame to port, cmpl req, credit, qerr
+port     per port    frame to MAC, frame from MAC / frame in
+rxparse  per port    frame in / hdr, data, status
+rxclass  1           hdr per port, regs / cls per port
+rxbuf    1           cls, data, status per port, qcfg, regs / frames to rxdma
+rxdma    1           rxbuf, desc, qcfg, AXI B / AXI AW W, cmpl req, qerr, qack
+cmpl     1           cmpl reqs, cqdb, qcfg, fn_msi, regs, AXI B / AXI AW W, qerr, qack
+axi      1           client channels / AXI4 manager port
+======== =========== =================================================================

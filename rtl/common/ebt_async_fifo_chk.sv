@@ -1,0 +1,40 @@
+// ebt_async_fifo_chk: concurrent assertions for ebt_async_fifo, bound to every instance.
+// Function: write side: no write accepted while full, payload of a stalled write holds;
+//           read side: read payload stable while stalled.
+// Latency:  checker only.
+// Handshakes: observes wr_valid/wr_ready (write clock) and rd_valid/rd_ready (read clock).
+module ebt_async_fifo_chk #(
+  parameter int unsigned Width         = 32,
+  parameter int unsigned DepthLog2     = 4,
+  parameter bit          PacketMode    = 1'b0,
+  parameter int unsigned MaxFrameBeats = 0
+) (
+  input logic             wr_clk,
+  input logic             wr_rst_n,
+  input logic             wr_valid,
+  input logic             wr_ready,
+  input logic [Width-1:0] wr_data,
+  input logic             wr_last,
+  input logic             wr_full,
+  input logic             wr_push,
+  input logic             rd_clk,
+  input logic             rd_rst_n,
+  input logic             rd_valid,
+  input logic             rd_ready,
+  input logic [Width-1:0] rd_data,
+  input logic             rd_last
+);
+
+  a_no_push_full : assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+    wr_full |-> !wr_push);
+  if (!PacketMode) begin : g_stream
+    a_wr_stable : assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      (wr_valid && !wr_ready) |=> $stable(wr_data) && $stable(wr_last));
+  end
+  a_rd_stable : assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+    (rd_valid && !rd_ready) |=> (rd_valid && $stable(rd_data) && $stable(rd_last)));
+
+  logic unused_chk;
+  assign unused_chk = ^{DepthLog2, MaxFrameBeats};
+
+endmodule

@@ -1,0 +1,166 @@
+// ebt_fifo: synchronous FIFO, first word fall-through, flops or RAM.
+// Function: Depth entries of Width bits. RamBased = 0 keeps the entries in flops (at most
+//           4,096 bits); RamBased = 1 keeps them in an ebt_ram_1r1w and prefetches into a
+//           two-entry output stage that hides the RAM's read latency.
+// Latency:  flops: an entry written in cycle t is visible at the output in t+1.
+//           RAM: visible in t+3.
+// Handshakes: in_valid/in_ready and out_valid/out_ready; one push and one pop per cycle
+//           sustained. fifo_count counts every entry held, output stage included.
+module ebt_fifo #(
+  parameter int unsigned Width    = 32,
+  parameter int unsigned Depth    = 8,
+  parameter bit          RamBased = 1'b0,
+  localparam int unsigned CntW    = $clog2(Depth + 1)
+) (
+  input  logic             clk,
+  input  logic             rst_n,
+  // write side
+  input  logic             in_valid,
+  output logic             in_ready,
+  input  logic [Width-1:0] in_data,
+  // read side
+  output logic             out_valid,
+  input  logic             out_ready,
+  output logic [Width-1:0] out_data,
+  // fill level
+  output logic [CntW-1:0]  fifo_count
+);
+
+  localparam int unsigned PtrW = (Depth <= 2) ? 1 : $clog2(Depth);
+
+  if (Depth < 2) begin : g_bad_depth
+    $error("ebt_fifo: Depth must be at least 2");
+  end
+  if (!RamBased && (Width * Depth > 4096)) begin : g_bad_flops
+    $error("ebt_fifo: more than 4,096 bits of flops; use RamBased");
+  end
+
+  logic            fifo_push;
+  logic [PtrW-1:0] wr_ptr;
+  logic [PtrW-1:0] rd_ptr;
+
+  assign fifo_push = in_valid && in_ready;
+
+  function automatic logic [PtrW-1:0] ptr_inc(logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+    end else if (fifo_push) begin
+      wr_ptr <= ptr_inc(wr_ptr);
+    end
+  end
+
+  if (!RamBased) begin : g_flops
+    logic [Width-1:0] fifo_mem [Depth];
+    logic             fifo_pop;
+
+    assign fifo_pop  = out_valid && out_ready;
+    assign in_ready  = (fifo_count != CntW'(Depth));
+    assign out_valid = (fifo_count != '0);
+    assign out_data  = fifo_mem[rd_ptr];
+
+    always_ff @(posedge clk) begin
+      if (fifo_push) begin
+        fifo_mem[wr_ptr] <= in_data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_ptr     <= '0;
+        fifo_count <= '0;
+      end else begin
+        if (fifo_pop) begin
+          rd_ptr <= ptr_inc(rd_ptr);
+        end
+        if (fifo_push && !fifo_pop) begin
+          fifo_count <= fifo_count + 1'b1;
+        end else if (!fifo_push && fifo_pop) begin
+          fifo_count <= fifo_count - 1'b1;
+        end
+      end
+    end
+  end else begin : g_ram
+    localparam int unsigned ObDepth = 2;
+
+    logic [CntW-1:0]  ram_count;     // entries in the RAM not yet read
+    logic             rd_pending;    // a RAM read was issued last cycle
+    logic [1:0]       ob_count;      // entries in the output stage
+    logic [Width-1:0] ob_data [ObDepth];
+    logic             ob_head;       // output stage entry at the head
+    logic             ram_rd;
+    logic [Width-1:0] ram_rd_data;
+    logic             ob_pop;
+    logic [1:0]       ob_count_after;
+    logic             ob_tail;       // output stage entry the arriving word goes to
+
+    assign ob_pop         = out_valid && out_ready;
+    assign ob_count_after = ob_count + {1'b0, rd_pending} - {1'b0, ob_pop};
+    // Read when the word fits the output stage even if nothing pops next cycle.
+    assign ram_rd         = (ram_count != '0) && (ob_count_after < 2'(ObDepth));
+    assign in_ready       = (fifo_count != CntW'(Depth));
+    assign out_valid      = (ob_count != '0);
+    assign out_data       = ob_data[ob_head];
+
+    ebt_ram_1r1w #(
+      .Width(Width),
+      .Depth(Depth)
+    ) u_ram (
+      .clk    (clk),
+      .wr_en  (fifo_push),
+      .wr_addr(wr_ptr),
+      .wr_data(in_data),
+      .rd_en  (ram_rd),
+      .rd_addr(rd_ptr),
+      .rd_data(ram_rd_data)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_ptr     <= '0;
+        ram_count  <= '0;
+        rd_pending <= 1'b0;
+        ob_count   <= '0;
+        ob_head    <= 1'b0;
+      end else begin
+        rd_pending <= ram_rd;
+        if (ram_rd) begin
+          rd_ptr <= ptr_inc(rd_ptr);
+        end
+        if (fifo_push && !ram_rd) begin
+          ram_count <= ram_count + 1'b1;
+        end else if (!fifo_push && ram_rd) begin
+          ram_count <= ram_count - 1'b1;
+        end
+        ob_count <= ob_count_after;
+        if (ob_pop) begin
+          ob_head <= !ob_head;
+        end
+      end
+    end
+
+    // The word read last cycle enters the output stage behind the entries it holds:
+    // (head after the pop) + (entries left after the pop) reduces to head ^ count[0].
+    assign ob_tail = ob_head ^ ob_count[0];
+
+    always_ff @(posedge clk) begin
+      if (rd_pending) begin
+        ob_data[ob_tail] <= ram_rd_data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fifo_count <= '0;
+      end else if (fifo_push && !ob_pop) begin
+        fifo_count <= fifo_count + 1'b1;
+      end else if (!fifo_push && ob_pop) begin
+        fifo_count <= fifo_count - 1'b1;
+      end
+    end
+  end
+
+endmodule

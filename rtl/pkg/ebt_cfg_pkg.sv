@@ -1,0 +1,123 @@
+// ebt_cfg_pkg: the two shipped configurations of Ebbtide-NIC as named parameter sets.
+// Function: every unit takes one parameter of type ebt_cfg_t; ebt_nic selects the set with
+//           its CfgSel parameter. Widths that depend on a configuration are derived here.
+// Latency:  none (package).
+// Handshakes: none (package).
+package ebt_cfg_pkg;
+
+  // Configuration selector of the top level.
+  typedef enum int unsigned {
+    CFG_SEL_DUAL    = 0,  // Dual-100G Server
+    CFG_SEL_COMPACT = 1   // Single-25G Compact
+  } ebt_cfg_sel_e;
+
+  // One configuration. Every field is a count, a size in bytes or a width in bits.
+  typedef struct packed {
+    int unsigned num_ports;        // Ethernet ports
+    int unsigned data_w;           // AXI data and every stream, bits
+    int unsigned num_func;         // host functions, function 0 is the PF
+    int unsigned num_txq;          // TX queues
+    int unsigned num_rxq;          // RX queues
+    int unsigned filt_hashed;      // MAC/VLAN filter hashed entries
+    int unsigned filt_ways;        // ways of the hashed filter
+    int unsigned filt_cam;         // MAC/VLAN filter overflow CAM entries
+    int unsigned rss_table;        // RSS indirection entries per function
+    int unsigned rxbuf_bytes;      // shared RX packet buffer, all ports
+    int unsigned rx_cell_bytes;    // RX buffer cell (4 beats)
+    int unsigned txbuf_bytes;      // TX buffer per port
+    int unsigned txrob_bytes;      // TX DMA reorder buffer per port
+    int unsigned desc_rd_outst;    // descriptor reads outstanding
+    int unsigned tx_rd_outst;      // TX payload reads outstanding
+    int unsigned rx_wr_outst;      // RX payload writes outstanding
+    int unsigned cmpl_wr_outst;    // completion and MSI writes outstanding
+    int unsigned dcache_depth;     // descriptor cache entries per queue, TX and RX
+    int unsigned tx_jobs_port;     // TX jobs in flight per port (scheduler credits)
+    int unsigned tso_ctx;          // segmentation contexts per port
+    int unsigned wc_lines;         // completion write-combining lines
+    int unsigned max_frame_bytes;  // largest frame without FCS (two VLAN tags)
+  } ebt_cfg_t;
+
+  localparam ebt_cfg_t CFG_DUAL = '{
+    num_ports:       2,
+    data_w:          512,
+    num_func:        64,
+    num_txq:         1024,
+    num_rxq:         1024,
+    filt_hashed:     256,
+    filt_ways:       4,
+    filt_cam:        16,
+    rss_table:       128,
+    rxbuf_bytes:     512 * 1024,
+    rx_cell_bytes:   256,
+    txbuf_bytes:     64 * 1024,
+    txrob_bytes:     32 * 1024,
+    desc_rd_outst:   32,
+    tx_rd_outst:     64,
+    rx_wr_outst:     128,
+    cmpl_wr_outst:   32,
+    dcache_depth:    16,
+    tx_jobs_port:    32,
+    tso_ctx:         16,
+    wc_lines:        64,
+    max_frame_bytes: 1522
+  };
+
+  localparam ebt_cfg_t CFG_COMPACT = '{
+    num_ports:       1,
+    data_w:          128,
+    num_func:        4,
+    num_txq:         8,
+    num_rxq:         8,
+    filt_hashed:     16,
+    filt_ways:       4,
+    filt_cam:        4,
+    rss_table:       16,
+    rxbuf_bytes:     16 * 1024,
+    rx_cell_bytes:   64,
+    txbuf_bytes:     8 * 1024,
+    txrob_bytes:     8 * 1024,
+    desc_rd_outst:   8,
+    tx_rd_outst:     8,
+    rx_wr_outst:     4,
+    cmpl_wr_outst:   4,
+    dcache_depth:    16,
+    tx_jobs_port:    8,
+    tso_ctx:         2,
+    wc_lines:        4,
+    max_frame_bytes: 1522
+  };
+
+  // Configuration of a selector.
+  function automatic ebt_cfg_t cfg_of(ebt_cfg_sel_e sel);
+    return (sel == CFG_SEL_COMPACT) ? CFG_COMPACT : CFG_DUAL;
+  endfunction
+
+  // Width of an index into n items (at least 1).
+  function automatic int unsigned idx_w(int unsigned n);
+    return (n <= 2) ? 1 : $clog2(n);
+  endfunction
+
+  // AXI4-Lite address bits: one 4 KB page per function.
+  function automatic int unsigned reg_addr_w(int unsigned num_func);
+    return 12 + idx_w(num_func);
+  endfunction
+
+  // Elaboration-time check of a configuration; returns 1 when consistent.
+  // Not every field has a rule, so some bits of the argument are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit cfg_ok(ebt_cfg_t cfg);
+    bit ok;
+    ok = 1'b1;
+    ok &= (cfg.num_ports >= 1) && (cfg.num_ports <= 2);
+    ok &= (cfg.data_w == 128) || (cfg.data_w == 256) || (cfg.data_w == 512);
+    ok &= (cfg.num_func >= 1) && (cfg.num_func <= 64);
+    ok &= (cfg.num_txq >= cfg.num_func) && (cfg.num_txq <= 1024);
+    ok &= (cfg.num_rxq >= cfg.num_func) && (cfg.num_rxq <= 1024);
+    ok &= (cfg.rx_cell_bytes == 4 * (cfg.data_w / 8));
+    ok &= (cfg.dcache_depth == 16);
+    ok &= (cfg.max_frame_bytes <= cfg.txbuf_bytes / 4);
+    return ok;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,2 @@
+rtl/pkg/ebt_cfg_pkg.sv
+rtl/pkg/ebt_pkg.sv
