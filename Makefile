@@ -1,0 +1,98 @@
+# Ebbtide-NIC build: lint, test and elab on both shipped configurations.
+# Every tool is called directly; a missing tool fails the target.
+
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+VERIBLE   ?= verible-verilog-format
+PYTHON    ?= python3
+JOBS      ?= 4
+
+CONFIGS        := dual compact
+CFGSEL_dual    := 0
+CFGSEL_compact := 1
+
+RTL_F   := rtl/ebt_nic.f
+TOP     := ebt_nic
+WAIVERS := lint/verilator.vlt
+
+VERIBLE_FLAGS := --indentation_spaces=2 --column_limit=100 --wrap_spaces=2 \
+                 --port_declarations_alignment=align --named_port_alignment=align \
+                 --assignment_statement_alignment=align \
+                 --formal_parameters_alignment=align --named_parameter_alignment=align
+SV_SOURCES    := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
+
+UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/result)
+
+.PHONY: all lint lint-verilator lint-slang lint-format lint-regmap test test-unit test-top \
+        elab clean
+all: lint test elab
+
+# ------------------------------------------------------------------------------ lint
+lint: lint-verilator lint-slang lint-format lint-regmap
+
+lint-verilator:
+	@for c in $(CONFIGS); do \
+	  sel=$$( [ $$c = dual ] && echo $(CFGSEL_dual) || echo $(CFGSEL_compact) ); \
+	  echo "lint: verilator $$c"; \
+	  $(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module $(TOP) \
+	    -GCfgSel=$$sel || exit 1; \
+	done
+
+lint-slang:
+	@for c in $(CONFIGS); do \
+	  sel=$$( [ $$c = dual ] && echo $(CFGSEL_dual) || echo $(CFGSEL_compact) ); \
+	  echo "lint: slang $$c"; \
+	  $(SLANG) -q --error-limit=50 -Weverything -Wno-unused -Wno-padded-struct \
+	    -f $(RTL_F) --top $(TOP) -G CfgSel=$$sel || exit 1; \
+	done
+
+lint-format:
+	@echo "lint: verible format check"
+	@$(VERIBLE) --verify $(VERIBLE_FLAGS) $(SV_SOURCES)
+
+lint-regmap:
+	@echo "lint: register map generated files up to date"
+	@$(PYTHON) sw/gen_regmap.py --check
+
+# ------------------------------------------------------------------------------ test
+test: test-unit test-top
+	@$(PYTHON) dv/summarize.py --known dv/known_failures.txt $(BUILD)/unit/*/result \
+	  $(wildcard $(BUILD)/top/*/result)
+
+test-unit: $(UNIT_RESULTS)
+
+$(BUILD)/unit/%/sim: FORCE
+	@mkdir -p $(BUILD)/unit/$*
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  $(WAIVERS) --top-module $$(cat dv/unit/$*/top) -f dv/unit/$*/tb.f \
+	  $$(cat dv/unit/$*/args 2>/dev/null) -Mdir $(BUILD)/unit/$*/obj -o ../sim \
+	  > $(BUILD)/unit/$*/build.log 2>&1 || { echo "build failed: $*"; rm -f $@; }
+
+$(BUILD)/unit/%/result: $(BUILD)/unit/%/sim FORCE
+	@dv/run_one.sh $* $(BUILD)/unit/$*/sim $(BUILD)/unit/$*/run.log $@ \
+	  $$(cat dv/unit/$*/plusargs 2>/dev/null)
+
+test-top:
+	@$(MAKE) --no-print-directory -f dv/tests/top.mk BUILD=$(BUILD) JOBS=$(JOBS) all
+
+FORCE:
+
+.PHONY: FORCE
+.PRECIOUS: $(BUILD)/unit/%/sim
+
+# ------------------------------------------------------------------------------ elab
+elab:
+	@mkdir -p $(BUILD)/elab
+	@$(PYTHON) syn/flist.py $(RTL_F) --no-sva > $(BUILD)/elab/rtl.f
+	@for c in $(CONFIGS); do \
+	  sel=$$( [ $$c = dual ] && echo $(CFGSEL_dual) || echo $(CFGSEL_compact) ); \
+	  echo "elab: yosys $$c"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$c.log -p "read_slang -G CfgSel=$$sel \
+	    --top $(TOP) -f $(BUILD)/elab/rtl.f; script syn/elab.ys" || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

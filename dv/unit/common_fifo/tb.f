@@ -1,0 +1,3 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+dv/unit/common_fifo/tb_common_fifo.sv
