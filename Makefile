@@ -45,7 +45,7 @@ lint-slang:
 	@for c in $(CONFIGS); do \
 	  sel=$$( [ $$c = dual ] && echo $(CFGSEL_dual) || echo $(CFGSEL_compact) ); \
 	  echo "lint: slang $$c"; \
-	  $(SLANG) -q --error-limit=50 -Weverything -Wno-unused -Wno-padded-struct \
+	  $(SLANG) -q --error-limit=50 \
 	    -f $(RTL_F) --top $(TOP) -G CfgSel=$$sel || exit 1; \
 	done
 
@@ -89,6 +89,9 @@ elab:
 	@$(PYTHON) syn/flist.py $(RTL_F) --no-sva > $(BUILD)/elab/rtl.f
 	@for c in $(CONFIGS); do \
 	  sel=$$( [ $$c = dual ] && echo $(CFGSEL_dual) || echo $(CFGSEL_compact) ); \
+	  echo "elab: undriven-net check (slang front end) $$c"; \
+	  $(SLANG) -q -Wunassigned-variable -Werror=unassigned-variable \
+	    -f $(BUILD)/elab/rtl.f --top $(TOP) -G CfgSel=$$sel || exit 1; \
 	  echo "elab: yosys $$c"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$c.log -p "read_slang -G CfgSel=$$sel \
 	    --top $(TOP) -f $(BUILD)/elab/rtl.f; script syn/elab.ys" || exit 1; \

@@ -56,8 +56,7 @@ Function table (fm -> all)
 --------------------------
 
 ``fm_all_func_cfg [NumFunc]`` (``ebt_func_cfg_t``), a flop array broadcast to every unit that
-needs it, and ``fm_all_func_cfg_chg`` (one pulse per write, for units that copy a field). A
-unit reads the entry of a function combinationally and registers the result.
+needs it. A unit reads the entry of a function combinationally and registers the result.
 
 Queue configuration push (qm -> units)
 --------------------------------------

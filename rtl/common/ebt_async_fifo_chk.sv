@@ -34,7 +34,8 @@ module ebt_async_fifo_chk #(
   a_rd_stable : assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
     (rd_valid && !rd_ready) |=> (rd_valid && $stable(rd_data) && $stable(rd_last)));
 
+  // The write payload is checked in stream mode only.
   logic unused_chk;
-  assign unused_chk = ^{DepthLog2, MaxFrameBeats};
+  assign unused_chk = ^{DepthLog2, MaxFrameBeats, wr_valid, wr_ready, wr_data, wr_last};
 
 endmodule

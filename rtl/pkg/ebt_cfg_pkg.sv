@@ -37,55 +37,63 @@ package ebt_cfg_pkg;
     int unsigned max_frame_bytes;  // largest frame without FCS (two VLAN tags)
   } ebt_cfg_t;
 
-  localparam ebt_cfg_t CFG_DUAL = '{
-    num_ports:       2,
-    data_w:          512,
-    num_func:        64,
-    num_txq:         1024,
-    num_rxq:         1024,
-    filt_hashed:     256,
-    filt_ways:       4,
-    filt_cam:        16,
-    rss_table:       128,
-    rxbuf_bytes:     512 * 1024,
-    rx_cell_bytes:   256,
-    txbuf_bytes:     64 * 1024,
-    txrob_bytes:     32 * 1024,
-    desc_rd_outst:   32,
-    tx_rd_outst:     64,
-    rx_wr_outst:     128,
-    cmpl_wr_outst:   32,
-    dcache_depth:    16,
-    tx_jobs_port:    32,
-    tso_ctx:         16,
-    wc_lines:        64,
-    max_frame_bytes: 1522
-  };
+  function automatic ebt_cfg_t cfg_dual();
+    ebt_cfg_t cfg;
+    cfg.num_ports       = 2;
+    cfg.data_w          = 512;
+    cfg.num_func        = 64;
+    cfg.num_txq         = 1024;
+    cfg.num_rxq         = 1024;
+    cfg.filt_hashed     = 256;
+    cfg.filt_ways       = 4;
+    cfg.filt_cam        = 16;
+    cfg.rss_table       = 128;
+    cfg.rxbuf_bytes     = 512 * 1024;
+    cfg.rx_cell_bytes   = 256;
+    cfg.txbuf_bytes     = 64 * 1024;
+    cfg.txrob_bytes     = 32 * 1024;
+    cfg.desc_rd_outst   = 32;
+    cfg.tx_rd_outst     = 64;
+    cfg.rx_wr_outst     = 128;
+    cfg.cmpl_wr_outst   = 32;
+    cfg.dcache_depth    = 16;
+    cfg.tx_jobs_port    = 32;
+    cfg.tso_ctx         = 16;
+    cfg.wc_lines        = 64;
+    cfg.max_frame_bytes = 1522;
+    return cfg;
+  endfunction
 
-  localparam ebt_cfg_t CFG_COMPACT = '{
-    num_ports:       1,
-    data_w:          128,
-    num_func:        4,
-    num_txq:         8,
-    num_rxq:         8,
-    filt_hashed:     16,
-    filt_ways:       4,
-    filt_cam:        4,
-    rss_table:       16,
-    rxbuf_bytes:     16 * 1024,
-    rx_cell_bytes:   64,
-    txbuf_bytes:     8 * 1024,
-    txrob_bytes:     8 * 1024,
-    desc_rd_outst:   8,
-    tx_rd_outst:     8,
-    rx_wr_outst:     4,
-    cmpl_wr_outst:   4,
-    dcache_depth:    16,
-    tx_jobs_port:    8,
-    tso_ctx:         2,
-    wc_lines:        4,
-    max_frame_bytes: 1522
-  };
+  localparam ebt_cfg_t CFG_DUAL = cfg_dual();
+
+  function automatic ebt_cfg_t cfg_compact();
+    ebt_cfg_t cfg;
+    cfg.num_ports       = 1;
+    cfg.data_w          = 128;
+    cfg.num_func        = 4;
+    cfg.num_txq         = 8;
+    cfg.num_rxq         = 8;
+    cfg.filt_hashed     = 16;
+    cfg.filt_ways       = 4;
+    cfg.filt_cam        = 4;
+    cfg.rss_table       = 16;
+    cfg.rxbuf_bytes     = 16 * 1024;
+    cfg.rx_cell_bytes   = 64;
+    cfg.txbuf_bytes     = 8 * 1024;
+    cfg.txrob_bytes     = 8 * 1024;
+    cfg.desc_rd_outst   = 8;
+    cfg.tx_rd_outst     = 8;
+    cfg.rx_wr_outst     = 4;
+    cfg.cmpl_wr_outst   = 4;
+    cfg.dcache_depth    = 16;
+    cfg.tx_jobs_port    = 8;
+    cfg.tso_ctx         = 2;
+    cfg.wc_lines        = 4;
+    cfg.max_frame_bytes = 1522;
+    return cfg;
+  endfunction
+
+  localparam ebt_cfg_t CFG_COMPACT = cfg_compact();
 
   // Configuration of a selector.
   function automatic ebt_cfg_t cfg_of(ebt_cfg_sel_e sel);

@@ -1,0 +1,4 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/axi/axi.f
+dv/unit/axi/tb_axi.sv

@@ -1,0 +1,36 @@
+// ebt_fm_compact: ebt_fm in the Single-25G Compact configuration, for lint only.
+// Function: wrapper with the same ports; Cfg = CFG_COMPACT. Latency and handshakes: ebt_fm.
+module ebt_fm_compact
+  import ebt_pkg::*;
+  import ebt_regmap_pkg::*;
+#(
+  localparam ebt_cfg_pkg::ebt_cfg_t Cfg     = ebt_cfg_pkg::CFG_COMPACT,
+  localparam int unsigned           NumFunc = Cfg.num_func,
+  localparam int unsigned           OutstW  = ebt_pkg::AXI_ID_W + 1
+) (
+  input  logic                       core_clk,
+  input  logic                       core_rst_n,
+  // register bus
+  input  logic                       regs_fm_req_valid,
+  output logic                       regs_fm_req_ready,
+  input  ebt_reg_req_t               regs_fm_req,
+  output logic                       fm_regs_rsp_valid,
+  output ebt_reg_rsp_t               fm_regs_rsp,
+  // function table
+  output ebt_func_cfg_t              fm_all_func_cfg      [NumFunc],
+  // queue errors from qm
+  input  logic                       qm_fm_fn_err_valid,
+  output logic                       qm_fm_fn_err_ready,
+  input  ebt_fn_err_t                qm_fm_fn_err,
+  // event MSIs to cmpl and MSI write errors from cmpl
+  output logic                       fm_cmpl_fn_msi_valid,
+  input  logic                       fm_cmpl_fn_msi_ready,
+  output ebt_fn_msi_t                fm_cmpl_fn_msi,
+  input  logic                       cmpl_fm_msi_err_valid,
+  input  logic          [FUNC_W-1:0] cmpl_fm_msi_err_func,
+  // outstanding AXI transactions per function (for the function-level reset sequence)
+  input  logic          [OutstW-1:0] axi_fm_rd_outst      [NumFunc],
+  input  logic          [OutstW-1:0] axi_fm_wr_outst      [NumFunc]
+);
+  ebt_fm #(.Cfg(Cfg)) u_fm (.*);
+endmodule

@@ -1,0 +1,207 @@
+// ebt_fm_err: function error events of the function manager.
+// Function: takes queue errors forwarded by qm (cause, function) and MSI write errors reported
+//           by cmpl (function; cause QERR_CMPL_WR). Each event sets the function's cause bit,
+//           increments its 32-bit error count and, for queue errors only, makes an event MSI
+//           pending for the function. Pending MSIs (one per function: events coalesce while
+//           one waits) are sent round robin on the function's FN_EVENT_VEC vector; mailbox
+//           events of ebt_fm join the same pending bits.
+// Latency:  event accepted to cause and count updated: 2 cycles; to MSI valid: 3 cycles or
+//           more. One event is processed every two cycles (a read-increment-write of the
+//           shared count adder without a forwarding path).
+// Handshakes: qm_fm_fn_err valid/ready; cmpl_fm_msi_err no ready (kept in a pending bitmap,
+//           so none is lost); fm_cmpl_fn_msi valid/ready from an output register.
+module ebt_fm_err
+  import ebt_pkg::*;
+#(
+  parameter  int unsigned NumFunc  = 64,
+  localparam int unsigned FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc),
+  localparam int unsigned CauseW   = 2 ** $bits(ebt_qerr_cause_e)
+) (
+  input  logic                       core_clk,
+  input  logic                       core_rst_n,
+  // queue errors from qm
+  input  logic                       qm_fm_fn_err_valid,
+  output logic                       qm_fm_fn_err_ready,
+  input  ebt_fn_err_t                qm_fm_fn_err,
+  // MSI write errors from cmpl
+  input  logic                       cmpl_fm_msi_err_valid,
+  input  logic        [  FUNC_W-1:0] cmpl_fm_msi_err_func,
+  // event MSI requests to cmpl
+  output logic                       fm_cmpl_fn_msi_valid,
+  input  logic                       fm_cmpl_fn_msi_ready,
+  output ebt_fn_msi_t                fm_cmpl_fn_msi,
+  // mailbox events: an event MSI for the receiving function
+  input  logic                       mbox_msi_valid,
+  input  logic        [FuncIdxW-1:0] mbox_msi_func,
+  // function state
+  input  logic        [   VEC_W-1:0] fn_event_vec         [NumFunc],
+  output logic                       err_set_valid,
+  output logic        [FuncIdxW-1:0] err_set_func,
+  output logic        [  CauseW-1:0] err_set_cause,
+  output logic        [        31:0] err_count            [NumFunc]
+);
+
+  if (NumFunc < 2) begin : g_bad_func
+    $error("ebt_fm_err: at least two functions");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Event sources: qm's channel and the MSI-error bitmap, alternating when both wait
+  // ---------------------------------------------------------------------------------------
+  logic            [ NumFunc-1:0] msi_err_pend;
+  logic                           msi_err_found;
+  logic            [FuncIdxW-1:0] msi_err_idx;
+  logic                           ev_valid_s0;
+  logic            [FuncIdxW-1:0] ev_func_s0;
+  ebt_qerr_cause_e                ev_cause_s0;
+  logic                           ev_msi_s0;
+  logic                           ev_valid_s1;
+  logic            [FuncIdxW-1:0] ev_func_s1;
+  ebt_qerr_cause_e                ev_cause_s1;
+  logic                           ev_msi_s1;
+  logic            [        31:0] cnt_s1;
+  logic                           ev_free;
+  logic                           take_qm;
+  logic                           take_msi_err;
+  logic                           prio_qm;
+
+  ebt_prio_enc #(
+    .N(NumFunc)
+  ) u_msi_err_enc (
+    .req  (msi_err_pend),
+    .found(msi_err_found),
+    .idx  (msi_err_idx)
+  );
+
+  // One event in the two stages at a time: s1's count write is never read stale by s0.
+  assign ev_free            = !ev_valid_s0 && !ev_valid_s1;
+  assign take_qm            = ev_free && qm_fm_fn_err_valid && (prio_qm || !msi_err_found);
+  assign take_msi_err       = ev_free && msi_err_found && !take_qm;
+  assign qm_fm_fn_err_ready = take_qm;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      prio_qm <= 1'b1;
+    end else if (take_qm || take_msi_err) begin
+      prio_qm <= take_msi_err;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      msi_err_pend <= '0;
+    end else begin
+      for (int f = 0; f < NumFunc; f++) begin
+        if (cmpl_fm_msi_err_valid && (cmpl_fm_msi_err_func[FuncIdxW-1:0] == FuncIdxW'(f))) begin
+          msi_err_pend[f] <= 1'b1;
+        end else if (take_msi_err && (msi_err_idx == FuncIdxW'(f))) begin
+          msi_err_pend[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // s0: event registered; s1: count read; end of s1: count, cause and MSI pending written
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ev_valid_s0 <= 1'b0;
+      ev_valid_s1 <= 1'b0;
+    end else begin
+      ev_valid_s0 <= take_qm || take_msi_err;
+      ev_valid_s1 <= ev_valid_s0;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (take_qm) begin
+      ev_func_s0  <= qm_fm_fn_err.func[FuncIdxW-1:0];
+      ev_cause_s0 <= qm_fm_fn_err.cause;
+      ev_msi_s0   <= 1'b1;
+    end else if (take_msi_err) begin
+      ev_func_s0  <= msi_err_idx;
+      ev_cause_s0 <= QERR_CMPL_WR;
+      ev_msi_s0   <= 1'b0;
+    end
+    if (ev_valid_s0) begin
+      ev_func_s1  <= ev_func_s0;
+      ev_cause_s1 <= ev_cause_s0;
+      ev_msi_s1   <= ev_msi_s0;
+      cnt_s1      <= err_count[ev_func_s0];
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int f = 0; f < NumFunc; f++) begin
+        err_count[f] <= '0;
+      end
+    end else if (ev_valid_s1) begin
+      err_count[ev_func_s1] <= cnt_s1 + 1'b1;
+    end
+  end
+
+  assign err_set_valid = ev_valid_s1;
+  assign err_set_func  = ev_func_s1;
+  assign err_set_cause = CauseW'(1) << ev_cause_s1;
+
+  // ---------------------------------------------------------------------------------------
+  // Event MSIs: one pending bit per function, round robin, output register
+  // ---------------------------------------------------------------------------------------
+  logic [ NumFunc-1:0] msi_pend;
+  logic [ NumFunc-1:0] msi_grant;
+  logic [FuncIdxW-1:0] msi_grant_idx;
+  logic                msi_grant_valid;
+  logic                msi_load;
+
+  assign msi_load = msi_grant_valid && (!fm_cmpl_fn_msi_valid || fm_cmpl_fn_msi_ready);
+
+  ebt_rr_arb #(
+    .N(NumFunc)
+  ) u_msi_arb (
+    .clk         (core_clk),
+    .rst_n       (core_rst_n),
+    .req         (msi_pend),
+    .grant_accept(msi_load),
+    .grant       (msi_grant),
+    .grant_idx   (msi_grant_idx),
+    .grant_valid (msi_grant_valid)
+  );
+
+  // An event arriving while its function's MSI is being taken makes a new one pending.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      msi_pend <= '0;
+    end else begin
+      for (int f = 0; f < NumFunc; f++) begin
+        if ((ev_valid_s1 && ev_msi_s1 && (ev_func_s1 == FuncIdxW'(f)))
+            || (mbox_msi_valid && (mbox_msi_func == FuncIdxW'(f)))) begin
+          msi_pend[f] <= 1'b1;
+        end else if (msi_load && msi_grant[f]) begin
+          msi_pend[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fm_cmpl_fn_msi_valid <= 1'b0;
+    end else if (!fm_cmpl_fn_msi_valid || fm_cmpl_fn_msi_ready) begin
+      fm_cmpl_fn_msi_valid <= msi_grant_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (msi_load) begin
+      fm_cmpl_fn_msi.func   <= FUNC_W'(msi_grant_idx);
+      fm_cmpl_fn_msi.vector <= fn_event_vec[msi_grant_idx];
+    end
+  end
+
+  // Function numbers above the table width do not exist (NumFunc of the configuration).
+  logic unused_func;
+  assign unused_func = ^{qm_fm_fn_err.func, cmpl_fm_msi_err_func};
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/fm/ebt_fm_err.sv
+rtl/fm/ebt_fm_mbox.sv
+rtl/fm/ebt_fm.sv
+rtl/fm/ebt_fm_chk.sv
+rtl/fm/ebt_fm_bind.sv
