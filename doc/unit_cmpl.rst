@@ -1,0 +1,185 @@
+Completion and interrupt engine (cmpl)
+======================================
+
+cmpl writes every TX and RX completion into its queue's completion ring in ring order with
+the phase bit, combines completions into 64-byte lines, moderates interrupts per queue by
+count and timer, and sends MSI writes only after the write responses of the completions they
+report. It is also the register target ``cmpl`` (0x100-0x1FF: the 16 MSI vectors of each
+function). Sources: ``rtl/cmpl`` (file list ``rtl/cmpl/cmpl.f``). Clock and reset ports are
+``core_clk`` and ``core_rst_n``; every other port is named as in :doc:`interfaces`.
+
+Modules
+-------
+
+================== ==========================================================================
+module             function
+================== ==========================================================================
+ebt_cmpl           moderation tick, configuration hold, input arbitration, instances
+ebt_cmpl_qstate    per-queue state pipeline p0-p3, state RAM, timer RAM and rotating scan
+ebt_cmpl_wc        skid FIFO, write-combining lines (w0), flush selection (f0, f1)
+ebt_cmpl_wr        burst issue, tags, burst queue, AW/W sequencer, responses, retire, errors
+ebt_cmpl_msi       vector table, mask and pending, register requests, interrupt engine
+ebt_cmpl_drain     completion drain of one queue
+ebt_cmpl_pkg       state, operations, interrupt records, vector word
+ebt_cmpl_chk,      concurrent assertions (AW/W/qerr handshakes, strobes, held push, credited
+ebt_cmpl_sub_chk   FIFOs, outstanding bound), bound in ``ebt_cmpl_bind``
+================== ==========================================================================
+
+Pipeline
+--------
+
+One operation per cycle enters the state pipeline, by priority: a held configuration push
+(``qm_all_qcfg`` has no ready; it waits at most one cycle in a register), a moderation timer
+expiry, a drain request, a CQDB, then completion requests (round robin among the TX ports and
+RX). An operation enters only while the skid FIFO (8 entries) has room for every operation
+in p0-p3 and itself, so p0-p3 never stall.
+
+====== ======================================================================================
+stage  work
+====== ======================================================================================
+p0     read the queue's state word (``ebt_ram_1r1w``, 2 x ``num_txq`` x 127 bits)
+p1     modify and write back; the word is forwarded from the previous cycle's write when the
+       same queue was written (the RAM returns the old word), so back-to-back completions of
+       one queue need no bubble. A completion of the enable epoch takes the producer index,
+       gets its phase (``!prod[cq_log2]``: 1 on the first pass, toggling at each wrap) and
+       counts for moderation; other epochs and disabled queues are discarded.
+p2     entry offset in the ring, low 20 bits of the line address
+p3     upper bits of the 64-byte line address
+w0     combining (from the skid FIFO)
+f0     pick one line to flush; read its four entry banks
+f1     the line's entries to the burst queue; AW and W follow
+====== ======================================================================================
+
+State word: enable, enable epoch, function, ring base and log2, vector, moderation count and
+timer, producer index, armed, completions since the last interrupt, timer running. Only
+``QOP_ENABLE`` (new ring, producer 0, phase 1, armed) and ``QOP_SCRUB`` (cleared) change it:
+cmpl keeps the enable epoch through a disable or stop, so the queue's in-flight work still
+completes. Both RAMs are cleared in the 2 x ``num_txq`` cycles after reset.
+
+Latency: completion request to AW on an idle block is 9 cycles (measured; budget 12).
+
+Write combining
+---------------
+
+``Cfg.wc_lines`` lines (64 Dual, 4 Compact) keyed by queue: tag CAM and metadata in flops
+(line address, entry mask, first index, function, age, forced-flush, attached interrupt,
+predecessor), the entries in four 128-bit bank RAMs, one per slot of the line. A completion
+joins its queue's open line when the line address matches, else opens a free line (the
+matching line, if any, is closed and flushed first). A line leaves when:
+
+- it is full (slot 3 written), which includes the ring end (rings are at least 16 entries and
+  64-byte aligned, so a line never crosses the ring end);
+- an interrupt fires on it, a drain asks for it, or a completion finds no free line (the
+  lowest line not already leaving is forced out; the completion waits);
+- the flush timer expires (two steps of 128 cycles: 128 to 256 cycles after the line opened);
+- the write path is idle (burst queue empty and nothing entering it), so an idle block adds
+  no latency.
+
+Forced lines go first, then expired ones, then idle flushes. Lines of one queue leave in ring
+order: a line opened while an older line of its queue is still waiting is held until that one
+has left. A line is one burst from its first to its last entry: on Dual one 512-bit beat with
+16-byte strobes per entry; on Compact one beat per entry (a partial line is a shorter burst).
+
+Bandwidth: on Dual at 128-byte frames on both ports, 169 M completions/s are 0.34 per cycle;
+the pipeline takes one per cycle (measured 1.000 with short write responses). With 200-cycle
+write responses, 32 outstanding writes carry at most 32 x 4 / 200 = 0.64 completions per
+cycle with full lines; the measured run at 0.34 offered with 200-cycle responses keeps up
+(0.33 accepted, the offered rate). When the write channel is busy, lines fill: under random
+back-pressure 3,900 completions left in about 3,050 bursts. Compact has 4 outstanding writes:
+4 x 4 / 200 cycles, about 40 M completions/s with full lines and 10 M with single entries, the
+limit the architecture states for Compact; its unit test measures 0.72 per cycle with 2-cycle
+responses. Compact's 4 lines combine well for up to two busy queues; with more, lines are
+forced out early to make room.
+
+Writes, tags, responses
+-----------------------
+
+At most one burst is issued per cycle (an MSI before a line). Each takes the next issue
+sequence number (16 bits); its AXI tag is the sequence modulo ``Cfg.cmpl_wr_outst``, and no
+more than that many are outstanding, so tags are unique. Bursts retire in issue order once
+their response is in; ``retire_seq`` is the first sequence without a response. A response
+with SLVERR or DECERR reports ``cmpl_qm_qerr`` (``QERR_CMPL_WR``, index of the burst's first
+entry) once per queue until the queue is enabled again, or, for an MSI, pulses
+``cmpl_fm_msi_err_valid`` with the function. AxUSER's function (``func`` of the AW) is the
+function that enabled the queue.
+
+Interrupts
+----------
+
+Moderation per queue. A queue is armed when enabled. An armed queue fires when
+``mod_count`` completions (0 means 1) have been placed since it was armed, or ``mod_timer``
+ticks (256 cycles) after the first of them (0: no timer), whichever comes first; firing
+disarms it. A CQDB with the arm bit re-arms a disarmed queue: with ``prod - cons`` completions
+waiting, it fires at once if they reach the count (or if there is no timer), otherwise the
+timer starts at once. A CQDB without the arm bit, or to an armed queue, changes nothing.
+
+Timers: a timer RAM entry per queue ``{running, start tick, limit}`` is written by p1; a scan
+reads one entry per cycle and requests a timer expiry operation for an expired one (p1 checks
+the state again, so a stale entry does nothing). Resolution: a sweep takes 2 x ``num_txq``
+cycles (2,048 cycles = 8 ticks on Dual, 16 cycles on Compact); an interrupt by timer comes
+between ``mod_timer - 1`` and ``mod_timer + 9`` ticks after the first completion on Dual.
+
+MSI after the completions' write responses: a fire attaches the interrupt to the queue's open
+line (which is forced out); when the line leaves, the interrupt waits with that burst's
+sequence number. With no open line, the queue's completions are all in bursts already issued,
+and the interrupt waits with the last issued sequence. Waiting interrupts are in two FIFOs (8
+each); the head is eligible once ``retire_seq`` has passed its sequence, i.e. every burst up to
+it has its response. The engine takes unmask sends first, then function events, then the two
+FIFOs: a masked vector sets its pending bit; otherwise the vector's address and data are read
+and the MSI is one beat with the 4-byte strobe at the address.
+
+Vectors: address (bits [1:0] ignored) and data in a single-port RAM (``num_func`` x 16 x 94
+bits), mask (reset 1) and pending in flops. Register requests are served one at a time and
+take the RAM before the engine. Writing MSI_CTRL mask 0 on a pending vector clears pending and
+sends it. Function events (``fm_cmpl_fn_msi``) follow the same mask rules and wait for
+nothing.
+
+Drain
+-----
+
+``qm_cmpl_drain`` is taken into the state pipeline behind the queue's completions. At w0 it
+forces the queue's open line out; the engine then waits until no line holds the queue, until
+every interrupt queued before that point has left the MSI engine, and until every burst issued
+by then has its response, and pulses ``cmpl_qm_qack``. It waits for older work of other
+queues too (bounded by the outstanding writes).
+
+Verification
+------------
+
+Unit tests ``dv/unit/cmpl`` (Dual) and ``dv/unit/cmpl_compact`` (Compact), testbench
+``tb_cmpl``: an AXI memory model with random AW/W back-pressure, responses delayed at random
+(0-150 cycles) and out of order, and error injection by address range; a model of the rings
+and moderation written from the host programming model. Checked:
+
+- every completion entry written is its queue's next one in ring order, at the right address
+  with the request's entry and the expected phase across several wraps (rings of 16-64
+  entries); stale-epoch requests are never written; bursts never cross 4 KB; tags unique;
+  outstanding within ``cmpl_wr_outst``; no partial strobe inside an entry;
+- combining with the write channel blocked for 200 cycles: 64 completions of four queues
+  leave in at most 26 bursts on Dual (19 to 21 measured), 32 of two queues in at most 16 on
+  Compact (9 to 12 measured);
+- ordering monitor: at each MSI's AW, every completion of its queue up to the firing one has
+  had its write response; count moderation on 70 queues, re-arm with nothing waiting and with
+  completions waiting, CQDB without arm, timer moderation (not earlier than the timer, and
+  sent), masked vector sets pending and sends on unmask, function events masked and unmasked;
+- completion write error reported once with the queue and an index of the failing burst; MSI
+  write error reported with the function;
+- drain not acknowledged while completions are held, acknowledged after all their responses;
+- idle latency (9 cycles), sustained acceptance (1.000 per cycle Dual), 169 M/s with
+  200-cycle responses on Dual.
+
+Seeds 1 to 8 pass on both configurations. Planted faults caught: MSI without waiting
+for responses, inverted phase, no forwarding in p1.
+
+Not done or not tested
+----------------------
+
+- Function-level reset: ``QOP_SCRUB`` clears the queue state, but vectors, masks and pending
+  bits of a function are not scrubbed (no fm request for it in the interface).
+- The corner where an interrupt without an open line meets the flush of that queue's line in
+  the same cycle is handled (it waits for that burst) but a planted fault there is not caught
+  by the test.
+- The state RAM is read and written every cycle: if the synthesis mapping of a large
+  ``ebt_ram_1r1w`` uses single-port banks, its conflict rule must allow that.
+- w0 is the longest path (64-entry CAM, priority encoders, line address compare); no timing
+  run yet. No coverage run, no formal proof.

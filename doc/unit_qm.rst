@@ -1,0 +1,189 @@
+Queue manager (qm)
+==================
+
+The queue manager owns every queue's configuration, producer index and enable, drain and
+error state. It is the register target ``qm`` (offsets 0x000-0x03F of every function page),
+translates function-relative queue numbers, coalesces doorbells toward the descriptor
+fetcher, sends completion-ring doorbells to cmpl, and sequences enable, disable with drain and
+error stop through the queue configuration push. Sources: ``rtl/qm`` (file list
+``rtl/qm/qm.f``).
+
+Modules
+-------
+
+================== ==========================================================================
+module             function
+================== ==========================================================================
+ebt_qm             front end (register decode, function table, QSEL, ownership, DB_DROPPED,
+                   CQDB), error-report arbiter, instances below
+ebt_qm_ctx         context pipeline c0-c2, tag CAM, line RAM, qcfg and fn_err FIFOs
+ebt_qm_miss        miss queue, miss handler, victim choice, context SRAM and its clearing
+ebt_qm_drain       disable FIFO and the drain sequence, one queue at a time
+ebt_qm_notify      pending bitmaps (two ``ebt_bitmap_rr``), producer index RAM, fetch output
+ebt_qm_pkg         queue context, register words, context operations, field functions
+ebt_qm_chk,        concurrent assertions (handshakes, qcfg gap, credited FIFOs, one tag
+ebt_qm_ctx_chk     match, fill of an uncached key), bound in ``ebt_qm_bind``
+================== ==========================================================================
+
+Clock and reset ports are ``core_clk`` and ``core_rst_n``; every other port is named as in
+:doc:`interfaces`.
+
+Front end
+---------
+
+Two stages. ``s0`` holds the accepted request, reads the function table entry and the
+function's QSEL (both flops) and classifies it: TXDB/RXDB, CQDB, queue window read or write,
+or a local register (QSEL, DB_DROPPED, write-only and read-only words). QSEL is written when
+``s0`` advances, so the next request already uses it. ``s1`` checks ownership: the function
+is enabled and not in function-level reset, the relative queue is below the function's count
+and ``base + rel`` is below the queue count; the absolute queue is ``base + rel``. A doorbell
+or window access that fails is ignored and counts in the function's DB_DROPPED (32-bit, flops,
+one shared incrementer). Every request but an owned window read is answered from ``s1``
+(posted; doorbells are answered at once). An owned window read is answered by the context
+pipeline and holds the bus (``regs_qm_req_ready`` low) until its answer, so answers stay in
+request order. Doorbells flow at one per cycle.
+
+Queue context and cache
+-----------------------
+
+The context (``ebt_qm_ctx_t``, 207 bits): descriptor ring base and log2, completion ring
+base and log2, moderation timer and count, vector, TX port, RX buffer log2, producer index,
+state (disabled, enabled, draining, error), drained, error flag, cause and index, epoch and
+the function that enabled the queue. All 2 x ``num_txq`` contexts are in a single-port SRAM
+(``ebt_ram_1rw``, 2,048 x 207 on Dual), cleared to "disabled" in the 2,048 cycles after reset
+(the front end waits).
+
+The cache has 32 entries, fully associative: tags ``{rx, queue}`` with valid bits in flops
+(the CAM), dirty and referenced bits in flops, the lines in a 32 x 207 ``ebt_ram_1r1w``.
+Every operation on a context goes through one in-order pipeline:
+
+- ``c0``: the operation is registered and compared with the 32 tags;
+- ``c1``: the line RAM is read at the matching way;
+- ``c2``: the word (forwarded from the previous cycle's write when the same way was written,
+  since a 1r1w RAM returns the old word) is modified and written back; outputs leave from
+  here (register answer, producer index and pending bit, qcfg push, fn_err, disable request).
+
+Operations: doorbell, window read, window write (Q_CTRL included), error report, drain
+start, drain done, and the miss handler's evict and fill. The requesters are prioritised
+miss handler > error reports > drain engine > front end; the pipeline itself never stalls.
+
+Misses. An operation that misses, or that hits while an older operation of the same queue is
+in the miss queue (8 entries, flops, searched by key), enters the miss queue; younger hits of
+other queues keep flowing (hit under miss). One miss is handled at a time: the head is
+replayed; if it still misses, the handler picks a victim, issues ``COP_EVICT`` for it and
+reads the head's context from the SRAM in the same cycle; the eviction invalidates the tag
+at ``c0`` and reaches ``c2`` with the line's latest contents (operations older than the
+eviction have already written it; younger ones compare against the invalidated tag and
+miss), where the line is written back if dirty. ``COP_FILL`` then installs the tag at ``c0``
+and applies the head operation to the SRAM word at ``c2``. Because eviction and fill are
+operations of the same in-order pipeline, a hit and an eviction of the same line cannot lose
+an update. A miss costs about ten cycles.
+
+Replacement: a free way first; otherwise not recently used with a clock hand: the victim is
+the first way at or after the hand whose referenced bit is clear (the bit is set by every
+operation that uses the way); when every way is referenced, all bits are cleared and the
+hand's way is taken. The hand moves past the victim.
+
+Credits keep the pipeline stall-free: a keyed operation enters only while the miss queue has
+room for every operation in ``c0``-``c2`` plus itself; an operation that may push (Q_CTRL,
+error, drain start) enters only while the qcfg FIFO, the fn_err FIFO (8 entries each) and the
+disable FIFO (16) have room for every such operation in flight or waiting in the miss queue.
+
+Doorbells and coalescing
+------------------------
+
+An applied doorbell writes the producer index into the context and into a 2 x ``num_txq`` x
+16-bit producer index RAM of ``ebt_qm_notify`` and sets the queue's bit in the TX or RX
+pending bitmap (``ebt_bitmap_rr``, 1,024 bits each on Dual, round-robin search). A set for a
+queue that is already pending, or waiting in the bitmap's grant register, adds nothing. A
+granted queue's producer index is read from the RAM when the notification is formed (with
+forwarding of a same-cycle write), so the latest index is delivered; TX and RX grants
+alternate. One notification per queue is pending; a doorbell that arrives after the
+notification was formed (held in the output register for dfetch) makes the next one.
+
+A doorbell to a disabled, draining or stopped queue is ignored and not counted. Enabling a
+queue writes producer index zero into the RAM, so a notification left over from the queue's
+previous life carries no stale work.
+
+Ordering of configuration before work: the fetch notification and the CQDB to cmpl are only
+formed while no qcfg push is queued, being credited or sent less than 8 cycles ago, so a
+queue's ``QOP_ENABLE`` reaches dfetch and cmpl before its first doorbell.
+
+Enable, disable, drain, error
+-----------------------------
+
+- Q_CTRL write 1 in state disabled or error: the configuration is checked (ring and
+  completion ring log2 4..15, RX buffer log2 8..14). Valid: state enabled, epoch + 1,
+  producer index 0, error cleared, ``QOP_ENABLE`` with the context's fields. Invalid: state
+  error, cause ``QERR_BAD_CFG``, index 0, fn_err to fm, no push. In other states it is ignored.
+  Q_STATUS.enabled reads one from the same cycle the push is queued (the push reaches the
+  units within 8 cycles per queued push).
+- Q_CTRL write 0 in state enabled or error: state draining; the queue enters the disable
+  FIFO. The drain engine takes one queue at a time: ``COP_DSTART`` (epoch + 1,
+  ``QOP_DISABLE``), then waits for dfetch's acknowledgement and that of txsched (only the
+  instance of the queue's port counts) or rxdma, then asks cmpl on ``qm_cmpl_drain`` and waits
+  for ``cmpl_qm_qack``, then ``COP_DDONE`` (state disabled, Q_STATUS.drained). An enable while
+  draining is ignored.
+- Error reports from dfetch, txdma, txoff (per port), rxdma and cmpl are arbitrated round
+  robin. On an enabled queue: state error, first cause and index recorded, epoch + 1,
+  ``QOP_STOP``, fn_err ``{func, cause}`` to fm. On a draining queue without an error: cause and
+  index recorded and fm notified, no push (the disable's epoch stands). Otherwise ignored.
+
+Configuration registers can be written at any time; they take effect at the next enable.
+
+Latency and throughput
+----------------------
+
+- Doorbell accepted to fetch request valid on a cached queue: 9 cycles (measured). Budget
+  doorbell to descriptor AR: 24 cycles in total.
+- Register answers: posted writes and local reads 3 cycles after acceptance; window reads
+  about 5 cycles on a hit, about 15 on a miss.
+- Doorbells: one per cycle sustained on hits (64 doorbells in 64 cycles, measured). Misses
+  are served one at a time, about ten cycles each, while hits continue.
+
+Timing notes: ``c0`` is a 32 x 11-bit compare and a priority encoder; ``c2`` is the
+forwarding multiplexer, the register field logic and FIFO inputs; victim choice is two 32-bit
+priority encoders in one cycle; DB_DROPPED is a 64:1 multiplexer and a 32-bit incrementer in
+``s1``. No path has been timed yet.
+
+Verification
+------------
+
+Unit tests ``dv/unit/qm`` (Dual) and ``dv/unit/qm_compact`` (Compact), testbench
+``tb_qm`` with an independent model of the host programming model (ownership, contexts,
+epochs, states). Checked:
+
+- doorbells to foreign queues, beyond the count, of a disabled function and to owned queues
+  that are not enabled (DB_DROPPED per function, no notification); a foreign window read
+  reads zero and counts;
+- configuration written through QSEL and the window and read back for every active queue,
+  before and after heavy traffic; 72 active queues on Dual (more than the 32 cache entries):
+  thousands of misses, dirty evictions and hits under a miss are counted and required;
+- every notification carries an index written since the enable, never older than the one
+  before; the latest index of every queue is delivered; coalescing with dfetch stalled (ten
+  doorbells, at most two notifications); CQDB translation to cmpl;
+- enable pushes field by field, invalid configurations (BAD_CFG, fn_err), enable of an
+  enabled queue ignored;
+- error stop from each of the five sources (QOP_STOP with the new epoch, fn_err, Q_STATUS
+  cause and index), a second report ignored, doorbells to a stopped queue ignored;
+- disable with randomly delayed acknowledgements, a stray acknowledgement of the other port's
+  txsched ignored, cmpl drain only after the drain set, drained status, re-enable;
+- one doorbell per cycle, idle latency, qcfg pushes at least 8 cycles apart.
+
+Seeds 1 to 8 pass on both configurations. Three planted faults (no forwarding, no miss-queue
+ordering check, fill not written) are each caught.
+
+Not done or not tested
+----------------------
+
+- Function-level reset scrub (``QOP_SCRUB``) is not issued by qm: the interface has no
+  request from fm to scrub a function's queues nor an answer. qm only stops accepting the
+  function's doorbells and window accesses while ``flr_active``.
+- The Compact configuration has 16 contexts, fewer than the cache entries: no eviction there.
+- The race of a hit and an eviction of the same line is covered by random traffic and
+  read-back, not by a directed case.
+- Q_STATUS.enabled does not wait for the push to have left the qcfg FIFO.
+- More than 16 disables waiting for the drain engine hold Q_CTRL writes, and with them the
+  function's register bus, until the engine takes the next one (disables are rare; one drain
+  at a time as the interface specifies).
+- No coverage run, no formal proof, no timing run yet.

@@ -1,0 +1,426 @@
+// tb_qm: unit test of the queue manager (ebt_qm) against a behavioural model written from
+//        the register map and the inter-unit interface specification.
+// Function: doorbell translation and ownership (DB_DROPPED), coalescing toward dfetch,
+//           context cache with more queues than cache entries (hit, miss, eviction,
+//           write-back checked by reading every context back), enable/disable/drain with
+//           delayed acknowledgements, error stop, one-doorbell-per-cycle throughput.
+// Latency:  testbench; a cycle watchdog ends a hung run with $fatal.
+// Handshakes: drives and checks every channel of ebt_qm.
+module tb_qm;
+  import ebt_pkg::*;
+
+  parameter int unsigned CfgSel = 0;
+  localparam ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::cfg_of(ebt_cfg_pkg::ebt_cfg_sel_e'(CfgSel));
+  localparam int unsigned NumFunc = Cfg.num_func;
+  localparam int unsigned NumPorts = Cfg.num_ports;
+  localparam int unsigned NumQ = Cfg.num_txq;
+  localparam int unsigned QPerFn = NumQ / NumFunc;
+
+  // -------------------------------------------------------------- clock, reset, watchdog
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  always #1 clk = !clk;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 400000) $fatal(1, "watchdog: test did not finish");
+  end
+
+  // -------------------------------------------------------------- DUT signals
+  logic           regs_qm_req_valid;
+  logic           regs_qm_req_ready;
+  ebt_reg_req_t   regs_qm_req;
+  logic           qm_regs_rsp_valid;
+  ebt_reg_rsp_t   qm_regs_rsp;
+  ebt_func_cfg_t  fm_all_func_cfg             [ NumFunc];
+  logic           qm_all_qcfg_valid;
+  ebt_qcfg_t      qm_all_qcfg;
+  logic           qm_dfetch_fetch_valid;
+  logic           qm_dfetch_fetch_ready;
+  ebt_fetch_req_t qm_dfetch_fetch;
+  logic           qm_cmpl_cqdb_valid;
+  logic           qm_cmpl_cqdb_ready = 1'b1;
+  ebt_cq_db_t     qm_cmpl_cqdb;
+  logic           dfetch_qm_qack_valid = 1'b0;
+  ebt_qack_t      dfetch_qm_qack = '0;
+  logic           txsched_qm_qack_valid       [NumPorts];
+  ebt_qack_t      txsched_qm_qack             [NumPorts];
+  logic           rxdma_qm_qack_valid = 1'b0;
+  ebt_qack_t      rxdma_qm_qack = '0;
+  logic           qm_cmpl_drain_valid;
+  logic           qm_cmpl_drain_ready = 1'b0;
+  ebt_qack_t      qm_cmpl_drain;
+  logic           cmpl_qm_qack_valid = 1'b0;
+  ebt_qack_t      cmpl_qm_qack = '0;
+  logic           dfetch_qm_qerr_valid = 1'b0;
+  logic           dfetch_qm_qerr_ready;
+  ebt_qerr_t      dfetch_qm_qerr = '0;
+  logic           txdma_qm_qerr_valid = 1'b0;
+  logic           txdma_qm_qerr_ready;
+  ebt_qerr_t      txdma_qm_qerr = '0;
+  logic           txoff_qm_qerr_valid         [NumPorts];
+  logic           txoff_qm_qerr_ready         [NumPorts];
+  ebt_qerr_t      txoff_qm_qerr               [NumPorts];
+  logic           rxdma_qm_qerr_valid = 1'b0;
+  logic           rxdma_qm_qerr_ready;
+  ebt_qerr_t      rxdma_qm_qerr = '0;
+  logic           cmpl_qm_qerr_valid = 1'b0;
+  logic           cmpl_qm_qerr_ready;
+  ebt_qerr_t      cmpl_qm_qerr = '0;
+  logic           qm_fm_fn_err_valid;
+  logic           qm_fm_fn_err_ready;
+  ebt_fn_err_t    qm_fm_fn_err;
+
+  initial begin
+    for (int p = 0; p < NumPorts; p++) begin
+      txsched_qm_qack_valid[p] = 1'b0;
+      txsched_qm_qack[p]       = '0;
+      txoff_qm_qerr_valid[p]   = 1'b0;
+      txoff_qm_qerr[p]         = '0;
+    end
+    for (int f = 0; f < NumFunc; f++) begin
+      fm_all_func_cfg[f] = '0;
+    end
+  end
+
+  ebt_qm #(
+    .Cfg(Cfg)
+  ) dut (
+    .core_clk  (clk),
+    .core_rst_n(rst_n),
+    .*
+  );
+
+  // -------------------------------------------------------------- model
+  typedef enum int {
+    M_DIS,
+    M_EN,
+    M_DRAIN,
+    M_ERR
+  } mstate_e;
+
+  typedef struct {
+    mstate_e     st;
+    logic [15:0] prod;
+    logic [3:0]  epoch;
+    logic [63:0] ring;
+    logic [3:0]  ring_log2;
+    logic [63:0] cq;
+    logic [3:0]  cq_log2;
+    logic [31:0] irq;
+    logic [3:0]  buf_log2;
+    logic        port;
+    logic        err;
+    logic        drained;
+    logic [3:0]  cause;
+    logic [15:0] eidx;
+    logic [5:0]  func;
+    logic [15:0] hist[$];    // producer indices written since the enable
+    int          hist_pos;   // index in hist of the last notification
+  } mq_t;
+
+  mq_t         mq               [      2] [NumQ];
+  int unsigned m_dropped        [NumFunc];
+  int unsigned errors = 0;
+  int unsigned n_notify = 0;
+  int unsigned n_db_applied = 0;
+
+  function automatic void fail(string msg);
+    $display("[%0d] ERROR: %s", cycle, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  // Ownership of a function-relative queue (host programming model, functions).
+  function automatic int owned_abs(int f, bit rx, int rel);
+    ebt_func_cfg_t c;
+    int base;
+    int cnt;
+    c    = fm_all_func_cfg[f];
+    base = rx ? int'(c.rxq_base) : int'(c.txq_base);
+    cnt  = rx ? int'(c.rxq_count) : int'(c.txq_count);
+    if (!c.enable || c.flr_active) return -1;
+    if (rel >= cnt) return -1;
+    if (base + rel >= int'(NumQ)) return -1;
+    return base + rel;
+  endfunction
+
+  // -------------------------------------------------------------- register driver
+  typedef struct {
+    ebt_reg_req_t req;
+    int           id;
+  } rq_t;
+  rq_t                rq_pending      [$];
+  int                 rsp_expect      [$];
+  logic        [31:0] rsp_data        [int];
+  int                 next_id = 0;
+  int                 outstanding = 0;
+  int unsigned        accept_cycle    [$];
+
+  // Answers first, then issue in order with at most four open (the regs unit's limit).
+  always @(posedge clk) begin
+    if (regs_qm_req_valid && regs_qm_req_ready) begin
+      accept_cycle.push_back(cycle);
+    end
+    if (qm_regs_rsp_valid) begin
+      if (rsp_expect.size() == 0) begin
+        fail("register answer without request");
+      end else begin
+        rsp_data[rsp_expect.pop_front()] = qm_regs_rsp.rdata;
+        outstanding--;
+      end
+      if (qm_regs_rsp.err) fail("register answer with error");
+    end
+    if (!regs_qm_req_valid || regs_qm_req_ready) begin
+      if ((rq_pending.size() != 0) && (outstanding < 4)) begin
+        rq_t r;
+        r = rq_pending.pop_front();
+        regs_qm_req       <= r.req;
+        regs_qm_req_valid <= 1'b1;
+        rsp_expect.push_back(r.id);
+        outstanding++;
+      end else begin
+        regs_qm_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic int reg_issue(int f, int addr, logic [31:0] wd, bit wr);
+    rq_t r;
+    r.req       = '0;
+    r.req.wr    = wr;
+    r.req.func  = 6'(f);
+    r.req.addr  = 12'(addr);
+    r.req.wdata = wd;
+    r.req.wstrb = 4'hF;
+    r.id        = next_id++;
+    rq_pending.push_back(r);
+    return r.id;
+  endfunction
+
+  task automatic reg_wait(int id);
+    while (!rsp_data.exists(id)) @(posedge clk);
+  endtask
+
+  task automatic reg_write(int f, int addr, logic [31:0] wd);
+    int id;
+    id = reg_issue(f, addr, wd, 1'b1);
+    reg_wait(id);
+  endtask
+
+  task automatic reg_read(int f, int addr, output logic [31:0] rd);
+    int id;
+    id = reg_issue(f, addr, '0, 1'b0);
+    reg_wait(id);
+    rd = rsp_data[id];
+  endtask
+
+  task automatic drain_reqs();
+    while ((rq_pending.size() != 0) || (outstanding != 0) || regs_qm_req_valid) @(posedge clk);
+  endtask
+
+  // -------------------------------------------------------------- doorbells in the model
+  // Model update at issue time: the DUT processes register requests in order.
+  function automatic void db_model(int f, bit rx, int rel, logic [15:0] prod);
+    int a;
+    a = owned_abs(f, rx, rel);
+    if (a < 0) begin
+      m_dropped[f]++;
+    end else if (mq[rx][a].st == M_EN) begin
+      mq[rx][a].prod = prod;
+      mq[rx][a].hist.push_back(prod);
+      n_db_applied++;
+    end
+  endfunction
+
+  function automatic void doorbell(int f, bit rx, int rel, logic [15:0] prod);
+    void'(reg_issue(f, rx ? 12'h004 : 12'h000, {6'd0, 10'(rel), prod}, 1'b1));
+    db_model(f, rx, rel, prod);
+  endfunction
+
+  // -------------------------------------------------------------- dfetch model
+  int unsigned fetch_ready_pct = 100;
+
+  always @(posedge clk) begin
+    if (qm_dfetch_fetch_valid && qm_dfetch_fetch_ready) begin
+      automatic bit rx = qm_dfetch_fetch.rx;
+      automatic int q = int'(qm_dfetch_fetch.qid);
+      automatic int pos = -1;
+      n_notify++;
+      if (q >= int'(NumQ)) begin
+        fail($sformatf("notification for queue %0d out of range", q));
+      end else begin
+        // The index delivered is one written since the enable, never older than the last.
+        for (int i = mq[rx][q].hist_pos; i < mq[rx][q].hist.size(); i++) begin
+          if (mq[rx][q].hist[i] == qm_dfetch_fetch.prod_idx) pos = i;
+        end
+        if (pos < 0 && !(qm_dfetch_fetch.prod_idx == 16'd0)) begin
+          fail(
+            $sformatf(
+            "notification rx%0d q%0d prod %0d not written or stale", rx, q, qm_dfetch_fetch.prod_idx
+            ));
+        end else if (pos >= 0) begin
+          mq[rx][q].hist_pos = pos;
+        end
+      end
+    end
+    qm_dfetch_fetch_ready <= ($urandom_range(99) < fetch_ready_pct);
+  end
+
+  // -------------------------------------------------------------- qcfg monitor
+  ebt_qcfg_t pushes[$];
+  int unsigned last_push = 0;
+
+  always @(posedge clk) begin
+    if (qm_all_qcfg_valid) begin
+      if ((last_push != 0) && (cycle - last_push < 8)) fail("qcfg pushes closer than 8 cycles");
+      last_push = cycle;
+      pushes.push_back(qm_all_qcfg);
+    end
+  end
+
+  task automatic expect_push(ebt_qop_e op, bit rx, int q);
+    int unsigned t0;
+    ebt_qcfg_t p;
+    mq_t m;
+    t0 = cycle;
+    while (pushes.size() == 0) begin
+      @(posedge clk);
+      if (cycle - t0 > 200) begin
+        fail($sformatf("no qcfg push %s for rx%0d q%0d", op.name(), rx, q));
+        return;
+      end
+    end
+    p = pushes.pop_front();
+    m = mq[rx][q];
+    if (p.op != op || p.rx != rx || int'(p.qid) != q || p.epoch != m.epoch)
+      fail($sformatf(
+           "push %s rx%0d q%0d e%0d, expected %s rx%0d q%0d e%0d",
+           p.op.name(),
+           p.rx,
+           p.qid,
+           p.epoch,
+           op.name(),
+           rx,
+           q,
+           m.epoch
+           ));
+    if (op == QOP_ENABLE && (p.ring_base != m.ring || p.ring_log2 != m.ring_log2
+        || p.cq_base != m.cq || p.cq_log2 != m.cq_log2 || p.vector != m.irq[3:0]
+        || p.mod_count != m.irq[15:8] || p.mod_timer != m.irq[31:16] || p.func != m.func
+        || (rx && p.buf_log2 != m.buf_log2) || (!rx && p.port != m.port)))
+      fail($sformatf("enable push fields differ for rx%0d q%0d", rx, q));
+  endtask
+
+  // -------------------------------------------------------------- fn_err monitor
+  ebt_fn_err_t fnerrs[$];
+  always @(posedge clk) begin
+    if (qm_fm_fn_err_valid && qm_fm_fn_err_ready) fnerrs.push_back(qm_fm_fn_err);
+    qm_fm_fn_err_ready <= ($urandom_range(3) != 0);
+  end
+
+  task automatic expect_fnerr(int f, ebt_qerr_cause_e cause);
+    int unsigned t0;
+    ebt_fn_err_t e;
+    t0 = cycle;
+    while (fnerrs.size() == 0) begin
+      @(posedge clk);
+      if (cycle - t0 > 200) begin
+        fail("no fn_err");
+        return;
+      end
+    end
+    e = fnerrs.pop_front();
+    if (int'(e.func) != f || e.cause != cause)
+      fail($sformatf("fn_err f%0d %s, expected f%0d %s", e.func, e.cause.name(), f, cause.name()));
+  endtask
+
+  // -------------------------------------------------------------- drain set and cmpl
+  // Acknowledge every QOP_DISABLE after random delays; the queue's port instance acks.
+  int unsigned ack_fetch_cycle;
+  int unsigned ack_unit_cycle;
+  bit          drain_req_seen;
+  int unsigned drain_req_cycle;
+  ebt_qack_t   drain_req_q;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (qm_all_qcfg_valid && (qm_all_qcfg.op == QOP_DISABLE)) begin
+        automatic ebt_qcfg_t p = qm_all_qcfg;
+        automatic int d1 = $urandom_range(40, 5);
+        automatic int d2 = $urandom_range(40, 5);
+        automatic ebt_qack_t a = '{rx: p.rx, qid: p.qid};
+        fork
+          begin
+            repeat (d1) @(posedge clk);
+            #0.1;
+            dfetch_qm_qack_valid = 1'b1;
+            dfetch_qm_qack       = a;
+            ack_fetch_cycle      = cycle;
+            @(posedge clk);
+            #0.1;
+            dfetch_qm_qack_valid = 1'b0;
+          end
+          begin
+            repeat (d2) @(posedge clk);
+            #0.1;
+            if (p.rx) begin
+              rxdma_qm_qack_valid = 1'b1;
+              rxdma_qm_qack       = a;
+            end else begin
+              // The other port's instance acknowledges nothing for this queue; a stray
+              // acknowledgement on it must be ignored.
+              if (NumPorts > 1) begin
+                txsched_qm_qack_valid[1-int'(p.port)] = 1'b1;
+                txsched_qm_qack[1-int'(p.port)]       = a;
+                @(posedge clk);
+                #0.1;
+                txsched_qm_qack_valid[1-int'(p.port)] = 1'b0;
+                repeat (5) @(posedge clk);
+                #0.1;
+              end
+              txsched_qm_qack_valid[p.port] = 1'b1;
+              txsched_qm_qack[p.port]       = a;
+            end
+            ack_unit_cycle = cycle;
+            @(posedge clk);
+            #0.1;
+            rxdma_qm_qack_valid = 1'b0;
+            for (int i = 0; i < NumPorts; i++) txsched_qm_qack_valid[i] = 1'b0;
+          end
+        join_none
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (qm_cmpl_drain_valid && !qm_cmpl_drain_ready) begin
+        drain_req_seen  = 1'b1;
+        drain_req_cycle = cycle;
+        drain_req_q     = qm_cmpl_drain;
+        if ((cycle <= ack_fetch_cycle) || (cycle <= ack_unit_cycle))
+          fail("cmpl drain requested before the drain set acknowledged");
+        repeat ($urandom_range(6)) @(posedge clk);
+        #0.1;
+        qm_cmpl_drain_ready = 1'b1;
+        @(posedge clk);
+        #0.1;
+        qm_cmpl_drain_ready = 1'b0;
+        repeat ($urandom_range(30, 2)) @(posedge clk);
+        #0.1;
+        cmpl_qm_qack_valid = 1'b1;
+        cmpl_qm_qack       = drain_req_q;
+        @(posedge clk);
+        #0.1;
+        cmpl_qm_qack_valid = 1'b0;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------- test steps
+  `include "tb_qm_steps.svh"
+
+endmodule

@@ -1,0 +1,10 @@
+rtl/cmpl/ebt_cmpl_pkg.sv
+rtl/cmpl/ebt_cmpl_qstate.sv
+rtl/cmpl/ebt_cmpl_wc.sv
+rtl/cmpl/ebt_cmpl_wr.sv
+rtl/cmpl/ebt_cmpl_msi.sv
+rtl/cmpl/ebt_cmpl_drain.sv
+rtl/cmpl/ebt_cmpl.sv
+rtl/cmpl/ebt_cmpl_chk.sv
+rtl/cmpl/ebt_cmpl_sub_chk.sv
+rtl/cmpl/ebt_cmpl_bind.sv

@@ -1,0 +1,385 @@
+// ebt_cmpl_msi: MSI vectors, register target "cmpl" and the interrupt engine.
+// Function: 16 vectors per function: address and data in a single-port RAM, mask (reset 1)
+//           and pending in flops. Queue interrupts wait in two FIFOs (attached to a flushed
+//           line, or issued without a line) until every burst up to their sequence has its
+//           write response (retire_seq); then the engine checks the mask: masked sets the
+//           pending bit, otherwise it reads the vector and issues the MSI write. Function
+//           events (fm) and unmasks of a pending vector enter the engine directly.
+//           Register requests take the RAM before the engine; one request at a time.
+// Latency:  an eligible interrupt reaches the write path 2 cycles after it is picked.
+//           Register answer: 2 cycles (CTRL) or 3 (address, data).
+// Handshakes: register bus as specified (answer without ready); fn_msi valid/ready;
+//           msi_issue valid/ready.
+module ebt_cmpl_msi
+  import ebt_pkg::*;
+  import ebt_cmpl_pkg::*;
+#(
+  parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL
+) (
+  input  logic                          clk,
+  input  logic                          rst_n,
+  // register bus
+  input  logic                          regs_cmpl_req_valid,
+  output logic                          regs_cmpl_req_ready,
+  input  ebt_reg_req_t                  regs_cmpl_req,
+  output logic                          cmpl_regs_rsp_valid,
+  output ebt_reg_rsp_t                  cmpl_regs_rsp,
+  // function events
+  input  logic                          fm_cmpl_fn_msi_valid,
+  output logic                          fm_cmpl_fn_msi_ready,
+  input  ebt_fn_msi_t                   fm_cmpl_fn_msi,
+  // queue interrupts waiting for write responses
+  input  logic                          msia_valid,
+  input  ebt_cmpl_msiw_t                msia,
+  input  logic                          msib_valid,
+  input  ebt_cmpl_msiw_t                msib,
+  output logic                          msia_room,
+  output logic                          msib_room,
+  input  logic           [CM_SEQ_W-1:0] retire_seq,
+  // MSI writes
+  output logic                          msi_issue_valid,
+  input  logic                          msi_issue_ready,
+  output logic           [  FUNC_W-1:0] msi_issue_func,
+  output logic           [  ADDR_W-1:0] msi_issue_addr,
+  output logic           [        31:0] msi_issue_data,
+  // drain bookkeeping
+  output logic           [CM_SEQ_W-1:0] msia_pushed,
+  output logic           [CM_SEQ_W-1:0] msib_pushed,
+  output logic           [CM_SEQ_W-1:0] msia_popped,
+  output logic           [CM_SEQ_W-1:0] msib_popped,
+  output logic                          engine_idle
+);
+
+  localparam int unsigned NumFunc = Cfg.num_func;
+  localparam int unsigned FW = ebt_cfg_pkg::idx_w(NumFunc);
+  localparam int unsigned NumVec = NumFunc * 16;
+  localparam int unsigned VW = FW + VEC_W;
+  localparam int unsigned QCntW = $clog2(CM_MSIQ_DEPTH + 1);
+
+  function automatic logic [VW-1:0] vaddr(ebt_cmpl_irq_t irq);
+    return {irq.func[FW-1:0], irq.vector};
+  endfunction
+
+  // Every burst up to seq has been answered.
+  function automatic logic retired(logic [CM_SEQ_W-1:0] ret, logic [CM_SEQ_W-1:0] seq);
+    logic [CM_SEQ_W-1:0] d;
+    d = ret - seq;
+    return (d != '0) && !d[CM_SEQ_W-1];
+  endfunction
+
+  // -------------------------------------------------------------- waiting interrupts
+  logic                       qa_valid;
+  ebt_cmpl_msiw_t             qa_head;
+  logic                       qa_pop;
+  logic           [QCntW-1:0] qa_count;
+  logic                       qb_valid;
+  ebt_cmpl_msiw_t             qb_head;
+  logic                       qb_pop;
+  logic           [QCntW-1:0] qb_count;
+  logic                       qa_in_ready;
+  logic                       qb_in_ready;
+
+  ebt_fifo #(
+    .Width($bits(ebt_cmpl_msiw_t)),
+    .Depth(CM_MSIQ_DEPTH)
+  ) u_wait_a (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (msia_valid),
+    .in_ready  (qa_in_ready),
+    .in_data   (msia),
+    .out_valid (qa_valid),
+    .out_ready (qa_pop),
+    .out_data  (qa_head),
+    .fifo_count(qa_count)
+  );
+
+  ebt_fifo #(
+    .Width($bits(ebt_cmpl_msiw_t)),
+    .Depth(CM_MSIQ_DEPTH)
+  ) u_wait_b (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (msib_valid),
+    .in_ready  (qb_in_ready),
+    .in_data   (msib),
+    .out_valid (qb_valid),
+    .out_ready (qb_pop),
+    .out_data  (qb_head),
+    .fifo_count(qb_count)
+  );
+
+  assign msia_room = qa_in_ready;
+  assign msib_room = qb_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msia_pushed <= '0;
+      msib_pushed <= '0;
+      msia_popped <= '0;
+      msib_popped <= '0;
+    end else begin
+      msia_pushed <= msia_pushed + CM_SEQ_W'(msia_valid);
+      msib_pushed <= msib_pushed + CM_SEQ_W'(msib_valid);
+      msia_popped <= msia_popped + CM_SEQ_W'(qa_pop);
+      msib_popped <= msib_popped + CM_SEQ_W'(qb_pop);
+    end
+  end
+
+  // -------------------------------------------------------------- mask and pending
+  logic [NumVec-1:0] vec_mask;
+  logic [NumVec-1:0] vec_pend;
+
+  // -------------------------------------------------------------- register requests
+  typedef enum logic [1:0] {
+    R_IDLE  = 2'd0,  // accept a request
+    R_READ  = 2'd1,  // vector RAM read issued
+    R_WRITE = 2'd2,  // merged word written
+    R_RESP  = 2'd3   // answer
+  } ebt_cmpl_reg_state_e;
+
+  ebt_cmpl_reg_state_e                  r_state;
+  // Byte strobes are not used: every write is a full word.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ebt_reg_req_t                         r_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                [        VW-1:0] r_vec;
+  ebt_cmpl_msi_word_e                   r_word;
+  logic                                 r_accept;
+  logic                                 r_ctrl;
+  logic                                 r_unmask;
+  logic                                 um_in_ready;
+  logic                                 um_valid;
+  ebt_cmpl_irq_t                        um_head;
+  logic                                 um_pop;
+  ebt_cmpl_irq_t                        um_in;
+  logic                [           2:0] um_count;  // observed by ebt_cmpl_chk
+  logic                [REG_DATA_W-1:0] r_rdata;
+  ebt_cmpl_vec_t                        ram_rdata;
+  ebt_cmpl_vec_t                        r_merged;
+
+  assign regs_cmpl_req_ready = (r_state == R_IDLE) && um_in_ready;
+  assign r_accept = regs_cmpl_req_valid && regs_cmpl_req_ready;
+  assign r_vec = {regs_cmpl_req.func[FW-1:0], regs_cmpl_req.addr[7:4]};
+  assign r_word = ebt_cmpl_msi_word_e'(regs_cmpl_req.addr[3:2]);
+  assign r_ctrl = !regs_cmpl_req.pf && (regs_cmpl_req.addr[11:8] == 4'h1) && (r_word == MW_CTRL);
+  // Unmasking a pending vector sends it.
+  assign r_unmask = r_accept && r_ctrl && regs_cmpl_req.wr && !regs_cmpl_req.wdata[0]
+                 && vec_mask[r_vec] && vec_pend[r_vec];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_state <= R_IDLE;
+    end else begin
+      case (r_state)
+        R_IDLE: begin
+          if (r_accept) begin
+            r_state <= (r_ctrl || regs_cmpl_req.pf || (regs_cmpl_req.addr[11:8] != 4'h1))
+                     ? R_RESP : R_READ;
+          end
+        end
+        R_READ:  r_state <= r_req.wr ? R_WRITE : R_RESP;
+        R_WRITE: r_state <= R_RESP;
+        default: r_state <= R_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_accept) begin
+      r_req <= regs_cmpl_req;
+    end
+  end
+
+  always_comb begin
+    r_merged = ram_rdata;
+    case (ebt_cmpl_msi_word_e'(r_req.addr[3:2]))
+      MW_ADDR_LO: r_merged.addr_lo = r_req.wdata[31:2];
+      MW_ADDR_HI: r_merged.addr_hi = r_req.wdata;
+      MW_DATA:    r_merged.data    = r_req.wdata;
+      default:    r_merged = ram_rdata;
+    endcase
+  end
+
+  logic [VW-1:0] rq_vec;
+  assign rq_vec = {r_req.func[FW-1:0], r_req.addr[7:4]};
+
+  always_comb begin
+    r_rdata = '0;
+    if (!r_req.wr && !r_req.pf && (r_req.addr[11:8] == 4'h1)) begin
+      case (ebt_cmpl_msi_word_e'(r_req.addr[3:2]))
+        MW_ADDR_LO: r_rdata = {ram_rdata.addr_lo, 2'b00};
+        MW_ADDR_HI: r_rdata = ram_rdata.addr_hi;
+        MW_DATA:    r_rdata = ram_rdata.data;
+        default:    r_rdata = {30'd0, vec_pend[rq_vec], vec_mask[rq_vec]};
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmpl_regs_rsp_valid <= 1'b0;
+    end else begin
+      cmpl_regs_rsp_valid <= (r_state == R_RESP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_state == R_RESP) begin
+      cmpl_regs_rsp.rdata <= r_rdata;
+      cmpl_regs_rsp.err   <= 1'b0;
+    end
+  end
+
+  assign um_in = '{func: regs_cmpl_req.func, vector: regs_cmpl_req.addr[7:4]};
+
+  ebt_fifo #(
+    .Width($bits(ebt_cmpl_irq_t)),
+    .Depth(4)
+  ) u_unmask_q (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (r_unmask),
+    .in_ready  (um_in_ready),
+    .in_data   (um_in),
+    .out_valid (um_valid),
+    .out_ready (um_pop),
+    .out_data  (um_head),
+    .fifo_count(um_count)
+  );
+
+  // -------------------------------------------------------------- engine
+  typedef enum logic [1:0] {
+    E_IDLE  = 2'd0,  // pick an interrupt
+    E_READ  = 2'd1,  // vector RAM read issued
+    E_ISSUE = 2'd2   // MSI write offered to the write path
+  } ebt_cmpl_eng_state_e;
+
+  ebt_cmpl_eng_state_e e_state;
+  logic                e_pick;
+  ebt_cmpl_irq_t       e_irq;
+  // The vector was used to read the RAM; the issue needs the function only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ebt_cmpl_irq_t       e_cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                e_masked;
+  logic                qa_ok;
+  logic                qb_ok;
+  logic                ram_busy_reg;
+  ebt_cmpl_vec_t       e_vec;
+
+  assign qa_ok        = qa_valid && retired(retire_seq, qa_head.seq);
+  assign qb_ok        = qb_valid && retired(retire_seq, qb_head.seq);
+  // The register side owns the RAM and the mask bits from acceptance to answer.
+  assign ram_busy_reg = r_accept || (r_state != R_IDLE);
+
+  always_comb begin
+    e_irq                = qb_head.irq;
+    um_pop               = 1'b0;
+    fm_cmpl_fn_msi_ready = 1'b0;
+    qa_pop               = 1'b0;
+    qb_pop               = 1'b0;
+    e_pick               = 1'b0;
+    if ((e_state == E_IDLE) && !ram_busy_reg) begin
+      if (um_valid) begin
+        e_irq  = um_head;
+        um_pop = 1'b1;
+        e_pick = 1'b1;
+      end else if (fm_cmpl_fn_msi_valid) begin
+        e_irq                = '{func: fm_cmpl_fn_msi.func, vector: fm_cmpl_fn_msi.vector};
+        fm_cmpl_fn_msi_ready = 1'b1;
+        e_pick               = 1'b1;
+      end else if (qa_ok) begin
+        e_irq  = qa_head.irq;
+        qa_pop = 1'b1;
+        e_pick = 1'b1;
+      end else if (qb_ok) begin
+        e_irq  = qb_head.irq;
+        qb_pop = 1'b1;
+        e_pick = 1'b1;
+      end
+    end
+  end
+
+  assign e_masked    = vec_mask[vaddr(e_irq)];
+  assign engine_idle = (e_state == E_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_state <= E_IDLE;
+    end else begin
+      case (e_state)
+        E_IDLE:  e_state <= (e_pick && !e_masked) ? E_READ : E_IDLE;
+        E_READ:  e_state <= E_ISSUE;
+        E_ISSUE: e_state <= msi_issue_ready ? E_IDLE : E_ISSUE;
+        default: e_state <= E_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e_pick) begin
+      e_cur <= e_irq;
+    end
+    if (e_state == E_READ) begin
+      e_vec <= ram_rdata;
+    end
+  end
+
+  assign msi_issue_valid = (e_state == E_ISSUE);
+  assign msi_issue_func  = e_cur.func;
+  assign msi_issue_addr  = {e_vec.addr_hi, e_vec.addr_lo, 2'b00};
+  assign msi_issue_data  = e_vec.data;
+
+  // Mask and pending: register writes and the engine's masked interrupts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_mask <= '1;
+      vec_pend <= '0;
+    end else begin
+      if (e_pick && e_masked) begin
+        vec_pend[vaddr(e_irq)] <= 1'b1;
+      end
+      if (r_accept && r_ctrl && regs_cmpl_req.wr) begin
+        vec_mask[r_vec] <= regs_cmpl_req.wdata[0];
+        if (r_unmask) begin
+          vec_pend[r_vec] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // -------------------------------------------------------------- vector RAM
+  logic          ram_en;
+  logic          ram_we;
+  logic [VW-1:0] ram_addr;
+
+  always_comb begin
+    ram_en   = 1'b0;
+    ram_we   = 1'b0;
+    ram_addr = vaddr(e_irq);
+    if (r_accept && !r_ctrl) begin
+      ram_en   = 1'b1;
+      ram_addr = r_vec;
+    end else if (r_state == R_WRITE) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = rq_vec;
+    end else if (e_pick && !e_masked) begin
+      ram_en = 1'b1;
+    end
+  end
+
+  ebt_ram_1rw #(
+    .Width($bits(ebt_cmpl_vec_t)),
+    .Depth(NumVec)
+  ) u_vec_ram (
+    .clk      (clk),
+    .ram_en   (ram_en),
+    .ram_we   (ram_we),
+    .ram_addr (ram_addr),
+    .ram_wdata(r_merged),
+    .ram_rdata(ram_rdata)
+  );
+
+endmodule

@@ -1,0 +1,388 @@
+// ebt_cmpl_wc: write-combining lines of cmpl.
+// Function: Cfg.wc_lines open 64-byte lines keyed by queue (tag CAM and metadata in flops,
+//           entry data in four 128-bit bank RAMs, one per slot). w0 takes one operation per
+//           cycle from the skid FIFO: a completion joins its queue's line or opens a free
+//           one; an interrupt fire attaches to the queue's open line (forcing its flush) or,
+//           with no open line, waits for every completion burst issued so far. f0 picks one
+//           line to flush per cycle: forced (full, ring end, interrupt, drain, eviction) first,
+//           then expired (flush timer 128..256 cycles), then any line while the write path
+//           is idle; f1 hands the line's entries to the write path.
+// Latency:  skid FIFO push at t, w0 at t+1; idle block: flush at w0+1, burst at w0+2.
+// Handshakes: skid FIFO in has no ready (credited by the caller); flush_take when
+//           issue_ok; MSI waits pushed without ready (credited by ebt_cmpl_msi).
+module ebt_cmpl_wc
+  import ebt_pkg::*;
+  import ebt_cmpl_pkg::*;
+#(
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           SkidCntW = $clog2(CM_SKID_DEPTH + 1)
+) (
+  input  logic                            clk,
+  input  logic                            rst_n,
+  // operations from the state pipeline
+  input  logic                            in_valid,
+  input  ebt_cmpl_wop_t                   in_wop,
+  output logic           [  SkidCntW-1:0] skid_count,
+  // flush to the write path
+  input  logic                            issue_ok,
+  input  logic                            wr_idle,
+  input  logic           [  CM_SEQ_W-1:0] issue_seq,
+  input  logic                            msib_room,
+  output logic                            flush_take,
+  output logic                            line_valid_f1,
+  output logic           [ CM_BASE_W-1:0] line_addr_f1,
+  output logic           [           3:0] line_mask_f1,
+  output logic           [         511:0] line_data_f1,
+  output logic           [  CM_KEY_W-1:0] line_key_f1,
+  output logic           [RING_IDX_W-1:0] line_idx_f1,
+  output logic           [    FUNC_W-1:0] line_func_f1,
+  // interrupts waiting for write responses
+  output logic                            msia_valid,
+  output ebt_cmpl_msiw_t                  msia,
+  output logic                            msib_valid,
+  output ebt_cmpl_msiw_t                  msib,
+  // drain
+  output logic                            drain_seen,
+  input  logic           [  CM_KEY_W-1:0] q_key,
+  output logic                            q_open
+);
+
+  localparam int unsigned NL = Cfg.wc_lines;
+  localparam int unsigned LW = ebt_cfg_pkg::idx_w(NL);
+
+  if (NL < 2) begin : g_bad_lines
+    $error("ebt_cmpl_wc: at least two combining lines");
+  end
+
+  // -------------------------------------------------------------- skid FIFO
+  logic          head_valid;
+  ebt_cmpl_wop_t head;
+  logic          head_pop;
+  logic          skid_in_ready;
+
+  ebt_fifo #(
+    .Width($bits(ebt_cmpl_wop_t)),
+    .Depth(CM_SKID_DEPTH)
+  ) u_skid (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_ready  (skid_in_ready),
+    .in_data   (in_wop),
+    .out_valid (head_valid),
+    .out_ready (head_pop),
+    .out_data  (head),
+    .fifo_count(skid_count)
+  );
+
+  // -------------------------------------------------------------- line metadata (flops)
+  logic [NL-1:0] line_valid;
+  logic [NL-1:0] tag_live;
+  logic [CM_KEY_W-1:0] tag_key[NL];
+  logic [CM_BASE_W-1:0] line_addr[NL];
+  logic [3:0] line_mask[NL];
+  logic [RING_IDX_W-1:0] line_idx[NL];
+  logic [FUNC_W-1:0] line_func[NL];
+  logic [NL-1:0] flush_now;
+  logic [NL-1:0] msi_att;
+  ebt_cmpl_irq_t msi_irq[NL];
+  logic [1:0] line_age[NL];
+  logic [NL-1:0] line_expired;
+  logic [NL-1:0] has_pred;  // an older line of the same queue is still pending
+  logic [LW-1:0] line_pred[NL];
+  logic [NL-1:0] flushable;
+
+  // -------------------------------------------------------------- f0: flush selection
+  logic [NL-1:0] cand_now;
+  logic [NL-1:0] cand_idle;
+  logic now_found;
+  logic [LW-1:0] now_line;
+  logic exp_found;
+  logic [LW-1:0] exp_line;
+  logic idle_found;
+  logic [LW-1:0] idle_line;
+  logic fsel_valid;
+  logic [LW-1:0] fsel_line;
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      line_expired[l] = (line_age[l] == 2'(CM_WC_AGE_MAX));
+    end
+  end
+
+  // Lines of one queue leave in ring order: a line waits for its predecessor.
+  assign flushable = line_valid & ~has_pred;
+  assign cand_now  = flushable & flush_now;
+  assign cand_idle = flushable & {NL{wr_idle}};
+
+  ebt_prio_enc #(
+    .N(NL)
+  ) u_now_enc (
+    .req  (cand_now),
+    .found(now_found),
+    .idx  (now_line)
+  );
+
+  ebt_prio_enc #(
+    .N(NL)
+  ) u_exp_enc (
+    .req  (flushable & line_expired),
+    .found(exp_found),
+    .idx  (exp_line)
+  );
+
+  ebt_prio_enc #(
+    .N(NL)
+  ) u_idle_enc (
+    .req  (cand_idle),
+    .found(idle_found),
+    .idx  (idle_line)
+  );
+
+  assign fsel_valid = now_found || exp_found || idle_found;
+  assign fsel_line  = now_found ? now_line : exp_found ? exp_line : idle_line;
+  assign flush_take = fsel_valid && issue_ok;
+
+  // -------------------------------------------------------------- w0: lookup and place
+  logic [NL-1:0] hit_vec;
+  logic          hit_found;
+  logic [LW-1:0] hit_line;
+  logic          eff_hit;
+  logic          addr_match;
+  logic [NL-1:0] free_vec;
+  logic          free_found;
+  logic [LW-1:0] free_line;
+  logic [NL-1:0] vict_vec;
+  logic          vict_found;
+  logic [LW-1:0] vict_line;
+  logic          w0_append;  // entry joins the open line
+  logic          w0_alloc;  // entry opens a new line
+  logic          w0_close;  // the open line belongs to another ring position: close it
+  logic          w0_attach;  // fire attaches to the open line
+  logic          w0_nl_fire;  // fire with no open line
+  logic          w0_stall;
+  logic          w0_evict;
+  logic [LW-1:0] w0_line;
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      hit_vec[l] = tag_live[l] && (tag_key[l] == head.key);
+    end
+  end
+
+  ebt_prio_enc #(
+    .N(NL)
+  ) u_hit_enc (
+    .req  (hit_vec),
+    .found(hit_found),
+    .idx  (hit_line)
+  );
+
+  assign free_vec = ~line_valid;
+  assign vict_vec = line_valid & ~flush_now;
+
+  ebt_prio_enc #(
+    .N(NL)
+  ) u_free_enc (
+    .req  (free_vec),
+    .found(free_found),
+    .idx  (free_line)
+  );
+
+  ebt_prio_enc #(
+    .N(NL)
+  ) u_vict_enc (
+    .req  (vict_vec),
+    .found(vict_found),
+    .idx  (vict_line)
+  );
+
+  // A line flushed in this cycle no longer takes entries or interrupts.
+  assign eff_hit    = hit_found && !(flush_take && (fsel_line == hit_line));
+  assign addr_match = (line_addr[hit_line] == head.line_addr);
+
+  always_comb begin
+    w0_append  = 1'b0;
+    w0_alloc   = 1'b0;
+    w0_close   = 1'b0;
+    w0_attach  = 1'b0;
+    w0_nl_fire = 1'b0;
+    w0_stall   = 1'b0;
+    w0_evict   = 1'b0;
+    w0_line    = hit_line;
+    if (head_valid && head.place) begin
+      if (eff_hit && addr_match) begin
+        w0_append = 1'b1;
+      end else if (free_found) begin
+        w0_alloc = 1'b1;
+        w0_close = eff_hit;
+        w0_line  = free_line;
+      end else begin
+        // No free line: force one out and retry next cycle.
+        w0_stall = 1'b1;
+        w0_evict = vict_found;
+      end
+    end else if (head_valid && head.fire) begin
+      w0_attach  = eff_hit;
+      w0_nl_fire = !eff_hit;
+      w0_stall   = !eff_hit && !msib_room;
+    end
+  end
+
+  assign head_pop = head_valid && !w0_stall;
+  assign drain_seen = head_pop && (head.op == CMO_DRAIN);
+
+  // Interrupt of a queue without an open line: its completions are in bursts issued up to
+  // now (the one flushed in this cycle included).
+  assign msib_valid = head_pop && w0_nl_fire;
+  assign msib = '{
+      irq: '{func: head.func, vector: head.vector},
+      seq: flush_take ? issue_seq : issue_seq - 1'b1
+    };
+
+  // Interrupt attached to a flushed line: it waits for that burst.
+  assign msia_valid = flush_take && msi_att[fsel_line];
+  assign msia = '{irq: msi_irq[fsel_line], seq: issue_seq};
+
+  // -------------------------------------------------------------- metadata update
+  logic [6:0] age_step;
+  logic       age_tick;
+
+  assign age_tick = (age_step == 7'(CM_WC_TICK - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_step <= '0;
+    end else begin
+      age_step <= age_step + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid <= '0;
+      has_pred   <= '0;
+      tag_live   <= '0;
+      flush_now  <= '0;
+      msi_att    <= '0;
+      for (int l = 0; l < NL; l++) begin
+        line_age[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < NL; l++) begin
+        if (age_tick && line_valid[l] && !line_expired[l]) begin
+          line_age[l] <= line_age[l] + 1'b1;
+        end
+      end
+      for (int l = 0; l < NL; l++) begin
+        if (flush_take && has_pred[l] && (line_pred[l] == fsel_line)) begin
+          has_pred[l] <= 1'b0;
+        end
+      end
+      if (flush_take) begin
+        line_valid[fsel_line] <= 1'b0;
+        tag_live[fsel_line]   <= 1'b0;
+        flush_now[fsel_line]  <= 1'b0;
+        msi_att[fsel_line]    <= 1'b0;
+      end
+      if (w0_evict) begin
+        flush_now[vict_line] <= 1'b1;
+      end
+      if (head_pop && w0_close) begin
+        tag_live[hit_line]  <= 1'b0;
+        flush_now[hit_line] <= 1'b1;
+      end
+      if (head_pop && (head.op == CMO_DRAIN) && eff_hit) begin
+        flush_now[hit_line] <= 1'b1;
+      end
+      if (head_pop && w0_attach) begin
+        flush_now[hit_line] <= 1'b1;
+        msi_att[hit_line]   <= 1'b1;
+      end
+      if (head_pop && w0_append) begin
+        if ((head.slot == 2'd3) || head.fire) begin
+          flush_now[hit_line] <= 1'b1;
+        end
+        if (head.fire) begin
+          msi_att[hit_line] <= 1'b1;
+        end
+      end
+      if (head_pop && w0_alloc) begin
+        line_valid[free_line] <= 1'b1;
+        has_pred[free_line]   <= w0_close;
+        tag_live[free_line]   <= 1'b1;
+        flush_now[free_line]  <= (head.slot == 2'd3) || head.fire;
+        msi_att[free_line]    <= head.fire;
+        line_age[free_line]   <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop && w0_alloc) begin
+      tag_key[free_line]   <= head.key;
+      line_pred[free_line] <= hit_line;
+      line_addr[free_line] <= head.line_addr;
+      line_mask[free_line] <= 4'(1) << head.slot;
+      line_idx[free_line]  <= head.idx;
+      line_func[free_line] <= head.func;
+    end
+    if (head_pop && w0_append) begin
+      line_mask[hit_line] <= line_mask[hit_line] | (4'(1) << head.slot);
+    end
+    if (head_pop && (w0_attach || ((w0_append || w0_alloc) && head.fire))) begin
+      msi_irq[w0_line] <= '{func: head.func, vector: head.vector};
+    end
+  end
+
+  // -------------------------------------------------------------- entry banks, f1
+  logic [127:0] bank_rd  [CM_LINE_ENT];
+  logic         f1_valid;
+
+  for (genvar b = 0; b < CM_LINE_ENT; b++) begin : g_bank
+    ebt_ram_1r1w #(
+      .Width(128),
+      .Depth(NL)
+    ) u_bank (
+      .clk    (clk),
+      .wr_en  (head_pop && (w0_append || w0_alloc) && (head.slot == 2'(b))),
+      .wr_addr(w0_line),
+      .wr_data(head.entry),
+      .rd_en  (flush_take),
+      .rd_addr(fsel_line),
+      .rd_data(bank_rd[b])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid <= 1'b0;
+    end else begin
+      f1_valid <= flush_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_take) begin
+      line_addr_f1 <= line_addr[fsel_line];
+      line_mask_f1 <= line_mask[fsel_line];
+      line_key_f1  <= tag_key[fsel_line];
+      line_idx_f1  <= line_idx[fsel_line];
+      line_func_f1 <= line_func[fsel_line];
+    end
+  end
+
+  assign line_valid_f1 = f1_valid;
+  assign line_data_f1  = {bank_rd[3], bank_rd[2], bank_rd[1], bank_rd[0]};
+
+  // -------------------------------------------------------------- drain query
+  always_comb begin
+    q_open = 1'b0;
+    for (int l = 0; l < NL; l++) begin
+      if (line_valid[l] && (tag_key[l] == q_key)) begin
+        q_open = 1'b1;
+      end
+    end
+  end
+
+endmodule

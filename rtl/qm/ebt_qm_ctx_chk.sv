@@ -1,0 +1,55 @@
+// ebt_qm_ctx_chk: concurrent assertions of the qm context pipeline, bound to ebt_qm_ctx.
+// Function: at most one tag matches; credited FIFOs (qcfg, fn_err, disable, miss queue)
+//           never receive a push when full; the push credit never underflows; a fill
+//           never installs a key that is already cached.
+// Latency:  checker only.
+// Handshakes: observes internal signals of ebt_qm_ctx.
+module ebt_qm_ctx_chk
+  import ebt_pkg::*;
+  import ebt_qm_pkg::*;
+#(
+  localparam int unsigned DisCntW  = $clog2(QM_DIS_DEPTH + 1),
+  localparam int unsigned MissCntW = $clog2(QM_MISS_DEPTH + 1)
+) (
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic       [ QM_WAYS-1:0] c0_match,
+  input logic                      c0_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // only the operation code is checked
+  input ebt_qm_op_t                c0_op,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                      c0_found,
+  input logic                      c2_apply,
+  input logic                      qcfg_push,
+  input logic                      qcfg_in_ready,
+  input logic                      fnerr_push,
+  input logic                      fnerr_in_ready,
+  input logic                      dis_push_valid,
+  input logic       [ DisCntW-1:0] dis_count,
+  input logic                      c2_to_miss,
+  input logic       [MissCntW-1:0] mq_count,
+  input logic       [         4:0] pend_push,
+  input logic                      c0_in_push,
+  input logic                      c2_push_done
+);
+
+  a_tag_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(c0_match));
+  a_fill_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (c0_valid && (c0_op.op == COP_FILL)) |-> !c0_found);
+  a_qcfg_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (c2_apply && qcfg_push) |-> qcfg_in_ready);
+  a_fnerr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (c2_apply && fnerr_push) |-> fnerr_in_ready);
+  a_dis_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dis_push_valid |-> (dis_count < DisCntW'(QM_DIS_DEPTH)));
+  a_miss_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    c2_to_miss |-> (mq_count < MissCntW'(QM_MISS_DEPTH)));
+  a_credit_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pend_push == '0) |-> (!c2_push_done || c0_in_push));
+
+endmodule
