@@ -1,0 +1,63 @@
+// ebt_regs_compact: ebt_regs in the Single-25G Compact configuration, for lint only.
+// Function: wrapper with the same ports; Cfg = CFG_COMPACT. Latency and handshakes: ebt_regs.
+module ebt_regs_compact
+  import ebt_pkg::*;
+#(
+  localparam ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_COMPACT,
+  localparam int unsigned           NumPorts = Cfg.num_ports,
+  localparam int unsigned           RegAddrW = ebt_cfg_pkg::reg_addr_w(Cfg.num_func)
+) (
+  input  logic                        core_clk,
+  input  logic                        core_rst_n,
+  input  logic                        s_axil_awvalid,
+  output logic                        s_axil_awready,
+  input  logic         [RegAddrW-1:0] s_axil_awaddr,
+  input  logic         [         2:0] s_axil_awprot,
+  input  logic                        s_axil_wvalid,
+  output logic                        s_axil_wready,
+  input  logic         [        31:0] s_axil_wdata,
+  input  logic         [         3:0] s_axil_wstrb,
+  output logic                        s_axil_bvalid,
+  input  logic                        s_axil_bready,
+  output logic         [         1:0] s_axil_bresp,
+  input  logic                        s_axil_arvalid,
+  output logic                        s_axil_arready,
+  input  logic         [RegAddrW-1:0] s_axil_araddr,
+  input  logic         [         2:0] s_axil_arprot,
+  output logic                        s_axil_rvalid,
+  input  logic                        s_axil_rready,
+  output logic         [        31:0] s_axil_rdata,
+  output logic         [         1:0] s_axil_rresp,
+  output logic                        regs_qm_req_valid,
+  input  logic                        regs_qm_req_ready,
+  output ebt_reg_req_t                regs_qm_req,
+  input  logic                        qm_regs_rsp_valid,
+  input  ebt_reg_rsp_t                qm_regs_rsp,
+  output logic                        regs_fm_req_valid,
+  input  logic                        regs_fm_req_ready,
+  output ebt_reg_req_t                regs_fm_req,
+  input  logic                        fm_regs_rsp_valid,
+  input  ebt_reg_rsp_t                fm_regs_rsp,
+  output logic                        regs_cmpl_req_valid,
+  input  logic                        regs_cmpl_req_ready,
+  output ebt_reg_req_t                regs_cmpl_req,
+  input  logic                        cmpl_regs_rsp_valid,
+  input  ebt_reg_rsp_t                cmpl_regs_rsp,
+  output logic                        regs_rxclass_req_valid,
+  input  logic                        regs_rxclass_req_ready,
+  output ebt_reg_req_t                regs_rxclass_req,
+  input  logic                        rxclass_regs_rsp_valid,
+  input  ebt_reg_rsp_t                rxclass_regs_rsp,
+  output logic                        regs_rxbuf_req_valid,
+  input  logic                        regs_rxbuf_req_ready,
+  output ebt_reg_req_t                regs_rxbuf_req,
+  input  logic                        rxbuf_regs_rsp_valid,
+  input  ebt_reg_rsp_t                rxbuf_regs_rsp,
+  output logic                        regs_txsched_req_valid[NumPorts],
+  input  logic                        regs_txsched_req_ready[NumPorts],
+  output ebt_reg_req_t                regs_txsched_req      [NumPorts],
+  input  logic                        txsched_regs_rsp_valid[NumPorts],
+  input  ebt_reg_rsp_t                txsched_regs_rsp      [NumPorts]
+);
+  ebt_regs #(.Cfg(Cfg)) u_regs (.*);
+endmodule
