@@ -1,0 +1,123 @@
+Port FIFOs and MAC adapters (port)
+==================================
+
+``ebt_port`` (``rtl/port``, one instance per Ethernet port) is the only logic with a port-clock
+side. It moves whole TX frames from txoff (``core_clk``) to the MAC TX AXI4-Stream
+(``port_clk``) and RX frames from the MAC RX AXI4-Stream to rxparse, through the common cell
+``ebt_async_fifo``, and counts RX frames dropped for want of room. Channels: ``txoff_port_*``
+and ``port_rxparse_*`` as in :doc:`interfaces` ("Transmit path", "Receive path"); the MAC
+streams as in :doc:`integration`.
+
+Files: ``ebt_port.sv`` (resets, FIFOs, wiring), ``ebt_port_tx_core.sv`` (core-side TX
+adapter), ``ebt_port_rx_mac.sv`` (port-side RX adapter), ``ebt_port_rx_core.sv`` (core-side RX
+adapter), ``ebt_port_drop_cnt.sv`` (drop count crossing), ``ebt_port_chk.sv`` and
+``ebt_port_bind.sv`` (assertions).
+
+Block diagram
+-------------
+
+::
+
+   core_clk                                          port_clk
+   txoff_port_* --> tx_core --> [ async FIFO, 16 x {data, keep}, last ] --> mac_tx_*
+   port_rxparse_* <-- rx_core <-- [ async FIFO, packet mode,           ] <-- rx_mac <-- mac_rx_*
+                                  [ 2^k x {err, data, keep}, last      ]
+   port_stats_rx_drop <-- binary, pulse <-- ebt_sync <-- Gray counter <-- wr_drop_pulse
+
+Widths: an entry is ``data_w + data_w/8`` bits plus ``last`` (TX) and one more bit (``err``) on
+RX.
+
+Transmit
+--------
+
+txoff releases a frame only when it is whole in the TX buffer and then sends it at one beat per
+cycle, so the FIFO runs cut-through: its core side writes faster than the port side reads
+(500 MHz against 312.5 MHz), and once a frame's first beat is visible to the port side every
+later beat is there in time. 16 entries cover the pointer crossing at full rate. ``mac_tx_tuser``
+is the stream's abort bit, for a MAC that must be told to discard a frame it has begun (an
+underrun). It is driven zero: with whole frames from a faster clock the FIFO cannot underrun
+inside a frame, so no frame ever needs aborting.
+
+Receive
+-------
+
+The MAC has no tready, so the FIFO's write side never stalls. In packet mode a frame whose
+first beat finds fewer free entries than a maximum frame (``ceil(max_frame_bytes / beat)``: 24
+beats on Dual, 96 on Compact) is dropped whole: no beat of it is written, and the FIFO pulses
+``wr_drop_pulse`` once. The FIFO holds a maximum frame plus at least 32 beats (64 entries on
+Dual, 128 on Compact) so that rxparse may stall for a few tens of cycles without a drop. The
+core side drains faster than the line, so drops happen only while rxparse is stalled for long
+(or the core is held in reset). ``port_rxparse_err`` on the last beat is the MAC's ``tuser``
+on its last beat, or the FIFO's cut of a frame longer than the room it found (a frame longer
+than the maximum), so such a frame reaches rxparse whole in length up to the cut and flagged.
+
+Drop count crossing
+-------------------
+
+Each drop steps an 8-bit Gray-coded counter in the port domain (at most one step per port
+cycle); it crosses through ``ebt_sync``, the core side converts it to binary and emits one
+``port_stats_rx_drop`` pulse per cycle while its own count lags, so every dropped frame gives
+exactly one core pulse, 3 to 4 core cycles later. ``ebt_pulse_sync`` was not used: it needs
+four destination cycles between pulses, and one-beat frames can be dropped on consecutive
+port cycles. The 8-bit count covers a backlog of 255 drops; frames arrive at no more than
+149 M/s per port and the core emits 500 M pulses/s.
+
+Resets
+------
+
+``core_rst_n`` and ``port_rst_n`` each pass through ``ebt_rst_sync`` into their domain. Both
+FIFOs and the drop counter take the link reset: the AND of the two resets, synchronized into
+each domain, so a FIFO's two sides and the counter's two sides always restart together (an
+asynchronous FIFO whose sides reset apart would deliver stale entries). A port reset therefore
+empties the port's FIFOs and loses the frames in them, on that port only. The adapters keep
+frame boundaries across a link reset:
+
+* TX (core side): while the link is in reset, and for the rest of any frame a link reset cut,
+  txoff's beats are taken and discarded, so txoff never stalls and the MAC never receives a
+  frame without its start.
+* RX (port side): a frame in progress when the link reset asserts, or arriving while it is
+  held, is not written into the FIFO.
+* RX (core side): a frame that rxparse has partly received when the link reset asserts is
+  ended by one closing beat (``keep`` lane 0, data zero, ``last`` and ``err``); it stays owed
+  until rxparse takes it, and the FIFO waits meanwhile.
+
+Integration rule: after a port reset, the MAC starts its first frame no earlier than four port
+cycles after ``port_rst_n`` rises (the adapters leave reset two cycles after it); a MAC reset
+with the port does this.
+
+Frames dropped or lost at a reset are not counted as drops.
+
+Latency
+-------
+
+TX: 4 to 6 port cycles from a txoff beat to the MAC (write, two synchronizer stages, read).
+RX: 3 to 5 core cycles from a MAC beat to rxparse. Both paths are combinational outside the
+FIFO (the adapters add no register).
+
+Assertions
+----------
+
+``ebt_port_chk``: rxparse payload held until ready and MAC TX payload held until tready
+(outside a link reset); ``err`` only with ``last``; ``mac_tx_tuser`` never set. The common
+cell's own checker covers the FIFOs.
+
+Tests
+-----
+
+``dv/unit/port`` (Dual, port clock 312.3 MHz against a 500 MHz core), ``port_fast`` (Dual,
+port clock 732 MHz, faster than the core), ``port_compact`` and ``port_compact_fast``
+(Compact), ``port_reset`` (Dual, ``port_rst_n`` asserted for 20 core cycles under traffic).
+Each sends 400 random TX frames (1 byte to the maximum frame, whole, one beat per cycle once
+started) against random MAC tready (75 %), and 400 random RX frames from a MAC model paced at
+60 % of the port clock with ``tuser`` on the last beat of 10 %, with random rxparse ready
+(80 %) and one rxparse stall of 1,500 cycles. Checks, from the frames sent: TX frames arrive
+whole and in order; with a faster core, no gap inside a frame; RX frames arrive whole, in
+order and with their error flag, or are dropped whole; the number of dropped frames equals the
+number of ``port_stats_rx_drop`` pulses; the stall drops at least one frame; with a faster core
+no frame is dropped outside the stall. With the reset, only frames overlapping the reset may be
+lost, and a frame that arrives in part around it must be closed with ``err`` (the MAC model
+starts again four port cycles after the reset, the integration rule above). Seeds 1 to 6 pass
+on every variant; the suite runs seed 1.
+
+Not tested here: a core reset under traffic, and back-to-back one-beat drops at the counter's
+backlog limit.

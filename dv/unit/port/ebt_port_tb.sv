@@ -1,0 +1,408 @@
+// ebt_port_tb: unit test of the port unit (TX and RX asynchronous packet FIFOs).
+// Function: TX: random whole frames from a txoff model (one beat per cycle once started)
+//           against a MAC TX monitor with random tready; every frame must arrive whole and in
+//           order, and with a faster core without a gap inside a frame. RX: a MAC model sends
+//           random frames (random tuser on the last beat) paced below the line; the rxparse
+//           model stalls at random and, in one window, for a long time: frames must arrive
+//           whole and in order or be dropped whole, and every dropped frame must give exactly
+//           one port_stats_rx_drop pulse. A port reset under traffic (PortReset) must only
+//           lose frames around it. Clock periods are unrelated; PortFast makes the port clock
+//           faster than the core.
+// Latency:  testbench.
+// Handshakes: drives and checks every port channel.
+`timescale 1ps / 1ps
+module ebt_port_tb #(
+    parameter int unsigned CfgSel    = 0,
+    parameter bit          PortFast  = 1'b0,
+    parameter bit          PortReset = 1'b0
+);
+  import ebt_port_tb_pkg::*;
+
+  localparam ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::cfg_of(ebt_cfg_pkg::ebt_cfg_sel_e'(CfgSel));
+  localparam int unsigned DataW = Cfg.data_w;
+  localparam int unsigned KeepW = DataW / 8;
+  localparam int unsigned MaxB = Cfg.max_frame_bytes;
+  localparam int unsigned CoreHalf = 1000;  // 500 MHz
+  localparam int unsigned PortHalf = PortFast ? 683 : 1601;  // 732 MHz or 312.3 MHz
+  localparam int unsigned NumFrames = 400;
+
+  logic core_clk = 1'b0;
+  logic port_clk = 1'b0;
+  logic core_rst_n = 1'b0;
+  logic port_rst_n = 1'b0;
+  always #(CoreHalf) core_clk = !core_clk;
+  always #(PortHalf) port_clk = !port_clk;
+
+  logic             tx_valid;
+  logic             tx_ready;
+  logic [DataW-1:0] tx_data;
+  logic [KeepW-1:0] tx_keep;
+  logic             tx_last;
+  logic             mtx_valid;
+  logic             mtx_ready;
+  logic [DataW-1:0] mtx_data;
+  logic [KeepW-1:0] mtx_keep;
+  logic             mtx_last;
+  logic             mtx_user;
+  logic             mrx_valid;
+  logic [DataW-1:0] mrx_data;
+  logic [KeepW-1:0] mrx_keep;
+  logic             mrx_last;
+  logic             mrx_user;
+  logic             rx_valid;
+  logic             rx_ready;
+  logic [DataW-1:0] rx_data;
+  logic [KeepW-1:0] rx_keep;
+  logic             rx_last;
+  logic             rx_err;
+  logic             rx_drop;
+
+  ebt_port #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .core_clk          (core_clk),
+      .core_rst_n        (core_rst_n),
+      .port_clk          (port_clk),
+      .port_rst_n        (port_rst_n),
+      .txoff_port_valid  (tx_valid),
+      .txoff_port_ready  (tx_ready),
+      .txoff_port_data   (tx_data),
+      .txoff_port_keep   (tx_keep),
+      .txoff_port_last   (tx_last),
+      .mac_tx_tvalid     (mtx_valid),
+      .mac_tx_tready     (mtx_ready),
+      .mac_tx_tdata      (mtx_data),
+      .mac_tx_tkeep      (mtx_keep),
+      .mac_tx_tlast      (mtx_last),
+      .mac_tx_tuser      (mtx_user),
+      .mac_rx_tvalid     (mrx_valid),
+      .mac_rx_tdata      (mrx_data),
+      .mac_rx_tkeep      (mrx_keep),
+      .mac_rx_tlast      (mrx_last),
+      .mac_rx_tuser      (mrx_user),
+      .port_rxparse_valid(rx_valid),
+      .port_rxparse_ready(rx_ready),
+      .port_rxparse_data (rx_data),
+      .port_rxparse_keep (rx_keep),
+      .port_rxparse_last (rx_last),
+      .port_rxparse_err  (rx_err),
+      .port_stats_rx_drop(rx_drop)
+  );
+
+  int unsigned seed;
+  longint      core_cyc = 0;
+  longint      port_cyc = 0;
+
+  function automatic int unsigned urand(int unsigned lo, int unsigned hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  task automatic fail(string msg);
+    $display("FAIL @%0t: %s", $time, msg);
+    $fatal(1, msg);
+  endtask
+
+  // Random frame with its number in its first two bytes.
+  function automatic port_frame new_frame(int unsigned id);
+    port_frame   f = new();
+    int unsigned len;
+    case (urand(
+        0, 4
+    ))
+      0: len = urand(1, KeepW);
+      1: len = MaxB - urand(0, KeepW);
+      default: len = urand(1, MaxB);
+    endcase
+    if (len < 2) len = 2;
+    f.id = id;
+    for (int unsigned b = 0; b < len; b++) begin
+      f.bytes.push_back((b == 0) ? id[7:0] : (b == 1) ? id[15:8] : 8'($urandom));
+    end
+    f.err = (urand(0, 9) == 0);
+    return f;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("port test: CfgSel=%0d PortFast=%0d PortReset=%0d seed=%0d", CfgSel, PortFast,
+             PortReset, seed);
+    #(20000);
+    core_rst_n = 1'b1;
+    #(7000);
+    port_rst_n = 1'b1;
+  end
+
+  always @(posedge core_clk) core_cyc <= core_cyc + 1;
+  always @(posedge port_clk) port_cyc <= port_cyc + 1;
+
+  always @(posedge core_clk) begin
+    if (core_cyc > 200000) fail("watchdog: traffic did not complete");
+  end
+
+  // Port reset under traffic (PortReset): a few port cycles in the middle of the run.
+  localparam longint RstAt = 6000;
+  longint rst_from = -1;
+  longint rst_to = -1;
+  always @(posedge core_clk) begin
+    if (PortReset && core_cyc == RstAt) begin
+      port_rst_n <= 1'b0;
+      rst_from = core_cyc;
+    end
+    if (PortReset && core_cyc == RstAt + 20) begin
+      port_rst_n <= 1'b1;
+      rst_to = core_cyc;
+    end
+  end
+  // A frame is exempt from the drop count when it overlaps the reset window (with margin).
+  function automatic bit near_reset(longint t0, longint t1);
+    return PortReset && rst_from >= 0 && (t1 + 200 >= rst_from) &&
+           (rst_to < 0 || t0 <= rst_to + 200);
+  endfunction
+
+  // ---------------------------------------------------------------------------- TX
+  port_frame         tx_q             [$];  // sent by txoff, not yet seen at the MAC
+  port_frame         tx_cur;
+  int unsigned       tx_pos;
+  int unsigned       tx_sent = 0;
+  int unsigned       tx_got = 0;
+  int unsigned       tx_lost = 0;
+  int unsigned       tx_gaps = 0;
+  logic        [7:0] mtx_bytes        [$];
+  bit                mtx_in_frame = 0;
+
+  initial begin
+    tx_valid = 1'b0;
+    tx_cur   = null;
+  end
+
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      if (tx_valid && tx_ready) begin
+        tx_pos += KeepW;
+        if (tx_last) begin
+          tx_cur = null;
+        end
+      end
+      if (tx_cur == null && tx_sent < NumFrames && port_rst_n && core_cyc > 40 && urand(
+              0, 3
+          ) == 0) begin
+        tx_cur = new_frame(tx_sent);
+        tx_cur.t_start = core_cyc;
+        tx_pos = 0;
+        tx_q.push_back(tx_cur);
+        tx_sent++;
+      end
+      if (tx_cur != null) begin
+        logic [DataW-1:0] d;
+        logic [KeepW-1:0] k;
+        d = '0;
+        k = '0;
+        for (int b = 0; b < KeepW; b++) begin
+          if (tx_pos + b < tx_cur.bytes.size()) begin
+            d[8*b+:8] = tx_cur.bytes[tx_pos+b];
+            k[b] = 1'b1;
+          end
+        end
+        tx_valid <= 1'b1;
+        tx_data  <= d;
+        tx_keep  <= k;
+        tx_last  <= (tx_pos + KeepW >= tx_cur.bytes.size());
+        tx_cur.t_end = core_cyc;
+      end else begin
+        tx_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge port_clk) begin
+    mtx_ready <= (urand(0, 99) < 75);
+    if (!port_rst_n) begin
+      // The MAC is reset with the port: a partly received frame is discarded.
+      mtx_bytes.delete();
+      mtx_in_frame = 0;
+    end else begin
+      if (mtx_in_frame && !mtx_valid) tx_gaps++;
+      if (mtx_valid && mtx_user) fail("mac_tx_tuser set");
+      if (mtx_valid && mtx_ready) begin
+        if (!mtx_last && mtx_keep != '1) fail("TX partial keep before the last beat");
+        for (int b = 0; b < KeepW; b++) begin
+          if (mtx_keep[b]) mtx_bytes.push_back(mtx_data[8*b+:8]);
+        end
+        mtx_in_frame = !mtx_last;
+        if (mtx_last) begin
+          port_frame f;
+          bit ok;
+          ok = 0;
+          while (!ok) begin
+            if (tx_q.size() == 0) fail("TX frame at the MAC that was never sent");
+            f  = tx_q.pop_front();
+            ok = (f.bytes == mtx_bytes);
+            if (!ok) begin
+              if (!near_reset(f.t_start, f.t_end)) begin
+                fail($sformatf(
+                     "TX frame %0d: %0d bytes at the MAC, expected %0d or mismatch",
+                     f.id,
+                     mtx_bytes.size(),
+                     f.bytes.size()
+                     ));
+              end
+              tx_lost++;
+            end
+          end
+          tx_got++;
+          mtx_bytes.delete();
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------- RX
+  port_frame rx_q[$];  // sent by the MAC, not yet delivered or found dropped
+  port_frame mrx_cur;
+  int unsigned mrx_pos;
+  int unsigned mrx_idle = 0;
+  int unsigned rx_sent = 0;
+  int unsigned rx_got = 0;
+  int unsigned rx_skipped = 0;
+  int unsigned rx_reset_lost = 0;
+  int unsigned rx_closed = 0;
+  int unsigned rx_drops = 0;
+  int unsigned rx_drops_in_stall = 0;
+  logic [7:0] rx_bytes[$];
+  bit rx_stall;
+  // Long rxparse stall, once a third of the RX frames are sent: frames must be dropped
+  // whole and counted.
+  longint StallFrom = 1 << 40;
+  longint StallTo = 1 << 40;
+
+  initial begin
+    mrx_valid = 1'b0;
+    mrx_cur   = null;
+  end
+
+  always @(posedge port_clk) begin
+    mrx_valid <= 1'b0;
+    if (!port_rst_n) begin
+      // The MAC is reset with the port: the frame it was sending is abandoned, and it starts
+      // sending again 4 port cycles after the reset is released.
+      if (mrx_cur != null) mrx_cur.t_end = core_cyc;
+      mrx_cur  = null;
+      mrx_idle = 4;
+    end else if (mrx_idle != 0) begin
+      mrx_idle--;
+    end else begin
+      if (mrx_cur == null && rx_sent < NumFrames && core_rst_n && port_cyc > 40 && urand(
+              0, 2
+          ) == 0) begin
+        mrx_cur = new_frame(rx_sent);
+        mrx_cur.t_start = core_cyc;
+        mrx_pos = 0;
+        rx_q.push_back(mrx_cur);
+        rx_sent++;
+      end
+      // Paced at about 60% of the port clock, like a MAC below its clock rate.
+      if (mrx_cur != null && urand(0, 99) < 60) begin
+        logic [DataW-1:0] d;
+        logic [KeepW-1:0] k;
+        d = '0;
+        k = '0;
+        for (int b = 0; b < KeepW; b++) begin
+          if (mrx_pos + b < mrx_cur.bytes.size()) begin
+            d[8*b+:8] = mrx_cur.bytes[mrx_pos+b];
+            k[b] = 1'b1;
+          end
+        end
+        mrx_valid <= 1'b1;
+        mrx_data  <= d;
+        mrx_keep  <= k;
+        mrx_last  <= (mrx_pos + KeepW >= mrx_cur.bytes.size());
+        mrx_user  <= (mrx_pos + KeepW >= mrx_cur.bytes.size()) && mrx_cur.err;
+        mrx_pos += KeepW;
+        if (mrx_pos >= mrx_cur.bytes.size()) begin
+          mrx_cur.t_end = core_cyc;
+          mrx_cur = null;
+        end
+      end
+    end
+  end
+
+  always @(posedge core_clk) begin
+    if (rx_sent >= NumFrames / 3 && StallFrom > core_cyc &&
+        (!PortReset || core_cyc > RstAt + 1000)) begin
+      StallFrom = core_cyc;
+      StallTo   = core_cyc + 1500;
+    end
+    rx_stall = (core_cyc >= StallFrom) && (core_cyc < StallTo);
+    rx_ready <= !rx_stall && (urand(0, 99) < 80);
+    if (core_rst_n) begin
+      if (rx_drop) begin
+        rx_drops++;
+        if (core_cyc >= StallFrom && core_cyc < StallTo + 100) rx_drops_in_stall++;
+      end
+      if (rx_valid && rx_ready) begin
+        for (int b = 0; b < KeepW; b++) begin
+          if (rx_keep[b]) rx_bytes.push_back(rx_data[8*b+:8]);
+        end
+        if (!rx_last && rx_keep != '1) fail("RX partial keep before the last beat");
+        if (rx_last && rx_err && near_reset(
+                core_cyc, core_cyc
+            ) && (rx_q.size() == 0 || rx_q[0].bytes != rx_bytes)) begin
+          // A frame cut by the reset and closed by the port with err: nothing to compare.
+          rx_closed++;
+          rx_bytes.delete();
+        end else if (rx_last) begin
+          port_frame f;
+          bit ok;
+          ok = 0;
+          while (!ok) begin
+            if (rx_q.size() == 0) begin
+              fail($sformatf(
+                   "RX frame delivered that the MAC never sent (id %0d, %0d bytes)",
+                   {
+                     rx_bytes[1], rx_bytes[0]
+                   },
+                   rx_bytes.size()
+                   ));
+            end
+            f  = rx_q.pop_front();
+            ok = (f.bytes == rx_bytes);
+            if (ok && rx_err != f.err) begin
+              fail($sformatf("RX frame %0d err %0d, expected %0d", f.id, rx_err, f.err));
+            end
+            if (!ok) begin
+              if (near_reset(f.t_start, f.t_end)) rx_reset_lost++;
+              else rx_skipped++;
+            end
+          end
+          rx_got++;
+          rx_bytes.delete();
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------- end
+  always @(posedge core_clk) begin
+    if (tx_got + tx_lost == NumFrames && rx_sent == NumFrames && rx_q.size() == 0 ||
+        (rx_sent == NumFrames && mrx_cur == null && core_cyc > StallTo + 20000)) begin
+      // Frames still queued were dropped (the last ones can only be found dropped now).
+      repeat (200) @(posedge core_clk);
+      rx_skipped += rx_q.size();
+      $display("TX: %0d frames, %0d lost at the reset, %0d gaps inside frames", tx_got, tx_lost,
+               tx_gaps);
+      $display("RX: %0d delivered, %0d dropped (%0d pulses, %0d in the stall window)", rx_got,
+               rx_skipped, rx_drops, rx_drops_in_stall);
+      $display("RX: %0d lost and %0d closed at the reset", rx_reset_lost, rx_closed);
+      if (tx_got + tx_lost != NumFrames) fail("TX frames missing");
+      if (!PortFast && tx_gaps != 0) fail("TX underrun inside a frame with a faster core");
+      if (rx_skipped != rx_drops) fail("dropped RX frames and drop pulses differ");
+      if (rx_drops_in_stall == 0) fail("the rxparse stall dropped no frame");
+      if (!PortFast && (rx_drops != rx_drops_in_stall)) fail("RX drops outside the stall");
+      if (rx_got < NumFrames / 4) fail("too few RX frames delivered");
+      $display("TEST PASSED");
+      $finish;
+    end
+  end
+
+endmodule

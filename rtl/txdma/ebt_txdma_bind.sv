@@ -1,0 +1,8 @@
+// ebt_txdma_bind: attaches the txdma checkers to ebt_txdma, ebt_txdma_jobs and
+//                 ebt_txdma_drain instances.
+// Function: assertion attachment only.
+// Latency:  none.
+// Handshakes: none.
+bind ebt_txdma ebt_txdma_chk u_chk (.*);
+bind ebt_txdma_jobs ebt_txdma_jobs_chk #(.Cfg(Cfg)) u_jobs_chk (.*);
+bind ebt_txdma_drain ebt_txdma_drain_chk #(.Cfg(Cfg)) u_drain_chk (.*);

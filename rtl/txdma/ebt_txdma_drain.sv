@@ -1,0 +1,236 @@
+// ebt_txdma_drain: in-order drain of one port's reorder ring in txdma.
+// Function: takes the port's jobs in order; decides flush (stale response, no payload, epoch
+//           changed, or an earlier payload error of the queue in this epoch), sends the meta,
+//           then walks the job's reads through the ring one beat per cycle as the beats
+//           arrive (valid bit per ring position), frees each position, and hands the beats
+//           to the byte packer (ebt_txdma_pack) with their lane rotation. A flushed job's
+//           beats are released without output. A payload error on any beat of a packet is
+//           reported once per queue (QERR_PAY_RD, first descriptor) with the last beat.
+// Latency:  job to meta valid 1 cycle; arrived beat to ring read 1 cycle; ring read to the
+//           output 5 cycles (RAM, two rotation stages, packer, output slice).
+// Handshakes: job, seg, meta, err and the data output are valid/ready; rob_wr_* has no
+//           ready (its position was reserved at issue); rob_free_beat pulses per beat.
+module ebt_txdma_drain
+  import ebt_pkg::*;
+  import ebt_txdma_pkg::*;
+#(
+    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+    localparam int unsigned DataW    = Cfg.data_w,
+    localparam int unsigned KeepW    = DataW / 8,
+    localparam int unsigned RobBeats = Cfg.txrob_bytes / KeepW,
+    localparam int unsigned RobAddrW = ebt_cfg_pkg::idx_w(RobBeats)
+) (
+    input  logic                        core_clk,
+    input  logic                        core_rst_n,
+    // Next job of the port, in job order
+    input  logic                        job_valid,
+    output logic                        job_ready,
+    input  txd_job_t                    job,
+    // Queue state lookup (combinational in the caller)
+    output logic         [   QID_W-1:0] lk_qid,
+    input  logic         [ EPOCH_W-1:0] lk_epoch,
+    input  logic                        lk_hold,
+    // Payload error report of a queue
+    output logic                        err_valid,
+    input  logic                        err_ready,
+    output ebt_qerr_t                   err_data,
+    // Reads of the port in issue order
+    input  logic                        seg_valid,
+    output logic                        seg_ready,
+    input  txd_seg_t                    seg,
+    // Reorder-buffer writes from the read path (no ready)
+    input  logic                        rob_wr_en,
+    input  logic         [RobAddrW-1:0] rob_wr_addr,
+    input  logic         [   DataW-1:0] rob_wr_data,
+    input  logic                        rob_wr_err,
+    output logic                        rob_free_beat,
+    // Meta to txoff
+    output logic                        meta_valid,
+    input  logic                        meta_ready,
+    output ebt_tx_meta_t                meta,
+    // Packet beats to txoff
+    output logic                        out_valid,
+    input  logic                        out_ready,
+    output logic         [   DataW-1:0] out_data,
+    output logic         [   KeepW-1:0] out_keep,
+    output logic                        out_last,
+    output logic                        out_err
+);
+
+  localparam int unsigned LaneW = $clog2(KeepW);
+
+  typedef enum logic [1:0] {
+    DR_JOB  = 2'd0,  // waiting for the next job
+    DR_META = 2'd1,  // meta offered to txoff
+    DR_DATA = 2'd2   // walking the job's reads
+  } dr_state_e;
+
+  dr_state_e                   dr_state;
+  dr_state_e                   dr_state_next;
+  logic                        cur_has_data;
+  logic      [ DESC_CNT_W-1:0] cur_nbufs;
+  logic                        cur_discard;
+  logic      [ DESC_CNT_W-1:0] cur_bufs;  // buffers of the packet not yet finished
+  logic      [      QID_W-1:0] cur_qid;
+  logic      [ RING_IDX_W-1:0] cur_first_idx;
+  logic                        cur_err;  // error seen on an earlier beat of the packet
+  logic      [      LaneW-1:0] cur_fill;  // packet bytes of the current output beat so far
+  logic      [TXD_BEATS_W-1:0] beat_k;  // beat of the current read
+  logic      [   RobAddrW-1:0] rd_ptr;
+
+  logic                        job_flush;
+  logic                        job_take;
+
+  // Ring state in flops: arrived beats and the error of each beat.
+  logic      [   RobBeats-1:0] rob_vld;
+  logic      [   RobBeats-1:0] rob_err;
+
+  // ---------------------------------------------------------------------------- job and meta
+  assign lk_qid    = job.meta.qid;
+  assign job_flush = job.meta.flush || !job.has_data || (lk_epoch != job.meta.epoch) ||
+                     lk_hold;
+  assign job_ready = (dr_state == DR_JOB);
+  assign job_take  = job_valid && job_ready;
+  assign meta_valid = (dr_state == DR_META);
+
+  always_ff @(posedge core_clk) begin
+    if (job_take) begin
+      meta          <= job.meta;
+      meta.flush    <= job_flush;
+      cur_has_data  <= job.has_data;
+      cur_nbufs     <= job.nbufs;
+      cur_discard   <= job_flush;
+      cur_qid       <= job.meta.qid;
+      cur_first_idx <= job.meta.first_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------- beat walk
+  logic                     seg_last_beat;
+  logic                     pkt_last;
+  logic      [TXD_NB_W-1:0] beat_n;
+  logic      [   LaneW-1:0] beat_lo;
+  logic                     beat_err;
+  logic                     beat_report;
+  logic                     beat_go;
+  logic                     pipe_ready;
+  logic                     pk_valid;
+  txd_beat_t                pk_beat;
+  logic      [   DataW-1:0] rob_rd_data;
+
+  assign seg_last_beat = (beat_k == (seg.beats - 1'b1));
+  assign pkt_last = seg_last_beat && seg.buf_end && (cur_bufs == DESC_CNT_W'(1));
+  assign beat_n = (beat_k == '0) ? seg.first_n : (seg_last_beat ? seg.last_n : TXD_NB_W'(KeepW));
+  assign beat_lo = (beat_k == '0) ? seg.lane[LaneW-1:0] : '0;
+  assign beat_err = cur_err || rob_err[rd_ptr];
+  assign beat_report = pkt_last && beat_err && !cur_discard;
+  assign beat_go       = (dr_state == DR_DATA) && seg_valid && rob_vld[rd_ptr] &&
+                         (cur_discard || pipe_ready) && (!beat_report || err_ready);
+  assign seg_ready = beat_go && seg_last_beat;
+  assign rob_free_beat = beat_go;
+  assign pk_valid = beat_go && !cur_discard;
+
+  assign pk_beat.rot = TXD_LANE_W'(cur_fill - beat_lo);
+  assign pk_beat.fill = TXD_LANE_W'(cur_fill);
+  assign pk_beat.n = beat_n;
+  assign pk_beat.last = pkt_last;
+  assign pk_beat.err = beat_err;
+
+  assign err_valid = beat_go && beat_report;
+  assign err_data.rx = 1'b0;
+  assign err_data.qid = cur_qid;
+  assign err_data.cause = QERR_PAY_RD;
+  assign err_data.idx = cur_first_idx;
+
+  always_comb begin
+    dr_state_next = dr_state;
+    case (dr_state)
+      DR_JOB:  if (job_valid) dr_state_next = DR_META;
+      DR_META: if (meta_ready) dr_state_next = cur_has_data ? DR_DATA : DR_JOB;
+      DR_DATA: if (beat_go && pkt_last) dr_state_next = DR_JOB;
+      default: dr_state_next = DR_JOB;
+    endcase
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dr_state <= DR_JOB;
+      rd_ptr   <= '0;
+      beat_k   <= '0;
+      cur_bufs <= '0;
+      cur_err  <= 1'b0;
+      cur_fill <= '0;
+    end else begin
+      dr_state <= dr_state_next;
+      if (meta_valid && meta_ready) begin
+        cur_bufs <= cur_nbufs;
+        cur_err  <= 1'b0;
+        cur_fill <= '0;
+      end else if (beat_go) begin
+        rd_ptr  <= rd_ptr + 1'b1;
+        cur_err <= beat_err;
+        if (seg_last_beat) begin
+          beat_k <= '0;
+          if (seg.buf_end) begin
+            cur_bufs <= cur_bufs - 1'b1;
+          end
+        end else begin
+          beat_k <= beat_k + 1'b1;
+        end
+        cur_fill <= cur_fill + LaneW'(beat_n);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------- ring
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rob_vld <= '0;
+    end else begin
+      for (int i = 0; i < RobBeats; i++) begin
+        if (rob_wr_en && (rob_wr_addr == RobAddrW'(i))) begin
+          rob_vld[i] <= 1'b1;
+        end else if (beat_go && (rd_ptr == RobAddrW'(i))) begin
+          rob_vld[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (rob_wr_en) begin
+      rob_err[rob_wr_addr] <= rob_wr_err;
+    end
+  end
+
+  ebt_ram_1r1w #(
+      .Width(DataW),
+      .Depth(RobBeats)
+  ) u_rob (
+      .clk    (core_clk),
+      .wr_en  (rob_wr_en),
+      .wr_addr(rob_wr_addr),
+      .wr_data(rob_wr_data),
+      .rd_en  (pk_valid),
+      .rd_addr(rd_ptr),
+      .rd_data(rob_rd_data)
+  );
+
+  ebt_txdma_pack #(
+      .Cfg(Cfg)
+  ) u_pack (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .in_valid  (pk_valid),
+      .in_ready  (pipe_ready),
+      .in_beat   (pk_beat),
+      .in_data   (rob_rd_data),
+      .out_valid (out_valid),
+      .out_ready (out_ready),
+      .out_data  (out_data),
+      .out_keep  (out_keep),
+      .out_last  (out_last),
+      .out_err   (out_err)
+  );
+
+endmodule

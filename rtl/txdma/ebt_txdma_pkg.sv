@@ -1,0 +1,61 @@
+// ebt_txdma_pkg: internal records of the transmit DMA reader.
+// Function: field widths are those of the largest configuration (64-byte beats, 1 KB reads);
+//           a smaller datapath leaves the upper bits of lane and byte-count fields zero.
+// Latency:  none (package).
+// Handshakes: none (package).
+package ebt_txdma_pkg;
+
+  import ebt_pkg::*;
+
+  localparam int unsigned TXD_READ_BYTES = 1024;  // largest payload read, aligned to 1 KB
+  localparam int unsigned TXD_LANE_W = 6;  // byte lane of a beat, 64 lanes at most
+  localparam int unsigned TXD_NB_W = 7;  // bytes in one beat, 1..64
+  localparam int unsigned TXD_BEATS_W = 7;  // beats of one read, 1..64
+  localparam int unsigned TXD_CHUNK_W = 11;  // bytes of one read, 1..1024
+  localparam int unsigned TXD_DESC_RSV = 16;  // descriptor slots reserved per request
+
+  // Entries of a port's segment queue: reads issued and not yet drained.
+  function automatic int unsigned txd_seg_depth(int unsigned rd_outst);
+    return (rd_outst > 16) ? rd_outst : 16;
+  endfunction
+
+  // One payload read as the drain of its port consumes it (issue order per port).
+  typedef struct packed {
+    logic [TXD_LANE_W-1:0]  lane;     // byte lane of the read's first byte in its first beat
+    logic [TXD_BEATS_W-1:0] beats;    // beats of the read, 1..64
+    logic [TXD_NB_W-1:0]    first_n;  // packet bytes in the first beat
+    logic [TXD_NB_W-1:0]    last_n;   // packet bytes in the last beat (when beats > 1)
+    logic                   buf_end;  // last read of its buffer
+  } txd_seg_t;
+
+  // One buffer waiting for the read walker.
+  typedef struct packed {
+    logic [PORT_W-1:0]    port;
+    logic [FUNC_W-1:0]    func;
+    logic [ADDR_W-1:0]    addr;
+    logic [BUF_LEN_W-1:0] len;   // 1..65535
+  } txd_buf_t;
+
+  // One job waiting in its port's job queue for the drain.
+  typedef struct packed {
+    logic                  has_data;  // at least one payload byte follows in the ring
+    logic [DESC_CNT_W-1:0] nbufs;     // buffers of non-zero length (their reads follow)
+    ebt_tx_meta_t          meta;      // flush set here when the descriptor response was stale
+  } txd_job_t;
+
+  // A job whose descriptor request has been sent, waiting for its responses.
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    ebt_tx_job_t       job;
+  } txd_pend_t;
+
+  // Control of one beat read from the reorder buffer on its way through the byte packer.
+  typedef struct packed {
+    logic [TXD_LANE_W-1:0] rot;   // lane rotation: lane lo of the beat moves to lane fill
+    logic [TXD_LANE_W-1:0] fill;  // packet bytes already held for the current output beat
+    logic [TXD_NB_W-1:0]   n;     // packet bytes in this beat
+    logic                  last;  // last beat of the packet
+    logic                  err;   // a beat of the packet was answered with an error
+  } txd_beat_t;
+
+endpackage
