@@ -1,0 +1,838 @@
+// tb_rxclass: unit test of ebt_rxclass.
+// Function: checks the Toeplitz hash against the verification key and vectors of the
+//           receive-side scaling specification and against a software model; filter add,
+//           update, delete, set full with CAM overflow and table full through FILT_CMD with
+//           the expected slots; VLAN-specific and VLAN-agnostic entries; broadcast, multicast
+//           and multi-function replication with disabled functions removed; miss policies and
+//           FILT_MISSES; random traffic on every port in the same cycles with back-pressure,
+//           RSS register reads during traffic; a sustained one-per-cycle phase with latency
+//           and stall checks. Expected classifications come from rxclass_model_pkg.
+// Latency:  test only. Plusargs: +seed=N (default 1), +hdrs=N random headers per port.
+// Handshakes: drives the header channels and the register bus, consumes the outputs.
+module tb_rxclass;
+
+  import ebt_pkg::*;
+  import ebt_cfg_pkg::*;
+  import rxclass_model_pkg::*;
+
+  parameter int unsigned CfgSel = 0;
+  localparam ebt_cfg_t Cfg = cfg_of(ebt_cfg_sel_e'(CfgSel));
+  localparam int unsigned NumPorts = Cfg.num_ports;
+  localparam int unsigned NumFunc = Cfg.num_func;
+  localparam int unsigned Ways = Cfg.filt_ways;
+  localparam int unsigned Sets = Cfg.filt_hashed / Ways;
+  localparam int unsigned SetW = (Sets <= 2) ? 1 : $clog2(Sets);
+  localparam int unsigned CamN = Cfg.filt_cam;
+  localparam int unsigned RssN = Cfg.rss_table;
+  localparam int unsigned QPerF = Cfg.num_rxq / Cfg.num_func;  // RX queues per function
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  logic                      hdr_valid        [NumPorts];
+  logic                      hdr_ready        [NumPorts];
+  ebt_rx_hdr_t               hdr              [NumPorts];
+  logic                      cls_valid        [NumPorts];
+  logic                      cls_ready        [NumPorts];
+  ebt_rx_cls_t               cls              [NumPorts];
+  logic                      req_valid = 1'b0;
+  logic                      req_ready;
+  ebt_reg_req_t              req = '0;
+  logic                      rsp_valid;
+  ebt_reg_rsp_t              rsp;
+  ebt_func_cfg_t             fcfg             [ NumFunc];
+  logic          [QID_W-1:0] defq_abs         [ NumFunc];
+
+  ebt_rxclass #(
+    .Cfg(Cfg)
+  ) dut (
+    .core_clk                 (clk),
+    .core_rst_n               (rst_n),
+    .rxparse_rxclass_hdr_valid(hdr_valid),
+    .rxparse_rxclass_hdr_ready(hdr_ready),
+    .rxparse_rxclass_hdr      (hdr),
+    .regs_rxclass_req_valid   (req_valid),
+    .regs_rxclass_req_ready   (req_ready),
+    .regs_rxclass_req         (req),
+    .rxclass_regs_rsp_valid   (rsp_valid),
+    .rxclass_regs_rsp         (rsp),
+    .fm_all_func_cfg          (fcfg),
+    .rxclass_rxbuf_cls_valid  (cls_valid),
+    .rxclass_rxbuf_cls_ready  (cls_ready),
+    .rxclass_rxbuf_cls        (cls),
+    .rxclass_rxbuf_defq       (defq_abs)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------------------
+  logic [63:0] m_filt[logic [60:0]];  // {mac, vlan_match, vlan_id or 0} -> function map
+  bit m_way_used[Sets][Ways];
+  bit m_cam_used[CamN];
+  int m_slot[logic [60:0]];
+  bit m_rss_en[NumFunc];
+  int m_defq[NumFunc];
+  byte unsigned m_key[NumFunc][40];
+  int m_ind[NumFunc][RssN];
+  bit m_miss_to_pf = 1;
+  int unsigned m_misses = 0;
+
+  int errors = 0;
+  longint cycle = 0;
+  bit bp_mode = 0;
+  bit gap_mode = 0;
+  bit lat_check = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  function automatic logic [60:0] fkey(logic [47:0] mac, bit vm, int vid);
+    return {mac, vm, vm ? 12'(vid) : 12'd0};
+  endfunction
+
+  function automatic ebt_rx_cls_t predict(ebt_rx_hdr_t h);
+    ebt_rx_cls_t        c;
+    logic        [63:0] map;
+    logic        [63:0] en;
+    bit                 hit;
+    int                 nset;
+    int                 f;
+    logic        [60:0] k_spec;
+    logic        [60:0] k_wild;
+    c      = '0;
+    hit    = 0;
+    map    = '0;
+    k_spec = fkey(h.dmac, 1, h.vlan_tci[11:0]);
+    k_wild = fkey(h.dmac, 0, 0);
+    if (h.vlan && m_filt.exists(k_spec)) begin
+      hit = 1;
+      map = m_filt[k_spec];
+    end else if (m_filt.exists(k_wild)) begin
+      hit = 1;
+      map = m_filt[k_wild];
+    end
+    en = '0;
+    for (int i = 0; i < NumFunc; i++) en[i] = fcfg[i].enable && !fcfg[i].flr_active;
+    map  = map & en;
+    nset = $countones(map);
+    if (!hit) begin
+      m_misses++;
+      if (!m_miss_to_pf || (m_defq[0] >= fcfg[0].rxq_count)) begin
+        c.drop = 1;
+      end
+      c.func = 0;
+      c.qid  = fcfg[0].rxq_base + m_defq[0];
+    end else if (nset == 0) begin
+      c.drop = 1;
+    end else if ((nset == 1) && !h.dmac[40]) begin
+      ebt_hash_type_e t;
+      bytes_t         in_b;
+      int unsigned    hsh;
+      int             rel;
+      bit             rss;
+      for (int i = 0; i < NumFunc; i++) if (map[i]) f = i;
+      in_b = hash_input(h, t);
+      rss  = m_rss_en[f] && (t != HASH_NONE);
+      rel  = m_defq[f];
+      if (rss) begin
+        hsh         = toeplitz(m_key[f], in_b);
+        c.rss_hash  = hsh;
+        c.hash_type = t;
+        if (m_ind[f][hsh%RssN] < fcfg[f].rxq_count) rel = m_ind[f][hsh%RssN];
+      end
+      c.func = f;
+      c.qid  = fcfg[f].rxq_base + rel;
+      c.drop = (rel >= fcfg[f].rxq_count);
+    end else begin
+      c.replicate = 1;
+      c.func_map  = map;
+    end
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Register bus
+  // ---------------------------------------------------------------------------------------
+  int unsigned req_acc = 0;
+  ebt_reg_rsp_t rsp_q[$];
+
+  always @(posedge clk) begin
+    if (req_valid && req_ready) req_acc++;
+    if (rsp_valid) rsp_q.push_back(rsp);
+  end
+
+  task automatic reg_rw(bit wr, bit pf, int func, int addr, int unsigned wdata,
+                        output int unsigned rdata);
+    int unsigned acc0;
+    int          guard;
+    acc0 = req_acc;
+    @(negedge clk);
+    req_valid = 1'b1;
+    req.wr    = wr;
+    req.pf    = pf;
+    req.func  = FUNC_W'(func);
+    req.addr  = REG_OFS_W'(addr);
+    req.wdata = wdata;
+    req.wstrb = 4'hF;
+    guard     = 0;
+    do begin
+      @(negedge clk);
+      guard++;
+      if (guard > 10000) $fatal(1, "register request not accepted");
+    end while (req_acc == acc0);
+    req_valid = 1'b0;
+    guard     = 0;
+    while (rsp_q.size() == 0) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 1000) $fatal(1, "no register response");
+    end
+    rdata = rsp_q.pop_front().rdata;
+  endtask
+
+  task automatic wr(bit pf, int func, int addr, int unsigned data);
+    int unsigned d;
+    reg_rw(1, pf, func, addr, data, d);
+  endtask
+
+  task automatic rd(bit pf, int func, int addr, output int unsigned data);
+    reg_rw(0, pf, func, addr, 0, data);
+  endtask
+
+  task automatic set_key(int f, byte unsigned key[40]);
+    for (int w = 0; w < 10; w++) begin
+      wr(0, f, 12'h200 + 4 * w, {key[4*w], key[4*w+1], key[4*w+2], key[4*w+3]});
+    end
+    for (int i = 0; i < 40; i++) m_key[f][i] = key[i];
+  endtask
+
+  task automatic set_ind(int f, int e0, int e1, int w);
+    wr(0, f, 12'h300 + 4 * w, (e1 << 16) | e0);
+    m_ind[f][2*w]   = e0;
+    m_ind[f][2*w+1] = e1;
+  endtask
+
+  task automatic set_rss(int f, bit en);
+    wr(0, f, 12'h230, en);
+    m_rss_en[f] = en;
+  endtask
+
+  task automatic set_defq(int f, int q);
+    wr(1, f, 12'h900, q);
+    m_defq[f] = q;
+  endtask
+
+  task automatic set_miss(bit to_pf);
+    wr(1, 0, 12'h904, to_pf);
+    m_miss_to_pf = to_pf;
+  endtask
+
+  // Filter command; checks status and slot against the placement rule.
+  task automatic filt(bit del, logic [47:0] mac, bit vm, int vid, logic [63:0] map, int exp_status,
+                      int exp_slot);
+    int unsigned        d;
+    int                 guard;
+    logic        [60:0] k;
+    wr(1, 0, 12'h910, mac[31:0]);
+    wr(1, 0, 12'h914, {3'b000, vm, 12'(vid), mac[47:32]});
+    wr(1, 0, 12'h918, map[31:0]);
+    wr(1, 0, 12'h91C, map[63:32]);
+    wr(1, 0, 12'h920, del ? 2 : 1);
+    guard = 0;
+    do begin
+      rd(1, 0, 12'h920, d);
+      guard++;
+      if (guard > 20) $fatal(1, "filter command stays busy");
+    end while (d[31]);
+    if (d[17:16] != 2'(exp_status)) begin
+      fail(
+        $sformatf(
+        "filter %s %h: status %0d, expected %0d", del ? "delete" : "add", mac, d[17:16], exp_status
+        ));
+    end
+    if ((exp_status == 0) && (d[11:0] != 12'(exp_slot))) begin
+      fail($sformatf(
+           "filter %s %h: slot %0d, expected %0d", del ? "delete" : "add", mac, d[11:0], exp_slot));
+    end
+    k = fkey(mac, vm, vid);
+    if (exp_status == 0) begin
+      if (del) m_filt.delete(k);
+      else m_filt[k] = map;
+    end
+  endtask
+
+  // Expected slot of an add by the placement rule (first free way, then first free slot).
+  function automatic int place(logic [47:0] mac, bit vm, int vid, output int status);
+    int s;
+    logic [60:0] k;
+    k      = fkey(mac, vm, vid);
+    status = 0;
+    if (m_slot.exists(k)) return m_slot[k];
+    s = set_of(mac, SetW);
+    for (int w = 0; w < Ways; w++) begin
+      if (!m_way_used[s][w]) begin
+        m_way_used[s][w] = 1;
+        m_slot[k]        = s * Ways + w;
+        return s * Ways + w;
+      end
+    end
+    for (int e = 0; e < CamN; e++) begin
+      if (!m_cam_used[e]) begin
+        m_cam_used[e] = 1;
+        m_slot[k]     = Cfg.filt_hashed + e;
+        return Cfg.filt_hashed + e;
+      end
+    end
+    status = 1;
+    return 0;
+  endfunction
+
+  function automatic int unplace(logic [47:0] mac, bit vm, int vid, output int status);
+    logic [60:0] k;
+    int          sl;
+    k = fkey(mac, vm, vid);
+    if (!m_slot.exists(k)) begin
+      status = 2;
+      return 0;
+    end
+    status = 0;
+    sl     = m_slot[k];
+    if (sl < Cfg.filt_hashed) m_way_used[sl/Ways][sl%Ways] = 0;
+    else m_cam_used[sl-Cfg.filt_hashed] = 0;
+    m_slot.delete(k);
+    return sl;
+  endfunction
+
+  task automatic add(logic [47:0] mac, bit vm, int vid, logic [63:0] map);
+    int st;
+    int sl;
+    sl = place(mac, vm, vid, st);
+    filt(0, mac, vm, vid, map, st, sl);
+  endtask
+
+  task automatic del(logic [47:0] mac, bit vm, int vid);
+    int st;
+    int sl;
+    sl = unplace(mac, vm, vid, st);
+    filt(1, mac, vm, vid, 0, st, sl);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Header drivers and classification monitors, one per port
+  // ---------------------------------------------------------------------------------------
+  ebt_rx_hdr_t send_q [NumPorts] [$];
+  ebt_rx_cls_t exp_q  [NumPorts] [$];
+  longint      acc_cyc[NumPorts] [$];
+  int          n_sent [NumPorts];
+  int          n_recv [NumPorts];
+  int          n_stall[NumPorts];
+  int          kinds  [string];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    bit accepted;
+    always @(posedge clk) begin
+      accepted <= 1'b0;
+      if (rst_n && hdr_valid[p] && hdr_ready[p]) begin
+        exp_q[p].push_back(predict(hdr[p]));
+        acc_cyc[p].push_back(cycle);
+        n_sent[p]++;
+        accepted <= 1'b1;
+      end
+      if (rst_n && hdr_valid[p] && !hdr_ready[p]) n_stall[p]++;
+      if (rst_n && cls_valid[p] && cls_ready[p]) begin
+        if (exp_q[p].size() == 0) begin
+          fail($sformatf("port %0d: unexpected classification", p));
+        end else begin
+          ebt_rx_cls_t e;
+          longint      t0;
+          e  = exp_q[p].pop_front();
+          t0 = acc_cyc[p].pop_front();
+          if (cls[p] !== e) begin
+            fail($sformatf("port %0d frame %0d:\n got %p\n exp %p", p, n_recv[p], cls[p], e));
+          end
+          if (lat_check && (cycle - t0 > 16)) begin
+            fail($sformatf("port %0d: classification %0d cycles after its header", p, cycle - t0));
+          end
+        end
+        n_recv[p]++;
+      end
+      cls_ready[p] <= bp_mode ? ($urandom_range(3) != 0) : 1'b1;
+    end
+
+    // Inputs change at the falling edge.
+    always @(negedge clk) begin
+      if (!rst_n) begin
+        hdr_valid[p] = 1'b0;
+      end else begin
+        if (accepted) hdr_valid[p] = 1'b0;
+        if (!hdr_valid[p] && (send_q[p].size() != 0) && !(gap_mode && $urandom_range(2) == 0)) begin
+          hdr[p]       = send_q[p].pop_front();
+          hdr_valid[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic drain();
+    int guard;
+    bit busy;
+    guard = 0;
+    do begin
+      @(negedge clk);
+      busy = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if ((send_q[p].size() != 0) || hdr_valid[p] || (exp_q[p].size() != 0)) busy = 1;
+      end
+      guard++;
+      if (guard > 100000) $fatal(1, "drain timeout");
+    end while (busy);
+  endtask
+
+  function automatic ebt_rx_hdr_t mk_hdr(logic [47:0] dmac, bit vlan, int vid, int l3, int l4,
+                                         bit frag);
+    ebt_rx_hdr_t h;
+    h          = '0;
+    h.dmac     = dmac;
+    h.smac     = {$urandom, $urandom};
+    h.vlan     = vlan;
+    h.vlan_tci = vlan ? {4'(3'($urandom_range(7)) << 1), 12'(vid)} : 16'h0;
+    h.l3_type  = ebt_l3_type_e'(l3);
+    h.l4_type  = ebt_l4_type_e'(l4);
+    h.fragment = frag;
+    if (l3 == 1) begin
+      h.src_ip = {96'h0, 32'($urandom)};
+      h.dst_ip = {96'h0, 32'($urandom)};
+    end else if (l3 == 2) begin
+      h.src_ip = {$urandom, $urandom, $urandom, $urandom};
+      h.dst_ip = {$urandom, $urandom, $urandom, $urandom};
+    end
+    if (l4 != 0) begin
+      h.src_port = 16'($urandom);
+      h.dst_port = 16'($urandom);
+    end
+    return h;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------------------
+  int unsigned        seed;
+  int                 n_hdrs;
+  logic        [47:0] mac_a;
+  logic        [47:0] mac_b;
+  logic        [47:0] mac_v;
+  logic        [47:0] mac_m;
+  logic        [47:0] mac_set[$];
+  logic        [47:0] pool   [$];
+  int                 f_rss;
+  int                 f_off;
+
+  // Published verification vectors: {source, destination, ports, IPv4 hash, with TCP}.
+  typedef struct {
+    logic [31:0] src;
+    logic [31:0] dst;
+    int unsigned sport;
+    int unsigned dport;
+    int unsigned h_ip;
+    int unsigned h_tcp;
+  } vec4_t;
+  typedef struct {
+    logic [127:0] src;
+    logic [127:0] dst;
+    int unsigned  sport;
+    int unsigned  dport;
+    int unsigned  h_ip;
+    int unsigned  h_tcp;
+  } vec6_t;
+
+  vec4_t v4[5] = '{
+    '{
+      {8'd66, 8'd9, 8'd149, 8'd187},
+      {8'd161, 8'd142, 8'd100, 8'd80},
+      2794,
+      1766,
+      32'h323e8fc2,
+      32'h51ccc178
+    },
+    '{
+      {8'd199, 8'd92, 8'd111, 8'd2},
+      {8'd65, 8'd69, 8'd140, 8'd83},
+      14230,
+      4739,
+      32'hd718262a,
+      32'hc626b0ea
+    },
+    '{
+      {8'd24, 8'd19, 8'd198, 8'd95},
+      {8'd12, 8'd22, 8'd207, 8'd184},
+      12898,
+      38024,
+      32'hd2d0a5de,
+      32'h5c2b394a
+    },
+    '{
+      {8'd38, 8'd27, 8'd205, 8'd30},
+      {8'd209, 8'd142, 8'd163, 8'd6},
+      48228,
+      2217,
+      32'h82989176,
+      32'hafc7327f
+    },
+    '{
+      {8'd153, 8'd39, 8'd163, 8'd191},
+      {8'd202, 8'd188, 8'd127, 8'd2},
+      44251,
+      1303,
+      32'h5d1809c5,
+      32'h10e828a2
+    }
+  };
+
+  vec6_t v6[3] = '{
+    '{
+      128'h3ffe_2501_0200_1fff_0000_0000_0000_0007,
+      128'h3ffe_2501_0200_0003_0000_0000_0000_0001,
+      2794,
+      1766,
+      32'h2cc18cd5,
+      32'h40207d3d
+    },
+    '{
+      128'h3ffe_0501_0008_0000_0260_97ff_fe40_efab,
+      128'hff02_0000_0000_0000_0000_0000_0000_0001,
+      14230,
+      4739,
+      32'h0f0c461c,
+      32'hdde51bbf
+    },
+    '{
+      128'h3ffe_1900_4545_0003_0200_f8ff_fe21_67cf,
+      128'hfe80_0000_0000_0000_0200_f8ff_fe21_67cf,
+      44251,
+      38024,
+      32'h4b61e985,
+      32'h02d1feef
+    }
+  };
+
+  function automatic logic [47:0] mac_in_set(int s, int n);
+    logic [47:0] m;
+    do m = {8'h02, 8'(n), $urandom} & ~48'h0100_0000_0000; while (set_of(m, SetW) != s);
+    return m;
+  endfunction
+
+  initial begin
+    int unsigned d;
+    int          tgt;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("hdrs=%d", n_hdrs)) n_hdrs = 3000;
+    void'($urandom(seed));
+    for (int p = 0; p < NumPorts; p++) begin
+      hdr_valid[p] = 1'b0;
+      hdr[p]       = '0;
+      cls_ready[p] = 1'b1;
+      n_sent[p]    = 0;
+      n_recv[p]    = 0;
+      n_stall[p]   = 0;
+    end
+    f_rss = 1;
+    f_off = 3;
+    for (int f = 0; f < NumFunc; f++) begin
+      fcfg[f]           = '0;
+      fcfg[f].enable    = (f != f_off);
+      fcfg[f].rxq_base  = QID_W'(f * QPerF);
+      fcfg[f].rxq_count = (QID_W + 1)'(QPerF);
+      m_defq[f]         = 0;
+      m_rss_en[f]       = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Reset values.
+    rd(1, 0, 12'h904, d);
+    if (d != 1) fail("RX_MISS does not reset to 1");
+    rd(1, 0, 12'h924, d);
+    if (d != 0) fail("FILT_MISSES does not reset to 0");
+    // RSS tables are scrubbed after reset (the read waits for the scrub).
+    rd(0, 2 % NumFunc, 12'h200 + 4 * 3, d);
+    if (d != 0) fail("RSS_KEY not zero after reset");
+    rd(0, 1, 12'h300 + 4 * (RssN / 2 - 1), d);
+    if (d != 0) fail("RSS_IND not zero after reset");
+    for (int f = 0; f < NumFunc; f++) begin
+      for (int i = 0; i < 40; i++) m_key[f][i] = 0;
+      for (int i = 0; i < RssN; i++) m_ind[f][i] = 0;
+    end
+
+    // 1. Toeplitz model against the specification's vectors.
+    foreach (v4[i]) begin
+      ebt_rx_hdr_t    h;
+      ebt_hash_type_e t;
+      h          = mk_hdr(48'h0, 0, 0, 1, 1, 0);
+      h.src_ip   = {96'h0, v4[i].src};
+      h.dst_ip   = {96'h0, v4[i].dst};
+      h.src_port = 16'(v4[i].sport);
+      h.dst_port = 16'(v4[i].dport);
+      if (toeplitz(RSS_VERIFY_KEY, hash_input(h, t)) != v4[i].h_tcp) fail("model: IPv4 TCP");
+      h.l4_type = L4_NONE;
+      if (toeplitz(RSS_VERIFY_KEY, hash_input(h, t)) != v4[i].h_ip) fail("model: IPv4");
+    end
+    foreach (v6[i]) begin
+      ebt_rx_hdr_t    h;
+      ebt_hash_type_e t;
+      h          = mk_hdr(48'h0, 0, 0, 2, 1, 0);
+      h.src_ip   = v6[i].src;
+      h.dst_ip   = v6[i].dst;
+      h.src_port = 16'(v6[i].sport);
+      h.dst_port = 16'(v6[i].dport);
+      if (toeplitz(RSS_VERIFY_KEY, hash_input(h, t)) != v6[i].h_tcp) fail("model: IPv6 TCP");
+      h.l4_type = L4_NONE;
+      if (toeplitz(RSS_VERIFY_KEY, hash_input(h, t)) != v6[i].h_ip) fail("model: IPv6");
+    end
+
+    // 2. RSS on function f_rss with the verification key; the unit against the vectors.
+    mac_a = 48'h02_00_00_00_00_0A;
+    set_key(f_rss, RSS_VERIFY_KEY);
+    for (int w = 0; w < RssN / 2; w++) set_ind(f_rss, (2 * w) % QPerF, (2 * w + 1) % QPerF, w);
+    set_rss(f_rss, 1);
+    set_defq(f_rss, 1);
+    add(mac_a, 0, 0, 64'd1 << f_rss);
+    for (int p = 0; p < NumPorts; p++) begin
+      foreach (v4[i]) begin
+        ebt_rx_hdr_t h;
+        h          = mk_hdr(mac_a, 0, 0, 1, 1 + (i % 2), 0);
+        h.src_ip   = {96'h0, v4[i].src};
+        h.dst_ip   = {96'h0, v4[i].dst};
+        h.src_port = 16'(v4[i].sport);
+        h.dst_port = 16'(v4[i].dport);
+        send_q[p].push_back(h);
+        h.l4_type = L4_NONE;
+        send_q[p].push_back(h);
+        h.l4_type  = L4_TCP;
+        h.fragment = 1;  // fragments hash over the addresses only
+        send_q[p].push_back(h);
+      end
+      foreach (v6[i]) begin
+        ebt_rx_hdr_t h;
+        h          = mk_hdr(mac_a, 1, 5, 2, 1, 0);
+        h.src_ip   = v6[i].src;
+        h.dst_ip   = v6[i].dst;
+        h.src_port = 16'(v6[i].sport);
+        h.dst_port = 16'(v6[i].dport);
+        send_q[p].push_back(h);
+        h.l4_type = L4_NONE;
+        send_q[p].push_back(h);
+      end
+    end
+    lat_check = 1;
+    drain();
+    // Published hashes seen directly on the output (the model matched them above).
+    // Out-of-range indirection entry falls back to the default queue.
+    set_ind(f_rss, QPerF + 3, 0, 0);
+    for (int i = 0; i < 20; i++) send_q[0].push_back(mk_hdr(mac_a, 0, 0, 1, 1, 0));
+    drain();
+    // RSS disabled: default queue.
+    set_rss(f_rss, 0);
+    for (int i = 0; i < 10; i++) send_q[0].push_back(mk_hdr(mac_a, 0, 0, 2, 2, 0));
+    drain();
+    set_rss(f_rss, 1);
+    kinds["rss vectors"] = 1;
+
+    // 3. Filter placement: fill one set, overflow into the CAM, table full, delete, re-add,
+    //    update in place.
+    tgt                  = 1 % Sets;
+    for (int i = 0; i < Ways + CamN + 1; i++) mac_set.push_back(mac_in_set(tgt, i));
+    for (int i = 0; i < Ways + CamN + 1; i++) begin
+      if (i < Ways + CamN) add(mac_set[i], 0, 0, 64'd1 << ((i % 2) ? 2 : 0));
+      else begin
+        int st;
+        int sl;
+        sl = place(mac_set[i], 0, 0, st);
+        if (st != 1) fail("model: expected a full table");
+        filt(0, mac_set[i], 0, 0, 64'd4, 1, 0);
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      foreach (mac_set[i]) send_q[p].push_back(mk_hdr(mac_set[i], 0, 0, 1, 1, 0));
+    end
+    drain();
+    del(mac_set[1], 0, 0);  // a way
+    del(mac_set[1], 0, 0);  // not found
+    del(mac_set[Ways+1], 0, 0);  // a CAM slot
+    add(mac_set[Ways+CamN], 0, 0, 64'd1);  // takes the freed way
+    add(mac_set[1], 0, 0, 64'd1 << 2);  // takes the freed CAM slot
+    add(mac_set[0], 0, 0, 64'h5);  // update in place: now two functions
+    add(mac_set[Ways], 0, 0, 64'h4);  // update in place of a CAM entry
+    for (int p = 0; p < NumPorts; p++) begin
+      foreach (mac_set[i]) send_q[p].push_back(mk_hdr(mac_set[i], 0, 0, 1, 2, 0));
+    end
+    drain();
+    kinds["filter placement"] = 1;
+
+    // 4. VLAN-specific and VLAN-agnostic entries; replication; disabled functions.
+    mac_v                     = 48'h02_00_00_00_00_77;
+    mac_b                     = 48'hFF_FF_FF_FF_FF_FF;
+    mac_m                     = 48'h01_00_5E_00_00_FB;
+    add(mac_v, 1, 100, 64'd1 << 2);
+    add(mac_v, 0, 0, 64'd1 << f_rss);
+    add(mac_b, 0, 0, (64'd1 << f_off) | 64'h7);
+    add(mac_m, 1, 7, 64'd1 << 2);
+    add(48'h02_00_00_00_00_0F, 0, 0, 64'd1 << f_off);  // only a disabled function
+    for (int p = 0; p < NumPorts; p++) begin
+      send_q[p].push_back(mk_hdr(mac_v, 1, 100, 1, 1, 0));
+      send_q[p].push_back(mk_hdr(mac_v, 1, 200, 1, 1, 0));
+      send_q[p].push_back(mk_hdr(mac_v, 0, 0, 2, 2, 0));
+      send_q[p].push_back(mk_hdr(mac_b, 0, 0, 1, 2, 0));
+      send_q[p].push_back(mk_hdr(mac_m, 1, 7, 1, 2, 0));
+      send_q[p].push_back(mk_hdr(mac_m, 1, 8, 1, 2, 0));
+      send_q[p].push_back(mk_hdr(48'h02_00_00_00_00_0F, 0, 0, 1, 1, 0));
+    end
+    drain();
+    kinds["vlan and replication"] = 1;
+
+    // 5. Miss policies and the miss counter.
+    set_defq(0, 1 % QPerF);
+    for (int i = 0; i < 8; i++) send_q[i%NumPorts].push_back(mk_hdr(48'h02_DE_AD, 0, 0, 1, 1, 0));
+    drain();
+    set_miss(0);
+    for (int i = 0; i < 8; i++) send_q[i%NumPorts].push_back(mk_hdr(48'h02_BE_EF, 0, 0, 0, 0, 0));
+    drain();
+    set_miss(1);
+    rd(1, 0, 12'h924, d);
+    if (d != m_misses) fail($sformatf("FILT_MISSES %0d, expected %0d", d, m_misses));
+    kinds["miss policies"] = 1;
+
+    // 6. Random traffic on every port with back-pressure; RSS reads during traffic.
+    for (int f = 0; f < NumFunc && f < 8; f++) begin
+      byte unsigned k[40];
+      foreach (k[i]) k[i] = 8'($urandom);
+      set_key(f, k);
+      for (int w = 0; w < RssN / 2; w++) begin
+        set_ind(f, $urandom_range(QPerF), $urandom_range(QPerF - 1), w);
+      end
+      set_rss(f, $urandom_range(3) != 0);
+      set_defq(f, $urandom_range(QPerF - 1));
+    end
+    pool = '{mac_a, mac_v, mac_b, mac_m, 48'h02_00_00_00_00_0F, 48'h02_12_34_56_78_9A};
+    foreach (mac_set[i]) pool.push_back(mac_set[i]);
+    for (int f = 0; f < NumFunc && f < 8; f++) begin
+      logic [47:0] m;
+      m = {8'h02, 8'hF0, 8'(f), 24'($urandom)};
+      add(m, 0, 0, 64'd1 << f);
+      pool.push_back(m);
+    end
+    bp_mode   = 1;
+    gap_mode  = 1;
+    lat_check = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < n_hdrs; i++) begin
+        int l3;
+        l3 = $urandom_range(2);
+        send_q[p].push_back(mk_hdr(
+                            pool[$urandom_range(
+                              pool.size()-1
+                            )],
+                            $urandom_range(
+                              1
+                            ),
+                            ($urandom_range(
+                              1
+                            ) ? 100 : 7),
+                            l3,
+                            (l3 == 0) ? 0 : $urandom_range(
+                              2
+                            ),
+                            $urandom_range(
+                              7) == 0
+                            ));
+      end
+    end
+    for (int i = 0; i < 40; i++) begin
+      int f;
+      int w;
+      f = $urandom_range((NumFunc < 8 ? NumFunc : 8) - 1);
+      w = $urandom_range(9);
+      rd(0, f, 12'h200 + 4 * w, d);
+      if (d != {m_key[f][4*w], m_key[f][4*w+1], m_key[f][4*w+2], m_key[f][4*w+3]}) begin
+        fail($sformatf("RSS_KEY[%0d] of function %0d reads %h", w, f, d));
+      end
+      w = $urandom_range(RssN / 2 - 1);
+      rd(0, f, 12'h300 + 4 * w, d);
+      if (d != ((m_ind[f][2*w+1] << 16) | m_ind[f][2*w])) begin
+        fail($sformatf("RSS_IND[%0d] of function %0d reads %h", w, f, d));
+      end
+    end
+    drain();
+    bp_mode                 = 0;
+    gap_mode                = 0;
+    kinds["random traffic"] = 1;
+
+    // 7. Sustained: every port a header per cycle, outputs ready.
+    for (int p = 0; p < NumPorts; p++) n_stall[p] = 0;
+    lat_check = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < 500; i++) begin
+        send_q[p].push_back(mk_hdr(pool[$urandom_range(pool.size()-1)], 0, 0, 1, 1, 0));
+      end
+    end
+    drain();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (n_stall[p] != 0) fail($sformatf("port %0d stalled %0d cycles", p, n_stall[p]));
+    end
+    rd(1, 0, 12'h924, d);
+    if (d != m_misses) fail($sformatf("FILT_MISSES %0d, expected %0d", d, m_misses));
+    kinds["sustained"] = 1;
+
+    // 8. Function-level reset of f_rss: removed from maps, RSS state cleared and scrubbed.
+    @(negedge clk);
+    fcfg[f_rss].flr_active = 1'b1;
+    m_rss_en[f_rss]        = 0;
+    m_defq[f_rss]          = 0;
+    for (int i = 0; i < 40; i++) m_key[f_rss][i] = 0;
+    for (int i = 0; i < RssN; i++) m_ind[f_rss][i] = 0;
+    repeat (2) @(negedge clk);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < 8; i++) send_q[p].push_back(mk_hdr(mac_a, 0, 0, 1, 1, 0));
+    end
+    drain();
+    rd(0, f_rss, 12'h230, d);
+    if (d != 0) fail("RSS_CTRL not cleared by the function-level reset");
+    rd(1, f_rss, 12'h900, d);
+    if (d != 0) fail("RX_DEFQ not cleared by the function-level reset");
+    for (int w = 0; w < 10; w++) begin
+      rd(0, f_rss, 12'h200 + 4 * w, d);
+      if (d != 0) fail($sformatf("RSS_KEY[%0d] not scrubbed", w));
+    end
+    for (int w = 0; w < RssN / 2; w += 3) begin
+      rd(0, f_rss, 12'h300 + 4 * w, d);
+      if (d != 0) fail($sformatf("RSS_IND[%0d] not scrubbed", w));
+    end
+    @(negedge clk);
+    fcfg[f_rss].flr_active = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < 8; i++) send_q[p].push_back(mk_hdr(mac_a, 0, 0, 2, 1, 0));
+    end
+    drain();
+    kinds["function-level reset"] = 1;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      $display("port %0d: %0d classifications checked", p, n_recv[p]);
+    end
+    foreach (kinds[k]) $display("  %s", k);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+-f rtl/pkg/pkg.f
+rtl/pkg/ebt_regmap_pkg.sv
+-f rtl/common/common.f
+-f rtl/rxclass/rxclass.f
+dv/unit/rxclass/rxclass_model_pkg.sv
+dv/unit/rxclass/tb_rxclass.sv

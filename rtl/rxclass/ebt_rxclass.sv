@@ -1,0 +1,217 @@
+// ebt_rxclass: receive classifier: MAC/VLAN filter, replication map, RSS queue selection.
+// Function: one lookup pipeline per port (ebt_rxclass_lookup), each with its own copy of the
+//           filter set RAM, RSS key RAM and indirection RAM; the command engine
+//           (ebt_rxclass_filt) owns the filter valid bits and the overflow CAM and writes
+//           every set RAM copy in the same cycle; the register target (ebt_rxclass_regs)
+//           writes every RSS copy in the same cycle. Both ports look up in the same cycle.
+// Latency:  classification 8 cycles after its header record (RX_CLS_LAT is 16).
+// Handshakes: per port hdr valid/ready in, cls valid/ready out, once per frame in order,
+//           one per cycle sustained; register bus request valid/ready, response without
+//           ready. rxclass_rxbuf_defq gives each function's RX_DEFQ (function-relative), for
+//           the replicas that rxbuf makes on each function's default queue.
+module ebt_rxclass
+  import ebt_pkg::*;
+  import ebt_cfg_pkg::*;
+  import ebt_rxclass_pkg::*;
+#(
+  parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
+  localparam int unsigned NumPorts = Cfg.num_ports,
+  localparam int unsigned NumFunc  = Cfg.num_func
+) (
+  input  logic                      core_clk,
+  input  logic                      core_rst_n,
+  // header records (rxparse -> rxclass), per port
+  input  logic                      rxparse_rxclass_hdr_valid[NumPorts],
+  output logic                      rxparse_rxclass_hdr_ready[NumPorts],
+  input  ebt_rx_hdr_t               rxparse_rxclass_hdr      [NumPorts],
+  // register bus
+  input  logic                      regs_rxclass_req_valid,
+  output logic                      regs_rxclass_req_ready,
+  input  ebt_reg_req_t              regs_rxclass_req,
+  output logic                      rxclass_regs_rsp_valid,
+  output ebt_reg_rsp_t              rxclass_regs_rsp,
+  // function table
+  input  ebt_func_cfg_t             fm_all_func_cfg          [ NumFunc],
+  // classifications (rxclass -> rxbuf), per port
+  output logic                      rxclass_rxbuf_cls_valid  [NumPorts],
+  input  logic                      rxclass_rxbuf_cls_ready  [NumPorts],
+  output ebt_rx_cls_t               rxclass_rxbuf_cls        [NumPorts],
+  // default RX queue of every function (rxclass -> rxbuf), for replicas
+  output logic          [QID_W-1:0] rxclass_rxbuf_defq       [ NumFunc]
+);
+
+  localparam int unsigned Ways = Cfg.filt_ways;
+  localparam int unsigned Sets = Cfg.filt_hashed / Cfg.filt_ways;
+  localparam int unsigned SetW = idx_w(Sets);
+  localparam int unsigned CamN = Cfg.filt_cam;
+  localparam int unsigned IndWords = NumFunc * Cfg.rss_table / 2;
+  localparam int unsigned IndAddrW = idx_w(IndWords);
+  localparam int unsigned FuncIdxW = idx_w(NumFunc);
+
+  if (!cfg_ok(Cfg)) begin : g_bad_cfg
+    $error("ebt_rxclass: inconsistent configuration");
+  end
+  if (Cfg.filt_hashed + Cfg.filt_cam > 4096) begin : g_bad_slots
+    $error("ebt_rxclass: filter slots must fit the 12-bit FILT_CMD slot field");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Function settings
+  // ---------------------------------------------------------------------------------------
+  logic [NumFunc-1:0]            func_rx_en;
+  logic [NumFunc-1:0][QID_W-1:0] rxq_base;
+  logic [NumFunc-1:0][  QID_W:0] rxq_count;
+  logic [NumFunc-1:0]            rss_en;
+  logic [NumFunc-1:0][QID_W-1:0] defq;
+  logic                          miss_to_pf;
+
+  for (genvar f = 0; f < NumFunc; f++) begin : g_func
+    assign func_rx_en[f]         = fm_all_func_cfg[f].enable && !fm_all_func_cfg[f].flr_active;
+    assign rxq_base[f]           = fm_all_func_cfg[f].rxq_base;
+    assign rxq_count[f]          = fm_all_func_cfg[f].rxq_count;
+    assign rxclass_rxbuf_defq[f] = defq[f];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Registers and filter command engine
+  // ---------------------------------------------------------------------------------------
+  logic                                           key_wr_en;
+  logic             [              3:0]           key_wr_word;
+  logic             [     FuncIdxW-1:0]           key_wr_func;
+  logic             [             31:0]           key_wr_data;
+  logic                                           ind_wr_en;
+  logic             [     IndAddrW-1:0]           ind_wr_addr;
+  logic             [2*RSS_IND_E_W-1:0]           ind_wr_data;
+  logic                                           tok_valid;
+  ebt_rss_tok_t                                   tok;
+  logic             [     NumPorts-1:0]           tok_rsp_valid;
+  logic             [   REG_DATA_W-1:0]           tok_rsp_data  [NumPorts];
+  logic                                           cmd_start;
+  ebt_filt_op_e                                   cmd_op;
+  ebt_filt_entry_t                                cmd_entry;
+  logic                                           cmd_busy;
+  ebt_filt_status_e                               cmd_status;
+  logic             [             11:0]           cmd_slot;
+  logic             [     NumPorts-1:0]           miss_pulse;
+  logic             [         Sets-1:0][Ways-1:0] set_valid;
+  ebt_filt_entry_t  [         CamN-1:0]           cam_entry;
+  logic             [         CamN-1:0]           cam_valid;
+  logic                                           set_wr_en;
+  logic             [         SetW-1:0]           set_wr_addr;
+  ebt_filt_entry_t  [         Ways-1:0]           set_wr_data;
+
+  ebt_rxclass_regs #(
+    .Cfg(Cfg)
+  ) u_regs (
+    .clk                   (core_clk),
+    .rst_n                 (core_rst_n),
+    .regs_rxclass_req_valid(regs_rxclass_req_valid),
+    .regs_rxclass_req_ready(regs_rxclass_req_ready),
+    .regs_rxclass_req      (regs_rxclass_req),
+    .rxclass_regs_rsp_valid(rxclass_regs_rsp_valid),
+    .rxclass_regs_rsp      (rxclass_regs_rsp),
+    .fm_all_func_cfg       (fm_all_func_cfg),
+    .key_wr_en             (key_wr_en),
+    .key_wr_word           (key_wr_word),
+    .key_wr_func           (key_wr_func),
+    .key_wr_data           (key_wr_data),
+    .ind_wr_en             (ind_wr_en),
+    .ind_wr_addr           (ind_wr_addr),
+    .ind_wr_data           (ind_wr_data),
+    .tok_valid             (tok_valid),
+    .tok                   (tok),
+    .tok_rsp_valid         (tok_rsp_valid[0]),
+    .tok_rsp_data          (tok_rsp_data[0]),
+    .rss_en                (rss_en),
+    .defq                  (defq),
+    .miss_to_pf            (miss_to_pf),
+    .cmd_start             (cmd_start),
+    .cmd_op                (cmd_op),
+    .cmd_entry             (cmd_entry),
+    .cmd_busy              (cmd_busy),
+    .cmd_status            (cmd_status),
+    .cmd_slot              (cmd_slot),
+    .miss_pulse            (miss_pulse)
+  );
+
+  ebt_rxclass_filt #(
+    .Cfg(Cfg)
+  ) u_filt (
+    .clk        (core_clk),
+    .rst_n      (core_rst_n),
+    .cmd_start  (cmd_start),
+    .cmd_op     (cmd_op),
+    .cmd_entry  (cmd_entry),
+    .cmd_busy   (cmd_busy),
+    .cmd_status (cmd_status),
+    .cmd_slot   (cmd_slot),
+    .set_valid  (set_valid),
+    .cam_entry  (cam_entry),
+    .cam_valid  (cam_valid),
+    .set_wr_en  (set_wr_en),
+    .set_wr_addr(set_wr_addr),
+    .set_wr_data(set_wr_data)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Lookup pipelines, one per port; register tokens only on port 0
+  // ---------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    ebt_rxclass_lookup #(
+      .Cfg(Cfg)
+    ) u_lookup (
+      .clk          (core_clk),
+      .rst_n        (core_rst_n),
+      .hdr_valid    (rxparse_rxclass_hdr_valid[p]),
+      .hdr_ready    (rxparse_rxclass_hdr_ready[p]),
+      .hdr          (rxparse_rxclass_hdr[p]),
+      .cls_valid    (rxclass_rxbuf_cls_valid[p]),
+      .cls_ready    (rxclass_rxbuf_cls_ready[p]),
+      .cls          (rxclass_rxbuf_cls[p]),
+      .set_valid    (set_valid),
+      .cam_entry    (cam_entry),
+      .cam_valid    (cam_valid),
+      .set_wr_en    (set_wr_en),
+      .set_wr_addr  (set_wr_addr),
+      .set_wr_data  (set_wr_data),
+      .key_wr_en    (key_wr_en),
+      .key_wr_word  (key_wr_word),
+      .key_wr_func  (key_wr_func),
+      .key_wr_data  (key_wr_data),
+      .ind_wr_en    (ind_wr_en),
+      .ind_wr_addr  (ind_wr_addr),
+      .ind_wr_data  (ind_wr_data),
+      .func_rx_en   (func_rx_en),
+      .rss_en       (rss_en),
+      .defq         (defq),
+      .rxq_base     (rxq_base),
+      .rxq_count    (rxq_count),
+      .miss_to_pf   (miss_to_pf),
+      .tok_valid    ((p == 0) ? tok_valid : 1'b0),
+      .tok          (tok),
+      .tok_rsp_valid(tok_rsp_valid[p]),
+      .tok_rsp_data (tok_rsp_data[p]),
+      .miss_pulse   (miss_pulse[p])
+    );
+  end
+
+  // Ports other than 0 never carry a register token.
+  logic unused_tok;
+  always_comb begin
+    unused_tok = 1'b0;
+    for (int unsigned p = 1; p < NumPorts; p++) begin
+      unused_tok = unused_tok ^ tok_rsp_valid[p] ^ (^tok_rsp_data[p]);
+    end
+  end
+
+  // The function table's other fields belong to other units.
+  logic unused_cfg;
+  always_comb begin
+    unused_cfg = 1'b0;
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      unused_cfg = unused_cfg ^ fm_all_func_cfg[f].rx_discard ^ (^fm_all_func_cfg[f].stream_id) ^
+                   (^fm_all_func_cfg[f].txq_base) ^ (^fm_all_func_cfg[f].txq_count);
+    end
+  end
+
+endmodule

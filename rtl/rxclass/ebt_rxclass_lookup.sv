@@ -1,0 +1,626 @@
+// ebt_rxclass_lookup: classification pipeline of one port, with its copies of the tables.
+// Function: p0 set read and CAM compare, p1 way compare and entry select, p2 enabled
+//           functions and decision, key read, p3 Toeplitz partial XORs, p4 hash and
+//           indirection read, p5 queue translation and range check, p6 result into the
+//           output FIFO. Writes from the command engine and the registers go to this copy at
+//           the same edge as to every other copy. Port 0 also carries register reads of the
+//           RSS key and indirection table as a token in place of a header.
+// Latency:  classification in the output FIFO 7 cycles after the header is accepted,
+//           visible one cycle later. One header per cycle sustained.
+// Handshakes: hdr valid/ready (ready from the registered count of frames in flight and in
+//           the output FIFO; low in a cycle that takes a register token), cls valid/ready,
+//           tok valid/ready (taken at once), tok_rsp without ready six cycles later.
+module ebt_rxclass_lookup
+  import ebt_pkg::*;
+  import ebt_cfg_pkg::*;
+  import ebt_rxclass_pkg::*;
+#(
+  parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
+  localparam int unsigned NumFunc  = Cfg.num_func,
+  localparam int unsigned Ways     = Cfg.filt_ways,
+  localparam int unsigned Sets     = Cfg.filt_hashed / Cfg.filt_ways,
+  localparam int unsigned SetW     = idx_w(Sets),
+  localparam int unsigned CamN     = Cfg.filt_cam,
+  localparam int unsigned IndW     = $clog2(Cfg.rss_table),
+  localparam int unsigned IndWords = NumFunc * Cfg.rss_table / 2,
+  localparam int unsigned IndAddrW = idx_w(IndWords),
+  localparam int unsigned FuncIdxW = idx_w(NumFunc)
+) (
+  input  logic                                           clk,
+  input  logic                                           rst_n,
+  // header record in
+  input  logic                                           hdr_valid,
+  output logic                                           hdr_ready,
+  input  ebt_rx_hdr_t                                    hdr,
+  // classification out
+  output logic                                           cls_valid,
+  input  logic                                           cls_ready,
+  output ebt_rx_cls_t                                    cls,
+  // filter state (command engine)
+  input  logic            [         Sets-1:0][ Ways-1:0] set_valid,
+  input  ebt_filt_entry_t [         CamN-1:0]            cam_entry,
+  input  logic            [         CamN-1:0]            cam_valid,
+  input  logic                                           set_wr_en,
+  input  logic            [         SetW-1:0]            set_wr_addr,
+  input  ebt_filt_entry_t [         Ways-1:0]            set_wr_data,
+  // RSS table writes
+  input  logic                                           key_wr_en,
+  input  logic            [              3:0]            key_wr_word,
+  input  logic            [     FuncIdxW-1:0]            key_wr_func,
+  input  logic            [             31:0]            key_wr_data,
+  input  logic                                           ind_wr_en,
+  input  logic            [     IndAddrW-1:0]            ind_wr_addr,
+  input  logic            [2*RSS_IND_E_W-1:0]            ind_wr_data,
+  // function settings
+  input  logic            [      NumFunc-1:0]            func_rx_en,     // enabled and not in reset
+  input  logic            [      NumFunc-1:0]            rss_en,
+  input  logic            [      NumFunc-1:0][QID_W-1:0] defq,           // function-relative
+  input  logic            [      NumFunc-1:0][QID_W-1:0] rxq_base,
+  input  logic            [      NumFunc-1:0][  QID_W:0] rxq_count,
+  input  logic                                           miss_to_pf,     // RX_MISS
+  // register read token (used on port 0)
+  input  logic                                           tok_valid,
+  input  ebt_rss_tok_t                                   tok,
+  output logic                                           tok_rsp_valid,
+  output logic            [   REG_DATA_W-1:0]            tok_rsp_data,
+  // filter miss of a frame (one pulse per frame)
+  output logic                                           miss_pulse
+);
+
+  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutCntW = $clog2(OutDepth + 1);
+  localparam int unsigned GroupBits = RSS_IN_W / RSS_GROUPS;
+
+  if (Sets * Ways != Cfg.filt_hashed) begin : g_bad_sets
+    $error("ebt_rxclass_lookup: filt_hashed must be a multiple of filt_ways");
+  end
+  if ((1 << IndW) != Cfg.rss_table) begin : g_bad_ind
+    $error("ebt_rxclass_lookup: rss_table must be a power of two");
+  end
+  if (Cfg.rss_table > 128) begin : g_bad_ind_size
+    $error("ebt_rxclass_lookup: RSS_IND holds at most 128 entries");
+  end
+
+  typedef enum logic [1:0] {
+    DEC_DROP      = 2'd0,  // no enabled destination
+    DEC_SINGLE    = 2'd1,  // unicast to one function: RSS or its default queue
+    DEC_REPLICATE = 2'd2,  // broadcast, multicast or several functions
+    DEC_MISS      = 2'd3   // filter miss, PF's default queue
+  } dec_e;
+
+  // ---------------------------------------------------------------------------------------
+  // Acceptance and output FIFO room
+  // ---------------------------------------------------------------------------------------
+  logic               hdr_accept;
+  logic [OutCntW-1:0] out_count;
+  logic [OutCntW-1:0] inflight;
+  logic               p6_valid;
+
+  assign hdr_ready  = (OutCntW'(inflight + out_count) < OutCntW'(OutDepth)) && !tok_valid;
+  assign hdr_accept = hdr_valid && hdr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight <= '0;
+    end else if (hdr_accept && !p6_valid) begin
+      inflight <= inflight + 1'b1;
+    end else if (!hdr_accept && p6_valid) begin
+      inflight <= inflight - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // p0: registered header; set read, CAM compare, Toeplitz input
+  // ---------------------------------------------------------------------------------------
+  logic         p0_valid;
+  logic         p0_tok_valid;
+  ebt_rx_hdr_t  p0_hdr;
+  ebt_rss_tok_t p0_tok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p0_valid     <= 1'b0;
+      p0_tok_valid <= 1'b0;
+    end else begin
+      p0_valid     <= hdr_accept;
+      p0_tok_valid <= tok_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_accept) begin
+      p0_hdr <= hdr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tok_valid) begin
+      p0_tok <= tok;
+    end
+  end
+
+  logic           [     SetW-1:0] p0_set;
+  logic           [VLAN_ID_W-1:0] p0_vid;
+  logic           [     CamN-1:0] p0_cam_hit;
+  logic           [     CamN-1:0] p0_cam_spec;
+  logic           [ RSS_IN_W-1:0] p0_rss_in;
+  ebt_hash_type_e                 p0_htype;
+  logic                           p0_l4;
+
+  assign p0_set = SetW'(set_hash(p0_hdr.dmac, SetW));
+  assign p0_vid = p0_hdr.vlan_tci[VLAN_ID_W-1:0];
+
+  always_comb begin
+    for (int unsigned e = 0; e < CamN; e++) begin
+      p0_cam_hit[e]  = cam_valid[e] && entry_match(cam_entry[e], p0_hdr.dmac, p0_hdr.vlan, p0_vid);
+      p0_cam_spec[e] = cam_entry[e].vlan_match;
+    end
+  end
+
+  // Hash input: source address, destination address, source port, destination port.
+  assign p0_l4 = !p0_hdr.fragment && ((p0_hdr.l4_type == L4_TCP) || (p0_hdr.l4_type == L4_UDP));
+
+  always_comb begin
+    p0_rss_in = '0;
+    p0_htype  = HASH_NONE;
+    if (p0_hdr.l3_type == L3_IPV4) begin
+      p0_rss_in[RSS_IN_W-1-:64] = {p0_hdr.src_ip[31:0], p0_hdr.dst_ip[31:0]};
+      if (p0_l4) begin
+        p0_rss_in[RSS_IN_W-65-:32] = {p0_hdr.src_port, p0_hdr.dst_port};
+      end
+      p0_htype = !p0_l4 ? HASH_IPV4 : ((p0_hdr.l4_type == L4_TCP) ? HASH_IPV4_TCP : HASH_IPV4_UDP);
+    end else if (p0_hdr.l3_type == L3_IPV6) begin
+      p0_rss_in[RSS_IN_W-1-:256] = {p0_hdr.src_ip, p0_hdr.dst_ip};
+      if (p0_l4) begin
+        p0_rss_in[31:0] = {p0_hdr.src_port, p0_hdr.dst_port};
+      end
+      p0_htype = !p0_l4 ? HASH_IPV6 : ((p0_hdr.l4_type == L4_TCP) ? HASH_IPV6_TCP : HASH_IPV6_UDP);
+    end
+  end
+
+  ebt_filt_entry_t [Ways-1:0] p1_set_data;
+
+  ebt_ram_1r1w #(
+    .Width(Ways * FILT_ENTRY_W),
+    .Depth(Sets)
+  ) u_set_ram (
+    .clk    (clk),
+    .wr_en  (set_wr_en),
+    .wr_addr(set_wr_addr),
+    .wr_data(set_wr_data),
+    .rd_en  (p0_valid),
+    .rd_addr(p0_set),
+    .rd_data(p1_set_data)
+  );
+
+  logic                           p1_valid;
+  logic                           p1_tok_valid;
+  ebt_rss_tok_t                   p1_tok;
+  logic           [    MAC_W-1:0] p1_dmac;
+  logic                           p1_vlan;
+  logic           [VLAN_ID_W-1:0] p1_vid;
+  logic           [     Ways-1:0] p1_way_valid;
+  logic           [     CamN-1:0] p1_cam_hit;
+  logic           [     CamN-1:0] p1_cam_spec;
+  logic           [ RSS_IN_W-1:0] p1_rss_in;
+  ebt_hash_type_e                 p1_htype;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid     <= 1'b0;
+      p1_tok_valid <= 1'b0;
+    end else begin
+      p1_valid     <= p0_valid;
+      p1_tok_valid <= p0_tok_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p0_valid) begin
+      p1_dmac      <= p0_hdr.dmac;
+      p1_vlan      <= p0_hdr.vlan;
+      p1_vid       <= p0_vid;
+      p1_way_valid <= set_valid[p0_set];
+      p1_cam_hit   <= p0_cam_hit;
+      p1_cam_spec  <= p0_cam_spec;
+      p1_rss_in    <= p0_rss_in;
+      p1_htype     <= p0_htype;
+    end
+    if (p0_tok_valid) begin
+      p1_tok <= p0_tok;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // p1: way compare; precedence: VLAN-specific ways, VLAN-specific CAM slots, then the
+  //     VLAN-agnostic ways and CAM slots, each in index order
+  // ---------------------------------------------------------------------------------------
+  logic [                Ways-1:0] p1_way_hit;
+  logic [                Ways-1:0] p1_way_spec;
+  logic [       2*(Ways+CamN)-1:0] p1_cand;
+  logic [                    63:0] p1_cand_map [2*(Ways+CamN)];
+  logic                            p1_hit;
+  logic [idx_w(2*(Ways+CamN))-1:0] p1_sel;
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      p1_way_hit[w]  = p1_way_valid[w] && entry_match(p1_set_data[w], p1_dmac, p1_vlan, p1_vid);
+      p1_way_spec[w] = p1_set_data[w].vlan_match;
+    end
+  end
+
+  assign p1_cand = {
+    p1_cam_hit & ~p1_cam_spec,
+    p1_way_hit & ~p1_way_spec,
+    p1_cam_hit & p1_cam_spec,
+    p1_way_hit & p1_way_spec
+  };
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      p1_cand_map[w]           = p1_set_data[w].func_map;
+      p1_cand_map[Ways+CamN+w] = p1_set_data[w].func_map;
+    end
+    for (int unsigned e = 0; e < CamN; e++) begin
+      p1_cand_map[Ways+e]        = cam_entry[e].func_map;
+      p1_cand_map[2*Ways+CamN+e] = cam_entry[e].func_map;
+    end
+  end
+
+  ebt_prio_enc #(
+    .N(2 * (Ways + CamN))
+  ) u_hit_enc (
+    .req  (p1_cand),
+    .found(p1_hit),
+    .idx  (p1_sel)
+  );
+
+  logic                          p2_valid;
+  logic                          p2_tok_valid;
+  ebt_rss_tok_t                  p2_tok;
+  logic                          p2_hit;
+  logic           [        63:0] p2_map;
+  logic                          p2_group;  // I/G bit: broadcast or multicast
+  logic           [RSS_IN_W-1:0] p2_rss_in;
+  ebt_hash_type_e                p2_htype;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid     <= 1'b0;
+      p2_tok_valid <= 1'b0;
+    end else begin
+      p2_valid     <= p1_valid;
+      p2_tok_valid <= p1_tok_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid) begin
+      p2_hit    <= p1_hit;
+      p2_map    <= p1_hit ? p1_cand_map[p1_sel] : 64'h0;
+      p2_group  <= p1_dmac[40];
+      p2_rss_in <= p1_rss_in;
+      p2_htype  <= p1_htype;
+    end
+    if (p1_tok_valid) begin
+      p2_tok <= p1_tok;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // p2: enabled destinations, decision, key read
+  // ---------------------------------------------------------------------------------------
+  logic [      63:0] p2_map_en;
+  logic              p2_any;
+  logic [       5:0] p2_first;
+  logic              p2_single;
+  dec_e              p2_dec;
+  logic [FUNC_W-1:0] p2_func;
+
+  assign p2_map_en = p2_map & 64'(func_rx_en);
+
+  ebt_prio_enc #(
+    .N(64)
+  ) u_func_enc (
+    .req  (p2_map_en),
+    .found(p2_any),
+    .idx  (p2_first)
+  );
+
+  assign p2_single = p2_any && (p2_map_en == (64'd1 << p2_first));
+
+  always_comb begin
+    if (!p2_hit) begin
+      p2_dec = DEC_MISS;
+    end else if (!p2_any) begin
+      p2_dec = DEC_DROP;
+    end else if (p2_single && !p2_group) begin
+      p2_dec = DEC_SINGLE;
+    end else begin
+      p2_dec = DEC_REPLICATE;
+    end
+  end
+
+  assign p2_func    = (p2_dec == DEC_SINGLE) ? p2_first : '0;
+  assign miss_pulse = p2_valid && !p2_hit;
+
+  logic [     FuncIdxW-1:0]       key_rd_func;
+  logic [RSS_KEY_WORDS-1:0][31:0] p3_key_words;
+
+  assign key_rd_func = p2_tok_valid ? FuncIdxW'(p2_tok.func) : FuncIdxW'(p2_func);
+
+  for (genvar k = 0; k < RSS_KEY_WORDS; k++) begin : g_key
+    ebt_ram_1r1w #(
+      .Width(32),
+      .Depth(NumFunc)
+    ) u_key_ram (
+      .clk    (clk),
+      .wr_en  (key_wr_en && (key_wr_word == 4'(unsigned'(k)))),
+      .wr_addr(key_wr_func),
+      .wr_data(key_wr_data),
+      .rd_en  (p2_valid || p2_tok_valid),
+      .rd_addr(key_rd_func),
+      .rd_data(p3_key_words[RSS_KEY_WORDS-1-k])
+    );
+  end
+
+  logic                          p3_valid;
+  logic                          p3_tok_valid;
+  ebt_rss_tok_t                  p3_tok;
+  dec_e                          p3_dec;
+  logic           [  FUNC_W-1:0] p3_func;
+  logic           [        63:0] p3_map;
+  logic           [RSS_IN_W-1:0] p3_rss_in;
+  ebt_hash_type_e                p3_htype;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_valid     <= 1'b0;
+      p3_tok_valid <= 1'b0;
+    end else begin
+      p3_valid     <= p2_valid;
+      p3_tok_valid <= p2_tok_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) begin
+      p3_dec    <= p2_dec;
+      p3_func   <= p2_func;
+      p3_map    <= p2_map_en;
+      p3_rss_in <= p2_rss_in;
+      p3_htype  <= p2_htype;
+    end
+    if (p2_tok_valid) begin
+      p3_tok <= p2_tok;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // p3: Toeplitz partial XORs over four groups of input bits
+  // ---------------------------------------------------------------------------------------
+  logic [RSS_KEY_W-1:0] p3_key;
+  logic [         31:0] p3_part         [RSS_GROUPS];
+  logic [         31:0] p3_tok_key_word;
+
+  assign p3_key = p3_key_words;
+
+  always_comb begin
+    for (int unsigned g = 0; g < RSS_GROUPS; g++) begin
+      p3_part[g] = toeplitz_part(p3_rss_in, p3_key, g * GroupBits, GroupBits);
+    end
+  end
+
+  always_comb begin
+    p3_tok_key_word = '0;
+    for (int unsigned k = 0; k < RSS_KEY_WORDS; k++) begin
+      if (p3_tok.key_word == 4'(k)) begin
+        p3_tok_key_word = p3_key_words[RSS_KEY_WORDS-1-k];
+      end
+    end
+  end
+
+  logic                        p4_valid;
+  logic                        p4_tok_valid;
+  ebt_rss_tok_t                p4_tok;
+  logic           [      31:0] p4_tok_key_word;
+  dec_e                        p4_dec;
+  logic           [FUNC_W-1:0] p4_func;
+  logic           [      63:0] p4_map;
+  ebt_hash_type_e              p4_htype;
+  logic           [      31:0] p4_part         [RSS_GROUPS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_valid     <= 1'b0;
+      p4_tok_valid <= 1'b0;
+    end else begin
+      p4_valid     <= p3_valid;
+      p4_tok_valid <= p3_tok_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_valid) begin
+      p4_dec   <= p3_dec;
+      p4_func  <= p3_func;
+      p4_map   <= p3_map;
+      p4_htype <= p3_htype;
+      p4_part  <= p3_part;
+    end
+    if (p3_tok_valid) begin
+      p4_tok          <= p3_tok;
+      p4_tok_key_word <= p3_tok_key_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // p4: hash, indirection read (two entries per word, as in RSS_IND)
+  // ---------------------------------------------------------------------------------------
+  logic [             31:0] p4_hash;
+  logic [     IndAddrW-1:0] ind_rd_addr;
+  logic [2*RSS_IND_E_W-1:0] p5_ind_word;
+
+  always_comb begin
+    p4_hash = '0;
+    for (int unsigned g = 0; g < RSS_GROUPS; g++) begin
+      p4_hash = p4_hash ^ p4_part[g];
+    end
+  end
+
+  if (IndW > 1) begin : g_ind_addr
+    assign ind_rd_addr = p4_tok_valid ? IndAddrW'({FuncIdxW'(p4_tok.func),
+                                                   p4_tok.ind_word[IndW-2:0]})
+                                      : IndAddrW'({FuncIdxW'(p4_func), p4_hash[IndW-1:1]});
+  end else begin : g_ind_addr_one
+    assign ind_rd_addr = p4_tok_valid ? IndAddrW'(p4_tok.func) : IndAddrW'(p4_func);
+  end
+
+  ebt_ram_1r1w #(
+    .Width(2 * RSS_IND_E_W),
+    .Depth(IndWords)
+  ) u_ind_ram (
+    .clk    (clk),
+    .wr_en  (ind_wr_en),
+    .wr_addr(ind_wr_addr),
+    .wr_data(ind_wr_data),
+    .rd_en  (p4_valid || p4_tok_valid),
+    .rd_addr(ind_rd_addr),
+    .rd_data(p5_ind_word)
+  );
+
+  logic                        p5_valid;
+  logic                        p5_tok_valid;
+  ebt_rss_tok_t                p5_tok;
+  logic           [      31:0] p5_tok_key_word;
+  dec_e                        p5_dec;
+  logic           [FUNC_W-1:0] p5_func;
+  logic           [      63:0] p5_map;
+  ebt_hash_type_e              p5_htype;
+  logic           [      31:0] p5_hash;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p5_valid     <= 1'b0;
+      p5_tok_valid <= 1'b0;
+    end else begin
+      p5_valid     <= p4_valid;
+      p5_tok_valid <= p4_tok_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p4_valid) begin
+      p5_dec   <= p4_dec;
+      p5_func  <= p4_func;
+      p5_map   <= p4_map;
+      p5_htype <= p4_htype;
+      p5_hash  <= p4_hash;
+    end
+    if (p4_tok_valid) begin
+      p5_tok          <= p4_tok;
+      p5_tok_key_word <= p4_tok_key_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // p5: queue: RSS entry or default queue, range-checked against the function's queues
+  // ---------------------------------------------------------------------------------------
+  logic        [FuncIdxW-1:0] p5_fidx;
+  logic                       p5_rss;
+  logic        [   QID_W-1:0] p5_entry;
+  logic        [   QID_W-1:0] p5_defq;
+  logic        [     QID_W:0] p5_count;
+  logic                       p5_entry_ok;
+  logic                       p5_defq_ok;
+  logic        [   QID_W-1:0] p5_rel;
+  ebt_rx_cls_t                p5_cls;
+
+  assign p5_fidx = FuncIdxW'(p5_func);
+  assign p5_rss = (p5_dec == DEC_SINGLE) && rss_en[p5_fidx] && (p5_htype != HASH_NONE);
+  assign p5_entry    = p5_hash[0] ? p5_ind_word[2*RSS_IND_E_W-1:RSS_IND_E_W]
+                                  : p5_ind_word[RSS_IND_E_W-1:0];
+  assign p5_defq = defq[p5_fidx];
+  assign p5_count = rxq_count[p5_fidx];
+  assign p5_entry_ok = ({1'b0, p5_entry} < p5_count);
+  assign p5_defq_ok = ({1'b0, p5_defq} < p5_count);
+  assign p5_rel = (p5_rss && p5_entry_ok) ? p5_entry : p5_defq;
+
+  always_comb begin
+    p5_cls = '0;
+    case (p5_dec)
+      DEC_SINGLE, DEC_MISS: begin
+        p5_cls.drop = ((p5_dec == DEC_MISS) && !miss_to_pf) ||
+                      !((p5_rss && p5_entry_ok) || p5_defq_ok);
+        p5_cls.func = p5_func;
+        p5_cls.qid = rxq_base[p5_fidx] + p5_rel;
+        if (p5_rss) begin
+          p5_cls.rss_hash  = p5_hash;
+          p5_cls.hash_type = p5_htype;
+        end
+      end
+      DEC_REPLICATE: begin
+        p5_cls.replicate = 1'b1;
+        p5_cls.func_map  = p5_map;
+      end
+      DEC_DROP: begin
+        p5_cls.drop = 1'b1;
+      end
+      default: begin
+        p5_cls.drop = 1'b1;
+      end
+    endcase
+  end
+
+  logic        p6_tok_valid;
+  ebt_rx_cls_t p6_cls;
+  logic        out_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p6_valid     <= 1'b0;
+      p6_tok_valid <= 1'b0;
+    end else begin
+      p6_valid     <= p5_valid;
+      p6_tok_valid <= p5_tok_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p5_valid) begin
+      p6_cls <= p5_cls;
+    end
+    if (p5_tok_valid) begin
+      tok_rsp_data <= p5_tok.ind ? {6'd0, p5_ind_word[2*RSS_IND_E_W-1:RSS_IND_E_W],
+                                    6'd0, p5_ind_word[RSS_IND_E_W-1:0]}
+                                 : p5_tok_key_word;
+    end
+  end
+
+  assign tok_rsp_valid = p6_tok_valid;
+
+  ebt_fifo #(
+    .Width   ($bits(ebt_rx_cls_t)),
+    .Depth   (OutDepth),
+    .RamBased(1'b0)
+  ) u_out_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (p6_valid),
+    .in_ready  (out_in_ready),
+    .in_data   (p6_cls),
+    .out_valid (cls_valid),
+    .out_ready (cls_ready),
+    .out_data  (cls),
+    .fifo_count(out_count)
+  );
+
+  // Room is reserved at acceptance (asserted in ebt_rxclass_chk).
+  logic unused_ready;
+  assign unused_ready = out_in_ready;
+
+  // The source MAC is not classified on; the token's addresses were used upstream.
+  logic unused_fields;
+  assign unused_fields = ^{p0_hdr.smac, p5_tok.key_word, p5_tok.ind_word, p5_tok.func};
+
+endmodule
