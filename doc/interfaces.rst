@@ -94,7 +94,7 @@ Error reports (units -> qm)
 ---------------------------
 
 ``<unit>_qm_qerr_valid``, ``<unit>_qm_qerr_ready``, ``<unit>_qm_qerr`` (``ebt_qerr_t``) from
-dfetch, txdma, txoff, rxdma and cmpl. qm records the first error of a queue (cause, index),
+dfetch, txdma, rxdma and cmpl (no txoff event stops a queue). qm records the first error of a queue (cause, index),
 sets the queue's error state, sends ``QOP_STOP`` and notifies the function through fm
 (``qm_fm_fn_err``). A source reports a queue's error once; later errors of a stopped queue are
 not reported.

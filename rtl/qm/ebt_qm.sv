@@ -60,9 +60,6 @@ module ebt_qm
   input  logic           txdma_qm_qerr_valid,
   output logic           txdma_qm_qerr_ready,
   input  ebt_qerr_t      txdma_qm_qerr,
-  input  logic           txoff_qm_qerr_valid  [NumPorts],
-  output logic           txoff_qm_qerr_ready  [NumPorts],
-  input  ebt_qerr_t      txoff_qm_qerr        [NumPorts],
   input  logic           rxdma_qm_qerr_valid,
   output logic           rxdma_qm_qerr_ready,
   input  ebt_qerr_t      rxdma_qm_qerr,
@@ -78,7 +75,7 @@ module ebt_qm
   localparam int unsigned NumQ = Cfg.num_txq;
   localparam int unsigned QW = ebt_cfg_pkg::idx_w(NumQ);
   localparam int unsigned FW = ebt_cfg_pkg::idx_w(NumFunc);
-  localparam int unsigned NumErr = 4 + NumPorts;
+  localparam int unsigned NumErr = 4;  // dfetch, txdma, rxdma, cmpl
   localparam int unsigned DisCntW = $clog2(QM_DIS_DEPTH + 1);
 
   if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
@@ -376,10 +373,6 @@ module ebt_qm
     err_in[1]  = txdma_qm_qerr;
     err_in[2]  = rxdma_qm_qerr;
     err_in[3]  = cmpl_qm_qerr;
-    for (int p = 0; p < NumPorts; p++) begin
-      err_req[4+p] = txoff_qm_qerr_valid[p];
-      err_in[4+p]  = txoff_qm_qerr[p];
-    end
   end
 
   ebt_rr_arb #(
@@ -411,9 +404,6 @@ module ebt_qm
   assign txdma_qm_qerr_ready  = err_grant[1] && err_op_ready;
   assign rxdma_qm_qerr_ready  = err_grant[2] && err_op_ready;
   assign cmpl_qm_qerr_ready   = err_grant[3] && err_op_ready;
-  for (genvar p = 0; p < NumPorts; p++) begin : g_txoff_rdy
-    assign txoff_qm_qerr_ready[p] = err_grant[4+p] && err_op_ready;
-  end
 
   // -------------------------------------------------------------- context, drain, notify
   logic                        drn_op_valid;

@@ -58,9 +58,6 @@ module tb_qm;
   logic           txdma_qm_qerr_valid = 1'b0;
   logic           txdma_qm_qerr_ready;
   ebt_qerr_t      txdma_qm_qerr = '0;
-  logic           txoff_qm_qerr_valid         [NumPorts];
-  logic           txoff_qm_qerr_ready         [NumPorts];
-  ebt_qerr_t      txoff_qm_qerr               [NumPorts];
   logic           rxdma_qm_qerr_valid = 1'b0;
   logic           rxdma_qm_qerr_ready;
   ebt_qerr_t      rxdma_qm_qerr = '0;
@@ -75,8 +72,6 @@ module tb_qm;
     for (int p = 0; p < NumPorts; p++) begin
       txsched_qm_qack_valid[p] = 1'b0;
       txsched_qm_qack[p]       = '0;
-      txoff_qm_qerr_valid[p]   = 1'b0;
-      txoff_qm_qerr[p]         = '0;
     end
     for (int f = 0; f < NumFunc; f++) begin
       fm_all_func_cfg[f] = '0;

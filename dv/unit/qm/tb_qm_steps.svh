@@ -344,20 +344,19 @@
     case (src)
       0: begin dfetch_qm_qerr_valid = 1'b1; dfetch_qm_qerr = e; end
       1: begin txdma_qm_qerr_valid = 1'b1; txdma_qm_qerr = e; end
-      2: begin txoff_qm_qerr_valid[NumPorts-1] = 1'b1; txoff_qm_qerr[NumPorts-1] = e; end
+      2: begin txdma_qm_qerr_valid = 1'b1; txdma_qm_qerr = e; end  // second TX source
       3: begin rxdma_qm_qerr_valid = 1'b1; rxdma_qm_qerr = e; end
       default: begin cmpl_qm_qerr_valid = 1'b1; cmpl_qm_qerr = e; end
     endcase
     forever begin
       @(posedge clk);
       if ((src == 0 && dfetch_qm_qerr_ready) || (src == 1 && txdma_qm_qerr_ready)
-          || (src == 2 && txoff_qm_qerr_ready[NumPorts-1]) || (src == 3 && rxdma_qm_qerr_ready)
+          || (src == 2 && txdma_qm_qerr_ready) || (src == 3 && rxdma_qm_qerr_ready)
           || (src == 4 && cmpl_qm_qerr_ready)) break;
     end
     #0.1;
     dfetch_qm_qerr_valid = 1'b0;
     txdma_qm_qerr_valid  = 1'b0;
-    txoff_qm_qerr_valid[NumPorts-1] = 1'b0;
     rxdma_qm_qerr_valid  = 1'b0;
     cmpl_qm_qerr_valid   = 1'b0;
   endtask

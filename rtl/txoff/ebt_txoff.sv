@@ -1,0 +1,648 @@
+// ebt_txoff: transmit offload pipeline of one Ethernet port.
+// Function: takes a job's meta and packet beats from txdma; drops stale jobs silently (queue
+//           epoch from qm_all_qcfg); inserts the VLAN tag after the source MAC (vlan_ins);
+//           keeps each frame's header window (first 256 bytes Dual, 128 Compact) in a ring of
+//           flops and writes the rest into the TX buffer as it streams; parses the window
+//           (ebt_txoff_parse), sums it (ebt_txoff_scan) and the body (ebt_csum), finishes
+//           and patches the IPv4 header and TCP/UDP checksums (ebt_txoff_fin), writes the
+//           header rows into their reserved TX buffer rows and releases the whole frame to
+//           the port (ebt_txoff_txbuf). Malformed, too long and read-error frames are
+//           dropped whole with a completion status. TSO and the source MAC/VLAN check are
+//           not built: a tso job is sent as one frame if it fits the maximum frame.
+// Latency:  last beat in to frame valid at the port at most 22 cycles on Dual (27 Compact),
+//           depending on the frame's window beats (measured by the unit test).
+// Handshakes: meta and data valid-ready in (a job's meta before its beats); port, cmpl req
+//           valid-ready out; txoff_txsched_credit one pulse per job (sent, dropped,
+//           flushed or stale).
+module ebt_txoff #(
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
+  parameter  int unsigned           Port  = 0,
+  localparam int unsigned           DataW = Cfg.data_w,
+  localparam int unsigned           KeepW = DataW / 8
+) (
+  input  logic                               core_clk,
+  input  logic                               core_rst_n,
+  // queue configuration push (qm -> all)
+  input  logic                               qm_all_qcfg_valid,
+  // Only the fields this unit uses are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ebt_pkg::ebt_qcfg_t                 qm_all_qcfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // job meta (txdma -> txoff)
+  input  logic                               txdma_txoff_meta_valid,
+  output logic                               txdma_txoff_meta_ready,
+  // Only the fields this unit uses are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ebt_pkg::ebt_tx_meta_t              txdma_txoff_meta,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // job data (txdma -> txoff), byte 0 in lane 0
+  input  logic                               txdma_txoff_valid,
+  output logic                               txdma_txoff_ready,
+  input  logic                   [DataW-1:0] txdma_txoff_data,
+  input  logic                   [KeepW-1:0] txdma_txoff_keep,
+  input  logic                               txdma_txoff_last,
+  input  logic                               txdma_txoff_err,
+  // frame out (txoff -> port)
+  output logic                               txoff_port_valid,
+  input  logic                               txoff_port_ready,
+  output logic                   [DataW-1:0] txoff_port_data,
+  output logic                   [KeepW-1:0] txoff_port_keep,
+  output logic                               txoff_port_last,
+  // TX completion request (txoff -> cmpl)
+  output logic                               txoff_cmpl_req_valid,
+  input  logic                               txoff_cmpl_req_ready,
+  output ebt_pkg::ebt_cmpl_req_t             txoff_cmpl_req,
+  // job credit (txoff -> txsched)
+  output logic                               txoff_txsched_credit
+);
+
+  import ebt_pkg::*;
+  import ebt_txoff_pkg::*;
+
+  localparam int unsigned BeatBytes = DataW / 8;
+  localparam int unsigned ByteIdxW = $clog2(BeatBytes);
+  localparam int unsigned NbW = ByteIdxW + 1;  // bytes of one beat, 0..B
+  localparam int unsigned RowBeats = TXOFF_ROW_BEATS;
+  localparam int unsigned RowW = RowBeats * DataW;
+  localparam int unsigned RowBytes = RowW / 8;
+  localparam int unsigned RowByteW = $clog2(RowBytes);
+  localparam int unsigned TxRows = Cfg.txbuf_bytes / RowBytes;
+  localparam int unsigned RowAddrW = $clog2(TxRows);
+  localparam int unsigned WinBytes = (RowBytes >= 128) ? RowBytes : 128;
+  localparam int unsigned WinBeats = WinBytes / BeatBytes;
+  localparam int unsigned RingBeats = 4096 / DataW;
+  localparam int unsigned RingIdxW = $clog2(RingBeats);
+  localparam int unsigned MaxRows = (Cfg.max_frame_bytes + RowBytes - 1) / RowBytes;
+  localparam int unsigned NumQ = Cfg.num_txq;
+  localparam int unsigned QIdxW = ebt_cfg_pkg::idx_w(NumQ);
+  localparam int unsigned Lanes = DataW / 16;
+
+  if (Port >= Cfg.num_ports) begin : g_bad_port
+    $error("ebt_txoff: Port beyond the configuration's ports");
+  end
+  if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
+    $error("ebt_txoff: inconsistent configuration");
+  end
+  if (WinBeats > RingBeats / 2) begin : g_bad_ring
+    $error("ebt_txoff: header ring must hold two header windows");
+  end
+  if (MaxRows >= TxRows) begin : g_bad_txbuf
+    $error("ebt_txoff: TX buffer smaller than two maximum frames");
+  end
+
+  logic clk;
+  logic rst_n;
+  assign clk   = core_clk;
+  assign rst_n = core_rst_n;
+
+  // ------------------------------------------------------------------------------------
+  // Queue epochs (flops: NumQ x 4 bits, at most 4,096)
+  // ------------------------------------------------------------------------------------
+  logic [EPOCH_W-1:0] epoch_tab[NumQ];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned q = 0; q < NumQ; q++) epoch_tab[q] <= '0;
+    end else if (qm_all_qcfg_valid && !qm_all_qcfg.rx) begin
+      epoch_tab[QIdxW'(qm_all_qcfg.qid)] <= qm_all_qcfg.epoch;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Input: meta, then the job's beats
+  // ------------------------------------------------------------------------------------
+  logic                        in_busy;  // the accepted meta's beats are still arriving
+  logic                        in_first;  // next beat is the job's first
+  txoff_job_t                  in_job;
+  logic       [VLAN_TCI_W-1:0] in_tci;
+  logic                        meta_fire;
+  logic                        data_fire;
+  logic                        vs_adv;  // the VLAN stage register takes a beat this cycle
+  logic                        ins_extra;  // a carried tail beat of an inserted tag is due
+  logic       [       NbW-1:0] ins_extra_nb;
+  logic                        ins_extra_err;
+  logic       [          31:0] ins_carry;  // last four bytes of the previous beat
+  logic                        in_need_extra;
+  logic       [       NbW-1:0] in_nb;
+  txoff_job_t                  meta_job;
+  logic                        meta_flush;
+
+  always_comb begin
+    in_nb = '0;
+    for (int unsigned j = 0; j < KeepW; j++) in_nb = in_nb + NbW'(txdma_txoff_keep[j]);
+  end
+
+  // The beat overflows into one more output beat when the tag makes it longer than a beat.
+  assign in_need_extra = in_job.vlan_ins && txdma_txoff_last
+                      && ({1'b0, in_nb} + (NbW + 1)'(32'd4) > (NbW + 1)'(BeatBytes));
+
+  assign txdma_txoff_ready = in_busy && vs_adv && !ins_extra;
+  assign data_fire = txdma_txoff_valid && txdma_txoff_ready;
+  assign txdma_txoff_meta_ready = !ins_extra
+                               && (!in_busy || (data_fire && txdma_txoff_last
+                                                && !in_need_extra));
+  assign meta_fire = txdma_txoff_meta_valid && txdma_txoff_meta_ready;
+  assign meta_flush = txdma_txoff_meta.flush;
+
+  always_comb begin
+    meta_job            = '0;
+    meta_job.qid        = txdma_txoff_meta.qid;
+    meta_job.func       = txdma_txoff_meta.func;
+    meta_job.epoch      = txdma_txoff_meta.epoch;
+    meta_job.first_idx  = txdma_txoff_meta.first_idx;
+    meta_job.desc_count = txdma_txoff_meta.desc_count;
+    meta_job.ip_csum    = txdma_txoff_meta.ip_csum;
+    meta_job.l4_csum    = txdma_txoff_meta.l4_csum;
+    meta_job.vlan_ins   = txdma_txoff_meta.vlan_ins;
+    meta_job.stale      = (txdma_txoff_meta.epoch != epoch_tab[QIdxW'(txdma_txoff_meta.qid)]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_busy  <= 1'b0;
+      in_first <= 1'b0;
+    end else begin
+      if (meta_fire) begin
+        in_busy  <= !meta_flush;
+        in_first <= 1'b1;
+      end else if (data_fire && txdma_txoff_last) begin
+        in_busy <= 1'b0;
+      end
+      if (data_fire && !meta_fire) in_first <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_fire) begin
+      in_job <= meta_job;
+      in_tci <= txdma_txoff_meta.vlan_tci;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // VLAN insertion: 4-byte 802.1Q tag after byte 11; later bytes move up by four
+  // ------------------------------------------------------------------------------------
+  logic                   fb_valid;  // stage register: one beat of the frame as sent
+  logic       [DataW-1:0] fb_data;
+  logic       [  NbW-1:0] fb_nb;
+  logic                   fb_first;
+  logic                   fb_last;
+  logic                   fb_err;
+  txoff_job_t             fb_job;
+  logic                   route_fire;
+  logic       [DataW-1:0] vs_data;
+  logic       [  NbW-1:0] vs_nb;
+  logic                   vs_last;
+  logic       [    NbW:0] vs_total;
+  logic       [     31:0] vs_tag;
+
+  assign vs_adv   = !fb_valid || route_fire;
+  assign vs_tag   = {in_tci[7:0], in_tci[15:8], ETH_TYPE_VLAN[7:0], ETH_TYPE_VLAN[15:8]};
+  assign vs_total = {1'b0, in_nb} + (NbW + 1)'(32'd4);
+
+  always_comb begin
+    vs_data = txdma_txoff_data;
+    vs_nb   = in_nb;
+    vs_last = txdma_txoff_last;
+    if (ins_extra) begin
+      vs_data       = '0;
+      vs_data[31:0] = ins_carry;
+      vs_nb         = ins_extra_nb;
+      vs_last       = 1'b1;
+    end else if (in_job.vlan_ins) begin
+      for (int unsigned j = 0; j < BeatBytes; j++) begin
+        if (in_first && (j < 12)) vs_data[8*j+:8] = txdma_txoff_data[8*j+:8];
+        else if (in_first && (j < 16)) vs_data[8*j+:8] = vs_tag[8*(j-12)+:8];
+        else if (!in_first && (j < 4)) vs_data[8*j+:8] = ins_carry[8*j+:8];
+        else vs_data[8*j+:8] = txdma_txoff_data[8*(j-4)+:8];
+      end
+      vs_nb   = (vs_total > (NbW + 1)'(BeatBytes)) ? NbW'(BeatBytes) : NbW'(vs_total);
+      vs_last = txdma_txoff_last && !in_need_extra;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_valid  <= 1'b0;
+      ins_extra <= 1'b0;
+    end else begin
+      if (vs_adv) fb_valid <= data_fire || ins_extra;
+      if (ins_extra && vs_adv) ins_extra <= 1'b0;
+      else if (data_fire && in_need_extra) ins_extra <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_fire || (ins_extra && vs_adv)) begin
+      fb_data  <= vs_data;
+      fb_nb    <= vs_nb;
+      fb_first <= !ins_extra && in_first;
+      fb_last  <= vs_last;
+      fb_err   <= ins_extra ? ins_extra_err : (txdma_txoff_err && txdma_txoff_last);
+      fb_job   <= in_job;
+      if (!ins_extra && in_first) begin
+        fb_job.runt <= in_job.vlan_ins && txdma_txoff_last && (in_nb < NbW'(32'd14));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_fire) begin
+      ins_carry     <= txdma_txoff_data[DataW-32+:32];
+      ins_extra_nb  <= NbW'(vs_total - (NbW + 1)'(BeatBytes));
+      ins_extra_err <= txdma_txoff_err && txdma_txoff_last;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Route: header window beats to the ring, body beats to the TX buffer and the body sum
+  // ------------------------------------------------------------------------------------
+  logic [DataW-1:0] ring[RingBeats];
+  logic [RingIdxW-1:0] ring_wr;
+  logic [RingIdxW:0] ring_count;
+  logic ring_free;  // a frame's ring beats are freed this cycle
+  // Wider than the ring count of the larger beat; the used bits suffice.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TXOFF_NW_W-1:0] ring_free_nw;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0] frames;  // frames between first beat and commit
+  logic frame_done;
+  logic [RowAddrW:0] alloc_ptr;  // rows reserved so far (wrap bit)
+  logic [RowAddrW:0] free_ptr;
+  logic [RowAddrW:0] rows_used;
+  logic [TXOFF_LEN_W-1:0] rt_beat;  // beat index of the next beat, saturating
+  logic [TXOFF_LEN_W-1:0] rt_len;  // bytes before the next beat, saturating
+  logic [RingIdxW-1:0] rt_base;
+  logic [RowAddrW:0] rt_start;
+  txoff_job_t rt_job;
+  logic [TXOFF_LEN_W-1:0] cur_beat;
+  logic [TXOFF_LEN_W:0] cur_len;  // bytes through this beat
+  logic [RingIdxW-1:0] cur_base;
+  logic [RowAddrW:0] cur_start;
+  txoff_job_t cur_job;
+  logic cur_win;  // beat belongs to the header window
+  logic [TXOFF_LEN_W-1:0] cur_row;  // row of the frame holding this beat
+  logic cur_row_end;  // beat completes a body row
+  logic route_ok;
+  logic body_pend;  // a complete body row waits for a write slot
+  logic body_wr_done;
+  logic [RowAddrW-1:0] body_addr;
+  logic [RowW-1:0] body_row;
+  logic [DataW-1:0] body_stage[RowBeats-1];
+
+  assign cur_beat = fb_first ? '0 : rt_beat;
+  assign cur_len = (fb_first ? '0 : {1'b0, rt_len}) + (TXOFF_LEN_W + 1)'(fb_nb);
+  assign cur_base = fb_first ? ring_wr : rt_base;
+  assign cur_start = fb_first ? alloc_ptr : rt_start;
+  assign cur_job = fb_first ? fb_job : rt_job;
+  assign cur_win = (cur_beat < TXOFF_LEN_W'(WinBeats));
+  assign cur_row = cur_beat >> 2;
+  assign cur_row_end = !cur_win && (fb_last || (cur_beat[1:0] == 2'(RowBeats - 1)))
+                    && (cur_row < TXOFF_LEN_W'(MaxRows));
+  assign rows_used = alloc_ptr - free_ptr;
+
+  always_comb begin
+    route_ok = 1'b1;
+    if (fb_first && ((frames >= 4'(TXOFF_MAX_FRAMES))
+                     || ((RowAddrW + 1)'(TxRows) - rows_used < (RowAddrW + 1)'(MaxRows)))) begin
+      route_ok = 1'b0;
+    end
+    if (cur_win && (ring_count >= (RingIdxW + 1)'(RingBeats))) route_ok = 1'b0;
+    if (cur_row_end && body_pend && !body_wr_done) route_ok = 1'b0;
+  end
+
+  assign route_fire = fb_valid && route_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_beat <= '0;
+      rt_len  <= '0;
+    end else if (route_fire) begin
+      rt_beat <= (cur_beat == '1) ? cur_beat : cur_beat + 1'b1;
+      rt_len  <= cur_len[TXOFF_LEN_W] ? '1 : cur_len[TXOFF_LEN_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (route_fire && fb_first) begin
+      rt_base  <= ring_wr;
+      rt_start <= alloc_ptr;
+      rt_job   <= fb_job;
+    end
+  end
+
+  // Header ring.
+  always_ff @(posedge clk) begin
+    if (route_fire && cur_win) ring[ring_wr] <= fb_data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr    <= '0;
+      ring_count <= '0;
+    end else begin
+      if (route_fire && cur_win) ring_wr <= ring_wr + 1'b1;
+      ring_count <= ring_count + (RingIdxW + 1)'(route_fire && cur_win)
+                  - (ring_free ? (RingIdxW + 1)'(ring_free_nw) : '0);
+    end
+  end
+
+  assign ring_free = frame_done;
+
+  // Frames in flight and TX buffer rows.
+  logic [TXOFF_NROW_W-1:0] end_rows;
+  logic [   TXOFF_LEN_W:0] end_rows_full;
+  logic                    end_rows_cap;  // too long: rows beyond the maximum not written
+
+  assign end_rows_full = (cur_len + (TXOFF_LEN_W + 1)'(RowBytes - 1)) >> RowByteW;
+  assign end_rows_cap  = (end_rows_full > (TXOFF_LEN_W + 1)'(MaxRows));
+  assign end_rows      = end_rows_cap ? TXOFF_NROW_W'(MaxRows) : TXOFF_NROW_W'(end_rows_full);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames    <= '0;
+      alloc_ptr <= '0;
+    end else begin
+      frames <= frames + 4'(route_fire && fb_first) - 4'(frame_done);
+      if (route_fire && fb_last) alloc_ptr <= cur_start + (RowAddrW + 1)'(end_rows);
+    end
+  end
+
+  // Body rows: beats 0..2 of a row wait in body_stage; the last beat completes the row.
+  always_ff @(posedge clk) begin
+    if (route_fire && !cur_win && (cur_beat[1:0] != 2'(RowBeats - 1))) begin
+      body_stage[cur_beat[1:0]] <= fb_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      body_pend <= 1'b0;
+    end else if (route_fire && cur_row_end) begin
+      body_pend <= 1'b1;
+    end else if (body_wr_done) begin
+      body_pend <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (route_fire && cur_row_end) begin
+      body_addr <= RowAddrW'(cur_start) + RowAddrW'(cur_row);
+      for (int unsigned b = 0; b < RowBeats; b++) begin
+        if (b == 32'(cur_beat[1:0])) body_row[b*DataW+:DataW] <= fb_data;
+        else if (b < 32'(cur_beat[1:0])) body_row[b*DataW+:DataW] <= body_stage[b];
+      end
+    end
+  end
+
+  // Body checksum: every beat after the window; a frame without body sends one empty beat
+  // (its last, a window beat) so that every frame has one body sum, in order.
+  logic             body_cs_valid;
+  logic             body_cs_start;
+  logic [KeepW-1:0] body_cs_mask;
+  logic             body_out_valid;
+  logic [     15:0] body_out_sum;
+
+  assign body_cs_valid = route_fire && (!cur_win || fb_last);
+  assign body_cs_start = cur_win || (cur_beat == TXOFF_LEN_W'(WinBeats));
+  always_comb begin
+    for (int unsigned j = 0; j < KeepW; j++) body_cs_mask[j] = !cur_win && (NbW'(j) < fb_nb);
+  end
+
+  ebt_csum #(
+    .Lanes(Lanes)
+  ) u_csum_body (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (body_cs_valid),
+    .in_start (body_cs_start),
+    .in_last  (fb_last),
+    .in_swap  (1'b0),
+    .in_data  (fb_data),
+    .in_mask  (body_cs_mask),
+    .out_valid(body_out_valid),
+    .out_sum  (body_out_sum)
+  );
+
+  logic                                    bsum_valid;
+  logic                                    bsum_ready;
+  logic [                            15:0] bsum;
+  logic                                    bsum_in_ready;
+
+  logic [$clog2(TXOFF_MAX_FRAMES + 1)-1:0] bsum_fifo_count;  // fill level, not needed
+  ebt_fifo #(
+    .Width(16),
+    .Depth(TXOFF_MAX_FRAMES)
+  ) u_bsum_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (body_out_valid),
+    .in_ready  (bsum_in_ready),
+    .in_data   (body_out_sum),
+    .out_valid (bsum_valid),
+    .out_ready (bsum_ready),
+    .out_data  (bsum),
+    .fifo_count(bsum_fifo_count)
+  );
+
+  // Header window complete: registered, so the ring holds its last beat when parse reads.
+  logic       win_valid;
+  txoff_win_t win;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_valid <= 1'b0;
+    end else begin
+      win_valid <= route_fire && cur_win && (fb_last || (cur_beat == TXOFF_LEN_W'(WinBeats - 1)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (route_fire && cur_win) begin
+      win.base      <= TXOFF_RING_W'(cur_base);
+      win.nw        <= TXOFF_NW_W'(cur_beat + 1'b1);
+      win.win_bytes <= TXOFF_OFS_W'(cur_len);
+      win.req_ip    <= cur_job.ip_csum;
+      win.req_l4    <= cur_job.l4_csum;
+      win.runt      <= cur_job.runt;
+    end
+  end
+
+  // Frame end record.
+  txoff_end_t end_d;
+  logic       end_in_ready;
+  logic       end_valid;
+  logic       end_ready;
+  txoff_end_t end_q;
+
+  always_comb begin
+    end_d           = '0;
+    end_d.job       = cur_job;
+    end_d.len       = cur_len[TXOFF_LEN_W] ? '1 : cur_len[TXOFF_LEN_W-1:0];
+    end_d.err       = fb_err;
+    end_d.too_long  = (cur_len > (TXOFF_LEN_W + 1)'(Cfg.max_frame_bytes));
+    end_d.start_row = TXOFF_ROW_W'(cur_start);
+    end_d.rows      = end_rows;
+  end
+
+  logic [$clog2(TXOFF_MAX_FRAMES + 1)-1:0] end_fifo_count;  // fill level, not needed
+  ebt_fifo #(
+    .Width($bits(txoff_end_t)),
+    .Depth(TXOFF_MAX_FRAMES)
+  ) u_end_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (route_fire && fb_last),
+    .in_ready  (end_in_ready),
+    .in_data   (end_d),
+    .out_valid (end_valid),
+    .out_ready (end_ready),
+    .out_data  (end_q),
+    .fifo_count(end_fifo_count)
+  );
+
+  // ------------------------------------------------------------------------------------
+  // Parse, window scan, finalize, TX buffer
+  // ------------------------------------------------------------------------------------
+  logic                         prs_valid;
+  txoff_prs_t                   prs;
+  logic                         prs_fifo_ready;
+  logic                         wres_valid;
+  logic                         wres_ready;
+  txoff_wres_t                  wres;
+  logic                         hold_wr_valid;
+  logic                         hold_wr_ready;
+  logic          [RowAddrW-1:0] hold_wr_addr;
+  logic          [    RowW-1:0] hold_wr_data;
+  logic                         rd_valid;
+  logic                         rd_ready;
+  txoff_rd_t                    rd;
+  logic                         fin_cmpl_valid;
+  logic                         fin_cmpl_ready;
+  ebt_cmpl_req_t                fin_cmpl;
+  logic                         drop_credit;
+  logic                         sent;
+
+  ebt_txoff_parse #(
+    .Cfg(Cfg)
+  ) u_parse (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ring     (ring),
+    .win_valid(win_valid),
+    .win      (win),
+    .prs_valid(prs_valid),
+    .prs      (prs)
+  );
+
+  ebt_txoff_scan #(
+    .Cfg(Cfg)
+  ) u_scan (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ring          (ring),
+    .prs_valid     (prs_valid),
+    .prs           (prs),
+    .prs_fifo_ready(prs_fifo_ready),
+    .wres_valid    (wres_valid),
+    .wres_ready    (wres_ready),
+    .wres          (wres)
+  );
+
+  ebt_txoff_fin #(
+    .Cfg(Cfg)
+  ) u_fin (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ring         (ring),
+    .wres_valid   (wres_valid),
+    .wres_ready   (wres_ready),
+    .wres         (wres),
+    .end_valid    (end_valid),
+    .end_ready    (end_ready),
+    .frm_end      (end_q),
+    .body_valid   (bsum_valid),
+    .body_ready   (bsum_ready),
+    .body_sum     (bsum),
+    .hold_wr_valid(hold_wr_valid),
+    .hold_wr_ready(hold_wr_ready),
+    .hold_wr_addr (hold_wr_addr),
+    .hold_wr_data (hold_wr_data),
+    .rd_valid     (rd_valid),
+    .rd_ready     (rd_ready),
+    .rd           (rd),
+    .cmpl_valid   (fin_cmpl_valid),
+    .cmpl_ready   (fin_cmpl_ready),
+    .cmpl         (fin_cmpl),
+    .frame_done   (frame_done),
+    .ring_free_nw (ring_free_nw),
+    .drop_credit  (drop_credit)
+  );
+
+  ebt_txoff_txbuf #(
+    .Cfg(Cfg)
+  ) u_txbuf (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .body_wr_valid(body_pend),
+    .body_wr_addr (body_addr),
+    .body_wr_data (body_row),
+    .body_wr_done (body_wr_done),
+    .hold_wr_valid(hold_wr_valid),
+    .hold_wr_ready(hold_wr_ready),
+    .hold_wr_addr (hold_wr_addr),
+    .hold_wr_data (hold_wr_data),
+    .rd_valid     (rd_valid),
+    .rd_ready     (rd_ready),
+    .rd           (rd),
+    .free_ptr     (free_ptr),
+    .port_valid   (txoff_port_valid),
+    .port_ready   (txoff_port_ready),
+    .port_data    (txoff_port_data),
+    .port_keep    (txoff_port_keep),
+    .port_last    (txoff_port_last),
+    .sent         (sent)
+  );
+
+  // ------------------------------------------------------------------------------------
+  // Completion requests and credits
+  // ------------------------------------------------------------------------------------
+  logic [$clog2(4 + 1)-1:0] cmpl_fifo_count;  // fill level, not needed
+  ebt_fifo #(
+    .Width($bits(ebt_cmpl_req_t)),
+    .Depth(4)
+  ) u_cmpl_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (fin_cmpl_valid),
+    .in_ready  (fin_cmpl_ready),
+    .in_data   (fin_cmpl),
+    .out_valid (txoff_cmpl_req_valid),
+    .out_ready (txoff_cmpl_req_ready),
+    .out_data  (txoff_cmpl_req),
+    .fifo_count(cmpl_fifo_count)
+  );
+
+  // Up to three jobs finish in one cycle (a flush meta, a drop, a frame sent); the counter
+  // returns their credits one pulse per cycle.
+  logic [TXOFF_NW_W-1:0] credit_cnt;
+  logic                  flush_credit;
+
+  assign flush_credit         = meta_fire && meta_flush;
+  assign txoff_txsched_credit = (credit_cnt != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_cnt <= '0;
+    end else begin
+      credit_cnt <= credit_cnt + TXOFF_NW_W'(flush_credit) + TXOFF_NW_W'(drop_credit)
+                  + TXOFF_NW_W'(sent) - TXOFF_NW_W'(txoff_txsched_credit);
+    end
+  end
+
+  // Never low on a push (frames in flight bound them); checked by ebt_txoff_chk.
+  logic unused_top;
+  assign unused_top = ^{bsum_in_ready, end_in_ready, prs_fifo_ready, bsum_fifo_count,
+                       end_fifo_count, cmpl_fifo_count};
+
+endmodule

@@ -1,0 +1,102 @@
+// ebt_txoff_pkg: widths, encodings and per-frame records of the transmit offload pipeline.
+// Function: records passed between the stages of ebt_txoff (window capture, parse, window
+//           checksum scan, finalize, TX buffer). Fields have the widths of the largest
+//           configuration; a smaller configuration leaves upper bits zero.
+// Latency:  none (package).
+// Handshakes: none (package).
+package ebt_txoff_pkg;
+
+  import ebt_pkg::*;
+
+  localparam int unsigned TXOFF_MAX_FRAMES = 8;  // frames between window capture and commit
+  localparam int unsigned TXOFF_ROW_BEATS = 4;  // beats in one TX buffer row
+  localparam int unsigned TXOFF_RING_W = 5;  // header ring index, up to 32 beats
+  localparam int unsigned TXOFF_NW_W = 6;  // window beats of a frame, up to 32
+  localparam int unsigned TXOFF_OFS_W = 9;  // byte offset in the header window
+  localparam int unsigned TXOFF_LEN_W = 16;  // frame length, saturating
+  localparam int unsigned TXOFF_IPEND_W = 17;  // end of the IP datagram in the frame
+  localparam int unsigned TXOFF_ROW_W = 10;  // TX buffer row pointer with wrap bit
+  localparam int unsigned TXOFF_NROW_W = 6;  // rows of one frame, up to 32
+
+  // EtherTypes and IP protocol numbers.
+  localparam logic [15:0] ETH_TYPE_VLAN = 16'h8100;  // 802.1Q customer tag
+  localparam logic [15:0] ETH_TYPE_QINQ = 16'h88A8;  // 802.1ad service tag
+  localparam logic [15:0] ETH_TYPE_IPV4 = 16'h0800;
+  localparam logic [15:0] ETH_TYPE_IPV6 = 16'h86DD;
+  localparam logic [7:0] IP_PROTO_HOPOPT = 8'd0;
+  localparam logic [7:0] IP_PROTO_TCP = 8'd6;
+  localparam logic [7:0] IP_PROTO_UDP = 8'd17;
+  localparam logic [7:0] IP_PROTO_ROUTING = 8'd43;
+  localparam logic [7:0] IP_PROTO_FRAGMENT = 8'd44;
+  localparam logic [7:0] IP_PROTO_DSTOPTS = 8'd60;
+  localparam int unsigned IPV6_EXT_MAX = 4;  // extension headers walked
+
+  // Job fields of a frame, from its meta.
+  typedef struct packed {
+    logic [QID_W-1:0]      qid;
+    logic [FUNC_W-1:0]     func;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [RING_IDX_W-1:0] first_idx;
+    logic [DESC_CNT_W-1:0] desc_count;
+    logic                  ip_csum;
+    logic                  l4_csum;
+    logic                  vlan_ins;
+    logic                  runt;        // VLAN insertion into a packet under 14 bytes
+    logic                  stale;       // epoch differs from the queue's: drop silently
+  } txoff_job_t;
+
+  // Header window of a frame, complete (capture -> parse).
+  typedef struct packed {
+    logic [TXOFF_RING_W-1:0] base;       // ring beat holding frame byte 0
+    logic [TXOFF_NW_W-1:0]   nw;         // window beats held in the ring
+    logic [TXOFF_OFS_W-1:0]  win_bytes;  // frame bytes inside the window
+    logic                    req_ip;     // IPv4 header checksum requested
+    logic                    req_l4;     // TCP/UDP checksum requested
+    logic                    runt;       // VLAN insertion into a packet under 14 bytes
+  } txoff_win_t;
+
+  // Parse result of a frame (parse -> scan -> finalize).
+  typedef struct packed {
+    txoff_win_t               win;
+    logic                     malformed;   // a requested offload does not apply
+    logic                     ip_en;       // insert the IPv4 header checksum
+    logic                     l4_en;       // insert the TCP/UDP checksum
+    logic                     udp;         // L4 is UDP (zero result sent as FFFF)
+    logic [TXOFF_OFS_W-1:0]   l3_ofs;
+    logic [TXOFF_OFS_W-1:0]   ip_hdr_end;  // end of the IPv4 header
+    logic [TXOFF_OFS_W-1:0]   ip_pos;      // IPv4 header checksum field
+    logic [TXOFF_OFS_W-1:0]   l4_ofs;
+    logic [TXOFF_OFS_W-1:0]   l4_win_end;  // end of the L4 bytes inside the window
+    logic [TXOFF_OFS_W-1:0]   l4_pos;      // TCP/UDP checksum field
+    logic [TXOFF_OFS_W-1:0]   addr_lo;     // pseudo-header addresses [addr_lo, addr_hi)
+    logic [TXOFF_OFS_W-1:0]   addr_hi;
+    logic [TXOFF_IPEND_W-1:0] ip_end;      // end of the IP datagram
+    logic [15:0]              pseudo;      // protocol + L4 length, one's-complement sum
+  } txoff_prs_t;
+
+  // Window checksum sums of a frame (scan -> finalize).
+  typedef struct packed {
+    txoff_prs_t  prs;
+    logic [15:0] ip_sum;  // IPv4 header, checksum field excluded
+    logic [15:0] l4_sum;  // addresses and L4 bytes in the window, checksum field excluded
+  } txoff_wres_t;
+
+  // End of a frame (capture -> finalize).
+  typedef struct packed {
+    txoff_job_t              job;
+    logic [TXOFF_LEN_W-1:0]  len;        // bytes after VLAN insertion, saturating
+    logic                    err;        // payload read error flagged on the last beat
+    logic                    too_long;
+    logic [TXOFF_ROW_W-1:0]  start_row;
+    logic [TXOFF_NROW_W-1:0] rows;       // TX buffer rows the frame occupies
+  } txoff_end_t;
+
+  // Frame committed or dropped (finalize -> TX buffer reader), in frame order.
+  typedef struct packed {
+    logic                    drop;       // free the rows, send nothing
+    logic [TXOFF_ROW_W-1:0]  start_row;
+    logic [TXOFF_NROW_W-1:0] rows;
+    logic [TXOFF_LEN_W-1:0]  len;
+  } txoff_rd_t;
+
+endpackage
