@@ -1,0 +1,244 @@
+Receive buffer (rxbuf)
+======================
+
+``ebt_rxbuf`` (``rtl/rxbuf``) is the shared receive cell buffer of every port. It stages each
+frame's beats until the frame's classification arrives, decides admission at frame start
+against the per-function quota, the common pool and the physical free space, stores admitted
+frames in cells of one wide single-port RAM, appends them to per-queue frame lists, and
+hands them to the receive DMA writer (:doc:`unit_rxdma`) on request. This page also
+specifies the channels between rxbuf and rxdma, which :doc:`interfaces` leaves to the unit
+pair.
+
+Files
+-----
+
+=========================== ===============================================================
+file                        contents
+=========================== ===============================================================
+``ebt_rxbuf_pkg.sv``        rxbuf-rxdma channel structs, drop causes and drop event
+``ebt_rxbuf.sv``            top: slot round, free-cell list, cell RAM, next-cell RAM, wiring
+``ebt_rxbuf_wr.sv``         port writer (one per port): staging FIFO, decisions, row assembly
+``ebt_rxbuf_adm.sv``        admission, space accounting, RXB_* registers
+``ebt_rxbuf_q.sv``          enqueue engine, per-queue lists, replica nodes, dequeue, flush
+``ebt_rxbuf_shr.sv``        shared-frame slots: reference counts of replicated frames
+``ebt_rxbuf_nodes.sv``      free list of replica list nodes
+``ebt_rxbuf_walkq.sv``      queue of frame chains to return to the free-cell list
+``ebt_rxbuf_rd.sv``         read engine (rows to rxdma) and free-chain walker
+``ebt_rxbuf_chk.sv``        concurrent assertions, bound by ``ebt_rxbuf_bind.sv``
+=========================== ===============================================================
+
+``rtl/rxbuf/rxbuf.f`` lists them; ``rtl/rxdma/rxdma.f`` needs the package, so the rxbuf list
+comes first in every file list.
+
+Figures
+-------
+
+=============================== ======================== ==========================
+figure                          Dual-100G Server         Single-25G Compact
+=============================== ======================== ==========================
+cells (``rxbuf_bytes / cell``)  2,048 of 256 bytes       256 of 64 bytes
+cell RAM                        2,048 x 2,048 bits, 1RW  256 x 512 bits, 1RW
+slot round                      4 cycles: W0 R W1 R      2 cycles: W0 R
+maximum frame reservation R     6 cells (1,536 bytes)    24 cells (1,536 bytes)
+staging FIFO per port           32 beats (RAM)           32 beats (RAM)
+shared-frame slots              32                       8
+replica list nodes              256                      32
+=============================== ======================== ==========================
+
+The staging FIFO holds at least ``RX_HDR_BEATS + RX_CLS_LAT`` beats (19 and 26).
+
+Microarchitecture
+-----------------
+
+Port writer
+  The classification record is taken as soon as it arrives and sent to admission; up to two
+  decisions wait in a small FIFO, so the decision of the next frame is made while the
+  current one is still being written. The frame's beats wait in the staging FIFO (data, last,
+  byte count of the beat) until their decision. An admitted frame's beats are assembled in
+  flops into rows of four beats; the first beat of each row takes a cell from the free list
+  (the ports alternate when both ask in one cycle), and a completed row waits in a second row
+  register for the port's write slot, where the row goes into the cell RAM and the link from
+  the frame's previous cell into the next-cell RAM. A refused frame's beats are dropped. At
+  frame end the writer returns the unused part of its physical reservation and queues the
+  frame (first cell, cells, stored length, classification, bucket) until its status has
+  arrived and its last row is in the RAM; the status of a refused frame is consumed in order.
+  A frame longer than the reservation (R cells) is truncated to it and flagged oversize.
+
+Slot round
+  One wide single-port RAM, a row per cell. Slot ``2p`` of the round writes port ``p``'s
+  row, the odd slots read one row for rxdma. Each port needs one row per four beats and gets
+  a slot every ``2 * NumPorts`` cycles (4 on Dual), so a port writes at one beat per cycle;
+  rxdma gets a row every two cycles, two beats per cycle, twice the W channel. The next-cell
+  RAM (1R1W) is written in the write slots and read by the read engine in the read slots and
+  by the walker in the other cycles, so it has no conflicts either.
+
+Free-cell list
+  Cells never used since reset are handed out by a counter, then cells come from a FIFO of
+  returned cell numbers (RAM-based, one push and one pop per cycle). Cells return when rxdma
+  releases a row (its data has left on W) and when the walker frees the chain of a dropped
+  stored frame; the walker yields the push to rxdma's releases.
+
+Admission
+  Two-phase, every other cycle: decide from the counters, then apply the charges; releases
+  may come in any cycle and only lower the counts, so a decision is never optimistic. A
+  destination is refused, in this order, when the classification found none (NO_DEST), the
+  function is disabled or in function-level reset (FUNC_OFF), the queue is not enabled or a
+  replica's default queue is outside the function's range (QUEUE_OFF), or there is no space
+  (NO_SPACE).
+  Space: the uncommitted cells (cells neither stored nor reserved) must hold R, and either
+  ``used_quota[f] + R <= RXB_QUOTA[f]`` (quota bucket), or ``used_pool[f] + R <= RXB_POOL[f]``
+  and ``pool_used + R <= RXB_POOL_SIZE`` (pool bucket). The frame is charged R in its
+  bucket; the enqueue engine trims the charge to the frame's cells, and the cells are
+  released when rxdma has taken the frame's last row, or when the frame is dropped.
+  A replicated frame is decided one subscribed function at a time (lowest first), each
+  replica charged R to its own function; the frame's physical reservation and a
+  shared-frame slot are taken with its first admitted replica only.
+  Both ports are decided in the same cycle: port 1's checks are computed both against the
+  counters and against the counters plus port 0's charge (same function and bucket, and the
+  pool and physical totals), and port 0's outcome selects, so two frames of one function at
+  its quota edge are never both admitted when only one fits. Port 0 wins such a tie.
+
+Queue lists
+  Frame records (length, flags, L3/L4 types, VLAN, RSS hash and type, function, bucket,
+  queue, cells) are kept in a RAM indexed by the frame's first cell; queues are singly
+  linked lists through a link RAM indexed by first cell (next frame and its length), with
+  head and tail per queue in RAM and a non-empty bit per queue in flops. One list operation
+  (enqueue, dequeue for rxdma, flush dequeue) enters a three-stage pipeline per cycle
+  (read head/tail; read link and record or write the link; write head/tail); an operation on
+  a queue still in the pipeline waits, so no forwarding is needed and a single queue takes
+  one operation every three cycles. A frame whose queue was disabled after admission, or an
+  errored frame (IPv4 or L4 checksum bad, FCS error, runt, bad length, oversize) of a
+  function with ``rx_discard``, is dropped by the enqueue engine (counted, cells walked back,
+  reservation released).
+
+Flush
+  An RX queue's disable, stop or scrub clears its enable bit and marks it for flushing; a
+  priority encoder over the marks picks one queue at a time, whose frames are dequeued and
+  dropped (QUEUE_OFF, counted, space released, cells walked back). When the list is empty a
+  flushed event goes to rxdma behind every head event of the queue.
+
+Channels between rxbuf and rxdma
+--------------------------------
+
+All in ``core_clk``; structs in ``ebt_rxbuf_pkg``.
+
+``rxbuf_rxdma_qev_valid``, ``rxbuf_rxdma_qev_ready``, ``rxbuf_rxdma_qev`` (``ebt_rxbuf_qev_t``)
+  Queue events in order. ``flushed = 0``: a frame of ``len`` bytes became the head of queue
+  ``qid`` (enqueued on an empty queue, or the next frame after a dequeue). ``flushed = 1``:
+  every frame of ``qid`` has been dropped after a disable, stop or scrub; it follows every
+  head event of the queue. rxdma ignores head events of queues it holds disabled.
+
+``rxdma_rxbuf_deq_valid``, ``rxdma_rxbuf_deq_ready``, ``rxdma_rxbuf_deq`` (``ebt_rxbuf_deq_t``)
+  Take the head frame of ``qid``. rxdma asks only for queues it was told have a head and
+  keeps at most ``FrmCredits`` (8) dequeued frames whose last row it has not yet released.
+
+``rxbuf_rxdma_frm_valid``, ``rxbuf_rxdma_frm`` (``ebt_rxbuf_frm_t``), no ready
+  One per dequeue, in order, three cycles after it: length and completion fields of the
+  frame, or ``empty`` when the queue had been flushed in between (no rows follow).
+
+``rxbuf_rxdma_row_valid``, ``rxbuf_rxdma_row`` (``ebt_rxbuf_row_t``), ``rxbuf_rxdma_row_data``
+(``4 * DataW`` bits), no ready; ``rxdma_rxbuf_row_credit`` (pulse)
+  The rows of each dequeued frame in frame order, frames in dequeue order: cell number, valid
+  beats (1 to 4, beat ``i`` in bits ``[i*DataW +: DataW]``), last, and ``free`` (zero for a
+  replica of a shared frame: its cells stay until the last replica). rxbuf sends a row only
+  with a credit; it starts with ``RowCredits`` (4) and rxdma returns one per row it takes
+  from its row buffer.
+
+``rxdma_rxbuf_rel_valid``, ``rxdma_rxbuf_rel`` (``ebt_rxbuf_rel_t``), no ready
+  A row's data has left on W (or the frame was discarded): rxbuf frees the cell when
+  ``free`` (the row's flag, returned) is set; ``frame_end`` marks the frame's last row, when
+  rxbuf releases the replica's accounted space and lowers a shared frame's count.
+  At most one per cycle.
+
+Other ports added to the interface specification
+------------------------------------------------
+
+``rxclass_rxbuf_defq [NumFunc]`` (``logic [QID_W-1:0]``, function-relative): the RX_DEFQ
+register of every function, a flop array in rxclass wired to rxbuf (level, no handshake).
+
+``rxbuf_stats_drop_valid [NumPorts + 2]``, ``rxbuf_stats_drop [NumPorts + 2]``
+(``ebt_rxbuf_drop_t``: function, absolute queue, cause, length), no ready: one event per
+dropped destination; index ``p`` is admission at port ``p``, ``NumPorts`` the enqueue engine
+(queue disabled after admission, errored frame discarded), ``NumPorts + 1`` the flush. The
+statistics unit counts them per function and queue.
+
+Registers
+---------
+
+RXB_QUOTA, RXB_POOL (per function through FSEL), RXB_POOL_SIZE and RXB_FREE as in
+:doc:`registers`; answered the cycle after the request, ``err`` zero. Reset values are zero
+as in the register map, so nothing is admitted until the PF assigns quotas or a pool.
+RXB_FREE counts the cells not holding a frame (never-used cells plus the free FIFO).
+
+Latency and throughput
+----------------------
+
+- Status (parse final) to head event on an idle block: 3 cycles when the frame's last row
+  is written; classification to decision 2 to 4 cycles; a row waits at most one round for
+  its slot. Measured by the unit test: last beat to head event 15 cycles with the status 12
+  cycles after the last beat.
+- Admission: one decision per port every two cycles (250 M/s per port, above the 148.8 Mpps
+  of 64-byte frames), so a flooding function is dropped at frame start at line rate.
+- Storage: one row per port per round. Frames of up to four beats take one row, so 128-byte
+  frames at 100 Gb/s (84.5 Mpps per port) need 84.5 M of the 125 M row writes per port per
+  second. 64-byte frames at line rate that are admitted would need 148.8 M: admitted
+  64-byte traffic above 125 Mpps per port back-pressures rxparse (the port FIFO absorbs
+  bursts). This is a known limit.
+- Reads: one row every two cycles, one frame per two cycles for frames of one cell.
+
+Error handling
+--------------
+
+Refused destinations are counted with their cause; frames are never truncated except beyond
+the reservation (flagged oversize). A disabled, stopped or scrubbed queue's stored frames are
+dropped and freed. Space is never over-committed: the checker asserts uncommitted cells never
+exceed free cells and that the free list never overflows.
+
+Replication
+-----------
+
+A classification with ``replicate`` set lists the subscribed functions in ``func_map``; each
+replica goes to its function's default RX queue, which rxbuf takes function-relative from
+rxclass's RX_DEFQ registers on ``rxclass_rxbuf_defq [NumFunc]`` and makes absolute with the
+function's RX queue base (a value not below the function's queue count refuses the replica,
+QUEUE_OFF). The frame is stored once. Its record is written with the first destination; a
+shared-frame slot holds its first cell, cell count and a reference count set to the admitted
+replicas. Each replica is a list node of its own (a pool of replica nodes beside the
+first-cell nodes of unicast frames; a node carries the replica's function, bucket, queue and
+slot), enqueued one per cycle. Rows of a shared frame carry ``free = 0``, so rxdma's releases
+do not free its cells; each replica released after its last row, flushed, or dropped at
+enqueue lowers the count, and at zero the chain is walked back to the free list and the slot
+returns to admission. A replica that finds no free node is dropped at enqueue (REPLICA).
+Throughput: two cycles per destination at admission and one at enqueue, so a frame with ``n``
+subscribers takes about ``2n`` cycles of its port's admission.
+
+Verification
+------------
+
+``dv/unit/rxbuf`` (Dual) and ``dv/unit/rxbuf_compact`` (Compact) run one test of rxbuf and
+rxdma together (``tb_rxbuf``), with assertions on, seeds 1 to 30 passing in both
+configurations. Planted faults caught: a completion not waiting for its write responses, port 1
+ignoring port 0's same-cycle charge, a shared frame's count one short. It drives every port
+with random gaps, classifications late by up to ``RX_HDR_BEATS + 16`` cycles and statuses by up
+to 16; models dfetch's descriptor cache and an AXI memory with random ready, write responses
+with random latency in any order and error injection; and checks every completion against the
+frame sent (host memory contents over every buffer, length, buffer count, descriptor index,
+flags and fields), that no completion precedes a write response of its frame, that bursts stay
+in their buffer and 4 KB page.
+Directed parts: idle latency; replication (frames to four functions, one with an invalid
+default queue: three replicas delivered and compared, one refused; replicas held on a queue
+without buffers while enough other traffic passes to reuse every free cell, then delivered
+intact; held replicas dropped by a disable, the slot and cells freed only then); random traffic
+over eight queues with buffer sizes 256 B to 16 KB; line rate (Dual: 128-byte frames on both
+ports over 64 queues, 200-cycle write responses: 3,000 frames at 167 Mpps for 168.9 offered, no
+drop); quota edge with both ports admitting one function in the same cycle (exactly one of two
+fits; both fit; pool edge); isolation (a queue without buffers fills its quota and is dropped
+while another function flows, then drains); drain of a queue holding frames (flushed, counted,
+acknowledged); errored-frame discard; filter miss; function-level reset (frames of a function
+in reset refused, a scrubbed queue's stored frames dropped, the function receiving again
+afterwards); a write error (completion with DMA error, one error report, no later completion,
+stop and drain). At the end every cell, reservation and accounted cell must have returned
+(RXB_FREE, internal counters).
+Not tested: register access through ``regs`` (the test drives the register bus directly), the
+Compact line-rate limit, back-to-back operations on one queue at the maximum rate, running
+out of replica nodes or shared-frame slots, frames longer than the reservation (truncation).

@@ -1,0 +1,109 @@
+Receive DMA writer (rxdma)
+==========================
+
+``ebt_rxdma`` (``rtl/rxdma``) selects frames waiting in the receive buffer whose queue has
+enough cached descriptors, writes their payload into the queue's host buffers, and requests
+each frame's completion once every payload write of the frame has its response. Its
+channels with the receive buffer are specified in :doc:`unit_rxbuf`, the others in
+:doc:`interfaces`.
+
+Files
+-----
+
+======================= ===================================================================
+file                    contents
+======================= ===================================================================
+``ebt_rxdma.sv``        top: queue enable, stop and epoch state, drain acknowledgement
+``ebt_rxdma_sel.sv``    per-queue state RAM, eligibility bitmap, two-level round robin
+``ebt_rxdma_wr.sv``     issue, AW generation, tags, retirement, completion, error report
+``ebt_rxdma_w.sv``      W channel: burst information, row buffer, strobes, row releases
+``ebt_rxdma_chk.sv``    concurrent assertions, bound by ``ebt_rxdma_bind.sv``
+======================= ===================================================================
+
+Microarchitecture
+-----------------
+
+Queue state
+  Flops per queue: enabled, stopped (by a write error), epoch (4 bits; 4,096 bits on Dual).
+  A RAM per queue (``ebt_rxdma_sel``): buffer size, owning function, cached descriptors not
+  yet claimed, head frame present and the buffers it needs (``ceil(len / 2^buf_log2)``,
+  1 to 6). One event per cycle updates it in a read-modify-write pipeline with a one-deep
+  bypass: selection (priority), queue enable (restarts the state), head event from rxbuf,
+  descriptor availability from dfetch. After each event the queue is eligible when enabled,
+  not stopped, a head frame waits and the cached descriptors cover it; eligible queues are
+  bits of a flop bitmap (1,024 bits) and counted per function.
+
+Selection
+  Round robin among functions with eligible queues (``ebt_rr_arb``), then round robin among
+  the function's queues: the function's range (RXQ base and count from the function table)
+  is searched from the queue after its last grant, first word-level (32 words of 32 bits,
+  range masks from thermometer codes), then bit-level on the live bitmap, so a bit cleared
+  meanwhile is never granted. A search starts every other cycle (one frame per two cycles);
+  a granted queue's bit is cleared and the queue locked until its selection event has
+  claimed the descriptors, so a queue is never granted twice for one head frame. A bit found
+  on a queue that is no longer enabled is cleared without a grant.
+
+Issue
+  A selected frame takes a frame credit (at most 8 frames between dequeue and their last
+  row released) and room for its descriptors (a 32-entry descriptor FIFO), samples the
+  queue's epoch and enable, then asks rxbuf for the frame and dfetch for the frame's
+  descriptors (none when the queue was disabled meanwhile).
+
+Payload writes
+  A frame whose queue is still enabled with the sampled epoch writes its bytes into
+  consecutive buffers: each AW covers the rest of the frame, of the buffer, or of the 4 KB
+  page, whichever ends first (buffers are 64-byte aligned and at least 256 bytes, so every
+  piece is whole beats; strobes cut the frame's last beat). Each AW takes the next tag of a
+  ring of ``rx_wr_outst`` tags (128 Dual, 4 Compact), allocated and retired in order, so tags
+  are unique among outstanding writes. W beats come from a row buffer (4 rows, credits to
+  rxbuf) and go out only for bursts whose AW has been accepted; each row is released to
+  rxbuf when its last beat has left on W, with the row's ``free`` flag returned (a shared
+  frame's cells are freed by rxbuf after its last replica). A frame whose queue was
+  disabled, stopped or re-enabled since selection, or that rxbuf reports empty, is consumed
+  without writes (its descriptors and rows dropped) under a tag marked done at once, so
+  retirement order holds.
+
+Retirement and completion
+  Tags retire in order as their responses arrive (any order, no ready); a frame retires
+  with its last tag, and only then is its completion requested (length, buffer count, ring
+  index of the first descriptor, RSS hash and type, L3/L4 type, VLAN, flags). A completion of
+  a stale epoch or of a queue stopped earlier is dropped. SLVERR or DECERR on any write of
+  the frame sets ``dma_err`` in its completion, stops the queue (no further selection, later
+  frames of the queue discarded), and reports ``QERR_PAY_WR`` once with the frame's first
+  descriptor index on ``rxdma_qm_qerr``.
+
+Drain
+  On ``QOP_DISABLE`` of an RX queue rxdma snapshots the frames granted and not yet retired
+  and acknowledges on ``rxdma_qm_qack`` when those have retired and rxbuf's flushed event for
+  the queue has arrived. ``QOP_STOP`` and ``QOP_SCRUB`` clear the enable without an
+  acknowledgement; ``QOP_ENABLE`` restarts the queue's state (no descriptors, no head).
+
+Latency and throughput
+----------------------
+
+- Grant to payload AW on an idle block: 10 cycles measured (budget 20) with descriptors
+  answered within 1 to 4 cycles.
+- One frame per two cycles through selection, issue and AW generation (frame start with its
+  first descriptor, then one AW per cycle), above the 2.96 cycles per frame of 128-byte frames
+  on both ports. Measured: 3,000 128-byte frames on both ports over 64 queues at 167 Mpps
+  (168.9 offered) with 200-cycle write responses, no drop.
+- Write responses: 128 tags cover 169 M writes/s at 200 cycles (Little's law: about 70).
+  Compact's 4 tags allow about 10 M frames/s with 200-cycle responses, the architecture's
+  stated limit.
+- Per queue: a head frame's next head event comes 3 cycles after its dequeue and the queue is
+  eligible 2 cycles later, so one queue alone sustains about one frame per 8 cycles.
+
+Assumptions on the neighbours
+-----------------------------
+
+- dfetch answers every accepted descriptor request with ``count`` descriptors in request
+  order, and sends no availability for a queue after acknowledging its disable.
+- The RX queue ranges in the function table match ``qcfg.func`` of the pushes.
+
+Verification
+------------
+
+Tested together with rxbuf by ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``; see
+:doc:`unit_rxbuf` for the list. SLVERR and DECERR are injected at random on the failing buffer.
+Not tested: a write error on a multi-buffer frame's middle piece, descriptor responses slower
+than 4 cycles.

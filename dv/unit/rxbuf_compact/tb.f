@@ -1,0 +1,7 @@
+-f rtl/pkg/pkg.f
+rtl/pkg/ebt_regmap_pkg.sv
+-f rtl/common/common.f
+-f rtl/rxbuf/rxbuf.f
+-f rtl/rxdma/rxdma.f
+dv/unit/rxbuf/rxb_tb_pkg.sv
+dv/unit/rxbuf/tb_rxbuf.sv

@@ -1,0 +1,295 @@
+// ebt_rxdma: receive DMA writer (one instance).
+// Function: keeps the RX queues' enable, stop and epoch state from the queue configuration
+//           pushes, selects frames whose queue caches enough descriptors (ebt_rxdma_sel),
+//           writes them to host buffers and requests their completions after their write
+//           responses (ebt_rxdma_wr), and acknowledges a queue disable once rxbuf has
+//           flushed the queue and every frame selected before the disable has retired.
+// Latency:  selection to payload AW about 10 cycles when the descriptors answer at once.
+// Handshakes: as in the interface specification; the rxbuf channels are specified in the
+//           rxbuf unit page.
+module ebt_rxdma
+  import ebt_pkg::*;
+  import ebt_rxbuf_pkg::*;
+#(
+    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+    parameter int unsigned FrmCredits = 8,
+    parameter int unsigned RowCredits = 4,
+    localparam int unsigned NumFunc = Cfg.num_func,
+    localparam int unsigned DataW   = Cfg.data_w,
+    localparam int unsigned StrbW   = DataW / 8,
+    localparam int unsigned RowW    = RXB_ROW_BEATS * DataW
+) (
+    input  logic                         core_clk,
+    input  logic                         core_rst_n,
+    // queue configuration (qm) and function table (fm)
+    input  logic                         qm_all_qcfg_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // ring and interrupt fields belong to other units
+    input  ebt_qcfg_t                    qm_all_qcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ebt_func_cfg_t                fm_all_func_cfg            [NumFunc],
+    // rxbuf: queue events, dequeue, frames, rows, releases
+    input  logic                         rxbuf_rxdma_qev_valid,
+    output logic                         rxbuf_rxdma_qev_ready,
+    input  ebt_rxbuf_qev_t               rxbuf_rxdma_qev,
+    output logic                         rxdma_rxbuf_deq_valid,
+    input  logic                         rxdma_rxbuf_deq_ready,
+    output ebt_rxbuf_deq_t               rxdma_rxbuf_deq,
+    input  logic                         rxbuf_rxdma_frm_valid,
+    input  ebt_rxbuf_frm_t               rxbuf_rxdma_frm,
+    input  logic                         rxbuf_rxdma_row_valid,
+    input  ebt_rxbuf_row_t               rxbuf_rxdma_row,
+    input  logic             [ RowW-1:0] rxbuf_rxdma_row_data,
+    output logic                         rxdma_rxbuf_row_credit,
+    output logic                         rxdma_rxbuf_rel_valid,
+    output ebt_rxbuf_rel_t               rxdma_rxbuf_rel,
+    // descriptor cache (dfetch)
+    input  logic                         dfetch_rxdma_avail_valid,
+    output logic                         dfetch_rxdma_avail_ready,
+    input  ebt_rx_avail_t                dfetch_rxdma_avail,
+    output logic                         rxdma_dfetch_desc_req_valid,
+    input  logic                         rxdma_dfetch_desc_req_ready,
+    output ebt_rx_desc_req_t             rxdma_dfetch_desc_req,
+    input  logic                         dfetch_rxdma_desc_rsp_valid,
+    input  ebt_rx_desc_rsp_t             dfetch_rxdma_desc_rsp,
+    // AXI write client (axi)
+    output logic                         rxdma_axi_aw_valid,
+    input  logic                         rxdma_axi_aw_ready,
+    output ebt_axi_req_t                 rxdma_axi_aw,
+    output logic                         rxdma_axi_w_valid,
+    input  logic                         rxdma_axi_w_ready,
+    output logic             [DataW-1:0] rxdma_axi_w_data,
+    output logic             [StrbW-1:0] rxdma_axi_w_strb,
+    output logic                         rxdma_axi_w_last,
+    input  logic                         axi_rxdma_b_valid,
+    input  ebt_axi_binfo_t               axi_rxdma_b,
+    // completion requests (cmpl)
+    output logic                         rxdma_cmpl_req_valid,
+    input  logic                         rxdma_cmpl_req_ready,
+    output ebt_cmpl_req_t                rxdma_cmpl_req,
+    // queue errors and drain acknowledgements (qm)
+    output logic                         rxdma_qm_qerr_valid,
+    input  logic                         rxdma_qm_qerr_ready,
+    output ebt_qerr_t                    rxdma_qm_qerr,
+    output logic                         rxdma_qm_qack_valid,
+    output ebt_qack_t                    rxdma_qm_qack
+);
+
+  localparam int unsigned NumQ = Cfg.num_rxq;
+  localparam int unsigned QIdxW = ebt_cfg_pkg::idx_w(NumQ);
+  localparam int unsigned FlyW = 10;  // frames between selection and retirement, counted
+
+  if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
+    $error("ebt_rxdma: inconsistent configuration");
+  end
+  if ((1 << FlyW) <= (Cfg.rx_wr_outst + 4 * FrmCredits)) begin : g_bad_fly
+    $error("ebt_rxdma: FlyW too small for the frames in flight");
+  end
+
+  logic clk;
+  logic rst_n;
+  assign clk   = core_clk;
+  assign rst_n = core_rst_n;
+
+  // ------------------------------------------------------------------ queue state
+  logic [   NumQ-1:0] q_en;
+  logic [   NumQ-1:0] q_stop;
+  logic [   NumQ-1:0] q_on;
+  logic [EPOCH_W-1:0] q_epoch    [NumQ];
+  logic [  QIdxW-1:0] cfg_q;
+  logic               cfg_rx;
+  logic               stop_valid;
+  logic [  QIdxW-1:0] stop_q;
+
+  assign cfg_q  = qm_all_qcfg.qid[QIdxW-1:0];
+  assign cfg_rx = qm_all_qcfg_valid && qm_all_qcfg.rx;
+  assign q_on   = q_en & ~q_stop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_en   <= '0;
+      q_stop <= '0;
+      for (int q = 0; q < NumQ; q++) begin
+        q_epoch[q] <= '0;
+      end
+    end else begin
+      if (stop_valid) begin
+        q_stop[stop_q] <= 1'b1;
+      end
+      if (cfg_rx) begin
+        q_epoch[cfg_q] <= qm_all_qcfg.epoch;
+        q_en[cfg_q]    <= (qm_all_qcfg.op == QOP_ENABLE);
+        if (qm_all_qcfg.op == QOP_ENABLE) begin
+          q_stop[cfg_q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Enable pushes wait for the state pipeline (at most one every eight cycles arrives).
+  logic              en_pend;
+  logic [ QIdxW-1:0] en_q;
+  logic [FUNC_W-1:0] en_func;
+  logic [       3:0] en_buf_log2;
+  logic              en_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_pend <= 1'b0;
+    end else if (cfg_rx && (qm_all_qcfg.op == QOP_ENABLE)) begin
+      en_pend <= 1'b1;
+    end else if (en_ready) begin
+      en_pend <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_rx && (qm_all_qcfg.op == QOP_ENABLE)) begin
+      en_q        <= cfg_q;
+      en_func     <= qm_all_qcfg.func;
+      en_buf_log2 <= qm_all_qcfg.buf_log2;
+    end
+  end
+
+  // ------------------------------------------------------------------ selection
+  logic              sel_room;
+  logic              grant_valid;
+  logic              sel_valid;
+  logic [ QIdxW-1:0] sel_q;
+  logic [FUNC_W-1:0] sel_func;
+  logic [       3:0] sel_buf_log2;
+  logic [       2:0] sel_bufs;
+  logic              flushed_valid;
+  logic [ QIdxW-1:0] flushed_q;
+
+  ebt_rxdma_sel #(
+      .Cfg(Cfg)
+  ) u_sel (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .en_valid     (en_pend),
+      .en_ready     (en_ready),
+      .en_q         (en_q),
+      .en_func      (en_func),
+      .en_buf_log2  (en_buf_log2),
+      .q_on         (q_on),
+      .func_cfg     (fm_all_func_cfg),
+      .qev_valid    (rxbuf_rxdma_qev_valid),
+      .qev_ready    (rxbuf_rxdma_qev_ready),
+      .qev          (rxbuf_rxdma_qev),
+      .flushed_valid(flushed_valid),
+      .flushed_q    (flushed_q),
+      .avail_valid  (dfetch_rxdma_avail_valid),
+      .avail_ready  (dfetch_rxdma_avail_ready),
+      .avail        (dfetch_rxdma_avail),
+      .sel_room     (sel_room),
+      .grant_valid  (grant_valid),
+      .sel_valid    (sel_valid),
+      .sel_q        (sel_q),
+      .sel_func     (sel_func),
+      .sel_buf_log2 (sel_buf_log2),
+      .sel_bufs     (sel_bufs)
+  );
+
+  // ------------------------------------------------------------------ writer
+  logic retire_valid;
+
+  ebt_rxdma_wr #(
+      .Cfg       (Cfg),
+      .FrmCredits(FrmCredits),
+      .RowCredits(RowCredits)
+  ) u_wr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sel_valid     (sel_valid),
+      .sel_q         (sel_q),
+      .sel_func      (sel_func),
+      .sel_buf_log2  (sel_buf_log2),
+      .sel_bufs      (sel_bufs),
+      .sel_room      (sel_room),
+      .q_on          (q_on),
+      .q_epoch       (q_epoch),
+      .deq_valid     (rxdma_rxbuf_deq_valid),
+      .deq_ready     (rxdma_rxbuf_deq_ready),
+      .deq           (rxdma_rxbuf_deq),
+      .frm_valid     (rxbuf_rxdma_frm_valid),
+      .frm           (rxbuf_rxdma_frm),
+      .row_valid     (rxbuf_rxdma_row_valid),
+      .row           (rxbuf_rxdma_row),
+      .row_data      (rxbuf_rxdma_row_data),
+      .row_credit    (rxdma_rxbuf_row_credit),
+      .rel_valid     (rxdma_rxbuf_rel_valid),
+      .rel           (rxdma_rxbuf_rel),
+      .desc_req_valid(rxdma_dfetch_desc_req_valid),
+      .desc_req_ready(rxdma_dfetch_desc_req_ready),
+      .desc_req      (rxdma_dfetch_desc_req),
+      .desc_rsp_valid(dfetch_rxdma_desc_rsp_valid),
+      .desc_rsp      (dfetch_rxdma_desc_rsp),
+      .aw_valid      (rxdma_axi_aw_valid),
+      .aw_ready      (rxdma_axi_aw_ready),
+      .aw            (rxdma_axi_aw),
+      .w_valid       (rxdma_axi_w_valid),
+      .w_ready       (rxdma_axi_w_ready),
+      .w_data        (rxdma_axi_w_data),
+      .w_strb        (rxdma_axi_w_strb),
+      .w_last        (rxdma_axi_w_last),
+      .b_valid       (axi_rxdma_b_valid),
+      .b             (axi_rxdma_b),
+      .cmpl_valid    (rxdma_cmpl_req_valid),
+      .cmpl_ready    (rxdma_cmpl_req_ready),
+      .cmpl          (rxdma_cmpl_req),
+      .qerr_valid    (rxdma_qm_qerr_valid),
+      .qerr_ready    (rxdma_qm_qerr_ready),
+      .qerr          (rxdma_qm_qerr),
+      .stop_valid    (stop_valid),
+      .stop_q        (stop_q),
+      .retire_valid  (retire_valid)
+  );
+
+  // ------------------------------------------------------------------ drain
+  // Frames granted and not yet retired, counted; a disable snapshots the count (with this
+  // cycle's grant) and waits for that many retirements and for rxbuf's flushed event.
+  logic [ FlyW-1:0] in_flight;
+  logic [ FlyW-1:0] in_flight_next;
+  logic             dr_active;
+  logic [QIdxW-1:0] dr_q;
+  logic [ FlyW-1:0] dr_left;
+  logic             dr_flushed;
+  logic             dr_start;
+  logic             dr_done;
+
+  assign in_flight_next = in_flight + FlyW'(grant_valid) - FlyW'(retire_valid);
+  assign dr_start = cfg_rx && (qm_all_qcfg.op == QOP_DISABLE);
+  assign dr_done = dr_active && dr_flushed && (dr_left == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight  <= '0;
+      dr_active  <= 1'b0;
+      dr_q       <= '0;
+      dr_left    <= '0;
+      dr_flushed <= 1'b0;
+    end else begin
+      in_flight <= in_flight_next;
+      if (dr_start) begin
+        dr_active  <= 1'b1;
+        dr_q       <= cfg_q;
+        dr_left    <= in_flight_next;
+        dr_flushed <= 1'b0;
+      end else begin
+        if (dr_done) begin
+          dr_active <= 1'b0;
+        end
+        if (dr_active && retire_valid && (dr_left != '0)) begin
+          dr_left <= dr_left - 1'b1;
+        end
+        if (dr_active && flushed_valid && (flushed_q == dr_q)) begin
+          dr_flushed <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rxdma_qm_qack_valid = dr_done;
+  assign rxdma_qm_qack       = '{rx: 1'b1, qid: QID_W'(dr_q)};
+
+endmodule

@@ -1,0 +1,102 @@
+// ebt_rxdma_chk: concurrent assertions of the receive DMA writer, bound to ebt_rxdma.
+// Function: valid/ready stability on every channel rxdma drives (AW, W, completion, error,
+//           dequeue, descriptor request), AW within one 4 KB page, outstanding-frame count
+//           bounds, and the drain acknowledgement only while a drain is pending.
+// Latency:  none (checker).
+// Handshakes: none (observes only).
+module ebt_rxdma_chk
+  import ebt_pkg::*;
+  import ebt_rxbuf_pkg::*;
+#(
+    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+    localparam int unsigned DataW = Cfg.data_w,
+    localparam int unsigned StrbW = DataW / 8
+) (
+    input logic                         core_clk,
+    input logic                         core_rst_n,
+    input logic                         rxdma_axi_aw_valid,
+    input logic                         rxdma_axi_aw_ready,
+    input ebt_axi_req_t                 rxdma_axi_aw,
+    input logic                         rxdma_axi_w_valid,
+    input logic                         rxdma_axi_w_ready,
+    input logic             [DataW-1:0] rxdma_axi_w_data,
+    input logic             [StrbW-1:0] rxdma_axi_w_strb,
+    input logic                         rxdma_axi_w_last,
+    input logic                         rxdma_cmpl_req_valid,
+    input logic                         rxdma_cmpl_req_ready,
+    input ebt_cmpl_req_t                rxdma_cmpl_req,
+    input logic                         rxdma_qm_qerr_valid,
+    input logic                         rxdma_qm_qerr_ready,
+    input ebt_qerr_t                    rxdma_qm_qerr,
+    input logic                         rxdma_rxbuf_deq_valid,
+    input logic                         rxdma_rxbuf_deq_ready,
+    input ebt_rxbuf_deq_t               rxdma_rxbuf_deq,
+    input logic                         rxdma_dfetch_desc_req_valid,
+    input logic                         rxdma_dfetch_desc_req_ready,
+    input ebt_rx_desc_req_t             rxdma_dfetch_desc_req,
+    input logic                         rxdma_qm_qack_valid,
+    input logic                         dr_active,
+    input logic                         grant_valid,
+    input logic                         retire_valid,
+    input logic             [      9:0] in_flight
+);
+
+  localparam int unsigned BeatB = DataW / 8;
+
+  default clocking cb @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n); a_aw_stable :
+  assert property (rxdma_axi_aw_valid && !rxdma_axi_aw_ready |=> rxdma_axi_aw_valid && $stable(
+      rxdma_axi_aw
+  ));
+  a_w_stable :
+  assert property (rxdma_axi_w_valid && !rxdma_axi_w_ready |=> rxdma_axi_w_valid && $stable(
+      rxdma_axi_w_data
+  ) && $stable(
+      rxdma_axi_w_strb
+  ) && $stable(
+      rxdma_axi_w_last
+  ));
+  a_cmpl_stable :
+  assert property (rxdma_cmpl_req_valid && !rxdma_cmpl_req_ready |=>
+                                   rxdma_cmpl_req_valid && $stable(
+      rxdma_cmpl_req
+  ));
+  a_qerr_stable :
+  assert property (rxdma_qm_qerr_valid && !rxdma_qm_qerr_ready |=> rxdma_qm_qerr_valid && $stable(
+      rxdma_qm_qerr
+  ));
+  a_deq_stable :
+  assert property (rxdma_rxbuf_deq_valid && !rxdma_rxbuf_deq_ready |=>
+                                  rxdma_rxbuf_deq_valid && $stable(
+      rxdma_rxbuf_deq
+  ));
+  a_dreq_stable :
+  assert property (rxdma_dfetch_desc_req_valid &&
+                                   !rxdma_dfetch_desc_req_ready |=>
+                                   rxdma_dfetch_desc_req_valid &&
+                                   $stable(
+      rxdma_dfetch_desc_req
+  ));
+
+  // a burst stays inside one 4 KB page and starts on a beat
+  a_aw_4k :
+  assert property (rxdma_axi_aw_valid |->
+                             ({1'b0, rxdma_axi_aw.addr[11:0]} +
+                              ((13'(rxdma_axi_aw.len) + 13'd1) * 13'(BeatB))) <= 13'h1000);
+  a_aw_align :
+  assert property (rxdma_axi_aw_valid |-> (rxdma_axi_aw.addr[$clog2(BeatB)-1:0] == '0));
+  a_dreq_count :
+  assert property (rxdma_dfetch_desc_req_valid |-> (rxdma_dfetch_desc_req.count != '0));
+  a_cmpl_rx :
+  assert property (rxdma_cmpl_req_valid |-> rxdma_cmpl_req.rx);
+  a_qerr_cause :
+  assert property (rxdma_qm_qerr_valid |-> (rxdma_qm_qerr.cause == QERR_PAY_WR));
+
+  // frames in flight never go below zero; acknowledgements only for a pending drain
+  a_fly :
+  assert property (retire_valid && !grant_valid |-> (in_flight != '0));
+  a_qack :
+  assert property (rxdma_qm_qack_valid |-> dr_active);
+
+endmodule

@@ -1,0 +1,482 @@
+// ebt_rxdma_sel: receive DMA queue state and frame selection.
+// Function: per-queue state (buffer size, owner, cached descriptors, head frame's buffer
+//           count) in a RAM updated by one event per cycle (queue enable, selection, head
+//           event from rxbuf, descriptor availability from dfetch) in a read-modify-write
+//           pipeline with a one-deep bypass. A queue is eligible when it is enabled, not
+//           stopped, has a head frame and caches enough descriptors for it; eligible queues
+//           are bits of a flop bitmap, counted per function. Selection is round robin among
+//           functions with eligible queues, then round robin among the function's queues
+//           (a two-level word/bit search limited to the function's queue range); a granted
+//           queue is locked until its selection event has updated its state.
+// Latency:  event to eligible 2 cycles; search 3 cycles; grant to selection out 2 cycles.
+// Handshakes: head events and availability valid/ready; selections out have no ready
+//           (a search starts only with room for its result); flushed events are pulses.
+module ebt_rxdma_sel
+  import ebt_pkg::*;
+  import ebt_rxbuf_pkg::*;
+#(
+    parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+    localparam int unsigned           NumFunc  = Cfg.num_func,
+    localparam int unsigned           NumQ     = Cfg.num_rxq,
+    localparam int unsigned           QIdxW    = ebt_cfg_pkg::idx_w(NumQ),
+    localparam int unsigned           FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // queue configuration: enable events (held until taken)
+    input  logic                        en_valid,
+    output logic                        en_ready,
+    input  logic           [ QIdxW-1:0] en_q,
+    input  logic           [FUNC_W-1:0] en_func,
+    input  logic           [       3:0] en_buf_log2,
+    // live queue flags (owned by ebt_rxdma)
+    input  logic           [  NumQ-1:0] q_on,                    // enabled and not stopped
+    input  ebt_func_cfg_t               func_cfg     [NumFunc],
+    // head events and flushed events (rxbuf)
+    input  logic                        qev_valid,
+    output logic                        qev_ready,
+    input  ebt_rxbuf_qev_t              qev,
+    output logic                        flushed_valid,
+    output logic           [ QIdxW-1:0] flushed_q,
+    // descriptor availability (dfetch)
+    input  logic                        avail_valid,
+    output logic                        avail_ready,
+    input  ebt_rx_avail_t               avail,
+    // selections
+    input  logic                        sel_room,                // a search may start
+    output logic                        grant_valid,             // a frame was granted (pulse)
+    output logic                        sel_valid,
+    output logic           [ QIdxW-1:0] sel_q,
+    output logic           [FUNC_W-1:0] sel_func,
+    output logic           [       3:0] sel_buf_log2,
+    output logic           [       2:0] sel_bufs
+);
+
+  localparam int unsigned WayN = (NumQ < 32) ? NumQ : 32;
+  localparam int unsigned Words = NumQ / WayN;
+  localparam int unsigned WayW = $clog2(WayN);
+  localparam int unsigned WordW = ebt_cfg_pkg::idx_w(Words);
+  localparam int unsigned ECntW = $clog2(NumQ + 1);
+
+  if ((NumQ & (NumQ - 1)) != 0 || NumQ < 2) begin : g_bad_q
+    $error("ebt_rxdma_sel: the queue count must be a power of two");
+  end
+
+  typedef enum logic [2:0] {
+    EV_NONE   = 3'd0,
+    EV_SELECT = 3'd1,  // a frame of the queue was granted
+    EV_ENABLE = 3'd2,  // queue enabled: restart its state
+    EV_HEAD   = 3'd3,  // a frame became the queue's head
+    EV_AVAIL  = 3'd4   // descriptors became available
+  } ev_e;
+
+  typedef struct packed {
+    logic [3:0]        buf_log2;
+    logic [FUNC_W-1:0] func;
+    logic [4:0]        desc;       // cached descriptors not yet claimed
+    logic              head;       // a head frame is waiting
+    logic [2:0]        head_bufs;  // buffers the head frame needs
+  } qstate_t;
+
+  typedef struct packed {
+    ev_e                  ev;
+    logic [QIdxW-1:0]     q;
+    logic [FRM_LEN_W-1:0] len;
+    logic [4:0]           count;
+    logic [FUNC_W-1:0]    func;
+    logic [3:0]           buf_log2;
+  } event_t;
+
+  // ------------------------------------------------------------------ eligibility bitmap
+  logic [    WayN-1:0] elig                                              [  Words];
+  logic [    NumQ-1:0] lock;  // granted, selection event not yet applied
+  logic [   ECntW-1:0] elig_cnt                                          [NumFunc];
+  logic                set_en;  // from the event pipeline
+  logic [   QIdxW-1:0] set_q;
+  logic [FuncIdxW-1:0] set_f;
+  logic                clr_en;  // from the search (grant or stale bit)
+  logic [   QIdxW-1:0] clr_q;
+  logic [FuncIdxW-1:0] clr_f;
+  logic                g_grant;  // clr_en with a real grant
+  logic                unlock_en;
+  logic [   QIdxW-1:0] unlock_q;
+
+  function automatic logic [WordW-1:0] q_word(logic [QIdxW-1:0] q);
+    return (Words > 1) ? WordW'(q >> WayW) : '0;
+  endfunction
+  /* verilator lint_off UNUSEDSIGNAL */  // the bit index is the queue's low bits
+  function automatic logic [WayW-1:0] q_bit(logic [QIdxW-1:0] q);
+    return q[WayW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic elig_set_q;
+  assign elig_set_q = elig[q_word(set_q)][q_bit(set_q)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int w = 0; w < Words; w++) begin
+        elig[w] <= '0;
+      end
+      lock <= '0;
+    end else begin
+      if (clr_en) begin
+        elig[q_word(clr_q)][q_bit(clr_q)] <= 1'b0;
+      end
+      if (set_en) begin
+        elig[q_word(set_q)][q_bit(set_q)] <= 1'b1;
+      end
+      if (unlock_en) begin
+        lock[unlock_q] <= 1'b0;
+      end
+      if (g_grant) begin
+        lock[clr_q] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NumFunc; f++) begin : g_ecnt
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        elig_cnt[f] <= '0;
+      end else begin
+        elig_cnt[f] <= elig_cnt[f] + ECntW'(set_en && (set_f == FuncIdxW'(f))) -
+                       ECntW'(clr_en && (clr_f == FuncIdxW'(f)));
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ event pipeline
+  event_t  ev_s0;
+  event_t  ev_s1;
+  qstate_t st_rdata;
+  qstate_t st_s1;
+  qstate_t st_new;
+  logic    byp_valid;
+  logic [QIdxW-1:0] byp_q;
+  qstate_t byp_data;
+  logic    sel_ev_pend;
+  logic [QIdxW-1:0] sel_ev_q;
+
+  // Selection events have priority (at most one every two cycles), then enables, head
+  // events and availability.
+  always_comb begin
+    ev_s0       = '0;
+    en_ready    = 1'b0;
+    qev_ready   = 1'b0;
+    avail_ready = 1'b0;
+    if (sel_ev_pend) begin
+      ev_s0.ev = EV_SELECT;
+      ev_s0.q  = sel_ev_q;
+    end else if (en_valid) begin
+      en_ready       = 1'b1;
+      ev_s0.ev       = EV_ENABLE;
+      ev_s0.q        = en_q;
+      ev_s0.func     = en_func;
+      ev_s0.buf_log2 = en_buf_log2;
+    end else if (qev_valid) begin
+      // flushed events need no state: they are taken at once
+      qev_ready = 1'b1;
+      ev_s0.ev  = qev.flushed ? EV_NONE : EV_HEAD;
+      ev_s0.q   = qev.qid[QIdxW-1:0];
+      ev_s0.len = qev.len;
+    end else if (avail_valid) begin
+      avail_ready = 1'b1;
+      ev_s0.ev    = EV_AVAIL;
+      ev_s0.q     = avail.qid[QIdxW-1:0];
+      ev_s0.count = avail.count;
+    end
+  end
+
+  assign flushed_valid = qev_valid && qev_ready && qev.flushed;
+  assign flushed_q     = qev.qid[QIdxW-1:0];
+
+  ebt_ram_1r1w #(
+      .Width($bits(qstate_t)),
+      .Depth(NumQ)
+  ) u_state (
+      .clk    (clk),
+      .wr_en  (ev_s1.ev != EV_NONE),
+      .wr_addr(ev_s1.q),
+      .wr_data(st_new),
+      .rd_en  (ev_s0.ev != EV_NONE),
+      .rd_addr(ev_s0.q),
+      .rd_data(st_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_s1     <= '0;
+      byp_valid <= 1'b0;
+      byp_q     <= '0;
+    end else begin
+      ev_s1     <= ev_s0;
+      byp_valid <= (ev_s1.ev != EV_NONE);
+      byp_q     <= ev_s1.q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ev_s1.ev != EV_NONE) begin
+      byp_data <= st_new;
+    end
+  end
+
+  // The word written in the previous cycle is not yet visible to a read issued then.
+  assign st_s1 = (byp_valid && (byp_q == ev_s1.q)) ? byp_data : st_rdata;
+
+  // Buffers a frame of len bytes needs with buffers of 2^b bytes (b from 8 to 14).
+  function automatic logic [2:0] bufs_of(logic [FRM_LEN_W-1:0] len, logic [3:0] b);
+    logic [FRM_LEN_W:0] sum;
+    sum = {1'b0, len} + ((FRM_LEN_W + 1)'(1) << b) - 1'b1;
+    return 3'(sum >> b);
+  endfunction
+
+  always_comb begin
+    st_new = st_s1;
+    case (ev_s1.ev)
+      EV_ENABLE: begin
+        st_new          = '0;
+        st_new.buf_log2 = ev_s1.buf_log2;
+        st_new.func     = ev_s1.func;
+      end
+      EV_HEAD: begin
+        st_new.head      = 1'b1;
+        st_new.head_bufs = bufs_of(ev_s1.len, st_s1.buf_log2);
+      end
+      EV_AVAIL: begin
+        st_new.desc = st_s1.desc + ev_s1.count;
+      end
+      EV_SELECT: begin
+        st_new.head = 1'b0;
+        st_new.desc = st_s1.desc - 5'(st_s1.head_bufs);
+      end
+      default: ;
+    endcase
+  end
+
+  // Eligibility after the event. A queue granted this cycle or locked is not set again.
+  logic now_elig;
+  assign now_elig = (ev_s1.ev != EV_NONE) && (ev_s1.ev != EV_SELECT) && q_on[ev_s1.q] &&
+                    st_new.head && (st_new.desc >= 5'(st_new.head_bufs)) &&
+                    !lock[ev_s1.q] && !(clr_en && (clr_q == ev_s1.q));
+  assign set_en = now_elig && !elig_set_q;
+  assign set_q = ev_s1.q;
+  assign set_f = st_new.func[FuncIdxW-1:0];
+  assign unlock_en = (ev_s1.ev == EV_SELECT);
+  assign unlock_q = ev_s1.q;
+
+  // selection out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid <= 1'b0;
+    end else begin
+      sel_valid <= (ev_s1.ev == EV_SELECT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ev_s1.ev == EV_SELECT) begin
+      sel_q        <= ev_s1.q;
+      sel_func     <= st_s1.func;
+      sel_buf_log2 <= st_s1.buf_log2;
+      sel_bufs     <= st_s1.head_bufs;
+    end
+  end
+
+  // ------------------------------------------------------------------ search, stage 0
+  logic [NumFunc-1:0] f_req;
+  /* verilator lint_off UNUSEDSIGNAL */  // the grant index is used instead
+  logic [NumFunc-1:0] f_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FuncIdxW-1:0] f_idx;
+  logic f_valid;
+  logic s0_go;
+  logic s0_phase;  // searches start every other cycle
+  logic [QIdxW-1:0] ptr[NumFunc];  // last queue granted per function
+
+  for (genvar f = 0; f < NumFunc; f++) begin : g_freq
+    assign f_req[f] = (elig_cnt[f] != '0) && (func_cfg[f].rxq_count != '0);
+  end
+
+  ebt_rr_arb #(
+      .N(NumFunc)
+  ) u_farb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (f_req),
+      .grant_accept(s0_go),
+      .grant       (f_gnt),
+      .grant_idx   (f_idx),
+      .grant_valid (f_valid)
+  );
+
+  assign s0_go = f_valid && s0_phase && sel_room;
+
+  logic [QIdxW-1:0] f_lo;
+  logic [QIdxW-1:0] f_hi;
+  logic [QIdxW-1:0] f_start;
+  logic [  QIdxW:0] f_end;
+
+  assign f_lo = func_cfg[f_idx].rxq_base[QIdxW-1:0];
+  assign f_end   = (QIdxW+1)'(func_cfg[f_idx].rxq_base) +
+                   (QIdxW+1)'(func_cfg[f_idx].rxq_count) - 1'b1;
+  assign f_hi = (f_end > (QIdxW + 1)'(NumQ - 1)) ? QIdxW'(NumQ - 1) : f_end[QIdxW-1:0];
+  assign f_start = ((ptr[f_idx] >= f_hi) || (ptr[f_idx] < f_lo)) ? f_lo : ptr[f_idx] + 1'b1;
+
+  logic                s1_valid;
+  logic [FuncIdxW-1:0] s1_f;
+  logic [   QIdxW-1:0] s1_lo;
+  logic [   QIdxW-1:0] s1_hi;
+  logic [   QIdxW-1:0] s1_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_phase <= 1'b0;
+      s1_valid <= 1'b0;
+    end else begin
+      s0_phase <= !s0_phase;
+      s1_valid <= s0_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_go) begin
+      s1_f     <= f_idx;
+      s1_lo    <= f_lo;
+      s1_hi    <= f_hi;
+      s1_start <= f_start;
+    end
+  end
+
+  // ------------------------------------------------------------------ search, stage 1
+  // Word w has a candidate at or after x (and at most hi) when its masked bits are not zero.
+  function automatic logic [WayN-1:0] word_mask(logic [WordW-1:0] w, logic [QIdxW-1:0] x,
+                                                logic [QIdxW-1:0] hi);
+    logic [ WayN-1:0] m;
+    logic [WordW-1:0] xw;
+    logic [WordW-1:0] hw;
+    xw = q_word(x);
+    hw = q_word(hi);
+    m  = '1;
+    if ((w < xw) || (w > hw)) begin
+      m = '0;
+    end else begin
+      if (w == xw) begin
+        m = m & ~((WayN'(1) << q_bit(x)) - 1'b1);
+      end
+      if (w == hw) begin
+        m = m & (((WayN'(1) << q_bit(hi)) << 1) - 1'b1);
+      end
+    end
+    return m;
+  endfunction
+
+  logic [Words-1:0] v_start;
+  logic [Words-1:0] v_lo;
+
+  always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      v_start[w] = |(elig[w] & word_mask(WordW'(w), s1_start, s1_hi));
+      v_lo[w]    = |(elig[w] & word_mask(WordW'(w), s1_lo, s1_hi));
+    end
+  end
+
+  logic                s2_valid;
+  logic [FuncIdxW-1:0] s2_f;
+  logic [   QIdxW-1:0] s2_lo;
+  logic [   QIdxW-1:0] s2_hi;
+  logic [   QIdxW-1:0] s2_start;
+  logic [   Words-1:0] s2_v_start;
+  logic [   Words-1:0] s2_v_lo;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_f       <= s1_f;
+      s2_lo      <= s1_lo;
+      s2_hi      <= s1_hi;
+      s2_start   <= s1_start;
+      s2_v_start <= v_start;
+      s2_v_lo    <= v_lo;
+    end
+  end
+
+  // ------------------------------------------------------------------ search, stage 2
+  logic             ws_found;
+  logic [WordW-1:0] ws_idx;
+  logic             wl_found;
+  logic [WordW-1:0] wl_idx;
+  logic [WordW-1:0] pick_w;
+  logic [QIdxW-1:0] pick_x;
+  logic [ WayN-1:0] pick_bits;
+  logic             pick_found;
+  logic [ WayW-1:0] pick_b;
+  logic [QIdxW-1:0] pick_q;
+
+  ebt_prio_enc #(
+      .N(Words)
+  ) u_ws (
+      .req  (s2_v_start),
+      .found(ws_found),
+      .idx  (ws_idx)
+  );
+
+  ebt_prio_enc #(
+      .N(Words)
+  ) u_wl (
+      .req  (s2_v_lo),
+      .found(wl_found),
+      .idx  (wl_idx)
+  );
+
+  assign pick_w    = ws_found ? ws_idx : wl_idx;
+  assign pick_x    = ws_found ? s2_start : s2_lo;
+  // The bitmap is read live: a bit cleared since stage 1 is not granted.
+  assign pick_bits = elig[pick_w] & word_mask(pick_w, pick_x, s2_hi);
+
+  ebt_prio_enc #(
+      .N(WayN)
+  ) u_wb (
+      .req  (pick_bits),
+      .found(pick_found),
+      .idx  (pick_b)
+  );
+
+  if (Words > 1) begin : g_pick_multi
+    assign pick_q = {pick_w, pick_b};
+  end else begin : g_pick_single
+    assign pick_q = QIdxW'(pick_b);
+  end
+
+  // A found bit of a queue that is no longer enabled is cleared without a grant.
+  assign clr_en      = s2_valid && (ws_found || wl_found) && pick_found;
+  assign clr_q       = pick_q;
+  assign clr_f       = s2_f;
+  assign g_grant     = clr_en && q_on[pick_q];
+  assign grant_valid = g_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NumFunc; f++) begin
+        ptr[f] <= '1;
+      end
+      sel_ev_pend <= 1'b0;
+      sel_ev_q    <= '0;
+    end else begin
+      if (g_grant) begin
+        ptr[s2_f] <= pick_q;
+      end
+      sel_ev_pend <= g_grant;
+      sel_ev_q    <= pick_q;
+    end
+  end
+
+endmodule
