@@ -1,0 +1,254 @@
+Descriptor fetcher (dfetch)
+===========================
+
+``ebt_dfetch`` (``rtl/dfetch``) prefetches TX and RX descriptors from the host rings into a
+16-entry cache per queue and hands them to txdma (TX, one packet per request) and rxdma (RX,
+a count per request). It is the only reader of descriptor rings. Channels are those of
+:doc:`interfaces` (sections "Queue configuration push", "Doorbells", "Descriptor cache",
+"AXI clients" and "Error reports"); descriptor formats are in :doc:`host_interface`.
+
+Files: ``ebt_dfetch_pkg.sv`` (internal records), ``ebt_dfetch.sv`` (top: configuration
+register, work list, output FIFOs, address stage, drain acknowledgement),
+``ebt_dfetch_engine.sv`` (per-queue state pipeline), ``ebt_dfetch_tags.sv`` (read tags, beat
+placement, retirement), ``ebt_dfetch_stream.sv`` (one direction's cache RAMs and read-out),
+``ebt_dfetch_chk.sv`` and ``ebt_dfetch_bind.sv`` (assertions).
+
+Block diagram
+-------------
+
+::
+
+   qcfg --> [cfg reg] --+
+   doorbell ------------+--> engine s0 (arbiter, state RAM read)
+   txdma / rxdma req ---+        s1 (RAM word, forward, issue size, TX packet length)
+   stream query --------+        s2 (forward, next state, write back, outputs)
+   retire (tags) -------+        s3 (pending bits, work-list push)
+   work list (FIFO) ----+          |
+        ^                          +--> tag activate / release / stale
+        +---- push ----------------+--> address stage --> AR FIFO --> dfetch_axi_ar
+                                   +--> TX / RX stream job queues --> responses
+                                   +--> availability FIFOs (TX per port, RX), qerr FIFO
+   axi_dfetch_r --> r_s0 --> tag table --> cache bank writes (lane enables)
+                                  +--> done, age matrix --> retire --> engine
+
+Queue naming and state
+----------------------
+
+Inside the unit a queue is ``qx = {rx, qid}``: TX queues first, then RX queues (2,048 on
+Dual, 16 on Compact). Every index is a 16-bit ring index counting descriptors; entry
+``index mod 2^ring_log2`` of the ring is read.
+
+The state RAM (``ebt_ram_1r1w``, one word per queue) holds, per queue:
+
+=========== ===== =====================================================================
+field       bits  meaning
+=========== ===== =====================================================================
+prod        16    producer index of the last doorbell
+fetch       16    next index to read; slots before it are reserved
+valid       16    slots before it hold returned descriptors (contiguous)
+cons        16    next index handed to txdma or rxdma; slots from here on are in use
+eopmap      16    TX: eop descriptors among the slots [cons, valid), by slot
+epoch       4     epoch of the last configuration push
+ring_log2   4     ring size
+base        58    ring base [63:6]
+func, port  7     function (AxUSER and outstanding counts), TX port
+err         1     queue stopped by a read error or a bad descriptor
+=========== ===== =====================================================================
+
+so ``cons <= valid <= fetch`` and ``fetch - cons <= 16``. The enable bit and the
+work-list pending bit of every queue are flops with reset (2 x 2,048 bits on Dual); the RAM
+word is written whole by ``QOP_ENABLE`` before any field is used, so the RAM needs no
+initialisation.
+
+Cache organisation
+------------------
+
+The slot of descriptor ``i`` is ``i mod 16``. Because rings are 64-byte aligned and hold at
+least 16 entries, the byte lane of descriptor ``i`` in a beat is ``i mod (beat bytes /
+descriptor bytes)``, which equals the slot's low bits. Each direction's cache is therefore
+built from single-lane RAM banks, one per descriptor lane of a beat:
+
+============ ======= ============ ============== =========================================
+cache        banks   bank width   bank depth     Dual total (Compact)
+============ ======= ============ ============== =========================================
+TX           4 (1)   128 bits     4,096 (128)    1,024 x 16 x 128 = 2 Mbit (16 kbit)
+RX           8 (2)   64 bits      2,048 (64)     1,024 x 16 x 64 = 1 Mbit (8 kbit)
+============ ======= ============ ============== =========================================
+
+A returning beat writes all its lanes in one cycle (one row address, a write enable per
+bank), so 4 TX or 8 RX descriptors land per cycle at 512 bits; a stream reads one
+descriptor per cycle from the bank of its slot. Unaligned reads need no shifting: a lane is
+written when its descriptor belongs to the read.
+
+Other storage: the work list is an ``ebt_fifo`` of NumQ entries (RAM based on Dual,
+2,048 x 11 bits); the tag table (32 tags: queue, first index, count, epoch, beat count, first
+failure, eop mask) and the 32 x 32 age matrix are flops; output FIFOs are 8-entry flop FIFOs.
+
+Engine
+------
+
+Every change of a queue's state is an event through one read-modify-write pipeline, one
+event per cycle:
+
+* s0: arbitration and RAM read. Fixed priority: configuration push (at most one per 8
+  cycles; always taken the cycle after it arrives), retire; then round
+  robin (``ebt_rr_arb``) among txdma request, rxdma request, work-list issue and doorbell.
+  A source is eligible only when the FIFOs its event may push have room for it and the two
+  events ahead of it; an issue also needs a free tag (taken at s0 from a priority encoder).
+* s1: the RAM word, replaced by the result of the event that left s2 in the previous cycle
+  when it is for the same queue (the RAM returns the old word on a same-cycle write). The
+  issue size and the TX packet length are computed here: an issue or a txdma request is
+  never selected right behind an event of its own queue (one cycle of spacing), so the word
+  at s1 is already final for them.
+* s2: the word again replaced by the result of the previous event when it is for the same
+  queue; next state, write back (RAM and enable flops), outputs.
+* s3: the work list. The queue's pending bit (flops, read and written only here, in event
+  order) and the refetch rule below decide whether the queue is pushed.
+
+Events at s2:
+
+* ``QOP_ENABLE``: all indices zero, eopmap zero, configuration fields, enabled.
+  ``QOP_DISABLE``, ``QOP_STOP``, ``QOP_SCRUB``: not enabled, new epoch, every outstanding
+  read of the queue marked stale; for ``QOP_DISABLE`` the drain acknowledgement is armed.
+* Doorbell: ``prod`` = the doorbell's producer index (the latest, per qm's coalescing).
+* Issue (work-list entry): ``n = min(8, prod - fetch, 16 - (fetch - first), descriptors to
+  the ring end, descriptors to the next 4 KB boundary)``; when ``n > 0`` the reserved tag is
+  activated with ``{queue, fetch, n, epoch}``, ``fetch += n`` and the read goes to the
+  address stage (address ``base + (fetch mod 2^k) x size``, ``len`` from the first beat's
+  offset plus ``n x size``); otherwise the tag is released. The pending bit is cleared.
+* Retire (a read returned, in per-queue issue order): when the queue is enabled, not in
+  error and of the read's epoch, ``valid += kept`` (kept = descriptors before the first
+  failure), eop bits added; TX: one availability entry with the count of kept eop
+  descriptors (whole packets), expanded to one ``dfetch_txsched_avail`` event per packet on
+  the queue's port; RX: one ``dfetch_rxdma_avail`` with the kept count. A failure sets
+  ``err`` and reports ``QERR_DESC_RD`` or ``QERR_BAD_DESC`` at index ``first + kept``.
+  TX: sixteen cached descriptors without an eop (``valid - cons = 16``, eopmap empty) is a
+  packet longer than 16 descriptors: ``QERR_BAD_DESC`` at the packet's first index
+  (``cons``).
+* txdma request: stale answer when the queue is not enabled or the request's epoch differs
+  (or, defensively, when no whole packet is cached); else the packet length is the distance
+  to the first eop at or after ``cons`` (eopmap rotated by ``cons mod 16``, priority
+  encoder), ``cons`` advances and the packet's eop bits are cleared; a stream job follows.
+* rxdma request: ``count`` descriptors from ``cons``; a stream job follows.
+
+After every event a queue needs a fetch when it is enabled, not in error, ``prod != fetch``
+and either at most 8 slots are used (half the cache free) or, for TX, a slot is free and no
+whole packet is cached. Without that second case a packet of 9 to 16 descriptors whose head
+part is cached could never complete, because only its own consumption frees slots. A queue
+that needs a fetch and is not pending is pushed on the work list and marked pending; the
+issue event clears the bit and pushes the queue again at the tail if it still needs a fetch
+(round robin among queues).
+
+``first`` is ``cons``, or, when a stream still has to read slots of the queue, the first of
+them: the stream of the queue's direction keeps its waiting jobs in flops and answers the
+engine's query (at s1, for the queue of the issue) with the first index of the oldest job
+of that queue (the current job's next slot first). A consumed slot is thus free for the
+refetch rule at once, but no read reserves it before the stream has read it, so a returning
+beat can never overwrite a descriptor still to be streamed; no event is needed to free
+slots.
+
+Tags, placement and retirement
+------------------------------
+
+Tags ``0 .. desc_rd_outst - 1`` (32 Dual, 8 Compact), all distinct among outstanding reads.
+R beats (no ready) are registered once; the next cycle the tag's entry gives the lanes of
+the beat that belong to the read (from the first index mod lanes and the beat number) and
+the cache row ``{queue, slot / lanes}``; beats of different tags may interleave in any order.
+The first error beat (SLVERR or DECERR) fixes the kept count at the read's first descriptor
+in that beat; the first zero-length TX descriptor fixes it at that descriptor; beats from
+the failing one on are not written. The last beat marks the tag done.
+
+Reads of one queue must retire in issue order so that ``valid`` only crosses contiguous
+returned slots: at activation a tag's age-matrix row records every outstanding tag of the
+same queue; a done tag retires when its row is empty (priority encoder), and its column is
+cleared when it retires. A stale tag (queue disabled since the issue) retires without an
+engine event; its beats were not written. The engine also drops a retire whose epoch is
+not the queue's.
+
+Disable, stop and drain acknowledgement
+---------------------------------------
+
+A disable, stop or scrub ends the queue's current enable at once: the cache is logically
+empty (the next enable restarts every index), late data of its reads is discarded (stale
+tags, epoch check), and requests carrying the old epoch get a stale answer. qm handles one
+disable at a time; ``dfetch_qm_qack`` is sent when no read of the queue is outstanding
+(stale ones included, parallel compare over the tag table), the stream of its direction is
+idle and its direction's availability FIFOs are empty (so that no late availability event
+can reach a re-enabled queue).
+
+Choices where the specification leaves room:
+
+* ``QOP_STOP`` clears the cache like a disable (abort on disable or stop). The
+  descriptors kept before a failing beat are therefore usable (made available, readable)
+  only until qm's ``QOP_STOP`` arrives; the unit test consumes them before it sends the stop.
+* A too-long packet is reported at its first descriptor's index.
+* The descriptor index returned with each response is the 16-bit ring index.
+* An rxdma request for a disabled queue is still answered with ``count`` responses (the
+  response has no stale flag); rxdma drops them.
+* RX refetch uses the half-free rule only; it relies on a frame needing at most 6 buffers
+  (1,522 bytes in 256-byte buffers), fewer than the 8 descriptors a cache always holds or
+  fetches. A frame needing more than 8 buffers could wait forever on a cache of 9 to 15
+  unconsumed descriptors.
+
+Latency and throughput
+----------------------
+
+* Doorbell accepted to AR valid on an idle unit: 10 cycles on Dual (engine s0-s3, RAM work
+  list, engine s0-s2, address stage, AR FIFO), 8 on Compact (flop work list); measured by
+  the unit test. Budget: 12 in dfetch.
+* Last R beat to availability valid: about 6 cycles (R register, tag update, retire
+  selection, engine s0-s2, availability FIFO); not measured at unit level.
+* R beats: one per cycle, any interleaving, no stall (no ready).
+* Engine: one event per cycle. An RX descriptor taken one per request costs about 1.4
+  events (the request, one eighth each of issue, retire and an eight-descriptor doorbell),
+  so the engine carries about 0.7 descriptors per cycle; 128-byte frames on both ports need
+  169 M/s = 0.34 per cycle. The unit test measures 0.52 per cycle (one descriptor per
+  request over 12 RX queues, doorbells of 8, its rxdma model keeping at most 4 requests
+  open). Doorbells are taken one per cycle when the engine has nothing else; under full RX
+  load about half the engine's slots remain for them.
+* Streams: one descriptor per cycle per direction.
+
+Timing notes (not yet synthesised with the ASAP7 library): a generic-gate mapping with
+Yosys and abc (two-input gates and multiplexers, longest topological path) gives 57 levels
+for the unit (s1: stream query, forward multiplexer and the five-way minimum of the issue
+size) and 52 for the tag table (retirement priority encoder to the age-matrix update). The s2
+read-modify-write loop (forward multiplexer, 16-bit adds) is shorter. These are the first
+paths to check at 500 MHz.
+
+Verification
+------------
+
+Unit tests ``dv/unit/dfetch`` (Dual) and ``dv/unit/dfetch_compact`` (Compact), one
+testbench ``tb_dfetch.sv``, seeds 1-10 pass on both. The testbench models are written from
+the interface and host-interface pages:
+
+* host memory with TX and RX rings on 12 TX and 12 RX queues (all 8 + 8 on Compact), ring
+  sizes 16 to 64, bases just below 4 KB boundaries; a driver writes descriptors (TX whole
+  packets of 1 to 16 descriptors) and rings doorbells;
+* an AXI memory model: random AR ready, data captured when the read is accepted, latency 4
+  to 64 cycles, beats of ready reads sent in random order (out of order across tags and
+  beat-interleaved); it checks distinct tags, no 4 KB crossing, no read past the ring end,
+  descriptor alignment and the function;
+* txsched, txdma and rxdma models: availability counted per queue (never more than 16),
+  requests with random counts, every descriptor checked against the ring content in ring
+  order, eop on the last of each packet, stale answers only for disabled queues;
+* disables of busy queues (with reads in flight), drain acknowledgement only when no read
+  of the queue is outstanding, re-enable with a new ring at the same place in memory so that
+  late data would be caught;
+* an error response on a beat in the middle of a read on a TX and an RX queue, a
+  zero-length descriptor, and a 17-descriptor packet: the reported cause and index are
+  checked, and before the stop exactly the whole packets (TX) or descriptors (RX) before
+  the failing index have been made available;
+* doorbell-to-AR latency on an idle unit (<= 12) and RX descriptor throughput (>= 0.34 per
+  cycle), after a stretch of 16-descriptor read-outs with 4-cycle memory latency that would
+  expose a slot refilled before it was streamed.
+
+A few planted faults were run against the test (kept count off by one, no age ordering,
+drain acknowledgement ignoring outstanding reads, no 4 KB clipping, the stream query
+ignored): each fails it. Marking
+tags stale on disable was not caught: with acknowledgements that wait for every read and the
+engine's epoch check it only guards flows qm does not produce (re-enable without a drained
+disable); it stays as a second guard.
+
+Not tested at unit level: back-pressure on ``dfetch_qm_qerr`` longer than a few cycles,
+``QOP_SCRUB``, several queues disabled at once, timing and area.

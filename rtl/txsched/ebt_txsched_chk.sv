@@ -1,0 +1,66 @@
+// ebt_txsched_chk: concurrent assertions of ebt_txsched, bound to every instance.
+// Function: the job channel holds until accepted and its seq increments by one per job;
+//           grants never exceed the credits and find room in the job FIFO; credits return
+//           only for jobs in flight; a drain acknowledgement ends a pending drain.
+// Latency:  none (checker).
+// Handshakes: observes only.
+module ebt_txsched_chk
+  import ebt_pkg::*;
+#(
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           JobsW = $clog2(Cfg.tx_jobs_port + 1)
+) (
+  input logic                    core_clk,
+  input logic                    core_rst_n,
+  input logic                    txsched_txdma_job_valid,
+  input logic                    txsched_txdma_job_ready,
+  input ebt_tx_job_t             txsched_txdma_job,
+  input logic                    txoff_txsched_credit,
+  input logic                    gr_valid,
+  input logic                    job_in_ready,
+  input logic        [JobsW-1:0] jobs_out,
+  input logic                    txsched_qm_qack_valid,
+  input logic                    ack_pend
+);
+
+  a_job_hold :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    txsched_txdma_job_valid && !txsched_txdma_job_ready |=> txsched_txdma_job_valid &&
+    $stable(
+    txsched_txdma_job
+  ));
+
+  a_credit_max :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) 32'(jobs_out) <= Cfg.tx_jobs_port);
+  a_grant_credit :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    gr_valid |-> 32'(jobs_out) < Cfg.tx_jobs_port);
+  a_credit_ret :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    txoff_txsched_credit |-> jobs_out != '0);
+  a_job_room :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) gr_valid |-> job_in_ready);
+  a_qack_pend :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) txsched_qm_qack_valid |-> $past(
+    ack_pend
+  ));
+
+  // Consecutive jobs carry consecutive seq numbers.
+  logic                 seq_seen;
+  logic [JOB_SEQ_W-1:0] seq_next;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      seq_seen <= 1'b0;
+      seq_next <= '0;
+    end else if (txsched_txdma_job_valid && txsched_txdma_job_ready) begin
+      seq_seen <= 1'b1;
+      seq_next <= txsched_txdma_job.seq + 1'b1;
+    end
+  end
+
+  a_seq :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    txsched_txdma_job_valid && seq_seen |-> txsched_txdma_job.seq == seq_next);
+
+endmodule

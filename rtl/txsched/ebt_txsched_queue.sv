@@ -1,0 +1,558 @@
+// ebt_txsched_queue: per-queue state of one port's scheduler and the pipelined queue search.
+// Function: per TX queue of the port: enable, function, epoch and count of cached packets
+//           (flop arrays in banks of at most 4,096 bits), a 1,024-bit eligibility bitmap
+//           (count > 0) with a 32-bit word summary, and per function the packets not yet
+//           granted (pk). A search for function f looks at the queue range
+//           [txq_base, txq_base + txq_count) from the function table, starting after the
+//           function's last granted queue: stage A picks the first word with an eligible
+//           queue in [start, end), else in [base, start) (partial edge words masked), stage B
+//           reads the candidate words afresh and picks the first bit in range; stage C
+//           decrements the queue's and the function's counts. A granted
+//           queue's bit is cleared at grant and set again two cycles later if it still has
+//           packets, so the searches behind it never grant it twice; a grant needs a
+//           non-zero count, updated before the queue can be granted again.
+// Latency:  selection registered into A, A registered into B, grant in B: 2 cycles after the
+//           selection. Availability to eligible: 1 cycle.
+// Handshakes: avail valid/ready (not ready in a configuration cycle); the grant has no ready
+//           (room was reserved when the function was selected).
+module ebt_txsched_queue
+  import ebt_pkg::*;
+  import ebt_txsched_pkg::*;
+#(
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg     = ebt_cfg_pkg::CFG_DUAL,
+  parameter  int unsigned           Port    = 0,
+  localparam int unsigned           NumFunc = Cfg.num_func,
+  localparam int unsigned           NumQ    = Cfg.num_txq,
+  localparam int unsigned           QW      = ebt_cfg_pkg::idx_w(NumQ),
+  localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc)
+) (
+  input  logic                        core_clk,
+  input  logic                        core_rst_n,
+  // Configuration (registered push, applied this cycle)
+  input  logic                        qc_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // ring and completion fields are not the scheduler's
+  input  ebt_qcfg_t                   qc,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Function table
+  input  ebt_func_cfg_t               fm_all_func_cfg[NumFunc],
+  // Availability from dfetch
+  input  logic                        avail_valid,
+  output logic                        avail_ready,
+  input  ebt_tx_avail_t               avail,
+  // Function selected for a search
+  input  logic                        sel_valid,
+  input  logic          [ FUNC_W-1:0] sel_func,
+  output logic          [NumFunc-1:0] pk_ok,
+  // Grant (stage B)
+  output logic                        gr_valid,
+  output logic          [  QID_W-1:0] gr_qid,
+  output logic          [ FUNC_W-1:0] gr_func,
+  output logic          [EPOCH_W-1:0] gr_epoch,
+  output logic                        miss,
+  // Searches in flight (stages A and B), for the caller's credit accounting
+  output logic          [        1:0] inflight
+);
+
+  localparam int unsigned WW = (NumQ < 32) ? NumQ : 32;  // queues per bitmap word
+  localparam int unsigned NW = NumQ / WW;  // words
+  localparam int unsigned WLg = $clog2(WW);
+  localparam int unsigned NWW = ebt_cfg_pkg::idx_w(NW);
+  localparam int unsigned NumRd = 5;
+  localparam int unsigned RdA = 0;  // availability
+  localparam int unsigned RdG = 1;  // grant (stage B)
+  localparam int unsigned RdC = 2;  // configuration
+  localparam int unsigned RdR = 3;  // re-set after a grant
+  localparam int unsigned RdU = 4;  // count update of the grant (stage C)
+
+  if ((NumQ & (NumQ - 1)) != 0 || NumQ < 2) begin : g_bad_q
+    $error("ebt_txsched_queue: num_txq must be a power of two");
+  end
+
+  // ------------------------------------------------------------------ per-queue arrays
+  logic [NumQ-1:0] q_en;
+  logic [NumQ-1:0] elig;
+  logic [QW-1:0] rd_addr[NumRd];
+  logic [TS_CNT_W-1:0] cnt_rd[NumRd];
+  logic [FUNC_W-1:0] func_rd[NumRd];
+  logic [EPOCH_W-1:0] epoch_rd[NumRd];
+  logic cw_a_en;
+  logic [TS_CNT_W-1:0] cw_a;
+  logic cw_b_en;
+  logic [TS_CNT_W-1:0] cw_b;
+  logic cfg_en;  // configuration of a TX queue this cycle
+  logic cfg_on;  // the configuration enables it on this port
+  logic [QW-1:0] qa;
+  logic [QW-1:0] qg;
+  logic [QW-1:0] qcq;
+  logic [QW-1:0] qr;
+  logic gc_valid;  // stage C: the grant of last cycle updates the counts
+  logic [QW-1:0] gc_q;
+  logic [FUNC_W-1:0] gc_func;  // the searched function, for the in-flight accounting
+  logic gu_ok;  // count update not overridden by a configuration of the queue
+  logic [FUNC_W-1:0] b_func;
+
+  assign cfg_en       = qc_valid && !qc.rx;
+  assign cfg_on       = (qc.op == QOP_ENABLE) && (32'(qc.port) == Port);
+  assign qa           = QW'(avail.qid);
+  assign qcq          = QW'(qc.qid);
+
+  assign rd_addr[RdA] = qa;
+  assign rd_addr[RdG] = qg;
+  assign rd_addr[RdU] = gc_q;
+  assign rd_addr[RdC] = qcq;
+  assign rd_addr[RdR] = qr;
+
+  ebt_txsched_qarray #(
+    .Width(TS_CNT_W),
+    .Depth(NumQ),
+    .NumRd(NumRd)
+  ) u_cnt (
+    .clk    (core_clk),
+    .rd_addr(rd_addr),
+    .rd_data(cnt_rd),
+    .wa_en  (cw_a_en),
+    .wa_addr(qa),
+    .wa_data(cw_a),
+    .wb_en  (cw_b_en),
+    .wb_addr(gc_q),
+    .wb_data(cw_b),
+    .wc_en  (cfg_en),
+    .wc_addr(qcq),
+    .wc_data('0)
+  );
+
+  ebt_txsched_qarray #(
+    .Width(FUNC_W),
+    .Depth(NumQ),
+    .NumRd(NumRd)
+  ) u_func (
+    .clk    (core_clk),
+    .rd_addr(rd_addr),
+    .rd_data(func_rd),
+    .wa_en  (1'b0),
+    .wa_addr('0),
+    .wa_data('0),
+    .wb_en  (1'b0),
+    .wb_addr('0),
+    .wb_data('0),
+    .wc_en  (cfg_en && cfg_on),
+    .wc_addr(qcq),
+    .wc_data(qc.func)
+  );
+
+  ebt_txsched_qarray #(
+    .Width(EPOCH_W),
+    .Depth(NumQ),
+    .NumRd(NumRd)
+  ) u_epoch (
+    .clk    (core_clk),
+    .rd_addr(rd_addr),
+    .rd_data(epoch_rd),
+    .wa_en  (1'b0),
+    .wa_addr('0),
+    .wa_data('0),
+    .wb_en  (1'b0),
+    .wb_addr('0),
+    .wb_data('0),
+    .wc_en  (cfg_en && cfg_on),
+    .wc_addr(qcq),
+    .wc_data(qc.epoch)
+  );
+
+  // ------------------------------------------------------------------ events
+  logic a_ok;  // availability counted
+  logic g_ok;  // grant in stage B
+  logic r1_valid;  // a queue granted one cycle ago
+  logic r2_valid;  // a queue granted two cycles ago: its bit is set again if it has packets
+  logic [QW-1:0] r1_q;
+  logic r_hold;  // the availability's queue is inside its two cycles after a grant
+
+  // The availability of a disabled queue is dropped (its cache was cleared).
+  assign avail_ready = !cfg_en;
+  assign a_ok        = avail_valid && avail_ready && q_en[qa];
+  // A configuration of the queue in the update cycle clears its count (and subtracts the
+  // count, this packet included, from its function): the update is dropped.
+  assign gu_ok       = gc_valid && !(cfg_en && qcq == gc_q);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      gc_valid <= 1'b0;
+    end else begin
+      gc_valid <= g_ok;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (g_ok) begin
+      gc_q    <= qg;
+      gc_func <= b_func;
+    end
+  end
+
+  always_comb begin
+    cw_a_en = a_ok && !(gu_ok && gc_q == qa);
+    cw_a    = cnt_rd[RdA] + 1'b1;
+    cw_b_en = gu_ok;
+    cw_b    = cnt_rd[RdU] - 1'b1 + TS_CNT_W'(a_ok && qa == gc_q);
+  end
+
+  // A granted queue's bit stays clear for two cycles: the two searches behind the grant
+  // started from the function's previous round-robin position and must not find it.
+  assign r_hold = (r1_valid && r1_q == qa) || (r2_valid && qr == qa);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      q_en     <= '0;
+      elig     <= '0;
+      r1_valid <= 1'b0;
+      r2_valid <= 1'b0;
+      r1_q     <= '0;
+      qr       <= '0;
+    end else begin
+      r1_valid <= g_ok;
+      r2_valid <= r1_valid;
+      if (g_ok) r1_q <= qg;
+      if (r1_valid) qr <= r1_q;
+      // Later statements win: re-set, availability, grant clear, configuration.
+      if (r2_valid) elig[qr] <= q_en[qr] && ((cnt_rd[RdR] != '0) || (a_ok && qa == qr));
+      if (a_ok && !r_hold) elig[qa] <= 1'b1;
+      if (g_ok) elig[qg] <= 1'b0;
+      if (cfg_en) begin
+        elig[qcq] <= 1'b0;
+        q_en[qcq] <= cfg_on;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ packets per function
+  logic [TS_PK_W-1:0] pk       [NumFunc];
+  logic [  FIdxW-1:0] fa;
+  logic [  FIdxW-1:0] fg;
+  logic [  FIdxW-1:0] fc;
+  logic               c_sub;
+  logic [TS_PK_W-1:0] pk_a_new;
+  logic [TS_PK_W-1:0] pk_g_new;
+  logic [TS_PK_W-1:0] pk_c_new;
+
+  assign fa    = FIdxW'(func_rd[RdA]);
+  assign fg    = FIdxW'(func_rd[RdU]);
+  assign fc    = FIdxW'(func_rd[RdC]);
+  assign c_sub = cfg_en && q_en[qcq];
+
+  function automatic logic [TS_PK_W-1:0] pk_upd(logic [FIdxW-1:0] x, logic [TS_PK_W-1:0] v);
+    logic [TS_PK_W-1:0] r;
+    r = v;
+    if (a_ok && fa == x) r = r + 1'b1;
+    if (gu_ok && fg == x) r = r - 1'b1;
+    if (c_sub && fc == x) r = r - TS_PK_W'(cnt_rd[RdC]);
+    return r;
+  endfunction
+
+  assign pk_a_new = pk_upd(fa, pk[fa]);
+  assign pk_g_new = pk_upd(fg, pk[fg]);
+  assign pk_c_new = pk_upd(fc, pk[fc]);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int f = 0; f < NumFunc; f++) begin
+        pk[f] <= '0;
+      end
+    end else begin
+      if (a_ok) pk[fa] <= pk_a_new;
+      if (gu_ok) pk[fg] <= pk_g_new;
+      if (c_sub) pk[fc] <= pk_c_new;
+    end
+  end
+
+  // ------------------------------------------------------------------ stage A register
+  logic                   a_valid;
+  ts_search_t             a_s;
+  logic                   b_valid;
+  logic       [   QW-1:0] last_q    [NumFunc];
+  ts_search_t             sel_s;
+
+  // Queue range of every function, [base, end), refreshed by a walk over the functions
+  // (one per cycle) from the function table so that the selection only multiplexes
+  // registers. The PF changes a range only while the function has no enabled queue.
+  logic       [  QID_W:0] rg_base   [NumFunc];
+  logic       [  QID_W:0] rg_end    [NumFunc];
+  logic       [FIdxW-1:0] rg_walk;
+  logic       [  QID_W:0] rg_sum;
+  logic       [  QID_W:0] sel_start;
+
+  assign rg_sum = {1'b0, fm_all_func_cfg[rg_walk].txq_base} + fm_all_func_cfg[rg_walk].txq_count;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rg_walk <= '0;
+      for (int f = 0; f < NumFunc; f++) begin
+        rg_base[f] <= '0;
+        rg_end[f]  <= '0;
+      end
+    end else begin
+      rg_walk          <= (rg_walk == FIdxW'(NumFunc - 1)) ? '0 : rg_walk + 1'b1;
+      rg_base[rg_walk] <= {1'b0, fm_all_func_cfg[rg_walk].txq_base};
+      rg_end[rg_walk]  <= (rg_sum > (QID_W + 1)'(NumQ)) ? (QID_W + 1)'(NumQ) : rg_sum;
+    end
+  end
+
+  assign sel_start = (QID_W + 1)'(last_q[FIdxW'(sel_func)]) + 1'b1;
+
+  always_comb begin
+    sel_s.func  = sel_func;
+    sel_s.base  = rg_base[FIdxW'(sel_func)];
+    sel_s.qend  = rg_end[FIdxW'(sel_func)];
+    sel_s.start = (sel_start < sel_s.base || sel_start >= sel_s.qend) ? sel_s.base : sel_start;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      a_valid <= 1'b0;
+    end else begin
+      a_valid <= sel_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (sel_valid) a_s <= sel_s;
+  end
+
+  // Packets not claimed by the searches in flight.
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      pk_ok[f] = (pk[f] > TS_PK_W'(32'(a_valid && a_s.func == FUNC_W'(f)) +
+                                  32'(b_valid && b_func == FUNC_W'(f)) +
+                                  32'(gc_valid && gc_func == FUNC_W'(f))));
+    end
+  end
+
+  assign inflight = 2'(a_valid) + 2'(b_valid);
+
+  // ------------------------------------------------------------------ stage A: word choice
+  logic [ NW-1:0] nz;
+  logic           a_nonempty;
+  logic [QID_W:0] a_last;  // qend - 1
+  logic [QID_W:0] a_prev;  // start - 1
+  logic [NWW-1:0] sw;
+  logic [NWW-1:0] bw;
+  logic [NWW-1:0] ew;
+  logic [NWW-1:0] pw;
+  logic [WLg-1:0] sb;
+  logic [WLg-1:0] bb;
+  logic [WLg-1:0] eb;
+  logic [WLg-1:0] pb;
+  logic [ WW-1:0] word_s;
+  logic [ WW-1:0] word_b;
+  logic [ WW-1:0] word_e;
+  logic [ WW-1:0] word_p;
+  logic [ NW-1:0] c1;
+  logic [ NW-1:0] c2;
+  logic           f1;
+  logic           f2;
+  logic [NWW-1:0] w1;
+  logic [NWW-1:0] w2;
+
+  function automatic logic [WW-1:0] ge_mask(logic [WLg-1:0] x);
+    return ~((WW)'((64'(1) << x) - 1));
+  endfunction
+
+  function automatic logic [WW-1:0] le_mask(logic [WLg-1:0] x);
+    return (WW)'((64'(2) << x) - 1);
+  endfunction
+
+  function automatic logic [WW-1:0] word_of(logic [NWW-1:0] w);
+    return elig[int'(w)*WW+:WW];
+  endfunction
+
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      nz[w] = |elig[w*WW+:WW];
+    end
+  end
+
+  assign a_nonempty = a_valid && (a_s.qend > a_s.base);
+  assign a_last     = a_s.qend - 1'b1;
+  assign a_prev     = a_s.start - 1'b1;
+  assign sw         = NWW'(a_s.start >> WLg);
+  assign bw         = NWW'(a_s.base >> WLg);
+  assign ew         = NWW'(a_last >> WLg);
+  assign pw         = NWW'(a_prev >> WLg);
+  assign sb         = WLg'(a_s.start);
+  assign bb         = WLg'(a_s.base);
+  assign eb         = WLg'(a_last);
+  assign pb         = WLg'(a_prev);
+  assign word_s     = word_of(sw);
+  assign word_b     = word_of(bw);
+  assign word_e     = word_of(ew);
+  assign word_p     = word_of(pw);
+
+  always_comb begin
+    // Pass 1: [start, end).
+    for (int w = 0; w < NW; w++) begin
+      c1[w] = a_nonempty && (w > int'(sw)) && (w < int'(ew)) && nz[w];
+    end
+    if (a_nonempty) begin
+      if (sw == ew) begin
+        c1[sw] = |(word_s & ge_mask(sb) & le_mask(eb));
+      end else begin
+        c1[sw] = |(word_s & ge_mask(sb));
+        c1[ew] = |(word_e & le_mask(eb));
+      end
+    end
+    // Pass 2: [base, start), empty when the search starts at the base.
+    for (int w = 0; w < NW; w++) begin
+      c2[w] = a_nonempty && (a_s.start != a_s.base) && (w > int'(bw)) && (w < int'(pw)) && nz[w];
+    end
+    if (a_nonempty && a_s.start != a_s.base) begin
+      if (bw == pw) begin
+        c2[bw] = |(word_b & ge_mask(bb) & le_mask(pb));
+      end else begin
+        c2[bw] = |(word_b & ge_mask(bb));
+        c2[pw] = |(word_p & le_mask(pb));
+      end
+    end
+  end
+
+  ebt_txsched_ffs #(
+    .N(NW)
+  ) u_enc_c1 (
+    .req  (c1),
+    .found(f1),
+    .idx  (w1)
+  );
+
+  ebt_txsched_ffs #(
+    .N(NW)
+  ) u_enc_c2 (
+    .req  (c2),
+    .found(f2),
+    .idx  (w2)
+  );
+
+  // Second candidate word in search order: the searches just ahead may empty the first.
+  logic [ NW-1:0] c1x;
+  logic [ NW-1:0] c2x;
+  logic           f1x;
+  logic           f2x;
+  logic [NWW-1:0] w1x;
+  logic [NWW-1:0] w2x;
+
+  always_comb begin
+    c1x     = c1;
+    c2x     = c2;
+    c1x[w1] = 1'b0;
+    c2x[w2] = 1'b0;
+  end
+
+  ebt_txsched_ffs #(
+    .N(NW)
+  ) u_enc_c1x (
+    .req  (c1x),
+    .found(f1x),
+    .idx  (w1x)
+  );
+
+  ebt_txsched_ffs #(
+    .N(NW)
+  ) u_enc_c2x (
+    .req  (c2x),
+    .found(f2x),
+    .idx  (w2x)
+  );
+
+  // ------------------------------------------------------------------ stage B
+  logic           b_found[2];
+  logic [NWW-1:0] b_word [2];
+  logic [WLg-1:0] b_lo   [2];
+  logic [WLg-1:0] b_hi   [2];
+  logic           a_found[2];
+  logic [NWW-1:0] a_word [2];
+  logic           a_pass2[2];
+  logic [WLg-1:0] a_lo   [2];
+  logic [WLg-1:0] a_hi   [2];
+
+  always_comb begin
+    a_found[0] = f1 || f2;
+    a_word[0]  = f1 ? w1 : w2;
+    a_pass2[0] = !f1;
+    if (f1) begin
+      a_found[1] = f1x || f2;
+      a_word[1]  = f1x ? w1x : w2;
+      a_pass2[1] = !f1x;
+    end else begin
+      a_found[1] = f2x;
+      a_word[1]  = w2x;
+      a_pass2[1] = 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (!a_pass2[k]) begin
+        a_lo[k] = (a_word[k] == sw) ? sb : '0;
+        a_hi[k] = (a_word[k] == ew) ? eb : WLg'(WW - 1);
+      end else begin
+        a_lo[k] = (a_word[k] == bw) ? bb : '0;
+        a_hi[k] = (a_word[k] == pw) ? pb : WLg'(WW - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      b_valid <= 1'b0;
+    end else begin
+      b_valid <= a_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (a_valid) begin
+      b_func <= a_s.func;
+      for (int k = 0; k < 2; k++) begin
+        b_found[k] <= a_found[k];
+        b_word[k]  <= a_word[k];
+        b_lo[k]    <= a_lo[k];
+        b_hi[k]    <= a_hi[k];
+      end
+    end
+  end
+
+  logic [ WW-1:0] b_bits                                            [2];
+  logic           b_hit                                             [2];
+  logic [WLg-1:0] b_bit                                             [2];
+  logic           b_sel;  // the second candidate supplies the grant
+
+  // The words are read again: bits cleared since stage A (grants) are not granted.
+  for (genvar k = 0; k < 2; k++) begin : g_cand
+    assign b_bits[k] = b_found[k] ? (word_of(b_word[k]) & ge_mask(b_lo[k]) & le_mask(b_hi[k])) : '0;
+
+    ebt_txsched_ffs #(
+      .N(WW)
+    ) u_enc_bit (
+      .req  (b_bits[k]),
+      .found(b_hit[k]),
+      .idx  (b_bit[k])
+    );
+  end
+
+  assign b_sel = !b_hit[0];
+  assign qg       = b_sel ? QW'((int'(b_word[1]) << WLg) + int'(b_bit[1]))
+                          : QW'((int'(b_word[0]) << WLg) + int'(b_bit[0]));
+  // A queue being reconfigured this cycle is not granted.
+  assign g_ok     = b_valid && (b_hit[0] || b_hit[1]) && q_en[qg] && (cnt_rd[RdG] != '0) &&
+                    !(cfg_en && qcq == qg);
+  assign gr_valid = g_ok;
+  assign gr_qid = QID_W'(qg);
+  assign gr_func = func_rd[RdG];
+  assign gr_epoch = epoch_rd[RdG];
+  assign miss = b_valid && !g_ok;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int f = 0; f < NumFunc; f++) begin
+        last_q[f] <= '0;
+      end
+    end else if (g_ok) begin
+      last_q[FIdxW'(b_func)] <= qg;
+    end
+  end
+
+endmodule
