@@ -27,7 +27,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/result)
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regmap test test-unit test-top \
-        elab clean
+        perf elab clean
 all: lint test elab
 
 # ------------------------------------------------------------------------------ lint
@@ -59,8 +59,8 @@ lint-regmap:
 
 # ------------------------------------------------------------------------------ test
 test: test-unit test-top
-	@$(PYTHON) dv/summarize.py --known dv/known_failures.txt $(BUILD)/unit/*/result \
-	  $(wildcard $(BUILD)/top/*/result)
+	@$(PYTHON) dv/summarize.py --known dv/known_failures.txt $(UNIT_RESULTS) \
+	  $(BUILD)/top/*/result
 
 test-unit: $(UNIT_RESULTS)
 
@@ -76,7 +76,14 @@ $(BUILD)/unit/%/result: $(BUILD)/unit/%/sim FORCE
 	  $$(cat dv/unit/$*/plusargs 2>/dev/null)
 
 test-top:
-	@$(MAKE) --no-print-directory -f dv/tests/top.mk BUILD=$(BUILD) JOBS=$(JOBS) all
+	@PYTHON=$(PYTHON) $(MAKE) --no-print-directory -f dv/tests/top.mk BUILD=$(BUILD) \
+	  JOBS=$(JOBS) all
+
+# The long performance runs (the requirements' 100,000-frame receive run and the transmit
+# throughput run), outside the per-landing CI.
+perf:
+	@PYTHON=$(PYTHON) $(MAKE) --no-print-directory -f dv/tests/top.mk BUILD=$(BUILD) \
+	  JOBS=$(JOBS) long
 
 FORCE:
 

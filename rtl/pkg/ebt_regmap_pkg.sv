@@ -359,9 +359,233 @@ package ebt_regmap_pkg;
   localparam int unsigned REG_RSS_IND_ENTRY_EVEN_W = 10;
   localparam logic [9:0] REG_RSS_IND_ENTRY_EVEN_RESET = 10'd0;
 
-  // STATS: func region, RO
-  localparam logic [11:0] REG_STATS = 12'h400;
-  localparam int unsigned REG_STATS_SIZE = 1024;
+  // STATS_QSEL: func region, RW
+  localparam logic [11:0] REG_STATS_QSEL = 12'h400;
+  localparam logic [31:0] REG_STATS_QSEL_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_QSEL_QUEUE_LSB = 0;
+  localparam int unsigned REG_STATS_QSEL_QUEUE_W = 10;
+  localparam logic [9:0] REG_STATS_QSEL_QUEUE_RESET = 10'd0;
+
+  // STATS_LOST: func region, RO
+  localparam logic [11:0] REG_STATS_LOST = 12'h404;
+  localparam logic [31:0] REG_STATS_LOST_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_LOST_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_LOST_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_LOST_COUNT_RESET = 32'd0;
+
+  // STATS_Q_TX_PKTS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_Q_TX_PKTS_LO = 12'h410;
+  localparam logic [31:0] REG_STATS_Q_TX_PKTS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_TX_PKTS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_TX_PKTS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_TX_PKTS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_Q_TX_PKTS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_Q_TX_PKTS_HI = 12'h414;
+  localparam logic [31:0] REG_STATS_Q_TX_PKTS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_TX_PKTS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_TX_PKTS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_TX_PKTS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_Q_TX_BYTES_LO: func region, RO
+  localparam logic [11:0] REG_STATS_Q_TX_BYTES_LO = 12'h418;
+  localparam logic [31:0] REG_STATS_Q_TX_BYTES_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_TX_BYTES_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_TX_BYTES_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_TX_BYTES_LO_COUNT_RESET = 32'd0;
+
+  // STATS_Q_TX_BYTES_HI: func region, RO
+  localparam logic [11:0] REG_STATS_Q_TX_BYTES_HI = 12'h41C;
+  localparam logic [31:0] REG_STATS_Q_TX_BYTES_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_TX_BYTES_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_TX_BYTES_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_TX_BYTES_HI_COUNT_RESET = 32'd0;
+
+  // STATS_Q_TX_ERRORS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_Q_TX_ERRORS_LO = 12'h420;
+  localparam logic [31:0] REG_STATS_Q_TX_ERRORS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_TX_ERRORS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_TX_ERRORS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_TX_ERRORS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_Q_TX_ERRORS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_Q_TX_ERRORS_HI = 12'h424;
+  localparam logic [31:0] REG_STATS_Q_TX_ERRORS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_TX_ERRORS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_TX_ERRORS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_TX_ERRORS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_Q_RX_PKTS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_Q_RX_PKTS_LO = 12'h428;
+  localparam logic [31:0] REG_STATS_Q_RX_PKTS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_RX_PKTS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_RX_PKTS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_RX_PKTS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_Q_RX_PKTS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_Q_RX_PKTS_HI = 12'h42C;
+  localparam logic [31:0] REG_STATS_Q_RX_PKTS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_RX_PKTS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_RX_PKTS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_RX_PKTS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_Q_RX_BYTES_LO: func region, RO
+  localparam logic [11:0] REG_STATS_Q_RX_BYTES_LO = 12'h430;
+  localparam logic [31:0] REG_STATS_Q_RX_BYTES_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_RX_BYTES_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_RX_BYTES_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_RX_BYTES_LO_COUNT_RESET = 32'd0;
+
+  // STATS_Q_RX_BYTES_HI: func region, RO
+  localparam logic [11:0] REG_STATS_Q_RX_BYTES_HI = 12'h434;
+  localparam logic [31:0] REG_STATS_Q_RX_BYTES_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_RX_BYTES_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_RX_BYTES_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_RX_BYTES_HI_COUNT_RESET = 32'd0;
+
+  // STATS_Q_RX_DROPS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_Q_RX_DROPS_LO = 12'h438;
+  localparam logic [31:0] REG_STATS_Q_RX_DROPS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_RX_DROPS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_RX_DROPS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_RX_DROPS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_Q_RX_DROPS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_Q_RX_DROPS_HI = 12'h43C;
+  localparam logic [31:0] REG_STATS_Q_RX_DROPS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_RX_DROPS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_RX_DROPS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_RX_DROPS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_Q_RX_ERRORS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_Q_RX_ERRORS_LO = 12'h440;
+  localparam logic [31:0] REG_STATS_Q_RX_ERRORS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_RX_ERRORS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_RX_ERRORS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_RX_ERRORS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_Q_RX_ERRORS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_Q_RX_ERRORS_HI = 12'h444;
+  localparam logic [31:0] REG_STATS_Q_RX_ERRORS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_Q_RX_ERRORS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_Q_RX_ERRORS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_Q_RX_ERRORS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_FN_TX_PKTS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_FN_TX_PKTS_LO = 12'h450;
+  localparam logic [31:0] REG_STATS_FN_TX_PKTS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_TX_PKTS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_TX_PKTS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_TX_PKTS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_FN_TX_PKTS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_FN_TX_PKTS_HI = 12'h454;
+  localparam logic [31:0] REG_STATS_FN_TX_PKTS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_TX_PKTS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_TX_PKTS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_TX_PKTS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_FN_TX_BYTES_LO: func region, RO
+  localparam logic [11:0] REG_STATS_FN_TX_BYTES_LO = 12'h458;
+  localparam logic [31:0] REG_STATS_FN_TX_BYTES_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_TX_BYTES_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_TX_BYTES_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_TX_BYTES_LO_COUNT_RESET = 32'd0;
+
+  // STATS_FN_TX_BYTES_HI: func region, RO
+  localparam logic [11:0] REG_STATS_FN_TX_BYTES_HI = 12'h45C;
+  localparam logic [31:0] REG_STATS_FN_TX_BYTES_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_TX_BYTES_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_TX_BYTES_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_TX_BYTES_HI_COUNT_RESET = 32'd0;
+
+  // STATS_FN_TX_ERRORS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_FN_TX_ERRORS_LO = 12'h460;
+  localparam logic [31:0] REG_STATS_FN_TX_ERRORS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_TX_ERRORS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_TX_ERRORS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_TX_ERRORS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_FN_TX_ERRORS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_FN_TX_ERRORS_HI = 12'h464;
+  localparam logic [31:0] REG_STATS_FN_TX_ERRORS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_TX_ERRORS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_TX_ERRORS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_TX_ERRORS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_FN_RX_PKTS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_FN_RX_PKTS_LO = 12'h468;
+  localparam logic [31:0] REG_STATS_FN_RX_PKTS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_RX_PKTS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_RX_PKTS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_RX_PKTS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_FN_RX_PKTS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_FN_RX_PKTS_HI = 12'h46C;
+  localparam logic [31:0] REG_STATS_FN_RX_PKTS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_RX_PKTS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_RX_PKTS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_RX_PKTS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_FN_RX_BYTES_LO: func region, RO
+  localparam logic [11:0] REG_STATS_FN_RX_BYTES_LO = 12'h470;
+  localparam logic [31:0] REG_STATS_FN_RX_BYTES_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_RX_BYTES_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_RX_BYTES_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_RX_BYTES_LO_COUNT_RESET = 32'd0;
+
+  // STATS_FN_RX_BYTES_HI: func region, RO
+  localparam logic [11:0] REG_STATS_FN_RX_BYTES_HI = 12'h474;
+  localparam logic [31:0] REG_STATS_FN_RX_BYTES_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_RX_BYTES_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_RX_BYTES_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_RX_BYTES_HI_COUNT_RESET = 32'd0;
+
+  // STATS_FN_RX_DROPS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_FN_RX_DROPS_LO = 12'h478;
+  localparam logic [31:0] REG_STATS_FN_RX_DROPS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_RX_DROPS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_RX_DROPS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_RX_DROPS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_FN_RX_DROPS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_FN_RX_DROPS_HI = 12'h47C;
+  localparam logic [31:0] REG_STATS_FN_RX_DROPS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_RX_DROPS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_RX_DROPS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_RX_DROPS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_FN_RX_ERRORS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_FN_RX_ERRORS_LO = 12'h480;
+  localparam logic [31:0] REG_STATS_FN_RX_ERRORS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_RX_ERRORS_LO_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_RX_ERRORS_LO_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_RX_ERRORS_LO_COUNT_RESET = 32'd0;
+
+  // STATS_FN_RX_ERRORS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_FN_RX_ERRORS_HI = 12'h484;
+  localparam logic [31:0] REG_STATS_FN_RX_ERRORS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_FN_RX_ERRORS_HI_COUNT_LSB = 0;
+  localparam int unsigned REG_STATS_FN_RX_ERRORS_HI_COUNT_W = 32;
+  localparam logic [31:0] REG_STATS_FN_RX_ERRORS_HI_COUNT_RESET = 32'd0;
+
+  // STATS_PORT_DROPS_LO: func region, RO
+  localparam logic [11:0] REG_STATS_PORT_DROPS_LO = 12'h490;
+  localparam int unsigned REG_STATS_PORT_DROPS_LO_COUNT = 2;
+  localparam int unsigned REG_STATS_PORT_DROPS_LO_STRIDE = 8;
+  localparam logic [31:0] REG_STATS_PORT_DROPS_LO_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_PORT_DROPS_LO_VALUE_LSB = 0;
+  localparam int unsigned REG_STATS_PORT_DROPS_LO_VALUE_W = 32;
+  localparam logic [31:0] REG_STATS_PORT_DROPS_LO_VALUE_RESET = 32'd0;
+
+  // STATS_PORT_DROPS_HI: func region, RO
+  localparam logic [11:0] REG_STATS_PORT_DROPS_HI = 12'h494;
+  localparam int unsigned REG_STATS_PORT_DROPS_HI_COUNT = 2;
+  localparam int unsigned REG_STATS_PORT_DROPS_HI_STRIDE = 8;
+  localparam logic [31:0] REG_STATS_PORT_DROPS_HI_RESET = 32'h00000000;
+  localparam int unsigned REG_STATS_PORT_DROPS_HI_VALUE_LSB = 0;
+  localparam int unsigned REG_STATS_PORT_DROPS_HI_VALUE_W = 32;
+  localparam logic [31:0] REG_STATS_PORT_DROPS_HI_VALUE_RESET = 32'd0;
 
   // FSEL: pf region, RW
   localparam logic [11:0] REG_FSEL = 12'h800;

@@ -3,8 +3,9 @@
 //           lead AW) and random B/R ready; behavioural targets with random ready and random,
 //           in-order answer latency. A model typed from the register-map specification
 //           (page decode, DECERR, SLVERR, target ranges, FSEL substitution, FSEL and NUM_FUNC,
-//           statistics, source-address (0x8C0-0x8FF, not built) and unmapped offsets reading
-//           zero) predicts every B and R and every request each target must see, in order.
+//           the statistics range 0x400-0x7FF reaching the stats target, source-address
+//           (0x8C0-0x8FF, not built) and unmapped offsets reading zero) predicts every B and R
+//           and every request each target must see, in order.
 //           Ends with a reset in the middle of traffic followed by a normal phase.
 // Latency:  not measured. Handshakes: AXI4-Lite, register bus.
 // Configurations: CfgSel 0 Dual, 1 Compact, 2 Compact with three functions (DECERR pages).
@@ -28,8 +29,9 @@ module tb_regs;
   localparam int unsigned RegAddrW = ebt_cfg_pkg::reg_addr_w(NumFunc);
   localparam int unsigned PageW = RegAddrW - 12;
   localparam int unsigned FselW = ebt_cfg_pkg::idx_w(NumFunc);
-  localparam int unsigned NumSrc = 5 + NumPorts;
-  localparam int unsigned SrcTxsched = 5;
+  localparam int unsigned NumSrc = 6 + NumPorts;
+  localparam int unsigned SrcStats = 5;
+  localparam int unsigned SrcTxsched = 6;
   localparam int unsigned SrcLocal = 99;
 
   logic core_clk = 1'b0;
@@ -126,6 +128,11 @@ module tb_regs;
     .regs_rxbuf_req        (t_req[4]),
     .rxbuf_regs_rsp_valid  (t_rsp_valid[4]),
     .rxbuf_regs_rsp        (t_rsp[4]),
+    .regs_stats_req_valid  (t_req_valid[SrcStats]),
+    .regs_stats_req_ready  (t_req_ready[SrcStats]),
+    .regs_stats_req        (t_req[SrcStats]),
+    .stats_regs_rsp_valid  (t_rsp_valid[SrcStats]),
+    .stats_regs_rsp        (t_rsp[SrcStats]),
     .regs_txsched_req_valid(ts_req_valid),
     .regs_txsched_req_ready(ts_req_ready),
     .regs_txsched_req      (ts_req),
@@ -219,7 +226,7 @@ module tb_regs;
     if (ofs <= 'h0FF) return 1;
     if (ofs <= 'h1FF) return 2;
     if (ofs <= 'h3FF) return 3;
-    if (ofs <= 'h7FF) return SrcLocal;  // statistics: not built, reads zero
+    if (ofs <= 'h7FF) return SrcStats;
     if (ofs <= 'h83F) return SrcLocal;  // regs: FSEL, NUM_FUNC
     if (ofs <= 'h87F) return 1;
     if (ofs <= 'h89F) return SrcTxsched;

@@ -1,5 +1,4 @@
 -f rtl/pkg/pkg.f
-rtl/pkg/ebt_regmap_pkg.sv
 -f rtl/common/common.f
 -f rtl/rxbuf/rxbuf.f
 -f rtl/rxdma/rxdma.f

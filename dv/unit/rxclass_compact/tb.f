@@ -1,5 +1,4 @@
 -f rtl/pkg/pkg.f
-rtl/pkg/ebt_regmap_pkg.sv
 -f rtl/common/common.f
 -f rtl/rxclass/rxclass.f
 dv/unit/rxclass/rxclass_model_pkg.sv

@@ -1,0 +1,301 @@
+Statistics (stats)
+==================
+
+``ebt_stats`` (``rtl/stats``) keeps the packet, byte, drop and error counters per queue, per
+function and per port. It only observes channels that already exist between other units (it
+never drives their ``ready``), counts into 64-bit counters held in SRAM, and answers the
+register target ``stats`` (offsets 0x400-0x7FF of every function page).
+
+Files
+-----
+
+=========================== ===============================================================
+file                        contents
+=========================== ===============================================================
+``ebt_stats_pkg.sv``        widths, event key, pipeline numbers, counter order of the window
+``ebt_stats.sv``            top: event observation, pipelines, port counters, lost count
+``ebt_stats_src.sv``        per-source accumulator and FIFO
+``ebt_stats_bank.sv``       one counter RAM with read-modify-write, forwarding, reset sweep
+``ebt_stats_pipe.sv``       source buffers, arbiter, queue bank and function bank
+``ebt_stats_regs.sv``       register target
+``ebt_stats_chk.sv``,       concurrent assertions, bound by ``ebt_stats_bind.sv``
+``ebt_stats_bank_chk.sv``
+=========================== ===============================================================
+
+``rtl/stats/stats.f`` lists them. It needs ``ebt_regmap_pkg`` and ``ebt_rxbuf_pkg`` (the drop
+event struct) earlier in the file list.
+
+Ports
+-----
+
+All in ``core_clk``; names and structs as in :doc:`interfaces`.
+
+=============================== ====== ======================== ============================
+port                            dir    type                     meaning
+=============================== ====== ======================== ============================
+``core_clk``, ``core_rst_n``    in
+``regs_stats_req_valid``        in                              register bus request
+``regs_stats_req_ready``        out
+``regs_stats_req``              in     ``ebt_reg_req_t``
+``stats_regs_rsp_valid``        out                             answer, no ready
+``stats_regs_rsp``              out    ``ebt_reg_rsp_t``
+``fm_all_func_cfg [NumFunc]``   in     ``ebt_func_cfg_t``       queue ranges of each function
+``txdma_txoff_meta_valid [P]``  in                              observed, valid and ready
+``txdma_txoff_meta_ready [P]``  in
+``txdma_txoff_meta [P]``        in     ``ebt_tx_meta_t``
+``txoff_cmpl_req_valid [P]``    in                              observed, valid and ready
+``txoff_cmpl_req_ready [P]``    in
+``txoff_cmpl_req [P]``          in     ``ebt_cmpl_req_t``
+``rxdma_cmpl_req_valid``        in                              observed, valid and ready
+``rxdma_cmpl_req_ready``        in
+``rxdma_cmpl_req``              in     ``ebt_cmpl_req_t``
+``rxbuf_stats_drop_valid [D]``  in                              drop events, no ready
+``rxbuf_stats_drop [D]``        in     ``ebt_rxbuf_drop_t``
+``port_stats_rx_drop [P]``      in                              one pulse per FIFO drop
+=============================== ====== ======================== ============================
+
+``P`` is ``Cfg.num_ports``, ``D = P + 2`` (admission per port, enqueue engine, flush; see
+:doc:`unit_rxbuf`). Parameter: ``Cfg`` only.
+
+What is counted
+---------------
+
+Every counter is 64 bits and wraps; nothing is cleared on read.
+
+=================== ======================================================================
+counter             event
+=================== ======================================================================
+TX packets, bytes   a txdma meta handshake with ``flush`` clear: one packet, ``len`` bytes,
+                    on queue ``qid`` and function ``func``
+TX errors           a txoff completion request handshake whose ``ebt_tx_cmpl_t`` status is
+                    not ``TXS_OK``
+RX packets, bytes   an rxdma completion request handshake: one packet, ``length`` bytes
+RX errors           the same completion with any of ``ip_bad``, ``l4_bad``, ``runt``,
+                    ``fcs_err``, ``bad_len``, ``oversize``, ``dma_err`` (``fragment``, the
+                    good flags and ``vlan`` are not errors)
+RX drops            an rxbuf drop event: function ``func``; queue ``qid`` too, except for
+                    causes NO_DEST and REPLICA, which carry no queue and count for the
+                    function only
+port RX drops       a ``port_stats_rx_drop`` pulse (frame the MAC delivered while the port
+                    FIFO had no room)
+=================== ======================================================================
+
+Queue counters exist per TX queue (packets, bytes, errors) and per RX queue (packets, bytes,
+drops, errors); function counters are the seven above per function. The requirements' "errors
+per function" is kept as two counters, TX errors and RX errors.
+
+Choices where the specification leaves room:
+
+- TX counts are taken at the meta, before txoff's epoch check, so a stale job (queue disabled
+  after its grant, dropped silently by txoff) still counts as a TX packet. A large send is one
+  meta and counts as one packet of ``len`` bytes (host bytes read: before VLAN insertion,
+  padding and per-segment headers). Packets that txoff drops with an error status count both
+  as a TX packet and as a TX error.
+- RX bytes are the completion's frame length without FCS.
+- A counter belongs to the absolute queue. When the PF moves a queue to another function,
+  its counters move with it (not cleared); clearing at function-level reset is not built
+  (see below).
+
+Microarchitecture
+-----------------
+
+::
+
+  event --> observe --> accumulator --> FIFO (8) --+
+  event --> observe --> accumulator --> FIFO (8) --+--> round robin --> s0 ---> s1 ---> s2
+  register read port ------------------------------+    (one a cycle)  read    fwd,    write
+                                                                        RAM     add     RAM
+                                      (queue bank and function bank side by side)
+
+Observation
+  Each event is registered once in the cycle after its handshake: key ``{qen, qid, func}`` and
+  one 32-bit increment per counter of the pipeline (packets 1, bytes, errors 0/1).
+
+Source buffer (``ebt_stats_src``)
+  An accumulator register in front of an 8-entry flop FIFO. The accumulator is pushed into the
+  FIFO whenever the FIFO has room. While the FIFO is full (its pipeline is busy with other
+  sources), an event with the accumulator's key is added into it, so any number of repeated
+  events of one counter needs no more room; an event with another key is lost and counted in
+  ``STATS_LOST``. The arbiter pops a FIFO at least once per round, so the accumulator absorbs
+  only the events of one arbitration round (a few times 2^18 bytes): the 32-bit increments
+  cannot overflow.
+
+Pipeline (``ebt_stats_pipe``)
+  A round-robin arbiter (``ebt_rr_arb``) over the sources and the register read port grants one
+  update per cycle into s0. The update goes to two banks at once: the queue bank (entry = the
+  absolute queue; its increments are zero when ``qen`` is clear) and the function bank (entry =
+  function). A register read is an update with zero increments: it returns both entries as
+  they stand after every update granted before it.
+
+Bank (``ebt_stats_bank``)
+  An ``ebt_ram_1r1w`` of one entry per queue or function, each entry all the pipeline's
+  counters side by side (one RAM word), so one read-modify-write updates them all. s0 reads
+  the RAM; s1 adds; s2 writes. Two updates of one entry close together are handled by
+  forwarding: an update meets the one ahead of it in s2 (not yet written: its sum is taken
+  instead of the RAM word) or in s3 (written in the cycle of the update's own read, which the
+  1R1W RAM answers with the old word: the written sum is taken). Both compares are made in s0
+  from flops and registered. The s1 add is a carry select: the 32-bit low add picks the high
+  half or the high half plus one, both formed in parallel, so the stage is one 32-bit add and
+  two 2:1 multiplexers after the RAM output.
+
+Pipelines
+  ========== ===================================== ====== =====================================
+  pipeline   sources                               counts entry
+  ========== ===================================== ====== =====================================
+  TX_PKT     txdma meta, every port                2      packets, bytes
+  TX_ERR     txoff completions, every port         1      errors
+  RX_PKT     rxdma completions                     3      packets, bytes, errors
+  RX_DROP p  rxbuf admission drops of port p       1      drops (one part per port)
+  RX_DROP q  rxbuf enqueue and flush drops         1      drops
+  ========== ===================================== ====== =====================================
+
+  The RX drop counters are split into ``NumPorts + 1`` partial pipelines so that floods of
+  64-byte frames (a drop per cycle per port) never share one pipeline; a read of a drop
+  counter reads every part in turn and adds them.
+
+Port counters and lost events
+  Port RX drops are flop counters (a pulse per cycle at most). ``STATS_LOST`` is a 32-bit flop
+  counter of events lost by any source buffer (several per cycle added at once).
+
+Reset
+  Counter RAMs have no reset: after reset each bank writes zero into every entry, one per
+  cycle (1,024 cycles on Dual-100G Server, 8 on Single-25G Compact), while its arbiter grants
+  nothing. Events arriving meanwhile wait in the source buffers (up to 9 of different counters
+  per source, any number of one counter); more are lost and counted. Register reads of
+  counters wait for the sweep.
+
+RAMs
+----
+
+========================== ======================== ======================
+pipeline                   Dual-100G Server          Single-25G Compact
+========================== ======================== ======================
+TX_PKT queue / function    1,024 x 128 / 64 x 128   8 x 128 / 4 x 128
+TX_ERR queue / function    1,024 x 64 / 64 x 64     8 x 64 / 4 x 64
+RX_PKT queue / function    1,024 x 192 / 64 x 192   8 x 192 / 4 x 192
+RX_DROP (each part)        1,024 x 64 / 64 x 64     8 x 64 / 4 x 64
+parts of RX_DROP           3                        2
+total                      626,688 bits             6,144 bits
+========================== ======================== ======================
+
+Every bank reads and writes in the same cycle, so each needs a true one-read one-write RAM.
+The ASAP7 kit's single-port macros cannot do that; the 1R1W wrapper's mapping (two banks or a
+register file) decides the area. 48-bit counters would save a quarter of the bits; they were
+not chosen because software expects 64-bit counters that never need an overflow check.
+
+Register map
+------------
+
+Offsets in every function page; the generated table is in :doc:`registers`.
+
+========== ======================== ==============================================================
+offset     name                     meaning
+========== ======================== ==============================================================
+0x400      STATS_QSEL               RW [9:0] function-relative queue of the window (TX and RX)
+0x404      STATS_LOST               RO events lost by a full source buffer (PF page; zero else)
+0x410      STATS_Q_TX_PKTS_LO/_HI   selected TX queue: packets
+0x418      STATS_Q_TX_BYTES         bytes
+0x420      STATS_Q_TX_ERRORS        errors
+0x428      STATS_Q_RX_PKTS          selected RX queue: packets
+0x430      STATS_Q_RX_BYTES         bytes
+0x438      STATS_Q_RX_DROPS         drops
+0x440      STATS_Q_RX_ERRORS        errors
+0x450      STATS_FN_TX_PKTS         function: TX packets, then at 0x458 ... 0x480 TX bytes,
+                                    TX errors, RX packets, RX bytes, RX drops, RX errors
+0x490      STATS_PORT_DROPS[p]      at 0x490 + 8 p: port RX FIFO drops (PF page; zero else)
+========== ======================== ==============================================================
+
+- 64-bit counters are read low word first: a ``_LO`` read answers bits 31:0 and latches bits
+  63:32 into the function's high-half register, which every ``_HI`` offset reads. The latch is
+  per function, so functions reading at the same time do not disturb each other; within one
+  function, software reads ``_LO`` then ``_HI`` of a counter without another ``_LO`` between.
+- The queue window translates ``STATS_QSEL`` with the function table: TX counters of queue
+  ``txq_base + QSEL`` when ``QSEL < txq_count``, RX counters likewise with the RX range. A
+  queue the function does not own reads zero (high half included). No function can see
+  another function's queues or function counters; the PF sees the port counters and
+  ``STATS_LOST`` on its own page.
+- Writes other than to ``STATS_QSEL`` are ignored; unused offsets read zero; ``err`` is never
+  set.
+- Reading a counter of another function from the PF page is not offered.
+
+Latency and throughput
+----------------------
+
+- Event handshake to counter RAM: 6 cycles on an idle pipeline (observe, accumulator, FIFO,
+  s0, s1, s2). A register read started after that sees the event.
+- Register answer, handshake to answer: 2 cycles for flop registers, 7 for a counter on an
+  idle pipeline, 5 more per further RX drop part (17 on Dual, 12 on Compact for RX drops).
+  Measured by the unit test. One request is held at a time.
+- Each pipeline takes one update per cycle, 500 M/s, less one slot per register read of its
+  counters. Rates from the specification: TX packets of both ports at the 64-byte line rate
+  2 x 148.8 M/s (60 % of TX_PKT); TX errors at most one per packet; RX completions at most one
+  per two cycles (rxdma selects one frame per two cycles; 169 M/s in the architecture's
+  budget, 34 %); admission drops at most one per two cycles per port (rxbuf decides every
+  other cycle), each port on its own drop part; enqueue and flush drops share rxbuf's list
+  pipeline of one operation per cycle, and a flushed queue takes one operation per three
+  cycles. Every pipeline therefore runs below one update per cycle at the specification's
+  rates, and the source buffers absorb the bursts.
+- Above those rates (for instance one-beat TX jobs on both ports back to back, which txoff
+  accepts at one meta per cycle per port), a FIFO can fill. Repeated events of one counter
+  are then merged in the accumulator and never lost; an event of another counter that finds
+  the FIFO full is lost and counted in ``STATS_LOST``. No count is lost without being counted.
+
+Assertions
+----------
+
+``ebt_stats_chk``: one register request open at a time and one answer per request; pipeline
+read requests held until taken, at most one pipeline asked, answers only for taken reads; the
+observed TX meta and TX/RX completion channels hold valid and payload until ready (the counts
+assume one handshake per event). ``ebt_stats_bank_chk``: no update during the reset sweep, the
+sweep runs once, forwarding hits only name valid updates. The common cells' checkers cover the
+FIFOs and arbiters.
+
+Verification
+------------
+
+``dv/unit/stats`` (Dual-100G Server) and ``dv/unit/stats_compact`` (Single-25G Compact), both
+``tb_stats``. The test drives every source of the unit with random ready and keeps a model of
+every counter, written from this page. Function table: functions own contiguous queue ranges
+of random size, one owns no TX queue and one no RX queue. Phases:
+
+1. Events from every source, same key, in the first cycles after reset (held during the
+   sweep, counted after it).
+2. Random traffic with a hot key (30 % of events, so several sources hit one counter in one
+   cycle): TX at about the 64-byte line rate, RX completions up to 80 %, admission drops at
+   50 % per port, enqueue and flush drops 25 % each, port drops 30 %, with 600 register
+   reads in flight (each never above the model, never below an earlier read).
+3. Drops on every admission source every cycle with random keys, RX completions every cycle,
+   enqueue and flush drops 35 % each, no register reads.
+4. A flood: every source valid every cycle with one key, far above the pipelines' rate, with
+   large TX lengths, so that accumulation, both forwarding paths and the carry into bit 32
+   are exercised, with register reads in flight.
+5. ``STATS_LOST`` must be zero; interleaved 64-bit reads of two functions (per-function
+   latch, a value above 2^32); read latency measured; then every counter of every function
+   and every queue number of its range plus one and 1,023 (foreign) is read and compared
+   exactly, with random writes to read-only words in between, ``STATS_QSEL`` read back,
+   port counters and ``STATS_LOST`` zero on a function page, unused offsets zero.
+6. Reset under traffic: every counter reads zero after the sweep, ``STATS_QSEL`` too.
+7. Overload with random keys on every source every cycle: events are lost; every counter
+   must be at most the model, the shortfall summed over all functions must equal
+   ``STATS_LOST``, and ``STATS_LOST`` must be non-zero.
+
+Seeds 1 to 10 pass in both configurations. Nine planted faults were each caught by seed 1
+(Dual; the drop sum also on Compact): no s2 forwarding, no s3 forwarding, accumulator
+overwriting instead of adding, the carry into the high half dropped, the foreign-queue compare
+off by one, the lost count adding one instead of the number of lost events, a drop read
+summing only the first part, one shared high-half latch, and queue counters updated for
+drops without a queue. The regs unit tests (``dv/unit/regs``,
+``regs_compact``, ``regs_decerr``) expect 0x400-0x7FF at the stats target.
+
+Not done or not tested
+----------------------
+
+- Clearing on function-level reset (``QOP_SCRUB``) is a later feature. The plan: the unit
+  takes ``qm_all_qcfg`` and enters a clear update (write zero instead of add) for the queue's
+  entry into its pipelines' arbiters, and fm's FLR scrub clears the function's entries the
+  same way; today a scrubbed function's counters keep counting from their old values.
+- The PF cannot read another function's counters.
+- Not run: synthesis and timing of the s1 stage (RAM output, forwarding multiplexer, 32-bit
+  add), the mapping of the 1R1W banks onto the kit's macros, coverage, formal, and the unit
+  inside the top level (``ebt_nic`` does not instantiate it yet).
+- A counter wrapping at 2^64 is not reachable in simulation; the carry into bit 32 is tested.

@@ -1,0 +1,689 @@
+// tb_stats: unit test of ebt_stats (packet, byte, drop and error counters).
+// Function: drives every event source of the unit (txdma meta and txoff completions per port,
+//           rxdma completions, rxbuf drop events, port drop pulses) at high rates with random
+//           ready, with a hot key that makes several sources hit one counter in one cycle,
+//           and keeps a model of every counter written from the unit's specification. Phases:
+//           events during the reset sweep; random traffic with register reads in flight
+//           (monotonic, bounded by the model); a same-counter flood above the pipelines' rate
+//           (accumulation, forwarding, carry into bit 32); exact readout of every counter of
+//           every function and queue through the register target, foreign queues reading zero,
+//           per-function high-half latches; reset under traffic (counters read zero after the
+//           sweep); overload with random keys (lost events counted: every counter at most the
+//           model, the shortfall summed over all functions equals STATS_LOST).
+// Latency:  not measured. Handshakes: register bus as in the interface specification.
+// Configurations: CfgSel 0 Dual-100G Server, 1 Single-25G Compact.
+module tb_stats;
+  import ebt_pkg::*;
+  import ebt_rxbuf_pkg::*;
+  import ebt_regmap_pkg::*;
+
+  parameter int unsigned CfgSel = 0;
+
+  localparam ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::cfg_of(
+    CfgSel == 0 ? ebt_cfg_pkg::CFG_SEL_DUAL : ebt_cfg_pkg::CFG_SEL_COMPACT
+  );
+  localparam int unsigned NumPorts = Cfg.num_ports;
+  localparam int unsigned NumFunc = Cfg.num_func;
+  localparam int unsigned NumTxq = Cfg.num_txq;
+  localparam int unsigned NumRxq = Cfg.num_rxq;
+  localparam int unsigned NumDrop = NumPorts + 2;
+  localparam int unsigned Region = NumTxq / NumFunc;  // queues reserved per function
+  localparam int unsigned NumWin = 7;
+  localparam int unsigned NumPipes = ebt_stats_pkg::num_pipes(NumPorts);
+
+  logic core_clk = 1'b0;
+  logic core_rst_n = 1'b0;
+  always #1 core_clk = !core_clk;
+
+  // ---------------------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------------------
+  logic            regs_stats_req_valid;
+  logic            regs_stats_req_ready;
+  ebt_reg_req_t    regs_stats_req;
+  logic            stats_regs_rsp_valid;
+  ebt_reg_rsp_t    stats_regs_rsp;
+  ebt_func_cfg_t   fm_all_func_cfg       [ NumFunc];
+  logic            txdma_txoff_meta_valid[NumPorts];
+  logic            txdma_txoff_meta_ready[NumPorts];
+  ebt_tx_meta_t    txdma_txoff_meta      [NumPorts];
+  logic            txoff_cmpl_req_valid  [NumPorts];
+  logic            txoff_cmpl_req_ready  [NumPorts];
+  ebt_cmpl_req_t   txoff_cmpl_req        [NumPorts];
+  logic            rxdma_cmpl_req_valid;
+  logic            rxdma_cmpl_req_ready;
+  ebt_cmpl_req_t   rxdma_cmpl_req;
+  logic            rxbuf_stats_drop_valid[ NumDrop];
+  ebt_rxbuf_drop_t rxbuf_stats_drop      [ NumDrop];
+  logic            port_stats_rx_drop    [NumPorts];
+
+  ebt_stats #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .core_clk              (core_clk),
+    .core_rst_n            (core_rst_n),
+    .regs_stats_req_valid  (regs_stats_req_valid),
+    .regs_stats_req_ready  (regs_stats_req_ready),
+    .regs_stats_req        (regs_stats_req),
+    .stats_regs_rsp_valid  (stats_regs_rsp_valid),
+    .stats_regs_rsp        (stats_regs_rsp),
+    .fm_all_func_cfg       (fm_all_func_cfg),
+    .txdma_txoff_meta_valid(txdma_txoff_meta_valid),
+    .txdma_txoff_meta_ready(txdma_txoff_meta_ready),
+    .txdma_txoff_meta      (txdma_txoff_meta),
+    .txoff_cmpl_req_valid  (txoff_cmpl_req_valid),
+    .txoff_cmpl_req_ready  (txoff_cmpl_req_ready),
+    .txoff_cmpl_req        (txoff_cmpl_req),
+    .rxdma_cmpl_req_valid  (rxdma_cmpl_req_valid),
+    .rxdma_cmpl_req_ready  (rxdma_cmpl_req_ready),
+    .rxdma_cmpl_req        (rxdma_cmpl_req),
+    .rxbuf_stats_drop_valid(rxbuf_stats_drop_valid),
+    .rxbuf_stats_drop      (rxbuf_stats_drop),
+    .port_stats_rx_drop    (port_stats_rx_drop)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Model: counters as the specification defines them
+  // ---------------------------------------------------------------------------------------
+  // Window order: 0 TX packets, 1 TX bytes, 2 TX errors, 3 RX packets, 4 RX bytes, 5 RX drops,
+  // 6 RX errors. Queue counters 0..2 belong to the TX queue, 3..6 to the RX queue.
+  longint unsigned m_txq[NumTxq][3];
+  longint unsigned m_rxq[NumRxq][4];
+  longint unsigned m_fn[NumFunc][NumWin];
+  longint unsigned m_port[NumPorts];
+  // Events per counter pipeline: TX packets, TX errors, RX completions, RX drops.
+  longint unsigned m_ev[4];
+
+  task automatic model_clear();
+    foreach (m_txq[q, c]) m_txq[q][c] = 0;
+    foreach (m_rxq[q, c]) m_rxq[q][c] = 0;
+    foreach (m_fn[f, c]) m_fn[f][c] = 0;
+    foreach (m_port[p]) m_port[p] = 0;
+    foreach (m_ev[i]) m_ev[i] = 0;
+  endtask
+
+  function automatic longint unsigned model_q(int unsigned qabs_tx, int unsigned qabs_rx,
+                                              int unsigned k);
+    return (k < 3) ? m_txq[qabs_tx][k] : m_rxq[qabs_rx][k-3];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Function table: function f owns queues f * Region .. + count - 1 in each direction
+  // ---------------------------------------------------------------------------------------
+  int unsigned txq_cnt[NumFunc];
+  int unsigned rxq_cnt[NumFunc];
+
+  task automatic setup_funcs();
+    for (int f = 0; f < NumFunc; f++) begin
+      // Some functions own the whole region, one owns no TX queue, the rest a random part.
+      txq_cnt[f] = (f % 4 == 0) ? Region : (f == 1) ? 0 : 1 + $urandom_range(Region - 1);
+      rxq_cnt[f] = (f % 4 == 0) ? Region : (f == 2) ? 0 : 1 + $urandom_range(Region - 1);
+      fm_all_func_cfg[f] = '0;
+      fm_all_func_cfg[f].enable = 1'b1;
+      fm_all_func_cfg[f].txq_base = QID_W'(f * Region);
+      fm_all_func_cfg[f].txq_count = (QID_W + 1)'(txq_cnt[f]);
+      fm_all_func_cfg[f].rxq_base = QID_W'(f * Region);
+      fm_all_func_cfg[f].rxq_count = (QID_W + 1)'(rxq_cnt[f]);
+      fm_all_func_cfg[f].stream_id = 16'(f + 100);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------------------
+  bit          traffic_on;
+  bit          flood;  // one key for every source, every cycle
+  int unsigned pct_meta;
+  int unsigned pct_txc;
+  int unsigned pct_rxc;
+  int unsigned pct_adm;
+  int unsigned pct_enq;
+  int unsigned pct_port;
+  int unsigned pct_ready;
+  int unsigned pct_hot;
+  int unsigned hot_tf;  // hot TX function and absolute queue
+  int unsigned hot_tq;
+  int unsigned hot_rf;  // hot RX function and absolute queue
+  int unsigned hot_rq;
+  longint      cyc;
+  int unsigned burst_left;  // events still to send in the reset-sweep phase, per source
+
+  // A function owning at least one queue of a direction, and one of its queues.
+  task automatic pick_key(input bit rx, output int unsigned f, output int unsigned qabs);
+    if (flood || ($urandom_range(99) < pct_hot)) begin
+      f    = rx ? hot_rf : hot_tf;
+      qabs = rx ? hot_rq : hot_tq;
+      return;
+    end
+    do f = $urandom_range(NumFunc - 1); while ((rx ? rxq_cnt[f] : txq_cnt[f]) == 0);
+    qabs = f * Region + $urandom_range((rx ? rxq_cnt[f] : txq_cnt[f]) - 1);
+  endtask
+
+  function automatic bit fire(int unsigned pct);
+    return flood || ($urandom_range(99) < pct);
+  endfunction
+
+  task automatic new_meta(output ebt_tx_meta_t m);
+    int unsigned f;
+    int unsigned q;
+    pick_key(1'b0, f, q);
+    m       = ebt_tx_meta_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    m.qid   = QID_W'(q);
+    m.func  = FUNC_W'(f);
+    m.len   = flood ? PKT_LEN_W'(32'h3_0000 | $urandom()) : PKT_LEN_W'(60 + $urandom_range(9000));
+    m.flush = !flood && ($urandom_range(9) == 0);
+  endtask
+
+  task automatic new_txc(output ebt_cmpl_req_t c);
+    int unsigned  f;
+    int unsigned  q;
+    ebt_tx_cmpl_t e;
+    pick_key(1'b0, f, q);
+    c        = ebt_cmpl_req_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    c.rx     = 1'b0;
+    c.qid    = QID_W'(q);
+    c.func   = FUNC_W'(f);
+    e        = ebt_tx_cmpl_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    e.phase  = 1'b0;
+    e.status = ebt_tx_status_e'(($urandom_range(1) == 0) ? 0 : $urandom_range(6));
+    c.entry  = 128'(e);
+  endtask
+
+  task automatic new_rxc(output ebt_cmpl_req_t c);
+    int unsigned  f;
+    int unsigned  q;
+    ebt_rx_cmpl_t e;
+    pick_key(1'b1, f, q);
+    c = ebt_cmpl_req_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    c.rx = 1'b1;
+    c.qid = QID_W'(q);
+    c.func = FUNC_W'(f);
+    e = ebt_rx_cmpl_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    e.phase = 1'b0;
+    // Mostly clean frames: each error flag alone, fragments and good flags are no error.
+    e.flags.ip_bad = ($urandom_range(19) == 0);
+    e.flags.l4_bad = ($urandom_range(19) == 0);
+    e.flags.runt = ($urandom_range(29) == 0);
+    e.flags.fcs_err = ($urandom_range(29) == 0);
+    e.flags.bad_len = ($urandom_range(29) == 0);
+    e.flags.oversize = ($urandom_range(29) == 0);
+    e.flags.dma_err = ($urandom_range(49) == 0);
+    c.entry = 128'(e);
+  endtask
+
+  task automatic new_drop(output ebt_rxbuf_drop_t d);
+    int unsigned f;
+    int unsigned q;
+    pick_key(1'b1, f, q);
+    d      = ebt_rxbuf_drop_t'({$urandom(), $urandom()});
+    d.func = FUNC_W'(f);
+    d.qid  = QID_W'(q);
+    if (flood) begin
+      d.cause = ebt_rxbuf_drop_cause_e'($urandom_range(4) == 1 ? 0 : $urandom_range(4));
+      if (d.cause == RXB_DROP_NO_DEST) d.cause = RXB_DROP_NO_SPACE;
+    end else begin
+      d.cause = ebt_rxbuf_drop_cause_e'($urandom_range(5));
+      if (d.cause == RXB_DROP_NO_DEST || d.cause == RXB_DROP_REPLICA) begin
+        d.qid  = '0;
+        d.func = FUNC_W'($urandom_range(NumFunc - 1));
+      end
+    end
+  endtask
+
+  // Model updates, from the handshakes of this cycle.
+  task automatic count_meta(ebt_tx_meta_t m);
+    int unsigned q;
+    int unsigned f;
+    if (m.flush) return;
+    q = int'(m.qid);
+    f = int'(m.func);
+    m_txq[q][0] += 1;
+    m_txq[q][1] += 64'(m.len);
+    m_fn[f][0] += 1;
+    m_fn[f][1] += 64'(m.len);
+    m_ev[0] += 1;
+  endtask
+
+  task automatic count_txc(ebt_cmpl_req_t c);
+    ebt_tx_cmpl_t e;
+    e = ebt_tx_cmpl_t'(c.entry);
+    if (e.status == TXS_OK) return;
+    m_txq[int'(c.qid)][2] += 1;
+    m_fn[int'(c.func)][2] += 1;
+    m_ev[1] += 1;
+  endtask
+
+  task automatic count_rxc(ebt_cmpl_req_t c);
+    ebt_rx_cmpl_t    e;
+    longint unsigned err;
+    logic            err_bit;
+    int unsigned     q;
+    int unsigned     f;
+    e = ebt_rx_cmpl_t'(c.entry);
+    err_bit = e.flags.ip_bad | e.flags.l4_bad | e.flags.runt | e.flags.fcs_err |
+              e.flags.bad_len | e.flags.oversize | e.flags.dma_err;
+    err = 64'(err_bit);
+    q = int'(c.qid);
+    f = int'(c.func);
+    m_rxq[q][0] += 1;
+    m_rxq[q][1] += 64'(e.length);
+    m_rxq[q][3] += err;
+    m_fn[f][3] += 1;
+    m_fn[f][4] += 64'(e.length);
+    m_fn[f][6] += err;
+    m_ev[2] += 1;
+  endtask
+
+  task automatic count_drop(ebt_rxbuf_drop_t d);
+    m_fn[int'(d.func)][5] += 1;
+    if (d.cause != RXB_DROP_NO_DEST && d.cause != RXB_DROP_REPLICA) m_rxq[int'(d.qid)][2] += 1;
+    m_ev[3] += 1;
+  endtask
+
+  // One process drives every event source at the falling edge and counts the handshakes the
+  // DUT took at the rising edge before it (the values have not changed since).
+  always @(negedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        txdma_txoff_meta_valid[p] <= 1'b0;
+        txdma_txoff_meta_ready[p] <= 1'b0;
+        txoff_cmpl_req_valid[p]   <= 1'b0;
+        txoff_cmpl_req_ready[p]   <= 1'b0;
+        port_stats_rx_drop[p]     <= 1'b0;
+      end
+      rxdma_cmpl_req_valid <= 1'b0;
+      rxdma_cmpl_req_ready <= 1'b0;
+      for (int d = 0; d < NumDrop; d++) rxbuf_stats_drop_valid[d] <= 1'b0;
+      cyc <= 0;
+    end else begin
+      cyc <= cyc + 1;
+      if (cyc > 20_000_000) $fatal(1, "watchdog: %0d cycles", cyc);
+      for (int p = 0; p < NumPorts; p++) begin
+        // TX meta: valid and payload hold until ready.
+        if (txdma_txoff_meta_valid[p] && txdma_txoff_meta_ready[p]) begin
+          count_meta(txdma_txoff_meta[p]);
+        end
+        if (!txdma_txoff_meta_valid[p] || txdma_txoff_meta_ready[p]) begin
+          ebt_tx_meta_t m;
+          new_meta(m);
+          txdma_txoff_meta_valid[p] <= traffic_on && fire(pct_meta);
+          txdma_txoff_meta[p]       <= m;
+        end
+        txdma_txoff_meta_ready[p] <= flood || ($urandom_range(99) < pct_ready);
+        // TX completions.
+        if (txoff_cmpl_req_valid[p] && txoff_cmpl_req_ready[p]) begin
+          count_txc(txoff_cmpl_req[p]);
+        end
+        if (!txoff_cmpl_req_valid[p] || txoff_cmpl_req_ready[p]) begin
+          ebt_cmpl_req_t c;
+          new_txc(c);
+          txoff_cmpl_req_valid[p] <= traffic_on && fire(pct_txc);
+          txoff_cmpl_req[p]       <= c;
+        end
+        txoff_cmpl_req_ready[p] <= flood || ($urandom_range(99) < pct_ready);
+        // Port drop pulses.
+        if (port_stats_rx_drop[p]) m_port[p] += 1;
+        port_stats_rx_drop[p] <= traffic_on && fire(pct_port);
+      end
+      // RX completions.
+      if (rxdma_cmpl_req_valid && rxdma_cmpl_req_ready) count_rxc(rxdma_cmpl_req);
+      if (!rxdma_cmpl_req_valid || rxdma_cmpl_req_ready) begin
+        ebt_cmpl_req_t c;
+        new_rxc(c);
+        rxdma_cmpl_req_valid <= traffic_on && fire(pct_rxc);
+        rxdma_cmpl_req       <= c;
+      end
+      rxdma_cmpl_req_ready <= flood || ($urandom_range(99) < pct_ready);
+      // RX drops (no ready): admission per port, then enqueue and flush.
+      for (int d = 0; d < NumDrop; d++) begin
+        ebt_rxbuf_drop_t e;
+        if (rxbuf_stats_drop_valid[d]) count_drop(rxbuf_stats_drop[d]);
+        new_drop(e);
+        rxbuf_stats_drop_valid[d] <= traffic_on && fire((d < NumPorts) ? pct_adm : pct_enq);
+        rxbuf_stats_drop[d]       <= e;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register bus driver: drive and sample at the falling edge, one access at a time
+  // ---------------------------------------------------------------------------------------
+  int unsigned n_reads;
+  longint      t_take;  // cycle of the last request's handshake and of its answer
+  longint      t_resp;
+
+  task automatic reg_acc(input bit wr, input int unsigned f, input logic [11:0] ofs,
+                         input logic [31:0] wdata, output logic [31:0] rdata);
+    int unsigned guard;
+    @(negedge core_clk);
+    regs_stats_req_valid = 1'b1;
+    regs_stats_req       = '0;
+    regs_stats_req.wr    = wr;
+    regs_stats_req.func  = FUNC_W'(f);
+    regs_stats_req.addr  = ofs;
+    regs_stats_req.wdata = wr ? wdata : '0;
+    regs_stats_req.wstrb = wr ? 4'hF : 4'h0;
+    guard                = 0;
+    while (!regs_stats_req_ready) begin
+      @(negedge core_clk);
+      if (++guard > 5000) $fatal(1, "register request not taken");
+    end
+    t_take = cyc;
+    @(negedge core_clk);
+    regs_stats_req_valid = 1'b0;
+    regs_stats_req       = ebt_reg_req_t'({$urandom(), $urandom(), $urandom()});
+    guard                = 0;
+    while (!stats_regs_rsp_valid) begin
+      @(negedge core_clk);
+      if (++guard > 5000) $fatal(1, "register request not answered");
+    end
+    if (stats_regs_rsp.err) $fatal(1, "stats answered an error at %h", ofs);
+    rdata  = stats_regs_rsp.rdata;
+    t_resp = cyc;
+    if (!wr) n_reads++;
+  endtask
+
+  task automatic reg_wr(int unsigned f, logic [11:0] ofs, logic [31:0] d);
+    logic [31:0] unused;
+    reg_acc(1'b1, f, ofs, d, unused);
+    if (unused !== '0) $fatal(1, "write answered rdata %h", unused);
+  endtask
+
+  task automatic reg_rd(input int unsigned f, input logic [11:0] ofs, output logic [31:0] d);
+    reg_acc(1'b0, f, ofs, '0, d);
+  endtask
+
+  task automatic rd64(input int unsigned f, input logic [11:0] lo_ofs, output longint unsigned v);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    reg_rd(f, lo_ofs, lo);
+    reg_rd(f, lo_ofs + 12'd4, hi);
+    v = {hi, lo};
+  endtask
+
+  function automatic logic [11:0] q_ofs(int unsigned k);
+    return REG_STATS_Q_TX_PKTS_LO + 12'(8 * k);
+  endfunction
+  function automatic logic [11:0] fn_ofs(int unsigned k);
+    return REG_STATS_FN_TX_PKTS_LO + 12'(8 * k);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Readout of every counter
+  // ---------------------------------------------------------------------------------------
+  typedef enum int {
+    CMP_EXACT,  // equal to the model
+    CMP_BOUND   // at most the model (events may have been lost)
+  } cmp_e;
+
+  longint unsigned sum_fn    [NumWin];
+  int unsigned     n_foreign;
+
+  task automatic check(string what, longint unsigned got, longint unsigned exp, cmp_e mode);
+    if ((mode == CMP_EXACT) ? (got != exp) : (got > exp))
+      $fatal(
+        1, "%s: read %0d, model %0d (%s)", what, got, exp, (mode == CMP_EXACT) ? "exact" : "bound"
+      );
+  endtask
+
+  task automatic read_all(cmp_e mode, bit zero);
+    longint unsigned        v;
+    logic            [31:0] d;
+    foreach (sum_fn[k]) sum_fn[k] = 0;
+    for (int f = 0; f < NumFunc; f++) begin
+      // Queue window: every queue the function could own, one past it and the last number.
+      for (int q = 0; q <= Region + 1; q++) begin
+        int unsigned qsel;
+        int unsigned tq;
+        int unsigned rq;
+        qsel = (q == Region + 1) ? 1023 : q;
+        reg_wr(f, REG_STATS_QSEL, 32'(qsel) | 32'hFFFF_F000);  // bits above the field ignored
+        if (q == 0 || q == Region + 1) begin
+          reg_rd(f, REG_STATS_QSEL, d);
+          if (d !== 32'(qsel)) $fatal(1, "QSEL of %0d reads %h, wrote %0d", f, d, qsel);
+        end
+        tq = f * Region + qsel;
+        rq = f * Region + qsel;
+        for (int k = 0; k < NumWin; k++) begin
+          longint unsigned e;
+          bit              own;
+          own = (k < 3) ? (qsel < txq_cnt[f]) : (qsel < rxq_cnt[f]);
+          e   = (own && !zero) ? model_q(tq, rq, k) : 0;
+          if (!own) n_foreign++;
+          // A write to a read-only counter word changes nothing.
+          if ($urandom_range(15) == 0) reg_wr(f, q_ofs(k), $urandom());
+          rd64(f, q_ofs(k), v);
+          check($sformatf("func %0d queue %0d counter %0d", f, qsel, k), v, e,
+                own ? mode : CMP_EXACT);
+        end
+      end
+      for (int k = 0; k < NumWin; k++) begin
+        rd64(f, fn_ofs(k), v);
+        check($sformatf("func %0d counter %0d", f, k), v, zero ? 0 : m_fn[f][k], mode);
+        sum_fn[k] += v;
+      end
+    end
+    // Port counters and STATS_LOST: PF only.
+    for (int p = 0; p < 2; p++) begin
+      rd64(0, REG_STATS_PORT_DROPS_LO + 12'(8 * p), v);
+      check($sformatf("port %0d drops", p), v, (p < NumPorts && !zero) ? m_port[p] : 0, CMP_EXACT);
+      rd64(NumFunc - 1, REG_STATS_PORT_DROPS_LO + 12'(8 * p), v);
+      check("port drops on a function page", v, 0, CMP_EXACT);
+    end
+    reg_rd(NumFunc - 1, REG_STATS_LOST, d);
+    if (d !== '0) $fatal(1, "STATS_LOST on a function page reads %0d", d);
+    // Unused offsets read zero.
+    reg_rd(1, 12'h40C, d);
+    if (d !== '0) $fatal(1, "unused offset reads %h", d);
+    reg_rd(1, 12'h7FC, d);
+    if (d !== '0) $fatal(1, "unused offset reads %h", d);
+  endtask
+
+  // High halves are latched per function: two functions' reads interleaved.
+  task automatic check_latches();
+    logic [31:0] lo_a;
+    logic [31:0] lo_b;
+    logic [31:0] hi_a;
+    logic [31:0] hi_b;
+    int unsigned fa;
+    int unsigned fb;
+    fa = hot_tf;
+    fb = (hot_tf + 1) % NumFunc;
+    reg_rd(fa, fn_ofs(1), lo_a);
+    reg_rd(fb, fn_ofs(1), lo_b);
+    reg_rd(fa, fn_ofs(1) + 12'd4, hi_a);
+    reg_rd(fb, fn_ofs(1) + 12'd4, hi_b);
+    if ({hi_a, lo_a} != m_fn[fa][1] || {hi_b, lo_b} != m_fn[fb][1])
+      $fatal(
+        1,
+        "interleaved 64-bit reads: %h%h / %h%h, model %h / %h",
+        hi_a,
+        lo_a,
+        hi_b,
+        lo_b,
+        m_fn[fa][1],
+        m_fn[fb][1]
+      );
+    if (m_fn[fa][1] < 64'h1_0000_0000) $fatal(1, "flood did not carry into bit 32");
+  endtask
+
+  // Reads while traffic runs: never above the model, never below an earlier read.
+  task automatic reads_in_flight(int unsigned n);
+    longint unsigned last[int];
+    for (int i = 0; i < n; i++) begin
+      int unsigned     f;
+      int unsigned     k;
+      longint unsigned v;
+      longint unsigned bound;
+      f = $urandom_range(3) == 0 ? hot_tf : $urandom_range(NumFunc - 1);
+      k = $urandom_range(NumWin - 1);
+      rd64(f, fn_ofs(k), v);
+      bound = m_fn[f][k];
+      if (v > bound) $fatal(1, "in flight: func %0d counter %0d reads %0d > %0d", f, k, v, bound);
+      if (last.exists(f * 8 + k) && v < last[f*8+k])
+        $fatal(1, "in flight: func %0d counter %0d went back", f, k);
+      last[f*8+k] = v;
+    end
+  endtask
+
+  // Answer latency on an idle unit, handshake to answer, against the unit page's figures.
+  task automatic measure_latency();
+    logic   [31:0] d;
+    longint        lat_flop;
+    longint        lat_cnt;
+    longint        lat_drop;
+    reg_rd(1, REG_STATS_QSEL, d);
+    lat_flop = t_resp - t_take;
+    reg_rd(1, fn_ofs(0), d);
+    lat_cnt = t_resp - t_take;
+    reg_rd(1, fn_ofs(5), d);
+    lat_drop = t_resp - t_take;
+    $display("register read latency: flop %0d, counter %0d, RX drops %0d cycles", lat_flop,
+             lat_cnt, lat_drop);
+    if (lat_flop > 2 || lat_cnt > 7 || lat_drop > 7 + 5 * NumPorts)
+      $fatal(1, "register read slower than specified");
+  endtask
+
+  task automatic drain();
+    traffic_on = 1'b0;
+    flood      = 1'b0;
+    repeat (200) @(posedge core_clk);
+  endtask
+
+  task automatic set_rates(int unsigned meta, int unsigned txc, int unsigned rxc, int unsigned adm,
+                           int unsigned enq, int unsigned port, int unsigned ready,
+                           int unsigned hot);
+    pct_meta  = meta;
+    pct_txc   = txc;
+    pct_rxc   = rxc;
+    pct_adm   = adm;
+    pct_enq   = enq;
+    pct_port  = port;
+    pct_ready = ready;
+    pct_hot   = hot;
+  endtask
+
+  task automatic pick_hot();
+    do hot_tf = $urandom_range(NumFunc - 1); while (txq_cnt[hot_tf] == 0);
+    do hot_rf = $urandom_range(NumFunc - 1); while (rxq_cnt[hot_rf] == 0);
+    hot_tq = hot_tf * Region + $urandom_range(txq_cnt[hot_tf] - 1);
+    hot_rq = hot_rf * Region + $urandom_range(rxq_cnt[hot_rf] - 1);
+  endtask
+
+  function automatic bit sweeping();
+    for (int i = 0; i < NumPipes; i++) begin
+      if (u_dut.pipe_busy[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wait_sweep();
+    int unsigned guard;
+    guard = 0;
+    while (sweeping()) begin
+      @(posedge core_clk);
+      if (++guard > 5000) $fatal(1, "reset sweep did not end");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    int unsigned            seed;
+    logic            [31:0] d;
+    longint unsigned        lost_sum;
+    longint unsigned        short_sum;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    regs_stats_req_valid = 1'b0;
+    regs_stats_req       = '0;
+    traffic_on           = 1'b0;
+    flood                = 1'b0;
+    n_reads              = 0;
+    n_foreign            = 0;
+    setup_funcs();
+    model_clear();
+    set_rates(0, 0, 0, 0, 0, 0, 100, 0);
+    pick_hot();
+    repeat (5) @(posedge core_clk);
+    core_rst_n = 1'b1;
+
+    // Events during the reset sweep: a short same-key burst from every source is held in
+    // the source buffers and counted after the sweep.
+    traffic_on = 1'b1;
+    flood      = 1'b1;
+    repeat (4) @(posedge core_clk);
+    if (!sweeping()) $fatal(1, "events were not sent during the reset sweep");
+    traffic_on = 1'b0;
+    flood      = 1'b0;
+    wait_sweep();
+
+    // Random traffic with a hot key, reads in flight: TX at the line rate of 64-byte frames
+    // (one packet per 3.4 cycles per port), RX completions up to one per cycle, admission drops
+    // at rxbuf's decision rate (one per two cycles per port), enqueue and flush drops sharing
+    // one list operation per cycle.
+    set_rates((NumPorts > 1) ? 35 : 80, (NumPorts > 1) ? 35 : 80, 80, 50, 25, 30, 85, 30);
+    traffic_on = 1'b1;
+    reads_in_flight(300);
+    repeat (10000) @(posedge core_clk);
+    pick_hot();
+    reads_in_flight(300);
+    // Drops on every source every cycle (random keys), no register reads meanwhile.
+    set_rates((NumPorts > 1) ? 35 : 80, (NumPorts > 1) ? 35 : 80, 100, 100, 35, 30, 85, 30);
+    repeat (8000) @(posedge core_clk);
+    drain();
+    // Same-counter flood from every source at once, every cycle, above the pipelines' rate,
+    // with register reads in flight.
+    pick_hot();
+    traffic_on = 1'b1;
+    flood      = 1'b1;
+    reads_in_flight(200);
+    repeat (20000) @(posedge core_clk);
+    drain();
+
+    reg_rd(0, REG_STATS_LOST, d);
+    if (d !== '0) $fatal(1, "%0d events lost below the sustained rate", d);
+    check_latches();
+    measure_latency();
+    read_all(CMP_EXACT, 1'b0);
+    $display("exact readout passed: events %0d %0d %0d %0d, port drops %0d, reads %0d", m_ev[0],
+             m_ev[1], m_ev[2], m_ev[3], m_port[0], n_reads);
+
+    // Reset under traffic: every counter reads zero after the sweep.
+    traffic_on = 1'b1;
+    repeat (500) @(posedge core_clk);
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    traffic_on = 1'b0;
+    repeat (3) @(posedge core_clk);
+    model_clear();
+    @(negedge core_clk);
+    core_rst_n = 1'b1;
+    wait_sweep();
+    reg_rd(0, REG_STATS_QSEL, d);
+    if (d !== '0) $fatal(1, "QSEL not reset");
+    read_all(CMP_EXACT, 1'b1);
+
+    // Overload with random keys: events may be lost, each one counted in STATS_LOST.
+    set_rates(100, 100, 100, 100, 100, 100, 100, 0);
+    traffic_on = 1'b1;
+    repeat (5000) @(posedge core_clk);
+    drain();
+    read_all(CMP_BOUND, 1'b0);
+    reg_rd(0, REG_STATS_LOST, d);
+    lost_sum = 64'(d);
+    short_sum  = (m_ev[0] - sum_fn[0]) + (m_ev[1] - sum_fn[2]) + (m_ev[2] - sum_fn[3]) +
+                 (m_ev[3] - sum_fn[5]);
+    if (short_sum != lost_sum)
+      $fatal(
+        1, "overload: %0d events missing from the counters, STATS_LOST %0d", short_sum, lost_sum
+      );
+    if (lost_sum == 0) $fatal(1, "overload phase lost nothing: the overflow path was not tested");
+    $display("overload passed: %0d events lost and counted", lost_sum);
+    if (n_foreign == 0) $fatal(1, "no foreign queue was read");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

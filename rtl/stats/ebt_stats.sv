@@ -1,0 +1,398 @@
+// ebt_stats: packet, byte, drop and error counters per queue, per function and per port.
+// Function: observes the channels that carry each counted event (it never drives their
+//           ready) and counts, in 64-bit wrapping counters: per TX queue and function TX
+//           packets and bytes (txdma meta, flush excluded) and TX errors (txoff completions
+//           with a status other than OK); per RX queue and function RX packets, bytes and
+//           errors (rxdma completions) and RX drops (rxbuf drop events); per port RX FIFO
+//           drops. Counter pipelines (ebt_stats_pipe) hold the queue and function counters in
+//           RAM: TX packets, TX errors, RX completions, and RX drops in NumPorts + 1 parts
+//           (admission per port, enqueue engine and flush) that a read sums; port counters
+//           and the lost-event count are flops. Register target "stats" (ebt_stats_regs).
+// Latency:  event to counter RAM 6 cycles on an idle pipeline (observe register, buffer,
+//           arbiter, read, add, write); register reads as in ebt_stats_regs.
+// Handshakes: events are sampled on valid && ready (or valid for no-ready channels and the
+//           port pulses); register bus as in the interface specification. Counting is
+//           suspended for the reset sweep of the counter RAMs (Cfg.num_rxq cycles after
+//           reset): events meanwhile wait in the source buffers.
+module ebt_stats
+  import ebt_pkg::*;
+  import ebt_rxbuf_pkg::*;
+  import ebt_stats_pkg::*;
+#(
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumPorts = Cfg.num_ports,
+  localparam int unsigned           NumFunc  = Cfg.num_func,
+  localparam int unsigned           NumDrop  = NumPorts + 2
+) (
+  input  logic            core_clk,
+  input  logic            core_rst_n,
+  // register target (regs)
+  input  logic            regs_stats_req_valid,
+  output logic            regs_stats_req_ready,
+  input  ebt_reg_req_t    regs_stats_req,
+  output logic            stats_regs_rsp_valid,
+  output ebt_reg_rsp_t    stats_regs_rsp,
+  // function table (fm)
+  input  ebt_func_cfg_t   fm_all_func_cfg       [ NumFunc],
+  // TX job meta (txdma -> txoff), observed
+  input  logic            txdma_txoff_meta_valid[NumPorts],
+  input  logic            txdma_txoff_meta_ready[NumPorts],
+  input  ebt_tx_meta_t    txdma_txoff_meta      [NumPorts],
+  // TX completion requests (txoff -> cmpl), observed
+  input  logic            txoff_cmpl_req_valid  [NumPorts],
+  input  logic            txoff_cmpl_req_ready  [NumPorts],
+  input  ebt_cmpl_req_t   txoff_cmpl_req        [NumPorts],
+  // RX completion requests (rxdma -> cmpl), observed
+  input  logic            rxdma_cmpl_req_valid,
+  input  logic            rxdma_cmpl_req_ready,
+  input  ebt_cmpl_req_t   rxdma_cmpl_req,
+  // RX drop events (rxbuf): [p] admission at port p, [NumPorts] enqueue, [NumPorts+1] flush
+  input  logic            rxbuf_stats_drop_valid[ NumDrop],
+  input  ebt_rxbuf_drop_t rxbuf_stats_drop      [ NumDrop],
+  // RX FIFO drops (port), one core-clock pulse per frame
+  input  logic            port_stats_rx_drop    [NumPorts]
+);
+
+  localparam int unsigned WordW = MAX_CNTS * CNT_W;
+  localparam int unsigned NumLostSrc = 2 * NumPorts + 1 + NumDrop;
+  localparam int unsigned NumPipes = num_pipes(Cfg.num_ports);
+
+  if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
+    $error("ebt_stats: inconsistent configuration");
+  end
+  if (NumPipes > (1 << PIPE_W)) begin : g_bad_pipes
+    $error("ebt_stats: more counter pipelines than the pipeline index can name");
+  end
+  if (NumPorts > 2) begin : g_bad_ports
+    $error("ebt_stats: the register map has port counters for two ports");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Event observation: every event is registered once (s0 of its source) and decoded
+  // ---------------------------------------------------------------------------------------
+  // TX packets: txdma meta handshakes without flush.
+  logic                                   txp_valid[NumPorts];
+  ebt_stats_key_t                         txp_key  [NumPorts];
+  logic           [TX_PKT_CNTS*INC_W-1:0] txp_inc  [NumPorts];
+  // TX errors: txoff completion requests with a status other than OK.
+  logic                                   txe_valid[NumPorts];
+  ebt_stats_key_t                         txe_key  [NumPorts];
+  logic           [TX_ERR_CNTS*INC_W-1:0] txe_inc  [NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_tx
+    ebt_tx_cmpl_t tx_cmpl;
+    assign tx_cmpl = ebt_tx_cmpl_t'(txoff_cmpl_req[p].entry);
+    // Only the status of a TX completion is counted.
+    logic unused_cmpl;
+    assign unused_cmpl = ^tx_cmpl;
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        txp_valid[p] <= 1'b0;
+        txe_valid[p] <= 1'b0;
+      end else begin
+        txp_valid[p] <= txdma_txoff_meta_valid[p] && txdma_txoff_meta_ready[p] &&
+                        !txdma_txoff_meta[p].flush;
+        txe_valid[p] <= txoff_cmpl_req_valid[p] && txoff_cmpl_req_ready[p] &&
+                        (tx_cmpl.status != TXS_OK);
+      end
+    end
+
+    always_ff @(posedge core_clk) begin
+      if (txdma_txoff_meta_valid[p] && txdma_txoff_meta_ready[p]) begin
+        txp_key[p] <= '{qen: 1'b1, qid: txdma_txoff_meta[p].qid, func: txdma_txoff_meta[p].func};
+        txp_inc[p] <= {INC_W'(txdma_txoff_meta[p].len), INC_W'(1)};
+      end
+      if (txoff_cmpl_req_valid[p] && txoff_cmpl_req_ready[p]) begin
+        txe_key[p] <= '{qen: 1'b1, qid: txoff_cmpl_req[p].qid, func: txoff_cmpl_req[p].func};
+        txe_inc[p] <= INC_W'(1);
+      end
+    end
+  end
+
+  // RX packets, bytes and errors: rxdma completion requests.
+  logic                                   rxp_valid[1];
+  ebt_stats_key_t                         rxp_key  [1];
+  logic           [RX_PKT_CNTS*INC_W-1:0] rxp_inc  [1];
+  ebt_rx_cmpl_t                           rx_cmpl;
+  logic                                   rx_err;
+
+  assign rx_cmpl = ebt_rx_cmpl_t'(rxdma_cmpl_req.entry);
+  // Fragment is a property of the frame, not an error; vlan and the good flags neither.
+  assign rx_err  = rx_cmpl.flags.ip_bad || rx_cmpl.flags.l4_bad || rx_cmpl.flags.runt ||
+                   rx_cmpl.flags.fcs_err || rx_cmpl.flags.bad_len || rx_cmpl.flags.oversize ||
+                   rx_cmpl.flags.dma_err;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rxp_valid[0] <= 1'b0;
+    end else begin
+      rxp_valid[0] <= rxdma_cmpl_req_valid && rxdma_cmpl_req_ready;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (rxdma_cmpl_req_valid && rxdma_cmpl_req_ready) begin
+      rxp_key[0] <= '{qen: 1'b1, qid: rxdma_cmpl_req.qid, func: rxdma_cmpl_req.func};
+      rxp_inc[0] <= {INC_W'(rx_err), INC_W'(rx_cmpl.length), INC_W'(1)};
+    end
+  end
+
+  // RX drops: rxbuf drop events. No destination and replicated frames have no queue: they
+  // count for the function only.
+  logic                                    rxd_valid[NumDrop];
+  ebt_stats_key_t                          rxd_key  [NumDrop];
+  logic           [RX_DROP_CNTS*INC_W-1:0] rxd_inc  [NumDrop];
+
+  for (genvar d = 0; d < NumDrop; d++) begin : g_drop
+    logic drop_qen;
+    assign drop_qen = (rxbuf_stats_drop[d].cause != RXB_DROP_NO_DEST) &&
+                      (rxbuf_stats_drop[d].cause != RXB_DROP_REPLICA);
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        rxd_valid[d] <= 1'b0;
+      end else begin
+        rxd_valid[d] <= rxbuf_stats_drop_valid[d];
+      end
+    end
+
+    always_ff @(posedge core_clk) begin
+      if (rxbuf_stats_drop_valid[d]) begin
+        rxd_key[d] <= '{
+          qen: drop_qen,
+          qid: drop_qen ? rxbuf_stats_drop[d].qid : '0,
+          func: rxbuf_stats_drop[d].func
+        };
+        rxd_inc[d] <= INC_W'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Counter pipelines
+  // ---------------------------------------------------------------------------------------
+  logic                         pipe_rd_valid [NumPipes];
+  logic                         pipe_rd_ready [NumPipes];
+  logic [            QID_W-1:0] pipe_rd_qid;
+  logic [           FUNC_W-1:0] pipe_rd_func;
+  logic                         pipe_rsp_valid[NumPipes];
+  logic [            WordW-1:0] pipe_rsp_q    [NumPipes];
+  logic [            WordW-1:0] pipe_rsp_f    [NumPipes];
+  logic                         pipe_busy     [NumPipes];
+  logic [TX_PKT_CNTS*CNT_W-1:0] txp_rsp_q;
+  logic [TX_PKT_CNTS*CNT_W-1:0] txp_rsp_f;
+  logic [TX_ERR_CNTS*CNT_W-1:0] txe_rsp_q;
+  logic [TX_ERR_CNTS*CNT_W-1:0] txe_rsp_f;
+  logic [RX_PKT_CNTS*CNT_W-1:0] rxp_rsp_q;
+  logic [RX_PKT_CNTS*CNT_W-1:0] rxp_rsp_f;
+  logic                         txp_lost      [NumPorts];
+  logic                         txe_lost      [NumPorts];
+  logic                         rxp_lost      [       1];
+  logic                         rxd_lost      [ NumDrop];
+
+  ebt_stats_pipe #(
+    .NumSrc(NumPorts),
+    .Cnts  (TX_PKT_CNTS),
+    .NumQ  (Cfg.num_txq),
+    .NumF  (NumFunc)
+  ) u_txp (
+    .clk         (core_clk),
+    .rst_n       (core_rst_n),
+    .ev_valid    (txp_valid),
+    .ev_key      (txp_key),
+    .ev_inc      (txp_inc),
+    .src_lost    (txp_lost),
+    .rd_req_valid(pipe_rd_valid[PIPE_TX_PKT]),
+    .rd_req_ready(pipe_rd_ready[PIPE_TX_PKT]),
+    .rd_req_qid  (pipe_rd_qid),
+    .rd_req_func (pipe_rd_func),
+    .rd_rsp_valid(pipe_rsp_valid[PIPE_TX_PKT]),
+    .rd_rsp_q    (txp_rsp_q),
+    .rd_rsp_f    (txp_rsp_f),
+    .busy        (pipe_busy[PIPE_TX_PKT])
+  );
+
+  ebt_stats_pipe #(
+    .NumSrc(NumPorts),
+    .Cnts  (TX_ERR_CNTS),
+    .NumQ  (Cfg.num_txq),
+    .NumF  (NumFunc)
+  ) u_txe (
+    .clk         (core_clk),
+    .rst_n       (core_rst_n),
+    .ev_valid    (txe_valid),
+    .ev_key      (txe_key),
+    .ev_inc      (txe_inc),
+    .src_lost    (txe_lost),
+    .rd_req_valid(pipe_rd_valid[PIPE_TX_ERR]),
+    .rd_req_ready(pipe_rd_ready[PIPE_TX_ERR]),
+    .rd_req_qid  (pipe_rd_qid),
+    .rd_req_func (pipe_rd_func),
+    .rd_rsp_valid(pipe_rsp_valid[PIPE_TX_ERR]),
+    .rd_rsp_q    (txe_rsp_q),
+    .rd_rsp_f    (txe_rsp_f),
+    .busy        (pipe_busy[PIPE_TX_ERR])
+  );
+
+  ebt_stats_pipe #(
+    .NumSrc(1),
+    .Cnts  (RX_PKT_CNTS),
+    .NumQ  (Cfg.num_rxq),
+    .NumF  (NumFunc)
+  ) u_rxp (
+    .clk         (core_clk),
+    .rst_n       (core_rst_n),
+    .ev_valid    (rxp_valid),
+    .ev_key      (rxp_key),
+    .ev_inc      (rxp_inc),
+    .src_lost    (rxp_lost),
+    .rd_req_valid(pipe_rd_valid[PIPE_RX_PKT]),
+    .rd_req_ready(pipe_rd_ready[PIPE_RX_PKT]),
+    .rd_req_qid  (pipe_rd_qid),
+    .rd_req_func (pipe_rd_func),
+    .rd_rsp_valid(pipe_rsp_valid[PIPE_RX_PKT]),
+    .rd_rsp_q    (rxp_rsp_q),
+    .rd_rsp_f    (rxp_rsp_f),
+    .busy        (pipe_busy[PIPE_RX_PKT])
+  );
+
+  // RX drops: one part per port's admission (up to one drop per cycle each), one for the
+  // enqueue engine and the flush (one list operation per cycle between them).
+  for (genvar d = 0; d <= NumPorts; d++) begin : g_rxd
+    localparam int unsigned NumSrcD = (d < NumPorts) ? 1 : 2;
+    localparam int unsigned FirstD = d;
+    logic                                    part_valid [NumSrcD];
+    ebt_stats_key_t                          part_key   [NumSrcD];
+    logic           [RX_DROP_CNTS*INC_W-1:0] part_inc   [NumSrcD];
+    logic                                    part_lost  [NumSrcD];
+    logic           [RX_DROP_CNTS*CNT_W-1:0] part_rsp_q;
+    logic           [RX_DROP_CNTS*CNT_W-1:0] part_rsp_f;
+
+    for (genvar k = 0; k < NumSrcD; k++) begin : g_src
+      assign part_valid[k]      = rxd_valid[FirstD+k];
+      assign part_key[k]        = rxd_key[FirstD+k];
+      assign part_inc[k]        = rxd_inc[FirstD+k];
+      assign rxd_lost[FirstD+k] = part_lost[k];
+    end
+
+    ebt_stats_pipe #(
+      .NumSrc(NumSrcD),
+      .Cnts  (RX_DROP_CNTS),
+      .NumQ  (Cfg.num_rxq),
+      .NumF  (NumFunc)
+    ) u_rxd (
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .ev_valid    (part_valid),
+      .ev_key      (part_key),
+      .ev_inc      (part_inc),
+      .src_lost    (part_lost),
+      .rd_req_valid(pipe_rd_valid[PIPE_RX_DROP+d]),
+      .rd_req_ready(pipe_rd_ready[PIPE_RX_DROP+d]),
+      .rd_req_qid  (pipe_rd_qid),
+      .rd_req_func (pipe_rd_func),
+      .rd_rsp_valid(pipe_rsp_valid[PIPE_RX_DROP+d]),
+      .rd_rsp_q    (part_rsp_q),
+      .rd_rsp_f    (part_rsp_f),
+      .busy        (pipe_busy[PIPE_RX_DROP+d])
+    );
+
+    assign pipe_rsp_q[PIPE_RX_DROP+d] = WordW'(part_rsp_q);
+    assign pipe_rsp_f[PIPE_RX_DROP+d] = WordW'(part_rsp_f);
+  end
+
+  assign pipe_rsp_q[PIPE_TX_PKT] = WordW'(txp_rsp_q);
+  assign pipe_rsp_f[PIPE_TX_PKT] = WordW'(txp_rsp_f);
+  assign pipe_rsp_q[PIPE_TX_ERR] = WordW'(txe_rsp_q);
+  assign pipe_rsp_f[PIPE_TX_ERR] = WordW'(txe_rsp_f);
+  assign pipe_rsp_q[PIPE_RX_PKT] = WordW'(rxp_rsp_q);
+  assign pipe_rsp_f[PIPE_RX_PKT] = WordW'(rxp_rsp_f);
+
+  // ---------------------------------------------------------------------------------------
+  // Port RX FIFO drops and lost events: flop counters
+  // ---------------------------------------------------------------------------------------
+  logic [ CNT_W-1:0] port_drops [  NumPorts];
+  logic [LOST_W-1:0] lost_count;
+  logic [       4:0] lost_now;
+  logic              lost_vec   [NumLostSrc];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        port_drops[p] <= '0;
+      end else if (port_stats_rx_drop[p]) begin
+        port_drops[p] <= port_drops[p] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      lost_vec[p]          = txp_lost[p];
+      lost_vec[NumPorts+p] = txe_lost[p];
+    end
+    lost_vec[2*NumPorts] = rxp_lost[0];
+    for (int d = 0; d < NumDrop; d++) begin
+      lost_vec[2*NumPorts+1+d] = rxd_lost[d];
+    end
+  end
+
+  always_comb begin
+    lost_now = '0;
+    for (int k = 0; k < NumLostSrc; k++) begin
+      lost_now = lost_now + 5'(lost_vec[k]);
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      lost_count <= '0;
+    end else if (lost_now != '0) begin
+      lost_count <= lost_count + LOST_W'(lost_now);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register target
+  // ---------------------------------------------------------------------------------------
+  ebt_stats_regs #(
+    .Cfg(Cfg)
+  ) u_regs (
+    .clk                 (core_clk),
+    .rst_n               (core_rst_n),
+    .regs_stats_req_valid(regs_stats_req_valid),
+    .regs_stats_req_ready(regs_stats_req_ready),
+    .regs_stats_req      (regs_stats_req),
+    .stats_regs_rsp_valid(stats_regs_rsp_valid),
+    .stats_regs_rsp      (stats_regs_rsp),
+    .fm_all_func_cfg     (fm_all_func_cfg),
+    .pipe_rd_valid       (pipe_rd_valid),
+    .pipe_rd_ready       (pipe_rd_ready),
+    .pipe_rd_qid         (pipe_rd_qid),
+    .pipe_rd_func        (pipe_rd_func),
+    .pipe_rsp_valid      (pipe_rsp_valid),
+    .pipe_rsp_q          (pipe_rsp_q),
+    .pipe_rsp_f          (pipe_rsp_f),
+    .port_drops          (port_drops),
+    .lost_count          (lost_count)
+  );
+
+  // Fields not counted: the rest of each observed struct (epochs, offload flags, completion
+  // fields other than status, length and flags, drop lengths). pipe_busy is read by the
+  // checker.
+  logic unused_bits;
+  always_comb begin
+    unused_bits = ^{rxdma_cmpl_req, rx_cmpl};
+    for (int p = 0; p < NumPorts; p++) begin
+      unused_bits ^= ^{txdma_txoff_meta[p], txoff_cmpl_req[p]};
+    end
+    for (int d = 0; d < NumDrop; d++) begin
+      unused_bits ^= ^rxbuf_stats_drop[d];
+    end
+    for (int i = 0; i < NumPipes; i++) begin
+      unused_bits ^= pipe_busy[i];
+    end
+  end
+
+endmodule

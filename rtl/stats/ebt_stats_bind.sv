@@ -1,0 +1,4 @@
+// ebt_stats_bind: attaches the checkers of the statistics unit.
+// Function: bind only. Latency: none. Handshakes: none.
+bind ebt_stats ebt_stats_chk #(.Cfg(Cfg)) u_chk (.*);
+bind ebt_stats_bank ebt_stats_bank_chk u_chk (.*);
