@@ -51,7 +51,10 @@ lint-slang:
 
 lint-format:
 	@echo "lint: verible format check"
-	@$(VERIBLE) --verify $(VERIBLE_FLAGS) $(SV_SOURCES)
+	@fail=0; for f in $(SV_SOURCES); do \
+	  $(VERIBLE) --verify $(VERIBLE_FLAGS) $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; \
+	  fail=1; }; \
+	done; exit $$fail
 
 lint-regmap:
 	@echo "lint: register map generated files up to date"

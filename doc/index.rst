@@ -27,5 +27,7 @@ Specification and design documents of the Ebbtide-NIC datapath.
    unit_rxdma
    unit_cmpl
    unit_axi
+   unit_stats
+   implementation
    verification
    testplan

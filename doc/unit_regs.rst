@@ -84,12 +84,12 @@ Decisions where the specification leaves room
   channels have no AXI order, so software waits for the B of an FSEL write before it issues
   reads that depend on it (the normal AXI-Lite rule for ordering across channels).
 - NUM_FUNC reads ``{queues per direction, ports, functions}``; writes to it are ignored.
-- The statistics range (0x400-0x7FF) is reserved until the statistics unit exists: reads
-  answer OKAY with zero, writes are ignored. Unmapped offsets (0x808-0x83F, 0xA00-0xFFF, the
+- The statistics range (0x400-0x7FF) goes to the statistics unit's register target. Unmapped
+  offsets (0x808-0x83F, 0xA00-0xFFF, the
   port 1 txsched window on one-port configurations) answer OKAY with zero.
 - The txoff range (0x8C0-0x8FF, registers SAV_*) is reserved until txoff's source MAC and
-  VLAN check exists: txoff has no register port, so regs answers the range itself like the
-  statistics range (OKAY, reads zero, writes ignored; page 0 only, SLVERR on other pages as
+  VLAN check exists: txoff has no register port, so regs answers the range itself (OKAY,
+  reads zero, writes ignored; page 0 only, SLVERR on other pages as
   for the whole PF region). When the check is built, its target comes back as one more
   register-bus target.
 

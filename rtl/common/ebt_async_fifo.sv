@@ -32,7 +32,7 @@ module ebt_async_fifo #(
 );
 
   localparam int unsigned Depth = 1 << DepthLog2;
-  localparam int unsigned PtrW  = DepthLog2 + 1;
+  localparam int unsigned PtrW = DepthLog2 + 1;
 
   if (DepthLog2 < 2) begin : g_bad_depth
     $error("ebt_async_fifo: DepthLog2 must be at least 2");
@@ -42,7 +42,7 @@ module ebt_async_fifo #(
   end
 
   typedef struct packed {
-    logic             cut;  
+    logic             cut;
     logic             last;
     logic [Width-1:0] data;
   } entry_t;
@@ -60,27 +60,27 @@ module ebt_async_fifo #(
     return b;
   endfunction
 
-  logic [PtrW-1:0] rd_gray;          // read pointer, Gray code (read domain)
+  logic   [PtrW-1:0] rd_gray;  // read pointer, Gray code (read domain)
 
   // ---------------------------------------------------------------- write domain
-  logic [PtrW-1:0] wr_bin;
-  logic [PtrW-1:0] wr_gray;
-  logic [PtrW-1:0] wr_rd_gray_sync;
-  logic [PtrW-1:0] wr_rd_bin;
-  logic [PtrW-1:0] wr_used;
+  logic   [PtrW-1:0] wr_bin;
+  logic   [PtrW-1:0] wr_gray;
+  logic   [PtrW-1:0] wr_rd_gray_sync;
+  logic   [PtrW-1:0] wr_rd_bin;
+  logic   [PtrW-1:0] wr_used;
   // Frame-state signals are used in packet mode only.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PtrW-1:0] wr_free;
-  logic            wr_full;
-  logic            wr_push;
-  logic            wr_in_frame;    // a beat of the current frame has been seen
-  logic            wr_dropping;    // the current frame is being dropped
-  logic            wr_frame_start;
-  logic            wr_drop_start;
+  logic   [PtrW-1:0] wr_free;
+  logic              wr_full;
+  logic              wr_push;
+  logic              wr_in_frame;  // a beat of the current frame has been seen
+  logic              wr_dropping;  // the current frame is being dropped
+  logic              wr_frame_start;
+  logic              wr_drop_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            wr_cut;         // this beat is the last that fits: end the frame here
-  entry_t          wr_entry;
-  entry_t          fifo_mem [Depth];
+  logic              wr_cut;  // this beat is the last that fits: end the frame here
+  entry_t            wr_entry;
+  entry_t            fifo_mem                                                       [Depth];
 
   assign wr_rd_bin = gray2bin(wr_rd_gray_sync);
   assign wr_used   = wr_bin - wr_rd_bin;
@@ -89,12 +89,11 @@ module ebt_async_fifo #(
 
   if (PacketMode) begin : g_pkt
     assign wr_frame_start = wr_valid && !wr_in_frame;
-    assign wr_drop_start  = wr_frame_start && (wr_free < PtrW'(MaxFrameBeats));
-    assign wr_ready       = 1'b1;
-    assign wr_push        = wr_valid && !wr_drop_start && !(wr_dropping && !wr_frame_start)
-                            && !wr_full;
-    assign wr_cut         = wr_push && !wr_last && (wr_free == PtrW'(1));
-    assign wr_drop_pulse  = wr_drop_start;
+    assign wr_drop_start = wr_frame_start && (wr_free < PtrW'(MaxFrameBeats));
+    assign wr_ready = 1'b1;
+    assign wr_push = wr_valid && !wr_drop_start && !(wr_dropping && !wr_frame_start) && !wr_full;
+    assign wr_cut = wr_push && !wr_last && (wr_free == PtrW'(1));
+    assign wr_drop_pulse = wr_drop_start;
 
     always_ff @(posedge wr_clk or negedge wr_rst_n) begin
       if (!wr_rst_n) begin
@@ -120,9 +119,9 @@ module ebt_async_fifo #(
     assign wr_dropping    = 1'b0;
   end
 
-  assign wr_entry.cut   = wr_cut;
-  assign wr_entry.last  = wr_last || wr_cut;
-  assign wr_entry.data  = wr_data;
+  assign wr_entry.cut  = wr_cut;
+  assign wr_entry.last = wr_last || wr_cut;
+  assign wr_entry.data = wr_data;
 
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
@@ -154,10 +153,10 @@ module ebt_async_fifo #(
   );
 
   // ---------------------------------------------------------------- read domain
-  logic [PtrW-1:0] rd_bin;
-  logic [PtrW-1:0] rd_wr_gray_sync;
-  logic            rd_pop;
-  entry_t          rd_entry;
+  logic   [PtrW-1:0] rd_bin;
+  logic   [PtrW-1:0] rd_wr_gray_sync;
+  logic              rd_pop;
+  entry_t            rd_entry;
 
   assign rd_valid = (rd_gray != rd_wr_gray_sync);
   assign rd_pop   = rd_valid && rd_ready;

@@ -25,14 +25,23 @@ module ebt_async_fifo_chk #(
   input logic             rd_last
 );
 
-  a_no_push_full : assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
-    wr_full |-> !wr_push);
+  a_no_push_full :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_full |-> !wr_push);
   if (!PacketMode) begin : g_stream
-    a_wr_stable : assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
-      (wr_valid && !wr_ready) |=> $stable(wr_data) && $stable(wr_last));
+    a_wr_stable :
+    assert property (@(posedge wr_clk) disable iff (!wr_rst_n) (wr_valid && !wr_ready) |=> $stable(
+      wr_data
+    ) && $stable(
+      wr_last
+    ));
   end
-  a_rd_stable : assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-    (rd_valid && !rd_ready) |=> (rd_valid && $stable(rd_data) && $stable(rd_last)));
+  a_rd_stable :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+    (rd_valid && !rd_ready) |=> (rd_valid && $stable(
+    rd_data
+  ) && $stable(
+    rd_last
+  )));
 
   // The write payload is checked in stream mode only.
   logic unused_chk;

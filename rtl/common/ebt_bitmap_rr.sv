@@ -9,8 +9,8 @@
 // Handshakes: grant_valid/grant_ready on the registered grant; one grant per cycle while
 //           requests are set (a bubble only when the pre-computed next word emptied).
 module ebt_bitmap_rr #(
-  parameter int unsigned N    = 1024,
-  parameter int unsigned Ways = 32,
+  parameter  int unsigned N    = 1024,
+  parameter  int unsigned Ways = 32,
   localparam int unsigned IdxW = (N <= 2) ? 1 : $clog2(N)
 ) (
   input  logic            clk,
@@ -26,9 +26,9 @@ module ebt_bitmap_rr #(
   output logic [IdxW-1:0] grant_idx
 );
 
-  localparam int unsigned WayN  = (N < Ways) ? N : Ways;
+  localparam int unsigned WayN = (N < Ways) ? N : Ways;
   localparam int unsigned Words = N / WayN;
-  localparam int unsigned WayW  = (WayN <= 2) ? 1 : $clog2(WayN);
+  localparam int unsigned WayW = (WayN <= 2) ? 1 : $clog2(WayN);
   localparam int unsigned WordW = (Words <= 2) ? 1 : $clog2(Words);
 
   if ((N & (N - 1)) != 0 || N < 2) begin : g_bad_n
@@ -38,24 +38,24 @@ module ebt_bitmap_rr #(
     $error("ebt_bitmap_rr: Ways must be a power of two");
   end
 
-  logic [WayN-1:0]  bm_word [Words];
+  logic [ WayN-1:0] bm_word                                                      [Words];
   logic [Words-1:0] bm_summary;
-  logic [WordW-1:0] cur_word;       // word of the last grant
-  logic [WayW-1:0]  cur_bit;        // bit of the last grant
-  logic [WordW-1:0] next_word;      // next non-empty word after cur_word, registered
+  logic [WordW-1:0] cur_word;  // word of the last grant
+  logic [ WayW-1:0] cur_bit;  // bit of the last grant
+  logic [WordW-1:0] next_word;  // next non-empty word after cur_word, registered
   logic             next_word_ok;
 
   // -------------------------------------------------------------- candidate selection
-  logic [WayN-1:0]  above_mask;
-  logic [WayN-1:0]  cur_above;
+  logic [ WayN-1:0] above_mask;
+  logic [ WayN-1:0] cur_above;
   logic             cur_found;
-  logic [WayW-1:0]  cur_pick;
-  logic [WayN-1:0]  nxt_bits;
+  logic [ WayW-1:0] cur_pick;
+  logic [ WayN-1:0] nxt_bits;
   logic             nxt_found;
-  logic [WayW-1:0]  nxt_pick;
+  logic [ WayW-1:0] nxt_pick;
   logic             cand_valid;
   logic [WordW-1:0] cand_word;
-  logic [WayW-1:0]  cand_bit;
+  logic [ WayW-1:0] cand_bit;
   logic             grant_load;
 
   always_comb begin

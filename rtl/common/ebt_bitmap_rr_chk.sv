@@ -4,8 +4,8 @@
 // Latency:  checker only.
 // Handshakes: observes grant_valid/grant_ready.
 module ebt_bitmap_rr_chk #(
-  parameter int unsigned N    = 1024,
-  parameter int unsigned Ways = 32,
+  parameter  int unsigned N    = 1024,
+  parameter  int unsigned Ways = 32,
   localparam int unsigned IdxW = (N <= 2) ? 1 : $clog2(N)
 ) (
   input logic            clk,
@@ -51,9 +51,13 @@ module ebt_bitmap_rr_chk #(
     end
   end
 
-  a_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    (grant_valid && !grant_ready) |=> (grant_valid && $stable(grant_idx)));
-  a_granted_was_set : assert property (@(posedge clk) disable iff (!rst_n)
+  a_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (grant_valid && !grant_ready) |=> (grant_valid && $stable(
+    grant_idx
+  )));
+  a_granted_was_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
     new_grant |-> (shadow[grant_idx] || shadow_d1[grant_idx]));
 
   logic unused_chk;

@@ -5,27 +5,27 @@
 // Latency:  lookup and free search combinational; a write takes effect at the next edge.
 // Handshakes: none; one write per cycle.
 module ebt_cam #(
-  parameter int unsigned Entries = 16,
-  parameter int unsigned KeyW    = 48,
-  parameter int unsigned DataW   = 8,
-  localparam int unsigned IdxW   = (Entries <= 2) ? 1 : $clog2(Entries)
+  parameter  int unsigned Entries = 16,
+  parameter  int unsigned KeyW    = 48,
+  parameter  int unsigned DataW   = 8,
+  localparam int unsigned IdxW    = (Entries <= 2) ? 1 : $clog2(Entries)
 ) (
   input  logic             clk,
   input  logic             rst_n,
   // write port
   input  logic             wr_valid,
-  input  logic [IdxW-1:0]  wr_idx,
-  input  logic [KeyW-1:0]  wr_key,
+  input  logic [ IdxW-1:0] wr_idx,
+  input  logic [ KeyW-1:0] wr_key,
   input  logic [DataW-1:0] wr_data,
   input  logic             wr_entry_valid,
   // lookup
-  input  logic [KeyW-1:0]  lk_key,
+  input  logic [ KeyW-1:0] lk_key,
   output logic             lk_hit,
-  output logic [IdxW-1:0]  lk_idx,
+  output logic [ IdxW-1:0] lk_idx,
   output logic [DataW-1:0] lk_data,
   // first free entry
   output logic             free_valid,
-  output logic [IdxW-1:0]  free_idx
+  output logic [ IdxW-1:0] free_idx
 );
 
   if (Entries < 2) begin : g_bad_entries

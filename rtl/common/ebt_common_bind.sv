@@ -8,13 +8,9 @@ bind ebt_fifo ebt_fifo_chk #(
   .RamBased(RamBased)
 ) u_fifo_chk (.*);
 
-bind ebt_reg_slice ebt_reg_slice_chk #(
-  .Width(Width)
-) u_reg_slice_chk (.*);
+bind ebt_reg_slice ebt_reg_slice_chk #(.Width(Width)) u_reg_slice_chk (.*);
 
-bind ebt_rr_arb ebt_rr_arb_chk #(
-  .N(N)
-) u_rr_arb_chk (.*);
+bind ebt_rr_arb ebt_rr_arb_chk #(.N(N)) u_rr_arb_chk (.*);
 
 bind ebt_bitmap_rr ebt_bitmap_rr_chk #(
   .N   (N),

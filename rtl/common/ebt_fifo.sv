@@ -7,10 +7,10 @@
 // Handshakes: in_valid/in_ready and out_valid/out_ready; one push and one pop per cycle
 //           sustained. fifo_count counts every entry held, output stage included.
 module ebt_fifo #(
-  parameter int unsigned Width    = 32,
-  parameter int unsigned Depth    = 8,
-  parameter bit          RamBased = 1'b0,
-  localparam int unsigned CntW    = $clog2(Depth + 1)
+  parameter  int unsigned Width    = 32,
+  parameter  int unsigned Depth    = 8,
+  parameter  bit          RamBased = 1'b0,
+  localparam int unsigned CntW     = $clog2(Depth + 1)
 ) (
   input  logic             clk,
   input  logic             rst_n,
@@ -23,7 +23,7 @@ module ebt_fifo #(
   input  logic             out_ready,
   output logic [Width-1:0] out_data,
   // fill level
-  output logic [CntW-1:0]  fifo_count
+  output logic [ CntW-1:0] fifo_count
 );
 
   localparam int unsigned PtrW = (Depth <= 2) ? 1 : $clog2(Depth);
@@ -86,16 +86,16 @@ module ebt_fifo #(
   end else begin : g_ram
     localparam int unsigned ObDepth = 2;
 
-    logic [CntW-1:0]  ram_count;     // entries in the RAM not yet read
-    logic             rd_pending;    // a RAM read was issued last cycle
-    logic [1:0]       ob_count;      // entries in the output stage
-    logic [Width-1:0] ob_data [ObDepth];
-    logic             ob_head;       // output stage entry at the head
+    logic [ CntW-1:0] ram_count;  // entries in the RAM not yet read
+    logic             rd_pending;  // a RAM read was issued last cycle
+    logic [      1:0] ob_count;  // entries in the output stage
+    logic [Width-1:0] ob_data                                                  [ObDepth];
+    logic             ob_head;  // output stage entry at the head
     logic             ram_rd;
     logic [Width-1:0] ram_rd_data;
     logic             ob_pop;
-    logic [1:0]       ob_count_after;
-    logic             ob_tail;       // output stage entry the arriving word goes to
+    logic [      1:0] ob_count_after;
+    logic             ob_tail;  // output stage entry the arriving word goes to
 
     assign ob_pop         = out_valid && out_ready;
     assign ob_count_after = ob_count + {1'b0, rd_pending} - {1'b0, ob_pop};

@@ -5,10 +5,10 @@
 // Latency:  checker only.
 // Handshakes: observes in_valid/in_ready and out_valid/out_ready.
 module ebt_fifo_chk #(
-  parameter int unsigned Width    = 32,
-  parameter int unsigned Depth    = 8,
-  parameter bit          RamBased = 1'b0,
-  localparam int unsigned CntW    = $clog2(Depth + 1)
+  parameter  int unsigned Width    = 32,
+  parameter  int unsigned Depth    = 8,
+  parameter  bit          RamBased = 1'b0,
+  localparam int unsigned CntW     = $clog2(Depth + 1)
 ) (
   input logic             clk,
   input logic             rst_n,
@@ -18,7 +18,7 @@ module ebt_fifo_chk #(
   input logic             out_valid,
   input logic             out_ready,
   input logic [Width-1:0] out_data,
-  input logic [CntW-1:0]  fifo_count
+  input logic [ CntW-1:0] fifo_count
 );
 
   logic in_push;
@@ -26,16 +26,25 @@ module ebt_fifo_chk #(
   assign in_push = in_valid && in_ready;
   assign out_pop = out_valid && out_ready;
 
-  a_count_max : assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_count <= CntW'(Depth));
-  a_full_not_ready : assert property (@(posedge clk) disable iff (!rst_n)
-    (fifo_count == CntW'(Depth)) |-> !in_ready);
-  a_empty_not_valid : assert property (@(posedge clk) disable iff (!rst_n)
-    (fifo_count == '0) |-> !out_valid);
-  a_out_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    (out_valid && !out_ready) |=> (out_valid && $stable(out_data)));
-  a_count_track : assert property (@(posedge clk) disable iff (!rst_n)
-    ##1 fifo_count == $past(fifo_count) + CntW'($past(in_push)) - CntW'($past(out_pop)));
+  a_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= CntW'(Depth));
+  a_full_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (fifo_count == CntW'(Depth)) |-> !in_ready);
+  a_empty_not_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (fifo_count == '0) |-> !out_valid);
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (out_valid && !out_ready) |=> (out_valid && $stable(
+    out_data
+  )));
+  a_count_track :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 fifo_count == $past(
+    fifo_count
+  ) + CntW'($past(
+    in_push
+  )) - CntW'($past(
+    out_pop
+  )));
 
   // Parameters and the input payload are observed for completeness only.
   logic unused_chk;

@@ -3,10 +3,10 @@
 // Latency:  combinational.
 // Handshakes: none.
 module ebt_prio_enc #(
-  parameter int unsigned N = 8,
+  parameter  int unsigned N    = 8,
   localparam int unsigned IdxW = (N <= 2) ? 1 : $clog2(N)
 ) (
-  input  logic [N-1:0]    req,
+  input  logic [   N-1:0] req,
   output logic            found,
   output logic [IdxW-1:0] idx
 );

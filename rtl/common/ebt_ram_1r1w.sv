@@ -5,8 +5,8 @@
 // Latency:  rd_data one cycle after rd_en; it holds until the next read.
 // Handshakes: none; one read and one write per cycle.
 module ebt_ram_1r1w #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 64,
+  parameter  int unsigned Width = 32,
+  parameter  int unsigned Depth = 64,
   localparam int unsigned AddrW = (Depth <= 2) ? 1 : $clog2(Depth)
 ) (
   input  logic             clk,
@@ -27,7 +27,7 @@ module ebt_ram_1r1w #(
     $error("ebt_ram_1r1w: Depth must be at least 2");
   end
 
-  logic [Width-1:0] ram_mem [Depth];
+  logic [Width-1:0] ram_mem[Depth];
 
   always_ff @(posedge clk) begin
     if (wr_en) begin

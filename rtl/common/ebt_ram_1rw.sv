@@ -5,8 +5,8 @@
 //           A write leaves ram_rdata unchanged.
 // Handshakes: none; one access per cycle.
 module ebt_ram_1rw #(
-  parameter int unsigned Width = 32,
-  parameter int unsigned Depth = 64,
+  parameter  int unsigned Width = 32,
+  parameter  int unsigned Depth = 64,
   localparam int unsigned AddrW = (Depth <= 2) ? 1 : $clog2(Depth)
 ) (
   input  logic             clk,
@@ -25,7 +25,7 @@ module ebt_ram_1rw #(
     $error("ebt_ram_1rw: Depth must be at least 2");
   end
 
-  logic [Width-1:0] ram_mem [Depth];
+  logic [Width-1:0] ram_mem[Depth];
 
   always_ff @(posedge clk) begin
     if (ram_en && ram_we) begin

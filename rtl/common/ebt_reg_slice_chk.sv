@@ -16,10 +16,16 @@ module ebt_reg_slice_chk #(
   input logic [Width-1:0] out_data
 );
 
-  a_out_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    (out_valid && !out_ready) |=> (out_valid && $stable(out_data)));
-  a_pass_on : assert property (@(posedge clk) disable iff (!rst_n)
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (out_valid && !out_ready) |=> (out_valid && $stable(
+    out_data
+  )));
+  a_pass_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (in_valid && in_ready && (!out_valid || out_ready)) |=> (out_valid && out_data ==
-    $past(in_data)));
+    $past(
+    in_data
+  )));
 
 endmodule

@@ -4,14 +4,14 @@
 //           cycle grant_accept is high.
 // Handshakes: grant is one-hot or zero; grant_accept says the grant was used this cycle.
 module ebt_rr_arb #(
-  parameter int unsigned N = 4,
+  parameter  int unsigned N    = 4,
   localparam int unsigned IdxW = (N <= 2) ? 1 : $clog2(N)
 ) (
   input  logic            clk,
   input  logic            rst_n,
-  input  logic [N-1:0]    req,
+  input  logic [   N-1:0] req,
   input  logic            grant_accept,
-  output logic [N-1:0]    grant,
+  output logic [   N-1:0] grant,
   output logic [IdxW-1:0] grant_idx,
   output logic            grant_valid
 );
@@ -21,8 +21,8 @@ module ebt_rr_arb #(
   end
 
   logic [IdxW-1:0] last_idx;
-  logic [N-1:0]    above_mask;
-  logic [N-1:0]    req_above;
+  logic [   N-1:0] above_mask;
+  logic [   N-1:0] req_above;
   logic            found_above;
   logic [IdxW-1:0] idx_above;
   logic            found_any;

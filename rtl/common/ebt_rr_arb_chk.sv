@@ -5,23 +5,26 @@
 // Latency:  checker only.
 // Handshakes: observes req, grant and grant_accept.
 module ebt_rr_arb_chk #(
-  parameter int unsigned N = 4,
+  parameter  int unsigned N    = 4,
   localparam int unsigned IdxW = (N <= 2) ? 1 : $clog2(N)
 ) (
   input logic            clk,
   input logic            rst_n,
-  input logic [N-1:0]    req,
+  input logic [   N-1:0] req,
   input logic            grant_accept,
-  input logic [N-1:0]    grant,
+  input logic [   N-1:0] grant,
   input logic [IdxW-1:0] grant_idx,
   input logic            grant_valid
 );
 
-  a_onehot : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
-  a_grant_req : assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0);
-  a_valid : assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (|req));
-  a_idx : assert property (@(posedge clk) disable iff (!rst_n)
-    grant_valid |-> grant[grant_idx]);
+  a_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  a_grant_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0);
+  a_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (|req));
+  a_idx :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> grant[grant_idx]);
 
   // Fairness: count accepted grants to others while requester r waits.
   for (genvar r = 0; r < N; r++) begin : g_fair
@@ -35,7 +38,8 @@ module ebt_rr_arb_chk #(
         wait_grants <= wait_grants + 1;
       end
     end
-    a_fair : assert property (@(posedge clk) disable iff (!rst_n) wait_grants < N);
+    a_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_grants < N);
   end
 
 endmodule

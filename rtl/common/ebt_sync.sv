@@ -17,7 +17,7 @@ module ebt_sync #(
     $error("ebt_sync: Stages must be at least 2");
   end
 
-  logic [Width-1:0] sync_chain [Stages];
+  logic [Width-1:0] sync_chain[Stages];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,42 +13,42 @@ package ebt_pkg;
   // ---------------------------------------------------------------------------------------
   // Identifier and field widths
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned FUNC_W      = 6;   // function number, 64 functions
-  localparam int unsigned QID_W       = 10;  // absolute queue number, 1,024 per direction
-  localparam int unsigned RING_IDX_W  = 16;  // descriptor and completion ring index
-  localparam int unsigned EPOCH_W     = 4;   // queue epoch
-  localparam int unsigned PORT_W      = 1;   // Ethernet port number
-  localparam int unsigned ADDR_W      = 64;  // host address
-  localparam int unsigned AXI_ID_W    = 8;   // AXI ID on the manager port
-  localparam int unsigned AXI_TAG_W   = 7;   // client tag (AXI ID without the client bit)
-  localparam int unsigned AXI_LEN_W   = 8;   // AxLEN
+  localparam int unsigned FUNC_W = 6;  // function number, 64 functions
+  localparam int unsigned QID_W = 10;  // absolute queue number, 1,024 per direction
+  localparam int unsigned RING_IDX_W = 16;  // descriptor and completion ring index
+  localparam int unsigned EPOCH_W = 4;  // queue epoch
+  localparam int unsigned PORT_W = 1;  // Ethernet port number
+  localparam int unsigned ADDR_W = 64;  // host address
+  localparam int unsigned AXI_ID_W = 8;  // AXI ID on the manager port
+  localparam int unsigned AXI_TAG_W = 7;  // client tag (AXI ID without the client bit)
+  localparam int unsigned AXI_LEN_W = 8;  // AxLEN
   localparam int unsigned STREAM_ID_W = 16;  // AxUSER, stream identifier of a function
-  localparam int unsigned BUF_LEN_W   = 16;  // TX descriptor buffer length in bytes
-  localparam int unsigned PKT_LEN_W   = 18;  // TX packet length, a large send included
-  localparam int unsigned FRM_LEN_W   = 14;  // RX frame length in bytes
-  localparam int unsigned DESC_CNT_W  = 5;   // descriptors of one packet, 1..16
-  localparam int unsigned VEC_W       = 4;   // MSI vector of a function, 16 vectors
-  localparam int unsigned MSS_W       = 16;
-  localparam int unsigned HDR_LEN_W   = 8;
-  localparam int unsigned RSS_HASH_W  = 32;
-  localparam int unsigned REG_OFS_W   = 12;  // byte offset inside a 4 KB register page
-  localparam int unsigned REG_DATA_W  = 32;
-  localparam int unsigned MAC_W       = 48;
-  localparam int unsigned VLAN_TCI_W  = 16;
-  localparam int unsigned IP_ADDR_W   = 128; // IPv4 addresses use the low 32 bits
-  localparam int unsigned L4_PORT_W   = 16;
-  localparam int unsigned CSUM_W      = 16;
-  localparam int unsigned RING_LOG2_W = 4;   // log2 of ring entries
-  localparam int unsigned MOD_CNT_W   = 8;   // interrupt moderation count
-  localparam int unsigned MOD_TMR_W   = 16;  // interrupt moderation timer, in ticks
-  localparam int unsigned JOB_SEQ_W   = 8;   // per-port TX job sequence number
+  localparam int unsigned BUF_LEN_W = 16;  // TX descriptor buffer length in bytes
+  localparam int unsigned PKT_LEN_W = 18;  // TX packet length, a large send included
+  localparam int unsigned FRM_LEN_W = 14;  // RX frame length in bytes
+  localparam int unsigned DESC_CNT_W = 5;  // descriptors of one packet, 1..16
+  localparam int unsigned VEC_W = 4;  // MSI vector of a function, 16 vectors
+  localparam int unsigned MSS_W = 16;
+  localparam int unsigned HDR_LEN_W = 8;
+  localparam int unsigned RSS_HASH_W = 32;
+  localparam int unsigned REG_OFS_W = 12;  // byte offset inside a 4 KB register page
+  localparam int unsigned REG_DATA_W = 32;
+  localparam int unsigned MAC_W = 48;
+  localparam int unsigned VLAN_TCI_W = 16;
+  localparam int unsigned IP_ADDR_W = 128;  // IPv4 addresses use the low 32 bits
+  localparam int unsigned L4_PORT_W = 16;
+  localparam int unsigned CSUM_W = 16;
+  localparam int unsigned RING_LOG2_W = 4;  // log2 of ring entries
+  localparam int unsigned MOD_CNT_W = 8;  // interrupt moderation count
+  localparam int unsigned MOD_TMR_W = 16;  // interrupt moderation timer, in ticks
+  localparam int unsigned JOB_SEQ_W = 8;  // per-port TX job sequence number
 
   localparam int unsigned TX_DESC_BYTES = 16;
   localparam int unsigned RX_DESC_BYTES = 8;
-  localparam int unsigned CMPL_BYTES    = 16;
-  localparam int unsigned DESC_BATCH    = 8;   // descriptors per prefetch read at most
-  localparam int unsigned MAX_GATHER    = 16;  // buffers of one TX packet at most
-  localparam int unsigned MIN_FRAME_BYTES = 60; // TX frames are padded to this (no FCS)
+  localparam int unsigned CMPL_BYTES = 16;
+  localparam int unsigned DESC_BATCH = 8;  // descriptors per prefetch read at most
+  localparam int unsigned MAX_GATHER = 16;  // buffers of one TX packet at most
+  localparam int unsigned MIN_FRAME_BYTES = 60;  // TX frames are padded to this (no FCS)
 
   // ---------------------------------------------------------------------------------------
   // Host formats (little-endian in host memory: byte 0 is bits [7:0])
@@ -71,24 +71,22 @@ package ebt_pkg;
   } ebt_tx_desc_t;
 
   // RX descriptor, 8 bytes: buffer address, 64-byte aligned (bits [5:0] are ignored).
-  typedef struct packed {
-    logic [ADDR_W-1:0] addr;
-  } ebt_rx_desc_t;
+  typedef struct packed {logic [ADDR_W-1:0] addr;} ebt_rx_desc_t;
 
   // RX completion flags.
   typedef struct packed {
-    logic [4:0] rsvd;        // [15:11]
-    logic       vlan;        // [10] frame carried a VLAN tag (vlan_tci valid)
-    logic       dma_err;     // [9]  a payload write failed; the queue has stopped
-    logic       oversize;    // [8]  longer than the maximum frame
-    logic       bad_len;     // [7]  IP length disagrees with the frame length
-    logic       fcs_err;     // [6]  the MAC flagged an FCS or PHY error
-    logic       runt;        // [5]  shorter than 60 bytes
-    logic       fragment;    // [4]  IPv4 MF or offset, or an IPv6 fragment header
-    logic       l4_bad;      // [3]  TCP or UDP checksum wrong
-    logic       l4_good;     // [2]  TCP or UDP checksum right (neither: not checked)
-    logic       ip_bad;      // [1]  IPv4 header checksum wrong
-    logic       ip_good;     // [0]  IPv4 header checksum right
+    logic [4:0] rsvd;      // [15:11]
+    logic       vlan;      // [10] frame carried a VLAN tag (vlan_tci valid)
+    logic       dma_err;   // [9]  a payload write failed; the queue has stopped
+    logic       oversize;  // [8]  longer than the maximum frame
+    logic       bad_len;   // [7]  IP length disagrees with the frame length
+    logic       fcs_err;   // [6]  the MAC flagged an FCS or PHY error
+    logic       runt;      // [5]  shorter than 60 bytes
+    logic       fragment;  // [4]  IPv4 MF or offset, or an IPv6 fragment header
+    logic       l4_bad;    // [3]  TCP or UDP checksum wrong
+    logic       l4_good;   // [2]  TCP or UDP checksum right (neither: not checked)
+    logic       ip_bad;    // [1]  IPv4 header checksum wrong
+    logic       ip_good;   // [0]  IPv4 header checksum right
   } ebt_rx_flags_t;
 
   typedef enum logic [3:0] {
@@ -169,12 +167,12 @@ package ebt_pkg;
   // Register bus: regs -> each register target, responses in request order
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                   wr;     // 1: write, 0: read
-    logic                   pf;     // offset is in the PF-reserved region (0x800-0xFFF)
-    logic [FUNC_W-1:0]      func;   // page's function; FSEL's function when pf
-    logic [REG_OFS_W-1:0]   addr;   // byte offset in the page, word aligned
-    logic [REG_DATA_W-1:0]  wdata;
-    logic [3:0]             wstrb;
+    logic                  wr;     // 1: write, 0: read
+    logic                  pf;     // offset is in the PF-reserved region (0x800-0xFFF)
+    logic [FUNC_W-1:0]     func;   // page's function; FSEL's function when pf
+    logic [REG_OFS_W-1:0]  addr;   // byte offset in the page, word aligned
+    logic [REG_DATA_W-1:0] wdata;
+    logic [3:0]            wstrb;
   } ebt_reg_req_t;
 
   typedef struct packed {
@@ -186,14 +184,14 @@ package ebt_pkg;
   // Function table (fm -> all): resources the PF assigned to each function
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    logic                   enable;       // function may use its queues
-    logic                   rx_discard;   // discard errored RX frames (counted as error drops)
-    logic [STREAM_ID_W-1:0] stream_id;    // AxUSER of every request for the function
-    logic [QID_W-1:0]       txq_base;     // first absolute TX queue
-    logic [QID_W:0]         txq_count;    // TX queues owned, 0..1024
-    logic [QID_W-1:0]       rxq_base;     // first absolute RX queue
-    logic [QID_W:0]         rxq_count;    // RX queues owned, 0..1024
-    logic                   flr_active;   // function-level reset in progress: drop its work
+    logic                   enable;      // function may use its queues
+    logic                   rx_discard;  // discard errored RX frames (counted as error drops)
+    logic [STREAM_ID_W-1:0] stream_id;   // AxUSER of every request for the function
+    logic [QID_W-1:0]       txq_base;    // first absolute TX queue
+    logic [QID_W:0]         txq_count;   // TX queues owned, 0..1024
+    logic [QID_W-1:0]       rxq_base;    // first absolute RX queue
+    logic [QID_W:0]         rxq_count;   // RX queues owned, 0..1024
+    logic                   flr_active;  // function-level reset in progress: drop its work
   } ebt_func_cfg_t;
 
   // ---------------------------------------------------------------------------------------
@@ -278,9 +276,7 @@ package ebt_pkg;
   // Descriptor cache reads (dfetch -> txsched/txdma, dfetch -> rxdma)
   // ---------------------------------------------------------------------------------------
   // One whole TX packet is cached (all its descriptors, ending in eop).
-  typedef struct packed {
-    logic [QID_W-1:0] qid;
-  } ebt_tx_avail_t;
+  typedef struct packed {logic [QID_W-1:0] qid;} ebt_tx_avail_t;
 
   // Request for the next packet's descriptors of a TX queue.
   typedef struct packed {
@@ -357,12 +353,12 @@ package ebt_pkg;
   typedef struct packed {
     logic [MAC_W-1:0]      dmac;
     logic [MAC_W-1:0]      smac;
-    logic                  vlan;       // at least one VLAN tag
-    logic [VLAN_TCI_W-1:0] vlan_tci;   // outer tag
+    logic                  vlan;      // at least one VLAN tag
+    logic [VLAN_TCI_W-1:0] vlan_tci;  // outer tag
     ebt_l3_type_e          l3_type;
-    ebt_l4_type_e          l4_type;    // L4_NONE for fragments other than the first
+    ebt_l4_type_e          l4_type;   // L4_NONE for fragments other than the first
     logic                  fragment;
-    logic [IP_ADDR_W-1:0]  src_ip;     // IPv4 in [31:0], network byte order as a number
+    logic [IP_ADDR_W-1:0]  src_ip;    // IPv4 in [31:0], network byte order as a number
     logic [IP_ADDR_W-1:0]  dst_ip;
     logic [L4_PORT_W-1:0]  src_port;
     logic [L4_PORT_W-1:0]  dst_port;
@@ -370,8 +366,8 @@ package ebt_pkg;
 
   // End-of-frame status (rxparse -> rxbuf), once per frame, in frame order.
   typedef struct packed {
-    logic [FRM_LEN_W-1:0]  len;        // bytes received, without FCS
-    ebt_rx_flags_t         flags;      // every field but dma_err
+    logic [FRM_LEN_W-1:0]  len;       // bytes received, without FCS
+    ebt_rx_flags_t         flags;     // every field but dma_err
     ebt_l3_type_e          l3_type;
     ebt_l4_type_e          l4_type;
     logic [VLAN_TCI_W-1:0] vlan_tci;
@@ -379,11 +375,11 @@ package ebt_pkg;
 
   // Classification of one frame (rxclass -> rxbuf), once per frame, in frame order.
   typedef struct packed {
-    logic                  drop;         // no destination (filter miss and PF drops misses)
-    logic                  replicate;    // broadcast or multicast: one replica per bit
-    logic [63:0]           func_map;     // destination functions when replicate
-    logic [FUNC_W-1:0]     func;         // destination function when not replicate
-    logic [QID_W-1:0]      qid;          // absolute RX queue when not replicate
+    logic                  drop;       // no destination (filter miss and PF drops misses)
+    logic                  replicate;  // broadcast or multicast: one replica per bit
+    logic [63:0]           func_map;   // destination functions when replicate
+    logic [FUNC_W-1:0]     func;       // destination function when not replicate
+    logic [QID_W-1:0]      qid;        // absolute RX queue when not replicate
     logic [RSS_HASH_W-1:0] rss_hash;
     ebt_hash_type_e        hash_type;
   } ebt_rx_cls_t;
@@ -401,17 +397,17 @@ package ebt_pkg;
   // AXI clients (dfetch, txdma: read; rxdma, cmpl: write) -> axi unit
   // ---------------------------------------------------------------------------------------
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   // Read client index, AXI ID bit 7 on AR and R.
   localparam logic AXI_RD_CLIENT_DFETCH = 1'b0;
-  localparam logic AXI_RD_CLIENT_TXDMA  = 1'b1;
+  localparam logic AXI_RD_CLIENT_TXDMA = 1'b1;
   // Write client index, AXI ID bit 7 on AW and B.
-  localparam logic AXI_WR_CLIENT_RXDMA  = 1'b0;
-  localparam logic AXI_WR_CLIENT_CMPL   = 1'b1;
+  localparam logic AXI_WR_CLIENT_RXDMA = 1'b0;
+  localparam logic AXI_WR_CLIENT_CMPL = 1'b1;
 
   // Address request of a client (AR or AW). Size is always the full beat, burst INCR.
   typedef struct packed {

@@ -15,43 +15,43 @@
 //           cut-through only over whole frames from a faster clock, so it cannot underrun
 //           mid-frame and no frame ever needs aborting; the bit exists for MACs that require it.
 module ebt_port #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned DataW = Cfg.data_w,
-    localparam int unsigned KeepW = DataW / 8
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           DataW = Cfg.data_w,
+  localparam int unsigned           KeepW = DataW / 8
 ) (
-    // Clocks and resets (asynchronous, active low; synchronized inside)
-    input  logic             core_clk,
-    input  logic             core_rst_n,
-    input  logic             port_clk,
-    input  logic             port_rst_n,
-    // TX frames from txoff (core_clk)
-    input  logic             txoff_port_valid,
-    output logic             txoff_port_ready,
-    input  logic [DataW-1:0] txoff_port_data,
-    input  logic [KeepW-1:0] txoff_port_keep,
-    input  logic             txoff_port_last,
-    // MAC TX AXI4-Stream (port_clk)
-    output logic             mac_tx_tvalid,
-    input  logic             mac_tx_tready,
-    output logic [DataW-1:0] mac_tx_tdata,
-    output logic [KeepW-1:0] mac_tx_tkeep,
-    output logic             mac_tx_tlast,
-    output logic             mac_tx_tuser,
-    // MAC RX AXI4-Stream (port_clk, no tready)
-    input  logic             mac_rx_tvalid,
-    input  logic [DataW-1:0] mac_rx_tdata,
-    input  logic [KeepW-1:0] mac_rx_tkeep,
-    input  logic             mac_rx_tlast,
-    input  logic             mac_rx_tuser,
-    // RX frames to rxparse (core_clk)
-    output logic             port_rxparse_valid,
-    input  logic             port_rxparse_ready,
-    output logic [DataW-1:0] port_rxparse_data,
-    output logic [KeepW-1:0] port_rxparse_keep,
-    output logic             port_rxparse_last,
-    output logic             port_rxparse_err,
-    // RX frames dropped for want of room, one core pulse each
-    output logic             port_stats_rx_drop
+  // Clocks and resets (asynchronous, active low; synchronized inside)
+  input  logic             core_clk,
+  input  logic             core_rst_n,
+  input  logic             port_clk,
+  input  logic             port_rst_n,
+  // TX frames from txoff (core_clk)
+  input  logic             txoff_port_valid,
+  output logic             txoff_port_ready,
+  input  logic [DataW-1:0] txoff_port_data,
+  input  logic [KeepW-1:0] txoff_port_keep,
+  input  logic             txoff_port_last,
+  // MAC TX AXI4-Stream (port_clk)
+  output logic             mac_tx_tvalid,
+  input  logic             mac_tx_tready,
+  output logic [DataW-1:0] mac_tx_tdata,
+  output logic [KeepW-1:0] mac_tx_tkeep,
+  output logic             mac_tx_tlast,
+  output logic             mac_tx_tuser,
+  // MAC RX AXI4-Stream (port_clk, no tready)
+  input  logic             mac_rx_tvalid,
+  input  logic [DataW-1:0] mac_rx_tdata,
+  input  logic [KeepW-1:0] mac_rx_tkeep,
+  input  logic             mac_rx_tlast,
+  input  logic             mac_rx_tuser,
+  // RX frames to rxparse (core_clk)
+  output logic             port_rxparse_valid,
+  input  logic             port_rxparse_ready,
+  output logic [DataW-1:0] port_rxparse_data,
+  output logic [KeepW-1:0] port_rxparse_keep,
+  output logic             port_rxparse_last,
+  output logic             port_rxparse_err,
+  // RX frames dropped for want of room, one core pulse each
+  output logic             port_stats_rx_drop
 );
 
   localparam int unsigned MaxFrameBeats = (Cfg.max_frame_bytes + KeepW - 1) / KeepW;
@@ -78,27 +78,27 @@ module ebt_port #(
   assign link_rst_async_n = core_rst_n && port_rst_n;
 
   ebt_rst_sync u_core_rst (
-      .clk        (core_clk),
-      .rst_async_n(core_rst_n),
-      .rst_sync_n (core_rst_sync_n)
+    .clk        (core_clk),
+    .rst_async_n(core_rst_n),
+    .rst_sync_n (core_rst_sync_n)
   );
 
   ebt_rst_sync u_port_rst (
-      .clk        (port_clk),
-      .rst_async_n(port_rst_n),
-      .rst_sync_n (port_rst_sync_n)
+    .clk        (port_clk),
+    .rst_async_n(port_rst_n),
+    .rst_sync_n (port_rst_sync_n)
   );
 
   ebt_rst_sync u_core_link_rst (
-      .clk        (core_clk),
-      .rst_async_n(link_rst_async_n),
-      .rst_sync_n (core_link_rst_n)
+    .clk        (core_clk),
+    .rst_async_n(link_rst_async_n),
+    .rst_sync_n (core_link_rst_n)
   );
 
   ebt_rst_sync u_port_link_rst (
-      .clk        (port_clk),
-      .rst_async_n(link_rst_async_n),
-      .rst_sync_n (port_link_rst_n)
+    .clk        (port_clk),
+    .rst_async_n(link_rst_async_n),
+    .rst_sync_n (port_link_rst_n)
   );
 
   // ---------------------------------------------------------------------------- TX
@@ -109,42 +109,42 @@ module ebt_port #(
   logic           tx_rd_abort;
 
   ebt_port_tx_core #(
-      .DataW(DataW)
+    .DataW(DataW)
   ) u_tx_core (
-      .core_clk        (core_clk),
-      .core_rst_n      (core_rst_sync_n),
-      .link_rst_n      (core_link_rst_n),
-      .txoff_port_valid(txoff_port_valid),
-      .txoff_port_ready(txoff_port_ready),
-      .txoff_port_data (txoff_port_data),
-      .txoff_port_keep (txoff_port_keep),
-      .txoff_port_last (txoff_port_last),
-      .fifo_valid      (tx_wr_valid),
-      .fifo_ready      (tx_wr_ready),
-      .fifo_data       (tx_wr_data),
-      .fifo_last       (tx_wr_last)
+    .core_clk        (core_clk),
+    .core_rst_n      (core_rst_sync_n),
+    .link_rst_n      (core_link_rst_n),
+    .txoff_port_valid(txoff_port_valid),
+    .txoff_port_ready(txoff_port_ready),
+    .txoff_port_data (txoff_port_data),
+    .txoff_port_keep (txoff_port_keep),
+    .txoff_port_last (txoff_port_last),
+    .fifo_valid      (tx_wr_valid),
+    .fifo_ready      (tx_wr_ready),
+    .fifo_data       (tx_wr_data),
+    .fifo_last       (tx_wr_last)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
   ebt_async_fifo #(
-      .Width     (TxW),
-      .DepthLog2 (TxDepthLog2),
-      .PacketMode(1'b0)
+    .Width     (TxW),
+    .DepthLog2 (TxDepthLog2),
+    .PacketMode(1'b0)
   ) u_tx_fifo (
-      .wr_clk       (core_clk),
-      .wr_rst_n     (core_link_rst_n),
-      .wr_valid     (tx_wr_valid),
-      .wr_ready     (tx_wr_ready),
-      .wr_data      (tx_wr_data),
-      .wr_last      (tx_wr_last),
-      .wr_drop_pulse(),                              // stream mode never drops
-      .rd_clk       (port_clk),
-      .rd_rst_n     (port_link_rst_n),
-      .rd_valid     (mac_tx_tvalid),
-      .rd_ready     (mac_tx_tready),
-      .rd_data      ({mac_tx_tdata, mac_tx_tkeep}),
-      .rd_last      (mac_tx_tlast),
-      .rd_abort     (tx_rd_abort)
+    .wr_clk       (core_clk),
+    .wr_rst_n     (core_link_rst_n),
+    .wr_valid     (tx_wr_valid),
+    .wr_ready     (tx_wr_ready),
+    .wr_data      (tx_wr_data),
+    .wr_last      (tx_wr_last),
+    .wr_drop_pulse(),                              // stream mode never drops
+    .rd_clk       (port_clk),
+    .rd_rst_n     (port_link_rst_n),
+    .rd_valid     (mac_tx_tvalid),
+    .rd_ready     (mac_tx_tready),
+    .rd_data      ({mac_tx_tdata, mac_tx_tkeep}),
+    .rd_last      (mac_tx_tlast),
+    .rd_abort     (tx_rd_abort)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -164,69 +164,69 @@ module ebt_port #(
   logic           rx_rd_abort;
 
   ebt_port_rx_mac #(
-      .DataW(DataW)
+    .DataW(DataW)
   ) u_rx_mac (
-      .port_clk     (port_clk),
-      .port_rst_n   (port_rst_sync_n),
-      .link_rst_n   (port_link_rst_n),
-      .mac_rx_tvalid(mac_rx_tvalid),
-      .mac_rx_tdata (mac_rx_tdata),
-      .mac_rx_tkeep (mac_rx_tkeep),
-      .mac_rx_tlast (mac_rx_tlast),
-      .mac_rx_tuser (mac_rx_tuser),
-      .fifo_valid   (rx_wr_valid),
-      .fifo_data    (rx_wr_data),
-      .fifo_last    (rx_wr_last)
+    .port_clk     (port_clk),
+    .port_rst_n   (port_rst_sync_n),
+    .link_rst_n   (port_link_rst_n),
+    .mac_rx_tvalid(mac_rx_tvalid),
+    .mac_rx_tdata (mac_rx_tdata),
+    .mac_rx_tkeep (mac_rx_tkeep),
+    .mac_rx_tlast (mac_rx_tlast),
+    .mac_rx_tuser (mac_rx_tuser),
+    .fifo_valid   (rx_wr_valid),
+    .fifo_data    (rx_wr_data),
+    .fifo_last    (rx_wr_last)
   );
 
   ebt_async_fifo #(
-      .Width        (RxW),
-      .DepthLog2    (RxDepthLog2),
-      .PacketMode   (1'b1),
-      .MaxFrameBeats(MaxFrameBeats)
+    .Width        (RxW),
+    .DepthLog2    (RxDepthLog2),
+    .PacketMode   (1'b1),
+    .MaxFrameBeats(MaxFrameBeats)
   ) u_rx_fifo (
-      .wr_clk       (port_clk),
-      .wr_rst_n     (port_link_rst_n),
-      .wr_valid     (rx_wr_valid),
-      .wr_ready     (rx_wr_ready),
-      .wr_data      (rx_wr_data),
-      .wr_last      (rx_wr_last),
-      .wr_drop_pulse(rx_drop_pulse),
-      .rd_clk       (core_clk),
-      .rd_rst_n     (core_link_rst_n),
-      .rd_valid     (rx_rd_valid),
-      .rd_ready     (rx_rd_ready),
-      .rd_data      (rx_rd_data),
-      .rd_last      (rx_rd_last),
-      .rd_abort     (rx_rd_abort)
+    .wr_clk       (port_clk),
+    .wr_rst_n     (port_link_rst_n),
+    .wr_valid     (rx_wr_valid),
+    .wr_ready     (rx_wr_ready),
+    .wr_data      (rx_wr_data),
+    .wr_last      (rx_wr_last),
+    .wr_drop_pulse(rx_drop_pulse),
+    .rd_clk       (core_clk),
+    .rd_rst_n     (core_link_rst_n),
+    .rd_valid     (rx_rd_valid),
+    .rd_ready     (rx_rd_ready),
+    .rd_data      (rx_rd_data),
+    .rd_last      (rx_rd_last),
+    .rd_abort     (rx_rd_abort)
   );
 
   ebt_port_rx_core #(
-      .DataW(DataW)
+    .DataW(DataW)
   ) u_rx_core (
-      .core_clk          (core_clk),
-      .core_rst_n        (core_rst_sync_n),
-      .link_rst_n        (core_link_rst_n),
-      .fifo_valid        (rx_rd_valid),
-      .fifo_ready        (rx_rd_ready),
-      .fifo_data         (rx_rd_data),
-      .fifo_last         (rx_rd_last),
-      .fifo_abort        (rx_rd_abort),
-      .port_rxparse_valid(port_rxparse_valid),
-      .port_rxparse_ready(port_rxparse_ready),
-      .port_rxparse_data (port_rxparse_data),
-      .port_rxparse_keep (port_rxparse_keep),
-      .port_rxparse_last (port_rxparse_last),
-      .port_rxparse_err  (port_rxparse_err)
+    .core_clk          (core_clk),
+    .core_rst_n        (core_rst_sync_n),
+    .link_rst_n        (core_link_rst_n),
+    .fifo_valid        (rx_rd_valid),
+    .fifo_ready        (rx_rd_ready),
+    .fifo_data         (rx_rd_data),
+    .fifo_last         (rx_rd_last),
+    .fifo_abort        (rx_rd_abort),
+    .port_rxparse_valid(port_rxparse_valid),
+    .port_rxparse_ready(port_rxparse_ready),
+    .port_rxparse_data (port_rxparse_data),
+    .port_rxparse_keep (port_rxparse_keep),
+    .port_rxparse_last (port_rxparse_last),
+    .port_rxparse_err  (port_rxparse_err)
   );
 
   ebt_port_drop_cnt u_drop_cnt (
-      .port_clk          (port_clk),
-      .port_rst_n        (port_link_rst_n),
-      .drop_pulse        (rx_drop_pulse),
-      .core_clk          (core_clk),
-      .core_rst_n        (core_link_rst_n),
-      .port_stats_rx_drop(port_stats_rx_drop)
+    .port_clk          (port_clk),
+    .port_rst_n        (port_link_rst_n),
+    .drop_pulse        (rx_drop_pulse),
+    .core_clk          (core_clk),
+    .core_rst_n        (core_link_rst_n),
+    .port_stats_rx_drop(port_stats_rx_drop)
   );
 
   // In packet mode the FIFO's write side never stalls; stream mode never aborts.

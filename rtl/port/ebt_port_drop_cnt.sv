@@ -8,14 +8,14 @@
 // Handshakes: drop_pulse and port_stats_rx_drop are single-cycle pulses, no ready. Both
 //           sides are reset together (the link reset).
 module ebt_port_drop_cnt (
-    // port domain
-    input  logic port_clk,
-    input  logic port_rst_n,
-    input  logic drop_pulse,
-    // core domain
-    input  logic core_clk,
-    input  logic core_rst_n,
-    output logic port_stats_rx_drop
+  // port domain
+  input  logic port_clk,
+  input  logic port_rst_n,
+  input  logic drop_pulse,
+  // core domain
+  input  logic core_clk,
+  input  logic core_rst_n,
+  output logic port_stats_rx_drop
 );
 
   localparam int unsigned CntW = 8;
@@ -46,13 +46,13 @@ module ebt_port_drop_cnt (
   end
 
   ebt_sync #(
-      .Width (CntW),
-      .Stages(2)
+    .Width (CntW),
+    .Stages(2)
   ) u_sync (
-      .clk   (core_clk),
-      .rst_n (core_rst_n),
-      .sync_d(port_cnt_gray),
-      .sync_q(core_cnt_gray)
+    .clk   (core_clk),
+    .rst_n (core_rst_n),
+    .sync_d(port_cnt_gray),
+    .sync_q(core_cnt_gray)
   );
 
   assign core_cnt_seen      = gray2bin(core_cnt_gray);

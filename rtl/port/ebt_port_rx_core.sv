@@ -8,25 +8,25 @@
 // Latency:  combinational (no register).
 // Handshakes: fifo valid/ready in, port_rxparse valid/ready out.
 module ebt_port_rx_core #(
-    parameter  int unsigned DataW = 512,
-    localparam int unsigned KeepW = DataW / 8
+  parameter  int unsigned DataW = 512,
+  localparam int unsigned KeepW = DataW / 8
 ) (
-    input logic core_clk,
-    input logic core_rst_n,  // core domain reset (synchronized)
-    input logic link_rst_n,  // FIFO reset in the core domain (synchronized)
-    // Read side of the RX FIFO
-    input logic fifo_valid,
-    output logic fifo_ready,
-    input logic [DataW+KeepW:0] fifo_data,
-    input logic fifo_last,
-    input logic fifo_abort,
-    // Frames to rxparse
-    output logic port_rxparse_valid,
-    input logic port_rxparse_ready,
-    output logic [DataW-1:0] port_rxparse_data,
-    output logic [KeepW-1:0] port_rxparse_keep,
-    output logic port_rxparse_last,
-    output logic port_rxparse_err
+  input  logic                 core_clk,
+  input  logic                 core_rst_n,          // core domain reset (synchronized)
+  input  logic                 link_rst_n,          // FIFO reset in the core domain (synchronized)
+  // Read side of the RX FIFO
+  input  logic                 fifo_valid,
+  output logic                 fifo_ready,
+  input  logic [DataW+KeepW:0] fifo_data,
+  input  logic                 fifo_last,
+  input  logic                 fifo_abort,
+  // Frames to rxparse
+  output logic                 port_rxparse_valid,
+  input  logic                 port_rxparse_ready,
+  output logic [    DataW-1:0] port_rxparse_data,
+  output logic [    KeepW-1:0] port_rxparse_keep,
+  output logic                 port_rxparse_last,
+  output logic                 port_rxparse_err
 );
 
   logic rx_mid;  // a frame is partly delivered

@@ -5,22 +5,22 @@
 // Latency:  combinational (no register).
 // Handshakes: MAC RX valid only (no tready); the FIFO write side never stalls (packet mode).
 module ebt_port_rx_mac #(
-    parameter  int unsigned DataW = 512,
-    localparam int unsigned KeepW = DataW / 8
+  parameter  int unsigned DataW = 512,
+  localparam int unsigned KeepW = DataW / 8
 ) (
-    input  logic                 port_clk,
-    input  logic                 port_rst_n,     // port domain reset (synchronized)
-    input  logic                 link_rst_n,     // FIFO reset in the port domain (synchronized)
-    // MAC RX stream
-    input  logic                 mac_rx_tvalid,
-    input  logic [    DataW-1:0] mac_rx_tdata,
-    input  logic [    KeepW-1:0] mac_rx_tkeep,
-    input  logic                 mac_rx_tlast,
-    input  logic                 mac_rx_tuser,
-    // Write side of the RX FIFO
-    output logic                 fifo_valid,
-    output logic [DataW+KeepW:0] fifo_data,
-    output logic                 fifo_last
+  input  logic                 port_clk,
+  input  logic                 port_rst_n,     // port domain reset (synchronized)
+  input  logic                 link_rst_n,     // FIFO reset in the port domain (synchronized)
+  // MAC RX stream
+  input  logic                 mac_rx_tvalid,
+  input  logic [    DataW-1:0] mac_rx_tdata,
+  input  logic [    KeepW-1:0] mac_rx_tkeep,
+  input  logic                 mac_rx_tlast,
+  input  logic                 mac_rx_tuser,
+  // Write side of the RX FIFO
+  output logic                 fifo_valid,
+  output logic [DataW+KeepW:0] fifo_data,
+  output logic                 fifo_last
 );
 
   logic rx_mid;  // the MAC is inside a frame

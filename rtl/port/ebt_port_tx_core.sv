@@ -6,23 +6,23 @@
 // Latency:  combinational (no register).
 // Handshakes: txoff_port valid/ready in, fifo valid/ready out.
 module ebt_port_tx_core #(
-    parameter  int unsigned DataW = 512,
-    localparam int unsigned KeepW = DataW / 8
+  parameter  int unsigned DataW = 512,
+  localparam int unsigned KeepW = DataW / 8
 ) (
-    input logic core_clk,
-    input logic core_rst_n,  // core domain reset (synchronized)
-    input logic link_rst_n,  // FIFO reset in the core domain (synchronized)
-    // Frames from txoff
-    input logic txoff_port_valid,
-    output logic txoff_port_ready,
-    input logic [DataW-1:0] txoff_port_data,
-    input logic [KeepW-1:0] txoff_port_keep,
-    input logic txoff_port_last,
-    // Write side of the TX FIFO
-    output logic fifo_valid,
-    input logic fifo_ready,
-    output logic [DataW+KeepW-1:0] fifo_data,
-    output logic fifo_last
+  input  logic                   core_clk,
+  input  logic                   core_rst_n,        // core domain reset (synchronized)
+  input  logic                   link_rst_n,        // FIFO reset in the core domain (synchronized)
+  // Frames from txoff
+  input  logic                   txoff_port_valid,
+  output logic                   txoff_port_ready,
+  input  logic [      DataW-1:0] txoff_port_data,
+  input  logic [      KeepW-1:0] txoff_port_keep,
+  input  logic                   txoff_port_last,
+  // Write side of the TX FIFO
+  output logic                   fifo_valid,
+  input  logic                   fifo_ready,
+  output logic [DataW+KeepW-1:0] fifo_data,
+  output logic                   fifo_last
 );
 
   logic tx_mid;  // a frame has started and not ended

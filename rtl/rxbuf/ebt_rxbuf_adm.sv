@@ -16,62 +16,62 @@ module ebt_rxbuf_adm
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned NumPorts = Cfg.num_ports,
-    localparam int unsigned NumFunc = Cfg.num_func,
-    localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
-    localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
+  parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned NumPorts = Cfg.num_ports,
+  localparam int unsigned NumFunc = Cfg.num_func,
+  localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
+  localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
                                      Cfg.rx_cell_bytes,
-    localparam int unsigned NcW = $clog2(MaxCells + 1),
-    localparam int unsigned CntW = $clog2(NumCells + 1),
-    localparam int unsigned FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc)
+  localparam int unsigned NcW = $clog2(MaxCells + 1),
+  localparam int unsigned CntW = $clog2(NumCells + 1),
+  localparam int unsigned FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    // admission requests and responses, per port
-    input  logic                         req_valid    [NumPorts],
-    input  ebt_rx_cls_t                  req          [NumPorts],
-    input  logic                         req_qen      [NumPorts],  // the request's queue is enabled
-    input  logic                         req_shared   [NumPorts],  // for a replicated frame
-    input  logic                         req_phys_held[NumPorts],  // the frame is reserved
-    output logic                         rsp_valid    [NumPorts],
-    output logic                         rsp_admit    [NumPorts],
-    output logic                         rsp_bucket   [NumPorts],  // 0 quota, 1 common pool
-    // function table
-    input  ebt_func_cfg_t                func_cfg     [ NumFunc],
-    // physical returns: unused reservation at frame end, and cells back on the free list
-    input  logic                         trim_valid   [NumPorts],
-    input  logic            [   NcW-1:0] trim_cells   [NumPorts],
-    input  logic                         cell_freed,
-    input  logic                         slot_freed,               // a shared-frame slot came back
-    // function releases: a = enqueue engine, b = frame consumed, c = flush
-    input  logic                         rel_a_valid,
-    input  logic            [FUNC_W-1:0] rel_a_func,
-    input  logic                         rel_a_bucket,
-    input  logic            [   NcW-1:0] rel_a_cells,
-    input  logic                         rel_b_valid,
-    input  logic            [FUNC_W-1:0] rel_b_func,
-    input  logic                         rel_b_bucket,
-    input  logic            [   NcW-1:0] rel_b_cells,
-    input  logic                         rel_c_valid,
-    input  logic            [FUNC_W-1:0] rel_c_func,
-    input  logic                         rel_c_bucket,
-    input  logic            [   NcW-1:0] rel_c_cells,
-    // free cells for RXB_FREE
-    input  logic            [  CntW-1:0] free_cells,
-    // register target
-    input  logic                         reg_req_valid,
-    output logic                         reg_req_ready,
-    /* verilator lint_off UNUSEDSIGNAL */  // byte strobes are treated as 0xF
-    input  ebt_reg_req_t                 reg_req,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         reg_rsp_valid,
-    output ebt_reg_rsp_t                 reg_rsp,
-    // drop events at frame start, per port
-    output logic                         drop_valid   [NumPorts],
-    output ebt_rxbuf_drop_t              drop         [NumPorts],
-    // accounting state for checkers
-    output logic            [  CntW-1:0] uncommitted
+  input  logic                         clk,
+  input  logic                         rst_n,
+  // admission requests and responses, per port
+  input  logic                         req_valid    [NumPorts],
+  input  ebt_rx_cls_t                  req          [NumPorts],
+  input  logic                         req_qen      [NumPorts],  // the request's queue is enabled
+  input  logic                         req_shared   [NumPorts],  // for a replicated frame
+  input  logic                         req_phys_held[NumPorts],  // the frame is reserved
+  output logic                         rsp_valid    [NumPorts],
+  output logic                         rsp_admit    [NumPorts],
+  output logic                         rsp_bucket   [NumPorts],  // 0 quota, 1 common pool
+  // function table
+  input  ebt_func_cfg_t                func_cfg     [ NumFunc],
+  // physical returns: unused reservation at frame end, and cells back on the free list
+  input  logic                         trim_valid   [NumPorts],
+  input  logic            [   NcW-1:0] trim_cells   [NumPorts],
+  input  logic                         cell_freed,
+  input  logic                         slot_freed,               // a shared-frame slot came back
+  // function releases: a = enqueue engine, b = frame consumed, c = flush
+  input  logic                         rel_a_valid,
+  input  logic            [FUNC_W-1:0] rel_a_func,
+  input  logic                         rel_a_bucket,
+  input  logic            [   NcW-1:0] rel_a_cells,
+  input  logic                         rel_b_valid,
+  input  logic            [FUNC_W-1:0] rel_b_func,
+  input  logic                         rel_b_bucket,
+  input  logic            [   NcW-1:0] rel_b_cells,
+  input  logic                         rel_c_valid,
+  input  logic            [FUNC_W-1:0] rel_c_func,
+  input  logic                         rel_c_bucket,
+  input  logic            [   NcW-1:0] rel_c_cells,
+  // free cells for RXB_FREE
+  input  logic            [  CntW-1:0] free_cells,
+  // register target
+  input  logic                         reg_req_valid,
+  output logic                         reg_req_ready,
+  /* verilator lint_off UNUSEDSIGNAL */  // byte strobes are treated as 0xF
+  input  ebt_reg_req_t                 reg_req,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                         reg_rsp_valid,
+  output ebt_reg_rsp_t                 reg_rsp,
+  // drop events at frame start, per port
+  output logic                         drop_valid   [NumPorts],
+  output ebt_rxbuf_drop_t              drop         [NumPorts],
+  // accounting state for checkers
+  output logic            [  CntW-1:0] uncommitted
 );
 
   localparam int unsigned SumW = RXB_CELLS_W + 2;
@@ -135,8 +135,8 @@ module ebt_rxbuf_adm
   logic p_fit0;
   logic pool_fit0;
   logic phys0;
-  assign q_fit0 = (SumW'(used_q[d_func[0]]) + R1) <= SumW'(quota[d_func[0]]);
-  assign p_fit0 = (SumW'(used_p[d_func[0]]) + R1) <= SumW'(plimit[d_func[0]]);
+  assign q_fit0    = (SumW'(used_q[d_func[0]]) + R1) <= SumW'(quota[d_func[0]]);
+  assign p_fit0    = (SumW'(used_p[d_func[0]]) + R1) <= SumW'(plimit[d_func[0]]);
   assign pool_fit0 = (SumW'(pool_used) + R1) <= SumW'(pool_size);
   // A frame reserves its physical cells (and a replicated one a shared-frame slot) with its
   // first admitted destination only.
@@ -165,16 +165,16 @@ module ebt_rxbuf_adm
     logic p_fit1;
     logic pool_fit1;
     logic phys1;
-    assign same_f = (d_func[1] == d_func[0]);
-    assign q_single = (SumW'(used_q[d_func[1]]) + R1) <= SumW'(quota[d_func[1]]);
-    assign q_double = (SumW'(used_q[d_func[1]]) + R2) <= SumW'(quota[d_func[1]]);
-    assign p_single = (SumW'(used_p[d_func[1]]) + R1) <= SumW'(plimit[d_func[1]]);
-    assign p_double = (SumW'(used_p[d_func[1]]) + R2) <= SumW'(plimit[d_func[1]]);
+    assign same_f      = (d_func[1] == d_func[0]);
+    assign q_single    = (SumW'(used_q[d_func[1]]) + R1) <= SumW'(quota[d_func[1]]);
+    assign q_double    = (SumW'(used_q[d_func[1]]) + R2) <= SumW'(quota[d_func[1]]);
+    assign p_single    = (SumW'(used_p[d_func[1]]) + R1) <= SumW'(plimit[d_func[1]]);
+    assign p_double    = (SumW'(used_p[d_func[1]]) + R2) <= SumW'(plimit[d_func[1]]);
     assign pool_single = (SumW'(pool_used) + R1) <= SumW'(pool_size);
     assign pool_double = (SumW'(pool_used) + R2) <= SumW'(pool_size);
-    assign q_fit1 = (d_admit[0] && !d_bucket[0] && same_f) ? q_double : q_single;
-    assign p_fit1 = (d_admit[0] && d_bucket[0] && same_f) ? p_double : p_single;
-    assign pool_fit1 = (d_admit[0] && d_bucket[0]) ? pool_double : pool_single;
+    assign q_fit1      = (d_admit[0] && !d_bucket[0] && same_f) ? q_double : q_single;
+    assign p_fit1      = (d_admit[0] && d_bucket[0] && same_f) ? p_double : p_single;
+    assign pool_fit1   = (d_admit[0] && d_bucket[0]) ? pool_double : pool_single;
     logic phys_two;
     logic slot_two;
     assign phys_two = d_admit[0] && need_phys[0];
@@ -251,11 +251,11 @@ module ebt_rxbuf_adm
         end
       end
       rel_q = rel_term(rel_a_valid, rel_a_func, rel_a_bucket, rel_a_cells, f, 1'b0) +
-          rel_term(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, f, 1'b0) +
-          rel_term(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, f, 1'b0);
+        rel_term(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, f, 1'b0) +
+        rel_term(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, f, 1'b0);
       rel_p = rel_term(rel_a_valid, rel_a_func, rel_a_bucket, rel_a_cells, f, 1'b1) +
-          rel_term(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, f, 1'b1) +
-          rel_term(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, f, 1'b1);
+        rel_term(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, f, 1'b1) +
+        rel_term(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, f, 1'b1);
     end
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -8,35 +8,35 @@ module ebt_rxbuf_chk
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned           NumPorts = Cfg.num_ports,
-    localparam int unsigned           NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
-    localparam int unsigned           CntW     = $clog2(NumCells + 1)
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumPorts = Cfg.num_ports,
+  localparam int unsigned           NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
+  localparam int unsigned           CntW     = $clog2(NumCells + 1)
 ) (
-    input logic                      core_clk,
-    input logic                      core_rst_n,
-    input logic                      rxclass_rxbuf_cls_valid   [NumPorts],
-    input logic                      rxclass_rxbuf_cls_ready   [NumPorts],
-    input ebt_rx_cls_t               rxclass_rxbuf_cls         [NumPorts],
-    input logic                      rxparse_rxbuf_status_valid[NumPorts],
-    input logic                      rxparse_rxbuf_status_ready[NumPorts],
-    input ebt_rx_status_t            rxparse_rxbuf_status      [NumPorts],
-    input logic                      rxbuf_rxdma_qev_valid,
-    input logic                      rxbuf_rxdma_qev_ready,
-    input ebt_rxbuf_qev_t            rxbuf_rxdma_qev,
-    input logic                      rxdma_rxbuf_deq_valid,
-    input logic                      rxdma_rxbuf_deq_ready,
-    input ebt_rxbuf_deq_t            rxdma_rxbuf_deq,
-    input logic                      free_push,
-    input logic                      fl_in_ready,
-    input logic                      alloc_gnt                 [NumPorts],
-    input logic                      alloc_req                 [NumPorts],
-    input logic           [CntW-1:0] free_cells,
-    input logic           [CntW-1:0] uncommitted,
-    input logic                      pw_en                     [NumPorts],
-    input logic                      wr_slot                   [NumPorts],
-    input logic                      cram_en,
-    input logic                      cram_we
+  input logic                      core_clk,
+  input logic                      core_rst_n,
+  input logic                      rxclass_rxbuf_cls_valid   [NumPorts],
+  input logic                      rxclass_rxbuf_cls_ready   [NumPorts],
+  input ebt_rx_cls_t               rxclass_rxbuf_cls         [NumPorts],
+  input logic                      rxparse_rxbuf_status_valid[NumPorts],
+  input logic                      rxparse_rxbuf_status_ready[NumPorts],
+  input ebt_rx_status_t            rxparse_rxbuf_status      [NumPorts],
+  input logic                      rxbuf_rxdma_qev_valid,
+  input logic                      rxbuf_rxdma_qev_ready,
+  input ebt_rxbuf_qev_t            rxbuf_rxdma_qev,
+  input logic                      rxdma_rxbuf_deq_valid,
+  input logic                      rxdma_rxbuf_deq_ready,
+  input ebt_rxbuf_deq_t            rxdma_rxbuf_deq,
+  input logic                      free_push,
+  input logic                      fl_in_ready,
+  input logic                      alloc_gnt                 [NumPorts],
+  input logic                      alloc_req                 [NumPorts],
+  input logic           [CntW-1:0] free_cells,
+  input logic           [CntW-1:0] uncommitted,
+  input logic                      pw_en                     [NumPorts],
+  input logic                      wr_slot                   [NumPorts],
+  input logic                      cram_en,
+  input logic                      cram_we
 );
 
   default clocking cb @(posedge core_clk);
@@ -47,14 +47,14 @@ module ebt_rxbuf_chk
   a_qev_stable :
   assert property (rxbuf_rxdma_qev_valid && !rxbuf_rxdma_qev_ready |=>
                                   rxbuf_rxdma_qev_valid && $stable(
-      rxbuf_rxdma_qev
+    rxbuf_rxdma_qev
   ));
 
   // channels rxbuf takes: their producers must hold them
   a_deq_stable :
   assert property (rxdma_rxbuf_deq_valid && !rxdma_rxbuf_deq_ready |=>
                                   rxdma_rxbuf_deq_valid && $stable(
-      rxdma_rxbuf_deq
+    rxdma_rxbuf_deq
   ));
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     ebt_rx_cls_t    cls_p;

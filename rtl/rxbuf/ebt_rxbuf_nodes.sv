@@ -5,16 +5,16 @@
 // Handshakes: none; node_pop only while node_avail, pushes always find room (the FIFO holds
 //           every node).
 module ebt_rxbuf_nodes #(
-    parameter  int unsigned NumRep  = 256,
-    localparam int unsigned RepIdxW = $clog2(NumRep)
+  parameter  int unsigned NumRep  = 256,
+  localparam int unsigned RepIdxW = $clog2(NumRep)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    output logic               node_avail,
-    output logic [RepIdxW-1:0] node_idx,
-    input  logic               node_pop,
-    input  logic               node_push,
-    input  logic [RepIdxW-1:0] push_idx
+  input  logic               clk,
+  input  logic               rst_n,
+  output logic               node_avail,
+  output logic [RepIdxW-1:0] node_idx,
+  input  logic               node_pop,
+  input  logic               node_push,
+  input  logic [RepIdxW-1:0] push_idx
 );
 
   if ((NumRep & (NumRep - 1)) != 0 || NumRep < 2) begin : g_bad_rep
@@ -45,19 +45,19 @@ module ebt_rxbuf_nodes #(
   end
 
   ebt_fifo #(
-      .Width   (RepIdxW),
-      .Depth   (NumRep),
-      .RamBased(1'b0)
+    .Width   (RepIdxW),
+    .Depth   (NumRep),
+    .RamBased(1'b0)
   ) u_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (node_push),
-      .in_ready  (node_in_ready),
-      .in_data   (push_idx),
-      .out_valid (node_fifo_valid),
-      .out_ready (node_pop && !node_init_left),
-      .out_data  (node_fifo_out),
-      .fifo_count(node_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (node_push),
+    .in_ready  (node_in_ready),
+    .in_data   (push_idx),
+    .out_valid (node_fifo_valid),
+    .out_ready (node_pop && !node_init_left),
+    .out_data  (node_fifo_out),
+    .fifo_count(node_count)
   );
 
 endmodule

@@ -20,83 +20,83 @@ module ebt_rxbuf_q
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    parameter int unsigned FrmCredits = 8,
-    localparam int unsigned NumPorts = Cfg.num_ports,
-    localparam int unsigned NumFunc = Cfg.num_func,
-    localparam int unsigned NumQ = Cfg.num_rxq,
-    localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
-    localparam int unsigned CellW = $clog2(NumCells),
-    localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
+  parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+  parameter int unsigned FrmCredits = 8,
+  localparam int unsigned NumPorts = Cfg.num_ports,
+  localparam int unsigned NumFunc = Cfg.num_func,
+  localparam int unsigned NumQ = Cfg.num_rxq,
+  localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
+  localparam int unsigned CellW = $clog2(NumCells),
+  localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
                                      Cfg.rx_cell_bytes,
-    localparam int unsigned NcW = $clog2(MaxCells + 1),
-    localparam int unsigned QIdxW = ebt_cfg_pkg::idx_w(NumQ),
-    localparam int unsigned FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc)
+  localparam int unsigned NcW = $clog2(MaxCells + 1),
+  localparam int unsigned QIdxW = ebt_cfg_pkg::idx_w(NumQ),
+  localparam int unsigned FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc)
 ) (
-    input logic clk,
-    input logic rst_n,
-    // queue configuration
-    input logic qcfg_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only op, rx and qid of a push matter here
-    input ebt_qcfg_t qcfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input ebt_func_cfg_t func_cfg[NumFunc],
-    input logic [QID_W-1:0] defq_abs[NumFunc],
-    input logic defq_ok[NumFunc],
-    // queue enable lookup for admission
-    input logic [QID_W-1:0] qen_qid[NumPorts],
-    output logic qen_hit[NumPorts],
-    // stored frames from the port writers
-    input logic fin_valid[NumPorts],
-    output logic fin_ready[NumPorts],
-    input logic [CellW-1:0] fin_first_cell[NumPorts],
-    input logic [NcW-1:0] fin_ncells[NumPorts],
-    input logic [FRM_LEN_W-1:0] fin_len[NumPorts],
-    input logic fin_trunc[NumPorts],
-    input logic fin_bucket[NumPorts],
-    input ebt_rx_cls_t fin_cls[NumPorts],
-    input ebt_rx_status_t fin_status[NumPorts],
-    input logic fin_rep[NumPorts],
-    input logic [NumFunc-1:0] fin_rep_admit[NumPorts],
-    input logic [NumFunc-1:0] fin_rep_bucket[NumPorts],
-    // releases to the admission unit: a = enqueue engine, b = consumed, c = flush
-    output logic rel_a_valid,
-    output logic [FUNC_W-1:0] rel_a_func,
-    output logic rel_a_bucket,
-    output logic [NcW-1:0] rel_a_cells,
-    output logic rel_b_valid,
-    output logic [FUNC_W-1:0] rel_b_func,
-    output logic rel_b_bucket,
-    output logic [NcW-1:0] rel_b_cells,
-    output logic rel_c_valid,
-    output logic [FUNC_W-1:0] rel_c_func,
-    output logic rel_c_bucket,
-    output logic [NcW-1:0] rel_c_cells,
-    output logic slot_freed,
-    // chains to walk back to the free list (dropped stored frames)
-    output logic walk_valid,
-    input logic walk_ready,
-    output logic [CellW-1:0] walk_cell,
-    output logic [NcW-1:0] walk_ncells,
-    // drop events after frame start: [0] enqueue engine, [1] flush
-    output logic drop_valid[2],
-    output ebt_rxbuf_drop_t drop[2],
-    // rxdma side
-    output logic qev_valid,
-    input logic qev_ready,
-    output ebt_rxbuf_qev_t qev,
-    input logic deq_valid,
-    output logic deq_ready,
-    input ebt_rxbuf_deq_t deq,
-    output logic frm_valid,
-    output ebt_rxbuf_frm_t frm,
-    input logic frame_done,  // rxdma released a frame's last row
-    // read requests to the read engine
-    output logic rd_valid,
-    output logic [CellW-1:0] rd_cell,
-    output logic [NcW-1:0] rd_ncells,
-    output logic [FRM_LEN_W-1:0] rd_len,
-    output logic rd_shared
+  input logic clk,
+  input logic rst_n,
+  // queue configuration
+  input logic qcfg_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // only op, rx and qid of a push matter here
+  input ebt_qcfg_t qcfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input ebt_func_cfg_t func_cfg[NumFunc],
+  input logic [QID_W-1:0] defq_abs[NumFunc],
+  input logic defq_ok[NumFunc],
+  // queue enable lookup for admission
+  input logic [QID_W-1:0] qen_qid[NumPorts],
+  output logic qen_hit[NumPorts],
+  // stored frames from the port writers
+  input logic fin_valid[NumPorts],
+  output logic fin_ready[NumPorts],
+  input logic [CellW-1:0] fin_first_cell[NumPorts],
+  input logic [NcW-1:0] fin_ncells[NumPorts],
+  input logic [FRM_LEN_W-1:0] fin_len[NumPorts],
+  input logic fin_trunc[NumPorts],
+  input logic fin_bucket[NumPorts],
+  input ebt_rx_cls_t fin_cls[NumPorts],
+  input ebt_rx_status_t fin_status[NumPorts],
+  input logic fin_rep[NumPorts],
+  input logic [NumFunc-1:0] fin_rep_admit[NumPorts],
+  input logic [NumFunc-1:0] fin_rep_bucket[NumPorts],
+  // releases to the admission unit: a = enqueue engine, b = consumed, c = flush
+  output logic rel_a_valid,
+  output logic [FUNC_W-1:0] rel_a_func,
+  output logic rel_a_bucket,
+  output logic [NcW-1:0] rel_a_cells,
+  output logic rel_b_valid,
+  output logic [FUNC_W-1:0] rel_b_func,
+  output logic rel_b_bucket,
+  output logic [NcW-1:0] rel_b_cells,
+  output logic rel_c_valid,
+  output logic [FUNC_W-1:0] rel_c_func,
+  output logic rel_c_bucket,
+  output logic [NcW-1:0] rel_c_cells,
+  output logic slot_freed,
+  // chains to walk back to the free list (dropped stored frames)
+  output logic walk_valid,
+  input logic walk_ready,
+  output logic [CellW-1:0] walk_cell,
+  output logic [NcW-1:0] walk_ncells,
+  // drop events after frame start: [0] enqueue engine, [1] flush
+  output logic drop_valid[2],
+  output ebt_rxbuf_drop_t drop[2],
+  // rxdma side
+  output logic qev_valid,
+  input logic qev_ready,
+  output ebt_rxbuf_qev_t qev,
+  input logic deq_valid,
+  output logic deq_ready,
+  input ebt_rxbuf_deq_t deq,
+  output logic frm_valid,
+  output ebt_rxbuf_frm_t frm,
+  input logic frame_done,  // rxdma released a frame's last row
+  // read requests to the read engine
+  output logic rd_valid,
+  output logic [CellW-1:0] rd_cell,
+  output logic [NcW-1:0] rd_ncells,
+  output logic [FRM_LEN_W-1:0] rd_len,
+  output logic rd_shared
 );
 
   localparam int unsigned QevDepth = 8;
@@ -217,15 +217,15 @@ module ebt_rxbuf_q
 
   if (NumPorts > 1) begin : g_fin_arb
     ebt_rr_arb #(
-        .N(NumPorts)
+      .N(NumPorts)
     ) u_fin_arb (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .req         (fin_req),
-        .grant_accept(fin_accept && !e_lock),
-        .grant       (fin_gnt),
-        .grant_idx   (arb_sel),
-        .grant_valid (arb_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (fin_req),
+      .grant_accept(fin_accept && !e_lock),
+      .grant       (fin_gnt),
+      .grant_idx   (arb_sel),
+      .grant_valid (arb_valid)
     );
   end else begin : g_fin_one
     assign fin_gnt   = fin_req;
@@ -270,11 +270,11 @@ module ebt_rxbuf_q
   assign e_left  = e_lock ? e_left_q : fin_rep_admit[fin_sel];
 
   ebt_prio_enc #(
-      .N(NumFunc)
+    .N(NumFunc)
   ) u_erf (
-      .req  (e_left),
-      .found(e_rf_found),
-      .idx  (e_rf)
+    .req  (e_left),
+    .found(e_rf_found),
+    .idx  (e_rf)
   );
 
   assign e_rbit = NumFunc'(1) << e_rf;
@@ -331,12 +331,12 @@ module ebt_rxbuf_q
   assign e_go = !deq_can && fin_sel_valid &&
                 (e_discard ? (!e_walk || (walk_in_ready && !s2_walk)) :
                              (qev_room && !busy_q(
-      op_s1, op_s2, e_q
+    op_s1, op_s2, e_q
   )));
   assign enq_can = e_go && !e_discard;
   assign fdeq_can = !deq_can && !enq_can && fl_active && nonempty[fl_q] && !fl_busy &&
                     qev_room && (walk_count <= ($clog2(
-      WalkDepth + 1
+    WalkDepth + 1
   ))'(WalkDepth - 3));
   assign deq_ready = deq_can;
   assign fin_accept = e_go && e_last;
@@ -380,15 +380,15 @@ module ebt_rxbuf_q
   assign node_pop = enq_can && e_rep;
 
   ebt_rxbuf_nodes #(
-      .NumRep(NumRep)
+    .NumRep(NumRep)
   ) u_nodes (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .node_avail(node_avail),
-      .node_idx  (node_idx),
-      .node_pop  (node_pop),
-      .node_push (node_push),
-      .push_idx  (node_push_idx)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .node_avail(node_avail),
+    .node_idx  (node_idx),
+    .node_pop  (node_pop),
+    .node_push (node_push),
+    .push_idx  (node_push_idx)
   );
 
   // ------------------------------------------------------------------ RAMs
@@ -402,31 +402,31 @@ module ebt_rxbuf_q
   logic  rec_we;
 
   ebt_ram_1r1w #(
-      .Width($bits(ht_t)),
-      .Depth(NumQ)
+    .Width($bits(ht_t)),
+    .Depth(NumQ)
   ) u_ht (
-      .clk    (clk),
-      .wr_en  (ht_we),
-      .wr_addr(op_s2.q),
-      .wr_data(ht_wdata),
-      .rd_en  (op_s0.op != OP_NONE),
-      .rd_addr(op_s0.q),
-      .rd_data(ht_rdata)
+    .clk    (clk),
+    .wr_en  (ht_we),
+    .wr_addr(op_s2.q),
+    .wr_data(ht_wdata),
+    .rd_en  (op_s0.op != OP_NONE),
+    .rd_addr(op_s0.q),
+    .rd_data(ht_rdata)
   );
 
   assign s1_deq = ((op_s1.op == OP_DEQ) || (op_s1.op == OP_FDEQ)) && ne_s1;
 
   ebt_ram_1r1w #(
-      .Width($bits(link_t)),
-      .Depth(NumCells + NumRep)
+    .Width($bits(link_t)),
+    .Depth(NumCells + NumRep)
   ) u_link (
-      .clk    (clk),
-      .wr_en  ((op_s1.op == OP_ENQ) && ne_s1),
-      .wr_addr(ht_rdata.tail),
-      .wr_data({op_s1.node, op_s1.cell_idx, op_s1.len}),
-      .rd_en  (s1_deq),
-      .rd_addr(ht_rdata.head),
-      .rd_data(link_rdata)
+    .clk    (clk),
+    .wr_en  ((op_s1.op == OP_ENQ) && ne_s1),
+    .wr_addr(ht_rdata.tail),
+    .wr_data({op_s1.node, op_s1.cell_idx, op_s1.len}),
+    .rd_en  (s1_deq),
+    .rd_addr(ht_rdata.head),
+    .rd_data(link_rdata)
   );
 
   // The frame record is written once: with a unicast frame, or a replicated frame's first
@@ -434,16 +434,16 @@ module ebt_rxbuf_q
   assign rec_we = e_go && e_first && (e_rep || !e_discard);
 
   ebt_ram_1r1w #(
-      .Width($bits(rec_t)),
-      .Depth(NumCells)
+    .Width($bits(rec_t)),
+    .Depth(NumCells)
   ) u_rec (
-      .clk    (clk),
-      .wr_en  (rec_we),
-      .wr_addr(fin_first_cell[fin_sel]),
-      .wr_data(e_rec),
-      .rd_en  (s1_deq),
-      .rd_addr(ht_rdata.head_cell),
-      .rd_data(rec_rdata)
+    .clk    (clk),
+    .wr_en  (rec_we),
+    .wr_addr(fin_first_cell[fin_sel]),
+    .wr_data(e_rec),
+    .rd_en  (s1_deq),
+    .rd_addr(ht_rdata.head_cell),
+    .rd_data(rec_rdata)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */  // node offsets: the high bits are zero for replicas
@@ -454,16 +454,16 @@ module ebt_rxbuf_q
   assign rep_rd_node = ht_rdata.head - NodeW'(NumCells);
 
   ebt_ram_1r1w #(
-      .Width($bits(rep_t)),
-      .Depth(NumRep)
+    .Width($bits(rep_t)),
+    .Depth(NumRep)
   ) u_rep (
-      .clk    (clk),
-      .wr_en  (node_pop),
-      .wr_addr(node_idx),
-      .wr_data(rep_wdata),
-      .rd_en  (s1_deq),
-      .rd_addr(rep_rd_node[RepIdxW-1:0]),
-      .rd_data(rep_rdata)
+    .clk    (clk),
+    .wr_en  (node_pop),
+    .wr_addr(node_idx),
+    .wr_data(rep_wdata),
+    .rd_en  (s1_deq),
+    .rd_addr(rep_rd_node[RepIdxW-1:0]),
+    .rd_data(rep_rdata)
   );
 
   // The operation registers are control state: the interlock compares their queues.
@@ -578,19 +578,19 @@ module ebt_rxbuf_q
   /* verilator lint_on UNUSEDSIGNAL */
 
   ebt_fifo #(
-      .Width   ($bits(cons_t)),
-      .Depth   (FrmCredits),
-      .RamBased(1'b0)
+    .Width   ($bits(cons_t)),
+    .Depth   (FrmCredits),
+    .RamBased(1'b0)
   ) u_cons (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (rd_valid),
-      .in_ready  (cons_in_ready),
-      .in_data   ({s2_func, s2_bucket, rec_rdata.ncells, s2_rep, s2_slot}),
-      .out_valid (cons_valid),
-      .out_ready (frame_done),
-      .out_data  (cons_head),
-      .fifo_count(cons_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (rd_valid),
+    .in_ready  (cons_in_ready),
+    .in_data   ({s2_func, s2_bucket, rec_rdata.ncells, s2_rep, s2_slot}),
+    .out_valid (cons_valid),
+    .out_ready (frame_done),
+    .out_data  (cons_head),
+    .fifo_count(cons_count)
   );
 
   assign rel_b_valid  = frame_done && cons_valid;
@@ -613,26 +613,26 @@ module ebt_rxbuf_q
   end
 
   ebt_rxbuf_shr #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_shr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_valid (e_go && e_rep && e_first),
-      .alloc_refs  (e_refs),
-      .alloc_cell  (fin_first_cell[fin_sel]),
-      .alloc_ncells(fin_ncells[fin_sel]),
-      .alloc_slot  (shr_alloc_slot),
-      .dec_a_valid (e_go && e_rep && e_discard),
-      .dec_a_slot  (e_slot),
-      .dec_b_valid (rel_b_valid && cons_head.shared),
-      .dec_b_slot  (cons_head.slot),
-      .dec_c_valid (rel_c_valid && s2_rep),
-      .dec_c_slot  (s2_slot),
-      .walk_valid  (shr_walk_valid),
-      .walk_ready  (shr_walk_ready),
-      .walk_cell   (shr_walk_cell),
-      .walk_ncells (shr_walk_ncells),
-      .slot_freed  (slot_freed)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .alloc_valid (e_go && e_rep && e_first),
+    .alloc_refs  (e_refs),
+    .alloc_cell  (fin_first_cell[fin_sel]),
+    .alloc_ncells(fin_ncells[fin_sel]),
+    .alloc_slot  (shr_alloc_slot),
+    .dec_a_valid (e_go && e_rep && e_discard),
+    .dec_a_slot  (e_slot),
+    .dec_b_valid (rel_b_valid && cons_head.shared),
+    .dec_b_slot  (cons_head.slot),
+    .dec_c_valid (rel_c_valid && s2_rep),
+    .dec_c_slot  (s2_slot),
+    .walk_valid  (shr_walk_valid),
+    .walk_ready  (shr_walk_ready),
+    .walk_cell   (shr_walk_cell),
+    .walk_ncells (shr_walk_ncells),
+    .slot_freed  (slot_freed)
   );
 
   // ------------------------------------------------------------------ flush
@@ -643,11 +643,11 @@ module ebt_rxbuf_q
   assign s2_walk      = rel_c_valid && !s2_rep;
 
   ebt_prio_enc #(
-      .N(NumQ)
+    .N(NumQ)
   ) u_fl_pick (
-      .req  (flush_pend),
-      .found(fl_pick_found),
-      .idx  (fl_pick)
+    .req  (flush_pend),
+    .found(fl_pick_found),
+    .idx  (fl_pick)
   );
 
   // The flushed event goes out once the list is empty and no operation of the queue is
@@ -699,44 +699,44 @@ module ebt_rxbuf_q
   end
 
   ebt_fifo #(
-      .Width   ($bits(ebt_rxbuf_qev_t)),
-      .Depth   (QevDepth),
-      .RamBased(1'b0)
+    .Width   ($bits(ebt_rxbuf_qev_t)),
+    .Depth   (QevDepth),
+    .RamBased(1'b0)
   ) u_qev (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (qev_in_valid),
-      .in_ready  (qev_in_ready),
-      .in_data   (qev_in),
-      .out_valid (qev_valid),
-      .out_ready (qev_ready),
-      .out_data  (qev),
-      .fifo_count(qev_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (qev_in_valid),
+    .in_ready  (qev_in_ready),
+    .in_data   (qev_in),
+    .out_valid (qev_valid),
+    .out_ready (qev_ready),
+    .out_data  (qev),
+    .fifo_count(qev_count)
   );
 
   // ------------------------------------------------------------------ walk requests
   ebt_rxbuf_walkq #(
-      .Cfg  (Cfg),
-      .Depth(WalkDepth)
+    .Cfg  (Cfg),
+    .Depth(WalkDepth)
   ) u_walkq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .a_valid    (s2_walk),
-      .a_cell     (ht_s2.head_cell),
-      .a_ncells   (rec_rdata.ncells),
-      .b_valid    (e_go && e_walk),
-      .b_cell     (fin_first_cell[fin_sel]),
-      .b_ncells   (fin_ncells[fin_sel]),
-      .c_valid    (shr_walk_valid),
-      .c_ready    (shr_walk_ready),
-      .c_cell     (shr_walk_cell),
-      .c_ncells   (shr_walk_ncells),
-      .in_ready   (walk_in_ready),
-      .count      (walk_count),
-      .walk_valid (walk_valid),
-      .walk_ready (walk_ready),
-      .walk_cell  (walk_cell),
-      .walk_ncells(walk_ncells)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .a_valid    (s2_walk),
+    .a_cell     (ht_s2.head_cell),
+    .a_ncells   (rec_rdata.ncells),
+    .b_valid    (e_go && e_walk),
+    .b_cell     (fin_first_cell[fin_sel]),
+    .b_ncells   (fin_ncells[fin_sel]),
+    .c_valid    (shr_walk_valid),
+    .c_ready    (shr_walk_ready),
+    .c_cell     (shr_walk_cell),
+    .c_ncells   (shr_walk_ncells),
+    .in_ready   (walk_in_ready),
+    .count      (walk_count),
+    .walk_valid (walk_valid),
+    .walk_ready (walk_ready),
+    .walk_cell  (walk_cell),
+    .walk_ncells(walk_ncells)
   );
 
   // ------------------------------------------------------------------ releases, drops

@@ -12,45 +12,45 @@ module ebt_rxbuf_rd
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    parameter int unsigned FrmCredits = 8,
-    parameter int unsigned RowCredits = 4,
-    localparam int unsigned BeatB = Cfg.data_w / 8,
-    localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
-    localparam int unsigned CellW = $clog2(NumCells),
-    localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
+  parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+  parameter int unsigned FrmCredits = 8,
+  parameter int unsigned RowCredits = 4,
+  localparam int unsigned BeatB = Cfg.data_w / 8,
+  localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
+  localparam int unsigned CellW = $clog2(NumCells),
+  localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
                                      Cfg.rx_cell_bytes,
-    localparam int unsigned NcW = $clog2(MaxCells + 1)
+  localparam int unsigned NcW = $clog2(MaxCells + 1)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           rd_slot,       // this cycle is a read slot
-    // frames to read (queue lists)
-    input  logic                           frm_valid,
-    input  logic           [    CellW-1:0] frm_cell,
-    input  logic           [      NcW-1:0] frm_ncells,
-    input  logic           [FRM_LEN_W-1:0] frm_len,
-    input  logic                           frm_shared,    // cells stay until the last reference
-    // cell RAM read and next-cell RAM read
-    output logic                           cell_rd_en,
-    output logic           [    CellW-1:0] cell_rd_addr,
-    output logic                           next_rd_en,
-    output logic           [    CellW-1:0] next_rd_addr,
-    input  logic           [    CellW-1:0] next_rd_data,
-    // rows to rxdma (data is the cell RAM's read data)
-    output logic                           row_valid,
-    output ebt_rxbuf_row_t                 row,
-    input  logic                           row_credit,
-    // free-chain walk requests
-    input  logic                           walk_valid,
-    output logic                           walk_ready,
-    input  logic           [    CellW-1:0] walk_cell,
-    input  logic           [      NcW-1:0] walk_ncells,
-    // release from rxdma and the free-list push
-    input  logic                           rel_valid,
-    input  ebt_rxbuf_rel_t                 rel,
-    output logic                           free_push,
-    output logic           [    CellW-1:0] free_cell
+  input  logic                           clk,
+  input  logic                           rst_n,
+  input  logic                           rd_slot,       // this cycle is a read slot
+  // frames to read (queue lists)
+  input  logic                           frm_valid,
+  input  logic           [    CellW-1:0] frm_cell,
+  input  logic           [      NcW-1:0] frm_ncells,
+  input  logic           [FRM_LEN_W-1:0] frm_len,
+  input  logic                           frm_shared,    // cells stay until the last reference
+  // cell RAM read and next-cell RAM read
+  output logic                           cell_rd_en,
+  output logic           [    CellW-1:0] cell_rd_addr,
+  output logic                           next_rd_en,
+  output logic           [    CellW-1:0] next_rd_addr,
+  input  logic           [    CellW-1:0] next_rd_data,
+  // rows to rxdma (data is the cell RAM's read data)
+  output logic                           row_valid,
+  output ebt_rxbuf_row_t                 row,
+  input  logic                           row_credit,
+  // free-chain walk requests
+  input  logic                           walk_valid,
+  output logic                           walk_ready,
+  input  logic           [    CellW-1:0] walk_cell,
+  input  logic           [      NcW-1:0] walk_ncells,
+  // release from rxdma and the free-list push
+  input  logic                           rel_valid,
+  input  ebt_rxbuf_rel_t                 rel,
+  output logic                           free_push,
+  output logic           [    CellW-1:0] free_cell
 );
 
   localparam int unsigned BeatShift = $clog2(BeatB);
@@ -71,19 +71,19 @@ module ebt_rxbuf_rd
   logic [$clog2(FrmCredits+1)-1:0] q_count;
   /* verilator lint_on UNUSEDSIGNAL */
   ebt_fifo #(
-      .Width   (FrmW),
-      .Depth   (FrmCredits),
-      .RamBased(1'b0)
+    .Width   (FrmW),
+    .Depth   (FrmCredits),
+    .RamBased(1'b0)
   ) u_frm (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (frm_valid),
-      .in_ready  (q_in_ready),
-      .in_data   ({frm_cell, frm_ncells, frm_len, frm_shared}),
-      .out_valid (q_valid),
-      .out_ready (q_pop),
-      .out_data  ({q_cell, q_ncells, q_len, q_shared}),
-      .fifo_count(q_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (frm_valid),
+    .in_ready  (q_in_ready),
+    .in_data   ({frm_cell, frm_ncells, frm_len, frm_shared}),
+    .out_valid (q_valid),
+    .out_ready (q_pop),
+    .out_data  ({q_cell, q_ncells, q_len, q_shared}),
+    .fifo_count(q_count)
   );
 
   logic                 r_active;
@@ -143,14 +143,14 @@ module ebt_rxbuf_rd
   always_ff @(posedge clk) begin
     if (r_issue) begin
       row.cell_idx <= RXB_CELL_W'(issue_cell);
-      row.beats <= issue_beats;
-      row.last <= issue_last;
-      row.free <= !(r_active ? r_shared : q_shared);
+      row.beats    <= issue_beats;
+      row.last     <= issue_last;
+      row.free     <= !(r_active ? r_shared : q_shared);
     end
   end
-  assign row_valid = r_issue_q;
+  assign row_valid    = r_issue_q;
 
-  assign cell_rd_en = r_issue;
+  assign cell_rd_en   = r_issue;
   assign cell_rd_addr = issue_cell;
 
   // ------------------------------------------------------------------ walker
@@ -191,11 +191,11 @@ module ebt_rxbuf_rd
     end
   end
 
-  assign next_rd_en = r_issue || (w_step && (w_left != NcW'(1)));
+  assign next_rd_en   = r_issue || (w_step && (w_left != NcW'(1)));
   assign next_rd_addr = r_issue ? issue_cell : w_cell;
 
-  assign free_push = (rel_valid && rel.free) || w_step;
-  assign free_cell = (rel_valid && rel.free) ? CellW'(rel.cell_idx) : w_cell;
+  assign free_push    = (rel_valid && rel.free) || w_step;
+  assign free_cell    = (rel_valid && rel.free) ? CellW'(rel.cell_idx) : w_cell;
 
   // q_in_ready is always high: rxdma holds at most FrmCredits frames.
   logic unused_q_in_ready;

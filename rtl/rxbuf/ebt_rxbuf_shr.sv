@@ -11,37 +11,37 @@ module ebt_rxbuf_shr
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
-    localparam int unsigned CellW = $clog2(NumCells),
-    localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
+  parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
+  localparam int unsigned CellW = $clog2(NumCells),
+  localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
                                      Cfg.rx_cell_bytes,
-    localparam int unsigned NcW = $clog2(MaxCells + 1),
-    localparam int unsigned NumShared = rxb_num_shared(Cfg.num_func),
-    localparam int unsigned SlotIdxW = $clog2(NumShared),
-    localparam int unsigned RefW = 7
+  localparam int unsigned NcW = $clog2(MaxCells + 1),
+  localparam int unsigned NumShared = rxb_num_shared(Cfg.num_func),
+  localparam int unsigned SlotIdxW = $clog2(NumShared),
+  localparam int unsigned RefW = 7
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    // allocation by the enqueue engine (first destination of a replicated frame)
-    input  logic                alloc_valid,
-    input  logic [    RefW-1:0] alloc_refs,
-    input  logic [   CellW-1:0] alloc_cell,
-    input  logic [     NcW-1:0] alloc_ncells,
-    output logic [SlotIdxW-1:0] alloc_slot,
-    // reference drops: a = enqueue engine, b = consumed, c = flush
-    input  logic                dec_a_valid,
-    input  logic [SlotIdxW-1:0] dec_a_slot,
-    input  logic                dec_b_valid,
-    input  logic [SlotIdxW-1:0] dec_b_slot,
-    input  logic                dec_c_valid,
-    input  logic [SlotIdxW-1:0] dec_c_slot,
-    // chain to free and slot returned
-    output logic                walk_valid,
-    input  logic                walk_ready,
-    output logic [   CellW-1:0] walk_cell,
-    output logic [     NcW-1:0] walk_ncells,
-    output logic                slot_freed
+  input  logic                clk,
+  input  logic                rst_n,
+  // allocation by the enqueue engine (first destination of a replicated frame)
+  input  logic                alloc_valid,
+  input  logic [    RefW-1:0] alloc_refs,
+  input  logic [   CellW-1:0] alloc_cell,
+  input  logic [     NcW-1:0] alloc_ncells,
+  output logic [SlotIdxW-1:0] alloc_slot,
+  // reference drops: a = enqueue engine, b = consumed, c = flush
+  input  logic                dec_a_valid,
+  input  logic [SlotIdxW-1:0] dec_a_slot,
+  input  logic                dec_b_valid,
+  input  logic [SlotIdxW-1:0] dec_b_slot,
+  input  logic                dec_c_valid,
+  input  logic [SlotIdxW-1:0] dec_c_slot,
+  // chain to free and slot returned
+  output logic                walk_valid,
+  input  logic                walk_ready,
+  output logic [   CellW-1:0] walk_cell,
+  output logic [     NcW-1:0] walk_ncells,
+  output logic                slot_freed
 );
 
   logic [NumShared-1:0] busy;
@@ -55,19 +55,19 @@ module ebt_rxbuf_shr
 
   // The admission unit counts free slots, so a free one exists at every allocation.
   ebt_prio_enc #(
-      .N(NumShared)
+    .N(NumShared)
   ) u_free (
-      .req  (~busy),
-      .found(free_found),
-      .idx  (alloc_slot)
+    .req  (~busy),
+    .found(free_found),
+    .idx  (alloc_slot)
   );
 
   ebt_prio_enc #(
-      .N(NumShared)
+    .N(NumShared)
   ) u_zero (
-      .req  (zero),
-      .found(zero_found),
-      .idx  (zero_idx)
+    .req  (zero),
+    .found(zero_found),
+    .idx  (zero_idx)
   );
 
   assign walk_valid  = zero_found;

@@ -8,33 +8,33 @@
 module ebt_rxbuf_walkq
   import ebt_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    parameter int unsigned Depth = 8,
-    localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
-    localparam int unsigned CellW = $clog2(NumCells),
-    localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
+  parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+  parameter int unsigned Depth = 8,
+  localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
+  localparam int unsigned CellW = $clog2(NumCells),
+  localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
                                      Cfg.rx_cell_bytes,
-    localparam int unsigned NcW = $clog2(MaxCells + 1),
-    localparam int unsigned CntW = $clog2(Depth + 1)
+  localparam int unsigned NcW = $clog2(MaxCells + 1),
+  localparam int unsigned CntW = $clog2(Depth + 1)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             a_valid,
-    input  logic [CellW-1:0] a_cell,
-    input  logic [  NcW-1:0] a_ncells,
-    input  logic             b_valid,
-    input  logic [CellW-1:0] b_cell,
-    input  logic [  NcW-1:0] b_ncells,
-    input  logic             c_valid,
-    output logic             c_ready,
-    input  logic [CellW-1:0] c_cell,
-    input  logic [  NcW-1:0] c_ncells,
-    output logic             in_ready,
-    output logic [ CntW-1:0] count,
-    output logic             walk_valid,
-    input  logic             walk_ready,
-    output logic [CellW-1:0] walk_cell,
-    output logic [  NcW-1:0] walk_ncells
+  input  logic             clk,
+  input  logic             rst_n,
+  input  logic             a_valid,
+  input  logic [CellW-1:0] a_cell,
+  input  logic [  NcW-1:0] a_ncells,
+  input  logic             b_valid,
+  input  logic [CellW-1:0] b_cell,
+  input  logic [  NcW-1:0] b_ncells,
+  input  logic             c_valid,
+  output logic             c_ready,
+  input  logic [CellW-1:0] c_cell,
+  input  logic [  NcW-1:0] c_ncells,
+  output logic             in_ready,
+  output logic [ CntW-1:0] count,
+  output logic             walk_valid,
+  input  logic             walk_ready,
+  output logic [CellW-1:0] walk_cell,
+  output logic [  NcW-1:0] walk_ncells
 );
 
   logic             in_valid;
@@ -61,19 +61,19 @@ module ebt_rxbuf_walkq
   end
 
   ebt_fifo #(
-      .Width   (CellW + NcW),
-      .Depth   (Depth),
-      .RamBased(1'b0)
+    .Width   (CellW + NcW),
+    .Depth   (Depth),
+    .RamBased(1'b0)
   ) u_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (in_valid),
-      .in_ready  (in_ready),
-      .in_data   ({in_cell, in_ncells}),
-      .out_valid (walk_valid),
-      .out_ready (walk_ready),
-      .out_data  ({walk_cell, walk_ncells}),
-      .fifo_count(count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .in_data   ({in_cell, in_ncells}),
+    .out_valid (walk_valid),
+    .out_ready (walk_ready),
+    .out_data  ({walk_cell, walk_ncells}),
+    .fifo_count(count)
   );
 
 endmodule

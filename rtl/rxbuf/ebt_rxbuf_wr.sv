@@ -15,75 +15,75 @@ module ebt_rxbuf_wr
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned DataW = Cfg.data_w,
-    localparam int unsigned KeepW = DataW / 8,
-    localparam int unsigned BeatB = DataW / 8,
-    localparam int unsigned BeatBW = $clog2(BeatB) + 1,
-    localparam int unsigned RowW = RXB_ROW_BEATS * DataW,
-    localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
-    localparam int unsigned CellW = $clog2(NumCells),
-    localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
+  parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned DataW = Cfg.data_w,
+  localparam int unsigned KeepW = DataW / 8,
+  localparam int unsigned BeatB = DataW / 8,
+  localparam int unsigned BeatBW = $clog2(BeatB) + 1,
+  localparam int unsigned RowW = RXB_ROW_BEATS * DataW,
+  localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes,
+  localparam int unsigned CellW = $clog2(NumCells),
+  localparam int unsigned MaxCells = (Cfg.max_frame_bytes + Cfg.rx_cell_bytes - 1) /
                                      Cfg.rx_cell_bytes,
-    localparam int unsigned NcW = $clog2(MaxCells + 1),
-    localparam int unsigned NumFunc = Cfg.num_func
+  localparam int unsigned NcW = $clog2(MaxCells + 1),
+  localparam int unsigned NumFunc = Cfg.num_func
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    // classification record (rxclass)
-    input  logic                           cls_valid,
-    output logic                           cls_ready,
-    input  ebt_rx_cls_t                    cls,
-    // frame beats (rxparse)
-    input  logic                           beat_valid,
-    output logic                           beat_ready,
-    input  logic           [    DataW-1:0] beat_data,
-    input  logic           [    KeepW-1:0] beat_keep,
-    input  logic                           beat_last,
-    // end-of-frame status (rxparse)
-    input  logic                           status_valid,
-    output logic                           status_ready,
-    input  ebt_rx_status_t                 status,
-    // admission request and response (admission unit)
-    output logic                           adm_req_valid,
-    output ebt_rx_cls_t                    adm_req,
-    output logic                           adm_req_shared,              // for a replicated frame
-    output logic                           adm_req_phys_held,           // frame already reserved
-    output logic                           adm_req_qbad,                // no valid default queue
-    // default RX queue of every function, absolute, and whether it is in range
-    input  logic           [    QID_W-1:0] defq_abs         [NumFunc],
-    input  logic                           defq_ok          [NumFunc],
-    input  logic                           adm_rsp_valid,
-    input  logic                           adm_rsp_admit,
-    input  logic                           adm_rsp_bucket,
-    // free-cell grant (free list)
-    output logic                           alloc_req,
-    input  logic                           alloc_gnt,
-    input  logic           [    CellW-1:0] alloc_cell,
-    // row write in the port's slot (cell RAM and next-cell RAM)
-    input  logic                           wr_slot,
-    output logic                           wr_en,
-    output logic           [    CellW-1:0] wr_cell,
-    output logic           [     RowW-1:0] wr_data,
-    output logic                           link_en,
-    output logic           [    CellW-1:0] link_cell,
-    output logic           [    CellW-1:0] link_next,
-    // unused reservation returned at frame end (admission unit)
-    output logic                           trim_valid,
-    output logic           [      NcW-1:0] trim_cells,
-    // stored frame with its status (enqueue engine)
-    output logic                           fin_valid,
-    input  logic                           fin_ready,
-    output logic           [    CellW-1:0] fin_first_cell,
-    output logic           [      NcW-1:0] fin_ncells,
-    output logic           [FRM_LEN_W-1:0] fin_len,
-    output logic                           fin_trunc,
-    output logic                           fin_bucket,
-    output ebt_rx_cls_t                    fin_cls,
-    output logic                           fin_rep,
-    output logic           [  NumFunc-1:0] fin_rep_admit,
-    output logic           [  NumFunc-1:0] fin_rep_bucket,
-    output ebt_rx_status_t                 fin_status
+  input  logic                           clk,
+  input  logic                           rst_n,
+  // classification record (rxclass)
+  input  logic                           cls_valid,
+  output logic                           cls_ready,
+  input  ebt_rx_cls_t                    cls,
+  // frame beats (rxparse)
+  input  logic                           beat_valid,
+  output logic                           beat_ready,
+  input  logic           [    DataW-1:0] beat_data,
+  input  logic           [    KeepW-1:0] beat_keep,
+  input  logic                           beat_last,
+  // end-of-frame status (rxparse)
+  input  logic                           status_valid,
+  output logic                           status_ready,
+  input  ebt_rx_status_t                 status,
+  // admission request and response (admission unit)
+  output logic                           adm_req_valid,
+  output ebt_rx_cls_t                    adm_req,
+  output logic                           adm_req_shared,              // for a replicated frame
+  output logic                           adm_req_phys_held,           // frame already reserved
+  output logic                           adm_req_qbad,                // no valid default queue
+  // default RX queue of every function, absolute, and whether it is in range
+  input  logic           [    QID_W-1:0] defq_abs         [NumFunc],
+  input  logic                           defq_ok          [NumFunc],
+  input  logic                           adm_rsp_valid,
+  input  logic                           adm_rsp_admit,
+  input  logic                           adm_rsp_bucket,
+  // free-cell grant (free list)
+  output logic                           alloc_req,
+  input  logic                           alloc_gnt,
+  input  logic           [    CellW-1:0] alloc_cell,
+  // row write in the port's slot (cell RAM and next-cell RAM)
+  input  logic                           wr_slot,
+  output logic                           wr_en,
+  output logic           [    CellW-1:0] wr_cell,
+  output logic           [     RowW-1:0] wr_data,
+  output logic                           link_en,
+  output logic           [    CellW-1:0] link_cell,
+  output logic           [    CellW-1:0] link_next,
+  // unused reservation returned at frame end (admission unit)
+  output logic                           trim_valid,
+  output logic           [      NcW-1:0] trim_cells,
+  // stored frame with its status (enqueue engine)
+  output logic                           fin_valid,
+  input  logic                           fin_ready,
+  output logic           [    CellW-1:0] fin_first_cell,
+  output logic           [      NcW-1:0] fin_ncells,
+  output logic           [FRM_LEN_W-1:0] fin_len,
+  output logic                           fin_trunc,
+  output logic                           fin_bucket,
+  output ebt_rx_cls_t                    fin_cls,
+  output logic                           fin_rep,
+  output logic           [  NumFunc-1:0] fin_rep_admit,
+  output logic           [  NumFunc-1:0] fin_rep_bucket,
+  output ebt_rx_status_t                 fin_status
 );
 
   localparam int unsigned StageDepth = 32;  // >= RX_HDR_BEATS + RX_CLS_LAT (Dual 19, Compact 26)
@@ -142,19 +142,19 @@ module ebt_rxbuf_wr
   logic [$clog2(StageDepth+1)-1:0] stg_count;
   /* verilator lint_on UNUSEDSIGNAL */
   ebt_fifo #(
-      .Width   (StageW),
-      .Depth   (StageDepth),
-      .RamBased(1'b1)
+    .Width   (StageW),
+    .Depth   (StageDepth),
+    .RamBased(1'b1)
   ) u_stage (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (beat_valid),
-      .in_ready  (stg_in_ready),
-      .in_data   ({beat_data, beat_last, in_bytes}),
-      .out_valid (stg_valid),
-      .out_ready (stg_pop),
-      .out_data  (stg_out),
-      .fifo_count(stg_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (beat_valid),
+    .in_ready  (stg_in_ready),
+    .in_data   ({beat_data, beat_last, in_bytes}),
+    .out_valid (stg_valid),
+    .out_ready (stg_pop),
+    .out_data  (stg_out),
+    .fifo_count(stg_count)
   );
 
   assign {stg_data, stg_last, stg_bytes} = stg_out;
@@ -184,11 +184,11 @@ module ebt_rxbuf_wr
   logic [NumFunc-1:0] cls_map;
 
   ebt_prio_enc #(
-      .N(NumFunc)
+    .N(NumFunc)
   ) u_rep (
-      .req  (rep_left),
-      .found(rep_found),
-      .idx  (rep_f)
+    .req  (rep_left),
+    .found(rep_found),
+    .idx  (rep_f)
   );
 
   assign rep_bit = NumFunc'(1) << rep_f;
@@ -259,19 +259,19 @@ module ebt_rxbuf_wr
   end
 
   ebt_fifo #(
-      .Width   ($bits(dec_t)),
-      .Depth   (2),
-      .RamBased(1'b0)
+    .Width   ($bits(dec_t)),
+    .Depth   (2),
+    .RamBased(1'b0)
   ) u_dec (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (dec_push),
-      .in_ready  (dec_in_ready),
-      .in_data   (dec_in),
-      .out_valid (dec_valid),
-      .out_ready (dec_pop),
-      .out_data  (dec_head),
-      .fifo_count(dec_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (dec_push),
+    .in_ready  (dec_in_ready),
+    .in_data   (dec_in),
+    .out_valid (dec_valid),
+    .out_ready (dec_pop),
+    .out_data  (dec_head),
+    .fifo_count(dec_count)
   );
 
   // rep_found is high whenever a_rep: the map is never empty then.
@@ -463,19 +463,19 @@ module ebt_rxbuf_wr
   logic [2:0] fin_count;
   /* verilator lint_on UNUSEDSIGNAL */
   ebt_fifo #(
-      .Width   ($bits(fin_t)),
-      .Depth   (4),
-      .RamBased(1'b0)
+    .Width   ($bits(fin_t)),
+    .Depth   (4),
+    .RamBased(1'b0)
   ) u_fin (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (fin_push),
-      .in_ready  (fin_in_ready),
-      .in_data   (fin_in),
-      .out_valid (fin_q_valid),
-      .out_ready (fin_pop),
-      .out_data  (fin_head),
-      .fifo_count(fin_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (fin_push),
+    .in_ready  (fin_in_ready),
+    .in_data   (fin_in),
+    .out_valid (fin_q_valid),
+    .out_ready (fin_pop),
+    .out_data  (fin_head),
+    .fifo_count(fin_count)
   );
 
   // A stored frame goes on once its status has arrived and its last row is in the RAM;

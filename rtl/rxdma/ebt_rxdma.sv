@@ -11,67 +11,67 @@ module ebt_rxdma
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    parameter int unsigned FrmCredits = 8,
-    parameter int unsigned RowCredits = 4,
-    localparam int unsigned NumFunc = Cfg.num_func,
-    localparam int unsigned DataW   = Cfg.data_w,
-    localparam int unsigned StrbW   = DataW / 8,
-    localparam int unsigned RowW    = RXB_ROW_BEATS * DataW
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg        = ebt_cfg_pkg::CFG_DUAL,
+  parameter  int unsigned           FrmCredits = 8,
+  parameter  int unsigned           RowCredits = 4,
+  localparam int unsigned           NumFunc    = Cfg.num_func,
+  localparam int unsigned           DataW      = Cfg.data_w,
+  localparam int unsigned           StrbW      = DataW / 8,
+  localparam int unsigned           RowW       = RXB_ROW_BEATS * DataW
 ) (
-    input  logic                         core_clk,
-    input  logic                         core_rst_n,
-    // queue configuration (qm) and function table (fm)
-    input  logic                         qm_all_qcfg_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // ring and interrupt fields belong to other units
-    input  ebt_qcfg_t                    qm_all_qcfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  ebt_func_cfg_t                fm_all_func_cfg            [NumFunc],
-    // rxbuf: queue events, dequeue, frames, rows, releases
-    input  logic                         rxbuf_rxdma_qev_valid,
-    output logic                         rxbuf_rxdma_qev_ready,
-    input  ebt_rxbuf_qev_t               rxbuf_rxdma_qev,
-    output logic                         rxdma_rxbuf_deq_valid,
-    input  logic                         rxdma_rxbuf_deq_ready,
-    output ebt_rxbuf_deq_t               rxdma_rxbuf_deq,
-    input  logic                         rxbuf_rxdma_frm_valid,
-    input  ebt_rxbuf_frm_t               rxbuf_rxdma_frm,
-    input  logic                         rxbuf_rxdma_row_valid,
-    input  ebt_rxbuf_row_t               rxbuf_rxdma_row,
-    input  logic             [ RowW-1:0] rxbuf_rxdma_row_data,
-    output logic                         rxdma_rxbuf_row_credit,
-    output logic                         rxdma_rxbuf_rel_valid,
-    output ebt_rxbuf_rel_t               rxdma_rxbuf_rel,
-    // descriptor cache (dfetch)
-    input  logic                         dfetch_rxdma_avail_valid,
-    output logic                         dfetch_rxdma_avail_ready,
-    input  ebt_rx_avail_t                dfetch_rxdma_avail,
-    output logic                         rxdma_dfetch_desc_req_valid,
-    input  logic                         rxdma_dfetch_desc_req_ready,
-    output ebt_rx_desc_req_t             rxdma_dfetch_desc_req,
-    input  logic                         dfetch_rxdma_desc_rsp_valid,
-    input  ebt_rx_desc_rsp_t             dfetch_rxdma_desc_rsp,
-    // AXI write client (axi)
-    output logic                         rxdma_axi_aw_valid,
-    input  logic                         rxdma_axi_aw_ready,
-    output ebt_axi_req_t                 rxdma_axi_aw,
-    output logic                         rxdma_axi_w_valid,
-    input  logic                         rxdma_axi_w_ready,
-    output logic             [DataW-1:0] rxdma_axi_w_data,
-    output logic             [StrbW-1:0] rxdma_axi_w_strb,
-    output logic                         rxdma_axi_w_last,
-    input  logic                         axi_rxdma_b_valid,
-    input  ebt_axi_binfo_t               axi_rxdma_b,
-    // completion requests (cmpl)
-    output logic                         rxdma_cmpl_req_valid,
-    input  logic                         rxdma_cmpl_req_ready,
-    output ebt_cmpl_req_t                rxdma_cmpl_req,
-    // queue errors and drain acknowledgements (qm)
-    output logic                         rxdma_qm_qerr_valid,
-    input  logic                         rxdma_qm_qerr_ready,
-    output ebt_qerr_t                    rxdma_qm_qerr,
-    output logic                         rxdma_qm_qack_valid,
-    output ebt_qack_t                    rxdma_qm_qack
+  input  logic                         core_clk,
+  input  logic                         core_rst_n,
+  // queue configuration (qm) and function table (fm)
+  input  logic                         qm_all_qcfg_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // ring and interrupt fields belong to other units
+  input  ebt_qcfg_t                    qm_all_qcfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  ebt_func_cfg_t                fm_all_func_cfg            [NumFunc],
+  // rxbuf: queue events, dequeue, frames, rows, releases
+  input  logic                         rxbuf_rxdma_qev_valid,
+  output logic                         rxbuf_rxdma_qev_ready,
+  input  ebt_rxbuf_qev_t               rxbuf_rxdma_qev,
+  output logic                         rxdma_rxbuf_deq_valid,
+  input  logic                         rxdma_rxbuf_deq_ready,
+  output ebt_rxbuf_deq_t               rxdma_rxbuf_deq,
+  input  logic                         rxbuf_rxdma_frm_valid,
+  input  ebt_rxbuf_frm_t               rxbuf_rxdma_frm,
+  input  logic                         rxbuf_rxdma_row_valid,
+  input  ebt_rxbuf_row_t               rxbuf_rxdma_row,
+  input  logic             [ RowW-1:0] rxbuf_rxdma_row_data,
+  output logic                         rxdma_rxbuf_row_credit,
+  output logic                         rxdma_rxbuf_rel_valid,
+  output ebt_rxbuf_rel_t               rxdma_rxbuf_rel,
+  // descriptor cache (dfetch)
+  input  logic                         dfetch_rxdma_avail_valid,
+  output logic                         dfetch_rxdma_avail_ready,
+  input  ebt_rx_avail_t                dfetch_rxdma_avail,
+  output logic                         rxdma_dfetch_desc_req_valid,
+  input  logic                         rxdma_dfetch_desc_req_ready,
+  output ebt_rx_desc_req_t             rxdma_dfetch_desc_req,
+  input  logic                         dfetch_rxdma_desc_rsp_valid,
+  input  ebt_rx_desc_rsp_t             dfetch_rxdma_desc_rsp,
+  // AXI write client (axi)
+  output logic                         rxdma_axi_aw_valid,
+  input  logic                         rxdma_axi_aw_ready,
+  output ebt_axi_req_t                 rxdma_axi_aw,
+  output logic                         rxdma_axi_w_valid,
+  input  logic                         rxdma_axi_w_ready,
+  output logic             [DataW-1:0] rxdma_axi_w_data,
+  output logic             [StrbW-1:0] rxdma_axi_w_strb,
+  output logic                         rxdma_axi_w_last,
+  input  logic                         axi_rxdma_b_valid,
+  input  ebt_axi_binfo_t               axi_rxdma_b,
+  // completion requests (cmpl)
+  output logic                         rxdma_cmpl_req_valid,
+  input  logic                         rxdma_cmpl_req_ready,
+  output ebt_cmpl_req_t                rxdma_cmpl_req,
+  // queue errors and drain acknowledgements (qm)
+  output logic                         rxdma_qm_qerr_valid,
+  input  logic                         rxdma_qm_qerr_ready,
+  output ebt_qerr_t                    rxdma_qm_qerr,
+  output logic                         rxdma_qm_qack_valid,
+  output ebt_qack_t                    rxdma_qm_qack
 );
 
   localparam int unsigned NumQ = Cfg.num_rxq;
@@ -162,87 +162,87 @@ module ebt_rxdma
   logic [ QIdxW-1:0] flushed_q;
 
   ebt_rxdma_sel #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_sel (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .en_valid     (en_pend),
-      .en_ready     (en_ready),
-      .en_q         (en_q),
-      .en_func      (en_func),
-      .en_buf_log2  (en_buf_log2),
-      .q_on         (q_on),
-      .func_cfg     (fm_all_func_cfg),
-      .qev_valid    (rxbuf_rxdma_qev_valid),
-      .qev_ready    (rxbuf_rxdma_qev_ready),
-      .qev          (rxbuf_rxdma_qev),
-      .flushed_valid(flushed_valid),
-      .flushed_q    (flushed_q),
-      .avail_valid  (dfetch_rxdma_avail_valid),
-      .avail_ready  (dfetch_rxdma_avail_ready),
-      .avail        (dfetch_rxdma_avail),
-      .sel_room     (sel_room),
-      .grant_valid  (grant_valid),
-      .sel_valid    (sel_valid),
-      .sel_q        (sel_q),
-      .sel_func     (sel_func),
-      .sel_buf_log2 (sel_buf_log2),
-      .sel_bufs     (sel_bufs)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .en_valid     (en_pend),
+    .en_ready     (en_ready),
+    .en_q         (en_q),
+    .en_func      (en_func),
+    .en_buf_log2  (en_buf_log2),
+    .q_on         (q_on),
+    .func_cfg     (fm_all_func_cfg),
+    .qev_valid    (rxbuf_rxdma_qev_valid),
+    .qev_ready    (rxbuf_rxdma_qev_ready),
+    .qev          (rxbuf_rxdma_qev),
+    .flushed_valid(flushed_valid),
+    .flushed_q    (flushed_q),
+    .avail_valid  (dfetch_rxdma_avail_valid),
+    .avail_ready  (dfetch_rxdma_avail_ready),
+    .avail        (dfetch_rxdma_avail),
+    .sel_room     (sel_room),
+    .grant_valid  (grant_valid),
+    .sel_valid    (sel_valid),
+    .sel_q        (sel_q),
+    .sel_func     (sel_func),
+    .sel_buf_log2 (sel_buf_log2),
+    .sel_bufs     (sel_bufs)
   );
 
   // ------------------------------------------------------------------ writer
   logic retire_valid;
 
   ebt_rxdma_wr #(
-      .Cfg       (Cfg),
-      .FrmCredits(FrmCredits),
-      .RowCredits(RowCredits)
+    .Cfg       (Cfg),
+    .FrmCredits(FrmCredits),
+    .RowCredits(RowCredits)
   ) u_wr (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .sel_valid     (sel_valid),
-      .sel_q         (sel_q),
-      .sel_func      (sel_func),
-      .sel_buf_log2  (sel_buf_log2),
-      .sel_bufs      (sel_bufs),
-      .sel_room      (sel_room),
-      .q_on          (q_on),
-      .q_epoch       (q_epoch),
-      .deq_valid     (rxdma_rxbuf_deq_valid),
-      .deq_ready     (rxdma_rxbuf_deq_ready),
-      .deq           (rxdma_rxbuf_deq),
-      .frm_valid     (rxbuf_rxdma_frm_valid),
-      .frm           (rxbuf_rxdma_frm),
-      .row_valid     (rxbuf_rxdma_row_valid),
-      .row           (rxbuf_rxdma_row),
-      .row_data      (rxbuf_rxdma_row_data),
-      .row_credit    (rxdma_rxbuf_row_credit),
-      .rel_valid     (rxdma_rxbuf_rel_valid),
-      .rel           (rxdma_rxbuf_rel),
-      .desc_req_valid(rxdma_dfetch_desc_req_valid),
-      .desc_req_ready(rxdma_dfetch_desc_req_ready),
-      .desc_req      (rxdma_dfetch_desc_req),
-      .desc_rsp_valid(dfetch_rxdma_desc_rsp_valid),
-      .desc_rsp      (dfetch_rxdma_desc_rsp),
-      .aw_valid      (rxdma_axi_aw_valid),
-      .aw_ready      (rxdma_axi_aw_ready),
-      .aw            (rxdma_axi_aw),
-      .w_valid       (rxdma_axi_w_valid),
-      .w_ready       (rxdma_axi_w_ready),
-      .w_data        (rxdma_axi_w_data),
-      .w_strb        (rxdma_axi_w_strb),
-      .w_last        (rxdma_axi_w_last),
-      .b_valid       (axi_rxdma_b_valid),
-      .b             (axi_rxdma_b),
-      .cmpl_valid    (rxdma_cmpl_req_valid),
-      .cmpl_ready    (rxdma_cmpl_req_ready),
-      .cmpl          (rxdma_cmpl_req),
-      .qerr_valid    (rxdma_qm_qerr_valid),
-      .qerr_ready    (rxdma_qm_qerr_ready),
-      .qerr          (rxdma_qm_qerr),
-      .stop_valid    (stop_valid),
-      .stop_q        (stop_q),
-      .retire_valid  (retire_valid)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sel_valid     (sel_valid),
+    .sel_q         (sel_q),
+    .sel_func      (sel_func),
+    .sel_buf_log2  (sel_buf_log2),
+    .sel_bufs      (sel_bufs),
+    .sel_room      (sel_room),
+    .q_on          (q_on),
+    .q_epoch       (q_epoch),
+    .deq_valid     (rxdma_rxbuf_deq_valid),
+    .deq_ready     (rxdma_rxbuf_deq_ready),
+    .deq           (rxdma_rxbuf_deq),
+    .frm_valid     (rxbuf_rxdma_frm_valid),
+    .frm           (rxbuf_rxdma_frm),
+    .row_valid     (rxbuf_rxdma_row_valid),
+    .row           (rxbuf_rxdma_row),
+    .row_data      (rxbuf_rxdma_row_data),
+    .row_credit    (rxdma_rxbuf_row_credit),
+    .rel_valid     (rxdma_rxbuf_rel_valid),
+    .rel           (rxdma_rxbuf_rel),
+    .desc_req_valid(rxdma_dfetch_desc_req_valid),
+    .desc_req_ready(rxdma_dfetch_desc_req_ready),
+    .desc_req      (rxdma_dfetch_desc_req),
+    .desc_rsp_valid(dfetch_rxdma_desc_rsp_valid),
+    .desc_rsp      (dfetch_rxdma_desc_rsp),
+    .aw_valid      (rxdma_axi_aw_valid),
+    .aw_ready      (rxdma_axi_aw_ready),
+    .aw            (rxdma_axi_aw),
+    .w_valid       (rxdma_axi_w_valid),
+    .w_ready       (rxdma_axi_w_ready),
+    .w_data        (rxdma_axi_w_data),
+    .w_strb        (rxdma_axi_w_strb),
+    .w_last        (rxdma_axi_w_last),
+    .b_valid       (axi_rxdma_b_valid),
+    .b             (axi_rxdma_b),
+    .cmpl_valid    (rxdma_cmpl_req_valid),
+    .cmpl_ready    (rxdma_cmpl_req_ready),
+    .cmpl          (rxdma_cmpl_req),
+    .qerr_valid    (rxdma_qm_qerr_valid),
+    .qerr_ready    (rxdma_qm_qerr_ready),
+    .qerr          (rxdma_qm_qerr),
+    .stop_valid    (stop_valid),
+    .stop_q        (stop_q),
+    .retire_valid  (retire_valid)
   );
 
   // ------------------------------------------------------------------ drain
@@ -258,8 +258,8 @@ module ebt_rxdma
   logic             dr_done;
 
   assign in_flight_next = in_flight + FlyW'(grant_valid) - FlyW'(retire_valid);
-  assign dr_start = cfg_rx && (qm_all_qcfg.op == QOP_DISABLE);
-  assign dr_done = dr_active && dr_flushed && (dr_left == '0);
+  assign dr_start       = cfg_rx && (qm_all_qcfg.op == QOP_DISABLE);
+  assign dr_done        = dr_active && dr_flushed && (dr_left == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,37 +8,37 @@ module ebt_rxdma_chk
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned DataW = Cfg.data_w,
-    localparam int unsigned StrbW = DataW / 8
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           DataW = Cfg.data_w,
+  localparam int unsigned           StrbW = DataW / 8
 ) (
-    input logic                         core_clk,
-    input logic                         core_rst_n,
-    input logic                         rxdma_axi_aw_valid,
-    input logic                         rxdma_axi_aw_ready,
-    input ebt_axi_req_t                 rxdma_axi_aw,
-    input logic                         rxdma_axi_w_valid,
-    input logic                         rxdma_axi_w_ready,
-    input logic             [DataW-1:0] rxdma_axi_w_data,
-    input logic             [StrbW-1:0] rxdma_axi_w_strb,
-    input logic                         rxdma_axi_w_last,
-    input logic                         rxdma_cmpl_req_valid,
-    input logic                         rxdma_cmpl_req_ready,
-    input ebt_cmpl_req_t                rxdma_cmpl_req,
-    input logic                         rxdma_qm_qerr_valid,
-    input logic                         rxdma_qm_qerr_ready,
-    input ebt_qerr_t                    rxdma_qm_qerr,
-    input logic                         rxdma_rxbuf_deq_valid,
-    input logic                         rxdma_rxbuf_deq_ready,
-    input ebt_rxbuf_deq_t               rxdma_rxbuf_deq,
-    input logic                         rxdma_dfetch_desc_req_valid,
-    input logic                         rxdma_dfetch_desc_req_ready,
-    input ebt_rx_desc_req_t             rxdma_dfetch_desc_req,
-    input logic                         rxdma_qm_qack_valid,
-    input logic                         dr_active,
-    input logic                         grant_valid,
-    input logic                         retire_valid,
-    input logic             [      9:0] in_flight
+  input logic                         core_clk,
+  input logic                         core_rst_n,
+  input logic                         rxdma_axi_aw_valid,
+  input logic                         rxdma_axi_aw_ready,
+  input ebt_axi_req_t                 rxdma_axi_aw,
+  input logic                         rxdma_axi_w_valid,
+  input logic                         rxdma_axi_w_ready,
+  input logic             [DataW-1:0] rxdma_axi_w_data,
+  input logic             [StrbW-1:0] rxdma_axi_w_strb,
+  input logic                         rxdma_axi_w_last,
+  input logic                         rxdma_cmpl_req_valid,
+  input logic                         rxdma_cmpl_req_ready,
+  input ebt_cmpl_req_t                rxdma_cmpl_req,
+  input logic                         rxdma_qm_qerr_valid,
+  input logic                         rxdma_qm_qerr_ready,
+  input ebt_qerr_t                    rxdma_qm_qerr,
+  input logic                         rxdma_rxbuf_deq_valid,
+  input logic                         rxdma_rxbuf_deq_ready,
+  input ebt_rxbuf_deq_t               rxdma_rxbuf_deq,
+  input logic                         rxdma_dfetch_desc_req_valid,
+  input logic                         rxdma_dfetch_desc_req_ready,
+  input ebt_rx_desc_req_t             rxdma_dfetch_desc_req,
+  input logic                         rxdma_qm_qack_valid,
+  input logic                         dr_active,
+  input logic                         grant_valid,
+  input logic                         retire_valid,
+  input logic             [      9:0] in_flight
 );
 
   localparam int unsigned BeatB = DataW / 8;
@@ -47,36 +47,36 @@ module ebt_rxdma_chk
   endclocking
   default disable iff (!core_rst_n); a_aw_stable :
   assert property (rxdma_axi_aw_valid && !rxdma_axi_aw_ready |=> rxdma_axi_aw_valid && $stable(
-      rxdma_axi_aw
+    rxdma_axi_aw
   ));
   a_w_stable :
   assert property (rxdma_axi_w_valid && !rxdma_axi_w_ready |=> rxdma_axi_w_valid && $stable(
-      rxdma_axi_w_data
+    rxdma_axi_w_data
   ) && $stable(
-      rxdma_axi_w_strb
+    rxdma_axi_w_strb
   ) && $stable(
-      rxdma_axi_w_last
+    rxdma_axi_w_last
   ));
   a_cmpl_stable :
   assert property (rxdma_cmpl_req_valid && !rxdma_cmpl_req_ready |=>
                                    rxdma_cmpl_req_valid && $stable(
-      rxdma_cmpl_req
+    rxdma_cmpl_req
   ));
   a_qerr_stable :
   assert property (rxdma_qm_qerr_valid && !rxdma_qm_qerr_ready |=> rxdma_qm_qerr_valid && $stable(
-      rxdma_qm_qerr
+    rxdma_qm_qerr
   ));
   a_deq_stable :
   assert property (rxdma_rxbuf_deq_valid && !rxdma_rxbuf_deq_ready |=>
                                   rxdma_rxbuf_deq_valid && $stable(
-      rxdma_rxbuf_deq
+    rxdma_rxbuf_deq
   ));
   a_dreq_stable :
   assert property (rxdma_dfetch_desc_req_valid &&
                                    !rxdma_dfetch_desc_req_ready |=>
                                    rxdma_dfetch_desc_req_valid &&
                                    $stable(
-      rxdma_dfetch_desc_req
+    rxdma_dfetch_desc_req
   ));
 
   // a burst stays inside one 4 KB page and starts on a beat

@@ -15,41 +15,41 @@ module ebt_rxdma_sel
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned           NumFunc  = Cfg.num_func,
-    localparam int unsigned           NumQ     = Cfg.num_rxq,
-    localparam int unsigned           QIdxW    = ebt_cfg_pkg::idx_w(NumQ),
-    localparam int unsigned           FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc)
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumFunc  = Cfg.num_func,
+  localparam int unsigned           NumQ     = Cfg.num_rxq,
+  localparam int unsigned           QIdxW    = ebt_cfg_pkg::idx_w(NumQ),
+  localparam int unsigned           FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    // queue configuration: enable events (held until taken)
-    input  logic                        en_valid,
-    output logic                        en_ready,
-    input  logic           [ QIdxW-1:0] en_q,
-    input  logic           [FUNC_W-1:0] en_func,
-    input  logic           [       3:0] en_buf_log2,
-    // live queue flags (owned by ebt_rxdma)
-    input  logic           [  NumQ-1:0] q_on,                    // enabled and not stopped
-    input  ebt_func_cfg_t               func_cfg     [NumFunc],
-    // head events and flushed events (rxbuf)
-    input  logic                        qev_valid,
-    output logic                        qev_ready,
-    input  ebt_rxbuf_qev_t              qev,
-    output logic                        flushed_valid,
-    output logic           [ QIdxW-1:0] flushed_q,
-    // descriptor availability (dfetch)
-    input  logic                        avail_valid,
-    output logic                        avail_ready,
-    input  ebt_rx_avail_t               avail,
-    // selections
-    input  logic                        sel_room,                // a search may start
-    output logic                        grant_valid,             // a frame was granted (pulse)
-    output logic                        sel_valid,
-    output logic           [ QIdxW-1:0] sel_q,
-    output logic           [FUNC_W-1:0] sel_func,
-    output logic           [       3:0] sel_buf_log2,
-    output logic           [       2:0] sel_bufs
+  input  logic                        clk,
+  input  logic                        rst_n,
+  // queue configuration: enable events (held until taken)
+  input  logic                        en_valid,
+  output logic                        en_ready,
+  input  logic           [ QIdxW-1:0] en_q,
+  input  logic           [FUNC_W-1:0] en_func,
+  input  logic           [       3:0] en_buf_log2,
+  // live queue flags (owned by ebt_rxdma)
+  input  logic           [  NumQ-1:0] q_on,                    // enabled and not stopped
+  input  ebt_func_cfg_t               func_cfg     [NumFunc],
+  // head events and flushed events (rxbuf)
+  input  logic                        qev_valid,
+  output logic                        qev_ready,
+  input  ebt_rxbuf_qev_t              qev,
+  output logic                        flushed_valid,
+  output logic           [ QIdxW-1:0] flushed_q,
+  // descriptor availability (dfetch)
+  input  logic                        avail_valid,
+  output logic                        avail_ready,
+  input  ebt_rx_avail_t               avail,
+  // selections
+  input  logic                        sel_room,                // a search may start
+  output logic                        grant_valid,             // a frame was granted (pulse)
+  output logic                        sel_valid,
+  output logic           [ QIdxW-1:0] sel_q,
+  output logic           [FUNC_W-1:0] sel_func,
+  output logic           [       3:0] sel_buf_log2,
+  output logic           [       2:0] sel_bufs
 );
 
   localparam int unsigned WayN = (NumQ < 32) ? NumQ : 32;
@@ -192,16 +192,16 @@ module ebt_rxdma_sel
   assign flushed_q     = qev.qid[QIdxW-1:0];
 
   ebt_ram_1r1w #(
-      .Width($bits(qstate_t)),
-      .Depth(NumQ)
+    .Width($bits(qstate_t)),
+    .Depth(NumQ)
   ) u_state (
-      .clk    (clk),
-      .wr_en  (ev_s1.ev != EV_NONE),
-      .wr_addr(ev_s1.q),
-      .wr_data(st_new),
-      .rd_en  (ev_s0.ev != EV_NONE),
-      .rd_addr(ev_s0.q),
-      .rd_data(st_rdata)
+    .clk    (clk),
+    .wr_en  (ev_s1.ev != EV_NONE),
+    .wr_addr(ev_s1.q),
+    .wr_data(st_new),
+    .rd_en  (ev_s0.ev != EV_NONE),
+    .rd_addr(ev_s0.q),
+    .rd_data(st_rdata)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,15 +300,15 @@ module ebt_rxdma_sel
   end
 
   ebt_rr_arb #(
-      .N(NumFunc)
+    .N(NumFunc)
   ) u_farb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (f_req),
-      .grant_accept(s0_go),
-      .grant       (f_gnt),
-      .grant_idx   (f_idx),
-      .grant_valid (f_valid)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req         (f_req),
+    .grant_accept(s0_go),
+    .grant       (f_gnt),
+    .grant_idx   (f_idx),
+    .grant_valid (f_valid)
   );
 
   assign s0_go = f_valid && s0_phase && sel_room;
@@ -422,19 +422,19 @@ module ebt_rxdma_sel
   logic [QIdxW-1:0] pick_q;
 
   ebt_prio_enc #(
-      .N(Words)
+    .N(Words)
   ) u_ws (
-      .req  (s2_v_start),
-      .found(ws_found),
-      .idx  (ws_idx)
+    .req  (s2_v_start),
+    .found(ws_found),
+    .idx  (ws_idx)
   );
 
   ebt_prio_enc #(
-      .N(Words)
+    .N(Words)
   ) u_wl (
-      .req  (s2_v_lo),
-      .found(wl_found),
-      .idx  (wl_idx)
+    .req  (s2_v_lo),
+    .found(wl_found),
+    .idx  (wl_idx)
   );
 
   assign pick_w    = ws_found ? ws_idx : wl_idx;
@@ -443,11 +443,11 @@ module ebt_rxdma_sel
   assign pick_bits = elig[pick_w] & word_mask(pick_w, pick_x, s2_hi);
 
   ebt_prio_enc #(
-      .N(WayN)
+    .N(WayN)
   ) u_wb (
-      .req  (pick_bits),
-      .found(pick_found),
-      .idx  (pick_b)
+    .req  (pick_bits),
+    .found(pick_found),
+    .idx  (pick_b)
   );
 
   if (Words > 1) begin : g_pick_multi

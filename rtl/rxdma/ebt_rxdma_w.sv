@@ -12,38 +12,38 @@ module ebt_rxdma_w
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    parameter int unsigned RowCredits = 4,
-    parameter int unsigned WiDepth = 16,
-    localparam int unsigned DataW = Cfg.data_w,
-    localparam int unsigned StrbW = DataW / 8,
-    localparam int unsigned BeatShift = $clog2(DataW / 8),
-    localparam int unsigned RowW = RXB_ROW_BEATS * DataW
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg        = ebt_cfg_pkg::CFG_DUAL,
+  parameter  int unsigned           RowCredits = 4,
+  parameter  int unsigned           WiDepth    = 16,
+  localparam int unsigned           DataW      = Cfg.data_w,
+  localparam int unsigned           StrbW      = DataW / 8,
+  localparam int unsigned           BeatShift  = $clog2(DataW / 8),
+  localparam int unsigned           RowW       = RXB_ROW_BEATS * DataW
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    // W information, pushed when the burst's AW is accepted
-    input  logic                                     wi_in_valid,
-    input  logic                                     wi_in_disc,        // discarded frame: no W
-    input  logic           [                    8:0] wi_in_beats,
-    input  logic                                     wi_in_frame_last,
-    input  logic           [            BeatShift:0] wi_in_last_bytes,
-    output logic           [$clog2(WiDepth + 1)-1:0] wi_count,
-    // rows from rxbuf and releases
-    input  logic                                     row_valid,
-    input  ebt_rxbuf_row_t                           row,
-    input  logic           [               RowW-1:0] row_data,
-    output logic                                     row_credit,
-    output logic                                     rel_valid,
-    output ebt_rxbuf_rel_t                           rel,
-    // AXI W
-    output logic                                     w_valid,
-    input  logic                                     w_ready,
-    output logic           [              DataW-1:0] w_data,
-    output logic           [              StrbW-1:0] w_strb,
-    output logic                                     w_last,
-    // a frame's last row was released
-    output logic                                     frame_done
+  input  logic                                     clk,
+  input  logic                                     rst_n,
+  // W information, pushed when the burst's AW is accepted
+  input  logic                                     wi_in_valid,
+  input  logic                                     wi_in_disc,        // discarded frame: no W
+  input  logic           [                    8:0] wi_in_beats,
+  input  logic                                     wi_in_frame_last,
+  input  logic           [            BeatShift:0] wi_in_last_bytes,
+  output logic           [$clog2(WiDepth + 1)-1:0] wi_count,
+  // rows from rxbuf and releases
+  input  logic                                     row_valid,
+  input  ebt_rxbuf_row_t                           row,
+  input  logic           [               RowW-1:0] row_data,
+  output logic                                     row_credit,
+  output logic                                     rel_valid,
+  output ebt_rxbuf_rel_t                           rel,
+  // AXI W
+  output logic                                     w_valid,
+  input  logic                                     w_ready,
+  output logic           [              DataW-1:0] w_data,
+  output logic           [              StrbW-1:0] w_strb,
+  output logic                                     w_last,
+  // a frame's last row was released
+  output logic                                     frame_done
 );
 
   typedef struct packed {
@@ -60,19 +60,19 @@ module ebt_rxdma_w
   logic   wi_pop;
 
   ebt_fifo #(
-      .Width   ($bits(winfo_t)),
-      .Depth   (WiDepth),
-      .RamBased(1'b0)
+    .Width   ($bits(winfo_t)),
+    .Depth   (WiDepth),
+    .RamBased(1'b0)
   ) u_wi (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (wi_in_valid),
-      .in_ready  (wi_in_ready),
-      .in_data   ({wi_in_disc, wi_in_beats, wi_in_frame_last, wi_in_last_bytes}),
-      .out_valid (wi_valid),
-      .out_ready (wi_pop),
-      .out_data  (wi_head),
-      .fifo_count(wi_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (wi_in_valid),
+    .in_ready  (wi_in_ready),
+    .in_data   ({wi_in_disc, wi_in_beats, wi_in_frame_last, wi_in_last_bytes}),
+    .out_valid (wi_valid),
+    .out_ready (wi_pop),
+    .out_data  (wi_head),
+    .fifo_count(wi_count)
   );
 
   ebt_rxbuf_row_t                            rq_row;
@@ -85,19 +85,19 @@ module ebt_rxdma_w
   /* verilator lint_on UNUSEDSIGNAL */
 
   ebt_fifo #(
-      .Width   ($bits(ebt_rxbuf_row_t) + RowW),
-      .Depth   (RowCredits),
-      .RamBased(1'b1)
+    .Width   ($bits(ebt_rxbuf_row_t) + RowW),
+    .Depth   (RowCredits),
+    .RamBased(1'b1)
   ) u_rows (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (row_valid),
-      .in_ready  (rq_in_ready),
-      .in_data   ({row, row_data}),
-      .out_valid (rq_valid),
-      .out_ready (rq_pop),
-      .out_data  ({rq_row, rq_data}),
-      .fifo_count(rq_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (row_valid),
+    .in_ready  (rq_in_ready),
+    .in_data   ({row, row_data}),
+    .out_valid (rq_valid),
+    .out_ready (rq_pop),
+    .out_data  ({rq_row, rq_data}),
+    .fifo_count(rq_count)
   );
 
   logic [1:0] w_bi;  // beat in the row

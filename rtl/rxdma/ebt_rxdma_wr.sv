@@ -19,69 +19,69 @@ module ebt_rxdma_wr
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    parameter int unsigned FrmCredits = 8,
-    parameter int unsigned RowCredits = 4,
-    localparam int unsigned NumQ = Cfg.num_rxq,
-    localparam int unsigned QIdxW = ebt_cfg_pkg::idx_w(NumQ),
-    localparam int unsigned DataW = Cfg.data_w,
-    localparam int unsigned StrbW = DataW / 8,
-    localparam int unsigned RowW = RXB_ROW_BEATS * DataW
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg        = ebt_cfg_pkg::CFG_DUAL,
+  parameter  int unsigned           FrmCredits = 8,
+  parameter  int unsigned           RowCredits = 4,
+  localparam int unsigned           NumQ       = Cfg.num_rxq,
+  localparam int unsigned           QIdxW      = ebt_cfg_pkg::idx_w(NumQ),
+  localparam int unsigned           DataW      = Cfg.data_w,
+  localparam int unsigned           StrbW      = DataW / 8,
+  localparam int unsigned           RowW       = RXB_ROW_BEATS * DataW
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    // selections (ebt_rxdma_sel)
-    input  logic                           sel_valid,
-    input  logic             [  QIdxW-1:0] sel_q,
-    input  logic             [ FUNC_W-1:0] sel_func,
-    input  logic             [        3:0] sel_buf_log2,
-    input  logic             [        2:0] sel_bufs,
-    output logic                           sel_room,
-    // live queue state (ebt_rxdma)
-    input  logic             [   NumQ-1:0] q_on,
-    input  logic             [EPOCH_W-1:0] q_epoch       [NumQ],
-    // rxbuf
-    output logic                           deq_valid,
-    input  logic                           deq_ready,
-    output ebt_rxbuf_deq_t                 deq,
-    input  logic                           frm_valid,
-    input  ebt_rxbuf_frm_t                 frm,
-    input  logic                           row_valid,
-    input  ebt_rxbuf_row_t                 row,
-    input  logic             [   RowW-1:0] row_data,
-    output logic                           row_credit,
-    output logic                           rel_valid,
-    output ebt_rxbuf_rel_t                 rel,
-    // dfetch
-    output logic                           desc_req_valid,
-    input  logic                           desc_req_ready,
-    output ebt_rx_desc_req_t               desc_req,
-    input  logic                           desc_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // last is implied by the count; address bits [5:0]
-    input  ebt_rx_desc_rsp_t               desc_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // AXI write client
-    output logic                           aw_valid,
-    input  logic                           aw_ready,
-    output ebt_axi_req_t                   aw,
-    output logic                           w_valid,
-    input  logic                           w_ready,
-    output logic             [  DataW-1:0] w_data,
-    output logic             [  StrbW-1:0] w_strb,
-    output logic                           w_last,
-    input  logic                           b_valid,
-    input  ebt_axi_binfo_t                 b,
-    // completion requests (cmpl) and error reports (qm)
-    output logic                           cmpl_valid,
-    input  logic                           cmpl_ready,
-    output ebt_cmpl_req_t                  cmpl,
-    output logic                           qerr_valid,
-    input  logic                           qerr_ready,
-    output ebt_qerr_t                      qerr,
-    // to ebt_rxdma: queue stopped by a write error, frame retired
-    output logic                           stop_valid,
-    output logic             [  QIdxW-1:0] stop_q,
-    output logic                           retire_valid
+  input  logic                           clk,
+  input  logic                           rst_n,
+  // selections (ebt_rxdma_sel)
+  input  logic                           sel_valid,
+  input  logic             [  QIdxW-1:0] sel_q,
+  input  logic             [ FUNC_W-1:0] sel_func,
+  input  logic             [        3:0] sel_buf_log2,
+  input  logic             [        2:0] sel_bufs,
+  output logic                           sel_room,
+  // live queue state (ebt_rxdma)
+  input  logic             [   NumQ-1:0] q_on,
+  input  logic             [EPOCH_W-1:0] q_epoch       [NumQ],
+  // rxbuf
+  output logic                           deq_valid,
+  input  logic                           deq_ready,
+  output ebt_rxbuf_deq_t                 deq,
+  input  logic                           frm_valid,
+  input  ebt_rxbuf_frm_t                 frm,
+  input  logic                           row_valid,
+  input  ebt_rxbuf_row_t                 row,
+  input  logic             [   RowW-1:0] row_data,
+  output logic                           row_credit,
+  output logic                           rel_valid,
+  output ebt_rxbuf_rel_t                 rel,
+  // dfetch
+  output logic                           desc_req_valid,
+  input  logic                           desc_req_ready,
+  output ebt_rx_desc_req_t               desc_req,
+  input  logic                           desc_rsp_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // last is implied by the count; address bits [5:0]
+  input  ebt_rx_desc_rsp_t               desc_rsp,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // AXI write client
+  output logic                           aw_valid,
+  input  logic                           aw_ready,
+  output ebt_axi_req_t                   aw,
+  output logic                           w_valid,
+  input  logic                           w_ready,
+  output logic             [  DataW-1:0] w_data,
+  output logic             [  StrbW-1:0] w_strb,
+  output logic                           w_last,
+  input  logic                           b_valid,
+  input  ebt_axi_binfo_t                 b,
+  // completion requests (cmpl) and error reports (qm)
+  output logic                           cmpl_valid,
+  input  logic                           cmpl_ready,
+  output ebt_cmpl_req_t                  cmpl,
+  output logic                           qerr_valid,
+  input  logic                           qerr_ready,
+  output ebt_qerr_t                      qerr,
+  // to ebt_rxdma: queue stopped by a write error, frame retired
+  output logic                           stop_valid,
+  output logic             [  QIdxW-1:0] stop_q,
+  output logic                           retire_valid
 );
 
   localparam int unsigned Outst = Cfg.rx_wr_outst;
@@ -145,19 +145,19 @@ module ebt_rxdma_wr
   assign sel_room = (sel_count <= ($clog2(SelDepth + 1))'(SelDepth - 4));
 
   ebt_fifo #(
-      .Width   ($bits(sel_t)),
-      .Depth   (SelDepth),
-      .RamBased(1'b0)
+    .Width   ($bits(sel_t)),
+    .Depth   (SelDepth),
+    .RamBased(1'b0)
   ) u_sel (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (sel_valid),
-      .in_ready  (sel_in_ready),
-      .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs}),
-      .out_valid (sel_head_valid),
-      .out_ready (sel_pop),
-      .out_data  (sel_head),
-      .fifo_count(sel_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (sel_valid),
+    .in_ready  (sel_in_ready),
+    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs}),
+    .out_valid (sel_head_valid),
+    .out_ready (sel_pop),
+    .out_data  (sel_head),
+    .fifo_count(sel_count)
   );
 
   // ------------------------------------------------------------------ issue
@@ -246,51 +246,51 @@ module ebt_rxdma_wr
   /* verilator lint_on UNUSEDSIGNAL */
 
   ebt_fifo #(
-      .Width   ($bits(meta_t)),
-      .Depth   (FrmCredits),
-      .RamBased(1'b0)
+    .Width   ($bits(meta_t)),
+    .Depth   (FrmCredits),
+    .RamBased(1'b0)
   ) u_meta (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (iss_finish),
-      .in_ready  (meta_in_ready),
-      .in_data   (iss),
-      .out_valid (meta_valid),
-      .out_ready (meta_pop),
-      .out_data  (meta_head),
-      .fifo_count(meta_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (iss_finish),
+    .in_ready  (meta_in_ready),
+    .in_data   (iss),
+    .out_valid (meta_valid),
+    .out_ready (meta_pop),
+    .out_data  (meta_head),
+    .fifo_count(meta_count)
   );
 
   ebt_fifo #(
-      .Width   ($bits(ebt_rxbuf_frm_t)),
-      .Depth   (FrmCredits),
-      .RamBased(1'b0)
+    .Width   ($bits(ebt_rxbuf_frm_t)),
+    .Depth   (FrmCredits),
+    .RamBased(1'b0)
   ) u_frmq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (frm_valid),
-      .in_ready  (frmq_in_ready),
-      .in_data   (frm),
-      .out_valid (frmq_valid),
-      .out_ready (meta_pop),
-      .out_data  (frmq_head),
-      .fifo_count(frmq_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (frm_valid),
+    .in_ready  (frmq_in_ready),
+    .in_data   (frm),
+    .out_valid (frmq_valid),
+    .out_ready (meta_pop),
+    .out_data  (frmq_head),
+    .fifo_count(frmq_count)
   );
 
   ebt_fifo #(
-      .Width   ($bits(desc_t)),
-      .Depth   (DescDepth),
-      .RamBased(1'b0)
+    .Width   ($bits(desc_t)),
+    .Depth   (DescDepth),
+    .RamBased(1'b0)
   ) u_desc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (desc_rsp_valid),
-      .in_ready  (desc_in_ready),
-      .in_data   ({desc_rsp.desc.addr[ADDR_W-1:6], desc_rsp.idx}),
-      .out_valid (desc_valid),
-      .out_ready (desc_pop),
-      .out_data  (desc_head),
-      .fifo_count(desc_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (desc_rsp_valid),
+    .in_ready  (desc_in_ready),
+    .in_data   ({desc_rsp.desc.addr[ADDR_W-1:6], desc_rsp.idx}),
+    .out_valid (desc_valid),
+    .out_ready (desc_pop),
+    .out_data  (desc_head),
+    .fifo_count(desc_count)
   );
 
   // ------------------------------------------------------------------ tags
@@ -526,47 +526,47 @@ module ebt_rxdma_wr
   /* verilator lint_on UNUSEDSIGNAL */
 
   ebt_fifo #(
-      .Width   ($bits(cinfo_t)),
-      .Depth   (Outst),
-      .RamBased(($bits(cinfo_t) * Outst) > 4096)
+    .Width   ($bits(cinfo_t)),
+    .Depth   (Outst),
+    .RamBased(($bits(cinfo_t) * Outst) > 4096)
   ) u_ci (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (ci_push),
-      .in_ready  (ci_in_ready),
-      .in_data   (ci_in),
-      .out_valid (ci_valid),
-      .out_ready (ci_pop),
-      .out_data  (ci_head),
-      .fifo_count(ci_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (ci_push),
+    .in_ready  (ci_in_ready),
+    .in_data   (ci_in),
+    .out_valid (ci_valid),
+    .out_ready (ci_pop),
+    .out_data  (ci_head),
+    .fifo_count(ci_count)
   );
 
   // ------------------------------------------------------------------ W
   ebt_rxdma_w #(
-      .Cfg       (Cfg),
-      .RowCredits(RowCredits),
-      .WiDepth   (WiDepth)
+    .Cfg       (Cfg),
+    .RowCredits(RowCredits),
+    .WiDepth   (WiDepth)
   ) u_w (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .wi_in_valid     (wi_in_valid),
-      .wi_in_disc      (wi_in.disc),
-      .wi_in_beats     (wi_in.beats),
-      .wi_in_frame_last(wi_in.frame_last),
-      .wi_in_last_bytes(wi_in.last_bytes),
-      .wi_count        (wi_count),
-      .row_valid       (row_valid),
-      .row             (row),
-      .row_data        (row_data),
-      .row_credit      (row_credit),
-      .rel_valid       (rel_valid),
-      .rel             (rel),
-      .w_valid         (w_valid),
-      .w_ready         (w_ready),
-      .w_data          (w_data),
-      .w_strb          (w_strb),
-      .w_last          (w_last),
-      .frame_done      (frm_done_rel)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wi_in_valid     (wi_in_valid),
+    .wi_in_disc      (wi_in.disc),
+    .wi_in_beats     (wi_in.beats),
+    .wi_in_frame_last(wi_in.frame_last),
+    .wi_in_last_bytes(wi_in.last_bytes),
+    .wi_count        (wi_count),
+    .row_valid       (row_valid),
+    .row             (row),
+    .row_data        (row_data),
+    .row_credit      (row_credit),
+    .rel_valid       (rel_valid),
+    .rel             (rel),
+    .w_valid         (w_valid),
+    .w_ready         (w_ready),
+    .w_data          (w_data),
+    .w_strb          (w_strb),
+    .w_last          (w_last),
+    .frame_done      (frm_done_rel)
   );
 
   // ------------------------------------------------------------------ retirement
@@ -628,30 +628,30 @@ module ebt_rxdma_wr
 
   ebt_qerr_t qerr_in;
   assign qerr_in = '{
-          rx: 1'b1,
-          qid: QID_W'(ci_q),
-          cause: QERR_PAY_WR,
-          idx: ci_head.entry.desc_idx
-      };
+      rx: 1'b1,
+      qid: QID_W'(ci_q),
+      cause: QERR_PAY_WR,
+      idx: ci_head.entry.desc_idx
+    };
 
   /* verilator lint_off UNUSEDSIGNAL */  // fill level not needed
   logic [1:0] qerr_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ebt_fifo #(
-      .Width   ($bits(ebt_qerr_t)),
-      .Depth   (2),
-      .RamBased(1'b0)
+    .Width   ($bits(ebt_qerr_t)),
+    .Depth   (2),
+    .RamBased(1'b0)
   ) u_qerr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (stop_valid),
-      .in_ready  (qerr_in_ready),
-      .in_data   (qerr_in),
-      .out_valid (qerr_valid),
-      .out_ready (qerr_ready),
-      .out_data  (qerr),
-      .fifo_count(qerr_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (stop_valid),
+    .in_ready  (qerr_in_ready),
+    .in_data   (qerr_in),
+    .out_valid (qerr_valid),
+    .out_ready (qerr_ready),
+    .out_data  (qerr),
+    .fifo_count(qerr_count)
   );
 
   // Room in these FIFOs is guaranteed by the credits and checks above.

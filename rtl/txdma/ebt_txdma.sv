@@ -15,55 +15,55 @@ module ebt_txdma
   import ebt_pkg::*;
   import ebt_txdma_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned NumPorts = Cfg.num_ports,
-    localparam int unsigned DataW    = Cfg.data_w,
-    localparam int unsigned KeepW    = DataW / 8
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumPorts = Cfg.num_ports,
+  localparam int unsigned           DataW    = Cfg.data_w,
+  localparam int unsigned           KeepW    = DataW / 8
 ) (
-    input  logic                         core_clk,
-    input  logic                         core_rst_n,
-    // Jobs from txsched, per port
-    input  logic                         txsched_txdma_job_valid    [NumPorts],
-    output logic                         txsched_txdma_job_ready    [NumPorts],
-    input  ebt_tx_job_t                  txsched_txdma_job          [NumPorts],
-    // Queue configuration pushes from qm (no ready); only op, queue and epoch are kept
-    input  logic                         qm_all_qcfg_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  ebt_qcfg_t                    qm_all_qcfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // Descriptor requests to dfetch
-    output logic                         txdma_dfetch_desc_req_valid,
-    input  logic                         txdma_dfetch_desc_req_ready,
-    output ebt_tx_desc_req_t             txdma_dfetch_desc_req,
-    // Descriptor responses from dfetch (no ready)
-    input  logic                         dfetch_txdma_desc_rsp_valid,
-    input  ebt_tx_desc_rsp_t             dfetch_txdma_desc_rsp,
-    // AXI read client: address
-    output logic                         txdma_axi_ar_valid,
-    input  logic                         txdma_axi_ar_ready,
-    output ebt_axi_req_t                 txdma_axi_ar,
-    // AXI read client: data (no ready)
-    input  logic                         axi_txdma_r_valid,
-    input  logic             [DataW-1:0] axi_txdma_r_data,
-    input  ebt_axi_rinfo_t               axi_txdma_r,
-    // Job meta to txoff, per port
-    output logic                         txdma_txoff_meta_valid     [NumPorts],
-    input  logic                         txdma_txoff_meta_ready     [NumPorts],
-    output ebt_tx_meta_t                 txdma_txoff_meta           [NumPorts],
-    // Packet beats to txoff, per port
-    output logic                         txdma_txoff_valid          [NumPorts],
-    input  logic                         txdma_txoff_ready          [NumPorts],
-    output logic             [DataW-1:0] txdma_txoff_data           [NumPorts],
-    output logic             [KeepW-1:0] txdma_txoff_keep           [NumPorts],
-    output logic                         txdma_txoff_last           [NumPorts],
-    output logic                         txdma_txoff_err            [NumPorts],
-    // Charges to txsched, per port (no ready)
-    output logic                         txdma_txsched_charge_valid [NumPorts],
-    output ebt_tx_charge_t               txdma_txsched_charge       [NumPorts],
-    // Queue error reports to qm
-    output logic                         txdma_qm_qerr_valid,
-    input  logic                         txdma_qm_qerr_ready,
-    output ebt_qerr_t                    txdma_qm_qerr
+  input  logic                         core_clk,
+  input  logic                         core_rst_n,
+  // Jobs from txsched, per port
+  input  logic                         txsched_txdma_job_valid    [NumPorts],
+  output logic                         txsched_txdma_job_ready    [NumPorts],
+  input  ebt_tx_job_t                  txsched_txdma_job          [NumPorts],
+  // Queue configuration pushes from qm (no ready); only op, queue and epoch are kept
+  input  logic                         qm_all_qcfg_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ebt_qcfg_t                    qm_all_qcfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Descriptor requests to dfetch
+  output logic                         txdma_dfetch_desc_req_valid,
+  input  logic                         txdma_dfetch_desc_req_ready,
+  output ebt_tx_desc_req_t             txdma_dfetch_desc_req,
+  // Descriptor responses from dfetch (no ready)
+  input  logic                         dfetch_txdma_desc_rsp_valid,
+  input  ebt_tx_desc_rsp_t             dfetch_txdma_desc_rsp,
+  // AXI read client: address
+  output logic                         txdma_axi_ar_valid,
+  input  logic                         txdma_axi_ar_ready,
+  output ebt_axi_req_t                 txdma_axi_ar,
+  // AXI read client: data (no ready)
+  input  logic                         axi_txdma_r_valid,
+  input  logic             [DataW-1:0] axi_txdma_r_data,
+  input  ebt_axi_rinfo_t               axi_txdma_r,
+  // Job meta to txoff, per port
+  output logic                         txdma_txoff_meta_valid     [NumPorts],
+  input  logic                         txdma_txoff_meta_ready     [NumPorts],
+  output ebt_tx_meta_t                 txdma_txoff_meta           [NumPorts],
+  // Packet beats to txoff, per port
+  output logic                         txdma_txoff_valid          [NumPorts],
+  input  logic                         txdma_txoff_ready          [NumPorts],
+  output logic             [DataW-1:0] txdma_txoff_data           [NumPorts],
+  output logic             [KeepW-1:0] txdma_txoff_keep           [NumPorts],
+  output logic                         txdma_txoff_last           [NumPorts],
+  output logic                         txdma_txoff_err            [NumPorts],
+  // Charges to txsched, per port (no ready)
+  output logic                         txdma_txsched_charge_valid [NumPorts],
+  output ebt_tx_charge_t               txdma_txsched_charge       [NumPorts],
+  // Queue error reports to qm
+  output logic                         txdma_qm_qerr_valid,
+  input  logic                         txdma_qm_qerr_ready,
+  output ebt_qerr_t                    txdma_qm_qerr
 );
 
   localparam int unsigned BeatB = DataW / 8;
@@ -157,26 +157,26 @@ module ebt_txdma
   logic     [SegCntW-1:0] seg_count[NumPorts];
 
   ebt_txdma_jobs #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_jobs (
-      .core_clk                   (core_clk),
-      .core_rst_n                 (core_rst_n),
-      .txsched_txdma_job_valid    (txsched_txdma_job_valid),
-      .txsched_txdma_job_ready    (txsched_txdma_job_ready),
-      .txsched_txdma_job          (txsched_txdma_job),
-      .txdma_dfetch_desc_req_valid(txdma_dfetch_desc_req_valid),
-      .txdma_dfetch_desc_req_ready(txdma_dfetch_desc_req_ready),
-      .txdma_dfetch_desc_req      (txdma_dfetch_desc_req),
-      .dfetch_txdma_desc_rsp_valid(dfetch_txdma_desc_rsp_valid),
-      .dfetch_txdma_desc_rsp      (dfetch_txdma_desc_rsp),
-      .txdma_txsched_charge_valid (txdma_txsched_charge_valid),
-      .txdma_txsched_charge       (txdma_txsched_charge),
-      .jq_valid                   (jq_valid),
-      .jq_ready                   (job_pop),
-      .jq_head                    (jq_head),
-      .buf_valid                  (buf_valid),
-      .buf_ready                  (buf_ready),
-      .buf_head                   (buf_head)
+    .core_clk                   (core_clk),
+    .core_rst_n                 (core_rst_n),
+    .txsched_txdma_job_valid    (txsched_txdma_job_valid),
+    .txsched_txdma_job_ready    (txsched_txdma_job_ready),
+    .txsched_txdma_job          (txsched_txdma_job),
+    .txdma_dfetch_desc_req_valid(txdma_dfetch_desc_req_valid),
+    .txdma_dfetch_desc_req_ready(txdma_dfetch_desc_req_ready),
+    .txdma_dfetch_desc_req      (txdma_dfetch_desc_req),
+    .dfetch_txdma_desc_rsp_valid(dfetch_txdma_desc_rsp_valid),
+    .dfetch_txdma_desc_rsp      (dfetch_txdma_desc_rsp),
+    .txdma_txsched_charge_valid (txdma_txsched_charge_valid),
+    .txdma_txsched_charge       (txdma_txsched_charge),
+    .jq_valid                   (jq_valid),
+    .jq_ready                   (job_pop),
+    .jq_head                    (jq_head),
+    .buf_valid                  (buf_valid),
+    .buf_ready                  (buf_ready),
+    .buf_head                   (buf_head)
   );
 
   // ---------------------------------------------------------------------------- per port
@@ -200,51 +200,51 @@ module ebt_txdma
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     ebt_fifo #(
-        .Width($bits(txd_seg_t)),
-        .Depth(SegDepth)
+      .Width($bits(txd_seg_t)),
+      .Depth(SegDepth)
     ) u_segq (
-        .clk       (core_clk),
-        .rst_n     (core_rst_n),
-        .in_valid  (seg_push[p]),
-        .in_ready  (seg_in_ready[p]),
-        .in_data   (seg_in),
-        .out_valid (seg_valid[p]),
-        .out_ready (seg_pop[p]),
-        .out_data  (seg_head[p]),
-        .fifo_count(seg_count[p])
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .in_valid  (seg_push[p]),
+      .in_ready  (seg_in_ready[p]),
+      .in_data   (seg_in),
+      .out_valid (seg_valid[p]),
+      .out_ready (seg_pop[p]),
+      .out_data  (seg_head[p]),
+      .fifo_count(seg_count[p])
     );
 
     ebt_txdma_drain #(
-        .Cfg(Cfg)
+      .Cfg(Cfg)
     ) u_drain (
-        .core_clk     (core_clk),
-        .core_rst_n   (core_rst_n),
-        .job_valid    (jq_valid[p]),
-        .job_ready    (job_pop[p]),
-        .job          (jq_head[p]),
-        .lk_qid       (lk_qid[p]),
-        .lk_epoch     (lk_epoch[p]),
-        .lk_hold      (lk_hold[p]),
-        .err_valid    (qe_push[p]),
-        .err_ready    (qe_in_ready[p]),
-        .err_data     (qe_in[p]),
-        .seg_valid    (seg_valid[p]),
-        .seg_ready    (seg_pop[p]),
-        .seg          (seg_head[p]),
-        .rob_wr_en    (rob_wr_en[p]),
-        .rob_wr_addr  (rob_wr_addr),
-        .rob_wr_data  (rob_wr_data),
-        .rob_wr_err   (rob_wr_err),
-        .rob_free_beat(rob_free_beat[p]),
-        .meta_valid   (txdma_txoff_meta_valid[p]),
-        .meta_ready   (txdma_txoff_meta_ready[p]),
-        .meta         (txdma_txoff_meta[p]),
-        .out_valid    (txdma_txoff_valid[p]),
-        .out_ready    (txdma_txoff_ready[p]),
-        .out_data     (txdma_txoff_data[p]),
-        .out_keep     (txdma_txoff_keep[p]),
-        .out_last     (txdma_txoff_last[p]),
-        .out_err      (txdma_txoff_err[p])
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .job_valid    (jq_valid[p]),
+      .job_ready    (job_pop[p]),
+      .job          (jq_head[p]),
+      .lk_qid       (lk_qid[p]),
+      .lk_epoch     (lk_epoch[p]),
+      .lk_hold      (lk_hold[p]),
+      .err_valid    (qe_push[p]),
+      .err_ready    (qe_in_ready[p]),
+      .err_data     (qe_in[p]),
+      .seg_valid    (seg_valid[p]),
+      .seg_ready    (seg_pop[p]),
+      .seg          (seg_head[p]),
+      .rob_wr_en    (rob_wr_en[p]),
+      .rob_wr_addr  (rob_wr_addr),
+      .rob_wr_data  (rob_wr_data),
+      .rob_wr_err   (rob_wr_err),
+      .rob_free_beat(rob_free_beat[p]),
+      .meta_valid   (txdma_txoff_meta_valid[p]),
+      .meta_ready   (txdma_txoff_meta_ready[p]),
+      .meta         (txdma_txoff_meta[p]),
+      .out_valid    (txdma_txoff_valid[p]),
+      .out_ready    (txdma_txoff_ready[p]),
+      .out_data     (txdma_txoff_data[p]),
+      .out_keep     (txdma_txoff_keep[p]),
+      .out_last     (txdma_txoff_last[p]),
+      .out_err      (txdma_txoff_err[p])
     );
 
     assign hold_set[p] = qe_push[p] && qe_in_ready[p];
@@ -253,46 +253,46 @@ module ebt_txdma
     /* verilator lint_off PINCONNECTEMPTY */
 
     ebt_fifo #(
-        .Width($bits(ebt_qerr_t)),
-        .Depth(2)
+      .Width($bits(ebt_qerr_t)),
+      .Depth(2)
     ) u_qerrq (
-        .clk       (core_clk),
-        .rst_n     (core_rst_n),
-        .in_valid  (qe_push[p]),
-        .in_ready  (qe_in_ready[p]),
-        .in_data   (qe_in[p]),
-        .out_valid (qe_valid[p]),
-        .out_ready (qe_pop[p]),
-        .out_data  (qe_head[p]),
-        .fifo_count()                 // fill level not needed
-        /* verilator lint_on PINCONNECTEMPTY */
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .in_valid  (qe_push[p]),
+      .in_ready  (qe_in_ready[p]),
+      .in_data   (qe_in[p]),
+      .out_valid (qe_valid[p]),
+      .out_ready (qe_pop[p]),
+      .out_data  (qe_head[p]),
+      .fifo_count()                 // fill level not needed
+      /* verilator lint_on PINCONNECTEMPTY */
     );
   end
 
   // ---------------------------------------------------------------------------- reads
   ebt_txdma_rd #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_rd (
-      .core_clk          (core_clk),
-      .core_rst_n        (core_rst_n),
-      .buf_valid         (buf_valid),
-      .buf_ready         (buf_ready),
-      .buf_data          (buf_head),
-      .seg_count         (seg_count),
-      .txdma_axi_ar_valid(txdma_axi_ar_valid),
-      .txdma_axi_ar_ready(txdma_axi_ar_ready),
-      .txdma_axi_ar      (txdma_axi_ar),
-      .axi_txdma_r_valid (axi_txdma_r_valid),
-      .axi_txdma_r_data  (axi_txdma_r_data),
-      .axi_txdma_r       (axi_txdma_r),
-      .seg_valid         (seg_push),
-      .seg_ready         (seg_in_ready),
-      .seg_data          (seg_in),
-      .rob_wr_en         (rob_wr_en),
-      .rob_wr_addr       (rob_wr_addr),
-      .rob_wr_data       (rob_wr_data),
-      .rob_wr_err        (rob_wr_err),
-      .rob_free_beat     (rob_free_beat)
+    .core_clk          (core_clk),
+    .core_rst_n        (core_rst_n),
+    .buf_valid         (buf_valid),
+    .buf_ready         (buf_ready),
+    .buf_data          (buf_head),
+    .seg_count         (seg_count),
+    .txdma_axi_ar_valid(txdma_axi_ar_valid),
+    .txdma_axi_ar_ready(txdma_axi_ar_ready),
+    .txdma_axi_ar      (txdma_axi_ar),
+    .axi_txdma_r_valid (axi_txdma_r_valid),
+    .axi_txdma_r_data  (axi_txdma_r_data),
+    .axi_txdma_r       (axi_txdma_r),
+    .seg_valid         (seg_push),
+    .seg_ready         (seg_in_ready),
+    .seg_data          (seg_in),
+    .rob_wr_en         (rob_wr_en),
+    .rob_wr_addr       (rob_wr_addr),
+    .rob_wr_data       (rob_wr_data),
+    .rob_wr_err        (rob_wr_err),
+    .rob_free_beat     (rob_free_beat)
   );
 
   // ---------------------------------------------------------------------------- qerr out
@@ -305,15 +305,15 @@ module ebt_txdma
 
   if (NumPorts > 1) begin : g_qe_arb
     ebt_rr_arb #(
-        .N(NumPorts)
+      .N(NumPorts)
     ) u_qe_arb (
-        .clk         (core_clk),
-        .rst_n       (core_rst_n),
-        .req         (qe_valid),
-        .grant_accept(qe_out_free),
-        .grant       (qe_sel),
-        .grant_idx   (qe_sel_idx),
-        .grant_valid (qe_sel_valid)
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .req         (qe_valid),
+      .grant_accept(qe_out_free),
+      .grant       (qe_sel),
+      .grant_idx   (qe_sel_idx),
+      .grant_valid (qe_sel_valid)
     );
   end else begin : g_qe_one
     assign qe_sel       = qe_valid;

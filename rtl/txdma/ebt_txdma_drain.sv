@@ -14,47 +14,47 @@ module ebt_txdma_drain
   import ebt_pkg::*;
   import ebt_txdma_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned DataW    = Cfg.data_w,
-    localparam int unsigned KeepW    = DataW / 8,
-    localparam int unsigned RobBeats = Cfg.txrob_bytes / KeepW,
-    localparam int unsigned RobAddrW = ebt_cfg_pkg::idx_w(RobBeats)
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           DataW    = Cfg.data_w,
+  localparam int unsigned           KeepW    = DataW / 8,
+  localparam int unsigned           RobBeats = Cfg.txrob_bytes / KeepW,
+  localparam int unsigned           RobAddrW = ebt_cfg_pkg::idx_w(RobBeats)
 ) (
-    input  logic                        core_clk,
-    input  logic                        core_rst_n,
-    // Next job of the port, in job order
-    input  logic                        job_valid,
-    output logic                        job_ready,
-    input  txd_job_t                    job,
-    // Queue state lookup (combinational in the caller)
-    output logic         [   QID_W-1:0] lk_qid,
-    input  logic         [ EPOCH_W-1:0] lk_epoch,
-    input  logic                        lk_hold,
-    // Payload error report of a queue
-    output logic                        err_valid,
-    input  logic                        err_ready,
-    output ebt_qerr_t                   err_data,
-    // Reads of the port in issue order
-    input  logic                        seg_valid,
-    output logic                        seg_ready,
-    input  txd_seg_t                    seg,
-    // Reorder-buffer writes from the read path (no ready)
-    input  logic                        rob_wr_en,
-    input  logic         [RobAddrW-1:0] rob_wr_addr,
-    input  logic         [   DataW-1:0] rob_wr_data,
-    input  logic                        rob_wr_err,
-    output logic                        rob_free_beat,
-    // Meta to txoff
-    output logic                        meta_valid,
-    input  logic                        meta_ready,
-    output ebt_tx_meta_t                meta,
-    // Packet beats to txoff
-    output logic                        out_valid,
-    input  logic                        out_ready,
-    output logic         [   DataW-1:0] out_data,
-    output logic         [   KeepW-1:0] out_keep,
-    output logic                        out_last,
-    output logic                        out_err
+  input  logic                        core_clk,
+  input  logic                        core_rst_n,
+  // Next job of the port, in job order
+  input  logic                        job_valid,
+  output logic                        job_ready,
+  input  txd_job_t                    job,
+  // Queue state lookup (combinational in the caller)
+  output logic         [   QID_W-1:0] lk_qid,
+  input  logic         [ EPOCH_W-1:0] lk_epoch,
+  input  logic                        lk_hold,
+  // Payload error report of a queue
+  output logic                        err_valid,
+  input  logic                        err_ready,
+  output ebt_qerr_t                   err_data,
+  // Reads of the port in issue order
+  input  logic                        seg_valid,
+  output logic                        seg_ready,
+  input  txd_seg_t                    seg,
+  // Reorder-buffer writes from the read path (no ready)
+  input  logic                        rob_wr_en,
+  input  logic         [RobAddrW-1:0] rob_wr_addr,
+  input  logic         [   DataW-1:0] rob_wr_data,
+  input  logic                        rob_wr_err,
+  output logic                        rob_free_beat,
+  // Meta to txoff
+  output logic                        meta_valid,
+  input  logic                        meta_ready,
+  output ebt_tx_meta_t                meta,
+  // Packet beats to txoff
+  output logic                        out_valid,
+  input  logic                        out_ready,
+  output logic         [   DataW-1:0] out_data,
+  output logic         [   KeepW-1:0] out_keep,
+  output logic                        out_last,
+  output logic                        out_err
 );
 
   localparam int unsigned LaneW = $clog2(KeepW);
@@ -86,11 +86,10 @@ module ebt_txdma_drain
   logic      [   RobBeats-1:0] rob_err;
 
   // ---------------------------------------------------------------------------- job and meta
-  assign lk_qid    = job.meta.qid;
-  assign job_flush = job.meta.flush || !job.has_data || (lk_epoch != job.meta.epoch) ||
-                     lk_hold;
-  assign job_ready = (dr_state == DR_JOB);
-  assign job_take  = job_valid && job_ready;
+  assign lk_qid     = job.meta.qid;
+  assign job_flush  = job.meta.flush || !job.has_data || (lk_epoch != job.meta.epoch) || lk_hold;
+  assign job_ready  = (dr_state == DR_JOB);
+  assign job_take   = job_valid && job_ready;
   assign meta_valid = (dr_state == DR_META);
 
   always_ff @(posedge core_clk) begin
@@ -204,33 +203,33 @@ module ebt_txdma_drain
   end
 
   ebt_ram_1r1w #(
-      .Width(DataW),
-      .Depth(RobBeats)
+    .Width(DataW),
+    .Depth(RobBeats)
   ) u_rob (
-      .clk    (core_clk),
-      .wr_en  (rob_wr_en),
-      .wr_addr(rob_wr_addr),
-      .wr_data(rob_wr_data),
-      .rd_en  (pk_valid),
-      .rd_addr(rd_ptr),
-      .rd_data(rob_rd_data)
+    .clk    (core_clk),
+    .wr_en  (rob_wr_en),
+    .wr_addr(rob_wr_addr),
+    .wr_data(rob_wr_data),
+    .rd_en  (pk_valid),
+    .rd_addr(rd_ptr),
+    .rd_data(rob_rd_data)
   );
 
   ebt_txdma_pack #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_pack (
-      .core_clk  (core_clk),
-      .core_rst_n(core_rst_n),
-      .in_valid  (pk_valid),
-      .in_ready  (pipe_ready),
-      .in_beat   (pk_beat),
-      .in_data   (rob_rd_data),
-      .out_valid (out_valid),
-      .out_ready (out_ready),
-      .out_data  (out_data),
-      .out_keep  (out_keep),
-      .out_last  (out_last),
-      .out_err   (out_err)
+    .core_clk  (core_clk),
+    .core_rst_n(core_rst_n),
+    .in_valid  (pk_valid),
+    .in_ready  (pipe_ready),
+    .in_beat   (pk_beat),
+    .in_data   (rob_rd_data),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_data  (out_data),
+    .out_keep  (out_keep),
+    .out_last  (out_last),
+    .out_err   (out_err)
   );
 
 endmodule

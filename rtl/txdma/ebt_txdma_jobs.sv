@@ -14,33 +14,33 @@ module ebt_txdma_jobs
   import ebt_pkg::*;
   import ebt_txdma_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned NumPorts = Cfg.num_ports
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumPorts = Cfg.num_ports
 ) (
-    input  logic             core_clk,
-    input  logic             core_rst_n,
-    // Jobs from txsched, per port
-    input  logic             txsched_txdma_job_valid    [NumPorts],
-    output logic             txsched_txdma_job_ready    [NumPorts],
-    input  ebt_tx_job_t      txsched_txdma_job          [NumPorts],
-    // Descriptor requests to dfetch
-    output logic             txdma_dfetch_desc_req_valid,
-    input  logic             txdma_dfetch_desc_req_ready,
-    output ebt_tx_desc_req_t txdma_dfetch_desc_req,
-    // Descriptor responses from dfetch (no ready)
-    input  logic             dfetch_txdma_desc_rsp_valid,
-    input  ebt_tx_desc_rsp_t dfetch_txdma_desc_rsp,
-    // Charges to txsched, per port (no ready)
-    output logic             txdma_txsched_charge_valid [NumPorts],
-    output ebt_tx_charge_t   txdma_txsched_charge       [NumPorts],
-    // Job queues to the drains, per port
-    output logic             jq_valid                   [NumPorts],
-    input  logic             jq_ready                   [NumPorts],
-    output txd_job_t         jq_head                    [NumPorts],
-    // Buffer queues to the read walker, per port
-    output logic             buf_valid                  [NumPorts],
-    input  logic             buf_ready                  [NumPorts],
-    output txd_buf_t         buf_head                   [NumPorts]
+  input  logic             core_clk,
+  input  logic             core_rst_n,
+  // Jobs from txsched, per port
+  input  logic             txsched_txdma_job_valid    [NumPorts],
+  output logic             txsched_txdma_job_ready    [NumPorts],
+  input  ebt_tx_job_t      txsched_txdma_job          [NumPorts],
+  // Descriptor requests to dfetch
+  output logic             txdma_dfetch_desc_req_valid,
+  input  logic             txdma_dfetch_desc_req_ready,
+  output ebt_tx_desc_req_t txdma_dfetch_desc_req,
+  // Descriptor responses from dfetch (no ready)
+  input  logic             dfetch_txdma_desc_rsp_valid,
+  input  ebt_tx_desc_rsp_t dfetch_txdma_desc_rsp,
+  // Charges to txsched, per port (no ready)
+  output logic             txdma_txsched_charge_valid [NumPorts],
+  output ebt_tx_charge_t   txdma_txsched_charge       [NumPorts],
+  // Job queues to the drains, per port
+  output logic             jq_valid                   [NumPorts],
+  input  logic             jq_ready                   [NumPorts],
+  output txd_job_t         jq_head                    [NumPorts],
+  // Buffer queues to the read walker, per port
+  output logic             buf_valid                  [NumPorts],
+  input  logic             buf_ready                  [NumPorts],
+  output txd_buf_t         buf_head                   [NumPorts]
 );
 
   localparam int unsigned JobDepth = Cfg.tx_jobs_port;
@@ -84,15 +84,15 @@ module ebt_txdma_jobs
 
   if (NumPorts > 1) begin : g_arb
     ebt_rr_arb #(
-        .N(NumPorts)
+      .N(NumPorts)
     ) u_job_arb (
-        .clk         (core_clk),
-        .rst_n       (core_rst_n),
-        .req         (job_req),
-        .grant_accept(job_take),
-        .grant       (job_grant),
-        .grant_idx   (job_grant_idx),
-        .grant_valid (job_grant_valid)
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .req         (job_req),
+      .grant_accept(job_take),
+      .grant       (job_grant),
+      .grant_idx   (job_grant_idx),
+      .grant_valid (job_grant_valid)
     );
   end else begin : g_one
     assign job_grant       = job_req;
@@ -127,19 +127,19 @@ module ebt_txdma_jobs
   /* verilator lint_off PINCONNECTEMPTY */
 
   ebt_fifo #(
-      .Width($bits(txd_pend_t)),
-      .Depth(PendDepth)
+    .Width($bits(txd_pend_t)),
+    .Depth(PendDepth)
   ) u_pend (
-      .clk       (core_clk),
-      .rst_n     (core_rst_n),
-      .in_valid  (job_take),
-      .in_ready  (pend_in_ready),
-      .in_data   (pend_in),
-      .out_valid (pend_out_valid),
-      .out_ready (pend_pop),
-      .out_data  (pend_head),
-      .fifo_count()                 // fill level not needed
-      /* verilator lint_on PINCONNECTEMPTY */
+    .clk       (core_clk),
+    .rst_n     (core_rst_n),
+    .in_valid  (job_take),
+    .in_ready  (pend_in_ready),
+    .in_data   (pend_in),
+    .out_valid (pend_out_valid),
+    .out_ready (pend_pop),
+    .out_data  (pend_head),
+    .fifo_count()                 // fill level not needed
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------- collector
@@ -258,18 +258,18 @@ module ebt_txdma_jobs
     end
 
     ebt_fifo #(
-        .Width($bits(txd_buf_t)),
-        .Depth(DescDepth)
+      .Width($bits(txd_buf_t)),
+      .Depth(DescDepth)
     ) u_buf (
-        .clk       (core_clk),
-        .rst_n     (core_rst_n),
-        .in_valid  (buf_push_p),
-        .in_ready  (buf_in_ready[p]),
-        .in_data   (buf_in),
-        .out_valid (buf_valid[p]),
-        .out_ready (buf_ready[p]),
-        .out_data  (buf_head[p]),
-        .fifo_count(desc_count[p])
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .in_valid  (buf_push_p),
+      .in_ready  (buf_in_ready[p]),
+      .in_data   (buf_in),
+      .out_valid (buf_valid[p]),
+      .out_ready (buf_ready[p]),
+      .out_data  (buf_head[p]),
+      .fifo_count(desc_count[p])
     );
   end
 
@@ -292,19 +292,19 @@ module ebt_txdma_jobs
 
     /* verilator lint_off PINCONNECTEMPTY */
     ebt_fifo #(
-        .Width($bits(txd_job_t)),
-        .Depth(JobDepth)
+      .Width($bits(txd_job_t)),
+      .Depth(JobDepth)
     ) u_jobq (
-        .clk       (core_clk),
-        .rst_n     (core_rst_n),
-        .in_valid  (jq_push),
-        .in_ready  (jq_in_ready[p]),
-        .in_data   (col_job),
-        .out_valid (jq_valid[p]),
-        .out_ready (jq_ready[p]),
-        .out_data  (jq_head[p]),
-        .fifo_count()                 // fill level not needed
-        /* verilator lint_on PINCONNECTEMPTY */
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .in_valid  (jq_push),
+      .in_ready  (jq_in_ready[p]),
+      .in_data   (col_job),
+      .out_valid (jq_valid[p]),
+      .out_ready (jq_ready[p]),
+      .out_data  (jq_head[p]),
+      .fifo_count()                 // fill level not needed
+      /* verilator lint_on PINCONNECTEMPTY */
     );
 
     // Charge: the packet's bytes once all its descriptors are read.

@@ -9,24 +9,24 @@ module ebt_txdma_jobs_chk
   import ebt_pkg::*;
   import ebt_txdma_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned NumPorts = Cfg.num_ports,
-    localparam int unsigned JobCntW = $clog2(Cfg.tx_jobs_port + 1)
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumPorts = Cfg.num_ports,
+  localparam int unsigned           JobCntW  = $clog2(Cfg.tx_jobs_port + 1)
 ) (
-    input logic core_clk,
-    input logic core_rst_n,
-    input logic txsched_txdma_job_valid[NumPorts],
-    input logic txsched_txdma_job_ready[NumPorts],
-    input logic rsp_s0_valid,
-    input logic buf_push,
-    input logic buf_in_ready[NumPorts],
-    input logic col_end,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input txd_pend_t pend_head,  // the checker needs the port only
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic pend_out_valid,
-    input logic jq_in_ready[NumPorts],
-    input logic [JobCntW-1:0] job_rsv[NumPorts]
+  input logic core_clk,
+  input logic core_rst_n,
+  input logic txsched_txdma_job_valid[NumPorts],
+  input logic txsched_txdma_job_ready[NumPorts],
+  input logic rsp_s0_valid,
+  input logic buf_push,
+  input logic buf_in_ready[NumPorts],
+  input logic col_end,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input txd_pend_t pend_head,  // the checker needs the port only
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic pend_out_valid,
+  input logic jq_in_ready[NumPorts],
+  input logic [JobCntW-1:0] job_rsv[NumPorts]
 );
 
   a_buf_room :

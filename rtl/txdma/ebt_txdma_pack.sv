@@ -14,24 +14,24 @@
 module ebt_txdma_pack
   import ebt_txdma_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned DataW = Cfg.data_w,
-    localparam int unsigned KeepW = DataW / 8
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           DataW = Cfg.data_w,
+  localparam int unsigned           KeepW = DataW / 8
 ) (
-    input  logic                  core_clk,
-    input  logic                  core_rst_n,
-    // Beats read from the reorder buffer
-    input  logic                  in_valid,
-    output logic                  in_ready,
-    input  txd_beat_t             in_beat,
-    input  logic      [DataW-1:0] in_data,
-    // Packed packet beats
-    output logic                  out_valid,
-    input  logic                  out_ready,
-    output logic      [DataW-1:0] out_data,
-    output logic      [KeepW-1:0] out_keep,
-    output logic                  out_last,
-    output logic                  out_err
+  input  logic                  core_clk,
+  input  logic                  core_rst_n,
+  // Beats read from the reorder buffer
+  input  logic                  in_valid,
+  output logic                  in_ready,
+  input  txd_beat_t             in_beat,
+  input  logic      [DataW-1:0] in_data,
+  // Packed packet beats
+  output logic                  out_valid,
+  input  logic                  out_ready,
+  output logic      [DataW-1:0] out_data,
+  output logic      [KeepW-1:0] out_keep,
+  output logic                  out_last,
+  output logic                  out_err
 );
 
   localparam int unsigned LaneW = $clog2(KeepW);
@@ -186,16 +186,16 @@ module ebt_txdma_pack
   end
 
   ebt_reg_slice #(
-      .Width(OutW)
+    .Width(OutW)
   ) u_out (
-      .clk      (core_clk),
-      .rst_n    (core_rst_n),
-      .in_valid (emit_valid),
-      .in_ready (slice_ready),
-      .in_data  (emit),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data ({out_data, out_keep, out_last, out_err})
+    .clk      (core_clk),
+    .rst_n    (core_rst_n),
+    .in_valid (emit_valid),
+    .in_ready (slice_ready),
+    .in_data  (emit),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data ({out_data, out_keep, out_last, out_err})
   );
 
 endmodule

@@ -13,41 +13,41 @@ module ebt_txdma_rd
   import ebt_pkg::*;
   import ebt_txdma_pkg::*;
 #(
-    parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL,
-    localparam int unsigned NumPorts = Cfg.num_ports,
-    localparam int unsigned DataW    = Cfg.data_w,
-    localparam int unsigned BeatB    = DataW / 8,
-    localparam int unsigned RobBeats = Cfg.txrob_bytes / BeatB,
-    localparam int unsigned RobAddrW = ebt_cfg_pkg::idx_w(RobBeats),
-    localparam int unsigned SegDepth = txd_seg_depth(Cfg.tx_rd_outst),
-    localparam int unsigned SegCntW  = $clog2(SegDepth + 1)
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumPorts = Cfg.num_ports,
+  localparam int unsigned           DataW    = Cfg.data_w,
+  localparam int unsigned           BeatB    = DataW / 8,
+  localparam int unsigned           RobBeats = Cfg.txrob_bytes / BeatB,
+  localparam int unsigned           RobAddrW = ebt_cfg_pkg::idx_w(RobBeats),
+  localparam int unsigned           SegDepth = txd_seg_depth(Cfg.tx_rd_outst),
+  localparam int unsigned           SegCntW  = $clog2(SegDepth + 1)
 ) (
-    input  logic                          core_clk,
-    input  logic                          core_rst_n,
-    // Buffers from the descriptor collector, per port
-    input  logic                          buf_valid         [NumPorts],
-    output logic                          buf_ready         [NumPorts],
-    input  txd_buf_t                      buf_data          [NumPorts],
-    input  logic           [ SegCntW-1:0] seg_count         [NumPorts],
-    // AXI read address to the axi unit
-    output logic                          txdma_axi_ar_valid,
-    input  logic                          txdma_axi_ar_ready,
-    output ebt_axi_req_t                  txdma_axi_ar,
-    // AXI read data from the axi unit (no ready)
-    input  logic                          axi_txdma_r_valid,
-    input  logic           [   DataW-1:0] axi_txdma_r_data,
-    input  ebt_axi_rinfo_t                axi_txdma_r,
-    // Segment records to each port's drain, in issue order
-    output logic                          seg_valid         [NumPorts],
-    input  logic                          seg_ready         [NumPorts],
-    output txd_seg_t                      seg_data,
-    // Reorder-buffer writes (address, data and error shared by the ports)
-    output logic                          rob_wr_en         [NumPorts],
-    output logic           [RobAddrW-1:0] rob_wr_addr,
-    output logic           [   DataW-1:0] rob_wr_data,
-    output logic                          rob_wr_err,
-    // Reorder-buffer beats released by each port's drain
-    input  logic                          rob_free_beat     [NumPorts]
+  input  logic                          core_clk,
+  input  logic                          core_rst_n,
+  // Buffers from the descriptor collector, per port
+  input  logic                          buf_valid         [NumPorts],
+  output logic                          buf_ready         [NumPorts],
+  input  txd_buf_t                      buf_data          [NumPorts],
+  input  logic           [ SegCntW-1:0] seg_count         [NumPorts],
+  // AXI read address to the axi unit
+  output logic                          txdma_axi_ar_valid,
+  input  logic                          txdma_axi_ar_ready,
+  output ebt_axi_req_t                  txdma_axi_ar,
+  // AXI read data from the axi unit (no ready)
+  input  logic                          axi_txdma_r_valid,
+  input  logic           [   DataW-1:0] axi_txdma_r_data,
+  input  ebt_axi_rinfo_t                axi_txdma_r,
+  // Segment records to each port's drain, in issue order
+  output logic                          seg_valid         [NumPorts],
+  input  logic                          seg_ready         [NumPorts],
+  output txd_seg_t                      seg_data,
+  // Reorder-buffer writes (address, data and error shared by the ports)
+  output logic                          rob_wr_en         [NumPorts],
+  output logic           [RobAddrW-1:0] rob_wr_addr,
+  output logic           [   DataW-1:0] rob_wr_data,
+  output logic                          rob_wr_err,
+  // Reorder-buffer beats released by each port's drain
+  input  logic                          rob_free_beat     [NumPorts]
 );
 
   localparam int unsigned NumTags = Cfg.tx_rd_outst;
@@ -124,21 +124,21 @@ module ebt_txdma_rd
       // One port: nothing to isolate, the segment count is not needed.
       logic unused_seg_count;
       assign unused_seg_count = ^seg_count[p];
-      assign w0_elig[p] = w0_valid[p];
+      assign w0_elig[p]       = w0_valid[p];
     end
   end
 
   if (NumPorts > 1) begin : g_w0_arb
     ebt_rr_arb #(
-        .N(NumPorts)
+      .N(NumPorts)
     ) u_w0_arb (
-        .clk         (core_clk),
-        .rst_n       (core_rst_n),
-        .req         (w0_elig),
-        .grant_accept(w0_take),
-        .grant       (w0_grant),
-        .grant_idx   (w0_sel),
-        .grant_valid (w0_sel_valid)
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .req         (w0_elig),
+      .grant_accept(w0_take),
+      .grant       (w0_grant),
+      .grant_idx   (w0_sel),
+      .grant_valid (w0_sel_valid)
     );
   end else begin : g_w0_one
     assign w0_grant     = w0_elig;
@@ -190,10 +190,10 @@ module ebt_txdma_rd
 
   always_ff @(posedge core_clk) begin
     if (w0_take) begin
-      w1_port <= PORT_W'(w0_sel);
-      w1_func <= w0s_func;
-      w1_addr <= w0s_addr;
-      w1_chunk <= w0_chunk;
+      w1_port    <= PORT_W'(w0_sel);
+      w1_func    <= w0s_func;
+      w1_addr    <= w0s_addr;
+      w1_chunk   <= w0_chunk;
       w1_buf_end <= w0_done;
     end
   end
@@ -238,11 +238,11 @@ module ebt_txdma_rd
   logic [RobAddrW-1:0] tag_pos      [NumTags];
 
   ebt_prio_enc #(
-      .N(NumTags)
+    .N(NumTags)
   ) u_tag_enc (
-      .req  (~tag_busy),
-      .found(tag_found),
-      .idx  (tag_free_idx)
+    .req  (~tag_busy),
+    .found(tag_found),
+    .idx  (tag_free_idx)
   );
 
   // ---------------------------------------------------------------------------- reorder space

@@ -1,421 +1,420 @@
 // Test steps of tb_cmpl (included in the module body).
 
-  localparam int MASKED_Q = 1;  // its vector stays masked until the mask test
-  localparam int TIMER_Q  = 2;  // moderation by timer only
+localparam int MASKED_Q = 1;  // its vector stays masked until the mask test
+localparam int TIMER_Q = 2;  // moderation by timer only
 
-  function automatic int vreg(int v, int w);
-    return 12'h100 + v * 16 + w * 4;
-  endfunction
+function automatic int vreg(int v, int w);
+  return 12'h100 + v * 16 + w * 4;
+endfunction
 
-  task automatic program_vector(int f, int v, bit unmask);
-    logic [63:0] a;
-    logic [31:0] rd;
-    a = msi_addr(f, v);
-    reg_write(f, vreg(v, 0), a[31:0] | 32'h3);
-    reg_write(f, vreg(v, 1), a[63:32]);
-    reg_write(f, vreg(v, 2), msi_data(f, v));
-    if (unmask) reg_write(f, vreg(v, 3), 32'd0);
-    reg_read(f, vreg(v, 0), rd);
-    if (rd != a[31:0]) fail($sformatf("MSI_ADDR_LO f%0d v%0d = %h", f, v, rd));
-    reg_read(f, vreg(v, 1), rd);
-    if (rd != a[63:32]) fail($sformatf("MSI_ADDR_HI f%0d v%0d = %h", f, v, rd));
-    reg_read(f, vreg(v, 2), rd);
-    if (rd != msi_data(f, v)) fail($sformatf("MSI_DATA f%0d v%0d = %h", f, v, rd));
-    reg_read(f, vreg(v, 3), rd);
-    if (rd != {31'd0, !unmask}) fail($sformatf("MSI_CTRL f%0d v%0d = %h", f, v, rd));
-  endtask
+task automatic program_vector(int f, int v, bit unmask);
+  logic [63:0] a;
+  logic [31:0] rd;
+  a = msi_addr(f, v);
+  reg_write(f, vreg(v, 0), a[31:0] | 32'h3);
+  reg_write(f, vreg(v, 1), a[63:32]);
+  reg_write(f, vreg(v, 2), msi_data(f, v));
+  if (unmask) reg_write(f, vreg(v, 3), 32'd0);
+  reg_read(f, vreg(v, 0), rd);
+  if (rd != a[31:0]) fail($sformatf("MSI_ADDR_LO f%0d v%0d = %h", f, v, rd));
+  reg_read(f, vreg(v, 1), rd);
+  if (rd != a[63:32]) fail($sformatf("MSI_ADDR_HI f%0d v%0d = %h", f, v, rd));
+  reg_read(f, vreg(v, 2), rd);
+  if (rd != msi_data(f, v)) fail($sformatf("MSI_DATA f%0d v%0d = %h", f, v, rd));
+  reg_read(f, vreg(v, 3), rd);
+  if (rd != {31'd0, !unmask}) fail($sformatf("MSI_CTRL f%0d v%0d = %h", f, v, rd));
+endtask
 
-  task automatic setup_queues();
-    int nrx;
-    int ntx;
-    nrx = (NumQ >= 64) ? 64 : 6;
-    ntx = (NumQ >= 64) ? 8 : 4;
-    for (int i = 0; i < nrx + ntx; i++) begin
-      q_t q;
-      q.en       = 1'b1;
-      q.rx       = (i < nrx);
-      q.qid      = (i < nrx) ? i : i - nrx;
-      q.base     = RING_REGION + 64'(i) * 64'h10_0000;
-      q.log2     = $urandom_range(6, 4);
-      q.epoch    = 4'($urandom());
-      q.func     = i % NumFunc;
-      q.vec      = i / NumFunc;
-      q.mcount   = $urandom_range(6, 1);
-      q.mtimer   = 0;
-      q.prod     = 0;
-      q.armed    = 1'b1;
-      q.mcnt     = 0;
-      q.trun     = 1'b0;
-      q.next_seq = 0;
-      q.msi_seen = 0;
-      q.written  = 0;
-      q.t_min    = 0;
-      q.src      = q.rx ? NumPorts : ((q.qid * NumPorts) / ntx);
-      if (i == TIMER_Q) begin
-        q.mcount = 200;
-        q.mtimer = 2;
-      end
-      qs.push_back(q);
-      qidx_of_vec[vkey(q.func, q.vec)] = i;
+task automatic setup_queues();
+  int nrx;
+  int ntx;
+  nrx = (NumQ >= 64) ? 64 : 6;
+  ntx = (NumQ >= 64) ? 8 : 4;
+  for (int i = 0; i < nrx + ntx; i++) begin
+    q_t q;
+    q.en       = 1'b1;
+    q.rx       = (i < nrx);
+    q.qid      = (i < nrx) ? i : i - nrx;
+    q.base     = RING_REGION + 64'(i) * 64'h10_0000;
+    q.log2     = $urandom_range(6, 4);
+    q.epoch    = 4'($urandom());
+    q.func     = i % NumFunc;
+    q.vec      = i / NumFunc;
+    q.mcount   = $urandom_range(6, 1);
+    q.mtimer   = 0;
+    q.prod     = 0;
+    q.armed    = 1'b1;
+    q.mcnt     = 0;
+    q.trun     = 1'b0;
+    q.next_seq = 0;
+    q.msi_seen = 0;
+    q.written  = 0;
+    q.t_min    = 0;
+    q.src      = q.rx ? NumPorts : ((q.qid * NumPorts) / ntx);
+    if (i == TIMER_Q) begin
+      q.mcount = 200;
+      q.mtimer = 2;
     end
-    // Vectors: every queue's, and function-event vectors 15 (unmasked) and 13 (masked).
-    foreach (qs[i]) program_vector(qs[i].func, qs[i].vec, i != MASKED_Q);
-    program_vector(0, 15, 1'b1);
-    program_vector(0, 13, 1'b0);
-    program_vector(1, 15, 1'b1);
-    foreach (qs[i]) begin
-      ebt_qcfg_t c;
-      c           = '0;
-      c.op        = QOP_ENABLE;
-      c.rx        = qs[i].rx;
-      c.qid       = 10'(qs[i].qid);
-      c.func      = 6'(qs[i].func);
-      c.epoch     = qs[i].epoch;
-      c.cq_base   = qs[i].base;
-      c.cq_log2   = 4'(qs[i].log2);
-      c.vector    = 4'(qs[i].vec);
-      c.mod_count = 8'(qs[i].mcount);
-      c.mod_timer = 16'(qs[i].mtimer);
-      c.port      = 1'(qs[i].src % 2);
-      push_qcfg(c);
-    end
-    // A disable push must not change cmpl's queue (it keeps the enable epoch).
-    begin
-      ebt_qcfg_t c;
-      c       = '0;
-      c.op    = QOP_DISABLE;
-      c.rx    = qs[0].rx;
-      c.qid   = 10'(qs[0].qid);
-      c.epoch = qs[0].epoch + 1'b1;
-      push_qcfg(c);
-    end
-  endtask
+    qs.push_back(q);
+    qidx_of_vec[vkey(q.func, q.vec)] = i;
+  end
+  // Vectors: every queue's, and function-event vectors 15 (unmasked) and 13 (masked).
+  foreach (qs[i]) program_vector(qs[i].func, qs[i].vec, i != MASKED_Q);
+  program_vector(0, 15, 1'b1);
+  program_vector(0, 13, 1'b0);
+  program_vector(1, 15, 1'b1);
+  foreach (qs[i]) begin
+    ebt_qcfg_t c;
+    c           = '0;
+    c.op        = QOP_ENABLE;
+    c.rx        = qs[i].rx;
+    c.qid       = 10'(qs[i].qid);
+    c.func      = 6'(qs[i].func);
+    c.epoch     = qs[i].epoch;
+    c.cq_base   = qs[i].base;
+    c.cq_log2   = 4'(qs[i].log2);
+    c.vector    = 4'(qs[i].vec);
+    c.mod_count = 8'(qs[i].mcount);
+    c.mod_timer = 16'(qs[i].mtimer);
+    c.port      = 1'(qs[i].src % 2);
+    push_qcfg(c);
+  end
+  // A disable push must not change cmpl's queue (it keeps the enable epoch).
+  begin
+    ebt_qcfg_t c;
+    c       = '0;
+    c.op    = QOP_DISABLE;
+    c.rx    = qs[0].rx;
+    c.qid   = 10'(qs[0].qid);
+    c.epoch = qs[0].epoch + 1'b1;
+    push_qcfg(c);
+  end
+endtask
 
-  function automatic void arm_model(int qi, int cons);
-    int pend;
-    int thr;
-    if (qs[qi].armed) return;
-    qs[qi].armed = 1'b1;
-    pend = (qs[qi].prod - cons + 65536) % 65536;
-    thr  = (qs[qi].mcount == 0) ? 1 : qs[qi].mcount;
-    qs[qi].mcnt = (pend > 255) ? 255 : pend;
-    if (pend != 0 && (pend >= thr || qs[qi].mtimer == 0)) begin
-      qs[qi].fires.push_back(qs[qi].next_seq - 1);
-      qs[qi].armed = 1'b0;
-      qs[qi].mcnt  = 0;
-    end else if (pend != 0) begin
-      qs[qi].trun = 1'b1;
-    end
-  endfunction
+function automatic void arm_model(int qi, int cons);
+  int pend;
+  int thr;
+  if (qs[qi].armed) return;
+  qs[qi].armed = 1'b1;
+  pend         = (qs[qi].prod - cons + 65536) % 65536;
+  thr          = (qs[qi].mcount == 0) ? 1 : qs[qi].mcount;
+  qs[qi].mcnt  = (pend > 255) ? 255 : pend;
+  if (pend != 0 && (pend >= thr || qs[qi].mtimer == 0)) begin
+    qs[qi].fires.push_back(qs[qi].next_seq - 1);
+    qs[qi].armed = 1'b0;
+    qs[qi].mcnt  = 0;
+  end else if (pend != 0) begin
+    qs[qi].trun = 1'b1;
+  end
+endfunction
 
-  task automatic check_msis(string step);
-    repeat (300) @(posedge clk);
-    foreach (qs[i]) begin
-      if ((i != MASKED_Q) && (qs[i].fires.size() != 0))
-        fail($sformatf("%s: queue %0d: %0d interrupts not sent", step, i, qs[i].fires.size()));
-    end
-  endtask
+task automatic check_msis(string step);
+  repeat (300) @(posedge clk);
+  foreach (qs[i]) begin
+    if ((i != MASKED_Q) && (qs[i].fires.size() != 0))
+      fail($sformatf("%s: queue %0d: %0d interrupts not sent", step, i, qs[i].fires.size()));
+  end
+endtask
 
-  // -------------------------------------------------------------- steps
-  task automatic step_traffic();
-    int n;
-    n = (NumQ >= 64) ? 4000 : 1500;
-    aw_ready_pct  = 70;
-    w_ready_pct   = 80;
-    src_valid_pct = 80;
-    for (int i = 0; i < n; i++) begin
-      int qi;
-      qi = $urandom_range(qs.size() - 1);
-      if (qi == MASKED_Q || qi == TIMER_Q) qi = 0;
-      if ($urandom_range(49) == 0) send_stale(qi);
-      else send_cmpl(qi);
-      if ($urandom_range(3) == 0) @(posedge clk);
-    end
-    wait_quiet();
-    check_msis("traffic");
-    $display("traffic: %0d entries in %0d completion beats, %0d completion bursts", n_entries,
-             n_cmpl_beats, n_cmpl_bursts);
+// -------------------------------------------------------------- steps
+task automatic step_traffic();
+  int n;
+  n             = (NumQ >= 64) ? 4000 : 1500;
+  aw_ready_pct  = 70;
+  w_ready_pct   = 80;
+  src_valid_pct = 80;
+  for (int i = 0; i < n; i++) begin
+    int qi;
+    qi = $urandom_range(qs.size() - 1);
+    if (qi == MASKED_Q || qi == TIMER_Q) qi = 0;
+    if ($urandom_range(49) == 0) send_stale(qi);
+    else send_cmpl(qi);
+    if ($urandom_range(3) == 0) @(posedge clk);
+  end
+  wait_quiet();
+  check_msis("traffic");
+  $display("traffic: %0d entries in %0d completion beats, %0d completion bursts", n_entries,
+           n_cmpl_beats, n_cmpl_bursts);
 
-    foreach (qs[i]) begin
-      if (qs[i].written != 0 && (qs[i].prod >> qs[i].log2) == 0 && qs[i].log2 == 4
-          && i < 3) $display("queue %0d did not wrap", i);
-    end
-  endtask
+  foreach (qs[i]) begin
+    if (qs[i].written != 0 && (qs[i].prod >> qs[i].log2) == 0 && qs[i].log2 == 4 && i < 3)
+      $display("queue %0d did not wrap", i);
+  end
+endtask
 
-  // Write channel blocked: completions of a few queues wait in lines, which fill; once the
-  // channel opens, whole lines leave as single bursts.
-  task automatic step_combine();
-    int qsel[$];
-    int nb0;
-    int ne0;
-    wait_quiet();
-    // At most half the lines: a full line waiting and the next one open for each queue.
-    foreach (qs[i])
-      if (!qs[i].armed && qsel.size() < ((Cfg.wc_lines / 2 < 4) ? Cfg.wc_lines / 2 : 4)
+// Write channel blocked: completions of a few queues wait in lines, which fill; once the
+// channel opens, whole lines leave as single bursts.
+task automatic step_combine();
+  int qsel[$];
+  int nb0;
+  int ne0;
+  wait_quiet();
+  // At most half the lines: a full line waiting and the next one open for each queue.
+  foreach (qs[i])
+    if (!qs[i].armed && qsel.size() < ((Cfg.wc_lines / 2 < 4) ? Cfg.wc_lines / 2 : 4)
           && i != MASKED_Q && i != TIMER_Q)
-        qsel.push_back(i);
-    aw_ready_pct = 0;
-    repeat (10) @(posedge clk);
-    nb0 = n_cmpl_bursts;
-    ne0 = n_entries;
-    for (int k = 0; k < 16; k++) foreach (qsel[j]) send_cmpl(qsel[j]);
-    repeat (200) @(posedge clk);
-    aw_ready_pct = 100;
-    wait_quiet();
-    $display("combining: %0d entries in %0d bursts", n_entries - ne0, n_cmpl_bursts - nb0);
-    if (n_entries - ne0 != 16 * qsel.size()) fail("combining: entries missing");
-    // Whole lines, plus a partial first line per queue and the bursts queued before the
-    // channel was blocked.
-    if (n_cmpl_bursts - nb0 > 4 * qsel.size() + qsel.size() + 6)
-      fail("combining: lines not combined while the write channel was blocked");
-  endtask
+      qsel.push_back(i);
+  aw_ready_pct = 0;
+  repeat (10) @(posedge clk);
+  nb0 = n_cmpl_bursts;
+  ne0 = n_entries;
+  for (int k = 0; k < 16; k++) foreach (qsel[j]) send_cmpl(qsel[j]);
+  repeat (200) @(posedge clk);
+  aw_ready_pct = 100;
+  wait_quiet();
+  $display("combining: %0d entries in %0d bursts", n_entries - ne0, n_cmpl_bursts - nb0);
+  if (n_entries - ne0 != 16 * qsel.size()) fail("combining: entries missing");
+  // Whole lines, plus a partial first line per queue and the bursts queued before the
+  // channel was blocked.
+  if (n_cmpl_bursts - nb0 > 4 * qsel.size() + qsel.size() + 6)
+    fail("combining: lines not combined while the write channel was blocked");
+endtask
 
-  task automatic step_rearm();
-    aw_ready_pct = 100;
-    w_ready_pct  = 100;
-    for (int qi = 3; qi < 7; qi++) begin
-      int thr;
-      thr = qs[qi].mcount;
-      // Queue fired in the traffic step (or not): arm with nothing pending.
-      if (!qs[qi].armed) begin
-        cqdb(qi, 1'b1, qs[qi].prod);
-        arm_model(qi, qs[qi].prod);
-      end
-      repeat (20) @(posedge clk);
-      for (int k = 0; k < thr; k++) send_cmpl(qi);
-      wait_quiet();
-      check_msis("re-arm by count");
-      // Arm with completions already waiting: the interrupt is sent at once.
-      if (!qs[qi].armed) begin
-        cqdb(qi, 1'b1, (qs[qi].prod - thr + 65536) % 65536);
-        arm_model(qi, (qs[qi].prod - thr + 65536) % 65536);
-      end
-      // CQDB without arm changes nothing.
-      cqdb(qi, 1'b0, qs[qi].prod);
-      wait_quiet();
-      check_msis("re-arm with waiting completions");
+task automatic step_rearm();
+  aw_ready_pct = 100;
+  w_ready_pct  = 100;
+  for (int qi = 3; qi < 7; qi++) begin
+    int thr;
+    thr = qs[qi].mcount;
+    // Queue fired in the traffic step (or not): arm with nothing pending.
+    if (!qs[qi].armed) begin
+      cqdb(qi, 1'b1, qs[qi].prod);
+      arm_model(qi, qs[qi].prod);
     end
-  endtask
-
-  task automatic step_timer();
-    int unsigned t0;
-    aw_ready_pct = 100;
-    send_cmpl(TIMER_Q);
-    send_cmpl(TIMER_Q);
-    while (srcq[qs[TIMER_Q].src].size() != 0) @(posedge clk);
-    t0 = cycle;
-    qs[TIMER_Q].fires.push_back(qs[TIMER_Q].next_seq - 1);
-    qs[TIMER_Q].armed = 1'b0;
-    // The timer counts whole ticks of 256 cycles from the first completion.
-    qs[TIMER_Q].t_min = t0 + (qs[TIMER_Q].mtimer - 1) * 256;
-    repeat ((qs[TIMER_Q].mtimer + 2) * 256 + 2 * NumQ + 100) @(posedge clk);
-    if (qs[TIMER_Q].fires.size() != 0) fail("timer moderation: no interrupt");
-    if (qs[TIMER_Q].msi_seen != 1) fail("timer moderation: interrupt count");
-    qs[TIMER_Q].t_min = 0;
-  endtask
-
-  task automatic step_mask();
-    logic [31:0] rd;
-    int          seen;
-    seen = qs[MASKED_Q].msi_seen;
-    for (int k = 0; k < qs[MASKED_Q].mcount; k++) send_cmpl(MASKED_Q);
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < thr; k++) send_cmpl(qi);
     wait_quiet();
-    repeat (200) @(posedge clk);
-    if (qs[MASKED_Q].msi_seen != seen) fail("masked vector sent an MSI");
-    reg_read(qs[MASKED_Q].func, vreg(qs[MASKED_Q].vec, 3), rd);
-    if (rd != 32'h3) fail($sformatf("masked vector: MSI_CTRL %h, expected pending and mask", rd));
-    // Unmasking the pending vector sends it and clears pending.
-    reg_write(qs[MASKED_Q].func, vreg(qs[MASKED_Q].vec, 3), 32'd0);
-    repeat (200) @(posedge clk);
-    if (qs[MASKED_Q].msi_seen != seen + 1) fail("unmasked pending vector not sent");
-    reg_read(qs[MASKED_Q].func, vreg(qs[MASKED_Q].vec, 3), rd);
-    if (rd != 32'h0) fail($sformatf("after unmask: MSI_CTRL %h", rd));
-  endtask
-
-  task automatic fn_event(int f, int v);
-    @(posedge clk);
-    #0.1;
-    fm_cmpl_fn_msi_valid = 1'b1;
-    fm_cmpl_fn_msi       = '{func: 6'(f), vector: 4'(v)};
-    do @(posedge clk); while (!fm_cmpl_fn_msi_ready);
-    #0.1;
-    fm_cmpl_fn_msi_valid = 1'b0;
-  endtask
-
-  task automatic step_fn_events();
-    logic [31:0] rd;
-    fn_vec_expect[vkey(0, 15)] = 2;
-    fn_event(0, 15);
-    fn_event(0, 15);
-    fn_event(0, 13);
-    repeat (200) @(posedge clk);
-    if (fn_vec_expect[vkey(0, 15)] != 0) fail("function event MSI not sent");
-    reg_read(0, vreg(13, 3), rd);
-    if (rd != 32'h3) fail("masked function event: pending not set");
-  endtask
-
-  task automatic step_errors();
-    int qi;
-    int first;
-    qi = 3;
-    first = qs[qi].prod;
-    err_ring_lo = qs[qi].base;
-    err_ring_hi = qs[qi].base + 64'((1 << qs[qi].log2) * 16);
-    err_ring_on = 1'b1;
-    aw_ready_pct = 60;
-    for (int k = 0; k < 10; k++) send_cmpl(qi);
+    check_msis("re-arm by count");
+    // Arm with completions already waiting: the interrupt is sent at once.
+    if (!qs[qi].armed) begin
+      cqdb(qi, 1'b1, (qs[qi].prod - thr + 65536) % 65536);
+      arm_model(qi, (qs[qi].prod - thr + 65536) % 65536);
+    end
+    // CQDB without arm changes nothing.
+    cqdb(qi, 1'b0, qs[qi].prod);
     wait_quiet();
-    err_ring_on = 1'b0;
-    repeat (100) @(posedge clk);
-    if (qerrs.size() != 1) begin
-      fail($sformatf("completion write error: %0d reports, expected 1", qerrs.size()));
-    end else begin
-      ebt_qerr_t e;
-      e = qerrs.pop_front();
-      if (e.rx != qs[qi].rx || int'(e.qid) != qs[qi].qid || e.cause != QERR_CMPL_WR
+    check_msis("re-arm with waiting completions");
+  end
+endtask
+
+task automatic step_timer();
+  int unsigned t0;
+  aw_ready_pct = 100;
+  send_cmpl(TIMER_Q);
+  send_cmpl(TIMER_Q);
+  while (srcq[qs[TIMER_Q].src].size() != 0) @(posedge clk);
+  t0 = cycle;
+  qs[TIMER_Q].fires.push_back(qs[TIMER_Q].next_seq - 1);
+  qs[TIMER_Q].armed = 1'b0;
+  // The timer counts whole ticks of 256 cycles from the first completion.
+  qs[TIMER_Q].t_min = t0 + (qs[TIMER_Q].mtimer - 1) * 256;
+  repeat ((qs[TIMER_Q].mtimer + 2) * 256 + 2 * NumQ + 100) @(posedge clk);
+  if (qs[TIMER_Q].fires.size() != 0) fail("timer moderation: no interrupt");
+  if (qs[TIMER_Q].msi_seen != 1) fail("timer moderation: interrupt count");
+  qs[TIMER_Q].t_min = 0;
+endtask
+
+task automatic step_mask();
+  logic [31:0] rd;
+  int          seen;
+  seen = qs[MASKED_Q].msi_seen;
+  for (int k = 0; k < qs[MASKED_Q].mcount; k++) send_cmpl(MASKED_Q);
+  wait_quiet();
+  repeat (200) @(posedge clk);
+  if (qs[MASKED_Q].msi_seen != seen) fail("masked vector sent an MSI");
+  reg_read(qs[MASKED_Q].func, vreg(qs[MASKED_Q].vec, 3), rd);
+  if (rd != 32'h3) fail($sformatf("masked vector: MSI_CTRL %h, expected pending and mask", rd));
+  // Unmasking the pending vector sends it and clears pending.
+  reg_write(qs[MASKED_Q].func, vreg(qs[MASKED_Q].vec, 3), 32'd0);
+  repeat (200) @(posedge clk);
+  if (qs[MASKED_Q].msi_seen != seen + 1) fail("unmasked pending vector not sent");
+  reg_read(qs[MASKED_Q].func, vreg(qs[MASKED_Q].vec, 3), rd);
+  if (rd != 32'h0) fail($sformatf("after unmask: MSI_CTRL %h", rd));
+endtask
+
+task automatic fn_event(int f, int v);
+  @(posedge clk);
+  #0.1;
+  fm_cmpl_fn_msi_valid = 1'b1;
+  fm_cmpl_fn_msi       = '{func: 6'(f), vector: 4'(v)};
+  do @(posedge clk); while (!fm_cmpl_fn_msi_ready);
+  #0.1;
+  fm_cmpl_fn_msi_valid = 1'b0;
+endtask
+
+task automatic step_fn_events();
+  logic [31:0] rd;
+  fn_vec_expect[vkey(0, 15)] = 2;
+  fn_event(0, 15);
+  fn_event(0, 15);
+  fn_event(0, 13);
+  repeat (200) @(posedge clk);
+  if (fn_vec_expect[vkey(0, 15)] != 0) fail("function event MSI not sent");
+  reg_read(0, vreg(13, 3), rd);
+  if (rd != 32'h3) fail("masked function event: pending not set");
+endtask
+
+task automatic step_errors();
+  int qi;
+  int first;
+  qi           = 3;
+  first        = qs[qi].prod;
+  err_ring_lo  = qs[qi].base;
+  err_ring_hi  = qs[qi].base + 64'((1 << qs[qi].log2) * 16);
+  err_ring_on  = 1'b1;
+  aw_ready_pct = 60;
+  for (int k = 0; k < 10; k++) send_cmpl(qi);
+  wait_quiet();
+  err_ring_on = 1'b0;
+  repeat (100) @(posedge clk);
+  if (qerrs.size() != 1) begin
+    fail($sformatf("completion write error: %0d reports, expected 1", qerrs.size()));
+  end else begin
+    ebt_qerr_t e;
+    e = qerrs.pop_front();
+    if (e.rx != qs[qi].rx || int'(e.qid) != qs[qi].qid || e.cause != QERR_CMPL_WR
           || ((int'(e.idx) - first + 65536) % 65536) >= 10)
-        fail($sformatf("completion write error report %p", e));
-    end
-    // MSI write answered with an error: the function is reported.
-    fn_vec_expect[vkey(1, 15)] = 1;
-    fn_event(1, 15);
-    repeat (300) @(posedge clk);
-    if (msi_errs.size() != 1 || msi_errs[0] != 1) fail("MSI write error not reported");
-    aw_ready_pct = 100;
-    check_msis("errors");
-  endtask
+      fail($sformatf("completion write error report %p", e));
+  end
+  // MSI write answered with an error: the function is reported.
+  fn_vec_expect[vkey(1, 15)] = 1;
+  fn_event(1, 15);
+  repeat (300) @(posedge clk);
+  if (msi_errs.size() != 1 || msi_errs[0] != 1) fail("MSI write error not reported");
+  aw_ready_pct = 100;
+  check_msis("errors");
+endtask
 
-  task automatic step_drain();
-    int qi;
-    int unsigned t0;
-    qi = 4;
-    aw_ready_pct = 0;
-    for (int k = 0; k < 5; k++) send_cmpl(qi);
-    while (srcq[qs[qi].src].size() != 0) @(posedge clk);
-    repeat (50) @(posedge clk);
+task automatic step_drain();
+  int qi;
+  int unsigned t0;
+  qi           = 4;
+  aw_ready_pct = 0;
+  for (int k = 0; k < 5; k++) send_cmpl(qi);
+  while (srcq[qs[qi].src].size() != 0) @(posedge clk);
+  repeat (50) @(posedge clk);
+  @(posedge clk);
+  #0.1;
+  qm_cmpl_drain_valid = 1'b1;
+  qm_cmpl_drain       = '{rx: qs[qi].rx, qid: 10'(qs[qi].qid)};
+  do @(posedge clk); while (!qm_cmpl_drain_ready);
+  #0.1;
+  qm_cmpl_drain_valid = 1'b0;
+  t0                  = cycle;
+  while (cycle - t0 < 100) begin
     @(posedge clk);
-    #0.1;
-    qm_cmpl_drain_valid = 1'b1;
-    qm_cmpl_drain       = '{rx: qs[qi].rx, qid: 10'(qs[qi].qid)};
-    do @(posedge clk); while (!qm_cmpl_drain_ready);
-    #0.1;
-    qm_cmpl_drain_valid = 1'b0;
-    t0 = cycle;
-    while (cycle - t0 < 100) begin
-      @(posedge clk);
-      if (cmpl_qm_qack_valid) fail("drain acknowledged while completions are held");
+    if (cmpl_qm_qack_valid) fail("drain acknowledged while completions are held");
+  end
+  aw_ready_pct = 100;
+  t0           = cycle;
+  forever begin
+    @(posedge clk);
+    if (cmpl_qm_qack_valid) break;
+    if (cycle - t0 > 5000) begin
+      fail("drain never acknowledged");
+      break;
     end
-    aw_ready_pct = 100;
-    t0 = cycle;
-    forever begin
-      @(posedge clk);
-      if (cmpl_qm_qack_valid) break;
-      if (cycle - t0 > 5000) begin
-        fail("drain never acknowledged");
-        break;
-      end
-    end
-    if (cmpl_qm_qack != ebt_qack_t'{rx: qs[qi].rx, qid: 10'(qs[qi].qid)})
-      fail("drain ack for another queue");
-    if (qs[qi].expq.size() != 0) fail("drain acknowledged before every completion was written");
-    for (int s = 0; s < qs[qi].next_seq; s++)
-      if (!qs[qi].bdone.exists(s)) fail("drain acknowledged before a write response");
-    wait_quiet();
-    check_msis("drain");
-  endtask
+  end
+  if (cmpl_qm_qack != ebt_qack_t'{rx: qs[qi].rx, qid: 10'(qs[qi].qid)})
+    fail("drain ack for another queue");
+  if (qs[qi].expq.size() != 0) fail("drain acknowledged before every completion was written");
+  for (int s = 0; s < qs[qi].next_seq; s++)
+    if (!qs[qi].bdone.exists(s)) fail("drain acknowledged before a write response");
+  wait_quiet();
+  check_msis("drain");
+endtask
 
-  task automatic step_latency();
-    int unsigned t0;
-    int unsigned nb;
-    int          qi;
-    qi = 5;
-    b_min = 2;
-    b_max = 2;
-    wait_quiet();
-    repeat (300) @(posedge clk);
-    nb = n_bursts;
+task automatic step_latency();
+  int unsigned t0;
+  int unsigned nb;
+  int          qi;
+  qi    = 5;
+  b_min = 2;
+  b_max = 2;
+  wait_quiet();
+  repeat (300) @(posedge clk);
+  nb = n_bursts;
+  send_cmpl(qi);
+  while (!((qi < 0) || (qs[qi].rx ? rxdma_cmpl_req_valid : txoff_cmpl_req_valid[qs[qi].src])))
+    @(posedge clk);
+  t0 = cycle;
+  while (n_bursts == nb) @(posedge clk);
+  $display("latency: completion request to AW in %0d cycles", cycle - t0);
+  if (cycle - t0 > 12) fail("idle-block latency above 12 cycles");
+  wait_quiet();
+  check_msis("latency");
+endtask
+
+task automatic step_throughput();
+  int          n;
+  int unsigned n0;
+  int unsigned t0;
+  real         rate;
+  n             = 2000;
+  b_min         = (NumQ >= 64) ? 20 : 2;
+  b_max         = b_min;
+  aw_ready_pct  = 100;
+  w_ready_pct   = 100;
+  src_valid_pct = 100;
+  wait_quiet();
+  for (int i = 0; i < n; i++) begin
+    int qi;
+    qi = i % (qs.size());
+    while (!qs[qi].rx || qi == MASKED_Q || qi == TIMER_Q) qi = (qi + 1) % qs.size();
     send_cmpl(qi);
-    while (!((qi < 0) || (qs[qi].rx ? rxdma_cmpl_req_valid
-                                    : txoff_cmpl_req_valid[qs[qi].src]))) @(posedge clk);
-    t0 = cycle;
-    while (n_bursts == nb) @(posedge clk);
-    $display("latency: completion request to AW in %0d cycles", cycle - t0);
-    if (cycle - t0 > 12) fail("idle-block latency above 12 cycles");
-    wait_quiet();
-    check_msis("latency");
-  endtask
-
-  task automatic step_throughput();
-    int          n;
-    int unsigned n0;
-    int unsigned t0;
-    real         rate;
-    n = 2000;
-    b_min = (NumQ >= 64) ? 20 : 2;
-    b_max = b_min;
-    aw_ready_pct  = 100;
-    w_ready_pct   = 100;
-    src_valid_pct = 100;
-    wait_quiet();
-    for (int i = 0; i < n; i++) begin
-      int qi;
-      qi = i % (qs.size());
-      while (!qs[qi].rx || qi == MASKED_Q || qi == TIMER_Q) qi = (qi + 1) % qs.size();
-      send_cmpl(qi);
-    end
+  end
+  n0 = n_accepted;
+  while (n_accepted == n0) @(posedge clk);
+  t0 = cycle;
+  while (n_accepted < n0 + n) @(posedge clk);
+  rate = real'(n - 1) / real'(cycle - t0);
+  $display("throughput: %0d completion requests accepted at %0.3f per cycle", n, rate);
+  // Compact: four outstanding writes bound the rate (see the unit page).
+  if (rate < ((NumQ >= 64) ? 0.95 : 0.6)) fail("completion requests not accepted at one per cycle");
+  wait_quiet();
+  check_msis("throughput");
+  if (NumQ >= 64) begin
+    // Receive at 169 M completions per second (one per 2.96 cycles) with 200-cycle write
+    // responses: the engine keeps up.
+    b_min         = 200;
+    b_max         = 200;
+    src_valid_pct = 34;
+    for (int i = 0; i < n; i++) send_cmpl(i % 64 == MASKED_Q || i % 64 == TIMER_Q ? 0 : i % 64);
     n0 = n_accepted;
     while (n_accepted == n0) @(posedge clk);
     t0 = cycle;
     while (n_accepted < n0 + n) @(posedge clk);
     rate = real'(n - 1) / real'(cycle - t0);
-    $display("throughput: %0d completion requests accepted at %0.3f per cycle", n, rate);
-    // Compact: four outstanding writes bound the rate (see the unit page).
-    if (rate < ((NumQ >= 64) ? 0.95 : 0.6))
-      fail("completion requests not accepted at one per cycle");
+    $display("throughput at 34%% offered, 200-cycle responses: %0.3f per cycle", rate);
+    if (rate < 0.31) fail("completion engine does not keep up with 169 M per second");
     wait_quiet();
-    check_msis("throughput");
-    if (NumQ >= 64) begin
-      // Receive at 169 M completions per second (one per 2.96 cycles) with 200-cycle write
-      // responses: the engine keeps up.
-      b_min = 200;
-      b_max = 200;
-      src_valid_pct = 34;
-      for (int i = 0; i < n; i++) send_cmpl(i % 64 == MASKED_Q || i % 64 == TIMER_Q ? 0 : i % 64);
-      n0 = n_accepted;
-      while (n_accepted == n0) @(posedge clk);
-      t0 = cycle;
-      while (n_accepted < n0 + n) @(posedge clk);
-      rate = real'(n - 1) / real'(cycle - t0);
-      $display("throughput at 34%% offered, 200-cycle responses: %0.3f per cycle", rate);
-      if (rate < 0.31) fail("completion engine does not keep up with 169 M per second");
-      wait_quiet();
-      check_msis("throughput 200");
-    end
-  endtask
-
-  initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (2 * NumQ + 20) @(posedge clk);
-    setup_queues();
-    step_traffic();
-    step_combine();
-    step_rearm();
-    step_timer();
-    step_mask();
-    step_fn_events();
-    step_errors();
-    step_drain();
-    step_latency();
-    step_throughput();
-    wait_quiet();
-    check_msis("end");
-    foreach (fn_vec_expect[k]) if (fn_vec_expect[k] != 0) fail("function event MSI missing");
-    if (qerrs.size() != 0) fail("unexpected queue error report");
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    check_msis("throughput 200");
   end
+endtask
+
+initial begin
+  int seed;
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  void'($urandom(seed));
+  repeat (5) @(posedge clk);
+  rst_n = 1'b1;
+  repeat (2 * NumQ + 20) @(posedge clk);
+  setup_queues();
+  step_traffic();
+  step_combine();
+  step_rearm();
+  step_timer();
+  step_mask();
+  step_fn_events();
+  step_errors();
+  step_drain();
+  step_latency();
+  step_throughput();
+  wait_quiet();
+  check_msis("end");
+  foreach (fn_vec_expect[k]) if (fn_vec_expect[k] != 0) fail("function event MSI missing");
+  if (qerrs.size() != 0) fail("unexpected queue error report");
+  if (errors != 0) $fatal(1, "%0d errors", errors);
+  $display("TEST PASSED");
+  $finish;
+end

@@ -26,7 +26,7 @@ module tb_common_arb;
   logic [ArbN-1:0] arb_req;
   logic            arb_accept;
   logic [ArbN-1:0] arb_grant;
-  logic [2:0]      arb_idx;
+  logic [     2:0] arb_idx;
   logic            arb_valid;
   int              arb_last;
 
@@ -68,16 +68,16 @@ module tb_common_arb;
 
   // ------------------------------------------------------------------ cam
   logic        cam_wr_valid;
-  logic [2:0]  cam_wr_idx;
+  logic [ 2:0] cam_wr_idx;
   logic [11:0] cam_wr_key;
-  logic [7:0]  cam_wr_data;
+  logic [ 7:0] cam_wr_data;
   logic        cam_wr_entry_valid;
   logic [11:0] cam_lk_key;
   logic        cam_lk_hit;
-  logic [2:0]  cam_lk_idx;
-  logic [7:0]  cam_lk_data;
+  logic [ 2:0] cam_lk_idx;
+  logic [ 7:0] cam_lk_data;
   logic        cam_free_valid;
-  logic [2:0]  cam_free_idx;
+  logic [ 2:0] cam_free_idx;
 
   ebt_cam #(
     .Entries(CamN),
@@ -140,7 +140,7 @@ module tb_common_arb;
   endtask
 
   // Every bit set: one grant per cycle in cyclic order; the user re-sets each grant.
-  bit          bm_model [BmN];
+  bit          bm_model[BmN];
   int unsigned bm_wait [BmN];
 
   task automatic test_bitmap_full();
@@ -149,16 +149,16 @@ module tb_common_arb;
     int unsigned cycles;
     for (int i = 0; i < BmN; i++) begin
       @(negedge clk);
-      bm_set_valid = 1'b1;
-      bm_set_idx   = BmW'(i);
+      bm_set_valid   = 1'b1;
+      bm_set_idx     = BmW'(i);
       bm_grant_ready = 1'b0;
     end
     @(negedge clk);
     bm_set_valid = 1'b0;
     repeat (3) @(negedge clk);
-    grants = 0;
-    cycles = 0;
-    expect_idx = 0;
+    grants         = 0;
+    cycles         = 0;
+    expect_idx     = 0;
     bm_grant_ready = 1'b1;
     while (grants < 3 * BmN) begin
       @(posedge clk);
@@ -188,7 +188,7 @@ module tb_common_arb;
       errors++;
     end
     @(negedge clk);
-    bm_set_valid = 1'b0;
+    bm_set_valid   = 1'b0;
     bm_grant_ready = 1'b0;
     // clear everything
     for (int i = 0; i < BmN; i++) begin
@@ -226,12 +226,12 @@ module tb_common_arb;
       bm_model[i] = 1'b0;
     end
     @(negedge clk);
-    gv_prev = bm_grant_valid;
-    ready_prev = 1'b0;
-    set_prev = 1'b0;
-    clr_prev = 1'b0;
-    set_idx_prev = '0;
-    clr_idx_prev = '0;
+    gv_prev        = bm_grant_valid;
+    ready_prev     = 1'b0;
+    set_prev       = 1'b0;
+    clr_prev       = 1'b0;
+    set_idx_prev   = '0;
+    clr_idx_prev   = '0;
     bm_grant_ready = 1'b0;
     for (int c = 0; c < 20000; c++) begin
       // drive the inputs for the next rising edge
@@ -240,11 +240,11 @@ module tb_common_arb;
       bm_clr_valid   = ($urandom % 5) == 0;
       bm_clr_idx     = BmW'($urandom % 64) * 16;
       bm_grant_ready = ($urandom % 4) != 0;
-      set_prev = bm_set_valid;
-      clr_prev = bm_clr_valid;
-      set_idx_prev = bm_set_idx;
-      clr_idx_prev = bm_clr_idx;
-      ready_prev = bm_grant_ready;
+      set_prev       = bm_set_valid;
+      clr_prev       = bm_clr_valid;
+      set_idx_prev   = bm_set_idx;
+      clr_idx_prev   = bm_clr_idx;
+      ready_prev     = bm_grant_ready;
       @(negedge clk);
       // the rising edge between the two falling edges has happened
       if (bm_grant_valid && (!gv_prev || ready_prev)) begin
@@ -267,9 +267,9 @@ module tb_common_arb;
   endtask
 
   task automatic test_cam();
-    logic [11:0] m_key [CamN];
-    logic [7:0]  m_data [CamN];
-    bit          m_valid [CamN];
+    logic [11:0] m_key  [CamN];
+    logic [ 7:0] m_data [CamN];
+    bit          m_valid[CamN];
     for (int e = 0; e < CamN; e++) begin
       m_valid[e] = 1'b0;
     end
@@ -285,7 +285,7 @@ module tb_common_arb;
       begin
         int hit_idx;
         int free_idx;
-        hit_idx = -1;
+        hit_idx  = -1;
         free_idx = -1;
         for (int e = CamN - 1; e >= 0; e--) begin
           if (m_valid[e] && (m_key[e] == cam_lk_key)) begin
@@ -303,8 +303,7 @@ module tb_common_arb;
         end
         if ((free_idx >= 0) != cam_free_valid || (cam_free_valid
             && int'(cam_free_idx) != free_idx)) begin
-          $display("ERROR cam free: %b %0d expected %0d", cam_free_valid, cam_free_idx,
-                   free_idx);
+          $display("ERROR cam free: %b %0d expected %0d", cam_free_valid, cam_free_idx, free_idx);
           errors++;
         end
       end
@@ -324,21 +323,21 @@ module tb_common_arb;
       seed = 1;
     end
     void'($urandom(seed));
-    errors = 0;
-    rst_n = 1'b0;
-    arb_req = '0;
-    arb_accept = 1'b0;
-    bm_set_valid = 1'b0;
-    bm_set_idx = '0;
-    bm_clr_valid = 1'b0;
-    bm_clr_idx = '0;
-    bm_grant_ready = 1'b0;
-    cam_wr_valid = 1'b0;
-    cam_wr_idx = '0;
-    cam_wr_key = '0;
-    cam_wr_data = '0;
+    errors             = 0;
+    rst_n              = 1'b0;
+    arb_req            = '0;
+    arb_accept         = 1'b0;
+    bm_set_valid       = 1'b0;
+    bm_set_idx         = '0;
+    bm_clr_valid       = 1'b0;
+    bm_clr_idx         = '0;
+    bm_grant_ready     = 1'b0;
+    cam_wr_valid       = 1'b0;
+    cam_wr_idx         = '0;
+    cam_wr_key         = '0;
+    cam_wr_data        = '0;
     cam_wr_entry_valid = 1'b0;
-    cam_lk_key = '0;
+    cam_lk_key         = '0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     test_rr_arb();

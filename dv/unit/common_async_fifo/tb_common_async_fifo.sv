@@ -94,11 +94,11 @@ module tb_common_async_fifo;
   );
 
   // ------------------------------------------------------------------ stream traffic
-  logic [Width-1:0] s_ref [$];
-  int unsigned s_sent;
-  int unsigned s_got;
-  int unsigned s_target;
-  bit          run_stream;
+  logic        [Width-1:0] s_ref      [$];
+  int unsigned             s_sent;
+  int unsigned             s_got;
+  int unsigned             s_target;
+  bit                      run_stream;
 
   always @(negedge wr_clk) begin
     if (rst_n && run_stream) begin
@@ -138,11 +138,11 @@ module tb_common_async_fifo;
   end
 
   task automatic stream_phase(int unsigned wh, int unsigned rh, int unsigned words);
-    wr_half  = wh;
-    rd_half  = rh;
-    s_sent   = 0;
-    s_got    = 0;
-    s_target = words;
+    wr_half    = wh;
+    rd_half    = rh;
+    s_sent     = 0;
+    s_got      = 0;
+    s_target   = words;
     run_stream = 1'b1;
     begin
       int unsigned waited;
@@ -156,18 +156,17 @@ module tb_common_async_fifo;
       end
     end
     run_stream = 1'b0;
-    $display("stream phase write half-period %0d read half-period %0d: %0d words", wh, rh,
-             s_got);
+    $display("stream phase write half-period %0d read half-period %0d: %0d words", wh, rh, s_got);
   endtask
 
   // ------------------------------------------------------------------ packet traffic
-  typedef logic [Width-1:0] frame_t [$];
-  frame_t      p_frames_in [$];   // frames written, in order, with a drop mark
-  bit          p_dropped [$];
-  int unsigned p_drop_count;
-  int unsigned p_frames_out;
-  logic [Width-1:0] p_cur [$];
-  bit          rd_stall;
+  typedef logic [Width-1:0] frame_t[$];
+  frame_t                  p_frames_in  [$];  // frames written, in order, with a drop mark
+  bit                      p_dropped    [$];
+  int unsigned             p_drop_count;
+  int unsigned             p_frames_out;
+  logic        [Width-1:0] p_cur        [$];
+  bit                      rd_stall;
 
   always @(posedge wr_clk) begin
     if (p_drop) begin
@@ -194,8 +193,8 @@ module tb_common_async_fifo;
           exp = p_frames_in.pop_front();
           void'(p_dropped.pop_front());
           if (exp.size() != p_cur.size()) begin
-            $display("ERROR packet frame %0d: %0d beats, expected %0d", p_frames_out,
-                     p_cur.size(), exp.size());
+            $display("ERROR packet frame %0d: %0d beats, expected %0d", p_frames_out, p_cur.size(),
+                     exp.size());
             errors++;
           end else begin
             for (int i = 0; i < exp.size(); i++) begin
@@ -223,7 +222,7 @@ module tb_common_async_fifo;
       frame_t fr;
       int unsigned beats;
       bit dropped;
-      beats = 1 + ($urandom % MaxBeats);
+      beats   = 1 + ($urandom % MaxBeats);
       dropped = 1'b0;
       for (int b = 0; b < beats; b++) begin
         @(negedge wr_clk);
@@ -250,25 +249,25 @@ module tb_common_async_fifo;
       seed = 1;
     end
     void'($urandom(seed));
-    errors = 0;
-    wr_half = 3;
-    rd_half = 5;
-    rst_n = 1'b0;
-    run_stream = 1'b0;
-    s_wr_valid = 1'b0;
-    s_wr_data = '0;
-    p_wr_valid = 1'b0;
-    p_wr_data = '0;
-    p_wr_last = 1'b0;
-    rd_stall = 1'b0;
+    errors       = 0;
+    wr_half      = 3;
+    rd_half      = 5;
+    rst_n        = 1'b0;
+    run_stream   = 1'b0;
+    s_wr_valid   = 1'b0;
+    s_wr_data    = '0;
+    p_wr_valid   = 1'b0;
+    p_wr_data    = '0;
+    p_wr_last    = 1'b0;
+    rd_stall     = 1'b0;
     p_drop_count = 0;
     p_frames_out = 0;
     #50;
     rst_n = 1'b1;
     #50;
-    stream_phase(3, 7, 3000);   // write faster
-    stream_phase(7, 3, 3000);   // write slower
-    stream_phase(5, 4, 3000);   // close ratio
+    stream_phase(3, 7, 3000);  // write faster
+    stream_phase(7, 3, 3000);  // write slower
+    stream_phase(5, 4, 3000);  // close ratio
     // Packet mode: a long read stall forces drops; then everything drains.
     wr_half = 3;
     rd_half = 4;
@@ -289,7 +288,7 @@ module tb_common_async_fifo;
       int unsigned exp_drops;
       int unsigned exp_out;
       exp_drops = 0;
-      exp_out = 0;
+      exp_out   = 0;
       foreach (p_dropped[i]) begin
         exp_out += p_dropped[i] ? 0 : 1;
       end
@@ -299,8 +298,7 @@ module tb_common_async_fifo;
         errors++;
       end
       if (p_frames_out + p_drop_count != 300) begin
-        $display("ERROR packet: %0d out + %0d dropped != 300 written", p_frames_out,
-                 p_drop_count);
+        $display("ERROR packet: %0d out + %0d dropped != 300 written", p_frames_out, p_drop_count);
         errors++;
       end
       if (exp_out != 0) begin

@@ -18,14 +18,14 @@ module tb_common_fifo;
     forever #1 clk = !clk;
   end
 
-  logic             in_valid  [NumDut];
-  logic             in_ready  [NumDut];
-  logic [Width-1:0] in_data   [NumDut];
-  logic             out_valid [NumDut];
-  logic             out_ready [NumDut];
-  logic [Width-1:0] out_data  [NumDut];
-  logic [3:0]       cnt_flop;
-  logic [3:0]       cnt_ram;
+  logic             in_valid [NumDut];
+  logic             in_ready [NumDut];
+  logic [Width-1:0] in_data  [NumDut];
+  logic             out_valid[NumDut];
+  logic             out_ready[NumDut];
+  logic [Width-1:0] out_data [NumDut];
+  logic [      3:0] cnt_flop;
+  logic [      3:0] cnt_ram;
 
   ebt_fifo #(
     .Width   (Width),
@@ -72,9 +72,9 @@ module tb_common_fifo;
     .out_data (out_data[2])
   );
 
-  logic [Width-1:0] ref_q [NumDut][$];
-  int unsigned sent [NumDut];
-  int unsigned got [NumDut];
+  logic [Width-1:0] ref_q[NumDut][$];
+  int unsigned sent[NumDut];
+  int unsigned got[NumDut];
   int unsigned in_pct;
   int unsigned out_pct;
   int unsigned errors;
@@ -94,7 +94,7 @@ module tb_common_fifo;
     end
   end
 
-  bit in_taken [NumDut];
+  bit in_taken[NumDut];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -113,8 +113,7 @@ module tb_common_fifo;
             logic [Width-1:0] exp;
             exp = ref_q[d].pop_front();
             if (exp !== out_data[d]) begin
-              $display("ERROR dut %0d word %0d: got %h expected %h", d, got[d], out_data[d],
-                       exp);
+              $display("ERROR dut %0d word %0d: got %h expected %h", d, got[d], out_data[d], exp);
               errors++;
             end
           end

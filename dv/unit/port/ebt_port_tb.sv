@@ -12,9 +12,9 @@
 // Handshakes: drives and checks every port channel.
 `timescale 1ps / 1ps
 module ebt_port_tb #(
-    parameter int unsigned CfgSel    = 0,
-    parameter bit          PortFast  = 1'b0,
-    parameter bit          PortReset = 1'b0
+  parameter int unsigned CfgSel    = 0,
+  parameter bit          PortFast  = 1'b0,
+  parameter bit          PortReset = 1'b0
 );
   import ebt_port_tb_pkg::*;
 
@@ -58,35 +58,35 @@ module ebt_port_tb #(
   logic             rx_drop;
 
   ebt_port #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_dut (
-      .core_clk          (core_clk),
-      .core_rst_n        (core_rst_n),
-      .port_clk          (port_clk),
-      .port_rst_n        (port_rst_n),
-      .txoff_port_valid  (tx_valid),
-      .txoff_port_ready  (tx_ready),
-      .txoff_port_data   (tx_data),
-      .txoff_port_keep   (tx_keep),
-      .txoff_port_last   (tx_last),
-      .mac_tx_tvalid     (mtx_valid),
-      .mac_tx_tready     (mtx_ready),
-      .mac_tx_tdata      (mtx_data),
-      .mac_tx_tkeep      (mtx_keep),
-      .mac_tx_tlast      (mtx_last),
-      .mac_tx_tuser      (mtx_user),
-      .mac_rx_tvalid     (mrx_valid),
-      .mac_rx_tdata      (mrx_data),
-      .mac_rx_tkeep      (mrx_keep),
-      .mac_rx_tlast      (mrx_last),
-      .mac_rx_tuser      (mrx_user),
-      .port_rxparse_valid(rx_valid),
-      .port_rxparse_ready(rx_ready),
-      .port_rxparse_data (rx_data),
-      .port_rxparse_keep (rx_keep),
-      .port_rxparse_last (rx_last),
-      .port_rxparse_err  (rx_err),
-      .port_stats_rx_drop(rx_drop)
+    .core_clk          (core_clk),
+    .core_rst_n        (core_rst_n),
+    .port_clk          (port_clk),
+    .port_rst_n        (port_rst_n),
+    .txoff_port_valid  (tx_valid),
+    .txoff_port_ready  (tx_ready),
+    .txoff_port_data   (tx_data),
+    .txoff_port_keep   (tx_keep),
+    .txoff_port_last   (tx_last),
+    .mac_tx_tvalid     (mtx_valid),
+    .mac_tx_tready     (mtx_ready),
+    .mac_tx_tdata      (mtx_data),
+    .mac_tx_tkeep      (mtx_keep),
+    .mac_tx_tlast      (mtx_last),
+    .mac_tx_tuser      (mtx_user),
+    .mac_rx_tvalid     (mrx_valid),
+    .mac_rx_tdata      (mrx_data),
+    .mac_rx_tkeep      (mrx_keep),
+    .mac_rx_tlast      (mrx_last),
+    .mac_rx_tuser      (mrx_user),
+    .port_rxparse_valid(rx_valid),
+    .port_rxparse_ready(rx_ready),
+    .port_rxparse_data (rx_data),
+    .port_rxparse_keep (rx_keep),
+    .port_rxparse_last (rx_last),
+    .port_rxparse_err  (rx_err),
+    .port_stats_rx_drop(rx_drop)
   );
 
   int unsigned seed;
@@ -107,7 +107,7 @@ module ebt_port_tb #(
     port_frame   f = new();
     int unsigned len;
     case (urand(
-        0, 4
+      0, 4
     ))
       0: len = urand(1, KeepW);
       1: len = MaxB - urand(0, KeepW);
@@ -185,11 +185,11 @@ module ebt_port_tb #(
         end
       end
       if (tx_cur == null && tx_sent < NumFrames && port_rst_n && core_cyc > 40 && urand(
-              0, 3
-          ) == 0) begin
-        tx_cur = new_frame(tx_sent);
+          0, 3
+        ) == 0) begin
+        tx_cur         = new_frame(tx_sent);
         tx_cur.t_start = core_cyc;
-        tx_pos = 0;
+        tx_pos         = 0;
         tx_q.push_back(tx_cur);
         tx_sent++;
       end
@@ -201,7 +201,7 @@ module ebt_port_tb #(
         for (int b = 0; b < KeepW; b++) begin
           if (tx_pos + b < tx_cur.bytes.size()) begin
             d[8*b+:8] = tx_cur.bytes[tx_pos+b];
-            k[b] = 1'b1;
+            k[b]      = 1'b1;
           end
         end
         tx_valid <= 1'b1;
@@ -293,11 +293,11 @@ module ebt_port_tb #(
       mrx_idle--;
     end else begin
       if (mrx_cur == null && rx_sent < NumFrames && core_rst_n && port_cyc > 40 && urand(
-              0, 2
-          ) == 0) begin
-        mrx_cur = new_frame(rx_sent);
+          0, 2
+        ) == 0) begin
+        mrx_cur         = new_frame(rx_sent);
         mrx_cur.t_start = core_cyc;
-        mrx_pos = 0;
+        mrx_pos         = 0;
         rx_q.push_back(mrx_cur);
         rx_sent++;
       end
@@ -310,7 +310,7 @@ module ebt_port_tb #(
         for (int b = 0; b < KeepW; b++) begin
           if (mrx_pos + b < mrx_cur.bytes.size()) begin
             d[8*b+:8] = mrx_cur.bytes[mrx_pos+b];
-            k[b] = 1'b1;
+            k[b]      = 1'b1;
           end
         end
         mrx_valid <= 1'b1;
@@ -321,7 +321,7 @@ module ebt_port_tb #(
         mrx_pos += KeepW;
         if (mrx_pos >= mrx_cur.bytes.size()) begin
           mrx_cur.t_end = core_cyc;
-          mrx_cur = null;
+          mrx_cur       = null;
         end
       end
     end
@@ -346,8 +346,8 @@ module ebt_port_tb #(
         end
         if (!rx_last && rx_keep != '1) fail("RX partial keep before the last beat");
         if (rx_last && rx_err && near_reset(
-                core_cyc, core_cyc
-            ) && (rx_q.size() == 0 || rx_q[0].bytes != rx_bytes)) begin
+            core_cyc, core_cyc
+          ) && (rx_q.size() == 0 || rx_q[0].bytes != rx_bytes)) begin
           // A frame cut by the reset and closed by the port with err: nothing to compare.
           rx_closed++;
           rx_bytes.delete();

@@ -32,7 +32,7 @@ module tb_fm;
   ebt_reg_req_t               req;
   logic                       rsp_valid;
   ebt_reg_rsp_t               rsp;
-  ebt_func_cfg_t              fm_all_func_cfg     [NumFunc];
+  ebt_func_cfg_t              fm_all_func_cfg[NumFunc];
   logic                       err_valid;
   logic                       err_ready;
   ebt_fn_err_t                err;
@@ -41,7 +41,7 @@ module tb_fm;
   ebt_fn_msi_t                msi;
   logic                       cerr_valid;
   logic          [FUNC_W-1:0] cerr_func;
-  logic          [OutstW-1:0] outst               [NumFunc];
+  logic          [OutstW-1:0] outst          [NumFunc];
 
   ebt_fm #(
     .Cfg(Cfg)

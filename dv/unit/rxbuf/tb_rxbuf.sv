@@ -11,7 +11,7 @@
 // Handshakes: every testbench output is driven at the falling edge and every handshake is
 //           sampled one time unit later.
 module tb_rxbuf #(
-    parameter int CfgSel = 0
+  parameter int CfgSel = 0
 );
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
@@ -107,96 +107,96 @@ module tb_rxbuf #(
   ebt_qack_t                    qack;
 
   ebt_rxbuf #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) dut_rxbuf (
-      .core_clk                  (clk),
-      .core_rst_n                (rst_n),
-      .rxclass_rxbuf_cls_valid   (cls_valid),
-      .rxclass_rxbuf_cls_ready   (cls_ready),
-      .rxclass_rxbuf_cls         (cls),
-      .rxparse_rxbuf_valid       (d_valid),
-      .rxparse_rxbuf_ready       (d_ready),
-      .rxparse_rxbuf_data        (d_data),
-      .rxparse_rxbuf_keep        (d_keep),
-      .rxparse_rxbuf_last        (d_last),
-      .rxparse_rxbuf_status_valid(st_valid),
-      .rxparse_rxbuf_status_ready(st_ready),
-      .rxparse_rxbuf_status      (st),
-      .qm_all_qcfg_valid         (qcfg_valid),
-      .qm_all_qcfg               (qcfg),
-      .fm_all_func_cfg           (fcfg),
-      .rxclass_rxbuf_defq        (defq),
-      .regs_rxbuf_req_valid      (reg_valid),
-      .regs_rxbuf_req_ready      (reg_ready),
-      .regs_rxbuf_req            (reg_req),
-      .rxbuf_regs_rsp_valid      (reg_rsp_valid),
-      .rxbuf_regs_rsp            (reg_rsp),
-      .rxbuf_rxdma_qev_valid     (qev_valid),
-      .rxbuf_rxdma_qev_ready     (qev_ready),
-      .rxbuf_rxdma_qev           (qev),
-      .rxdma_rxbuf_deq_valid     (deq_valid),
-      .rxdma_rxbuf_deq_ready     (deq_ready),
-      .rxdma_rxbuf_deq           (deq),
-      .rxbuf_rxdma_frm_valid     (frm_valid),
-      .rxbuf_rxdma_frm           (frm),
-      .rxbuf_rxdma_row_valid     (row_valid),
-      .rxbuf_rxdma_row           (row),
-      .rxbuf_rxdma_row_data      (row_data),
-      .rxdma_rxbuf_row_credit    (row_credit),
-      .rxdma_rxbuf_rel_valid     (rel_valid),
-      .rxdma_rxbuf_rel           (rel),
-      .rxbuf_stats_drop_valid    (drop_valid),
-      .rxbuf_stats_drop          (drop)
+    .core_clk                  (clk),
+    .core_rst_n                (rst_n),
+    .rxclass_rxbuf_cls_valid   (cls_valid),
+    .rxclass_rxbuf_cls_ready   (cls_ready),
+    .rxclass_rxbuf_cls         (cls),
+    .rxparse_rxbuf_valid       (d_valid),
+    .rxparse_rxbuf_ready       (d_ready),
+    .rxparse_rxbuf_data        (d_data),
+    .rxparse_rxbuf_keep        (d_keep),
+    .rxparse_rxbuf_last        (d_last),
+    .rxparse_rxbuf_status_valid(st_valid),
+    .rxparse_rxbuf_status_ready(st_ready),
+    .rxparse_rxbuf_status      (st),
+    .qm_all_qcfg_valid         (qcfg_valid),
+    .qm_all_qcfg               (qcfg),
+    .fm_all_func_cfg           (fcfg),
+    .rxclass_rxbuf_defq        (defq),
+    .regs_rxbuf_req_valid      (reg_valid),
+    .regs_rxbuf_req_ready      (reg_ready),
+    .regs_rxbuf_req            (reg_req),
+    .rxbuf_regs_rsp_valid      (reg_rsp_valid),
+    .rxbuf_regs_rsp            (reg_rsp),
+    .rxbuf_rxdma_qev_valid     (qev_valid),
+    .rxbuf_rxdma_qev_ready     (qev_ready),
+    .rxbuf_rxdma_qev           (qev),
+    .rxdma_rxbuf_deq_valid     (deq_valid),
+    .rxdma_rxbuf_deq_ready     (deq_ready),
+    .rxdma_rxbuf_deq           (deq),
+    .rxbuf_rxdma_frm_valid     (frm_valid),
+    .rxbuf_rxdma_frm           (frm),
+    .rxbuf_rxdma_row_valid     (row_valid),
+    .rxbuf_rxdma_row           (row),
+    .rxbuf_rxdma_row_data      (row_data),
+    .rxdma_rxbuf_row_credit    (row_credit),
+    .rxdma_rxbuf_rel_valid     (rel_valid),
+    .rxdma_rxbuf_rel           (rel),
+    .rxbuf_stats_drop_valid    (drop_valid),
+    .rxbuf_stats_drop          (drop)
   );
 
   ebt_rxdma #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) dut_rxdma (
-      .core_clk                   (clk),
-      .core_rst_n                 (rst_n),
-      .qm_all_qcfg_valid          (qcfg_valid),
-      .qm_all_qcfg                (qcfg),
-      .fm_all_func_cfg            (fcfg),
-      .rxbuf_rxdma_qev_valid      (qev_valid),
-      .rxbuf_rxdma_qev_ready      (qev_ready),
-      .rxbuf_rxdma_qev            (qev),
-      .rxdma_rxbuf_deq_valid      (deq_valid),
-      .rxdma_rxbuf_deq_ready      (deq_ready),
-      .rxdma_rxbuf_deq            (deq),
-      .rxbuf_rxdma_frm_valid      (frm_valid),
-      .rxbuf_rxdma_frm            (frm),
-      .rxbuf_rxdma_row_valid      (row_valid),
-      .rxbuf_rxdma_row            (row),
-      .rxbuf_rxdma_row_data       (row_data),
-      .rxdma_rxbuf_row_credit     (row_credit),
-      .rxdma_rxbuf_rel_valid      (rel_valid),
-      .rxdma_rxbuf_rel            (rel),
-      .dfetch_rxdma_avail_valid   (av_valid),
-      .dfetch_rxdma_avail_ready   (av_ready),
-      .dfetch_rxdma_avail         (av),
-      .rxdma_dfetch_desc_req_valid(dreq_valid),
-      .rxdma_dfetch_desc_req_ready(dreq_ready),
-      .rxdma_dfetch_desc_req      (dreq),
-      .dfetch_rxdma_desc_rsp_valid(drsp_valid),
-      .dfetch_rxdma_desc_rsp      (drsp),
-      .rxdma_axi_aw_valid         (aw_valid),
-      .rxdma_axi_aw_ready         (aw_ready),
-      .rxdma_axi_aw               (aw),
-      .rxdma_axi_w_valid          (w_valid),
-      .rxdma_axi_w_ready          (w_ready),
-      .rxdma_axi_w_data           (w_data),
-      .rxdma_axi_w_strb           (w_strb),
-      .rxdma_axi_w_last           (w_last),
-      .axi_rxdma_b_valid          (b_valid),
-      .axi_rxdma_b                (b),
-      .rxdma_cmpl_req_valid       (cq_valid),
-      .rxdma_cmpl_req_ready       (cq_ready),
-      .rxdma_cmpl_req             (cq),
-      .rxdma_qm_qerr_valid        (qerr_valid),
-      .rxdma_qm_qerr_ready        (qerr_ready),
-      .rxdma_qm_qerr              (qerr),
-      .rxdma_qm_qack_valid        (qack_valid),
-      .rxdma_qm_qack              (qack)
+    .core_clk                   (clk),
+    .core_rst_n                 (rst_n),
+    .qm_all_qcfg_valid          (qcfg_valid),
+    .qm_all_qcfg                (qcfg),
+    .fm_all_func_cfg            (fcfg),
+    .rxbuf_rxdma_qev_valid      (qev_valid),
+    .rxbuf_rxdma_qev_ready      (qev_ready),
+    .rxbuf_rxdma_qev            (qev),
+    .rxdma_rxbuf_deq_valid      (deq_valid),
+    .rxdma_rxbuf_deq_ready      (deq_ready),
+    .rxdma_rxbuf_deq            (deq),
+    .rxbuf_rxdma_frm_valid      (frm_valid),
+    .rxbuf_rxdma_frm            (frm),
+    .rxbuf_rxdma_row_valid      (row_valid),
+    .rxbuf_rxdma_row            (row),
+    .rxbuf_rxdma_row_data       (row_data),
+    .rxdma_rxbuf_row_credit     (row_credit),
+    .rxdma_rxbuf_rel_valid      (rel_valid),
+    .rxdma_rxbuf_rel            (rel),
+    .dfetch_rxdma_avail_valid   (av_valid),
+    .dfetch_rxdma_avail_ready   (av_ready),
+    .dfetch_rxdma_avail         (av),
+    .rxdma_dfetch_desc_req_valid(dreq_valid),
+    .rxdma_dfetch_desc_req_ready(dreq_ready),
+    .rxdma_dfetch_desc_req      (dreq),
+    .dfetch_rxdma_desc_rsp_valid(drsp_valid),
+    .dfetch_rxdma_desc_rsp      (drsp),
+    .rxdma_axi_aw_valid         (aw_valid),
+    .rxdma_axi_aw_ready         (aw_ready),
+    .rxdma_axi_aw               (aw),
+    .rxdma_axi_w_valid          (w_valid),
+    .rxdma_axi_w_ready          (w_ready),
+    .rxdma_axi_w_data           (w_data),
+    .rxdma_axi_w_strb           (w_strb),
+    .rxdma_axi_w_last           (w_last),
+    .axi_rxdma_b_valid          (b_valid),
+    .axi_rxdma_b                (b),
+    .rxdma_cmpl_req_valid       (cq_valid),
+    .rxdma_cmpl_req_ready       (cq_ready),
+    .rxdma_cmpl_req             (cq),
+    .rxdma_qm_qerr_valid        (qerr_valid),
+    .rxdma_qm_qerr_ready        (qerr_ready),
+    .rxdma_qm_qerr              (qerr),
+    .rxdma_qm_qack_valid        (qack_valid),
+    .rxdma_qm_qack              (qack)
   );
 
   // ------------------------------------------------------------------ test state
@@ -264,21 +264,21 @@ module tb_rxbuf #(
       rxb_frame f;
       int       beat;
       int       nbeats;
-      f = null;
-      beat = 0;
+      f          = null;
+      beat       = 0;
       d_valid[p] = 1'b0;
-      d_data[p] = '0;
-      d_keep[p] = '0;
-      d_last[p] = 1'b0;
+      d_data[p]  = '0;
+      d_keep[p]  = '0;
+      d_last[p]  = 1'b0;
       forever begin
         @(negedge clk);
         if ((f == null) && (txq[p].size() != 0)) begin
-          f = txq[p].pop_front();
+          f    = txq[p].pop_front();
           beat = 0;
         end
         d_valid[p] = 1'b0;
         if ((f != null) && ($urandom_range(99) < rate_pct[p])) begin
-          nbeats = (f.len + BB - 1) / BB;
+          nbeats     = (f.len + BB - 1) / BB;
           d_valid[p] = 1'b1;
           for (int i = 0; i < BB; i++) begin
             d_data[p][8*i+:8] = (beat * BB + i < f.len) ? f.data[beat*BB+i] : 8'h00;
@@ -307,8 +307,8 @@ module tb_rxbuf #(
     initial begin
       rxb_frame f;
       cls_valid[p] = 1'b0;
-      cls[p] = '0;
-      f = null;
+      cls[p]       = '0;
+      f            = null;
       forever begin
         @(negedge clk);
         if ((f == null) && (fbq[p].size() != 0)) begin
@@ -341,8 +341,8 @@ module tb_rxbuf #(
     initial begin
       rxb_frame f;
       st_valid[p] = 1'b0;
-      st[p] = '0;
-      f = null;
+      st[p]       = '0;
+      f           = null;
       forever begin
         @(negedge clk);
         if ((f == null) && (lbq[p].size() != 0)) begin
@@ -424,13 +424,13 @@ module tb_rxbuf #(
   task automatic push_qcfg(ebt_qop_e op, int q, int func, int blog2);
     @(negedge clk);
     qcfg_valid = 1'b1;
-    qcfg = '0;
-    qcfg.op = op;
-    qcfg.rx = 1'b1;
-    qcfg.qid = QID_W'(q);
-    qcfg.func = FUNC_W'(func);
+    qcfg       = '0;
+    qcfg.op    = op;
+    qcfg.rx    = 1'b1;
+    qcfg.qid   = QID_W'(q);
+    qcfg.func  = FUNC_W'(func);
     if (op != QOP_ENABLE) epoch[q] = (epoch[q] + 1) % 16;
-    qcfg.epoch = EPOCH_W'(epoch[q]);
+    qcfg.epoch    = EPOCH_W'(epoch[q]);
     qcfg.buf_log2 = 4'(blog2);
     @(negedge clk);
     qcfg_valid = 1'b0;
@@ -451,8 +451,8 @@ module tb_rxbuf #(
   task automatic q_restart(int q, int blog2);
     if (qenabled[q]) begin
       auto_post[q] = 1'b0;
-      qenabled[q] = 1'b0;
-      n_qack = 0;
+      qenabled[q]  = 1'b0;
+      n_qack       = 0;
       push_qcfg(QOP_DISABLE, q, q / QPF, blog2);
       repeat (100) @(negedge clk);
       if (n_qack != 1 || last_qack_q != q) fail($sformatf("queue %0d not drained", q));
@@ -471,12 +471,12 @@ module tb_rxbuf #(
   // ------------------------------------------------------------------ registers
   task automatic reg_write(logic [11:0] addr, int func, int data);
     @(negedge clk);
-    reg_valid = 1'b1;
-    reg_req = '0;
-    reg_req.wr = 1'b1;
-    reg_req.pf = 1'b1;
-    reg_req.func = FUNC_W'(func);
-    reg_req.addr = addr;
+    reg_valid     = 1'b1;
+    reg_req       = '0;
+    reg_req.wr    = 1'b1;
+    reg_req.pf    = 1'b1;
+    reg_req.func  = FUNC_W'(func);
+    reg_req.addr  = addr;
     reg_req.wdata = 32'(data);
     reg_req.wstrb = 4'hF;
     #1;
@@ -487,9 +487,9 @@ module tb_rxbuf #(
 
   task automatic reg_read(logic [11:0] addr, int func, output int data);
     @(negedge clk);
-    reg_valid = 1'b1;
-    reg_req = '0;
-    reg_req.pf = 1'b1;
+    reg_valid    = 1'b1;
+    reg_req      = '0;
+    reg_req.pf   = 1'b1;
     reg_req.func = FUNC_W'(func);
     reg_req.addr = addr;
     @(negedge clk);
@@ -506,7 +506,7 @@ module tb_rxbuf #(
       if (posted[q] - done_idx[q] >= 32) break;
       slot = posted[q] % 32;
       baddr[q][slot] = Base + (longint'(q) << 20) + (longint'(slot) << 15) +
-          64 * $urandom_range(0, (32768 - bufsz[q]) / 64);
+        64 * $urandom_range(0, (32768 - bufsz[q]) / 64);
       b_seen[q][slot] = 1'b0;
       posted[q]++;
     end
@@ -517,8 +517,8 @@ module tb_rxbuf #(
     int q;
     int n;
     av_valid = 1'b0;
-    av = '0;
-    q = 0;
+    av       = '0;
+    q        = 0;
     forever begin
       @(negedge clk);
       if (!av_valid) begin
@@ -529,9 +529,9 @@ module tb_rxbuf #(
           if (16 - (announced[qq] - consumed[qq]) < n) n = 16 - (announced[qq] - consumed[qq]);
           if (qenabled[qq] && n > 0) begin
             av_valid = 1'b1;
-            av.qid = QID_W'(qq);
+            av.qid   = QID_W'(qq);
             av.count = DESC_CNT_W'($urandom_range(1, n));
-            q = (qq + 1) % NQ;
+            q        = (qq + 1) % NQ;
             break;
           end
         end
@@ -567,12 +567,10 @@ module tb_rxbuf #(
         q = int'(dreq.qid);
         n = int'(dreq.count);
         if (n < 1 || n > announced[q] - consumed[q])
-          fail($sformatf(
-               "descriptor request for %0d of queue %0d, %0d cached",
-               n,
-               q,
-               announced[q] - consumed[q]
-               ));
+          fail(
+            $sformatf(
+            "descriptor request for %0d of queue %0d, %0d cached", n, q, announced[q] - consumed[q]
+            ));
         at = cycle + $urandom_range(1, 4);
         for (int i = 0; i < n; i++) begin
           drq.push_back('{q: q, idx: consumed[q] + i, last: (i == n - 1), at: at});
@@ -584,7 +582,7 @@ module tb_rxbuf #(
 
   initial begin
     drsp_valid = 1'b0;
-    drsp = '0;
+    drsp       = '0;
     forever begin
       @(negedge clk);
       drsp_valid = 1'b0;
@@ -654,7 +652,7 @@ module tb_rxbuf #(
 
   initial begin
     int beat;
-    beat = 0;
+    beat    = 0;
     w_ready = 1'b0;
     forever begin
       @(negedge clk);
@@ -683,7 +681,7 @@ module tb_rxbuf #(
   // write responses in any order among those due
   initial begin
     b_valid = 1'b0;
-    b = '0;
+    b       = '0;
     forever begin
       @(negedge clk);
       b_valid = 1'b0;
@@ -696,7 +694,7 @@ module tb_rxbuf #(
           b_valid = 1'b1;
           b.tag = AXI_TAG_W'(bq[pick].tag);
           b.resp = bq[pick].err ?
-              (($urandom_range(0, 1) != 0) ? AXI_RESP_DECERR : AXI_RESP_SLVERR) : AXI_RESP_OKAY;
+            (($urandom_range(0, 1) != 0) ? AXI_RESP_DECERR : AXI_RESP_SLVERR) : AXI_RESP_OKAY;
           tag_busy[bq[pick].tag] = 1'b0;
           b_out[bq[pick].q][bq[pick].slot]--;
           bq.delete(pick);
@@ -755,23 +753,23 @@ module tb_rxbuf #(
         foreach (frames[k])
         if (frames[k].qid == q && !frames[k].delivered)
           $display(
-              "  pending frame %0d len %0d port %0d first %0d",
-              k,
-              frames[k].len,
-              frames[k].port,
-              frames[k].first_cycle
+            "  pending frame %0d len %0d port %0d first %0d",
+            k,
+            frames[k].len,
+            frames[k].port,
+            frames[k].first_cycle
           );
         $display("  completion len %0d bufs %0d idx %0d addr %h", e.length, nb, didx, a0);
         foreach (frames[k])
         if (frames[k].len == int'(e.length))
           $display(
-              "  frame %0d q %0d port %0d first %0d last %0d delivered %0d",
-              k,
-              frames[k].qid,
-              frames[k].port,
-              frames[k].first_cycle,
-              frames[k].last_cycle,
-              frames[k].delivered
+            "  frame %0d q %0d port %0d first %0d last %0d delivered %0d",
+            k,
+            frames[k].qid,
+            frames[k].port,
+            frames[k].first_cycle,
+            frames[k].last_cycle,
+            frames[k].delivered
           );
         for (int i = 0; i < 8; i++) $display("  mem %h", mem.exists(a0 + i) ? mem[a0+i] : 8'hxx);
         fail($sformatf("completion for unknown frame %0d (q %0d)", id, q));
@@ -902,9 +900,9 @@ module tb_rxbuf #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     qcfg_valid = 1'b0;
-    qcfg = '0;
-    reg_valid = 1'b0;
-    reg_req = '0;
+    qcfg       = '0;
+    reg_valid  = 1'b0;
+    reg_req    = '0;
     for (int p = 0; p < NP; p++) rate_pct[p] = 50;
     for (int q = 0; q < NQ; q++) begin
       bufsz[q] = 256;
@@ -912,11 +910,11 @@ module tb_rxbuf #(
       for (int p = 0; p < NP; p++) last_id[q][p] = 0;
     end
     for (int f = 0; f < NF; f++) begin
-      defq[f] = '0;
-      fcfg[f] = '0;
+      defq[f]           = '0;
+      fcfg[f]           = '0;
       fcfg[f].enable    = 1'b1;
       fcfg[f].rxq_base  = QID_W'(f * QPF);
-      fcfg[f].rxq_count = (QID_W+1)'(QPF);
+      fcfg[f].rxq_count = (QID_W + 1)'(QPF);
     end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -940,10 +938,10 @@ module tb_rxbuf #(
     begin
       rxb_frame f;
       longint   t_st;
-      f = mk(0, qa, 64, FATE_DELIVER);
-      f.cls_delay = 0;
-      f.st_delay = 12;
-      rate_pct[0] = 100;
+      f              = mk(0, qa, 64, FATE_DELIVER);
+      f.cls_delay    = 0;
+      f.st_delay     = 12;
+      rate_pct[0]    = 100;
       first_aw_cycle = -1;
       send(f);
       @(posedge clk iff (d_valid[0] && d_ready[0] && d_last[0]));
@@ -999,7 +997,7 @@ module tb_rxbuf #(
       longint t0;
       longint t1;
       real    mpps;
-      nq = 64;
+      nq       = 64;
       per_port = 1500;
       for (int k = 0; k < nq; k++) begin
         int q;
@@ -1047,7 +1045,7 @@ module tb_rxbuf #(
     if (NP > 1) begin
       // only one maximum frame fits the quota: exactly one of two same-cycle frames
       for (int p = 0; p < 2; p++) begin
-        pf[p] = mk(p, qb, 64, FATE_PAIR);
+        pf[p]           = mk(p, qb, 64, FATE_PAIR);
         pf[p].cls_cycle = cycle + 40;
         send(pf[p]);
       end
@@ -1058,7 +1056,7 @@ module tb_rxbuf #(
       // quota 2R+1 with one cell used: both fit together (1 + 2R)
       reg_write(ebt_regmap_pkg::REG_RXB_QUOTA, fa, 2 * R + 1);
       for (int p = 0; p < 2; p++) begin
-        pf[p] = mk(p, qb, 64, FATE_DELIVER);
+        pf[p]           = mk(p, qb, 64, FATE_DELIVER);
         pf[p].cls_cycle = cycle + 40;
         send(pf[p]);
       end
@@ -1067,7 +1065,7 @@ module tb_rxbuf #(
       pair_admits   = 0;
       pair_refusals = 0;
       for (int p = 0; p < 2; p++) begin
-        pf[p] = mk(p, qb, 64, FATE_PAIR);
+        pf[p]           = mk(p, qb, 64, FATE_PAIR);
         pf[p].cls_cycle = cycle + 40;
         send(pf[p]);
       end
@@ -1085,7 +1083,7 @@ module tb_rxbuf #(
       pair_admits   = 0;
       pair_refusals = 0;
       for (int p = 0; p < 2; p++) begin
-        pf[p] = mk(p, qc, 64, FATE_PAIR);
+        pf[p]           = mk(p, qc, 64, FATE_PAIR);
         pf[p].cls_cycle = cycle + 40;
         send(pf[p]);
       end
@@ -1129,8 +1127,8 @@ module tb_rxbuf #(
       q_live = 0 * QPF + 0;  // random-traffic queue of function 0, buffers posted
       for (int i = 0; i < 16; i++) begin
         rxb_frame f;
-        f = mk(0, qb, $urandom_range(16, CellB),
-               (used + R <= R + 9) ? FATE_DELIVER : FATE_ADM_DROP);
+        f =
+          mk(0, qb, $urandom_range(16, CellB), (used + R <= R + 9) ? FATE_DELIVER : FATE_ADM_DROP);
         if (f.fate == FATE_DELIVER) used++;
         else exp_drops[int'(RXB_DROP_NO_SPACE)]++;
         f.cls_delay = 0;
@@ -1155,7 +1153,7 @@ module tb_rxbuf #(
       exp_drops[int'(RXB_DROP_QUEUE_OFF)]++;
     end
     wait_idle(20000);
-    n_qack = 0;
+    n_qack       = 0;
     qenabled[qd] = 1'b0;
     push_qcfg(QOP_DISABLE, qd, 1, 9);
     repeat (200) @(negedge clk);
@@ -1187,7 +1185,7 @@ module tb_rxbuf #(
       f       = mk(0, qa, 200, FATE_DELIVER);
       f.flags = 16'h0042;  // FCS error and IPv4 header checksum bad: delivered
       send(f);
-      f = mk(0, qa, 90, FATE_ADM_DROP);
+      f          = mk(0, qa, 90, FATE_ADM_DROP);
       f.cls_drop = 1'b1;
       exp_drops[int'(RXB_DROP_NO_DEST)]++;
       send(f);
@@ -1265,7 +1263,7 @@ module tb_rxbuf #(
         send(f);
         wait_idle(20000);
       end
-      n_qack = 0;
+      n_qack       = 0;
       qenabled[q2] = 1'b0;
       push_qcfg(QOP_DISABLE, q2, 2, 8);
       repeat (200) @(negedge clk);

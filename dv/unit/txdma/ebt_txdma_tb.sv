@@ -13,8 +13,8 @@ module ebt_txdma_tb
   import ebt_pkg::*;
   import ebt_txdma_tb_pkg::*;
 #(
-    parameter int unsigned CfgSel = 0,
-    parameter bit          Perf   = 1'b0
+  parameter int unsigned CfgSel = 0,
+  parameter bit          Perf   = 1'b0
 );
 
   localparam ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::cfg_of(ebt_cfg_pkg::ebt_cfg_sel_e'(CfgSel));
@@ -65,40 +65,40 @@ module ebt_txdma_tb
   ebt_qerr_t                    qerr;
 
   ebt_txdma #(
-      .Cfg(Cfg)
+    .Cfg(Cfg)
   ) u_dut (
-      .core_clk                   (core_clk),
-      .core_rst_n                 (core_rst_n),
-      .txsched_txdma_job_valid    (job_valid),
-      .txsched_txdma_job_ready    (job_ready),
-      .txsched_txdma_job          (job),
-      .qm_all_qcfg_valid          (qcfg_valid),
-      .qm_all_qcfg                (qcfg),
-      .txdma_dfetch_desc_req_valid(dreq_valid),
-      .txdma_dfetch_desc_req_ready(dreq_ready),
-      .txdma_dfetch_desc_req      (dreq),
-      .dfetch_txdma_desc_rsp_valid(drsp_valid),
-      .dfetch_txdma_desc_rsp      (drsp),
-      .txdma_axi_ar_valid         (ar_valid),
-      .txdma_axi_ar_ready         (ar_ready),
-      .txdma_axi_ar               (ar),
-      .axi_txdma_r_valid          (r_valid),
-      .axi_txdma_r_data           (r_data),
-      .axi_txdma_r                (r_info),
-      .txdma_txoff_meta_valid     (meta_valid),
-      .txdma_txoff_meta_ready     (meta_ready),
-      .txdma_txoff_meta           (meta),
-      .txdma_txoff_valid          (d_valid),
-      .txdma_txoff_ready          (d_ready),
-      .txdma_txoff_data           (d_data),
-      .txdma_txoff_keep           (d_keep),
-      .txdma_txoff_last           (d_last),
-      .txdma_txoff_err            (d_err),
-      .txdma_txsched_charge_valid (chg_valid),
-      .txdma_txsched_charge       (chg),
-      .txdma_qm_qerr_valid        (qerr_valid),
-      .txdma_qm_qerr_ready        (qerr_ready),
-      .txdma_qm_qerr              (qerr)
+    .core_clk                   (core_clk),
+    .core_rst_n                 (core_rst_n),
+    .txsched_txdma_job_valid    (job_valid),
+    .txsched_txdma_job_ready    (job_ready),
+    .txsched_txdma_job          (job),
+    .qm_all_qcfg_valid          (qcfg_valid),
+    .qm_all_qcfg                (qcfg),
+    .txdma_dfetch_desc_req_valid(dreq_valid),
+    .txdma_dfetch_desc_req_ready(dreq_ready),
+    .txdma_dfetch_desc_req      (dreq),
+    .dfetch_txdma_desc_rsp_valid(drsp_valid),
+    .dfetch_txdma_desc_rsp      (drsp),
+    .txdma_axi_ar_valid         (ar_valid),
+    .txdma_axi_ar_ready         (ar_ready),
+    .txdma_axi_ar               (ar),
+    .axi_txdma_r_valid          (r_valid),
+    .axi_txdma_r_data           (r_data),
+    .axi_txdma_r                (r_info),
+    .txdma_txoff_meta_valid     (meta_valid),
+    .txdma_txoff_meta_ready     (meta_ready),
+    .txdma_txoff_meta           (meta),
+    .txdma_txoff_valid          (d_valid),
+    .txdma_txoff_ready          (d_ready),
+    .txdma_txoff_data           (d_data),
+    .txdma_txoff_keep           (d_keep),
+    .txdma_txoff_last           (d_last),
+    .txdma_txoff_err            (d_err),
+    .txdma_txsched_charge_valid (chg_valid),
+    .txdma_txsched_charge       (chg),
+    .txdma_qm_qerr_valid        (qerr_valid),
+    .txdma_qm_qerr_ready        (qerr_ready),
+    .txdma_qm_qerr              (qerr)
   );
 
   // ---------------------------------------------------------------------------- settings
@@ -195,7 +195,7 @@ module ebt_txdma_tb
         int unsigned l;
         logic [63:0] a;
         case (urand(
-            0, 5
+          0, 5
         ))
           0: l = (urand(0, 9) == 0) ? 0 : 1;  // zero length: no read, no bytes
           1: l = urand(1, 8);
@@ -352,10 +352,10 @@ module ebt_txdma_tb
           job_valid[gp] <= 1'b0;
         end
         if ((cur_job[gp] == null) && (gen_count[gp] < jobs_per_port) && port_open(
-                gp
-            ) && (in_flight[gp] + 1 < Cfg.tx_jobs_port) && (perf || urand(
-                0, 99
-            ) < 60)) begin
+            gp
+          ) && (in_flight[gp] + 1 < Cfg.tx_jobs_port) && (perf || urand(
+            0, 99
+          ) < 60)) begin
           cur_job[gp] = new_pkt(gp);
           gen_count[gp]++;
           job_valid[gp] <= 1'b1;
@@ -379,14 +379,14 @@ module ebt_txdma_tb
       int unsigned q;
       int unsigned p;
       int unsigned qi;
-      q = stop_q.pop_front();
-      p = q % NumPorts;
-      qi = q / NumPorts;
+      q                   = stop_q.pop_front();
+      p                   = q % NumPorts;
+      qi                  = q / NumPorts;
       q_prev_epoch[p][qi] = q_epoch[p][qi];
-      q_prev_held[p][qi] = q_held[p][qi];
-      q_epoch[p][qi] = (q_epoch[p][qi] + 1) % 16;
-      q_chg_time[p][qi] = longint'(cyc);
-      q_stopped[p][qi] = 1;
+      q_prev_held[p][qi]  = q_held[p][qi];
+      q_epoch[p][qi]      = (q_epoch[p][qi] + 1) % 16;
+      q_chg_time[p][qi]   = longint'(cyc);
+      q_stopped[p][qi]    = 1;
       qcfg_valid <= 1'b1;
       qcfg       <= '0;
       qcfg.op    <= QOP_STOP;
@@ -404,13 +404,13 @@ module ebt_txdma_tb
       for (int i = 0; i < NumQ / NumPorts; i++) begin
         if (q_stopped[p][i]) qi = i;
       end
-      q = qi * NumPorts + p;
+      q                   = qi * NumPorts + p;
       q_prev_epoch[p][qi] = q_epoch[p][qi];
-      q_prev_held[p][qi] = q_held[p][qi];
-      q_epoch[p][qi] = (q_epoch[p][qi] + 1) % 16;
-      q_chg_time[p][qi] = longint'(cyc);
-      q_stopped[p][qi] = 0;
-      q_held[p][qi] = 0;
+      q_prev_held[p][qi]  = q_held[p][qi];
+      q_epoch[p][qi]      = (q_epoch[p][qi] + 1) % 16;
+      q_chg_time[p][qi]   = longint'(cyc);
+      q_stopped[p][qi]    = 0;
+      q_held[p][qi]       = 0;
       qcfg_valid <= 1'b1;
       qcfg       <= '0;
       qcfg.op    <= QOP_ENABLE;
@@ -462,9 +462,9 @@ module ebt_txdma_tb
             r.desc.len  = 16'(rsp_pkt.len[rsp_i]);
             // Every read of the buffer starts at its address or at a later 1 KB boundary.
             for (
-                logic [63:0] ra = rsp_pkt.addr[rsp_i];
-                ra < rsp_pkt.addr[rsp_i] + 64'(rsp_pkt.len[rsp_i]);
-                ra = (ra | 64'h3ff) + 1
+              logic [63:0] ra = rsp_pkt.addr[rsp_i];
+              ra < rsp_pkt.addr[rsp_i] + 64'(rsp_pkt.len[rsp_i]);
+              ra = (ra | 64'h3ff) + 1
             ) begin
               ar_func[ra] = rsp_pkt.func;
             end
@@ -477,7 +477,7 @@ module ebt_txdma_tb
             end else begin
               // Offload fields of later descriptors must be ignored.
               {r.desc.vlan_ins, r.desc.tso, r.desc.l4_csum, r.desc.ip_csum} = 4'($urandom);
-              r.desc.mss = 16'($urandom);
+              r.desc.mss                                                    = 16'($urandom);
             end
             r.idx  = 16'((rsp_pkt.first_idx + rsp_i) % 65536);
             r.last = r.desc.eop;
@@ -500,14 +500,14 @@ module ebt_txdma_tb
         rd_t                rd;
         logic        [63:0] end_a;
         int unsigned        bytes;
-        rd.tag   = ar.tag;
-        rd.addr  = ar.addr;
-        rd.beats = int'(ar.len) + 1;
-        rd.sent  = 0;
+        rd.tag      = ar.tag;
+        rd.addr     = ar.addr;
+        rd.beats    = int'(ar.len) + 1;
+        rd.sent     = 0;
         rd.ready_at = longint'(cyc) + longint'(urand(lat_min, lat_max));
-        rd.err   = (ar.addr & ErrBase) != 0;
-        end_a    = (ar.addr & ~64'(KeepW - 1)) + 64'(rd.beats * KeepW) - 1;
-        bytes    = int'(end_a - ar.addr) + 1;
+        rd.err      = (ar.addr & ErrBase) != 0;
+        end_a       = (ar.addr & ~64'(KeepW - 1)) + 64'(rd.beats * KeepW) - 1;
+        bytes       = int'(end_a - ar.addr) + 1;
         if (tag_out[ar.tag]) fail($sformatf("AR tag %0d already outstanding", ar.tag));
         if ((ar.addr >> 12) != (end_a >> 12)) fail("AR crosses a 4 KB boundary");
         if ((ar.addr >> 10) != (end_a >> 10)) fail("AR crosses a 1 KB boundary");
@@ -656,10 +656,10 @@ module ebt_txdma_tb
             exp_data[gp].push_back(k);
             if (k.err) begin
               ebt_qerr_t e;
-              e.rx = 1'b0;
-              e.qid = QID_W'(k.qid);
+              e.rx    = 1'b0;
+              e.qid   = QID_W'(k.qid);
               e.cause = QERR_PAY_RD;
-              e.idx = RING_IDX_W'(k.first_idx);
+              e.idx   = RING_IDX_W'(k.first_idx);
               exp_qerr.push_back(e);
               q_held[gp][qi] = 1'b1;
             end
