@@ -1,0 +1,112 @@
+Test plan
+=========
+
+Features of ``ebt_nic`` as the requirements and the specification pages state them, how the
+top-level testbench (:doc:`verification`) checks each, and which test does it. "not yet"
+marks a feature or corner case that no top-level test covers today. Unit tests of single
+units are listed on the units' own pages.
+
+Features
+--------
+
+================================================ ============================================ ==================
+feature                                          check                                        test
+================================================ ============================================ ==================
+register access, page per function               every access answered OKAY where expected    all
+PF-reserved region SLVERR from a non-PF page     host expects SLVERR                          regs_access
+page above the function count DECERR             not addressable in either configuration      not testable
+queue setup sequence, Q_STATUS.enabled           polled before use                            all
+queue disable and drain (Q_STATUS.drained)       polled after disable                         tx_error
+doorbell ownership (foreign queue ignored,       DB_DROPPED count, no traffic                 regs_access
+counted)
+doorbell coalescing                              batched doorbells, several per batch         tx_basic
+TX gather 1..16 buffers, any byte alignment      frames equal the model                       tx_basic
+IPv4 header checksum insertion                   model, Python recheck                        tx_basic, csum_example
+TCP/UDP checksum over the pseudo-header,         model, Python recheck                        tx_basic
+IPv4 and IPv6 (extension headers)
+UDP zero result sent as FFFF                     sum-FFFF packet                              tx_basic
+VLAN insertion                                   model                                        tx_basic
+padding to 60 bytes                              short packets; monitor rejects < 60          tx_basic
+TOO_LONG drop with completion status 3           completion compare                           tx_basic, tx_drops
+MALFORMED drop (status 2)                        completion compare                           tx_drops
+source MAC/VLAN check (status 4)                 completion compare                           tx_drops
+TSO: lengths, identification, sequence, flags,   model, Python recheck of every segment;      tx_tso
+checksums per segment; first beat within 1,200   latency measured and asserted
+cycles of the doorbell
+TX rate limit and DWRR fairness                  byte share per function printed              perf_tx (measured)
+TX throughput >= 98% of 100 Gb/s per port        measured, asserted                           perf_tx
+payload read error: completion status 1, queue   completion, Q_STATUS, FN_ERR_CAUSE, MSI      tx_error
+stops, others unaffected
+descriptor read error mid batch                  sent prefix, Q_STATUS cause and index         tx_error
+RX parse: Eth, 2 VLAN tags, IPv4 options, IPv6   completion types and flags vs model vs       rx_basic
+ext headers, TCP, UDP                            corpus (scapy)
+RX checksum check, good and bad                  flags                                        rx_basic
+RX fragment, runt, FCS error, bad length,        flags                                        rx_basic
+oversize flags
+MAC/VLAN filter, replication, miss to PF queue   queue of every delivery                      rx_basic
+RSS Toeplitz hash, indirection table, hash type  hash, type and queue compared                rx_basic, perf_rx
+multi-buffer frames, buffer count, desc index    read back and compared                       rx_basic
+RX completion after payload write responses      ordering monitor                             rx_basic, perf_rx
+RX 128-byte line rate, no drop in 100,000        drops counted, asserted                      perf_rx
+RX latency <= 150 cycles                         measured, asserted                           rx_latency
+RX quota / common pool admission                 quotas programmed; drop counts               not yet
+isolation: flooding function without buffers     other function's drops                       rx_isolation
+RX payload write error (DMA error flag, stop)    completion flag, Q_STATUS                    not yet
+completion ring phase bit and wrap               polling by phase across wraps                rx_basic, perf_rx
+interrupt moderation count and timer, re-arm     MSI count and order                          tx_basic, rx_basic
+MSI vector data, mask, pending                   MSI data checked; masked vectors silent      tx_basic (data)
+MSI after the completion's write response        ordering monitor                             tx_basic, rx_basic
+function-event MSI on errors                     MSI on FN_EVENT_VEC                          tx_error
+AxUSER = stream ID of the function               ordering monitor, every request              all
+AXI protocol, 4 KB rule, W count, WLAST          ebt_axi_mgr_chk, ordering monitor            all
+MAC stream rules                                 ebt_axis_chk, MAC TX monitor                 all
+function-level reset, scrub, done, PF interrupt  FN_STATUS, traffic of others                 flr
+mailboxes                                        data both ways, MSI                          not yet
+counters per function and queue                  against model counts                         not yet
+port reset alone                                 other port keeps running                     not yet
+Compact configuration                            same tests with ``-GCfgSel=1``               tx_basic, rx_basic, csum_example
+================================================ ============================================ ==================
+
+Corner cases named by the requirements
+--------------------------------------
+
+=============================================================== ===============================
+corner case                                                     test
+=============================================================== ===============================
+FLR with reads still in flight while another function is        flr (reads of 200-600 cycles
+mid-segment; late data must never reach a reused queue          outstanding at the request,
+                                                                function 2 mid-way through a
+                                                                64 KB send; the same queue is
+                                                                reused at once)
+a completion racing its own payload writes                      rx_basic (random write-response
+                                                                order and latency up to 400
+                                                                cycles; ordering monitor)
+an error response in the middle of a descriptor batch           tx_error
+a sum equal to FFFF                                             tx_basic (UDP sent as FFFF, TCP
+                                                                as 0000), rx_basic (corpus
+                                                                sum_ffff_* on IPv4 and IPv6)
+odd-length payloads                                             tx_basic, rx_basic (odd_*)
+a short final segment                                           tx_tso (one-byte last segment)
+quota accounting when both ports deliver frames to the same     rx_basic sends every corpus
+function in the same cycle                                      frame on both ports to one
+                                                                function (exact same-cycle
+                                                                collision not forced; drop
+                                                                accounting not yet checked)
+=============================================================== ===============================
+
+Cover points
+------------
+
+Sampled in ``dv/model/ebt_cov.sv`` by the scoreboard and the host driver; read from the
+coverage database (``verilator --coverage-user``).
+
+- ``cg_pkt``: direction x L3 (none, IPv4, IPv6) x L4 (none, TCP, UDP); VLAN tags 0/1/2;
+  length bins runt, 60-64, 65-127, 128-511, 512-1023, 1024-1518, 1519-1522, oversize; odd
+  length.
+- ``cg_rx_flag``: each RX completion flag (IPv4 good/bad, L4 good/bad, fragment, runt, FCS,
+  bad length, oversize, DMA error, VLAN).
+- ``cg_tx_req``: IPv4 checksum, L4 checksum (crossed), TSO, VLAN insertion, descriptors per
+  packet 1, 2-4, 5-15, 16.
+- ``cg_tx_status``: every TX completion status 0..6.
+- ``cg_spread``: direction x function (PF, 1-15, 16-63) x function-relative queue (0, 1-7,
+  8-63, 64+).

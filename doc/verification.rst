@@ -1,0 +1,314 @@
+Top-level verification
+======================
+
+The top-level testbench checks ``ebt_nic`` as a host, its memory and two MACs see it. It is
+written from the specification pages (:doc:`host_interface`, :doc:`registers`,
+:doc:`interfaces`, :doc:`integration`), never from the RTL: every expected value comes from
+the transaction-level reference model in ``dv/model`` or from the independent Python checks in
+``dv/py``. The test plan with the coverage of each requirement is :doc:`testplan`.
+
+Environment
+-----------
+
+Plain SystemVerilog classes, one class per file, gathered by ``dv/tb/ebt_tb_pkg.sv``; no
+randomize(): every random decision comes from a seeded xorshift generator (``ebt_rng``,
+``+seed=N``).
+
+=============================== ====================================================================
+file                            role
+=============================== ====================================================================
+dv/tb/tb_nic.sv                 top: ``ebt_nic #(CfgSel)``, core clock 500 MHz, port clocks 312.5
+                                MHz (port 1 out of phase), resets, interfaces, protocol checkers,
+                                cycle watchdog, test selection by ``+test=NAME``
+dv/tb/ebt_env.sv                builds and starts every agent, the model, scoreboard and monitors
+dv/agents/ebt_axi_mem_agent.sv  AXI4 subordinate memory: sparse memory (``ebt_mem``), random or
+                                fixed latency (reads 500, writes 200 cycles), out-of-order answers
+                                across IDs (in order per ID), beat-interleaved read data, SLVERR or
+                                DECERR by address range and by beat (``ebt_axi_err_rule``), random
+                                ready stalls on AR, AW and W, listeners for monitors
+dv/agents/ebt_axil_drv.sv       AXI4-Lite manager: read and write tasks, AW and W in random order
+                                with random delays, random B/R ready delay
+dv/agents/ebt_host_drv.sv       host driver: PF assignment, RX buffer quotas, filter entries, RSS,
+                                MSI vectors, queue setup sequence, TX buffers at any alignment over
+                                1 to 16 descriptors, RX buffer posting, doorbells, completion
+                                polling by phase bit, RX buffer read-back, MSI capture and data
+                                check
+dv/agents/ebt_mac_tx_mon.sv     MAC TX model per port in the port clock: tready paced at the line
+                                rate (100 Gb/s Dual, 25 Gb/s Compact) counting frame + preamble 8 B
+                                + FCS 4 B + gap 12 B against 40 (10) bytes per port clock; random
+                                stall mode; frame capture file for the Python recheck
+dv/agents/ebt_mac_rx_drv.sv     MAC RX model per port: frames at no more than the line rate with the
+                                same accounting, tuser (frame error) with tlast
+dv/agents/ebt_pkt_build.sv      builds Ethernet/VLAN/IPv4 (options)/IPv6 (extension headers)/TCP/UDP
+                                frames with correct or garbage checksums, and sum-FFFF payloads
+dv/model/ebt_nic_model.sv       the reference model (below)
+dv/model/ebt_scoreboard.sv      per-queue in-order comparison (below)
+dv/model/ebt_cov.sv             covergroups (packet types, lengths, offload flags, TX status, RX
+                                flags, function and queue spread)
+dv/sva/ebt_axi_mgr_chk.sv       AXI4 manager protocol: AW/W/AR stable until ready, size = full beat,
+                                INCR, AxCACHE 0011, AxPROT 000, no burst over or across 4 KB, W
+                                beats = AWLEN + 1 with WLAST (W may lead AW), no B/R without an
+                                outstanding request, no X on valid/ready
+dv/sva/ebt_axil_chk.sv          AXI4-Lite: B/R stable until ready, responses only for accepted
+                                requests, no EXOKAY
+dv/sva/ebt_axis_chk.sv          MAC streams: payload stable until tready (TX), tkeep contiguous from
+                                lane 0 and full on non-last beats, tuser never on TX
+dv/sva/ebt_order_mon.sv         ordering monitor by address (below)
+dv/py/gen_corpus.py             scapy frame corpus generator (fixed seed)
+dv/py/recheck_tx.py             scapy recheck of every captured TX frame
+dv/py/cov_report.py             summary of the covergroup bins from Verilator coverage databases
+dv/tests/*.sv                   one test per file; ``ebt_test_select.sv`` maps names to tests
+dv/tests/tests.txt              the list of runs (test, configuration, seed, plusargs) for CI
+dv/tests/run_test.sh            build once per configuration, run one test, recheck its capture
+dv/tests/cases/                 generated corpus ``rx_corpus.txt`` (committed with its generator)
+=============================== ====================================================================
+
+Timing convention: every agent drives on the falling edge of its clock and samples 10 ps
+later; a handshake seen then happens at the next rising edge. The design may therefore make
+``ready`` depend on ``valid`` combinationally.
+
+Reference model
+  Configured by the host driver with exactly what it programs. Transmit: parses the packet
+  (Ethernet, up to two tags of TPID 8100/88A8, IPv4 with options, IPv6 with up to four
+  extension headers, TCP, UDP) and predicts either the frames (VLAN tag inserted after the
+  source MAC, IPv4 header checksum, TCP/UDP checksum over the pseudo-header with a zero UDP
+  result sent as FFFF, padding to 60 bytes, segmentation by MSS with length, identification,
+  sequence number and FIN/PSH/CWR rules) or the drop status (too long, malformed, source
+  denied, TSO header inconsistent), and the TX completion (first descriptor index, count,
+  status). Receive: flags (IPv4 header checksum good/bad, L4 good/bad/not checked, fragment,
+  runt, FCS error, bad length, oversize, VLAN), L3/L4 types, outer VLAN tag, filter lookup,
+  broadcast/multicast replication to each subscribed function's default queue, filter misses
+  to the PF's default queue or dropped, the Toeplitz hash with the function's key and
+  indirection table (hash types per :doc:`host_interface`), buffer count for the queue's
+  buffer size. The one's-complement arithmetic follows the TCP/IP core thesis (section 4.9);
+  the incremental update is equation (4) of the FPGA TCP/IP checksum paper. The Toeplitz
+  implementation is checked at start against the published RSS verification vector (IPv4
+  66.9.149.187:2794 to 161.142.100.80:1766 gives 323e8fc2, with TCP 51ccc178).
+
+Scoreboard
+  TX frames seen on a port are matched against the head of each TX queue assigned to that
+  port (per-queue order is checked, cross-queue order is the scheduler's and is only
+  measured). TX completions are compared per queue in ring order. An RX completion is read
+  back (its buffers from the descriptor ring) and matched against the head of its queue's
+  per-port list (two ports may feed one queue in either order); every completion field is
+  compared, the descriptor index must continue the queue's ring (sum of the previous buffer
+  counts), and the bytes in the buffers must equal the frame. At the end every prediction
+  must have been seen.
+
+Ordering monitor
+  An AXI listener that knows every ring, buffer and vector address. (1) No RX completion write
+  (its AW valid) before the write response of every payload write to the lines of the
+  buffers it names. (2) No MSI of a queue vector before the write response of a completion of
+  a queue using it; and, by default, not without a completion written since the previous MSI
+  of the vector unless the moderation timer can have expired (``+msi_strict=0`` turns the
+  second part into a warning). (3) AxUSER of every
+  request equals the stream ID of the function whose memory it addresses (each function has
+  its own 256 MB window above 4 GB). (4) No request crosses 4 KB.
+
+Independent checks in Python
+  ``dv/py/gen_corpus.py`` writes, for every corpus frame, the RX flags and L3/L4 types it
+  computes itself with scapy; ``rx_basic`` first checks that the SystemVerilog model agrees
+  on all of them. ``dv/py/recheck_tx.py`` rechecks every frame captured on the TX ports
+  (``+tx_capture=FILE``): frame at least 60 bytes, IPv4 header checksum, IP lengths against
+  the bytes present, TCP and UDP checksums with scapy's pseudo-header functions, so each TSO
+  segment is checked like any frame; it prints ``N passed, N failed`` and exits non-zero on
+  any failure or on an empty capture.
+
+How to run
+----------
+
+From the repository root. Python with scapy lives in a virtual environment in the build
+folder::
+
+  python3 -m venv build/venv && build/venv/bin/pip install scapy==2.8.0
+
+Build (Dual-100G Server, ``CfgSel=0``; Compact adds ``-GCfgSel=1`` and another ``-Mdir``)::
+
+  verilator --binary --timing --assert -Wno-fatal -j 4 -GCfgSel=0 --top-module tb_nic \
+    -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir build/tb_nic/cfg0 -o sim
+
+Run a test, then recheck what it transmitted::
+
+  build/tb_nic/cfg0/sim +test=tx_basic +seed=1 +tx_capture=build/tb_nic/cfg0/tx_basic.txcap
+  build/venv/bin/python dv/py/recheck_tx.py build/tb_nic/cfg0/tx_basic.txcap
+
+``dv/tests/run_test.sh TEST [CFGSEL] [SEED] [plusargs]`` does the three steps. Regenerate the
+corpus with ``build/venv/bin/python dv/py/gen_corpus.py`` (deterministic: the committed file
+is reproduced byte for byte).
+
+Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, default
+3,000,000 core cycles), ``+tx_capture=FILE``, ``+msi_strict=0``, ``+trace_reg``,
+``+trace_axi``; per test ``+pkts=N`` (tx_basic), ``+corpus=FILE`` and ``+reps=N``
+(rx_basic), ``+frames=N`` and ``+warm=N`` (perf_tx, perf_rx). Every test prints
+``TEST PASSED`` or stops with ``$fatal``.
+
+Tests
+-----
+
+============== ================================================================================
+test           what it drives and checks
+============== ================================================================================
+tx_basic       function 1, four TX queues over both ports; 150 random packets (TCP/UDP over IPv4
+               with options and IPv6 with extension headers, 0 to 2 VLAN tags, with and without
+               IPv4 header / L4 checksum offload and VLAN insertion, 1 to 16 buffers at any byte
+               alignment, batched doorbells) plus UDP and TCP packets whose sum is FFFF, a
+               short packet that needs padding and a too-long one (status 3); random memory
+               latency with out-of-order, interleaved read data and ready stalls; tready
+               stalls on port 0, line-rate pacing on port 1. Frames, completions, MSIs, order,
+               AxUSER; the capture is rechecked in Python.
+rx_basic       the corpus on every port (each frame on each port); function 1's queues spread
+               by RSS (random key, table covering them all), PF default queue for misses,
+               broadcast replicated to PF and function 1; 256-byte and 2 KB buffers (multi-
+               buffer frames); random write-response latency and order, AW/W stalls. Model
+               against the corpus' Python expectations, then buffer bytes and every completion
+               field, completion after payload responses, MSIs.
+csum_example   the worked example of the FPGA TCP/IP checksum paper: header checksum 1200, the
+               TTL/protocol word 4006 changed to 3006, gives 2200. Frame A is an IPv4 TCP
+               packet with TTL 40h, protocol 6 and the identification chosen so that its
+               correct header checksum is 1200; frame B is the same with TTL 30h. Both go out
+               with header checksum offload over a garbage checksum field; the wire must carry
+               1200 and 2200, the model's recomputation and the paper's equation (4) must agree.
+perf_tx        1518-byte frames (both checksums offloaded) from 64 queues of 16 functions
+               (Compact: 8 of 4), alternating ports, memory fixed at 500/200 cycles, MACs at line
+               rate; after 200 frames of warm-up, wire bits per port clock over a window of
+               2,000 frames per port while every queue stays fed; printed against the line rate
+               (320 bits per port clock at 100 Gb/s) and must reach 98% on every port; per-
+               function byte share printed.
+perf_rx        128-byte IPv4 UDP frames at line rate on every port (Compact: 320-byte, its stated
+               limit) to 64 RSS queues of function 1 (Compact: 4), writes answered after 200
+               cycles; prints "D drops in N frames" (N = 100,000 by default) and fails on any.
+rx_latency     eight 60-byte frames (64 on the wire) on an idle block, each after 1,000 idle
+               cycles; cycles from the last beat at the MAC to the AW valid of the completion
+               write, minus the payload's write-response wait (B cycle minus last W cycle);
+               prints the maximum and fails above 150.
+tx_error       SLVERR on the line of descriptors 8..11 of a 24-packet batch (packets 0..7 sent,
+               nothing after; Q_STATUS error, cause descriptor read, index 8); DECERR on a buffer
+               of another queue's last packet (completion status 1, no frame, cause payload
+               read); a third function untouched; FN_STATUS.error, FN_ERR_CAUSE, function-event
+               MSI; both queues disabled (Q_STATUS.drained), set up again and sending.
+tx_tso         large sends under fixed 500/200 latency: a 64 KB IPv4 TCP send at MSS 1460 (template
+               with CWR, PSH and FIN), an IPv6 send with an extension header and a one-byte final
+               segment, a send with VLAN insertion on the other port, and one with a wrong header
+               length (status 5); every segment against the model and the Python recheck; the
+               first beat of the 64 KB send within 1,200 cycles of the doorbell's AXI4-Lite
+               acceptance.
+tx_drops       source check on (two MACs, VLAN 100, untagged allowed); between good packets: wrong
+               source MAC, wrong inserted VLAN, wrong VLAN in the packet (status 4), IPv4 checksum
+               offload on IPv6 and on a non-IP frame, L4 offload on a non-IP frame and on an IPv4
+               fragment (status 2), 1,523 bytes (status 3); the queue keeps sending.
+rx_isolation   function 2 with no posted buffer flooded with 60-byte frames at line rate on port 0;
+               function 1 receives 1518-byte frames at 50 Gb/s on port 1; no drop for function 1.
+regs_access    NUM_FUNC; SLVERR for reads and writes of the PF-reserved region from non-PF pages;
+               unlisted offset reads zero; MSI mask resets to one; foreign doorbells ignored, no
+               DMA, counted in DB_DROPPED.
+flr            function 2 mid-way through a 64 KB send and function 1 with reads in flight (200 to
+               600 cycles); the PF resets function 1 and polls FN_FLR.done; PF event MSI;
+               FN_STATUS; no request with function 1's stream ID between done and re-enable;
+               function 1's old frames tolerated only until done; its queue set up again on the
+               same number sends new packets exactly; function 2's send completes intact.
+============== ================================================================================
+
+Coverage: build with ``--coverage-user`` and run with
+``+verilator+coverage+file+FILE.dat``; ``build/venv/bin/python dv/py/cov_report.py *.dat``
+prints the hit bins per covergroup and the bins never hit.
+
+Run times
+  One simulation thread on an 8-core host, Dual build about 1.5 minutes (Compact about 35
+  seconds): csum_example, regs_access and rx_latency under 1 s; tx_basic about 1 s; rx_basic
+  about 2 s; rx_isolation about 8 s; perf_rx with 20,000 frames about 14 s, with the default
+  100,000 frames about 70 s (370 MB); perf_tx about 26 s.
+
+Readings of the specification
+-----------------------------
+
+Where the specification left a choice, the model and the tests take the reading below; a
+design that differs fails the named test and one of the two must change.
+
+- RX ``bad_len`` is set when the IPv4 total length is below the header length, or the IPv4
+  total length or IPv6 payload length exceeds the bytes received; bytes after the IP packet
+  (Ethernet padding, trailers) are not an error. A truncated IPv4 header sets ``bad_len`` and
+  no checksum flag.
+- The L4 checksum is not checked (neither good nor bad) when ``bad_len`` is set, for
+  fragments, and for UDP over IPv4 with checksum zero; UDP over IPv6 with checksum zero is
+  checked and reported bad. The first fragment (offset 0) keeps its L4 type; later ones
+  report L4 type none.
+- RSS: unicast hit on exactly one function with RSS enabled. The hash covers source and
+  destination addresses, then source and destination ports for TCP/UDP that are not
+  fragments (types 2, 3, 5, 6), else addresses only (types 1, 4); the queue is
+  ``table[hash mod entries]`` (low bits of the hash). Frames without IP, replicas and frames
+  to a function with RSS disabled report hash 0, type none, and go to the default queue. A
+  unicast entry whose map holds several functions is treated like a multicast entry.
+- VLAN filter match uses the outer tag's VLAN ID; an untagged frame never matches an entry
+  with "match the VLAN" set.
+- TX drop status priority when several apply: too long, then malformed, then source denied.
+  Too long is tested on the bytes in host memory plus 4 for an inserted tag, against 1522.
+  ``l4cs`` on a fragment, ``ipcs`` on a non-IPv4 packet, or any offload flag on an IP packet
+  whose length field exceeds its bytes, is malformed.
+- TSO recomputes the IPv4 header checksum and the TCP checksum of every segment whether or
+  not ``ipcs``/``l4cs`` are set; ``hlen`` must equal the TCP header end (else status 5).
+- An RX completion's ``vlan_tci`` is compared only when the VLAN flag is set.
+- ``desc_idx`` of an RX completion continues the ring: each completion starts where the
+  previous one's buffers ended.
+- MSI moderation: a queue is armed when enabled. After a re-arm with completions already
+  waiting, only the timer runs (the count counts completions written after the arm). The
+  ordering monitor therefore reports an MSI of a vector with no completion written since the
+  vector's previous MSI unless at least ``mod_timer - 1`` ticks (256 cycles each) have passed
+  since that MSI.
+- The RX latency figure "64-byte frame" is taken as 60 bytes on the stream (64 with FCS); the
+  subtracted write-response wait is from the last W beat of the payload to its B.
+- FLR: old frames of the reset function may still leave until FN_FLR.done (jobs already in
+  the offload pipeline finish or are discarded whole), none after done plus 200 cycles; the
+  reset function issues no AXI request between done and the next queue enable.
+- Payload read error: Q_STATUS.error index is not asserted (printed); descriptor read error:
+  index is the first descriptor of the failing 64-byte line.
+- The large-send latency is measured from the cycle the AXI4-Lite doorbell write has both
+  its address and data accepted to the first TX beat accepted by the MAC model.
+- RX buffer quotas reset to zero (nothing admitted); the tests give the common pool half the
+  cells and share the other half as guaranteed quotas among the receiving functions.
+- A page above the configured function count (DECERR) cannot be addressed in either shipped
+  configuration (the address width holds exactly the function count's pages), so it is not
+  tested.
+- Compact cannot take 128-byte frames at 25 Gb/s line rate (its 4 outstanding writes, per the
+  architecture); perf_rx on Compact uses 320-byte frames.
+
+What was run
+------------
+
+Before the RTL existed the environment was brought up against a behavioural stand-in kept
+only in the build folder (never part of the project): all tests compiled in both
+configurations; planted faults (a flipped TX byte, a completion racing its payload, an MSI
+before its completion's response) were each caught by the scoreboard or the ordering
+monitor; perf_tx, rx_latency and tx_tso's latency fail on the stand-in (it is sequential),
+which shows those limits are enforced.
+
+Against the RTL of the first integration (seed 1 unless stated):
+
+============================ ======================================================================
+run                          result
+============================ ======================================================================
+csum_example, Dual/Compact   pass (wire checksums 1200 and 2200)
+regs_access, Dual/Compact    pass
+tx_basic, Dual/Compact       fails only the MSI moderation check (a second MSI of a vector 11 cycles
+                             after the first with no completion written between, mod_timer 4
+                             ticks); with ``+msi_strict=0`` pass, seeds 1, 2 (300 packets), 3
+                             (400 packets); Python recheck of every frame passes
+rx_basic, Dual/Compact       fails on ``oversize_v4_udp`` (1,642 bytes delivered as 1,536 with the
+                             oversize flag and L4 good) and on the MSI moderation check; with
+                             ``+corpus_skip=oversize +msi_strict=0`` pass (340 completions, every
+                             field, RSS queue and hash, order after payload)
+rx_latency                   pass: 64 cycles (265 with the payload write-response wait); Compact 71
+rx_isolation                 pass: no drop of function 1 in 400 frames under 14,510 flood frames;
+                             Compact pass (7,200 flood frames)
+perf_rx                      pass: 0 drops in 100,000 frames at line rate on both ports; Compact
+                             (320-byte frames at 25 Gb/s) fails: 2,495 drops in 5,000 frames
+perf_tx                      pass: 100.0% of 100 Gb/s on both ports (320 bits per port clock);
+                             bytes per function within 2.2% of each other; Python recheck passes;
+                             Compact pass (100.0% of 25 Gb/s)
+tx_error                     fails: after SLVERR on descriptors 8..11, packets 0..7 (fetched
+                             without error) are never sent
+tx_tso                       fails: large sends complete with status 3 (too long)
+tx_drops                     fails: the three source-denied packets are sent with status 0; the
+                             malformed and too-long drops complete as predicted
+flr                          fails: depends on a large send; with ``+flr_plain`` FN_FLR.done never
+                             sets
+============================ ======================================================================

@@ -1,0 +1,121 @@
+// ebt_axil_drv: AXI4-Lite manager driving the block's register port.
+// Function: write and read tasks, one access at a time; each write presents AW and W in a
+//           random order with random delays (0..max_delay cycles each), and B/R ready after
+//           a random delay. Counts SLVERR and DECERR answers.
+// Timing:   drives on the falling core clock edge, samples 10 ps later.
+class ebt_axil_drv;
+  virtual ebt_axil_if vif;
+  ebt_rng rng;
+  int unsigned max_delay = 3;
+  int unsigned timeout = 2000;
+  bit busy = 0;
+  longint unsigned n_wr = 0;
+  longint unsigned n_rd = 0;
+  longint unsigned last_wr_cycle = 0;  // core cycle at which the last write's AW and W were both in
+
+  function new(virtual ebt_axil_if v, ebt_rng r);
+    vif = v;
+    rng = r;
+  endfunction
+
+  function void init();
+    vif.awvalid = 0;
+    vif.awaddr  = 0;
+    vif.awprot  = 0;
+    vif.wvalid  = 0;
+    vif.wdata   = 0;
+    vif.wstrb   = 0;
+    vif.bready  = 0;
+    vif.arvalid = 0;
+    vif.araddr  = 0;
+    vif.arprot  = 0;
+    vif.rready  = 0;
+  endfunction
+
+  local task lock();
+    while (busy) @(negedge vif.clk);
+    busy = 1;
+  endtask
+
+  task write(bit [31:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hF);
+    int aw_dly;
+    int w_dly;
+    int b_dly;
+    bit aw_done;
+    bit w_done;
+    bit b_done;
+    bit both;
+    int t;
+    lock();
+    both = 0;
+    aw_dly = rng.range(0, max_delay);
+    w_dly = rng.range(0, max_delay);
+    b_dly = rng.range(0, max_delay);
+    aw_done = 0;
+    w_done = 0;
+    b_done = 0;
+    t = 0;
+    while (!b_done) begin
+      @(negedge vif.clk);
+      vif.awvalid = !aw_done && (aw_dly <= 0);
+      vif.awaddr  = 18'(addr);
+      vif.wvalid  = !w_done && (w_dly <= 0);
+      vif.wdata   = data;
+      vif.wstrb   = strb;
+      vif.bready  = aw_done && w_done && (b_dly <= 0);
+      aw_dly--;
+      w_dly--;
+      if (aw_done && w_done) b_dly--;
+      #0.01;
+      if (vif.awvalid && vif.awready) aw_done = 1;
+      if (vif.wvalid && vif.wready) w_done = 1;
+      if (aw_done && w_done && !both) begin
+        both = 1;
+        last_wr_cycle = g_cycle + 1;
+      end
+      if (vif.bready && vif.bvalid) begin
+        b_done = 1;
+        resp   = vif.bresp;
+      end
+      if (++t > int'(timeout)) $fatal(1, "axil: write %h timed out", addr);
+    end
+    @(negedge vif.clk);
+    vif.awvalid = 0;
+    vif.wvalid  = 0;
+    vif.bready  = 0;
+    n_wr++;
+    busy = 0;
+  endtask
+
+  task read(bit [31:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    int r_dly;
+    bit ar_done;
+    bit r_done;
+    int t;
+    lock();
+    r_dly = rng.range(0, max_delay);
+    ar_done = 0;
+    r_done = 0;
+    t = 0;
+    while (!r_done) begin
+      @(negedge vif.clk);
+      vif.arvalid = !ar_done;
+      vif.araddr  = 18'(addr);
+      vif.rready  = ar_done && (r_dly <= 0);
+      if (ar_done) r_dly--;
+      #0.01;
+      if (vif.arvalid && vif.arready) ar_done = 1;
+      if (vif.rready && vif.rvalid) begin
+        r_done = 1;
+        data   = vif.rdata;
+        resp   = vif.rresp;
+      end
+      if (++t > int'(timeout)) $fatal(1, "axil: read %h timed out", addr);
+    end
+    @(negedge vif.clk);
+    vif.arvalid = 0;
+    vif.rready  = 0;
+    n_rd++;
+    busy = 0;
+  endtask
+endclass

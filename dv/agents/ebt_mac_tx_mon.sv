@@ -1,0 +1,133 @@
+// ebt_mac_tx_mon: MAC model of one port's transmit stream, in the port clock domain.
+// Function: paces tready at the line rate (100 Gb/s Dual, 25 Gb/s Compact) counting the
+//           frame bytes plus preamble (8 B), FCS (4 B) and inter-frame gap (12 B) against a
+//           byte credit of line_bytes per port clock; optional random tready stalls on top,
+//           or no pacing. Collects frames, checks tkeep/tuser rules, hands each frame to the
+//           sinks and writes it to the capture file ("port hex" per line). Measures the bytes
+//           and cycles for throughput.
+class ebt_mac_tx_mon;
+  typedef enum int {
+    PACE_LINE  = 0,
+    PACE_STALL = 1,
+    PACE_NONE  = 2
+  } pace_e;
+
+  virtual ebt_axis_if vif;
+  ebt_rng             rng;
+  int                 port;
+  int unsigned        beat_bytes;
+  int unsigned        line_bytes;
+  pace_e              pace                  = PACE_LINE;
+  int unsigned        stall_pct             = 30;
+  int                 cap_fd                = 0;
+  ebt_frame_sink      sinks            [$];
+
+  int                 credit                = 0;
+  ebt_frame           cur;
+  longint unsigned    port_cycle            = 0;
+  longint unsigned    n_frames              = 0;
+  longint unsigned    n_bytes               = 0;
+  longint unsigned    first_beat_cycle      = 0;  // port cycles
+  bit                 counting              = 0;  // the throughput window has started
+  bit                 cur_counted           = 0;  // the current frame started inside the window
+  longint unsigned    last_beat_cycle       = 0;
+  longint unsigned    busy_ready_cycles     = 0;  // cycles with tready high while paced
+
+  localparam int OVERHEAD_BYTES = 8 + 4 + 12;
+
+  function new(virtual ebt_axis_if v, ebt_rng r, int p, int unsigned bb, int unsigned lb);
+    vif = v;
+    rng = r;
+    port = p;
+    beat_bytes = bb;
+    line_bytes = lb;
+  endfunction
+
+  function void add_sink(ebt_frame_sink s);
+    sinks.push_back(s);
+  endfunction
+
+  // Wire bytes (with overhead) per port cycle between first and last beat, as a fraction of
+  // the line rate.
+  function real line_fraction();
+    real cyc;
+    cyc = real'(last_beat_cycle - first_beat_cycle + 1);
+    if (n_frames == 0) return 0.0;
+    return real'(n_bytes + n_frames * OVERHEAD_BYTES) / (cyc * real'(line_bytes));
+  endfunction
+
+  // Restart the throughput window at the next frame start.
+  function void reset_stats();
+    n_frames = 0;
+    n_bytes = 0;
+    first_beat_cycle = 0;
+    counting = 0;
+  endfunction
+
+  task run();
+    vif.tready = 0;
+    forever begin
+      @(negedge vif.clk);
+      port_cycle++;
+      if (!vif.rst_n) begin
+        vif.tready = 0;
+        credit = 0;
+        continue;
+      end
+      credit += int'(line_bytes);
+      if (credit > int'(line_bytes + beat_bytes)) credit = int'(line_bytes + beat_bytes);
+      case (pace)
+        PACE_LINE:  vif.tready = (credit > 0);
+        PACE_STALL: vif.tready = (credit > 0) && !rng.chance(stall_pct);
+        default:    vif.tready = 1;
+      endcase
+      #0.01;
+      if (vif.tvalid && vif.tready) beat();
+    end
+  endtask
+
+  local function void beat();
+    int n;
+    bit seen_zero;
+    n = 0;
+    seen_zero = 0;
+    for (int i = 0; i < int'(beat_bytes); i++) begin
+      if (vif.tkeep[i]) begin
+        if (seen_zero) $fatal(1, "mac_tx%0d: tkeep not contiguous: %h", port, vif.tkeep);
+        n++;
+      end else begin
+        seen_zero = 1;
+      end
+    end
+    if (!vif.tlast && n != int'(beat_bytes))
+      $fatal(1, "mac_tx%0d: partial tkeep on a beat without tlast", port);
+    if (n == 0) $fatal(1, "mac_tx%0d: empty beat", port);
+    if (vif.tuser) $fatal(1, "mac_tx%0d: tuser (abort) set", port);
+    if (cur == null) begin
+      cur = new(port);
+      cur.first_cycle = longint'(g_cycle);
+      if (!counting) begin
+        counting = 1;
+        first_beat_cycle = port_cycle;
+      end
+      cur_counted = 1;
+    end
+    for (int i = 0; i < n; i++) cur.data.push_back(vif.tdata[8*i+:8]);
+    credit -= n;
+    if (cur_counted) begin
+      n_bytes += longint'(n);
+      last_beat_cycle = port_cycle;
+    end
+    if (vif.tlast) begin
+      credit -= OVERHEAD_BYTES;
+      cur.last_cycle = longint'(g_cycle);
+      if (cur_counted) n_frames++;
+      cur_counted = 0;
+      if (cur.data.size() < 60)
+        $fatal(1, "mac_tx%0d: frame of %0d bytes (< 60, not padded)", port, cur.data.size());
+      if (cap_fd != 0) $fdisplay(cap_fd, "%0d %s", port, cur.hex());
+      foreach (sinks[i]) sinks[i].put_tx_frame(cur);
+      cur = null;
+    end
+  endfunction
+endclass

@@ -1,0 +1,19 @@
+// ebt_fn_state: the model's view of one function's configuration as the host programmed it.
+class ebt_fn_state;
+  bit                  enable;
+  bit                  rx_discard;
+  bit           [15:0] stream_id;
+  int                  txq_base;
+  int                  txq_count;
+  int                  rxq_base;
+  int                  rxq_count;
+  bit                  rss_en;
+  byte unsigned        rss_key                       [ 40];
+  int                  rss_ind                       [128];
+  int                  def_rxq;  // function-relative
+  bit                  sav_en;
+  bit           [47:0] sav_mac                       [  $];
+  bit           [11:0] sav_vid;
+  bit                  sav_untagged;
+  int                  event_vec;
+endclass

@@ -1,0 +1,319 @@
+// ebt_nic_model: transaction-level reference model of ebt_nic, written from the host
+// programming model, register map and architecture pages of the specification.
+// Function: holds the configuration the host driver programmed (functions, queues, RSS,
+//           filter, source checks) and predicts (1) for a TX packet its frames on the wire
+//           (VLAN insertion, IPv4 header and TCP/UDP checksum insertion, zero UDP result sent
+//           as FFFF, padding to 60 bytes, segmentation) or its drop status, and its TX
+//           completion; (2) for a received frame, each delivery (function, queue, buffer
+//           bytes) with its RX completion fields (flags, L3/L4 types, VLAN, Toeplitz hash and
+//           hash type, length, buffer count), or its drop.
+class ebt_nic_model;
+  ebt_tb_cfg       cfg;
+  ebt_fn_state     fn            [];
+  ebt_q_state      txq[int];
+  ebt_q_state      rxq[int];
+  ebt_filt_entry   filt          [$ ];
+  bit              rx_miss_pf          = 1;
+  longint unsigned n_rx_drop_pred      = 0;
+
+  function new(ebt_tb_cfg c);
+    cfg = c;
+    fn  = new[c.num_func];
+    foreach (fn[i]) begin
+      fn[i] = new();
+      fn[i].event_vec = 0;
+    end
+    if (!ebt_toeplitz::self_test()) $fatal(1, "model: Toeplitz known-answer test failed");
+    if (ebt_csum::incr_update(16'h1200, 16'h4006, 16'h3006) != 16'h2200)
+      $fatal(1, "model: incremental checksum update does not give 2200");
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Transmit
+  // ---------------------------------------------------------------------------------------
+  // Insert the IPv4 header checksum at l3 (IHL from the header).
+  static function void put_ip_csum(ref byte unsigned d[$], input int l3);
+    int hl;
+    hl = 4 * int'(d[l3][3:0]);
+    ebt_csum::put16(d, l3 + 10, 16'h0);
+    ebt_csum::put16(d, l3 + 10, ~ebt_csum::sum(d, l3, hl));
+  endfunction
+
+  // Insert the TCP or UDP checksum over the pseudo-header and l4_len bytes at l4.
+  static function void put_l4_csum(ref byte unsigned d[$], input int l3, input bit v6, input int l4,
+                                   input int l4_len, input bit udp);
+    int co;
+    bit [15:0] s;
+    bit [15:0] c;
+    co = l4 + (udp ? 6 : 16);
+    ebt_csum::put16(d, co, 16'h0);
+    s = ebt_csum::pseudo(d, l3, v6, udp ? 8'd17 : 8'd6, l4_len);
+    s = ebt_csum::add16(s, ebt_csum::sum(d, l4, l4_len));
+    c = ~s;
+    if (udp && c == 16'h0) c = 16'hFFFF;
+    ebt_csum::put16(d, co, c);
+  endfunction
+
+  static function void insert_vlan(ref byte unsigned d[$], input bit [15:0] tci);
+    d.insert(12, tci[7:0]);
+    d.insert(12, tci[15:8]);
+    d.insert(12, 8'h00);
+    d.insert(12, 8'h81);
+  endfunction
+
+  static function void pad(ref byte unsigned d[$]);
+    while (d.size() < 60) d.push_back(8'h00);
+  endfunction
+
+  local function bit sav_ok(int f, const ref byte unsigned pkt[$], input ebt_pkt_info p,
+                            ebt_pkg::ebt_tx_desc_t d0);
+    bit [47:0] smac;
+    bit mac_ok;
+    if (!fn[f].sav_en) return 1;
+    smac   = {pkt[6], pkt[7], pkt[8], pkt[9], pkt[10], pkt[11]};
+    mac_ok = 0;
+    foreach (fn[f].sav_mac[i]) if (fn[f].sav_mac[i] == smac) mac_ok = 1;
+    if (!mac_ok) return 0;
+    if (d0.vlan_ins) return d0.vlan_tci[11:0] == fn[f].sav_vid;
+    if (p.nvlan > 0) return p.outer_tci[11:0] == fn[f].sav_vid;
+    return fn[f].sav_untagged;
+  endfunction
+
+  function ebt_tx_expect predict_tx(int f, int abs_q, const ref byte unsigned pkt[$],
+                                    input ebt_pkg::ebt_tx_desc_t d0, int ndesc, int first_idx);
+    ebt_tx_expect e = new();
+    ebt_pkt_info p;
+    bit offl;
+    e.abs_q = abs_q;
+    e.func = f;
+    e.port = txq[abs_q].port;
+    e.desc_idx = first_idx & 16'hFFFF;
+    e.desc_count = ndesc;
+    e.status = ebt_pkg::TXS_OK;
+    p = ebt_pkt_info::parse(pkt);
+    offl = d0.ip_csum || d0.l4_csum || d0.tso;
+    if (!d0.tso && pkt.size() + (d0.vlan_ins ? 4 : 0) > cfg.max_frame) begin
+      e.status = ebt_pkg::TXS_TOO_LONG;
+      return e;
+    end
+    if (offl && (p.malformed || p.bad_len)) begin
+      e.status = ebt_pkg::TXS_MALFORMED;
+      return e;
+    end
+    if (d0.ip_csum && p.l3_type != 1) begin
+      e.status = ebt_pkg::TXS_MALFORMED;
+      return e;
+    end
+    if ((d0.l4_csum || d0.tso) && (p.l4_type == 0 || p.fragment)) begin
+      e.status = ebt_pkg::TXS_MALFORMED;
+      return e;
+    end
+    if (!sav_ok(f, pkt, p, d0)) begin
+      e.status = ebt_pkg::TXS_SRC_DENIED;
+      return e;
+    end
+    if (d0.tso) begin
+      tso_frames(e, pkt, p, d0);
+      return e;
+    end
+    begin
+      ebt_frame fr = new(e.port);
+      int sh;
+      fr.data = pkt;
+      sh = 0;
+      if (d0.vlan_ins) begin
+        insert_vlan(fr.data, d0.vlan_tci);
+        sh = 4;
+      end
+      if (d0.ip_csum) put_ip_csum(fr.data, p.l3_off + sh);
+      if (d0.l4_csum)
+        put_l4_csum(fr.data, p.l3_off + sh, p.l3_type == 2, p.l4_off + sh, p.l4_len,
+                    p.l4_type == 2);
+      pad(fr.data);
+      e.frames.push_back(fr);
+    end
+    return e;
+  endfunction
+
+  // Segmentation: header template of hdr_len bytes, payload cut at mss; per segment the IP
+  // length, IPv4 identification + k, sequence number + k * mss, FIN and PSH only on the last
+  // segment and CWR only on the first; both checksums recomputed.
+  local function void tso_frames(ebt_tx_expect e, const ref byte unsigned pkt[$],
+                                 input ebt_pkt_info p, ebt_pkg::ebt_tx_desc_t d0);
+    int h;
+    int mss;
+    int total;
+    int nseg;
+    int sh;
+    h = int'(d0.hdr_len);
+    if (p.l4_type != 1 || h != p.l4_off + p.l4_hlen || d0.mss == 0 || h >= pkt.size()) begin
+      e.status = ebt_pkg::TXS_TSO_BAD;
+      return;
+    end
+    total = pkt.size() - h;
+    mss = int'(d0.mss);
+    nseg = (total + int'(d0.mss) - 1) / int'(d0.mss);
+    sh = d0.vlan_ins ? 4 : 0;
+    for (int k = 0; k < nseg; k++) begin
+      ebt_frame fr = new(e.port);
+      int n;
+      bit [31:0] seq;
+      bit [15:0] id;
+      n = (k == nseg - 1) ? total - k * mss : mss;
+      for (int i = 0; i < h; i++) fr.data.push_back(pkt[i]);
+      for (int i = 0; i < n; i++) begin
+        int src;
+        src = h + k * mss + i;
+        fr.data.push_back(pkt[src]);
+      end
+      if (p.l3_type == 1) begin
+        ebt_csum::put16(fr.data, p.l3_off + 2, 16'(h - p.l3_off + n));
+        id = ebt_csum::get16(fr.data, p.l3_off + 4) + 16'(k);
+        ebt_csum::put16(fr.data, p.l3_off + 4, id);
+      end else begin
+        ebt_csum::put16(fr.data, p.l3_off + 4, 16'(h - p.l3_off - 40 + n));
+      end
+      seq = {fr.data[p.l4_off+4], fr.data[p.l4_off+5], fr.data[p.l4_off+6], fr.data[p.l4_off+7]};
+      seq += 32'(k) * 32'(d0.mss);
+      for (int i = 0; i < 4; i++) fr.data[p.l4_off+4+i] = seq[31-8*i-:8];
+      if (k != nseg - 1) fr.data[p.l4_off+13] &= 8'hF6;  // clear FIN (0x01), PSH (0x08)
+      if (k != 0) fr.data[p.l4_off+13] &= 8'h7F;  // clear CWR (0x80)
+      if (d0.vlan_ins) insert_vlan(fr.data, d0.vlan_tci);
+      if (p.l3_type == 1) put_ip_csum(fr.data, p.l3_off + sh);
+      put_l4_csum(fr.data, p.l3_off + sh, p.l3_type == 2, p.l4_off + sh, (h - p.l4_off) + n, 0);
+      pad(fr.data);
+      e.frames.push_back(fr);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Receive
+  // ---------------------------------------------------------------------------------------
+  static function bit [15:0] rx_flags(const ref byte unsigned d[$], input bit mac_err,
+                                      ebt_pkt_info p, int max_frame);
+    ebt_pkg::ebt_rx_flags_t fl;
+    fl = '0;
+    fl.vlan = (p.nvlan > 0);
+    fl.runt = (d.size() < 60);
+    fl.oversize = (d.size() > max_frame);
+    fl.fcs_err = mac_err;
+    fl.fragment = p.fragment;
+    fl.bad_len = p.bad_len;
+    if (p.l3_type == 1 && p.l3_off + p.ip_hlen <= d.size() && p.ip_hlen >= 20) begin
+      if (ebt_csum::sum(d, p.l3_off, p.ip_hlen) == 16'hFFFF) fl.ip_good = 1;
+      else fl.ip_bad = 1;
+    end
+    if (p.l4_type != 0 && !p.fragment && !p.bad_len && !p.malformed) begin
+      bit udp;
+      bit [15:0] s;
+      udp = (p.l4_type == 2);
+      if (udp && p.l3_type == 1 && ebt_csum::get16(d, p.l4_off + 6) == 16'h0) begin
+        // IPv4 UDP checksum zero: not computed, not checked.
+      end else begin
+        s = ebt_csum::pseudo(d, p.l3_off, p.l3_type == 2, udp ? 8'd17 : 8'd6, p.l4_len);
+        s = ebt_csum::add16(s, ebt_csum::sum(d, p.l4_off, p.l4_len));
+        if (s == 16'hFFFF) fl.l4_good = 1;
+        else fl.l4_bad = 1;
+      end
+    end
+    return 16'(fl);
+  endfunction
+
+  static function void rss_input(ebt_pkt_info p, ref byte unsigned in[$], output int ht);
+    in = {};
+    ht = ebt_pkg::HASH_NONE;
+    if (p.l3_type == 0 || p.src_ip.size() == 0) return;
+    foreach (p.src_ip[i]) in.push_back(p.src_ip[i]);
+    foreach (p.dst_ip[i]) in.push_back(p.dst_ip[i]);
+    if (p.l4_type != 0 && !p.fragment) begin
+      in.push_back(p.sport[15:8]);
+      in.push_back(p.sport[7:0]);
+      in.push_back(p.dport[15:8]);
+      in.push_back(p.dport[7:0]);
+      if (p.l3_type == 1) ht = (p.l4_type == 1) ? ebt_pkg::HASH_IPV4_TCP : ebt_pkg::HASH_IPV4_UDP;
+      else ht = (p.l4_type == 1) ? ebt_pkg::HASH_IPV6_TCP : ebt_pkg::HASH_IPV6_UDP;
+    end else begin
+      ht = (p.l3_type == 1) ? ebt_pkg::HASH_IPV4 : ebt_pkg::HASH_IPV6;
+    end
+  endfunction
+
+  local function ebt_rx_expect new_rx(ebt_frame fr, int f, int rel_q, ebt_pkt_info p,
+                                      bit [15:0] flags);
+    ebt_rx_expect x = new();
+    int bl;
+    x.func = f;
+    x.abs_q = fn[f].rxq_base + rel_q;
+    x.port = fr.port;
+    x.data = fr.data;
+    x.length = fr.data.size();
+    bl = rxq.exists(x.abs_q) ? rxq[x.abs_q].buf_log2 : 11;
+    x.buf_count = (x.length + (1 << bl) - 1) >> bl;
+    x.l3_type = p.l3_type;
+    x.l4_type = p.l4_type;
+    x.vlan_tci = (p.nvlan > 0) ? p.outer_tci : 16'h0;
+    x.flags = flags;
+    x.rss_hash = 0;
+    x.hash_type = ebt_pkg::HASH_NONE;
+    x.name = fr.name;
+    x.frm = fr;
+    return x;
+  endfunction
+
+  function void predict_rx(ebt_frame fr, ref ebt_rx_expect out[$]);
+    ebt_pkt_info p;
+    bit [15:0] flags;
+    bit [47:0] dmac;
+    bit [63:0] map;
+    bit hit;
+    bit is_tagged;
+    out = {};
+    p = ebt_pkt_info::parse(fr.data);
+    flags = rx_flags(fr.data, fr.err, p, cfg.max_frame);
+    dmac = 0;
+    for (int i = 0; i < 6 && i < fr.data.size(); i++) dmac = {dmac[39:0], fr.data[i]};
+    is_tagged = (p.nvlan > 0);
+    hit = 0;
+    map = 0;
+    foreach (filt[i]) begin
+      if (filt[i].mac != dmac) continue;
+      if (filt[i].match_vlan && !(is_tagged && p.outer_tci[11:0] == filt[i].vid)) continue;
+      hit = 1;
+      map = filt[i].func_map;
+      break;
+    end
+    if (!hit) begin
+      if (!rx_miss_pf || !fn[0].enable) begin
+        n_rx_drop_pred++;
+        return;
+      end
+      out.push_back(new_rx(fr, 0, fn[0].def_rxq, p, flags));
+      return;
+    end
+    if (dmac[40] || $countones(map) > 1) begin
+      for (int f = 0; f < int'(cfg.num_func); f++)
+      if (map[f] && fn[f].enable) out.push_back(new_rx(fr, f, fn[f].def_rxq, p, flags));
+      return;
+    end
+    for (int f = 0; f < int'(cfg.num_func); f++) begin
+      if (!map[f] || !fn[f].enable) continue;
+      if (fn[f].rss_en) begin
+        byte unsigned in[$];
+        int ht;
+        bit [31:0] h;
+        ebt_rx_expect x;
+        rss_input(p, in, ht);
+        if (ht != ebt_pkg::HASH_NONE) begin
+          h = ebt_toeplitz::hash(fn[f].rss_key, in);
+          x = new_rx(fr, f, fn[f].rss_ind[h&32'(cfg.rss_table-1)], p, flags);
+          x.rss_hash = h;
+          x.hash_type = ht;
+        end else begin
+          x = new_rx(fr, f, fn[f].def_rxq, p, flags);
+        end
+        out.push_back(x);
+      end else begin
+        out.push_back(new_rx(fr, f, fn[f].def_rxq, p, flags));
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,226 @@
+// ebt_order_mon: ordering and tagging monitor on the AXI4 manager port, by address (the
+// testbench knows every ring, buffer and vector address).
+// Checks:  (1) no RX completion write (its AW valid) before the write responses of every
+//              payload write to the buffers that completion names;
+//          (2) no MSI write of a queue vector (its AW valid) before the write response of a
+//              completion of a queue using that vector, written since the previous MSI;
+//          (3) AxUSER of every request equals the stream ID of the function whose memory it
+//              addresses; (4) no request crosses a 4 KB boundary.
+// Records the AW-valid cycle of every completion entry for latency measurements.
+class ebt_order_mon extends ebt_axi_listener;
+  ebt_mem mem;
+  int unsigned beat_bytes;
+  bit [15:0] stream_id[int];
+  int msi_vec[bit [63:0]];  // MSI address -> {func, vector}
+  bit queue_vec[int];  // {func, vector} used by a queue
+  int vec_timer[int];  // {func, vector} -> smallest moderation timer (ticks) of its queues
+  ebt_q_state cq_q[$];  // queues with their completion rings
+  ebt_axi_txn line_owner[bit [57:0]];  // 64-byte line -> last payload write
+  longint cq_aw[bit [63:0]];  // completion entry -> AW valid cycle
+  longint cq_pay_wait[bit [63:0]];  // completion entry -> payload write-response wait
+  longint cq_b[int][$];  // {func, vector} -> completion B cycles
+  longint last_msi[int];
+  longint unsigned n_cq_checked = 0;
+  longint unsigned n_msi_checked = 0;
+  longint unsigned n_req = 0;
+  longint unsigned n_msi_no_new = 0;
+  bit msi_strict = 1;  // +msi_strict=0: an MSI without a new completion warns
+
+  function new(ebt_mem m, int unsigned bb);
+    int v;
+    mem = m;
+    beat_bytes = bb;
+    if ($value$plusargs("msi_strict=%d", v)) msi_strict = v[0];
+  endfunction
+
+  function void add_queue(ebt_q_state qs);
+    int k;
+    cq_q.push_back(qs);
+    k = (qs.func << 4) | qs.vector;
+    queue_vec[k] = 1;
+    if (!vec_timer.exists(k) || qs.mod_timer < vec_timer[k]) vec_timer[k] = qs.mod_timer;
+  endfunction
+
+  function longint pay_wait(bit [63:0] a);
+    if (cq_pay_wait.exists(a)) return cq_pay_wait[a];
+    return 0;
+  endfunction
+
+  function longint cq_aw_cycle(bit [63:0] a);
+    if (cq_aw.exists(a)) return cq_aw[a];
+    return 0;
+  endfunction
+
+  local function ebt_q_state cq_of(bit [63:0] a);
+    foreach (cq_q[i])
+    if (a >= cq_q[i].cq_base && a < cq_q[i].cq_base + 64'(16 << cq_q[i].cq_log2)) return cq_q[i];
+    return null;
+  endfunction
+
+  local function void check_req(ebt_axi_txn t, string kind);
+    int f;
+    bit [63:0] first;
+    bit [63:0] last;
+    n_req++;
+    f = ebt_host_drv::fn_of_addr(t.addr);
+    if (f >= 0 && stream_id.exists(f) && t.user != stream_id[f])
+      $fatal(
+          1,
+          "order_mon: %s to %h (function %0d) has AxUSER %h, expected %h",
+          kind,
+          t.addr,
+          f,
+          t.user,
+          stream_id[f]
+      );
+    first = t.addr;
+    last  = t.beat_addr(int'(t.len), beat_bytes) + 64'(beat_bytes) - 1;
+    if (first[63:12] != last[63:12])
+      $fatal(1, "order_mon: %s at %h, %0d beats, crosses a 4 KB boundary", kind, t.addr, t.len + 1);
+  endfunction
+
+  virtual function void on_ar(ebt_axi_txn t);
+    check_req(t, "read");
+  endfunction
+
+  virtual function void on_aw(ebt_axi_txn t);
+    check_req(t, "write");
+    if (msi_vec.exists(t.addr)) begin
+      int k;
+      bit ok;
+      k = msi_vec[t.addr];
+      n_msi_checked++;
+      if (queue_vec.exists(k)) begin
+        bit any;
+        ok  = 0;
+        any = 0;
+        if (cq_b.exists(k))
+          foreach (cq_b[k][i]) begin
+            if (cq_b[k][i] <= t.valid_cycle) any = 1;
+            if (cq_b[k][i] <= t.valid_cycle && (!last_msi.exists(k) || cq_b[k][i] >= last_msi[k]))
+              ok = 1;
+          end
+        if (!any)
+          $fatal(
+              1,
+              "order_mon: MSI of function %0d vector %0d (AW valid at %0d) before %s",
+              k >> 4,
+              k & 15,
+              t.valid_cycle,
+              "the write response of any completion it could report"
+          );
+        // Without a new completion the MSI can only come from the moderation timer, which
+        // starts at a re-arm (after the previous MSI) and runs mod_timer ticks of 256 cycles,
+        // less one tick for the timer scan's resolution.
+        if (!ok && last_msi.exists(k) && vec_timer[k] > 0) begin
+          if (t.valid_cycle - last_msi[k] >= longint'(vec_timer[k] - 1) * 256) ok = 1;
+        end
+        if (!ok) begin
+          n_msi_no_new++;
+          if (msi_strict)
+            $fatal(
+                1,
+                "%s %0d vector %0d (AW valid at %0d) with no completion written since %s",
+                "order_mon: MSI of function",
+                k >> 4,
+                k & 15,
+                t.valid_cycle,
+                "its previous MSI, before the moderation timer (+msi_strict=0 warns)"
+            );
+          else
+            $display(
+                "order_mon: warning: MSI of function %0d vector %0d at %0d %s",
+                k >> 4,
+                k & 15,
+                t.valid_cycle,
+                "with no completion written since the previous MSI"
+            );
+        end
+        last_msi[k] = t.valid_cycle;
+      end
+    end
+  endfunction
+
+  virtual function void on_w_done(ebt_axi_txn t);
+    ebt_q_state qs;
+    qs = cq_of(t.addr);
+    if (qs != null) begin
+      cq_write(t, qs);
+      return;
+    end
+    if (msi_vec.exists(t.addr)) return;
+    // Payload write: it owns every 64-byte line it strobes.
+    for (int b = 0; b < t.wdata.size(); b++) begin
+      bit [63:0] a;
+      a = t.beat_addr(b, beat_bytes);
+      for (int l = 0; l < int'(beat_bytes); l += 64)
+      if (t.wstrb[b][l+:64] != 0 || (beat_bytes < 64 && t.wstrb[b] != 0))
+        line_owner[(a+64'(l))>>6] = t;
+    end
+  endfunction
+
+  local function void cq_write(ebt_axi_txn t, ebt_q_state qs);
+    for (int b = 0; b < t.wdata.size(); b++) begin
+      bit [63:0] a;
+      a = t.beat_addr(b, beat_bytes);
+      for (int e = 0; e < int'(beat_bytes) / 16; e++) begin
+        bit [127:0] ent;
+        if (t.wstrb[b][16*e+:16] != 16'hFFFF) continue;
+        ent = t.wdata[b][128*e+:128];
+        cq_aw[a+64'(16*e)] = t.valid_cycle;
+        if (qs.rx) check_rx_cmpl(t, qs, ent, a + 64'(16 * e));
+      end
+    end
+  endfunction
+
+  local function void check_rx_cmpl(ebt_axi_txn t, ebt_q_state qs, bit [127:0] ent, bit [63:0] ea);
+    ebt_pkg::ebt_rx_cmpl_t c;
+    int left;
+    int bsz;
+    longint wait_max;
+    c = ent;
+    wait_max = 0;
+    bsz = 1 << qs.buf_log2;
+    left = int'(c.length);
+    n_cq_checked++;
+    for (int i = 0; i < int'(c.buf_count) && left > 0; i++) begin
+      bit [63:0] b;
+      int n;
+      b = mem.rd_le(qs.ring_base + 64'(8 * ((int'(c.desc_idx) + i) & ((1 << qs.ring_log2) - 1))),
+                    8);
+      b[5:0] = 0;
+      n = (left > bsz) ? bsz : left;
+      for (bit [63:0] l = b >> 6; l <= (b + 64'(n) - 1) >> 6; l++) begin
+        ebt_axi_txn w;
+        if (!line_owner.exists(l[57:0])) begin
+          if (c.flags[9]) continue;  // DMA error: the payload may be incomplete
+          $fatal(
+              1,
+              "order_mon: RX completion of queue %0d names line %h with no payload write before it",
+              qs.abs_q, l << 6);
+        end
+        w = line_owner[l[57:0]];
+        if (w.valid_cycle > t.valid_cycle) continue;  // a newer write, not this frame's
+        if (w.resp_cycle == 0 || w.resp_cycle > t.valid_cycle)
+          $fatal(
+              1,
+              "%s queue %0d (AW valid at %0d) before the write response of %h (B at %0d)",
+              "order_mon: RX completion of",
+              qs.abs_q,
+              t.valid_cycle,
+              w.addr,
+              w.resp_cycle
+          );
+        if (w.resp_cycle - w.wlast_cycle > wait_max) wait_max = w.resp_cycle - w.wlast_cycle;
+      end
+      left -= n;
+    end
+    cq_pay_wait[ea] = wait_max;
+  endfunction
+
+  virtual function void on_b(ebt_axi_txn t);
+    ebt_q_state qs;
+    qs = cq_of(t.addr);
+    if (qs != null) cq_b[(qs.func<<4)|qs.vector].push_back(t.resp_cycle);
+  endfunction
+endclass

@@ -1,0 +1,76 @@
+// ebt_env: the top-level verification environment: configuration, random source, host
+// memory and its AXI agent, register driver, host driver, MAC agents per port, model,
+// scoreboard, ordering monitor and coverage; starts every agent's process.
+class ebt_env;
+  ebt_tb_cfg        cfg;
+  ebt_rng           rng;
+  ebt_mem           mem;
+  ebt_axi_mem_agent axi;
+  ebt_axil_drv      axil;
+  ebt_nic_model     model;
+  ebt_cov           cov;
+  ebt_scoreboard    sb;
+  ebt_order_mon     omon;
+  ebt_host_drv      host;
+  ebt_mac_tx_mon    mac_tx [2];
+  ebt_mac_rx_drv    mac_rx [2];
+  int               cap_fd;
+
+  function new(int unsigned cfg_sel, longint unsigned seed, virtual ebt_axi_if axi_vif,
+               virtual ebt_axil_if axil_vif, virtual ebt_axis_if tx0, virtual ebt_axis_if tx1,
+               virtual ebt_axis_if rx0, virtual ebt_axis_if rx1, string cap_file);
+    cfg = new(cfg_sel);
+    rng = new(seed);
+    mem = new();
+    axi = new(axi_vif, mem, rng, cfg.beat_bytes);
+    axil = new(axil_vif, rng);
+    model = new(cfg);
+    cov = new();
+    sb = new(cfg, cov);
+    omon = new(mem, cfg.beat_bytes);
+    host = new(cfg, axil, mem, rng, model, sb, cov, omon);
+    axi.add_listener(omon);
+    axi.add_listener(host);
+    cap_fd = 0;
+    if (cap_file != "") begin
+      cap_fd = $fopen(cap_file, "w");
+      if (cap_fd == 0) $fatal(1, "env: cannot open capture file %s", cap_file);
+    end
+    mac_tx[0] = new(tx0, rng, 0, cfg.beat_bytes, cfg.line_bytes_per_port_clk());
+    mac_tx[1] = new(tx1, rng, 1, cfg.beat_bytes, cfg.line_bytes_per_port_clk());
+    mac_rx[0] = new(rx0, 0, cfg.beat_bytes, cfg.line_bytes_per_port_clk());
+    mac_rx[1] = new(rx1, 1, cfg.beat_bytes, cfg.line_bytes_per_port_clk());
+    for (int p = 0; p < 2; p++) begin
+      mac_tx[p].cap_fd = cap_fd;
+      mac_tx[p].add_sink(sb);
+    end
+    axil.init();
+  endfunction
+
+  task start();
+    fork
+      axi.run();
+      mac_tx[0].run();
+      mac_rx[0].run();
+    join_none
+    if (cfg.num_ports > 1) begin
+      fork
+        mac_tx[1].run();
+        mac_rx[1].run();
+      join_none
+    end
+  endtask
+
+  // State summary printed by the watchdog.
+  function void report();
+    $display("env: pending TX frames %0d, TX completions %0d, RX %0d; %s %0d/%0d/%0d; %s %0d/%0d",
+             sb.pending_tx_frames(), sb.pending_tx_cmpl(), sb.pending_rx(),
+             "AXI reads/writes/outstanding", axi.n_rd, axi.n_wr, axi.outstanding(),
+             "MAC TX frames", mac_tx[0].n_frames, mac_tx[1].n_frames);
+  endfunction
+
+  function void close();
+    if (cap_fd != 0) $fclose(cap_fd);
+    cap_fd = 0;
+  endfunction
+endclass

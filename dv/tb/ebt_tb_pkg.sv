@@ -1,0 +1,112 @@
+// ebt_tb_pkg: the class-based top-level verification environment of ebt_nic: agents,
+// reference model, scoreboard, coverage, ordering monitor and tests, one class per file.
+`timescale 1ns / 1ps
+package ebt_tb_pkg;
+  // Core cycles since reset release, advanced by the testbench top on each rising edge.
+  longint unsigned g_cycle = 0;
+
+  // Register offsets of the register map (function region, then PF-reserved region).
+  localparam int R_TXDB = 'h000;
+  localparam int R_RXDB = 'h004;
+  localparam int R_CQDB = 'h008;
+  localparam int R_DB_DROPPED = 'h00C;
+  localparam int R_QSEL = 'h010;
+  localparam int R_Q_RING_LO = 'h014;
+  localparam int R_Q_RING_HI = 'h018;
+  localparam int R_Q_RING_SIZE = 'h01C;
+  localparam int R_Q_CQ_LO = 'h020;
+  localparam int R_Q_CQ_HI = 'h024;
+  localparam int R_Q_CQ_SIZE = 'h028;
+  localparam int R_Q_IRQ = 'h02C;
+  localparam int R_Q_OPT = 'h030;
+  localparam int R_Q_CTRL = 'h034;
+  localparam int R_Q_STATUS = 'h038;
+  localparam int R_Q_PROD = 'h03C;
+  localparam int R_FN_STATUS = 'h040;
+  localparam int R_FN_CTRL = 'h044;
+  localparam int R_FN_EVENT_VEC = 'h048;
+  localparam int R_MSI_ADDR_LO = 'h100;
+  localparam int R_MSI_ADDR_HI = 'h104;
+  localparam int R_MSI_DATA = 'h108;
+  localparam int R_MSI_CTRL = 'h10C;
+  localparam int R_RSS_KEY = 'h200;
+  localparam int R_RSS_CTRL = 'h230;
+  localparam int R_RSS_IND = 'h300;
+  localparam int R_FSEL = 'h800;
+  localparam int R_NUM_FUNC = 'h804;
+  localparam int R_FN_TXQ = 'h840;
+  localparam int R_FN_RXQ = 'h844;
+  localparam int R_FN_STREAM = 'h848;
+  localparam int R_FN_CFG = 'h84C;
+  localparam int R_FN_FLR = 'h850;
+  localparam int R_SAV_CTRL = 'h8C0;
+  localparam int R_SAV_MAC_LO = 'h8C4;
+  localparam int R_SAV_MAC_HI = 'h8C8;
+  localparam int R_SAV_VLAN = 'h8E4;
+  localparam int R_RX_DEFQ = 'h900;
+  localparam int R_RX_MISS = 'h904;
+  localparam int R_FILT_MAC_LO = 'h910;
+  localparam int R_FILT_MAC_HI = 'h914;
+  localparam int R_FILT_MAP_LO = 'h918;
+  localparam int R_FILT_MAP_HI = 'h91C;
+  localparam int R_FILT_CMD = 'h920;
+  localparam int R_RXB_QUOTA = 'h940;
+  localparam int R_RXB_POOL = 'h944;
+  localparam int R_RXB_POOL_SIZE = 'h948;
+  localparam int R_RXB_FREE = 'h94C;
+
+  typedef class ebt_cov;
+  typedef class ebt_nic_model;
+  typedef class ebt_scoreboard;
+  typedef class ebt_order_mon;
+  typedef class ebt_host_drv;
+  typedef class ebt_csum_tap;
+  typedef class ebt_env;
+  ebt_env g_env;  // the running environment, for the watchdog's report
+
+  `include "ebt_rng.sv"
+  `include "ebt_tb_cfg.sv"
+  `include "ebt_mem.sv"
+  `include "ebt_axi_txn.sv"
+  `include "ebt_axi_listener.sv"
+  `include "ebt_axi_err_rule.sv"
+  `include "ebt_axi_mem_agent.sv"
+  `include "ebt_axil_drv.sv"
+  `include "ebt_frame.sv"
+  `include "ebt_frame_sink.sv"
+  `include "ebt_mac_tx_mon.sv"
+  `include "ebt_mac_rx_drv.sv"
+  `include "ebt_csum.sv"
+  `include "ebt_pkt_info.sv"
+  `include "ebt_toeplitz.sv"
+  `include "ebt_fn_state.sv"
+  `include "ebt_q_state.sv"
+  `include "ebt_filt_entry.sv"
+  `include "ebt_tx_expect.sv"
+  `include "ebt_rx_expect.sv"
+  `include "ebt_cov.sv"
+  `include "ebt_nic_model.sv"
+  `include "ebt_pkt_build.sv"
+  `include "ebt_scoreboard.sv"
+  `include "ebt_order_mon.sv"
+  `include "ebt_chunk_list.sv"
+  `include "ebt_msi_rec.sv"
+  `include "ebt_host_drv.sv"
+  `include "ebt_env.sv"
+  `include "ebt_test_base.sv"
+  `include "ebt_test_tx_basic.sv"
+  `include "ebt_test_rx_basic.sv"
+  `include "ebt_test_csum_example.sv"
+  `include "ebt_csum_tap.sv"
+  `include "ebt_test_perf_tx.sv"
+  `include "ebt_test_perf_rx.sv"
+  `include "ebt_test_rx_latency.sv"
+  `include "ebt_test_tx_error.sv"
+  `include "ebt_test_tx_tso.sv"
+  `include "ebt_test_regs_access.sv"
+  `include "ebt_req_watch.sv"
+  `include "ebt_test_flr.sv"
+  `include "ebt_test_rx_isolation.sv"
+  `include "ebt_test_tx_drops.sv"
+  `include "ebt_test_select.sv"
+endpackage

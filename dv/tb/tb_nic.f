@@ -1,0 +1,13 @@
++incdir+dv/agents
++incdir+dv/model
++incdir+dv/sva
++incdir+dv/tests
++incdir+dv/tb
+dv/agents/ebt_axi_if.sv
+dv/agents/ebt_axil_if.sv
+dv/agents/ebt_axis_if.sv
+dv/tb/ebt_tb_pkg.sv
+dv/sva/ebt_axi_mgr_chk.sv
+dv/sva/ebt_axil_chk.sv
+dv/sva/ebt_axis_chk.sv
+dv/tb/tb_nic.sv

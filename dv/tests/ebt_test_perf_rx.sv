@@ -1,0 +1,85 @@
+// ebt_test_perf_rx: receive throughput. 128-byte IPv4 UDP frames at the line rate on every
+// port (Compact: 320-byte frames, its documented limit) to function 1, spread by RSS over 64
+// RX queues (Compact: 4); writes answered after 200 core cycles; the host keeps buffers
+// posted. Counts the frames that never arrive ("drops in N frames"); any drop fails.
+// +frames=N sets N (default 100000, the requirement's figure).
+class ebt_test_perf_rx extends ebt_test_base;
+  function new(ebt_env e);
+    super.new(e, "perf_rx");
+  endfunction
+
+  virtual task run();
+    ebt_q_state qs[$];
+    ebt_q_state q0;
+    int n;
+    int nq;
+    int flen;
+    int sent;
+    int drops;
+    longint unsigned t0;
+    longint unsigned t1;
+    if (!$value$plusargs("frames=%d", n)) n = 100000;
+    env.axi.set_fixed_latency(500, 200);
+    env.sb.allow_drops = 1;
+    env.host.poll_gap = 16;
+    env.host.cq_arm = 0;
+    nq = (env.cfg.num_rxq >= 128) ? 64 : 4;
+    flen = (env.cfg.cfg_sel == 0) ? 128 : 320;
+    env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
+    env.host.pf_assign(1, 1, 1, 1, nq, stream_of(1));
+    rx_buffer_split('{0, 1});
+    env.host.pf_set_defq(1, 0);
+    env.host.pf_set_rx_miss(0);
+    env.host.pf_filter_add(48'h02_00_00_00_00_01, 0, 0, 64'h2);
+    env.host.msi_setup(1, 0, 1);
+    for (int q = 0; q < nq; q++) begin
+      ebt_q_state s;
+      env.host.q_setup(1, q, 1, 9, 9, 8, 0, 16, 100, s);
+      qs.push_back(s);
+    end
+    rss_spread(1, nq);
+    foreach (qs[i]) begin
+      env.host.rx_post(qs[i], 1 << qs[i].ring_log2);
+      env.host.rx_doorbell(qs[i]);
+    end
+    fork
+      env.host.poll_loop();
+    join_none
+    sent = 0;
+    t0   = g_cycle;
+    while (sent < n) begin
+      for (int p = 0; p < int'(env.cfg.num_ports) && sent < n; p++) begin
+        if (env.mac_rx[p].q.size() < 16) begin
+          ebt_pkt_build b = new();
+          byte unsigned d[$];
+          byte unsigned pay[$];
+          ebt_frame f = new();
+          b.udp   = 1;
+          b.sport = 16'(env.rng.next32());
+          b.dport = 16'(env.rng.next32());
+          b.src4  = env.rng.next32();
+          for (int k = 0; k < flen - 42; k++) pay.push_back(8'(k + sent));
+          pay[0] = 8'(sent >> 16);
+          pay[1] = 8'(sent >> 8);
+          pay[2] = 8'(sent);
+          b.build(d, pay, env.rng);
+          f.data = d;
+          f.name = $sformatf("f%0d", sent);
+          send_rx(f, p);
+          sent++;
+        end
+      end
+      wait_cycles(1);
+    end
+    t1 = g_cycle;
+    wait_quiet(20000, drops);
+    drops += int'(env.sb.n_rx_dropped);
+    $display("%s: %0d frames of %0d bytes sent in %0d core cycles (%0d per port at line rate)",
+             name, n, flen, t1 - t0, n / int'(env.cfg.num_ports));
+    $display("%s: %0d drops in %0d frames", name, drops, n);
+    if (drops != 0) begin
+      $fatal(1, "%s: %0d of %0d frames were not delivered", name, drops, n);
+    end
+    finish();
+  endtask
+endclass

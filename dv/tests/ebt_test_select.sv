@@ -1,0 +1,66 @@
+// ebt_test_select: returns the test named by +test=NAME.
+function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
+  ebt_test_tx_basic     t_tx_basic;
+  ebt_test_rx_basic     t_rx_basic;
+  ebt_test_csum_example t_csum_example;
+  ebt_test_perf_tx      t_perf_tx;
+  ebt_test_perf_rx      t_perf_rx;
+  ebt_test_rx_latency   t_rx_latency;
+  ebt_test_tx_error     t_tx_error;
+  ebt_test_tx_tso       t_tx_tso;
+  ebt_test_regs_access  t_regs_access;
+  ebt_test_flr          t_flr;
+  ebt_test_rx_isolation t_rx_isolation;
+  ebt_test_tx_drops     t_tx_drops;
+  case (name)
+    "tx_basic": begin
+      t_tx_basic = new(env);
+      return t_tx_basic;
+    end
+    "rx_basic": begin
+      t_rx_basic = new(env);
+      return t_rx_basic;
+    end
+    "csum_example": begin
+      t_csum_example = new(env);
+      return t_csum_example;
+    end
+    "perf_tx": begin
+      t_perf_tx = new(env);
+      return t_perf_tx;
+    end
+    "perf_rx": begin
+      t_perf_rx = new(env);
+      return t_perf_rx;
+    end
+    "rx_latency": begin
+      t_rx_latency = new(env);
+      return t_rx_latency;
+    end
+    "tx_error": begin
+      t_tx_error = new(env);
+      return t_tx_error;
+    end
+    "tx_tso": begin
+      t_tx_tso = new(env);
+      return t_tx_tso;
+    end
+    "regs_access": begin
+      t_regs_access = new(env);
+      return t_regs_access;
+    end
+    "flr": begin
+      t_flr = new(env);
+      return t_flr;
+    end
+    "rx_isolation": begin
+      t_rx_isolation = new(env);
+      return t_rx_isolation;
+    end
+    "tx_drops": begin
+      t_tx_drops = new(env);
+      return t_tx_drops;
+    end
+    default: return null;
+  endcase
+endfunction

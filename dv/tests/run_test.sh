@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Build the top-level testbench for one configuration (once) and run one test on it, then
+# recheck the frames captured on the TX ports with scapy (dv/py/recheck_tx.py).
+# Usage: dv/tests/run_test.sh TEST [CFGSEL 0|1] [SEED] [extra plusargs ...]
+# Build folder: build/tb_nic/cfg<CFGSEL>; Python venv with scapy: build/venv.
+set -euo pipefail
+test_name=${1:?usage: dv/tests/run_test.sh TEST [CFGSEL] [SEED] [plusargs]}
+cfg=${2:-0}
+seed=${3:-1}
+shift $(( $# < 3 ? $# : 3 ))
+bdir=build/tb_nic/cfg${cfg}
+if [ ! -x "${bdir}/sim" ]; then
+  verilator --binary --timing --assert -Wno-fatal -j 4 -GCfgSel="${cfg}" --top-module tb_nic \
+    -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir "${bdir}" -o sim
+fi
+cap="${bdir}/${test_name}.seed${seed}.txcap"
+"${bdir}/sim" +test="${test_name}" +seed="${seed}" +tx_capture="${cap}" "$@"
+if [ -s "${cap}" ]; then
+  if [ ! -x build/venv/bin/python ]; then
+    python3 -m venv build/venv
+    build/venv/bin/pip install --quiet scapy==2.8.0
+  fi
+  build/venv/bin/python dv/py/recheck_tx.py "${cap}"
+fi
