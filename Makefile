@@ -35,18 +35,16 @@ lint: lint-verilator lint-slang lint-format lint-regmap
 
 lint-verilator:
 	@for c in $(CONFIGS); do \
-	  sel=$$( [ $$c = dual ] && echo $(CFGSEL_dual) || echo $(CFGSEL_compact) ); \
 	  echo "lint: verilator $$c"; \
-	  $(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module $(TOP) \
-	    -GCfgSel=$$sel || exit 1; \
+	  $(VERILATOR) --lint-only -Wall $(WAIVERS) -f rtl/ebt_nic_$$c.f --top-module $(TOP) \
+	    || exit 1; \
 	done
 
 lint-slang:
 	@for c in $(CONFIGS); do \
-	  sel=$$( [ $$c = dual ] && echo $(CFGSEL_dual) || echo $(CFGSEL_compact) ); \
 	  echo "lint: slang $$c"; \
 	  $(SLANG) -q --error-limit=50 \
-	    -f $(RTL_F) --top $(TOP) -G CfgSel=$$sel || exit 1; \
+	    -f rtl/ebt_nic_$$c.f --top $(TOP) || exit 1; \
 	done
 
 lint-format:

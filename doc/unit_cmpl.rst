@@ -162,6 +162,9 @@ and moderation written from the host programming model. Checked:
   had its write response; count moderation on 70 queues, re-arm with nothing waiting and with
   completions waiting, CQDB without arm, timer moderation (not earlier than the timer, and
   sent), masked vector sets pending and sends on unmask, function events masked and unmasked;
+- two interrupts of one queue waiting at the same time: count 1, the first completion's write
+  response held, a re-arm with nothing waiting, a second completion answered before the first;
+  both interrupts are sent, back to back once the first response is in, and no third one;
 - completion write error reported once with the queue and an index of the failing burst; MSI
   write error reported with the function;
 - drain not acknowledged while completions are held, acknowledged after all their responses;
@@ -169,7 +172,8 @@ and moderation written from the host programming model. Checked:
   200-cycle responses on Dual.
 
 Seeds 1 to 8 pass on both configurations. Planted faults caught: MSI without waiting
-for responses, inverted phase, no forwarding in p1.
+for responses, inverted phase, no forwarding in p1, and an interrupt dropped when one of the
+same vector is already waiting (caught only by the two-interrupt case above).
 
 Not done or not tested
 ----------------------

@@ -3,7 +3,11 @@
 // Checks:  (1) no RX completion write (its AW valid) before the write responses of every
 //              payload write to the buffers that completion names;
 //          (2) no MSI write of a queue vector (its AW valid) before the write response of a
-//              completion of a queue using that vector, written since the previous MSI;
+//              completion of a queue using that vector, and never more MSIs of a vector than
+//              completion entries of its queues answered before them (every firing reports
+//              at least one completion of its own: count, timer or re-arm with completions
+//              waiting); +msi_strict=1 adds the stricter reading "a new completion since the
+//              previous MSI", which a re-arm with waiting completions legitimately breaks;
 //          (3) AxUSER of every request equals the stream ID of the function whose memory it
 //              addresses; (4) no request crosses a 4 KB boundary.
 // Records the AW-valid cycle of every completion entry for latency measurements.
@@ -24,11 +28,12 @@ class ebt_order_mon extends ebt_axi_listener;
   longint unsigned n_msi_checked = 0;
   longint unsigned n_req = 0;
   longint unsigned n_msi_no_new = 0;
-  bit msi_strict = 1;  // +msi_strict=0: an MSI without a new completion warns
+  int n_msi[int];  // {func, vector} -> MSIs seen
+  bit msi_strict = 0;  // +msi_strict=1: an MSI without a new completion since the last fails
 
   function new(ebt_mem m, int unsigned bb);
     int v;
-    mem = m;
+    mem        = m;
     beat_bytes = bb;
     if ($value$plusargs("msi_strict=%d", v)) msi_strict = v[0];
   endfunction
@@ -36,7 +41,7 @@ class ebt_order_mon extends ebt_axi_listener;
   function void add_queue(ebt_q_state qs);
     int k;
     cq_q.push_back(qs);
-    k = (qs.func << 4) | qs.vector;
+    k            = (qs.func << 4) | qs.vector;
     queue_vec[k] = 1;
     if (!vec_timer.exists(k) || qs.mod_timer < vec_timer[k]) vec_timer[k] = qs.mod_timer;
   endfunction
@@ -65,13 +70,13 @@ class ebt_order_mon extends ebt_axi_listener;
     f = ebt_host_drv::fn_of_addr(t.addr);
     if (f >= 0 && stream_id.exists(f) && t.user != stream_id[f])
       $fatal(
-          1,
-          "order_mon: %s to %h (function %0d) has AxUSER %h, expected %h",
-          kind,
-          t.addr,
-          f,
-          t.user,
-          stream_id[f]
+        1,
+        "order_mon: %s to %h (function %0d) has AxUSER %h, expected %h",
+        kind,
+        t.addr,
+        f,
+        t.user,
+        stream_id[f]
       );
     first = t.addr;
     last  = t.beat_addr(int'(t.len), beat_bytes) + 64'(beat_bytes) - 1;
@@ -100,14 +105,32 @@ class ebt_order_mon extends ebt_axi_listener;
             if (cq_b[k][i] <= t.valid_cycle && (!last_msi.exists(k) || cq_b[k][i] >= last_msi[k]))
               ok = 1;
           end
-        if (!any)
-          $fatal(
+        // Count rule: the n-th MSI of a vector needs n answered completion entries.
+        begin
+          int answered;
+          answered = 0;
+          if (cq_b.exists(k)) foreach (cq_b[k][i]) if (cq_b[k][i] <= t.valid_cycle) answered++;
+          n_msi[k] = n_msi.exists(k) ? n_msi[k] + 1 : 1;
+          if (n_msi[k] > answered)
+            $fatal(
               1,
-              "order_mon: MSI of function %0d vector %0d (AW valid at %0d) before %s",
+              "order_mon: MSI %0d of function %0d vector %0d (AW valid at %0d) but only %0d %s",
+              n_msi[k],
               k >> 4,
               k & 15,
               t.valid_cycle,
-              "the write response of any completion it could report"
+              answered,
+              "completion entries of its queues answered before it"
+            );
+        end
+        if (!any)
+          $fatal(
+            1,
+            "order_mon: MSI of function %0d vector %0d (AW valid at %0d) before %s",
+            k >> 4,
+            k & 15,
+            t.valid_cycle,
+            "the write response of any completion it could report"
           );
         // Without a new completion the MSI can only come from the moderation timer, which
         // starts at a re-arm (after the previous MSI) and runs mod_timer ticks of 256 cycles,
@@ -119,21 +142,21 @@ class ebt_order_mon extends ebt_axi_listener;
           n_msi_no_new++;
           if (msi_strict)
             $fatal(
-                1,
-                "%s %0d vector %0d (AW valid at %0d) with no completion written since %s",
-                "order_mon: MSI of function",
-                k >> 4,
-                k & 15,
-                t.valid_cycle,
-                "its previous MSI, before the moderation timer (+msi_strict=0 warns)"
+              1,
+              "%s %0d vector %0d (AW valid at %0d) with no completion written since %s",
+              "order_mon: MSI of function",
+              k >> 4,
+              k & 15,
+              t.valid_cycle,
+              "its previous MSI, before the moderation timer (+msi_strict=0 warns)"
             );
           else
             $display(
-                "order_mon: warning: MSI of function %0d vector %0d at %0d %s",
-                k >> 4,
-                k & 15,
-                t.valid_cycle,
-                "with no completion written since the previous MSI"
+              "order_mon: warning: MSI of function %0d vector %0d at %0d %s",
+              k >> 4,
+              k & 15,
+              t.valid_cycle,
+              "with no completion written since the previous MSI"
             );
         end
         last_msi[k] = t.valid_cycle;
@@ -166,7 +189,7 @@ class ebt_order_mon extends ebt_axi_listener;
       for (int e = 0; e < int'(beat_bytes) / 16; e++) begin
         bit [127:0] ent;
         if (t.wstrb[b][16*e+:16] != 16'hFFFF) continue;
-        ent = t.wdata[b][128*e+:128];
+        ent                = t.wdata[b][128*e+:128];
         cq_aw[a+64'(16*e)] = t.valid_cycle;
         if (qs.rx) check_rx_cmpl(t, qs, ent, a + 64'(16 * e));
       end
@@ -178,16 +201,16 @@ class ebt_order_mon extends ebt_axi_listener;
     int left;
     int bsz;
     longint wait_max;
-    c = ent;
+    c        = ent;
     wait_max = 0;
-    bsz = 1 << qs.buf_log2;
-    left = int'(c.length);
+    bsz      = 1 << qs.buf_log2;
+    left     = int'(c.length);
     n_cq_checked++;
     for (int i = 0; i < int'(c.buf_count) && left > 0; i++) begin
       bit [63:0] b;
       int n;
-      b = mem.rd_le(qs.ring_base + 64'(8 * ((int'(c.desc_idx) + i) & ((1 << qs.ring_log2) - 1))),
-                    8);
+      b =
+        mem.rd_le(qs.ring_base + 64'(8 * ((int'(c.desc_idx) + i) & ((1 << qs.ring_log2) - 1))), 8);
       b[5:0] = 0;
       n = (left > bsz) ? bsz : left;
       for (bit [63:0] l = b >> 6; l <= (b + 64'(n) - 1) >> 6; l++) begin
@@ -195,21 +218,21 @@ class ebt_order_mon extends ebt_axi_listener;
         if (!line_owner.exists(l[57:0])) begin
           if (c.flags[9]) continue;  // DMA error: the payload may be incomplete
           $fatal(
-              1,
-              "order_mon: RX completion of queue %0d names line %h with no payload write before it",
-              qs.abs_q, l << 6);
+            1,
+            "order_mon: RX completion of queue %0d names line %h with no payload write before it",
+            qs.abs_q, l << 6);
         end
         w = line_owner[l[57:0]];
         if (w.valid_cycle > t.valid_cycle) continue;  // a newer write, not this frame's
         if (w.resp_cycle == 0 || w.resp_cycle > t.valid_cycle)
           $fatal(
-              1,
-              "%s queue %0d (AW valid at %0d) before the write response of %h (B at %0d)",
-              "order_mon: RX completion of",
-              qs.abs_q,
-              t.valid_cycle,
-              w.addr,
-              w.resp_cycle
+            1,
+            "%s queue %0d (AW valid at %0d) before the write response of %h (B at %0d)",
+            "order_mon: RX completion of",
+            qs.abs_q,
+            t.valid_cycle,
+            w.addr,
+            w.resp_cycle
           );
         if (w.resp_cycle - w.wlast_cycle > wait_max) wait_max = w.resp_cycle - w.wlast_cycle;
       end
@@ -221,6 +244,10 @@ class ebt_order_mon extends ebt_axi_listener;
   virtual function void on_b(ebt_axi_txn t);
     ebt_q_state qs;
     qs = cq_of(t.addr);
-    if (qs != null) cq_b[(qs.func<<4)|qs.vector].push_back(t.resp_cycle);
+    // One answered entry per completion written in full by the burst.
+    if (qs != null)
+      for (int b = 0; b < t.wstrb.size(); b++)
+      for (int e = 0; e < int'(beat_bytes) / 16; e++)
+      if (t.wstrb[b][16*e+:16] == 16'hFFFF) cq_b[(qs.func<<4)|qs.vector].push_back(t.resp_cycle);
   endfunction
 endclass

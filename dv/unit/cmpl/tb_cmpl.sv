@@ -265,6 +265,21 @@ module tb_cmpl;
   logic        [63:0] err_ring_lo;
   logic        [63:0] err_ring_hi;
   int unsigned        outst = 0;
+  // Write responses of completion bursts in [b_hold_lo, b_hold_hi) are held while b_hold_on
+  // was set at their last W beat, until release_held().
+  localparam int unsigned B_HELD = 32'hFFFF_0000;
+  bit          b_hold_on = 1'b0;
+  logic [63:0] b_hold_lo;
+  logic [63:0] b_hold_hi;
+
+  function automatic int unsigned b_due_of(burst_t b);
+    if (b_hold_on && !b.msi && b.aw.addr >= b_hold_lo && b.aw.addr < b_hold_hi) return B_HELD;
+    return cycle + $urandom_range(b_max, b_min);
+  endfunction
+
+  function automatic void release_held();
+    foreach (b_due[i]) if (b_due[i] == B_HELD) b_due[i] = cycle;
+  endfunction
 
   function automatic int ring_q(logic [63:0] a);
     foreach (qs[i]) begin
@@ -392,8 +407,8 @@ module tb_cmpl;
           end
           if (cmpl_axi_w_last != (w_beat == aw_q[0].beats - 1)) fail("W last misplaced");
           if (cmpl_axi_w_last) begin
+            b_due.push_back(b_due_of(aw_q[0]));
             b_pend.push_back(aw_q.pop_front());
-            b_due.push_back(cycle + $urandom_range(b_max, b_min));
             w_beat = 0;
           end else begin
             w_beat++;

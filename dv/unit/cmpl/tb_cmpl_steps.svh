@@ -197,6 +197,77 @@ task automatic step_rearm();
   end
 endtask
 
+// Two fires of one queue whose interrupts wait at the same time (count 1, timer 4, as a
+// driver polling its ring and re-arming after each completion): completion A fires and its
+// write response is held; the CQDB re-arms with nothing waiting; completion B fires again and
+// is answered before A. Both interrupts are due, each after the write responses of the
+// completions it reports, so they may leave back to back; no third one.
+task automatic step_refire();
+  int          qi;
+  int          seen;
+  int          w0;
+  int          sb;
+  ebt_qcfg_t   c;
+  int unsigned t0;
+  int unsigned t1;
+  t1           = 0;
+  qi           = (NumQ >= 64) ? 64 : 6;
+  aw_ready_pct = 100;
+  w_ready_pct  = 100;
+  wait_quiet();
+  check_msis("before re-fire");
+  qs[qi].epoch  = qs[qi].epoch + 1'b1;
+  qs[qi].mcount = 1;
+  qs[qi].mtimer = 4;
+  qs[qi].prod   = 0;
+  qs[qi].armed  = 1'b1;
+  qs[qi].mcnt   = 0;
+  qs[qi].trun   = 1'b0;
+  c             = '0;
+  c.op          = QOP_ENABLE;
+  c.rx          = qs[qi].rx;
+  c.qid         = 10'(qs[qi].qid);
+  c.func        = 6'(qs[qi].func);
+  c.epoch       = qs[qi].epoch;
+  c.cq_base     = qs[qi].base;
+  c.cq_log2     = 4'(qs[qi].log2);
+  c.vector      = 4'(qs[qi].vec);
+  c.mod_count   = 8'(qs[qi].mcount);
+  c.mod_timer   = 16'(qs[qi].mtimer);
+  c.port        = 1'(qs[qi].src % 2);
+  push_qcfg(c);
+  seen      = qs[qi].msi_seen;
+  b_hold_lo = qs[qi].base;
+  b_hold_hi = qs[qi].base + 64'((1 << qs[qi].log2) * 16);
+  b_hold_on = 1'b1;
+  w0        = qs[qi].written;
+  send_cmpl(qi);
+  while (qs[qi].written == w0) @(posedge clk);
+  b_hold_on = 1'b0;
+  repeat (20) @(posedge clk);
+  if (qs[qi].msi_seen != seen) fail("re-fire: MSI before the write response of its completion");
+  cqdb(qi, 1'b1, qs[qi].prod);
+  arm_model(qi, qs[qi].prod);
+  sb = qs[qi].next_seq;
+  send_cmpl(qi);
+  while (!qs[qi].bdone.exists(sb)) @(posedge clk);
+  cqdb(qi, 1'b1, qs[qi].prod);
+  arm_model(qi, qs[qi].prod);
+  if (qs[qi].fires.size() != 2) fail("re-fire: model expects two interrupts");
+  repeat (50) @(posedge clk);
+  t0 = cycle;
+  release_held();
+  while (qs[qi].msi_seen != seen + 2 && cycle - t0 < 2000) begin
+    @(posedge clk);
+    if (qs[qi].msi_seen == seen + 1 && t1 == 0) t1 = cycle;
+  end
+  $display("re-fire: held response released at %0d, MSIs at %0d and %0d", t0, t1, cycle);
+  wait_quiet();
+  check_msis("re-fire");
+  if (qs[qi].msi_seen != seen + 2)
+    fail($sformatf("re-fire: %0d interrupts sent, expected 2", qs[qi].msi_seen - seen));
+endtask
+
 task automatic step_timer();
   int unsigned t0;
   aw_ready_pct = 100;
@@ -403,6 +474,7 @@ initial begin
   step_traffic();
   step_combine();
   step_rearm();
+  step_refire();
   step_timer();
   step_mask();
   step_fn_events();
