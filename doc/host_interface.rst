@@ -129,6 +129,17 @@ clears the bit. The MSI write is issued only after the write response of the las
 it reports. Function events (queue errors, function-level reset done, mailbox) use the
 function's event vector (FN_EVENT_VEC).
 
+Descriptor errors
+-----------------
+
+A descriptor read answered SLVERR or DECERR, or a TX descriptor of length zero, stops the
+queue at the failing index: the descriptors before it are still used (TX: the whole packets
+before it are sent; descriptors of a packet left incomplete by the error are not), then
+Q_STATUS shows the error, its cause and the failing index and the function event is raised.
+On an RX queue the error becomes visible only once received frames have used the buffers
+cached before the failing index; a queue that receives nothing keeps them and shows no error
+yet. A disable in the meantime ends the queue without the error.
+
 Queue setup sequence
 --------------------
 

@@ -52,7 +52,9 @@ epoch       4     epoch of the last configuration push
 ring_log2   4     ring size
 base        58    ring base [63:6]
 func, port  7     function (AxUSER and outstanding counts), TX port
-err         1     queue stopped by a read error or a bad descriptor
+err         1     queue stopped by a read error or a bad descriptor: no fetch from here on
+held        1     the error of ``err`` is not yet reported (good work still to be used)
+hcause      4     cause of the held error; its index is ``valid``
 =========== ===== =====================================================================
 
 so ``cons <= valid <= fetch`` and ``fetch - cons <= 16``. The enable bit and the
@@ -109,7 +111,8 @@ Events at s2:
 
 * ``QOP_ENABLE``: all indices zero, eopmap zero, configuration fields, enabled.
   ``QOP_DISABLE``, ``QOP_STOP``, ``QOP_SCRUB``: not enabled, new epoch, every outstanding
-  read of the queue marked stale; for ``QOP_DISABLE`` the drain acknowledgement is armed.
+  read of the queue marked stale, a held error report cancelled; for ``QOP_DISABLE`` the
+  drain acknowledgement is armed.
 * Doorbell: ``prod`` = the doorbell's producer index (the latest, per qm's coalescing).
 * Issue (work-list entry): ``n = min(8, prod - fetch, 16 - (fetch - first), descriptors to
   the ring end, descriptors to the next 4 KB boundary)``; when ``n > 0`` the reserved tag is
@@ -121,15 +124,24 @@ Events at s2:
   failure), eop bits added; TX: one availability entry with the count of kept eop
   descriptors (whole packets), expanded to one ``dfetch_txsched_avail`` event per packet on
   the queue's port; RX: one ``dfetch_rxdma_avail`` with the kept count. A failure sets
-  ``err`` and reports ``QERR_DESC_RD`` or ``QERR_BAD_DESC`` at index ``first + kept``.
+  ``err`` (no further fetch; reads already outstanding retire without effect) and fixes the
+  error ``QERR_DESC_RD`` or ``QERR_BAD_DESC`` at index ``first + kept`` (= the new
+  ``valid``). The report is sent at once only when no good work precedes the failing index
+  (TX: eopmap empty, no whole packet cached; RX: ``cons = valid``); otherwise it is held
+  (``held``, ``hcause``), see "Descriptor errors" below.
   TX: sixteen cached descriptors without an eop (``valid - cons = 16``, eopmap empty) is a
   packet longer than 16 descriptors: ``QERR_BAD_DESC`` at the packet's first index
-  (``cons``).
+  (``cons``), reported at once (no whole packet can be cached then).
 * txdma request: stale answer when the queue is not enabled or the request's epoch differs
   (or, defensively, when no whole packet is cached); else the packet length is the distance
   to the first eop at or after ``cons`` (eopmap rotated by ``cons mod 16``, priority
   encoder), ``cons`` advances and the packet's eop bits are cleared; a stream job follows.
-* rxdma request: ``count`` descriptors from ``cons``; a stream job follows.
+  When an error is held and the eopmap is now empty, the held report is sent.
+* rxdma request: ``count`` descriptors from ``cons``; a stream job follows. When an error is
+  held and ``cons`` now equals ``valid``, the held report is sent.
+
+Both requests may send a report, so they are eligible only while the qerr FIFO has room
+(as the retire already is).
 
 After every event a queue needs a fetch when it is enabled, not in error, ``prod != fetch``
 and either at most 8 slots are used (half the cache free) or, for TX, a slot is free and no
@@ -165,6 +177,49 @@ cleared when it retires. A stale tag (queue disabled since the issue) retires wi
 engine event; its beats were not written. The engine also drops a retire whose epoch is
 not the queue's.
 
+Descriptor errors
+-----------------
+
+The architecture's rule for an error response on a descriptor read is that descriptors of
+beats before the error are kept and used and the queue stops at the failing index. qm
+answers an error report with ``QOP_STOP`` (new epoch), which ends the queue's work in every
+unit: dfetch empties the cache, txsched stops scheduling the queue, txdma flushes jobs of
+the old epoch. A report sent as soon as the failing read retires would therefore discard
+the good descriptors of the same batch before they are used. dfetch holds the report back
+instead:
+
+* at the failing retire the queue gets ``err`` (no read is issued beyond the failing index
+  from then on, the refetch rule and the issue size both check it) and the good
+  descriptors are made available as usual;
+* TX: the report is sent when txdma has asked (``txdma_dfetch_desc_req``) for every whole
+  packet before the failing index, i.e. by the request that empties the eopmap.
+  Descriptors of a partial packet before the index (no eop before it) can never form a
+  packet; they are not waited for. With no whole packet cached the report is sent at once;
+* RX: the report is sent when rxdma has read every cached descriptor before the failing
+  index, by the request that makes ``cons = valid``. rxdma reads descriptors only for
+  frames, so the error becomes visible (Q_STATUS, function event) only once frames have
+  used the buffers before the failing index; until then the queue keeps receiving into them;
+* the report carries the cause and the failing index (``valid``). qm's stop then finds the
+  good work taken; the stream answers the requests already accepted (it does not check
+  epochs), so the descriptors reach txdma and rxdma;
+* a disable, stop (an error of another unit) or scrub in the meantime cancels the held
+  report: the queue is being shut down anyway.
+
+A zero-length TX descriptor (``QERR_BAD_DESC``) follows the same path (the packets before
+it are sent).
+
+Known limitation in the full block (TX): dfetch only knows when txdma has asked for a
+packet's descriptors, not when the packet has left. txdma (at its drain stage) and txoff
+discard jobs whose epoch is no longer the queue's, so packets handed out but still waiting
+for their payload when ``QOP_STOP`` arrives are dropped without being sent. In the
+top-level test ``tx_error`` some of the eight packets before the failing index are
+therefore still not sent (all eight on Dual seed 1; seven, five and three on Compact seeds
+1-3). With txdma and txoff also keeping the epoch across a ``QOP_STOP`` (the disable that
+must follow before any re-enable still changes it) the test passes (Dual seed 1, Compact
+seeds 1-3); with that change alone, without the held report, it fails (Compact seeds
+1-3). That change, or a stop that waits for the TX drain set as a disable does, belongs to
+txdma, txoff or qm.
+
 Disable, stop and drain acknowledgement
 ---------------------------------------
 
@@ -178,9 +233,8 @@ can reach a re-enabled queue).
 
 Choices where the specification leaves room:
 
-* ``QOP_STOP`` clears the cache like a disable (abort on disable or stop). The
-  descriptors kept before a failing beat are therefore usable (made available, readable)
-  only until qm's ``QOP_STOP`` arrives; the unit test consumes them before it sends the stop.
+* ``QOP_STOP`` clears the cache like a disable (abort on disable or stop); the error report
+  that causes it is held until the good descriptors are used (section "Descriptor errors").
 * A too-long packet is reported at its first descriptor's index.
 * The descriptor index returned with each response is the 16-bit ring index.
 * An rxdma request for a disabled queue is still answered with ``count`` responses (the
@@ -219,7 +273,7 @@ Verification
 ------------
 
 Unit tests ``dv/unit/dfetch`` (Dual) and ``dv/unit/dfetch_compact`` (Compact), one
-testbench ``tb_dfetch.sv``, seeds 1-10 pass on both. The testbench models are written from
+testbench ``tb_dfetch.sv``, seeds 1-20 pass on both. The testbench models are written from
 the interface and host-interface pages:
 
 * host memory with TX and RX rings on 12 TX and 12 RX queues (all 8 + 8 on Compact), ring
@@ -236,9 +290,19 @@ the interface and host-interface pages:
   of the queue is outstanding, re-enable with a new ring at the same place in memory so that
   late data would be caught;
 * an error response on a beat in the middle of a read on a TX and an RX queue, a
-  zero-length descriptor, and a 17-descriptor packet: the reported cause and index are
-  checked, and before the stop exactly the whole packets (TX) or descriptors (RX) before
-  the failing index have been made available;
+  zero-length descriptor, and a 17-descriptor packet (the consumer models read these queues
+  slowly, so that good work is still cached when the error returns): the reported cause and
+  index are checked; when the report arrives exactly the whole packets (TX) or descriptors
+  (RX) before the failing index have been made available and all of them have been asked
+  for by the consumer model; the stop follows within 2 to 13 cycles, as qm's would, and the
+  consumer model must then have received exactly those descriptors (ring content and
+  order); no read of the queue may be issued 300 cycles after the failing read completed.
+  Against the unit without the held report this fails on every seed tried (1-16 Dual, 1-8
+  Compact);
+* a held report cancelled by a disable, on one TX and one RX queue whose consumer model
+  stops taking work at the error (TX packets of one descriptor there, so that good work
+  precedes the failing index): no report may follow, the drain acknowledgement comes and
+  the queue is enabled again; at least one cancel per run is required;
 * doorbell-to-AR latency on an idle unit (<= 12) and RX descriptor throughput (>= 0.34 per
   cycle), after a stretch of 16-descriptor read-outs with 4-cycle memory latency that would
   expose a slot refilled before it was streamed.
@@ -251,4 +315,5 @@ engine's epoch check it only guards flows qm does not produce (re-enable without
 disable); it stays as a second guard.
 
 Not tested at unit level: back-pressure on ``dfetch_qm_qerr`` longer than a few cycles,
-``QOP_SCRUB``, several queues disabled at once, timing and area.
+``QOP_SCRUB``, several queues disabled at once, a stop from another unit while an error
+report is held (same path as the disable), timing and area.

@@ -430,6 +430,7 @@ module ebt_dfetch
     .txjob_room  (txjob_room),
     .rxjob_room  (rxjob_room),
     .ret_room    (ret_room),
+    .qerr_room   (qerr_room),
     .rd_valid    (rd_valid),
     .rd          (rd),
     .txjob_push  (txjob_push),

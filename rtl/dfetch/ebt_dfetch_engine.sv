@@ -7,13 +7,12 @@
 //           cycle before, and sizes issues and TX packets (these two events never directly
 //           follow an event of their queue); s2 forwards the write of the previous event,
 //           computes the next state, writes it back and emits the event's outputs; s3 keeps
-//           the work list (pending bits). A queue needs a fetch when
-//           it is enabled, not in error, has descriptors (prod != fetch) and half of its 16
-//           slots are free (TX: or any slot is free and no whole packet is cached); it is
-//           then pushed once on the work list (pending bit).
-//           An issue reads min(8, ring descriptors, free slots, to ring end, to 4 KB)
-//           descriptors, reserving slots fetch..fetch+n-1; slots a stream has still to read
-//           (query) are not free.
+//           the work list (pending bits). A queue needs a fetch when it is enabled, not in
+//           error, has descriptors (prod != fetch) and half of its 16 slots are free (TX: or
+//           any slot is free and no whole packet is cached). An issue reads min(8, ring
+//           descriptors, free slots, to ring end, to 4 KB) descriptors; slots a stream has
+//           still to read (query) are not free. A read error is reported only once the good
+//           work before it is taken (TX whole packets, RX descriptors; request events).
 // Latency:  event accepted to its outputs: 2 cycles, to its work-list push: 3 cycles.
 // Handshakes: sources valid/ready (ready = selected; configuration is always selected);
 //           outputs are pushes into FIFOs whose room the caller reports (room means room for
@@ -74,6 +73,7 @@ module ebt_dfetch_engine
   input  logic                              txjob_room,
   input  logic                              rxjob_room,
   input  logic                              ret_room,
+  input  logic                              qerr_room,
   // Outputs
   output logic                              rd_valid,
   output df_rd_t                            rd,
@@ -137,8 +137,9 @@ module ebt_dfetch_engine
 
   assign tx_near         = ev_valid_s1 && (qaddr({1'b0, txreq.qid}) == qaddr(ev_s1.qx));
   assign work_near       = ev_valid_s1 && (qaddr(work_qx) == qaddr(ev_s1.qx));
-  assign rr_req[RrTx]    = txreq_valid && txjob_room && !tx_near;
-  assign rr_req[RrRx]    = rxreq_valid && rxjob_room;
+  // A request may release a held error report, so it also needs room in the qerr FIFO.
+  assign rr_req[RrTx]    = txreq_valid && txjob_room && qerr_room && !tx_near;
+  assign rr_req[RrRx]    = rxreq_valid && rxjob_room && qerr_room;
   assign rr_req[RrIssue] = work_valid && alloc_ok && rd_room && !work_near;
   assign rr_req[RrDb]    = db_valid;
 
@@ -360,9 +361,19 @@ module ebt_dfetch_engine
   // ------------------------------------------------------------------ s2: next state
   logic                  ok_work;  // event belongs to the queue's current enable
   logic [RING_IDX_W-1:0] rt_valid;
+  logic [  DF_SLOTS-1:0] rt_eopmap;
+  logic                  rt_used;  // every good descriptor of the retire already consumed
+  logic [  DF_SLOTS-1:0] tx_eopmap;
+  logic [RING_IDX_W-1:0] rx_cons;
 
-  assign ok_work  = c_en && !c_st.err && (c_st.epoch == ev_s2.epoch);
-  assign rt_valid = c_st.valid + RING_IDX_W'(ev_s2.cnt);
+  assign ok_work   = c_en && !c_st.err && (c_st.epoch == ev_s2.epoch);
+  assign rt_valid  = c_st.valid + RING_IDX_W'(ev_s2.cnt);
+  assign rt_eopmap = c_st.eopmap | ev_s2.eop;
+  // Good work before a failing index: TX whole packets not yet asked for by txdma (a partial
+  // packet before the error can never be sent); RX descriptors not yet read by rxdma.
+  assign rt_used   = rx_s2 ? (rt_valid == c_st.cons) : (rt_eopmap == '0);
+  assign tx_eopmap = c_st.eopmap & ~tx_clear_s2;
+  assign rx_cons   = c_st.cons + RING_IDX_W'(ev_s2.cnt);
 
   always_comb begin
     nxt_st       = c_st;
@@ -397,7 +408,9 @@ module ebt_dfetch_engine
             nxt_st.port      = ev_s2.port;
             nxt_en           = 1'b1;
           end else begin
+            // Disable, stop or scrub: a held error report is dropped with the queue's work.
             nxt_st.epoch = ev_s2.epoch;
+            nxt_st.held  = 1'b0;
             nxt_en       = 1'b0;
             stale_valid  = 1'b1;
             ack_arm      = (ev_s2.qop == QOP_DISABLE);
@@ -420,14 +433,19 @@ module ebt_dfetch_engine
         DF_EV_RETIRE: begin
           if (ok_work) begin
             nxt_st.valid  = rt_valid;
-            nxt_st.eopmap = c_st.eopmap | ev_s2.eop;
+            nxt_st.eopmap = rt_eopmap;
             txavail_push  = !rx_s2 && (ev_s2.pkts != '0);
             rxavail_push  = rx_s2 && (ev_s2.cnt != '0);
             if (ev_s2.bad) begin
-              nxt_st.err = 1'b1;
-              qerr_push  = 1'b1;
-              qerr.cause = ev_s2.cause;
-              qerr.idx   = rt_valid;
+              // No fetch from here on. The report waits until the consumer has used the good
+              // descriptors before the failing index (valid), so that qm's stop cannot
+              // discard them; it is sent at once when there are none.
+              nxt_st.err    = 1'b1;
+              nxt_st.held   = !rt_used;
+              nxt_st.hcause = ev_s2.cause;
+              qerr_push     = rt_used;
+              qerr.cause    = ev_s2.cause;
+              qerr.idx      = rt_valid;
             end else if (!rx_s2 && (rt_valid - c_st.cons == RING_IDX_W'(DF_SLOTS)) &&
                          (nxt_st.eopmap == '0)) begin
               // Sixteen descriptors cached without an end of packet: packet too long.
@@ -446,13 +464,27 @@ module ebt_dfetch_engine
           end else begin
             txjob.cnt     = DF_CNT_W'(tx_pos_s2) + 1'b1;
             nxt_st.cons   = c_st.cons + RING_IDX_W'(tx_pos_s2) + 1'b1;
-            nxt_st.eopmap = c_st.eopmap & ~tx_clear_s2;
+            nxt_st.eopmap = tx_eopmap;
+            // The last whole packet before a failing index is taken: release the report.
+            if (c_st.held && (tx_eopmap == '0)) begin
+              nxt_st.held = 1'b0;
+              qerr_push   = 1'b1;
+              qerr.cause  = c_st.hcause;
+              qerr.idx    = c_st.valid;
+            end
           end
         end
         DF_EV_RXREQ: begin
           rxjob_push  = 1'b1;
           rxjob.cnt   = ev_s2.cnt;
-          nxt_st.cons = c_st.cons + RING_IDX_W'(ev_s2.cnt);
+          nxt_st.cons = rx_cons;
+          // The last descriptor before a failing index is taken: release the report.
+          if (c_st.held && (rx_cons == c_st.valid)) begin
+            nxt_st.held = 1'b0;
+            qerr_push   = 1'b1;
+            qerr.cause  = c_st.hcause;
+            qerr.idx    = c_st.valid;
+          end
         end
         default: begin
         end

@@ -30,6 +30,8 @@ package ebt_dfetch_pkg;
     logic [FUNC_W-1:0]      func;
     logic [PORT_W-1:0]      port;
     logic                   err;        // queue stopped by a read error or a bad descriptor
+    logic                   held;       // error of err not yet reported (good work first)
+    ebt_qerr_cause_e        hcause;     // cause of the held error (index: valid)
   } df_qstate_t;
 
   typedef enum logic [2:0] {

@@ -113,12 +113,16 @@ module ebt_txdma
     end
   end
 
+  // An error stop (QOP_STOP) ends new work only (the scheduler and the descriptor fetcher
+  // stop the queue): jobs whose descriptors were read finish, so the packets before a
+  // descriptor error are still sent; after a payload read error the queue's later jobs are
+  // flushed through the error flags above. A disable or scrub changes the epoch and flushes them.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int q = 0; q < NumTxq; q++) begin
         q_epoch[q] <= '0;
       end
-    end else if (qcfg_s0_valid) begin
+    end else if (qcfg_s0_valid && (qcfg_s0_op != QOP_STOP)) begin
       q_epoch[qcfg_s0_qid] <= qcfg_s0_epoch;
     end
   end

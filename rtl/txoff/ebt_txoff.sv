@@ -100,10 +100,12 @@ module ebt_txoff #(
   // ------------------------------------------------------------------------------------
   logic [EPOCH_W-1:0] epoch_tab[NumQ];
 
+  // An error stop (QOP_STOP) ends new work only: jobs already past the scheduler finish, so
+  // the packets before a descriptor error are still sent. A disable or scrub flushes them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned q = 0; q < NumQ; q++) epoch_tab[q] <= '0;
-    end else if (qm_all_qcfg_valid && !qm_all_qcfg.rx) begin
+    end else if (qm_all_qcfg_valid && !qm_all_qcfg.rx && (qm_all_qcfg.op != QOP_STOP)) begin
       epoch_tab[QIdxW'(qm_all_qcfg.qid)] <= qm_all_qcfg.epoch;
     end
   end

@@ -8,9 +8,10 @@
 //           the content written; reads never cross the ring end or 4 KB and use distinct
 //           tags; a queue disabled with reads in flight is acknowledged only once none of
 //           its reads is outstanding and never delivers late data after re-enable; an error
-//           response in the middle of a read keeps the descriptors before the failing beat
-//           and reports the failing index; zero-length descriptors and 17-descriptor packets
-//           report bad descriptors; doorbell-to-AR latency on an idle unit.
+//           response in the middle of a read keeps the descriptors before the failing beat,
+//           delivers them and only then reports the failing index (a disable cancels a
+//           held report); zero-length descriptors and 17-descriptor packets report bad
+//           descriptors; doorbell-to-AR latency on an idle unit.
 // Latency:  n/a (testbench). Handshakes: drives and checks the DUT's channels.
 module tb_dfetch;
   import ebt_pkg::*;
@@ -130,6 +131,10 @@ module tb_dfetch;
   int unsigned q_err_at[NT];
   bit q_err_fired[NT];
   int q_err_exp[NT];  // expected qerr index, -1 when none expected yet
+  int q_err_cons[NT];  // after an error report: index the consumer must reach, -1 none
+  longint unsigned q_err_quiet[NT];  // no AR of the queue from this cycle on, 0 none
+  int unsigned q_err_tag[NT];  // tag of the read with the failing beat
+  bit q_err_cancel[NT];  // consumer stops at the error; a disable must cancel the report
   bit q_stopped[NT];
   logic [127:0] q_desc[NT][int unsigned];  // expected descriptor by index
   bit q_eop[NT][int unsigned];
@@ -220,6 +225,7 @@ module tb_dfetch;
     q_pkt_left[t] = 0;
     q_desc[t].delete();
     q_eop[t].delete();
+    q_err_quiet[t] = 0;
   endtask
 
   // ---------------------------------------------------------------- qm model: doorbells
@@ -278,6 +284,9 @@ module tb_dfetch;
       $fatal(1, "AR crosses the ring end of queue %0d", tq);
     if ((ar.addr & (desc_bytes(tq) - 1)) != 0) $fatal(1, "AR not descriptor aligned");
     if (32'(ar.func) != tq % 4) $fatal(1, "AR func %0d, queue's is %0d", ar.func, tq % 4);
+    // No read after a failing one of the queue once it has surely retired.
+    if (q_err_quiet[tq] != 0 && cycle >= q_err_quiet[tq])
+      $fatal(1, "queue %0d: read issued after its descriptor read error", tq);
     tag_busy[ar.tag] = 1'b1;
     r.tag            = ar.tag;
     r.beats          = ar.len + 1;
@@ -303,6 +312,7 @@ module tb_dfetch;
           longint unsigned fa;
           rsp = (($urandom % 2) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
           q_err_fired[tq] = 1'b1;
+          q_err_tag[tq] = 32'(ar.tag);
           // Expected index: the first descriptor of the read that is in the failing beat.
           fa = (a0 + longint'(b * BeatB) > ar.addr) ? a0 + longint'(b * BeatB) : ar.addr;
           di = int'((fa - q_base[tq]) / desc_bytes(tq));
@@ -352,6 +362,11 @@ module tb_dfetch;
           if (x.next == x.beats) begin
             tag_busy[x.tag] = 1'b0;
             rds.delete(k);
+            // The failing read is complete: once older reads of the queue have returned (well
+            // within 300 cycles here) it retires and the queue issues nothing more.
+            if (q_err_fired[x.tq] && q_err_tag[x.tq] == x.tag && q_err_quiet[x.tq] == 0 &&
+                q_err_kind[x.tq] == ERR_RD)
+              q_err_quiet[x.tq] = cycle + 300;
           end
         end
       end
@@ -406,7 +421,11 @@ module tb_dfetch;
           ($urandom % 2) == 0 && tx_reqs.size() < 4) begin
         int t;
         t = $urandom % NQ;
-        if (q_en[t] && !q_closing[t] && q_avail[t] != 0) begin
+        // Queues with an error to come are read slowly, so that good packets are still
+        // cached when the error returns.
+        if (q_err_kind[t] != ERR_NONE && ($urandom % 8) != 0) t = NQ;
+        if (t < NQ && q_err_cancel[t] && q_err_kind[t] != ERR_NONE && q_err_fired[t]) t = NQ;
+        if (t < NQ && q_en[t] && !q_closing[t] && q_avail[t] != 0) begin
           req_t r;
           q_avail[t]--;
           r.t     = t;
@@ -497,7 +516,9 @@ module tb_dfetch;
           end
           rr_next = (t - NQ + 1) % NQ;
         end
-        if (q_en[t] && !q_closing[t] && q_avail[t] != 0) begin
+        if (!fast && q_err_kind[t] != ERR_NONE && ($urandom % 8) != 0) t = NT;
+        if (t < NT && q_err_cancel[t] && q_err_kind[t] != ERR_NONE && q_err_fired[t]) t = NT;
+        if (t < NT && q_en[t] && !q_closing[t] && q_avail[t] != 0) begin
           req_t r;
           r.t   = t;
           r.cnt = 1 + ($urandom % q_avail[t]);
@@ -545,6 +566,7 @@ module tb_dfetch;
   // ---------------------------------------------------------------- errors and acks
   int              ack_wait;  // test queue waiting for its drain ack, -1 none
   int unsigned     n_errs;
+  int unsigned     n_cancel;  // held error reports cancelled by a disable
   int unsigned     n_acks;
   int unsigned     n_dis_inflight;  // disables sent with reads outstanding
   longint unsigned stop_at                                                    [NT];
@@ -570,9 +592,11 @@ module tb_dfetch;
           $fatal(1, "qerr on %0d at %0d, expected %0d", t, dfetch_qm_qerr.idx, q_err_exp[t]);
         if (dfetch_qm_qerr.cause != ((q_err_kind[t] == ERR_RD) ? QERR_DESC_RD : QERR_BAD_DESC))
           $fatal(1, "qerr cause %0d", dfetch_qm_qerr.cause);
+        // The good work before the failing index has been taken by the consumer.
+        check_kept(t, q_err_exp[t]);
         n_errs++;
         q_err_kind[t] = ERR_NONE;
-        stop_at[t]    = cycle + 300;  // qm sends QOP_STOP later; descriptors before are usable
+        stop_at[t]    = cycle + 2 + 64'($urandom % 12);  // qm's stop follows within a few cycles
       end
       if (dfetch_qm_qack_valid) begin
         int t;
@@ -586,20 +610,32 @@ module tb_dfetch;
     end
   end
 
-  // Before the stop: every whole packet (TX) or descriptor (RX) before the failing index has
-  // been made available, and nothing after it.
+  // At the error report: every whole packet (TX) or descriptor (RX) before the failing index
+  // has been made available and asked for by the consumer (TX: a partial packet before the
+  // index is never available), and nothing after it. The consumer must then receive them all.
   task automatic check_kept(int unsigned t, int exp_idx);
     int unsigned n;
+    int unsigned c;
     n = 0;
+    c = 0;
     if (q_rx[t]) begin
       n = exp_idx;
+      c = exp_idx;
     end else begin
-      for (int i = 0; i < exp_idx; i++) if (q_eop[t][i&16'hFFFF]) n++;
+      for (int i = 0; i < exp_idx; i++) begin
+        if (q_eop[t][i&16'hFFFF]) begin
+          n++;
+          c = i + 1;
+        end
+      end
     end
     if (q_av_total[t] != n)
       $fatal(
         1, "queue %0d: %0d made available before the error, expected %0d", t, q_av_total[t], n
       );
+    if (q_avail[t] != 0)
+      $fatal(1, "queue %0d: error reported with %0d available not yet taken", t, q_avail[t]);
+    q_err_cons[t] = int'(c);
   endtask
 
   // ---------------------------------------------------------------- driver
@@ -623,6 +659,8 @@ module tb_dfetch;
       int unsigned plen;
       plen = ((($urandom % 4) == 0) ? 1 + $urandom % 16 : 1 + $urandom % 4);
       if (q_err_kind[t] == ERR_LONG && q_prod[t] >= q_err_at[t]) plen = 17;
+      // No partial packet before the error of a cancel queue (it would be reported at once).
+      if (q_err_cancel[t] && q_err_kind[t] != ERR_NONE) plen = 1;
       if (plen > room) return;
       for (int j = 0; j < plen; j++) begin
         ebt_tx_desc_t d;
@@ -677,6 +715,29 @@ module tb_dfetch;
     wait_cycles(12);
   endtask
 
+  // A held error report (good work never taken) is cancelled by a disable: no report.
+  task automatic try_cancel();
+    for (int t = 0; t < NT; t++) begin
+      if (q_err_cancel[t] && q_err_kind[t] != ERR_NONE && q_err_quiet[t] != 0 &&
+          cycle >= q_err_quiet[t] && ack_wait < 0 && !q_stopped[t]) begin
+        if (q_avail[t] == 0) $fatal(1, "queue %0d: no good work left at its error", t);
+        wait (db_q.size() == 0 && !qm_dfetch_fetch_valid);
+        q_err_kind[t] = ERR_NONE;  // a report from here on is unexpected
+        q_closing[t]  = 1;
+        q_epoch[t]    = (q_epoch[t] + 1) % 16;
+        ack_wait      = t;
+        send_qcfg(t, QOP_DISABLE);
+        wait (ack_wait < 0);
+        n_cancel++;
+        wait_cycles(50 + $urandom % 50);
+        new_ring(t);
+        q_closing[t] = 0;
+        q_en[t]      = 1;
+        cfg_and_wait(t, QOP_ENABLE);
+      end
+    end
+  endtask
+
   always @(posedge core_clk) cycle <= cycle + 1;
 
   // Watchdog.
@@ -694,6 +755,7 @@ module tb_dfetch;
     cycle                 = 0;
     n_reads               = 0;
     n_errs                = 0;
+    n_cancel              = 0;
     n_acks                = 0;
     n_dis_inflight        = 0;
     ack_wait              = -1;
@@ -711,27 +773,37 @@ module tb_dfetch;
     axi_dfetch_r          = '0;
     axi_dfetch_r_data     = '0;
     for (int t = 0; t < NT; t++) begin
-      q_rx[t]        = (t >= NQ);
-      q_qid[t]       = qid_of(q_rx[t] ? t - NQ : t);
-      q_en[t]        = 0;
-      q_closing[t]   = 0;
-      q_epoch[t]     = $urandom % 16;
-      q_port[t]      = q_rx[t] ? 0 : (t % NumPorts);
-      q_err_kind[t]  = ERR_NONE;
-      q_err_fired[t] = 0;
-      q_err_exp[t]   = -1;
-      q_stopped[t]   = 0;
-      stop_at[t]     = 0;
+      q_rx[t]         = (t >= NQ);
+      q_qid[t]        = qid_of(q_rx[t] ? t - NQ : t);
+      q_en[t]         = 0;
+      q_closing[t]    = 0;
+      q_epoch[t]      = $urandom % 16;
+      q_port[t]       = q_rx[t] ? 0 : (t % NumPorts);
+      q_err_kind[t]   = ERR_NONE;
+      q_err_fired[t]  = 0;
+      q_err_exp[t]    = -1;
+      q_stopped[t]    = 0;
+      stop_at[t]      = 0;
+      q_err_cons[t]   = -1;
+      q_err_quiet[t]  = 0;
+      q_err_cancel[t] = 0;
     end
     // Error queues: a read error on TX and RX, a zero length and a too-long packet.
-    q_err_kind[1]    = ERR_RD;
-    q_err_at[1]      = 37 + $urandom % 20;
-    q_err_kind[2]    = ERR_ZERO;
-    q_err_at[2]      = 23 + $urandom % 20;
-    q_err_kind[3]    = ERR_LONG;
-    q_err_at[3]      = 30 + $urandom % 10;
-    q_err_kind[NQ+1] = ERR_RD;
-    q_err_at[NQ+1]   = 45 + $urandom % 20;
+    q_err_kind[1]      = ERR_RD;
+    q_err_at[1]        = 37 + $urandom % 20;
+    q_err_kind[2]      = ERR_ZERO;
+    q_err_at[2]        = 23 + $urandom % 20;
+    q_err_kind[3]      = ERR_LONG;
+    q_err_at[3]        = 30 + $urandom % 10;
+    q_err_kind[NQ+1]   = ERR_RD;
+    q_err_at[NQ+1]     = 45 + $urandom % 20;
+    // Read errors whose held report a disable cancels (the consumer stops at the error).
+    q_err_kind[4]      = ERR_RD;
+    q_err_at[4]        = 20 + $urandom % 12;
+    q_err_cancel[4]    = 1;
+    q_err_kind[NQ+2]   = ERR_RD;
+    q_err_at[NQ+2]     = 20 + $urandom % 12;
+    q_err_cancel[NQ+2] = 1;
     repeat (5) @(posedge core_clk);
     core_rst_n = 1'b1;
     repeat (5) @(posedge core_clk);
@@ -763,7 +835,6 @@ module tb_dfetch;
       // Stop a queue some time after its error report (qm's reaction).
       for (int t = 0; t < NT; t++) begin
         if (stop_at[t] != 0 && cycle >= stop_at[t]) begin
-          check_kept(t, q_err_exp[t]);
           stop_at[t]   = 0;
           q_closing[t] = 1;
           q_stopped[t] = 1;
@@ -771,6 +842,7 @@ module tb_dfetch;
           send_qcfg(t, QOP_STOP);
         end
       end
+      try_cancel();
       // Disable a busy queue now and then, then re-enable it with a new ring.
       if (step % 700 == 350 && ack_wait < 0) begin
         int unsigned t;
@@ -800,10 +872,13 @@ module tb_dfetch;
     done_all = 0;
     for (int n = 0; n < 200000 && !done_all; n++) begin
       @(posedge core_clk);
+      try_cancel();
       done_all = 1;
       for (int t = 0; t < NT; t++) begin
         if (q_en[t] && !q_stopped[t] && q_cons[t] != q_prod[t]) done_all = 0;
         if (stop_at[t] != 0) done_all = 0;
+        // A stopped queue delivers exactly the good work before its failing index.
+        if (q_stopped[t] && q_err_cons[t] >= 0 && q_cons[t] != q_err_cons[t]) done_all = 0;
       end
     end
     if (!done_all) begin
@@ -812,8 +887,21 @@ module tb_dfetch;
           $display(
             "queue %0d: consumed %0d of %0d (avail %0d)", t, q_cons[t], q_prod[t], q_avail[t]
           );
+        if (q_stopped[t] && q_err_cons[t] >= 0 && q_cons[t] != q_err_cons[t])
+          $display(
+            "queue %0d: consumed %0d before its error, expected %0d", t, q_cons[t], q_err_cons[t]
+          );
       end
       $fatal(1, "descriptors not delivered");
+    end
+    for (int t = 0; t < NT; t++) begin
+      if (q_stopped[t] && q_err_cons[t] >= 0)
+        $display(
+          "queue %0d: error at %0d, %0d descriptors delivered before it",
+          t,
+          q_err_exp[t],
+          q_err_cons[t]
+        );
     end
     // Throughput: 128-byte frames on both ports need one RX descriptor per 3 cycles.
     // The rxdma model takes one descriptor per request, round robin over the RX queues;
@@ -875,14 +963,18 @@ module tb_dfetch;
     end
     wait_cycles(200);
     if (rds.size() != 0) $fatal(1, "reads still outstanding at the end");
-    if (n_errs != 4) $fatal(1, "%0d error reports, expected 4", n_errs);
+    // A cancel queue whose error found no good work left reports at once (checked as usual).
+    if (n_errs + n_cancel != 6 || n_errs < 4)
+      $fatal(1, "%0d error reports and %0d cancelled, expected 6 in all", n_errs, n_cancel);
+    if (n_cancel == 0) $fatal(1, "no held error report was cancelled");
     if (n_dis_inflight == 0) $fatal(1, "no disable with reads in flight was exercised");
     for (int t = 0; t < NT; t++) begin
       if (!q_stopped[t] && q_prod[t] < 16)
         $display("note: queue %0d produced only %0d", t, q_prod[t]);
     end
-    $display("reads %0d, errors %0d, drain acks %0d (%0d with reads in flight)", n_reads, n_errs,
-             n_acks, n_dis_inflight);
+    $display(
+      "reads %0d, errors %0d (%0d more cancelled), drain acks %0d (%0d with reads in flight)",
+      n_reads, n_errs, n_cancel, n_acks, n_dis_inflight);
     $display("TEST PASSED");
     $finish;
   end
