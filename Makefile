@@ -107,3 +107,4 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+include syn/Makefile.inc

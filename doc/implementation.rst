@@ -1,0 +1,285 @@
+Implementation on ASAP7
+=======================
+
+This page describes how the design is taken through the stock OpenROAD flow on the ASAP7
+kit: the flow settings, the timing constraints and their reasons, the mapping of the RAM
+wrappers to the kit's macros, and the results measured so far. Layout runs on Single-25G
+Compact (``CfgSel = 1``); Dual-100G Server is synthesized and timed only.
+
+Files
+-----
+
+================================ ============================================================
+file                             content
+================================ ============================================================
+``syn/config.mk``                flow settings (design configuration of the stock flow)
+``syn/ebt_nic.sdc``              timing constraints, both configurations
+``syn/Makefile.inc``             targets ``synth``, ``pnr`` and ``test-ram-asap7``
+``syn/report_synth.tcl``         OpenSTA report of the synthesized netlist
+``syn/ram_asap7.f``              synthesis versions of ``ebt_ram_1rw`` and ``ebt_ram_1r1w``
+``syn/ram_asap7_models.f``       simulation models of the kit's macros
+``dv/unit/ram_asap7/``           random test of the mapping (a unit test of ``make test``)
+``rtl/common/asap7/``            mapping package, the two wrappers, ``models/`` per macro
+================================ ============================================================
+
+Simulation and lint keep the behavioural RAM models of ``rtl/common``; only synthesis reads
+``syn/ram_asap7.f`` in their place. Netlists, reports and logs stay in the build folder.
+
+Flow
+----
+
+``make synth`` runs the flow's synthesis step (``synth``: Yosys with the slang front end,
+``SYNTH_ARGS = -noabc``, flattened) in ``$(BUILD)/syn/<cfg>``, then OpenSTA on the netlist at
+the slow corner (``syn/report_synth.tcl``): worst setup slack per clock, the five worst
+setup paths, cell, flop and macro counts and area, written to ``synth_report.txt``.
+``make pnr`` runs the whole flow to the final report (floorplan, macro placement, placement,
+clock tree, global and detailed route, ``finish``); it is not part of CI.
+
+``SYN_CFG`` selects the configuration (``compact``, the default, or ``dual``),
+``SYN_THREADS`` the flow's thread count (default 4) and ``SYN_FLOW_ARGS`` extra flow
+variables for an experiment. ``FLOW_HOME`` must name the flow scripts; the flow is called
+with ``make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk``, and every output of it
+goes to the work folder, never into the flow's own folders.
+
+Settings in ``syn/config.mk``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - setting
+     - reason
+   * - ``VERILOG_FILES``
+     - ``syn/flist.py rtl/ebt_nic.f --no-sva`` (no checkers, no bind files) with
+       ``rtl/common/ebt_ram_*.sv`` replaced by ``syn/ram_asap7.f``
+   * - ``SYNTH_HDL_FRONTEND = slang``
+     - the front end that reads the SystemVerilog of the design
+   * - ``SYNTH_ARGS = -noabc``
+     - Yosys maps to cells once, at the end; without it adders become slow ripple chains
+   * - ``VERILOG_TOP_PARAMS``
+     - ``CfgSel 1`` (Compact) or ``CfgSel 0`` (Dual): the flow passes each key and value to the
+       slang front end as ``-G key=value``
+   * - ``ADDER_MAP_FILE`` (empty)
+     - the flow's full-adder map is not used
+   * - ``ABC_CLOCK_PERIOD_IN_PS = 2000``
+     - the core period for the cell mapper (the SDC sets its periods by variables, which the flow's
+       own extraction does not read)
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - the macros the RAM mapping instantiates (table below); the slang front end treats every cell
+       of these Liberty files as a black box
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fakeram.* fakeregfile.*``: the macros are abstracts
+   * - ``CORNER = WC``, ``CORNERS = WC BC``
+     - setup at the slow corner, hold at the fast one; the macros have one Liberty view, listed in
+       both ``WC_LIB_FILES`` and ``BC_LIB_FILES`` after the standard cells
+   * - ``MACRO_PLACE_HALO = 2 2``
+     - 2 um around each macro (also the halo the mapping's cost uses)
+   * - ``CORE_UTILIZATION = 35``, ``PLACE_DENSITY = 0.55``
+     - starting point for a first layout (not yet run)
+   * - ``TMPDIR = /tmp``
+     - Yosys's cell mapper stalls with a long temporary folder name
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - left at the flow's 4,096 bits, the project's limit for flop arrays
+
+Timing constraints
+------------------
+
+``syn/ebt_nic.sdc`` reads the number of ports and the stream width from the netlist, so one
+file serves both configurations. Units are ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - constraint
+     - reason
+   * - ``core_clk`` 2,000 ps
+     - core clock, 500 MHz
+   * - ``port_clk<p>`` 3,200 ps, one per port
+     - Ethernet port clock, 312.5 MHz
+   * - input and output delay of 20 % of the period on every port, relative to its clock
+     - the logic outside the block: 400 ps on ``m_axi_*`` and ``s_axil_*`` (``core_clk``), 640 ps on
+       the ``mac_tx_*`` and ``mac_rx_*`` bits of port ``p`` (``port_clk<p>``)
+   * - ``set_max_delay -ignore_clock_latency`` of one destination period, core to each port clock
+       and back
+     - the only core/port crossings are the common cells' Gray-pointer asynchronous FIFOs and
+       synchronizers; one destination period bounds the Gray-pointer skew and the FIFO storage read
+       after its pointer crossed
+   * - ``set_false_path -hold`` between core and each port clock
+     - the clocks have no phase relation; the synchronizers resolve any arrival time
+   * - ``set_false_path -from`` the reset inputs
+     - asynchronous assert; every reset input only reaches ``ebt_rst_sync`` cells, which release on
+       their own clock
+   * - driving cell ``BUFx2``, load 4 fF
+     - a small driver and a few gate inputs outside the block
+
+OpenSTA has no ``-datapath_only`` option; ``-ignore_clock_latency`` is its equivalent once the
+clocks are propagated. The constraints do not declare the clocks an asynchronous clock
+group: OpenSTA then drops every path between the groups, and a ``set_max_delay`` on such a
+path is ignored as well (checked on a two-flop example: "No paths found"), and a
+``set_false_path`` between the clocks overrides a narrower ``set_max_delay`` in the same way.
+The maximum delay therefore covers every path between the two clocks; since the only
+crossings are the common cells, these are the Gray pointers, the FIFO storage read, the
+level and pulse synchronizers and the reset synchronizer inputs. The two port clocks of
+Dual-100G Server share no logic; no exception is declared between them, so a path between
+them would show up as a violation. Before placement ``syn/report_synth.tcl`` switches off
+recovery and removal checks, since the reset trees are single unbuffered nets until the
+flow buffers them.
+
+RAM mapping
+-----------
+
+The kit's RAMs are abstracts (Liberty and LEF): single-port ``fakeram`` macros without a
+write mask, and small 1R1W ``fakeregfile`` macros (separate read and write clocks, both
+tied to ``clk``; write mask tied to all ones). ``rtl/common/asap7/ebt_asap7_ram_pkg.sv``
+holds the table of all 18 macros with their word width, depth and LEF size. For a wrapper
+of ``Width`` x ``Depth``:
+
+- up to 4,096 bits the array stays in flops (the behavioural body);
+- otherwise one macro kind is chosen at elaboration, the one whose tile (columns x banks)
+  has the smallest footprint with the 2 um halo on every side: ``ebt_ram_1rw`` from the 15
+  single-port macros, ``ebt_ram_1r1w`` from the 3 register files. Width is covered by
+  concatenation (unused top bits written 0, read bits dropped); depth by banks on the upper
+  address bits, only the addressed bank enabled; read data is selected by the bank index
+  registered with the read, which holds with the data until the next read.
+
+A 1R1W wrapper deeper or wider than any register file is tiled from register files in the
+same way. Each bank has its own read and write port, so a read and a write in the same cycle
+never conflict, in the same bank or in different banks; no single-port banking with a
+conflict rule is needed.
+
+The mapping relies on this macro behaviour, stated in the models of
+``rtl/common/asap7/models``: a single-port read returns the word one cycle later and the
+output holds while ``ce_in`` is low and during a write; a register-file read returns the old
+word when the same address is written on the same edge, and its output holds while
+``ren_in`` is low. The kit gives no behavioural statement of its own (its Verilog files
+drive X when not enabled); the memory compiler's data sheet must confirm this before
+tape-out. If it does not, the wrappers need an output hold register.
+
+RAM shapes of Single-25G Compact (``CfgSel = 1``), found by elaborating the top level; every
+wrapper instance maps.
+
+==================================================== ==== ========= ======================= ======
+instance (``ebt_nic.`` omitted)                      type W x D     mapping                 macros
+==================================================== ==== ========= ======================= ======
+``u_rxbuf.u_cells``                                  1rw  512x256   fakeram7_256x256 2x1    2
+``g_port[0].u_txoff.u_txbuf.u_ram``                  1rw  512x128   fakeram7_128x64 8x1     8
+``u_cmpl.u_msi.u_vec_ram``                           1rw  94x64     fakeram7_64x25 4x1      4
+``u_txdma.g_port[0].u_drain.u_rob``                  1r1w 128x512   fakeregfile_128x64 2x4  8
+``u_rxbuf.u_q.u_rec``                                1r1w 112x256   fakeregfile_128x64 2x2  4
+``u_dfetch.u_tx_stream.g_bank[0].u_bank``            1r1w 128x128   fakeregfile_128x64 2x1  2
+``u_rxbuf.u_q.u_link``                               1r1w 31x288    fakeregfile_128x64 1x3  3
+``u_qm.u_ctx.u_line_ram``                            1r1w 207x32    fakeregfile_32x46 5x1   5
+``g_port[0].u_rxparse.u_hdr_fifo`` (``u_ram``)       1r1w 410x16    fakeregfile_32x46 9x1   9
+``g_port[0].u_rxparse.u_dat_fifo`` (``u_ram``)       1r1w 146x32    fakeregfile_32x46 4x1   4
+``u_rxbuf.g_wr[0].u_wr.u_stage`` (``u_ram``)         1r1w 134x32    fakeregfile_32x46 3x1   3
+42 further instances, 8 to 4,096 bits                both           flops                   0
+==================================================== ==== ========= ======================= ======
+
+Total: 52 macros (14 single-port, 38 register files) of five kinds: fakeram7_256x256,
+fakeram7_128x64, fakeram7_64x25, fakeregfile_128x64, fakeregfile_32x46. The flop
+instances: ``u_fm.u_mbox.u_ram`` (32x128, 1rw), ``u_qm.u_ctx.u_miss.u_ctx_sram`` (207x16,
+1rw), ``u_rxclass.u_filt.u_cmd_set_ram`` (500x4, 1rw), two ``u_dfetch.u_rx_stream`` banks
+(64x64), ``u_dfetch.u_engine.u_state`` (159x16), ten ``u_stats`` counter banks (64x4, 64x8,
+128x4, 128x8, 192x4, 192x8), ``u_rxdma.u_wr.u_w.u_rows`` (529x4),
+``u_rxclass`` set (500x4), indirection (20x32) and ten key RAMs (32x4), the four
+``u_cmpl.u_wc`` banks (128x4), ``u_cmpl.u_qstate`` (127x16, 33x16), ``u_rxbuf`` free list and
+next pointers (8x256 each), ``u_rxbuf.u_q`` (26x8, 20x32), ``u_rxparse.u_res_fifo`` (103x16),
+``u_qm.u_notify.u_prod_ram`` (16x16) and ``u_rxdma.u_sel.u_state`` (19x8).
+
+No wrapper shape of the Compact configuration is impossible with the kit's macros. One
+array over 4,096 bits is not a RAM wrapper and blocks synthesis (see Results).
+
+Dual-100G Server needs 50 wrapper instances over 4,096 bits; all can be tiled (its macro
+list in ``syn/config.mk`` is every macro of the kit). The deep 1R1W ones become many
+register files (for example 128x4096 in ``u_dfetch.u_tx_stream``: 64 per bank), which is
+legal but heavy for placement; there, a single-port bank mapping with a conflict rule would
+need fewer macros. Dual also has arrays over 4,096 bits outside the wrappers, which the flow
+refuses as it does in Compact: the port FIFOs of ``ebt_async_fifo`` (RX 579x64, TX 578x16,
+``rtl/common/ebt_async_fifo.sv`` line 83, per port) and the two-entry output stage of the
+RAM-based ``ebt_fifo`` holding ``u_rxdma.u_wr.u_w.u_rows`` (``ob_data``, 2065x2 = 4,130 bits,
+``rtl/common/ebt_fifo.sv`` line 92).
+
+The mapping is checked by ``make test-ram-asap7`` (``dv/unit/ram_asap7``, also run by ``make test``): one random checker per
+Compact macro shape, some flop shapes and a 40x300 single-port RAM over three banks, each
+against its own reference model written from the wrapper specification (read latency 1,
+output held until the next read, a write leaves the output unchanged, the old word on a
+same-address 1R1W read); 4,000 cycles each. A planted fault (bank select not registered)
+was caught.
+
+Results
+-------
+
+Measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
+slow corner, ideal clocks and no wire load before placement).
+
+``make synth`` (``SYN_CFG = compact``) stops in the flow's memory check, before mapping
+("Largest single memory instance: 18816 bits", "Status: FAIL"; the closing message of the
+flow names the limit, 4,096, in place of the size):
+
+- ``g_port[0].u_port.u_rx_fifo``: the storage of ``ebt_async_fifo`` (``fifo_mem``,
+  ``rtl/common/ebt_async_fifo.sv``) is a flop register file of 128 entries of 147 bits,
+  18,816 bits, over the 4,096-bit limit. ``rtl/port/ebt_port.sv`` sizes it
+  (``RxDepthLog2 = $clog2(MaxFrameBeats + 32)`` = 7, ``RxW = DataW + KeepW + 1``). It is the
+  only array over 4,096 bits outside the RAM wrappers in Compact. The kit's register files
+  have separate read and write clocks, so a two-clock RAM wrapper (three
+  ``fakeregfile_128x64``) could hold it; that is a change of the common cell and the port
+  unit, not of the flow.
+
+To measure the rest, the same target was run with the limit raised for this one array only
+(the flow then keeps it in flops):
+``make synth SYN_FLOW_ARGS="SYNTH_MEMORY_MAX_BITS=18816"``. Results (slow corner WC, setup):
+
+=============================== =================================================================
+cells                           779,638 (131,128 flops, 52 macros)
+area                            120,586 um2, of which macros 14,933 um2 and flops 47,872 um2
+macros                          8 fakeram7_128x64, 2 fakeram7_256x256, 4 fakeram7_64x25,
+                                17 fakeregfile_128x64, 21 fakeregfile_32x46 (as the table above)
+worst setup slack ``core_clk``  +35.3 ps (no negative slack, TNS 0)
+worst setup slack ``port_clk0`` +1,829.5 ps
+worst crossing path             +1,298.9 ps: ``u_rx_fifo`` storage to ``u_rxparse`` (1,966 ps
+                                allowed, 667 ps used)
+constraint check                no port without delay, no unclocked or unconstrained endpoint
+run time                        18 minutes of synthesis (one thread), 4 of OpenSTA
+=============================== =================================================================
+
+Five worst setup paths (all ``core_clk``):
+
+====== ============================================== =============================================
+slack  startpoint                                     endpoint
+====== ============================================== =============================================
+35.3   ``g_port[0].u_port.u_drop_cnt.u_sync.sync_q``  ``u_stats.port_drops[63]``
+44.4   same                                           ``u_stats.port_drops[62]``
+85.0   same                                           ``u_stats.port_drops[61]``
+94.1   same                                           ``u_stats.port_drops[60]``
+133.8  same                                           ``u_stats.port_drops[59]``
+====== ============================================== =============================================
+
+The worst path runs through one cycle: the synchronized Gray count of ``ebt_port_drop_cnt``
+is converted to binary (a chain of XNOR gates), compared with the count already seen, and
+the result enables the 64-bit increment of ``port_drops`` in ``ebt_stats`` (a carry chain of
+20 OR gates); 1,930 ps of 1,966. These figures are before placement: ideal clocks, no wires,
+unbuffered resets (recovery and removal not checked); placement adds wire delay, so this
+path will fail. An earlier run of the same target on the design without the statistics
+unit gave 703,550 cells and +610.5 ps, worst path in the TX parser of ``u_txoff``.
+
+Flops by unit (the instance name's first level): port 21,291 (18,816 of them the RX FIFO),
+rxparse 14,264, stats 13,491, dfetch 13,416, cmpl 11,526, txoff 10,596, rxdma 8,840,
+rxclass 8,304, rxbuf 8,064, qm 7,646, txdma 6,558, fm 4,729, txsched 1,095, axi 822,
+regs 472. Flop arrays of 4,096 bits or less (wrappers kept in flops and flop FIFOs) hold
+86,730 of the 131,128 flops; with their read multiplexers they are most of the cells.
+
+At 779,638 cells the Compact configuration is far past the 40,000 cells up to which the
+whole block goes through layout; ``make pnr`` would have to run unit by unit, which needs a
+synthesis top per unit (not written yet).
+
+Not run
+-------
+
+- ``make pnr`` (floorplan to route), the gate-level test of the netlist and its run from X
+  in Icarus: not run.
+- Hold at the fast corner: not reported before the clock tree.
+- Dual-100G Server: elaborated with the mapping (slang, Verilator lint of the mapping files
+  clean), not synthesized.
+- ``make synth`` without ``SYN_FLOW_ARGS``: stops at the flow's memory check (Results).
+

@@ -1,0 +1,79 @@
+// tb_ram_asap7: test of the ASAP7 RAM mapping (syn/ram_asap7.f with the macro models).
+// Function: one random checker per RAM shape of the Single-25G Compact configuration over
+//           4,096 bits (tiled from macros), some flop shapes and a non-power-of-two depth
+//           over three banks; each compares against its own reference model.
+// Latency:  prints TEST PASSED when every checker is done without error; $fatal otherwise
+//           or when the cycle watchdog expires. Seed: +seed=N (default 1).
+// Handshakes: none.
+module tb_ram_asap7;
+
+  localparam int unsigned Cycles = 4000;
+  localparam int unsigned Watchdog = 2 * Cycles;
+  localparam int unsigned NumSp = 7;
+  localparam int unsigned NumRf = 10;
+  // Width, depth of the single-port shapes.
+  localparam int unsigned SpW[NumSp] = '{512, 512, 94, 207, 32, 500, 40};
+  localparam int unsigned SpD[NumSp] = '{128, 256, 64, 16, 128, 4, 300};
+  // Width, depth of the 1R1W shapes.
+  localparam int unsigned RfW[NumRf] = '{128, 207, 134, 146, 410, 31, 112, 128, 16, 64};
+  localparam int unsigned RfD[NumRf] = '{128, 32, 32, 32, 16, 288, 256, 512, 16, 64};
+
+  logic        clk;
+  int unsigned seed;
+  logic        sp_done  [NumSp];
+  int unsigned sp_errors[NumSp];
+  logic        rf_done  [NumRf];
+  int unsigned rf_errors[NumRf];
+
+  for (genvar i = 0; i < NumSp; i++) begin : g_sp
+    tb_ram_1rw_chk #(
+      .Width (SpW[i]),
+      .Depth (SpD[i]),
+      .Cycles(Cycles)
+    ) u_chk (
+      .clk   (clk),
+      .seed  (seed + i),
+      .done  (sp_done[i]),
+      .errors(sp_errors[i])
+    );
+  end
+
+  for (genvar i = 0; i < NumRf; i++) begin : g_rf
+    tb_ram_1r1w_chk #(
+      .Width (RfW[i]),
+      .Depth (RfD[i]),
+      .Cycles(Cycles)
+    ) u_chk (
+      .clk   (clk),
+      .seed  (seed + 100 + i),
+      .done  (rf_done[i]),
+      .errors(rf_errors[i])
+    );
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  initial begin
+    int unsigned total;
+    bit          all_done;
+    for (int unsigned c = 0; c < Watchdog; c++) begin
+      @(posedge clk);
+      all_done = 1'b1;
+      for (int unsigned i = 0; i < NumSp; i++) all_done &= (sp_done[i] === 1'b1);
+      for (int unsigned i = 0; i < NumRf; i++) all_done &= (rf_done[i] === 1'b1);
+      if (all_done) break;
+    end
+    if (!all_done) $fatal(1, "watchdog: checkers not done after %0d cycles", Watchdog);
+    total = 0;
+    for (int unsigned i = 0; i < NumSp; i++) total += sp_errors[i];
+    for (int unsigned i = 0; i < NumRf; i++) total += rf_errors[i];
+    if (total != 0) $fatal(1, "%0d RAM mismatches", total);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

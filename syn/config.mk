@@ -1,0 +1,64 @@
+# Design configuration of ebt_nic for the stock OpenROAD flow on ASAP7.
+# Used by syn/Makefile.inc: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk ...
+# EBT_CFG selects the configuration: compact (Single-25G Compact, CfgSel=1, the layout
+# configuration) or dual (Dual-100G Server, CfgSel=0).
+
+EBT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+EBT_CFG ?= compact
+
+export PLATFORM    = asap7
+export DESIGN_NAME = ebt_nic
+export DESIGN_NICKNAME = ebt_nic_$(EBT_CFG)
+
+# RTL: the design list without checkers and bind files, with the behavioural RAM models
+# replaced by the macro mapping of syn/ram_asap7.f.
+EBT_RTL := $(shell cd $(EBT_ROOT) && python3 syn/flist.py rtl/ebt_nic.f --no-sva | \
+  grep -v -e '^[-+]' -e '^rtl/common/ebt_ram_1rw.sv$$' -e '^rtl/common/ebt_ram_1r1w.sv$$')
+EBT_RAM := $(shell cd $(EBT_ROOT) && grep -v '^ *$$' syn/ram_asap7.f)
+export VERILOG_FILES = $(addprefix $(EBT_ROOT)/,$(EBT_RAM) $(EBT_RTL))
+
+export SYNTH_HDL_FRONTEND = slang
+# The flow maps the netlist to cells once at the end; without -noabc Yosys maps adders to
+# slow ripple chains first.
+export SYNTH_ARGS = -noabc
+# No adder map: the flow's full-adder mapping is left out (the tool notes' setting).
+export ADDER_MAP_FILE =
+ifeq ($(EBT_CFG),dual)
+  export VERILOG_TOP_PARAMS = CfgSel 0
+else
+  export VERILOG_TOP_PARAMS = CfgSel 1
+endif
+
+export SDC_FILE = $(EBT_ROOT)/syn/ebt_nic.sdc
+# Period Yosys's cell mapper aims at: the core clock (the SDC sets periods by variables).
+export ABC_CLOCK_PERIOD_IN_PS = 2000
+
+# Macros the RAM mapping instantiates in this configuration (see doc/implementation.rst;
+# a missing one is an unknown module at synthesis). Dual lists every macro of the kit.
+ifeq ($(EBT_CFG),dual)
+  EBT_MACROS ?= fakeram7_128x64 fakeram7_256x256 fakeram7_64x25 fakeram7_64x28 \
+    fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256 fakeram_256x128 \
+    fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 \
+    fakeram7_64x21 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+else
+  EBT_MACROS ?= fakeram7_128x64 fakeram7_256x256 fakeram7_64x25 fakeregfile_128x64 \
+    fakeregfile_32x46
+endif
+export ADDITIONAL_LEFS = $(foreach m,$(EBT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(EBT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+# The macros are abstracts without layout.
+export GDS_ALLOW_EMPTY = fakeram.* fakeregfile.*
+
+# Timing corners: slow (WC) for setup, fast (BC) for hold; the macros have one Liberty view.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement (pnr only).
+export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.55
+
+# Yosys's cell mapper stalls with a long TMPDIR.
+export TMPDIR = /tmp
