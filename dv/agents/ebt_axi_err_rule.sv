@@ -12,12 +12,12 @@ class ebt_axi_err_rule;
 
   function new(bit w, bit [63:0] l, bit [63:0] h, bit [1:0] r, int b = -1, int c = -1);
     is_write = w;
-    lo = l;
-    hi = h;
-    resp = r;
-    beat = b;
-    count = c;
-    hits = 0;
+    lo       = l;
+    hi       = h;
+    resp     = r;
+    beat     = b;
+    count    = c;
+    hits     = 0;
   endfunction
 
   function bit overlaps(bit [63:0] a, int unsigned n);

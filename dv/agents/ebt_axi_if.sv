@@ -5,8 +5,8 @@
 // Handshakes: AXI4; the testbench drives on the falling core clock edge and samples after it.
 `timescale 1ns / 1ps
 interface ebt_axi_if (
-    input logic clk,
-    input logic rst_n
+  input logic clk,
+  input logic rst_n
 );
   logic         awvalid;
   logic         awready;

@@ -53,11 +53,11 @@ class ebt_axi_mem_agent;
   longint unsigned n_err_resp = 0;
 
   function new(virtual ebt_axi_if v, ebt_mem m, ebt_rng r, int unsigned bb);
-    vif = v;
-    mem = m;
-    rng = r;
+    vif        = v;
+    mem        = m;
+    rng        = r;
     beat_bytes = bb;
-    trace = $test$plusargs("trace_axi");
+    trace      = $test$plusargs("trace_axi");
   endfunction
 
   function void add_rule(ebt_axi_err_rule r);
@@ -69,12 +69,12 @@ class ebt_axi_mem_agent;
   endfunction
 
   function void set_fixed_latency(int unsigned rd, int unsigned wr);
-    fixed_lat = 1;
-    rd_fixed = rd;
-    wr_fixed = wr;
+    fixed_lat    = 1;
+    rd_fixed     = rd;
+    wr_fixed     = wr;
     ar_stall_pct = 0;
     aw_stall_pct = 0;
-    w_stall_pct = 0;
+    w_stall_pct  = 0;
   endfunction
 
   function int unsigned outstanding();
@@ -84,15 +84,15 @@ class ebt_axi_mem_agent;
   task run();
     vif.arready = 0;
     vif.awready = 0;
-    vif.wready = 0;
-    vif.rvalid = 0;
-    vif.rlast = 0;
-    vif.rid = 0;
-    vif.rresp = 0;
-    vif.rdata = 0;
-    vif.bvalid = 0;
-    vif.bid = 0;
-    vif.bresp = 0;
+    vif.wready  = 0;
+    vif.rvalid  = 0;
+    vif.rlast   = 0;
+    vif.rid     = 0;
+    vif.rresp   = 0;
+    vif.rdata   = 0;
+    vif.bvalid  = 0;
+    vif.bid     = 0;
+    vif.bresp   = 0;
     forever begin
       @(negedge vif.clk);
       if (!vif.rst_n) begin
@@ -148,30 +148,30 @@ class ebt_axi_mem_agent;
     bit [511:0] d;
     bit [ 63:0] a;
     if (vif.rvalid && !r_fired) return;  // holding a beat until rready
-    r_fired = 0;
+    r_fired    = 0;
     vif.rvalid = 0;
-    vif.rlast = 0;
+    vif.rlast  = 0;
     if (r_cur == null || interleave) r_cur = pick(rd_q);
     if (r_cur == null) return;
     a = r_cur.beat_addr(r_cur.beat, beat_bytes);
     d = 0;
     for (int i = 0; i < int'(beat_bytes); i++) d[8*i+:8] = mem.rd8(a + 64'(i));
     vif.rvalid = 1;
-    vif.rid = r_cur.id;
-    vif.rdata = d;
-    vif.rresp = rd_resp(r_cur, r_cur.beat);
-    vif.rlast = (r_cur.beat == int'(r_cur.len));
+    vif.rid    = r_cur.id;
+    vif.rdata  = d;
+    vif.rresp  = rd_resp(r_cur, r_cur.beat);
+    vif.rlast  = (r_cur.beat == int'(r_cur.len));
   endfunction
 
   local function void drive_b();
     if (vif.bvalid && !b_fired) return;
-    b_fired = 0;
+    b_fired    = 0;
     vif.bvalid = 0;
-    b_cur = pick(b_q);
+    b_cur      = pick(b_q);
     if (b_cur == null) return;
     vif.bvalid = 1;
-    vif.bid = b_cur.id;
-    vif.bresp = b_cur.resp;
+    vif.bid    = b_cur.id;
+    vif.bresp  = b_cur.resp;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -190,43 +190,43 @@ class ebt_axi_mem_agent;
 
   local function void accept_ar(longint c);
     ebt_axi_txn t = new();
-    t.is_write = 0;
-    t.id = vif.arid;
-    t.addr = vif.araddr;
-    t.len = vif.arlen;
-    t.user = vif.aruser;
+    t.is_write    = 0;
+    t.id          = vif.arid;
+    t.addr        = vif.araddr;
+    t.len         = vif.arlen;
+    t.user        = vif.aruser;
     t.valid_cycle = ar_valid_since;
-    t.hs_cycle = c;
+    t.hs_cycle    = c;
     t.ready_cycle = c + longint'(fixed_lat ? rd_fixed : rng.range(rd_min, rd_max));
     // Same ID stays in order: never ready before an older read of the ID.
     foreach (rd_q[i])
     if (rd_q[i].id == t.id && rd_q[i].ready_cycle > t.ready_cycle)
       t.ready_cycle = rd_q[i].ready_cycle;
-    t.beat = 0;
+    t.beat         = 0;
     ar_valid_since = -1;
     rd_q.push_back(t);
     n_rd++;
     if (trace)
       $display(
-          "[%0d] axi_mem: AR id %h addr %h len %0d ready at %0d",
-          g_cycle,
-          t.id,
-          t.addr,
-          t.len,
-          t.ready_cycle
+        "[%0d] axi_mem: AR id %h addr %h len %0d ready at %0d",
+        g_cycle,
+        t.id,
+        t.addr,
+        t.len,
+        t.ready_cycle
       );
     foreach (listeners[i]) listeners[i].on_ar(t);
   endfunction
 
   local function void accept_aw(longint c);
     ebt_axi_txn t = new();
-    t.is_write = 1;
-    t.id = vif.awid;
-    t.addr = vif.awaddr;
-    t.len = vif.awlen;
-    t.user = vif.awuser;
-    t.valid_cycle = aw_valid_since;
-    t.hs_cycle = c;
+    t.is_write     = 1;
+    t.id           = vif.awid;
+    t.addr         = vif.awaddr;
+    t.len          = vif.awlen;
+    t.user         = vif.awuser;
+    t.valid_cycle  = aw_valid_since;
+    t.hs_cycle     = c;
     aw_valid_since = -1;
     aw_q.push_back(t);
     n_wr++;
@@ -251,9 +251,9 @@ class ebt_axi_mem_agent;
     bit [63:0] a;
     int total;
     while (aw_q.size() > 0 && w_burst_len.size() > 0) begin
-      t = aw_q.pop_front();
+      t     = aw_q.pop_front();
       total = w_burst_len.pop_front();
-      n = total;
+      n     = total;
       // Beats of earlier bursts were removed already, so this burst starts at index 0.
       for (int b = 0; b < n; b++) begin
         t.wdata.push_back(wq_data.pop_front());
@@ -261,7 +261,7 @@ class ebt_axi_mem_agent;
       end
       foreach (w_burst_len[i]) w_burst_len[i] = w_burst_len[i] - n;
       t.wlast_cycle = wq_last_cycle.pop_front();
-      t.resp = 2'b00;
+      t.resp        = 2'b00;
       foreach (rules[i]) begin
         if (!rules[i].is_write) continue;
         if (rules[i].count >= 0 && rules[i].hits >= rules[i].count) continue;

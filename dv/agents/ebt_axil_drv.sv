@@ -47,14 +47,14 @@ class ebt_axil_drv;
     bit both;
     int t;
     lock();
-    both = 0;
-    aw_dly = rng.range(0, max_delay);
-    w_dly = rng.range(0, max_delay);
-    b_dly = rng.range(0, max_delay);
+    both    = 0;
+    aw_dly  = rng.range(0, max_delay);
+    w_dly   = rng.range(0, max_delay);
+    b_dly   = rng.range(0, max_delay);
     aw_done = 0;
-    w_done = 0;
-    b_done = 0;
-    t = 0;
+    w_done  = 0;
+    b_done  = 0;
+    t       = 0;
     while (!b_done) begin
       @(negedge vif.clk);
       vif.awvalid = !aw_done && (aw_dly <= 0);
@@ -70,7 +70,7 @@ class ebt_axil_drv;
       if (vif.awvalid && vif.awready) aw_done = 1;
       if (vif.wvalid && vif.wready) w_done = 1;
       if (aw_done && w_done && !both) begin
-        both = 1;
+        both          = 1;
         last_wr_cycle = g_cycle + 1;
       end
       if (vif.bready && vif.bvalid) begin
@@ -93,10 +93,10 @@ class ebt_axil_drv;
     bit r_done;
     int t;
     lock();
-    r_dly = rng.range(0, max_delay);
+    r_dly   = rng.range(0, max_delay);
     ar_done = 0;
-    r_done = 0;
-    t = 0;
+    r_done  = 0;
+    t       = 0;
     while (!r_done) begin
       @(negedge vif.clk);
       vif.arvalid = !ar_done;

@@ -5,8 +5,8 @@
 // Handshakes: AXI4-Lite; the driver drives on the falling core clock edge.
 `timescale 1ns / 1ps
 interface ebt_axil_if (
-    input logic clk,
-    input logic rst_n
+  input logic clk,
+  input logic rst_n
 );
   logic        awvalid;
   logic        awready;

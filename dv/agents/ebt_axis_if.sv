@@ -4,8 +4,8 @@
 // Handshakes: AXI4-Stream; the MAC agents drive on the falling port clock edge.
 `timescale 1ns / 1ps
 interface ebt_axis_if (
-    input logic clk,
-    input logic rst_n
+  input logic clk,
+  input logic rst_n
 );
   logic         tvalid;
   logic         tready;

@@ -33,14 +33,14 @@ class ebt_host_drv extends ebt_axi_listener;
 
   function new(ebt_tb_cfg c, ebt_axil_drv a, ebt_mem m, ebt_rng r, ebt_nic_model md,
                ebt_scoreboard s, ebt_cov cv, ebt_order_mon om);
-    cfg = c;
-    axil = a;
-    mem = m;
-    rng = r;
+    cfg   = c;
+    axil  = a;
+    mem   = m;
+    rng   = r;
     model = md;
-    sb = s;
-    cov = cv;
-    omon = om;
+    sb    = s;
+    cov   = cv;
+    omon  = om;
     trace = $test$plusargs("trace_reg");
   endfunction
 
@@ -68,7 +68,7 @@ class ebt_host_drv extends ebt_axi_listener;
   function bit [63:0] alloc(int f, int unsigned bytes, int unsigned align = 64);
     bit [63:0] a;
     if (!next_free.exists(f)) next_free[f] = fn_base(f) + 64'h1000;
-    a = (next_free[f] + 64'(align) - 1) & ~(64'(align) - 1);
+    a            = (next_free[f] + 64'(align) - 1) & ~(64'(align) - 1);
     next_free[f] = a + 64'(bytes) + 64'(64 * rng.range(0, 3));
     if (next_free[f] >= fn_base(f) + 64'h0FF0_0000)
       $fatal(1, "host: memory of function %0d full", f);
@@ -119,10 +119,10 @@ class ebt_host_drv extends ebt_axi_listener;
     reg_wr(0, R_FN_RXQ, (32'(rxq_count) << 16) | 32'(rxq_base));
     reg_wr(0, R_FN_STREAM, 32'(stream_id));
     reg_wr(0, R_FN_CFG, 32'h1);
-    s.enable = 1;
-    s.txq_base = txq_base;
+    s.enable    = 1;
+    s.txq_base  = txq_base;
     s.txq_count = txq_count;
-    s.rxq_base = rxq_base;
+    s.rxq_base  = rxq_base;
     s.rxq_count = rxq_count;
     s.stream_id = stream_id;
     if (omon != null) omon.stream_id[f] = stream_id;
@@ -149,9 +149,9 @@ class ebt_host_drv extends ebt_axi_listener;
     end
     reg_wr(0, R_SAV_VLAN, (32'(untagged) << 31) | 32'(vid));
     reg_wr(0, R_SAV_CTRL, 32'(en));
-    model.fn[f].sav_en = en;
-    model.fn[f].sav_mac = macs;
-    model.fn[f].sav_vid = vid;
+    model.fn[f].sav_en       = en;
+    model.fn[f].sav_mac      = macs;
+    model.fn[f].sav_vid      = vid;
     model.fn[f].sav_untagged = untagged;
   endtask
 
@@ -181,11 +181,11 @@ class ebt_host_drv extends ebt_axi_listener;
       if (++t > 200) $fatal(1, "host: filter command stays busy");
     end while (st[31]);
     if (st[17:16] != 0) $fatal(1, "host: filter add of %012h failed, status %0d", mac, st[17:16]);
-    e = new();
-    e.mac = mac;
+    e            = new();
+    e.mac        = mac;
     e.match_vlan = match_vlan;
-    e.vid = vid;
-    e.func_map = map;
+    e.vid        = vid;
+    e.func_map   = map;
     model.filt.push_back(e);
   endtask
 
@@ -217,25 +217,25 @@ class ebt_host_drv extends ebt_axi_listener;
     bit [31:0] st;
     int t;
     int abs_q;
-    qs = new();
-    qs.rx = rx;
-    qs.func = f;
-    qs.rel = rel;
-    abs_q = (rx ? model.fn[f].rxq_base : model.fn[f].txq_base) + rel;
-    qs.abs_q = abs_q;
+    qs           = new();
+    qs.rx        = rx;
+    qs.func      = f;
+    qs.rel       = rel;
+    abs_q        = (rx ? model.fn[f].rxq_base : model.fn[f].txq_base) + rel;
+    qs.abs_q     = abs_q;
     qs.ring_log2 = ring_log2;
-    qs.cq_log2 = cq_log2;
+    qs.cq_log2   = cq_log2;
     qs.ring_base = alloc(f, (1 << ring_log2) * (rx ? 8 : 16), 64);
-    qs.cq_base = alloc(f, (1 << cq_log2) * 16, 64);
+    qs.cq_base   = alloc(f, (1 << cq_log2) * 16, 64);
     for (int i = 0; i < (1 << cq_log2); i++) mem.wr128(qs.cq_base + 64'(16 * i), 128'h0);
     if (rx) qs.buf_log2 = port_or_buf_log2;
     else qs.port = port_or_buf_log2;
-    qs.vector = vec;
-    qs.mod_count = mod_count;
-    qs.mod_timer = mod_timer;
-    qs.prod = 0;
-    qs.cq_cons = 0;
-    qs.desc_cons = 0;
+    qs.vector      = vec;
+    qs.mod_count   = mod_count;
+    qs.mod_timer   = mod_timer;
+    qs.prod        = 0;
+    qs.cq_cons     = 0;
+    qs.desc_cons   = 0;
     qs.rx_next_idx = 0;
     reg_wr(f, R_QSEL, (32'(rx) << 16) | 32'(rel));
     reg_wr(f, R_Q_RING_LO, qs.ring_base[31:0]);
@@ -288,10 +288,10 @@ class ebt_host_drv extends ebt_axi_listener;
       void'(cut.pop_back());
       cut.push_back(pkt.size());
     end
-    cl = new();
-    first = qs.prod;
-    e = model.predict_tx(qs.func, qs.abs_q, pkt, d0, nbuf, first);
-    e.name = name;
+    cl      = new();
+    first   = qs.prod;
+    e       = model.predict_tx(qs.func, qs.abs_q, pkt, d0, nbuf, first);
+    e.name  = name;
     e.rel_q = qs.rel;
     sb.add_tx(e);
     if (cov != null) cov.sample_tx_req(d0, nbuf);
@@ -302,19 +302,19 @@ class ebt_host_drv extends ebt_axi_listener;
       int off;
       int lg;
       byte unsigned piece[$];
-      n = cut[i+1] - cut[i];
-      lg = (n > 1984) ? 17 : 11;
-      ch = get_chunk(qs.func, lg);
-      off = rng.range(0, 63);
-      a = ch + 64'(off);
+      n     = cut[i+1] - cut[i];
+      lg    = (n > 1984) ? 17 : 11;
+      ch    = get_chunk(qs.func, lg);
+      off   = rng.range(0, 63);
+      a     = ch + 64'(off);
       piece = pkt[cut[i]:cut[i+1]-1];
       mem.wr_bytes(a, piece);
       cl.a.push_back(ch);
       cl.lg.push_back(lg);
-      d = (i == 0) ? d0 : '0;
+      d      = (i == 0) ? d0 : '0;
       d.addr = a;
-      d.len = 16'(n);
-      d.eop = (i == nbuf - 1);
+      d.len  = 16'(n);
+      d.eop  = (i == nbuf - 1);
       mem.wr128(qs.ring_base + 64'(16 * (qs.prod & ((1 << qs.ring_log2) - 1))), 128'(d));
       qs.prod = (qs.prod + 1) & 16'hFFFF;
     end
@@ -356,8 +356,8 @@ class ebt_host_drv extends ebt_axi_listener;
     bit exp_phase;
     n = 0;
     forever begin
-      a = qs.cq_base + 64'(16 * (qs.cq_cons & ((1 << qs.cq_log2) - 1)));
-      e = mem.rd128(a);
+      a         = qs.cq_base + 64'(16 * (qs.cq_cons & ((1 << qs.cq_log2) - 1)));
+      e         = mem.rd128(a);
       exp_phase = ((qs.cq_cons >> qs.cq_log2) & 1) == 0;
       if (e[127] != exp_phase) break;
       if (qs.rx) consume_rx(qs, e, a);
@@ -385,16 +385,16 @@ class ebt_host_drv extends ebt_axi_listener;
     int left;
     int bsz;
     longint awc;
-    c = e;
-    bsz = 1 << qs.buf_log2;
+    c    = e;
+    bsz  = 1 << qs.buf_log2;
     left = int'(c.length);
     data = {};
     for (int i = 0; i < int'(c.buf_count); i++) begin
       bit [63:0] b;
       int n;
       byte unsigned part[$];
-      b = mem.rd_le(qs.ring_base + 64'(8 * ((int'(c.desc_idx) + i) & ((1 << qs.ring_log2) - 1))),
-                    8);
+      b =
+        mem.rd_le(qs.ring_base + 64'(8 * ((int'(c.desc_idx) + i) & ((1 << qs.ring_log2) - 1))), 8);
       b[5:0] = 0;
       n = (left > bsz) ? bsz : left;
       if (n > 0) begin
@@ -447,24 +447,24 @@ class ebt_host_drv extends ebt_axi_listener;
     begin
       ebt_msi_rec r = new();
       int lane;
-      lane = int'(t.addr[5:0]) & (int'(cfg.beat_bytes) - 1);
-      r.func = f;
+      lane     = int'(t.addr[5:0]) & (int'(cfg.beat_bytes) - 1);
+      r.func   = f;
       r.vector = v;
-      r.data = t.wdata[0][8*lane+:32];
-      r.cycle = t.hs_cycle;
+      r.data   = t.wdata[0][8*lane+:32];
+      r.cycle  = t.hs_cycle;
       msis.push_back(r);
       if (!msi_cnt.exists(f) || !msi_cnt[f].exists(v)) msi_cnt[f][v] = 0;
       msi_cnt[f][v]++;
       if (r.data != msi_data(f, v))
         $fatal(
-            1,
-            "host: MSI of function %0d vector %0d carries %h, expected %h",
-            f,
-            v,
-            r.data,
-            msi_data(
-                f, v
-            )
+          1,
+          "host: MSI of function %0d vector %0d carries %h, expected %h",
+          f,
+          v,
+          r.data,
+          msi_data(
+            f, v
+          )
         );
       if (t.len != 0 || t.wstrb[0][lane+:4] != 4'hF)
         $fatal(1, "host: MSI write is not one 32-bit beat (len %0d)", t.len);

@@ -19,8 +19,8 @@ class ebt_mac_rx_drv;
   localparam int OVERHEAD_BYTES = 8 + 4 + 12;
 
   function new(virtual ebt_axis_if v, int p, int unsigned bb, int unsigned lb);
-    vif = v;
-    port = p;
+    vif        = v;
+    port       = p;
     beat_bytes = bb;
     line_bytes = lb;
   endfunction
@@ -54,9 +54,9 @@ class ebt_mac_rx_drv;
       if (credit <= 0) continue;
       if (cur == null) begin
         if (q.size() == 0) continue;
-        cur = q.pop_front();
-        cur.port = port;
-        pos = 0;
+        cur             = q.pop_front();
+        cur.port        = port;
+        pos             = 0;
         cur.first_cycle = longint'(g_cycle);
       end
       n = cur.data.size() - pos;
@@ -65,7 +65,7 @@ class ebt_mac_rx_drv;
       vif.tkeep = 0;
       for (int i = 0; i < n; i++) begin
         vif.tdata[8*i+:8] = cur.data[pos+i];
-        vif.tkeep[i] = 1'b1;
+        vif.tkeep[i]      = 1'b1;
       end
       vif.tvalid = 1;
       pos += n;

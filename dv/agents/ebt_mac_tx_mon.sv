@@ -36,9 +36,9 @@ class ebt_mac_tx_mon;
   localparam int OVERHEAD_BYTES = 8 + 4 + 12;
 
   function new(virtual ebt_axis_if v, ebt_rng r, int p, int unsigned bb, int unsigned lb);
-    vif = v;
-    rng = r;
-    port = p;
+    vif        = v;
+    rng        = r;
+    port       = p;
     beat_bytes = bb;
     line_bytes = lb;
   endfunction
@@ -58,10 +58,10 @@ class ebt_mac_tx_mon;
 
   // Restart the throughput window at the next frame start.
   function void reset_stats();
-    n_frames = 0;
-    n_bytes = 0;
+    n_frames         = 0;
+    n_bytes          = 0;
     first_beat_cycle = 0;
-    counting = 0;
+    counting         = 0;
   endfunction
 
   task run();
@@ -71,7 +71,7 @@ class ebt_mac_tx_mon;
       port_cycle++;
       if (!vif.rst_n) begin
         vif.tready = 0;
-        credit = 0;
+        credit     = 0;
         continue;
       end
       credit += int'(line_bytes);
@@ -89,7 +89,7 @@ class ebt_mac_tx_mon;
   local function void beat();
     int n;
     bit seen_zero;
-    n = 0;
+    n         = 0;
     seen_zero = 0;
     for (int i = 0; i < int'(beat_bytes); i++) begin
       if (vif.tkeep[i]) begin
@@ -104,10 +104,10 @@ class ebt_mac_tx_mon;
     if (n == 0) $fatal(1, "mac_tx%0d: empty beat", port);
     if (vif.tuser) $fatal(1, "mac_tx%0d: tuser (abort) set", port);
     if (cur == null) begin
-      cur = new(port);
+      cur             = new(port);
       cur.first_cycle = longint'(g_cycle);
       if (!counting) begin
-        counting = 1;
+        counting         = 1;
         first_beat_cycle = port_cycle;
       end
       cur_counted = 1;

@@ -124,13 +124,13 @@ class ebt_pkt_build;
     for (int i = 0; i < 30; i++) p.push_back(8'(rng.next32()));
     p.push_back(0);
     p.push_back(0);
-    keep = good_l4_csum;
+    keep         = good_l4_csum;
     good_l4_csum = 1;
     build(d, p, rng);
     good_l4_csum = keep;
     // The checksum field of the built frame is ~S with the last word zero; setting the last
     // (even-aligned) word to that value makes the sum FFFF.
-    s = ebt_csum::get16(d, l4_off + (udp ? 6 : 16));
+    s            = ebt_csum::get16(d, l4_off + (udp ? 6 : 16));
     if (s == 16'hFFFF && udp) s = 16'h0;
     d[d.size()-2] = s[15:8];
     d[d.size()-1] = s[7:0];

@@ -15,16 +15,16 @@ class ebt_tb_cfg;
 
   function new(int unsigned sel);
     ebt_cfg_pkg::ebt_cfg_t c;
-    cfg_sel = sel;
-    c = ebt_cfg_pkg::cfg_of(ebt_cfg_pkg::ebt_cfg_sel_e'(sel));
-    num_ports = c.num_ports;
-    beat_bytes = c.data_w / 8;
-    num_func = c.num_func;
-    num_txq = c.num_txq;
-    num_rxq = c.num_rxq;
-    rss_table = c.rss_table;
-    max_frame = c.max_frame_bytes;
-    line_gbps = (sel == 1) ? 25 : 100;
+    cfg_sel        = sel;
+    c              = ebt_cfg_pkg::cfg_of(ebt_cfg_pkg::ebt_cfg_sel_e'(sel));
+    num_ports      = c.num_ports;
+    beat_bytes     = c.data_w / 8;
+    num_func       = c.num_func;
+    num_txq        = c.num_txq;
+    num_rxq        = c.num_rxq;
+    rss_table      = c.rss_table;
+    max_frame      = c.max_frame_bytes;
+    line_gbps      = (sel == 1) ? 25 : 100;
     port_period_ns = 3.2;
     core_period_ns = 2.0;
   endfunction

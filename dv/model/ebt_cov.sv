@@ -87,22 +87,22 @@ class ebt_cov;
   endgroup
 
   function new();
-    cg_pkt = new();
-    cg_rx_flag = new();
-    cg_tx_req = new();
+    cg_pkt       = new();
+    cg_rx_flag   = new();
+    cg_tx_req    = new();
     cg_tx_status = new();
-    cg_spread = new();
+    cg_spread    = new();
   endfunction
 
   function void sample_frame(int d, const ref byte unsigned data[$], input bit [15:0] flags);
     ebt_pkt_info p;
-    p = ebt_pkt_info::parse(data);
-    dir = d;
-    l3 = p.l3_type;
-    l4 = p.l4_type;
+    p     = ebt_pkt_info::parse(data);
+    dir   = d;
+    l3    = p.l3_type;
+    l4    = p.l4_type;
     nvlan = p.nvlan;
-    len = data.size();
-    odd = len % 2;
+    len   = data.size();
+    odd   = len % 2;
     cg_pkt.sample();
     for (int i = 0; i < 11; i++)
     if (flags[i]) begin

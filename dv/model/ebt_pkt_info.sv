@@ -30,15 +30,15 @@ class ebt_pkt_info;
     int n;
     bit [7:0] nh;
     int ext;
-    p.len = d.size();
+    p.len     = d.size();
     p.l3_type = 0;
     p.l4_type = 0;
-    p.nvlan = 0;
+    p.nvlan   = 0;
     if (p.len < 14) begin
       p.malformed = 1;
       return p;
     end
-    o = 12;
+    o       = 12;
     p.etype = {d[o], d[o+1]};
     while ((p.etype == 16'h8100 || p.etype == 16'h88A8) && p.nvlan < 2) begin
       if (o + 6 > p.len) begin
@@ -59,11 +59,11 @@ class ebt_pkt_info;
         if (o + 1 <= p.len && d[o][7:4] == 4) p.l3_type = 1;
         return p;
       end
-      p.l3_type = 1;
-      p.ip_hlen = 4 * int'(d[o][3:0]);
-      p.ip_len = int'({d[o+2], d[o+3]});
-      p.proto = d[o+9];
-      p.fragment = (d[o+6][5] == 1'b1) || ({d[o+6][4:0], d[o+7]} != 0);
+      p.l3_type    = 1;
+      p.ip_hlen    = 4 * int'(d[o][3:0]);
+      p.ip_len     = int'({d[o+2], d[o+3]});
+      p.proto      = d[o+9];
+      p.fragment   = (d[o+6][5] == 1'b1) || ({d[o+6][4:0], d[o+7]} != 0);
       p.frag_first = ({d[o+6][4:0], d[o+7]} == 0);
       for (int i = 0; i < 4; i++) p.src_ip.push_back(d[o+12+i]);
       for (int i = 0; i < 4; i++) p.dst_ip.push_back(d[o+16+i]);
@@ -85,9 +85,9 @@ class ebt_pkt_info;
       for (int i = 0; i < 16; i++) p.src_ip.push_back(d[o+8+i]);
       for (int i = 0; i < 16; i++) p.dst_ip.push_back(d[o+24+i]);
       if (o + p.ip_len > p.len) p.bad_len = 1;
-      nh = d[o+6];
-      n = o + 40;
-      ext = 0;
+      nh           = d[o+6];
+      n            = o + 40;
+      ext          = 0;
       p.frag_first = 1;
       while ((nh == 0 || nh == 43 || nh == 44 || nh == 60) && ext < 4) begin
         if (n + 8 > p.len) begin
@@ -96,9 +96,9 @@ class ebt_pkt_info;
           return p;
         end
         if (nh == 44) begin
-          p.fragment = 1;
+          p.fragment   = 1;
           p.frag_first = ({d[n+2], d[n+3][7:3]} == 0);
-          nh = d[n];
+          nh           = d[n];
           n += 8;
         end else begin
           int el;

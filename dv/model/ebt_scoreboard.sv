@@ -127,7 +127,7 @@ class ebt_scoreboard extends ebt_frame_sink;
             f.port,
             best,
             diff(
-                f.data, tx_exp[best][0].data
+              f.data, tx_exp[best][0].data
             ),
             f.hex()
             ));
@@ -173,7 +173,7 @@ class ebt_scoreboard extends ebt_frame_sink;
     for (int p = 0; p < 2 && x == null; p++) begin
       if (!rx_exp.exists(abs_q) || rx_exp[abs_q][p].size() == 0) continue;
       if (same(data, rx_exp[abs_q][p][0].data)) begin
-        x = rx_exp[abs_q][p].pop_front();
+        x    = rx_exp[abs_q][p].pop_front();
         pidx = p;
       end
     end
@@ -199,12 +199,12 @@ class ebt_scoreboard extends ebt_frame_sink;
         s = {
           s,
           $sformatf(
-              " port %0d head '%s': %s;",
-              p,
-              rx_exp[abs_q][p][0].name,
-              diff(
-                  data, rx_exp[abs_q][p][0].data
-              )
+            " port %0d head '%s': %s;",
+            p,
+            rx_exp[abs_q][p][0].name,
+            diff(
+              data, rx_exp[abs_q][p][0].data
+            )
           )
         };
       error($sformatf(

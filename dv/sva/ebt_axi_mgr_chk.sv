@@ -7,42 +7,42 @@
 //         nothing outstanding.
 `timescale 1ns / 1ps
 module ebt_axi_mgr_chk #(
-    parameter int unsigned DataW = 512
+  parameter int unsigned DataW = 512
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               awvalid,
-    input logic               awready,
-    input logic [        7:0] awid,
-    input logic [       63:0] awaddr,
-    input logic [        7:0] awlen,
-    input logic [        2:0] awsize,
-    input logic [        1:0] awburst,
-    input logic [        3:0] awcache,
-    input logic [        2:0] awprot,
-    input logic [       15:0] awuser,
-    input logic               wvalid,
-    input logic               wready,
-    input logic [  DataW-1:0] wdata,
-    input logic [DataW/8-1:0] wstrb,
-    input logic               wlast,
-    input logic               bvalid,
-    input logic               bready,
-    input logic [        7:0] bid,
-    input logic               arvalid,
-    input logic               arready,
-    input logic [        7:0] arid,
-    input logic [       63:0] araddr,
-    input logic [        7:0] arlen,
-    input logic [        2:0] arsize,
-    input logic [        1:0] arburst,
-    input logic [        3:0] arcache,
-    input logic [        2:0] arprot,
-    input logic [       15:0] aruser,
-    input logic               rvalid,
-    input logic               rready,
-    input logic [        7:0] rid,
-    input logic               rlast
+  input logic               clk,
+  input logic               rst_n,
+  input logic               awvalid,
+  input logic               awready,
+  input logic [        7:0] awid,
+  input logic [       63:0] awaddr,
+  input logic [        7:0] awlen,
+  input logic [        2:0] awsize,
+  input logic [        1:0] awburst,
+  input logic [        3:0] awcache,
+  input logic [        2:0] awprot,
+  input logic [       15:0] awuser,
+  input logic               wvalid,
+  input logic               wready,
+  input logic [  DataW-1:0] wdata,
+  input logic [DataW/8-1:0] wstrb,
+  input logic               wlast,
+  input logic               bvalid,
+  input logic               bready,
+  input logic [        7:0] bid,
+  input logic               arvalid,
+  input logic               arready,
+  input logic [        7:0] arid,
+  input logic [       63:0] araddr,
+  input logic [        7:0] arlen,
+  input logic [        2:0] arsize,
+  input logic [        1:0] arburst,
+  input logic [        3:0] arcache,
+  input logic [        2:0] arprot,
+  input logic [       15:0] aruser,
+  input logic               rvalid,
+  input logic               rready,
+  input logic [        7:0] rid,
+  input logic               rlast
 );
   localparam int unsigned BeatBytes = DataW / 8;
   localparam logic [2:0] FullSize = 3'($clog2(BeatBytes));
@@ -51,17 +51,17 @@ module ebt_axi_mgr_chk #(
   // Handshake stability.
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
-      {awid, awaddr, awlen, awsize, awburst, awcache, awprot, awuser}
+    {awid, awaddr, awlen, awsize, awburst, awcache, awprot, awuser}
   ))
   else $error("axi_mgr_chk: AW changed or dropped before awready");
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
-      {wdata, wstrb, wlast}
+    {wdata, wstrb, wlast}
   ))
   else $error("axi_mgr_chk: W changed or dropped before wready");
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
-      {arid, araddr, arlen, arsize, arburst, arcache, arprot, aruser}
+    {arid, araddr, arlen, arsize, arburst, arcache, arprot, aruser}
   ))
   else $error("axi_mgr_chk: AR changed or dropped before arready");
 
@@ -81,7 +81,7 @@ module ebt_axi_mgr_chk #(
     logic [63:0] aligned;
     logic [63:0] last;
     aligned = a & ~64'(BeatBytes - 1);
-    last = aligned + 64'((int'(len) + 1) * BeatBytes) - 1;
+    last    = aligned + 64'((int'(len) + 1) * BeatBytes) - 1;
     return (a[63:12] != last[63:12]) || (int'(len) + 1 > int'(MaxBeats));
   endfunction
 
@@ -93,7 +93,7 @@ module ebt_axi_mgr_chk #(
   else $error("axi_mgr_chk: AR %h len %0d crosses 4 KB", araddr, arlen);
   a_no_x :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {awvalid, wvalid, arvalid, bready, rready}
+    {awvalid, wvalid, arvalid, bready, rready}
   ))
   else $error("axi_mgr_chk: X on a valid or ready");
 

@@ -4,30 +4,30 @@
 //         until ready (checks the driver too); responses are OKAY, SLVERR or DECERR.
 `timescale 1ns / 1ps
 module ebt_axil_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        awvalid,
-    input logic        awready,
-    input logic        wvalid,
-    input logic        wready,
-    input logic        bvalid,
-    input logic        bready,
-    input logic [ 1:0] bresp,
-    input logic        arvalid,
-    input logic        arready,
-    input logic        rvalid,
-    input logic        rready,
-    input logic [31:0] rdata,
-    input logic [ 1:0] rresp
+  input logic        clk,
+  input logic        rst_n,
+  input logic        awvalid,
+  input logic        awready,
+  input logic        wvalid,
+  input logic        wready,
+  input logic        bvalid,
+  input logic        bready,
+  input logic [ 1:0] bresp,
+  input logic        arvalid,
+  input logic        arready,
+  input logic        rvalid,
+  input logic        rready,
+  input logic [31:0] rdata,
+  input logic [ 1:0] rresp
 );
   a_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
-      bresp
+    bresp
   ))
   else $error("axil_chk: B changed or dropped before bready");
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
-      {rdata, rresp}
+    {rdata, rresp}
   ))
   else $error("axil_chk: R changed or dropped before rready");
   a_aw_stable :

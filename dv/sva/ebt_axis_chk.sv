@@ -5,17 +5,17 @@
 //         only with tlast on RX.
 `timescale 1ns / 1ps
 module ebt_axis_chk #(
-    parameter int unsigned DataW = 512,
-    parameter bit          Tx    = 1'b1
+  parameter int unsigned DataW = 512,
+  parameter bit          Tx    = 1'b1
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               tvalid,
-    input logic               tready,
-    input logic [  DataW-1:0] tdata,
-    input logic [DataW/8-1:0] tkeep,
-    input logic               tlast,
-    input logic               tuser
+  input logic               clk,
+  input logic               rst_n,
+  input logic               tvalid,
+  input logic               tready,
+  input logic [  DataW-1:0] tdata,
+  input logic [DataW/8-1:0] tkeep,
+  input logic               tlast,
+  input logic               tuser
 );
   localparam int unsigned KeepW = DataW / 8;
 
@@ -32,7 +32,7 @@ module ebt_axis_chk #(
 
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !ready_eff |=> tvalid && $stable(
-      {tdata, tkeep, tlast, tuser}
+    {tdata, tkeep, tlast, tuser}
   ))
   else $error("axis_chk: stream payload changed or valid dropped before tready");
   a_keep :
@@ -43,9 +43,9 @@ module ebt_axis_chk #(
   else $error("axis_chk: tuser set %s", Tx ? "on transmit" : "without tlast");
   a_no_x :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      tvalid
+    tvalid
   ) && (!tvalid || !$isunknown(
-      {tkeep, tlast}
+    {tkeep, tlast}
   )))
   else $error("axis_chk: X on tvalid, tkeep or tlast");
 endmodule

@@ -19,16 +19,16 @@ class ebt_env;
   function new(int unsigned cfg_sel, longint unsigned seed, virtual ebt_axi_if axi_vif,
                virtual ebt_axil_if axil_vif, virtual ebt_axis_if tx0, virtual ebt_axis_if tx1,
                virtual ebt_axis_if rx0, virtual ebt_axis_if rx1, string cap_file);
-    cfg = new(cfg_sel);
-    rng = new(seed);
-    mem = new();
-    axi = new(axi_vif, mem, rng, cfg.beat_bytes);
-    axil = new(axil_vif, rng);
+    cfg   = new(cfg_sel);
+    rng   = new(seed);
+    mem   = new();
+    axi   = new(axi_vif, mem, rng, cfg.beat_bytes);
+    axil  = new(axil_vif, rng);
     model = new(cfg);
-    cov = new();
-    sb = new(cfg, cov);
-    omon = new(mem, cfg.beat_bytes);
-    host = new(cfg, axil, mem, rng, model, sb, cov, omon);
+    cov   = new();
+    sb    = new(cfg, cov);
+    omon  = new(mem, cfg.beat_bytes);
+    host  = new(cfg, axil, mem, rng, model, sb, cov, omon);
     axi.add_listener(omon);
     axi.add_listener(host);
     cap_fd = 0;

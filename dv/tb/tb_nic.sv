@@ -8,7 +8,7 @@
 // [NumPorts-1:0][DataW-1:0], as the top level declares them.
 `timescale 1ns / 1ps
 module tb_nic #(
-    parameter int unsigned CfgSel = 0
+  parameter int unsigned CfgSel = 0
 );
   import ebt_tb_pkg::*;
 
@@ -47,28 +47,28 @@ module tb_nic #(
   // Interfaces
   // ---------------------------------------------------------------------------------------
   ebt_axi_if axi (
-      .clk  (core_clk),
-      .rst_n(core_rst_n)
+    .clk  (core_clk),
+    .rst_n(core_rst_n)
   );
   ebt_axil_if axil (
-      .clk  (core_clk),
-      .rst_n(core_rst_n)
+    .clk  (core_clk),
+    .rst_n(core_rst_n)
   );
   ebt_axis_if tx0 (
-      .clk  (pclk[0]),
-      .rst_n(prst_n[0])
+    .clk  (pclk[0]),
+    .rst_n(prst_n[0])
   );
   ebt_axis_if tx1 (
-      .clk  (pclk[1]),
-      .rst_n(prst_n[1])
+    .clk  (pclk[1]),
+    .rst_n(prst_n[1])
   );
   ebt_axis_if rx0 (
-      .clk  (pclk[0]),
-      .rst_n(prst_n[0])
+    .clk  (pclk[0]),
+    .rst_n(prst_n[0])
   );
   ebt_axis_if rx1 (
-      .clk  (pclk[1]),
-      .rst_n(prst_n[1])
+    .clk  (pclk[1]),
+    .rst_n(prst_n[1])
   );
 
   // ---------------------------------------------------------------------------------------
@@ -88,33 +88,33 @@ module tb_nic #(
   logic [NumPorts-1:0]            mac_rx_tlast;
   logic [NumPorts-1:0]            mac_rx_tuser;
 
-  assign port_clk[0] = pclk[0];
-  assign port_rst_n[0] = prst_n[0];
-  assign tx0.tvalid = mac_tx_tvalid[0];
+  assign port_clk[0]      = pclk[0];
+  assign port_rst_n[0]    = prst_n[0];
+  assign tx0.tvalid       = mac_tx_tvalid[0];
   assign mac_tx_tready[0] = tx0.tready;
-  assign tx0.tdata = 512'(mac_tx_tdata[0]);
-  assign tx0.tkeep = 64'(mac_tx_tkeep[0]);
-  assign tx0.tlast = mac_tx_tlast[0];
-  assign tx0.tuser = mac_tx_tuser[0];
+  assign tx0.tdata        = 512'(mac_tx_tdata[0]);
+  assign tx0.tkeep        = 64'(mac_tx_tkeep[0]);
+  assign tx0.tlast        = mac_tx_tlast[0];
+  assign tx0.tuser        = mac_tx_tuser[0];
   assign mac_rx_tvalid[0] = rx0.tvalid;
-  assign mac_rx_tdata[0] = rx0.tdata[DataW-1:0];
-  assign mac_rx_tkeep[0] = rx0.tkeep[KeepW-1:0];
-  assign mac_rx_tlast[0] = rx0.tlast;
-  assign mac_rx_tuser[0] = rx0.tuser;
+  assign mac_rx_tdata[0]  = rx0.tdata[DataW-1:0];
+  assign mac_rx_tkeep[0]  = rx0.tkeep[KeepW-1:0];
+  assign mac_rx_tlast[0]  = rx0.tlast;
+  assign mac_rx_tuser[0]  = rx0.tuser;
   if (NumPorts > 1) begin : g_port1
-    assign port_clk[NumPorts-1] = pclk[1];
-    assign port_rst_n[NumPorts-1] = prst_n[1];
-    assign tx1.tvalid = mac_tx_tvalid[NumPorts-1];
+    assign port_clk[NumPorts-1]      = pclk[1];
+    assign port_rst_n[NumPorts-1]    = prst_n[1];
+    assign tx1.tvalid                = mac_tx_tvalid[NumPorts-1];
     assign mac_tx_tready[NumPorts-1] = tx1.tready;
-    assign tx1.tdata = 512'(mac_tx_tdata[NumPorts-1]);
-    assign tx1.tkeep = 64'(mac_tx_tkeep[NumPorts-1]);
-    assign tx1.tlast = mac_tx_tlast[NumPorts-1];
-    assign tx1.tuser = mac_tx_tuser[NumPorts-1];
+    assign tx1.tdata                 = 512'(mac_tx_tdata[NumPorts-1]);
+    assign tx1.tkeep                 = 64'(mac_tx_tkeep[NumPorts-1]);
+    assign tx1.tlast                 = mac_tx_tlast[NumPorts-1];
+    assign tx1.tuser                 = mac_tx_tuser[NumPorts-1];
     assign mac_rx_tvalid[NumPorts-1] = rx1.tvalid;
-    assign mac_rx_tdata[NumPorts-1] = rx1.tdata[DataW-1:0];
-    assign mac_rx_tkeep[NumPorts-1] = rx1.tkeep[KeepW-1:0];
-    assign mac_rx_tlast[NumPorts-1] = rx1.tlast;
-    assign mac_rx_tuser[NumPorts-1] = rx1.tuser;
+    assign mac_rx_tdata[NumPorts-1]  = rx1.tdata[DataW-1:0];
+    assign mac_rx_tkeep[NumPorts-1]  = rx1.tkeep[KeepW-1:0];
+    assign mac_rx_tlast[NumPorts-1]  = rx1.tlast;
+    assign mac_rx_tuser[NumPorts-1]  = rx1.tuser;
   end else begin : g_no_port1
     assign tx1.tvalid = 1'b0;
     assign tx1.tdata  = '0;
@@ -136,171 +136,171 @@ module tb_nic #(
   assign axil_araddr = axil.araddr[RegAddrW-1:0];
 
   ebt_nic #(
-      .CfgSel(CfgSel)
+    .CfgSel(CfgSel)
   ) u_dut (
-      // Clocks and resets
-      .core_clk      (core_clk),
-      .core_rst_n    (core_rst_n),
-      .port_clk      (port_clk),
-      .port_rst_n    (port_rst_n),
-      // AXI4 manager: write address, data, response
-      .m_axi_awvalid (axi.awvalid),
-      .m_axi_awready (axi.awready),
-      .m_axi_awid    (axi.awid),
-      .m_axi_awaddr  (axi.awaddr),
-      .m_axi_awlen   (axi.awlen),
-      .m_axi_awsize  (axi.awsize),
-      .m_axi_awburst (axi.awburst),
-      .m_axi_awcache (axi.awcache),
-      .m_axi_awprot  (axi.awprot),
-      .m_axi_awuser  (axi.awuser),
-      .m_axi_wvalid  (axi.wvalid),
-      .m_axi_wready  (axi.wready),
-      .m_axi_wdata   (axi_wdata),
-      .m_axi_wstrb   (axi_wstrb),
-      .m_axi_wlast   (axi.wlast),
-      .m_axi_bvalid  (axi.bvalid),
-      .m_axi_bready  (axi.bready),
-      .m_axi_bid     (axi.bid),
-      .m_axi_bresp   (axi.bresp),
-      // AXI4 manager: read address, data
-      .m_axi_arvalid (axi.arvalid),
-      .m_axi_arready (axi.arready),
-      .m_axi_arid    (axi.arid),
-      .m_axi_araddr  (axi.araddr),
-      .m_axi_arlen   (axi.arlen),
-      .m_axi_arsize  (axi.arsize),
-      .m_axi_arburst (axi.arburst),
-      .m_axi_arcache (axi.arcache),
-      .m_axi_arprot  (axi.arprot),
-      .m_axi_aruser  (axi.aruser),
-      .m_axi_rvalid  (axi.rvalid),
-      .m_axi_rready  (axi.rready),
-      .m_axi_rid     (axi.rid),
-      .m_axi_rdata   (axi.rdata[DataW-1:0]),
-      .m_axi_rresp   (axi.rresp),
-      .m_axi_rlast   (axi.rlast),
-      // AXI4-Lite subordinate
-      .s_axil_awvalid(axil.awvalid),
-      .s_axil_awready(axil.awready),
-      .s_axil_awaddr (axil_awaddr),
-      .s_axil_awprot (axil.awprot),
-      .s_axil_wvalid (axil.wvalid),
-      .s_axil_wready (axil.wready),
-      .s_axil_wdata  (axil.wdata),
-      .s_axil_wstrb  (axil.wstrb),
-      .s_axil_bvalid (axil.bvalid),
-      .s_axil_bready (axil.bready),
-      .s_axil_bresp  (axil.bresp),
-      .s_axil_arvalid(axil.arvalid),
-      .s_axil_arready(axil.arready),
-      .s_axil_araddr (axil_araddr),
-      .s_axil_arprot (axil.arprot),
-      .s_axil_rvalid (axil.rvalid),
-      .s_axil_rready (axil.rready),
-      .s_axil_rdata  (axil.rdata),
-      .s_axil_rresp  (axil.rresp),
-      // MAC transmit streams
-      .mac_tx_tvalid (mac_tx_tvalid),
-      .mac_tx_tready (mac_tx_tready),
-      .mac_tx_tdata  (mac_tx_tdata),
-      .mac_tx_tkeep  (mac_tx_tkeep),
-      .mac_tx_tlast  (mac_tx_tlast),
-      .mac_tx_tuser  (mac_tx_tuser),
-      // MAC receive streams
-      .mac_rx_tvalid (mac_rx_tvalid),
-      .mac_rx_tdata  (mac_rx_tdata),
-      .mac_rx_tkeep  (mac_rx_tkeep),
-      .mac_rx_tlast  (mac_rx_tlast),
-      .mac_rx_tuser  (mac_rx_tuser)
+    // Clocks and resets
+    .core_clk      (core_clk),
+    .core_rst_n    (core_rst_n),
+    .port_clk      (port_clk),
+    .port_rst_n    (port_rst_n),
+    // AXI4 manager: write address, data, response
+    .m_axi_awvalid (axi.awvalid),
+    .m_axi_awready (axi.awready),
+    .m_axi_awid    (axi.awid),
+    .m_axi_awaddr  (axi.awaddr),
+    .m_axi_awlen   (axi.awlen),
+    .m_axi_awsize  (axi.awsize),
+    .m_axi_awburst (axi.awburst),
+    .m_axi_awcache (axi.awcache),
+    .m_axi_awprot  (axi.awprot),
+    .m_axi_awuser  (axi.awuser),
+    .m_axi_wvalid  (axi.wvalid),
+    .m_axi_wready  (axi.wready),
+    .m_axi_wdata   (axi_wdata),
+    .m_axi_wstrb   (axi_wstrb),
+    .m_axi_wlast   (axi.wlast),
+    .m_axi_bvalid  (axi.bvalid),
+    .m_axi_bready  (axi.bready),
+    .m_axi_bid     (axi.bid),
+    .m_axi_bresp   (axi.bresp),
+    // AXI4 manager: read address, data
+    .m_axi_arvalid (axi.arvalid),
+    .m_axi_arready (axi.arready),
+    .m_axi_arid    (axi.arid),
+    .m_axi_araddr  (axi.araddr),
+    .m_axi_arlen   (axi.arlen),
+    .m_axi_arsize  (axi.arsize),
+    .m_axi_arburst (axi.arburst),
+    .m_axi_arcache (axi.arcache),
+    .m_axi_arprot  (axi.arprot),
+    .m_axi_aruser  (axi.aruser),
+    .m_axi_rvalid  (axi.rvalid),
+    .m_axi_rready  (axi.rready),
+    .m_axi_rid     (axi.rid),
+    .m_axi_rdata   (axi.rdata[DataW-1:0]),
+    .m_axi_rresp   (axi.rresp),
+    .m_axi_rlast   (axi.rlast),
+    // AXI4-Lite subordinate
+    .s_axil_awvalid(axil.awvalid),
+    .s_axil_awready(axil.awready),
+    .s_axil_awaddr (axil_awaddr),
+    .s_axil_awprot (axil.awprot),
+    .s_axil_wvalid (axil.wvalid),
+    .s_axil_wready (axil.wready),
+    .s_axil_wdata  (axil.wdata),
+    .s_axil_wstrb  (axil.wstrb),
+    .s_axil_bvalid (axil.bvalid),
+    .s_axil_bready (axil.bready),
+    .s_axil_bresp  (axil.bresp),
+    .s_axil_arvalid(axil.arvalid),
+    .s_axil_arready(axil.arready),
+    .s_axil_araddr (axil_araddr),
+    .s_axil_arprot (axil.arprot),
+    .s_axil_rvalid (axil.rvalid),
+    .s_axil_rready (axil.rready),
+    .s_axil_rdata  (axil.rdata),
+    .s_axil_rresp  (axil.rresp),
+    // MAC transmit streams
+    .mac_tx_tvalid (mac_tx_tvalid),
+    .mac_tx_tready (mac_tx_tready),
+    .mac_tx_tdata  (mac_tx_tdata),
+    .mac_tx_tkeep  (mac_tx_tkeep),
+    .mac_tx_tlast  (mac_tx_tlast),
+    .mac_tx_tuser  (mac_tx_tuser),
+    // MAC receive streams
+    .mac_rx_tvalid (mac_rx_tvalid),
+    .mac_rx_tdata  (mac_rx_tdata),
+    .mac_rx_tkeep  (mac_rx_tkeep),
+    .mac_rx_tlast  (mac_rx_tlast),
+    .mac_rx_tuser  (mac_rx_tuser)
   );
 
   // ---------------------------------------------------------------------------------------
   // Protocol checkers
   // ---------------------------------------------------------------------------------------
   ebt_axi_mgr_chk #(
-      .DataW(DataW)
+    .DataW(DataW)
   ) u_axi_chk (
-      .clk    (core_clk),
-      .rst_n  (core_rst_n),
-      .awvalid(axi.awvalid),
-      .awready(axi.awready),
-      .awid   (axi.awid),
-      .awaddr (axi.awaddr),
-      .awlen  (axi.awlen),
-      .awsize (axi.awsize),
-      .awburst(axi.awburst),
-      .awcache(axi.awcache),
-      .awprot (axi.awprot),
-      .awuser (axi.awuser),
-      .wvalid (axi.wvalid),
-      .wready (axi.wready),
-      .wdata  (axi_wdata),
-      .wstrb  (axi_wstrb),
-      .wlast  (axi.wlast),
-      .bvalid (axi.bvalid),
-      .bready (axi.bready),
-      .bid    (axi.bid),
-      .arvalid(axi.arvalid),
-      .arready(axi.arready),
-      .arid   (axi.arid),
-      .araddr (axi.araddr),
-      .arlen  (axi.arlen),
-      .arsize (axi.arsize),
-      .arburst(axi.arburst),
-      .arcache(axi.arcache),
-      .arprot (axi.arprot),
-      .aruser (axi.aruser),
-      .rvalid (axi.rvalid),
-      .rready (axi.rready),
-      .rid    (axi.rid),
-      .rlast  (axi.rlast)
+    .clk    (core_clk),
+    .rst_n  (core_rst_n),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .awid   (axi.awid),
+    .awaddr (axi.awaddr),
+    .awlen  (axi.awlen),
+    .awsize (axi.awsize),
+    .awburst(axi.awburst),
+    .awcache(axi.awcache),
+    .awprot (axi.awprot),
+    .awuser (axi.awuser),
+    .wvalid (axi.wvalid),
+    .wready (axi.wready),
+    .wdata  (axi_wdata),
+    .wstrb  (axi_wstrb),
+    .wlast  (axi.wlast),
+    .bvalid (axi.bvalid),
+    .bready (axi.bready),
+    .bid    (axi.bid),
+    .arvalid(axi.arvalid),
+    .arready(axi.arready),
+    .arid   (axi.arid),
+    .araddr (axi.araddr),
+    .arlen  (axi.arlen),
+    .arsize (axi.arsize),
+    .arburst(axi.arburst),
+    .arcache(axi.arcache),
+    .arprot (axi.arprot),
+    .aruser (axi.aruser),
+    .rvalid (axi.rvalid),
+    .rready (axi.rready),
+    .rid    (axi.rid),
+    .rlast  (axi.rlast)
   );
 
   ebt_axil_chk u_axil_chk (
-      .clk    (core_clk),
-      .rst_n  (core_rst_n),
-      .awvalid(axil.awvalid),
-      .awready(axil.awready),
-      .wvalid (axil.wvalid),
-      .wready (axil.wready),
-      .bvalid (axil.bvalid),
-      .bready (axil.bready),
-      .bresp  (axil.bresp),
-      .arvalid(axil.arvalid),
-      .arready(axil.arready),
-      .rvalid (axil.rvalid),
-      .rready (axil.rready),
-      .rdata  (axil.rdata),
-      .rresp  (axil.rresp)
+    .clk    (core_clk),
+    .rst_n  (core_rst_n),
+    .awvalid(axil.awvalid),
+    .awready(axil.awready),
+    .wvalid (axil.wvalid),
+    .wready (axil.wready),
+    .bvalid (axil.bvalid),
+    .bready (axil.bready),
+    .bresp  (axil.bresp),
+    .arvalid(axil.arvalid),
+    .arready(axil.arready),
+    .rvalid (axil.rvalid),
+    .rready (axil.rready),
+    .rdata  (axil.rdata),
+    .rresp  (axil.rresp)
   );
 
   for (genvar p = 0; p < int'(NumPorts); p++) begin : g_stream_chk
     ebt_axis_chk #(
-        .DataW(DataW),
-        .Tx   (1'b1)
+      .DataW(DataW),
+      .Tx   (1'b1)
     ) u_tx_chk (
-        .clk   (pclk[p]),
-        .rst_n (prst_n[p]),
-        .tvalid(mac_tx_tvalid[p]),
-        .tready(mac_tx_tready[p]),
-        .tdata (mac_tx_tdata[p]),
-        .tkeep (mac_tx_tkeep[p]),
-        .tlast (mac_tx_tlast[p]),
-        .tuser (mac_tx_tuser[p])
+      .clk   (pclk[p]),
+      .rst_n (prst_n[p]),
+      .tvalid(mac_tx_tvalid[p]),
+      .tready(mac_tx_tready[p]),
+      .tdata (mac_tx_tdata[p]),
+      .tkeep (mac_tx_tkeep[p]),
+      .tlast (mac_tx_tlast[p]),
+      .tuser (mac_tx_tuser[p])
     );
     ebt_axis_chk #(
-        .DataW(DataW),
-        .Tx   (1'b0)
+      .DataW(DataW),
+      .Tx   (1'b0)
     ) u_rx_chk (
-        .clk   (pclk[p]),
-        .rst_n (prst_n[p]),
-        .tvalid(mac_rx_tvalid[p]),
-        .tready(1'b1),
-        .tdata (mac_rx_tdata[p]),
-        .tkeep (mac_rx_tkeep[p]),
-        .tlast (mac_rx_tlast[p]),
-        .tuser (mac_rx_tuser[p])
+      .clk   (pclk[p]),
+      .rst_n (prst_n[p]),
+      .tvalid(mac_rx_tvalid[p]),
+      .tready(1'b1),
+      .tdata (mac_rx_tdata[p]),
+      .tkeep (mac_rx_tkeep[p]),
+      .tlast (mac_rx_tlast[p]),
+      .tuser (mac_rx_tuser[p])
     );
   end
 
@@ -328,7 +328,7 @@ module tb_nic #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("tx_capture=%s", cap)) cap = "";
     $display("tb_nic: configuration %0d, test %s, seed %0d", CfgSel, name, seed);
-    env = new(CfgSel, seed, axi, axil, tx0, tx1, rx0, rx1, cap);
+    env               = new(CfgSel, seed, axi, axil, tx0, tx1, rx0, rx1, cap);
     ebt_tb_pkg::g_env = env;
     env.start();
     t = ebt_test_select(name, env);

@@ -107,20 +107,20 @@ class ebt_test_base;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "%s: cannot open corpus %s (+corpus=...)", name, path);
     while (!$feof(
-        fd
+      fd
     )) begin
       ebt_frame f;
       if ($fgets(line, fd) == 0) break;
       if (line.len() < 3 || line[0] == "#") continue;
       nf = $sscanf(line, "%s %d %s %h %d %d", nm, er, hx, fl, e3, e4);
       if (nf < 3) continue;
-      f = new();
-      f.name = nm;
-      f.err = er[0];
-      f.has_exp = (nf == 6);
+      f           = new();
+      f.name      = nm;
+      f.err       = er[0];
+      f.has_exp   = (nf == 6);
       f.exp_flags = 16'(fl);
-      f.exp_l3 = e3;
-      f.exp_l4 = e4;
+      f.exp_l3    = e3;
+      f.exp_l4    = e4;
       for (int i = 0; i + 1 < hx.len(); i += 2) f.data.push_back(8'(hx.substr(i, i + 1).atohex()));
       q.push_back(f);
     end
@@ -137,16 +137,16 @@ class ebt_test_base;
     fl = ebt_nic_model::rx_flags(f.data, f.err, p, env.cfg.max_frame);
     if (fl != f.exp_flags || p.l3_type != f.exp_l3 || p.l4_type != f.exp_l4)
       $fatal(
-          1,
-          "%s: model and corpus disagree on '%s': flags %04h/%04h l3 %0d/%0d l4 %0d/%0d",
-          name,
-          f.name,
-          fl,
-          f.exp_flags,
-          p.l3_type,
-          f.exp_l3,
-          p.l4_type,
-          f.exp_l4
+        1,
+        "%s: model and corpus disagree on '%s': flags %04h/%04h l3 %0d/%0d l4 %0d/%0d",
+        name,
+        f.name,
+        fl,
+        f.exp_flags,
+        p.l3_type,
+        f.exp_l3,
+        p.l4_type,
+        f.exp_l4
       );
   endfunction
 

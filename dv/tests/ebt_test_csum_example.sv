@@ -18,7 +18,7 @@ class ebt_test_csum_example extends ebt_test_base;
     byte unsigned d[$];
     byte unsigned pay[$];
     bit [15:0] s;
-    pay = '{8'h45, 8'h78, 8'h61, 8'h6d, 8'h70, 8'h6c, 8'h65};
+    pay     = '{8'h45, 8'h78, 8'h61, 8'h6d, 8'h70, 8'h6c, 8'h65};
     b.ip_id = 16'h0000;
     b.build(d, pay, r);
     ebt_csum::put16(d, b.l3_off + 10, 16'h0);
@@ -45,32 +45,32 @@ class ebt_test_csum_example extends ebt_test_base;
     fork
       env.host.poll_loop();
     join_none
-    pay = '{8'h45, 8'h78, 8'h61, 8'h6d, 8'h70, 8'h6c, 8'h65};
-    b.ttl = 8'h40;
+    pay            = '{8'h45, 8'h78, 8'h61, 8'h6d, 8'h70, 8'h6c, 8'h65};
+    b.ttl          = 8'h40;
     b.good_ip_csum = 0;
-    b.ip_id = id_for(b, 16'h1200, env.rng);
+    b.ip_id        = id_for(b, 16'h1200, env.rng);
     b.build(pa, pay, env.rng);
     b.ttl = 8'h30;
     b.build(pb, pay, env.rng);
     if (ebt_csum::get16(
-            pa, b.l3_off + 8
-        ) != 16'h4006 || ebt_csum::get16(
-            pb, b.l3_off + 8
-        ) != 16'h3006)
+        pa, b.l3_off + 8
+      ) != 16'h4006 || ebt_csum::get16(
+        pb, b.l3_off + 8
+      ) != 16'h3006)
       $fatal(1, "%s: TTL/protocol words are not 4006 and 3006", name);
-    d0 = '0;
+    d0         = '0;
     d0.ip_csum = 1;
-    ea = env.model.predict_tx(1, q.abs_q, pa, d0, 1, 0);
-    tmp = ea.frames[0].data;
-    hc_a = ebt_csum::get16(tmp, b.l3_off + 10);
-    ea = env.model.predict_tx(1, q.abs_q, pb, d0, 1, 1);
-    tmp = ea.frames[0].data;
-    hc_b = ebt_csum::get16(tmp, b.l3_off + 10);
+    ea         = env.model.predict_tx(1, q.abs_q, pa, d0, 1, 0);
+    tmp        = ea.frames[0].data;
+    hc_a       = ebt_csum::get16(tmp, b.l3_off + 10);
+    ea         = env.model.predict_tx(1, q.abs_q, pb, d0, 1, 1);
+    tmp        = ea.frames[0].data;
+    hc_b       = ebt_csum::get16(tmp, b.l3_off + 10);
     $display("%s: model header checksums %04h (TTL 40h) and %04h (TTL 30h); %s %04h", name, hc_a,
              hc_b, "incremental update gives", ebt_csum::incr_update(hc_a, 16'h4006, 16'h3006));
     if (hc_a != 16'h1200 || hc_b != 16'h2200 || ebt_csum::incr_update(
-            hc_a, 16'h4006, 16'h3006
-        ) != hc_b)
+        hc_a, 16'h4006, 16'h3006
+      ) != hc_b)
       $fatal(1, "%s: the model does not reproduce the worked example", name);
     env.mac_tx[0].add_sink(this.sink());
     env.host.tx_post(q, pa, d0, 1, "example_ttl40");

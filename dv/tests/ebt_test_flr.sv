@@ -34,10 +34,10 @@ class ebt_test_flr extends ebt_test_base;
     bit [31:0] st;
     int t;
     longint done_cycle;
-    env.axi.rd_min = 200;
-    env.axi.rd_max = 600;
+    env.axi.rd_min     = 200;
+    env.axi.rd_max     = 600;
     env.axi.interleave = 1;
-    w = new(stream_of(1));
+    w                  = new(stream_of(1));
     env.axi.add_listener(w);
     env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
     env.host.pf_assign(1, 1, 1, 1, 1, stream_of(1));
@@ -65,7 +65,7 @@ class ebt_test_flr extends ebt_test_base;
     t = 0;
     while (!(env.sb.n_tx_frames >= 3 && env.axi.rd_q.size() > 0 &&
              env.axi.rd_q[env.axi.rd_q.size()-1].user == stream_of(
-        1
+      1
     ))) begin
       wait_cycles(1);
       if (++t > 200000) $fatal(1, "%s: never reached the mid-send point", name);
@@ -81,9 +81,9 @@ class ebt_test_flr extends ebt_test_base;
       env.host.reg_rd(0, R_FN_FLR, st);
       if (++t > 20000) $fatal(1, "%s: FN_FLR.done never set", name);
     end while (!st[1]);
-    done_cycle = longint'(g_cycle);
+    done_cycle                    = longint'(g_cycle);
     env.sb.tol_deadline[q1.abs_q] = done_cycle + 200;
-    w.armed = 1;
+    w.armed                       = 1;
     $display("%s: FLR done at %0d", name, done_cycle);
     env.host.reg_rd(1, R_FN_STATUS, st);
     if (!st[1] || st[0])

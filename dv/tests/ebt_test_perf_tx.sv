@@ -44,8 +44,8 @@ class ebt_test_perf_tx extends ebt_test_base;
       env.host.poll_loop();
     join_none
     measuring = 0;
-    done = 0;
-    t_start = g_cycle;
+    done      = 0;
+    t_start   = g_cycle;
     while (!done) begin
       foreach (qs[i]) begin
         int inflight;
@@ -55,14 +55,14 @@ class ebt_test_perf_tx extends ebt_test_base;
           byte unsigned pkt[$];
           byte unsigned pay[$];
           ebt_pkg::ebt_tx_desc_t d0;
-          b.udp = 1;
+          b.udp          = 1;
           b.good_ip_csum = 0;
           b.good_l4_csum = 0;
-          b.src4 = 32'h0A01_0000 | 32'(qs[i].abs_q);
-          b.sport = 16'(qs[i].prod);
+          b.src4         = 32'h0A01_0000 | 32'(qs[i].abs_q);
+          b.sport        = 16'(qs[i].prod);
           for (int k = 0; k < 1518 - 42; k++) pay.push_back(8'(k + qs[i].prod));
           b.build(pkt, pay, env.rng);
-          d0 = '0;
+          d0         = '0;
           d0.ip_csum = 1;
           d0.l4_csum = 1;
           env.host.tx_post(qs[i], pkt, d0, 1 + (qs[i].prod % 2), "perf");
@@ -84,14 +84,14 @@ class ebt_test_perf_tx extends ebt_test_base;
     for (int p = 0; p < int'(env.cfg.num_ports); p++) frac[p] = env.mac_tx[p].line_fraction();
     for (int p = 0; p < int'(env.cfg.num_ports); p++)
       $display(
-          "%s: port %0d: %0d frames, %0.1f bits per port clock of %0d (%0.2f%% of %0d Gb/s)",
-          name,
-          p,
-          env.mac_tx[p].n_frames,
-          frac[p] * real'(8 * env.cfg.line_bytes_per_port_clk()),
-          8 * env.cfg.line_bytes_per_port_clk(),
-          100.0 * frac[p],
-          env.cfg.line_gbps
+        "%s: port %0d: %0d frames, %0.1f bits per port clock of %0d (%0.2f%% of %0d Gb/s)",
+        name,
+        p,
+        env.mac_tx[p].n_frames,
+        frac[p] * real'(8 * env.cfg.line_bytes_per_port_clk()),
+        8 * env.cfg.line_bytes_per_port_clk(),
+        100.0 * frac[p],
+        env.cfg.line_gbps
       );
     begin
       longint unsigned mn;

@@ -41,11 +41,11 @@ class ebt_test_rx_basic extends ebt_test_base;
     foreach (corpus[i]) check_model_vs_corpus(corpus[i]);
     $display("%s: %0d corpus frames; model agrees with the corpus expectations", name,
              corpus.size());
-    env.axi.wr_min = 5;
-    env.axi.wr_max = 400;
+    env.axi.wr_min       = 5;
+    env.axi.wr_max       = 400;
     env.axi.aw_stall_pct = 20;
-    env.axi.w_stall_pct = 20;
-    nrx = (env.cfg.num_rxq >= 16) ? 8 : 4;
+    env.axi.w_stall_pct  = 20;
+    nrx                  = (env.cfg.num_rxq >= 16) ? 8 : 4;
     env.host.pf_assign(0, 0, 2, 0, 2, stream_of(0));
     env.host.pf_assign(1, 2, 2, 2, nrx, stream_of(1));
     rx_buffer_split('{0, 1});

@@ -18,27 +18,27 @@ class ebt_test_tx_basic extends ebt_test_base;
     int plen;
     int excess;
     ebt_rng r;
-    r = env.rng;
-    d0 = '0;
-    b.v6 = r.chance(40);
-    b.udp = r.chance(50);
-    b.ip_opt_words = (!b.v6 && r.chance(30)) ? int'(r.range(1, 10)) : 0;
-    b.v6_ext = (b.v6 && r.chance(40)) ? int'(r.range(1, 3)) : 0;
+    r               = env.rng;
+    d0              = '0;
+    b.v6            = r.chance(40);
+    b.udp           = r.chance(50);
+    b.ip_opt_words  = (!b.v6 && r.chance(30)) ? int'(r.range(1, 10)) : 0;
+    b.v6_ext        = (b.v6 && r.chance(40)) ? int'(r.range(1, 3)) : 0;
     b.tcp_opt_words = (!b.udp && r.chance(30)) ? int'(r.range(1, 10)) : 0;
-    b.ip_id = 16'(r.next32());
-    b.sport = 16'(r.next32());
-    b.dport = 16'(r.next32());
-    b.seq = r.next32();
-    b.src4 = 32'h0A00_0000 | 32'(k);
-    d0.vlan_ins = r.chance(25);
-    b.nvlan = (!d0.vlan_ins && r.chance(20)) ? int'(r.range(1, 2)) : 0;
-    d0.vlan_tci = 16'(r.next32());
-    d0.ip_csum = !b.v6 && r.chance(60);
-    d0.l4_csum = r.chance(60);
-    b.good_ip_csum = !d0.ip_csum;
-    b.good_l4_csum = !d0.l4_csum;
+    b.ip_id         = 16'(r.next32());
+    b.sport         = 16'(r.next32());
+    b.dport         = 16'(r.next32());
+    b.seq           = r.next32();
+    b.src4          = 32'h0A00_0000 | 32'(k);
+    d0.vlan_ins     = r.chance(25);
+    b.nvlan         = (!d0.vlan_ins && r.chance(20)) ? int'(r.range(1, 2)) : 0;
+    d0.vlan_tci     = 16'(r.next32());
+    d0.ip_csum      = !b.v6 && r.chance(60);
+    d0.l4_csum      = r.chance(60);
+    b.good_ip_csum  = !d0.ip_csum;
+    b.good_l4_csum  = !d0.l4_csum;
     case (r.range(
-        0, 9
+      0, 9
     ))
       0:       plen = int'(r.range(0, 8));  // short: padded to 60
       1:       plen = 1522 - 18 - 40 - 60;  // near the maximum frame
@@ -60,7 +60,7 @@ class ebt_test_tx_basic extends ebt_test_base;
     int npk;
     int nrx;
     env.axi.interleave = 1;
-    env.axi.ooo = 1;
+    env.axi.ooo        = 1;
     env.mac_tx[0].pace = ebt_mac_tx_mon::PACE_STALL;
     env.mac_tx[1].pace = ebt_mac_tx_mon::PACE_LINE;
     if (!$value$plusargs("pkts=%d", npk)) npk = 150;
@@ -80,20 +80,20 @@ class ebt_test_tx_basic extends ebt_test_base;
       byte unsigned pkt[$];
       byte unsigned pay[$];
       ebt_pkg::ebt_tx_desc_t d0;
-      d0 = '0;
-      b.udp = (k != 1);
+      d0     = '0;
+      b.udp  = (k != 1);
       b.src4 = 32'h0A00_0100 | 32'(k);
       case (k)
         0, 1: begin
-          d0.l4_csum = 1;
-          d0.ip_csum = 1;
+          d0.l4_csum     = 1;
+          d0.ip_csum     = 1;
           b.good_ip_csum = 0;
           b.good_l4_csum = 0;
           b.payload_sum_ffff(pkt, env.rng);
         end
         2: begin
-          pay = '{8'h11, 8'h22, 8'h33};
-          d0.l4_csum = 1;
+          pay            = '{8'h11, 8'h22, 8'h33};
+          d0.l4_csum     = 1;
           b.good_l4_csum = 0;
           b.build(pkt, pay, env.rng);
         end

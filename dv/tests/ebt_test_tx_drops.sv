@@ -21,7 +21,7 @@ class ebt_test_tx_drops extends ebt_test_base;
     for (int i = 0; i < 64 + k; i++) pay.push_back(8'(i * 7 + k));
     b.good_l4_csum = 0;
     b.build(pkt, pay, env.rng);
-    d0 = '0;
+    d0         = '0;
     d0.l4_csum = 1;
     env.host.tx_post(q, pkt, d0, 1 + k % 3, $sformatf("good%0d", k));
   endtask
@@ -33,12 +33,12 @@ class ebt_test_tx_drops extends ebt_test_base;
     ebt_pkg::ebt_tx_desc_t d0;
     ebt_tx_expect e;
     int exp_status;
-    d0 = '0;
+    d0     = '0;
     b.smac = 48'h02_00_00_00_10_01;
     for (int i = 0; i < 80; i++) pay.push_back(8'(i));
     case (kind)
       0: begin  // source MAC not allowed
-        b.smac = 48'h02_00_00_00_66_66;
+        b.smac     = 48'h02_00_00_00_66_66;
         exp_status = ebt_pkg::TXS_SRC_DENIED;
       end
       1: begin  // inserted VLAN not allowed
@@ -47,12 +47,12 @@ class ebt_test_tx_drops extends ebt_test_base;
         exp_status  = ebt_pkg::TXS_SRC_DENIED;
       end
       2: begin  // VLAN in the packet not allowed
-        b.nvlan = 1;
-        b.tci[0] = 16'h00C8;
+        b.nvlan    = 1;
+        b.tci[0]   = 16'h00C8;
         exp_status = ebt_pkg::TXS_SRC_DENIED;
       end
       3: begin  // IPv4 header checksum on IPv6
-        b.v6 = 1;
+        b.v6       = 1;
         d0.ip_csum = 1;
         exp_status = ebt_pkg::TXS_MALFORMED;
       end
@@ -85,12 +85,12 @@ class ebt_test_tx_drops extends ebt_test_base;
     e = env.sb.last_tx(q.abs_q);
     if (e.status != exp_status)
       $fatal(
-          1,
-          "%s: model gives status %0d for drop kind %0d, the test expects %0d",
-          name,
-          e.status,
-          kind,
-          exp_status
+        1,
+        "%s: model gives status %0d for drop kind %0d, the test expects %0d",
+        name,
+        e.status,
+        kind,
+        exp_status
       );
   endtask
 

@@ -23,7 +23,7 @@ class ebt_test_tx_error extends ebt_test_base;
       for (int i = 0; i < 100 + k; i++) pay.push_back(8'(i * 3 + k));
       b.good_l4_csum = 0;
       b.build(pkt, pay, env.rng);
-      d0 = '0;
+      d0         = '0;
       d0.l4_csum = 1;
       env.host.tx_post(q, pkt, d0, nbuf, $sformatf("%s%0d", tag, k));
     end
@@ -66,7 +66,7 @@ class ebt_test_tx_error extends ebt_test_base;
     // Queue B: four good packets, then one whose buffers answer DECERR.
     send_n(qb, 4, 2, "ok");
     send_n(qb, 1, 3, "payerr");
-    ex = env.sb.last_tx(qb.abs_q);
+    ex        = env.sb.last_tx(qb.abs_q);
     ex.status = ebt_pkg::TXS_RD_ERR;
     env.sb.withdraw_tx(qb.abs_q, 1, 0);
     begin
@@ -86,16 +86,16 @@ class ebt_test_tx_error extends ebt_test_base;
     q_status(1, 0, st);
     if (!st[2] || st[15:12] != 4'(ebt_pkg::QERR_DESC_RD) || st[31:16] != 16'd8)
       $fatal(
-          1,
-          "%s: queue A Q_STATUS %08h, expected error, cause %0d, index 8",
-          name,
-          st,
-          ebt_pkg::QERR_DESC_RD
+        1,
+        "%s: queue A Q_STATUS %08h, expected error, cause %0d, index 8",
+        name,
+        st,
+        ebt_pkg::QERR_DESC_RD
       );
     q_status(1, 1, st);
     if (!st[2] || st[15:12] != 4'(ebt_pkg::QERR_PAY_RD))
       $fatal(
-          1, "%s: queue B Q_STATUS %08h, expected error, cause %0d", name, st, ebt_pkg::QERR_PAY_RD
+        1, "%s: queue B Q_STATUS %08h, expected error, cause %0d", name, st, ebt_pkg::QERR_PAY_RD
       );
     $display("%s: queue B stopped at index %0d (its last packet starts at 8)", name, st[31:16]);
     env.host.reg_wr(2, R_QSEL, 32'd0);
@@ -106,12 +106,12 @@ class ebt_test_tx_error extends ebt_test_base;
     env.host.reg_rd(1, 12'h04C, st);
     if (!st[ebt_pkg::QERR_DESC_RD] || !st[ebt_pkg::QERR_PAY_RD])
       $fatal(
-          1,
-          "%s: FN_ERR_CAUSE %08h, expected bits %0d and %0d",
-          name,
-          st,
-          ebt_pkg::QERR_DESC_RD,
-          ebt_pkg::QERR_PAY_RD
+        1,
+        "%s: FN_ERR_CAUSE %08h, expected bits %0d and %0d",
+        name,
+        st,
+        ebt_pkg::QERR_DESC_RD,
+        ebt_pkg::QERR_PAY_RD
       );
     env.host.reg_rd(2, R_FN_STATUS, st);
     if (st[2]) $fatal(1, "%s: function 2 reports an error", name);

@@ -1,4 +1,4 @@
-// fakeregfile_128x64: simulation model of the kit's 1R1W register-file macro (128 words of 64 bits).
+// fakeregfile_128x64: simulation model of the kit's 1R1W register-file macro, 128 x 64 bits.
 // Function: the kit ships this macro as Liberty and LEF only; this model states the
 //           behaviour the RAM mapping relies on. wmask_in selects the bits written (1: write).
 // Latency:  on a rising wclk with wen_in the masked bits of wdata_in are written at waddr_in;
