@@ -4,7 +4,8 @@
 //           emits one pulse per cycle while its own count lags, so every drop gives exactly
 //           one core pulse. The 8-bit counter covers a backlog of 255 drops (frames arrive
 //           at no more than 149 M/s per port; the core emits 500 M pulses/s).
-// Latency:  3 to 4 core cycles from the drop pulse to the core pulse.
+// Latency:  5 to 6 core cycles from the drop pulse to the core pulse (the Gray-to-binary
+//           conversion and the compare each have a register stage; the pulse is a flop).
 // Handshakes: drop_pulse and port_stats_rx_drop are single-cycle pulses, no ready. Both
 //           sides are reset together (the link reset).
 module ebt_port_drop_cnt (
@@ -34,6 +35,7 @@ module ebt_port_drop_cnt (
   logic [CntW-1:0] core_cnt_gray;
   logic [CntW-1:0] core_cnt_seen;
   logic [CntW-1:0] core_cnt_done;
+  logic            core_lag;
 
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
@@ -55,14 +57,20 @@ module ebt_port_drop_cnt (
     .sync_q(core_cnt_gray)
   );
 
-  assign core_cnt_seen      = gray2bin(core_cnt_gray);
-  assign port_stats_rx_drop = (core_cnt_seen != core_cnt_done);
+  // Registered conversion, then one pulse per cycle while the emitted count lags.
+  assign core_lag = (core_cnt_seen != core_cnt_done);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      core_cnt_done <= '0;
-    end else if (port_stats_rx_drop) begin
-      core_cnt_done <= core_cnt_done + 1'b1;
+      core_cnt_seen      <= '0;
+      core_cnt_done      <= '0;
+      port_stats_rx_drop <= 1'b0;
+    end else begin
+      core_cnt_seen      <= gray2bin(core_cnt_gray);
+      port_stats_rx_drop <= core_lag;
+      if (core_lag) begin
+        core_cnt_done <= core_cnt_done + 1'b1;
+      end
     end
   end
 
