@@ -1,0 +1,208 @@
+# Ebbtide-NIC
+
+Ebbtide-NIC is the datapath of a dual-port 100 Gb/s Ethernet NIC for an I/O chiplet, in
+SystemVerilog: 64 isolated host functions, 1,024 TX and 1,024 RX queues, descriptor DMA over a
+512-bit AXI4 manager port, receive-side scaling, and checksum offload for IPv4 and IPv6. The
+top module is `ebt_nic` (`rtl/top/ebt_nic.sv`), one parameterised design in two shipped
+configurations. The specification is in `doc/` (reStructuredText; start at `doc/index.rst`).
+
+```
+  AXI4-Lite --> regs --> qm --> dfetch ----------------+   AXI4 manager (DMA, MSI)
+                  |       |        | descriptor caches  |        ^
+                  fm      v        v                    |        |
+                      txsched/p -> txdma (reorder) -----+--> axi +
+                                     |                  |        |
+                               txoff/p + csum           |        |
+                                     v                  |        |
+                 MAC TX <-- port/p (async FIFO)         |        |
+                 MAC RX --> port/p --> rxparse/p + csum |        |
+                                  --> rxclass --> rxbuf --> rxdma -> cmpl (rings, MSI)
+                                                    stats (counters)
+```
+
+## Configurations
+
+| figure | Dual-100G Server (`CfgSel=0`) | Single-25G Compact (`CfgSel=1`) |
+|---|---|---|
+| Ethernet ports | 2 | 1 |
+| data path width | 512 bit | 128 bit |
+| functions | 64 | 4 |
+| TX / RX queues | 1,024 / 1,024 | 8 / 8 |
+| MAC/VLAN filter (hashed / CAM) | 256 / 16 | 16 / 4 |
+| RSS indirection entries per function | 128 | 16 |
+| RX buffer | 512 KiB shared (256 KiB per port) | 16 KiB |
+| TX buffer per port | 64 KiB | 8 KiB |
+| descriptor / TX payload reads outstanding | 32 / 64 | 8 / 8 |
+| RX payload writes outstanding | 128 | 4 |
+
+Clocks on the reference flow: core 500 MHz, each port 312.5 MHz.
+
+## Features
+
+Built, wired into `ebt_nic` and exercised by the top-level tests of `make test` (test names in
+brackets; unit tests in `dv/unit/` cover each unit alone):
+
+- Registers: AXI4-Lite subordinate with one 4 KB page per function, PF-reserved region
+  answering SLVERR to other functions, DECERR above the function count, in-order answers with
+  four accesses open. The register map is written once in `sw/ebt_regmap.toml`;
+  `sw/gen_regmap.py` generates the RTL constants, the C header `sw/ebt_regs.h` and
+  `doc/registers.rst` [regs_access].
+- Function table written by the PF (queue ranges, stream ID, enable), function error status,
+  event MSIs, 64-byte mailboxes each way.
+- Queue manager: contexts for all TX and RX queues in SRAM behind a 32-entry write-back cache,
+  doorbell coalescing, ownership check and translation of function-relative queue numbers,
+  enable with configuration push, disable with drain, error stop, per-queue epoch.
+- Descriptor fetcher: up to 8 descriptors per read, 16-entry per-queue caches, 32 reads
+  outstanding (8 on Compact) returning out of order and reordered, refetch at half empty,
+  never across the ring end, abort and late-data discard by epoch; an error in the middle of a
+  batch keeps the descriptors before the failing beat and stops the queue there [tx_error].
+- Transmit scheduler per port: token bucket per function, deficit-weighted round robin by
+  bytes among functions, round robin among a function's queues by a hierarchical bitmap search,
+  credit-limited, one grant per cycle [perf_tx].
+- Transmit DMA: gather of up to 16 buffers, reads of at most 1 KB that never cross 1 KB or
+  4 KB, 64 outstanding (8 on Compact), a reorder buffer per port reserved at issue, realignment
+  of unaligned buffers, payload errors stop that queue only [tx_basic, tx_error].
+- Transmit offload per port: Ethernet, two VLAN tags, IPv4 with options, IPv6 with extension
+  headers, TCP, UDP; IPv4 header and TCP/UDP checksum insertion over the pseudo-header (UDP
+  zero sent as FFFF), VLAN insertion, padding to 60 bytes, a single-port TX buffer with fixed
+  write and read slots, store and forward, drops with completion status for malformed and
+  over-length packets [tx_basic, csum_example]. Every frame captured on the TX ports is
+  rechecked with scapy (`dv/py/recheck_tx.py`).
+- Checksum engine: 32-lane (8 on Compact) pipelined one's-complement adder tree with byte
+  masks, and the incremental update HC' = ~(~HC + ~m + m') (the FPGA TCP/IP checksum paper,
+  section on checksum incremental update); the worked example 1200 with 4006 -> 3006 giving
+  2200 passes in the unit test and through the TX path [csum_example].
+- Port: asynchronous packet FIFOs with Gray pointers; the RX side drops a frame that finds no
+  room for a maximum frame at its start, whole, and counts it through a Gray-counter crossing.
+- Receive parser per port: parse while streaming, IPv4 header and L4 checksum check over the
+  pseudo-header and the L4 bytes up to the IP length, flags for fragments, runts, FCS errors,
+  bad lengths and oversize frames [rx_basic on the scapy corpus `dv/tests/cases/`].
+- Receive classifier: hashed 4-way MAC/VLAN filter (256 entries, 16 on Compact) with an
+  overflow CAM, PF add/delete commands placed by hardware, function bitmap, broadcast and
+  multicast replication map, Toeplitz hash with each function's 40-byte key, indirection table
+  (128, 16 on Compact), miss to the PF default queue or drop [rx_basic].
+- Receive buffer: one shared cell buffer in a single-port RAM with a fixed time-division round,
+  admission at frame start against the function's guaranteed quota and the common pool, both
+  ports accounted in the same cycle, per-queue frame lists, reference-counted replicas
+  [rx_isolation, perf_rx].
+- Receive DMA: round robin among functions then queues, multi-buffer frames, writes split at
+  buffer and 4 KB boundaries, 128 outstanding (4 on Compact), cells freed as the data leaves,
+  in-order retirement, completion only after every payload write response [rx_basic, perf_rx;
+  the ordering monitor checks it on every run].
+- Completions and interrupts: per-queue rings with phase bit, write combining, moderation by
+  count and timer, re-arm through the completion-ring doorbell, 16 MSI vectors per function
+  with mask and pending bits, MSI only after the write response of its completion [every test;
+  the ordering monitor `dv/sva/ebt_order_mon.sv`].
+- Statistics: packet, byte, drop and error counters per queue and per function, and RX FIFO
+  drops per port, 64-bit, in SRAM, readable by each function for its own queues.
+- AXI4 manager: read and write arbitration, ID map, whole-burst W order, AxUSER = stream ID of
+  the requesting function, per-function outstanding counts.
+
+Not built yet (see the known issues): TCP segmentation offload, the TX source MAC/VLAN check,
+the function-level reset sequence.
+
+## How to run
+
+The test command is `make lint test elab` (what `.ci/run` calls after installing scapy into
+`build/venv`). It needs Verilator 5, slang, Verible, Yosys with `read_slang`, GNU make, g++
+and Python 3.
+
+- `make lint`: Verilator `-Wall` and slang on both configurations of `ebt_nic` (waivers with
+  reasons in `lint/verilator.vlt`), the Verible format check, and the register-map check (the
+  generated files match `sw/ebt_regmap.toml`).
+- `make test`: every unit test in `dv/unit/*` and the top-level tests of
+  `dv/tests/tests.txt` on both configurations, assertions on, fixed seeds; the frames captured
+  on the TX ports are rechecked with scapy. The closing line counts passes and unexpected
+  failures; known failures (`dv/known_failures.txt`, listed below) are printed but do not fail
+  the run.
+- `make elab`: slang's unassigned-variable check and Yosys (`syn/elab.ys`) on both
+  configurations: hierarchy, no latch, no combinational loop, no multiply driven net.
+- `make perf`: the long performance runs (not part of CI).
+
+File lists: `rtl/ebt_nic.f` (everything, in compile order); `python3 syn/flist.py rtl/ebt_nic.f
+--no-sva` gives the synthesis list without checker and bind files.
+
+## Measured results
+
+Measured on Dual-100G Server unless noted, with the memory model answering reads after 500
+core cycles and writes after 200; each line names the make target and the test that measured it.
+
+| target (requirements) | measured | by |
+|---|---|---|
+| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 100.05%, port 1 100.01% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
+| RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
+| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 64 cycles (Compact 71) | `make test`, rx_latency |
+| Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
+| Large send: first beat within 1,200 cycles of the doorbell | not measured: segmentation is not built | - |
+| Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
+
+Synthesis (`make synth`, Compact, slow corner, before placement, ideal clocks, with
+`SYN_FLOW_ARGS="SYNTH_MEMORY_MAX_BITS=18816"` for the port RX FIFO, see the known issues):
+779,638 cells, 52 RAM macros, worst setup slack +35.3 ps on the 2.0 ns core clock; the worst
+path was the port drop-count crossing into the statistics unit, which has since been
+registered (not re-run). Dual was not synthesized; no layout was run.
+
+## Known issues
+
+Each line: what, and why. The failing test cases are listed in `dv/known_failures.txt`, which
+`make test` reports but does not count as unexpected failures.
+
+1. TCP segmentation offload is not built: a packet with `tso` set is sent as one frame when
+   it is at most 1,522 bytes, otherwise dropped with status TOO_LONG (test tx_tso_c0_s1 fails;
+   the large-send latency target is not measured).
+2. The TX source MAC and VLAN check is not built; the SAV registers read zero (tx_drops_c0_s1
+   fails: a disallowed frame is sent).
+3. The function-level reset sequence is not built: FN_FLR records the request, done never
+   sets, qm never sends the scrub (flr_c0_s1 fails). The statistics unit does not clear on it.
+4. RX frames longer than 1,536 bytes are truncated by the receive buffer (the length field
+   gives 1,536, flag oversize, L4 checksum still reported); the model expects the frame whole
+   (rx_basic_c0_s1, rx_basic_c0_s2 and rx_basic_c1_s1 fail on the corpus' oversize frame;
+   the same runs without that frame pass, listed as `..._corpus_skip_oversize`).
+5. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
+   of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
+   5,000); the architecture's 10 M frames/s assumed one write per frame.
+6. The port RX FIFO keeps its storage in flops: 18,816 bits on Compact (128 x 147), over the
+   4,096-bit limit for flop arrays; synthesis needs `SYNTH_MEMORY_MAX_BITS` raised until a
+   two-clock RAM wrapper exists. On Dual the RAM-based FIFO's output stage in rxdma is 4,130
+   bits of flops.
+7. Size: Compact synthesizes to about 780,000 cells (131,000 flops), far over the 40,000 cells
+   of a whole-block layout; `make pnr` needs per-unit synthesis tops, not written yet. No
+   layout, gate-level test or hold analysis was run; Dual was not synthesized.
+8. Timing is unproven: only the Compact pre-layout figure above exists. Designers flagged deep
+   paths in dfetch (issue size), txsched (token refill), cmpl (combining tag compare), qm
+   (victim choice), rxbuf (enqueue issue), txdma (drain beat select) and rxparse (IPv6
+   extension walk).
+9. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
+   write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
+   floods can overflow the port FIFO (refused floods drop at full rate).
+10. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
+    bytes (Compact) before TCP/UDP, otherwise the packet is MALFORMED; rxparse recognises
+    TCP/UDP only when the first 8 L4 bytes are within the first 192 (Dual) or 160 (Compact)
+    bytes. The IPv6 pseudo-header uses the header's destination, not a routing header's final
+    destination.
+11. The ordering monitor's MSI check is a count rule (no more MSIs of a vector than answered
+    completions of its queues, each MSI after at least one answered completion); the stricter
+    "new completion since the previous MSI" reading is wrong for a re-arm with completions
+    waiting and only warns (`+msi_strict=1` makes it fatal).
+12. A CQDB re-arm of a queue whose waiting completions reach the moderation count fires at
+    once; the host interface page can be read as "only the timer starts" (differs only with a
+    non-zero timer). The spec wording is to be settled.
+13. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
+    disables stall Q_CTRL writes; the moderation timer resolution on Dual is 2,048 cycles.
+14. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
+    4 combining lines churn with more than two busy queues.
+15. dfetch assumes an RX frame needs at most 6 buffers for its refetch trigger; a frame
+    needing more than 8 can stall its queue. On RX a descriptor-read error becomes visible
+    only when frames have used the descriptors before it.
+16. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
+    one function waiting at once are counted once. Event MSIs are coalesced per function.
+17. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
+    ASAP7 mapping uses the kit's 1R1W register files for them (area not yet known for Dual).
+18. Planted faults that the unit tests did not catch (found by the designers' own probes):
+    dfetch marking a disabled queue's outstanding reads stale; txsched without the
+    count-greater-than-zero check at grant (redundant) and with a one-cycle re-grant hold;
+    cmpl dropping an interrupt that meets the flush of its queue's line in the same cycle.
+19. Not yet tested at top level: RX payload write errors, mailboxes, counters through the
+    registers, a port reset alone, quota accounting with both ports delivering to one function
+    in the same cycle (covered by the rxbuf unit test only), coverage collection, formal and
+    mutation runs (CI adds them once every feature runs at the top level).
