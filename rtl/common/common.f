@@ -16,4 +16,5 @@ rtl/common/ebt_reg_slice_chk.sv
 rtl/common/ebt_rr_arb_chk.sv
 rtl/common/ebt_bitmap_rr_chk.sv
 rtl/common/ebt_async_fifo_chk.sv
+rtl/common/ebt_cam_chk.sv
 rtl/common/ebt_common_bind.sv

@@ -23,3 +23,9 @@ bind ebt_async_fifo ebt_async_fifo_chk #(
   .PacketMode   (PacketMode),
   .MaxFrameBeats(MaxFrameBeats)
 ) u_async_fifo_chk (.*);
+
+bind ebt_cam ebt_cam_chk #(
+  .Entries(Entries),
+  .KeyW   (KeyW),
+  .DataW  (DataW)
+) u_cam_chk (.*);
