@@ -312,3 +312,19 @@ tx_drops                     fails: the three source-denied packets are sent wit
 flr                          fails: depends on a large send; with ``+flr_plain`` FN_FLR.done never
                              sets
 ============================ ======================================================================
+
+After the first integration the MSI moderation check was found to be wrong for a queue that is
+re-armed while an MSI still waits for an older completion's response (two firings, two MSIs,
+both after their completions' responses): the monitor now applies a count rule (the n-th MSI
+of a vector needs n answered completion entries of its queues) and keeps the stricter reading
+as a warning (``+msi_strict=1`` makes it fatal). The descriptor-error case (tx_error) passes
+since the descriptor fetcher holds the error report until the descriptors before the failing
+index are used and an error stop ends only new work. ``make test`` runs the list in
+``dv/tests/tests.txt``; its current results are in the README, and the failing runs are listed
+in ``dv/known_failures.txt`` with their reasons.
+
+A deliberately wrong expected value, applied once to a copy of the repository (never to the
+project): the model's IPv4 header checksum XOR 0001 and the RX completion length plus one.
+On Compact, seed 1, tx_basic then failed (scoreboard: "frame matches no queue head") and
+rx_basic (``+corpus_skip=oversize``) failed (scoreboard: "length 58 expected 59"); the
+unchanged copy passes both.
