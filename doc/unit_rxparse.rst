@@ -180,3 +180,11 @@ the builder now does at random and in four directed frames).
 Not tested: reset in the middle of traffic, frames longer than 16383 bytes. Not synthesized
 or timed yet: the deepest stages are expected to be the extension header walk (two steps of
 a 17-way multiplexer and an add per stage) and the per-lane range compares of c1.
+
+Oversize frames
+---------------
+
+A frame longer than the maximum frame is flagged oversize; the receive buffer delivers it
+truncated to its reservation of a maximum frame, so rxparse reports its L4 checksum as not
+checked (neither good nor bad). The IPv4 header check is reported as for any frame.
+

@@ -281,6 +281,7 @@ module ebt_rxparse_status
   end
 
   logic                  c3_bad_len;
+  logic                  c3_oversize;
   logic           [15:0] c3_l4_total;
   logic                  c3_l4_chk;
   ebt_rx_flags_t         c3_flags;
@@ -289,12 +290,15 @@ module ebt_rxparse_status
 
   assign c3_bad_len = c3_pend.res.hdr_bad || (c3_pend.res.ip && (c3_pend.res.ip_end > c3_pend.len));
   assign c3_l4_total = ebt_csum_pkg::ones_add16(c3_l4_sum, c3_pend.res.l4_const);
-  assign c3_l4_chk = c3_pend.res.l4_chk && !c3_bad_len;
+  // An oversize frame is delivered truncated by the receive buffer, so its L4 checksum is
+  // reported as not checked (neither good nor bad); its IPv4 header check stands.
+  assign c3_oversize = (c3_pend.len > FOFS_W'(Cfg.max_frame_bytes));
+  assign c3_l4_chk = c3_pend.res.l4_chk && !c3_bad_len && !c3_oversize;
 
   always_comb begin
     c3_flags          = '0;
     c3_flags.vlan     = c3_pend.res.vlan;
-    c3_flags.oversize = (c3_pend.len > FOFS_W'(Cfg.max_frame_bytes));
+    c3_flags.oversize = c3_oversize;
     c3_flags.bad_len  = c3_bad_len;
     c3_flags.fcs_err  = c3_pend.err;
     c3_flags.runt     = (c3_pend.len < FOFS_W'(MIN_RX_BYTES));

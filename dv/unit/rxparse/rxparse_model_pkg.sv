@@ -382,7 +382,9 @@ package rxparse_model_pkg;
       end
     end
     if ((ip4 || ip6) && (l3 + ip_len > len)) bad_len = 1;
-    if ((x.hdr.l4_type != L4_NONE) && !frag && !bad_len && !(ip4 && (proto == 17) && (get16(
+    // An oversize frame is delivered truncated: its L4 checksum is not checked.
+    if ((x.hdr.l4_type != L4_NONE) && !frag && !bad_len && (len <= max_frame) && !(ip4
+        && (proto == 17) && (get16(
         f, l3 + l4ofs + 6
       ) == 0))) begin
       int l4_len;
