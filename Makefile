@@ -8,6 +8,7 @@ YOSYS     ?= yosys
 VERIBLE   ?= verible-verilog-format
 PYTHON    ?= python3
 JOBS      ?= 4
+TOP_JOBS  ?= $(shell nproc)
 
 CONFIGS        := dual compact
 CFGSEL_dual    := 0
@@ -78,13 +79,13 @@ $(BUILD)/unit/%/result: $(BUILD)/unit/%/sim FORCE
 
 test-top:
 	@PYTHON=$(PYTHON) $(MAKE) --no-print-directory -f dv/tests/top.mk BUILD=$(BUILD) \
-	  JOBS=$(JOBS) all
+	  JOBS=$(TOP_JOBS) all
 
 # The long performance runs (the requirements' 100,000-frame receive run and the transmit
 # throughput run), outside the per-landing CI.
 perf:
 	@PYTHON=$(PYTHON) $(MAKE) --no-print-directory -f dv/tests/top.mk BUILD=$(BUILD) \
-	  JOBS=$(JOBS) long
+	  JOBS=$(TOP_JOBS) long
 
 FORCE:
 
