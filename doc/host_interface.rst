@@ -86,7 +86,7 @@ RX completion, one per frame:
 =========== ============ ======================================================================
 bytes       field        meaning
 =========== ============ ======================================================================
-0-1         length       frame bytes, without FCS
+0-1         length       bytes delivered, without FCS (the frame's, or 1,536 if oversize)
 2           buf_count    buffers used
 3 [3:0]     l3_type      0 none, 1 IPv4, 2 IPv6
 3 [7:4]     l4_type      0 none, 1 TCP, 2 UDP
@@ -103,6 +103,11 @@ bytes       field        meaning
 An L4 checksum is checked for TCP and UDP over IPv4 and IPv6 frames that are not fragments;
 otherwise neither good nor bad is set. A UDP checksum of zero over IPv4 means "not computed"
 and is reported as not checked.
+
+A frame longer than the maximum frame (1,522 bytes without FCS) is delivered with the
+oversize flag, truncated to 1,536 bytes (the receive buffer's reservation of a maximum
+frame); the completion's length gives the bytes delivered, and neither L4 good nor L4 bad is
+set (the IPv4 header flags stay as checked).
 
 Doorbells
 ---------

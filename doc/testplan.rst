@@ -67,6 +67,24 @@ port reset alone                                 other port keeps running       
 Compact configuration                            same tests with ``-GCfgSel=1``               tx_basic, rx_basic, csum_example
 ================================================ ============================================ ==================
 
+Oversize frames, resets and initial state
+-----------------------------------------
+
+======================================== ============================================ =============
+feature                                  check                                        test
+======================================== ============================================ =============
+oversize RX frame: delivered truncated   completion length, buffer bytes, flags       rx_basic
+to 1,536 bytes with the oversize flag,   (oversize set, L4 good and bad clear, IPv4
+length = bytes delivered, no L4 flag     header flags as checked), Dual and Compact
+core and port resets together in the     AXI, AXI4-Lite and stream protocol checkers  reset_traffic
+middle of TX and RX traffic on every     stay on across the reset; agents forget what
+port, then the block programmed from     was in flight; the second burst passes every
+scratch                                  normal check; Dual and Compact
+no reliance on initial values of flops   every run of ``dv/tests/tests.txt`` starts   all
+and RAMs                                 from a random initial state seeded by the
+                                         run's seed
+======================================== ============================================ =============
+
 Corner cases named by the requirements
 --------------------------------------
 

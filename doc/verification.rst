@@ -18,9 +18,12 @@ randomize(): every random decision comes from a seeded xorshift generator (``ebt
 file                            role
 =============================== ====================================================================
 dv/tb/tb_nic.sv                 top: ``ebt_nic #(CfgSel)``, core clock 500 MHz, port clocks 312.5
-                                MHz (port 1 out of phase), resets, interfaces, protocol checkers,
-                                cycle watchdog, test selection by ``+test=NAME``
-dv/tb/ebt_env.sv                builds and starts every agent, the model, scoreboard and monitors
+                                MHz (port 1 out of phase), power-up reset, interfaces, protocol
+                                checkers, cycle watchdog, test selection by ``+test=NAME``
+dv/tb/ebt_env.sv                builds and starts every agent, the model, scoreboard and monitors;
+                                ``reset_assert`` / ``reset_release`` / ``reset_block``: a reset of
+                                the block requested by a test
+dv/agents/ebt_rst_if.sv         the core reset and the port resets as the testbench drives them
 dv/agents/ebt_axi_mem_agent.sv  AXI4 subordinate memory: sparse memory (``ebt_mem``), random or
                                 fixed latency (reads 500, writes 200 cycles), out-of-order answers
                                 across IDs (in order per ID), beat-interleaved read data, SLVERR or
@@ -81,7 +84,10 @@ Reference model
   to the PF's default queue or dropped, the Toeplitz hash with the function's key and
   indirection table (hash types per :doc:`host_interface`), buffer count for the queue's
   buffer size. The one's-complement arithmetic follows the TCP/IP core thesis (section 4.9);
-  the incremental update is equation (4) of the FPGA TCP/IP checksum paper. The Toeplitz
+  the incremental update is equation (4) of the FPGA TCP/IP checksum paper. A received frame
+  longer than the maximum frame (1,522 bytes) is predicted as :doc:`host_interface` (RX
+  completion) states: its first 1,536 bytes delivered, length 1,536, the oversize flag, no L4
+  good or bad flag, the IPv4 header flags as checked on the whole frame. The Toeplitz
   implementation is checked at start against the published RSS verification vector (IPv4
   66.9.149.187:2794 to 161.142.100.80:1766 gives 323e8fc2, with TCP 51ccc178).
 
@@ -105,6 +111,26 @@ Ordering monitor
   request equals the stream ID of the function whose memory it addresses (each function has
   its own 256 MB window above 4 GB). (4) No request crosses 4 KB.
 
+Resets
+  Power-up: ``tb_nic`` drives the resets through ``ebt_rst_if``; they fall at 0.5 ns, before
+  the first clock edge (a level set at time zero gives no edge), stay low 20 core cycles and
+  rise together; assertions are off until the reset has been low for two core clock edges (a
+  flop whose asynchronous reset input started low is cleared only at its first clock edge, and
+  an assertion sampled there would see its power-up value). The test starts 10 cycles after
+  the release. Mid-run: a test calls ``env.reset_assert()`` on a falling core clock edge, stops
+  its own processes that drive registers or post work in the same instant, then
+  ``env.reset_release(hold)``: core_rst_n and every port_rst_n are low together for ``hold``
+  cycles. Reset hooks: the AXI memory agent drops every request, write beat and response in
+  flight while its reset is low (memory contents stay); the MAC TX monitor drops a frame cut
+  by its port reset, the MAC RX driver drops the frame being sent and those queued; the
+  register driver returns its bus to idle (an access cut by the reset is dropped); the
+  scoreboard forgets every prediction, the ordering monitor every ring, vector, stream ID and
+  payload write, the host driver its queues, buffers and MSIs (its allocator continues, so no
+  buffer of before the reset is used again), the model returns to the reset configuration.
+  The protocol checkers (``ebt_axi_mgr_chk``, ``ebt_axil_chk``, ``ebt_axis_chk``) and the
+  units' bound checkers are disabled only while their reset is low, so no rule is waived
+  across the reset.
+
 Independent checks in Python
   ``dv/py/gen_corpus.py`` writes, for every corpus frame, the RX flags and L3/L4 types it
   computes itself with scapy; ``rx_basic`` first checks that the SystemVerilog model agrees
@@ -122,25 +148,36 @@ folder::
 
   python3 -m venv build/venv && build/venv/bin/pip install scapy==2.8.0
 
-Build (Dual-100G Server, ``CfgSel=0``; Compact adds ``-GCfgSel=1`` and another ``-Mdir``)::
+Build (Dual-100G Server, ``CfgSel=0``; Compact adds ``-GCfgSel=1`` and another ``-Mdir``);
+``--x-assign unique --x-initial unique`` let a run start from a random initial state::
 
-  verilator --binary --timing --assert -Wno-fatal -j 4 -GCfgSel=0 --top-module tb_nic \
-    -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir build/tb_nic/cfg0 -o sim
+  verilator --binary --timing --assert -Wno-fatal -j 4 --x-assign unique --x-initial unique \
+    -GCfgSel=0 --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir build/tb_nic/cfg0 \
+    -o sim
 
-Run a test, then recheck what it transmitted::
+Run a test from a random initial state of every flop and RAM (``+verilator+rand+reset+2``,
+seeded by ``+verilator+seed+N``; without them every variable starts at zero), then recheck
+what it transmitted::
 
-  build/tb_nic/cfg0/sim +test=tx_basic +seed=1 +tx_capture=build/tb_nic/cfg0/tx_basic.txcap
+  build/tb_nic/cfg0/sim +test=tx_basic +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+    +tx_capture=build/tb_nic/cfg0/tx_basic.txcap
   build/venv/bin/python dv/py/recheck_tx.py build/tb_nic/cfg0/tx_basic.txcap
 
-``dv/tests/run_test.sh TEST [CFGSEL] [SEED] [plusargs]`` does the three steps. Regenerate the
-corpus with ``build/venv/bin/python dv/py/gen_corpus.py`` (deterministic: the committed file
-is reproduced byte for byte).
+``dv/run_top.sh`` (``make test``) builds both configurations this way and runs every line of
+``dv/tests/tests.txt`` with ``+verilator+rand+reset+2 +verilator+seed+<seed>``, the seed
+being the line's. The random-state options hardly change the build time: one build at a time
+with ``-j 4`` on the same host, Dual 81 s against 75 s without them, Compact 36 s against 41 s
+(run-to-run spread of several seconds).
+
+``dv/tests/run_test.sh TEST [CFGSEL] [SEED] [plusargs]`` does the three steps (random
+initial state seeded by SEED). Regenerate the corpus with ``build/venv/bin/python
+dv/py/gen_corpus.py`` (deterministic: the committed file is reproduced byte for byte).
 
 Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, default
 3,000,000 core cycles), ``+tx_capture=FILE``, ``+msi_strict=0``, ``+trace_reg``,
 ``+trace_axi``; per test ``+pkts=N`` (tx_basic), ``+corpus=FILE`` and ``+reps=N``
-(rx_basic), ``+frames=N`` and ``+warm=N`` (perf_tx, perf_rx). Every test prints
-``TEST PASSED`` or stops with ``$fatal``.
+(rx_basic), ``+frames=N`` and ``+warm=N`` (perf_tx, perf_rx), ``+pkts=N`` (reset_traffic,
+second burst). Every test prints ``TEST PASSED`` or stops with ``$fatal``.
 
 Tests
 -----
@@ -198,6 +235,15 @@ tx_drops       source check on (two MACs, VLAN 100, untagged allowed); between g
                fragment (status 2), 1,523 bytes (status 3); the queue keeps sending.
 rx_isolation   function 2 with no posted buffer flooded with 60-byte frames at line rate on port 0;
                function 1 receives 1518-byte frames at 50 Gb/s on port 1; no drop for function 1.
+reset_traffic  function 1 sends random packets (as tx_basic) from four TX queues over every port
+               and receives random TCP/UDP frames over IPv4 and IPv6 on every port into four
+               RSS queues (256-byte and 2 KB buffers); after a random 2,500 to 8,000 cycles of
+               that traffic (it fails if no TX frame and RX completion has been checked yet, or
+               if nothing is in flight) core_rst_n and every port_rst_n go low together for 2
+               to 40 cycles. Before the reset every normal check applies; across it only the
+               protocol checkers. Then the block is programmed from scratch and a second burst
+               (``+pkts``, 150 TX packets and 150 RX frames) must pass every normal check, with
+               exactly that many TX and RX completions and at least one MSI.
 regs_access    NUM_FUNC; SLVERR for reads and writes of the PF-reserved region from non-PF pages;
                unlisted offset reads zero; MSI mask resets to one; foreign doorbells ignored, no
                DMA, counted in DB_DROPPED.
@@ -328,3 +374,40 @@ project): the model's IPv4 header checksum XOR 0001 and the RX completion length
 On Compact, seed 1, tx_basic then failed (scoreboard: "frame matches no queue head") and
 rx_basic (``+corpus_skip=oversize``) failed (scoreboard: "length 58 expected 59"); the
 unchanged copy passes both.
+
+Oversize frames, reset under traffic and random initial state (seed of each line below; every
+run from a random initial state, ``+verilator+rand+reset+2 +verilator+seed+<seed>``, through
+``dv/run_top.sh``):
+
+- The host interface now states that an oversize frame is delivered truncated to 1,536 bytes
+  with no L4 flag; the model and ``dv/py/gen_corpus.py`` follow it (the regenerated corpus
+  differs only in the expected flags of ``oversize_v4_udp``: 0101 instead of 0105). rx_basic
+  runs the whole corpus (no ``+corpus_skip``) and passes on Dual and Compact, seeds 1 and 2;
+  the ``+corpus_skip=oversize`` lines left the list.
+- reset_traffic passes on Dual and Compact (seed 1 in the list; Compact also seed 2: reset
+  after 2,845 cycles with 129 predictions pending and 13 AXI requests open). With the reset
+  request planted to leave the block running (the agents forget, the block does not), the
+  Compact run fails at once: a frame of before the reset appears on the port after it.
+- Power-up: from a random initial state, the first builds failed at the first clock edge
+  (1 ns) on bound unit checkers (``ebt_txoff_chk`` a_frames_bound, ``ebt_stats_bank_chk``
+  a_no_upd_in_clear) that sampled flops whose asynchronous reset input had started low and so
+  had not yet been cleared. This is the testbench's doing (no reset edge, assertions live at
+  the first edge), not the design's: the power-up reset now falls at 0.5 ns and assertions
+  start after two clock edges in reset. No run of the list then failed because of an initial
+  value; nor did seeds 3, 4 and 5 of tx_basic, rx_basic, reset_traffic, regs_access,
+  csum_example and rx_latency on both configurations and of tx_error on Dual (39 runs).
+
+======================================== ========================================================
+run (``dv/tests/tests.txt``)             result
+======================================== ========================================================
+tx_basic Dual s1, s2 (300), Compact s1   pass; Python recheck passes (153, 303, 153 frames)
+rx_basic Dual s1, s2, Compact s1, s2     pass, whole corpus
+csum_example, regs_access, rx_latency,   pass on both configurations
+rx_isolation
+tx_error Dual s1                         pass
+reset_traffic Dual s1, Compact s1        pass (302 and 210 frames rechecked)
+perf_tx Dual s1, Compact s1              pass: 99.96% / 99.94% of 100 Gb/s; Compact 100.00%
+perf_rx Dual s1                          pass: 0 drops in 100,000 frames
+tx_tso, tx_drops, flr (Dual s1)          fail as listed in ``dv/known_failures.txt``
+perf_rx Compact s1 (5,000 frames)        fails as listed: 2,495 drops
+======================================== ========================================================

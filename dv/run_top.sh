@@ -5,6 +5,9 @@
 # "# long" run only with --long. A run passes when the simulation exits 0 and prints
 # TEST PASSED, and the scapy recheck of the frames captured on the TX ports passes.
 # Verdicts go to BUILD/top/<test>_c<cfg>_s<seed>/result for dv/summarize.py.
+# Every run starts from a random initial state of every flop and RAM: the testbench is built
+# with --x-assign unique --x-initial unique and run with +verilator+rand+reset+2 and
+# +verilator+seed+<seed>, so a design that relies on an initial value fails.
 set -uo pipefail
 build=${1:?usage: dv/run_top.sh BUILD JOBS [--long]}
 jobs=${2:-4}
@@ -16,8 +19,9 @@ build_cfg() {
   local cfg=$1 dir=$build/top/cfg$1
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" \
-      lint/verilator.vlt -GCfgSel="$cfg" --top-module tb_nic -f rtl/ebt_nic.f \
-      -f dv/tb/tb_nic.f -Mdir "$dir/obj" -o ../sim > "$dir/build.log" 2>&1; then
+      --x-assign unique --x-initial unique lint/verilator.vlt -GCfgSel="$cfg" \
+      --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir "$dir/obj" -o ../sim \
+      > "$dir/build.log" 2>&1; then
     echo "build failed: top-level testbench, CfgSel=$cfg (see $dir/build.log)"
     rm -f "$dir/sim"
   fi
@@ -36,8 +40,8 @@ run_one() {
     echo "FAIL $(basename "$dir") (no simulation binary: build failed)" > "$dir/result"
   else
     # shellcheck disable=SC2086
-    timeout "$limit" "$sim" +test="$name" +seed="$seed" +tx_capture="$cap" $extra \
-      > "$dir/run.log" 2>&1
+    timeout "$limit" "$sim" +test="$name" +seed="$seed" +tx_capture="$cap" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed" $extra > "$dir/run.log" 2>&1
     rc=$?
     if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$dir/run.log"; then
       verdict="PASS $(basename "$dir")"

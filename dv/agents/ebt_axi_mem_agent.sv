@@ -4,6 +4,7 @@
 //           out-of-order responses across IDs (same ID in order), optional beat interleaving
 //           of read data across IDs; SLVERR/DECERR by address range and by beat; random ready
 //           stalls on AR, AW and W. Listeners see every accepted request and response.
+//           While the reset is low, everything in flight is dropped.
 // Timing:   drives on the falling core clock edge, samples 10 ps later; a handshake decided
 //           there takes effect at the next rising edge (cycle g_cycle + 1).
 class ebt_axi_mem_agent;
@@ -98,13 +99,32 @@ class ebt_axi_mem_agent;
       if (!vif.rst_n) begin
         vif.rvalid = 0;
         vif.bvalid = 0;
+        flush();
         continue;
       end
       drive();
       #0.01;
-      sample ();
+      if (vif.rst_n) sample ();
     end
   endtask
+
+  // Reset hook (while the block's reset is low): requests, write data and responses in
+  // flight are forgotten; memory contents, settings, rules and statistics stay.
+  local function void flush();
+    rd_q.delete();
+    aw_q.delete();
+    b_q.delete();
+    r_cur = null;
+    b_cur = null;
+    w_burst_len.delete();
+    wq_data.delete();
+    wq_strb.delete();
+    wq_last_cycle.delete();
+    aw_valid_since = -1;
+    ar_valid_since = -1;
+    r_fired        = 0;
+    b_fired        = 0;
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   local function void drive();

@@ -32,6 +32,12 @@ class ebt_axil_drv;
     vif.rready  = 0;
   endfunction
 
+  // Reset hook: an access cut by a reset of the block is dropped, the bus returns to idle.
+  function void reset();
+    init();
+    busy = 0;
+  endfunction
+
   local task lock();
     while (busy) @(negedge vif.clk);
     busy = 1;

@@ -86,6 +86,17 @@ class ebt_host_drv extends ebt_axi_listener;
     free_chunks[f][lg].push_back(a);
   endfunction
 
+  // Reset hook: queues, buffers in use and MSIs of before a reset of the block are forgotten;
+  // memory is never reused (the allocator continues), so no old byte can pass for a new one.
+  function void reset();
+    free_chunks.delete();
+    tx_chunks.delete();
+    active.delete();
+    poll_on = 0;
+    msis.delete();
+    msi_cnt.delete();
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------

@@ -47,6 +47,8 @@ class ebt_mac_rx_drv;
       vif.tuser  = 0;
       if (!vif.rst_n) begin
         credit = 0;
+        cur    = null;  // a port reset drops the frame being sent and those queued
+        q.delete();
         continue;
       end
       credit += int'(line_bytes * rate_pct) / 100;

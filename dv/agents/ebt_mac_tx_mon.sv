@@ -70,8 +70,10 @@ class ebt_mac_tx_mon;
       @(negedge vif.clk);
       port_cycle++;
       if (!vif.rst_n) begin
-        vif.tready = 0;
-        credit     = 0;
+        vif.tready  = 0;
+        credit      = 0;
+        cur         = null;  // a frame cut by a port reset is dropped
+        cur_counted = 0;
         continue;
       end
       credit += int'(line_bytes);

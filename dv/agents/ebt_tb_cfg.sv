@@ -9,6 +9,7 @@ class ebt_tb_cfg;
   int unsigned num_rxq;
   int unsigned rss_table;
   int unsigned max_frame;
+  int unsigned rx_trunc;  // an oversize RX frame is delivered cut to this many bytes
   int unsigned line_gbps;  // 100 on Dual, 25 on Compact
   real         port_period_ns;  // 3.2 ns (312.5 MHz)
   real         core_period_ns;  // 2.0 ns (500 MHz)
@@ -24,6 +25,7 @@ class ebt_tb_cfg;
     num_rxq        = c.num_rxq;
     rss_table      = c.rss_table;
     max_frame      = c.max_frame_bytes;
+    rx_trunc       = 1536;  // host interface, RX completion: the reservation of a maximum frame
     line_gbps      = (sel == 1) ? 25 : 100;
     port_period_ns = 3.2;
     core_period_ns = 2.0;

@@ -6,7 +6,8 @@
 //           as FFFF, padding to 60 bytes, segmentation) or its drop status, and its TX
 //           completion; (2) for a received frame, each delivery (function, queue, buffer
 //           bytes) with its RX completion fields (flags, L3/L4 types, VLAN, Toeplitz hash and
-//           hash type, length, buffer count), or its drop.
+//           hash type, length, buffer count), or its drop; an oversize frame is predicted
+//           cut to the receive buffer's reservation of a maximum frame (1,536 bytes).
 class ebt_nic_model;
   ebt_tb_cfg       cfg;
   ebt_fn_state     fn            [];
@@ -26,6 +27,20 @@ class ebt_nic_model;
     if (!ebt_toeplitz::self_test()) $fatal(1, "model: Toeplitz known-answer test failed");
     if (ebt_csum::incr_update(16'h1200, 16'h4006, 16'h3006) != 16'h2200)
       $fatal(1, "model: incremental checksum update does not give 2200");
+  endfunction
+
+  // Reset hook: the block's configuration returns to its reset state (functions disabled,
+  // no queue, no filter entry); the host driver programs it again.
+  function void reset();
+    fn = new[cfg.num_func];
+    foreach (fn[i]) begin
+      fn[i]           = new();
+      fn[i].event_vec = 0;
+    end
+    txq.delete();
+    rxq.delete();
+    filt.delete();
+    rx_miss_pf = 1;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -203,7 +218,8 @@ class ebt_nic_model;
       if (ebt_csum::sum(d, p.l3_off, p.ip_hlen) == 16'hFFFF) fl.ip_good = 1;
       else fl.ip_bad = 1;
     end
-    if (p.l4_type != 0 && !p.fragment && !p.bad_len && !p.malformed) begin
+    // An oversize frame is delivered truncated: its L4 checksum is neither good nor bad.
+    if (p.l4_type != 0 && !p.fragment && !p.bad_len && !p.malformed && !fl.oversize) begin
       bit udp;
       bit [15:0] s;
       udp = (p.l4_type == 2);
@@ -241,11 +257,14 @@ class ebt_nic_model;
                                       bit [15:0] flags);
     ebt_rx_expect x = new();
     int bl;
-    x.func      = f;
-    x.abs_q     = fn[f].rxq_base + rel_q;
-    x.port      = fr.port;
-    x.data      = fr.data;
-    x.length    = fr.data.size();
+    x.func  = f;
+    x.abs_q = fn[f].rxq_base + rel_q;
+    x.port  = fr.port;
+    x.data  = fr.data;
+    // A frame longer than the maximum frame is delivered cut to cfg.rx_trunc bytes.
+    if (x.data.size() > int'(cfg.max_frame))
+      while (x.data.size() > int'(cfg.rx_trunc)) void'(x.data.pop_back());
+    x.length    = x.data.size();
     bl          = rxq.exists(x.abs_q) ? rxq[x.abs_q].buf_log2 : 11;
     x.buf_count = (x.length + (1 << bl) - 1) >> bl;
     x.l3_type   = p.l3_type;

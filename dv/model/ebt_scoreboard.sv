@@ -271,6 +271,16 @@ class ebt_scoreboard extends ebt_frame_sink;
     end
   endfunction
 
+  // Reset hook: every prediction of before a reset of the block is forgotten.
+  function void reset();
+    tx_exp.delete();
+    tx_port_of.delete();
+    txc_exp.delete();
+    rx_exp.delete();
+    tolerated.delete();
+    tol_deadline.delete();
+  endfunction
+
   function int pending_tx_frames();
     int n = 0;
     foreach (tx_exp[q]) n += tx_exp[q].size();

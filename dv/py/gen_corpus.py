@@ -287,7 +287,8 @@ def expect(frame, err):
         fl |= 1 << 7
     if first and proto in (6, 17) and l4o + (20 if proto == 6 else 8) <= n:
         l4t = 1 if proto == 6 else 2
-        if not frag and not badlen:
+        # An oversize frame is delivered truncated: L4 checksum neither good nor bad.
+        if not frag and not badlen and n <= 1522:
             l4b = frame[l4o:l4o + l4len]
             if proto == 17 and l3t == 1 and l4b[6:8] == b"\x00\x00":
                 pass

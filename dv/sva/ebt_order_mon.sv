@@ -38,6 +38,22 @@ class ebt_order_mon extends ebt_axi_listener;
     if ($value$plusargs("msi_strict=%d", v)) msi_strict = v[0];
   endfunction
 
+  // Reset hook: rings, vectors, stream IDs and writes of before a reset are forgotten (the
+  // host programs them again).
+  function void reset();
+    stream_id.delete();
+    msi_vec.delete();
+    queue_vec.delete();
+    vec_timer.delete();
+    cq_q.delete();
+    line_owner.delete();
+    cq_aw.delete();
+    cq_pay_wait.delete();
+    cq_b.delete();
+    last_msi.delete();
+    n_msi.delete();
+  endfunction
+
   function void add_queue(ebt_q_state qs);
     int k;
     cq_q.push_back(qs);

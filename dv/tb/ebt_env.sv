@@ -1,26 +1,31 @@
 // ebt_env: the top-level verification environment: configuration, random source, host
 // memory and its AXI agent, register driver, host driver, MAC agents per port, model,
-// scoreboard, ordering monitor and coverage; starts every agent's process.
+// scoreboard, ordering monitor and coverage; starts every agent's process. reset_block
+// asserts the core and port resets mid-run and makes every agent forget what was in flight.
 class ebt_env;
-  ebt_tb_cfg        cfg;
-  ebt_rng           rng;
-  ebt_mem           mem;
-  ebt_axi_mem_agent axi;
-  ebt_axil_drv      axil;
-  ebt_nic_model     model;
-  ebt_cov           cov;
-  ebt_scoreboard    sb;
-  ebt_order_mon     omon;
-  ebt_host_drv      host;
-  ebt_mac_tx_mon    mac_tx [2];
-  ebt_mac_rx_drv    mac_rx [2];
-  int               cap_fd;
+  ebt_tb_cfg         cfg;
+  ebt_rng            rng;
+  ebt_mem            mem;
+  ebt_axi_mem_agent  axi;
+  ebt_axil_drv       axil;
+  ebt_nic_model      model;
+  ebt_cov            cov;
+  ebt_scoreboard     sb;
+  ebt_order_mon      omon;
+  ebt_host_drv       host;
+  ebt_mac_tx_mon     mac_tx  [2];
+  ebt_mac_rx_drv     mac_rx  [2];
+  virtual ebt_rst_if rst;
+  int                cap_fd;
+  int unsigned       n_resets     = 0;
 
   function new(int unsigned cfg_sel, longint unsigned seed, virtual ebt_axi_if axi_vif,
                virtual ebt_axil_if axil_vif, virtual ebt_axis_if tx0, virtual ebt_axis_if tx1,
-               virtual ebt_axis_if rx0, virtual ebt_axis_if rx1, string cap_file);
+               virtual ebt_axis_if rx0, virtual ebt_axis_if rx1, virtual ebt_rst_if rst_vif,
+               string cap_file);
     cfg   = new(cfg_sel);
     rng   = new(seed);
+    rst   = rst_vif;
     mem   = new();
     axi   = new(axi_vif, mem, rng, cfg.beat_bytes);
     axil  = new(axil_vif, rng);
@@ -59,6 +64,39 @@ class ebt_env;
         mac_rx[1].run();
       join_none
     end
+  endtask
+
+  // Reset in the middle of a run: reset_assert drives core_rst_n and every port_rst_n low at
+  // once (call it on a falling core clock edge, then stop the test's own processes that drive
+  // registers or post work, before any wait); reset_release holds the reset hold core cycles,
+  // then releases all together. reset_block does both at the next falling edge. The register
+  // driver drops an access cut by the reset; the memory agent and the MAC agents flush
+  // themselves while they see their reset low; the scoreboard, ordering monitor, host driver
+  // and model forget every frame, completion, MSI and setting of before the reset. Protocol
+  // checkers stay on (disabled only while the reset is low).
+  task reset_block(int unsigned hold);
+    @(negedge rst.clk);
+    reset_assert();
+    reset_release(hold);
+  endtask
+
+  function void reset_assert();
+    rst.core_rst_n = 1'b0;
+    rst.port_rst_n = 2'b00;
+    n_resets++;
+    $display("[%0t] env: reset %0d asserted at core cycle %0d", $time, n_resets, g_cycle);
+    axil.reset();
+    sb.reset();
+    omon.reset();
+    host.reset();
+    model.reset();
+  endfunction
+
+  task reset_release(int unsigned hold);
+    repeat (hold) @(negedge rst.clk);
+    rst.core_rst_n = 1'b1;
+    rst.port_rst_n = 2'b11;
+    $display("[%0t] env: reset %0d released after %0d cycles", $time, n_resets, hold);
   endtask
 
   // State summary printed by the watchdog.

@@ -108,5 +108,6 @@ package ebt_tb_pkg;
   `include "ebt_test_flr.sv"
   `include "ebt_test_rx_isolation.sv"
   `include "ebt_test_tx_drops.sv"
+  `include "ebt_test_reset_traffic.sv"
   `include "ebt_test_select.sv"
 endpackage

@@ -6,6 +6,7 @@
 dv/agents/ebt_axi_if.sv
 dv/agents/ebt_axil_if.sv
 dv/agents/ebt_axis_if.sv
+dv/agents/ebt_rst_if.sv
 dv/tb/ebt_tb_pkg.sv
 dv/sva/ebt_axi_mgr_chk.sv
 dv/sva/ebt_axil_chk.sv

@@ -21,25 +21,43 @@ module tb_nic #(
   // ---------------------------------------------------------------------------------------
   // Clocks and resets
   // ---------------------------------------------------------------------------------------
+  // The resets come from ebt_rst_if: power-up reset here, later ones from the environment's
+  // reset_block task (a test's request).
   logic core_clk = 1'b0;
-  logic core_rst_n = 1'b0;
+  logic core_rst_n;
   logic pclk[2];
   logic prst_n[2];
   initial pclk[0] = 1'b0;
   initial pclk[1] = 1'b0;
-  initial prst_n[0] = 1'b0;
-  initial prst_n[1] = 1'b0;
   always #1.0 core_clk = ~core_clk;
   always #1.6 pclk[0] = ~pclk[0];
   initial begin
     #0.7;
     forever #1.6 pclk[1] = ~pclk[1];
   end
+  ebt_rst_if rst (.clk(core_clk));
+  assign core_rst_n = rst.core_rst_n;
+  assign prst_n[0]  = rst.port_rst_n[0];
+  assign prst_n[1]  = rst.port_rst_n[1];
+  // Power-up reset: a falling edge at 0.5 ns, before the first clock edge, so that every
+  // asynchronous reset acts at once whatever state the flops start in (a level set at time
+  // zero gives no edge).
+  // Assertions are off until the reset has been low for two core clock edges: a flop whose
+  // asynchronous reset saw no edge (it started low) is cleared only at its first clock edge,
+  // and an assertion sampled at that edge would see its power-up value.
   initial begin
-    repeat (20) @(posedge core_clk);
-    core_rst_n = 1'b1;
-    prst_n[0]  = 1'b1;
-    prst_n[1]  = 1'b1;
+    $assertoff;
+    rst.core_rst_n = 1'b1;
+    rst.port_rst_n = 2'b11;
+    #0.5;
+    rst.core_rst_n = 1'b0;
+    rst.port_rst_n = 2'b00;
+    repeat (2) @(posedge core_clk);
+    #0.1;
+    $asserton;
+    repeat (18) @(posedge core_clk);
+    rst.core_rst_n = 1'b1;
+    rst.port_rst_n = 2'b11;
   end
   always @(posedge core_clk) if (core_rst_n) ebt_tb_pkg::g_cycle <= ebt_tb_pkg::g_cycle + 1;
 
@@ -328,12 +346,12 @@ module tb_nic #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("tx_capture=%s", cap)) cap = "";
     $display("tb_nic: configuration %0d, test %s, seed %0d", CfgSel, name, seed);
-    env               = new(CfgSel, seed, axi, axil, tx0, tx1, rx0, rx1, cap);
+    env               = new(CfgSel, seed, axi, axil, tx0, tx1, rx0, rx1, rst, cap);
     ebt_tb_pkg::g_env = env;
     env.start();
     t = ebt_test_select(name, env);
     if (t == null) $fatal(1, "tb_nic: unknown test '%s'", name);
-    wait (core_rst_n);
+    @(posedge core_rst_n);  // the release of the power-up reset
     repeat (10) @(posedge core_clk);
     t.run();
     env.close();

@@ -1,17 +1,18 @@
 // ebt_test_select: returns the test named by +test=NAME.
 function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
-  ebt_test_tx_basic     t_tx_basic;
-  ebt_test_rx_basic     t_rx_basic;
-  ebt_test_csum_example t_csum_example;
-  ebt_test_perf_tx      t_perf_tx;
-  ebt_test_perf_rx      t_perf_rx;
-  ebt_test_rx_latency   t_rx_latency;
-  ebt_test_tx_error     t_tx_error;
-  ebt_test_tx_tso       t_tx_tso;
-  ebt_test_regs_access  t_regs_access;
-  ebt_test_flr          t_flr;
-  ebt_test_rx_isolation t_rx_isolation;
-  ebt_test_tx_drops     t_tx_drops;
+  ebt_test_tx_basic      t_tx_basic;
+  ebt_test_rx_basic      t_rx_basic;
+  ebt_test_csum_example  t_csum_example;
+  ebt_test_perf_tx       t_perf_tx;
+  ebt_test_perf_rx       t_perf_rx;
+  ebt_test_rx_latency    t_rx_latency;
+  ebt_test_tx_error      t_tx_error;
+  ebt_test_tx_tso        t_tx_tso;
+  ebt_test_regs_access   t_regs_access;
+  ebt_test_flr           t_flr;
+  ebt_test_rx_isolation  t_rx_isolation;
+  ebt_test_tx_drops      t_tx_drops;
+  ebt_test_reset_traffic t_reset_traffic;
   case (name)
     "tx_basic": begin
       t_tx_basic = new(env);
@@ -60,6 +61,10 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "tx_drops": begin
       t_tx_drops = new(env);
       return t_tx_drops;
+    end
+    "reset_traffic": begin
+      t_reset_traffic = new(env);
+      return t_reset_traffic;
     end
     default: return null;
   endcase

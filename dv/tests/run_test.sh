@@ -2,7 +2,8 @@
 # Build the top-level testbench for one configuration (once) and run one test on it, then
 # recheck the frames captured on the TX ports with scapy (dv/py/recheck_tx.py).
 # Usage: dv/tests/run_test.sh TEST [CFGSEL 0|1] [SEED] [extra plusargs ...]
-# Build folder: build/tb_nic/cfg<CFGSEL>; Python venv with scapy: build/venv.
+# Build folder: build/tb_nic/cfg<CFGSEL>; Python venv with scapy: build/venv. As in
+# dv/run_top.sh, the run starts from a random initial state (seeded by SEED).
 set -euo pipefail
 test_name=${1:?usage: dv/tests/run_test.sh TEST [CFGSEL] [SEED] [plusargs]}
 cfg=${2:-0}
@@ -10,11 +11,12 @@ seed=${3:-1}
 shift $(( $# < 3 ? $# : 3 ))
 bdir=build/tb_nic/cfg${cfg}
 if [ ! -x "${bdir}/sim" ]; then
-  verilator --binary --timing --assert -Wno-fatal -j 4 -GCfgSel="${cfg}" --top-module tb_nic \
-    -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir "${bdir}" -o sim
+  verilator --binary --timing --assert -Wno-fatal -j 4 --x-assign unique --x-initial unique \
+    -GCfgSel="${cfg}" --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir "${bdir}" -o sim
 fi
 cap="${bdir}/${test_name}.seed${seed}.txcap"
-"${bdir}/sim" +test="${test_name}" +seed="${seed}" +tx_capture="${cap}" "$@"
+"${bdir}/sim" +test="${test_name}" +seed="${seed}" +tx_capture="${cap}" +verilator+rand+reset+2 \
+  +verilator+seed+"${seed}" "$@"
 if [ -s "${cap}" ]; then
   if [ ! -x build/venv/bin/python ]; then
     python3 -m venv build/venv
