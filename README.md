@@ -76,7 +76,8 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   room for a maximum frame at its start, whole, and counts it through a Gray-counter crossing.
 - Receive parser per port: parse while streaming, IPv4 header and L4 checksum check over the
   pseudo-header and the L4 bytes up to the IP length, flags for fragments, runts, FCS errors,
-  bad lengths and oversize frames [rx_basic on the scapy corpus `dv/tests/cases/`].
+  bad lengths and oversize frames (delivered truncated to 1,536 bytes, flag oversize, L4 not
+  checked) [rx_basic on the scapy corpus `dv/tests/cases/`].
 - Receive classifier: hashed 4-way MAC/VLAN filter (256 entries, 16 on Compact) with an
   overflow CAM, PF add/delete commands placed by hardware, function bitmap, broadcast and
   multicast replication map, Toeplitz hash with each function's 40-byte key, indirection table
@@ -111,8 +112,9 @@ and Python 3.
   reasons in `lint/verilator.vlt`), the Verible format check, and the register-map check (the
   generated files match `sw/ebt_regmap.toml`).
 - `make test`: every unit test in `dv/unit/*` and the top-level tests of
-  `dv/tests/tests.txt` on both configurations, assertions on, fixed seeds; the frames captured
-  on the TX ports are rechecked with scapy. The closing line counts passes and unexpected
+  `dv/tests/tests.txt` on both configurations, assertions on, fixed seeds, every top-level run
+  from a random initial state of every flop and RAM, one of them with a reset under traffic
+  [reset_traffic]; the frames captured on the TX ports are rechecked with scapy. The closing line counts passes and unexpected
   failures; known failures (`dv/known_failures.txt`, listed below) are printed but do not fail
   the run.
 - `make elab`: slang's unassigned-variable check and Yosys (`syn/elab.ys`) on both
@@ -154,55 +156,51 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    fails: a disallowed frame is sent).
 3. The function-level reset sequence is not built: FN_FLR records the request, done never
    sets, qm never sends the scrub (flr_c0_s1 fails). The statistics unit does not clear on it.
-4. RX frames longer than 1,536 bytes are truncated by the receive buffer (the length field
-   gives 1,536, flag oversize, L4 checksum still reported); the model expects the frame whole
-   (rx_basic_c0_s1, rx_basic_c0_s2 and rx_basic_c1_s1 fail on the corpus' oversize frame;
-   the same runs without that frame pass, listed as `..._corpus_skip_oversize`).
-5. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
+4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
    of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
    5,000); the architecture's 10 M frames/s assumed one write per frame.
-6. The port RX FIFO keeps its storage in flops: 18,816 bits on Compact (128 x 147), over the
+5. The port RX FIFO keeps its storage in flops: 18,816 bits on Compact (128 x 147), over the
    4,096-bit limit for flop arrays; synthesis needs `SYNTH_MEMORY_MAX_BITS` raised until a
    two-clock RAM wrapper exists. On Dual the RAM-based FIFO's output stage in rxdma is 4,130
    bits of flops.
-7. Size: Compact synthesizes to about 780,000 cells (131,000 flops), far over the 40,000 cells
+6. Size: Compact synthesizes to about 780,000 cells (131,000 flops), far over the 40,000 cells
    of a whole-block layout; `make pnr` needs per-unit synthesis tops, not written yet. No
    layout, gate-level test or hold analysis was run; Dual was not synthesized.
-8. Timing is unproven: only the Compact pre-layout figure above exists. Designers flagged deep
-   paths in dfetch (issue size), txsched (token refill), cmpl (combining tag compare), qm
+7. Timing is unproven: only the Compact pre-layout figure above exists. Deep paths are
+   expected in dfetch (issue size), txsched (token refill), cmpl (combining tag compare), qm
    (victim choice), rxbuf (enqueue issue), txdma (drain beat select) and rxparse (IPv6
    extension walk).
-9. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
+8. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
    write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
    floods can overflow the port FIFO (refused floods drop at full rate).
-10. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
+9. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
     bytes (Compact) before TCP/UDP, otherwise the packet is MALFORMED; rxparse recognises
     TCP/UDP only when the first 8 L4 bytes are within the first 192 (Dual) or 160 (Compact)
     bytes. The IPv6 pseudo-header uses the header's destination, not a routing header's final
     destination.
-11. The ordering monitor's MSI check is a count rule (no more MSIs of a vector than answered
+10. The ordering monitor's MSI check is a count rule (no more MSIs of a vector than answered
     completions of its queues, each MSI after at least one answered completion); the stricter
     "new completion since the previous MSI" reading is wrong for a re-arm with completions
     waiting and only warns (`+msi_strict=1` makes it fatal).
-12. A CQDB re-arm of a queue whose waiting completions reach the moderation count fires at
+11. A CQDB re-arm of a queue whose waiting completions reach the moderation count fires at
     once; the host interface page can be read as "only the timer starts" (differs only with a
     non-zero timer). The spec wording is to be settled.
-13. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
+12. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
     disables stall Q_CTRL writes; the moderation timer resolution on Dual is 2,048 cycles.
-14. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
+13. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
     4 combining lines churn with more than two busy queues.
-15. dfetch assumes an RX frame needs at most 6 buffers for its refetch trigger; a frame
+14. dfetch assumes an RX frame needs at most 6 buffers for its refetch trigger; a frame
     needing more than 8 can stall its queue. On RX a descriptor-read error becomes visible
     only when frames have used the descriptors before it.
-16. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
+15. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
     one function waiting at once are counted once. Event MSIs are coalesced per function.
-17. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
+16. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
     ASAP7 mapping uses the kit's 1R1W register files for them (area not yet known for Dual).
-18. Planted faults that the unit tests did not catch (found by the designers' own probes):
+17. Planted faults that the unit tests did not catch (found by planted-fault probes on copies):
     dfetch marking a disabled queue's outstanding reads stale; txsched without the
     count-greater-than-zero check at grant (redundant) and with a one-cycle re-grant hold;
     cmpl dropping an interrupt that meets the flush of its queue's line in the same cycle.
-19. Not yet tested at top level: RX payload write errors, mailboxes, counters through the
+18. Not yet tested at top level: RX payload write errors, mailboxes, counters through the
     registers, a port reset alone, quota accounting with both ports delivering to one function
     in the same cycle (covered by the rxbuf unit test only), coverage collection, formal and
     mutation runs (CI adds them once every feature runs at the top level).
