@@ -22,6 +22,14 @@ Port lists (parameters first)
   large instances from single-port banks; the conflict rule of that mapping is documented with
   the mapping.
 
+``ebt_ram_1r1w_2c #(Width, Depth)`` one read and one write port, separate clocks
+  ``wr_clk``, ``wr_en``, ``wr_addr``, ``wr_data``; ``rd_clk``, ``rd_en``, ``rd_addr``,
+  ``rd_data`` (latency 1 ``rd_clk`` cycle, held until the next read). The clocks may be
+  unrelated: the user must not read a word on a read edge that can fall inside its write (a
+  FIFO reads a word only after the pointer step written with it has crossed). Synthesis keeps
+  up to 4,096 bits in flops and tiles larger instances from the kit's register files, whose
+  write and read clocks are separate (see :doc:`implementation`). Used by ``ebt_async_fifo``.
+
 ``ebt_clock_gate`` latch-based clock gate
   ``clk``, ``gate_en``, ``test_en``, ``gclk``. The only latch in the design.
 
@@ -47,7 +55,21 @@ Port lists (parameters first)
   Write side: ``wr_clk``, ``wr_rst_n``, ``wr_valid``, ``wr_ready``, ``wr_data``, ``wr_last``,
   ``wr_drop_pulse`` (a frame was dropped). Read side: ``rd_clk``, ``rd_rst_n``, ``rd_valid``,
   ``rd_ready``, ``rd_data``, ``rd_last``, ``rd_abort``. Gray-coded pointers through ``ebt_sync``.
-  Storage is a flop register file written only in the write domain. In packet
+  An entry is ``Width + 2`` bits (data, last, abort). When the storage,
+  ``(Width + 2) * 2^DepthLog2`` bits, is at most 4,096 bits it is a flop register file written
+  only in the write domain, read combinationally at the read pointer. Above 4,096 bits it is an
+  ``ebt_ram_1r1w_2c`` (written at the write edge that also steps the write pointer, so the word
+  is stable two read edges before the reader can see the pointer), followed in the read domain
+  by a two-entry output stage that prefetches (as ``ebt_fifo`` with ``RamBased``): the RAM is
+  read whenever an entry has crossed and the word fits the stage even if nothing is taken next
+  cycle, so ``rd_valid``/``rd_data``/``rd_last``/``rd_abort`` stay first word fall-through and
+  one read per ``rd_clk`` cycle is sustained. The read pointer that crosses to the write side
+  counts entries taken by the reader (not entries prefetched), so capacity (exactly
+  ``2^DepthLog2``), full, empty and the packet-mode drop decision are the same for both
+  storages. Latency from the write edge to ``rd_valid``: 3 to 4 read cycles with flops, 5 to 6
+  with the RAM. Assertions: no push when full, stalled write and read payload stable; with the
+  RAM, a RAM read only of a crossed entry, output stage at most two entries, ``rd_valid`` exactly
+  when it holds one. In packet
   mode the write side never stalls (``wr_ready`` is high); a frame whose first beat finds less
   than ``MaxFrameBeats`` free entries is dropped whole (no beat of it is written) and
   ``wr_drop_pulse`` is high for one write clock. A frame longer than the room it found is cut:

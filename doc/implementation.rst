@@ -16,10 +16,11 @@ file                             content
 ``syn/ebt_nic.sdc``              timing constraints, both configurations
 ``syn/Makefile.inc``             targets ``synth``, ``pnr`` and ``test-ram-asap7``
 ``syn/report_synth.tcl``         OpenSTA report of the synthesized netlist
-``syn/ram_asap7.f``              synthesis versions of ``ebt_ram_1rw`` and ``ebt_ram_1r1w``
+``syn/ram_asap7.f``              synthesis versions of ``ebt_ram_1rw``, ``ebt_ram_1r1w``,
+                                 ``ebt_ram_1r1w_2c``
 ``syn/ram_asap7_models.f``       simulation models of the kit's macros
 ``dv/unit/ram_asap7/``           random test of the mapping (a unit test of ``make test``)
-``rtl/common/asap7/``            mapping package, the two wrappers, ``models/`` per macro
+``rtl/common/asap7/``            mapping package, the three wrappers, ``models/`` per macro
 ================================ ============================================================
 
 Simulation and lint keep the behavioural RAM models of ``rtl/common``; only synthesis reads
@@ -51,7 +52,8 @@ Settings in ``syn/config.mk``:
      - reason
    * - ``VERILOG_FILES``
      - ``syn/flist.py rtl/ebt_nic.f --no-sva`` (no checkers, no bind files) with
-       ``rtl/common/ebt_ram_*.sv`` replaced by ``syn/ram_asap7.f``
+       ``rtl/common/ebt_ram_1rw.sv``, ``ebt_ram_1r1w.sv`` and ``ebt_ram_1r1w_2c.sv`` replaced by
+       ``syn/ram_asap7.f``
    * - ``SYNTH_HDL_FRONTEND = slang``
      - the front end that reads the SystemVerilog of the design
    * - ``SYNTH_ARGS = -noabc``
@@ -131,14 +133,15 @@ RAM mapping
 
 The kit's RAMs are abstracts (Liberty and LEF): single-port ``fakeram`` macros without a
 write mask, and small 1R1W ``fakeregfile`` macros (separate read and write clocks, both
-tied to ``clk``; write mask tied to all ones). ``rtl/common/asap7/ebt_asap7_ram_pkg.sv``
+tied to ``clk`` by ``ebt_ram_1r1w``, to ``wr_clk`` and ``rd_clk`` by ``ebt_ram_1r1w_2c``;
+write mask tied to all ones). ``rtl/common/asap7/ebt_asap7_ram_pkg.sv``
 holds the table of all 18 macros with their word width, depth and LEF size. For a wrapper
 of ``Width`` x ``Depth``:
 
 - up to 4,096 bits the array stays in flops (the behavioural body);
 - otherwise one macro kind is chosen at elaboration, the one whose tile (columns x banks)
   has the smallest footprint with the 2 um halo on every side: ``ebt_ram_1rw`` from the 15
-  single-port macros, ``ebt_ram_1r1w`` from the 3 register files. Width is covered by
+  single-port macros, ``ebt_ram_1r1w`` and ``ebt_ram_1r1w_2c`` from the 3 register files. Width is covered by
   concatenation (unused top bits written 0, read bits dropped); depth by banks on the upper
   address bits, only the addressed bank enabled; read data is selected by the bank index
   registered with the read, which holds with the data until the next read.
@@ -147,6 +150,17 @@ A 1R1W wrapper deeper or wider than any register file is tiled from register fil
 same way. Each bank has its own read and write port, so a read and a write in the same cycle
 never conflict, in the same bank or in different banks; no single-port banking with a
 conflict rule is needed.
+
+The two-clock wrapper ``ebt_ram_1r1w_2c`` (the storage of ``ebt_async_fifo`` over 4,096
+bits) is tiled in the same way, with each macro's ``wclk`` on ``wr_clk`` and ``rclk`` on
+``rd_clk``; the bank index of the read is registered on ``rd_clk``. Up to 4,096 bits it is an
+array of flops written on ``wr_clk`` with an output register on ``rd_clk``. The macro has no
+timing arc from its write clock to its read clock, so STA does not time the storage crossing
+through a macro; it relies on the FIFO protocol: a word is written at the write edge that steps
+the write pointer, and the reader reads it no earlier than the third read edge after that
+(two synchronizer stages, then the RAM read), more than two read periods later. The flop
+version's crossing (array to output register) is bounded by the ``set_max_delay`` of the
+constraints.
 
 The mapping relies on this macro behaviour, stated in the models of
 ``rtl/common/asap7/models``: a single-port read returns the word one cycle later and the
@@ -173,10 +187,12 @@ instance (``ebt_nic.`` omitted)                      type W x D     mapping     
 ``g_port[0].u_rxparse.u_hdr_fifo`` (``u_ram``)       1r1w 410x16    fakeregfile_32x46 9x1   9
 ``g_port[0].u_rxparse.u_dat_fifo`` (``u_ram``)       1r1w 146x32    fakeregfile_32x46 4x1   4
 ``u_rxbuf.g_wr[0].u_wr.u_stage`` (``u_ram``)         1r1w 134x32    fakeregfile_32x46 3x1   3
+``g_port[0].u_port.u_rx_fifo`` (``u_ram``)           2c   147x128   fakeregfile_128x64 3x1  3
 42 further instances, 8 to 4,096 bits                both           flops                   0
 ==================================================== ==== ========= ======================= ======
 
-Total: 52 macros (14 single-port, 38 register files) of five kinds: fakeram7_256x256,
+Type ``2c`` is ``ebt_ram_1r1w_2c``.
+Total: 55 macros (14 single-port, 41 register files) of five kinds: fakeram7_256x256,
 fakeram7_128x64, fakeram7_64x25, fakeregfile_128x64, fakeregfile_32x46. The flop
 instances: ``u_fm.u_mbox.u_ram`` (32x128, 1rw), ``u_qm.u_ctx.u_miss.u_ctx_sram`` (207x16,
 1rw), ``u_rxclass.u_filt.u_cmd_set_ram`` (500x4, 1rw), two ``u_dfetch.u_rx_stream`` banks
@@ -187,17 +203,23 @@ instances: ``u_fm.u_mbox.u_ram`` (32x128, 1rw), ``u_qm.u_ctx.u_miss.u_ctx_sram``
 next pointers (8x256 each), ``u_rxbuf.u_q`` (26x8, 20x32), ``u_rxparse.u_res_fifo`` (103x16),
 ``u_qm.u_notify.u_prod_ram`` (16x16) and ``u_rxdma.u_sel.u_state`` (19x8).
 
-No wrapper shape of the Compact configuration is impossible with the kit's macros. One
-array over 4,096 bits is not a RAM wrapper and blocks synthesis (see Results).
+No wrapper shape of the Compact configuration is impossible with the kit's macros. The
+port RX FIFO (``ebt_async_fifo``, 147x128) is now a two-clock wrapper (row ``2c``); its TX
+FIFO (146x16, 2,336 bits) and the RX FIFO's output stage (147x2) stay in flops. With the
+mapping, the whole block elaborated in Yosys (``read_slang`` with the flow's file list, the
+macros as black boxes, ``proc``, ``memory -nomap``) has no memory over 4,096 bits in Compact
+(largest 4,096) and 20 ``fakeregfile_128x64``; ``make synth`` itself has not been run again
+since (see Results).
 
-Dual-100G Server needs 50 wrapper instances over 4,096 bits; all can be tiled (its macro
+Dual-100G Server needs 54 wrapper instances over 4,096 bits, the four port FIFOs included; all can be tiled (its macro
 list in ``syn/config.mk`` is every macro of the kit). The deep 1R1W ones become many
 register files (for example 128x4096 in ``u_dfetch.u_tx_stream``: 64 per bank), which is
 legal but heavy for placement; there, a single-port bank mapping with a conflict rule would
-need fewer macros. Dual also has arrays over 4,096 bits outside the wrappers, which the flow
-refuses as it does in Compact: the port FIFOs of ``ebt_async_fifo`` (RX 579x64, TX 578x16,
-``rtl/common/ebt_async_fifo.sv`` line 83, per port) and the two-entry output stage of the
-RAM-based ``ebt_fifo`` holding ``u_rxdma.u_wr.u_w.u_rows`` (``ob_data``, 2065x2 = 4,130 bits,
+need fewer macros. The port FIFOs of ``ebt_async_fifo`` are two-clock wrappers: per port RX
+579x64 (10 ``fakeregfile_64x64``) and TX 578x16 (13 ``fakeregfile_32x46``), with output
+stages of 579x2 and 578x2 in flops. Dual still has one array over 4,096 bits outside the
+wrappers, which the flow refuses: the two-entry output stage of the RAM-based ``ebt_fifo``
+holding ``u_rxdma.u_wr.u_w.u_rows`` (``ob_data``, 2065x2 = 4,130 bits,
 ``rtl/common/ebt_fifo.sv`` line 92).
 
 The mapping is checked by ``make test-ram-asap7`` (``dv/unit/ram_asap7``, also run by ``make test``): one random checker per
@@ -205,17 +227,44 @@ Compact macro shape, some flop shapes and a 40x300 single-port RAM over three ba
 against its own reference model written from the wrapper specification (read latency 1,
 output held until the next read, a write leaves the output unchanged, the old word on a
 same-address 1R1W read); 4,000 cycles each. A planted fault (bank select not registered)
-was caught.
+was caught. The two-clock wrapper is checked at the port FIFO shapes (147x128, 579x64,
+578x16, and 146x16 in flops), 40x300 over three banks and 8x4, each with the write clock
+faster and then slower than the read clock (rising edges never at the same instant), 4,000
+read cycles each, against a model of the word held at the read edge. Planted faults (bank
+index registered on the write clock; macro read clock on the write clock) were caught.
 
 Results
 -------
 
 Measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
-slow corner, ideal clocks and no wire load before placement).
+slow corner, ideal clocks and no wire load before placement). The first table is the run
+after the port FIFOs moved to ``ebt_ram_1r1w_2c``; everything after it (the failed memory
+check, the run with the limit raised, the worst paths and the flops by unit) predates that
+change: the RX FIFO was then a flop register file, and those figures include its 18,816 flops.
 
-``make synth`` (``SYN_CFG = compact``) stops in the flow's memory check, before mapping
-("Largest single memory instance: 18816 bits", "Status: FAIL"; the closing message of the
-flow names the limit, 4,096, in place of the size):
+With the port RX FIFO in ``ebt_ram_1r1w_2c``, the flow's memory check passes at the 4,096-bit
+limit ("Status: OK", 162 inferred memories, none over the limit), run through the flow's
+synthesis step with ``syn/config.mk`` also leaving out ``rtl/common/ebt_ram_1r1w_2c.sv`` (its
+mapping comes from ``syn/ram_asap7.f``). That run, without raising any limit (two threads,
+about 20 minutes of synthesis; OpenSTA with ``syn/report_synth.tcl``):
+
+=============================== =================================================================
+cells                           677,249 (112,745 flops, 55 macros)
+area                            107,617 um2
+macros                          8 fakeram7_128x64, 2 fakeram7_256x256, 4 fakeram7_64x25,
+                                20 fakeregfile_128x64, 21 fakeregfile_32x46 (as the table above)
+worst setup slack ``core_clk``  +60.5 ps (TNS 0), the same ``port_drops`` path as below
+worst setup slack ``port_clk0`` +2,013.7 ps (RX FIFO free count to ``wr_bin``)
+worst crossing path             +1,835.7 ps: ``u_tx_fifo`` read pointer into its synchronizer
+constraint check                no port without delay, no unclocked or unconstrained endpoint
+=============================== =================================================================
+
+The RX FIFO storage no longer has a timed crossing path (it is inside the register files,
+see RAM mapping). The working tree then held other edits besides the FIFO change, so the
+difference to the figures below is not the FIFO's alone. Before that change, ``make synth``
+(``SYN_CFG = compact``) stopped in the flow's memory check, before mapping ("Largest single
+memory instance: 18816 bits", "Status: FAIL"; the closing message of the flow names the
+limit, 4,096, in place of the size):
 
 - ``g_port[0].u_port.u_rx_fifo``: the storage of ``ebt_async_fifo`` (``fifo_mem``,
   ``rtl/common/ebt_async_fifo.sv``) is a flop register file of 128 entries of 147 bits,
@@ -281,5 +330,7 @@ Not run
 - Hold at the fast corner: not reported before the clock tree.
 - Dual-100G Server: elaborated with the mapping (slang, Verilator lint of the mapping files
   clean), not synthesized.
-- ``make synth`` without ``SYN_FLOW_ARGS``: stops at the flow's memory check (Results).
+- ``make synth`` through ``syn/Makefile.inc`` after the port FIFOs moved to the two-clock
+  wrapper: the figures in Results come from the flow's synthesis step and
+  ``syn/report_synth.tcl`` run by hand with the ``syn/config.mk`` filter described there.
 

@@ -90,8 +90,10 @@ Frames dropped or lost at a reset are not counted as drops.
 Latency
 -------
 
-TX: 4 to 6 port cycles from a txoff beat to the MAC (write, two synchronizer stages, read).
-RX: 3 to 5 core cycles from a MAC beat to rxparse. Both paths are combinational outside the
+TX: 4 to 6 port cycles from a txoff beat to the MAC (write, two synchronizer stages, read);
+6 to 8 on Dual, whose TX FIFO storage is a two-clock RAM with a prefetch stage. RX: 5 to 7
+core cycles from a MAC beat to rxparse (the RX FIFO storage is a two-clock RAM in both
+configurations). Both paths are combinational outside the
 FIFO (the adapters add no register).
 
 Assertions

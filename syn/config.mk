@@ -13,7 +13,8 @@ export DESIGN_NICKNAME = ebt_nic_$(EBT_CFG)
 # RTL: the design list without checkers and bind files, with the behavioural RAM models
 # replaced by the macro mapping of syn/ram_asap7.f.
 EBT_RTL := $(shell cd $(EBT_ROOT) && python3 syn/flist.py rtl/ebt_nic.f --no-sva | \
-  grep -v -e '^[-+]' -e '^rtl/common/ebt_ram_1rw.sv$$' -e '^rtl/common/ebt_ram_1r1w.sv$$')
+  grep -v -e '^[-+]' -e '^rtl/common/ebt_ram_1rw.sv$$' -e '^rtl/common/ebt_ram_1r1w.sv$$' \
+  -e '^rtl/common/ebt_ram_1r1w_2c.sv$$')
 EBT_RAM := $(shell cd $(EBT_ROOT) && grep -v '^ *$$' syn/ram_asap7.f)
 export VERILOG_FILES = $(addprefix $(EBT_ROOT)/,$(EBT_RAM) $(EBT_RTL))
 

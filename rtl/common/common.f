@@ -1,5 +1,6 @@
 rtl/common/ebt_ram_1rw.sv
 rtl/common/ebt_ram_1r1w.sv
+rtl/common/ebt_ram_1r1w_2c.sv
 rtl/common/ebt_sync.sv
 rtl/common/ebt_rst_sync.sv
 rtl/common/ebt_pulse_sync.sv

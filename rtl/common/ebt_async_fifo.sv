@@ -1,12 +1,18 @@
 // ebt_async_fifo: asynchronous FIFO between unrelated clocks, Gray-coded pointers.
-// Function: 2^DepthLog2 entries of Width data bits plus a last flag, kept in a flop
-//           register file (a crossing is never a shared-clock RAM). Pointers cross through
-//           ebt_sync as Gray codes. PacketMode = 1: the write side never stalls; a frame whose
-//           first beat finds fewer than MaxFrameBeats free entries is dropped whole (no beat
-//           written) and wr_drop_pulse is high for one write cycle; a frame longer than the
-//           room it found is cut: its last written beat carries last and abort.
-// Latency:  an entry written at a write edge is readable 3 to 4 read cycles later.
-// Handshakes: wr_valid/wr_ready and rd_valid/rd_ready; cut-through on the read side.
+// Function: 2^DepthLog2 entries of Width data bits plus last and abort flags. Up to 4,096
+//           bits the entries are a flop register file; above, an ebt_ram_1r1w_2c (write port
+//           on wr_clk, read port on rd_clk) followed by a two-entry output stage in the read
+//           domain that prefetches ahead of the reader. Pointers cross through ebt_sync as
+//           Gray codes; the read pointer that crosses counts entries taken by the reader.
+//           PacketMode = 1: the write side never stalls; a frame whose first beat finds fewer
+//           than MaxFrameBeats free entries is dropped whole (no beat written) and
+//           wr_drop_pulse is high for one write cycle; a frame longer than the room it found
+//           is cut: its last written beat carries last and abort.
+// Latency:  an entry written at a write edge is readable 3 to 4 read cycles later (flops) or
+//           5 to 6 read cycles later (RAM: one cycle of RAM read, one of output stage).
+// Handshakes: wr_valid/wr_ready and rd_valid/rd_ready, first word fall-through; one write
+//           per write cycle and one read per read cycle sustained; cut-through on the read
+//           side.
 module ebt_async_fifo #(
   parameter int unsigned Width         = 32,
   parameter int unsigned DepthLog2     = 4,
@@ -33,6 +39,10 @@ module ebt_async_fifo #(
 
   localparam int unsigned Depth = 1 << DepthLog2;
   localparam int unsigned PtrW = DepthLog2 + 1;
+  localparam int unsigned EntryW = Width + 2;  // data, last, cut
+  // Largest storage kept in flops; a larger one goes through the RAM wrapper.
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam bit UseRam = (EntryW * Depth) > FlopMaxBits;
 
   if (DepthLog2 < 2) begin : g_bad_depth
     $error("ebt_async_fifo: DepthLog2 must be at least 2");
@@ -80,7 +90,6 @@ module ebt_async_fifo #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic              wr_cut;  // this beat is the last that fits: end the frame here
   entry_t            wr_entry;
-  entry_t            fifo_mem                                                       [Depth];
 
   assign wr_rd_bin = gray2bin(wr_rd_gray_sync);
   assign wr_used   = wr_bin - wr_rd_bin;
@@ -133,15 +142,6 @@ module ebt_async_fifo #(
     end
   end
 
-  // Register file: one register per entry, written in the write domain only.
-  for (genvar e = 0; e < Depth; e++) begin : g_entry
-    always_ff @(posedge wr_clk) begin
-      if (wr_push && (wr_bin[DepthLog2-1:0] == DepthLog2'(e))) begin
-        fifo_mem[e] <= wr_entry;
-      end
-    end
-  end
-
   ebt_sync #(
     .Width (PtrW),
     .Stages(2)
@@ -153,14 +153,18 @@ module ebt_async_fifo #(
   );
 
   // ---------------------------------------------------------------- read domain
-  logic   [PtrW-1:0] rd_bin;
+  logic   [PtrW-1:0] rd_bin;  // read pointer: entries taken by the reader
   logic   [PtrW-1:0] rd_wr_gray_sync;
   logic              rd_pop;
-  entry_t            rd_entry;
+  entry_t            rd_entry;  // entry at the head, as seen by the reader
+  // Prefetch state, constant with flop storage; observed by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              rd_mem_avail;  // an entry whose pointer crossed is not yet read from RAM
+  logic              rd_mem_rd;  // RAM read this cycle
+  logic   [     1:0] rd_ob_count;  // entries in the output stage
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rd_valid = (rd_gray != rd_wr_gray_sync);
   assign rd_pop   = rd_valid && rd_ready;
-  assign rd_entry = fifo_mem[rd_bin[DepthLog2-1:0]];
   assign rd_data  = rd_entry.data;
   assign rd_last  = rd_entry.last;
   assign rd_abort = rd_entry.cut;
@@ -172,6 +176,90 @@ module ebt_async_fifo #(
     end else if (rd_pop) begin
       rd_bin  <= rd_bin + 1'b1;
       rd_gray <= bin2gray(rd_bin + 1'b1);
+    end
+  end
+
+  // ---------------------------------------------------------------- storage
+  if (!UseRam) begin : g_flops
+    entry_t fifo_mem[Depth];
+
+    // Register file: one register per entry, written in the write domain only.
+    for (genvar e = 0; e < Depth; e++) begin : g_entry
+      always_ff @(posedge wr_clk) begin
+        if (wr_push && (wr_bin[DepthLog2-1:0] == DepthLog2'(e))) begin
+          fifo_mem[e] <= wr_entry;
+        end
+      end
+    end
+
+    assign rd_valid     = (rd_gray != rd_wr_gray_sync);
+    assign rd_entry     = fifo_mem[rd_bin[DepthLog2-1:0]];
+    assign rd_mem_avail = 1'b0;
+    assign rd_mem_rd    = 1'b0;
+    assign rd_ob_count  = '0;
+  end else begin : g_ram
+    localparam int unsigned ObDepth = 2;
+
+    logic [PtrW-1:0] rd_mem_bin;  // RAM read pointer, runs ahead of rd_bin
+    logic [PtrW-1:0] rd_mem_gray;  // the same, Gray code, compared with the write pointer
+    logic rd_pending;  // a RAM read was issued last cycle
+    logic [1:0] rd_ob_count_after;
+    logic rd_ob_head;  // output stage entry at the head
+    logic rd_ob_tail;  // output stage entry the arriving word goes to
+    entry_t rd_mem_data;
+    entry_t rd_ob_data[ObDepth];
+
+    // The write of an entry and the pointer step that publishes it happen at the same write
+    // edge; the read side sees the pointer two read edges later, so the RAM word is stable.
+    ebt_ram_1r1w_2c #(
+      .Width(EntryW),
+      .Depth(Depth)
+    ) u_ram (
+      .wr_clk (wr_clk),
+      .wr_en  (wr_push),
+      .wr_addr(wr_bin[DepthLog2-1:0]),
+      .wr_data(wr_entry),
+      .rd_clk (rd_clk),
+      .rd_en  (rd_mem_rd),
+      .rd_addr(rd_mem_bin[DepthLog2-1:0]),
+      .rd_data(rd_mem_data)
+    );
+
+    assign rd_mem_avail      = (rd_mem_gray != rd_wr_gray_sync);
+    assign rd_ob_count_after = rd_ob_count + {1'b0, rd_pending} - {1'b0, rd_pop};
+    // Read when the word fits the output stage even if nothing pops next cycle.
+    assign rd_mem_rd         = rd_mem_avail && (rd_ob_count_after < 2'(ObDepth));
+    assign rd_valid          = (rd_ob_count != '0);
+    assign rd_entry          = rd_ob_data[rd_ob_head];
+
+    always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+      if (!rd_rst_n) begin
+        rd_mem_bin  <= '0;
+        rd_mem_gray <= '0;
+        rd_pending  <= 1'b0;
+        rd_ob_count <= '0;
+        rd_ob_head  <= 1'b0;
+      end else begin
+        rd_pending  <= rd_mem_rd;
+        rd_ob_count <= rd_ob_count_after;
+        if (rd_mem_rd) begin
+          rd_mem_bin  <= rd_mem_bin + 1'b1;
+          rd_mem_gray <= bin2gray(rd_mem_bin + 1'b1);
+        end
+        if (rd_pop) begin
+          rd_ob_head <= !rd_ob_head;
+        end
+      end
+    end
+
+    // The word read last cycle enters behind the entries the output stage keeps:
+    // (head after the pop) + (entries left after the pop) reduces to head ^ count[0].
+    assign rd_ob_tail = rd_ob_head ^ rd_ob_count[0];
+
+    always_ff @(posedge rd_clk) begin
+      if (rd_pending) begin
+        rd_ob_data[rd_ob_tail] <= rd_mem_data;
+      end
     end
   end
 

@@ -1,6 +1,8 @@
 // ebt_async_fifo_chk: concurrent assertions for ebt_async_fifo, bound to every instance.
 // Function: write side: no write accepted while full, payload of a stalled write holds;
-//           read side: read payload stable while stalled.
+//           read side: read payload stable while stalled; with RAM storage, a RAM read only
+//           of an entry whose pointer crossed, output stage within its two entries, and
+//           rd_valid exactly when the output stage holds an entry.
 // Latency:  checker only.
 // Handshakes: observes wr_valid/wr_ready (write clock) and rd_valid/rd_ready (read clock).
 module ebt_async_fifo_chk #(
@@ -22,7 +24,10 @@ module ebt_async_fifo_chk #(
   input logic             rd_valid,
   input logic             rd_ready,
   input logic [Width-1:0] rd_data,
-  input logic             rd_last
+  input logic             rd_last,
+  input logic             rd_mem_avail,
+  input logic             rd_mem_rd,
+  input logic [      1:0] rd_ob_count
 );
 
   a_no_push_full :
@@ -42,6 +47,16 @@ module ebt_async_fifo_chk #(
   ) && $stable(
     rd_last
   )));
+
+  // Prefetch (constant zero with flop storage, where these hold trivially).
+  a_mem_rd_avail :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_mem_rd |-> rd_mem_avail);
+  a_ob_bound :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_ob_count <= 2'd2);
+  if ((Width + 2) * (1 << DepthLog2) > 4096) begin : g_ram
+    a_ob_valid :
+    assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid == (rd_ob_count != '0));
+  end
 
   // The write payload is checked in stream mode only.
   logic unused_chk;

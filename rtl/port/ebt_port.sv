@@ -8,8 +8,9 @@
 //           Both resets pass through ebt_rst_sync; the FIFOs and the drop counter are reset
 //           when either domain is, so their two sides always restart together, and the
 //           adapters keep frame boundaries across such a reset (ebt_port_rx_core).
-// Latency:  TX: txoff beat to MAC 4 to 6 port cycles. RX: MAC beat to rxparse 3 to 5 core
-//           cycles. Drop: 4 to 6 core cycles after the dropped frame's first beat.
+// Latency:  TX: txoff beat to MAC 4 to 6 port cycles (6 to 8 on Dual, whose TX FIFO is in a
+//           RAM). RX: MAC beat to rxparse 5 to 7 core cycles (RAM storage). Drop pulse: 6 to 8
+//           core cycles after the dropped frame's first beat.
 // Handshakes: txoff_port and port_rxparse valid/ready (core); mac_tx valid/ready and mac_rx
 //           valid only (port_clk). mac_tx_tuser (abort) is driven zero: the FIFO runs
 //           cut-through only over whole frames from a faster clock, so it cannot underrun

@@ -1,0 +1,158 @@
+// tb_ram_1r1w_2c_chk: random test of one ebt_ram_1r1w_2c instance against a reference model.
+// Function: drives random writes on wr_clk and random reads on rd_clk (addresses biased to
+//           the bank edges and to the address last written) for Cycles read cycles and
+//           checks rd_data every read cycle against a model written from the wrapper
+//           specification: the word held at the read edge, one read cycle later, held until
+//           the next read. The two clocks never rise at the same instant, so the word at a
+//           read edge is defined. Words never written are not compared.
+// Latency:  done rises after Cycles read cycles; errors counts the mismatches.
+// Handshakes: none.
+module tb_ram_1r1w_2c_chk #(
+  parameter  int unsigned Width  = 32,
+  parameter  int unsigned Depth  = 64,
+  parameter  int unsigned Cycles = 4000,
+  localparam int unsigned AddrW  = (Depth <= 2) ? 1 : $clog2(Depth)
+) (
+  input  logic        wr_clk,
+  input  logic        rd_clk,
+  input  int unsigned seed,
+  output logic        done,
+  output int unsigned errors
+);
+
+  logic             wr_en;
+  logic [AddrW-1:0] wr_addr;
+  logic [Width-1:0] wr_data;
+  logic             rd_en;
+  logic [AddrW-1:0] rd_addr;
+  logic [Width-1:0] rd_data;
+
+  ebt_ram_1r1w_2c #(
+    .Width(Width),
+    .Depth(Depth)
+  ) u_dut (
+    .wr_clk (wr_clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .rd_clk (rd_clk),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data)
+  );
+
+  logic        [Width-1:0] ref_mem                                                        [Depth];
+  bit                      ref_known                                                      [Depth];
+  logic        [Width-1:0] exp_rdata;
+  bit                      exp_known;
+  int unsigned             cycle;
+  int unsigned             wr_cycle;
+  int unsigned             reads_checked;
+  int unsigned             fresh_reads;  // reads of a word written in the last read cycle
+  logic        [AddrW-1:0] last_wr_addr;
+  realtime                 last_wr_time                                                   [Depth];
+  realtime                 last_rd_time;
+
+  function automatic logic [Width-1:0] rand_word();
+    logic [Width-1:0] w;
+    for (int unsigned i = 0; i < Width; i++) begin
+      w[i] = 1'($urandom());
+    end
+    return w;
+  endfunction
+
+  function automatic logic [AddrW-1:0] rand_addr();
+    int unsigned pick;
+    pick = $urandom_range(0, 3);
+    if (pick == 0) return AddrW'(Depth - 1);
+    if (pick == 1) return AddrW'($urandom_range(0, 7) % Depth);
+    return AddrW'($urandom_range(0, Depth - 1));
+  endfunction
+
+  initial begin
+    void'($urandom(seed));
+    wr_en         = 1'b0;
+    wr_addr       = '0;
+    wr_data       = '0;
+    rd_en         = 1'b0;
+    rd_addr       = '0;
+    exp_known     = 1'b0;
+    exp_rdata     = '0;
+    done          = 1'b0;
+    errors        = 0;
+    cycle         = 0;
+    wr_cycle      = 0;
+    reads_checked = 0;
+    fresh_reads   = 0;
+    last_wr_addr  = '0;
+    last_rd_time  = 0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      ref_known[i]    = 1'b0;
+      last_wr_time[i] = 0;
+    end
+  end
+
+  // Reference model, write port: the word is stored at the write edge.
+  always @(posedge wr_clk) begin
+    if (!done && wr_en) begin
+      ref_mem[wr_addr]      = wr_data;
+      ref_known[wr_addr]    = 1'b1;
+      last_wr_time[wr_addr] = $realtime;
+    end
+  end
+
+  // Reference model, read port: the word held at the read edge.
+  always @(posedge rd_clk) begin
+    if (!done && rd_en) begin
+      exp_known = ref_known[rd_addr];
+      exp_rdata = ref_mem[rd_addr];
+      if (ref_known[rd_addr] && (last_wr_time[rd_addr] > last_rd_time)) fresh_reads++;
+      last_rd_time = $realtime;
+    end
+  end
+
+  // Drive the next write away from the write edge.
+  always @(negedge wr_clk) begin
+    if (!done) begin
+      wr_cycle++;
+      wr_en   = (wr_cycle < Depth * 2) ? 1'b1 : 1'($urandom_range(0, 1));
+      wr_addr = rand_addr();
+      wr_data = rand_word();
+      if (wr_en) last_wr_addr = wr_addr;
+    end else begin
+      wr_en = 1'b0;
+    end
+  end
+
+  // Check the output, then drive the next read, away from the read edge.
+  always @(negedge rd_clk) begin
+    if (!done) begin
+      if (exp_known) begin
+        reads_checked++;
+        if (rd_data !== exp_rdata) begin
+          errors++;
+          if (errors <= 5) begin
+            $display("ERROR 1r1w_2c %0dx%0d cycle %0d: rd_data %h expected %h", Width, Depth,
+                     cycle, rd_data, exp_rdata);
+          end
+        end
+      end
+      cycle++;
+      if (cycle >= Cycles) begin
+        done = 1'b1;
+        $display("1r1w_2c %0dx%0d: %0d read cycles, %0d checked, %0d of a fresh word", Width,
+                 Depth, cycle, reads_checked, fresh_reads);
+        rd_en = 1'b0;
+        if ((reads_checked < Cycles / 8) || (fresh_reads == 0)) begin
+          errors++;
+          $display("ERROR 1r1w_2c %0dx%0d: %0d checked cycles, %0d fresh reads", Width, Depth,
+                   reads_checked, fresh_reads);
+        end
+      end else begin
+        rd_en   = ($urandom_range(0, 3) != 0);
+        rd_addr = ($urandom_range(0, 3) == 0) ? last_wr_addr : rand_addr();
+      end
+    end
+  end
+
+endmodule

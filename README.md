@@ -138,11 +138,11 @@ core cycles and writes after 200; each line names the make target and the test t
 | Large send: first beat within 1,200 cycles of the doorbell | not measured: segmentation is not built | - |
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
 
-Synthesis (`make synth`, Compact, slow corner, before placement, ideal clocks, with
-`SYN_FLOW_ARGS="SYNTH_MEMORY_MAX_BITS=18816"` for the port RX FIFO, see the known issues):
-779,638 cells, 52 RAM macros, worst setup slack +35.3 ps on the 2.0 ns core clock; the worst
-path was the port drop-count crossing into the statistics unit, which has since been
-registered (not re-run). Dual was not synthesized; no layout was run.
+Synthesis (`make synth`, Compact, slow corner, before placement, ideal clocks): 677,249 cells
+(112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the 2.0 ns core
+clock and +1,835.7 ps on the worst clock-crossing path. This run was made on the design just
+before the last commits (the same RTL but for documentation and the flow file list), not
+repeated on the landed commit. Dual was not synthesized; no layout was run.
 
 ## Known issues
 
@@ -159,11 +159,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
    of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
    5,000); the architecture's 10 M frames/s assumed one write per frame.
-5. The port RX FIFO keeps its storage in flops: 18,816 bits on Compact (128 x 147), over the
-   4,096-bit limit for flop arrays; synthesis needs `SYNTH_MEMORY_MAX_BITS` raised until a
-   two-clock RAM wrapper exists. On Dual the RAM-based FIFO's output stage in rxdma is 4,130
-   bits of flops.
-6. Size: Compact synthesizes to about 780,000 cells (131,000 flops), far over the 40,000 cells
+5. On Dual the RAM-based FIFO's output stage in rxdma is 4,130 bits of flops, just over the
+   4,096-bit limit for flop arrays (the port FIFOs keep storage over the limit in the two-clock
+   RAM wrapper `ebt_ram_1r1w_2c`).
+6. Size: Compact synthesizes to about 677,000 cells (113,000 flops), far over the 40,000 cells
    of a whole-block layout; `make pnr` needs per-unit synthesis tops, not written yet. No
    layout, gate-level test or hold analysis was run; Dual was not synthesized.
 7. Timing is unproven: only the Compact pre-layout figure above exists. Deep paths are
