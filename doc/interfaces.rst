@@ -194,8 +194,17 @@ Classification (rxclass -> rxbuf), per port: ``rxclass_rxbuf_cls_valid [NumPorts
 rxbuf holds up to ``RX_HDR_BEATS + RX_CLS_LAT`` data beats per port until the frame's
 classification arrives, then admits or drops the frame before writing any cell.
 
-rxbuf to rxdma: internal to the receive buffer and DMA writer pair; specified in
-:doc:`unit_rxbuf`.
+Default queues (rxclass -> rxbuf): ``rxclass_rxbuf_defq [NumFunc]``, each function's
+function-relative RX_DEFQ, a flop array read by rxbuf to place replicas.
+
+rxbuf to rxdma: the queue events ``rxbuf_rxdma_qev`` and dequeue requests ``rxdma_rxbuf_deq``
+(valid/ready), the frame and row streams ``rxbuf_rxdma_frm``, ``rxbuf_rxdma_row`` and
+``rxbuf_rxdma_row_data`` (no ready; rows are credited by ``rxdma_rxbuf_row_credit``), and the
+release of read frames ``rxdma_rxbuf_rel`` (no ready); specified in :doc:`unit_rxbuf`.
+
+Drop events (rxbuf -> stats): ``rxbuf_stats_drop_valid [NumPorts + 2]``,
+``rxbuf_stats_drop`` (``ebt_rxbuf_drop_t``: function, queue, cause, length), *no ready*; and
+per port ``port_stats_rx_drop`` (a core-domain pulse per frame dropped at the port FIFO).
 
 RX completion (rxdma -> cmpl): ``rxdma_cmpl_req_valid``, ``_ready``, ``rxdma_cmpl_req``
 (``ebt_cmpl_req_t``, entry an ``ebt_rx_cmpl_t``), per queue in ring order, only after every
@@ -215,6 +224,11 @@ client's whole W burst after granting its AW and before another client's W. AxID
 stream ID of ``func``. A client limits its own outstanding requests to its tag space and keeps
 tags unique among its outstanding requests (rxdma may reuse a write tag: same-ID writes are
 answered in order).
+
+Statistics (observed channels): the statistics unit observes, without driving their ready,
+``txdma_txoff_meta`` (TX packets and bytes), ``txoff_cmpl_req`` (TX errors), ``rxdma_cmpl_req``
+(RX packets, bytes and errors), the rxbuf drop events and the port drop pulses; it is the
+register target of 0x400-0x7FF (:doc:`unit_stats`).
 
 Outstanding per function: ``axi_fm_rd_outst [NumFunc]`` and ``axi_fm_wr_outst [NumFunc]``
 (counts, for function-level reset).
