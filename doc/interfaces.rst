@@ -239,18 +239,19 @@ Unit instance summary
 ======== =========== =================================================================
 unit     instances   channels in / out
 ======== =========== =================================================================
-regs     1           AXI4-Lite / register bus to each target
+regs     1           AXI4-Lite / register bus to each target (stats included)
 fm       1           regs, qm fn_err, axi counts / func_cfg, fn_msi
 qm       1           regs, qerr, qack / qcfg, fetch, cqdb, fn_err
 dfetch   1           qcfg, fetch, AXI R, desc requests / AXI AR, avail, desc responses
 txsched  per port    qcfg, avail, charge, credit, regs / job
 txdma    1           qcfg, jobs, desc responses, AXI R / AXI AR, desc requests, meta+data
-txoff    per port    qcfg, meta+data / frame to port, cmpl req, credit, qerr
+txoff    per port    qcfg, meta+data / frame to port, cmpl req, credit
 port     per port    frame to MAC, frame from MAC / frame in
 rxparse  per port    frame in / hdr, data, status
 rxclass  1           hdr per port, regs / cls per port
-rxbuf    1           cls, data, status per port, qcfg, regs / frames to rxdma
+rxbuf    1           cls, data, status per port, qcfg, regs, defq / frames to rxdma, drops
 rxdma    1           rxbuf, desc, qcfg, AXI B / AXI AW W, cmpl req, qerr, qack
 cmpl     1           cmpl reqs, cqdb, qcfg, fn_msi, regs, AXI B / AXI AW W, qerr, qack
 axi      1           client channels / AXI4 manager port
+stats    1           observed channels, drop events, regs / register answers
 ======== =========== =================================================================
