@@ -148,29 +148,133 @@ Transmit path
 -------------
 
 Job (txsched -> txdma), per port: ``txsched_txdma_job_valid [NumPorts]``, ``_ready``,
-``txsched_txdma_job`` (``ebt_tx_job_t``). One job is one packet (later one TSO segment). A
-grant needs a credit: each port starts with ``Cfg.tx_jobs_port`` credits, and txoff returns one
-per job when the job has left txoff (sent or dropped) on ``txoff_txsched_credit`` (pulse,
-per port instance). ``seq`` increments by one per job of the port.
+``txsched_txdma_job`` (``ebt_tx_job_t``). One job is one packet or one segment of a large
+send. A grant needs a credit: each port starts with ``Cfg.tx_jobs_port`` credits, and txoff
+returns one per job when the job has left txoff (sent or dropped) on ``txoff_txsched_credit``
+(pulse, per port instance). ``seq`` increments by one per job of the port. ``probe`` and
+``cont`` are described under "Large sends" below; a job with neither is a plain packet.
 
 Charge (txdma -> txsched), per port: ``txdma_txsched_charge_valid [NumPorts]``,
-``txdma_txsched_charge`` (``ebt_tx_charge_t``, *no ready*): the packet's bytes once its
-descriptors are read; txsched subtracts them from the function's token bucket and deficit.
+``txdma_txsched_charge`` (``ebt_tx_charge_t``, *no ready*): exactly one per job, in job order,
+once the job's descriptors are read (a packet) or its segment is cut (a segment): ``bytes`` is
+the packet's or segment's bytes as read from host memory, header included (zero for a stale
+job); txsched subtracts them from the function's token bucket and deficit.
 
 Job data (txdma -> txoff), per port: meta ``txdma_txoff_meta_valid [NumPorts]``, ``_ready``,
-``txdma_txoff_meta`` (``ebt_tx_meta_t``), then the packet's beats ``txdma_txoff_valid``,
-``_ready``, ``txdma_txoff_data``, ``_keep`` (contiguous from lane 0, all ones but on the last
-beat), ``_last``, ``_err`` (valid with ``last``: a payload read failed, drop the packet). Jobs
-in ``seq`` order. A meta with ``flush`` set has no data beats. Byte 0 of the packet is in lane
-0 of the first beat.
+``txdma_txoff_meta`` (``ebt_tx_meta_t``), then the job's beats ``txdma_txoff_valid``,
+``_ready``, ``txdma_txoff_data``, ``_keep``, ``_last``, ``_err`` (valid with ``last``: a payload
+read failed, drop the packet or segment). Jobs in ``seq`` order. A meta with ``flush`` or
+``tso_bad`` set has no data beats. Byte 0 of a packet or first segment is in lane 0 of the
+first beat and ``keep`` is contiguous from lane 0, all ones but on the last beat. A
+continuation segment's first payload byte is in lane ``lane`` of its first beat (``keep``
+clear below it), so that it lands right after the header that txoff prepends.
 
 Frame out (txoff -> port), per port instance: ``txoff_port_valid``, ``_ready``,
 ``txoff_port_data``, ``_keep``, ``_last``: whole frames only, at one beat per cycle once
 started (the frame is released from the TX buffer only when complete).
 
 TX completion (txoff -> cmpl), per port: ``txoff_cmpl_req_valid [NumPorts]``, ``_ready``,
-``txoff_cmpl_req`` (``ebt_cmpl_req_t``, entry an ``ebt_tx_cmpl_t``): one per packet in the
-queue's ring order, after the frame is committed to the TX buffer or dropped.
+``txoff_cmpl_req`` (``ebt_cmpl_req_t``, entry an ``ebt_tx_cmpl_t``): one per packet (one per
+large send) in the queue's ring order, after the frame (the send's last segment) is committed
+to the TX buffer or the packet dropped.
+
+Large sends (TSO)
+-----------------
+
+A large send is a packet whose first descriptor has ``tso`` set. It is cut into segments of
+``mss`` payload bytes (the last may be shorter, down to one byte), each sent as its own frame
+behind a copy of the packet's first ``hdr_len`` bytes (the header template). Each segment is
+one job, so the port re-arbitrates after every segment (preemption at segment boundaries) and
+the send keeps its queue's place in the round robin.
+
+Availability: dfetch's ``ebt_tx_avail_t.tso`` is set for a packet whose first descriptor
+has ``tso`` set.
+
+Segmentation contexts: each port has ``Cfg.tso_ctx`` contexts (Dual 16, Compact 2). txsched
+counts context credits per port (reset: ``Cfg.tso_ctx``). A send holds one from its first
+segment to its last. txdma owns the contexts' cursors and allocates the context number; txoff
+keeps the header template of each context of its port.
+
+txsched rules, per queue ``q`` of the port:
+
+- ``tso_any[q]`` is set by an availability event with ``tso`` and cleared when ``q`` has no
+  cached packet and no send in progress. A packet grant of ``q`` while ``tso_any[q]`` is a
+  *probe* (``probe`` set): it needs and takes one context credit. Without ``tso_any[q]`` the
+  packet is certainly not a large send and needs no credit.
+- ``seg_active[q]`` is set by a charge with ``seg_more``; a grant of ``q`` while it is set is
+  a *continuation* (``cont`` set, no packet count taken). It is cleared by a charge without
+  ``seg_more`` and by ``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB`` of ``q``.
+- After a probe or continuation grant, ``q`` is not granted again until the job's charge
+  (``hold``) arrives. Plain packet grants keep today's rate.
+- With no context credit, queues whose next grant would be a probe are skipped; every other
+  queue is scheduled as usual, so ordinary packets still flow when all contexts are busy.
+- Credits return on ``ctx_rel`` of a charge and on ``txdma_txsched_ctx_free[p]`` (pulse).
+
+txdma rules, per port:
+
+- A probe whose packet is not a large send (or whose response is stale) is charged with
+  ``hold`` and ``ctx_rel``: the credit returns at once.
+- A probe whose packet is a large send allocates a free context (one always exists: credits
+  never exceed free contexts), keeps the send's descriptors (up to 16) and cursor in it, and
+  emits the first segment: ``hdr_len + min(mss, payload)`` bytes from the packet's start,
+  ``seg_first``, ``seg_idx`` 0, ``seg_off`` 0. Its charge has ``hold`` and ``seg_more`` unless
+  this segment is also the last.
+- A continuation reads only the next ``min(mss, bytes left)`` payload bytes from the cursor
+  (reads of at most 1 KB, never across 1 KB or 4 KB, as for packets); the header is read only
+  for the first segment. ``seg_idx`` = k, ``seg_off`` = k x ``mss``, ``len`` = ``hdr_len`` plus
+  the segment's payload, ``lane`` = (``hdr_len`` + 4 when ``vlan_ins``) mod the beat's bytes.
+  Every segment's meta repeats the send's ``first_idx``, ``desc_count``, offload fields,
+  ``mss`` and ``hdr_len``.
+- The context is freed when the last segment is cut (``seg_last``; its charge has ``ctx_rel``
+  and no ``seg_more``), or when ``QOP_DISABLE``, ``QOP_STOP`` or ``QOP_SCRUB`` of the owning
+  queue arrives with the send unfinished (``txdma_txsched_ctx_free`` pulse). A continuation
+  job that finds no context of its queue is a stale job: flush meta, charge with ``hold``,
+  zero bytes and no ``seg_more``.
+- Limits checked by txdma on the first segment (the specification's limits, ``ebt_pkg``):
+  ``mss`` at least ``TSO_MIN_MSS`` (64), ``hdr_len`` at least ``TSO_MIN_HDR`` (54),
+  ``hdr_len + mss`` (+ 4 with ``vlan_ins``) at most ``Cfg.max_frame_bytes``, at least one
+  payload byte, total length at most ``TSO_MAX_SEND`` (262,143 bytes, header included). A
+  send outside them is not segmented: one meta with ``tso_bad`` (no data), its charge with
+  ``hold`` and ``ctx_rel``; txoff completes it with ``TXS_TSO_BAD``.
+- A payload read error in segment k: that segment's last beat carries ``err`` and the queue
+  is reported (``QERR_PAY_RD``) as for a packet; the queue's later jobs in that epoch are
+  flushed, and qm's ``QOP_STOP`` frees the context.
+
+txoff rules, per port:
+
+- The first segment is parsed like a packet. Its header (after VLAN insertion) is checked:
+  TCP over IPv4 or IPv6, not a fragment, header inside the header window, and the TCP
+  header's end equal to ``hdr_len`` (+ 4 with ``vlan_ins``); else the send is refused with
+  ``TXS_TSO_BAD``. It is also the source-address-check point of the whole send. The header
+  is stored as the context's template.
+- Each segment is built from the template: IPv4 total length or IPv6 payload length from the
+  segment's length, IPv4 identification + k, TCP sequence number + ``seg_off``, FIN and PSH
+  only on the last segment, CWR only on the first; the IPv4 header checksum by the
+  incremental update HC' = ~(~HC + ~m + m') from the template's (the FPGA TCP/IP checksum
+  paper, section on checksum incremental update); the TCP checksum over the pseudo-header
+  with the segment's TCP length, the header and the segment's payload. A large send implies
+  both checksums whatever ``ip_csum`` and ``l4_csum`` say.
+- A send refused or failed at segment k (``TXS_TSO_BAD``, ``TXS_SRC_DENIED``,
+  ``TXS_MALFORMED``, ``TXS_RD_ERR``) gets its one completion at that point; its later
+  segments are dropped silently (credits returned, no completion, nothing sent).
+  A send whose segments all pass gets ``TXS_OK`` when its last segment is committed.
+- A context number may be reused by a new send's first segment immediately after the old
+  send's last segment in the port's job order: txoff reads what a segment needs of its
+  context before it takes the next job's first beat, and writes a template no earlier than
+  its first segment's first beat.
+
+Source address check (sav -> txoff)
+-----------------------------------
+
+``ebt_txoff_sav`` (one instance, in ``rtl/txoff``) holds each function's allowed set
+(``ebt_sav_entry_t``: check enable, untagged allowed, ``SAV_MACS`` source MACs and
+``SAV_VLANS`` VLAN IDs with valid bits) and is the register target of 0x8C0-0x8FF. Per port a
+lookup ``txoff_sav_req_valid [NumPorts]``, ``txoff_sav_req_func [NumPorts]`` (*no ready*, at
+most one per cycle per port) is answered ``SAV_LAT`` (2) cycles later on ``sav_txoff_rsp
+[NumPorts]`` (``ebt_sav_entry_t``). txoff checks every frame after VLAN insertion: with the
+check enabled, the source MAC must equal a valid entry and the outer VLAN ID a valid entry
+(an untagged frame passes only with ``untagged_ok``); else ``TXS_SRC_DENIED``, nothing sent.
+A register write takes effect for frames looked up from the cycle after it is answered.
 
 Receive path
 ------------
@@ -210,6 +314,44 @@ RX completion (rxdma -> cmpl): ``rxdma_cmpl_req_valid``, ``_ready``, ``rxdma_cmp
 (``ebt_cmpl_req_t``, entry an ``ebt_rx_cmpl_t``), per queue in ring order, only after every
 payload write of the frame has its response.
 
+Function-level reset (fm -> all)
+--------------------------------
+
+fm runs one function-level reset (FLR) at a time; requests of other functions wait in a
+pending bitmap, and a request for a function already pending or in reset is absorbed.
+
+1. Quiesce: ``fm_all_func_cfg[f].flr_active`` rises. From that cycle qm ignores (and counts
+   in DB_DROPPED) the function's doorbells and queue register writes, txsched schedules none
+   of its queues (a large send stops at its next segment boundary), rxclass and rxbuf refuse
+   its frames at frame start (counted as drops of the function), cmpl discards its completion
+   and MSI requests (a completion already issued on AXI finishes), and fm sends it no event.
+2. Queue scrub: ``fm_qm_flr_valid``, ``_ready``, ``fm_qm_flr_func``. qm scrubs every TX and RX
+   queue of the function's ranges: the context returns to its reset state with the epoch
+   advanced (disabled), a disable in progress is abandoned, and a ``QOP_SCRUB`` push goes to
+   every unit (at most one push per ``QCFG_GAP`` cycles). ``qm_fm_flr_done`` (pulse) follows
+   the last push. Units treat ``QOP_SCRUB`` like ``QOP_STOP`` plus clearing the queue's state:
+   dfetch drops the queue's cache and marks its reads in flight stale, txdma and txoff free
+   its segmentation context, rxbuf frees the queue's frames (cells and replica reference
+   counts return to the pool and to the function's quota), rxdma and cmpl clear the queue's
+   ring state.
+3. Drain: fm waits until ``axi_fm_rd_outst[f]`` and ``axi_fm_wr_outst[f]`` are zero and
+   ``rxbuf_fm_idle[f]`` (the function holds no RX buffer cell and no frame in admission) is
+   set, for at most ``FLR_DRAIN_CYCLES`` (65,536) cycles from the end of step 2; on expiry the
+   reset goes on and FN_FLR.timeout is set. Late responses are absorbed by the epoch checks.
+4. Function scrub: ``fm_all_flr_scrub_valid`` (pulse) with ``fm_all_flr_scrub_func``. cmpl
+   clears the function's 16 vectors (address, data, mask, pending), stats its function counters
+   and the counters of the queues in its ranges (a walk of one counter row per cycle),
+   rxclass its RSS key and indirection table, fm its mailboxes both ways, error cause and count
+   and event vector. cmpl and stats answer ``cmpl_fm_scrub_done`` and ``stats_fm_scrub_done``
+   (pulses); rxclass scrubs within the wait for them (its walk is shorter).
+5. Done: ``flr_active`` falls, FN_FLR.done sets (cleared by the next request of the function)
+   and the PF gets an event MSI on its event vector. The function can enable its queues again
+   at once. The PF-written assignment (queue ranges, stream ID, enable, RX discard, quotas, TX
+   rates and weights, filter entries, SAV entries) survives.
+
+A reset of the PF (function 0, requested by itself) follows the same steps for the PF's own
+queues and state; the function table and every other PF-written assignment survive.
+
 AXI clients (-> axi)
 --------------------
 
@@ -231,7 +373,7 @@ Statistics (observed channels): the statistics unit observes, without driving th
 register target of 0x400-0x7FF (:doc:`unit_stats`).
 
 Outstanding per function: ``axi_fm_rd_outst [NumFunc]`` and ``axi_fm_wr_outst [NumFunc]``
-(counts, for function-level reset).
+(counts, for function-level reset). RX buffer use per function: ``rxbuf_fm_idle [NumFunc]``.
 
 Unit instance summary
 ---------------------
@@ -240,12 +382,14 @@ Unit instance summary
 unit     instances   channels in / out
 ======== =========== =================================================================
 regs     1           AXI4-Lite / register bus to each target (stats included)
-fm       1           regs, qm fn_err, axi counts / func_cfg, fn_msi
-qm       1           regs, qerr, qack / qcfg, fetch, cqdb, fn_err
+fm       1           regs, qm fn_err, flr done, axi counts, rxbuf idle, scrub dones /
+                     func_cfg, fn_msi, flr to qm, function scrub
+qm       1           regs, qerr, qack, flr / qcfg, fetch, cqdb, fn_err, flr done
 dfetch   1           qcfg, fetch, AXI R, desc requests / AXI AR, avail, desc responses
-txsched  per port    qcfg, avail, charge, credit, regs / job
+txsched  per port    qcfg, avail, charge, ctx free, credit, regs / job
 txdma    1           qcfg, jobs, desc responses, AXI R / AXI AR, desc requests, meta+data
-txoff    per port    qcfg, meta+data / frame to port, cmpl req, credit
+txoff    per port    qcfg, meta+data, sav rsp / frame to port, cmpl req, credit, sav req
+sav      1           regs, sav req per port / sav rsp per port
 port     per port    frame to MAC, frame from MAC / frame in
 rxparse  per port    frame in / hdr, data, status
 rxclass  1           hdr per port, regs / cls per port

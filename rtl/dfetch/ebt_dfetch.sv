@@ -367,6 +367,7 @@ module ebt_dfetch
 
     assign dfetch_txsched_avail_valid[p] = av_valid;
     assign dfetch_txsched_avail[p].qid   = av_out.qid;
+    assign dfetch_txsched_avail[p].tso   = 1'b0;
     assign txav_room[p]                  = has_room(av_count);
     assign txav_empty[p]                 = !av_valid;
 

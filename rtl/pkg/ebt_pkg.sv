@@ -42,6 +42,9 @@ package ebt_pkg;
   localparam int unsigned MOD_CNT_W = 8;  // interrupt moderation count
   localparam int unsigned MOD_TMR_W = 16;  // interrupt moderation timer, in ticks
   localparam int unsigned JOB_SEQ_W = 8;  // per-port TX job sequence number
+  localparam int unsigned TSO_CTX_W = 4;  // segmentation context of a port, 16 at most
+  localparam int unsigned SEG_IDX_W = 16;  // segment number k of a large send (IPv4 ID + k)
+  localparam int unsigned LANE_W = 6;  // byte lane of a beat, 64 lanes at most
 
   localparam int unsigned TX_DESC_BYTES = 16;
   localparam int unsigned RX_DESC_BYTES = 8;
@@ -49,6 +52,21 @@ package ebt_pkg;
   localparam int unsigned DESC_BATCH = 8;  // descriptors per prefetch read at most
   localparam int unsigned MAX_GATHER = 16;  // buffers of one TX packet at most
   localparam int unsigned MIN_FRAME_BYTES = 60;  // TX frames are padded to this (no FCS)
+
+  // Large send (TSO) limits of the host interface. A large send outside them is refused
+  // with TXS_TSO_BAD (txdma checks the descriptor fields, txoff the parsed header).
+  localparam int unsigned TSO_MIN_MSS = 64;  // smallest MSS accepted
+  localparam int unsigned TSO_MIN_HDR = 54;  // smallest header: Ethernet, IPv4, TCP
+  localparam int unsigned TSO_MAX_SEND = (1 << PKT_LEN_W) - 1;  // bytes, header included
+
+  // Source address check (SAV): allowed source MACs and VLAN IDs per function.
+  localparam int unsigned SAV_MACS = 4;
+  localparam int unsigned SAV_VLANS = 4;
+  localparam int unsigned VLAN_ID_W = 12;
+  localparam int unsigned SAV_LAT = 2;  // lookup request to response, cycles
+
+  // Function-level reset: longest wait for the function's AXI transactions to drain.
+  localparam int unsigned FLR_DRAIN_CYCLES = 65536;
 
   // ---------------------------------------------------------------------------------------
   // Host formats (little-endian in host memory: byte 0 is bits [7:0])
@@ -276,7 +294,10 @@ package ebt_pkg;
   // Descriptor cache reads (dfetch -> txsched/txdma, dfetch -> rxdma)
   // ---------------------------------------------------------------------------------------
   // One whole TX packet is cached (all its descriptors, ending in eop).
-  typedef struct packed {logic [QID_W-1:0] qid;} ebt_tx_avail_t;
+  typedef struct packed {
+    logic [QID_W-1:0] qid;
+    logic             tso;  // the packet's first descriptor has tso set: a large send
+  } ebt_tx_avail_t;
 
   // Request for the next packet's descriptors of a TX queue.
   typedef struct packed {
@@ -313,18 +334,25 @@ package ebt_pkg;
   // ---------------------------------------------------------------------------------------
   // Transmit path
   // ---------------------------------------------------------------------------------------
-  // Scheduler grant (txsched -> txdma), one packet per job.
+  // Scheduler grant (txsched -> txdma): one packet, or one segment of a large send.
   typedef struct packed {
     logic [QID_W-1:0]     qid;
     logic [FUNC_W-1:0]    func;
     logic [EPOCH_W-1:0]   epoch;
     logic [JOB_SEQ_W-1:0] seq;    // per-port grant number, increments by one per job
+    logic                 probe;  // next packet may be a large send: holds a context credit
+    logic                 cont;   // next segment of the queue's large send in progress
   } ebt_tx_job_t;
 
-  // Bytes of a granted packet, charged to the function after the grant (txdma -> txsched).
+  // Charge of a job (txdma -> txsched), exactly one per job in job order: the bytes of the
+  // packet or segment (header included), and the large-send state of the job's queue.
   typedef struct packed {
+    logic [QID_W-1:0]     qid;
     logic [FUNC_W-1:0]    func;
-    logic [PKT_LEN_W-1:0] bytes;
+    logic [PKT_LEN_W-1:0] bytes;     // zero for a stale job
+    logic                 hold;      // job was probe or cont: the queue may be granted again
+    logic                 seg_more;  // the queue's large send has more segments to grant
+    logic                 ctx_rel;   // one segmentation-context credit returns
   } ebt_tx_charge_t;
 
   // Packet header of a job (txdma -> txoff), one per job, before its first data beat.
@@ -344,7 +372,28 @@ package ebt_pkg;
     logic [MSS_W-1:0]      mss;
     logic [HDR_LEN_W-1:0]  hdr_len;
     logic                  flush;       // job is stale (queue disabled): no data follows
+    // Large send. len is the segment's bytes before VLAN insertion, header included; a
+    // continuation segment (seg and not seg_first) carries only its payload on the data
+    // channel, from byte lane `lane` of its first beat, and txoff prepends the template.
+    logic                  seg;         // job is one segment of a large send
+    logic                  seg_first;   // first segment: its data starts with the header
+    logic                  seg_last;    // last segment of the send
+    logic [TSO_CTX_W-1:0]  ctx;         // segmentation context of the port
+    logic [SEG_IDX_W-1:0]  seg_idx;     // k: IPv4 identification + k
+    logic [PKT_LEN_W-1:0]  seg_off;     // payload offset of the segment: sequence + seg_off
+    logic [LANE_W-1:0]     lane;        // lane of the first data byte (0 unless continuation)
+    logic                  tso_bad;     // large send refused by txdma: no data follows
   } ebt_tx_meta_t;
+
+  // Source address check entry of one function (sav -> txoff).
+  typedef struct packed {
+    logic                                enable;       // check this function's frames
+    logic                                untagged_ok;  // frames without a VLAN tag pass
+    logic [SAV_MACS-1:0]                 mac_valid;
+    logic [SAV_MACS-1:0][MAC_W-1:0]      mac;
+    logic [SAV_VLANS-1:0]                vlan_valid;
+    logic [SAV_VLANS-1:0][VLAN_ID_W-1:0] vlan_id;
+  } ebt_sav_entry_t;
 
   // ---------------------------------------------------------------------------------------
   // Receive path

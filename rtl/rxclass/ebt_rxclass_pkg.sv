@@ -9,8 +9,7 @@ package ebt_rxclass_pkg;
 
   // MAC/VLAN filter entry. An entry matches a frame whose destination MAC equals mac and,
   // when vlan_match is set, whose outer VLAN tag carries vlan_id; with vlan_match clear it
-  // matches the MAC with any VLAN tag or none.
-  localparam int unsigned VLAN_ID_W = 12;
+  // matches the MAC with any VLAN tag or none. VLAN_ID_W is ebt_pkg's.
 
   typedef struct packed {
     logic [MAC_W-1:0]     mac;

@@ -292,8 +292,9 @@ module ebt_txdma_jobs
 
     /* verilator lint_off PINCONNECTEMPTY */
     ebt_fifo #(
-      .Width($bits(txd_job_t)),
-      .Depth(JobDepth)
+      .Width   ($bits(txd_job_t)),
+      .Depth   (JobDepth),
+      .RamBased(1'b1)
     ) u_jobq (
       .clk       (core_clk),
       .rst_n     (core_rst_n),
@@ -318,8 +319,12 @@ module ebt_txdma_jobs
 
     always_ff @(posedge core_clk) begin
       if (jq_push) begin
-        txdma_txsched_charge[p].func  <= pend_head.job.func;
-        txdma_txsched_charge[p].bytes <= col_len_next;
+        txdma_txsched_charge[p].qid      <= pend_head.job.qid;
+        txdma_txsched_charge[p].func     <= pend_head.job.func;
+        txdma_txsched_charge[p].bytes    <= col_len_next;
+        txdma_txsched_charge[p].hold     <= 1'b0;
+        txdma_txsched_charge[p].seg_more <= 1'b0;
+        txdma_txsched_charge[p].ctx_rel  <= 1'b0;
       end
     end
 

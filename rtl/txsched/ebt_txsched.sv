@@ -185,6 +185,8 @@ module ebt_txsched
   assign job_in.func  = gr_func;
   assign job_in.epoch = gr_epoch;
   assign job_in.seq   = seq;
+  assign job_in.probe = 1'b0;
+  assign job_in.cont  = 1'b0;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
