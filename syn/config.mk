@@ -1,14 +1,21 @@
 # Design configuration of ebt_nic for the stock OpenROAD flow on ASAP7.
 # Used by syn/Makefile.inc: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk ...
 # EBT_CFG selects the configuration: compact (Single-25G Compact, CfgSel=1, the layout
-# configuration) or dual (Dual-100G Server, CfgSel=0).
+# configuration) or dual (Dual-100G Server, CfgSel=0). EBT_UNIT, when set, names one unit
+# (ebt_<unit>, for example txdma) synthesized alone as the top with the configuration's
+# parameter set; a per-port unit is taken once, as port 0.
 
 EBT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 EBT_CFG ?= compact
+EBT_UNIT ?=
 
 export PLATFORM    = asap7
-export DESIGN_NAME = ebt_nic
-export DESIGN_NICKNAME = ebt_nic_$(EBT_CFG)
+ifeq ($(EBT_UNIT),)
+  export DESIGN_NAME = ebt_nic
+else
+  export DESIGN_NAME = ebt_$(EBT_UNIT)
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)_$(EBT_CFG)
 
 # RTL: the design list without checkers and bind files, with the behavioural RAM models
 # replaced by the macro mapping of syn/ram_asap7.f.
@@ -24,10 +31,18 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # No adder map: the flow's full-adder mapping is left out (the tool notes' setting).
 export ADDER_MAP_FILE =
-ifeq ($(EBT_CFG),dual)
-  export VERILOG_TOP_PARAMS = CfgSel 0
+ifeq ($(EBT_UNIT),)
+  ifeq ($(EBT_CFG),dual)
+    export VERILOG_TOP_PARAMS = CfgSel 0
+  else
+    export VERILOG_TOP_PARAMS = CfgSel 1
+  endif
 else
-  export VERILOG_TOP_PARAMS = CfgSel 1
+  ifeq ($(EBT_CFG),dual)
+    export VERILOG_TOP_PARAMS = Cfg ebt_cfg_pkg::CFG_DUAL
+  else
+    export VERILOG_TOP_PARAMS = Cfg ebt_cfg_pkg::CFG_COMPACT
+  endif
 endif
 
 export SDC_FILE = $(EBT_ROOT)/syn/ebt_nic.sdc

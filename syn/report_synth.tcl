@@ -1,7 +1,7 @@
 # OpenSTA report of the synthesized netlist at the slow corner (make synth).
 # Environment: EBT_LIBS (Liberty files of the slow corner, macros included), EBT_NETLIST,
-# EBT_SDC. Prints the worst setup slack per clock, the five worst setup paths, the cell,
-# macro and flop counts and the cell area.
+# EBT_SDC, EBT_TOP (the synthesized top module). Prints the worst setup slack per clock, the
+# five worst setup paths, the cell, macro and flop counts and the cell area.
 # The kit's Liberty files warn on timing groups of output pins (1212), on fast-corner arcs
 # missing at the slow corner (1111) and on a library read twice (1140): known and harmless.
 suppress_msg 1212 1111 1140
@@ -9,7 +9,7 @@ foreach lib $::env(EBT_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(EBT_NETLIST)
-link_design ebt_nic
+link_design $::env(EBT_TOP)
 read_sdc $::env(EBT_SDC)
 
 # Before placement the reset trees are unbuffered single nets, so their recovery and
