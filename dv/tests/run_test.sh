@@ -11,6 +11,7 @@ seed=${3:-1}
 shift $(( $# < 3 ? $# : 3 ))
 bdir=build/tb_nic/cfg${cfg}
 if [ ! -x "${bdir}/sim" ]; then
+  mkdir -p "${bdir}"
   verilator --binary --timing --assert -Wno-fatal -j 4 --x-assign unique --x-initial unique \
     -GCfgSel="${cfg}" --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir "${bdir}" -o sim
 fi

@@ -1,15 +1,19 @@
 // ebt_fifo: synchronous FIFO, first word fall-through, flops or RAM.
 // Function: Depth entries of Width bits. RamBased = 0 keeps the entries in flops (at most
-//           4,096 bits); RamBased = 1 keeps them in an ebt_ram_1r1w and prefetches into a
-//           two-entry output stage that hides the RAM's read latency.
+//           4,096 bits); RamBased = 1 keeps them in an ebt_ram_1r1w and prefetches into an
+//           output stage of OutDepth entries that hides the RAM's read latency. OutDepth 1
+//           halves the output flops for wide words: the RAM's read data is then also a
+//           bypass to the output, and the next read is issued in the cycle the held word
+//           pops (a combinational path from out_ready to the RAM read enable).
 // Latency:  flops: an entry written in cycle t is visible at the output in t+1.
-//           RAM: visible in t+3.
+//           RAM: visible in t+3 (OutDepth 2) or t+2 (OutDepth 1).
 // Handshakes: in_valid/in_ready and out_valid/out_ready; one push and one pop per cycle
 //           sustained. fifo_count counts every entry held, output stage included.
 module ebt_fifo #(
   parameter  int unsigned Width    = 32,
   parameter  int unsigned Depth    = 8,
   parameter  bit          RamBased = 1'b0,
+  parameter  int unsigned OutDepth = 2,
   localparam int unsigned CntW     = $clog2(Depth + 1)
 ) (
   input  logic             clk,
@@ -33,6 +37,12 @@ module ebt_fifo #(
   end
   if (!RamBased && (Width * Depth > 4096)) begin : g_bad_flops
     $error("ebt_fifo: more than 4,096 bits of flops; use RamBased");
+  end
+  if (RamBased && (OutDepth != 1) && (OutDepth != 2)) begin : g_bad_out_depth
+    $error("ebt_fifo: OutDepth must be 1 or 2");
+  end
+  if (RamBased && (Width * OutDepth > 4096)) begin : g_bad_out_flops
+    $error("ebt_fifo: output stage over 4,096 bits of flops; use OutDepth 1");
   end
 
   logic            fifo_push;
@@ -81,6 +91,75 @@ module ebt_fifo #(
         end else if (!fifo_push && fifo_pop) begin
           fifo_count <= fifo_count - 1'b1;
         end
+      end
+    end
+  end else if (OutDepth == 1) begin : g_ram_ob1
+    // One held word (ob) plus the RAM's read data of the previous cycle (rd_pending) as a
+    // bypass; at most one of the two holds a word, so a read is issued only when neither
+    // will hold one after this cycle.
+    logic [ CntW-1:0] ram_count;  // entries in the RAM not yet read
+    logic             rd_pending;  // a RAM read was issued last cycle
+    logic             ob_valid;
+    logic [Width-1:0] ob_data;
+    logic             ram_rd;
+    logic [Width-1:0] ram_rd_data;
+    logic             ob_pop;
+    logic             held_after;  // a word is held after this cycle
+
+    assign ob_pop     = out_valid && out_ready;
+    assign out_valid  = ob_valid || rd_pending;
+    assign out_data   = ob_valid ? ob_data : ram_rd_data;
+    assign held_after = out_valid && !ob_pop;
+    assign ram_rd     = (ram_count != '0) && !held_after;
+    assign in_ready   = (fifo_count != CntW'(Depth));
+
+    ebt_ram_1r1w #(
+      .Width(Width),
+      .Depth(Depth)
+    ) u_ram (
+      .clk    (clk),
+      .wr_en  (fifo_push),
+      .wr_addr(wr_ptr),
+      .wr_data(in_data),
+      .rd_en  (ram_rd),
+      .rd_addr(rd_ptr),
+      .rd_data(ram_rd_data)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_ptr     <= '0;
+        ram_count  <= '0;
+        rd_pending <= 1'b0;
+        ob_valid   <= 1'b0;
+      end else begin
+        rd_pending <= ram_rd;
+        if (ram_rd) begin
+          rd_ptr <= ptr_inc(rd_ptr);
+        end
+        if (fifo_push && !ram_rd) begin
+          ram_count <= ram_count + 1'b1;
+        end else if (!fifo_push && ram_rd) begin
+          ram_count <= ram_count - 1'b1;
+        end
+        ob_valid <= held_after;
+      end
+    end
+
+    // A bypassed word that does not pop is captured; a held word stays until it pops.
+    always_ff @(posedge clk) begin
+      if (rd_pending && !ob_pop) begin
+        ob_data <= ram_rd_data;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fifo_count <= '0;
+      end else if (fifo_push && !ob_pop) begin
+        fifo_count <= fifo_count + 1'b1;
+      end else if (!fifo_push && ob_pop) begin
+        fifo_count <= fifo_count - 1'b1;
       end
     end
   end else begin : g_ram

@@ -87,7 +87,10 @@ module ebt_rxdma_w
   ebt_fifo #(
     .Width   ($bits(ebt_rxbuf_row_t) + RowW),
     .Depth   (RowCredits),
-    .RamBased(1'b1)
+    .RamBased(1'b1),
+    // A row leaves over four W beats, so one held row keeps W busy; two would be over the
+    // 4,096-bit flop limit on Dual.
+    .OutDepth(1)
   ) u_rows (
     .clk       (clk),
     .rst_n     (rst_n),

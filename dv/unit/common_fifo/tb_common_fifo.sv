@@ -1,4 +1,5 @@
-// tb_common_fifo: unit test of ebt_fifo (flops and RAM) and ebt_reg_slice.
+// tb_common_fifo: unit test of ebt_fifo (flops, RAM with two- and one-entry output stages)
+//                 and ebt_reg_slice.
 // Function: random valid and ready on both sides of each cell; a queue per cell is the
 //           reference; every output word is compared in order, all inputs must come out,
 //           and full throughput is measured with both sides always ready.
@@ -7,7 +8,7 @@
 module tb_common_fifo;
   localparam int unsigned Width = 16;
   localparam int unsigned NumWords = 4000;
-  localparam int unsigned NumDut = 3;
+  localparam int unsigned NumDut = 4;
 
   logic clk;
   logic rst_n;
@@ -18,14 +19,15 @@ module tb_common_fifo;
     forever #1 clk = !clk;
   end
 
-  logic             in_valid [NumDut];
-  logic             in_ready [NumDut];
-  logic [Width-1:0] in_data  [NumDut];
-  logic             out_valid[NumDut];
-  logic             out_ready[NumDut];
-  logic [Width-1:0] out_data [NumDut];
+  logic             in_valid    [NumDut];
+  logic             in_ready    [NumDut];
+  logic [Width-1:0] in_data     [NumDut];
+  logic             out_valid   [NumDut];
+  logic             out_ready   [NumDut];
+  logic [Width-1:0] out_data    [NumDut];
   logic [      3:0] cnt_flop;
   logic [      3:0] cnt_ram;
+  logic [      3:0] cnt_ram_ob1;
 
   ebt_fifo #(
     .Width   (Width),
@@ -57,6 +59,23 @@ module tb_common_fifo;
     .out_ready (out_ready[1]),
     .out_data  (out_data[1]),
     .fifo_count(cnt_ram)
+  );
+
+  ebt_fifo #(
+    .Width   (Width),
+    .Depth   (8),
+    .RamBased(1'b1),
+    .OutDepth(1)
+  ) u_fifo_ram_ob1 (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid[3]),
+    .in_ready  (in_ready[3]),
+    .in_data   (in_data[3]),
+    .out_valid (out_valid[3]),
+    .out_ready (out_ready[3]),
+    .out_data  (out_data[3]),
+    .fifo_count(cnt_ram_ob1)
   );
 
   ebt_reg_slice #(
@@ -130,14 +149,15 @@ module tb_common_fifo;
       sent[d] = 0;
       got[d]  = 0;
     end
-    while ((got[0] < NumWords) || (got[1] < NumWords) || (got[2] < NumWords)) begin
+    while ((got[0] < NumWords) || (got[1] < NumWords) || (got[2] < NumWords) ||
+           (got[3] < NumWords)) begin
       @(posedge clk);
       if (cycles > 400000) begin
         $fatal(1, "watchdog: phase %0d/%0d did not finish", ip, op);
       end
     end
-    $display("phase %0d/%0d done at cycle %0d: got %0d %0d %0d", ip, op, cycles, got[0], got[1],
-             got[2]);
+    $display("phase %0d/%0d done at cycle %0d: got %0d %0d %0d %0d", ip, op, cycles, got[0],
+             got[1], got[2], got[3]);
     // Drain: stop sending, let everything come out.
     in_pct = 0;
     repeat (20) @(posedge clk);
