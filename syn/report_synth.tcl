@@ -1,16 +1,30 @@
-# OpenSTA report of the synthesized netlist at the slow corner (make synth).
+# Timing report of the synthesized netlist at the slow corner (make synth).
 # Environment: EBT_LIBS (Liberty files of the slow corner, macros included), EBT_NETLIST,
 # EBT_SDC, EBT_TOP (the synthesized top module). Prints the worst setup slack per clock, the
 # five worst setup paths, the cell, macro and flop counts and the cell area.
+# Run by OpenSTA as it is (the netlist as synthesized: high-fanout nets are single unbuffered
+# nets). Run by OpenROAD with EBT_LEFS (technology, cell and macro LEFs) set, it first buffers
+# high-fanout and high-load nets with repair_design (wire load models, no placement), which
+# the flow does after placement; that figure is the one that says whether the logic depth fits.
 # The kit's Liberty files warn on timing groups of output pins (1212), on fast-corner arcs
 # missing at the slow corner (1111) and on a library read twice (1140): known and harmless.
 suppress_msg 1212 1111 1140
 foreach lib $::env(EBT_LIBS) {
   read_liberty $lib
 }
+set ebt_repair [info exists ::env(EBT_LEFS)]
+if {$ebt_repair} {
+  foreach lef $::env(EBT_LEFS) {
+    read_lef $lef
+  }
+}
 read_verilog $::env(EBT_NETLIST)
 link_design $::env(EBT_TOP)
 read_sdc $::env(EBT_SDC)
+if {$ebt_repair} {
+  puts "=== repair_design (fanout and load buffering before placement)"
+  repair_design
+}
 
 # Before placement the reset trees are unbuffered single nets, so their recovery and
 # removal checks say nothing yet: only data pins are timed here.
