@@ -20,6 +20,7 @@ Specification and design documents of the Ebbtide-NIC datapath.
    unit_txdma
    unit_csum
    unit_txoff
+   unit_txoff_sav
    unit_port
    unit_rxparse
    unit_rxclass
