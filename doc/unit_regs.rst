@@ -17,9 +17,9 @@ Ports
   (18 on Dual-100G Server, 14 on Single-25G Compact).
 - One request/response pair per target: ``regs_<t>_req_valid``, ``regs_<t>_req_ready``,
   ``regs_<t>_req`` and ``<t>_regs_rsp_valid``, ``<t>_regs_rsp`` for ``t`` in qm, fm, cmpl,
-  rxclass, rxbuf; unpacked arrays ``[NumPorts]`` of the same five signals for txsched (instance
-  ``p`` answers 0x880 + 0x20 p). txoff has no register port: its range is answered here (see
-  below).
+  rxclass, rxbuf, stats and sav (the source address check table of txoff, 0x8C0-0x8FF,
+  :doc:`unit_txoff_sav`); unpacked arrays ``[NumPorts]`` of the same five signals for txsched
+  (instance ``p`` answers 0x880 + 0x20 p).
 
 Microarchitecture
 -----------------
@@ -84,14 +84,10 @@ Decisions where the specification leaves room
   channels have no AXI order, so software waits for the B of an FSEL write before it issues
   reads that depend on it (the normal AXI-Lite rule for ordering across channels).
 - NUM_FUNC reads ``{queues per direction, ports, functions}``; writes to it are ignored.
-- The statistics range (0x400-0x7FF) goes to the statistics unit's register target. Unmapped
+- The statistics range (0x400-0x7FF) goes to the statistics unit's register target and the
+  source-address range (0x8C0-0x8FF, registers SAV_*) to the sav target. Unmapped
   offsets (0x808-0x83F, 0xA00-0xFFF, the
   port 1 txsched window on one-port configurations) answer OKAY with zero.
-- The txoff range (0x8C0-0x8FF, registers SAV_*) is reserved until txoff's source MAC and
-  VLAN check exists: txoff has no register port, so regs answers the range itself (OKAY,
-  reads zero, writes ignored; page 0 only, SLVERR on other pages as
-  for the whole PF region). When the check is built, its target comes back as one more
-  register-bus target.
 
 Error handling
 --------------
@@ -117,14 +113,14 @@ function count, since both shipped configurations have a power-of-two function c
 lead AW, back to back in some phases) and random B/R ready; behavioural targets with random
 ready and random in-order latency that check every request they receive against the queue of
 requests a model predicts. The model is typed from the register-map specification (page
-decode, DECERR, SLVERR, target ranges, FSEL substitution, FSEL and NUM_FUNC, zero ranges
-including the reserved txoff range 0x8C0-0x8FF, which must reach no target and read zero).
+decode, DECERR, SLVERR, target ranges including the sav range 0x8C0-0x8FF, FSEL
+substitution, FSEL and NUM_FUNC, zero ranges).
 Each phase writes FSEL, reads it back and then runs 300 random reads and writes. The test
 ends with a reset in the middle of 300 accesses (everything in flight dropped, FSEL reads
 zero again) and one more phase. Seeds 1-5, 17 and 123 pass on all three configurations. The
-test fails if a case (SLVERR, local answers, the reserved txoff range, DECERR on the
+test fails if a case (SLVERR, local answers, the sav range, DECERR on the
 three-function configuration, every target) was never exercised. A copy of ``ebt_regs``
-that still forwards 0x8C0-0x8FF to a target fails the test.
+that answers 0x8C0-0x8FF itself instead of forwarding it to the sav target fails the test.
 
 Line coverage (Verilator line coverage, ``dv/unit/regs``, seed 1): every line of
 ``ebt_regs`` but the DECERR branch (reached by ``dv/unit/regs_decerr``) and the empty default

@@ -39,9 +39,9 @@ package ebt_regmap_pkg;
   localparam logic [11:0] REG_TGT_TXSCHED_0_HI = 12'h89F;
   localparam logic [11:0] REG_TGT_TXSCHED_1_LO = 12'h8A0;
   localparam logic [11:0] REG_TGT_TXSCHED_1_HI = 12'h8BF;
-  localparam int unsigned REG_TGT_TXOFF_RANGES = 1;
-  localparam logic [11:0] REG_TGT_TXOFF_0_LO = 12'h8C0;
-  localparam logic [11:0] REG_TGT_TXOFF_0_HI = 12'h8FF;
+  localparam int unsigned REG_TGT_SAV_RANGES = 1;
+  localparam logic [11:0] REG_TGT_SAV_0_LO = 12'h8C0;
+  localparam logic [11:0] REG_TGT_SAV_0_HI = 12'h8FF;
   localparam int unsigned REG_TGT_RXBUF_RANGES = 1;
   localparam logic [11:0] REG_TGT_RXBUF_0_LO = 12'h940;
   localparam logic [11:0] REG_TGT_RXBUF_0_HI = 12'h97F;
@@ -725,6 +725,9 @@ package ebt_regmap_pkg;
   localparam int unsigned REG_SAV_CTRL_CHECK_LSB = 0;
   localparam int unsigned REG_SAV_CTRL_CHECK_W = 1;
   localparam logic [0:0] REG_SAV_CTRL_CHECK_RESET = 1'd0;
+  localparam int unsigned REG_SAV_CTRL_UNTAGGED_LSB = 1;
+  localparam int unsigned REG_SAV_CTRL_UNTAGGED_W = 1;
+  localparam logic [0:0] REG_SAV_CTRL_UNTAGGED_RESET = 1'd0;
 
   // SAV_MAC_LO: pf region, RW, FSEL
   localparam logic [11:0] REG_SAV_MAC_LO = 12'h8C4;
@@ -749,10 +752,12 @@ package ebt_regmap_pkg;
 
   // SAV_VLAN: pf region, RW, FSEL
   localparam logic [11:0] REG_SAV_VLAN = 12'h8E4;
+  localparam int unsigned REG_SAV_VLAN_COUNT = 4;
+  localparam int unsigned REG_SAV_VLAN_STRIDE = 4;
   localparam logic [31:0] REG_SAV_VLAN_RESET = 32'h00000000;
-  localparam int unsigned REG_SAV_VLAN_UNTAGGED_LSB = 31;
-  localparam int unsigned REG_SAV_VLAN_UNTAGGED_W = 1;
-  localparam logic [0:0] REG_SAV_VLAN_UNTAGGED_RESET = 1'd0;
+  localparam int unsigned REG_SAV_VLAN_VALID_LSB = 31;
+  localparam int unsigned REG_SAV_VLAN_VALID_W = 1;
+  localparam logic [0:0] REG_SAV_VLAN_VALID_RESET = 1'd0;
   localparam int unsigned REG_SAV_VLAN_VID_LSB = 0;
   localparam int unsigned REG_SAV_VLAN_VID_W = 12;
   localparam logic [11:0] REG_SAV_VLAN_VID_RESET = 12'd0;

@@ -1,10 +1,10 @@
 // ebt_regs: AXI4-Lite subordinate and register-bus decoder of Ebbtide-NIC.
 // Function: one 4 KB page per function. A page at or above the function count answers DECERR,
 //           the PF-reserved region (0x800-0xFFF) of a page other than 0 answers SLVERR; neither
-//           reaches a target. FSEL and NUM_FUNC are answered here; the source-address range
-//           0x8C0-0x8FF (until txoff's source check exists) and unmapped offsets answer OKAY
+//           reaches a target. FSEL and NUM_FUNC are answered here, unmapped offsets answer OKAY
 //           with zero. The rest goes to one register-bus target each (qm, fm, cmpl, rxclass,
-//           rxbuf, stats, txsched per port). In the PF region the request's function is FSEL.
+//           rxbuf, stats, sav, txsched per port). In the PF region the request's function is
+//           FSEL.
 // Latency:  AXI-Lite address to target request valid: 2 cycles (input slice, request stage);
 //           a local answer is available to B/R 2 cycles after the address.
 // Handshakes: AXI4-Lite on s_axil_* (AW and W in any order). Writes and reads are merged into
@@ -80,6 +80,12 @@ module ebt_regs
   output ebt_reg_req_t                regs_stats_req,
   input  logic                        stats_regs_rsp_valid,
   input  ebt_reg_rsp_t                stats_regs_rsp,
+  // register bus: sav (txoff's source address check table)
+  output logic                        regs_sav_req_valid,
+  input  logic                        regs_sav_req_ready,
+  output ebt_reg_req_t                regs_sav_req,
+  input  logic                        sav_regs_rsp_valid,
+  input  ebt_reg_rsp_t                sav_regs_rsp,
   // register bus: txsched, one per port (port p answers 0x880 + 0x20 p)
   output logic                        regs_txsched_req_valid[NumPorts],
   input  logic                        regs_txsched_req_ready[NumPorts],
@@ -95,7 +101,7 @@ module ebt_regs
   localparam int unsigned FselW = ebt_cfg_pkg::idx_w(NumFunc);
   localparam int unsigned SlotW = $clog2(RegOutst);
   localparam int unsigned CntW = $clog2(RegOutst + 1);
-  // Response sources: the six single targets, then txsched[p].
+  // Response sources: the seven single targets, then txsched[p].
   localparam int unsigned NumSrc = TGT_SINGLE + NumPorts;
 
   if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
@@ -241,6 +247,8 @@ module ebt_regs
       tgt_s0 = TGT_RXBUF;
     end else if (in_rng(ofs_s0, REG_TGT_STATS_0_LO, REG_TGT_STATS_0_HI)) begin
       tgt_s0 = TGT_STATS;
+    end else if (in_rng(ofs_s0, REG_TGT_SAV_0_LO, REG_TGT_SAV_0_HI)) begin
+      tgt_s0 = TGT_SAV;
     end else if (in_rng(ofs_s0, REG_TGT_TXSCHED_0_LO, REG_TGT_TXSCHED_0_HI)) begin
       tgt_s0 = TGT_TXSCHED;
     end else if (in_rng(ofs_s0, REG_TGT_TXSCHED_1_LO, REG_TGT_TXSCHED_1_HI) && (NumPorts > 1)) begin
@@ -250,7 +258,7 @@ module ebt_regs
   end
 
   // Local answers: DECERR above the function count, SLVERR for the PF region of another page,
-  // FSEL and NUM_FUNC, zero for the source-address range (not built) and unmapped offsets.
+  // FSEL and NUM_FUNC, zero for unmapped offsets.
   logic page_bad_s0;
   logic pf_bad_s0;
   logic local_s0;
@@ -475,6 +483,7 @@ module ebt_regs
         TGT_RXCLASS: src_req_valid[SRC_RXCLASS] = 1'b1;
         TGT_RXBUF:   src_req_valid[SRC_RXBUF] = 1'b1;
         TGT_STATS:   src_req_valid[SRC_STATS] = 1'b1;
+        TGT_SAV:     src_req_valid[SRC_SAV] = 1'b1;
         TGT_TXSCHED: src_req_valid[TGT_SINGLE+int'(port_s1)] = 1'b1;
         default:     ;
       endcase
@@ -533,6 +542,12 @@ module ebt_regs
   assign src_req_ready[SRC_STATS]   = regs_stats_req_ready;
   assign src_rsp_valid[SRC_STATS]   = stats_regs_rsp_valid;
   assign src_rsp[SRC_STATS]         = stats_regs_rsp;
+
+  assign regs_sav_req_valid         = src_req_valid[SRC_SAV];
+  assign regs_sav_req               = req_s1;
+  assign src_req_ready[SRC_SAV]     = regs_sav_req_ready;
+  assign src_rsp_valid[SRC_SAV]     = sav_regs_rsp_valid;
+  assign src_rsp[SRC_SAV]           = sav_regs_rsp;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     assign regs_txsched_req_valid[p]   = src_req_valid[TGT_SINGLE+p];

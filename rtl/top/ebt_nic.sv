@@ -158,6 +158,11 @@ module ebt_nic
   ebt_reg_req_t                  regs_stats_req;
   logic                          stats_regs_rsp_valid;
   ebt_reg_rsp_t                  stats_regs_rsp;
+  logic                          regs_sav_req_valid;
+  logic                          regs_sav_req_ready;
+  ebt_reg_req_t                  regs_sav_req;
+  logic                          sav_regs_rsp_valid;
+  ebt_reg_rsp_t                  sav_regs_rsp;
   logic                          regs_txsched_req_valid      [NumPorts];
   logic                          regs_txsched_req_ready      [NumPorts];
   ebt_reg_req_t                  regs_txsched_req            [NumPorts];
@@ -256,6 +261,9 @@ module ebt_nic
   logic                          txoff_cmpl_req_valid        [NumPorts];
   logic                          txoff_cmpl_req_ready        [NumPorts];
   ebt_cmpl_req_t                 txoff_cmpl_req              [NumPorts];
+  logic                          txoff_sav_req_valid         [NumPorts];
+  logic             [FUNC_W-1:0] txoff_sav_req_func          [NumPorts];
+  ebt_sav_entry_t                sav_txoff_rsp               [NumPorts];
   logic                          port_rxparse_valid          [NumPorts];
   logic                          port_rxparse_ready          [NumPorts];
   logic             [ DataW-1:0] port_rxparse_data           [NumPorts];
@@ -375,6 +383,11 @@ module ebt_nic
     .regs_stats_req        (regs_stats_req),
     .stats_regs_rsp_valid  (stats_regs_rsp_valid),
     .stats_regs_rsp        (stats_regs_rsp),
+    .regs_sav_req_valid    (regs_sav_req_valid),
+    .regs_sav_req_ready    (regs_sav_req_ready),
+    .regs_sav_req          (regs_sav_req),
+    .sav_regs_rsp_valid    (sav_regs_rsp_valid),
+    .sav_regs_rsp          (sav_regs_rsp),
     .regs_txsched_req_valid(regs_txsched_req_valid),
     .regs_txsched_req_ready(regs_txsched_req_ready),
     .regs_txsched_req      (regs_txsched_req),
@@ -615,6 +628,34 @@ module ebt_nic
       .rxparse_rxbuf_status_ready(rxparse_rxbuf_status_ready[p]),
       .rxparse_rxbuf_status      (rxparse_rxbuf_status[p])
     );
+  end
+
+  // --------------------------------------------------------------------------------------
+  // source address check table (lookups from every port's txoff)
+  // --------------------------------------------------------------------------------------
+  ebt_txoff_sav #(
+    .Cfg(Cfg)
+  ) u_sav (
+    .core_clk           (core_clk),
+    .core_rst_n         (core_rst_n_sync),
+    .regs_sav_req_valid (regs_sav_req_valid),
+    .regs_sav_req_ready (regs_sav_req_ready),
+    .regs_sav_req       (regs_sav_req),
+    .sav_regs_rsp_valid (sav_regs_rsp_valid),
+    .sav_regs_rsp       (sav_regs_rsp),
+    .txoff_sav_req_valid(txoff_sav_req_valid),
+    .txoff_sav_req_func (txoff_sav_req_func),
+    .sav_txoff_rsp      (sav_txoff_rsp)
+  );
+
+  // TEMPORARY: no lookups until txoff drives txoff_sav_req_*; the answers are not used.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_sav_tmp
+    /* verilator lint_off UNUSEDSIGNAL */
+    ebt_sav_entry_t sav_rsp_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign txoff_sav_req_valid[p] = 1'b0;
+    assign txoff_sav_req_func[p]  = '0;
+    assign sav_rsp_unused         = sav_txoff_rsp[p];
   end
 
   // --------------------------------------------------------------------------------------

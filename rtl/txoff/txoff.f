@@ -6,3 +6,6 @@ rtl/txoff/ebt_txoff_txbuf.sv
 rtl/txoff/ebt_txoff.sv
 rtl/txoff/ebt_txoff_chk.sv
 rtl/txoff/ebt_txoff_bind.sv
+rtl/txoff/ebt_txoff_sav.sv
+rtl/txoff/ebt_txoff_sav_chk.sv
+rtl/txoff/ebt_txoff_sav_bind.sv

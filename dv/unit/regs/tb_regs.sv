@@ -3,9 +3,9 @@
 //           lead AW) and random B/R ready; behavioural targets with random ready and random,
 //           in-order answer latency. A model typed from the register-map specification
 //           (page decode, DECERR, SLVERR, target ranges, FSEL substitution, FSEL and NUM_FUNC,
-//           the statistics range 0x400-0x7FF reaching the stats target, source-address
-//           (0x8C0-0x8FF, not built) and unmapped offsets reading zero) predicts every B and R
-//           and every request each target must see, in order.
+//           the statistics range 0x400-0x7FF reaching the stats target, the source-address
+//           range 0x8C0-0x8FF reaching the sav target, unmapped offsets reading zero)
+//           predicts every B and R and every request each target must see, in order.
 //           Ends with a reset in the middle of traffic followed by a normal phase.
 // Latency:  not measured. Handshakes: AXI4-Lite, register bus.
 // Configurations: CfgSel 0 Dual, 1 Compact, 2 Compact with three functions (DECERR pages).
@@ -29,9 +29,10 @@ module tb_regs;
   localparam int unsigned RegAddrW = ebt_cfg_pkg::reg_addr_w(NumFunc);
   localparam int unsigned PageW = RegAddrW - 12;
   localparam int unsigned FselW = ebt_cfg_pkg::idx_w(NumFunc);
-  localparam int unsigned NumSrc = 6 + NumPorts;
+  localparam int unsigned NumSrc = 7 + NumPorts;
   localparam int unsigned SrcStats = 5;
-  localparam int unsigned SrcTxsched = 6;
+  localparam int unsigned SrcSav = 6;
+  localparam int unsigned SrcTxsched = 7;
   localparam int unsigned SrcLocal = 99;
 
   logic core_clk = 1'b0;
@@ -133,6 +134,11 @@ module tb_regs;
     .regs_stats_req        (t_req[SrcStats]),
     .stats_regs_rsp_valid  (t_rsp_valid[SrcStats]),
     .stats_regs_rsp        (t_rsp[SrcStats]),
+    .regs_sav_req_valid    (t_req_valid[SrcSav]),
+    .regs_sav_req_ready    (t_req_ready[SrcSav]),
+    .regs_sav_req          (t_req[SrcSav]),
+    .sav_regs_rsp_valid    (t_rsp_valid[SrcSav]),
+    .sav_regs_rsp          (t_rsp[SrcSav]),
     .regs_txsched_req_valid(ts_req_valid),
     .regs_txsched_req_ready(ts_req_ready),
     .regs_txsched_req      (ts_req),
@@ -231,7 +237,7 @@ module tb_regs;
     if (ofs <= 'h87F) return 1;
     if (ofs <= 'h89F) return SrcTxsched;
     if (ofs <= 'h8BF) return (NumPorts > 1) ? SrcTxsched + 1 : SrcLocal;
-    if (ofs <= 'h8FF) return SrcLocal;  // source-address check: not built, reads zero
+    if (ofs <= 'h8FF) return SrcSav;  // source-address check table of txoff
     if (ofs <= 'h93F) return 3;
     if (ofs <= 'h97F) return 4;
     if (ofs <= 'h9FF) return 1;
@@ -264,12 +270,12 @@ module tb_regs;
     src = src_of(ofs);
     if (src == SrcLocal) begin
       n_local++;
-      if (ofs >= 'h8C0 && ofs <= 'h8FF) n_sav++;
       if (!wr && ofs == 'h800) rdata = 32'(model_fsel);
       if (!wr && ofs == 'h804) rdata = {16'(Cfg.num_txq), 8'(NumPorts), 8'(NumFunc)};
       if (wr && ofs == 'h800) model_fsel = wdata[FselW-1:0];
       return;
     end
+    if (src == SrcSav) n_sav++;
     r.wr    = wr;
     r.pf    = (ofs >= 'h800);
     r.func  = r.pf ? FUNC_W'(model_fsel) : FUNC_W'(page);
