@@ -70,8 +70,10 @@ Lookup pipeline (per port)
 =====  ==========================================================================================
 stage  work
 =====  ==========================================================================================
-p0     header registered; set index; set RAM read; CAM compare; Toeplitz input bits and type
-p1     way compare; precedence (VLAN-specific ways, specific CAM, agnostic ways, agnostic CAM)
+p0     header registered; set index; set RAM read; CAM compare; the CAM's first VLAN-specific
+       and first VLAN-agnostic hit with their maps; Toeplitz input bits and type
+p1     way compare; precedence (VLAN-specific ways, specific CAM hit, agnostic ways, agnostic
+       CAM hit)
 p2     map AND enabled functions (enable and not ``flr_active``); priority encoder; decision;
        key RAM read (ten 32-bit banks, one per RSS_KEY word)
 p3     Toeplitz: four partial XORs of 72 input bits each
@@ -105,6 +107,54 @@ Compact) and to a function's words when its ``flr_active`` rises (64 / 10 cycles
 RSS_IND accesses wait while it runs, other registers do not. While ``flr_active`` is high the
 function's RSS_CTRL.enable and RX_DEFQ are held at zero and the function is removed from every
 map. The range check on every indirection entry and default queue stays as a second guard.
+
+Run-time changes
+----------------
+
+The PF may add and delete filter entries, and every function may rewrite its RSS key,
+indirection table, RSS_CTRL and (through the PF) RX_DEFQ, while frames are classified. Each
+frame reads each part of the state in one fixed cycle, counted from the cycle ``H`` in which
+its header record is accepted (``hdr_valid`` and ``hdr_ready`` high):
+
+=========  =================================================================================
+cycle      state read by the frame
+=========  =================================================================================
+H + 1      filter: set RAM copy, set valid bits, CAM entries and CAM valid bits, all sampled
+           at the edge that ends the cycle (stage p0)
+H + 3      function enables (``enable``, ``flr_active``) and the RSS key (p2)
+H + 5      the indirection table (p4)
+H + 6      RSS_CTRL, RX_DEFQ, RX_MISS, ``rxq_base`` and ``rxq_count`` (p5)
+=========  =================================================================================
+
+A register write (RSS_KEY, RSS_IND, RSS_CTRL, RX_DEFQ, RX_MISS) accepted in cycle ``A`` is
+written to every port's copy at the end of ``A`` and answered in ``A + 1``. A read in cycle
+``A + 1`` or later sees the new value, a read in ``A`` or earlier the old one. So a frame sees
+the new RSS_KEY word when ``H >= A - 2``, the new RSS_IND word when ``H >= A - 4`` and the new
+RSS_CTRL, RX_DEFQ or RX_MISS when ``H >= A - 5``: every frame whose header is accepted in the
+cycle of the answer or later sees the new value, and every frame accepted in ``A - 6`` or
+earlier the old one.
+
+A filter command whose FILT_CMD write is accepted in cycle ``A`` (answered in ``A + 1``) writes
+the set RAM copies with the set's valid bits, or the CAM slot with its valid bit, at the end of
+``A + 2``, in one edge. A frame whose header is accepted in ``A + 2`` or later (from the cycle
+after the answer) sees the table after the command; a frame accepted in ``A + 1`` or earlier
+sees it before. An entry is written whole (its 125 bits in the set row, or the CAM slot) and
+every part of the filter is read at one edge, so no frame sees part of an entry or part of a
+command. A command answered full or not found changes nothing. An update in place changes the
+function map of a live entry with the same rule.
+
+Consequences for software:
+
+- The key and the table are written one 32-bit word at a time, and a frame takes the key, the
+  table and RSS_CTRL in different cycles: a frame may see some new key words and some old
+  ones, or a new key with an old table. To move a function from one whole key and table to
+  another, software clears RSS_CTRL.enable (frames go to RX_DEFQ), rewrites the key and the
+  table, waits for the answer of the last of those writes and sets RSS_CTRL.enable again. The
+  enable must be accepted at least three cycles after the last table write; an AXI4-Lite write
+  issued after the B of the previous one always is. Frames then use either the old key and
+  table, RX_DEFQ, or the new key and table.
+- A filter change needs no such care: each frame sees the whole table before or after each
+  command.
 
 Registers
 ---------
@@ -160,17 +210,35 @@ model, the placement rule and the decision rules above.
 - RSS tables read zero after reset; a function-level reset removes the function from the
   maps (frames dropped), clears RSS_CTRL and RX_DEFQ and scrubs the key and table; traffic
   after it ends.
+- Run-time changes under traffic (section "Run-time changes"): with headers on every port
+  (gaps, back-pressure), a register thread issues filter adds and deletes (a set filled and
+  spilled into the CAM, full, not found, updates in place, re-adds of freed slots), RSS_KEY
+  and RSS_IND word rewrites (aimed at the function and the indirection word in use),
+  RSS_CTRL and RX_DEFQ changes. The model is staged: a monitor of the register bus applies
+  each write in the cycle it becomes visible (acceptance + 1, a filter command at
+  acceptance + 3) and each frame takes each part of the state in its read cycle from the
+  table above, so every classification is checked exactly. The test counts frames that read
+  a part of the state in the last cycle before a change that alters what they read, or in the
+  first cycle after it, for the filter, the key and the table, and fails when any count is
+  zero (seeds 1 to 4: 9 to 37 of each on Dual, 4 to 40 on Compact). Every command status and a
+  CAM placement are required in this phase too.
 
-Seeds 1 to 4 pass on both configurations. Five hand-made one-line faults were each caught:
+The model of the other sections is the same staged model; between their changes the traffic
+drains, so there the timing does not matter.
+
+Seeds 1 to 4 pass on both configurations. The earlier form of p1, which read the CAM function
+maps one cycle after the hit bits (an in-place update of a CAM entry then reached frames one
+cycle before every other change), fails the run-time phase; so does a command engine that
+writes the set RAM one cycle after the valid bits (a frame then sees a valid way with its old
+entry). Five hand-made one-line faults were each caught:
 precedence of VLAN-specific entries, Toeplitz key window off by one bit, miss counter losing
 a port's miss in a shared cycle, indirection range check off by one, and an add that no longer
 finds a same-key CAM entry (caught once an in-place update of a CAM entry was added).
 
-Not synthesized or timed yet: the deepest stages are expected to be p1 (four 61-bit
-compares, a 40-input priority encoder, a 64-bit multiplexer) and p2 (64-bit priority encoder
+Not synthesized or timed yet: the deepest stages are expected to be p0 (16 61-bit CAM
+compares, two 16-input priority encoders and two 64-bit multiplexers), p1 (four 61-bit
+compares, a 10-input priority encoder, a 64-bit multiplexer) and p2 (64-bit priority encoder
 and one-hot compare before the key RAM address).
 
-Not tested: register writes racing lookups of the same entry (the model cannot tell which
-copy a frame saw), reset under traffic, a function-level reset arriving during the reset
-scrub. The filter set index hash is not a good spread for MACs that differ only in bits that
+Not tested: reset under traffic, a function-level reset arriving during the reset scrub. The filter set index hash is not a good spread for MACs that differ only in bits that
 fold together; no distribution test was run.

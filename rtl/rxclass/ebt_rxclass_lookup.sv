@@ -1,6 +1,6 @@
 // ebt_rxclass_lookup: classification pipeline of one port, with its copies of the tables.
-// Function: p0 set read and CAM compare, p1 way compare and entry select, p2 enabled
-//           functions and decision, key read, p3 Toeplitz partial XORs, p4 hash and
+// Function: p0 set read, CAM compare and CAM hit select, p1 way compare and entry select,
+//           p2 enabled functions and decision, key read, p3 Toeplitz partial XORs, p4 hash and
 //           indirection read, p5 queue translation and range check, p6 result into the
 //           output FIFO. Writes from the command engine and the registers go to this copy at
 //           the same edge as to every other copy. Port 0 also carries register reads of the
@@ -21,6 +21,7 @@ module ebt_rxclass_lookup
   localparam int unsigned Sets     = Cfg.filt_hashed / Cfg.filt_ways,
   localparam int unsigned SetW     = idx_w(Sets),
   localparam int unsigned CamN     = Cfg.filt_cam,
+  localparam int unsigned CamW     = idx_w(CamN),
   localparam int unsigned IndW     = $clog2(Cfg.rss_table),
   localparam int unsigned IndWords = NumFunc * Cfg.rss_table / 2,
   localparam int unsigned IndAddrW = idx_w(IndWords),
@@ -143,6 +144,10 @@ module ebt_rxclass_lookup
   logic           [VLAN_ID_W-1:0] p0_vid;
   logic           [     CamN-1:0] p0_cam_hit;
   logic           [     CamN-1:0] p0_cam_spec;
+  logic                           p0_cam_spec_found;
+  logic           [     CamW-1:0] p0_cam_spec_idx;
+  logic                           p0_cam_any_found;
+  logic           [     CamW-1:0] p0_cam_any_idx;
   logic           [ RSS_IN_W-1:0] p0_rss_in;
   ebt_hash_type_e                 p0_htype;
   logic                           p0_l4;
@@ -156,6 +161,25 @@ module ebt_rxclass_lookup
       p0_cam_spec[e] = cam_entry[e].vlan_match;
     end
   end
+
+  // The CAM's first VLAN-specific hit and first VLAN-agnostic hit, with their function maps,
+  // are taken in p0 together with the hit bits: every part of the filter a frame uses (set
+  // RAM, set valid bits, CAM) is sampled at the same edge, so a command's write is seen
+  // whole or not at all.
+  ebt_prio_enc #(
+    .N(CamN)
+  ) u_cam_spec_enc (
+    .req  (p0_cam_hit & p0_cam_spec),
+    .found(p0_cam_spec_found),
+    .idx  (p0_cam_spec_idx)
+  );
+  ebt_prio_enc #(
+    .N(CamN)
+  ) u_cam_any_enc (
+    .req  (p0_cam_hit & ~p0_cam_spec),
+    .found(p0_cam_any_found),
+    .idx  (p0_cam_any_idx)
+  );
 
   // Hash input: source address, destination address, source port, destination port.
   assign p0_l4 = !p0_hdr.fragment && ((p0_hdr.l4_type == L4_TCP) || (p0_hdr.l4_type == L4_UDP));
@@ -200,8 +224,10 @@ module ebt_rxclass_lookup
   logic                           p1_vlan;
   logic           [VLAN_ID_W-1:0] p1_vid;
   logic           [     Ways-1:0] p1_way_valid;
-  logic           [     CamN-1:0] p1_cam_hit;
-  logic           [     CamN-1:0] p1_cam_spec;
+  logic                           p1_cam_spec_found;
+  logic           [         63:0] p1_cam_spec_map;
+  logic                           p1_cam_any_found;
+  logic           [         63:0] p1_cam_any_map;
   logic           [ RSS_IN_W-1:0] p1_rss_in;
   ebt_hash_type_e                 p1_htype;
 
@@ -217,14 +243,16 @@ module ebt_rxclass_lookup
 
   always_ff @(posedge clk) begin
     if (p0_valid) begin
-      p1_dmac      <= p0_hdr.dmac;
-      p1_vlan      <= p0_hdr.vlan;
-      p1_vid       <= p0_vid;
-      p1_way_valid <= set_valid[p0_set];
-      p1_cam_hit   <= p0_cam_hit;
-      p1_cam_spec  <= p0_cam_spec;
-      p1_rss_in    <= p0_rss_in;
-      p1_htype     <= p0_htype;
+      p1_dmac           <= p0_hdr.dmac;
+      p1_vlan           <= p0_hdr.vlan;
+      p1_vid            <= p0_vid;
+      p1_way_valid      <= set_valid[p0_set];
+      p1_cam_spec_found <= p0_cam_spec_found;
+      p1_cam_spec_map   <= cam_entry[p0_cam_spec_idx].func_map;
+      p1_cam_any_found  <= p0_cam_any_found;
+      p1_cam_any_map    <= cam_entry[p0_cam_any_idx].func_map;
+      p1_rss_in         <= p0_rss_in;
+      p1_htype          <= p0_htype;
     end
     if (p0_tok_valid) begin
       p1_tok <= p0_tok;
@@ -233,14 +261,17 @@ module ebt_rxclass_lookup
 
   // ---------------------------------------------------------------------------------------
   // p1: way compare; precedence: VLAN-specific ways, VLAN-specific CAM slots, then the
-  //     VLAN-agnostic ways and CAM slots, each in index order
+  //     VLAN-agnostic ways and CAM slots, each in index order (the CAM's first hit of each
+  //     kind was chosen in p0)
   // ---------------------------------------------------------------------------------------
-  logic [                Ways-1:0] p1_way_hit;
-  logic [                Ways-1:0] p1_way_spec;
-  logic [       2*(Ways+CamN)-1:0] p1_cand;
-  logic [                    63:0] p1_cand_map [2*(Ways+CamN)];
-  logic                            p1_hit;
-  logic [idx_w(2*(Ways+CamN))-1:0] p1_sel;
+  localparam int unsigned NumCand = 2 * Ways + 2;
+
+  logic [          Ways-1:0] p1_way_hit;
+  logic [          Ways-1:0] p1_way_spec;
+  logic [       NumCand-1:0] p1_cand;
+  logic [              63:0] p1_cand_map [NumCand];
+  logic                      p1_hit;
+  logic [idx_w(NumCand)-1:0] p1_sel;
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
@@ -250,25 +281,20 @@ module ebt_rxclass_lookup
   end
 
   assign p1_cand = {
-    p1_cam_hit & ~p1_cam_spec,
-    p1_way_hit & ~p1_way_spec,
-    p1_cam_hit & p1_cam_spec,
-    p1_way_hit & p1_way_spec
+    p1_cam_any_found, p1_way_hit & ~p1_way_spec, p1_cam_spec_found, p1_way_hit & p1_way_spec
   };
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
-      p1_cand_map[w]           = p1_set_data[w].func_map;
-      p1_cand_map[Ways+CamN+w] = p1_set_data[w].func_map;
+      p1_cand_map[w]        = p1_set_data[w].func_map;
+      p1_cand_map[Ways+1+w] = p1_set_data[w].func_map;
     end
-    for (int unsigned e = 0; e < CamN; e++) begin
-      p1_cand_map[Ways+e]        = cam_entry[e].func_map;
-      p1_cand_map[2*Ways+CamN+e] = cam_entry[e].func_map;
-    end
+    p1_cand_map[Ways]     = p1_cam_spec_map;
+    p1_cand_map[2*Ways+1] = p1_cam_any_map;
   end
 
   ebt_prio_enc #(
-    .N(2 * (Ways + CamN))
+    .N(NumCand)
   ) u_hit_enc (
     .req  (p1_cand),
     .found(p1_hit),

@@ -6,7 +6,10 @@
 //           and multi-function replication with disabled functions removed; miss policies and
 //           FILT_MISSES; random traffic on every port in the same cycles with back-pressure,
 //           RSS register reads during traffic; a sustained one-per-cycle phase with latency
-//           and stall checks. Expected classifications come from rxclass_model_pkg.
+//           and stall checks; filter commands and RSS rewrites under traffic, each frame
+//           checked exactly against a staged model (each part of the state taken in the cycle
+//           the specification gives), with frames on both sides of every kind of change.
+//           Expected classifications come from rxclass_model_pkg and that model.
 // Latency:  test only. Plusargs: +seed=N (default 1), +hdrs=N random headers per port.
 // Handshakes: drives the header channels and the register bus, consumes the outputs.
 module tb_rxclass;
@@ -94,62 +97,118 @@ module tb_rxclass;
     return {mac, vm, vm ? 12'(vid) : 12'd0};
   endfunction
 
-  function automatic ebt_rx_cls_t predict(ebt_rx_hdr_t h);
-    ebt_rx_cls_t        c;
-    logic        [63:0] map;
-    logic        [63:0] en;
-    bit                 hit;
-    int                 nset;
-    int                 f;
-    logic        [60:0] k_spec;
-    logic        [60:0] k_wild;
-    c      = '0;
+  // ---------------------------------------------------------------------------------------
+  // Staged prediction. The specification fixes the cycle in which a frame reads each part of
+  // the classifier's state, counted from the cycle H in which its header record is accepted:
+  // the filter (set, valid bits and CAM) in H+1, the function enables and the RSS key in H+3,
+  // the indirection table in H+5, RSS_CTRL, RX_DEFQ, RX_MISS and the queue ranges in H+6. A
+  // register write accepted in cycle A is read from cycle A+1; a filter command whose
+  // FILT_CMD write is accepted in cycle A changes the filter for reads from cycle A+3. The
+  // model block below applies every change in the cycle it becomes visible and takes each
+  // part of a frame's state in its read cycle.
+  // ---------------------------------------------------------------------------------------
+  class frame_c;
+    ebt_rx_hdr_t           h;
+    longint                t_acc;
+    bit                    hit;
+    logic           [63:0] map;
+    int                    f;
+    int                    dec;  // 0 miss, 1 drop, 2 single, 3 replicate
+    byte unsigned          key                                           [40];
+    int unsigned           hsh;
+    ebt_hash_type_e        htype;
+    int                    ind;
+  endclass
+
+  // Indirection word last read by a frame of each function (to aim table rewrites at it).
+  int last_ind_word[NumFunc];
+
+  // Filter lookup; with ovr set, key ovr_k is taken as present (ovr_in) with map ovr_map.
+  function automatic bit filt_has(logic [60:0] k, bit ovr, logic [60:0] ovr_k, bit ovr_in);
+    if (ovr && (k == ovr_k)) return ovr_in;
+    return m_filt.exists(k);
+  endfunction
+
+  function automatic void filt_lookup(ebt_rx_hdr_t h, bit ovr, logic [60:0] ovr_k, bit ovr_in,
+                                      logic [63:0] ovr_map, output bit hit,
+                                      output logic [63:0] map);
+    logic [60:0] k_spec;
+    logic [60:0] k_wild;
     hit    = 0;
     map    = '0;
     k_spec = fkey(h.dmac, 1, h.vlan_tci[11:0]);
     k_wild = fkey(h.dmac, 0, 0);
-    if (h.vlan && m_filt.exists(k_spec)) begin
+    if (h.vlan && filt_has(k_spec, ovr, ovr_k, ovr_in)) begin
       hit = 1;
-      map = m_filt[k_spec];
-    end else if (m_filt.exists(k_wild)) begin
+      map = (ovr && (k_spec == ovr_k)) ? ovr_map : m_filt[k_spec];
+    end else if (filt_has(k_wild, ovr, ovr_k, ovr_in)) begin
       hit = 1;
-      map = m_filt[k_wild];
+      map = (ovr && (k_wild == ovr_k)) ? ovr_map : m_filt[k_wild];
     end
+  endfunction
+
+  // Read cycle H+1: the filter.
+  function automatic void stage_filter(frame_c fr);
+    filt_lookup(fr.h, 0, '0, 0, '0, fr.hit, fr.map);
+    if (!fr.hit) m_misses++;
+  endfunction
+
+  // Read cycle H+3: enabled functions, decision, the RSS key of a single destination.
+  function automatic void stage_decide(frame_c fr);
+    logic [63:0] en;
+    int          nset;
     en = '0;
     for (int i = 0; i < NumFunc; i++) en[i] = fcfg[i].enable && !fcfg[i].flr_active;
-    map  = map & en;
-    nset = $countones(map);
-    if (!hit) begin
-      m_misses++;
-      if (!m_miss_to_pf || (m_defq[0] >= fcfg[0].rxq_count)) begin
-        c.drop = 1;
-      end
+    fr.map = fr.map & en;
+    nset   = $countones(fr.map);
+    fr.f   = 0;
+    if (!fr.hit) fr.dec = 0;
+    else if (nset == 0) fr.dec = 1;
+    else if ((nset == 1) && !fr.h.dmac[40]) fr.dec = 2;
+    else fr.dec = 3;
+    if (fr.dec == 2) begin
+      for (int i = 0; i < NumFunc; i++) if (fr.map[i]) fr.f = i;
+      for (int i = 0; i < 40; i++) fr.key[i] = m_key[fr.f][i];
+    end
+  endfunction
+
+  // Read cycle H+5: hash and indirection entry.
+  function automatic void stage_ind(frame_c fr);
+    if (fr.dec == 2) begin
+      ebt_hash_type_e t;
+      fr.hsh              = toeplitz(fr.key, hash_input(fr.h, t));
+      fr.htype            = t;
+      fr.ind              = m_ind[fr.f][fr.hsh%RssN];
+      last_ind_word[fr.f] = (fr.hsh % RssN) / 2;
+    end
+  endfunction
+
+  // Read cycle H+6: settings and queue ranges; the classification.
+  function automatic ebt_rx_cls_t stage_final(frame_c fr);
+    ebt_rx_cls_t c;
+    int          f;
+    int          rel;
+    c = '0;
+    f = fr.f;
+    if (fr.dec == 0) begin
+      c.drop = !m_miss_to_pf || (m_defq[0] >= fcfg[0].rxq_count);
       c.func = 0;
       c.qid  = fcfg[0].rxq_base + m_defq[0];
-    end else if (nset == 0) begin
+    end else if (fr.dec == 1) begin
       c.drop = 1;
-    end else if ((nset == 1) && !h.dmac[40]) begin
-      ebt_hash_type_e t;
-      bytes_t         in_b;
-      int unsigned    hsh;
-      int             rel;
-      bit             rss;
-      for (int i = 0; i < NumFunc; i++) if (map[i]) f = i;
-      in_b = hash_input(h, t);
-      rss  = m_rss_en[f] && (t != HASH_NONE);
-      rel  = m_defq[f];
-      if (rss) begin
-        hsh         = toeplitz(m_key[f], in_b);
-        c.rss_hash  = hsh;
-        c.hash_type = t;
-        if (m_ind[f][hsh%RssN] < fcfg[f].rxq_count) rel = m_ind[f][hsh%RssN];
+    end else if (fr.dec == 2) begin
+      rel = m_defq[f];
+      if (m_rss_en[f] && (fr.htype != HASH_NONE)) begin
+        c.rss_hash  = fr.hsh;
+        c.hash_type = fr.htype;
+        if (fr.ind < fcfg[f].rxq_count) rel = fr.ind;
       end
       c.func = f;
       c.qid  = fcfg[f].rxq_base + rel;
       c.drop = (rel >= fcfg[f].rxq_count);
     end else begin
       c.replicate = 1;
-      c.func_map  = map;
+      c.func_map  = fr.map;
     end
     return c;
   endfunction
@@ -157,8 +216,21 @@ module tb_rxclass;
   // ---------------------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------------------
-  int unsigned req_acc = 0;
-  ebt_reg_rsp_t rsp_q[$];
+  // Effect of a filter command (pushed by filt before its FILT_CMD write).
+  typedef struct {
+    logic [60:0] k;
+    bit          del;
+    logic [63:0] map;
+    int          status;
+  } cmd_eff_t;
+
+  cmd_eff_t     cmd_eff_q      [$];
+  cmd_eff_t     cmd_due_q      [$];  // accepted commands, applied at their write edge
+  longint       cmd_due_t      [$];
+  int unsigned  n_status       [3] = '{0, 0, 0};
+  int unsigned  n_cam_slot = 0;
+  int unsigned  req_acc = 0;
+  ebt_reg_rsp_t rsp_q          [$];
 
   always @(posedge clk) begin
     if (req_valid && req_ready) req_acc++;
@@ -207,28 +279,22 @@ module tb_rxclass;
     for (int w = 0; w < 10; w++) begin
       wr(0, f, 12'h200 + 4 * w, {key[4*w], key[4*w+1], key[4*w+2], key[4*w+3]});
     end
-    for (int i = 0; i < 40; i++) m_key[f][i] = key[i];
   endtask
 
   task automatic set_ind(int f, int e0, int e1, int w);
     wr(0, f, 12'h300 + 4 * w, (e1 << 16) | e0);
-    m_ind[f][2*w]   = e0;
-    m_ind[f][2*w+1] = e1;
   endtask
 
   task automatic set_rss(int f, bit en);
     wr(0, f, 12'h230, en);
-    m_rss_en[f] = en;
   endtask
 
   task automatic set_defq(int f, int q);
     wr(1, f, 12'h900, q);
-    m_defq[f] = q;
   endtask
 
   task automatic set_miss(bit to_pf);
     wr(1, 0, 12'h904, to_pf);
-    m_miss_to_pf = to_pf;
   endtask
 
   // Filter command; checks status and slot against the placement rule.
@@ -241,6 +307,8 @@ module tb_rxclass;
     wr(1, 0, 12'h914, {3'b000, vm, 12'(vid), mac[47:32]});
     wr(1, 0, 12'h918, map[31:0]);
     wr(1, 0, 12'h91C, map[63:32]);
+    k = fkey(mac, vm, vid);
+    cmd_eff_q.push_back('{k, del, map, exp_status});
     wr(1, 0, 12'h920, del ? 2 : 1);
     guard = 0;
     do begin
@@ -258,11 +326,8 @@ module tb_rxclass;
       fail($sformatf(
            "filter %s %h: slot %0d, expected %0d", del ? "delete" : "add", mac, d[11:0], exp_slot));
     end
-    k = fkey(mac, vm, vid);
-    if (exp_status == 0) begin
-      if (del) m_filt.delete(k);
-      else m_filt[k] = map;
-    end
+    n_status[exp_status]++;
+    if ((exp_status == 0) && !del && (exp_slot >= Cfg.filt_hashed)) n_cam_slot++;
   endtask
 
   // Expected slot of an add by the placement rule (first free way, then first free slot).
@@ -337,7 +402,11 @@ module tb_rxclass;
     always @(posedge clk) begin
       accepted <= 1'b0;
       if (rst_n && hdr_valid[p] && hdr_ready[p]) begin
-        exp_q[p].push_back(predict(hdr[p]));
+        frame_c fr;
+        fr       = new();
+        fr.h     = hdr[p];
+        fr.t_acc = cycle;
+        fr_q[p].push_back(fr);
         acc_cyc[p].push_back(cycle);
         n_sent[p]++;
         accepted <= 1'b1;
@@ -379,6 +448,151 @@ module tb_rxclass;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // ---------------------------------------------------------------------------------------
+  // Model clock: in each cycle, first the reads of that cycle (stages of the frames in
+  // flight), then the changes that become visible from the next cycle (filter commands at
+  // their write edge, register writes at their acceptance). Boundary counters record frames
+  // that read a part of the state in the last cycle before a change that alters their
+  // result, or in the first cycle after it.
+  // ---------------------------------------------------------------------------------------
+  frame_c fr_q[NumPorts][$];
+  int unsigned n_filt_old = 0;
+  int unsigned n_filt_new = 0;
+  int unsigned n_key_old = 0;
+  int unsigned n_key_new = 0;
+  int unsigned n_ind_old = 0;
+  int unsigned n_ind_new = 0;
+  longint last_ev_t = -10;
+  logic [60:0] last_ev_k;
+  bit last_ev_in;  // presence and map of the key before the last command
+  logic [63:0] last_ev_map;
+  longint last_kw_t[NumFunc];
+  int last_kw_w[NumFunc];
+  logic [31:0] last_kw_old[NumFunc];
+  longint last_iw_t[NumFunc];
+  int last_iw_w[NumFunc];
+  logic [19:0] last_iw_old[NumFunc];
+
+  function automatic logic [31:0] key_word(int f, int w);
+    return {m_key[f][4*w], m_key[f][4*w+1], m_key[f][4*w+2], m_key[f][4*w+3]};
+  endfunction
+
+  function automatic logic [19:0] ind_word(int f, int w);
+    return {10'(m_ind[f][2*w+1]), 10'(m_ind[f][2*w])};
+  endfunction
+
+  initial begin
+    for (int f = 0; f < NumFunc; f++) begin
+      last_kw_t[f] = -10;
+      last_iw_t[f] = -10;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit reg_wr;
+      bit is_key_wr;
+      bit is_ind_wr;
+      int wf;
+      int ww;
+      reg_wr = req_valid && req_ready && req.wr;
+      wf = int'(req.func);
+      is_key_wr = reg_wr && !req.pf && (req.addr >= 12'h200) && (req.addr < 12'h228) &&
+          (wf < NumFunc);
+      is_ind_wr = reg_wr && !req.pf && (req.addr >= 12'h300) &&
+          (req.addr < 12'h300 + 4 * (RssN / 2)) && (wf < NumFunc);
+      ww = is_key_wr ? (int'(req.addr) - 'h200) / 4 : (int'(req.addr) - 'h300) / 4;
+      // (a) Reads of this cycle.
+      for (int p = 0; p < NumPorts; p++) begin
+        foreach (fr_q[p][i]) begin
+          frame_c fr;
+          fr = fr_q[p][i];
+          if (cycle == fr.t_acc + 1) begin
+            bit          h1;
+            logic [63:0] m1;
+            stage_filter(fr);
+            if (cmd_due_q.size() != 0 && cmd_due_t[0] == cycle && cmd_due_q[0].status == 0) begin
+              filt_lookup(fr.h, 1, cmd_due_q[0].k, !cmd_due_q[0].del, cmd_due_q[0].map, h1, m1);
+              if ((h1 != fr.hit) || (m1 != fr.map)) n_filt_old++;
+            end
+            if (last_ev_t == cycle - 1) begin
+              filt_lookup(fr.h, 1, last_ev_k, last_ev_in, last_ev_map, h1, m1);
+              if ((h1 != fr.hit) || (m1 != fr.map)) n_filt_new++;
+            end
+          end
+          if (cycle == fr.t_acc + 3) begin
+            stage_decide(fr);
+            if (fr.dec == 2) begin
+              if (is_key_wr && (wf == fr.f) && (req.wdata != key_word(wf, ww))) n_key_old++;
+              if ((last_kw_t[fr.f] == cycle - 1) && (last_kw_old[fr.f] != key_word(
+                  fr.f, last_kw_w[fr.f]
+                ))) begin
+                n_key_new++;
+              end
+            end
+          end
+          if (cycle == fr.t_acc + 5) begin
+            stage_ind(fr);
+            if (fr.dec == 2) begin
+              int e;
+              e = fr.hsh % RssN;
+              if (is_ind_wr && (wf == fr.f) && (ww == e / 2) &&
+                  ({req.wdata[25:16], req.wdata[9:0]} != ind_word(
+                  wf, ww
+                ))) begin
+                n_ind_old++;
+              end
+              if ((last_iw_t[fr.f] == cycle - 1) && (last_iw_w[fr.f] == e / 2) &&
+                  (last_iw_old[fr.f] != ind_word(
+                  fr.f, e / 2
+                ))) begin
+                n_ind_new++;
+              end
+            end
+          end
+          if (cycle == fr.t_acc + 6) exp_q[p].push_back(stage_final(fr));
+        end
+        while ((fr_q[p].size() != 0) && (cycle >= fr_q[p][0].t_acc + 6)) void'(fr_q[p].pop_front());
+      end
+      // (b) Filter commands whose table write is at the end of this cycle.
+      while (cmd_due_q.size() != 0 && cmd_due_t[0] == cycle) begin
+        cmd_eff_t c;
+        c = cmd_due_q.pop_front();
+        void'(cmd_due_t.pop_front());
+        if (c.status == 0) begin
+          last_ev_t   = cycle;
+          last_ev_k   = c.k;
+          last_ev_in  = m_filt.exists(c.k);
+          last_ev_map = last_ev_in ? m_filt[c.k] : '0;
+          if (c.del) m_filt.delete(c.k);
+          else m_filt[c.k] = c.map;
+        end
+      end
+      // (c) Register writes accepted in this cycle.
+      if (is_key_wr) begin
+        last_kw_t[wf]   = cycle;
+        last_kw_w[wf]   = ww;
+        last_kw_old[wf] = key_word(wf, ww);
+        for (int b = 0; b < 4; b++) m_key[wf][4*ww+b] = req.wdata[31-8*b-:8];
+      end
+      if (is_ind_wr) begin
+        last_iw_t[wf]     = cycle;
+        last_iw_w[wf]     = ww;
+        last_iw_old[wf]   = ind_word(wf, ww);
+        m_ind[wf][2*ww]   = int'(req.wdata[9:0]);
+        m_ind[wf][2*ww+1] = int'(req.wdata[25:16]);
+      end
+      if (reg_wr && !req.pf && (req.addr == 12'h230) && (wf < NumFunc)) m_rss_en[wf] = req.wdata[0];
+      if (reg_wr && req.pf && (req.addr == 12'h900) && (wf < NumFunc)) m_defq[wf] = req.wdata[9:0];
+      if (reg_wr && req.pf && (req.addr == 12'h904)) m_miss_to_pf = req.wdata[0];
+      if (reg_wr && req.pf && (req.addr == 12'h920) && (req.wdata[1:0] != 0)) begin
+        if (cmd_eff_q.size() == 0) $fatal(1, "filter command without a model entry");
+        cmd_due_q.push_back(cmd_eff_q.pop_front());
+        cmd_due_t.push_back(cycle + 2);
+      end
+    end
+  end
+
   task automatic drain();
     int guard;
     bit busy;
@@ -387,7 +601,10 @@ module tb_rxclass;
       @(negedge clk);
       busy = 0;
       for (int p = 0; p < NumPorts; p++) begin
-        if ((send_q[p].size() != 0) || hdr_valid[p] || (exp_q[p].size() != 0)) busy = 1;
+        if ((send_q[p].size() != 0) || hdr_valid[p] || (exp_q[p].size() != 0) ||
+            (fr_q[p].size() != 0)) begin
+          busy = 1;
+        end
       end
       guard++;
       if (guard > 100000) $fatal(1, "drain timeout");
@@ -820,6 +1037,131 @@ module tb_rxclass;
     end
     drain();
     kinds["function-level reset"] = 1;
+
+    // 9. Run-time changes under traffic: filter adds and deletes (set spill into the CAM,
+    //    full table, not found, updates in place), RSS key and indirection rewrites, RSS
+    //    enable and default queue changes, all while every port takes headers, with gaps and
+    //    back-pressure. The model takes each part of a frame's state in the cycle the
+    //    specification gives, so each frame must match exactly; the test also requires frames
+    //    on both sides of the boundary of a change that alters their result.
+    begin
+      logic [47:0] cmd_mac[$];
+      logic [47:0] pool9  [$];
+      int          st0    [3];
+      int          cam0;
+      int          s2;
+      int          f9;
+      logic [47:0] mac_f9;
+      bit          busy;
+      for (int i = 0; i < 3; i++) st0[i] = n_status[i];
+      cam0 = n_cam_slot;
+      s2   = (tgt + 1) % Sets;
+      f9   = 2 % NumFunc;
+      // Free the first set and the CAM (section 3 filled them) so that adds can spill again,
+      // and place the RSS function's MAC in the freed set.
+      foreach (mac_set[i]) del(mac_set[i], 0, 0);
+      mac_f9 = mac_in_set(tgt, 99);
+      for (int i = 0; i < Ways + 2; i++) cmd_mac.push_back(mac_in_set(s2, 32 + i));
+      add(mac_f9, 0, 0, 64'd1 << f9);
+      set_rss(f9, 1);
+      set_defq(f9, 0);
+      pool9 = pool;
+      foreach (cmd_mac[i]) pool9.push_back(cmd_mac[i]);
+      // One-port configurations get twice the headers, for as many boundary frames.
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int i = 0; i < n_hdrs * (3 - NumPorts); i++) begin
+          logic [47:0] m;
+          int          k;
+          int          l3;
+          k = $urandom_range(9);
+          m = (k < 3) ? mac_f9 : (k < 6) ? cmd_mac[$urandom_range(1)] : (k < 7) ?
+            cmd_mac[$urandom_range(cmd_mac.size()-1)] : pool9[$urandom_range(pool9.size()-1)];
+          l3 = 1 + $urandom_range(1);
+          if (k < 3) begin
+            // Two fixed flows, so that table rewrites can be aimed at the entry they use.
+            ebt_rx_hdr_t h;
+            h          = mk_hdr(m, 0, 0, 1, 1, 0);
+            h.src_ip   = {96'h0, 32'h0A00_0001 + 32'(k % 2)};
+            h.dst_ip   = {96'h0, 32'h0A00_0100};
+            h.src_port = 16'd1000;
+            h.dst_port = 16'd80;
+            send_q[p].push_back(h);
+          end else begin
+            send_q[p].push_back(mk_hdr(
+                                m,
+                                $urandom_range(
+                                  1
+                                ),
+                                ($urandom_range(
+                                  1
+                                ) ? 100 : 7),
+                                l3,
+                                $urandom_range(
+                                  2
+                                ),
+                                $urandom_range(
+                                  9) == 0
+                                ));
+          end
+        end
+      end
+      bp_mode   = 1;
+      gap_mode  = 1;
+      lat_check = 0;
+      do begin
+        int k;
+        int f;
+        int w;
+        k = $urandom_range(99);
+        f = ($urandom_range(1) == 0) ? f9 : $urandom_range((NumFunc < 8 ? NumFunc : 8) - 1);
+        if (k < 35) begin
+          logic [47:0] m;
+          bit          vm;
+          logic [63:0] map;
+          m = ($urandom_range(4) == 0) ?
+            mac_set[$urandom_range(mac_set.size()-1)] : ($urandom_range(4) < 3) ?
+            cmd_mac[$urandom_range(1)] : cmd_mac[$urandom_range(cmd_mac.size()-1)];
+          vm = ($urandom_range(3) == 0);
+          map = 64'd1 << $urandom_range((NumFunc < 8 ? NumFunc : 8) - 1);
+          if ($urandom_range(3) == 0) map |= 64'd1 << $urandom_range(NumFunc - 1);
+          if ($urandom_range(2) == 0) del(m, vm, 100);
+          else add(m, vm, 100, map);
+        end else if (k < 55) begin
+          w = $urandom_range(9);
+          wr(0, f, 12'h200 + 4 * w, $urandom());
+        end else if (k < 90) begin
+          if ($urandom_range(3) != 0) f = f9;
+          w = ($urandom_range(3) != 0) ? last_ind_word[f] : $urandom_range(RssN / 2 - 1);
+          wr(0, f, 12'h300 + 4 * w, (32'($urandom_range(QPerF)) << 16) | 32'($urandom_range(QPerF
+             )));
+        end else if (k < 95) begin
+          set_rss(f, $urandom_range(3) != 0);
+        end else begin
+          set_defq(f, $urandom_range(QPerF - 1));
+        end
+        busy = 0;
+        for (int p = 0; p < NumPorts; p++) if (send_q[p].size() != 0) busy = 1;
+      end while (busy);
+      drain();
+      bp_mode  = 0;
+      gap_mode = 0;
+      rd(1, 0, 12'h924, d);
+      if (d != m_misses) fail($sformatf("FILT_MISSES %0d, expected %0d", d, m_misses));
+      $display("run-time changes: commands done %0d, full %0d, not found %0d, CAM slots %0d",
+               n_status[0] - st0[0], n_status[1] - st0[1], n_status[2] - st0[2], n_cam_slot - cam0);
+      $display(
+        "  boundary frames: filter old %0d new %0d, key old %0d new %0d, table old %0d new %0d",
+        n_filt_old, n_filt_new, n_key_old, n_key_new, n_ind_old, n_ind_new);
+      if ((n_status[0] == st0[0]) || (n_status[1] == st0[1]) || (n_status[2] == st0[2]) ||
+          (n_cam_slot == cam0)) begin
+        fail("run-time commands did not reach every status");
+      end
+      if ((n_filt_old == 0) || (n_filt_new == 0) || (n_key_old == 0) || (n_key_new == 0) ||
+          (n_ind_old == 0) || (n_ind_new == 0)) begin
+        fail("run-time changes: no frame on one side of a boundary");
+      end
+    end
+    kinds["run-time changes under traffic"] = 1;
 
     for (int p = 0; p < NumPorts; p++) begin
       $display("port %0d: %0d classifications checked", p, n_recv[p]);
