@@ -270,28 +270,28 @@ module ebt_dfetch
   assign dfetch_rxdma_desc_rsp.last  = rx_rsp_last;
 
   // ------------------------------------------------------------------ output FIFOs
-  logic                     rd_valid;
-  df_rd_t                   rd;
-  logic                     txavail_push;
-  logic      [  PORT_W-1:0] txavail_port;
-  df_avail_t                txavail;
-  logic                     rxavail_push;
-  df_avail_t                rxavail;
-  logic                     qerr_push;
-  ebt_qerr_t                qerr;
-  logic                     ack_arm;
-  logic      [ DF_QX_W-1:0] ack_arm_qx;
-  logic                     rd_room;
-  logic                     ret_room;
-  logic      [NumPorts-1:0] txav_room;
-  logic      [NumPorts-1:0] txav_empty;
-  logic                     rxav_room;
-  logic                     rxav_in_ready;
-  logic      [ OutCntW-1:0] rxav_count;
-  logic                     qerr_room;
-  logic                     qerr_in_ready;
-  logic      [ OutCntW-1:0] qerr_count;
-  df_avail_t                rxav_out;
+  logic                       rd_valid;
+  df_rd_t                     rd;
+  logic                       txavail_push;
+  logic        [  PORT_W-1:0] txavail_port;
+  df_txavail_t                txavail;
+  logic                       rxavail_push;
+  df_avail_t                  rxavail;
+  logic                       qerr_push;
+  ebt_qerr_t                  qerr;
+  logic                       ack_arm;
+  logic        [ DF_QX_W-1:0] ack_arm_qx;
+  logic                       rd_room;
+  logic                       ret_room;
+  logic        [NumPorts-1:0] txav_room;
+  logic        [NumPorts-1:0] txav_empty;
+  logic                       rxav_room;
+  logic                       rxav_in_ready;
+  logic        [ OutCntW-1:0] rxav_count;
+  logic                       qerr_room;
+  logic                       qerr_in_ready;
+  logic        [ OutCntW-1:0] qerr_count;
+  df_avail_t                  rxav_out;
 
   ebt_fifo #(
     .Width($bits(df_avail_t)),
@@ -331,15 +331,15 @@ module ebt_dfetch
 
   // TX availability: one FIFO entry per retired read, expanded to one event per packet.
   for (genvar p = 0; p < NumPorts; p++) begin : g_txav
-    logic                     av_valid;
-    logic                     av_pop;
-    df_avail_t                av_out;
-    logic                     av_in_ready;
-    logic      [ OutCntW-1:0] av_count;
-    logic      [DF_CNT_W-1:0] av_sent;
+    logic                       av_valid;
+    logic                       av_pop;
+    df_txavail_t                av_out;
+    logic                       av_in_ready;
+    logic        [ OutCntW-1:0] av_count;
+    logic        [DF_CNT_W-1:0] av_sent;
 
     ebt_fifo #(
-      .Width($bits(df_avail_t)),
+      .Width($bits(df_txavail_t)),
       .Depth(OutDepth)
     ) u_txavail (
       .clk       (core_clk),
@@ -367,7 +367,7 @@ module ebt_dfetch
 
     assign dfetch_txsched_avail_valid[p] = av_valid;
     assign dfetch_txsched_avail[p].qid   = av_out.qid;
-    assign dfetch_txsched_avail[p].tso   = 1'b0;
+    assign dfetch_txsched_avail[p].tso   = av_out.tso[av_sent[2:0]];
     assign txav_room[p]                  = has_room(av_count);
     assign txav_empty[p]                 = !av_valid;
 
@@ -383,11 +383,13 @@ module ebt_dfetch
   logic [      NumPorts-1:0] txav_valid_vec;
   logic [      NumPorts-1:0] txav_ready_vec;
   logic [NumPorts*QID_W-1:0] txav_qid_vec;
+  logic [      NumPorts-1:0] txav_tso_vec;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_txav_vec
     assign txav_valid_vec[p]            = dfetch_txsched_avail_valid[p];
     assign txav_ready_vec[p]            = dfetch_txsched_avail_ready[p];
     assign txav_qid_vec[p*QID_W+:QID_W] = dfetch_txsched_avail[p].qid;
+    assign txav_tso_vec[p]              = dfetch_txsched_avail[p].tso;
   end
 
   // ------------------------------------------------------------------ engine

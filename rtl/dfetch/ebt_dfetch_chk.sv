@@ -21,6 +21,7 @@ module ebt_dfetch_chk
   input logic           [      NumPorts-1:0] txav_valid_vec,
   input logic           [      NumPorts-1:0] txav_ready_vec,
   input logic           [NumPorts*QID_W-1:0] txav_qid_vec,
+  input logic           [      NumPorts-1:0] txav_tso_vec,
   input logic                                dfetch_rxdma_avail_valid,
   input logic                                dfetch_rxdma_avail_ready,
   input ebt_rx_avail_t                       dfetch_rxdma_avail,
@@ -65,6 +66,8 @@ module ebt_dfetch_chk
       txav_valid_vec[p] && !txav_ready_vec[p] |=> txav_valid_vec[p] &&
       $stable(
       txav_qid_vec[p*QID_W+:QID_W]
+    ) && $stable(
+      txav_tso_vec[p]
     ));
   end
 

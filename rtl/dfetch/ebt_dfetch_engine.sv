@@ -13,6 +13,7 @@
 //           descriptors, free slots, to ring end, to 4 KB) descriptors; slots a stream has
 //           still to read (query) are not free. A read error is reported only once the good
 //           work before it is taken (TX whole packets, RX descriptors; request events).
+//           A TX availability carries each packet's large-send flag (first descriptor's tso).
 // Latency:  event accepted to its outputs: 2 cycles, to its work-list push: 3 cycles.
 // Handshakes: sources valid/ready (ready = selected; configuration is always selected);
 //           outputs are pushes into FIFOs whose room the caller reports (room means room for
@@ -83,7 +84,7 @@ module ebt_dfetch_engine
   output df_job_t                           rxjob,
   output logic                              txavail_push,
   output logic             [    PORT_W-1:0] txavail_port,
-  output df_avail_t                         txavail,
+  output df_txavail_t                       txavail,
   output logic                              rxavail_push,
   output df_avail_t                         rxavail,
   output logic                              qerr_push,
@@ -111,7 +112,9 @@ module ebt_dfetch_engine
   logic   ev_valid_s1;
   df_ev_t ev_s1;
   logic   ev_valid_s2;
+  /* verilator lint_off UNUSEDSIGNAL */  // the retire's tso slot mask is used at s1 only
   df_ev_t ev_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------ s0: arbitration
   localparam int unsigned RrN = 4;
@@ -310,14 +313,48 @@ module ebt_dfetch_engine
     tx_clear = DF_SLOTS'(({tx_therm, tx_therm} << st_s1.cons[DF_SLOT_W-1:0]) >> DF_SLOTS);
   end
 
+  // ------------------------------------------------------------------ s1: TX packet flags
+  // Valid for retire events only. The large-send flag of a packet is its first descriptor's
+  // tso. In read order (slot of the first index on), each packet the read completes gets
+  // the tso of the descriptor after the previous eop, the first as if the read started a
+  // packet; s2 replaces the first one by the queue's open_tso when the read continues a
+  // packet begun by an earlier read. rt_tail is the tso of the packet left open.
+  logic [    DF_SLOTS-1:0] rt_eop_rot;
+  logic [    DF_SLOTS-1:0] rt_tso_rot;
+  logic [DF_BATCH_MAX-1:0] rt_tsom;
+  logic                    rt_tail;
+
+  always_comb begin
+    logic                  at_start;
+    logic [DF_BATCH_W-1:0] pkt;
+    rt_eop_rot = DF_SLOTS'({ev_s1.eop, ev_s1.eop} >> ev_s1.idx[DF_SLOT_W-1:0]);
+    rt_tso_rot = DF_SLOTS'({ev_s1.tso, ev_s1.tso} >> ev_s1.idx[DF_SLOT_W-1:0]);
+    at_start   = 1'b1;
+    pkt        = '0;
+    rt_tsom    = '0;
+    rt_tail    = 1'b0;
+    for (int k = 0; k < DF_BATCH_MAX; k++) begin
+      if (DF_CNT_W'(k) < ev_s1.cnt) begin
+        if (at_start) rt_tail = rt_tso_rot[k];
+        if (rt_eop_rot[k]) begin
+          rt_tsom[pkt[2:0]] = rt_tail;
+          pkt               = pkt + 1'b1;
+        end
+        at_start = rt_eop_rot[k];
+      end
+    end
+  end
+
   // ------------------------------------------------------------------ s1 -> s2 registers
-  df_qstate_t                  st_s2r;
-  logic                        en_s2r;
-  logic       [DF_BATCH_W-1:0] is_n_s2;
-  logic       [RING_IDX_W-1:0] is_off_s2;
-  logic                        tx_found_s2;
-  logic       [ DF_SLOT_W-1:0] tx_pos_s2;
-  logic       [  DF_SLOTS-1:0] tx_clear_s2;
+  df_qstate_t                    st_s2r;
+  logic                          en_s2r;
+  logic       [  DF_BATCH_W-1:0] is_n_s2;
+  logic       [  RING_IDX_W-1:0] is_off_s2;
+  logic                          tx_found_s2;
+  logic       [   DF_SLOT_W-1:0] tx_pos_s2;
+  logic       [    DF_SLOTS-1:0] tx_clear_s2;
+  logic       [DF_BATCH_MAX-1:0] rt_tsom_s2;
+  logic                          rt_tail_s2;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -342,6 +379,8 @@ module ebt_dfetch_engine
       tx_found_s2 <= tx_found;
       tx_pos_s2   <= tx_pos;
       tx_clear_s2 <= tx_clear;
+      rt_tsom_s2  <= rt_tsom;
+      rt_tail_s2  <= rt_tail;
     end
   end
 
@@ -365,6 +404,8 @@ module ebt_dfetch_engine
   logic                  rt_used;  // every good descriptor of the retire already consumed
   logic [  DF_SLOTS-1:0] tx_eopmap;
   logic [RING_IDX_W-1:0] rx_cons;
+  logic                  rt_starts;  // the read's first descriptor starts a packet
+  logic [ DF_SLOT_W-1:0] rt_prev;  // slot of the descriptor before the read
 
   assign ok_work   = c_en && !c_st.err && (c_st.epoch == ev_s2.epoch);
   assign rt_valid  = c_st.valid + RING_IDX_W'(ev_s2.cnt);
@@ -374,6 +415,9 @@ module ebt_dfetch_engine
   assign rt_used   = rx_s2 ? (rt_valid == c_st.cons) : (rt_eopmap == '0);
   assign tx_eopmap = c_st.eopmap & ~tx_clear_s2;
   assign rx_cons   = c_st.cons + RING_IDX_W'(ev_s2.cnt);
+  // cons is always a packet start; a descriptor after cons starts one after a cached eop.
+  assign rt_prev   = c_st.valid[DF_SLOT_W-1:0] - 1'b1;
+  assign rt_starts = (c_st.valid == c_st.cons) || c_st.eopmap[rt_prev];
 
   always_comb begin
     nxt_st       = c_st;
@@ -434,8 +478,11 @@ module ebt_dfetch_engine
           if (ok_work) begin
             nxt_st.valid  = rt_valid;
             nxt_st.eopmap = rt_eopmap;
-            txavail_push  = !rx_s2 && (ev_s2.pkts != '0);
-            rxavail_push  = rx_s2 && (ev_s2.cnt != '0);
+            if (rt_starts || (ev_s2.eop != '0)) begin
+              nxt_st.open_tso = rt_tail_s2;
+            end
+            txavail_push = !rx_s2 && (ev_s2.pkts != '0);
+            rxavail_push = rx_s2 && (ev_s2.cnt != '0);
             if (ev_s2.bad) begin
               // No fetch from here on. The report waits until the consumer has used the good
               // descriptors before the failing index (valid), so that qm's stop cannot
@@ -513,6 +560,7 @@ module ebt_dfetch_engine
   assign txavail_port = c_st.port;
   assign txavail.qid  = qid_s2;
   assign txavail.cnt  = ev_s2.pkts;
+  assign txavail.tso  = {rt_tsom_s2[DF_BATCH_MAX-1:1], rt_starts ? rt_tsom_s2[0] : c_st.open_tso};
   assign rxavail.qid  = qid_s2;
   assign rxavail.cnt  = ev_s2.cnt;
 

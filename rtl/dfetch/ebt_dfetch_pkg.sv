@@ -14,6 +14,7 @@ package ebt_dfetch_pkg;
   localparam int unsigned DF_SLOT_W = 4;
   localparam int unsigned DF_CNT_W = 5;  // 0..16
   localparam int unsigned DF_BATCH_W = 4;  // 0..8 descriptors of one read
+  localparam int unsigned DF_BATCH_MAX = 8;  // descriptors of one read, at most
   localparam int unsigned DF_BASE_W = ADDR_W - 6;  // ring base, 64-byte aligned
 
   // Per-queue state word in the state RAM. Every field is written by QOP_ENABLE before it
@@ -32,6 +33,8 @@ package ebt_dfetch_pkg;
     logic                   err;        // queue stopped by a read error or a bad descriptor
     logic                   held;       // error of err not yet reported (good work first)
     ebt_qerr_cause_e        hcause;     // cause of the held error (index: valid)
+    logic                   open_tso;   // TX: tso of the first descriptor of the packet
+                                        // whose eop is not yet cached
   } df_qstate_t;
 
   typedef enum logic [2:0] {
@@ -59,6 +62,7 @@ package ebt_dfetch_pkg;
     logic                   bad;        // RETIRE: error at idx + cnt
     ebt_qerr_cause_e        cause;      // RETIRE: cause of the error
     logic [DF_SLOTS-1:0]    eop;        // RETIRE: kept eop descriptors, by slot
+    logic [DF_SLOTS-1:0]    tso;        // RETIRE: kept descriptors with tso set, by slot
     logic [DF_CNT_W-1:0]    pkts;       // RETIRE: kept eop descriptors (whole packets)
   } df_ev_t;
 
@@ -95,6 +99,14 @@ package ebt_dfetch_pkg;
     logic [QID_W-1:0]    qid;
     logic [DF_CNT_W-1:0] cnt;
   } df_avail_t;
+
+  // Whole TX packets newly cached by one read, with the large-send flag of each packet (its
+  // first descriptor's tso) in packet order: tso[k] for the k-th packet, k < cnt.
+  typedef struct packed {
+    logic [QID_W-1:0]        qid;
+    logic [DF_CNT_W-1:0]     cnt;
+    logic [DF_BATCH_MAX-1:0] tso;
+  } df_txavail_t;
 
 
 endpackage

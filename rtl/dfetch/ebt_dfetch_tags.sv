@@ -8,8 +8,9 @@
 //           reads of one queue; a completed read retires only when no older read of its
 //           queue is outstanding, so the valid index advances over contiguous slots only.
 //           The first failing beat (SLVERR/DECERR) or zero-length TX descriptor fixes the
-//           kept count. A disable marks the queue's tags stale: their beats are dropped and
-//           they retire without an engine event.
+//           kept count; the kept TX descriptors' eop and tso flags are collected by slot.
+//           A disable marks the queue's tags stale: their beats are dropped and they retire
+//           without an engine event.
 // Latency:  R beat registered, cache write in the next cycle; done to retire event 1 cycle.
 // Handshakes: retire valid/ready (payload may change while not accepted); R has no ready.
 module ebt_dfetch_tags
@@ -93,6 +94,7 @@ module ebt_dfetch_tags
   logic            [DF_BATCH_W-1:0] tag_badoff[NumTags];
   ebt_qerr_cause_e                  tag_cause [NumTags];
   logic            [  DF_SLOTS-1:0] tag_eop   [NumTags];
+  logic            [  DF_SLOTS-1:0] tag_tso   [NumTags];
   logic            [  DF_CNT_W-1:0] tag_pkts  [NumTags];
 
   // ------------------------------------------------------------------ allocation
@@ -152,6 +154,7 @@ module ebt_dfetch_tags
   logic [TxRowQW-1:0] b_tx_rowq;
   logic [RxRowQW-1:0] b_rx_rowq;
   logic [DF_SLOTS-1:0] b_eop;
+  logic [DF_SLOTS-1:0] b_tso;
   logic [DF_CNT_W-1:0] b_pkts;
   logic b_write;
 
@@ -215,16 +218,24 @@ module ebt_dfetch_tags
   assign b_rx_rowq = tag_start[bt][RxLaneLg+:RxRowQW] + RxRowQW'(tag_beat[bt]);
   assign b_write   = r_valid_s0 && !tag_stale[bt] && !b_err;
 
+  // Flag bits of a TX descriptor in its lane: byte 10 bit 0 is eop, bit 3 tso.
+  localparam int unsigned EopBit = ADDR_W + BUF_LEN_W;
+  localparam int unsigned TsoBit = ADDR_W + BUF_LEN_W + 3;
+
   always_comb begin
     b_eop  = '0;
+    b_tso  = '0;
     b_pkts = '0;
     for (int l = 0; l < RxLanes; l++) begin
       b_keep[l] = b_lane_ok[l] && (b_off[l] < b_lim);
     end
     for (int l = 0; l < TxLanes; l++) begin
-      if (b_keep[l] && !b_rx && r_data_s0[l*TX_DESC_BYTES*8+ADDR_W+BUF_LEN_W]) begin
+      if (b_keep[l] && !b_rx && r_data_s0[l*TX_DESC_BYTES*8+EopBit]) begin
         b_eop[DF_SLOT_W'((int'(b_tx_rowq)<<TxLaneLg)+l)] = 1'b1;
         b_pkts                                           = b_pkts + 1'b1;
+      end
+      if (b_keep[l] && !b_rx && r_data_s0[l*TX_DESC_BYTES*8+TsoBit]) begin
+        b_tso[DF_SLOT_W'((int'(b_tx_rowq)<<TxLaneLg)+l)] = 1'b1;
       end
     end
   end
@@ -277,6 +288,7 @@ module ebt_dfetch_tags
     ret_ev.bad   = tag_bad[ret_idx];
     ret_ev.cause = tag_cause[ret_idx];
     ret_ev.eop   = tag_eop[ret_idx];
+    ret_ev.tso   = tag_tso[ret_idx];
     ret_ev.pkts  = tag_pkts[ret_idx];
   end
 
@@ -350,10 +362,12 @@ module ebt_dfetch_tags
         tag_badoff[t] <= '0;
         tag_cause[t]  <= QERR_NONE;
         tag_eop[t]    <= '0;
+        tag_tso[t]    <= '0;
         tag_pkts[t]   <= '0;
       end else if (r_valid_s0 && bt == TagW'(t)) begin
         tag_beat[t] <= tag_beat[t] + 1'b1;
         tag_eop[t]  <= tag_eop[t] | b_eop;
+        tag_tso[t]  <= tag_tso[t] | b_tso;
         tag_pkts[t] <= tag_pkts[t] + b_pkts;
         if (b_new_bad) begin
           tag_bad[t]    <= 1'b1;

@@ -138,6 +138,7 @@ module tb_dfetch;
   bit q_stopped[NT];
   logic [127:0] q_desc[NT][int unsigned];  // expected descriptor by index
   bit q_eop[NT][int unsigned];
+  bit q_pkt_tso[NT][$];  // TX: tso of each produced packet's first descriptor, ring order
 
   function automatic int unsigned qid_of(int unsigned t);
     return (NumTxq <= 12) ? t : (t * 83 + 5) % NumTxq;
@@ -225,6 +226,7 @@ module tb_dfetch;
     q_pkt_left[t] = 0;
     q_desc[t].delete();
     q_eop[t].delete();
+    q_pkt_tso[t].delete();
     q_err_quiet[t] = 0;
   endtask
 
@@ -390,6 +392,21 @@ module tb_dfetch;
           if (t < 0) $fatal(1, "TX avail for unknown queue %0d", dfetch_txsched_avail[p].qid);
           if (q_port[t] != p) $fatal(1, "TX avail of queue %0d on port %0d", t, p);
           if (!q_en[t]) $fatal(1, "TX avail for disabled queue %0d", t);
+          // The large-send flag is the tso of the announced packet's first descriptor;
+          // packets are announced in ring order (also while the queue is closing).
+          if (q_pkt_tso[t].size() == 0) $fatal(1, "TX avail of queue %0d, no packet produced", t);
+          if (dfetch_txsched_avail[p].tso != q_pkt_tso[t][0])
+            $fatal(
+              1,
+              "TX avail of queue %0d packet %0d: tso %0d, first descriptor has %0d",
+              t,
+              q_av_total[t],
+              dfetch_txsched_avail[p].tso,
+              q_pkt_tso[t][0]
+            );
+          void'(q_pkt_tso[t].pop_front());
+          n_tso_checked++;
+          if (dfetch_txsched_avail[p].tso) n_tso_set++;
           if (!q_closing[t]) begin
             q_avail[t]++;
             q_av_total[t]++;
@@ -501,7 +518,33 @@ module tb_dfetch;
       if (rxdma_dfetch_desc_req_valid && rxdma_dfetch_desc_req_ready) begin
         rxdma_dfetch_desc_req_valid <= 1'b0;
       end
-      if ((!rxdma_dfetch_desc_req_valid || rxdma_dfetch_desc_req_ready) &&
+      // Frame mode: like rxdma, one request of FrameBufs descriptors for a head frame, only
+      // once that many are available (the queue's cached count covers the frame).
+      if (frames && (!rxdma_dfetch_desc_req_valid || rxdma_dfetch_desc_req_ready) &&
+          rx_reqs.size() < 4 && ($urandom % 4) != 0) begin
+        int t;
+        t = -1;
+        for (int k = 0; k < NQ; k++) begin
+          int unsigned tt;
+          tt = NQ + (rr_next + k) % NQ;
+          if (t < 0 && q_en[tt] && !q_closing[tt] && q_avail[tt] >= FrameBufs) t = int'(tt);
+        end
+        if (t >= 0) begin
+          req_t r;
+          rr_next = (t - NQ + 1) % NQ;
+          r.t     = t;
+          r.cnt   = FrameBufs;
+          q_avail[t] -= FrameBufs;
+          q_reqd[t] += FrameBufs;
+          q_frame_at[t] = cycle;
+          n_frames++;
+          rx_reqs.push_back(r);
+          rxdma_dfetch_desc_req_valid <= 1'b1;
+          rxdma_dfetch_desc_req.qid   <= QID_W'(q_qid[t]);
+          rxdma_dfetch_desc_req.count <= DESC_CNT_W'(r.cnt);
+        end
+      end
+      if (!frames && (!rxdma_dfetch_desc_req_valid || rxdma_dfetch_desc_req_ready) &&
           (fast || ($urandom % 2) == 0) && rx_reqs.size() < 4) begin
         int t;
         t = NQ + ($urandom % NQ);
@@ -558,10 +601,53 @@ module tb_dfetch;
     end
   end
 
-  bit              fast;  // throughput phase
-  bit              burst;  // rxdma takes every available descriptor at once
-  int unsigned     rr_next;
-  int unsigned     n_rx_desc;
+  bit          fast;  // throughput phase
+  bit          burst;  // rxdma takes every available descriptor at once
+  int unsigned rr_next;
+  int unsigned n_rx_desc;
+  int unsigned n_tso_checked;  // TX availability events whose tso flag was checked
+  int unsigned n_tso_set;
+
+  // Frame phase: frames of the specification's largest delivered size, 1,536 bytes, in the
+  // smallest buffers, 2^8 bytes, need 6 descriptors each.
+  localparam int unsigned FrameBufs = (1536 + 255) / 256;
+  localparam int unsigned StallCycles = 3000;
+  bit              frames;
+  int unsigned     n_frames;
+  int unsigned     q_reqd    [NT];  // RX descriptors requested by the consumer model
+  longint unsigned q_frame_at[NT];  // last frame request, or last cycle without a frame due
+
+  // No stall: a queue with a whole frame's descriptors posted and not yet requested gets its
+  // next frame's descriptors within StallCycles.
+  always @(posedge core_clk) begin
+    if (frames) begin
+      for (int t = NQ; t < NT; t++) begin
+        if (q_en[t] && !q_closing[t] && q_prod[t] - q_reqd[t] >= FrameBufs) begin
+          if (cycle - q_frame_at[t] > StallCycles)
+            $fatal(
+              1,
+              "RX queue %0d stalled: %0d descriptors posted and not taken, %0d available",
+              t,
+              q_prod[t] - q_reqd[t],
+              q_avail[t]
+            );
+        end else begin
+          q_frame_at[t] = cycle;
+        end
+      end
+    end
+  end
+
+  // Post k RX descriptors on queue t (no descriptor limit).
+  task automatic produce_rx_k(int unsigned t, int unsigned k);
+    for (int j = 0; j < k; j++) begin
+      logic [127:0] d;
+      d = {64'h0, 8'hC0, 8'(t), 4'(q_epoch[t]), 12'h2, 16'(q_prod[t]), 16'hA5C0};
+      produce_desc(t, q_prod[t], d, 1'b0);
+      q_prod[t]++;
+    end
+    db_q.push_back('{rx: 1'b1, qid: QID_W'(q_qid[t]), prod_idx: RING_IDX_W'(q_prod[t])});
+  endtask
 
   // ---------------------------------------------------------------- errors and acks
   int              ack_wait;  // test queue waiting for its drain ack, -1 none
@@ -664,12 +750,17 @@ module tb_dfetch;
       if (plen > room) return;
       for (int j = 0; j < plen; j++) begin
         ebt_tx_desc_t d;
+        bit           tso;
+        // Offload fields count on the first descriptor only: the others carry random ones.
+        tso = ($urandom % 3) == 0;
+        if (j == 0) q_pkt_tso[t].push_back(tso);
         d      = '0;
         d.addr = {8'hD0, 8'(t), 4'(q_epoch[t]), 12'h0, 16'(q_prod[t]), 16'(j)};
         d.len  = BUF_LEN_W'(1 + $urandom % 3000);
         if (q_err_kind[t] == ERR_ZERO && q_prod[t] == q_err_at[t]) d.len = '0;
         d.eop      = (j == plen - 1);
         d.ip_csum  = j == 0;
+        d.tso      = tso;
         d.mss      = 16'(q_prod[t]);
         d.vlan_tci = 16'(t);
         produce_desc(t, q_prod[t], d, d.eop);
@@ -766,6 +857,10 @@ module tb_dfetch;
     burst                 = 0;
     rr_next               = 0;
     n_rx_desc             = 0;
+    n_tso_checked         = 0;
+    n_tso_set             = 0;
+    frames                = 0;
+    n_frames              = 0;
     qm_all_qcfg           = '0;
     qm_dfetch_fetch       = '0;
     txdma_dfetch_desc_req = '0;
@@ -961,6 +1056,61 @@ module tb_dfetch;
         if (!busy) break;
       end
     end
+    // Refetch with the largest frames in the smallest buffers: the host posts 1 to 7
+    // descriptors per doorbell, so that reads are cut at odd places (ring ends, 4 KB), and
+    // the consumer takes FrameBufs at a time only when that many are available. Every queue
+    // must keep taking frames while a frame's descriptors are posted (stall check above),
+    // then deliver every descriptor.
+    begin
+      for (int t = NQ; t < NT; t++) begin
+        q_reqd[t]     = q_cons[t];
+        q_frame_at[t] = cycle;
+        if (q_avail[t] != 0 || q_cons[t] != q_prod[t]) $fatal(1, "RX queue %0d not drained", t);
+      end
+      n_frames = 0;
+      frames   = 1;
+      for (int n = 0; n < 24000; n++) begin
+        int unsigned t;
+        int unsigned k;
+        @(posedge core_clk);
+        lat_max = (n < 12000) ? 60 : 4;
+        t       = NQ + $urandom % NQ;
+        k       = 1 + $urandom % 7;
+        if (db_q.size() < 4 && ($urandom % 3) == 0 && q_en[t] && !q_closing[t] &&
+            k <= (1 << q_log2[t]) - (q_prod[t] - q_cons[t]))
+          produce_rx_k(t, k);
+      end
+      // Complete the last frame of every queue, then let every frame be taken.
+      for (int t = NQ; t < NT; t++) begin
+        int unsigned r;
+        r = (q_prod[t] - q_reqd[t]) % FrameBufs;
+        while (r != 0) begin
+          int unsigned k;
+          k = FrameBufs - r;
+          while (k > (1 << q_log2[t]) - (q_prod[t] - q_cons[t])) @(posedge core_clk);
+          produce_rx_k(t, k);
+          r = (q_prod[t] - q_reqd[t]) % FrameBufs;
+        end
+      end
+      for (int n = 0; n < 20000; n++) begin
+        bit busy;
+        @(posedge core_clk);
+        busy = 0;
+        for (int t = NQ; t < NT; t++) if (q_cons[t] != q_prod[t]) busy = 1;
+        if (!busy) break;
+      end
+      for (int t = NQ; t < NT; t++) begin
+        if (q_cons[t] != q_prod[t])
+          $fatal(1, "RX queue %0d: %0d of %0d descriptors taken", t, q_cons[t], q_prod[t]);
+      end
+      frames = 0;
+      $display("frames of %0d descriptors taken: %0d", FrameBufs, n_frames);
+      if (n_frames < 200) $fatal(1, "too few frames in the refetch phase");
+    end
+    if (n_tso_set == 0 || n_tso_set == n_tso_checked)
+      $fatal(1, "tso flag not exercised both ways: %0d of %0d set", n_tso_set, n_tso_checked);
+    $display("TX availability events with the tso flag checked: %0d (%0d set)", n_tso_checked,
+             n_tso_set);
     wait_cycles(200);
     if (rds.size() != 0) $fatal(1, "reads still outstanding at the end");
     // A cancel queue whose error found no good work left reports at once (checked as usual).
