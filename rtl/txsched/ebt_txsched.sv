@@ -2,11 +2,12 @@
 // Function: per-function token buckets and deficit-weighted round robin by bytes choose a
 //           function (ebt_txsched_func); a pipelined hierarchical bitmap search picks the
 //           next eligible queue of that function after its last one (ebt_txsched_queue);
-//           each grant is one job (one packet) to txdma, needs one of Cfg.tx_jobs_port
-//           credits, and its queue is kept in an in-flight FIFO in seq order until txoff
-//           returns the credit. A QOP_DISABLE or QOP_STOP stops scheduling the queue at
-//           once; the DISABLE is acknowledged when no job of the queue is in flight.
-//           Registers TXS_* of the port (ebt_txsched_regs).
+//           each grant is one job (a packet, a probe of a possible large send holding a
+//           context credit, or the next segment of a send: ebt_txsched_lsend) to txdma,
+//           needs one of Cfg.tx_jobs_port credits, and its queue is kept in an in-flight
+//           FIFO in seq order until txoff returns the credit. A QOP_DISABLE or QOP_STOP
+//           stops scheduling the queue at once; the DISABLE is acknowledged when no job of
+//           the queue is in flight. Registers TXS_* of the port (ebt_txsched_regs).
 // Latency:  availability accepted to job valid: 5 cycles on an idle port (eligible 1,
 //           selection 1, stages A and B 2, job FIFO 1). One grant per cycle sustained.
 // Handshakes: avail and job valid/ready; configuration, charge, credit pulse and qack
@@ -33,6 +34,8 @@ module ebt_txsched
   // Charges from txdma (no ready)
   input  logic           txdma_txsched_charge_valid,
   input  ebt_tx_charge_t txdma_txsched_charge,
+  // Segmentation context freed by txdma without a charge (pulse, one credit)
+  input  logic           txdma_txsched_ctx_free,
   // Credit return from txoff (one pulse per job)
   input  logic           txoff_txsched_credit,
   // Register target
@@ -55,6 +58,7 @@ module ebt_txsched
   localparam int unsigned JIdxW = ebt_cfg_pkg::idx_w(Jobs);
   localparam int unsigned JobDepth = 4;
   localparam int unsigned JobCntW = $clog2(JobDepth + 1);
+  localparam int unsigned FIdxW = ebt_cfg_pkg::idx_w(NumFunc);
 
   if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
     $error("ebt_txsched: inconsistent configuration");
@@ -138,7 +142,8 @@ module ebt_txsched
     .cfg_period   (cfg_period),
     .func_on      (func_on),
     .charge_valid (txdma_txsched_charge_valid),
-    .charge       (txdma_txsched_charge),
+    .charge_func  (FIdxW'(txdma_txsched_charge.func)),
+    .charge_bytes (txdma_txsched_charge.bytes),
     .pk_ok        (pk_ok),
     .sel_allow    (sel_allow),
     .miss         (miss),
@@ -152,6 +157,8 @@ module ebt_txsched
   logic [  QID_W-1:0] gr_qid;
   logic [ FUNC_W-1:0] gr_func;
   logic [EPOCH_W-1:0] gr_epoch;
+  logic               gr_probe;
+  logic               gr_cont;
 
   ebt_txsched_queue #(
     .Cfg (Cfg),
@@ -165,6 +172,9 @@ module ebt_txsched
     .avail_valid    (dfetch_txsched_avail_valid),
     .avail_ready    (dfetch_txsched_avail_ready),
     .avail          (dfetch_txsched_avail),
+    .charge_valid   (txdma_txsched_charge_valid),
+    .charge         (txdma_txsched_charge),
+    .ctx_free       (txdma_txsched_ctx_free),
     .sel_valid      (sel_valid),
     .sel_func       (sel_func),
     .pk_ok          (pk_ok),
@@ -172,6 +182,8 @@ module ebt_txsched
     .gr_qid         (gr_qid),
     .gr_func        (gr_func),
     .gr_epoch       (gr_epoch),
+    .gr_probe       (gr_probe),
+    .gr_cont        (gr_cont),
     .miss           (miss),
     .inflight       (inflight)
   );
@@ -185,8 +197,8 @@ module ebt_txsched
   assign job_in.func  = gr_func;
   assign job_in.epoch = gr_epoch;
   assign job_in.seq   = seq;
-  assign job_in.probe = 1'b0;
-  assign job_in.cont  = 1'b0;
+  assign job_in.probe = gr_probe;
+  assign job_in.cont  = gr_cont;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

@@ -22,26 +22,27 @@ module ebt_txsched_func
   localparam int unsigned           NumFunc = Cfg.num_func,
   localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc)
 ) (
-  input logic core_clk,
-  input logic core_rst_n,
+  input  logic                 core_clk,
+  input  logic                 core_rst_n,
   // Settings
-  input logic [TS_RATE_W-1:0] cfg_rate[NumFunc],
-  input logic cfg_unlimited[NumFunc],
-  input logic [TS_RATE_W-1:0] cfg_burst[NumFunc],
-  input logic [TS_WGT_W-1:0] cfg_weight[NumFunc],
-  input logic [TS_PER_W-1:0] cfg_period,
-  input logic [NumFunc-1:0] func_on,  // function enabled, not in reset
+  input  logic [TS_RATE_W-1:0] cfg_rate     [NumFunc],
+  input  logic                 cfg_unlimited[NumFunc],
+  input  logic [TS_RATE_W-1:0] cfg_burst    [NumFunc],
+  input  logic [ TS_WGT_W-1:0] cfg_weight   [NumFunc],
+  input  logic [ TS_PER_W-1:0] cfg_period,
+  input  logic [  NumFunc-1:0] func_on,                 // function enabled, not in reset
   // Charges (no ready)
-  input logic charge_valid,
-  input ebt_tx_charge_t charge,
+  input  logic                 charge_valid,
+  input  logic [    FIdxW-1:0] charge_func,
+  input  logic [PKT_LEN_W-1:0] charge_bytes,
   // Selection
-  input logic [NumFunc-1:0] pk_ok,  // packets not claimed by a search in flight
-  input logic sel_allow,  // a credit and output room are free
-  input logic miss,  // the last search of cur found no queue
-  output logic sel_valid,
-  output logic [FUNC_W-1:0] sel_func,
+  input  logic [  NumFunc-1:0] pk_ok,                   // packets not claimed by a search in flight
+  input  logic                 sel_allow,               // a credit and output room are free
+  input  logic                 miss,                    // the last search of cur found no queue
+  output logic                 sel_valid,
+  output logic [   FUNC_W-1:0] sel_func,
   // Status
-  output logic [NumFunc-1:0] tok_ok
+  output logic [  NumFunc-1:0] tok_ok
 );
 
   localparam logic [TS_BYTES_W-1:0] BytesMin = {1'b1, {(TS_BYTES_W - 1) {1'b0}}};
@@ -99,8 +100,8 @@ module ebt_txsched_func
 
   always_ff @(posedge core_clk) begin
     if (charge_valid) begin
-      chg_f <= FIdxW'(charge.func);
-      chg_b <= TS_BYTES_W'(charge.bytes);
+      chg_f <= charge_func;
+      chg_b <= TS_BYTES_W'(charge_bytes);
     end
   end
 

@@ -1,16 +1,16 @@
 // ebt_txsched_queue: per-queue state of one port's scheduler and the pipelined queue search.
 // Function: per TX queue of the port: enable, function, epoch and count of cached packets
 //           (flop arrays in banks of at most 4,096 bits), a 1,024-bit eligibility bitmap
-//           (count > 0) with a 32-bit word summary, and per function the packets not yet
-//           granted (pk). A search for function f looks at the queue range
+//           (count > 0) masked into a grantable bitmap by the large-send state and the
+//           per-function work counts of ebt_txsched_lsend. A search for function f looks at
 //           [txq_base, txq_base + txq_count) from the function table, starting after the
-//           function's last granted queue: stage A picks the first word with an eligible
+//           function's last granted queue: stage A picks the first word with a grantable
 //           queue in [start, end), else in [base, start) (partial edge words masked), stage B
-//           reads the candidate words afresh and picks the first bit in range; stage C
-//           decrements the queue's and the function's counts. A granted
-//           queue's bit is cleared at grant and set again two cycles later if it still has
-//           packets, so the searches behind it never grant it twice; a grant needs a
-//           non-zero count, updated before the queue can be granted again.
+//           reads the candidate words afresh and picks the first bit in range (a probe or a
+//           continuation by the queue's state); stage C updates the counts (a continuation
+//           takes no packet). A granted queue's bit is cleared at grant and set again two
+//           cycles later if it still has packets, so the searches behind it never grant it
+//           twice; a grant needs a non-zero count (or a send in progress).
 // Latency:  selection registered into A, A registered into B, grant in B: 2 cycles after the
 //           selection. Availability to eligible: 1 cycle.
 // Handshakes: avail valid/ready (not ready in a configuration cycle); the grant has no ready
@@ -26,43 +26,52 @@ module ebt_txsched_queue
   localparam int unsigned           QW      = ebt_cfg_pkg::idx_w(NumQ),
   localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc)
 ) (
-  input  logic                        core_clk,
-  input  logic                        core_rst_n,
+  input  logic                         core_clk,
+  input  logic                         core_rst_n,
   // Configuration (registered push, applied this cycle)
-  input  logic                        qc_valid,
+  input  logic                         qc_valid,
   /* verilator lint_off UNUSEDSIGNAL */  // ring and completion fields are not the scheduler's
-  input  ebt_qcfg_t                   qc,
+  input  ebt_qcfg_t                    qc,
   /* verilator lint_on UNUSEDSIGNAL */
   // Function table
-  input  ebt_func_cfg_t               fm_all_func_cfg[NumFunc],
+  input  ebt_func_cfg_t                fm_all_func_cfg[NumFunc],
   // Availability from dfetch
-  input  logic                        avail_valid,
-  output logic                        avail_ready,
-  input  ebt_tx_avail_t               avail,
+  input  logic                         avail_valid,
+  output logic                         avail_ready,
+  input  ebt_tx_avail_t                avail,
+  // Charges and context-free pulses from txdma (no ready)
+  input  logic                         charge_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // function and bytes are charged by ebt_txsched_func
+  input  ebt_tx_charge_t               charge,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                         ctx_free,
   // Function selected for a search
-  input  logic                        sel_valid,
-  input  logic          [ FUNC_W-1:0] sel_func,
-  output logic          [NumFunc-1:0] pk_ok,
+  input  logic                         sel_valid,
+  input  logic           [ FUNC_W-1:0] sel_func,
+  output logic           [NumFunc-1:0] pk_ok,
   // Grant (stage B)
-  output logic                        gr_valid,
-  output logic          [  QID_W-1:0] gr_qid,
-  output logic          [ FUNC_W-1:0] gr_func,
-  output logic          [EPOCH_W-1:0] gr_epoch,
-  output logic                        miss,
+  output logic                         gr_valid,
+  output logic           [  QID_W-1:0] gr_qid,
+  output logic           [ FUNC_W-1:0] gr_func,
+  output logic           [EPOCH_W-1:0] gr_epoch,
+  output logic                         gr_probe,
+  output logic                         gr_cont,
+  output logic                         miss,
   // Searches in flight (stages A and B), for the caller's credit accounting
-  output logic          [        1:0] inflight
+  output logic           [        1:0] inflight
 );
 
   localparam int unsigned WW = (NumQ < 32) ? NumQ : 32;  // queues per bitmap word
   localparam int unsigned NW = NumQ / WW;  // words
   localparam int unsigned WLg = $clog2(WW);
   localparam int unsigned NWW = ebt_cfg_pkg::idx_w(NW);
-  localparam int unsigned NumRd = 5;
+  localparam int unsigned NumRd = 6;
   localparam int unsigned RdA = 0;  // availability
   localparam int unsigned RdG = 1;  // grant (stage B)
   localparam int unsigned RdC = 2;  // configuration
   localparam int unsigned RdR = 3;  // re-set after a grant
   localparam int unsigned RdU = 4;  // count update of the grant (stage C)
+  localparam int unsigned RdH = 5;  // charge ending a hold
 
   if ((NumQ & (NumQ - 1)) != 0 || NumQ < 2) begin : g_bad_q
     $error("ebt_txsched_queue: num_txq must be a power of two");
@@ -85,11 +94,13 @@ module ebt_txsched_queue
   logic [QW-1:0] qg;
   logic [QW-1:0] qcq;
   logic [QW-1:0] qr;
+  logic [QW-1:0] qh;
   logic gc_valid;  // stage C: the grant of last cycle updates the counts
   logic [QW-1:0] gc_q;
   logic [FUNC_W-1:0] gc_func;  // the searched function, for the in-flight accounting
   logic gu_ok;  // count update not overridden by a configuration of the queue
   logic [FUNC_W-1:0] b_func;
+  logic gc_cont;  // the grant in stage C is a continuation: no packet count taken
 
   assign cfg_en       = qc_valid && !qc.rx;
   assign cfg_on       = (qc.op == QOP_ENABLE) && (32'(qc.port) == Port);
@@ -101,6 +112,7 @@ module ebt_txsched_queue
   assign rd_addr[RdU] = gc_q;
   assign rd_addr[RdC] = qcq;
   assign rd_addr[RdR] = qr;
+  assign rd_addr[RdH] = qh;
 
   ebt_txsched_qarray #(
     .Width(TS_CNT_W),
@@ -189,10 +201,11 @@ module ebt_txsched_queue
     end
   end
 
+  // A continuation takes no packet: its update writes nothing.
   always_comb begin
-    cw_a_en = a_ok && !(gu_ok && gc_q == qa);
+    cw_a_en = a_ok && !(gu_ok && !gc_cont && gc_q == qa);
     cw_a    = cnt_rd[RdA] + 1'b1;
-    cw_b_en = gu_ok;
+    cw_b_en = gu_ok && !gc_cont;
     cw_b    = cnt_rd[RdU] - 1'b1 + TS_CNT_W'(a_ok && qa == gc_q);
   end
 
@@ -221,46 +234,6 @@ module ebt_txsched_queue
         elig[qcq] <= 1'b0;
         q_en[qcq] <= cfg_on;
       end
-    end
-  end
-
-  // ------------------------------------------------------------------ packets per function
-  logic [TS_PK_W-1:0] pk       [NumFunc];
-  logic [  FIdxW-1:0] fa;
-  logic [  FIdxW-1:0] fg;
-  logic [  FIdxW-1:0] fc;
-  logic               c_sub;
-  logic [TS_PK_W-1:0] pk_a_new;
-  logic [TS_PK_W-1:0] pk_g_new;
-  logic [TS_PK_W-1:0] pk_c_new;
-
-  assign fa    = FIdxW'(func_rd[RdA]);
-  assign fg    = FIdxW'(func_rd[RdU]);
-  assign fc    = FIdxW'(func_rd[RdC]);
-  assign c_sub = cfg_en && q_en[qcq];
-
-  function automatic logic [TS_PK_W-1:0] pk_upd(logic [FIdxW-1:0] x, logic [TS_PK_W-1:0] v);
-    logic [TS_PK_W-1:0] r;
-    r = v;
-    if (a_ok && fa == x) r = r + 1'b1;
-    if (gu_ok && fg == x) r = r - 1'b1;
-    if (c_sub && fc == x) r = r - TS_PK_W'(cnt_rd[RdC]);
-    return r;
-  endfunction
-
-  assign pk_a_new = pk_upd(fa, pk[fa]);
-  assign pk_g_new = pk_upd(fg, pk[fg]);
-  assign pk_c_new = pk_upd(fc, pk[fc]);
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      for (int f = 0; f < NumFunc; f++) begin
-        pk[f] <= '0;
-      end
-    end else begin
-      if (a_ok) pk[fa] <= pk_a_new;
-      if (gu_ok) pk[fg] <= pk_g_new;
-      if (c_sub) pk[fc] <= pk_c_new;
     end
   end
 
@@ -317,14 +290,56 @@ module ebt_txsched_queue
     if (sel_valid) a_s <= sel_s;
   end
 
-  // Packets not claimed by the searches in flight.
-  always_comb begin
-    for (int f = 0; f < NumFunc; f++) begin
-      pk_ok[f] = (pk[f] > TS_PK_W'(32'(a_valid && a_s.func == FUNC_W'(f)) +
-                                  32'(b_valid && b_func == FUNC_W'(f)) +
-                                  32'(gc_valid && gc_func == FUNC_W'(f))));
-    end
-  end
+  // ------------------------------------------------------------------ large sends
+  logic [NumQ-1:0] grantable;
+  logic            g_allow;
+  logic            g_probe;
+  logic            g_cont;
+
+  ebt_txsched_lsend #(
+    .Cfg(Cfg)
+  ) u_lsend (
+    .core_clk    (core_clk),
+    .core_rst_n  (core_rst_n),
+    .q_en        (q_en),
+    .elig        (elig),
+    .grantable   (grantable),
+    .cfg_en      (cfg_en),
+    .qcq         (qcq),
+    .cnt_c       (cnt_rd[RdC]),
+    .fc          (FIdxW'(func_rd[RdC])),
+    .a_ok        (a_ok),
+    .qa          (qa),
+    .a_tso       (avail.tso),
+    .cnt_a       (cnt_rd[RdA]),
+    .fa          (FIdxW'(func_rd[RdA])),
+    .g_ok        (g_ok),
+    .qg          (qg),
+    .g_allow     (g_allow),
+    .g_probe     (g_probe),
+    .g_cont      (g_cont),
+    .gc_valid    (gc_valid),
+    .gu_ok       (gu_ok),
+    .gc_q        (gc_q),
+    .cnt_u       (cnt_rd[RdU]),
+    .fg          (FIdxW'(func_rd[RdU])),
+    .gc_cont     (gc_cont),
+    .charge_valid(charge_valid),
+    .charge_qid  (QW'(charge.qid)),
+    .charge_hold (charge.hold),
+    .charge_more (charge.seg_more),
+    .charge_rel  (charge.ctx_rel),
+    .ctx_free    (ctx_free),
+    .h_q         (qh),
+    .cnt_h       (cnt_rd[RdH]),
+    .fh          (FIdxW'(func_rd[RdH])),
+    .a_valid     (a_valid),
+    .a_func      (a_s.func),
+    .b_valid     (b_valid),
+    .b_func      (b_func),
+    .gc_func     (gc_func),
+    .pk_ok       (pk_ok)
+  );
 
   assign inflight = 2'(a_valid) + 2'(b_valid);
 
@@ -361,12 +376,12 @@ module ebt_txsched_queue
   endfunction
 
   function automatic logic [WW-1:0] word_of(logic [NWW-1:0] w);
-    return elig[int'(w)*WW+:WW];
+    return grantable[int'(w)*WW+:WW];
   endfunction
 
   always_comb begin
     for (int w = 0; w < NW; w++) begin
-      nz[w] = |elig[w*WW+:WW];
+      nz[w] = |grantable[w*WW+:WW];
     end
   end
 
@@ -536,13 +551,16 @@ module ebt_txsched_queue
   assign b_sel = !b_hit[0];
   assign qg       = b_sel ? QW'((int'(b_word[1]) << WLg) + int'(b_bit[1]))
                           : QW'((int'(b_word[0]) << WLg) + int'(b_bit[0]));
-  // A queue being reconfigured this cycle is not granted.
-  assign g_ok     = b_valid && (b_hit[0] || b_hit[1]) && q_en[qg] && (cnt_rd[RdG] != '0) &&
-                    !(cfg_en && qcq == qg);
+  // A queue being reconfigured this cycle is not granted. A continuation needs no cached
+  // packet; the bitmap already implies the rest, checked again here as a guard.
+  assign g_ok     = b_valid && (b_hit[0] || b_hit[1]) && q_en[qg] && g_allow &&
+                    (g_cont || (cnt_rd[RdG] != '0)) && !(cfg_en && qcq == qg);
   assign gr_valid = g_ok;
   assign gr_qid = QID_W'(qg);
   assign gr_func = func_rd[RdG];
   assign gr_epoch = epoch_rd[RdG];
+  assign gr_probe = g_probe;
+  assign gr_cont = g_cont;
   assign miss = b_valid && !g_ok;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin

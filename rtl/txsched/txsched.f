@@ -3,7 +3,9 @@ rtl/txsched/ebt_txsched_qarray.sv
 rtl/txsched/ebt_txsched_ffs.sv
 rtl/txsched/ebt_txsched_regs.sv
 rtl/txsched/ebt_txsched_func.sv
+rtl/txsched/ebt_txsched_lsend.sv
 rtl/txsched/ebt_txsched_queue.sv
 rtl/txsched/ebt_txsched.sv
 rtl/txsched/ebt_txsched_chk.sv
+rtl/txsched/ebt_txsched_lsend_chk.sv
 rtl/txsched/ebt_txsched_bind.sv

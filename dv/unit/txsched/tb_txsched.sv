@@ -37,6 +37,7 @@ module tb_txsched;
   ebt_tx_avail_t  dfetch_txsched_avail;
   logic           txdma_txsched_charge_valid;
   ebt_tx_charge_t txdma_txsched_charge;
+  logic           txdma_txsched_ctx_free;
   logic           txoff_txsched_credit;
   logic           regs_txsched_req_valid;
   logic           regs_txsched_req_ready;
@@ -63,6 +64,7 @@ module tb_txsched;
     .dfetch_txsched_avail      (dfetch_txsched_avail),
     .txdma_txsched_charge_valid(txdma_txsched_charge_valid),
     .txdma_txsched_charge      (txdma_txsched_charge),
+    .txdma_txsched_ctx_free    (txdma_txsched_ctx_free),
     .txoff_txsched_credit      (txoff_txsched_credit),
     .regs_txsched_req_valid    (regs_txsched_req_valid),
     .regs_txsched_req_ready    (regs_txsched_req_ready),
@@ -81,7 +83,8 @@ module tb_txsched;
   longint unsigned cycle;
   bit q_en[NumQ];
   bit q_here[NumQ];  // enabled on this port
-  int unsigned q_epoch[NumQ];
+  int unsigned q_epoch[NumQ];  // epoch of the queue's last configuration push
+  int unsigned q_job_epoch[NumQ];  // epoch of its last enable: its jobs carry it
   int unsigned q_func[NumQ];
   int q_cached[NumQ];  // announced minus granted
   int unsigned q_grants[NumQ];
@@ -147,67 +150,183 @@ module tb_txsched;
     repeat (12) @(posedge core_clk);
   endtask
 
+  // ---------------------------------------------------------------- packets
+  // A packet as the models see it: its first descriptor's tso flag (a large send), whether
+  // txdma refuses the send (tso_bad), and its segment count.
+  typedef struct {
+    bit          tso;
+    bit          bad;
+    int unsigned segs;
+  } pkt_t;
+
+  typedef struct {
+    int unsigned q;
+    pkt_t        pkt;
+  } av_t;
+
+  pkt_t q_pkts[NumQ][$];  // announced and not yet granted, in ring order
+  int unsigned q_tso_pct[NumQ];  // share of the queue's packets that are large sends
+  int unsigned seg_min;  // segments of a large send
+  int unsigned seg_max;
+  int unsigned bad_pct;  // share of large sends txdma refuses
+
+  function automatic pkt_t new_pkt(int unsigned q);
+    pkt_t p;
+    p.tso  = ($urandom % 100) < q_tso_pct[q];
+    p.bad  = p.tso && (($urandom % 100) < bad_pct);
+    p.segs = seg_min + $urandom % (seg_max - seg_min + 1);
+    return p;
+  endfunction
+
   // ---------------------------------------------------------------- dfetch model
-  int unsigned av_q[$];
+  av_t av_q[$];
+  av_t av_head;
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
       dfetch_txsched_avail_valid <= 1'b0;
     end else begin
       if (dfetch_txsched_avail_valid && dfetch_txsched_avail_ready) begin
-        int unsigned q;
-        q = dfetch_txsched_avail.qid;
-        if (q_here[q]) q_cached[q]++;
+        av_t a;
+        a = av_head;
+        if (q_here[a.q]) begin
+          q_cached[a.q]++;
+          q_pkts[a.q].push_back(a.pkt);
+        end
         dfetch_txsched_avail_valid <= 1'b0;
       end
       if ((!dfetch_txsched_avail_valid || dfetch_txsched_avail_ready) && av_q.size() != 0) begin
+        av_head = av_q.pop_front();
         dfetch_txsched_avail_valid <= 1'b1;
-        dfetch_txsched_avail.qid   <= QID_W'(av_q.pop_front());
+        dfetch_txsched_avail.qid   <= QID_W'(av_head.q);
+        dfetch_txsched_avail.tso   <= av_head.pkt.tso;
       end
     end
   end
 
-  // ---------------------------------------------------------------- txdma and txoff models
+  // ---------------------------------------------------------------- txdma model
+  // Written from the transmit-path and large-send rules: one charge per job in job order,
+  // a probe of a packet that is not a large send (or is refused, or stale) charged with hold
+  // and ctx_rel, a large send's segments charged with hold and seg_more until the last (hold
+  // and ctx_rel), a stale job charged zero bytes; a disable, stop or scrub of a queue with a
+  // send in progress frees its context with a ctx_free pulse, and a continuation that finds
+  // no context is stale.
   typedef struct {
     longint unsigned due;
-    int unsigned     func;
-    int unsigned     bytes;
-  } chg_t;
-  chg_t chg_q[$];
-  int unsigned line_q[$];  // bytes of jobs in txoff, seq order
+    int unsigned     q;
+    int unsigned     f;
+    int unsigned     epoch;
+    bit              probe;
+    bit              cont;
+    pkt_t            pkt;
+  } job_t;
+
+  job_t job_q[$];
+  int unsigned line_q[$];  // bytes of charged jobs in txoff, seq order
   int unsigned line_qid[$];
   longint unsigned line_free;  // cycle the line finishes the job at its head
+  longint unsigned free_q[$];  // due cycles of ctx_free pulses
   int unsigned seq_exp;
   bit seq_seen;
   int unsigned job_ready_pct;
+  int unsigned tx_ep[NumQ];  // txdma's view of each queue's epoch
+  bit seg_on[NumQ];  // a send of the queue holds a context
+  int unsigned seg_left[NumQ];  // its segments still to be granted
+  int unsigned ctx_busy;  // contexts holding a send
+  int unsigned ctx_busy_max;
+  int ctx_out;  // probes accepted minus credits returned
+  int unsigned n_probe;
+  int unsigned n_cont;
+  int unsigned n_plain;
+  int unsigned n_stale;
+  int unsigned n_sends;  // large sends segmented to their last segment
+  int unsigned n_free;  // ctx_free pulses
+  int unsigned plain_grants[NumFunc];  // plain jobs accepted, per function
+
+  function automatic int unsigned pick_bytes(int unsigned f);
+    return f_min[f] + $urandom % (f_max[f] - f_min[f] + 1);
+  endfunction
+
+  // txdma sees each configuration push of this port's queues as it is sent.
+  always @(posedge core_clk) begin
+    if (core_rst_n && qm_all_qcfg_valid && !qm_all_qcfg.rx && 32'(qm_all_qcfg.port) == Port) begin
+      int unsigned q;
+      q        = qm_all_qcfg.qid;
+      tx_ep[q] = qm_all_qcfg.epoch;
+      if (qm_all_qcfg.op != QOP_ENABLE && seg_on[q]) begin
+        seg_on[q] = 0;
+        ctx_busy--;
+        free_q.push_back(cycle + 1 + $urandom % 8);
+      end
+    end
+  end
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
       txsched_txdma_job_ready    <= 1'b0;
       txdma_txsched_charge_valid <= 1'b0;
+      txdma_txsched_ctx_free     <= 1'b0;
       txoff_txsched_credit       <= 1'b0;
     end else begin
       txsched_txdma_job_ready <= ($urandom % 100) < job_ready_pct;
       if (txsched_txdma_job_valid && txsched_txdma_job_ready) begin
         int unsigned q;
         int unsigned f;
-        int unsigned b;
+        job_t        j;
+        bit          fresh;
         q = txsched_txdma_job.qid;
         f = txsched_txdma_job.func;
         if (!q_here[q]) $fatal(1, "job for queue %0d not enabled on this port", q);
-        if (f != q_func[q] || f != range_func(q)) $fatal(1, "job func %0d for queue %0d", f, q);
-        if (32'(txsched_txdma_job.epoch) != q_epoch[q]) $fatal(1, "job epoch");
+        // (A job granted just before its function was disabled may still arrive.)
+        if (f != q_func[q] || (fm_all_func_cfg[f].enable && f != range_func(q)))
+          $fatal(1, "job func %0d for queue %0d", f, q);
+        if (32'(txsched_txdma_job.epoch) != q_job_epoch[q]) $fatal(1, "job epoch");
         if (seq_seen && 32'(txsched_txdma_job.seq) != seq_exp)
           $fatal(1, "job seq %0d, expected %0d", txsched_txdma_job.seq, seq_exp);
         if (drain_after && int'(q) == drain_q) $fatal(1, "job for drained queue %0d", q);
         if (int'(q) == forbid_q) $fatal(1, "job for stopped queue %0d", q);
         if (int'(f) == forbid_f) $fatal(1, "job for disabled function %0d", f);
+        if (txsched_txdma_job.probe && txsched_txdma_job.cont) $fatal(1, "probe and cont");
         if (f == 3) f_grants3++;
         seq_seen = 1;
         seq_exp  = (txsched_txdma_job.seq + 1) % 256;
-        q_cached[q]--;
-        q_grants[q]++;
-        if (q_cached[q] < 0) $fatal(1, "queue %0d granted more packets than cached", q);
+        j.due    = cycle + charge_lat + $urandom % 8;
+        j.q      = q;
+        j.f      = f;
+        j.epoch  = txsched_txdma_job.epoch;
+        j.probe  = txsched_txdma_job.probe;
+        j.cont   = txsched_txdma_job.cont;
+        j.pkt    = '{tso: 0, bad: 0, segs: 1};
+        // Jobs granted before a disable of their queue may still arrive: not checked for
+        // the queue's send state, which the disable ended.
+        fresh    = (32'(txsched_txdma_job.epoch) == tx_ep[q]);
+        if (j.cont) begin
+          // Every continuation is for a queue with a send in progress; the previous job of
+          // the queue has been charged (hold), so the model's state is current.
+          if (fresh && !(seg_on[q] && seg_left[q] != 0))
+            $fatal(1, "continuation for queue %0d without a send in progress", q);
+          n_cont++;
+        end else begin
+          // A packet of the queue only once its send is over.
+          if (fresh && seg_on[q]) $fatal(1, "packet of queue %0d granted inside its send", q);
+          if (q_pkts[q].size() == 0) $fatal(1, "queue %0d granted more packets than cached", q);
+          j.pkt = q_pkts[q].pop_front();
+          q_cached[q]--;
+          q_grants[q]++;
+          if (q_cached[q] < 0) $fatal(1, "queue %0d granted more packets than cached", q);
+          // A packet that may be a large send is only granted as a probe.
+          if (!j.probe && j.pkt.tso) $fatal(1, "large send of queue %0d granted without probe", q);
+          if (j.probe) begin
+            ctx_out++;
+            n_probe++;
+            if (ctx_out > int'(Cfg.tso_ctx))
+              $fatal(1, "probe of queue %0d without a context credit (%0d out)", q, ctx_out);
+          end else begin
+            n_plain++;
+            plain_grants[f]++;
+          end
+          if (q_keep[q]) av_q.push_back('{q: q, pkt: new_pkt(q)});
+        end
         n_jobs++;
         if (n_jobs - n_credits > Jobs) $fatal(1, "credits exceeded");
         // Round robin: all queues of the function are backlogged, so the next is q + 1.
@@ -219,21 +338,71 @@ module tb_txsched;
           if (q != nq) rr_errors++;
         end
         last_q[f] = q;
-        b         = f_min[f] + $urandom % (f_max[f] - f_min[f] + 1);
-        f_bytes[f] += b;
-        chg_q.push_back('{due: cycle + charge_lat + $urandom % 8, func: f, bytes: b});
-        line_q.push_back(b);
-        line_qid.push_back(q);
-        if (q_keep[q]) av_q.push_back(q);
+        job_q.push_back(j);
+        // Credits back at once (grant rate): the job reaches txoff without waiting for its
+        // charge.
+        if (line_mode == 1) begin
+          line_q.push_back(0);
+          line_qid.push_back(q);
+        end
       end
-      // Charges, in order, once due.
+      // Charges, in job order, once due.
       txdma_txsched_charge_valid <= 1'b0;
-      if (chg_q.size() != 0 && chg_q[0].due <= cycle) begin
-        chg_t c;
-        c = chg_q.pop_front();
+      if (job_q.size() != 0 && job_q[0].due <= cycle) begin
+        job_t           j;
+        ebt_tx_charge_t c;
+        bit             stale;
+        j      = job_q.pop_front();
+        stale  = (j.epoch != tx_ep[j.q]) || (j.cont && !seg_on[j.q]);
+        c      = '0;
+        c.qid  = QID_W'(j.q);
+        c.func = FUNC_W'(j.f);
+        c.hold = j.probe || j.cont;
+        if (stale) begin
+          c.ctx_rel = j.probe;
+          n_stale++;
+        end else if (j.cont) begin
+          c.bytes = PKT_LEN_W'(pick_bytes(j.f));
+          seg_left[j.q]--;
+          if (seg_left[j.q] == 0) begin
+            c.ctx_rel   = 1'b1;
+            seg_on[j.q] = 0;
+            ctx_busy--;
+            n_sends++;
+          end else begin
+            c.seg_more = 1'b1;
+          end
+        end else if (j.probe && j.pkt.tso && !j.pkt.bad && j.pkt.segs > 1) begin
+          // First segment of a large send: a context holds the send.
+          c.bytes       = PKT_LEN_W'(pick_bytes(j.f));
+          c.seg_more    = 1'b1;
+          seg_on[j.q]   = 1;
+          seg_left[j.q] = j.pkt.segs - 1;
+          ctx_busy++;
+          if (ctx_busy > Cfg.tso_ctx) $fatal(1, "more sends than contexts");
+          if (ctx_busy > ctx_busy_max) ctx_busy_max = ctx_busy;
+        end else begin
+          // A packet, a one-segment send, a refused send: the probe's credit returns.
+          c.bytes   = j.pkt.bad ? '0 : PKT_LEN_W'(pick_bytes(j.f));
+          c.ctx_rel = j.probe;
+          if (j.probe && j.pkt.tso && !j.pkt.bad) n_sends++;
+        end
+        if (c.ctx_rel) ctx_out--;
         txdma_txsched_charge_valid <= 1'b1;
-        txdma_txsched_charge.func  <= FUNC_W'(c.func);
-        txdma_txsched_charge.bytes <= PKT_LEN_W'(c.bytes);
+        txdma_txsched_charge       <= c;
+        f_bytes[j.f] += c.bytes;
+        if (line_mode == 0) begin
+          line_q.push_back(c.bytes);
+          line_qid.push_back(j.q);
+        end
+      end
+      // Context-free pulses, one per cycle at most.
+      txdma_txsched_ctx_free <= 1'b0;
+      if (free_q.size() != 0 && free_q[0] <= cycle) begin
+        void'(free_q.pop_front());
+        txdma_txsched_ctx_free <= 1'b1;
+        ctx_out--;
+        n_free++;
       end
       // txoff: jobs leave in seq order at line rate (or at once), one credit each.
       txoff_txsched_credit <= 1'b0;
@@ -252,13 +421,20 @@ module tb_txsched;
     end
   end
 
+  function automatic bit job_waits(int unsigned q);
+    foreach (job_q[i]) if (job_q[i].q == q && job_q[i].due > cycle + 2) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit in_flight(int unsigned q);
     foreach (line_qid[i]) if (line_qid[i] == q) return 1'b1;
+    foreach (job_q[i]) if (job_q[i].q == q) return 1'b1;
     return 1'b0;
   endfunction
 
   // ---------------------------------------------------------------- drain acks
   int unsigned n_acks;
+  int unsigned n_acks_any;
   int          forbid_q;  // queue that must get no job, -1 none
   int          forbid_f;  // function that must get no job, -1 none
   int unsigned f_grants3;
@@ -267,12 +443,12 @@ module tb_txsched;
   always @(posedge core_clk) begin
     if (core_rst_n && txsched_qm_qack_valid && ack_any) begin
       if (in_flight(txsched_qm_qack.qid)) $fatal(1, "qack with jobs of the queue in flight");
+      n_acks_any++;
     end else if (core_rst_n && txsched_qm_qack_valid) begin
       if (drain_q < 0 || 32'(txsched_qm_qack.qid) != drain_q || txsched_qm_qack.rx)
         $fatal(1, "unexpected qack");
       // Every job of the queue has left txoff: its credit has been returned.
-      if (in_flight(drain_q) || chg_q.size() > 64)
-        $fatal(1, "qack with jobs of the queue in flight");
+      if (in_flight(drain_q)) $fatal(1, "qack with jobs of the queue in flight");
       n_acks++;
       drain_after = 1;
     end
@@ -315,16 +491,48 @@ module tb_txsched;
   endtask
 
   task automatic enable_q(int unsigned q, int unsigned f, int unsigned port);
-    q_func[q]   = f;
-    q_epoch[q]  = (q_epoch[q] + 1) % 16;
-    q_en[q]     = 1;
-    q_here[q]   = (port == Port);
-    q_cached[q] = 0;
+    q_func[q]      = f;
+    q_epoch[q]     = (q_epoch[q] + 1) % 16;
+    q_job_epoch[q] = q_epoch[q];
+    q_en[q]        = 1;
+    q_here[q]      = (port == Port);
+    q_cached[q]    = 0;
+    q_pkts[q].delete();
     qcfg(q, QOP_ENABLE, port);
   endtask
 
+  // Disable a queue of this port with a new epoch, as qm does, and wait for the drain
+  // acknowledgement; its cache is then empty.
+  task automatic disable_wait(int unsigned q);
+    int unsigned a0;
+    bit          any0;
+    a0         = n_acks_any;
+    any0       = ack_any;
+    ack_any    = 1;
+    q_keep[q]  = 0;
+    q_epoch[q] = (q_epoch[q] + 1) % 16;
+    qcfg(q, QOP_DISABLE, Port);
+    for (int n = 0; n < 200000 && n_acks_any == a0; n++) @(posedge core_clk);
+    if (n_acks_any == a0) $fatal(1, "no drain acknowledgement for queue %0d", q);
+    ack_any     = any0;
+    q_here[q]   = 0;
+    q_en[q]     = 0;
+    q_cached[q] = 0;
+    q_pkts[q].delete();
+  endtask
+
+  // Stop and scrub carry a new epoch too; a disable follows before the next enable.
+  task automatic stop_q(int unsigned q, ebt_qop_e op);
+    q_keep[q]  = 0;
+    q_epoch[q] = (q_epoch[q] + 1) % 16;
+    qcfg(q, op, Port);
+    wait_qcfg();
+    repeat ($urandom % 200) @(posedge core_clk);
+    disable_wait(q);
+  endtask
+
   task automatic fill(int unsigned q, int unsigned n);
-    for (int i = 0; i < n; i++) av_q.push_back(q);
+    for (int i = 0; i < n; i++) av_q.push_back('{q: q, pkt: new_pkt(q)});
   endtask
 
   int unsigned idle_cycles;
@@ -346,7 +554,8 @@ module tb_txsched;
     for (int n = 0; n < 400000; n++) begin
       bit busy;
       @(posedge core_clk);
-      busy = (av_q.size() != 0) || (line_q.size() != 0) || (chg_q.size() != 0);
+      busy = (av_q.size() != 0) || (line_q.size() != 0) || (job_q.size() != 0) ||
+             (ctx_busy != 0) || (free_q.size() != 0);
       for (int q = 0; q < NumQ; q++) if (q_here[q] && q_cached[q] != 0) busy = 1;
       if (!busy) return;
     end
@@ -378,6 +587,19 @@ module tb_txsched;
     forbid_q               = -1;
     forbid_f               = -1;
     f_grants3              = 0;
+    n_acks_any             = 0;
+    seg_min                = 2;
+    seg_max                = 6;
+    bad_pct                = 10;
+    ctx_busy               = 0;
+    ctx_busy_max           = 0;
+    ctx_out                = 0;
+    n_probe                = 0;
+    n_cont                 = 0;
+    n_plain                = 0;
+    n_stale                = 0;
+    n_sends                = 0;
+    n_free                 = 0;
     seq_seen               = 0;
     seq_exp                = 0;
     regs_txsched_req_valid = 1'b0;
@@ -385,20 +607,27 @@ module tb_txsched;
     qm_all_qcfg            = '0;
     dfetch_txsched_avail   = '0;
     txdma_txsched_charge   = '0;
+    txdma_txsched_ctx_free = 1'b0;
     for (int f = 0; f < NumFunc; f++) begin
       fm_all_func_cfg[f] = '0;
       f_min[f]           = 64;
       f_max[f]           = 1518;
     end
     for (int q = 0; q < NumQ; q++) begin
-      q_en[q]     = 0;
-      q_here[q]   = 0;
-      q_epoch[q]  = $urandom % 16;
-      q_func[q]   = 0;
-      q_cached[q] = 0;
-      q_grants[q] = 0;
-      q_keep[q]   = 0;
+      q_en[q]        = 0;
+      q_here[q]      = 0;
+      q_epoch[q]     = $urandom % 16;
+      q_func[q]      = 0;
+      q_cached[q]    = 0;
+      q_grants[q]    = 0;
+      q_keep[q]      = 0;
+      q_tso_pct[q]   = 0;
+      tx_ep[q]       = 0;
+      seg_on[q]      = 0;
+      seg_left[q]    = 0;
+      q_job_epoch[q] = q_epoch[q];
     end
+    for (int f = 0; f < NumFunc; f++) plain_grants[f] = 0;
     clear_stats();
     repeat (5) @(posedge core_clk);
     core_rst_n = 1'b1;
@@ -526,6 +755,7 @@ module tb_txsched;
       while (n_acks != 1) @(posedge core_clk);
       q_here[q]   = 0;
       q_cached[q] = 0;
+      q_pkts[q].delete();
       repeat (2000) @(posedge core_clk);
       drain_all();
       drain_after = 0;
@@ -553,10 +783,11 @@ module tb_txsched;
       qcfg(q, QOP_STOP, Port);
       while (qcfg_q.size() != 0) @(posedge core_clk);
       repeat (40) @(posedge core_clk);
-      q_keep[q]                 = 0;
-      forbid_q                  = q;
-      q_here[q]                 = 0;  // its cache is gone: announcements are dropped
-      q_cached[q]               = 0;
+      q_keep[q]   = 0;
+      forbid_q    = q;
+      q_here[q]   = 0;  // its cache is gone: announcements are dropped
+      q_cached[q] = 0;
+      q_pkts[q].delete();
       fm_all_func_cfg[3].enable = 1'b0;
       repeat (40) @(posedge core_clk);
       forbid_f = 3;
@@ -570,6 +801,200 @@ module tb_txsched;
       drain_all();
       ack_any  = 0;
       forbid_q = -1;
+    end
+
+    // ------------------------------------------------------------ large sends: DWRR shares
+    // The DWRR functions again, every second queue sending large sends for half its packets
+    // (2 to 6 segments, one send in ten refused by txdma) beside plain packets: byte shares
+    // still follow the weights within the same tolerance and the line stays busy.
+    begin
+      int unsigned sends0;
+      enable_q(2 * QPF, 2, Port);
+      for (int f = 0; f < NF; f++) reg_wr(f, Win + 12'h8, 32'(1024 * (f + 1)));
+      f_min[0] = 1000;
+      f_max[0] = 1518;
+      f_min[1] = 64;
+      f_max[1] = 256;
+      f_min[2] = 64;
+      f_max[2] = 1518;
+      f_min[3] = 512;
+      f_max[3] = 1024;
+      wait_qcfg();
+      for (int q = 0; q < NF * QPF; q++) begin
+        q_tso_pct[q] = (q % 2 == 1) ? 50 : 0;
+        if (q_here[q]) begin
+          q_keep[q] = 1;
+          fill(q, 16);
+        end
+      end
+      repeat (5000) @(posedge core_clk);
+      clear_stats();
+      sends0 = n_sends;
+      repeat (fair_cycles) @(posedge core_clk);
+      begin
+        longint unsigned tot;
+        tot = 0;
+        for (int f = 0; f < NF; f++) tot += f_bytes[f];
+        for (int f = 0; f < NF; f++) begin
+          real share;
+          real want;
+          share = real'(f_bytes[f]) / real'(tot);
+          want  = real'(f + 1) / 10.0;
+          $display("DWRR with large sends: function %0d: %0d bytes, share %f (weight share %f)", f,
+                   f_bytes[f], share, want);
+          if (share < want * 0.93 || share > want * 1.07)
+            $fatal(1, "DWRR share of function %0d off with large sends", f);
+        end
+        $display("large sends segmented: %0d; line idle %0d of %0d cycles", n_sends - sends0,
+                 idle_cycles, fair_cycles);
+        if (n_sends - sends0 < 20) $fatal(1, "too few large sends in the DWRR run");
+        if (idle_cycles > fair_cycles / 100)
+          $fatal(1, "line not kept busy with large sends: idle %0d cycles", idle_cycles);
+      end
+    end
+
+    // ------------------------------------------------------------ large sends: random mix
+    // Random packets and large sends on every queue, random charge latency and txdma
+    // readiness; queues are disabled, stopped or scrubbed (often with a send in progress,
+    // so txdma frees the context with a ctx_free pulse and later jobs are stale) and enabled
+    // again. The txdma model checks every job: no probe without a credit, continuations only
+    // inside a send and before the queue's next packet.
+    begin
+      int unsigned rounds;
+      rounds        = 16;
+      job_ready_pct = 70;
+      for (int r = 0; r < int'(rounds); r++) begin
+        int unsigned q;
+        int unsigned f;
+        int unsigned k;
+        charge_lat = 4 + $urandom % 16;
+        bad_pct    = $urandom % 30;
+        seg_max    = 2 + $urandom % 12;
+        repeat (200 + $urandom % 1500) @(posedge core_clk);
+        // A queue with a send in progress when there is one.
+        q = NumQ;
+        k = $urandom % (NF * QPF);
+        for (int i = 0; i < int'(NF * QPF); i++) begin
+          int unsigned c;
+          c = (k + i) % (NF * QPF);
+          if (q == NumQ && q_here[c] && seg_on[c]) q = c;
+        end
+        for (int i = 0; i < int'(NF * QPF) && q == NumQ; i++) begin
+          if (q_here[(k+i)%(NF*QPF)]) q = (k + i) % (NF * QPF);
+        end
+        if (q == NumQ) $fatal(1, "no queue to disable");
+        f = q_func[q];
+        // Mostly while a job of the queue waits for its charge: that job becomes stale.
+        if (($urandom % 4) != 0) begin
+          for (int n = 0; n < 4000 && !job_waits(q); n++) @(posedge core_clk);
+        end
+        case ($urandom % 3)
+          0: disable_wait(q);
+          1: stop_q(q, QOP_STOP);
+          default: stop_q(q, QOP_SCRUB);
+        endcase
+        repeat ($urandom % 100) @(posedge core_clk);
+        enable_q(q, f, Port);
+        wait_qcfg();
+        q_keep[q] = 1;
+        fill(q, 1 + $urandom % 16);
+      end
+      $display("random mix: probes %0d, continuations %0d, plain %0d, stale %0d, ctx_free %0d",
+               n_probe, n_cont, n_plain, n_stale, n_free);
+      if (n_free == 0) $fatal(1, "no context freed by a disable");
+      if (n_stale == 0) $fatal(1, "no stale job");
+      drain_all();
+      job_ready_pct = 90;
+      charge_lat    = 12;
+      bad_pct       = 10;
+      seg_max       = 6;
+      if (ctx_out != 0 || ctx_busy != 0)
+        $fatal(1, "context credits not all returned: %0d out, %0d busy", ctx_out, ctx_busy);
+    end
+
+    // ------------------------------------------------------------ every context in use
+    // More queues with long large sends than contexts, beside plain queues of the same and
+    // of another function: every context is taken (none was lost before), no probe goes
+    // out without a credit, plain packets keep flowing while all contexts are held, and
+    // every send completes once contexts free up.
+    begin
+      int unsigned nt;
+      int unsigned ft;
+      int unsigned fp;
+      int unsigned sends0;
+      int unsigned full_plain[NumFunc];
+      longint unsigned t0;
+      nt      = Cfg.tso_ctx + 2;
+      ft      = 0;
+      fp      = 1;
+      ack_any = 1;
+      for (int q = 0; q < NumQ; q++) begin
+        if (q_en[q]) begin
+          q_en[q]   = 0;
+          q_keep[q] = 0;
+          qcfg(q, QOP_DISABLE, q_here[q] ? Port : 1 - Port);
+        end
+      end
+      while (qcfg_q.size() != 0) @(posedge core_clk);
+      repeat (2000) @(posedge core_clk);
+      for (int q = 0; q < NumQ; q++) begin
+        q_here[q]    = 0;
+        q_tso_pct[q] = 0;
+        q_cached[q]  = 0;
+        q_pkts[q].delete();
+      end
+      for (int g = 0; g < NumFunc; g++) fm_all_func_cfg[g].enable = 1'b0;
+      setup_func(ft, 0, nt + 1);
+      setup_func(fp, nt + 1, 2);
+      reg_wr(ft, Win + 12'h8, 32'd2048);
+      reg_wr(fp, Win + 12'h8, 32'd2048);
+      for (int q = 0; q < int'(nt + 3); q++) enable_q(q, (q <= int'(nt)) ? ft : fp, Port);
+      wait_qcfg();
+      ack_any   = 0;
+      f_min[ft] = (LineB > 10) ? 1000 : 400;
+      f_max[ft] = (LineB > 10) ? 1518 : 600;
+      f_min[fp] = f_min[ft];
+      f_max[fp] = f_max[ft];
+      seg_min   = (LineB > 10) ? 60 : 24;
+      seg_max   = seg_min;
+      bad_pct   = 0;
+      for (int f = 0; f < NumFunc; f++) full_plain[f] = plain_grants[f];
+      sends0       = n_sends;
+      ctx_busy_max = 0;
+      for (int q = 0; q < int'(nt); q++) begin
+        q_tso_pct[q] = 100;
+        fill(q, 2);
+      end
+      for (int q = int'(nt); q < int'(nt + 3); q++) begin
+        q_keep[q] = 1;
+        fill(q, 8);
+      end
+      t0 = cycle;
+      while (ctx_busy != Cfg.tso_ctx && cycle < t0 + 20000) @(posedge core_clk);
+      if (ctx_busy != Cfg.tso_ctx)
+        $fatal(1, "only %0d of %0d contexts ever in use", ctx_busy_max, Cfg.tso_ctx);
+      // Plain grants while every context stays held.
+      for (int f = 0; f < NumFunc; f++) full_plain[f] = plain_grants[f];
+      t0 = cycle;
+      while (ctx_busy == Cfg.tso_ctx && cycle < t0 + 8000) @(posedge core_clk);
+      $display("all %0d contexts held for %0d cycles: plain jobs %0d (function %0d), %0d (%0d)",
+               Cfg.tso_ctx, cycle - t0, plain_grants[ft] - full_plain[ft], ft,
+               plain_grants[fp] - full_plain[fp], fp);
+      if (plain_grants[ft] == full_plain[ft] || plain_grants[fp] == full_plain[fp])
+        $fatal(1, "plain packets not granted while every context is held");
+      if ((plain_grants[ft] - full_plain[ft]) + (plain_grants[fp] - full_plain[fp]) < 10)
+        $fatal(1, "plain packets nearly stopped while every context is held");
+      drain_all();
+      if (n_sends - sends0 != 2 * nt)
+        $fatal(1, "%0d of %0d large sends completed", n_sends - sends0, 2 * nt);
+      if (ctx_busy_max != Cfg.tso_ctx) $fatal(1, "contexts in use peaked at %0d", ctx_busy_max);
+      if (ctx_out != 0) $fatal(1, "context credits not all returned: %0d out", ctx_out);
+      $display("large sends: %0d probes, %0d continuations, %0d sends, contexts peak %0d", n_probe,
+               n_cont, n_sends, ctx_busy_max);
+      seg_min = 2;
+      seg_max = 6;
+      bad_pct = 10;
+      for (int q = 0; q < NumQ; q++) q_tso_pct[q] = 0;
     end
 
     // ------------------------------------------------------------ round robin and rate
@@ -606,7 +1031,7 @@ module tb_txsched;
       // Cache 16 packets on every queue with txdma stalled, then let it run with refills.
       job_ready_pct = 0;
       for (int i = 0; i < 16; i++) begin
-        for (int j = 0; j < nq; j++) av_q.push_back(base + j);
+        for (int j = 0; j < nq; j++) av_q.push_back('{q: base + j, pkt: new_pkt(base + j)});
       end
       while (av_q.size() != 0) @(posedge core_clk);
       repeat (20) @(posedge core_clk);

@@ -1,0 +1,313 @@
+// ebt_txsched_lsend: large-send state of one port's queues and the grantable work per function.
+// Function: per TX queue three flop bitmaps: tso_any (a cached packet may be a large send, so
+//           the queue's packet grants are probes), seg_active (its send has more segments: the
+//           next grant is a continuation) and hold (a probe or continuation is granted and its
+//           charge is not back). The port's context credits start at Cfg.tso_ctx; a probe
+//           takes one, a charge with ctx_rel and a ctx_free pulse return one each. The
+//           grantable mask is: not held, and a continuation, or cached packets that need no
+//           credit or find one. Per function it counts the work a search can find: pk (plain
+//           packets and continuations) and pt (packets of tso_any queues, usable only with a
+//           credit); held and mid-send queues count nothing, so a function is selected only
+//           when one of its queues can be granted and a waiting send costs no DWRR visits.
+// Latency:  flags, counts and credits are written the cycle after their event; charges and
+//           ctx_free pulses are registered on entry and applied one cycle later.
+// Handshakes: none (events come from ebt_txsched_queue; charge and ctx_free have no ready).
+module ebt_txsched_lsend
+  import ebt_pkg::*;
+  import ebt_txsched_pkg::*;
+#(
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg     = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumFunc = Cfg.num_func,
+  localparam int unsigned           NumQ    = Cfg.num_txq,
+  localparam int unsigned           QW      = ebt_cfg_pkg::idx_w(NumQ),
+  localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc),
+  localparam int unsigned           CtxW    = $clog2(Cfg.tso_ctx + 1)
+) (
+  input  logic                core_clk,
+  input  logic                core_rst_n,
+  // Queue state of ebt_txsched_queue
+  input  logic [    NumQ-1:0] q_en,
+  input  logic [    NumQ-1:0] elig,          // cached packets, not just granted
+  output logic [    NumQ-1:0] grantable,
+  // Configuration of queue qcq this cycle (any op clears its large-send state)
+  input  logic                cfg_en,
+  input  logic [      QW-1:0] qcq,
+  input  logic [TS_CNT_W-1:0] cnt_c,         // its cached packets
+  input  logic [   FIdxW-1:0] fc,
+  // Availability accepted for queue qa
+  input  logic                a_ok,
+  input  logic [      QW-1:0] qa,
+  input  logic                a_tso,
+  input  logic [TS_CNT_W-1:0] cnt_a,
+  input  logic [   FIdxW-1:0] fa,
+  // Grant of queue qg (stage B)
+  input  logic                g_ok,
+  input  logic [      QW-1:0] qg,
+  output logic                g_allow,       // qg may be granted now
+  output logic                g_probe,
+  output logic                g_cont,
+  // Grant of the last cycle (stage C); gu_ok: not overridden by a configuration of gc_q
+  input  logic                gc_valid,
+  input  logic                gu_ok,
+  input  logic [      QW-1:0] gc_q,
+  input  logic [TS_CNT_W-1:0] cnt_u,
+  input  logic [   FIdxW-1:0] fg,
+  output logic                gc_cont,       // no packet count taken
+  // Charges (no ready) and context-free pulses from txdma
+  input  logic                charge_valid,
+  input  logic [      QW-1:0] charge_qid,
+  input  logic                charge_hold,
+  input  logic                charge_more,   // seg_more
+  input  logic                charge_rel,    // ctx_rel
+  input  logic                ctx_free,
+  output logic [      QW-1:0] h_q,           // queue of the registered charge
+  input  logic [TS_CNT_W-1:0] cnt_h,
+  input  logic [   FIdxW-1:0] fh,
+  // Searches claiming work of a function (stages A, B, C)
+  input  logic                a_valid,
+  input  logic [  FUNC_W-1:0] a_func,
+  input  logic                b_valid,
+  input  logic [  FUNC_W-1:0] b_func,
+  input  logic [  FUNC_W-1:0] gc_func,
+  output logic [ NumFunc-1:0] pk_ok
+);
+
+  localparam int unsigned DW = TS_PK_W + 2;  // signed delta of a per-function count
+
+  if (Cfg.tso_ctx < 1 || Cfg.tso_ctx > (1 << TSO_CTX_W)) begin : g_bad_ctx
+    $error("ebt_txsched_lsend: tso_ctx must be 1 to 16");
+  end
+
+  // ------------------------------------------------------------------ registered inputs
+  logic h_valid;
+  logic h_hold;
+  logic h_more;
+  logic h_rel;
+  logic free_r;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      h_valid <= 1'b0;
+      free_r  <= 1'b0;
+    end else begin
+      h_valid <= charge_valid;
+      free_r  <= ctx_free;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (charge_valid) begin
+      h_q    <= charge_qid;
+      h_hold <= charge_hold;
+      h_more <= charge_more;
+      h_rel  <= charge_rel;
+    end
+  end
+
+  // ------------------------------------------------------------------ flags and credits
+  logic [    NumQ-1:0] tso_any;
+  logic [    NumQ-1:0] seg_act;
+  logic [    NumQ-1:0] hold;
+  logic [    CtxW-1:0] ctx_cnt;
+  logic                ctx_ok;
+  logic                unhold;  // the registered charge ends a hold
+  logic                h_live;  // ... of an enabled queue not being configured
+  logic                h_same_a;  // an availability of the charge's queue in the same cycle
+  logic [TS_CNT_W-1:0] h_cnt;  // its cached packets after this cycle's availability
+  logic                h_tso;  // ... and whether they go to the credit-gated count
+
+  assign ctx_ok    = (ctx_cnt != '0);
+  assign unhold    = h_valid && h_hold && hold[h_q];
+  assign h_live    = unhold && q_en[h_q] && !(cfg_en && qcq == h_q);
+  assign h_same_a  = a_ok && (qa == h_q);
+  assign h_cnt     = cnt_h + TS_CNT_W'(h_same_a);
+  assign h_tso     = tso_any[h_q] || (h_same_a && a_tso);
+
+  assign grantable = ~hold & (seg_act | (elig & ~(tso_any &{NumQ{!ctx_ok}})));
+  assign g_cont    = seg_act[qg];
+  assign g_probe   = !seg_act[qg] && tso_any[qg];
+  assign g_allow   = !hold[qg] && (seg_act[qg] || !tso_any[qg] || ctx_ok);
+
+  // Later statements win. A configuration and an availability never share a cycle; a
+  // grant needs a queue without hold and a hold charge needs one with it, so those two never
+  // meet on one queue either.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tso_any <= '0;
+      seg_act <= '0;
+      hold    <= '0;
+    end else begin
+      if (a_ok && a_tso) tso_any[qa] <= 1'b1;
+      if (h_live && !h_more && h_cnt == '0) tso_any[h_q] <= 1'b0;
+      if (unhold) begin
+        hold[h_q]    <= 1'b0;
+        seg_act[h_q] <= h_live && h_more;
+      end
+      if (g_ok && (g_probe || g_cont)) hold[qg] <= 1'b1;
+      if (cfg_en) begin
+        tso_any[qcq] <= 1'b0;
+        seg_act[qcq] <= 1'b0;
+      end
+    end
+  end
+
+  // Credits: a probe takes one; both returns may come in one cycle. They never exceed the
+  // contexts (checker), so the sum needs no extra bit.
+  logic [CtxW-1:0] ctx_nxt;
+
+  assign ctx_nxt = ctx_cnt - CtxW'(g_ok && g_probe) + CtxW'(h_valid && h_rel) + CtxW'(free_r);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ctx_cnt <= CtxW'(Cfg.tso_ctx);
+    end else begin
+      ctx_cnt <= ctx_nxt;
+    end
+  end
+
+  // ------------------------------------------------------------------ stage C kind
+  logic gc_probe;
+
+  always_ff @(posedge core_clk) begin
+    if (g_ok) begin
+      gc_probe <= g_probe;
+      gc_cont  <= g_cont;
+    end
+  end
+
+  // ------------------------------------------------------------------ work per function
+  // A queue counts, by its state: held 0; mid-send 1 in pk; tso_any its cached packets in
+  // pt; else its cached packets in pk. Each event adds the change of its queue's share.
+  typedef logic signed [DW-1:0] delta_t;
+
+  localparam int unsigned NumSrc = 4;
+  localparam int unsigned SrcA = 0;  // availability
+  localparam int unsigned SrcC = 1;  // grant count update (stage C)
+  localparam int unsigned SrcH = 2;  // charge ending a hold
+  localparam int unsigned SrcG = 3;  // configuration
+
+  logic   [NumSrc-1:0] src_v;
+  logic   [ FIdxW-1:0] src_f  [NumSrc];
+  delta_t              src_dpk[NumSrc];
+  delta_t              src_dpt[NumSrc];
+
+  function automatic delta_t dcnt(logic [TS_CNT_W-1:0] c);
+    return delta_t'({1'b0, c});
+  endfunction
+
+  logic                gc_plain;
+  logic [TS_CNT_W-1:0] cnt_a_now;  // qa's packets after this cycle's grant update
+
+  assign gc_plain  = !gc_probe && !gc_cont;
+  assign cnt_a_now = cnt_a - TS_CNT_W'(gu_ok && gc_plain && gc_q == qa);
+
+  always_comb begin
+    src_v       = '0;
+    src_f[SrcA] = fa;
+    src_f[SrcC] = fg;
+    src_f[SrcH] = fh;
+    src_f[SrcG] = fc;
+    for (int s = 0; s < NumSrc; s++) begin
+      src_dpk[s] = '0;
+      src_dpt[s] = '0;
+    end
+    // Availability of a queue that is neither held nor mid-send.
+    src_v[SrcA] = a_ok && !hold[qa] && !seg_act[qa];
+    if (tso_any[qa]) begin
+      src_dpt[SrcA] = delta_t'(1);
+    end else if (a_tso) begin
+      src_dpk[SrcA] = -dcnt(cnt_a_now);
+      src_dpt[SrcA] = dcnt(cnt_a_now) + delta_t'(1);
+    end else begin
+      src_dpk[SrcA] = delta_t'(1);
+    end
+    // Grant: a plain packet leaves its count, a probe parks the queue, a continuation
+    // leaves the mid-send unit.
+    src_v[SrcC] = gu_ok;
+    if (gc_probe) begin
+      src_dpt[SrcC] = -dcnt(cnt_u);
+    end else if (gc_cont || !tso_any[gc_q]) begin
+      src_dpk[SrcC] = -delta_t'(1);
+    end else begin
+      src_dpt[SrcC] = -delta_t'(1);
+    end
+    // Charge ending a hold: mid-send again, or the queue's packets count again.
+    src_v[SrcH] = h_live;
+    if (h_more) begin
+      src_dpk[SrcH] = delta_t'(1);
+    end else if (h_tso) begin
+      src_dpt[SrcH] = dcnt(h_cnt);
+    end else begin
+      src_dpk[SrcH] = dcnt(h_cnt);
+    end
+    // Configuration: the queue's share leaves; with a grant update of the queue dropped in
+    // this cycle the share is the one before that grant.
+    src_v[SrcG] = cfg_en && q_en[qcq];
+    if (gc_valid && gc_q == qcq) begin
+      if (gc_cont) begin
+        src_dpk[SrcG] = -delta_t'(1);
+      end else if (gc_probe || tso_any[qcq]) begin
+        src_dpt[SrcG] = -dcnt(cnt_c);
+      end else begin
+        src_dpk[SrcG] = -dcnt(cnt_c);
+      end
+    end else if (hold[qcq]) begin
+      src_v[SrcG] = 1'b0;
+    end else if (seg_act[qcq]) begin
+      src_dpk[SrcG] = -delta_t'(1);
+    end else if (tso_any[qcq]) begin
+      src_dpt[SrcG] = -dcnt(cnt_c);
+    end else begin
+      src_dpk[SrcG] = -dcnt(cnt_c);
+    end
+  end
+
+  logic [TS_PK_W-1:0] pk[NumFunc];
+  logic [TS_PK_W-1:0] pt[NumFunc];
+
+  // The count of function x after every event of this cycle.
+  function automatic logic [TS_PK_W-1:0] upd(logic [FIdxW-1:0] x, logic [TS_PK_W-1:0] v,
+                                             logic pick_pt);
+    delta_t r;
+    r = delta_t'({2'b00, v});
+    for (int s = 0; s < NumSrc; s++) begin
+      if (src_v[s] && src_f[s] == x) r = r + (pick_pt ? src_dpt[s] : src_dpk[s]);
+    end
+    return TS_PK_W'(r);
+  endfunction
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int f = 0; f < NumFunc; f++) begin
+        pk[f] <= '0;
+        pt[f] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NumSrc; s++) begin
+        if (src_v[s]) begin
+          pk[src_f[s]] <= upd(src_f[s], pk[src_f[s]], 1'b0);
+          pt[src_f[s]] <= upd(src_f[s], pt[src_f[s]], 1'b1);
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ selectable functions
+  // Work not claimed by the searches in flight (at most three); counts saturate at 4 so the
+  // compare stays small.
+  function automatic logic [2:0] sat4(logic [TS_PK_W-1:0] v);
+    return (v > TS_PK_W'(4)) ? 3'd4 : 3'(v);
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      logic [3:0] work;
+      logic [1:0] claims;
+      work = 4'(sat4(pk[f])) + (ctx_ok ? 4'(sat4(pt[f])) : 4'd0);
+      claims = 2'(a_valid && a_func == FUNC_W'(f)) + 2'(b_valid && b_func == FUNC_W'(f)) +
+               2'(gc_valid && gc_func == FUNC_W'(f));
+      pk_ok[f] = (work > 4'(claims));
+    end
+  end
+
+endmodule
