@@ -229,6 +229,7 @@ module ebt_nic
   ebt_rx_desc_rsp_t              dfetch_rxdma_desc_rsp;
   logic                          txdma_txsched_charge_valid  [NumPorts];
   ebt_tx_charge_t                txdma_txsched_charge        [NumPorts];
+  logic                          txdma_txsched_ctx_free      [NumPorts];
   logic                          txoff_txsched_credit        [NumPorts];
   logic                          txsched_txdma_job_valid     [NumPorts];
   logic                          txsched_txdma_job_ready     [NumPorts];
@@ -317,6 +318,11 @@ module ebt_nic
   logic                          cmpl_axi_w_last;
   logic                          axi_cmpl_b_valid;
   ebt_axi_binfo_t                axi_cmpl_b;
+
+  // Temporary: tied low until txdma drives the context-free pulse.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_ctx_free_tmp
+    assign txdma_txsched_ctx_free[p] = 1'b0;
+  end
 
   // --------------------------------------------------------------------------------------
   // registers
@@ -518,6 +524,7 @@ module ebt_nic
       .dfetch_txsched_avail      (dfetch_txsched_avail[p]),
       .txdma_txsched_charge_valid(txdma_txsched_charge_valid[p]),
       .txdma_txsched_charge      (txdma_txsched_charge[p]),
+      .txdma_txsched_ctx_free    (txdma_txsched_ctx_free[p]),
       .txoff_txsched_credit      (txoff_txsched_credit[p]),
       .regs_txsched_req_valid    (regs_txsched_req_valid[p]),
       .regs_txsched_req_ready    (regs_txsched_req_ready[p]),
