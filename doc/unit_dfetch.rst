@@ -55,6 +55,8 @@ func, port  7     function (AxUSER and outstanding counts), TX port
 err         1     queue stopped by a read error or a bad descriptor: no fetch from here on
 held        1     the error of ``err`` is not yet reported (good work still to be used)
 hcause      4     cause of the held error; its index is ``valid``
+open_tso    1     TX: ``tso`` of the first descriptor of the packet whose eop is not yet
+                  cached (the packet a later read completes)
 =========== ===== =====================================================================
 
 so ``cons <= valid <= fetch`` and ``fetch - cons <= 16``. The enable bit and the
@@ -122,8 +124,17 @@ Events at s2:
 * Retire (a read returned, in per-queue issue order): when the queue is enabled, not in
   error and of the read's epoch, ``valid += kept`` (kept = descriptors before the first
   failure), eop bits added; TX: one availability entry with the count of kept eop
-  descriptors (whole packets), expanded to one ``dfetch_txsched_avail`` event per packet on
-  the queue's port; RX: one ``dfetch_rxdma_avail`` with the kept count. A failure sets
+  descriptors (whole packets) and each packet's large-send flag, expanded to one
+  ``dfetch_txsched_avail`` event per packet on the queue's port; RX: one
+  ``dfetch_rxdma_avail`` with the kept count. The large-send flag (``tso``) of a packet is
+  the ``tso`` bit of its first descriptor, which may have come back in an earlier read: s1
+  walks the read's kept descriptors in ring order (eop and tso masks rotated to the first
+  index) and gives each packet the read completes the tso of the descriptor after the
+  previous eop, the first packet as if the read began a packet; at s2, when the read does
+  not begin a packet (``valid != cons`` and no eop cached at slot ``valid - 1``), the first
+  packet takes the queue's ``open_tso`` instead. ``open_tso`` then becomes the tso of the
+  packet the read leaves open. Reads carry at most 8 descriptors, so the entry holds 8
+  flags in packet order. A failure sets
   ``err`` (no further fetch; reads already outstanding retire without effect) and fixes the
   error ``QERR_DESC_RD`` or ``QERR_BAD_DESC`` at index ``first + kept`` (= the new
   ``valid``). The report is sent at once only when no good work precedes the failing index
@@ -166,6 +177,7 @@ Tags ``0 .. desc_rd_outst - 1`` (32 Dual, 8 Compact), all distinct among outstan
 R beats (no ready) are registered once; the next cycle the tag's entry gives the lanes of
 the beat that belong to the read (from the first index mod lanes and the beat number) and
 the cache row ``{queue, slot / lanes}``; beats of different tags may interleave in any order.
+Each tag collects, by slot, the eop and tso bits of its kept TX descriptors.
 The first error beat (SLVERR or DECERR) fixes the kept count at the read's first descriptor
 in that beat; the first zero-length TX descriptor fixes it at that descriptor; beats from
 the failing one on are not written. The last beat marks the tag done.
@@ -239,10 +251,23 @@ Choices where the specification leaves room:
 * The descriptor index returned with each response is the 16-bit ring index.
 * An rxdma request for a disabled queue is still answered with ``count`` responses (the
   response has no stale flag); rxdma drops them.
-* RX refetch uses the half-free rule only; it relies on a frame needing at most 6 buffers
-  (1,522 bytes in 256-byte buffers), fewer than the 8 descriptors a cache always holds or
-  fetches. A frame needing more than 8 buffers could wait forever on a cache of 9 to 15
-  unconsumed descriptors.
+* RX refetch uses the half-free rule only. It cannot stall a queue that has descriptors
+  posted, for every frame the RX buffer delivers and every buffer size the specification
+  allows: rxdma asks for a frame's descriptors once its cached count covers the frame, and
+  a frame of at most 1,536 bytes (oversize frames are delivered truncated to that) in
+  buffers of at least 2^8 bytes needs at most ``ceil(1536 / 256) = 6``. A queue with
+  ``prod != fetch`` fetches whenever ``fetch - cons <= 8``; when it does not, at least 9
+  slots are reserved from ``cons``, and once its reads have returned (they always do, or
+  the queue enters error) at least 9 descriptors are cached and not yet asked for, which
+  covers any frame. A stall needs a frame of 10 or more buffers, that is buffers under
+  154 bytes. Slots a stream still has to read make an issue find no room (it is released
+  and the queue listed again), never a stall: the stream empties them without an event.
+  The unit test proves the rule at the smallest buffers with the largest frames (section
+  "Verification").
+* Not covered by the refetch rule: an RX queue whose read error is held (see "Descriptor
+  errors") with fewer good descriptors before the failing index than its head frame needs
+  never reaches ``cons = valid``, so the report stays held and the queue waits without an
+  error being reported, until it is disabled.
 
 Latency and throughput
 ----------------------
@@ -273,8 +298,9 @@ Verification
 ------------
 
 Unit tests ``dv/unit/dfetch`` (Dual) and ``dv/unit/dfetch_compact`` (Compact), one
-testbench ``tb_dfetch.sv``, seeds 1-20 pass on both. The testbench models are written from
-the interface and host-interface pages:
+testbench ``tb_dfetch.sv``; seeds 1-8 pass on both with the checks below (seeds 1-20 passed
+before the large-send flag and the refetch phase were added). The testbench models are
+written from the interface and host-interface pages:
 
 * host memory with TX and RX rings on 12 TX and 12 RX queues (all 8 + 8 on Compact), ring
   sizes 16 to 64, bases just below 4 KB boundaries; a driver writes descriptors (TX whole
@@ -305,15 +331,34 @@ the interface and host-interface pages:
   the queue is enabled again; at least one cancel per run is required;
 * doorbell-to-AR latency on an idle unit (<= 12) and RX descriptor throughput (>= 0.34 per
   cycle), after a stretch of 16-descriptor read-outs with 4-cycle memory latency that would
-  expose a slot refilled before it was streamed.
+  expose a slot refilled before it was streamed;
+* the large-send flag on every TX availability event: the driver sets ``tso`` at random on
+  every descriptor (a third of them), and the flag of each announced packet must be the one
+  of its first descriptor, in ring order per queue (also while a queue is closing); packets
+  of up to 16 descriptors are split over several reads, so first descriptors often return
+  in an earlier read than their eop; both flag values must occur (Dual seed 1: 665 events
+  checked, 222 set);
+* RX refetch with the largest frames in the smallest buffers: a phase of 24,000 cycles in
+  which the rxdma model asks for 6 descriptors at a time (a 1,536-byte frame in 256-byte
+  buffers) and only once 6 are available, as rxdma does, while the host posts 1 to 7
+  descriptors per doorbell on rings of 16 to 64 entries placed just below 4 KB boundaries
+  (reads cut at ring ends and 4 KB), half with 60-cycle and half with 4-cycle memory
+  latency. A queue with 6 or more descriptors posted and not yet asked for must get its next
+  frame within 3,000 cycles, and every posted descriptor must be taken at the end (Dual seed
+  1: 4,003 frames, Compact 3,700).
 
 A few planted faults were run against the test (kept count off by one, no age ordering,
 drain acknowledgement ignoring outstanding reads, no 4 KB clipping, the stream query
-ignored): each fails it. Marking
+ignored): each fails it. Two for this revision: every read taken as beginning a packet
+(the first packet's flag from the read, not from ``open_tso``) fails the flag check; a
+refetch threshold of 4 slots instead of 8 stalls a queue in the refetch phase (5 cached, 6
+needed), which the stall check reports. Marking
 tags stale on disable was not caught: with acknowledgements that wait for every read and the
 engine's epoch check it only guards flows qm does not produce (re-enable without a drained
 disable); it stays as a second guard.
 
-Not tested at unit level: back-pressure on ``dfetch_qm_qerr`` longer than a few cycles,
+Not tested at unit level: an RX read error held while the head frame needs more than the
+good descriptors before the failing index (see "Choices"), back-pressure on
+``dfetch_qm_qerr`` longer than a few cycles,
 ``QOP_SCRUB``, several queues disabled at once, a stop from another unit while an error
 report is held (same path as the disable), timing and area.

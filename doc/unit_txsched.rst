@@ -4,36 +4,48 @@ Transmit scheduler (txsched)
 ``ebt_txsched #(Cfg, Port)`` (``rtl/txsched``), one instance per Ethernet port, decides which
 TX queue sends its next packet: per-function token buckets limit each function's rate,
 deficit-weighted round robin (DWRR) by bytes shares the port among functions, and round
-robin shares a function's turn among its queues. Each grant is one job (one packet) to txdma.
-Channels are those of :doc:`interfaces` (sections "Queue configuration push", "Descriptor
-cache", "Transmit path", "Register bus"); registers ``TXS_*`` are in :doc:`registers`.
+robin shares a function's turn among its queues. Each grant is one job to txdma: a packet, a
+*probe* (a packet that may be a large send, holding a segmentation-context credit) or a
+*continuation* (the next segment of a large send in progress). Channels are those of
+:doc:`interfaces` (sections "Queue configuration push", "Descriptor cache", "Transmit path",
+"Large sends (TSO)", "Register bus"); registers ``TXS_*`` are in :doc:`registers`.
 
 Files: ``ebt_txsched_pkg.sv`` (widths, search record), ``ebt_txsched.sv`` (top:
 configuration register, credits, job FIFO, jobs in flight, drain acknowledgement),
 ``ebt_txsched_regs.sv`` (register target), ``ebt_txsched_func.sv`` (token buckets and DWRR),
-``ebt_txsched_queue.sv`` (per-queue state and the queue search), ``ebt_txsched_qarray.sv``
-(per-queue flop arrays in banks of at most 4,096 bits), ``ebt_txsched_ffs.sv`` (two-level
-lowest-set-bit finder built from ``ebt_prio_enc``), ``ebt_txsched_chk.sv`` and
-``ebt_txsched_bind.sv`` (assertions).
+``ebt_txsched_queue.sv`` (per-queue state and the queue search), ``ebt_txsched_lsend.sv``
+(large-send state per queue, context credits, grantable work per function),
+``ebt_txsched_qarray.sv`` (per-queue flop arrays in banks of at most 4,096 bits),
+``ebt_txsched_ffs.sv`` (two-level lowest-set-bit finder built from ``ebt_prio_enc``),
+``ebt_txsched_chk.sv``, ``ebt_txsched_lsend_chk.sv`` and ``ebt_txsched_bind.sv``
+(assertions).
 
 Pipeline
 --------
 
 ::
 
-   dfetch avail --> count[q]++ , pk[f]++ , elig[q] = 1
+   dfetch avail --> count[q]++ , pk[f] or pt[f] ++ , elig[q] = 1 , tso_any[q] |= tso
                                                |
-   G0  function selection (ebt_txsched_func): candidates = enabled function, packets not
-       claimed by searches in flight, tokens >= 0 or unlimited; DWRR decision
+   G0  function selection (ebt_txsched_func): candidates = enabled function, work not
+       claimed by searches in flight (pk, plus pt while a context credit is free),
+       tokens >= 0 or unlimited; DWRR decision
         |  range [txq_base, txq_base + txq_count) from fm_all_func_cfg, start after last[f]
-   A   word choice: first 32-bit word with an eligible queue in [start, end), else in
-       [base, start); edge words masked; a second candidate word in search order
+   A   word choice over the grantable bitmap: first 32-bit word with a grantable queue in
+       [start, end), else in [base, start); edge words masked; a second candidate word
         |
    B   the chosen words read again, masked, priority encoder -> queue; grant:
        elig[q] = 0 for two cycles, last[f] = q, credit taken, seq++, job FIFO push,
-       queue into the in-flight FIFO
+       queue into the in-flight FIFO; continuation if seg_active[q], else probe if
+       tso_any[q] (a context credit taken); hold[q] = 1 for a probe or continuation
         |
-   C   count[q]--, pk[f]-- (a configuration of the queue in this cycle overrides)
+   C   plain: count[q]--, pk[f]--; probe: count[q]--, pt[f] -= count[q] (the queue is
+       held); continuation: pk[f]-- only (a configuration of the queue in this cycle
+       overrides)
+
+   charge with hold (registered) --> hold[q] = 0; seg_more: seg_active[q] = 1, pk[f]++;
+       else seg_active[q] = 0 and the queue's packets count again (tso_any[q] cleared when
+       it has none); ctx_rel or txdma_txsched_ctx_free: context credit + 1
 
    job FIFO (4) --> txsched_txdma_job
 
@@ -50,7 +62,12 @@ eligible bitmap     1,024 x 1 (32 words of 32)     flops (reset)
 cached packets      1,024 x 5 (0..16)              2 flop banks of 512 x 5
 function            1,024 x 6                      2 flop banks of 512 x 6
 epoch               1,024 x 4                      1 flop bank of 1,024 x 4
-packets per func    64 x 15                        flops (reset)
+tso_any             1,024 x 1                      flops (reset)
+seg_active          1,024 x 1                      flops (reset)
+hold                1,024 x 1                      flops (reset)
+work per func pk    64 x 15 (plain, continuations) flops (reset)
+work per func pt    64 x 15 (possible large sends) flops (reset)
+context credits     5 bits (Compact 2)             flops (reset to Cfg.tso_ctx)
 last queue per func 64 x 10                        flops (reset)
 tokens, deficit     64 x 26 each, signed bytes     flops (reset)
 TXS settings        64 x (24 + 1 + 24 + 16) + 16   flops (reset to the register defaults)
@@ -59,11 +76,15 @@ jobs in flight      32 x 10 + valid bits           flops
 
 No array is over 4,096 bits and none is searched by a loop: the queue search is the
 two-level bitmap search below, the function search a priority encoder over 64 candidates.
+The count, function and epoch arrays have six combinational read ports (availability,
+grant, configuration, re-set, count update, charge).
 
 A queue of this port becomes enabled with ``QOP_ENABLE`` whose ``port`` is ``Port`` (count
 zero, function and epoch stored). ``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB`` disable it at
-once: count zero, bit clear, its function's packet count reduced by the queue's count, and a
-grant of that queue in the same cycle is cancelled. Availability events of a disabled queue
+once: count zero, bit clear, ``tso_any`` and ``seg_active`` clear, its function's work
+reduced by the queue's share, and a grant of that queue in the same cycle is cancelled.
+``hold`` is kept: the held job's charge still comes (one charge per job) and clears it; the
+next enable follows the drain acknowledgement, which is after that charge. Availability events of a disabled queue
 are accepted and dropped (its cache was cleared). The availability channel is not ready in
 the one cycle a configuration push is applied.
 
@@ -119,6 +140,51 @@ again, so a queue is never granted more packets than dfetch announced. Searches 
 not yet counted (stages A, B, C) are subtracted from the function's packet count when the
 function is selected.
 
+Large sends
+-----------
+
+The rules are those of :doc:`interfaces`, section "Large sends (TSO)", per queue ``q``:
+
+* ``tso_any[q]`` is set by an availability event with ``tso`` and cleared when ``q`` has no
+  cached packet and no send in progress (at a charge that ends a hold with no packet cached;
+  by a configuration push). While it is set every packet grant of ``q`` is a probe
+  (``job.probe``) and takes one of the port's ``Cfg.tso_ctx`` context credits (Dual 16,
+  Compact 2; reset to that value).
+* ``seg_active[q]`` is set by a charge with ``seg_more`` (of an enabled queue) and cleared by
+  a charge without it and by ``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB``. While it is set
+  the queue's grant is a continuation (``job.cont``), which takes no packet count and no
+  credit.
+* ``hold[q]`` is set by a probe or continuation grant and cleared by the job's charge (which
+  has ``hold``); a held queue is not grantable, so a send's segments are granted one at a
+  time, each after the previous one's charge, and the queue's next packet only after the
+  last segment.
+* Context credits return on ``ctx_rel`` of a charge and on ``txdma_txsched_ctx_free`` (a
+  pulse; both may come in one cycle). Charges and pulses are registered on entry.
+
+Grantable bitmap: ``not hold and (seg_active or (elig and (not tso_any or credit free)))``,
+a bitwise expression over the 1,024 queues; stage A's word summaries and stage B's re-read use
+it, so with no credit left the queues whose next grant would be a probe are skipped while
+every other queue (plain packets, continuations) is scheduled as usual. A probe in stage B
+sees the credit count after the previous cycle's grant, so two probes never share one
+credit.
+
+Work per function: a queue counts, by its state, nothing while held, one continuation in
+``pk`` while mid-send, its cached packets in ``pt`` while ``tso_any``, else its cached
+packets in ``pk``. Every event (availability, count update, charge ending a hold,
+configuration) adds the change of its queue's share; events of one cycle on the same
+function are summed. A function is a candidate when ``pk`` plus (with a credit free) ``pt``
+exceeds its searches in flight (counts saturated at 4 for the compare). A function whose
+queues are all held, mid-send between segments or waiting for a credit is therefore not
+selected, so it neither costs search slots nor collects DWRR quanta for visits that would
+find nothing.
+
+Same-cycle hazards handled: an availability of a queue granted in the same cycle or in its
+count-update cycle (the share moves with the count after that update); a charge and an
+availability of one held queue (the packet is counted at the charge); a configuration in the
+count-update cycle of a grant of the queue (the share before the grant leaves). A charge with
+hold in the count-update cycle of its own grant cannot happen (the job passes the job FIFO
+and txdma first); the checker asserts it.
+
 Credits, jobs and drain
 -----------------------
 
@@ -161,6 +227,16 @@ Latency and throughput
   one function (Dual) and with 8 queues (Compact), credits returned at once.
 * 1518-byte frames at 100 Gb/s need one grant per ~60 cycles per port; 64-byte frames one
   per ~7 cycles.
+* Large sends: a charge that ends a hold (with ``seg_more``) to the next segment's job valid
+  on an idle port: 5 cycles (charge register, flags and work count, selection, stages A and
+  B, job FIFO; the FIFO stage overlaps). One send therefore gets a segment per txdma
+  charge latency plus about 5 cycles; at 1,514-byte segments and a charge latency under
+  50 cycles that is above the 25 bytes per cycle of a 100 Gb/s port, so a single send can
+  fill the line. A queue with ``tso_any`` set has one job in flight at a time (each probe
+  holds it until its charge), also for its packets that are not large sends, until the
+  queue has been empty once.
+* Plain packets are unaffected: they need no credit and no hold (1.00 grants per cycle
+  measured with large-send logic present).
 
 Timing notes (not yet synthesised with the ASAP7 library): a generic-gate mapping with
 Yosys and abc (two-input gates and multiplexers, longest topological path) gives 67 levels
@@ -176,13 +252,31 @@ Verification
 ------------
 
 Unit tests ``dv/unit/txsched`` (Dual, Port 1) and ``dv/unit/txsched_compact`` (Compact,
-Port 0), one testbench ``tb_txsched.sv``, seeds 1-8 pass on both (about 0.5 s each). The models are written from
-the specification: a dfetch model announces packets, a txdma model accepts jobs (90 % ready)
-and sends each job's charge 12-20 cycles later, a txoff model sends jobs in order at line
-rate (25 bytes per cycle Dual, 6 Compact) and returns one credit per job. Checks on every
-job: the queue is enabled on this port, function and epoch are the queue's, seq is
-consecutive, the queue had an announced packet, jobs in flight never exceed
-``tx_jobs_port``. Scenarios:
+Port 0), one testbench ``tb_txsched.sv``; seeds 1-8 pass on both (about 3 s each). The
+models are written from the specification (:doc:`interfaces`, "Transmit path" and "Large
+sends (TSO)"):
+
+* a dfetch model announces packets, each with its large-send flag (a per-queue share of the
+  packets are large sends);
+* a txdma model accepts jobs (70-90 % ready) and sends exactly one charge per job in job
+  order 4-35 cycles later: a plain packet its bytes; a probe of a packet that is not a large
+  send, of a refused send (``tso_bad``) or of a one-segment send ``hold`` and ``ctx_rel``; a
+  probe of a longer send its first segment with ``hold`` and ``seg_more`` (a context is then
+  busy); each continuation its segment with ``hold`` and ``seg_more``, the last one with
+  ``hold`` and ``ctx_rel``; a stale job (its queue disabled, stopped or scrubbed since the
+  grant, or a continuation whose context is gone) zero bytes, ``hold`` for a probe or
+  continuation, ``ctx_rel`` for a probe. A disable, stop or scrub of a queue whose send holds
+  a context frees it with a ``txdma_txsched_ctx_free`` pulse 1-8 cycles later;
+* a txoff model sends charged jobs in order at line rate (25 bytes per cycle Dual, 6
+  Compact) and returns one credit per job.
+
+Checks on every job: the queue is enabled on this port, function and epoch are the
+queue's, seq is consecutive, the queue had an announced packet (continuations excepted),
+jobs in flight never exceed ``tx_jobs_port``; a probe never leaves more probes outstanding
+than ``Cfg.tso_ctx`` (probes accepted minus credits the model returned); a continuation only
+for a queue whose send is in progress; no packet of a queue while its send is in progress
+(every segment of a send before the queue's next packet); a large send never granted as a
+plain packet. Scenarios:
 
 * registers: reset values, write and read back, another function unchanged, unimplemented
   offset and the other port's window read zero;
@@ -190,22 +284,46 @@ consecutive, the queue had an announced packet, jobs in flight never exceed
   (64-256 to 1,000-1,518 bytes), one queue per function on the other port; byte shares within
   7 % of the weights, the line never idle;
 * rate limit: a function limited to a fifth of the line next to an unlimited one: measured
-  rate within 10 % of ``TXS_RATE / TXS_PERIOD`` (Dual 4.97 of 5.00 bytes per cycle; Compact,
-  over a longer window, 1.18 of 1.20);
+  rate within 10 % of ``TXS_RATE / TXS_PERIOD`` (Dual 5.04 of 5.00 bytes per cycle; Compact,
+  over a longer window, 1.17 of 1.20);
 * drain: a queue disabled with jobs in flight: the acknowledgement comes only after their
   credits returned, and no job of the queue follows;
 * stop and function off: a stopped queue gets no job afterwards and no acknowledgement; a
   function disabled in the function table gets no job until it is enabled again, then it
   is scheduled;
+* DWRR with large sends: the same four functions, every second queue sending large sends for
+  half its packets (2 to 6 segments, one in ten refused): byte shares within the same 7 %
+  (Dual seed 1: 0.0997, 0.2004, 0.3010, 0.3990), the line never idle;
+* random mix: 16 rounds in which a queue (one with a send in progress when there is one,
+  mostly while one of its jobs waits for its charge) is disabled, stopped or scrubbed and
+  enabled again, with random charge latency, segment counts (2 to 13) and refusals; stale
+  jobs and ``ctx_free`` pulses occur on every seed; afterwards every credit is back in the
+  model's count;
+* every context in use: ``Cfg.tso_ctx + 2`` queues with long sends (60 segments Dual, 24
+  Compact) beside plain queues of the same and of another function: all ``Cfg.tso_ctx``
+  contexts are taken (so none was lost in the random mix) and never more, plain packets of
+  both functions keep being granted while every context is held (Dual seed 1: 3 and 93 jobs
+  in 8,000 cycles; the sending function's turns go mostly to its 16 continuations), and every
+  send completes once contexts free up;
 * round robin and rate: one function with 256 queues (8 on Compact), every queue backlogged:
-  every grant is the next queue of the range, and one grant per cycle.
+  every grant is the next queue of the range, and one grant per cycle (1.00 measured on
+  both).
 
-Planted faults: the drain acknowledgement ignoring jobs in flight, a credit off by one and a
-visit granted without the deficit check each fail the test. Two did not: dropping the
-count check at grant (the bitmap already implies a non-zero count; the check stays as a
-guard) and holding a granted queue's bit against availability events for one cycle instead
-of two (the test's availability events never arrive in the first cycle after a grant).
+Planted faults (each on a copy, Dual unless noted): a continuation taking a packet count
+("granted more packets than cached"), ``seg_active`` not cleared by a configuration push (a
+continuation after the re-enable), no hold at a probe or continuation grant (caught by the
+checker's work-count range), probes never marked (a large send granted as a packet), the
+``ctx_free`` pulse ignored (Compact: credits leak and the sends never drain) each fail the
+test. The credit check exists twice, in the grantable bitmap and as a guard at grant;
+removing either alone is not caught (the other one holds); removing both fails the test
+(the checker's probe-credit assertion).
 
-Not tested at unit level: ``QOP_SCRUB`` (same path as a stop), FLR in progress (same path
-as a disabled function), search misses from inconsistent queue ranges, token saturation
-limits, timing and area.
+Planted faults of the plain scheduler (before large sends): the drain acknowledgement
+ignoring jobs in flight, a credit off by one and a visit granted without the deficit check
+each fail the test. Two did not: dropping the count check at grant (the bitmap already
+implies a non-zero count; the check stays as a guard) and holding a granted queue's bit
+against availability events for one cycle instead of two (the test's availability events
+never arrive in the first cycle after a grant).
+
+Not tested at unit level: FLR in progress (same path as a disabled function), search misses
+from inconsistent queue ranges, token saturation limits, timing and area.

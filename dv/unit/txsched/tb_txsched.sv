@@ -1,15 +1,15 @@
 // tb_txsched: unit test of the transmit scheduler of one port, written from the interface
 // and register specifications.
-// Function: a dfetch model announces cached packets, a txdma model accepts jobs and sends
-//           their charges after a delay, a txoff model serves jobs in seq order at line rate
-//           and returns one credit per job. Checks: registers read back; jobs carry the
-//           queue's function and epoch and consecutive seq; a queue is never granted more
-//           packets than announced; credits are never exceeded; queues of another port are
-//           never granted; bytes per function follow the DWRR weights; a rate-limited
-//           function gets its configured rate; a function's queues are served round robin;
-//           one grant per cycle with many eligible queues; a disabled queue is acknowledged
-//           only after its jobs' credits returned and is not granted afterwards; a stopped
-//           queue and a disabled function get no job.
+// Function: a dfetch model announces cached packets (some large sends), a txdma model
+//           charges each job as the large-send rules say (probes, segments, refusals, stale
+//           jobs, context-free pulses on disables), a txoff model serves charged jobs in seq
+//           order at line rate and returns one credit per job. Checks: registers; jobs carry
+//           the queue's function, epoch and consecutive seq; no queue gets more packets than
+//           announced; job and context credits are never exceeded; continuations only inside
+//           a send, before the queue's next packet; large sends only as probes; DWRR byte
+//           shares with and without segments; a rate-limited function's rate; plain packets
+//           while every context is held; round robin at one grant per cycle; drain, stop,
+//           scrub and function disable.
 // Latency:  n/a (testbench). Handshakes: drives and checks the DUT's channels.
 module tb_txsched;
   import ebt_pkg::*;
