@@ -246,7 +246,10 @@ three-input add, saturation, write), and 59 in the stage A word choice of
 function's range is kept in a local copy refreshed by a walk over the functions). These
 paths are above what 2 ns allows on the slow corner and are the first to cut, for example
 by registering the refill's multiplexer output (the add is relative, so a charge in between
-is kept) and by splitting stage A at the word summaries.
+is kept) and by splitting stage A at the word summaries. The large-send logic adds two gate
+levels (the grantable mask) in front of stage A's word summaries and stage B's re-read, and
+the work counts sum up to four signed deltas per function in one cycle (count reads of
+1,024:1 multiplexers in front); neither has been mapped yet.
 
 Verification
 ------------
@@ -302,8 +305,9 @@ plain packet. Scenarios:
 * every context in use: ``Cfg.tso_ctx + 2`` queues with long sends (60 segments Dual, 24
   Compact) beside plain queues of the same and of another function: all ``Cfg.tso_ctx``
   contexts are taken (so none was lost in the random mix) and never more, plain packets of
-  both functions keep being granted while every context is held (Dual seed 1: 3 and 93 jobs
-  in 8,000 cycles; the sending function's turns go mostly to its 16 continuations), and every
+  both functions keep being granted while every context is held (Dual seed 1: 10 and 208 jobs
+  in 20,000 cycles, Compact 23 and 57 in 10,930; the sending function's turns go mostly to
+  its continuations, round robin by job among its queues), and every
   send completes once contexts free up;
 * round robin and rate: one function with 256 queues (8 on Compact), every queue backlogged:
   every grant is the next queue of the range, and one grant per cycle (1.00 measured on

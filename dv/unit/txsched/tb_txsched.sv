@@ -976,7 +976,7 @@ module tb_txsched;
       // Plain grants while every context stays held.
       for (int f = 0; f < NumFunc; f++) full_plain[f] = plain_grants[f];
       t0 = cycle;
-      while (ctx_busy == Cfg.tso_ctx && cycle < t0 + 8000) @(posedge core_clk);
+      while (ctx_busy == Cfg.tso_ctx && cycle < t0 + 20000) @(posedge core_clk);
       $display("all %0d contexts held for %0d cycles: plain jobs %0d (function %0d), %0d (%0d)",
                Cfg.tso_ctx, cycle - t0, plain_grants[ft] - full_plain[ft], ft,
                plain_grants[fp] - full_plain[fp], fp);
