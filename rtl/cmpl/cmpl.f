@@ -4,6 +4,7 @@ rtl/cmpl/ebt_cmpl_wc.sv
 rtl/cmpl/ebt_cmpl_wr.sv
 rtl/cmpl/ebt_cmpl_msi.sv
 rtl/cmpl/ebt_cmpl_drain.sv
+rtl/cmpl/ebt_cmpl_fscrub.sv
 rtl/cmpl/ebt_cmpl.sv
 rtl/cmpl/ebt_cmpl_chk.sv
 rtl/cmpl/ebt_cmpl_sub_chk.sv

@@ -6,6 +6,9 @@
 //           into 64-byte lines (ebt_cmpl_wc), written through the AXI write client
 //           (ebt_cmpl_wr); interrupts are moderated per queue and sent as MSI writes only
 //           after the write responses of the completions they report (ebt_cmpl_msi).
+//           Function-level reset: completion requests of a function in reset are taken and
+//           discarded, and its interrupts dropped; its function scrub (ebt_cmpl_fscrub)
+//           waits for its work in cmpl to end and clears its vectors.
 // Latency:  completion request to AW on an idle block: 9 cycles.
 // Handshakes: as in the inter-unit interface specification. qm_all_qcfg has no ready: a
 //           push is held in a register and enters the pipeline with top priority.
@@ -23,9 +26,9 @@ module ebt_cmpl
   input  logic                         core_rst_n,
   /* verilator lint_on SYNCASYNCNET */
   // completion requests
-  input  logic                         txoff_cmpl_req_valid [NumPorts],
-  output logic                         txoff_cmpl_req_ready [NumPorts],
-  input  ebt_cmpl_req_t                txoff_cmpl_req       [NumPorts],
+  input  logic                         txoff_cmpl_req_valid  [    NumPorts],
+  output logic                         txoff_cmpl_req_ready  [    NumPorts],
+  input  ebt_cmpl_req_t                txoff_cmpl_req        [    NumPorts],
   input  logic                         rxdma_cmpl_req_valid,
   output logic                         rxdma_cmpl_req_ready,
   input  ebt_cmpl_req_t                rxdma_cmpl_req,
@@ -43,6 +46,11 @@ module ebt_cmpl
   output logic                         cmpl_qm_qerr_valid,
   input  logic                         cmpl_qm_qerr_ready,
   output ebt_qerr_t                    cmpl_qm_qerr,
+  // function table and function-level reset scrub
+  input  ebt_func_cfg_t                fm_all_func_cfg       [Cfg.num_func],
+  input  logic                         fm_all_flr_scrub_valid,
+  input  logic           [ FUNC_W-1:0] fm_all_flr_scrub_func,
+  output logic                         cmpl_fm_scrub_done,
   // function events and MSI errors
   input  logic                         fm_cmpl_fn_msi_valid,
   output logic                         fm_cmpl_fn_msi_ready,
@@ -71,6 +79,8 @@ module ebt_cmpl
   localparam int unsigned NumReq = NumPorts + 1;
   localparam int unsigned QW = ebt_cfg_pkg::idx_w(Cfg.num_txq);
   localparam int unsigned SkidCntW = $clog2(CM_SKID_DEPTH + 1);
+  localparam int unsigned NumFunc = Cfg.num_func;
+  localparam int unsigned FW = ebt_cfg_pkg::idx_w(NumFunc);
 
   if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
     $error("ebt_cmpl: inconsistent configuration");
@@ -80,6 +90,15 @@ module ebt_cmpl
   logic rst_n;
   assign clk   = core_clk;
   assign rst_n = core_rst_n;
+
+  // Functions in reset.
+  logic [NumFunc-1:0] flr_active;
+
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      flr_active[f] = fm_all_func_cfg[f].flr_active;
+    end
+  end
 
   // -------------------------------------------------------------- moderation tick
   logic [          7:0] tick_div;
@@ -140,10 +159,11 @@ module ebt_cmpl
   logic          [$clog2(NumReq)-1:0] req_idx;
   logic                               req_any;
   logic                               req_take;
-  // The request's function is not needed: cmpl takes it from the queue state.
+  // Only the request's function is read (for the reset discard); the queue state has it too.
   /* verilator lint_off UNUSEDSIGNAL */
   ebt_cmpl_req_t                      req_sel;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                               req_drop;
 
   // Every operation in p0..p3 may still reach the skid FIFO.
   assign room = !init_busy && ((4'(skid_count) + 4'(inflight)) < 4'(CM_SKID_DEPTH));
@@ -169,7 +189,8 @@ module ebt_cmpl
     .grant_valid (req_any)
   );
 
-  assign req_sel = req_in[req_idx];
+  assign req_sel  = req_in[req_idx];
+  assign req_drop = flr_active[req_sel.func[FW-1:0]];
 
   always_comb begin
     cfg_take           = 1'b0;
@@ -206,6 +227,9 @@ module ebt_cmpl
       in_op.op           = CMO_ARM;
       in_op.key          = {qm_cmpl_cqdb.rx, QID_W'(qm_cmpl_cqdb.qid[QW-1:0])};
       in_op.cons         = qm_cmpl_cqdb.cons_idx;
+    end else if (req_any && req_drop) begin
+      // A completion of a function in reset is taken and discarded.
+      req_take = 1'b1;
     end else if (req_any && room) begin
       req_take    = 1'b1;
       in_valid    = 1'b1;
@@ -259,6 +283,10 @@ module ebt_cmpl
   logic           [  CM_SEQ_W-1:0] msia_popped;
   logic           [  CM_SEQ_W-1:0] msib_popped;
   logic                            engine_idle;
+  logic           [    FUNC_W-1:0] f_key;
+  logic                            f_open;
+  logic                            vscrub_valid;
+  logic                            vscrub_done;
 
   ebt_cmpl_qstate #(
     .Cfg(Cfg)
@@ -310,7 +338,10 @@ module ebt_cmpl
     .msib         (msib),
     .drain_seen   (drain_seen),
     .q_key        (q_key),
-    .q_open       (q_open)
+    .q_open       (q_open),
+    .flr_active   (flr_active),
+    .f_key        (f_key),
+    .f_open       (f_open)
   );
 
   ebt_cmpl_wr #(
@@ -383,7 +414,30 @@ module ebt_cmpl
     .msib_pushed         (msib_pushed),
     .msia_popped         (msia_popped),
     .msib_popped         (msib_popped),
-    .engine_idle         (engine_idle)
+    .engine_idle         (engine_idle),
+    .flr_active          (flr_active),
+    .vscrub_valid        (vscrub_valid),
+    .vscrub_func         (f_key),
+    .vscrub_done         (vscrub_done)
+  );
+
+  ebt_cmpl_fscrub u_fscrub (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .fm_all_flr_scrub_valid(fm_all_flr_scrub_valid),
+    .fm_all_flr_scrub_func (fm_all_flr_scrub_func),
+    .cmpl_fm_scrub_done    (cmpl_fm_scrub_done),
+    .f_key                 (f_key),
+    .f_open                (f_open),
+    .msia_pushed           (msia_pushed),
+    .msib_pushed           (msib_pushed),
+    .msia_popped           (msia_popped),
+    .msib_popped           (msib_popped),
+    .engine_idle           (engine_idle),
+    .issue_seq             (issue_seq),
+    .retire_seq            (retire_seq),
+    .vscrub_valid          (vscrub_valid),
+    .vscrub_done           (vscrub_done)
   );
 
   ebt_cmpl_drain u_drain (

@@ -6,6 +6,11 @@
 //           pending bit, otherwise it reads the vector and issues the MSI write. Function
 //           events (fm) and unmasks of a pending vector enter the engine directly.
 //           Register requests take the RAM before the engine; one request at a time.
+//           An interrupt of a function in function-level reset is dropped when picked
+//           (neither written nor made pending). A vector scrub (vscrub_valid) waits for the
+//           register side to be idle, returns the function's 16 vectors to their reset state
+//           (mask set, pending clear) and writes zero into their RAM words, one per cycle,
+//           holding register requests and engine picks back meanwhile.
 // Latency:  an eligible interrupt reaches the write path 2 cycles after it is picked.
 //           Register answer: 2 cycles (CTRL) or 3 (address, data).
 // Handshakes: register bus as specified (answer without ready); fn_msi valid/ready;
@@ -16,38 +21,43 @@ module ebt_cmpl_msi
 #(
   parameter ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::CFG_DUAL
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
+  input  logic                              clk,
+  input  logic                              rst_n,
   // register bus
-  input  logic                          regs_cmpl_req_valid,
-  output logic                          regs_cmpl_req_ready,
-  input  ebt_reg_req_t                  regs_cmpl_req,
-  output logic                          cmpl_regs_rsp_valid,
-  output ebt_reg_rsp_t                  cmpl_regs_rsp,
+  input  logic                              regs_cmpl_req_valid,
+  output logic                              regs_cmpl_req_ready,
+  input  ebt_reg_req_t                      regs_cmpl_req,
+  output logic                              cmpl_regs_rsp_valid,
+  output ebt_reg_rsp_t                      cmpl_regs_rsp,
   // function events
-  input  logic                          fm_cmpl_fn_msi_valid,
-  output logic                          fm_cmpl_fn_msi_ready,
-  input  ebt_fn_msi_t                   fm_cmpl_fn_msi,
+  input  logic                              fm_cmpl_fn_msi_valid,
+  output logic                              fm_cmpl_fn_msi_ready,
+  input  ebt_fn_msi_t                       fm_cmpl_fn_msi,
   // queue interrupts waiting for write responses
-  input  logic                          msia_valid,
-  input  ebt_cmpl_msiw_t                msia,
-  input  logic                          msib_valid,
-  input  ebt_cmpl_msiw_t                msib,
-  output logic                          msia_room,
-  output logic                          msib_room,
-  input  logic           [CM_SEQ_W-1:0] retire_seq,
+  input  logic                              msia_valid,
+  input  ebt_cmpl_msiw_t                    msia,
+  input  logic                              msib_valid,
+  input  ebt_cmpl_msiw_t                    msib,
+  output logic                              msia_room,
+  output logic                              msib_room,
+  input  logic           [    CM_SEQ_W-1:0] retire_seq,
   // MSI writes
-  output logic                          msi_issue_valid,
-  input  logic                          msi_issue_ready,
-  output logic           [  FUNC_W-1:0] msi_issue_func,
-  output logic           [  ADDR_W-1:0] msi_issue_addr,
-  output logic           [        31:0] msi_issue_data,
+  output logic                              msi_issue_valid,
+  input  logic                              msi_issue_ready,
+  output logic           [      FUNC_W-1:0] msi_issue_func,
+  output logic           [      ADDR_W-1:0] msi_issue_addr,
+  output logic           [            31:0] msi_issue_data,
   // drain bookkeeping
-  output logic           [CM_SEQ_W-1:0] msia_pushed,
-  output logic           [CM_SEQ_W-1:0] msib_pushed,
-  output logic           [CM_SEQ_W-1:0] msia_popped,
-  output logic           [CM_SEQ_W-1:0] msib_popped,
-  output logic                          engine_idle
+  output logic           [    CM_SEQ_W-1:0] msia_pushed,
+  output logic           [    CM_SEQ_W-1:0] msib_pushed,
+  output logic           [    CM_SEQ_W-1:0] msia_popped,
+  output logic           [    CM_SEQ_W-1:0] msib_popped,
+  output logic                              engine_idle,
+  // function-level reset: functions in reset; vector scrub of one function
+  input  logic           [Cfg.num_func-1:0] flr_active,
+  input  logic                              vscrub_valid,
+  input  logic           [      FUNC_W-1:0] vscrub_func,
+  output logic                              vscrub_done
 );
 
   localparam int unsigned NumFunc = Cfg.num_func;
@@ -158,7 +168,14 @@ module ebt_cmpl_msi
   ebt_cmpl_vec_t                        ram_rdata;
   ebt_cmpl_vec_t                        r_merged;
 
-  assign regs_cmpl_req_ready = (r_state == R_IDLE) && um_in_ready;
+  // Vector scrub: pending from the request until the walk starts, then 16 RAM writes.
+  logic                                 vs_pend;
+  logic                                 vs_busy;
+  logic                                 vs_start;
+  logic                [     VEC_W-1:0] vs_idx;
+  logic                [        FW-1:0] vs_func;
+
+  assign regs_cmpl_req_ready = (r_state == R_IDLE) && um_in_ready && !vs_pend && !vs_busy;
   assign r_accept = regs_cmpl_req_valid && regs_cmpl_req_ready;
   assign r_vec = {regs_cmpl_req.func[FW-1:0], regs_cmpl_req.addr[7:4]};
   assign r_word = ebt_cmpl_msi_word_e'(regs_cmpl_req.addr[3:2]);
@@ -280,7 +297,7 @@ module ebt_cmpl_msi
     qa_pop               = 1'b0;
     qb_pop               = 1'b0;
     e_pick               = 1'b0;
-    if ((e_state == E_IDLE) && !ram_busy_reg) begin
+    if ((e_state == E_IDLE) && !ram_busy_reg && !vs_pend && !vs_busy) begin
       if (um_valid) begin
         e_irq  = um_head;
         um_pop = 1'b1;
@@ -301,6 +318,10 @@ module ebt_cmpl_msi
     end
   end
 
+  // A function in reset gets no interrupt: its pick is dropped.
+  logic e_drop;
+
+  assign e_drop      = flr_active[e_irq.func[FW-1:0]];
   assign e_masked    = vec_mask[vaddr(e_irq)];
   assign engine_idle = (e_state == E_IDLE);
 
@@ -309,7 +330,7 @@ module ebt_cmpl_msi
       e_state <= E_IDLE;
     end else begin
       case (e_state)
-        E_IDLE:  e_state <= (e_pick && !e_masked) ? E_READ : E_IDLE;
+        E_IDLE:  e_state <= (e_pick && !e_masked && !e_drop) ? E_READ : E_IDLE;
         E_READ:  e_state <= E_ISSUE;
         E_ISSUE: e_state <= msi_issue_ready ? E_IDLE : E_ISSUE;
         default: e_state <= E_IDLE;
@@ -337,8 +358,14 @@ module ebt_cmpl_msi
       vec_mask <= '1;
       vec_pend <= '0;
     end else begin
-      if (e_pick && e_masked) begin
+      if (e_pick && e_masked && !e_drop) begin
         vec_pend[vaddr(e_irq)] <= 1'b1;
+      end
+      if (vs_start) begin
+        for (int v = 0; v < 16; v++) begin
+          vec_mask[{vs_func, VEC_W'(v)}] <= 1'b1;
+          vec_pend[{vs_func, VEC_W'(v)}] <= 1'b0;
+        end
       end
       if (r_accept && r_ctrl && regs_cmpl_req.wr) begin
         vec_mask[r_vec] <= regs_cmpl_req.wdata[0];
@@ -354,11 +381,51 @@ module ebt_cmpl_msi
   logic          ram_we;
   logic [VW-1:0] ram_addr;
 
+  // The walk starts once the register side is idle (no request is taken meanwhile).
+  assign vs_start = vs_pend && (r_state == R_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vs_pend     <= 1'b0;
+      vs_busy     <= 1'b0;
+      vs_idx      <= '0;
+      vscrub_done <= 1'b0;
+    end else begin
+      vscrub_done <= vs_busy && (vs_idx == '1);
+      if (vscrub_valid) begin
+        vs_pend <= 1'b1;
+      end else if (vs_start) begin
+        vs_pend <= 1'b0;
+        vs_busy <= 1'b1;
+        vs_idx  <= '0;
+      end else if (vs_busy) begin
+        vs_idx <= vs_idx + 1'b1;
+        if (vs_idx == '1) begin
+          vs_busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vscrub_valid) begin
+      vs_func <= vscrub_func[FW-1:0];
+    end
+  end
+
+  // Function bits above the configuration's function count are zero.
+  logic unused_vs;
+  assign unused_vs = ^vscrub_func;
+
   always_comb begin
     ram_en   = 1'b0;
     ram_we   = 1'b0;
     ram_addr = vaddr(e_irq);
-    if (r_accept && !r_ctrl) begin
+    if (vs_busy) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = {vs_func, vs_idx};
+    end else if (r_accept && !r_ctrl) begin
       ram_en   = 1'b1;
       ram_addr = r_vec;
     end else if (r_state == R_WRITE) begin
@@ -378,7 +445,7 @@ module ebt_cmpl_msi
     .ram_en   (ram_en),
     .ram_we   (ram_we),
     .ram_addr (ram_addr),
-    .ram_wdata(r_merged),
+    .ram_wdata(vs_busy ? '0 : r_merged),
     .ram_rdata(ram_rdata)
   );
 

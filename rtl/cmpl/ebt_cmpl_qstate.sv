@@ -191,14 +191,18 @@ module ebt_cmpl_qstate
           p1_new   = '0;
         end
       end
+      // Re-arm with w = producer index - consumer index completions not yet consumed:
+      // w >= max(mod_count, 1) fires at once; 0 < w below it starts the timer (if any)
+      // with the count at w; w = 0 waits armed for the next completion. An armed queue
+      // ignores the arm bit.
       CMO_ARM: begin
         if (p1_st.enabled && !p1_st.armed) begin
           p1_wr        = 1'b1;
           p1_new.armed = 1'b1;
           p1_new.mcnt  = (p1_pend > RING_IDX_W'(8'hFF)) ? 8'hFF : p1_pend[MOD_CNT_W-1:0];
-          if ((p1_pend != '0) && (p1_pend_reach || (p1_st.mod_timer == '0))) begin
+          if (p1_pend_reach) begin
             p1_fire = 1'b1;
-          end else if (p1_pend != '0) begin
+          end else if ((p1_pend != '0) && (p1_st.mod_timer != '0)) begin
             p1_tstart = 1'b1;
           end
         end

@@ -6,7 +6,9 @@
 //           with no open line, waits for every completion burst issued so far. f0 picks one
 //           line to flush per cycle: forced (full, ring end, interrupt, drain, eviction) first,
 //           then expired (flush timer 128..256 cycles), then any line while the write path
-//           is idle; f1 hands the line's entries to the write path.
+//           is idle; f1 hands the line's entries to the write path. A completion or an
+//           interrupt of a function in function-level reset is dropped at w0 (it has not
+//           reached AXI); lines already holding its entries still flush.
 // Latency:  skid FIFO push at t, w0 at t+1; idle block: flush at w0+1, burst at w0+2.
 // Handshakes: skid FIFO in has no ready (credited by the caller); flush_take when
 //           issue_ok; MSI waits pushed without ready (credited by ebt_cmpl_msi).
@@ -17,34 +19,38 @@ module ebt_cmpl_wc
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           SkidCntW = $clog2(CM_SKID_DEPTH + 1)
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
+  input  logic                              clk,
+  input  logic                              rst_n,
   // operations from the state pipeline
-  input  logic                            in_valid,
-  input  ebt_cmpl_wop_t                   in_wop,
-  output logic           [  SkidCntW-1:0] skid_count,
+  input  logic                              in_valid,
+  input  ebt_cmpl_wop_t                     in_wop,
+  output logic           [    SkidCntW-1:0] skid_count,
   // flush to the write path
-  input  logic                            issue_ok,
-  input  logic                            wr_idle,
-  input  logic           [  CM_SEQ_W-1:0] issue_seq,
-  input  logic                            msib_room,
-  output logic                            flush_take,
-  output logic                            line_valid_f1,
-  output logic           [ CM_BASE_W-1:0] line_addr_f1,
-  output logic           [           3:0] line_mask_f1,
-  output logic           [         511:0] line_data_f1,
-  output logic           [  CM_KEY_W-1:0] line_key_f1,
-  output logic           [RING_IDX_W-1:0] line_idx_f1,
-  output logic           [    FUNC_W-1:0] line_func_f1,
+  input  logic                              issue_ok,
+  input  logic                              wr_idle,
+  input  logic           [    CM_SEQ_W-1:0] issue_seq,
+  input  logic                              msib_room,
+  output logic                              flush_take,
+  output logic                              line_valid_f1,
+  output logic           [   CM_BASE_W-1:0] line_addr_f1,
+  output logic           [             3:0] line_mask_f1,
+  output logic           [           511:0] line_data_f1,
+  output logic           [    CM_KEY_W-1:0] line_key_f1,
+  output logic           [  RING_IDX_W-1:0] line_idx_f1,
+  output logic           [      FUNC_W-1:0] line_func_f1,
   // interrupts waiting for write responses
-  output logic                            msia_valid,
-  output ebt_cmpl_msiw_t                  msia,
-  output logic                            msib_valid,
-  output ebt_cmpl_msiw_t                  msib,
+  output logic                              msia_valid,
+  output ebt_cmpl_msiw_t                    msia,
+  output logic                              msib_valid,
+  output ebt_cmpl_msiw_t                    msib,
   // drain
-  output logic                            drain_seen,
-  input  logic           [  CM_KEY_W-1:0] q_key,
-  output logic                            q_open
+  output logic                              drain_seen,
+  input  logic           [    CM_KEY_W-1:0] q_key,
+  output logic                              q_open,
+  // function-level reset: functions in reset; a line of the scrubbed function is open
+  input  logic           [Cfg.num_func-1:0] flr_active,
+  input  logic           [      FUNC_W-1:0] f_key,
+  output logic                              f_open
 );
 
   localparam int unsigned NL = Cfg.wc_lines;
@@ -201,6 +207,12 @@ module ebt_cmpl_wc
   assign eff_hit    = hit_found && !(flush_take && (fsel_line == hit_line));
   assign addr_match = (line_addr[hit_line] == head.line_addr);
 
+  logic w0_flr_drop;
+  assign w0_flr_drop = head_valid && (head.place || head.fire)
+                    && flr_active[head.func[ebt_cfg_pkg::idx_w(
+    Cfg.num_func
+  )-1:0]];
+
   always_comb begin
     w0_append  = 1'b0;
     w0_alloc   = 1'b0;
@@ -210,7 +222,9 @@ module ebt_cmpl_wc
     w0_stall   = 1'b0;
     w0_evict   = 1'b0;
     w0_line    = hit_line;
-    if (head_valid && head.place) begin
+    if (w0_flr_drop) begin
+      w0_stall = 1'b0;
+    end else if (head_valid && head.place) begin
       if (eff_hit && addr_match) begin
         w0_append = 1'b1;
       end else if (free_found) begin
@@ -375,12 +389,16 @@ module ebt_cmpl_wc
   assign line_valid_f1 = f1_valid;
   assign line_data_f1  = {bank_rd[3], bank_rd[2], bank_rd[1], bank_rd[0]};
 
-  // -------------------------------------------------------------- drain query
+  // -------------------------------------------------------------- drain queries
   always_comb begin
     q_open = 1'b0;
+    f_open = 1'b0;
     for (int l = 0; l < NL; l++) begin
       if (line_valid[l] && (tag_key[l] == q_key)) begin
         q_open = 1'b1;
+      end
+      if (line_valid[l] && (line_func[l] == f_key)) begin
+        f_open = 1'b1;
       end
     end
   end

@@ -4,14 +4,14 @@
 //           Register target "fm": FN_* in every page and FN_TXQ, FN_RXQ, FN_STREAM, FN_CFG,
 //           FN_FLR in the PF region (function = FSEL). Queue and MSI-write errors update the
 //           function's error state (ebt_fm_err). Mailboxes: 16 words each way per function in
-//           one single-port RAM (ebt_fm_mbox); a send raises an event MSI at the receiver. Not
-//           built yet: the function-level reset sequence (FN_FLR and FN_CTRL record the
-//           request, FN_FLR.done and FN_STATUS.flr_* read zero, flr_active stays zero).
+//           one single-port RAM (ebt_fm_mbox); a send raises an event MSI at the receiver.
+//           Function-level reset (FN_FLR by the PF, FN_CTRL by the function) is sequenced by
+//           ebt_fm_flr; its function scrub clears the mailboxes, error state and event vector.
 // Latency:  register request to response: 2 cycles (the mailbox RAM is read in the cycle
 //           the request arrives); a table write shows on fm_all_func_cfg 1 cycle after the
 //           request is registered.
-// Handshakes: register bus: always ready, one request per cycle, answers in order (no ready);
-//           error channels: see ebt_fm_err.
+// Handshakes: register bus: ready but during a mailbox scrub walk (32 cycles), one request
+//           per cycle, answers in order (no ready); FLR channels: see ebt_fm_flr.
 module ebt_fm
   import ebt_pkg::*;
   import ebt_regmap_pkg::*;
@@ -29,7 +29,7 @@ module ebt_fm
   output logic                       fm_regs_rsp_valid,
   output ebt_reg_rsp_t               fm_regs_rsp,
   // function table
-  output ebt_func_cfg_t              fm_all_func_cfg      [NumFunc],
+  output ebt_func_cfg_t              fm_all_func_cfg       [NumFunc],
   // queue errors from qm
   input  logic                       qm_fm_fn_err_valid,
   output logic                       qm_fm_fn_err_ready,
@@ -40,9 +40,18 @@ module ebt_fm
   output ebt_fn_msi_t                fm_cmpl_fn_msi,
   input  logic                       cmpl_fm_msi_err_valid,
   input  logic          [FUNC_W-1:0] cmpl_fm_msi_err_func,
-  // outstanding AXI transactions per function (for the function-level reset sequence)
-  input  logic          [OutstW-1:0] axi_fm_rd_outst      [NumFunc],
-  input  logic          [OutstW-1:0] axi_fm_wr_outst      [NumFunc]
+  // function-level reset: queue scrub (qm), drain conditions, function scrub
+  output logic                       fm_qm_flr_valid,
+  input  logic                       fm_qm_flr_ready,
+  output logic          [FUNC_W-1:0] fm_qm_flr_func,
+  input  logic                       qm_fm_flr_done,
+  input  logic          [OutstW-1:0] axi_fm_rd_outst       [NumFunc],
+  input  logic          [OutstW-1:0] axi_fm_wr_outst       [NumFunc],
+  input  logic                       rxbuf_fm_idle         [NumFunc],
+  output logic                       fm_all_flr_scrub_valid,
+  output logic          [FUNC_W-1:0] fm_all_flr_scrub_func,
+  input  logic                       cmpl_fm_scrub_done,
+  input  logic                       stats_fm_scrub_done
 );
 
   localparam int unsigned FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc);
@@ -62,18 +71,21 @@ module ebt_fm
   ebt_reg_req_t                req_s0;
   logic         [FuncIdxW-1:0] func_s0;
 
-  assign regs_fm_req_ready = 1'b1;
+  logic                        mbox_scrub_busy;
+
+  // The mailbox RAM is walked by a function scrub: requests wait meanwhile.
+  assign regs_fm_req_ready = !mbox_scrub_busy;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       req_valid_s0 <= 1'b0;
     end else begin
-      req_valid_s0 <= regs_fm_req_valid;
+      req_valid_s0 <= regs_fm_req_valid && regs_fm_req_ready;
     end
   end
 
   always_ff @(posedge core_clk) begin
-    if (regs_fm_req_valid) begin
+    if (regs_fm_req_valid && regs_fm_req_ready) begin
       req_s0 <= regs_fm_req;
     end
   end
@@ -104,16 +116,32 @@ module ebt_fm
   // ---------------------------------------------------------------------------------------
   // Function table and per-function register state
   // ---------------------------------------------------------------------------------------
-  logic          [   VEC_W-1:0] fn_event_vec  [NumFunc];
-  logic          [  CauseW-1:0] fn_err_cause  [NumFunc];
-  logic                         fn_flr_req    [NumFunc];
-  logic          [        31:0] fn_err_count  [NumFunc];
+  logic          [   VEC_W-1:0] fn_event_vec   [NumFunc];
+  logic          [  CauseW-1:0] fn_err_cause   [NumFunc];
+  logic          [        31:0] fn_err_count   [NumFunc];
   logic                         err_set_valid;
   logic          [FuncIdxW-1:0] err_set_func;
   logic          [  CauseW-1:0] err_set_cause;
 
   // Next table entry of every function: the written fields of the addressed one change.
-  ebt_func_cfg_t                cfg_next      [NumFunc];
+  ebt_func_cfg_t                cfg_next       [NumFunc];
+  // Function-level reset state.
+  logic          [ NumFunc-1:0] flr_active;
+  logic          [ NumFunc-1:0] flr_busy;
+  logic          [ NumFunc-1:0] flr_done;
+  logic          [ NumFunc-1:0] flr_timeout;
+  logic                         flr_end_valid;
+  logic          [FuncIdxW-1:0] flr_cur;
+  logic                         own_scrub_done;
+  logic                         scrub_hit      [NumFunc];
+
+  // The function scrub clears the event vector and the error causes of its function.
+  always_comb begin
+    for (int f = 0; f < NumFunc; f++) begin
+      scrub_hit[f] = fm_all_flr_scrub_valid
+                  && (fm_all_flr_scrub_func[FuncIdxW-1:0] == FuncIdxW'(f));
+    end
+  end
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
@@ -135,8 +163,7 @@ module ebt_fm
           cfg_next[f].rx_discard = req_s0.wdata[REG_FN_CFG_RX_DISCARD_LSB];
         end
       end
-      // The function-level reset sequence is not built: no function is ever in reset.
-      cfg_next[f].flr_active = 1'b0;
+      cfg_next[f].flr_active = flr_active[f];
     end
   end
 
@@ -152,13 +179,12 @@ module ebt_fm
     end
   end
 
-  // Event vector, FLR request record, error causes (set by events, cleared by W1C).
+  // Event vector and error causes (set by events, cleared by W1C and by the FLR scrub).
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int f = 0; f < NumFunc; f++) begin
         fn_event_vec[f] <= '0;
         fn_err_cause[f] <= '0;
-        fn_flr_req[f]   <= 1'b0;
       end
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
@@ -167,12 +193,11 @@ module ebt_fm
         clr = (wr_cause_s0 && (func_s0 == FuncIdxW'(f)))
               ? req_s0.wdata[REG_FN_ERR_CAUSE_CAUSE_LSB+:CauseW] : '0;
         set = (err_set_valid && (err_set_func == FuncIdxW'(f))) ? err_set_cause : '0;
-        fn_err_cause[f] <= (fn_err_cause[f] & ~clr) | set;
-        if (wr_vec_s0 && (func_s0 == FuncIdxW'(f))) begin
+        fn_err_cause[f] <= scrub_hit[f] ? '0 : ((fn_err_cause[f] & ~clr) | set);
+        if (scrub_hit[f]) begin
+          fn_event_vec[f] <= '0;
+        end else if (wr_vec_s0 && (func_s0 == FuncIdxW'(f))) begin
           fn_event_vec[f] <= req_s0.wdata[REG_FN_EVENT_VEC_VECTOR_LSB+:VEC_W];
-        end
-        if ((wr_flr_s0 || wr_ctrl_s0) && (func_s0 == FuncIdxW'(f))) begin
-          fn_flr_req[f] <= 1'b1;
         end
       end
     end
@@ -190,13 +215,17 @@ module ebt_fm
   ) u_mbox (
     .core_clk         (core_clk),
     .core_rst_n       (core_rst_n),
-    .regs_fm_req_valid(regs_fm_req_valid),
+    .regs_fm_req_valid(regs_fm_req_valid && regs_fm_req_ready),
     .regs_fm_req      (regs_fm_req),
     .req_valid_s0     (req_valid_s0),
     .req_s0           (req_s0),
     .mbox_rdata_s0    (mbox_rdata_s0),
     .mbox_msi_valid   (mbox_msi_valid),
-    .mbox_msi_func    (mbox_msi_func)
+    .mbox_msi_func    (mbox_msi_func),
+    .scrub_valid      (fm_all_flr_scrub_valid),
+    .scrub_func       (fm_all_flr_scrub_func[FuncIdxW-1:0]),
+    .scrub_busy       (mbox_scrub_busy),
+    .scrub_done       (own_scrub_done)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -211,7 +240,9 @@ module ebt_fm
     rdata_s0 = mbox_rdata_s0;  // zero unless the request is a mailbox word or control read
     case (req_s0.addr)
       REG_FN_STATUS: begin
-        rdata_s0[REG_FN_STATUS_ERROR_LSB] = (fn_err_cause[func_s0] != '0);
+        rdata_s0[REG_FN_STATUS_ERROR_LSB]    = (fn_err_cause[func_s0] != '0);
+        rdata_s0[REG_FN_STATUS_FLR_DONE_LSB] = flr_done[func_s0];
+        rdata_s0[REG_FN_STATUS_FLR_BUSY_LSB] = flr_busy[func_s0];
       end
       REG_FN_EVENT_VEC: begin
         rdata_s0[REG_FN_EVENT_VEC_VECTOR_LSB+:VEC_W] = fn_event_vec[func_s0];
@@ -244,7 +275,9 @@ module ebt_fm
         rdata_s0[REG_FN_CFG_RX_DISCARD_LSB] = cfg_s0.rx_discard;
       end
       REG_FN_FLR: begin
-        rdata_s0[REG_FN_FLR_REQ_LSB] = fn_flr_req[func_s0];
+        rdata_s0[REG_FN_FLR_DONE_LSB]    = flr_done[func_s0];
+        rdata_s0[REG_FN_FLR_BUSY_LSB]    = flr_busy[func_s0];
+        rdata_s0[REG_FN_FLR_TIMEOUT_LSB] = flr_timeout[func_s0];
       end
       default: ;
     endcase
@@ -283,6 +316,10 @@ module ebt_fm
     .fm_cmpl_fn_msi       (fm_cmpl_fn_msi),
     .mbox_msi_valid       (mbox_msi_valid),
     .mbox_msi_func        (mbox_msi_func),
+    .flr_end_valid        (flr_end_valid),
+    .flr_active           (flr_active),
+    .scrub_valid          (fm_all_flr_scrub_valid),
+    .scrub_func           (fm_all_flr_scrub_func[FuncIdxW-1:0]),
     .fn_event_vec         (fn_event_vec),
     .err_set_valid        (err_set_valid),
     .err_set_func         (err_set_func),
@@ -290,15 +327,49 @@ module ebt_fm
     .err_count            (fn_err_count)
   );
 
-  // The outstanding counts are for the function-level reset sequence, which is not built;
-  // pf, function bits above the table width, write strobes and flr_active (always zero)
-  // are not needed here.
-  logic unused_in;
+  // ---------------------------------------------------------------------------------------
+  // Function-level reset sequence
+  // ---------------------------------------------------------------------------------------
+  logic [NumFunc-1:0] rxbuf_idle_vec;
+
   always_comb begin
-    unused_in = ^{req_s0.pf, req_s0.wstrb, req_s0.func, cfg_s0.flr_active};
     for (int f = 0; f < NumFunc; f++) begin
-      unused_in ^= ^{axi_fm_rd_outst[f], axi_fm_wr_outst[f]};
+      rxbuf_idle_vec[f] = rxbuf_fm_idle[f];
     end
   end
+
+  ebt_fm_flr #(
+    .NumFunc(NumFunc)
+  ) u_flr (
+    .core_clk              (core_clk),
+    .core_rst_n            (core_rst_n),
+    .flr_req_valid         (wr_flr_s0 || wr_ctrl_s0),
+    .flr_req_func          (func_s0),
+    .tbl_flr_active        (fm_all_func_cfg[flr_cur].flr_active),
+    .fm_qm_flr_valid       (fm_qm_flr_valid),
+    .fm_qm_flr_ready       (fm_qm_flr_ready),
+    .fm_qm_flr_func        (fm_qm_flr_func),
+    .qm_fm_flr_done        (qm_fm_flr_done),
+    .axi_fm_rd_outst       (axi_fm_rd_outst),
+    .axi_fm_wr_outst       (axi_fm_wr_outst),
+    .rxbuf_fm_idle         (rxbuf_idle_vec),
+    .fm_all_flr_scrub_valid(fm_all_flr_scrub_valid),
+    .fm_all_flr_scrub_func (fm_all_flr_scrub_func),
+    .cmpl_fm_scrub_done    (cmpl_fm_scrub_done),
+    .stats_fm_scrub_done   (stats_fm_scrub_done),
+    .own_scrub_done        (own_scrub_done),
+    .flr_active            (flr_active),
+    .flr_busy              (flr_busy),
+    .flr_done              (flr_done),
+    .flr_timeout           (flr_timeout),
+    .flr_end_valid         (flr_end_valid),
+    .flr_cur               (flr_cur)
+  );
+
+  // pf, function bits above the table width, write strobes and the table's flr_active
+  // (read from the sequencer) are not needed here.
+  logic unused_in;
+  assign unused_in = ^{req_s0.pf, req_s0.wstrb, req_s0.func, cfg_s0.flr_active,
+                       fm_all_flr_scrub_func};
 
 endmodule

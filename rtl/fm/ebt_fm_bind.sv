@@ -1,3 +1,10 @@
-// ebt_fm_bind: attaches ebt_fm_chk to every ebt_fm instance.
+// ebt_fm_bind: attaches ebt_fm_chk to every ebt_fm instance and ebt_fm_flr_chk to every
+//              ebt_fm_flr instance.
 // Function: bind only. Latency: none. Handshakes: none.
 bind ebt_fm ebt_fm_chk u_chk (.*);
+bind ebt_fm_flr ebt_fm_flr_chk #(
+  .NumFunc(NumFunc)
+) u_chk (
+  .*,
+  .state(state)
+);

@@ -1,6 +1,6 @@
 // ebt_fm_chk: concurrent assertions of ebt_fm, bound to every instance.
-// Function: the event MSI request holds until accepted; every register request is answered
-//           exactly two cycles later; the change pulse follows a table write.
+// Function: the event MSI request holds until accepted; every register request taken is
+//           answered exactly two cycles later.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_fm_chk
@@ -9,6 +9,7 @@ module ebt_fm_chk
   input logic        core_clk,
   input logic        core_rst_n,
   input logic        regs_fm_req_valid,
+  input logic        regs_fm_req_ready,
   input logic        fm_regs_rsp_valid,
   input logic        fm_cmpl_fn_msi_valid,
   input logic        fm_cmpl_fn_msi_ready,
@@ -34,10 +35,10 @@ module ebt_fm_chk
   ));
   a_rsp_once :
   assert property (@(posedge core_clk) disable iff (!chk_on)
-    regs_fm_req_valid |=> ##1 fm_regs_rsp_valid);
+    regs_fm_req_valid && regs_fm_req_ready |=> ##1 fm_regs_rsp_valid);
   a_rsp_only :
   assert property (@(posedge core_clk) disable iff (!chk_on) fm_regs_rsp_valid |-> $past(
-    regs_fm_req_valid, 2
+    regs_fm_req_valid && regs_fm_req_ready, 2
   ));
   // Assumption on qm, checked: the error report holds until taken.
   a_err_hold :

@@ -4,7 +4,9 @@
 //           increments its 32-bit error count and, for queue errors only, makes an event MSI
 //           pending for the function. Pending MSIs (one per function: events coalesce while
 //           one waits) are sent round robin on the function's FN_EVENT_VEC vector; mailbox
-//           events of ebt_fm join the same pending bits.
+//           events of ebt_fm and the end of a function-level reset (for the PF) join the same
+//           pending bits. A function in reset gets no event MSI; its scrub clears its count,
+//           its pending MSI and its waiting MSI-error event.
 // Latency:  event accepted to cause and count updated: 2 cycles; to MSI valid: 3 cycles or
 //           more. One event is processed every two cycles (a read-increment-write of the
 //           shared count adder without a forwarding path).
@@ -33,6 +35,11 @@ module ebt_fm_err
   // mailbox events: an event MSI for the receiving function
   input  logic                       mbox_msi_valid,
   input  logic        [FuncIdxW-1:0] mbox_msi_func,
+  // function-level reset: end (event MSI for the PF), functions in reset, function scrub
+  input  logic                       flr_end_valid,
+  input  logic        [ NumFunc-1:0] flr_active,
+  input  logic                       scrub_valid,
+  input  logic        [FuncIdxW-1:0] scrub_func,
   // function state
   input  logic        [   VEC_W-1:0] fn_event_vec         [NumFunc],
   output logic                       err_set_valid,
@@ -96,6 +103,8 @@ module ebt_fm_err
           msi_err_pend[f] <= 1'b1;
         end else if (take_msi_err && (msi_err_idx == FuncIdxW'(f))) begin
           msi_err_pend[f] <= 1'b0;
+        end else if (scrub_valid && (scrub_func == FuncIdxW'(f))) begin
+          msi_err_pend[f] <= 1'b0;
         end
       end
     end
@@ -137,8 +146,14 @@ module ebt_fm_err
       for (int f = 0; f < NumFunc; f++) begin
         err_count[f] <= '0;
       end
-    end else if (ev_valid_s1) begin
-      err_count[ev_func_s1] <= cnt_s1 + 1'b1;
+    end else begin
+      // A scrub wins over an update of its function in the same cycle.
+      if (ev_valid_s1) begin
+        err_count[ev_func_s1] <= cnt_s1 + 1'b1;
+      end
+      if (scrub_valid) begin
+        err_count[scrub_func] <= '0;
+      end
     end
   end
 
@@ -150,6 +165,7 @@ module ebt_fm_err
   // Event MSIs: one pending bit per function, round robin, output register
   // ---------------------------------------------------------------------------------------
   logic [ NumFunc-1:0] msi_pend;
+  logic [ NumFunc-1:0] msi_req;
   logic [ NumFunc-1:0] msi_grant;
   logic [FuncIdxW-1:0] msi_grant_idx;
   logic                msi_grant_valid;
@@ -162,12 +178,15 @@ module ebt_fm_err
   ) u_msi_arb (
     .clk         (core_clk),
     .rst_n       (core_rst_n),
-    .req         (msi_pend),
+    .req         (msi_req),
     .grant_accept(msi_load),
     .grant       (msi_grant),
     .grant_idx   (msi_grant_idx),
     .grant_valid (msi_grant_valid)
   );
+
+  // A function in reset gets no event: its pending MSI waits and its scrub clears it.
+  assign msi_req = msi_pend & ~flr_active;
 
   // An event arriving while its function's MSI is being taken makes a new one pending.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -175,7 +194,11 @@ module ebt_fm_err
       msi_pend <= '0;
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
-        if ((ev_valid_s1 && ev_msi_s1 && (ev_func_s1 == FuncIdxW'(f)))
+        if ((f == 0) && flr_end_valid) begin
+          msi_pend[f] <= 1'b1;
+        end else if (scrub_valid && (scrub_func == FuncIdxW'(f))) begin
+          msi_pend[f] <= 1'b0;
+        end else if ((ev_valid_s1 && ev_msi_s1 && (ev_func_s1 == FuncIdxW'(f)))
             || (mbox_msi_valid && (mbox_msi_func == FuncIdxW'(f)))) begin
           msi_pend[f] <= 1'b1;
         end else if (msi_load && msi_grant[f]) begin

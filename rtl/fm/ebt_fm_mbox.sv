@@ -6,9 +6,12 @@
 //           event MSI pending for the receiver (the PF for up, the function for down); the
 //           receiver's acknowledge clears it. While a direction is valid its words are
 //           read-only, so the receiver reads the message as sent. Word contents are
-//           undefined after reset until written.
+//           undefined after reset until written. A function scrub (function-level reset)
+//           clears both valid bits of its function and writes zero into its 32 words, one
+//           per cycle, while ebt_fm holds register requests back (scrub_busy).
 // Latency:  the RAM is read in the cycle a request arrives, so its data is there in the
 //           request stage s0 of ebt_fm; control and word reads answer with ebt_fm's others.
+//           Scrub pulse to scrub_done: 33 cycles.
 // Handshakes: none of its own: follows ebt_fm's request stream (one request per cycle).
 module ebt_fm_mbox
   import ebt_pkg::*;
@@ -28,7 +31,12 @@ module ebt_fm_mbox
   output logic         [        31:0] mbox_rdata_s0,
   // event MSI for the receiver of a send
   output logic                        mbox_msi_valid,
-  output logic         [FuncIdxW-1:0] mbox_msi_func
+  output logic         [FuncIdxW-1:0] mbox_msi_func,
+  // function scrub: pulse, walk in progress (no request may arrive), walk finished (pulse)
+  input  logic                        scrub_valid,
+  input  logic         [FuncIdxW-1:0] scrub_func,
+  output logic                        scrub_busy,
+  output logic                        scrub_done
 );
 
   localparam int unsigned WordW = $clog2(REG_MBOX_OUT_COUNT);
@@ -79,7 +87,10 @@ module ebt_fm_mbox
       down_valid <= '0;
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
-        if (func_s0 == FuncIdxW'(f)) begin
+        if (scrub_valid && (scrub_func == FuncIdxW'(f))) begin
+          up_valid[f]   <= 1'b0;
+          down_valid[f] <= 1'b0;
+        end else if (func_s0 == FuncIdxW'(f)) begin
           if (up_send_s0) begin
             up_valid[f] <= 1'b1;
           end else if (up_ack_s0) begin
@@ -143,15 +154,45 @@ module ebt_fm_mbox
   assign in_we    = regs_fm_req.wr && (in_fn_out || in_pf_out) && !dir_busy;
   assign ram_addr = {in_func, in_dir, regs_fm_req.addr[WordW+1:2]};
 
+  // Scrub walk: {direction, word} counts 0..31 for the scrubbed function. It starts the
+  // cycle after the pulse; a request taken in the pulse's cycle has read the RAM already.
+  logic [WordW:0] scrub_idx;
+  logic [FuncIdxW-1:0] scrub_fq;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      scrub_busy <= 1'b0;
+      scrub_idx  <= '0;
+      scrub_done <= 1'b0;
+    end else begin
+      scrub_done <= scrub_busy && (scrub_idx == '1);
+      if (scrub_valid) begin
+        scrub_busy <= 1'b1;
+        scrub_idx  <= '0;
+      end else if (scrub_busy) begin
+        scrub_idx <= scrub_idx + 1'b1;
+        if (scrub_idx == '1) begin
+          scrub_busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (scrub_valid) begin
+      scrub_fq <= scrub_func;
+    end
+  end
+
   ebt_ram_1rw #(
     .Width(32),
     .Depth(Depth)
   ) u_ram (
     .clk      (core_clk),
-    .ram_en   (in_hit && (in_we || !regs_fm_req.wr)),
-    .ram_we   (in_we),
-    .ram_addr (ram_addr),
-    .ram_wdata(regs_fm_req.wdata),
+    .ram_en   (scrub_busy || (in_hit && (in_we || !regs_fm_req.wr))),
+    .ram_we   (scrub_busy || in_we),
+    .ram_addr (scrub_busy ? {scrub_fq, scrub_idx} : ram_addr),
+    .ram_wdata(scrub_busy ? '0 : regs_fm_req.wdata),
     .ram_rdata(ram_rdata)
   );
 

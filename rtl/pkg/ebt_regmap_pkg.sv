@@ -653,6 +653,12 @@ package ebt_regmap_pkg;
   localparam int unsigned REG_FN_FLR_DONE_LSB = 1;
   localparam int unsigned REG_FN_FLR_DONE_W = 1;
   localparam logic [0:0] REG_FN_FLR_DONE_RESET = 1'd0;
+  localparam int unsigned REG_FN_FLR_BUSY_LSB = 2;
+  localparam int unsigned REG_FN_FLR_BUSY_W = 1;
+  localparam logic [0:0] REG_FN_FLR_BUSY_RESET = 1'd0;
+  localparam int unsigned REG_FN_FLR_TIMEOUT_LSB = 3;
+  localparam int unsigned REG_FN_FLR_TIMEOUT_W = 1;
+  localparam logic [0:0] REG_FN_FLR_TIMEOUT_RESET = 1'd0;
 
   // MBOX_PF_CTRL: pf region, RW, FSEL
   localparam logic [11:0] REG_MBOX_PF_CTRL = 12'h854;

@@ -5,6 +5,8 @@
 //           write-back cache over the context SRAM). Doorbell coalescing toward dfetch in
 //           ebt_qm_notify, disable and drain in ebt_qm_drain, error reports arbitrated
 //           round robin into QOP_STOP and fn_err. CQDB goes to cmpl after translation.
+//           Function-level reset: ebt_qm_flr walks the function's queues (QOP_SCRUB each);
+//           doorbells and window accesses of a function in reset are dropped and counted.
 // Latency:  register request to response: 2 cycles for doorbells and local registers
 //           (posted, one per cycle sustained); a queue window read answers from c2 (about
 //           5 cycles on a hit, about 15 on a miss) and holds the bus meanwhile.
@@ -18,58 +20,63 @@ module ebt_qm
   localparam int unsigned           NumFunc  = Cfg.num_func,
   localparam int unsigned           NumPorts = Cfg.num_ports
 ) (
-  input  logic           core_clk,
+  input  logic                        core_clk,
   // The bound checkers sample the reset in disable iff as well.
   /* verilator lint_off SYNCASYNCNET */
-  input  logic           core_rst_n,
+  input  logic                        core_rst_n,
   /* verilator lint_on SYNCASYNCNET */
   // register bus
-  input  logic           regs_qm_req_valid,
-  output logic           regs_qm_req_ready,
-  input  ebt_reg_req_t   regs_qm_req,
-  output logic           qm_regs_rsp_valid,
-  output ebt_reg_rsp_t   qm_regs_rsp,
+  input  logic                        regs_qm_req_valid,
+  output logic                        regs_qm_req_ready,
+  input  ebt_reg_req_t                regs_qm_req,
+  output logic                        qm_regs_rsp_valid,
+  output ebt_reg_rsp_t                qm_regs_rsp,
   // function table
-  input  ebt_func_cfg_t  fm_all_func_cfg      [ NumFunc],
+  input  ebt_func_cfg_t               fm_all_func_cfg      [ NumFunc],
   // queue configuration push
-  output logic           qm_all_qcfg_valid,
-  output ebt_qcfg_t      qm_all_qcfg,
+  output logic                        qm_all_qcfg_valid,
+  output ebt_qcfg_t                   qm_all_qcfg,
   // doorbells
-  output logic           qm_dfetch_fetch_valid,
-  input  logic           qm_dfetch_fetch_ready,
-  output ebt_fetch_req_t qm_dfetch_fetch,
-  output logic           qm_cmpl_cqdb_valid,
-  input  logic           qm_cmpl_cqdb_ready,
-  output ebt_cq_db_t     qm_cmpl_cqdb,
+  output logic                        qm_dfetch_fetch_valid,
+  input  logic                        qm_dfetch_fetch_ready,
+  output ebt_fetch_req_t              qm_dfetch_fetch,
+  output logic                        qm_cmpl_cqdb_valid,
+  input  logic                        qm_cmpl_cqdb_ready,
+  output ebt_cq_db_t                  qm_cmpl_cqdb,
   // drain acknowledgements and completion drain
-  input  logic           dfetch_qm_qack_valid,
-  input  ebt_qack_t      dfetch_qm_qack,
-  input  logic           txsched_qm_qack_valid[NumPorts],
-  input  ebt_qack_t      txsched_qm_qack      [NumPorts],
-  input  logic           rxdma_qm_qack_valid,
-  input  ebt_qack_t      rxdma_qm_qack,
-  output logic           qm_cmpl_drain_valid,
-  input  logic           qm_cmpl_drain_ready,
-  output ebt_qack_t      qm_cmpl_drain,
-  input  logic           cmpl_qm_qack_valid,
-  input  ebt_qack_t      cmpl_qm_qack,
+  input  logic                        dfetch_qm_qack_valid,
+  input  ebt_qack_t                   dfetch_qm_qack,
+  input  logic                        txsched_qm_qack_valid[NumPorts],
+  input  ebt_qack_t                   txsched_qm_qack      [NumPorts],
+  input  logic                        rxdma_qm_qack_valid,
+  input  ebt_qack_t                   rxdma_qm_qack,
+  output logic                        qm_cmpl_drain_valid,
+  input  logic                        qm_cmpl_drain_ready,
+  output ebt_qack_t                   qm_cmpl_drain,
+  input  logic                        cmpl_qm_qack_valid,
+  input  ebt_qack_t                   cmpl_qm_qack,
   // error reports
-  input  logic           dfetch_qm_qerr_valid,
-  output logic           dfetch_qm_qerr_ready,
-  input  ebt_qerr_t      dfetch_qm_qerr,
-  input  logic           txdma_qm_qerr_valid,
-  output logic           txdma_qm_qerr_ready,
-  input  ebt_qerr_t      txdma_qm_qerr,
-  input  logic           rxdma_qm_qerr_valid,
-  output logic           rxdma_qm_qerr_ready,
-  input  ebt_qerr_t      rxdma_qm_qerr,
-  input  logic           cmpl_qm_qerr_valid,
-  output logic           cmpl_qm_qerr_ready,
-  input  ebt_qerr_t      cmpl_qm_qerr,
+  input  logic                        dfetch_qm_qerr_valid,
+  output logic                        dfetch_qm_qerr_ready,
+  input  ebt_qerr_t                   dfetch_qm_qerr,
+  input  logic                        txdma_qm_qerr_valid,
+  output logic                        txdma_qm_qerr_ready,
+  input  ebt_qerr_t                   txdma_qm_qerr,
+  input  logic                        rxdma_qm_qerr_valid,
+  output logic                        rxdma_qm_qerr_ready,
+  input  ebt_qerr_t                   rxdma_qm_qerr,
+  input  logic                        cmpl_qm_qerr_valid,
+  output logic                        cmpl_qm_qerr_ready,
+  input  ebt_qerr_t                   cmpl_qm_qerr,
   // function error notification
-  output logic           qm_fm_fn_err_valid,
-  input  logic           qm_fm_fn_err_ready,
-  output ebt_fn_err_t    qm_fm_fn_err
+  output logic                        qm_fm_fn_err_valid,
+  input  logic                        qm_fm_fn_err_ready,
+  output ebt_fn_err_t                 qm_fm_fn_err,
+  // function-level reset: queue scrub walk
+  input  logic                        fm_qm_flr_valid,
+  output logic                        fm_qm_flr_ready,
+  input  logic           [FUNC_W-1:0] fm_qm_flr_func,
+  output logic                        qm_fm_flr_done
 );
 
   localparam int unsigned NumQ = Cfg.num_txq;
@@ -406,19 +413,27 @@ module ebt_qm
   assign cmpl_qm_qerr_ready   = err_grant[3] && err_op_ready;
 
   // -------------------------------------------------------------- context, drain, notify
-  logic                        drn_op_valid;
-  logic                        drn_op_ready;
-  ebt_qm_op_t                  drn_op;
-  logic                        prod_wr_valid;
-  logic       [  QM_KEY_W-1:0] prod_wr_key;
-  logic       [RING_IDX_W-1:0] prod_wr_data;
-  logic                        pend_set;
-  logic                        dis_push_valid;
-  logic       [  QM_KEY_W-1:0] dis_push_key;
-  logic       [   DisCntW-1:0] dis_count;
-  logic                        dstart_done;
-  logic       [    PORT_W-1:0] dstart_port;
-  logic                        ddone;
+  logic                                    drn_op_valid;
+  logic                                    drn_op_ready;
+  ebt_qm_op_t                              drn_op;
+  logic                                    prod_wr_valid;
+  logic       [              QM_KEY_W-1:0] prod_wr_key;
+  logic       [            RING_IDX_W-1:0] prod_wr_data;
+  logic                                    pend_set;
+  logic                                    dis_push_valid;
+  logic       [              QM_KEY_W-1:0] dis_push_key;
+  logic       [               DisCntW-1:0] dis_count;
+  logic                                    dstart_done;
+  logic                                    dstart_skip;
+  logic       [                PORT_W-1:0] dstart_port;
+  logic                                    ddone;
+  logic                                    flr_op_valid;
+  logic                                    flr_op_ready;
+  ebt_qm_op_t                              flr_op;
+  logic                                    scrub_applied;
+  logic       [              QM_KEY_W-1:0] scrub_key;
+  logic       [$clog2(QM_OUT_DEPTH+1)-1:0] qcfg_count;
+  logic                                    qcfg_sent;
 
   ebt_qm_ctx #(
     .Cfg(Cfg)
@@ -431,6 +446,9 @@ module ebt_qm
     .drn_op_valid      (drn_op_valid),
     .drn_op_ready      (drn_op_ready),
     .drn_op            (drn_op),
+    .flr_op_valid      (flr_op_valid),
+    .flr_op_ready      (flr_op_ready),
+    .flr_op            (flr_op),
     .fe_op_valid       (fe_op_valid),
     .fe_op_ready       (fe_op_ready),
     .fe_op             (fe_op),
@@ -450,8 +468,13 @@ module ebt_qm
     .dis_push_key      (dis_push_key),
     .dis_count         (dis_count),
     .dstart_done       (dstart_done),
+    .dstart_skip       (dstart_skip),
     .dstart_port       (dstart_port),
     .ddone             (ddone),
+    .scrub_applied     (scrub_applied),
+    .scrub_key         (scrub_key),
+    .qcfg_count        (qcfg_count),
+    .qcfg_sent         (qcfg_sent),
     .quiet             (quiet)
   );
 
@@ -467,8 +490,11 @@ module ebt_qm
     .drn_op_ready         (drn_op_ready),
     .drn_op               (drn_op),
     .dstart_done          (dstart_done),
+    .dstart_skip          (dstart_skip),
     .dstart_port          (dstart_port),
     .ddone                (ddone),
+    .scrub_applied        (scrub_applied),
+    .scrub_key            (scrub_key),
     .dfetch_qm_qack_valid (dfetch_qm_qack_valid),
     .dfetch_qm_qack       (dfetch_qm_qack),
     .txsched_qm_qack_valid(txsched_qm_qack_valid),
@@ -480,6 +506,26 @@ module ebt_qm
     .qm_cmpl_drain        (qm_cmpl_drain),
     .cmpl_qm_qack_valid   (cmpl_qm_qack_valid),
     .cmpl_qm_qack         (cmpl_qm_qack)
+  );
+
+  ebt_qm_flr #(
+    .Cfg(Cfg)
+  ) u_flr (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fm_qm_flr_valid(fm_qm_flr_valid),
+    .fm_qm_flr_ready(fm_qm_flr_ready),
+    .fm_qm_flr_func (fm_qm_flr_func),
+    .qm_fm_flr_done (qm_fm_flr_done),
+    .fm_all_func_cfg(fm_all_func_cfg),
+    .s1_owned_valid (s1_valid && s1_fn_ok),
+    .s1_func        (s1_req.func),
+    .flr_op_valid   (flr_op_valid),
+    .flr_op_ready   (flr_op_ready),
+    .flr_op         (flr_op),
+    .scrub_applied  (scrub_applied),
+    .qcfg_count     (qcfg_count),
+    .qcfg_send      (qcfg_sent)
   );
 
   ebt_qm_notify #(

@@ -5,3 +5,5 @@
 bind ebt_qm ebt_qm_chk #(.NumErr(NumErr)) u_chk (.*);
 
 bind ebt_qm_ctx ebt_qm_ctx_chk u_ctx_chk (.*);
+
+bind ebt_qm_flr ebt_qm_flr_chk #(.Cfg(Cfg)) u_flr_chk (.*);

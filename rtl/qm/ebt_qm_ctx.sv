@@ -7,14 +7,16 @@
 //           operations, so a hit and an eviction of the same line cannot lose an update.
 // Latency:  op accepted at edge t: registered into c0 at t, outputs at the end of c2
 //           (edge t+3) on a hit.
-// Handshakes: three op requesters (valid/ready, priority miss handler > error > drain >
-//           front end); qcfg push (no ready, one per QCFG_GAP cycles); fn_err valid/ready.
+// Handshakes: four op requesters (valid/ready, priority miss handler > error > drain >
+//           FLR walk and front end, the last two alternating when both wait); qcfg push (no
+//           ready, one per QCFG_GAP cycles); fn_err valid/ready.
 module ebt_qm_ctx
   import ebt_pkg::*;
   import ebt_qm_pkg::*;
 #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg     = ebt_cfg_pkg::CFG_DUAL,
-  localparam int unsigned           DisCntW = $clog2(QM_DIS_DEPTH + 1)
+  localparam int unsigned           DisCntW = $clog2(QM_DIS_DEPTH + 1),
+  localparam int unsigned           OutCntW = $clog2(QM_OUT_DEPTH + 1)
 ) (
   input  logic                         clk,
   input  logic                         rst_n,
@@ -25,6 +27,9 @@ module ebt_qm_ctx
   input  logic                         drn_op_valid,
   output logic                         drn_op_ready,
   input  ebt_qm_op_t                   drn_op,
+  input  logic                         flr_op_valid,
+  output logic                         flr_op_ready,
+  input  ebt_qm_op_t                   flr_op,
   input  logic                         fe_op_valid,
   output logic                         fe_op_ready,
   input  ebt_qm_op_t                   fe_op,
@@ -49,13 +54,18 @@ module ebt_qm_ctx
   output logic        [  QM_KEY_W-1:0] dis_push_key,
   input  logic        [   DisCntW-1:0] dis_count,
   output logic                         dstart_done,
+  output logic                         dstart_skip,
   output logic        [    PORT_W-1:0] dstart_port,
   output logic                         ddone,
+  // FLR walk: a scrub applied at c2 (its key), qcfg FIFO occupancy and sends
+  output logic                         scrub_applied,
+  output logic        [  QM_KEY_W-1:0] scrub_key,
+  output logic        [   OutCntW-1:0] qcfg_count,
+  output logic                         qcfg_sent,
   // no push queued or in flight (fetch and cqdb outputs wait for it)
   output logic                         quiet
 );
 
-  localparam int unsigned OutCntW = $clog2(QM_OUT_DEPTH + 1);
   localparam int unsigned MissCntW = $clog2(QM_MISS_DEPTH + 1);
   localparam logic TwoPorts = (Cfg.num_ports > 1);
 
@@ -64,7 +74,6 @@ module ebt_qm_ctx
   ebt_qm_op_t                miss_op;
   logic       [MissCntW-1:0] mq_count;
   logic       [         4:0] pend_push;
-  logic       [ OutCntW-1:0] qcfg_count;
   logic       [ OutCntW-1:0] fnerr_count;
   logic                      key_ok;
   logic                      push_ok;
@@ -82,9 +91,29 @@ module ebt_qm_ctx
                 && ((DisCntW + 1)'(dis_count) + (DisCntW + 1)'(pend_push)
                     < (DisCntW + 1)'(QM_DIS_DEPTH));
 
+  // The FLR walk and the front end alternate when both can go, so that other functions'
+  // queue operations keep flowing during a walk.
+  logic flr_go;
+  logic fe_go;
+  logic flr_first;
+
+  assign flr_go = flr_op_valid && key_ok && push_ok;
+  assign fe_go  = fe_op_valid && key_ok && (push_ok || !fe_op.may_push);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_first <= 1'b0;
+    end else if (flr_op_ready) begin
+      flr_first <= 1'b0;
+    end else if (fe_op_ready) begin
+      flr_first <= 1'b1;
+    end
+  end
+
   always_comb begin
     err_op_ready = 1'b0;
     drn_op_ready = 1'b0;
+    flr_op_ready = 1'b0;
     fe_op_ready  = 1'b0;
     c0_in_valid  = 1'b0;
     c0_in_op     = fe_op;
@@ -99,7 +128,11 @@ module ebt_qm_ctx
       drn_op_ready = 1'b1;
       c0_in_valid  = 1'b1;
       c0_in_op     = drn_op;
-    end else if (fe_op_valid && key_ok && (push_ok || !fe_op.may_push)) begin
+    end else if (flr_go && (flr_first || !fe_go)) begin
+      flr_op_ready = 1'b1;
+      c0_in_valid  = 1'b1;
+      c0_in_op     = flr_op;
+    end else if (fe_go) begin
       fe_op_ready = 1'b1;
       c0_in_valid = 1'b1;
       c0_in_op    = fe_op;
@@ -260,6 +293,7 @@ module ebt_qm_ctx
     end
   end
 
+  // A drain start that finds its queue scrubbed pushes nothing: its credit returns too.
   assign c2_push_done = c2_apply && c2_op.may_push;
 
   // Effects of one operation on its context.
@@ -349,16 +383,31 @@ module ebt_qm_ctx
           fnerr_push       = 1'b1;
         end
       end
+      // A queue scrubbed by a function-level reset is no longer draining: its disable
+      // is abandoned (the drain engine skips it).
       COP_DSTART: begin
-        c2_mod       = 1'b1;
-        c2_new.epoch = c2_base.epoch + 1'b1;
-        qcfg_push    = 1'b1;
-        qcfg_op      = QOP_DISABLE;
+        if (c2_base.state == QS_DRAINING) begin
+          c2_mod       = 1'b1;
+          c2_new.epoch = c2_base.epoch + 1'b1;
+          qcfg_push    = 1'b1;
+          qcfg_op      = QOP_DISABLE;
+        end
       end
       COP_DDONE: begin
-        c2_mod         = 1'b1;
-        c2_new.state   = QS_DISABLED;
-        c2_new.drained = 1'b1;
+        if (c2_base.state == QS_DRAINING) begin
+          c2_mod         = 1'b1;
+          c2_new.state   = QS_DISABLED;
+          c2_new.drained = 1'b1;
+        end
+      end
+      // Reset state (all zero: disabled, no configuration) with the epoch advanced.
+      COP_SCRUB: begin
+        c2_mod       = 1'b1;
+        c2_new       = '0;
+        c2_new.epoch = c2_base.epoch + 1'b1;
+        c2_new.func  = c2_op.func;
+        qcfg_push    = 1'b1;
+        qcfg_op      = QOP_SCRUB;
       end
       default: begin
         c2_mod = 1'b0;
@@ -421,6 +470,9 @@ module ebt_qm_ctx
   assign dis_push_valid = c2_apply && c2_dis_push;
   assign dis_push_key   = c2_op.key;
   assign dstart_done    = c2_apply && (c2_eff_op == COP_DSTART);
+  assign dstart_skip    = c2_base.state != QS_DRAINING;
+  assign scrub_applied  = c2_apply && (c2_eff_op == COP_SCRUB);
+  assign scrub_key      = c2_op.key;
   assign dstart_port    = c2_base.port;
   assign ddone          = c2_apply && (c2_eff_op == COP_DDONE);
 
@@ -449,6 +501,7 @@ module ebt_qm_ctx
 
   assign qcfg_send         = qcfg_out_valid && (qcfg_gap == '0);
   assign qm_all_qcfg_valid = qcfg_send;
+  assign qcfg_sent         = qcfg_send;
   assign qm_all_qcfg       = qcfg_out;
 
   always_ff @(posedge clk or negedge rst_n) begin

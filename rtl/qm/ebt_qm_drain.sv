@@ -4,7 +4,11 @@
 //           engine then collects the drain acknowledgements (TX: dfetch and the txsched
 //           instance of the queue's port; RX: dfetch and rxdma), asks cmpl to drain the
 //           queue's completions, waits for cmpl's acknowledgement and issues COP_DDONE,
-//           which sets Q_STATUS.drained.
+//           which sets Q_STATUS.drained. A function-level reset that scrubs the queue
+//           abandons its disable: a drain start that finds the queue no longer draining is
+//           skipped, and a scrub of the queue being drained ends the wait for the drain set
+//           (late acknowledgements are ignored); a completion drain already requested is
+//           still waited for. An abandoned disable is popped without COP_DDONE.
 // Latency:  set by the units' drains; the engine adds about ten cycles.
 // Handshakes: dis_op valid/ready to the context pipeline; qm_cmpl_drain valid/ready;
 //           acknowledgements have no ready.
@@ -27,8 +31,12 @@ module ebt_qm_drain
   input  logic                      drn_op_ready,
   output ebt_qm_op_t                drn_op,
   input  logic                      dstart_done,
+  input  logic                      dstart_skip,
   input  logic       [  PORT_W-1:0] dstart_port,
   input  logic                      ddone,
+  // a queue scrubbed by a function-level reset
+  input  logic                      scrub_applied,
+  input  logic       [QM_KEY_W-1:0] scrub_key,
   // drain acknowledgements
   input  logic                      dfetch_qm_qack_valid,
   input  ebt_qack_t                 dfetch_qm_qack,
@@ -51,7 +59,8 @@ module ebt_qm_drain
     D_CMPL  = 3'd3,  // request cmpl's drain
     D_CWAIT = 3'd4,  // wait for cmpl's acknowledgement
     D_DONE  = 3'd5,  // issue COP_DDONE
-    D_DWAIT = 3'd6   // wait for COP_DDONE at c2
+    D_DWAIT = 3'd6,  // wait for COP_DDONE at c2
+    D_POP   = 3'd7   // abandoned by a scrub: drop the disable
   } ebt_qm_drain_state_e;
 
   ebt_qm_drain_state_e                d_state;
@@ -61,6 +70,8 @@ module ebt_qm_drain
   logic                               start_issued;
   logic                               ack_fetch;
   logic                               ack_unit;
+  logic                               abandon;
+  logic                               abandon_now;
   logic                [  PORT_W-1:0] drn_port;
   ebt_qack_t                          cur_q;
   logic                               unit_ack_now;
@@ -80,7 +91,7 @@ module ebt_qm_drain
     .in_ready  (dis_in_ready),
     .in_data   (dis_push_key),
     .out_valid (fifo_valid),
-    .out_ready (ddone),
+    .out_ready (ddone || (d_state == D_POP)),
     .out_data  (fifo_key),
     .fifo_count(dis_count)
   );
@@ -104,20 +115,36 @@ module ebt_qm_drain
     end
   end
 
+  // A scrub of the head queue while its disable is under way.
+  assign abandon_now = scrub_applied && (scrub_key == fifo_key) && (d_state != D_IDLE);
+
   always_comb begin
     d_state_next = d_state;
     case (d_state)
       D_IDLE:  d_state_next = fifo_valid ? D_START : D_IDLE;
-      D_START: d_state_next = dstart_done ? D_ACKS : D_START;
+      D_START: begin
+        if (dstart_done) begin
+          d_state_next = dstart_skip ? D_POP : D_ACKS;
+        end else if (!start_issued && abandon) begin
+          d_state_next = D_POP;
+        end
+      end
       D_ACKS: begin
-        if ((ack_fetch || fetch_ack_now) && (ack_unit || unit_ack_now)) begin
+        if (abandon || abandon_now) begin
+          d_state_next = D_POP;
+        end else if ((ack_fetch || fetch_ack_now) && (ack_unit || unit_ack_now)) begin
           d_state_next = D_CMPL;
         end
       end
       D_CMPL:  d_state_next = qm_cmpl_drain_ready ? D_CWAIT : D_CMPL;
-      D_CWAIT: d_state_next = (cmpl_qm_qack_valid && (cmpl_qm_qack == cur_q)) ? D_DONE : D_CWAIT;
-      D_DONE:  d_state_next = drn_op_ready ? D_DWAIT : D_DONE;
+      D_CWAIT: begin
+        if (cmpl_qm_qack_valid && (cmpl_qm_qack == cur_q)) begin
+          d_state_next = (abandon || abandon_now) ? D_POP : D_DONE;
+        end
+      end
+      D_DONE:  d_state_next = drn_op_ready ? D_DWAIT : (abandon ? D_POP : D_DONE);
       D_DWAIT: d_state_next = ddone ? D_IDLE : D_DWAIT;
+      D_POP:   d_state_next = D_IDLE;
       default: d_state_next = D_IDLE;
     endcase
   end
@@ -129,12 +156,16 @@ module ebt_qm_drain
       ack_fetch    <= 1'b0;
       ack_unit     <= 1'b0;
       drn_port     <= '0;
+      abandon      <= 1'b0;
     end else begin
       d_state <= d_state_next;
       if (d_state == D_IDLE) begin
         start_issued <= 1'b0;
         ack_fetch    <= 1'b0;
         ack_unit     <= 1'b0;
+        abandon      <= 1'b0;
+      end else if (abandon_now) begin
+        abandon <= 1'b1;
       end
       if ((d_state == D_START) && drn_op_valid && drn_op_ready) begin
         start_issued <= 1'b1;
@@ -154,13 +185,16 @@ module ebt_qm_drain
   end
 
   always_comb begin
-    drn_op          = '0;
-    drn_op.key      = fifo_key;
-    drn_op.op       = (d_state == D_DONE) ? COP_DDONE : COP_DSTART;
-    drn_op.fill_op  = COP_DB;
-    drn_op.word     = QR_CTRL;
+    drn_op = '0;
+    drn_op.key = fifo_key;
+    drn_op.op = (d_state == D_DONE) ? COP_DDONE : COP_DSTART;
+    drn_op.fill_op = COP_DB;
+    drn_op.word = QR_CTRL;
     drn_op.may_push = (d_state != D_DONE);
-    drn_op_valid    = ((d_state == D_START) && !start_issued) || (d_state == D_DONE);
+    // An operation issued in the cycle of the scrub is ordered behind it and finds the
+    // queue no longer draining (skip, or a COP_DDONE without effect).
+    drn_op_valid    = ((d_state == D_START) && !start_issued && !abandon)
+                   || ((d_state == D_DONE) && !abandon);
   end
 
   assign qm_cmpl_drain_valid = (d_state == D_CMPL);

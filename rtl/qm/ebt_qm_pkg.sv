@@ -69,15 +69,16 @@ package ebt_qm_pkg;
   } ebt_qm_reg_e;
 
   // Operations of the context pipeline.
-  typedef enum logic [2:0] {
-    COP_DB     = 3'd0,  // TXDB/RXDB: write the producer index, mark the queue pending
-    COP_RD     = 3'd1,  // queue window read (register response from the pipeline)
-    COP_WR     = 3'd2,  // queue window write (Q_CTRL included)
-    COP_ERR    = 3'd3,  // error report: stop the queue
-    COP_DSTART = 3'd4,  // drain engine: new epoch, push QOP_DISABLE
-    COP_DDONE  = 3'd5,  // drain engine: drain complete
-    COP_EVICT  = 3'd6,  // miss handler: invalidate a way and write it back
-    COP_FILL   = 3'd7   // miss handler: install a line and apply the waiting operation
+  typedef enum logic [3:0] {
+    COP_DB     = 4'd0,  // TXDB/RXDB: write the producer index, mark the queue pending
+    COP_RD     = 4'd1,  // queue window read (register response from the pipeline)
+    COP_WR     = 4'd2,  // queue window write (Q_CTRL included)
+    COP_ERR    = 4'd3,  // error report: stop the queue
+    COP_DSTART = 4'd4,  // drain engine: new epoch, push QOP_DISABLE (if still draining)
+    COP_DDONE  = 4'd5,  // drain engine: drain complete (if still draining)
+    COP_EVICT  = 4'd6,  // miss handler: invalidate a way and write it back
+    COP_FILL   = 4'd7,  // miss handler: install a line and apply the waiting operation
+    COP_SCRUB  = 4'd8   // function-level reset walk: reset state, new epoch, push QOP_SCRUB
   } ebt_qm_cop_e;
 
   typedef struct packed {

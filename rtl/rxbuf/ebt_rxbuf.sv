@@ -71,7 +71,9 @@ module ebt_rxbuf
   input  ebt_rxbuf_rel_t              rxdma_rxbuf_rel,
   // drop events (stats): [p] admission at port p, [NumPorts] enqueue, [NumPorts+1] flush
   output logic                        rxbuf_stats_drop_valid    [ NumDrop],
-  output ebt_rxbuf_drop_t             rxbuf_stats_drop          [ NumDrop]
+  output ebt_rxbuf_drop_t             rxbuf_stats_drop          [ NumDrop],
+  // function-level reset drain (fm): the function holds no cell and no frame in admission
+  output logic                        rxbuf_fm_idle             [ NumFunc]
 );
 
   localparam int unsigned NumCells = Cfg.rxbuf_bytes / Cfg.rx_cell_bytes;
@@ -342,7 +344,8 @@ module ebt_rxbuf
     .reg_rsp      (rxbuf_regs_rsp),
     .drop_valid   (adm_drop_valid),
     .drop         (adm_drop),
-    .uncommitted  (uncommitted)
+    .uncommitted  (uncommitted),
+    .func_idle    (rxbuf_fm_idle)
   );
 
   // ------------------------------------------------------------------ queue lists

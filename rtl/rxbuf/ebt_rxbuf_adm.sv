@@ -7,7 +7,9 @@
 //           engine return the unused part at frame end, consumption and drops the rest.
 //           Both ports are decided in the same cycle; port 1 is checked against the counters
 //           with port 0's charge added when port 0 is admitted, so that nothing is
-//           over-committed even for one function at its quota edge.
+//           over-committed even for one function at its quota edge. func_idle tells, per
+//           function, that it holds no cell and no reservation (so no frame between
+//           admission and its last cell), for the function-level reset drain.
 // Latency:  decisions are made every other cycle (decide, then apply to the counters);
 //           the response is registered: one to three cycles after the request.
 // Handshakes: req is held until rsp_valid (pulse, no ready); releases, trims and cell
@@ -71,7 +73,9 @@ module ebt_rxbuf_adm
   output logic                         drop_valid   [NumPorts],
   output ebt_rxbuf_drop_t              drop         [NumPorts],
   // accounting state for checkers
-  output logic            [  CntW-1:0] uncommitted
+  output logic            [  CntW-1:0] uncommitted,
+  // function holds no cell and no reservation (registered)
+  output logic                         func_idle    [ NumFunc]
 );
 
   localparam int unsigned SumW = RXB_CELLS_W + 2;
@@ -264,6 +268,13 @@ module ebt_rxbuf_adm
       end else begin
         used_q[f] <= used_q[f] + chg_q - rel_q;
         used_p[f] <= used_p[f] + chg_p - rel_p;
+      end
+    end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        func_idle[f] <= 1'b1;
+      end else begin
+        func_idle[f] <= (used_q[f] == '0) && (used_p[f] == '0);
       end
     end
   end

@@ -1,13 +1,17 @@
 // ebt_stats: packet, byte, drop and error counters per queue, per function and per port.
 // Function: observes the channels that carry each counted event (it never drives their
 //           ready) and counts, in 64-bit wrapping counters: per TX queue and function TX
-//           packets and bytes (txdma meta, flush excluded) and TX errors (txoff completions
+//           packets and bytes (txdma meta, one per packet or large-send segment; flush and
+//           refused large sends excluded) and TX errors (txoff completions
 //           with a status other than OK); per RX queue and function RX packets, bytes and
 //           errors (rxdma completions) and RX drops (rxbuf drop events); per port RX FIFO
 //           drops. Counter pipelines (ebt_stats_pipe) hold the queue and function counters in
 //           RAM: TX packets, TX errors, RX completions, and RX drops in NumPorts + 1 parts
 //           (admission per port, enqueue engine and flush) that a read sums; port counters
 //           and the lost-event count are flops. Register target "stats" (ebt_stats_regs).
+//           A function-level reset scrub clears the function's counters and those of every
+//           queue in its ranges (each pipeline walks one row per cycle), then pulses
+//           stats_fm_scrub_done.
 // Latency:  event to counter RAM 6 cycles on an idle pipeline (observe register, buffer,
 //           arbiter, read, add, write); register reads as in ebt_stats_regs.
 // Handshakes: events are sampled on valid && ready (or valid for no-ready channels and the
@@ -24,33 +28,36 @@ module ebt_stats
   localparam int unsigned           NumFunc  = Cfg.num_func,
   localparam int unsigned           NumDrop  = NumPorts + 2
 ) (
-  input  logic            core_clk,
-  input  logic            core_rst_n,
+  input  logic                         core_clk,
+  input  logic                         core_rst_n,
   // register target (regs)
-  input  logic            regs_stats_req_valid,
-  output logic            regs_stats_req_ready,
-  input  ebt_reg_req_t    regs_stats_req,
-  output logic            stats_regs_rsp_valid,
-  output ebt_reg_rsp_t    stats_regs_rsp,
-  // function table (fm)
-  input  ebt_func_cfg_t   fm_all_func_cfg       [ NumFunc],
+  input  logic                         regs_stats_req_valid,
+  output logic                         regs_stats_req_ready,
+  input  ebt_reg_req_t                 regs_stats_req,
+  output logic                         stats_regs_rsp_valid,
+  output ebt_reg_rsp_t                 stats_regs_rsp,
+  // function table and function-level reset scrub (fm)
+  input  ebt_func_cfg_t                fm_all_func_cfg       [ NumFunc],
+  input  logic                         fm_all_flr_scrub_valid,
+  input  logic            [FUNC_W-1:0] fm_all_flr_scrub_func,
+  output logic                         stats_fm_scrub_done,
   // TX job meta (txdma -> txoff), observed
-  input  logic            txdma_txoff_meta_valid[NumPorts],
-  input  logic            txdma_txoff_meta_ready[NumPorts],
-  input  ebt_tx_meta_t    txdma_txoff_meta      [NumPorts],
+  input  logic                         txdma_txoff_meta_valid[NumPorts],
+  input  logic                         txdma_txoff_meta_ready[NumPorts],
+  input  ebt_tx_meta_t                 txdma_txoff_meta      [NumPorts],
   // TX completion requests (txoff -> cmpl), observed
-  input  logic            txoff_cmpl_req_valid  [NumPorts],
-  input  logic            txoff_cmpl_req_ready  [NumPorts],
-  input  ebt_cmpl_req_t   txoff_cmpl_req        [NumPorts],
+  input  logic                         txoff_cmpl_req_valid  [NumPorts],
+  input  logic                         txoff_cmpl_req_ready  [NumPorts],
+  input  ebt_cmpl_req_t                txoff_cmpl_req        [NumPorts],
   // RX completion requests (rxdma -> cmpl), observed
-  input  logic            rxdma_cmpl_req_valid,
-  input  logic            rxdma_cmpl_req_ready,
-  input  ebt_cmpl_req_t   rxdma_cmpl_req,
+  input  logic                         rxdma_cmpl_req_valid,
+  input  logic                         rxdma_cmpl_req_ready,
+  input  ebt_cmpl_req_t                rxdma_cmpl_req,
   // RX drop events (rxbuf): [p] admission at port p, [NumPorts] enqueue, [NumPorts+1] flush
-  input  logic            rxbuf_stats_drop_valid[ NumDrop],
-  input  ebt_rxbuf_drop_t rxbuf_stats_drop      [ NumDrop],
+  input  logic                         rxbuf_stats_drop_valid[ NumDrop],
+  input  ebt_rxbuf_drop_t              rxbuf_stats_drop      [ NumDrop],
   // RX FIFO drops (port), one core-clock pulse per frame
-  input  logic            port_stats_rx_drop    [NumPorts]
+  input  logic                         port_stats_rx_drop    [NumPorts]
 );
 
   localparam int unsigned WordW = MAX_CNTS * CNT_W;
@@ -91,8 +98,11 @@ module ebt_stats
         txp_valid[p] <= 1'b0;
         txe_valid[p] <= 1'b0;
       end else begin
+        // One packet per meta: a whole packet or one segment of a large send (len is the
+        // segment's bytes before VLAN insertion, header included). A flushed job and a
+        // refused large send (tso_bad) carry no data and are not transmitted.
         txp_valid[p] <= txdma_txoff_meta_valid[p] && txdma_txoff_meta_ready[p] &&
-                        !txdma_txoff_meta[p].flush;
+                        !txdma_txoff_meta[p].flush && !txdma_txoff_meta[p].tso_bad;
         txe_valid[p] <= txoff_cmpl_req_valid[p] && txoff_cmpl_req_ready[p] &&
                         (tx_cmpl.status != TXS_OK);
       end
@@ -172,24 +182,76 @@ module ebt_stats
   // ---------------------------------------------------------------------------------------
   // Counter pipelines
   // ---------------------------------------------------------------------------------------
-  logic                         pipe_rd_valid [NumPipes];
-  logic                         pipe_rd_ready [NumPipes];
+  logic                         pipe_rd_valid   [NumPipes];
+  logic                         pipe_rd_ready   [NumPipes];
   logic [            QID_W-1:0] pipe_rd_qid;
   logic [           FUNC_W-1:0] pipe_rd_func;
-  logic                         pipe_rsp_valid[NumPipes];
-  logic [            WordW-1:0] pipe_rsp_q    [NumPipes];
-  logic [            WordW-1:0] pipe_rsp_f    [NumPipes];
-  logic                         pipe_busy     [NumPipes];
+  logic                         pipe_rsp_valid  [NumPipes];
+  logic [            WordW-1:0] pipe_rsp_q      [NumPipes];
+  logic [            WordW-1:0] pipe_rsp_f      [NumPipes];
+  logic                         pipe_busy       [NumPipes];
   logic [TX_PKT_CNTS*CNT_W-1:0] txp_rsp_q;
   logic [TX_PKT_CNTS*CNT_W-1:0] txp_rsp_f;
   logic [TX_ERR_CNTS*CNT_W-1:0] txe_rsp_q;
   logic [TX_ERR_CNTS*CNT_W-1:0] txe_rsp_f;
   logic [RX_PKT_CNTS*CNT_W-1:0] rxp_rsp_q;
   logic [RX_PKT_CNTS*CNT_W-1:0] rxp_rsp_f;
-  logic                         txp_lost      [NumPorts];
-  logic                         txe_lost      [NumPorts];
-  logic                         rxp_lost      [       1];
-  logic                         rxd_lost      [ NumDrop];
+  logic                         txp_lost        [NumPorts];
+  logic                         txe_lost        [NumPorts];
+  logic                         rxp_lost        [       1];
+  logic                         rxd_lost        [ NumDrop];
+  // Function scrub: the pulse, then the function's ranges from the table one cycle later.
+  logic                         sc_req_s0;
+  logic [           FUNC_W-1:0] sc_func_s0;
+  logic                         sc_valid_s1;
+  logic [           FUNC_W-1:0] sc_func_s1;
+  logic [            QID_W-1:0] sc_txq_base_s1;
+  logic [              QID_W:0] sc_txq_count_s1;
+  logic [            QID_W-1:0] sc_rxq_base_s1;
+  logic [              QID_W:0] sc_rxq_count_s1;
+  logic                         pipe_sc_done    [NumPipes];
+  logic [         NumPipes-1:0] sc_seen;
+  logic [         NumPipes-1:0] sc_now;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sc_req_s0   <= 1'b0;
+      sc_valid_s1 <= 1'b0;
+    end else begin
+      sc_req_s0   <= fm_all_flr_scrub_valid;
+      sc_valid_s1 <= sc_req_s0;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (fm_all_flr_scrub_valid) begin
+      sc_func_s0 <= fm_all_flr_scrub_func;
+    end
+    if (sc_req_s0) begin
+      sc_func_s1      <= sc_func_s0;
+      sc_txq_base_s1  <= fm_all_func_cfg[sc_func_s0[ebt_cfg_pkg::idx_w(NumFunc)-1:0]].txq_base;
+      sc_txq_count_s1 <= fm_all_func_cfg[sc_func_s0[ebt_cfg_pkg::idx_w(NumFunc)-1:0]].txq_count;
+      sc_rxq_base_s1  <= fm_all_func_cfg[sc_func_s0[ebt_cfg_pkg::idx_w(NumFunc)-1:0]].rxq_base;
+      sc_rxq_count_s1 <= fm_all_func_cfg[sc_func_s0[ebt_cfg_pkg::idx_w(NumFunc)-1:0]].rxq_count;
+    end
+  end
+
+  // Every pipeline's walk ends once; the acknowledgement follows the last.
+  always_comb begin
+    for (int i = 0; i < NumPipes; i++) begin
+      sc_now[i] = sc_seen[i] || pipe_sc_done[i];
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sc_seen             <= '0;
+      stats_fm_scrub_done <= 1'b0;
+    end else begin
+      stats_fm_scrub_done <= (sc_seen != '1) && (sc_now == '1);
+      sc_seen             <= (sc_now == '1) ? '0 : sc_now;
+    end
+  end
 
   ebt_stats_pipe #(
     .NumSrc(NumPorts),
@@ -210,6 +272,11 @@ module ebt_stats
     .rd_rsp_valid(pipe_rsp_valid[PIPE_TX_PKT]),
     .rd_rsp_q    (txp_rsp_q),
     .rd_rsp_f    (txp_rsp_f),
+    .scrub_valid (sc_valid_s1),
+    .scrub_func  (sc_func_s1),
+    .scrub_base  (sc_txq_base_s1),
+    .scrub_count (sc_txq_count_s1),
+    .scrub_done  (pipe_sc_done[PIPE_TX_PKT]),
     .busy        (pipe_busy[PIPE_TX_PKT])
   );
 
@@ -232,6 +299,11 @@ module ebt_stats
     .rd_rsp_valid(pipe_rsp_valid[PIPE_TX_ERR]),
     .rd_rsp_q    (txe_rsp_q),
     .rd_rsp_f    (txe_rsp_f),
+    .scrub_valid (sc_valid_s1),
+    .scrub_func  (sc_func_s1),
+    .scrub_base  (sc_txq_base_s1),
+    .scrub_count (sc_txq_count_s1),
+    .scrub_done  (pipe_sc_done[PIPE_TX_ERR]),
     .busy        (pipe_busy[PIPE_TX_ERR])
   );
 
@@ -254,6 +326,11 @@ module ebt_stats
     .rd_rsp_valid(pipe_rsp_valid[PIPE_RX_PKT]),
     .rd_rsp_q    (rxp_rsp_q),
     .rd_rsp_f    (rxp_rsp_f),
+    .scrub_valid (sc_valid_s1),
+    .scrub_func  (sc_func_s1),
+    .scrub_base  (sc_rxq_base_s1),
+    .scrub_count (sc_rxq_count_s1),
+    .scrub_done  (pipe_sc_done[PIPE_RX_PKT]),
     .busy        (pipe_busy[PIPE_RX_PKT])
   );
 
@@ -295,6 +372,11 @@ module ebt_stats
       .rd_rsp_valid(pipe_rsp_valid[PIPE_RX_DROP+d]),
       .rd_rsp_q    (part_rsp_q),
       .rd_rsp_f    (part_rsp_f),
+      .scrub_valid (sc_valid_s1),
+      .scrub_func  (sc_func_s1),
+      .scrub_base  (sc_rxq_base_s1),
+      .scrub_count (sc_rxq_count_s1),
+      .scrub_done  (pipe_sc_done[PIPE_RX_DROP+d]),
       .busy        (pipe_busy[PIPE_RX_DROP+d])
     );
 

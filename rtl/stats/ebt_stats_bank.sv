@@ -3,7 +3,9 @@
 //           s0 reads the RAM, s1 adds, s2 writes. An update of an entry still in s2 (not yet
 //           written) or written in the cycle of the update's own read (s3) takes that result
 //           instead of the RAM word, so back-to-back updates of one entry are never lost.
-//           After reset a sweep writes zero into every entry (clr_busy high meanwhile).
+//           After reset a sweep writes zero into every entry (clr_busy high meanwhile). An
+//           update with upd_clr_s0 writes zero into its entry instead (function-level reset
+//           scrub); it forwards like any other update.
 // Latency:  update in s0 to the entry's new value on upd_sum_s2: 2 cycles; the new value is in
 //           the RAM from the next cycle on. One update per cycle sustained.
 // Handshakes: none; the caller presents at most one update per cycle and none while
@@ -23,6 +25,7 @@ module ebt_stats_bank
   input  logic             upd_valid_s0,
   input  logic [ IdxW-1:0] upd_idx_s0,
   input  logic [IncsW-1:0] upd_inc_s0,
+  input  logic             upd_clr_s0,
   // entry after the update (s2)
   output logic [WordW-1:0] upd_sum_s2,
   // reset sweep in progress
@@ -63,6 +66,7 @@ module ebt_stats_bank
   logic [ IdxW-1:0] upd_idx_s1;
   logic [ IdxW-1:0] upd_idx_s2;
   logic [IncsW-1:0] upd_inc_s1;
+  logic             upd_clr_s1;
   logic [WordW-1:0] upd_sum_s3;
   // The update in s0 meets the one now in s1 again in s2 (fwd_s2) and the one now in s2
   // again in s3 (fwd_s3); both compares are made here, from flops, and registered.
@@ -88,6 +92,7 @@ module ebt_stats_bank
     if (upd_valid_s0) begin
       upd_idx_s1 <= upd_idx_s0;
       upd_inc_s1 <= upd_inc_s0;
+      upd_clr_s1 <= upd_clr_s0;
       fwd_s2_s1  <= fwd_s2_s0;
       fwd_s3_s1  <= fwd_s3_s0;
     end
@@ -142,6 +147,9 @@ module ebt_stats_bank
       lo_sum = {1'b0, base_s1[c*CNT_W+:HalfW]} + (HalfW + 1)'(upd_inc_s1[c*INC_W+:INC_W]);
       hi_base = base_s1[c*CNT_W+HalfW+:HalfW];
       sum_s1[c*CNT_W+:CNT_W] = {lo_sum[HalfW] ? hi_base + 1'b1 : hi_base, lo_sum[HalfW-1:0]};
+    end
+    if (upd_clr_s1) begin
+      sum_s1 = '0;
     end
   end
 

@@ -4,7 +4,10 @@
 //           where the update (increments of the event, or zero for a register read) goes to
 //           the queue bank (entry = absolute queue, only when the key's qen is set) and the
 //           function bank (entry = function) together. A register read returns both entries
-//           as they are after every update granted before it.
+//           as they are after every update granted before it. A function-level reset scrub
+//           walks the function's queue range, one clear update per cycle (queue entry and
+//           function entry to zero) ahead of every source, then pulses scrub_done; a range
+//           of no queue (or beyond NumQ) clears the function entry only.
 // Latency:  event to RAM write 5 cycles on an idle pipeline (accumulator, FIFO, s0, s1, s2);
 //           register read grant to rd_rsp_valid 3 cycles.
 // Handshakes: events have no ready; rd_req_valid/rd_req_ready (hold until ready); rd_rsp_valid
@@ -36,6 +39,12 @@ module ebt_stats_pipe
   output logic                        rd_rsp_valid,
   output logic           [ WordW-1:0] rd_rsp_q,
   output logic           [ WordW-1:0] rd_rsp_f,
+  // function-level reset scrub of one function and its queue range
+  input  logic                        scrub_valid,
+  input  logic           [FUNC_W-1:0] scrub_func,
+  input  logic           [ QID_W-1:0] scrub_base,
+  input  logic           [   QID_W:0] scrub_count,
+  output logic                        scrub_done,
   // reset sweep of the banks in progress
   output logic                        busy
 );
@@ -89,11 +98,55 @@ module ebt_stats_pipe
 
   assign busy = q_busy || f_busy;
 
+  // Scrub walk: sc_idx counts the queues of the range; the last clear also names the
+  // function entry once more, so a range of no queue clears it too.
+  logic              sc_active;
+  logic [   QID_W:0] sc_idx;
+  logic [FUNC_W-1:0] sc_func;
+  logic [ QID_W-1:0] sc_base;
+  logic [   QID_W:0] sc_count;
+  logic [   QID_W:0] sc_abs;
+  logic              sc_qen;
+  logic              sc_last;
+  logic              sc_go;
+
+  assign sc_abs  = {1'b0, sc_base} + sc_idx;
+  assign sc_qen  = (sc_idx < sc_count) && (sc_abs < (QID_W + 1)'(NumQ));
+  assign sc_last = !sc_qen || ((sc_idx + 1'b1) >= sc_count);
+  assign sc_go   = sc_active && !busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_active  <= 1'b0;
+      sc_idx     <= '0;
+      scrub_done <= 1'b0;
+    end else begin
+      scrub_done <= sc_go && sc_last;
+      if (scrub_valid) begin
+        sc_active <= 1'b1;
+        sc_idx    <= '0;
+      end else if (sc_go) begin
+        sc_idx <= sc_idx + 1'b1;
+        if (sc_last) begin
+          sc_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_valid) begin
+      sc_func  <= scrub_func;
+      sc_base  <= scrub_base;
+      sc_count <= scrub_count;
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < NumSrc; k++) begin
-      arb_req[k] = src_valid[k] && !busy;
+      arb_req[k] = src_valid[k] && !busy && !sc_active;
     end
-    arb_req[NumSrc] = rd_req_valid && !busy;
+    arb_req[NumSrc] = rd_req_valid && !busy && !sc_active;
   end
 
   ebt_rr_arb #(
@@ -119,6 +172,7 @@ module ebt_stats_pipe
   // s0: the granted update
   // ---------------------------------------------------------------------------------------
   logic                       upd_valid_s0;
+  logic                       upd_clr_s0;
   logic                       upd_rd_s0;
   ebt_stats_key_t             upd_key_s0;
   logic           [IncsW-1:0] upd_inc_s0;
@@ -139,15 +193,20 @@ module ebt_stats_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_valid_s0 <= 1'b0;
+      upd_clr_s0   <= 1'b0;
       upd_rd_s0    <= 1'b0;
     end else begin
-      upd_valid_s0 <= arb_valid;
+      upd_valid_s0 <= arb_valid || sc_go;
+      upd_clr_s0   <= sc_go;
       upd_rd_s0    <= arb_valid && (arb_idx == ReqW'(NumSrc));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (arb_valid) begin
+    if (sc_go) begin
+      upd_key_s0 <= '{qen: sc_qen, qid: QID_W'(sc_abs[QID_W-1:0]), func: sc_func};
+      upd_inc_s0 <= '0;
+    end else if (arb_valid) begin
       upd_key_s0 <= arb_key;
       upd_inc_s0 <= arb_inc;
     end
@@ -169,6 +228,7 @@ module ebt_stats_pipe
     .upd_valid_s0(upd_valid_s0),
     .upd_idx_s0  (upd_key_s0.qid[QIdxW-1:0]),
     .upd_inc_s0  (q_inc_s0),
+    .upd_clr_s0  (upd_clr_s0 && upd_key_s0.qen),
     .upd_sum_s2  (rd_rsp_q),
     .clr_busy    (q_busy)
   );
@@ -182,6 +242,7 @@ module ebt_stats_pipe
     .upd_valid_s0(upd_valid_s0),
     .upd_idx_s0  (upd_key_s0.func[FIdxW-1:0]),
     .upd_inc_s0  (upd_inc_s0),
+    .upd_clr_s0  (upd_clr_s0),
     .upd_sum_s2  (rd_rsp_f),
     .clr_busy    (f_busy)
   );

@@ -174,6 +174,15 @@ module ebt_nic
   logic             [FUNC_W-1:0] cmpl_fm_msi_err_func;
   logic             [OutstW-1:0] axi_fm_rd_outst             [ NumFunc];
   logic             [OutstW-1:0] axi_fm_wr_outst             [ NumFunc];
+  logic                          fm_qm_flr_valid;
+  logic                          fm_qm_flr_ready;
+  logic             [FUNC_W-1:0] fm_qm_flr_func;
+  logic                          qm_fm_flr_done;
+  logic                          rxbuf_fm_idle               [ NumFunc];
+  logic                          fm_all_flr_scrub_valid;
+  logic             [FUNC_W-1:0] fm_all_flr_scrub_func;
+  logic                          cmpl_fm_scrub_done;
+  logic                          stats_fm_scrub_done;
   logic                          qm_all_qcfg_valid;
   ebt_qcfg_t                     qm_all_qcfg;
   logic                          qm_dfetch_fetch_valid;
@@ -388,24 +397,33 @@ module ebt_nic
   ebt_fm #(
     .Cfg(Cfg)
   ) u_fm (
-    .core_clk             (core_clk),
-    .core_rst_n           (core_rst_n_sync),
-    .regs_fm_req_valid    (regs_fm_req_valid),
-    .regs_fm_req_ready    (regs_fm_req_ready),
-    .regs_fm_req          (regs_fm_req),
-    .fm_regs_rsp_valid    (fm_regs_rsp_valid),
-    .fm_regs_rsp          (fm_regs_rsp),
-    .fm_all_func_cfg      (fm_all_func_cfg),
-    .qm_fm_fn_err_valid   (qm_fm_fn_err_valid),
-    .qm_fm_fn_err_ready   (qm_fm_fn_err_ready),
-    .qm_fm_fn_err         (qm_fm_fn_err),
-    .fm_cmpl_fn_msi_valid (fm_cmpl_fn_msi_valid),
-    .fm_cmpl_fn_msi_ready (fm_cmpl_fn_msi_ready),
-    .fm_cmpl_fn_msi       (fm_cmpl_fn_msi),
-    .cmpl_fm_msi_err_valid(cmpl_fm_msi_err_valid),
-    .cmpl_fm_msi_err_func (cmpl_fm_msi_err_func),
-    .axi_fm_rd_outst      (axi_fm_rd_outst),
-    .axi_fm_wr_outst      (axi_fm_wr_outst)
+    .core_clk              (core_clk),
+    .core_rst_n            (core_rst_n_sync),
+    .regs_fm_req_valid     (regs_fm_req_valid),
+    .regs_fm_req_ready     (regs_fm_req_ready),
+    .regs_fm_req           (regs_fm_req),
+    .fm_regs_rsp_valid     (fm_regs_rsp_valid),
+    .fm_regs_rsp           (fm_regs_rsp),
+    .fm_all_func_cfg       (fm_all_func_cfg),
+    .qm_fm_fn_err_valid    (qm_fm_fn_err_valid),
+    .qm_fm_fn_err_ready    (qm_fm_fn_err_ready),
+    .qm_fm_fn_err          (qm_fm_fn_err),
+    .fm_cmpl_fn_msi_valid  (fm_cmpl_fn_msi_valid),
+    .fm_cmpl_fn_msi_ready  (fm_cmpl_fn_msi_ready),
+    .fm_cmpl_fn_msi        (fm_cmpl_fn_msi),
+    .cmpl_fm_msi_err_valid (cmpl_fm_msi_err_valid),
+    .cmpl_fm_msi_err_func  (cmpl_fm_msi_err_func),
+    .fm_qm_flr_valid       (fm_qm_flr_valid),
+    .fm_qm_flr_ready       (fm_qm_flr_ready),
+    .fm_qm_flr_func        (fm_qm_flr_func),
+    .qm_fm_flr_done        (qm_fm_flr_done),
+    .axi_fm_rd_outst       (axi_fm_rd_outst),
+    .axi_fm_wr_outst       (axi_fm_wr_outst),
+    .rxbuf_fm_idle         (rxbuf_fm_idle),
+    .fm_all_flr_scrub_valid(fm_all_flr_scrub_valid),
+    .fm_all_flr_scrub_func (fm_all_flr_scrub_func),
+    .cmpl_fm_scrub_done    (cmpl_fm_scrub_done),
+    .stats_fm_scrub_done   (stats_fm_scrub_done)
   );
 
   // --------------------------------------------------------------------------------------
@@ -455,7 +473,11 @@ module ebt_nic
     .cmpl_qm_qerr         (cmpl_qm_qerr),
     .qm_fm_fn_err_valid   (qm_fm_fn_err_valid),
     .qm_fm_fn_err_ready   (qm_fm_fn_err_ready),
-    .qm_fm_fn_err         (qm_fm_fn_err)
+    .qm_fm_fn_err         (qm_fm_fn_err),
+    .fm_qm_flr_valid      (fm_qm_flr_valid),
+    .fm_qm_flr_ready      (fm_qm_flr_ready),
+    .fm_qm_flr_func       (fm_qm_flr_func),
+    .qm_fm_flr_done       (qm_fm_flr_done)
   );
 
   // --------------------------------------------------------------------------------------
@@ -723,7 +745,8 @@ module ebt_nic
     .rxdma_rxbuf_rel_valid     (rxdma_rxbuf_rel_valid),
     .rxdma_rxbuf_rel           (rxdma_rxbuf_rel),
     .rxbuf_stats_drop_valid    (rxbuf_stats_drop_valid),
-    .rxbuf_stats_drop          (rxbuf_stats_drop)
+    .rxbuf_stats_drop          (rxbuf_stats_drop),
+    .rxbuf_fm_idle             (rxbuf_fm_idle)
   );
 
   // --------------------------------------------------------------------------------------
@@ -785,47 +808,51 @@ module ebt_nic
   ebt_cmpl #(
     .Cfg(Cfg)
   ) u_cmpl (
-    .core_clk             (core_clk),
-    .core_rst_n           (core_rst_n_sync),
-    .txoff_cmpl_req_valid (txoff_cmpl_req_valid),
-    .txoff_cmpl_req_ready (txoff_cmpl_req_ready),
-    .txoff_cmpl_req       (txoff_cmpl_req),
-    .rxdma_cmpl_req_valid (rxdma_cmpl_req_valid),
-    .rxdma_cmpl_req_ready (rxdma_cmpl_req_ready),
-    .rxdma_cmpl_req       (rxdma_cmpl_req),
-    .qm_all_qcfg_valid    (qm_all_qcfg_valid),
-    .qm_all_qcfg          (qm_all_qcfg),
-    .qm_cmpl_cqdb_valid   (qm_cmpl_cqdb_valid),
-    .qm_cmpl_cqdb_ready   (qm_cmpl_cqdb_ready),
-    .qm_cmpl_cqdb         (qm_cmpl_cqdb),
-    .qm_cmpl_drain_valid  (qm_cmpl_drain_valid),
-    .qm_cmpl_drain_ready  (qm_cmpl_drain_ready),
-    .qm_cmpl_drain        (qm_cmpl_drain),
-    .cmpl_qm_qack_valid   (cmpl_qm_qack_valid),
-    .cmpl_qm_qack         (cmpl_qm_qack),
-    .cmpl_qm_qerr_valid   (cmpl_qm_qerr_valid),
-    .cmpl_qm_qerr_ready   (cmpl_qm_qerr_ready),
-    .cmpl_qm_qerr         (cmpl_qm_qerr),
-    .fm_cmpl_fn_msi_valid (fm_cmpl_fn_msi_valid),
-    .fm_cmpl_fn_msi_ready (fm_cmpl_fn_msi_ready),
-    .fm_cmpl_fn_msi       (fm_cmpl_fn_msi),
-    .cmpl_fm_msi_err_valid(cmpl_fm_msi_err_valid),
-    .cmpl_fm_msi_err_func (cmpl_fm_msi_err_func),
-    .regs_cmpl_req_valid  (regs_cmpl_req_valid),
-    .regs_cmpl_req_ready  (regs_cmpl_req_ready),
-    .regs_cmpl_req        (regs_cmpl_req),
-    .cmpl_regs_rsp_valid  (cmpl_regs_rsp_valid),
-    .cmpl_regs_rsp        (cmpl_regs_rsp),
-    .cmpl_axi_aw_valid    (cmpl_axi_aw_valid),
-    .cmpl_axi_aw_ready    (cmpl_axi_aw_ready),
-    .cmpl_axi_aw          (cmpl_axi_aw),
-    .cmpl_axi_w_valid     (cmpl_axi_w_valid),
-    .cmpl_axi_w_ready     (cmpl_axi_w_ready),
-    .cmpl_axi_w_data      (cmpl_axi_w_data),
-    .cmpl_axi_w_strb      (cmpl_axi_w_strb),
-    .cmpl_axi_w_last      (cmpl_axi_w_last),
-    .axi_cmpl_b_valid     (axi_cmpl_b_valid),
-    .axi_cmpl_b           (axi_cmpl_b)
+    .core_clk              (core_clk),
+    .core_rst_n            (core_rst_n_sync),
+    .txoff_cmpl_req_valid  (txoff_cmpl_req_valid),
+    .txoff_cmpl_req_ready  (txoff_cmpl_req_ready),
+    .txoff_cmpl_req        (txoff_cmpl_req),
+    .rxdma_cmpl_req_valid  (rxdma_cmpl_req_valid),
+    .rxdma_cmpl_req_ready  (rxdma_cmpl_req_ready),
+    .rxdma_cmpl_req        (rxdma_cmpl_req),
+    .qm_all_qcfg_valid     (qm_all_qcfg_valid),
+    .qm_all_qcfg           (qm_all_qcfg),
+    .qm_cmpl_cqdb_valid    (qm_cmpl_cqdb_valid),
+    .qm_cmpl_cqdb_ready    (qm_cmpl_cqdb_ready),
+    .qm_cmpl_cqdb          (qm_cmpl_cqdb),
+    .qm_cmpl_drain_valid   (qm_cmpl_drain_valid),
+    .qm_cmpl_drain_ready   (qm_cmpl_drain_ready),
+    .qm_cmpl_drain         (qm_cmpl_drain),
+    .cmpl_qm_qack_valid    (cmpl_qm_qack_valid),
+    .cmpl_qm_qack          (cmpl_qm_qack),
+    .cmpl_qm_qerr_valid    (cmpl_qm_qerr_valid),
+    .cmpl_qm_qerr_ready    (cmpl_qm_qerr_ready),
+    .cmpl_qm_qerr          (cmpl_qm_qerr),
+    .fm_all_func_cfg       (fm_all_func_cfg),
+    .fm_all_flr_scrub_valid(fm_all_flr_scrub_valid),
+    .fm_all_flr_scrub_func (fm_all_flr_scrub_func),
+    .cmpl_fm_scrub_done    (cmpl_fm_scrub_done),
+    .fm_cmpl_fn_msi_valid  (fm_cmpl_fn_msi_valid),
+    .fm_cmpl_fn_msi_ready  (fm_cmpl_fn_msi_ready),
+    .fm_cmpl_fn_msi        (fm_cmpl_fn_msi),
+    .cmpl_fm_msi_err_valid (cmpl_fm_msi_err_valid),
+    .cmpl_fm_msi_err_func  (cmpl_fm_msi_err_func),
+    .regs_cmpl_req_valid   (regs_cmpl_req_valid),
+    .regs_cmpl_req_ready   (regs_cmpl_req_ready),
+    .regs_cmpl_req         (regs_cmpl_req),
+    .cmpl_regs_rsp_valid   (cmpl_regs_rsp_valid),
+    .cmpl_regs_rsp         (cmpl_regs_rsp),
+    .cmpl_axi_aw_valid     (cmpl_axi_aw_valid),
+    .cmpl_axi_aw_ready     (cmpl_axi_aw_ready),
+    .cmpl_axi_aw           (cmpl_axi_aw),
+    .cmpl_axi_w_valid      (cmpl_axi_w_valid),
+    .cmpl_axi_w_ready      (cmpl_axi_w_ready),
+    .cmpl_axi_w_data       (cmpl_axi_w_data),
+    .cmpl_axi_w_strb       (cmpl_axi_w_strb),
+    .cmpl_axi_w_last       (cmpl_axi_w_last),
+    .axi_cmpl_b_valid      (axi_cmpl_b_valid),
+    .axi_cmpl_b            (axi_cmpl_b)
   );
 
   // --------------------------------------------------------------------------------------
@@ -842,6 +869,9 @@ module ebt_nic
     .stats_regs_rsp_valid  (stats_regs_rsp_valid),
     .stats_regs_rsp        (stats_regs_rsp),
     .fm_all_func_cfg       (fm_all_func_cfg),
+    .fm_all_flr_scrub_valid(fm_all_flr_scrub_valid),
+    .fm_all_flr_scrub_func (fm_all_flr_scrub_func),
+    .stats_fm_scrub_done   (stats_fm_scrub_done),
     .txdma_txoff_meta_valid(txdma_txoff_meta_valid),
     .txdma_txoff_meta_ready(txdma_txoff_meta_ready),
     .txdma_txoff_meta      (txdma_txoff_meta),

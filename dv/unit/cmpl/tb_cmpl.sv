@@ -7,7 +7,10 @@
 //           entry, phase); an ordering monitor checks that no MSI write is issued before
 //           the write responses of the completions it reports; moderation by count and
 //           timer, re-arm, mask and pending, function events, write errors, drain, the
-//           idle-block latency and the sustained request rate are checked.
+//           idle-block latency and the sustained request rate are checked; then the
+//           completion-ring re-arm rule case by case, and a function-level reset (requests
+//           and interrupts of the function discarded, its vectors scrubbed, its queue
+//           scrubbed and restarted, other functions untouched).
 // Latency:  testbench; a cycle watchdog ends a hung run with $fatal.
 // Handshakes: drives and checks every channel of ebt_cmpl.
 module tb_cmpl;
@@ -35,9 +38,9 @@ module tb_cmpl;
   end
 
   // -------------------------------------------------------------- DUT signals
-  logic                         txoff_cmpl_req_valid        [NumPorts];
-  logic                         txoff_cmpl_req_ready        [NumPorts];
-  ebt_cmpl_req_t                txoff_cmpl_req              [NumPorts];
+  logic                         txoff_cmpl_req_valid          [NumPorts];
+  logic                         txoff_cmpl_req_ready          [NumPorts];
+  ebt_cmpl_req_t                txoff_cmpl_req                [NumPorts];
   logic                         rxdma_cmpl_req_valid;
   logic                         rxdma_cmpl_req_ready;
   ebt_cmpl_req_t                rxdma_cmpl_req;
@@ -74,6 +77,14 @@ module tb_cmpl;
   logic                         cmpl_axi_w_last;
   logic                         axi_cmpl_b_valid;
   ebt_axi_binfo_t               axi_cmpl_b;
+  ebt_func_cfg_t                fm_all_func_cfg               [ NumFunc];
+  logic                         fm_all_flr_scrub_valid = 1'b0;
+  logic           [ FUNC_W-1:0] fm_all_flr_scrub_func = '0;
+  logic                         cmpl_fm_scrub_done;
+
+  initial begin
+    for (int f = 0; f < NumFunc; f++) fm_all_func_cfg[f] = '0;
+  end
 
   ebt_cmpl #(
     .Cfg(Cfg)

@@ -91,6 +91,10 @@ task automatic setup_queues();
   end
 endtask
 
+// Re-arm rule of the host interface: w = producer index - consumer index. w at or above
+// max(mod_count, 1) fires at once; 0 < w below it starts the timer (when mod_timer is not
+// zero) with the count at w; w = 0 waits armed. A queue already armed ignores the arm. A
+// timer expiry is not predicted here: the steps that wait for one push it themselves.
 function automatic void arm_model(int qi, int cons);
   int pend;
   int thr;
@@ -99,11 +103,12 @@ function automatic void arm_model(int qi, int cons);
   pend         = (qs[qi].prod - cons + 65536) % 65536;
   thr          = (qs[qi].mcount == 0) ? 1 : qs[qi].mcount;
   qs[qi].mcnt  = (pend > 255) ? 255 : pend;
-  if (pend != 0 && (pend >= thr || qs[qi].mtimer == 0)) begin
+  qs[qi].trun  = 1'b0;
+  if (pend >= thr) begin
     qs[qi].fires.push_back(qs[qi].next_seq - 1);
     qs[qi].armed = 1'b0;
     qs[qi].mcnt  = 0;
-  end else if (pend != 0) begin
+  end else if (pend != 0 && qs[qi].mtimer != 0) begin
     qs[qi].trun = 1'b1;
   end
 endfunction
@@ -463,6 +468,251 @@ task automatic step_throughput();
   end
 endtask
 
+
+// Enable push of queue qi with a new epoch and the given moderation (rings restart).
+task automatic reenable(int qi, int mcount, int mtimer);
+  ebt_qcfg_t c;
+  qs[qi].en     = 1'b1;
+  qs[qi].epoch  = qs[qi].epoch + 1'b1;
+  qs[qi].mcount = mcount;
+  qs[qi].mtimer = mtimer;
+  qs[qi].prod   = 0;
+  qs[qi].armed  = 1'b1;
+  qs[qi].mcnt   = 0;
+  qs[qi].trun   = 1'b0;
+  c             = '0;
+  c.op          = QOP_ENABLE;
+  c.rx          = qs[qi].rx;
+  c.qid         = 10'(qs[qi].qid);
+  c.func        = 6'(qs[qi].func);
+  c.epoch       = qs[qi].epoch;
+  c.cq_base     = qs[qi].base;
+  c.cq_log2     = 4'(qs[qi].log2);
+  c.vector      = 4'(qs[qi].vec);
+  c.mod_count   = 8'(mcount);
+  c.mod_timer   = 16'(mtimer);
+  c.port        = 1'(qs[qi].src % 2);
+  push_qcfg(c);
+endtask
+
+// Send n completions of queue qi and wait until they are written and answered.
+task automatic send_n(int qi, int n);
+  for (int k = 0; k < n; k++) send_cmpl(qi);
+  wait_quiet();
+endtask
+
+// Expect exactly `exp` interrupts of queue qi within `cycles` from now.
+task automatic expect_msis(int qi, int seen0, int exp, int cycles, string what);
+  repeat (cycles) @(posedge clk);
+  if (qs[qi].msi_seen - seen0 != exp)
+    fail($sformatf(
+         "re-arm rule, %s: %0d interrupts, expected %0d", what, qs[qi].msi_seen - seen0, exp));
+endtask
+
+// The completion-ring re-arm rule, case by case, with mod_count 4 and mod_timer 3 ticks
+// (768 cycles; "at once" is checked within 300 cycles), then mod_timer 0.
+task automatic step_rearm_rule();
+  int qi;
+  int s0;
+  int tmr_cycles;
+  qi           = qs.size() - 1;  // a TX queue not used by the earlier steps' special cases
+  aw_ready_pct = 100;
+  w_ready_pct  = 100;
+  b_min        = 2;
+  b_max        = 20;
+  wait_quiet();
+  check_msis("before the re-arm rule");
+  reenable(qi, 4, 3);
+  tmr_cycles = (3 + 2) * 256 + 2 * NumQ + 100;
+  // Fire by count from the enable (armed), leaving the queue disarmed.
+  s0         = qs[qi].msi_seen;
+  send_n(qi, 4);
+  expect_msis(qi, s0, 1, 300, "count from enable");
+  // w = 5 >= 4: the interrupt is sent at once.
+  send_n(qi, 5);
+  s0 = qs[qi].msi_seen;
+  cqdb(qi, 1'b1, (qs[qi].prod - 5 + 65536) % 65536);
+  arm_model(qi, (qs[qi].prod - 5 + 65536) % 65536);
+  expect_msis(qi, s0, 1, 300, "w above the count");
+  // 0 < w = 2 < 4 with a timer: the timer starts at the re-arm and expires.
+  send_n(qi, 2);
+  s0 = qs[qi].msi_seen;
+  cqdb(qi, 1'b1, (qs[qi].prod - 2 + 65536) % 65536);
+  arm_model(qi, (qs[qi].prod - 2 + 65536) % 65536);
+  qs[qi].t_min = cycle + (3 - 1) * 256;
+  qs[qi].fires.push_back(qs[qi].next_seq - 1);
+  qs[qi].armed = 1'b0;
+  qs[qi].trun  = 1'b0;
+  qs[qi].mcnt  = 0;
+  expect_msis(qi, s0, 0, 300, "w below the count, not at once");
+  expect_msis(qi, s0, 1, tmr_cycles, "w below the count, timer expiry");
+  qs[qi].t_min = 0;
+  // 0 < w = 1 < 4: the count reaches 4 (three more completions) before the timer.
+  send_n(qi, 1);
+  s0 = qs[qi].msi_seen;
+  cqdb(qi, 1'b1, (qs[qi].prod - 1 + 65536) % 65536);
+  arm_model(qi, (qs[qi].prod - 1 + 65536) % 65536);
+  send_n(qi, 3);
+  expect_msis(qi, s0, 1, 200, "count reached from w before the timer");
+  // w = 0 after two unreported completions: the count starts from the next completion.
+  send_n(qi, 2);
+  s0 = qs[qi].msi_seen;
+  cqdb(qi, 1'b1, qs[qi].prod);
+  arm_model(qi, qs[qi].prod);
+  expect_msis(qi, s0, 0, tmr_cycles, "w zero waits armed");
+  send_n(qi, 3);
+  // Three below the count: the timer started at the first of them expires.
+  qs[qi].t_min = cycle - 200 + (3 - 1) * 256;
+  qs[qi].fires.push_back(qs[qi].next_seq - 1);
+  qs[qi].armed = 1'b0;
+  qs[qi].trun  = 1'b0;
+  qs[qi].mcnt  = 0;
+  expect_msis(qi, s0, 0, 200, "w zero, count from the next completion");
+  expect_msis(qi, s0, 1, tmr_cycles, "w zero, timer from the next completion");
+  qs[qi].t_min = 0;
+  // A CQDB with arm on an armed queue changes nothing.
+  cqdb(qi, 1'b1, qs[qi].prod);
+  arm_model(qi, qs[qi].prod);
+  s0 = qs[qi].msi_seen;
+  cqdb(qi, 1'b1, (qs[qi].prod - 3 + 65536) % 65536);
+  arm_model(qi, (qs[qi].prod - 3 + 65536) % 65536);
+  expect_msis(qi, s0, 0, 300, "arm of an armed queue");
+  // Without a timer: 0 < w < 4 waits armed with the count at w.
+  reenable(qi, 4, 0);
+  s0 = qs[qi].msi_seen;
+  send_n(qi, 4);
+  expect_msis(qi, s0, 1, 300, "no timer, count from enable");
+  send_n(qi, 2);
+  s0 = qs[qi].msi_seen;
+  cqdb(qi, 1'b1, (qs[qi].prod - 2 + 65536) % 65536);
+  arm_model(qi, (qs[qi].prod - 2 + 65536) % 65536);
+  expect_msis(qi, s0, 0, tmr_cycles, "no timer, w below the count");
+  send_n(qi, 2);
+  expect_msis(qi, s0, 1, 300, "no timer, count reached from w");
+  check_msis("re-arm rule");
+  $display("re-arm rule: %0d interrupts of queue %0d as predicted", qs[qi].msi_seen, qi);
+endtask
+
+// Function-level reset of function fr: with flr_active, its completion requests are taken
+// and discarded and its interrupts (queue and function events) are not sent; a QOP_SCRUB
+// clears one of its queues; the scrub pulse clears its 16 vectors (address, data zero, mask
+// set, pending clear) and is answered once; other functions' vectors and completions go on.
+task automatic step_flr();
+  int                   fr;
+  int                   qf;
+  int                   qo;
+  int                   s0;
+  int                   so;
+  int                   w0;
+  int                   fv0;
+  int unsigned          t0;
+  logic          [31:0] rd;
+  ebt_func_cfg_t        c;
+  fr = 1;
+  qf = -1;
+  qo = -1;
+  foreach (qs[i]) begin
+    if (qs[i].func == fr && qs[i].en && i != MASKED_Q && qf < 0) qf = i;
+    if (qs[i].func != fr && qs[i].en && i != MASKED_Q && i != TIMER_Q && qo < 0) qo = i;
+  end
+  aw_ready_pct = 100;
+  wait_quiet();
+  check_msis("before the reset");
+  // A masked vector of the function with its pending bit set.
+  program_vector(fr, 12, 1'b0);
+  fn_event(fr, 12);
+  repeat (50) @(posedge clk);
+  reg_read(fr, vreg(12, 3), rd);
+  if (rd != 32'h3) fail("reset: pending bit not set before the reset");
+  reenable(qf, 1, 0);
+  // Quiesce.
+  c                   = fm_all_func_cfg[fr];
+  c.flr_active        = 1'b1;
+  fm_all_func_cfg[fr] = c;
+  repeat (2) @(posedge clk);
+  s0  = qs[qf].msi_seen;
+  so  = qs[qo].msi_seen;
+  w0  = qs[qf].written;
+  fv0 = fn_vec_seen.exists(vkey(fr, 15)) ? fn_vec_seen[vkey(fr, 15)] : 0;
+  for (int k = 0; k < 6; k++) begin
+    creq_t d;
+    d.qi        = -1;  // discarded: nothing expected
+    d.req.rx    = qs[qf].rx;
+    d.req.qid   = 10'(qs[qf].qid);
+    d.req.func  = 6'(fr);
+    d.req.epoch = qs[qf].epoch;
+    d.req.entry = {1'b0, 127'(k)};
+    srcq[qs[qf].src].push_back(d);
+    send_cmpl(qo);
+  end
+  fn_event(fr, 15);
+  wait_quiet();
+  repeat (300) @(posedge clk);
+  if (qs[qf].written != w0) fail("reset: a completion of the function was written");
+  if (qs[qf].msi_seen != s0) fail("reset: an interrupt of the function's queue was sent");
+  if ((fn_vec_seen.exists(vkey(fr, 15)) ? fn_vec_seen[vkey(fr, 15)] : 0) != fv0)
+    fail("reset: a function event of the function was sent");
+  if (qs[qo].msi_seen == so && qs[qo].mcount <= 6)
+    $display("reset: other queue %0d had no interrupt (count %0d)", qo, qs[qo].mcount);
+  // Queue scrub (as qm pushes it), then the function scrub.
+  begin
+    ebt_qcfg_t q;
+    q       = '0;
+    q.op    = QOP_SCRUB;
+    q.rx    = qs[qf].rx;
+    q.qid   = 10'(qs[qf].qid);
+    q.func  = 6'(fr);
+    q.epoch = qs[qf].epoch + 1'b1;
+    push_qcfg(q);
+    qs[qf].en    = 1'b0;
+    qs[qf].epoch = qs[qf].epoch + 1'b1;
+  end
+  @(posedge clk);
+  #0.1;
+  fm_all_flr_scrub_valid = 1'b1;
+  fm_all_flr_scrub_func  = 6'(fr);
+  @(posedge clk);
+  #0.1;
+  fm_all_flr_scrub_valid = 1'b0;
+  t0                     = cycle;
+  while (!cmpl_fm_scrub_done) begin
+    @(posedge clk);
+    if (cycle - t0 > 5000) begin
+      fail("reset: scrub never acknowledged");
+      break;
+    end
+  end
+  $display("reset: function %0d scrub acknowledged after %0d cycles", fr, cycle - t0);
+  repeat (50) @(posedge clk);
+  if (cmpl_fm_scrub_done) fail("reset: second scrub acknowledgement");
+  c.flr_active        = 1'b0;
+  fm_all_func_cfg[fr] = c;
+  for (int v = 0; v < 16; v++) begin
+    for (int w = 0; w < 4; w++) begin
+      reg_read(fr, vreg(v, w), rd);
+      if (rd != ((w == 3) ? 32'h1 : 32'h0))
+        fail($sformatf("reset: vector %0d word %0d = %h after the scrub", v, w, rd));
+    end
+  end
+  // Another function's vector is untouched.
+  reg_read(qs[qo].func, vreg(qs[qo].vec, 2), rd);
+  if (rd != msi_data(qs[qo].func, qs[qo].vec)) fail("reset: another function's vector changed");
+  // The scrubbed queue discards old-epoch work and restarts on its next enable.
+  send_stale(qf);
+  wait_quiet();
+  foreach (qs[i]) if (qs[i].func == fr) program_vector(qs[i].func, qs[i].vec, i != MASKED_Q);
+  program_vector(1, 15, 1'b1);
+  reenable(qf, 1, 0);
+  s0 = qs[qf].msi_seen;
+  send_n(qf, 3);
+  cqdb(qf, 1'b1, qs[qf].prod);
+  arm_model(qf, qs[qf].prod);
+  send_n(qf, 1);
+  repeat (300) @(posedge clk);
+  if (qs[qf].msi_seen - s0 != 2) fail("reset: queue does not restart after the scrub");
+  check_msis("reset");
+endtask
+
 initial begin
   int seed;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -482,6 +732,8 @@ initial begin
   step_drain();
   step_latency();
   step_throughput();
+  step_rearm_rule();
+  step_flr();
   wait_quiet();
   check_msis("end");
   foreach (fn_vec_expect[k]) if (fn_vec_expect[k] != 0) fail("function event MSI missing");

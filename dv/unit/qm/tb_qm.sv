@@ -3,7 +3,9 @@
 // Function: doorbell translation and ownership (DB_DROPPED), coalescing toward dfetch,
 //           context cache with more queues than cache entries (hit, miss, eviction,
 //           write-back checked by reading every context back), enable/disable/drain with
-//           delayed acknowledgements, error stop, one-doorbell-per-cycle throughput.
+//           delayed acknowledgements, error stop, one-doorbell-per-cycle throughput, and the
+//           function-level reset walk (scrub of exactly the function's ranges under other
+//           functions' doorbells, abandoned disables, done after the last push).
 // Latency:  testbench; a cycle watchdog ends a hung run with $fatal.
 // Handshakes: drives and checks every channel of ebt_qm.
 module tb_qm;
@@ -27,46 +29,50 @@ module tb_qm;
   end
 
   // -------------------------------------------------------------- DUT signals
-  logic           regs_qm_req_valid;
-  logic           regs_qm_req_ready;
-  ebt_reg_req_t   regs_qm_req;
-  logic           qm_regs_rsp_valid;
-  ebt_reg_rsp_t   qm_regs_rsp;
-  ebt_func_cfg_t  fm_all_func_cfg             [ NumFunc];
-  logic           qm_all_qcfg_valid;
-  ebt_qcfg_t      qm_all_qcfg;
-  logic           qm_dfetch_fetch_valid;
-  logic           qm_dfetch_fetch_ready;
-  ebt_fetch_req_t qm_dfetch_fetch;
-  logic           qm_cmpl_cqdb_valid;
-  logic           qm_cmpl_cqdb_ready = 1'b1;
-  ebt_cq_db_t     qm_cmpl_cqdb;
-  logic           dfetch_qm_qack_valid = 1'b0;
-  ebt_qack_t      dfetch_qm_qack = '0;
-  logic           txsched_qm_qack_valid       [NumPorts];
-  ebt_qack_t      txsched_qm_qack             [NumPorts];
-  logic           rxdma_qm_qack_valid = 1'b0;
-  ebt_qack_t      rxdma_qm_qack = '0;
-  logic           qm_cmpl_drain_valid;
-  logic           qm_cmpl_drain_ready = 1'b0;
-  ebt_qack_t      qm_cmpl_drain;
-  logic           cmpl_qm_qack_valid = 1'b0;
-  ebt_qack_t      cmpl_qm_qack = '0;
-  logic           dfetch_qm_qerr_valid = 1'b0;
-  logic           dfetch_qm_qerr_ready;
-  ebt_qerr_t      dfetch_qm_qerr = '0;
-  logic           txdma_qm_qerr_valid = 1'b0;
-  logic           txdma_qm_qerr_ready;
-  ebt_qerr_t      txdma_qm_qerr = '0;
-  logic           rxdma_qm_qerr_valid = 1'b0;
-  logic           rxdma_qm_qerr_ready;
-  ebt_qerr_t      rxdma_qm_qerr = '0;
-  logic           cmpl_qm_qerr_valid = 1'b0;
-  logic           cmpl_qm_qerr_ready;
-  ebt_qerr_t      cmpl_qm_qerr = '0;
-  logic           qm_fm_fn_err_valid;
-  logic           qm_fm_fn_err_ready;
-  ebt_fn_err_t    qm_fm_fn_err;
+  logic                        regs_qm_req_valid;
+  logic                        regs_qm_req_ready;
+  ebt_reg_req_t                regs_qm_req;
+  logic                        qm_regs_rsp_valid;
+  ebt_reg_rsp_t                qm_regs_rsp;
+  ebt_func_cfg_t               fm_all_func_cfg             [ NumFunc];
+  logic                        qm_all_qcfg_valid;
+  ebt_qcfg_t                   qm_all_qcfg;
+  logic                        qm_dfetch_fetch_valid;
+  logic                        qm_dfetch_fetch_ready;
+  ebt_fetch_req_t              qm_dfetch_fetch;
+  logic                        qm_cmpl_cqdb_valid;
+  logic                        qm_cmpl_cqdb_ready = 1'b1;
+  ebt_cq_db_t                  qm_cmpl_cqdb;
+  logic                        dfetch_qm_qack_valid = 1'b0;
+  ebt_qack_t                   dfetch_qm_qack = '0;
+  logic                        txsched_qm_qack_valid       [NumPorts];
+  ebt_qack_t                   txsched_qm_qack             [NumPorts];
+  logic                        rxdma_qm_qack_valid = 1'b0;
+  ebt_qack_t                   rxdma_qm_qack = '0;
+  logic                        qm_cmpl_drain_valid;
+  logic                        qm_cmpl_drain_ready = 1'b0;
+  ebt_qack_t                   qm_cmpl_drain;
+  logic                        cmpl_qm_qack_valid = 1'b0;
+  ebt_qack_t                   cmpl_qm_qack = '0;
+  logic                        dfetch_qm_qerr_valid = 1'b0;
+  logic                        dfetch_qm_qerr_ready;
+  ebt_qerr_t                   dfetch_qm_qerr = '0;
+  logic                        txdma_qm_qerr_valid = 1'b0;
+  logic                        txdma_qm_qerr_ready;
+  ebt_qerr_t                   txdma_qm_qerr = '0;
+  logic                        rxdma_qm_qerr_valid = 1'b0;
+  logic                        rxdma_qm_qerr_ready;
+  ebt_qerr_t                   rxdma_qm_qerr = '0;
+  logic                        cmpl_qm_qerr_valid = 1'b0;
+  logic                        cmpl_qm_qerr_ready;
+  ebt_qerr_t                   cmpl_qm_qerr = '0;
+  logic                        qm_fm_fn_err_valid;
+  logic                        qm_fm_fn_err_ready;
+  ebt_fn_err_t                 qm_fm_fn_err;
+  logic                        fm_qm_flr_valid = 1'b0;
+  logic                        fm_qm_flr_ready;
+  logic           [FUNC_W-1:0] fm_qm_flr_func = '0;
+  logic                        qm_fm_flr_done;
 
   initial begin
     for (int p = 0; p < NumPorts; p++) begin

@@ -488,6 +488,189 @@ task automatic step_drain();
     fail("doorbell after re-enable not delivered");
 endtask
 
+// -------------------------------------------------------------- function-level reset walk
+// FLR of function f while one of its queues is being disabled and another waits behind it,
+// with doorbells of other functions (and of f, dropped and counted) during the walk. Every
+// queue of f's ranges gets exactly one QOP_SCRUB with its epoch advanced (after the
+// disable's own push when that started first); the done pulse follows the last scrub push;
+// the contexts read back in reset state; the abandoned disables leave the drain engine free.
+int unsigned flr_done_cycle;
+int unsigned n_flr_done = 0;
+bit          walk_busy = 1'b0;  // module-level: read by the forked doorbell process
+always @(posedge clk) begin
+  if (qm_fm_flr_done) begin
+    flr_done_cycle = cycle;
+    n_flr_done++;
+  end
+end
+
+task automatic step_flr(int f, bit with_disables);
+  ebt_func_cfg_t c;
+  int            nscrub;
+  int            seen_scrub       [2] [int];
+  int            seen_dis         [2] [int];
+  int unsigned   last_scrub_cycle;
+  int unsigned   t0;
+  int            done0;
+  aq_t           mine             [$];
+  aq_t           others           [$];
+  c = fm_all_func_cfg[f];
+  foreach (active[i]) begin
+    if (active[i].f == f && abs_of(
+        active[i]
+      ) >= 0 && mq[active[i].rx][abs_of(
+        active[i]
+      )].st == M_EN)
+      mine.push_back(active[i]);
+    else if (active[i].f != f && abs_of(active[i]) >= 0) others.push_back(active[i]);
+  end
+  drain_reqs();
+  repeat (20) @(posedge clk);
+  if (pushes.size() != 0) fail("pushes left before the reset");
+  // Disables in progress of two of the function's queues.
+  if (with_disables && mine.size() >= 2) begin
+    for (int k = 0; k < 2; k++) begin
+      qsel(mine[k].f, mine[k].rx, mine[k].rel);
+      void'(reg_issue(mine[k].f, A_CTRL, 32'd0, 1'b1));
+      mq[mine[k].rx][abs_of(mine[k])].st = M_DRAIN;
+    end
+    drain_reqs();
+    repeat ($urandom_range(30)) @(posedge clk);
+  end
+  // Quiesce (the table shows flr_active), then the request.
+  c.flr_active       = 1'b1;
+  fm_all_func_cfg[f] = c;
+  @(posedge clk);
+  #0.1;
+  fm_qm_flr_valid = 1'b1;
+  fm_qm_flr_func  = 6'(f);
+  while (!fm_qm_flr_ready) begin
+    @(posedge clk);
+    #0.1;
+  end
+  @(posedge clk);
+  #0.1;
+  fm_qm_flr_valid = 1'b0;
+  done0           = n_flr_done;
+  // Doorbells during the walk: other functions' go through, the function's are counted.
+  walk_busy       = 1'b1;
+  fork
+    begin
+      while (walk_busy) begin
+        aq_t a;
+        if (others.size() != 0 && $urandom_range(3) != 0) begin
+          a = others[$urandom_range(others.size()-1)];
+          doorbell(a.f, a.rx, a.rel, 16'($urandom()));
+        end else if (mine.size() != 0) begin
+          a = mine[$urandom_range(mine.size()-1)];
+          doorbell(a.f, a.rx, a.rel, 16'($urandom()));
+        end
+        repeat ($urandom_range(6, 1)) @(posedge clk);
+      end
+    end
+  join_none
+  // Pushes until the done pulse.
+  nscrub = 0;
+  for (int d = 0; d < 2; d++) begin
+    int base = d ? int'(c.rxq_base) : int'(c.txq_base);
+    int cnt = d ? int'(c.rxq_count) : int'(c.txq_count);
+    for (int q = base; q < base + cnt && q < int'(NumQ); q++) nscrub++;
+  end
+  t0 = cycle;
+  while (n_flr_done == done0 || pushes.size() != 0) begin
+    if (pushes.size() != 0) begin
+      ebt_qcfg_t p;
+      int q;
+      p = pushes.pop_front();
+      q = int'(p.qid);
+      if (n_flr_done != done0 && p.op == QOP_SCRUB) fail("scrub push after the done pulse");
+      if (p.op == QOP_DISABLE) begin
+        if (mq[p.rx][q].st != M_DRAIN || seen_scrub[p.rx].exists(q) || seen_dis[p.rx].exists(q))
+          fail($sformatf("unexpected disable push rx%0d q%0d", p.rx, q));
+        mq[p.rx][q].epoch = mq[p.rx][q].epoch + 1'b1;
+        if (p.epoch != mq[p.rx][q].epoch) fail("disable push epoch");
+        seen_dis[p.rx][q] = 1;
+      end else if (p.op == QOP_SCRUB) begin
+        int base = p.rx ? int'(c.rxq_base) : int'(c.txq_base);
+        int cnt = p.rx ? int'(c.rxq_count) : int'(c.txq_count);
+        if (q < base || q >= base + cnt)
+          fail($sformatf("scrub rx%0d q%0d outside the ranges", p.rx, q));
+        if (seen_scrub[p.rx].exists(q)) fail($sformatf("second scrub of rx%0d q%0d", p.rx, q));
+        seen_scrub[p.rx][q] = 1;
+        mq[p.rx][q].epoch   = mq[p.rx][q].epoch + 1'b1;
+        if (p.epoch != mq[p.rx][q].epoch || int'(p.func) != f)
+          fail($sformatf(
+               "scrub push rx%0d q%0d epoch %0d func %0d, expected %0d %0d",
+               p.rx,
+               q,
+               p.epoch,
+               p.func,
+               mq[p.rx][q].epoch,
+               f
+               ));
+        last_scrub_cycle      = cycle;
+        mq[p.rx][q].st        = M_DIS;
+        mq[p.rx][q].prod      = '0;
+        mq[p.rx][q].ring      = '0;
+        mq[p.rx][q].ring_log2 = '0;
+        mq[p.rx][q].cq        = '0;
+        mq[p.rx][q].cq_log2   = '0;
+        mq[p.rx][q].irq       = '0;
+        mq[p.rx][q].buf_log2  = '0;
+        mq[p.rx][q].port      = '0;
+        mq[p.rx][q].err       = '0;
+        mq[p.rx][q].drained   = '0;
+        mq[p.rx][q].cause     = '0;
+        mq[p.rx][q].eidx      = '0;
+        mq[p.rx][q].func      = 6'(f);
+        mq[p.rx][q].hist      = {};
+        mq[p.rx][q].hist_pos  = 0;
+      end else begin
+        fail($sformatf("unexpected %s push during the walk", p.op.name()));
+      end
+    end
+    @(posedge clk);
+    if (cycle - t0 > 100000) begin
+      fail("walk did not end");
+      break;
+    end
+  end
+  walk_busy = 1'b0;
+  drain_reqs();
+  if (n_flr_done != done0 + 1) fail("not exactly one done pulse");
+  if (nscrub != seen_scrub[0].size() + seen_scrub[1].size())
+    fail($sformatf("%0d scrubs, expected %0d", seen_scrub[0].size() + seen_scrub[1].size(), nscrub
+         ));
+  if (nscrub != 0 && flr_done_cycle < last_scrub_cycle) fail("done before the last scrub push");
+  $display("flr f%0d: %0d scrubs, %0d disables started before the walk, done at %0d", f, nscrub,
+           seen_dis[0].size() + seen_dis[1].size(), flr_done_cycle);
+  // Acknowledgements of the abandoned disables still arrive (and are ignored).
+  repeat (200) @(posedge clk);
+  c.flr_active       = 1'b0;
+  fm_all_func_cfg[f] = c;
+  @(posedge clk);
+  for (int d = 0; d < 2; d++) begin
+    int cnt = d ? int'(c.rxq_count) : int'(c.txq_count);
+    for (int r = 0; r < cnt && r < 3; r++) check_window(f, 1'(d), r);
+  end
+  foreach (others[i]) if (i < 8) check_window(others[i].f, others[i].rx, others[i].rel);
+  // The queues can be used again at once; the drain engine serves a new disable.
+  if (mine.size() != 0 && c.enable) begin
+    configure(mine[0].f, mine[0].rx, mine[0].rel, 6, 6, 10);
+    enable_q(mine[0].f, mine[0].rx, mine[0].rel);
+    doorbell(mine[0].f, mine[0].rx, mine[0].rel, 16'h0007);
+    drain_reqs();
+    repeat (40) @(posedge clk);
+    check_window(mine[0].f, mine[0].rx, mine[0].rel);
+    disable_q(mine[0]);
+  end
+  if (others.size() != 0) begin
+    aq_t o;
+    o = others[0];
+    if (mq[o.rx][abs_of(o)].st == M_EN) disable_q(o);
+  end
+endtask
+
 // Cache activity observed on the DUT (coverage of the miss and eviction paths).
 int unsigned n_miss = 0;
 int unsigned n_evict_dirty = 0;
@@ -551,6 +734,8 @@ initial begin
   step_throughput();
   step_errors();
   step_drain();
+  step_flr(1, 1'b1);
+  step_flr(NumFunc - 1, 1'b0);
   step_final();
   if (errors != 0) $fatal(1, "%0d errors", errors);
   $display("TEST PASSED");

@@ -17,7 +17,7 @@ module ebt_fm_compact
   output logic                       fm_regs_rsp_valid,
   output ebt_reg_rsp_t               fm_regs_rsp,
   // function table
-  output ebt_func_cfg_t              fm_all_func_cfg      [NumFunc],
+  output ebt_func_cfg_t              fm_all_func_cfg       [NumFunc],
   // queue errors from qm
   input  logic                       qm_fm_fn_err_valid,
   output logic                       qm_fm_fn_err_ready,
@@ -28,9 +28,18 @@ module ebt_fm_compact
   output ebt_fn_msi_t                fm_cmpl_fn_msi,
   input  logic                       cmpl_fm_msi_err_valid,
   input  logic          [FUNC_W-1:0] cmpl_fm_msi_err_func,
-  // outstanding AXI transactions per function (for the function-level reset sequence)
-  input  logic          [OutstW-1:0] axi_fm_rd_outst      [NumFunc],
-  input  logic          [OutstW-1:0] axi_fm_wr_outst      [NumFunc]
+  // function-level reset: queue scrub (qm), drain conditions, function scrub
+  output logic                       fm_qm_flr_valid,
+  input  logic                       fm_qm_flr_ready,
+  output logic          [FUNC_W-1:0] fm_qm_flr_func,
+  input  logic                       qm_fm_flr_done,
+  input  logic          [OutstW-1:0] axi_fm_rd_outst       [NumFunc],
+  input  logic          [OutstW-1:0] axi_fm_wr_outst       [NumFunc],
+  input  logic                       rxbuf_fm_idle         [NumFunc],
+  output logic                       fm_all_flr_scrub_valid,
+  output logic          [FUNC_W-1:0] fm_all_flr_scrub_func,
+  input  logic                       cmpl_fm_scrub_done,
+  input  logic                       stats_fm_scrub_done
 );
   ebt_fm #(.Cfg(Cfg)) u_fm (.*);
 endmodule

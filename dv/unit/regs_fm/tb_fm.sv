@@ -8,6 +8,8 @@
 //           acknowledge, the PF's pending summary; words are compared once written), and that
 //           every function with an event (queue error, mailbox send to it) gets an event MSI
 //           on its FN_EVENT_VEC after its last event (none for MSI write errors alone).
+//           FN_CTRL and FN_FLR are only read here (no reset is requested: FLR status bits
+//           read zero); the function-level reset sequence has its own test (tb_fm_flr).
 // Latency:  response two cycles after the request (also asserted by the checker).
 module tb_fm;
   import ebt_pkg::*;
@@ -42,32 +44,52 @@ module tb_fm;
   logic                       cerr_valid;
   logic          [FUNC_W-1:0] cerr_func;
   logic          [OutstW-1:0] outst          [NumFunc];
+  logic                       rx_idle        [NumFunc];
+  logic                       flr_valid;
+  logic          [FUNC_W-1:0] flr_func;
+  logic                       scrub_valid;
+  logic          [FUNC_W-1:0] scrub_func;
 
   ebt_fm #(
     .Cfg(Cfg)
   ) u_dut (
-    .core_clk             (core_clk),
-    .core_rst_n           (core_rst_n),
-    .regs_fm_req_valid    (req_valid),
-    .regs_fm_req_ready    (req_ready),
-    .regs_fm_req          (req),
-    .fm_regs_rsp_valid    (rsp_valid),
-    .fm_regs_rsp          (rsp),
-    .fm_all_func_cfg      (fm_all_func_cfg),
-    .qm_fm_fn_err_valid   (err_valid),
-    .qm_fm_fn_err_ready   (err_ready),
-    .qm_fm_fn_err         (err),
-    .fm_cmpl_fn_msi_valid (msi_valid),
-    .fm_cmpl_fn_msi_ready (msi_ready),
-    .fm_cmpl_fn_msi       (msi),
-    .cmpl_fm_msi_err_valid(cerr_valid),
-    .cmpl_fm_msi_err_func (cerr_func),
-    .axi_fm_rd_outst      (outst),
-    .axi_fm_wr_outst      (outst)
+    .core_clk              (core_clk),
+    .core_rst_n            (core_rst_n),
+    .regs_fm_req_valid     (req_valid),
+    .regs_fm_req_ready     (req_ready),
+    .regs_fm_req           (req),
+    .fm_regs_rsp_valid     (rsp_valid),
+    .fm_regs_rsp           (rsp),
+    .fm_all_func_cfg       (fm_all_func_cfg),
+    .qm_fm_fn_err_valid    (err_valid),
+    .qm_fm_fn_err_ready    (err_ready),
+    .qm_fm_fn_err          (err),
+    .fm_cmpl_fn_msi_valid  (msi_valid),
+    .fm_cmpl_fn_msi_ready  (msi_ready),
+    .fm_cmpl_fn_msi        (msi),
+    .cmpl_fm_msi_err_valid (cerr_valid),
+    .cmpl_fm_msi_err_func  (cerr_func),
+    .fm_qm_flr_valid       (flr_valid),
+    .fm_qm_flr_ready       (1'b1),
+    .fm_qm_flr_func        (flr_func),
+    .qm_fm_flr_done        (1'b0),
+    .axi_fm_rd_outst       (outst),
+    .axi_fm_wr_outst       (outst),
+    .rxbuf_fm_idle         (rx_idle),
+    .fm_all_flr_scrub_valid(scrub_valid),
+    .fm_all_flr_scrub_func (scrub_func),
+    .cmpl_fm_scrub_done    (1'b0),
+    .stats_fm_scrub_done   (1'b0)
   );
 
   for (genvar f = 0; f < NumFunc; f++) begin : g_outst
-    assign outst[f] = '0;
+    assign outst[f]   = '0;
+    assign rx_idle[f] = 1'b1;
+  end
+
+  // No reset is requested in this test.
+  always @(posedge core_clk) begin
+    if (core_rst_n && (flr_valid || scrub_valid)) $fatal(1, "function-level reset started");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -165,7 +187,7 @@ module tb_fm;
       end
       'h858:   for (int i = 0; i < 32 && i < NumFunc; i++) r[i] = up_valid[i];
       'h85C:   for (int i = 32; i < NumFunc; i++) r[i-32] = up_valid[i];
-      'h044:   if (wr && d[0]) m[f].flr = 1'b1;
+      'h044:   r = '0;  // W1S, reads zero
       'h048: begin
         r = 32'(m[f].vec);
         if (wr) m[f].vec = d[3:0];
@@ -202,10 +224,7 @@ module tb_fm;
           m[f].enable  = d[0];
         end
       end
-      'h850: begin
-        r = {30'd0, 1'b0, m[f].flr};
-        if (wr && d[0]) m[f].flr = 1'b1;
-      end
+      'h850:   r = '0;  // no reset requested: done, busy and timeout clear
       default: r = '0;  // unlisted offsets read zero
     endcase
     return wr ? '0 : r;
@@ -390,7 +409,7 @@ module tb_fm;
         end else begin
           o = fm_ofs[$urandom_range(fm_ofs.size()-1)];
         end
-        if (o == 'h048) wr = 1'b0;
+        if (o == 'h048 || o == 'h044 || o == 'h850) wr = 1'b0;
         access (wr, f, o, d);
         if ($urandom_range(3) == 0) @(negedge core_clk);
       end

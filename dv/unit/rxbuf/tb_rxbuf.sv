@@ -6,7 +6,9 @@
 //           that no completion precedes a write response of its frame, the admission
 //           outcome the test's model predicts (quota, pool, same-cycle admissions at the
 //           quota edge), drop counts, drain acknowledgements, write-error stop, and that
-//           every cell and every accounted cell is returned at the end.
+//           every cell and every accounted cell is returned at the end; the function-level
+//           reset drain signal (rxbuf_fm_idle) is low while a function holds cells and high
+//           once a queue scrub has freed them.
 // Latency:  measures frame end to queue event and selection to payload AW on an idle block.
 // Handshakes: every testbench output is driven at the falling edge and every handshake is
 //           sampled one time unit later.
@@ -105,6 +107,7 @@ module tb_rxbuf #(
   ebt_qerr_t                    qerr;
   logic                         qack_valid;
   ebt_qack_t                    qack;
+  logic                         fm_idle       [     NF];
 
   ebt_rxbuf #(
     .Cfg(Cfg)
@@ -146,7 +149,8 @@ module tb_rxbuf #(
     .rxdma_rxbuf_rel_valid     (rel_valid),
     .rxdma_rxbuf_rel           (rel),
     .rxbuf_stats_drop_valid    (drop_valid),
-    .rxbuf_stats_drop          (drop)
+    .rxbuf_stats_drop          (drop),
+    .rxbuf_fm_idle             (fm_idle)
   );
 
   ebt_rxdma #(
@@ -1276,13 +1280,20 @@ module tb_rxbuf #(
     // queues holding frames, which drops them; the function leaves reset and receives again.
     begin
       int qs;
+      int free0;
+      int free1;
       qs = 1 * QPF + 1;
       q_restart(qs, 8);
+      wait_idle(20000);
+      repeat (4) @(negedge clk);
+      if (!fm_idle[1]) fail("function 1 not idle before holding frames");
+      reg_read(ebt_regmap_pkg::REG_RXB_FREE, 0, free0);
       for (int i = 0; i < 3; i++) begin
         send(mk(i % NP, qs, $urandom_range(60, 2 * CellB), FATE_POST));
         exp_drops[int'(RXB_DROP_QUEUE_OFF)]++;
         wait_idle(20000);
       end
+      if (fm_idle[1]) fail("function 1 idle while holding frames");
       fcfg[1].flr_active = 1'b1;
       for (int i = 0; i < 3; i++) begin
         send(mk(i % NP, qa, rand_len(), FATE_ADM_DROP));
@@ -1292,6 +1303,9 @@ module tb_rxbuf #(
       qenabled[qs] = 1'b0;
       push_qcfg(QOP_SCRUB, qs, 1, 8);
       repeat (200) @(negedge clk);
+      if (!fm_idle[1]) fail("function 1 not idle after the scrub freed its frames");
+      reg_read(ebt_regmap_pkg::REG_RXB_FREE, 0, free1);
+      if (free1 != free0) fail($sformatf("scrub freed %0d cells short", free0 - free1));
       fcfg[1].flr_active = 1'b0;
       send(mk(0, qa, rand_len(), FATE_DELIVER));
       wait_idle(20000);
@@ -1347,6 +1361,7 @@ module tb_rxbuf #(
     for (int f = 0; f < NF; f++) begin
       if (dut_rxbuf.u_adm.used_q[f] != 0 || dut_rxbuf.u_adm.used_p[f] != 0)
         fail($sformatf("function %0d accounting leaked", f));
+      if (!fm_idle[f]) fail($sformatf("function %0d not idle at the end", f));
     end
     $display("completions %0d, drops %p", n_cmpl, drops);
     $display("TEST PASSED");

@@ -9,7 +9,9 @@
 //           every function and queue through the register target, foreign queues reading zero,
 //           per-function high-half latches; reset under traffic (counters read zero after the
 //           sweep); overload with random keys (lost events counted: every counter at most the
-//           model, the shortfall summed over all functions equals STATS_LOST).
+//           model, the shortfall summed over all functions equals STATS_LOST); function-level
+//           reset scrubs (exactly the function's counters and its queues' rows read zero,
+//           every other counter unchanged). A meta with flush or tso_bad is not a packet.
 // Latency:  not measured. Handshakes: register bus as in the interface specification.
 // Configurations: CfgSel 0 Dual-100G Server, 1 Single-25G Compact.
 module tb_stats;
@@ -38,24 +40,27 @@ module tb_stats;
   // ---------------------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------------------
-  logic            regs_stats_req_valid;
-  logic            regs_stats_req_ready;
-  ebt_reg_req_t    regs_stats_req;
-  logic            stats_regs_rsp_valid;
-  ebt_reg_rsp_t    stats_regs_rsp;
-  ebt_func_cfg_t   fm_all_func_cfg       [ NumFunc];
-  logic            txdma_txoff_meta_valid[NumPorts];
-  logic            txdma_txoff_meta_ready[NumPorts];
-  ebt_tx_meta_t    txdma_txoff_meta      [NumPorts];
-  logic            txoff_cmpl_req_valid  [NumPorts];
-  logic            txoff_cmpl_req_ready  [NumPorts];
-  ebt_cmpl_req_t   txoff_cmpl_req        [NumPorts];
-  logic            rxdma_cmpl_req_valid;
-  logic            rxdma_cmpl_req_ready;
-  ebt_cmpl_req_t   rxdma_cmpl_req;
-  logic            rxbuf_stats_drop_valid[ NumDrop];
-  ebt_rxbuf_drop_t rxbuf_stats_drop      [ NumDrop];
-  logic            port_stats_rx_drop    [NumPorts];
+  logic                         regs_stats_req_valid;
+  logic                         regs_stats_req_ready;
+  ebt_reg_req_t                 regs_stats_req;
+  logic                         stats_regs_rsp_valid;
+  ebt_reg_rsp_t                 stats_regs_rsp;
+  ebt_func_cfg_t                fm_all_func_cfg               [ NumFunc];
+  logic                         txdma_txoff_meta_valid        [NumPorts];
+  logic                         txdma_txoff_meta_ready        [NumPorts];
+  ebt_tx_meta_t                 txdma_txoff_meta              [NumPorts];
+  logic                         txoff_cmpl_req_valid          [NumPorts];
+  logic                         txoff_cmpl_req_ready          [NumPorts];
+  ebt_cmpl_req_t                txoff_cmpl_req                [NumPorts];
+  logic                         rxdma_cmpl_req_valid;
+  logic                         rxdma_cmpl_req_ready;
+  ebt_cmpl_req_t                rxdma_cmpl_req;
+  logic                         rxbuf_stats_drop_valid        [ NumDrop];
+  ebt_rxbuf_drop_t              rxbuf_stats_drop              [ NumDrop];
+  logic                         port_stats_rx_drop            [NumPorts];
+  logic                         fm_all_flr_scrub_valid = 1'b0;
+  logic            [FUNC_W-1:0] fm_all_flr_scrub_func = '0;
+  logic                         stats_fm_scrub_done;
 
   ebt_stats #(
     .Cfg(Cfg)
@@ -68,6 +73,9 @@ module tb_stats;
     .stats_regs_rsp_valid  (stats_regs_rsp_valid),
     .stats_regs_rsp        (stats_regs_rsp),
     .fm_all_func_cfg       (fm_all_func_cfg),
+    .fm_all_flr_scrub_valid(fm_all_flr_scrub_valid),
+    .fm_all_flr_scrub_func (fm_all_flr_scrub_func),
+    .stats_fm_scrub_done   (stats_fm_scrub_done),
     .txdma_txoff_meta_valid(txdma_txoff_meta_valid),
     .txdma_txoff_meta_ready(txdma_txoff_meta_ready),
     .txdma_txoff_meta      (txdma_txoff_meta),
@@ -167,11 +175,13 @@ module tb_stats;
     int unsigned f;
     int unsigned q;
     pick_key(1'b0, f, q);
-    m       = ebt_tx_meta_t'({$urandom(), $urandom(), $urandom(), $urandom()});
-    m.qid   = QID_W'(q);
-    m.func  = FUNC_W'(f);
-    m.len   = flood ? PKT_LEN_W'(32'h3_0000 | $urandom()) : PKT_LEN_W'(60 + $urandom_range(9000));
-    m.flush = !flood && ($urandom_range(9) == 0);
+    m         = ebt_tx_meta_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    m.qid     = QID_W'(q);
+    m.func    = FUNC_W'(f);
+    m.len     = flood ? PKT_LEN_W'(32'h3_0000 | $urandom()) : PKT_LEN_W'(60 + $urandom_range(9000));
+    m.flush   = !flood && ($urandom_range(9) == 0);
+    // A refused large send carries no data: not a transmitted packet.
+    m.tso_bad = !flood && !m.flush && ($urandom_range(9) == 0);
   endtask
 
   task automatic new_txc(output ebt_cmpl_req_t c);
@@ -234,7 +244,7 @@ module tb_stats;
   task automatic count_meta(ebt_tx_meta_t m);
     int unsigned q;
     int unsigned f;
-    if (m.flush) return;
+    if (m.flush || m.tso_bad) return;
     q = int'(m.qid);
     f = int'(m.func);
     m_txq[q][0] += 1;
@@ -586,6 +596,29 @@ module tb_stats;
     end
   endtask
 
+  // Function-level reset scrub of function f: the model clears the function's counters and
+  // the rows of the queues in its ranges; exactly one acknowledgement follows.
+  task automatic scrub(int unsigned f);
+    int unsigned t0;
+    int unsigned n_done;
+    @(negedge core_clk);
+    fm_all_flr_scrub_valid = 1'b1;
+    fm_all_flr_scrub_func  = FUNC_W'(f);
+    @(negedge core_clk);
+    fm_all_flr_scrub_valid = 1'b0;
+    t0                     = 0;
+    n_done                 = 0;
+    while (t0 < 3 * NumRxq + 100) begin
+      @(posedge core_clk);
+      if (stats_fm_scrub_done) n_done++;
+      t0++;
+    end
+    if (n_done != 1) $fatal(1, "scrub of function %0d: %0d acknowledgements", f, n_done);
+    for (int k = 0; k < NumWin; k++) m_fn[f][k] = 0;
+    for (int q = 0; q < txq_cnt[f]; q++) for (int k = 0; k < 3; k++) m_txq[f*Region+q][k] = 0;
+    for (int q = 0; q < rxq_cnt[f]; q++) for (int k = 0; k < 4; k++) m_rxq[f*Region+q][k] = 0;
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------------------
@@ -649,6 +682,20 @@ module tb_stats;
     read_all(CMP_EXACT, 1'b0);
     $display("exact readout passed: events %0d %0d %0d %0d, port drops %0d, reads %0d", m_ev[0],
              m_ev[1], m_ev[2], m_ev[3], m_port[0], n_reads);
+
+    // Function-level reset scrubs: a function with whole ranges, one without TX queues, the
+    // last one; then exactly their counters read zero.
+    scrub(0);
+    scrub(1);
+    scrub(NumFunc - 1);
+    read_all(CMP_EXACT, 1'b0);
+    $display("scrub readout passed");
+    // Traffic counts again after a scrub.
+    set_rates(30, 30, 30, 30, 20, 10, 85, 30);
+    traffic_on = 1'b1;
+    repeat (3000) @(posedge core_clk);
+    drain();
+    read_all(CMP_EXACT, 1'b0);
 
     // Reset under traffic: every counter reads zero after the sweep.
     traffic_on = 1'b1;
