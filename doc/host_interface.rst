@@ -127,12 +127,28 @@ Each function has 16 MSI vectors: address (64 bits), data (32 bits), mask, and a
 A queue names one vector. Moderation per queue: an armed queue fires its vector when
 ``mod_count`` completions have been written since it was armed (0 means 1), or when
 ``mod_timer`` moderation ticks (256 core cycles each) have passed since the first such
-completion, whichever comes first; firing disarms the queue, and a CQDB with the arm bit
-re-arms it (if completions are already waiting the timer starts at once). A fired vector that
-is masked sets its pending bit instead of writing; unmasking a pending vector writes it and
-clears the bit. The MSI write is issued only after the write response of the last completion
-it reports. Function events (queue errors, function-level reset done, mailbox) use the
-function's event vector (FN_EVENT_VEC).
+completion, whichever comes first (``mod_timer = 0``: no timer, only the count); firing
+disarms the queue. A fired vector that is masked sets its pending bit instead of writing;
+unmasking a pending vector writes it and clears the bit. The MSI write is issued only after
+the write response of the last completion it reports. Function events (queue errors,
+function-level reset done, mailbox) use the function's event vector (FN_EVENT_VEC).
+
+Re-arm rule. A CQDB with the arm bit re-arms a disarmed queue (on an armed queue the arm bit
+does nothing). Let ``w`` be the completions written to the ring and not yet covered by the
+consumer index of that CQDB (the producer index minus ``cons_idx``, modulo 2^16), and
+``n = max(mod_count, 1)``:
+
+- ``w >= n``: the MSI is sent at once (after the write responses of those completions) and
+  the queue is disarmed again;
+- ``0 < w < n`` and ``mod_timer != 0``: the moderation timer starts at the re-arm; the MSI is
+  sent when it expires or when the count, which starts at ``w``, reaches ``n``, whichever is
+  first;
+- ``0 < w < n`` and ``mod_timer = 0``: the queue waits armed with its count at ``w``; the MSI
+  is sent when the count reaches ``n``;
+- ``w = 0``: the queue waits armed; the count and the timer start from its next completion.
+
+A driver that re-arms with a stale consumer index therefore gets an interrupt for the
+completions it has not consumed, within the moderation it configured.
 
 Descriptor errors
 -----------------
@@ -155,3 +171,30 @@ Queue setup sequence
    reached every unit.
 4. RX: write descriptors, then RXDB with the producer index. TX: write descriptors, then TXDB.
 5. Disable: write Q_CTRL.enable = 0, then poll Q_STATUS.drained.
+
+Function-level reset
+--------------------
+
+The PF resets a function by writing FN_FLR.req (with FSEL selecting it); a function resets
+itself by writing FN_CTRL.flr on its own page (the PF too). One reset runs at a time; a
+request of a function already pending or in reset is absorbed. FN_FLR shows busy (pending or
+in progress), done (the last reset has ended; cleared by the function's next request) and
+timeout (the last reset ended without the function's AXI transactions draining within
+``FLR_DRAIN_CYCLES``, 65,536 cycles); the function sees busy and done in FN_STATUS.
+
+While the reset is under way the function is quiesced: its doorbells, CQDBs and queue
+register accesses are ignored and counted in DB_DROPPED, its queues are not scheduled, its
+received frames are dropped and counted, its completions and interrupts are discarded and it
+gets no event. The block then scrubs every queue of the function's ranges (each returns to
+its reset state, disabled, with a new epoch; a disable in progress is abandoned), waits for
+its outstanding AXI reads and writes and RX buffer frames to drain, and clears its
+completion-ring and moderation state, its 16 MSI vectors (address and data zero, masked, not
+pending), its counters and those of its queues, its RSS key and indirection table, its
+mailboxes both ways, its error cause and count and its event vector. Then done sets and the
+PF gets an event MSI on its event vector. Everything the PF assigned (queue ranges, stream
+ID, enable, RX discard, quotas, TX rates and weights, filter and source-check entries)
+survives; the function can set up and enable its queues again at once. Late responses to the
+function's old requests never reach a reused queue (epochs). Other functions run on
+throughout. A reset of the PF itself follows the same steps for the PF's own queues and
+state (its event vector included, so the end-of-reset MSI uses vector 0 unless the PF writes
+FN_EVENT_VEC again).

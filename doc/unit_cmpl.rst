@@ -20,6 +20,7 @@ ebt_cmpl_wc        skid FIFO, write-combining lines (w0), flush selection (f0, f
 ebt_cmpl_wr        burst issue, tags, burst queue, AW/W sequencer, responses, retire, errors
 ebt_cmpl_msi       vector table, mask and pending, register requests, interrupt engine
 ebt_cmpl_drain     completion drain of one queue
+ebt_cmpl_fscrub    function scrub of a function-level reset (waits for its work, vectors)
 ebt_cmpl_pkg       state, operations, interrupt records, vector word
 ebt_cmpl_chk,      concurrent assertions (AW/W/qerr handshakes, strobes, held push, credited
 ebt_cmpl_sub_chk   FIFOs, outstanding bound), bound in ``ebt_cmpl_bind``
@@ -109,9 +110,14 @@ Interrupts
 Moderation per queue. A queue is armed when enabled. An armed queue fires when
 ``mod_count`` completions (0 means 1) have been placed since it was armed, or ``mod_timer``
 ticks (256 cycles) after the first of them (0: no timer), whichever comes first; firing
-disarms it. A CQDB with the arm bit re-arms a disarmed queue: with ``prod - cons`` completions
-waiting, it fires at once if they reach the count (or if there is no timer), otherwise the
-timer starts at once. A CQDB without the arm bit, or to an armed queue, changes nothing.
+disarms it. A CQDB with the arm bit re-arms a disarmed queue by the re-arm rule of
+:doc:`host_interface`: with ``w = prod - cons`` (completions placed and not covered by the
+consumer index), ``w >= max(mod_count, 1)`` fires at once (the interrupt still waits for the
+write responses of those completions); ``0 < w`` below it sets the count to ``w`` and starts
+the timer at the re-arm when ``mod_timer`` is not zero (the interrupt comes when the timer
+expires or the count is reached, whichever is first; without a timer only the count fires
+it); ``w = 0`` waits armed with the count at zero, so count and timer start from the next
+completion. A CQDB without the arm bit, or to an armed queue, changes nothing.
 
 Timers: a timer RAM entry per queue ``{running, start tick, limit}`` is written by p1; a scan
 reads one entry per cycle and requests a timer expiry operation for an expired one (p1 checks
@@ -133,6 +139,28 @@ bits), mask (reset 1) and pending in flops. Register requests are served one at 
 take the RAM before the engine. Writing MSI_CTRL mask 0 on a pending vector clears pending and
 sends it. Function events (``fm_cmpl_fn_msi``) follow the same mask rules and wait for
 nothing.
+
+Function-level reset
+--------------------
+
+While ``fm_all_func_cfg[f].flr_active`` is set: a completion request of function ``f`` is
+taken and discarded at the input arbiter (``txoff`` and ``rxdma`` are never held back); a
+completion or interrupt of ``f`` that reaches w0 is dropped there (it has not been issued on
+AXI; a line already holding entries of ``f`` still flushes); an interrupt of ``f`` picked by
+the MSI engine (queue interrupt, function event, unmask) is dropped, neither written nor
+made pending. Writes already issued finish normally.
+
+``QOP_SCRUB`` of a queue clears its state word (disabled) and stops its timer, so later work
+of the old epoch is discarded and the ring restarts at the next ``QOP_ENABLE``.
+
+On ``fm_all_flr_scrub_valid`` (``ebt_cmpl_fscrub``): wait until no combining line holds an
+entry of the function (lines leave on their flush timer, at most 256 cycles), until every
+interrupt queued by then has left the MSI engine, and until every burst issued by then has
+its write response; then the function's 16 vectors are cleared: the MSI unit waits for its
+register side to be idle, sets the 16 mask bits and clears the 16 pending bits, and writes
+zero into the 16 RAM words (address and data) one per cycle, holding register requests and
+engine picks back for those cycles. Then ``cmpl_fm_scrub_done`` pulses. A vector therefore
+returns to its reset state (masked, not pending, address and data zero).
 
 Drain
 -----
@@ -162,6 +190,18 @@ and moderation written from the host programming model. Checked:
   had its write response; count moderation on 70 queues, re-arm with nothing waiting and with
   completions waiting, CQDB without arm, timer moderation (not earlier than the timer, and
   sent), masked vector sets pending and sends on unmask, function events masked and unmasked;
+- the re-arm rule case by case on one queue (count 4, timer 3 ticks; "at once" checked within
+  300 cycles, the timer not earlier than its ticks): ``w`` above the count fires at once;
+  ``0 < w`` below it starts the timer at the re-arm and fires at expiry; ``0 < w`` then the
+  count reached by later completions before the timer; ``w = 0`` after unreported
+  completions waits armed and counts from the next completion; an arm of an armed queue does
+  nothing; without a timer ``0 < w`` below the count waits until the count is reached;
+- function-level reset of function 1: with ``flr_active`` its completion requests are taken
+  and never written, its queue interrupt and function event not sent while other queues'
+  completions are written; a ``QOP_SCRUB`` of its queue; the scrub pulse acknowledged once;
+  all 16 vectors read address and data zero, mask set, pending clear (one was pending before);
+  another function's vector unchanged; old-epoch work of the scrubbed queue discarded and the
+  queue restarting at its next enable (interrupts by count and by re-arm);
 - two interrupts of one queue waiting at the same time: count 1, the first completion's write
   response held, a re-arm with nothing waiting, a second completion answered before the first;
   both interrupts are sent, back to back once the first response is in, and no third one;
@@ -171,15 +211,16 @@ and moderation written from the host programming model. Checked:
 - idle latency (9 cycles), sustained acceptance (1.000 per cycle Dual), 169 M/s with
   200-cycle responses on Dual.
 
-Seeds 1 to 8 pass on both configurations. Planted faults caught: MSI without waiting
+Seeds 1 to 8 pass on both configurations (the re-arm rule and reset steps: seeds 1 to 4). Planted faults caught: MSI without waiting
 for responses, inverted phase, no forwarding in p1, and an interrupt dropped when one of the
 same vector is already waiting (caught only by the two-interrupt case above).
 
 Not done or not tested
 ----------------------
 
-- Function-level reset: ``QOP_SCRUB`` clears the queue state, but vectors, masks and pending
-  bits of a function are not scrubbed (no fm request for it in the interface).
+- Function scrub: the wait for the function's lines uses their flush timer; under a write
+  channel blocked for long the scrub (and the reset) waits with it. Moderation timer entries
+  of other queues are not touched by a scrub.
 - The corner where an interrupt without an open line meets the flush of that queue's line in
   the same cycle is handled (it waits for that burst) but a planted fault there is not caught
   by the test.

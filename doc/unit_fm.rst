@@ -2,11 +2,13 @@ Function manager (fm)
 =====================
 
 ``ebt_fm`` (``rtl/fm``) holds the function table that the PF programs, the function
-registers of every page, the mailboxes, and the error state of every function. This page
-covers what is built; the function-level reset (FLR) sequence is a later feature.
+registers of every page, the mailboxes, the error state of every function, and sequences the
+function-level reset (FLR) as the interface specification defines it (section
+"Function-level reset" of :doc:`interfaces`).
 
 Files: ``ebt_fm.sv`` (register target, function table), ``ebt_fm_err.sv`` (error events, event
-MSIs), ``ebt_fm_mbox.sv`` (mailboxes), ``ebt_fm_chk.sv`` and ``ebt_fm_bind.sv`` (assertions).
+MSIs), ``ebt_fm_mbox.sv`` (mailboxes), ``ebt_fm_flr.sv`` (FLR sequencer), ``ebt_fm_chk.sv``,
+``ebt_fm_flr_chk.sv`` and ``ebt_fm_bind.sv`` (assertions).
 
 Ports
 -----
@@ -18,9 +20,12 @@ Ports
 - ``qm_fm_fn_err_valid``, ``qm_fm_fn_err_ready``, ``qm_fm_fn_err`` (``ebt_fn_err_t``).
 - ``fm_cmpl_fn_msi_valid``, ``fm_cmpl_fn_msi_ready``, ``fm_cmpl_fn_msi`` (``ebt_fn_msi_t``).
 - ``cmpl_fm_msi_err_valid``, ``cmpl_fm_msi_err_func`` (no ready).
-- ``axi_fm_rd_outst [NumFunc]``, ``axi_fm_wr_outst [NumFunc]``: 9-bit counts
-  (``AXI_ID_W + 1``) from the axi unit. They wait for the FLR sequence and are not used yet
-  (lint waiver in the source).
+- FLR: ``fm_qm_flr_valid``, ``fm_qm_flr_ready``, ``fm_qm_flr_func`` and
+  ``qm_fm_flr_done`` (pulse) with qm; ``axi_fm_rd_outst [NumFunc]``,
+  ``axi_fm_wr_outst [NumFunc]`` (9-bit counts, ``AXI_ID_W + 1``, from the axi unit) and
+  ``rxbuf_fm_idle [NumFunc]`` (rxbuf); ``fm_all_flr_scrub_valid`` (pulse),
+  ``fm_all_flr_scrub_func`` to cmpl and stats, answered by the pulses ``cmpl_fm_scrub_done``
+  and ``stats_fm_scrub_done``.
 
 Function table
 --------------
@@ -28,7 +33,8 @@ Function table
 One ``ebt_func_cfg_t`` per function in flops (62 bits x 64 functions on Dual, under the
 4,096-bit flop limit), reset to zero: every function disabled, no queues, stream ID 0, no RX
 discard, ``flr_active`` zero. The PF writes it through FN_TXQ, FN_RXQ, FN_STREAM and FN_CFG
-of the function selected by FSEL. A write is visible on ``fm_all_func_cfg`` one cycle after the request is
+of the function selected by FSEL; ``flr_active`` comes from the FLR sequencer and is the only
+field a reset changes. A write is visible on ``fm_all_func_cfg`` one cycle after the request is
 registered. fm stores the fields as written (queue base 10 bits, count 11 bits); it does not
 check that ranges of different functions are disjoint or inside the queue count: that is the
 PF's duty, and qm range-checks every function-relative queue number against the count.
@@ -38,14 +44,17 @@ Registers
 
 Register request pipeline: the request is registered (s0), every register is read and
 written in s0, and the answer is registered (s1): every answer comes two cycles after the
-request, always in order, ``regs_fm_req_ready`` is always high. Byte strobes are treated as
-all ones. ``err`` is never set (unlisted offsets of fm's ranges read zero).
+request, always in order. ``regs_fm_req_ready`` is high except during the 32 cycles of a
+mailbox scrub walk (below). Byte strobes are treated as all ones. ``err`` is never set
+(unlisted offsets of fm's ranges read zero).
 
-- FN_STATUS: [3] mailbox in valid, [2] error (any FN_ERR_CAUSE bit set), [1:0] FLR done and
-  busy read zero (FLR not built).
-- FN_CTRL [0] and FN_FLR [0] (W1S) record an FLR request per function; FN_FLR [0] reads the
-  recorded request back, FN_FLR [1] done reads zero. Nothing else happens: the FLR sequence
-  (quiesce, drain until the axi counts reach zero, scrub, done, interrupt) is not built.
+- FN_STATUS: [3] mailbox in valid, [2] error (any FN_ERR_CAUSE bit set), [1] FLR done, [0]
+  FLR busy (the same bits as FN_FLR, on the function's own page).
+- FN_CTRL [0] (W1S, the function on its own page) and FN_FLR [0] (W1S, the PF for FSEL's
+  function) request a reset of the function; both read zero. FN_FLR [1] done: the last reset
+  of the function has ended, cleared by its next request; [2] busy: a reset is pending or in
+  progress; [3] timeout: the last reset ended without its drain completing within
+  ``FLR_DRAIN_CYCLES``.
 - FN_EVENT_VEC (RW), FN_ERR_CAUSE (W1C, one bit per ``ebt_qerr_cause_e`` value),
   FN_ERR_COUNT (RO, 32 bits, wraps), FN_TXQ_INFO and FN_RXQ_INFO (RO queue counts).
 
@@ -64,7 +73,9 @@ Errors and event MSIs (``ebt_fm_err``)
   rate has no effect on the datapath.
 - Event MSIs: one pending bit per function (events coalesce while their MSI waits), an
   ``ebt_rr_arb`` over the functions, and an output register holding ``{func, vector}``; the
-  vector is the function's FN_EVENT_VEC when the MSI is taken from the pending bits.
+  vector is the function's FN_EVENT_VEC when the MSI is taken from the pending bits. The end
+  of a reset makes the PF's (function 0's) bit pending. The arbiter does not see the pending
+  bit of a function in reset (no event reaches it); its scrub clears the bit.
 
 Mailboxes (``ebt_fm_mbox``)
 ---------------------------
@@ -85,6 +96,11 @@ MBOX_PF_CTRL[9]), which clears the valid bit; the sender polls busy. A send whil
 ignored. MBOX_PF_PEND_LO/HI show which functions have a message for the PF. Mailbox words are
 undefined after reset until written (the RAM has no reset); the valid bits are reset.
 
+A function scrub clears both valid bits of the function and writes zero into its 32 words,
+one per cycle, starting the cycle after the scrub pulse; ``regs_fm_req_ready`` is low for
+those 32 cycles so that no request needs the RAM (a request taken in the pulse's cycle has
+read it already). The walk ends with fm's own acknowledgement of the function scrub.
+
 The PF side of the mailboxes is laid out as follows (the specification gave only the range
 0x980-0x9FF); the control and summary registers use free offsets of fm's 0x840-0x87F range:
 
@@ -99,11 +115,50 @@ offset name               access fields
 0x9C0  MBOX_PF_IN[0..15]  RO     (FSEL) words from the function (its MBOX_OUT)
 ====== ================== ====== ==============================================
 
-Assertions (``ebt_fm_chk``)
----------------------------
+Function-level reset (``ebt_fm_flr``)
+--------------------------------------
 
-Event MSI request stable until taken; every register request answered exactly two cycles
-later and no answer without a request; qm's error report held until taken.
+Requests (FN_FLR of the PF, FN_CTRL of the function) set the function's pending bit; a
+request of a function already pending or in reset is absorbed (it clears nothing and starts
+nothing). One reset runs at a time; when idle, a priority encoder takes the lowest pending
+function. The sequence is a one-hot state machine:
+
+========= ==================================================================================
+state     action
+========= ==================================================================================
+IDLE      take the lowest pending function; its ``flr_active`` rises (table one cycle later)
+QREQ      ``fm_qm_flr_valid`` once the broadcast table shows ``flr_active``, so that qm drops
+          the function's doorbells before its walk starts
+QWAIT     wait for ``qm_fm_flr_done`` (qm's last ``QOP_SCRUB`` push has been sent)
+DRAIN     wait until ``axi_fm_rd_outst[f]`` and ``axi_fm_wr_outst[f]`` are zero and
+          ``rxbuf_fm_idle[f]`` is set (read through one register stage), at most
+          ``FLR_DRAIN_CYCLES`` cycles from the end of QWAIT; on expiry the reset goes on and
+          the timeout is recorded
+SCRUB     ``fm_all_flr_scrub_valid`` pulse on entry; collect ``cmpl_fm_scrub_done``,
+          ``stats_fm_scrub_done`` and fm's own scrub end (mailbox walk)
+DONE      one cycle: ``flr_active`` falls, FN_FLR.done sets, timeout recorded, the PF's
+          event MSI made pending
+========= ==================================================================================
+
+fm's own scrub at the pulse: FN_EVENT_VEC and FN_ERR_CAUSE of the function to zero, its
+FN_ERR_COUNT to zero (a count update of the same cycle loses), its pending event MSI and MSI
+write error bit cleared, the mailbox walk. The function table (and every other PF-written
+assignment, held by other units) survives. A reset of the PF itself (function 0, by its own
+FN_CTRL) runs the same steps; its event vector is scrubbed too, so the PF's end-of-reset MSI
+uses vector 0 unless the PF writes FN_EVENT_VEC again.
+
+Other functions run on throughout: their registers, mailboxes and events are served during a
+reset (the register bus waits only for a mailbox walk, 32 cycles).
+
+Assertions (``ebt_fm_chk``, ``ebt_fm_flr_chk``)
+-----------------------------------------------
+
+Event MSI request stable until taken; every register request taken answered exactly two
+cycles later and no answer without a request; qm's error report held until taken. FLR: the
+sequence state is one-hot; at most one function has ``flr_active``; the scrub pulse comes
+only right after the drain state; done only with both scrub acknowledgements and fm's own
+scrub in; the queue scrub request holds until taken and is made only while the table shows
+the function in reset; scrub acknowledgements arrive only during the function scrub.
 
 Verification
 ------------
@@ -117,9 +172,29 @@ every function's FN_STATUS, FN_ERR_CAUSE (W1C) and FN_ERR_COUNT. A model typed f
 register map predicts every read (mailbox words once written), the function table after every
 access, the number of change pulses, and requires an event MSI with the function's vector
 after every function's last event (queue error or mailbox send to it) and none for a function
-without events. Seeds 1-5 pass on both configurations.
+without events. FN_CTRL and FN_FLR are only read there (no
+reset is started). Seeds 1-5 pass on both configurations.
 
-Not built or not verified: the FLR sequence (only the request bit); merging of MSI write
-errors of one function is not exercised by the test. Line coverage (Verilator,
+``dv/unit/regs_fm_flr`` and ``dv/unit/regs_fm_flr_compact``, ``tb_fm_flr``: the FLR sequence
+against models of the answering units written from the interface specification (qm takes
+the request after a random delay and answers later; the function's AXI counts and RX idle
+clear at a random time after qm's done, or never; cmpl and stats acknowledge the scrub pulse
+after random delays; the event MSI sink has random ready). Every function first holds
+mailbox words and messages both ways and one error. Scenarios: a reset by the PF with
+absorbed requests (FN_CTRL and FN_FLR again) and events of the function (a queue error, a
+PF mailbox message) during it; a reset requested by the function itself; three functions
+requested back to back (served in the order first, then lowest pending, each busy while
+queued); a drain that never completes (the reset goes on after ``FLR_DRAIN_CYCLES``,
+FN_FLR.timeout set, cleared by the next reset); the PF resetting itself. Checks: the order of
+the steps, one reset at a time, one queue scrub request per reset, FN_FLR and FN_STATUS
+during and after, the scrubbed state (mailbox words and controls, cause, count, event
+vector), the function table surviving, another function's state untouched, no event MSI to
+a function in reset, exactly one event MSI to the PF per reset, after its end, on the PF's
+vector. Seeds 1-4 pass on both configurations. Planted faults caught by seed 1: scrub pulse
+without waiting for the drain; event MSIs not masked during a reset; mailbox valid bits not
+scrubbed.
+
+Not verified: merging of MSI write errors of one function is not exercised by the test;
+the unit tests of fm do not run with real qm, cmpl and stats (the top-level FLR test does). Line coverage (Verilator,
 ``dv/unit/regs_fm``, seed 1): every line of ``ebt_fm``, ``ebt_fm_err`` and ``ebt_fm_mbox``;
 branch and toggle coverage not collected; formal not run.

@@ -4,8 +4,8 @@ Queue manager (qm)
 The queue manager owns every queue's configuration, producer index and enable, drain and
 error state. It is the register target ``qm`` (offsets 0x000-0x03F of every function page),
 translates function-relative queue numbers, coalesces doorbells toward the descriptor
-fetcher, sends completion-ring doorbells to cmpl, and sequences enable, disable with drain and
-error stop through the queue configuration push. Sources: ``rtl/qm`` (file list
+fetcher, sends completion-ring doorbells to cmpl, and sequences enable, disable with drain,
+error stop and the function-level reset scrub through the queue configuration push. Sources: ``rtl/qm`` (file list
 ``rtl/qm/qm.f``).
 
 Modules
@@ -19,10 +19,12 @@ ebt_qm             front end (register decode, function table, QSEL, ownership, 
 ebt_qm_ctx         context pipeline c0-c2, tag CAM, line RAM, qcfg and fn_err FIFOs
 ebt_qm_miss        miss queue, miss handler, victim choice, context SRAM and its clearing
 ebt_qm_drain       disable FIFO and the drain sequence, one queue at a time
+ebt_qm_flr         function-level reset walk over a function's queue ranges
 ebt_qm_notify      pending bitmaps (two ``ebt_bitmap_rr``), producer index RAM, fetch output
 ebt_qm_pkg         queue context, register words, context operations, field functions
 ebt_qm_chk,        concurrent assertions (handshakes, qcfg gap, credited FIFOs, one tag
-ebt_qm_ctx_chk     match, fill of an uncached key), bound in ``ebt_qm_bind``
+ebt_qm_ctx_chk,    match, fill of an uncached key, the walk inside the function's ranges),
+ebt_qm_flr_chk     bound in ``ebt_qm_bind``
 ================== ==========================================================================
 
 Clock and reset ports are ``core_clk`` and ``core_rst_n``; every other port is named as in
@@ -131,6 +133,41 @@ Enable, disable, drain, error
 
 Configuration registers can be written at any time; they take effect at the next enable.
 
+Function-level reset
+--------------------
+
+While ``fm_all_func_cfg[f].flr_active`` is set, every doorbell, CQDB and queue window access
+of function ``f`` fails the ownership check in ``s1`` and is dropped and counted in
+DB_DROPPED (reads answer zero). fm requests the scrub on ``fm_qm_flr_valid``,
+``fm_qm_flr_func`` only once the table shows ``flr_active``; ``ebt_qm_flr`` takes one request
+at a time (``fm_qm_flr_ready`` while idle) and latches the function's TX and RX ranges.
+
+1. It waits until ``s1`` holds no owned operation of the function (none can enter any more),
+   so every older doorbell and window write of the function is in the context pipeline
+   before the walk.
+2. It issues ``COP_SCRUB`` for each TX queue of the range, then each RX queue (absolute
+   queues below the configuration's count), to the context pipeline, where it competes with
+   the front end: the two alternate when both wait, so other functions' doorbells and queue
+   operations keep flowing. Error reports and the drain engine keep their priority.
+3. ``COP_SCRUB`` at ``c2``: the context returns to its reset state (all zero: disabled, no
+   configuration, producer index zero, no error, not drained) with the epoch advanced and
+   the function recorded, and ``QOP_SCRUB`` is pushed. Pushes are credited like every other,
+   so they leave at most one per ``QCFG_GAP`` cycles. Misses are served as usual (a scrub of
+   a queue that was never cached costs a miss).
+4. Misses may reorder scrubs of different queues; when the last one is applied (at least
+   three cycles after its issue) the walk counts the pushes ahead of its own in the qcfg
+   FIFO and pulses ``qm_fm_flr_done`` in the cycle that push is sent.
+
+A disable in progress of a scrubbed queue is abandoned: ``COP_DSTART`` and ``COP_DDONE`` act
+only on a queue still draining, so a disable still queued is skipped (no push) when its turn
+comes; a scrub of the queue the engine is draining ends its wait for the drain set (late
+acknowledgements do not match the next queue, or are ignored); a completion drain already
+requested from cmpl is still waited for (cmpl answers it). The abandoned disable leaves the
+FIFO without ``COP_DDONE``. The function may enable its queues again once fm's reset is done.
+
+The walk takes about one queue per ``QCFG_GAP`` cycles (the push rate): 2,048 queues of one
+function at most (Dual), about 16,400 cycles; a function with 16 queues each way about 260.
+
 Latency and throughput
 ----------------------
 
@@ -168,17 +205,24 @@ epochs, states). Checked:
   cause and index), a second report ignored, doorbells to a stopped queue ignored;
 - disable with randomly delayed acknowledgements, a stray acknowledgement of the other port's
   txsched ignored, cmpl drain only after the drain set, drained status, re-enable;
-- one doorbell per cycle, idle latency, qcfg pushes at least 8 cycles apart.
+- one doorbell per cycle, idle latency, qcfg pushes at least 8 cycles apart;
+- function-level reset walk of function 1 with two of its queues being disabled (one in the
+  drain engine at a random point, one queued), under random doorbells of other functions
+  and of the function itself: exactly one ``QOP_SCRUB`` per queue of its ranges, with the
+  epoch advanced (after the disable's own push when that one started first), no other
+  push, the done pulse once and not before the last scrub push, the function's doorbells
+  counted in DB_DROPPED, other functions' notifications correct, contexts read back in reset
+  state, a queue enabled again at once and a later disable drained normally (the engine is
+  free); and the walk of a disabled function's ranges.
 
-Seeds 1 to 8 pass on both configurations. Three planted faults (no forwarding, no miss-queue
+Seeds 1 to 8 pass on both configurations (the function-level reset steps: seeds 1 to 4). Three planted faults (no forwarding, no miss-queue
 ordering check, fill not written) are each caught.
 
 Not done or not tested
 ----------------------
 
-- Function-level reset scrub (``QOP_SCRUB``) is not issued by qm: the interface has no
-  request from fm to scrub a function's queues nor an answer. qm only stops accepting the
-  function's doorbells and window accesses while ``flr_active``.
+- A fetch notification of a scrubbed queue already pending in ``ebt_qm_notify`` is still
+  sent; dfetch ignores it for a disabled queue.
 - The Compact configuration has 16 contexts, fewer than the cache entries: no eviction there.
 - The race of a hit and an eviction of the same line is covered by random traffic and
   read-back, not by a directed case.

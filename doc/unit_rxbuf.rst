@@ -191,7 +191,17 @@ Error handling
 
 Refused destinations are counted with their cause; frames are never truncated except beyond
 the reservation (flagged oversize). A disabled, stopped or scrubbed queue's stored frames are
-dropped and freed. Space is never over-committed: the checker asserts uncommitted cells never
+dropped and freed.
+
+Function-level reset: while the function's ``flr_active`` is set its frames are refused at
+their start (FUNC_OFF, counted per queue and function by stats). ``QOP_SCRUB`` of each of its
+queues flushes them as above: cells return to the free list and to the function's quota or
+pool bucket, replica reference counts drop. ``rxbuf_fm_idle [NumFunc]`` (a register per
+function) is set while the function's used cells in both buckets are zero. A frame admitted
+and not yet trimmed holds its whole reservation in those counts, so idle also means no frame
+of the function between admission and its last cell; a frame waiting for its classification
+has not been admitted and is refused once it comes. rxdma releases the rows it has read, so
+the function's frames being read are covered too. Space is never over-committed: the checker asserts uncommitted cells never
 exceed free cells and that the free list never overflows.
 
 Replication
@@ -235,8 +245,10 @@ drop); quota edge with both ports admitting one function in the same cycle (exac
 fits; both fit; pool edge); isolation (a queue without buffers fills its quota and is dropped
 while another function flows, then drains); drain of a queue holding frames (flushed, counted,
 acknowledged); errored-frame discard; filter miss; function-level reset (frames of a function
-in reset refused, a scrubbed queue's stored frames dropped, the function receiving again
-afterwards); a write error (completion with DMA error, one error report, no later completion,
+in reset refused, a scrubbed queue's stored frames dropped, ``rxbuf_fm_idle`` of the function
+low while it holds frames and high once the scrub has freed them, the free-cell count back
+to its value before, the function receiving again afterwards; idle of every function at the
+end); a write error (completion with DMA error, one error report, no later completion,
 stop and drain). At the end every cell, reservation and accounted cell must have returned
 (RXB_FREE, internal counters).
 Not tested: register access through ``regs`` (the test drives the register bus directly), the

@@ -65,8 +65,8 @@ Every counter is 64 bits and wraps; nothing is cleared on read.
 =================== ======================================================================
 counter             event
 =================== ======================================================================
-TX packets, bytes   a txdma meta handshake with ``flush`` clear: one packet, ``len`` bytes,
-                    on queue ``qid`` and function ``func``
+TX packets, bytes   a txdma meta handshake with ``flush`` and ``tso_bad`` clear: one packet,
+                    ``len`` bytes, on queue ``qid`` and function ``func``
 TX errors           a txoff completion request handshake whose ``ebt_tx_cmpl_t`` status is
                     not ``TXS_OK``
 RX packets, bytes   an rxdma completion request handshake: one packet, ``length`` bytes
@@ -87,14 +87,31 @@ per function" is kept as two counters, TX errors and RX errors.
 Choices where the specification leaves room:
 
 - TX counts are taken at the meta, before txoff's epoch check, so a stale job (queue disabled
-  after its grant, dropped silently by txoff) still counts as a TX packet. A large send is one
-  meta and counts as one packet of ``len`` bytes (host bytes read: before VLAN insertion,
-  padding and per-segment headers). Packets that txoff drops with an error status count both
-  as a TX packet and as a TX error.
+  after its grant, dropped silently by txoff) still counts as a TX packet. TX packets and
+  bytes are counted per meta: each segment of a large send is its own meta and counts as one
+  packet of its ``len`` (the segment's bytes before VLAN insertion, header included). A meta
+  with ``tso_bad`` (a large send refused by txdma, no data) is not a transmitted packet; its
+  completion status counts as a TX error. Packets that txoff drops with an error status count
+  both as a TX packet and as a TX error.
 - RX bytes are the completion's frame length without FCS.
 - A counter belongs to the absolute queue. When the PF moves a queue to another function,
-  its counters move with it (not cleared); clearing at function-level reset is not built
-  (see below).
+  its counters move with it (not cleared). A function-level reset clears them (below).
+
+Function-level reset scrub
+--------------------------
+
+On ``fm_all_flr_scrub_valid`` the unit registers the function, reads its TX and RX ranges
+from ``fm_all_func_cfg`` one cycle later and starts every counter pipeline at once: the TX
+pipelines walk the TX range, the RX pipelines (RX packets and every RX drop part) the RX
+range. A walk enters one clear update per cycle ahead of every source and register read
+(the sources wait in their buffers): the update writes zero into the queue entry and the
+function entry instead of adding (it forwards like any update, so a read after it sees
+zero). A range of no queue, or queues beyond the configuration's count, clears the function
+entry only. When every pipeline's walk has ended, ``stats_fm_scrub_done`` pulses; the walk
+of a 1,024-queue range takes 1,024 cycles plus the pipeline depth. Events of the function
+still buffered when the walk passes, and drops counted while the function stays in reset
+after the scrub, count from zero again. The port counters and ``STATS_LOST`` are not
+per-function and are not cleared.
 
 Microarchitecture
 -----------------
@@ -279,7 +296,14 @@ of random size, one owns no TX queue and one no RX queue. Phases:
    must be at most the model, the shortfall summed over all functions must equal
    ``STATS_LOST``, and ``STATS_LOST`` must be non-zero.
 
-Seeds 1 to 10 pass in both configurations. Nine planted faults were each caught by seed 1
+Between phases 5 and 6: function-level reset scrubs of function 0 (whole ranges), function 1
+(no TX queue) and the last function, each acknowledged exactly once, then every counter read
+exactly again (the scrubbed functions' counters and their queues' rows zero, every other
+counter unchanged), then traffic and an exact readout again. Metas with ``tso_bad`` (one in
+ten) are sent throughout and must not count.
+
+Seeds 1 to 10 pass in both configurations (with the scrub and ``tso_bad`` steps: seeds 1 to
+4). Nine planted faults were each caught by seed 1
 (Dual; the drop sum also on Compact): no s2 forwarding, no s3 forwarding, accumulator
 overwriting instead of adding, the carry into the high half dropped, the foreign-queue compare
 off by one, the lost count adding one instead of the number of lost events, a drop read
@@ -290,10 +314,8 @@ drops without a queue. The regs unit tests (``dv/unit/regs``,
 Not done or not tested
 ----------------------
 
-- Clearing on function-level reset (``QOP_SCRUB``) is a later feature. The plan: the unit
-  takes ``qm_all_qcfg`` and enters a clear update (write zero instead of add) for the queue's
-  entry into its pipelines' arbiters, and fm's FLR scrub clears the function's entries the
-  same way; today a scrubbed function's counters keep counting from their old values.
+- A scrub under traffic is not checked exactly (events of the function still buffered may
+  count after the walk); the scrub test runs with the sources quiet.
 - The PF cannot read another function's counters.
 - Not run: synthesis and timing of the s1 stage (RAM output, forwarding multiplexer, 32-bit
   add), the mapping of the 1R1W banks onto the kit's macros, coverage, formal, and the unit

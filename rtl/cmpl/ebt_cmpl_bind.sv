@@ -26,3 +26,8 @@ bind ebt_cmpl ebt_cmpl_sub_chk #(
   .issue_seq    (issue_seq),
   .retire_seq   (retire_seq)
 );
+
+bind ebt_cmpl_fscrub ebt_cmpl_fscrub_chk u_fscrub_chk (
+  .*,
+  .fx_state(fx_state)
+);

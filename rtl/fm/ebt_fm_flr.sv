@@ -141,13 +141,14 @@ module ebt_fm_flr
       flr_timeout <= '0;
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
+        // A request in the cycle its function is picked is absorbed by that reset.
+        if (start && (pick_idx == FuncIdxW'(f))) begin
+          pend[f] <= 1'b0;
+        end else if (flr_req_valid && (flr_req_func == FuncIdxW'(f)) && !req_absorb) begin
+          pend[f] <= 1'b1;
+        end
         if (flr_req_valid && (flr_req_func == FuncIdxW'(f))) begin
           flr_done[f] <= 1'b0;
-          if (!req_absorb) begin
-            pend[f] <= 1'b1;
-          end
-        end else if (start && (pick_idx == FuncIdxW'(f))) begin
-          pend[f] <= 1'b0;
         end
         if ((state == FS_DONE) && (flr_cur == FuncIdxW'(f))) begin
           flr_done[f]    <= 1'b1;
