@@ -29,11 +29,23 @@ VLAN insertion                                   model                          
 padding to 60 bytes                              short packets; monitor rejects < 60          tx_basic
 TOO_LONG drop with completion status 3           completion compare                           tx_basic, tx_drops
 MALFORMED drop (status 2)                        completion compare                           tx_drops
-source MAC/VLAN check (status 4)                 completion compare                           tx_drops
-TSO: lengths, identification, sequence, flags,   model, Python recheck of every segment;      tx_tso
-checksums per segment; first beat within 1,200   latency measured and asserted
-cycles of the doorbell
-TX rate limit and DWRR fairness                  byte share per function printed              perf_tx (measured)
+source MAC/VLAN check (status 4): valid and      completion compare, no frame; statuses       tx_drops, tx_tso_rand
+invalid entries, inserted and in-packet tags,    also the test's own expectation
+untagged allowed or not, check disabled, large
+sends denied and allowed
+TSO: lengths, identification, sequence, flags,   model, Python recheck of every segment and   tx_tso, tx_tso_rand
+checksums per segment, VLAN insertion, gathered  of each send (count, sizes, sequence,
+buffers, IPv4 and IPv6                           identification, flags, reassembled payload)
+TSO limits and header checks (status 5, nothing  every TSO_BAD case, no frame of the send     tx_tso_rand
+sent)
+payload read error inside a large send           earlier segments sent, status 1, queue       tx_tso_rand
+                                                 stops, other queues go on
+large send: first beat within 1,200 cycles of    measured, asserted                           perf_tso, tx_tso
+the doorbell; 45 segments at >= 98% of line rate
+TX rate limit (TXS_RATE / TXS_PERIOD) within 2%  bytes at the MAC over long windows,          tx_rate
+                                                 asserted, both ports
+DWRR weights 1:2:4 within 2%, idle function's    byte shares, asserted                        tx_rate
+share redistributed
 TX throughput >= 98% of 100 Gb/s per port        measured, asserted                           perf_tx
 payload read error: completion status 1, queue   completion, Q_STATUS, FN_ERR_CAUSE, MSI      tx_error
 stops, others unaffected
@@ -62,7 +74,8 @@ AXI protocol, 4 KB rule, W count, WLAST          ebt_axi_mgr_chk, ordering monit
 MAC stream rules                                 ebt_axis_chk, MAC TX monitor                 all
 function-level reset, scrub, done, PF interrupt  FN_STATUS, traffic of others                 flr
 mailboxes                                        data both ways, MSI                          not yet
-counters per function and queue                  against model counts                         not yet
+TX counters per queue (packets, bytes, errors)   against the model's counts                   tx_tso_rand
+counters per function, RX counters               against model counts                         not yet
 port reset alone                                 other port keeps running                     not yet
 Compact configuration                            same tests with ``-GCfgSel=1``               tx_basic, rx_basic, csum_example
 ================================================ ============================================ ==================
@@ -104,7 +117,8 @@ a sum equal to FFFF                                             tx_basic (UDP se
                                                                 as 0000), rx_basic (corpus
                                                                 sum_ffff_* on IPv4 and IPv6)
 odd-length payloads                                             tx_basic, rx_basic (odd_*)
-a short final segment                                           tx_tso (one-byte last segment)
+a short final segment                                           tx_tso (one-byte last segment),
+                                                                tx_tso_rand (1 to 3 bytes)
 quota accounting when both ports deliver frames to the same     rx_basic sends every corpus
 function in the same cycle                                      frame on both ports to one
                                                                 function (exact same-cycle

@@ -138,7 +138,19 @@ Independent checks in Python
   (``+tx_capture=FILE``): frame at least 60 bytes, IPv4 header checksum, IP lengths against
   the bytes present, TCP and UDP checksums with scapy's pseudo-header functions, so each TSO
   segment is checked like any frame; it prints ``N passed, N failed`` and exits non-zero on
-  any failure or on an empty capture.
+  any failure or on an empty capture. With ``--sends FILE`` (the testbench's
+  ``+tx_sends=FILE``: every large send posted, with its packet as in host memory, MSS,
+  header length, VLAN insertion and what the wire must show: every segment, none, or
+  exactly the first k after a payload read error) it groups the captured segments of each
+  send by flow (IP addresses, TCP ports, port) and checks them against the send, without
+  the SystemVerilog model: segment count, payload sizes (the MSS but for the last, which is
+  at most the MSS), the header equal to the template but for the rewritten fields, IP
+  length, IPv4 identification + k, consecutive sequence numbers, FIN and PSH on the last
+  segment only, CWR on the first only, the inserted tag, padding, and the reassembled
+  payload equal to the send's; it prints ``large sends: N passed, N failed``.
+  ``+tx_model_capture=FILE`` writes the model's predicted frames in the capture format, so
+  the same recheck can be run on the model alone (an agreement check of two independent
+  implementations that needs no RTL).
 
 How to run
 ----------
@@ -175,9 +187,11 @@ dv/py/gen_corpus.py`` (deterministic: the committed file is reproduced byte for 
 
 Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, default
 3,000,000 core cycles), ``+tx_capture=FILE``, ``+msi_strict=0``, ``+trace_reg``,
-``+trace_axi``; per test ``+pkts=N`` (tx_basic), ``+corpus=FILE`` and ``+reps=N``
-(rx_basic), ``+frames=N`` and ``+warm=N`` (perf_tx, perf_rx), ``+pkts=N`` (reset_traffic,
-second burst). Every test prints ``TEST PASSED`` or stops with ``$fatal``.
+``+trace_axi``, ``+tx_sends=FILE``, ``+tx_model_capture=FILE``; per test ``+pkts=N``
+(tx_basic), ``+corpus=FILE`` and ``+reps=N`` (rx_basic), ``+frames=N`` and ``+warm=N``
+(perf_tx, perf_rx), ``+pkts=N`` (reset_traffic, second burst), ``+sends=N`` (tx_tso_rand,
+default 48 Dual, 24 Compact), ``+window=N`` (tx_rate, core cycles per measurement window,
+default 150,000 Dual, 250,000 Compact). Every test prints ``TEST PASSED`` or stops with ``$fatal``.
 
 Tests
 -----
@@ -223,16 +237,55 @@ tx_error       SLVERR on the line of descriptors 8..11 of a 24-packet batch (pac
                of another queue's last packet (completion status 1, no frame, cause payload
                read); a third function untouched; FN_STATUS.error, FN_ERR_CAUSE, function-event
                MSI; both queues disabled (Q_STATUS.drained), set up again and sending.
-tx_tso         large sends under fixed 500/200 latency: a 64 KB IPv4 TCP send at MSS 1460 (template
-               with CWR, PSH and FIN), an IPv6 send with an extension header and a one-byte final
-               segment, a send with VLAN insertion on the other port, and one with a wrong header
-               length (status 5); every segment against the model and the Python recheck; the
-               first beat of the 64 KB send within 1,200 cycles of the doorbell's AXI4-Lite
-               acceptance.
-tx_drops       source check on (two MACs, VLAN 100, untagged allowed); between good packets: wrong
-               source MAC, wrong inserted VLAN, wrong VLAN in the packet (status 4), IPv4 checksum
-               offload on IPv6 and on a non-IP frame, L4 offload on a non-IP frame and on an IPv4
-               fragment (status 2), 1,523 bytes (status 3); the queue keeps sending.
+tx_tso         large sends under fixed 500/200 latency: a 64 KB IPv4 TCP send at MSS 1460 (54-byte
+               header, template with CWR, PSH and FIN), an IPv6 send with an extension header and
+               a one-byte final segment, a send with VLAN insertion on the other port, and one
+               with a wrong header length (status 5); every segment against the model and the
+               Python recheck of frames and sends; on Dual the first beat of the 64 KB send
+               within 1,200 cycles of the doorbell's AXI4-Lite acceptance. Dual and Compact.
+tx_tso_rand    random large sends from functions 1-3 (two queues each, both ports on Dual; source
+               check on for 1 and 2) interleaved with tx_basic's random plain packets: 1 byte to
+               64 KB of payload over IPv4 (options) and IPv6 (extension headers), TCP options,
+               MSS from 64 to the largest the frame allows (odd values, 1460, the maximum), final
+               segments of 1-3 bytes or exactly the MSS, random template flags, identification
+               and sequence number (wrapping past 2^32), 1-16 unaligned buffers, VLAN insertion
+               and tags in the packet; every TSO_BAD case on one queue (MSS 63, header length
+               40, header + MSS 1,523 with and without insertion, no payload, 262,200 bytes,
+               UDP, IPv4 fragment, IPv6 fragment header, not IP, header length 4 beyond and 4
+               short of the TCP end, header of 254 (Compact 126) bytes passing and with an
+               inserted tag past the window); sends denied by the source check on another;
+               on two queues a payload read error (SLVERR or DECERR once, on a 64-byte line read
+               only for a middle segment k): segments 0..k-1 sent, status 1, the queue stops,
+               the others go on. Random memory latency (20-600 cycles), out-of-order and
+               interleaved read data, MAC back-pressure on port 0. Every segment against the
+               model, the Python recheck of frames and sends, and at the end every queue's TX
+               packet, byte and error counters against the model. Dual and Compact.
+perf_tso       Dual, memory at 500/200 cycles, MAC at line rate: a 64 KB send (54-byte header)
+               at MSS 1460 on an idle block; prints the cycles from the doorbell to the first
+               beat at the MAC (fails above 1,200) and the wire rate of its 45 segments (from the
+               first beat to the last, preamble, FCS and gap counted; fails below 98%).
+tx_drops       function 1 with the source check on (MACs A and B valid, C present but not valid;
+               VLANs 100 and 200 valid, 300 not valid; untagged allowed); between good packets:
+               MACs B (sent), C and D (status 4), inserted and in-packet tags (200 and 100 sent,
+               101 and 300 denied, the inserted tag deciding over one present, two tags with the
+               outer deciding, priority bits ignored), IPv4 checksum offload on IPv6 and on a
+               non-IP frame, L4 offload on a non-IP frame and on an IPv4 fragment (status 2),
+               1,523 bytes (status 3); large sends denied by MAC and by inserted VLAN (no
+               segment) and one allowed. Function 2: untagged not allowed (untagged packet and
+               send denied, VLAN 100 sent). Function 3: entries set, check off, all sent. Then
+               function 1's check off (a denied MAC and a denied send now sent) and on again
+               without untagged. Every status is also the test's own expectation. Dual and
+               Compact.
+tx_rate        memory at 500/200, MACs at line rate, every queue kept 12 packets deep. Port 0:
+               functions 1-3 with quanta 1,024, 2,048, 4,096 bytes (1:2:4) and frames of 1,000-
+               1,518, 500-1,518 and 256-1,000 bytes; phase 1 byte shares within 2% of 1/7, 2/7,
+               4/7; phase 2 function 3 idle: 1:2 within 2% and port 0's rate within 2% of phase
+               1's (its share redistributed); phase 3 function 1 limited (Dual 2,560, Compact
+               1,024 bytes per 1,024-cycle period): its rate within 2% of TXS_RATE / TXS_PERIOD.
+               Dual port 1 throughout: functions 4 and 5 limited to 3,840 and 1,280 bytes per
+               512 cycles next to unlimited function 6, both rates within 2% in each phase.
+               Bytes counted at the MAC monitors over windows of 150,000 (Compact 250,000) core
+               cycles; every figure printed. Dual and Compact.
 rx_isolation   function 2 with no posted buffer flooded with 60-byte frames at line rate on port 0;
                function 1 receives 1518-byte frames at 50 Gb/s on port 1; no drop for function 1.
 reset_traffic  function 1 sends random packets (as tx_basic) from four TX queues over every port
@@ -292,6 +345,20 @@ design that differs fails the named test and one of the two must change.
   whose length field exceeds its bytes, is malformed.
 - TSO recomputes the IPv4 header checksum and the TCP checksum of every segment whether or
   not ``ipcs``/``l4cs`` are set; ``hlen`` must equal the TCP header end (else status 5).
+- A large send is refused with status 5 before the source check is applied (a send that
+  fails both completes with 5); the tests never combine the two. "Header inside the header
+  window" is read as every header byte after insertion (``hdr_len``, plus 4 with
+  ``vlan_ins``) within the window (Dual 256 bytes, Compact 128). The template's IPv4 total
+  length and IPv6 payload length are rewritten per segment and not checked; more than two
+  tags after insertion is a header txoff cannot parse (status 5). The tests' sends have
+  payloads up to what keeps the IP length field within 16 bits (about 64 KB).
+- TX counters: each segment of a large send is one TX packet of its header and payload bytes
+  (before insertion and padding). For a send refused or failed (status 5, 4 or 1) the
+  number of segment jobs counted is not fixed by the specification, so only the queue's TX
+  error count (one per completion with a status other than 0) is compared there.
+- Rate limits: the bytes a function is charged are its packets' bytes in host memory; the
+  rate tests send untagged frames of at least 60 bytes without insertion, so those equal the
+  frame bytes the MAC monitor counts.
 - An RX completion's ``vlan_tci`` is compared only when the VLAN flag is set.
 - ``desc_idx`` of an RX completion continues the ring: each completion starts where the
   previous one's buffers ended.

@@ -28,25 +28,26 @@ build_cfg() {
 }
 
 run_one() {
-  local line=$1 name cfg seed extra dir sim cap rc verdict
+  local line=$1 name cfg seed extra dir sim cap sends rc verdict
   read -r name cfg seed extra <<< "$line"
   dir=$build/top/${name}_c${cfg}_s${seed}$(echo "$extra" | tr -c 'a-zA-Z0-9\n' '_' \
     | sed 's/^_*/_/;s/_*$//;s/^_$//')
   mkdir -p "$dir"
   sim=$build/top/cfg$cfg/sim
   cap=$dir/tx.cap
-  rm -f "$cap"
+  sends=$dir/tx.sends
+  rm -f "$cap" "$sends"
   if [ ! -x "$sim" ]; then
     echo "FAIL $(basename "$dir") (no simulation binary: build failed)" > "$dir/result"
   else
     # shellcheck disable=SC2086
-    timeout "$limit" "$sim" +test="$name" +seed="$seed" +tx_capture="$cap" \
+    timeout "$limit" "$sim" +test="$name" +seed="$seed" +tx_capture="$cap" +tx_sends="$sends" \
       +verilator+rand+reset+2 +verilator+seed+"$seed" $extra > "$dir/run.log" 2>&1
     rc=$?
     if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$dir/run.log"; then
       verdict="PASS $(basename "$dir")"
       if [ -s "$cap" ]; then
-        if ! "$python" dv/py/recheck_tx.py "$cap" > "$dir/recheck.log" 2>&1; then
+        if ! "$python" dv/py/recheck_tx.py "$cap" --sends "$sends" > "$dir/recheck.log" 2>&1; then
           verdict="FAIL $(basename "$dir") (scapy recheck of the TX capture failed)"
         fi
       fi

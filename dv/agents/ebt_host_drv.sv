@@ -7,7 +7,10 @@
 //           descriptors, posts RX buffers, rings doorbells; polls completion rings by phase
 //           bit, reads RX buffers back and hands every completion to the scoreboard; captures
 //           MSI writes (it is an AXI listener) and checks their data. Each prediction is made
-//           by the model before the doorbell that exposes the packet.
+//           by the model before the doorbell that exposes the packet. PF settings of the
+//           source address check (SAV_*) and the transmit scheduler (TXS_*), TX queue
+//           counters; every large send posted is written to +tx_sends=FILE (header, MSS,
+//           payload, expected outcome) for the Python recheck.
 class ebt_host_drv extends ebt_axi_listener;
   ebt_tb_cfg cfg;
   ebt_axil_drv axil;
@@ -30,6 +33,11 @@ class ebt_host_drv extends ebt_axi_listener;
   int msi_cnt[int][int];
   longint unsigned n_reg_err = 0;
   bit trace = 0;  // +trace_reg: print every register access
+  int sends_fd = 0;  // +tx_sends=FILE: every large send posted, for dv/py/recheck_tx.py
+  int n_sends = 0;
+  int last_send_id = -1;  // id in that file of the last large send posted
+  int next_cuts[$];  // interior cut points of the next tx_post (else random)
+  int model_cap_fd = 0;  // +tx_model_capture=FILE: the model's predicted frames, same format
 
   function new(ebt_tb_cfg c, ebt_axil_drv a, ebt_mem m, ebt_rng r, ebt_nic_model md,
                ebt_scoreboard s, ebt_cov cv, ebt_order_mon om);
@@ -42,6 +50,35 @@ class ebt_host_drv extends ebt_axi_listener;
     cov   = cv;
     omon  = om;
     trace = $test$plusargs("trace_reg");
+    begin
+      string fn;
+      if ($value$plusargs("tx_sends=%s", fn)) begin
+        sends_fd = $fopen(fn, "w");
+        if (sends_fd == 0) $fatal(1, "host: cannot open %s (+tx_sends)", fn);
+        $fdisplay(sends_fd, "# send <id> <port> <queue> <mss> <hdr_len> <vlan_ins> <tci> %s",
+                  "<expect> <packet hex>; expect <id> <all|none|prefix:K>");
+      end
+      // The model's frames as a capture: the Python recheck run on it checks the model.
+      if ($value$plusargs("tx_model_capture=%s", fn)) begin
+        model_cap_fd = $fopen(fn, "w");
+        if (model_cap_fd == 0) $fatal(1, "host: cannot open %s (+tx_model_capture)", fn);
+      end
+    end
+  endfunction
+
+  function void close();
+    if (sends_fd != 0) $fclose(sends_fd);
+    if (model_cap_fd != 0) $fclose(model_cap_fd);
+    sends_fd     = 0;
+    model_cap_fd = 0;
+  endfunction
+
+  // Large-send file: what the wire must show of send `id` (all segments, none, or exactly
+  // the first k: "prefix:k"), overriding the expectation written when it was posted.
+  function void sends_expect(int id, string what);
+    if (sends_fd == 0) return;
+    $fdisplay(sends_fd, "expect %0d %s", id, what);
+    $fflush(sends_fd);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -150,20 +187,73 @@ class ebt_host_drv extends ebt_axi_listener;
     end
   endtask
 
-  // PF: source check of function f's transmit: allowed source MACs, VLAN ID, untagged.
-  task pf_sav(int f, bit en, bit [47:0] macs[$], bit [11:0] vid, bit untagged);
+  // PF: source check of function f's transmit (SAV_*): entries i < 4 of allowed source MACs
+  // ({valid, MAC}) and VLAN IDs ({valid, VLAN ID}), absent entries written zero, then
+  // SAV_CTRL with check enable and untagged allowed.
+  task pf_sav(int f, bit en, bit untagged, bit [48:0] mac_ent[$], bit [12:0] vid_ent[$]);
+    ebt_sav_set s;
+    s = model.fn[f].sav;
     reg_wr(0, R_FSEL, 32'(f));
-    for (int i = 0; i < 4; i++) begin
-      reg_wr(0, R_SAV_MAC_LO + 8 * i, (i < macs.size()) ? macs[i][31:0] : 32'h0);
-      reg_wr(0, R_SAV_MAC_HI + 8 * i,
-             (i < macs.size()) ? ((32'h1 << 31) | 32'(macs[i][47:32])) : 32'h0);
+    for (int i = 0; i < int'(ebt_pkg::SAV_MACS); i++) begin
+      bit [48:0] m;
+      m = (i < mac_ent.size()) ? mac_ent[i] : '0;
+      reg_wr(0, R_SAV_MAC_LO + 8 * i, m[31:0]);
+      reg_wr(0, R_SAV_MAC_HI + 8 * i, (32'(m[48]) << 31) | 32'(m[47:32]));
+      s.mac[i]       = m[47:0];
+      s.mac_valid[i] = m[48];
     end
-    reg_wr(0, R_SAV_VLAN, (32'(untagged) << 31) | 32'(vid));
-    reg_wr(0, R_SAV_CTRL, 32'(en));
-    model.fn[f].sav_en       = en;
-    model.fn[f].sav_mac      = macs;
-    model.fn[f].sav_vid      = vid;
-    model.fn[f].sav_untagged = untagged;
+    for (int i = 0; i < int'(ebt_pkg::SAV_VLANS); i++) begin
+      bit [12:0] v;
+      v = (i < vid_ent.size()) ? vid_ent[i] : '0;
+      reg_wr(0, R_SAV_VLAN + 4 * i, (32'(v[12]) << 31) | 32'(v[11:0]));
+      s.vid[i]       = v[11:0];
+      s.vid_valid[i] = v[12];
+    end
+    pf_sav_ctrl(f, en, untagged);
+  endtask
+
+  // PF: SAV_CTRL of function f alone (check enable, untagged allowed).
+  task pf_sav_ctrl(int f, bit en, bit untagged);
+    reg_wr(0, R_FSEL, 32'(f));
+    reg_wr(0, R_SAV_CTRL, (32'(untagged) << 1) | 32'(en));
+    model.fn[f].sav.enable      = en;
+    model.fn[f].sav.untagged_ok = untagged;
+  endtask
+
+  // PF: transmit scheduler settings of function f on port p (TXS_RATE with its unlimited
+  // bit, TXS_BURST, TXS_WEIGHT), and the port's refill period (TXS_PERIOD).
+  task pf_txs(int f, int p, bit unlimited, int unsigned rate, int unsigned burst,
+              int unsigned weight);
+    reg_wr(0, R_FSEL, 32'(f));
+    reg_wr(0, R_TXS_RATE + 32 * p, (32'(unlimited) << 31) | 32'(rate[23:0]));
+    reg_wr(0, R_TXS_BURST + 32 * p, 32'(burst[23:0]));
+    reg_wr(0, R_TXS_WEIGHT + 32 * p, 32'(weight[15:0]));
+    model.txs.unlimited[p][f] = unlimited;
+    model.txs.rate[p][f]      = rate;
+    model.txs.burst[p][f]     = burst;
+    model.txs.weight[p][f]    = weight;
+  endtask
+
+  task pf_txs_period(int p, int unsigned cycles);
+    reg_wr(0, R_TXS_PERIOD + 32 * p, 32'(cycles[15:0]));
+    model.txs.period[p] = cycles;
+  endtask
+
+  // Function f's counters of its TX queue rel (STATS_QSEL window; each _LO read latches _HI).
+  task stats_q_tx(int f, int rel, output longint unsigned pkts, output longint unsigned bytes,
+                  output longint unsigned errs);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    reg_wr(f, R_STATS_QSEL, 32'(rel));
+    reg_rd(f, R_STATS_Q_TX_PKTS_LO, lo);
+    reg_rd(f, R_STATS_Q_TX_PKTS_LO + 4, hi);
+    pkts = {hi, lo};
+    reg_rd(f, R_STATS_Q_TX_BYTES_LO, lo);
+    reg_rd(f, R_STATS_Q_TX_BYTES_LO + 4, hi);
+    bytes = {hi, lo};
+    reg_rd(f, R_STATS_Q_TX_ERRORS_LO, lo);
+    reg_rd(f, R_STATS_Q_TX_ERRORS_LO + 4, hi);
+    errs = {hi, lo};
   endtask
 
   task pf_set_defq(int f, int rel_q);
@@ -290,7 +380,13 @@ class ebt_host_drv extends ebt_axi_listener;
       @(negedge axil.vif.clk);
     // Cut points: nbuf pieces, each at least one byte.
     cut = {};
-    for (int i = 1; i < nbuf; i++) cut.push_back(rng.range(1, pkt.size() - 1));
+    if (next_cuts.size() > 0) begin
+      cut       = next_cuts;
+      nbuf      = cut.size() + 1;
+      next_cuts = {};
+    end else begin
+      for (int i = 1; i < nbuf; i++) cut.push_back(rng.range(1, pkt.size() - 1));
+    end
     cut.sort();
     cut.push_front(0);
     cut.push_back(pkt.size());
@@ -306,6 +402,23 @@ class ebt_host_drv extends ebt_axi_listener;
     e.rel_q = qs.rel;
     sb.add_tx(e);
     if (cov != null) cov.sample_tx_req(d0, nbuf);
+    if (d0.tso && sends_fd != 0) begin
+      last_send_id = n_sends++;
+      $fwrite(sends_fd, "send %0d %0d %0d %0d %0d %0d %04h %s ", last_send_id, e.port, qs.abs_q,
+              d0.mss, d0.hdr_len, d0.vlan_ins, d0.vlan_tci,
+              (e.status == ebt_pkg::TXS_OK) ? "all" : "none");
+      foreach (pkt[i]) $fwrite(sends_fd, "%02x", pkt[i]);
+      $fwrite(sends_fd, "\n");
+      $fflush(sends_fd);
+    end
+    if (model_cap_fd != 0) begin
+      foreach (e.frames[k]) begin
+        $fwrite(model_cap_fd, "%0d ", e.port);
+        foreach (e.frames[k].data[i]) $fwrite(model_cap_fd, "%02x", e.frames[k].data[i]);
+        $fwrite(model_cap_fd, "\n");
+      end
+      $fflush(model_cap_fd);
+    end
     for (int i = 0; i < nbuf; i++) begin
       ebt_pkg::ebt_tx_desc_t d;
       bit [63:0] ch;
@@ -313,7 +426,8 @@ class ebt_host_drv extends ebt_axi_listener;
       int off;
       int lg;
       byte unsigned piece[$];
-      n     = cut[i+1] - cut[i];
+      n = cut[i+1] - cut[i];
+      if (n > 65535) $fatal(1, "host: buffer of %0d bytes (descriptor length is 16 bits)", n);
       lg    = (n > 1984) ? 17 : 11;
       ch    = get_chunk(qs.func, lg);
       off   = rng.range(0, 63);

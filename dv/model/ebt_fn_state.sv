@@ -8,12 +8,9 @@ class ebt_fn_state;
   int                  rxq_base;
   int                  rxq_count;
   bit                  rss_en;
-  byte unsigned        rss_key                       [ 40];
-  int                  rss_ind                       [128];
+  byte unsigned        rss_key                                             [ 40];
+  int                  rss_ind                                             [128];
   int                  def_rxq;  // function-relative
-  bit                  sav_en;
-  bit           [47:0] sav_mac                       [  $];
-  bit           [11:0] sav_vid;
-  bit                  sav_untagged;
+  ebt_sav_set          sav;  // source address check (created by the model)
   int                  event_vec;
 endclass

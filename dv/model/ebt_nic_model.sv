@@ -3,10 +3,11 @@
 // Function: holds the configuration the host driver programmed (functions, queues, RSS,
 //           filter, source checks) and predicts (1) for a TX packet its frames on the wire
 //           (VLAN insertion, IPv4 header and TCP/UDP checksum insertion, zero UDP result sent
-//           as FFFF, padding to 60 bytes, segmentation) or its drop status, and its TX
-//           completion; (2) for a received frame, each delivery (function, queue, buffer
-//           bytes) with its RX completion fields (flags, L3/L4 types, VLAN, Toeplitz hash and
-//           hash type, length, buffer count), or its drop; an oversize frame is predicted
+//           as FFFF, padding to 60 bytes, segmentation: ebt_tx_seg) or its drop status
+//           (source check: ebt_sav_set), its TX completion and TX counters (ebt_tx_count);
+//           (2) for a received frame, each delivery (function, queue, buffer bytes) with its
+//           RX completion fields (flags, L3/L4 types, VLAN, Toeplitz hash and hash type,
+//           length, buffer count), or its drop; an oversize frame is predicted
 //           cut to the receive buffer's reservation of a maximum frame (1,536 bytes).
 class ebt_nic_model;
   ebt_tb_cfg       cfg;
@@ -16,13 +17,18 @@ class ebt_nic_model;
   ebt_filt_entry   filt          [$ ];
   bit              rx_miss_pf          = 1;
   longint unsigned n_rx_drop_pred      = 0;
+  ebt_tx_count     tx_cnt;
+  ebt_txs_model    txs;
 
   function new(ebt_tb_cfg c);
-    cfg = c;
-    fn  = new[c.num_func];
+    cfg    = c;
+    fn     = new[c.num_func];
+    tx_cnt = new();
+    txs    = new(c.num_func);
     foreach (fn[i]) begin
       fn[i]           = new();
       fn[i].event_vec = 0;
+      fn[i].sav       = new();
     end
     if (!ebt_toeplitz::self_test()) $fatal(1, "model: Toeplitz known-answer test failed");
     if (ebt_csum::incr_update(16'h1200, 16'h4006, 16'h3006) != 16'h2200)
@@ -36,7 +42,10 @@ class ebt_nic_model;
     foreach (fn[i]) begin
       fn[i]           = new();
       fn[i].event_vec = 0;
+      fn[i].sav       = new();
     end
+    tx_cnt.reset();
+    txs = new(cfg.num_func);
     txq.delete();
     rxq.delete();
     filt.delete();
@@ -80,25 +89,24 @@ class ebt_nic_model;
     while (d.size() < 60) d.push_back(8'h00);
   endfunction
 
-  local function bit sav_ok(int f, const ref byte unsigned pkt[$], input ebt_pkt_info p,
-                            ebt_pkg::ebt_tx_desc_t d0);
-    bit [47:0] smac;
-    bit mac_ok;
-    if (!fn[f].sav_en) return 1;
-    smac   = {pkt[6], pkt[7], pkt[8], pkt[9], pkt[10], pkt[11]};
-    mac_ok = 0;
-    foreach (fn[f].sav_mac[i]) if (fn[f].sav_mac[i] == smac) mac_ok = 1;
-    if (!mac_ok) return 0;
-    if (d0.vlan_ins) return d0.vlan_tci[11:0] == fn[f].sav_vid;
-    if (p.nvlan > 0) return p.outer_tci[11:0] == fn[f].sav_vid;
-    return fn[f].sav_untagged;
+  // Status of a packet without TSO, in the order of precedence too long, malformed,
+  // source denied.
+  local function int plain_status(int f, const ref byte unsigned pkt[$], input ebt_pkt_info p,
+                                  ebt_pkg::ebt_tx_desc_t d0);
+    bit offl;
+    offl = d0.ip_csum || d0.l4_csum;
+    if (pkt.size() + (d0.vlan_ins ? 4 : 0) > cfg.max_frame) return ebt_pkg::TXS_TOO_LONG;
+    if (offl && (p.malformed || p.bad_len)) return ebt_pkg::TXS_MALFORMED;
+    if (d0.ip_csum && p.l3_type != 1) return ebt_pkg::TXS_MALFORMED;
+    if (d0.l4_csum && (p.l4_type == 0 || p.fragment)) return ebt_pkg::TXS_MALFORMED;
+    if (!fn[f].sav.allowed(pkt, p, d0)) return ebt_pkg::TXS_SRC_DENIED;
+    return ebt_pkg::TXS_OK;
   endfunction
 
   function ebt_tx_expect predict_tx(int f, int abs_q, const ref byte unsigned pkt[$],
                                     input ebt_pkg::ebt_tx_desc_t d0, int ndesc, int first_idx);
     ebt_tx_expect e = new();
-    ebt_pkt_info p;
-    bit offl;
+    ebt_pkt_info  p;
     e.abs_q      = abs_q;
     e.func       = f;
     e.port       = txq[abs_q].port;
@@ -106,31 +114,19 @@ class ebt_nic_model;
     e.desc_count = ndesc;
     e.status     = ebt_pkg::TXS_OK;
     p            = ebt_pkt_info::parse(pkt);
-    offl         = d0.ip_csum || d0.l4_csum || d0.tso;
-    if (!d0.tso && pkt.size() + (d0.vlan_ins ? 4 : 0) > cfg.max_frame) begin
-      e.status = ebt_pkg::TXS_TOO_LONG;
-      return e;
-    end
-    if (offl && (p.malformed || p.bad_len)) begin
-      e.status = ebt_pkg::TXS_MALFORMED;
-      return e;
-    end
-    if (d0.ip_csum && p.l3_type != 1) begin
-      e.status = ebt_pkg::TXS_MALFORMED;
-      return e;
-    end
-    if ((d0.l4_csum || d0.tso) && (p.l4_type == 0 || p.fragment)) begin
-      e.status = ebt_pkg::TXS_MALFORMED;
-      return e;
-    end
-    if (!sav_ok(f, pkt, p, d0)) begin
-      e.status = ebt_pkg::TXS_SRC_DENIED;
-      return e;
-    end
+    // A large send: the specification's limits and header checks (TSO_BAD), then the source
+    // check of the whole send on its first segment; nothing is sent when either refuses it.
     if (d0.tso) begin
-      tso_frames(e, pkt, p, d0);
+      e.status = ebt_tx_seg::check(pkt, p, d0, cfg);
+      if (e.status == ebt_pkg::TXS_OK && !fn[f].sav.allowed(pkt, p, d0))
+        e.status = ebt_pkg::TXS_SRC_DENIED;
+      if (e.status == ebt_pkg::TXS_OK) ebt_tx_seg::segments(e, pkt, p, d0);
+      tx_cnt.account(abs_q, pkt.size(), 1, int'(d0.hdr_len), e.frames.size(), e.status);
       return e;
     end
+    e.status = plain_status(f, pkt, p, d0);
+    tx_cnt.account(abs_q, pkt.size(), 0, 0, 0, e.status);
+    if (e.status != ebt_pkg::TXS_OK) return e;
     begin
       ebt_frame fr = new(e.port);
       int sh;
@@ -148,57 +144,6 @@ class ebt_nic_model;
       e.frames.push_back(fr);
     end
     return e;
-  endfunction
-
-  // Segmentation: header template of hdr_len bytes, payload cut at mss; per segment the IP
-  // length, IPv4 identification + k, sequence number + k * mss, FIN and PSH only on the last
-  // segment and CWR only on the first; both checksums recomputed.
-  local function void tso_frames(ebt_tx_expect e, const ref byte unsigned pkt[$],
-                                 input ebt_pkt_info p, ebt_pkg::ebt_tx_desc_t d0);
-    int h;
-    int mss;
-    int total;
-    int nseg;
-    int sh;
-    h = int'(d0.hdr_len);
-    if (p.l4_type != 1 || h != p.l4_off + p.l4_hlen || d0.mss == 0 || h >= pkt.size()) begin
-      e.status = ebt_pkg::TXS_TSO_BAD;
-      return;
-    end
-    total = pkt.size() - h;
-    mss   = int'(d0.mss);
-    nseg  = (total + int'(d0.mss) - 1) / int'(d0.mss);
-    sh    = d0.vlan_ins ? 4 : 0;
-    for (int k = 0; k < nseg; k++) begin
-      ebt_frame fr = new(e.port);
-      int n;
-      bit [31:0] seq;
-      bit [15:0] id;
-      n = (k == nseg - 1) ? total - k * mss : mss;
-      for (int i = 0; i < h; i++) fr.data.push_back(pkt[i]);
-      for (int i = 0; i < n; i++) begin
-        int src;
-        src = h + k * mss + i;
-        fr.data.push_back(pkt[src]);
-      end
-      if (p.l3_type == 1) begin
-        ebt_csum::put16(fr.data, p.l3_off + 2, 16'(h - p.l3_off + n));
-        id = ebt_csum::get16(fr.data, p.l3_off + 4) + 16'(k);
-        ebt_csum::put16(fr.data, p.l3_off + 4, id);
-      end else begin
-        ebt_csum::put16(fr.data, p.l3_off + 4, 16'(h - p.l3_off - 40 + n));
-      end
-      seq = {fr.data[p.l4_off+4], fr.data[p.l4_off+5], fr.data[p.l4_off+6], fr.data[p.l4_off+7]};
-      seq += 32'(k) * 32'(d0.mss);
-      for (int i = 0; i < 4; i++) fr.data[p.l4_off+4+i] = seq[31-8*i-:8];
-      if (k != nseg - 1) fr.data[p.l4_off+13] &= 8'hF6;  // clear FIN (0x01), PSH (0x08)
-      if (k != 0) fr.data[p.l4_off+13] &= 8'h7F;  // clear CWR (0x80)
-      if (d0.vlan_ins) insert_vlan(fr.data, d0.vlan_tci);
-      if (p.l3_type == 1) put_ip_csum(fr.data, p.l3_off + sh);
-      put_l4_csum(fr.data, p.l3_off + sh, p.l3_type == 2, p.l4_off + sh, (h - p.l4_off) + n, 0);
-      pad(fr.data);
-      e.frames.push_back(fr);
-    end
   endfunction
 
   // ---------------------------------------------------------------------------------------

@@ -110,5 +110,6 @@ class ebt_env;
   function void close();
     if (cap_fd != 0) $fclose(cap_fd);
     cap_fd = 0;
+    host.close();
   endfunction
 endclass

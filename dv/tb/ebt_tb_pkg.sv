@@ -32,6 +32,10 @@ package ebt_tb_pkg;
   localparam int R_RSS_KEY = 'h200;
   localparam int R_RSS_CTRL = 'h230;
   localparam int R_RSS_IND = 'h300;
+  localparam int R_STATS_QSEL = 'h400;
+  localparam int R_STATS_Q_TX_PKTS_LO = 'h410;
+  localparam int R_STATS_Q_TX_BYTES_LO = 'h418;
+  localparam int R_STATS_Q_TX_ERRORS_LO = 'h420;
   localparam int R_FSEL = 'h800;
   localparam int R_NUM_FUNC = 'h804;
   localparam int R_FN_TXQ = 'h840;
@@ -39,6 +43,10 @@ package ebt_tb_pkg;
   localparam int R_FN_STREAM = 'h848;
   localparam int R_FN_CFG = 'h84C;
   localparam int R_FN_FLR = 'h850;
+  localparam int R_TXS_RATE = 'h880;  // port p at + 0x20 p
+  localparam int R_TXS_BURST = 'h884;
+  localparam int R_TXS_WEIGHT = 'h888;
+  localparam int R_TXS_PERIOD = 'h890;
   localparam int R_SAV_CTRL = 'h8C0;
   localparam int R_SAV_MAC_LO = 'h8C4;
   localparam int R_SAV_MAC_HI = 'h8C8;
@@ -57,6 +65,7 @@ package ebt_tb_pkg;
 
   typedef class ebt_cov;
   typedef class ebt_nic_model;
+  typedef class ebt_tx_seg;
   typedef class ebt_scoreboard;
   typedef class ebt_order_mon;
   typedef class ebt_host_drv;
@@ -79,13 +88,17 @@ package ebt_tb_pkg;
   `include "ebt_csum.sv"
   `include "ebt_pkt_info.sv"
   `include "ebt_toeplitz.sv"
+  `include "ebt_sav_set.sv"
   `include "ebt_fn_state.sv"
   `include "ebt_q_state.sv"
   `include "ebt_filt_entry.sv"
   `include "ebt_tx_expect.sv"
+  `include "ebt_tx_count.sv"
+  `include "ebt_txs_model.sv"
   `include "ebt_rx_expect.sv"
   `include "ebt_cov.sv"
   `include "ebt_nic_model.sv"
+  `include "ebt_tx_seg.sv"
   `include "ebt_pkt_build.sv"
   `include "ebt_scoreboard.sv"
   `include "ebt_order_mon.sv"
@@ -103,6 +116,11 @@ package ebt_tb_pkg;
   `include "ebt_test_rx_latency.sv"
   `include "ebt_test_tx_error.sv"
   `include "ebt_test_tx_tso.sv"
+  `include "ebt_tso_pkt.sv"
+  `include "ebt_test_tx_tso_rand.sv"
+  `include "ebt_test_perf_tso.sv"
+  `include "ebt_rate_meter.sv"
+  `include "ebt_test_tx_rate.sv"
   `include "ebt_test_regs_access.sv"
   `include "ebt_req_watch.sv"
   `include "ebt_test_flr.sv"

@@ -13,6 +13,9 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_rx_isolation  t_rx_isolation;
   ebt_test_tx_drops      t_tx_drops;
   ebt_test_reset_traffic t_reset_traffic;
+  ebt_test_tx_tso_rand   t_tx_tso_rand;
+  ebt_test_perf_tso      t_perf_tso;
+  ebt_test_tx_rate       t_tx_rate;
   case (name)
     "tx_basic": begin
       t_tx_basic = new(env);
@@ -65,6 +68,18 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "reset_traffic": begin
       t_reset_traffic = new(env);
       return t_reset_traffic;
+    end
+    "tx_tso_rand": begin
+      t_tx_tso_rand = new(env);
+      return t_tx_tso_rand;
+    end
+    "perf_tso": begin
+      t_perf_tso = new(env);
+      return t_perf_tso;
+    end
+    "tx_rate": begin
+      t_tx_rate = new(env);
+      return t_tx_rate;
     end
     default: return null;
   endcase

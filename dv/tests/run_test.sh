@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build the top-level testbench for one configuration (once) and run one test on it, then
-# recheck the frames captured on the TX ports with scapy (dv/py/recheck_tx.py).
+# recheck the frames captured on the TX ports, and the segments of every large send, with
+# scapy (dv/py/recheck_tx.py).
 # Usage: dv/tests/run_test.sh TEST [CFGSEL 0|1] [SEED] [extra plusargs ...]
 # Build folder: build/tb_nic/cfg<CFGSEL>; Python venv with scapy: build/venv. As in
 # dv/run_top.sh, the run starts from a random initial state (seeded by SEED).
@@ -15,12 +16,13 @@ if [ ! -x "${bdir}/sim" ]; then
     -GCfgSel="${cfg}" --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir "${bdir}" -o sim
 fi
 cap="${bdir}/${test_name}.seed${seed}.txcap"
-"${bdir}/sim" +test="${test_name}" +seed="${seed}" +tx_capture="${cap}" +verilator+rand+reset+2 \
-  +verilator+seed+"${seed}" "$@"
+sends="${bdir}/${test_name}.seed${seed}.txsends"
+"${bdir}/sim" +test="${test_name}" +seed="${seed}" +tx_capture="${cap}" +tx_sends="${sends}" \
+  +verilator+rand+reset+2 +verilator+seed+"${seed}" "$@"
 if [ -s "${cap}" ]; then
   if [ ! -x build/venv/bin/python ]; then
     python3 -m venv build/venv
     build/venv/bin/pip install --quiet scapy==2.8.0
   fi
-  build/venv/bin/python dv/py/recheck_tx.py "${cap}"
+  build/venv/bin/python dv/py/recheck_tx.py "${cap}" --sends "${sends}"
 fi
