@@ -347,6 +347,9 @@ written from the interface and host-interface pages:
   frame within 3,000 cycles, and every posted descriptor must be taken at the end (Dual seed
   1: 4,003 frames, Compact 3,700).
 
+At the top level the flag reaches the schedulers in every TX test; tx_basic (Dual and
+Compact, seed 1) and perf_tx (Dual and Compact, seed 1) pass with it.
+
 A few planted faults were run against the test (kept count off by one, no age ordering,
 drain acknowledgement ignoring outstanding reads, no 4 KB clipping, the stream query
 ignored): each fails it. Two for this revision: every read taken as beginning a packet

@@ -329,5 +329,13 @@ implies a non-zero count; the check stays as a guard) and holding a granted queu
 against availability events for one cycle instead of two (the test's availability events
 never arrive in the first cycle after a grant).
 
+Top level with this scheduler (``dv/tests/run_test.sh``): tx_basic on Dual and Compact
+(seed 1) and perf_tx on Dual (seed 1: 99.96 % and 99.94 % of 100 Gb/s on the two ports, as
+before) and Compact (seed 1: 100.00 % of 25 Gb/s) pass, so plain traffic is unchanged. A
+large send at the top level needs txdma's side of the rules (charges with ``hold``,
+``seg_more`` and ``ctx_rel``, the context-free pulse): a probe charged without ``hold``
+leaves its queue held. tx_tso and flr (Dual seed 1) fail as listed in the known failures
+(the send completes with status TOO_LONG).
+
 Not tested at unit level: FLR in progress (same path as a disabled function), search misses
 from inconsistent queue ranges, token saturation limits, timing and area.
