@@ -298,9 +298,8 @@ Verification
 ------------
 
 Unit tests ``dv/unit/dfetch`` (Dual) and ``dv/unit/dfetch_compact`` (Compact), one
-testbench ``tb_dfetch.sv``; seeds 1-8 pass on both with the checks below (seeds 1-20 passed
-before the large-send flag and the refetch phase were added). The testbench models are
-written from the interface and host-interface pages:
+testbench ``tb_dfetch.sv``; seeds 1-20 pass on both. The testbench models are written from
+the interface and host-interface pages:
 
 * host memory with TX and RX rings on 12 TX and 12 RX queues (all 8 + 8 on Compact), ring
   sizes 16 to 64, bases just below 4 KB boundaries; a driver writes descriptors (TX whole

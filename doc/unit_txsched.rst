@@ -255,7 +255,7 @@ Verification
 ------------
 
 Unit tests ``dv/unit/txsched`` (Dual, Port 1) and ``dv/unit/txsched_compact`` (Compact,
-Port 0), one testbench ``tb_txsched.sv``; seeds 1-8 pass on both (about 3 s each). The
+Port 0), one testbench ``tb_txsched.sv``; seeds 1-20 pass on both (about 3 s each). The
 models are written from the specification (:doc:`interfaces`, "Transmit path" and "Large
 sends (TSO)"):
 
