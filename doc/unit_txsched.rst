@@ -300,8 +300,10 @@ plain packet. Scenarios:
 * random mix: 16 rounds in which a queue (one with a send in progress when there is one,
   mostly while one of its jobs waits for its charge) is disabled, stopped or scrubbed and
   enabled again, with random charge latency, segment counts (2 to 13) and refusals; stale
-  jobs and ``ctx_free`` pulses occur on every seed; afterwards every credit is back in the
-  model's count;
+  jobs and ``ctx_free`` pulses occur on every seed; then twice a function-level reset of a
+  function with a send in progress (``flr_active``: no job of the function from then on,
+  its queues scrubbed, txdma frees the context, the queues enabled again once the reset is
+  over); afterwards every credit is back in the model's count;
 * every context in use: ``Cfg.tso_ctx + 2`` queues with long sends (60 segments Dual, 24
   Compact) beside plain queues of the same and of another function: all ``Cfg.tso_ctx``
   contexts are taken (so none was lost in the random mix) and never more, plain packets of
@@ -337,5 +339,5 @@ large send at the top level needs txdma's side of the rules (charges with ``hold
 leaves its queue held. tx_tso and flr (Dual seed 1) fail as listed in the known failures
 (the send completes with status TOO_LONG).
 
-Not tested at unit level: FLR in progress (same path as a disabled function), search misses
+Not tested at unit level: search misses
 from inconsistent queue ranges, token saturation limits, timing and area.

@@ -9,7 +9,7 @@
 //           a send, before the queue's next packet; large sends only as probes; DWRR byte
 //           shares with and without segments; a rate-limited function's rate; plain packets
 //           while every context is held; round robin at one grant per cycle; drain, stop,
-//           scrub and function disable.
+//           scrub, function disable and function-level reset during a send.
 // Latency:  n/a (testbench). Handshakes: drives and checks the DUT's channels.
 module tb_txsched;
   import ebt_pkg::*;
@@ -241,6 +241,7 @@ module tb_txsched;
   int unsigned n_stale;
   int unsigned n_sends;  // large sends segmented to their last segment
   int unsigned n_free;  // ctx_free pulses
+  int unsigned n_flr;  // function-level resets with a send in progress
   int unsigned plain_grants[NumFunc];  // plain jobs accepted, per function
 
   function automatic int unsigned pick_bytes(int unsigned f);
@@ -600,6 +601,7 @@ module tb_txsched;
     n_stale                = 0;
     n_sends                = 0;
     n_free                 = 0;
+    n_flr                  = 0;
     seq_seen               = 0;
     seq_exp                = 0;
     regs_txsched_req_valid = 1'b0;
@@ -899,10 +901,57 @@ module tb_txsched;
         q_keep[q] = 1;
         fill(q, 1 + $urandom % 16);
       end
+      // Function-level reset of a function with a send in progress: from flr_active none of
+      // its queues is scheduled (the send stops at a segment boundary), its queues are
+      // scrubbed (txdma frees the context), and once the reset is over they run again.
+      for (int r = 0; r < 2; r++) begin
+        int unsigned f;
+        f = NF;
+        for (int n = 0; n < 20000 && f == NF; n++) begin
+          @(posedge core_clk);
+          for (int q = 0; q < int'(NF * QPF); q++) begin
+            if (f == NF && q_here[q] && seg_on[q]) f = q_func[q];
+          end
+        end
+        if (f == NF) $fatal(1, "no send in progress for the function-level reset");
+        fm_all_func_cfg[f].flr_active = 1'b1;
+        repeat (40) @(posedge core_clk);
+        forbid_f = f;
+        repeat (2000) @(posedge core_clk);
+        for (int q = 0; q < int'(NF * QPF); q++) begin
+          if (q_here[q] && q_func[q] == f) begin
+            q_keep[q]  = 0;
+            q_epoch[q] = (q_epoch[q] + 1) % 16;
+            qcfg(q, QOP_SCRUB, Port);
+          end
+        end
+        wait_qcfg();
+        for (int q = 0; q < int'(NF * QPF); q++) begin
+          if (q_here[q] && q_func[q] == f) begin
+            while (in_flight(q)) @(posedge core_clk);
+            q_here[q]   = 0;
+            q_en[q]     = 0;
+            q_cached[q] = 0;
+            q_pkts[q].delete();
+          end
+        end
+        forbid_f                      = -1;
+        fm_all_func_cfg[f].flr_active = 1'b0;
+        for (int q = 0; q < int'(NF * QPF); q++) begin
+          if (!q_en[q] && range_func(q) == f) begin
+            enable_q(q, f, (Cfg.num_ports > 1 && q % QPF == QPF - 1) ? 1 - Port : Port);
+            q_keep[q] = q_here[q];
+          end
+        end
+        wait_qcfg();
+        for (int q = 0; q < int'(NF * QPF); q++) if (q_keep[q] && q_func[q] == f) fill(q, 8);
+        n_flr++;
+      end
       $display("random mix: probes %0d, continuations %0d, plain %0d, stale %0d, ctx_free %0d",
                n_probe, n_cont, n_plain, n_stale, n_free);
       if (n_free == 0) $fatal(1, "no context freed by a disable");
       if (n_stale == 0) $fatal(1, "no stale job");
+      if (n_flr != 2) $fatal(1, "function-level resets not run");
       drain_all();
       job_ready_pct = 90;
       charge_lat    = 12;
