@@ -298,9 +298,8 @@ Verification
 ------------
 
 Unit tests ``dv/unit/dfetch`` (Dual) and ``dv/unit/dfetch_compact`` (Compact), one
-testbench ``tb_dfetch.sv``; seeds 1-8 pass on both with the checks below (seeds 1-20 passed
-before the large-send flag and the refetch phase were added). The testbench models are
-written from the interface and host-interface pages:
+testbench ``tb_dfetch.sv``; seeds 1-20 pass on both. The testbench models are written from
+the interface and host-interface pages:
 
 * host memory with TX and RX rings on 12 TX and 12 RX queues (all 8 + 8 on Compact), ring
   sizes 16 to 64, bases just below 4 KB boundaries; a driver writes descriptors (TX whole
@@ -346,6 +345,9 @@ written from the interface and host-interface pages:
   latency. A queue with 6 or more descriptors posted and not yet asked for must get its next
   frame within 3,000 cycles, and every posted descriptor must be taken at the end (Dual seed
   1: 4,003 frames, Compact 3,700).
+
+At the top level the flag reaches the schedulers in every TX test; tx_basic (Dual and
+Compact, seed 1) and perf_tx (Dual and Compact, seed 1) pass with it.
 
 A few planted faults were run against the test (kept count off by one, no age ordering,
 drain acknowledgement ignoring outstanding reads, no 4 KB clipping, the stream query

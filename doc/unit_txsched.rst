@@ -255,7 +255,7 @@ Verification
 ------------
 
 Unit tests ``dv/unit/txsched`` (Dual, Port 1) and ``dv/unit/txsched_compact`` (Compact,
-Port 0), one testbench ``tb_txsched.sv``; seeds 1-8 pass on both (about 3 s each). The
+Port 0), one testbench ``tb_txsched.sv``; seeds 1-20 pass on both (about 3 s each). The
 models are written from the specification (:doc:`interfaces`, "Transmit path" and "Large
 sends (TSO)"):
 
@@ -300,8 +300,10 @@ plain packet. Scenarios:
 * random mix: 16 rounds in which a queue (one with a send in progress when there is one,
   mostly while one of its jobs waits for its charge) is disabled, stopped or scrubbed and
   enabled again, with random charge latency, segment counts (2 to 13) and refusals; stale
-  jobs and ``ctx_free`` pulses occur on every seed; afterwards every credit is back in the
-  model's count;
+  jobs and ``ctx_free`` pulses occur on every seed; then twice a function-level reset of a
+  function with a send in progress (``flr_active``: no job of the function from then on,
+  its queues scrubbed, txdma frees the context, the queues enabled again once the reset is
+  over); afterwards every credit is back in the model's count;
 * every context in use: ``Cfg.tso_ctx + 2`` queues with long sends (60 segments Dual, 24
   Compact) beside plain queues of the same and of another function: all ``Cfg.tso_ctx``
   contexts are taken (so none was lost in the random mix) and never more, plain packets of
@@ -329,5 +331,13 @@ implies a non-zero count; the check stays as a guard) and holding a granted queu
 against availability events for one cycle instead of two (the test's availability events
 never arrive in the first cycle after a grant).
 
-Not tested at unit level: FLR in progress (same path as a disabled function), search misses
+Top level with this scheduler (``dv/tests/run_test.sh``): tx_basic on Dual and Compact
+(seed 1) and perf_tx on Dual (seed 1: 99.96 % and 99.94 % of 100 Gb/s on the two ports, as
+before) and Compact (seed 1: 100.00 % of 25 Gb/s) pass, so plain traffic is unchanged. A
+large send at the top level needs txdma's side of the rules (charges with ``hold``,
+``seg_more`` and ``ctx_rel``, the context-free pulse): a probe charged without ``hold``
+leaves its queue held. tx_tso and flr (Dual seed 1) fail as listed in the known failures
+(the send completes with status TOO_LONG).
+
+Not tested at unit level: search misses
 from inconsistent queue ranges, token saturation limits, timing and area.
