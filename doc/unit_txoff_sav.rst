@@ -125,7 +125,7 @@ built from them; it applies a write in the cycle of its answer. The test checks:
 - a reset in the middle of that traffic, after which every register and lookup is zero again
   (the RAMs keep their contents, so this checks the written bitmap), then more random traffic.
 
-Seeds 1 to 4 pass on both configurations (about 45,000 lookups, 7,700 register accesses and
+Seeds 1 to 4 pass on both configurations (about 45,000 lookups, 9,500 register accesses and
 1,000 boundary lookups of each kind per run on Dual). One-line faults each caught by the test
 without the checker: the written-bit mask removed from the lookup path or from the register
 path, ready not held during s2 (a read-modify-write misses the previous write), the MAC valid

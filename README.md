@@ -152,8 +152,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 1. TCP segmentation offload is not built: a packet with `tso` set is sent as one frame when
    it is at most 1,522 bytes, otherwise dropped with status TOO_LONG (test tx_tso_c0_s1 fails;
    the large-send latency target is not measured).
-2. The TX source MAC and VLAN check is not built; the SAV registers read zero (tx_drops_c0_s1
-   fails: a disallowed frame is sent).
+2. The TX source MAC and VLAN check is not connected: the table and its SAV registers are
+   built, but txoff does not look frames up in it yet (tx_drops_c0_s1 fails: a disallowed
+   frame is sent).
 3. The function-level reset sequence is not built: FN_FLR records the request, done never
    sets, qm never sends the scrub (flr_c0_s1 fails). The statistics unit does not clear on it.
 4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
