@@ -63,6 +63,10 @@ those three cycles and a FILT_CMD write that arrives meanwhile is held on the re
 - delete: the same-key entry in the set or the CAM is invalidated; else status 2 (not found).
 - FILT_CMD reads [31] busy, [17:16] status, [11:0] slot: set x 4 + way for the hashed part,
   ``filt_hashed`` + index for the CAM.
+- A FILT_CMD write with both [0] and [1] set is an add; one with neither starts nothing and
+  leaves status and slot as they were. The write is answered in the cycle after it is
+  accepted, before the command has finished: software reads FILT_CMD until busy is low for the
+  status and slot (section "Run-time changes" gives when frames see the change).
 
 Lookup pipeline (per port)
 --------------------------
