@@ -33,6 +33,8 @@ source MAC/VLAN check (status 4): valid and      completion compare, no frame; s
 invalid entries, inserted and in-packet tags,    also the test's own expectation
 untagged allowed or not, check disabled, large
 sends denied and allowed
+SAV registers: reset zero, per function (FSEL),  read back, SLVERR expected                 tx_drops
+PF-reserved
 TSO: lengths, identification, sequence, flags,   model, Python recheck of every segment and   tx_tso, tx_tso_rand
 checksums per segment, VLAN insertion, gathered  of each send (count, sizes, sequence,
 buffers, IPv4 and IPv6                           identification, flags, reassembled payload)

@@ -191,7 +191,8 @@ Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, 
 (tx_basic), ``+corpus=FILE`` and ``+reps=N`` (rx_basic), ``+frames=N`` and ``+warm=N``
 (perf_tx, perf_rx), ``+pkts=N`` (reset_traffic, second burst), ``+sends=N`` (tx_tso_rand,
 default 48 Dual, 24 Compact), ``+window=N`` (tx_rate, core cycles per measurement window,
-default 150,000 Dual, 250,000 Compact). Every test prints ``TEST PASSED`` or stops with ``$fatal``.
+default 100,000 Dual, 200,000 Compact). Every test prints ``TEST PASSED`` or stops with
+``$fatal``.
 
 Tests
 -----
@@ -274,8 +275,9 @@ tx_drops       function 1 with the source check on (MACs A and B valid, C presen
                segment) and one allowed. Function 2: untagged not allowed (untagged packet and
                send denied, VLAN 100 sent). Function 3: entries set, check off, all sent. Then
                function 1's check off (a denied MAC and a denied send now sent) and on again
-               without untagged. Every status is also the test's own expectation. Dual and
-               Compact.
+               without untagged. Every status is also the test's own expectation. The SAV
+               registers read zero from reset, read back as written per function (FSEL), and
+               answer SLVERR from a function's own page. Dual and Compact.
 tx_rate        memory at 500/200, MACs at line rate, every queue kept 12 packets deep. Port 0:
                functions 1-3 with quanta 1,024, 2,048, 4,096 bytes (1:2:4) and frames of 1,000-
                1,518, 500-1,518 and 256-1,000 bytes; phase 1 byte shares within 2% of 1/7, 2/7,
@@ -284,7 +286,7 @@ tx_rate        memory at 500/200, MACs at line rate, every queue kept 12 packets
                1,024 bytes per 1,024-cycle period): its rate within 2% of TXS_RATE / TXS_PERIOD.
                Dual port 1 throughout: functions 4 and 5 limited to 3,840 and 1,280 bytes per
                512 cycles next to unlimited function 6, both rates within 2% in each phase.
-               Bytes counted at the MAC monitors over windows of 150,000 (Compact 250,000) core
+               Bytes counted at the MAC monitors over windows of 100,000 (Compact 200,000) core
                cycles; every figure printed. Dual and Compact.
 rx_isolation   function 2 with no posted buffer flooded with 60-byte frames at line rate on port 0;
                function 1 receives 1518-byte frames at 50 Gb/s on port 1; no drop for function 1.
@@ -478,3 +480,44 @@ perf_rx Dual s1                          pass: 0 drops in 100,000 frames
 tx_tso, tx_drops, flr (Dual s1)          fail as listed in ``dv/known_failures.txt``
 perf_rx Compact s1 (5,000 frames)        fails as listed: 2,495 drops
 ======================================== ========================================================
+
+Large sends, the source address check and transmit rate limits (seed 1, every run from a
+random initial state through ``dv/tests/run_test.sh``; the RTL these ran on has neither
+segmentation nor the source check, so their tests fail as ``dv/known_failures.txt`` lists):
+
+======================================== ========================================================
+run                                      result
+======================================== ========================================================
+tx_basic Dual, Compact                   pass; Python recheck 153 frames each
+tx_rate Dual                             pass: port 0 shares 14.32%, 28.54%, 57.13% (quanta
+                                         1:2:4); function 3 idle: 33.35%, 66.65%, port rate
+                                         +0.85% against phase 1; function 1 limited 2.506 of
+                                         2.5 bytes per cycle; port 1 functions 4 and 5 at
+                                         7.494-7.518 of 7.5 and 2.504-2.505 of 2.5 in the
+                                         three phases (all within 0.3%); 18,390 frames
+tx_rate Compact                          pass: shares 14.29%, 28.54%, 57.17%; then 33.40%,
+                                         66.60%; function 1 limited 0.9974 of 1.0 bytes per
+                                         cycle; 4,774 frames
+tx_tso, tx_tso_rand, perf_tso (Dual),    fail as listed: the first large send completes with
+tx_tso, tx_tso_rand (Compact)            status 3 (too long)
+tx_drops Dual, Compact                   fail as listed: the SAV registers read zero from
+                                         reset and answer SLVERR from a function's page as
+                                         expected, but read zero after programming; with the
+                                         read-back left out a frame the source check denies
+                                         is sent (status 0 instead of 4)
+model against Python, tx_tso_rand        the model's frames (``+tx_model_capture``, the run
+                                         continued with ``+max_errors``) rechecked with the
+                                         send file and ``--model``: Dual 1,907 frames and 70
+                                         sends (51 sent, 19 refused), Compact 937 frames and
+                                         40 sends, every frame and send passes
+======================================== ========================================================
+
+Planted faults: in a copy of the model's Compact capture, a sequence number + 1, FIN on a
+middle segment, CWR on the third segment, an identification + 1 (each with its checksums
+recomputed, so only the send check can see it), one payload bit flipped and one segment
+removed were each reported by ``recheck_tx.py --sends``. In a copy of the RTL, the DWRR
+quantum forced to 2,048 bytes (TXS_WEIGHT ignored at the visit) made tx_rate fail on Compact
+(shares 33.4%, 33.3%, 33.4% instead of 1/7, 2/7, 4/7). An earlier tx_rate setup with two
+queues of 12 packets per function did not keep the Dual functions backlogged at the
+scheduler (shares followed packet counts, 42%, 35%, 22%) and failed; each function now has
+four queues of 24 packets on Dual.

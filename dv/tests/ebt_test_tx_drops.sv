@@ -6,9 +6,11 @@
 // inserted tag deciding over one already present, priority bits ignored; large sends
 // denied by MAC and by inserted VLAN (no segment on the wire) and one allowed; offload on
 // wrong headers (status 2) and a 1,523-byte packet (status 3). Function 2: check on with
-// untagged not allowed (untagged denied, VLAN 100 sent). Function 3 (Compact: function 3
-// too): entries set, check disabled: everything sent. Then function 1's check is turned
-// off (a denied MAC and a denied large send are sent) and on again without untagged.
+// untagged not allowed (untagged denied, VLAN 100 sent). Function 3: entries set, check
+// disabled: everything sent. Then function 1's check is turned off (a denied MAC and a
+// denied large send are sent) and on again without untagged. The SAV registers read zero
+// from reset, read back per function (FSEL) as written, and answer SLVERR from a function's
+// own page.
 class ebt_test_tx_drops extends ebt_test_base;
   localparam bit [47:0] MacA = 48'h02_00_00_00_10_01;
   localparam bit [47:0] MacB = 48'h02_00_00_00_10_02;
@@ -166,16 +168,45 @@ class ebt_test_tx_drops extends ebt_test_base;
     expect_status(q, 100 + n_pkt, exp_status);
   endtask
 
+  // SAV_* of function f (FSEL) read back against the model's copy of what was written.
+  task sav_readback(int f);
+    ebt_sav_set s;
+    bit [31:0] d;
+    s = env.model.fn[f].sav;
+    env.host.reg_wr(0, R_FSEL, 32'(f));
+    env.host.reg_rd(0, R_SAV_CTRL, d);
+    if (d != {30'h0, s.untagged_ok, s.enable})
+      $fatal(1, "%s: function %0d SAV_CTRL reads %08h", name, f, d);
+    for (int i = 0; i < int'(ebt_pkg::SAV_MACS); i++) begin
+      env.host.reg_rd(0, R_SAV_MAC_LO + 8 * i, d);
+      if (d != s.mac[i][31:0]) $fatal(1, "%s: function %0d SAV_MAC_LO[%0d] %08h", name, f, i, d);
+      env.host.reg_rd(0, R_SAV_MAC_HI + 8 * i, d);
+      if (d != {s.mac_valid[i], 15'h0, s.mac[i][47:32]})
+        $fatal(1, "%s: function %0d SAV_MAC_HI[%0d] %08h", name, f, i, d);
+    end
+    for (int i = 0; i < int'(ebt_pkg::SAV_VLANS); i++) begin
+      env.host.reg_rd(0, R_SAV_VLAN + 4 * i, d);
+      if (d != {s.vid_valid[i], 19'h0, s.vid[i]})
+        $fatal(1, "%s: function %0d SAV_VLAN[%0d] %08h", name, f, i, d);
+    end
+  endtask
+
   virtual task run();
     ebt_q_state q1;
     ebt_q_state q2;
     ebt_q_state q3;
     bit [48:0] macs[$];
     bit [12:0] vids[$];
+    bit [31:0] d;
     env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
     env.host.pf_assign(1, 1, 1, 1, 1, stream_of(1));
     env.host.pf_assign(2, 2, 1, 2, 1, stream_of(2));
     env.host.pf_assign(3, 3, 1, 3, 1, stream_of(3));
+    // Reset values (zero: check off), then each function's registers after programming; the
+    // SAV registers are PF-reserved (SLVERR from a function's own page).
+    sav_readback(1);
+    env.host.reg_wr(1, R_SAV_CTRL, 32'h1, 2'b10);
+    env.host.reg_rd(1, R_SAV_MAC_LO, d, 2'b10);
     macs = '{{1'b1, MacA}, {1'b0, MacC}, {1'b1, MacB}};
     vids = '{{1'b1, 12'd100}, {1'b0, 12'd300}, 13'h0, {1'b1, 12'd200}};
     env.host.pf_sav(1, 1, 1, macs, vids);
@@ -183,6 +214,7 @@ class ebt_test_tx_drops extends ebt_test_base;
     vids = '{{1'b1, 12'd100}};
     env.host.pf_sav(2, 1, 0, macs, vids);
     env.host.pf_sav(3, 0, 0, macs, vids);
+    for (int f = 1; f < 4; f++) sav_readback(f);
     for (int f = 1; f < 4; f++) env.host.msi_setup(f, 0);
     env.host.q_setup(1, 0, 0, 7, 7, 0, 0, 1, 0, q1);
     env.host.q_setup(2, 0, 0, 6, 6, int'(env.cfg.num_ports) - 1, 0, 1, 0, q2);

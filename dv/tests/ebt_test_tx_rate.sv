@@ -124,7 +124,7 @@ class ebt_test_tx_rate extends ebt_test_base;
     env.host.cq_arm   = 0;
     meter             = new();
     for (int p = 0; p < int'(env.cfg.num_ports); p++) env.mac_tx[p].add_sink(meter);
-    if (!$value$plusargs("window=%d", len)) len = dual ? 150000 : 250000;
+    if (!$value$plusargs("window=%d", len)) len = dual ? 100000 : 200000;
     warm = len / 5;
     nf   = dual ? 6 : 3;
     env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));

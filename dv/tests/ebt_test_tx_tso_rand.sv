@@ -395,6 +395,7 @@ class ebt_test_tx_tso_rand extends ebt_test_base;
     $display("%s: %0d good sends (%0d payload bytes), %0d TSO_BAD cases, %0d read errors", name,
              nsend, total_pay, nbad, nerr);
     wait_done(3000000);
+    wait_cycles(200);  // the statistics unit's last updates
     check_counters();
     finish();
   endtask

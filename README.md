@@ -135,7 +135,9 @@ core cycles and writes after 200; each line names the make target and the test t
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 68 cycles (Compact 73) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
-| Large send: first beat within 1,200 cycles of the doorbell | not measured: segmentation is not built | - |
+| Large send: first beat within 1,200 cycles of the doorbell, then line rate (45 segments at >= 98%) | not measured: segmentation is not built | `make test`, perf_tso (known failure) |
+| TX weights: DWRR quanta 1:2:4 on a saturated port, shares within 2% | shares 14.32%, 28.54%, 57.13% (1/7, 2/7, 4/7); with the third function idle 33.35%, 66.65% and the port rate kept (+0.9%); Compact within 0.2% | `make test`, tx_rate |
+| TX rate limits: a limited function at TXS_RATE / TXS_PERIOD within 2% | 7.494 to 7.518 bytes per cycle for 7.5, 2.504 to 2.505 for 2.5, 2.506 for 2.5 (within 0.3%); Compact 0.9974 for 1.0 | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
 
 Synthesis (`make synth`, Compact, slow corner, before placement, ideal clocks): 677,249 cells
@@ -150,10 +152,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 `make test` reports but does not count as unexpected failures.
 
 1. TCP segmentation offload is not built: a packet with `tso` set is sent as one frame when
-   it is at most 1,522 bytes, otherwise dropped with status TOO_LONG (test tx_tso_c0_s1 fails;
-   the large-send latency target is not measured).
+   it is at most 1,522 bytes, otherwise dropped with status TOO_LONG (tests tx_tso_c0_s1,
+   tx_tso_c1_s1, tx_tso_rand_c0_s1, tx_tso_rand_c1_s1 and perf_tso_c0_s1 fail; the
+   large-send latency and rate targets are not measured).
 2. The TX source MAC and VLAN check is not built; the SAV registers read zero (tx_drops_c0_s1
-   fails: a disallowed frame is sent).
+   and tx_drops_c1_s1 fail: the registers do not read back what was written, and a disallowed
+   frame would be sent).
 3. The function-level reset sequence is not built: FN_FLR records the request, done never
    sets, qm never sends the scrub (flr_c0_s1 fails). The statistics unit does not clear on it.
 4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
