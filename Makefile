@@ -27,12 +27,12 @@ SV_SOURCES    := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/result)
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-regmap test test-unit test-top \
+.PHONY: all lint lint-verilator lint-slang lint-format lint-regmap lint-c test test-unit test-top \
         perf elab clean
 all: lint test elab
 
 # ------------------------------------------------------------------------------ lint
-lint: lint-verilator lint-slang lint-format lint-regmap
+lint: lint-verilator lint-slang lint-format lint-regmap lint-c
 
 lint-verilator:
 	@for c in $(CONFIGS); do \
@@ -58,6 +58,13 @@ lint-format:
 lint-regmap:
 	@echo "lint: register map generated files up to date"
 	@$(PYTHON) sw/gen_regmap.py --check
+
+# The C driver as plain C99, and its DPI-C layer of the testbench, with warnings as errors.
+lint-c:
+	@echo "lint: C driver (C99) and its DPI-C layer"
+	@mkdir -p $(BUILD)/lint
+	@$(CC) -std=c99 -pedantic -Wall -Wextra -Werror -c sw/ebt_drv.c -o $(BUILD)/lint/ebt_drv.o
+	@$(CXX) -std=c++17 -Wall -Wextra -Werror -fsyntax-only dv/tb/ebt_drv_dpi.cpp
 
 # ------------------------------------------------------------------------------ test
 test: test-unit test-top

@@ -3,7 +3,8 @@
 //           (reads answered rd_fixed cycles after AR, B wr_fixed cycles after the last W);
 //           out-of-order responses across IDs (same ID in order), optional beat interleaving
 //           of read data across IDs; SLVERR/DECERR by address range and by beat; random ready
-//           stalls on AR, AW and W. Listeners see every accepted request and response.
+//           stalls on AR, AW and W; write-response latency by address range, and data
+//           committed at the response. Listeners see every accepted request and response.
 //           While the reset is low, everything in flight is dropped.
 // Timing:   drives on the falling core clock edge, samples 10 ps later; a handshake decided
 //           there takes effect at the next rising edge (cycle g_cycle + 1).
@@ -26,6 +27,16 @@ class ebt_axi_mem_agent;
   int unsigned w_stall_pct = 10;
   bit ooo = 1;  // answer different IDs in any order
   bit interleave = 1;  // interleave read beats of different IDs
+
+  // Write-side settings: a write burst whose start address falls in [wlat_lo[i], wlat_hi[i])
+  // is answered wlat_min[i]..wlat_max[i] cycles after its last beat (for instance completion
+  // rings at once while payload writes are held long); with commit_at_b, a write's data
+  // reaches the memory only when its response is sent, so nothing can read it earlier.
+  bit [63:0] wlat_lo[$];
+  bit [63:0] wlat_hi[$];
+  int unsigned wlat_min[$];
+  int unsigned wlat_max[$];
+  bit commit_at_b = 0;
 
   bit trace = 0;  // +trace_axi
   ebt_axi_err_rule rules[$];
@@ -67,6 +78,29 @@ class ebt_axi_mem_agent;
 
   function void add_listener(ebt_axi_listener l);
     listeners.push_back(l);
+  endfunction
+
+  function void add_wr_latency(bit [63:0] lo, bit [63:0] hi, int unsigned lmin, int unsigned lmax);
+    wlat_lo.push_back(lo);
+    wlat_hi.push_back(hi);
+    wlat_min.push_back(lmin);
+    wlat_max.push_back(lmax);
+  endfunction
+
+  // Write response latency of a burst at address a.
+  local function int unsigned wr_latency(bit [63:0] a);
+    foreach (wlat_lo[i])
+    if (a >= wlat_lo[i] && a < wlat_hi[i]) return rng.range(wlat_min[i], wlat_max[i]);
+    return fixed_lat ? wr_fixed : rng.range(wr_min, wr_max);
+  endfunction
+
+  local function void commit(ebt_axi_txn t);
+    bit [63:0] a;
+    for (int b = 0; b < t.wdata.size(); b++) begin
+      a = t.beat_addr(b, beat_bytes);
+      for (int i = 0; i < int'(beat_bytes); i++)
+      if (t.wstrb[b][i]) mem.wr8(a + 64'(i), t.wdata[b][8*i+:8]);
+    end
   endfunction
 
   function void set_fixed_latency(int unsigned rd, int unsigned wr);
@@ -268,7 +302,6 @@ class ebt_axi_mem_agent;
   local function void match_writes();
     int n;
     ebt_axi_txn t;
-    bit [63:0] a;
     int total;
     while (aw_q.size() > 0 && w_burst_len.size() > 0) begin
       t     = aw_q.pop_front();
@@ -292,15 +325,11 @@ class ebt_axi_mem_agent;
         end
       end
       if (t.resp == 2'b00) begin
-        for (int b = 0; b < t.wdata.size(); b++) begin
-          a = t.beat_addr(b, beat_bytes);
-          for (int i = 0; i < int'(beat_bytes); i++)
-          if (t.wstrb[b][i]) mem.wr8(a + 64'(i), t.wdata[b][8*i+:8]);
-        end
+        if (!commit_at_b) commit(t);
       end else begin
         n_err_resp++;
       end
-      t.ready_cycle = t.wlast_cycle + longint'(fixed_lat ? wr_fixed : rng.range(wr_min, wr_max));
+      t.ready_cycle = t.wlast_cycle + longint'(wr_latency(t.addr));
       foreach (b_q[i])
       if (b_q[i].id == t.id && b_q[i].ready_cycle > t.ready_cycle)
         t.ready_cycle = b_q[i].ready_cycle;
@@ -341,6 +370,7 @@ class ebt_axi_mem_agent;
       break;
     end
     b_cur.resp_cycle = c;
+    if (commit_at_b && b_cur.resp == 2'b00) commit(b_cur);
     foreach (listeners[i]) listeners[i].on_b(b_cur);
     b_cur = null;
   endfunction

@@ -105,6 +105,10 @@ class ebt_nic_model;
     e.desc_idx   = first_idx & 16'hFFFF;
     e.desc_count = ndesc;
     e.status     = ebt_pkg::TXS_OK;
+    e.host_len   = pkt.size();
+    e.tso        = d0.tso;
+    e.hdr_len    = int'(d0.hdr_len);
+    e.mss        = int'(d0.mss);
     p            = ebt_pkt_info::parse(pkt);
     offl         = d0.ip_csum || d0.l4_csum || d0.tso;
     if (!d0.tso && pkt.size() + (d0.vlan_ins ? 4 : 0) > cfg.max_frame) begin

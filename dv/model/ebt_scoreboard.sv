@@ -27,10 +27,13 @@ class ebt_scoreboard extends ebt_frame_sink;
   longint unsigned n_tolerated = 0;
   bit allow_drops = 0;  // RX predictions may be skipped (counted as dropped)
   longint unsigned n_rx_dropped = 0;
+  ebt_cnt_model cnt;  // counters of every matched completion
+  ebt_rx_expect rx_tolerated[int][$];  // abs RX queue -> deliveries allowed, not required
 
   function new(ebt_tb_cfg c, ebt_cov cv);
     cfg = c;
     cov = cv;
+    cnt = new();
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 1;
   endfunction
 
@@ -56,6 +59,9 @@ class ebt_scoreboard extends ebt_frame_sink;
   // A queue's outstanding predictions become optional (function-level reset, disable):
   // their frames may still appear until the deadline set later; completions are dropped.
   function void abandon_tx(int abs_q);
+    if (txc_exp.exists(abs_q) && txc_exp[abs_q].size() > 0)
+      for (int i = ebt_cnt_model::C_TX_PKTS; i <= ebt_cnt_model::C_TX_ERRORS; i++)
+      cnt.mark_inexact(txc_exp[abs_q][0].func, abs_q, i);
     foreach (tx_exp[abs_q][i]) tolerated[abs_q].push_back(tx_exp[abs_q][i]);
     tx_exp[abs_q].delete();
     txc_exp[abs_q].delete();
@@ -143,6 +149,7 @@ class ebt_scoreboard extends ebt_frame_sink;
       return;
     end
     e = txc_exp[abs_q].pop_front();
+    cnt.tx_done(e);
     if (int'(c.desc_idx) != e.desc_idx || int'(c.desc_count) != e.desc_count ||
         int'(c.status) != e.status)
       error($sformatf(
@@ -172,7 +179,7 @@ class ebt_scoreboard extends ebt_frame_sink;
     x = null;
     for (int p = 0; p < 2 && x == null; p++) begin
       if (!rx_exp.exists(abs_q) || rx_exp[abs_q][p].size() == 0) continue;
-      if (same(data, rx_exp[abs_q][p][0].data)) begin
+      if (rx_exp[abs_q][p][0].dma_err || same(data, rx_exp[abs_q][p][0].data)) begin
         x    = rx_exp[abs_q][p].pop_front();
         pidx = p;
       end
@@ -191,6 +198,17 @@ class ebt_scoreboard extends ebt_frame_sink;
         end
       end
     end
+    // A delivery that may or may not happen (a frame cut by a port reset, say).
+    if (x == null && rx_tolerated.exists(abs_q))
+      foreach (rx_tolerated[abs_q][i])
+      if (same(data, rx_tolerated[abs_q][i].data)) begin
+        x = rx_tolerated[abs_q][i];
+        rx_tolerated[abs_q].delete(i);
+        n_tolerated++;
+        qs.rx_next_idx += int'(c.buf_count);
+        cnt.rx_done(x.func, abs_q, int'(c.length), 16'(c.flags));
+        return;
+      end
     if (x == null) begin
       string s;
       s = "";
@@ -225,6 +243,7 @@ class ebt_scoreboard extends ebt_frame_sink;
             qs.rx_next_idx & 16'hFFFF
             ));
     qs.rx_next_idx += int'(c.buf_count);
+    cnt.rx_done(x.func, abs_q, int'(c.length), 16'(c.flags));
     if (int'(c.length) != x.length)
       error($sformatf("RX q%0d '%s': length %0d expected %0d", abs_q, x.name, c.length, x.length));
     if (int'(c.buf_count) != x.buf_count)
@@ -279,6 +298,8 @@ class ebt_scoreboard extends ebt_frame_sink;
     rx_exp.delete();
     tolerated.delete();
     tol_deadline.delete();
+    rx_tolerated.delete();
+    cnt.reset();
   endfunction
 
   function int pending_tx_frames();

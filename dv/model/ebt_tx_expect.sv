@@ -10,4 +10,9 @@ class ebt_tx_expect;
   int       status;
   ebt_frame frames     [$];
   string    name;
+  // For the counter model: bytes in host memory and the large-send fields.
+  int       host_len;
+  bit       tso;
+  int       hdr_len;
+  int       mss;
 endclass

@@ -12,3 +12,7 @@ dv/sva/ebt_axi_mgr_chk.sv
 dv/sva/ebt_axil_chk.sv
 dv/sva/ebt_axis_chk.sv
 dv/tb/tb_nic.sv
+dv/tb/ebt_drv_dpi.cpp
+sw/ebt_drv.c
+-CFLAGS -pthread
+-LDFLAGS -pthread

@@ -5,6 +5,7 @@ class ebt_test_base;
   ebt_env          env;
   string           name;
   longint unsigned max_cycles = 400000;  // drain timeout of wait_done
+  bit              cnt_check  = 1;  // compare every counter with the model in finish()
 
   function new(ebt_env e, string n);
     env  = e;
@@ -150,12 +151,18 @@ class ebt_test_base;
       );
   endfunction
 
-  // Final checks common to every test.
-  virtual function void finish();
+  // Final checks common to every test, the statistics counters against the model included
+  // (a test that cannot predict them clears cnt_check and says why).
+  virtual task finish();
+    ebt_cnt_check cc;
     env.sb.final_check();
     if (env.sb.n_errors != 0) $fatal(1, "%s: %0d scoreboard errors", name, env.sb.n_errors);
+    if (cnt_check) begin
+      cc = new(env, name);
+      cc.run();
+    end
     $display("%s: %0d AXI reads, %0d writes, %0d error responses injected; %0d completions %s",
              name, env.axi.n_rd, env.axi.n_wr, env.axi.n_err_resp, env.omon.n_cq_checked,
              "checked for ordering");
-  endfunction
+  endtask
 endclass

@@ -13,6 +13,13 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_rx_isolation  t_rx_isolation;
   ebt_test_tx_drops      t_tx_drops;
   ebt_test_reset_traffic t_reset_traffic;
+  ebt_test_drv           t_drv;
+  ebt_test_cmpl_race     t_cmpl_race;
+  ebt_test_desc_err      t_desc_err;
+  ebt_test_rx_dma_err    t_rx_dma_err;
+  ebt_test_msi           t_msi;
+  ebt_test_mbox          t_mbox;
+  ebt_test_port_reset    t_port_reset;
   case (name)
     "tx_basic": begin
       t_tx_basic = new(env);
@@ -65,6 +72,34 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "reset_traffic": begin
       t_reset_traffic = new(env);
       return t_reset_traffic;
+    end
+    "drv": begin
+      t_drv = new(env);
+      return t_drv;
+    end
+    "cmpl_race": begin
+      t_cmpl_race = new(env);
+      return t_cmpl_race;
+    end
+    "desc_err": begin
+      t_desc_err = new(env);
+      return t_desc_err;
+    end
+    "rx_dma_err": begin
+      t_rx_dma_err = new(env);
+      return t_rx_dma_err;
+    end
+    "msi": begin
+      t_msi = new(env);
+      return t_msi;
+    end
+    "mbox": begin
+      t_mbox = new(env);
+      return t_mbox;
+    end
+    "port_reset": begin
+      t_port_reset = new(env);
+      return t_port_reset;
     end
     default: return null;
   endcase

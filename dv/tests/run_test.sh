@@ -2,6 +2,8 @@
 # Build the top-level testbench for one configuration (once) and run one test on it, then
 # recheck the frames captured on the TX ports with scapy (dv/py/recheck_tx.py).
 # Usage: dv/tests/run_test.sh TEST [CFGSEL 0|1] [SEED] [extra plusargs ...]
+# JOBS (default 2) sets the build's parallel jobs. The C driver and its DPI-C layer are in
+# dv/tb/tb_nic.f.
 # Build folder: build/tb_nic/cfg<CFGSEL>; Python venv with scapy: build/venv. As in
 # dv/run_top.sh, the run starts from a random initial state (seeded by SEED).
 set -euo pipefail
@@ -11,7 +13,9 @@ seed=${3:-1}
 shift $(( $# < 3 ? $# : 3 ))
 bdir=build/tb_nic/cfg${cfg}
 if [ ! -x "${bdir}/sim" ]; then
-  verilator --binary --timing --assert -Wno-fatal -j 4 --x-assign unique --x-initial unique \
+  mkdir -p "${bdir}"
+  verilator --binary --timing --assert -Wno-fatal -j "${JOBS:-2}" --x-assign unique \
+    --x-initial unique \
     -GCfgSel="${cfg}" --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir "${bdir}" -o sim
 fi
 cap="${bdir}/${test_name}.seed${seed}.txcap"

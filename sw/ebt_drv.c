@@ -1,0 +1,321 @@
+/* ebt_drv.c: a small C99 driver for Ebbtide-NIC (see ebt_drv.h). Register offsets and
+ * fields come from the generated ebt_regs.h; host formats follow the host programming
+ * model (descriptors and completions little-endian, 16-byte TX descriptors, 8-byte RX
+ * descriptors, 16-byte completions with the phase bit in bit 7 of byte 15). */
+#include "ebt_drv.h"
+
+#include <string.h>
+
+/* Value v placed in field F of a register (F_SHIFT and F_MASK from ebt_regs.h). */
+#define EBT_FLD(v, f) ((((uint32_t)(v)) << f##_SHIFT) & f##_MASK)
+#define EBT_GET(r, f) ((((uint32_t)(r)) & f##_MASK) >> f##_SHIFT)
+
+#define EBT_TX_DESC_BYTES 16u
+#define EBT_RX_DESC_BYTES 8u
+#define EBT_CMPL_BYTES 16u
+#define EBT_MAX_TX_BUFS 16u
+
+/* TX descriptor byte 10 flags (host programming model, TX descriptor). */
+#define EBT_TXD_EOP 0x01u
+#define EBT_TXD_IPCS 0x02u
+#define EBT_TXD_L4CS 0x04u
+#define EBT_TXD_TSO 0x08u
+#define EBT_TXD_VLAN 0x10u
+
+int ebt_reg_rd(ebt_dev_t *dev, unsigned func, uint32_t off, uint32_t *data) {
+  int r = dev->io.reg_rd(dev->io.ctx, EBT_REG_PAGE(func) + off, data);
+  return (r == 0) ? EBT_OK : EBT_E_RESP;
+}
+
+int ebt_reg_wr(ebt_dev_t *dev, unsigned func, uint32_t off, uint32_t data) {
+  int r = dev->io.reg_wr(dev->io.ctx, EBT_REG_PAGE(func) + off, data);
+  return (r == 0) ? EBT_OK : EBT_E_RESP;
+}
+
+/* Poll register off of page func until (value & mask) == want. */
+static int poll_reg(ebt_dev_t *dev, unsigned func, uint32_t off, uint32_t mask, uint32_t want) {
+  unsigned i;
+  uint32_t v = 0;
+  for (i = 0; i < EBT_POLL_LIMIT; i++) {
+    int r = ebt_reg_rd(dev, func, off, &v);
+    if (r != EBT_OK) return r;
+    if ((v & mask) == want) return EBT_OK;
+  }
+  return EBT_E_TIMEOUT;
+}
+
+static void put_le(uint8_t *p, uint64_t v, unsigned n) {
+  unsigned i;
+  for (i = 0; i < n; i++) p[i] = (uint8_t)(v >> (8u * i));
+}
+
+int ebt_init(ebt_dev_t *dev, const ebt_io_t *io) {
+  uint32_t v = 0;
+  int r;
+  if (dev == NULL || io == NULL || io->reg_rd == NULL || io->reg_wr == NULL ||
+      io->mem_wr == NULL || io->mem_rd == NULL)
+    return EBT_E_ARG;
+  dev->io = *io;
+  r = ebt_reg_rd(dev, 0, EBT_REG_NUM_FUNC, &v);
+  if (r != EBT_OK) return r;
+  dev->num_func = EBT_GET(v, EBT_REG_NUM_FUNC_FUNCS);
+  dev->num_ports = EBT_GET(v, EBT_REG_NUM_FUNC_PORTS);
+  dev->num_queues = EBT_GET(v, EBT_REG_NUM_FUNC_QUEUES);
+  if (dev->num_func == 0u || dev->num_ports == 0u) return EBT_E_ARG;
+  return EBT_OK;
+}
+
+int ebt_fn_setup(ebt_dev_t *dev, unsigned f, unsigned txq_base, unsigned txq_count,
+                 unsigned rxq_base, unsigned rxq_count, uint16_t stream_id, unsigned rx_discard) {
+  int r;
+  if (f >= dev->num_func || txq_base + txq_count > dev->num_queues ||
+      rxq_base + rxq_count > dev->num_queues)
+    return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_FN_TXQ,
+                   EBT_FLD(txq_count, EBT_REG_FN_TXQ_COUNT) |
+                       EBT_FLD(txq_base, EBT_REG_FN_TXQ_BASE));
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_FN_RXQ,
+                   EBT_FLD(rxq_count, EBT_REG_FN_RXQ_COUNT) |
+                       EBT_FLD(rxq_base, EBT_REG_FN_RXQ_BASE));
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_FN_STREAM, EBT_FLD(stream_id, EBT_REG_FN_STREAM_STREAM_ID));
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_FN_CFG,
+                   EBT_FLD(rx_discard != 0u, EBT_REG_FN_CFG_RX_DISCARD) |
+                       EBT_FLD(1u, EBT_REG_FN_CFG_ENABLE));
+  return r;
+}
+
+int ebt_msi_setup(ebt_dev_t *dev, unsigned f, unsigned v, uint64_t addr, uint32_t data,
+                  unsigned mask) {
+  int r;
+  if (v >= EBT_NUM_VEC || (addr & 3u) != 0u) return EBT_E_ARG;
+  r = ebt_reg_wr(dev, f, EBT_REG_MSI_ADDR_LO(v), (uint32_t)addr & EBT_REG_MSI_ADDR_LO_ADDR_MASK);
+  if (r == EBT_OK) r = ebt_reg_wr(dev, f, EBT_REG_MSI_ADDR_HI(v), (uint32_t)(addr >> 32));
+  if (r == EBT_OK) r = ebt_reg_wr(dev, f, EBT_REG_MSI_DATA(v), data);
+  if (r == EBT_OK) r = ebt_msi_mask(dev, f, v, mask);
+  return r;
+}
+
+int ebt_msi_mask(ebt_dev_t *dev, unsigned f, unsigned v, unsigned mask) {
+  if (v >= EBT_NUM_VEC) return EBT_E_ARG;
+  return ebt_reg_wr(dev, f, EBT_REG_MSI_CTRL(v), EBT_FLD(mask != 0u, EBT_REG_MSI_CTRL_MASK));
+}
+
+int ebt_event_vec(ebt_dev_t *dev, unsigned f, unsigned v) {
+  if (v >= EBT_NUM_VEC) return EBT_E_ARG;
+  return ebt_reg_wr(dev, f, EBT_REG_FN_EVENT_VEC, EBT_FLD(v, EBT_REG_FN_EVENT_VEC_VECTOR));
+}
+
+/* Select q in the queue window of its function's page. */
+static int q_select(ebt_queue_t *q) {
+  return ebt_reg_wr(q->dev, q->func, EBT_REG_QSEL,
+                    EBT_FLD(q->rx, EBT_REG_QSEL_RX) | EBT_FLD(q->rel, EBT_REG_QSEL_QUEUE));
+}
+
+int ebt_q_setup(ebt_dev_t *dev, ebt_queue_t *q) {
+  int r;
+  uint32_t opt;
+  uint8_t zero[EBT_CMPL_BYTES];
+  unsigned i;
+  if (q->ring_log2 < 4u || q->ring_log2 > 15u || q->cq_log2 < 4u || q->cq_log2 > 15u ||
+      (q->ring & 63u) != 0u || (q->cq & 63u) != 0u || q->vector >= EBT_NUM_VEC ||
+      (q->rx != 0u && (q->buf_log2 < 8u || q->buf_log2 > 14u)))
+    return EBT_E_ARG;
+  q->dev = dev;
+  q->prod = 0;
+  q->cq_cons = 0;
+  q->desc_free = 0;
+  /* A cleared completion ring: phase 0 everywhere, so the first pass (phase 1) is new. */
+  memset(zero, 0, sizeof zero);
+  for (i = 0; i < (1u << q->cq_log2); i++)
+    dev->io.mem_wr(dev->io.ctx, q->cq + (uint64_t)i * EBT_CMPL_BYTES, zero, sizeof zero);
+  opt = q->rx ? EBT_FLD(q->buf_log2, EBT_REG_Q_OPT_BUF_LOG2) : EBT_FLD(q->port, EBT_REG_Q_OPT_PORT);
+  r = q_select(q);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, q->func, EBT_REG_Q_RING_LO,
+                   (uint32_t)q->ring & EBT_REG_Q_RING_LO_BASE_MASK);
+  if (r == EBT_OK) r = ebt_reg_wr(dev, q->func, EBT_REG_Q_RING_HI, (uint32_t)(q->ring >> 32));
+  if (r == EBT_OK) r = ebt_reg_wr(dev, q->func, EBT_REG_Q_RING_SIZE, q->ring_log2);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, q->func, EBT_REG_Q_CQ_LO, (uint32_t)q->cq & EBT_REG_Q_CQ_LO_BASE_MASK);
+  if (r == EBT_OK) r = ebt_reg_wr(dev, q->func, EBT_REG_Q_CQ_HI, (uint32_t)(q->cq >> 32));
+  if (r == EBT_OK) r = ebt_reg_wr(dev, q->func, EBT_REG_Q_CQ_SIZE, q->cq_log2);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, q->func, EBT_REG_Q_IRQ,
+                   EBT_FLD(q->mod_timer, EBT_REG_Q_IRQ_MOD_TIMER) |
+                       EBT_FLD(q->mod_count, EBT_REG_Q_IRQ_MOD_COUNT) |
+                       EBT_FLD(q->vector, EBT_REG_Q_IRQ_VECTOR));
+  if (r == EBT_OK) r = ebt_reg_wr(dev, q->func, EBT_REG_Q_OPT, opt);
+  if (r == EBT_OK) r = ebt_reg_wr(dev, q->func, EBT_REG_Q_CTRL, EBT_REG_Q_CTRL_ENABLE_MASK);
+  if (r == EBT_OK)
+    r = poll_reg(dev, q->func, EBT_REG_Q_STATUS, EBT_REG_Q_STATUS_ENABLED_MASK,
+                 EBT_REG_Q_STATUS_ENABLED_MASK);
+  return r;
+}
+
+int ebt_q_disable(ebt_queue_t *q) {
+  int r = q_select(q);
+  if (r == EBT_OK) r = ebt_reg_wr(q->dev, q->func, EBT_REG_Q_CTRL, 0u);
+  if (r == EBT_OK)
+    r = poll_reg(q->dev, q->func, EBT_REG_Q_STATUS, EBT_REG_Q_STATUS_DRAINED_MASK,
+                 EBT_REG_Q_STATUS_DRAINED_MASK);
+  return r;
+}
+
+int ebt_q_status(ebt_queue_t *q, uint32_t *status) {
+  int r = q_select(q);
+  if (r == EBT_OK) r = ebt_reg_rd(q->dev, q->func, EBT_REG_Q_STATUS, status);
+  return r;
+}
+
+/* Descriptors the ring can still take. */
+static unsigned ring_space(const ebt_queue_t *q) {
+  unsigned used = (uint16_t)(q->prod - q->desc_free);
+  return (1u << q->ring_log2) - used;
+}
+
+int ebt_tx_post(ebt_queue_t *q, const ebt_tx_buf_t *bufs, unsigned n,
+                const ebt_tx_offload_t *off) {
+  unsigned i;
+  if (q->rx != 0u || n == 0u || n > EBT_MAX_TX_BUFS) return EBT_E_ARG;
+  if (ring_space(q) < n) return EBT_E_BUSY;
+  for (i = 0; i < n; i++) {
+    uint8_t d[EBT_TX_DESC_BYTES];
+    uint8_t fl = 0;
+    uint64_t slot = q->prod & ((1u << q->ring_log2) - 1u);
+    if (bufs[i].len == 0u) return EBT_E_ARG;
+    memset(d, 0, sizeof d);
+    put_le(&d[0], bufs[i].addr, 8);
+    put_le(&d[8], bufs[i].len, 2);
+    if (i == n - 1u) fl |= EBT_TXD_EOP;
+    if (i == 0u && off != NULL) {
+      if (off->ip_csum) fl |= EBT_TXD_IPCS;
+      if (off->l4_csum) fl |= EBT_TXD_L4CS;
+      if (off->tso) fl |= EBT_TXD_TSO;
+      if (off->vlan_ins) fl |= EBT_TXD_VLAN;
+      d[11] = off->hdr_len;
+      put_le(&d[12], off->mss, 2);
+      put_le(&d[14], off->vlan_tci, 2);
+    }
+    d[10] = fl;
+    q->dev->io.mem_wr(q->dev->io.ctx, q->ring + slot * EBT_TX_DESC_BYTES, d, sizeof d);
+    q->prod = (uint16_t)(q->prod + 1u);
+  }
+  return EBT_OK;
+}
+
+int ebt_tx_doorbell(ebt_queue_t *q) {
+  return ebt_reg_wr(q->dev, q->func, EBT_REG_TXDB,
+                    EBT_FLD(q->rel, EBT_REG_TXDB_QUEUE) | EBT_FLD(q->prod, EBT_REG_TXDB_PROD_IDX));
+}
+
+int ebt_rx_post(ebt_queue_t *q, const uint64_t *bufs, unsigned n) {
+  unsigned i;
+  if (q->rx == 0u) return EBT_E_ARG;
+  if (ring_space(q) < n) return EBT_E_BUSY;
+  for (i = 0; i < n; i++) {
+    uint8_t d[EBT_RX_DESC_BYTES];
+    uint64_t slot = q->prod & ((1u << q->ring_log2) - 1u);
+    if ((bufs[i] & 63u) != 0u) return EBT_E_ARG;
+    put_le(d, bufs[i], 8);
+    q->dev->io.mem_wr(q->dev->io.ctx, q->ring + slot * EBT_RX_DESC_BYTES, d, sizeof d);
+    q->prod = (uint16_t)(q->prod + 1u);
+  }
+  return EBT_OK;
+}
+
+int ebt_rx_doorbell(ebt_queue_t *q) {
+  return ebt_reg_wr(q->dev, q->func, EBT_REG_RXDB,
+                    EBT_FLD(q->rel, EBT_REG_RXDB_QUEUE) | EBT_FLD(q->prod, EBT_REG_RXDB_PROD_IDX));
+}
+
+int ebt_cq_poll(ebt_queue_t *q, uint8_t entry[16]) {
+  uint64_t slot = q->cq_cons & ((1u << q->cq_log2) - 1u);
+  unsigned want = ((q->cq_cons >> q->cq_log2) & 1u) == 0u; /* phase 1 on the first pass */
+  q->dev->io.mem_rd(q->dev->io.ctx, q->cq + slot * EBT_CMPL_BYTES, entry, EBT_CMPL_BYTES);
+  if (((entry[15] >> 7) & 1u) != want) return 0;
+  /* TX: byte 2 is the packet's descriptor count; RX: byte 2 is the buffer count. */
+  q->desc_free = (uint16_t)(q->desc_free + entry[2]);
+  q->cq_cons = (uint16_t)(q->cq_cons + 1u);
+  return 1;
+}
+
+int ebt_cq_doorbell(ebt_queue_t *q, unsigned arm) {
+  return ebt_reg_wr(q->dev, q->func, EBT_REG_CQDB,
+                    EBT_FLD(arm != 0u, EBT_REG_CQDB_ARM) | EBT_FLD(q->rx, EBT_REG_CQDB_RX) |
+                        EBT_FLD(q->rel, EBT_REG_CQDB_QUEUE) |
+                        EBT_FLD(q->cq_cons, EBT_REG_CQDB_CONS_IDX));
+}
+
+int ebt_mbox_send(ebt_dev_t *dev, unsigned f, unsigned from_pf, const uint32_t *words) {
+  unsigned page = from_pf ? 0u : f;
+  uint32_t ctrl = from_pf ? EBT_REG_MBOX_PF_CTRL : EBT_REG_MBOX_CTRL;
+  unsigned i;
+  int r = EBT_OK;
+  if (f >= dev->num_func) return EBT_E_ARG;
+  if (from_pf) r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  /* The previous message must have been acknowledged: its words are read-only until then.
+   * The busy bit has the same place in MBOX_CTRL and MBOX_PF_CTRL. */
+  if (r == EBT_OK)
+    r = poll_reg(dev, page, ctrl,
+                 from_pf ? EBT_REG_MBOX_PF_CTRL_OUT_BUSY_MASK : EBT_REG_MBOX_CTRL_OUT_BUSY_MASK,
+                 0u);
+  if (r == EBT_E_TIMEOUT) return EBT_E_BUSY;
+  for (i = 0; i < EBT_MBOX_WORDS && r == EBT_OK; i++)
+    r = ebt_reg_wr(dev, page, from_pf ? EBT_REG_MBOX_PF_OUT(i) : EBT_REG_MBOX_OUT(i), words[i]);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, page, ctrl,
+                   from_pf ? EBT_REG_MBOX_PF_CTRL_SEND_MASK : EBT_REG_MBOX_CTRL_SEND_MASK);
+  return r;
+}
+
+int ebt_mbox_recv(ebt_dev_t *dev, unsigned f, unsigned at_pf, uint32_t *words) {
+  unsigned page = at_pf ? 0u : f;
+  uint32_t ctrl = at_pf ? EBT_REG_MBOX_PF_CTRL : EBT_REG_MBOX_CTRL;
+  uint32_t v = 0;
+  unsigned i;
+  int r = EBT_OK;
+  if (f >= dev->num_func) return EBT_E_ARG;
+  if (at_pf) r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK) r = ebt_reg_rd(dev, page, ctrl, &v);
+  if (r != EBT_OK) return r;
+  if ((v & (at_pf ? EBT_REG_MBOX_PF_CTRL_IN_VALID_MASK : EBT_REG_MBOX_CTRL_IN_VALID_MASK)) == 0u)
+    return EBT_E_EMPTY;
+  for (i = 0; i < EBT_MBOX_WORDS && r == EBT_OK; i++)
+    r = ebt_reg_rd(dev, page, at_pf ? EBT_REG_MBOX_PF_IN(i) : EBT_REG_MBOX_IN(i), &words[i]);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, page, ctrl,
+                   at_pf ? EBT_REG_MBOX_PF_CTRL_IN_ACK_MASK : EBT_REG_MBOX_CTRL_IN_ACK_MASK);
+  return r;
+}
+
+int ebt_flr(ebt_dev_t *dev, unsigned f, unsigned by_pf) {
+  int r;
+  if (f >= dev->num_func) return EBT_E_ARG;
+  if (by_pf) {
+    r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+    if (r == EBT_OK) r = ebt_reg_wr(dev, 0, EBT_REG_FN_FLR, EBT_REG_FN_FLR_REQ_MASK);
+    if (r == EBT_OK)
+      r = poll_reg(dev, 0, EBT_REG_FN_FLR, EBT_REG_FN_FLR_DONE_MASK, EBT_REG_FN_FLR_DONE_MASK);
+  } else {
+    r = ebt_reg_wr(dev, f, EBT_REG_FN_CTRL, EBT_REG_FN_CTRL_FLR_MASK);
+    if (r == EBT_OK)
+      r = poll_reg(dev, f, EBT_REG_FN_STATUS, EBT_REG_FN_STATUS_FLR_DONE_MASK,
+                   EBT_REG_FN_STATUS_FLR_DONE_MASK);
+  }
+  return r;
+}
+
+int ebt_stats_rd64(ebt_dev_t *dev, unsigned f, uint32_t off_lo, uint64_t *value) {
+  uint32_t lo = 0;
+  uint32_t hi = 0;
+  int r = ebt_reg_rd(dev, f, off_lo, &lo);
+  if (r == EBT_OK) r = ebt_reg_rd(dev, f, off_lo + 4u, &hi);
+  if (r == EBT_OK) *value = ((uint64_t)hi << 32) | lo;
+  return r;
+}
+

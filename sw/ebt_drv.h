@@ -1,0 +1,145 @@
+/* ebt_drv.h: a small C99 driver for Ebbtide-NIC over the generated register header.
+ *
+ * Every register and host-memory access goes through an access layer (ebt_io_t): on
+ * hardware its callbacks map the register window and the DMA memory; in the testbench they
+ * are served by the simulation. The driver keeps no global state: a device handle
+ * (ebt_dev_t) and one handle per queue (ebt_queue_t) hold everything.
+ *
+ * Waiting (queue enable, drain, mailbox busy, function-level reset) is done by polling a
+ * register a bounded number of times; every call returns EBT_OK or a negative EBT_E_* code.
+ * Ring and buffer memory is allocated by the caller and given as device (IOVA) addresses.
+ */
+#ifndef EBT_DRV_H
+#define EBT_DRV_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "ebt_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define EBT_OK 0
+#define EBT_E_TIMEOUT (-1) /* a polled register never reached the expected state */
+#define EBT_E_RESP (-2)    /* a register access was answered SLVERR or DECERR */
+#define EBT_E_ARG (-3)     /* an argument is out of range */
+#define EBT_E_BUSY (-4)    /* mailbox still holds an unread message */
+#define EBT_E_EMPTY (-5)   /* nothing to receive */
+#define EBT_E_QERR (-6)    /* the queue reports an error (see ebt_q_status) */
+
+#define EBT_NUM_VEC 16u
+#define EBT_MBOX_WORDS 16u
+#define EBT_POLL_LIMIT 2000u
+
+/* Access layer. Register addresses are AXI4-Lite byte addresses (page included); the
+ * register callbacks return 0 for OKAY, else the AXI response code. Memory addresses are
+ * device addresses as the block's DMA sees them. */
+typedef struct ebt_io {
+  void *ctx;
+  int (*reg_rd)(void *ctx, uint32_t addr, uint32_t *data);
+  int (*reg_wr)(void *ctx, uint32_t addr, uint32_t data);
+  void (*mem_wr)(void *ctx, uint64_t addr, const uint8_t *src, size_t n);
+  void (*mem_rd)(void *ctx, uint64_t addr, uint8_t *dst, size_t n);
+} ebt_io_t;
+
+typedef struct ebt_dev {
+  ebt_io_t io;
+  unsigned num_func;   /* from NUM_FUNC */
+  unsigned num_ports;  /* from NUM_FUNC */
+  unsigned num_queues; /* per direction, from NUM_FUNC */
+} ebt_dev_t;
+
+/* One TX or RX queue of a function, as the driver set it up. */
+typedef struct ebt_queue {
+  ebt_dev_t *dev;
+  unsigned func;      /* owning function (its page) */
+  unsigned rel;       /* function-relative queue number */
+  unsigned rx;        /* 1 RX queue, 0 TX queue */
+  uint64_t ring;      /* descriptor ring, 64-byte aligned */
+  unsigned ring_log2; /* 4..15 */
+  uint64_t cq;        /* completion ring, 64-byte aligned */
+  unsigned cq_log2;   /* 4..15 */
+  unsigned vector;    /* MSI vector of the queue */
+  unsigned mod_count; /* interrupt moderation: completions (0 means 1) */
+  unsigned mod_timer; /* interrupt moderation: ticks of 256 core cycles (0: none) */
+  unsigned port;      /* TX: Ethernet port */
+  unsigned buf_log2;  /* RX: buffer size log2, 8..14 */
+  uint16_t prod;      /* producer index of the descriptor ring */
+  uint16_t cq_cons;   /* consumer index of the completion ring */
+  uint16_t desc_free; /* descriptors known consumed (TX: from completions) */
+} ebt_queue_t;
+
+/* One TX buffer and, for the first buffer of a packet, the offload request. */
+typedef struct ebt_tx_buf {
+  uint64_t addr;
+  uint16_t len;
+} ebt_tx_buf_t;
+
+typedef struct ebt_tx_offload {
+  unsigned ip_csum;  /* insert the IPv4 header checksum */
+  unsigned l4_csum;  /* insert the TCP or UDP checksum */
+  unsigned tso;      /* segment at mss */
+  unsigned vlan_ins; /* insert vlan_tci */
+  uint8_t hdr_len;   /* TSO header length */
+  uint16_t mss;      /* TSO payload bytes per segment */
+  uint16_t vlan_tci;
+} ebt_tx_offload_t;
+
+/* Device */
+int ebt_init(ebt_dev_t *dev, const ebt_io_t *io);
+int ebt_reg_rd(ebt_dev_t *dev, unsigned func, uint32_t off, uint32_t *data);
+int ebt_reg_wr(ebt_dev_t *dev, unsigned func, uint32_t off, uint32_t data);
+
+/* Physical function: resources of function f, then enable. */
+int ebt_fn_setup(ebt_dev_t *dev, unsigned f, unsigned txq_base, unsigned txq_count,
+                 unsigned rxq_base, unsigned rxq_count, uint16_t stream_id, unsigned rx_discard);
+
+/* Interrupts: vector v of function f; mask 0 enables it. */
+int ebt_msi_setup(ebt_dev_t *dev, unsigned f, unsigned v, uint64_t addr, uint32_t data,
+                  unsigned mask);
+int ebt_msi_mask(ebt_dev_t *dev, unsigned f, unsigned v, unsigned mask);
+int ebt_event_vec(ebt_dev_t *dev, unsigned f, unsigned v);
+
+/* Queues: the caller fills func, rel, rx, ring, ring_log2, cq, cq_log2, vector, mod_count,
+ * mod_timer and port or buf_log2; ebt_q_setup programs and enables the queue and waits for
+ * Q_STATUS.enabled. ebt_q_disable disables it and waits for Q_STATUS.drained. */
+int ebt_q_setup(ebt_dev_t *dev, ebt_queue_t *q);
+int ebt_q_disable(ebt_queue_t *q);
+int ebt_q_status(ebt_queue_t *q, uint32_t *status);
+
+/* Transmit: writes the packet's descriptors (1 to 16 buffers); ebt_tx_doorbell exposes
+ * every descriptor written so far. */
+int ebt_tx_post(ebt_queue_t *q, const ebt_tx_buf_t *bufs, unsigned n,
+                const ebt_tx_offload_t *off);
+int ebt_tx_doorbell(ebt_queue_t *q);
+
+/* Receive: posts n buffers (64-byte aligned, the queue's buffer size each). */
+int ebt_rx_post(ebt_queue_t *q, const uint64_t *bufs, unsigned n);
+int ebt_rx_doorbell(ebt_queue_t *q);
+
+/* Completions: takes the entry at the consumer index if its phase says it is new (returns
+ * 1 and the 16 bytes), else returns 0. ebt_cq_doorbell reports the consumer index and, with
+ * arm, re-arms the queue's interrupt. A TX completion frees its descriptors. */
+int ebt_cq_poll(ebt_queue_t *q, uint8_t entry[16]);
+int ebt_cq_doorbell(ebt_queue_t *q, unsigned arm);
+
+/* Mailboxes: from_pf selects the PF side (PF page, FSEL = f) or the function's own page.
+ * Send waits while the previous message is unread; receive returns EBT_E_EMPTY when no
+ * message is waiting, else reads the 16 words and acknowledges. */
+int ebt_mbox_send(ebt_dev_t *dev, unsigned f, unsigned from_pf, const uint32_t *words);
+int ebt_mbox_recv(ebt_dev_t *dev, unsigned f, unsigned at_pf, uint32_t *words);
+
+/* Function-level reset of f, requested by the PF (by_pf) or by f on its own page; waits for
+ * the done bit. */
+int ebt_flr(ebt_dev_t *dev, unsigned f, unsigned by_pf);
+
+/* Counters: a 64-bit counter read low word first (the low read latches the high word). */
+int ebt_stats_rd64(ebt_dev_t *dev, unsigned f, uint32_t off_lo, uint64_t *value);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* EBT_DRV_H */
