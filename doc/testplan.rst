@@ -37,7 +37,7 @@ TX rate limit and DWRR fairness                  byte share per function printed
 TX throughput >= 98% of 100 Gb/s per port        measured, asserted                           perf_tx
 payload read error: completion status 1, queue   completion, Q_STATUS, FN_ERR_CAUSE, MSI      tx_error
 stops, others unaffected
-descriptor read error mid batch                  sent prefix, Q_STATUS cause and index         tx_error
+descriptor read error mid batch                  sent prefix, Q_STATUS cause and index         tx_error, desc_err
 RX parse: Eth, 2 VLAN tags, IPv4 options, IPv6   completion types and flags vs model vs       rx_basic
 ext headers, TCP, UDP                            corpus (scapy)
 RX checksum check, good and bad                  flags                                        rx_basic
@@ -51,19 +51,27 @@ RX 128-byte line rate, no drop in 100,000        drops counted, asserted        
 RX latency <= 150 cycles                         measured, asserted                           rx_latency
 RX quota / common pool admission                 quotas programmed; drop counts               not yet
 isolation: flooding function without buffers     other function's drops                       rx_isolation
-RX payload write error (DMA error flag, stop)    completion flag, Q_STATUS                    not yet
+RX payload write error (DMA error flag, stop)    completion flag, Q_STATUS, event MSI, other  rx_dma_err
+                                                 functions untouched (SLVERR and DECERR)
 completion ring phase bit and wrap               polling by phase across wraps                rx_basic, perf_rx
-interrupt moderation count and timer, re-arm     MSI count and order                          tx_basic, rx_basic
-MSI vector data, mask, pending                   MSI data checked; masked vectors silent      tx_basic (data)
+interrupt moderation count and timer, re-arm     MSI count and order; count, timer window and tx_basic, rx_basic, msi
+                                                 every case of the re-arm rule, step by step
+MSI vector data, mask, pending                   MSI data checked; address/data read back;    tx_basic (data), msi
+                                                 masked vector: pending, one MSI on unmask
 MSI after the completion's write response        ordering monitor                             tx_basic, rx_basic
 function-event MSI on errors                     MSI on FN_EVENT_VEC                          tx_error
 AxUSER = stream ID of the function               ordering monitor, every request              all
 AXI protocol, 4 KB rule, W count, WLAST          ebt_axi_mgr_chk, ordering monitor            all
 MAC stream rules                                 ebt_axis_chk, MAC TX monitor                 all
 function-level reset, scrub, done, PF interrupt  FN_STATUS, traffic of others                 flr
-mailboxes                                        data both ways, MSI                          not yet
-counters per function and queue                  against model counts                         not yet
-port reset alone                                 other port keeps running                     not yet
+mailboxes                                        data both ways, busy/valid/pending bits,     mbox, drv
+                                                 sends while busy ignored, event MSIs
+counters per function and queue                  every counter read as 64 bits through two    all (end of test)
+                                                 32-bit reads against the counter model
+port reset alone                                 other port checked strictly throughout; the  port_reset
+                                                 reset port carries traffic again
+C driver (sw/): init, function and queue setup,  driver run through DPI-C against the RTL;    drv
+mailbox, TX post, RX post and poll, re-arm       traffic on its queues against the model
 Compact configuration                            same tests with ``-GCfgSel=1``               tx_basic, rx_basic, csum_example
 ================================================ ============================================ ==================
 
@@ -96,10 +104,14 @@ mid-segment; late data must never reach a reused queue          outstanding at t
                                                                 function 2 mid-way through a
                                                                 64 KB send; the same queue is
                                                                 reused at once)
-a completion racing its own payload writes                      rx_basic (random write-response
-                                                                order and latency up to 400
-                                                                cycles; ordering monitor)
-an error response in the middle of a descriptor batch           tx_error
+a completion racing its own payload writes                      cmpl_race (completion and MSI
+                                                                writes answered at once, payload
+                                                                responses held 300-1,500 cycles
+                                                                out of order, write data visible
+                                                                only at its response; ordering
+                                                                monitor), rx_basic
+an error response in the middle of a descriptor batch           tx_error, desc_err (each of the
+                                                                eight positions, TX and RX)
 a sum equal to FFFF                                             tx_basic (UDP sent as FFFF, TCP
                                                                 as 0000), rx_basic (corpus
                                                                 sum_ffff_* on IPv4 and IPv6)

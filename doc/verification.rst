@@ -27,8 +27,17 @@ dv/agents/ebt_rst_if.sv         the core reset and the port resets as the testbe
 dv/agents/ebt_axi_mem_agent.sv  AXI4 subordinate memory: sparse memory (``ebt_mem``), random or
                                 fixed latency (reads 500, writes 200 cycles), out-of-order answers
                                 across IDs (in order per ID), beat-interleaved read data, SLVERR or
-                                DECERR by address range and by beat (``ebt_axi_err_rule``), random
-                                ready stalls on AR, AW and W, listeners for monitors
+                                DECERR by address range and by beat (``ebt_axi_err_rule``, reads and
+                                writes), random ready stalls on AR, AW and W, write-response
+                                latency by address range (completion rings answered at once while
+                                payload writes are held), write data committed at the response
+                                (``commit_at_b``), listeners for monitors
+dv/agents/ebt_drv_port.sv       runs operations of the C driver ``sw/ebt_drv.c`` through DPI-C:
+                                serves each register access of the driver on the AXI4-Lite driver
+                                and each memory access on the host memory
+dv/tb/ebt_drv_dpi.cpp           DPI-C layer: one driver call per operation on its own thread, its
+                                accesses handed to the simulation one at a time (a DPI-C call
+                                cannot wait on simulation time), driver handles kept between calls
 dv/agents/ebt_axil_drv.sv       AXI4-Lite manager: read and write tasks, AW and W in random order
                                 with random delays, random B/R ready delay
 dv/agents/ebt_host_drv.sv       host driver: PF assignment, RX buffer quotas, filter entries, RSS,
@@ -46,6 +55,9 @@ dv/agents/ebt_pkt_build.sv      builds Ethernet/VLAN/IPv4 (options)/IPv6 (extens
                                 frames with correct or garbage checksums, and sum-FFFF payloads
 dv/model/ebt_nic_model.sv       the reference model (below)
 dv/model/ebt_scoreboard.sv      per-queue in-order comparison (below)
+dv/model/ebt_cnt_model.sv       counter model: per queue and function, from every completion the
+                                scoreboard matched and every drop a test predicts
+dv/tests/ebt_cnt_check.sv       end-of-test check of every counter against the counter model
 dv/model/ebt_cov.sv             covergroups (packet types, lengths, offload flags, TX status, RX
                                 flags, function and queue spread)
 dv/sva/ebt_axi_mgr_chk.sv       AXI4 manager protocol: AW/W/AR stable until ready, size = full beat,
@@ -177,7 +189,11 @@ Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, 
 3,000,000 core cycles), ``+tx_capture=FILE``, ``+msi_strict=0``, ``+trace_reg``,
 ``+trace_axi``; per test ``+pkts=N`` (tx_basic), ``+corpus=FILE`` and ``+reps=N``
 (rx_basic), ``+frames=N`` and ``+warm=N`` (perf_tx, perf_rx), ``+pkts=N`` (reset_traffic,
-second burst). Every test prints ``TEST PASSED`` or stops with ``$fatal``.
+second burst), ``+frames=N`` (cmpl_race, rx_dma_err), ``+rounds=N`` (desc_err), ``+steps=N``
+(mbox), ``+pkts=N`` and ``+drv_flr=1`` (drv). Every test prints ``TEST PASSED`` or stops with
+``$fatal``. Every test that reaches its end compares all counters with the counter model
+(``ebt_cnt_check``): each function reads its own page only, 64-bit counters low word then
+high, two functions' reads interleaved.
 
 Tests
 -----
@@ -252,6 +268,40 @@ flr            function 2 mid-way through a 64 KB send and function 1 with reads
                FN_STATUS; no request with function 1's stream ID between done and re-enable;
                function 1's old frames tolerated only until done; its queue set up again on the
                same number sends new packets exactly; function 2's send completes intact.
+drv            the C driver ``sw/ebt_drv.c`` through DPI-C: NUM_FUNC checked, PF and function 1
+               assigned, MSI and event vectors, TX queues (one per port) and an RX queue set up
+               by the driver's queue setup sequence; mailbox function 1 to PF and PF to function
+               1 (event MSIs, MBOX_PF_PEND, same words, a second receive empty); then 40 TX
+               packets posted and rung by the driver and RX frames into buffers the driver
+               posted, both completion rings polled and re-armed by the driver, every frame and
+               completion against the model. ``+drv_flr=1`` then resets function 1 through the
+               driver (FN_FLR.done, PF event MSI) and expects its counters scrubbed.
+cmpl_race      completion and MSI writes answered at once, payload write responses held 300 to
+               1,500 cycles out of order, write data visible in memory only at its response;
+               120 RX frames (60 to 1,514 bytes, multi-buffer) over three queues and every port
+               plus TX packets; ordering monitor on every RX completion, buffer bytes and fields.
+desc_err       SLVERR/DECERR on the descriptor at ring index 8 + p, p = 0..7, first on a TX queue
+               (24 one-descriptor packets) then on an RX queue (24 buffers), a fresh queue per
+               round: exactly the work before the first descriptor of the failing beat is done,
+               Q_STATUS error, cause and index, FN_STATUS, FN_ERR_CAUSE, event MSI; function 2
+               carries TX and RX traffic throughout without error.
+rx_dma_err     SLVERR on the buffer of one RX descriptor of function 1, DECERR on one of function
+               3: frames before it delivered exactly, the failing frame's completion with the
+               DMA error flag (bytes not compared), nothing after it, Q_STATUS cause RX payload
+               write, FN_STATUS, FN_ERR_CAUSE, event MSI; function 2 untouched, no event MSI.
+msi            vectors read back; masked vector: pending set, one MSI on unmask; moderation by
+               count 4 and timer 16 ticks on one TX queue with the test consuming completions:
+               count, disarmed silence, CQDB without arm, and every case of the re-arm rule
+               (w >= count at once, 0 < w < count by timer or by count, w = 0 waits armed).
+mbox           200 random mailbox steps between the PF and functions 1..7 (Compact 1..3) under
+               function 1's TX and RX traffic: model of valid/busy per direction, words written
+               while busy dropped and sends ignored, MBOX_CTRL, MBOX_PF_CTRL, FN_STATUS[3],
+               MBOX_PF_PEND, words as sent, an event MSI after every accepted send.
+port_reset     port_rst_n of the last port (Dual: port 1, Compact: port 0) low 2 to 40 cycles
+               under traffic while the core runs; the other port's traffic is checked strictly
+               throughout, the reset port's in-flight frames become optional (TX completions
+               stay required), the register port answers during the reset, and the reset port's
+               new traffic after the release is checked in full.
 ============== ================================================================================
 
 Coverage: build with ``--coverage-user`` and run with
@@ -295,11 +345,24 @@ design that differs fails the named test and one of the two must change.
 - An RX completion's ``vlan_tci`` is compared only when the VLAN flag is set.
 - ``desc_idx`` of an RX completion continues the ring: each completion starts where the
   previous one's buffers ended.
-- MSI moderation: a queue is armed when enabled. After a re-arm with completions already
-  waiting, only the timer runs (the count counts completions written after the arm). The
-  ordering monitor therefore reports an MSI of a vector with no completion written since the
-  vector's previous MSI unless at least ``mod_timer - 1`` ticks (256 cycles each) have passed
-  since that MSI.
+- MSI moderation: a queue is armed when enabled. At a CQDB with arm, with w = completions
+  written and not covered by the consumer index: w >= max(mod_count, 1) fires at once and
+  disarms; 0 < w < max(mod_count, 1) with a timer starts the timer at the re-arm, and the
+  MSI goes when it expires or when w reaches the count, whichever is first; w = 0 waits
+  armed, count and timer starting from the next completion. "The count is reached" is read
+  as w (waiting completions, old and new) reaching max(mod_count, 1). The ordering monitor
+  reports an MSI of a vector with no completion written since the vector's previous MSI
+  unless at least ``mod_timer - 1`` ticks (256 cycles each) have passed since that MSI; msi
+  checks a timer firing between ``mod_timer - 1`` ticks and ``mod_timer + 10`` ticks plus a
+  scan sweep after its start (the completion engine's stated resolution).
+- Counters (statistics unit page): a TX packet counts one packet of its bytes in host
+  memory and a TX error when its completion status is not OK, whatever the status (too long,
+  malformed, read error included); a large send counts one packet per segment of header
+  plus segment payload (the transmit path's one meta per segment); a refused large send is
+  not predicted. An RX completion counts one packet of its length and an RX error for any of
+  ip_bad, l4_bad, runt, fcs_err, bad_len, oversize, dma_err. Counters are compared at the end
+  of every test that reaches ``finish``; RX drops are compared only where the test predicts
+  every drop (none under floods, port resets or drops allowed), the others are printed.
 - The RX latency figure "64-byte frame" is taken as 60 bytes on the stream (64 with FCS); the
   subtracted write-response wait is from the last W beat of the payload to its B.
 - FLR: old frames of the reset function may still leave until FN_FLR.done (jobs already in

@@ -53,6 +53,7 @@ class ebt_drv_port;
   // Driver return codes (ebt_drv.h).
   localparam int E_OK = 0;
   localparam int E_TIMEOUT = -1;
+  localparam int E_BUSY = -4;
   localparam int E_EMPTY = -5;
 
   ebt_axil_drv axil;

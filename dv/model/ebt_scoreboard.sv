@@ -68,6 +68,25 @@ class ebt_scoreboard extends ebt_frame_sink;
     tol_deadline[abs_q] = 64'h7FFF_FFFF_FFFF_FFFF;
   endfunction
 
+  // Everything port p has in flight becomes optional (a reset of the port): its TX frames may
+  // still appear until tol_deadline (their completions stay required), its RX deliveries may
+  // or may not happen.
+  function void port_optional(int p);
+    int ql[$];
+    foreach (tx_exp[q]) if (tx_port_of[q] == p) ql.push_back(q);
+    foreach (ql[k]) begin
+      foreach (tx_exp[ql[k]][i]) tolerated[ql[k]].push_back(tx_exp[ql[k]][i]);
+      tx_exp[ql[k]].delete();
+      tol_deadline[ql[k]] = 64'h7FFF_FFFF_FFFF_FFFF;
+    end
+    ql = {};
+    foreach (rx_exp[q]) ql.push_back(q);
+    foreach (ql[k]) begin
+      foreach (rx_exp[ql[k]][p][i]) rx_tolerated[ql[k]].push_back(rx_exp[ql[k]][p][i]);
+      rx_exp[ql[k]][p].delete();
+    end
+  endfunction
+
   function ebt_tx_expect last_tx(int abs_q);
     return txc_exp[abs_q][txc_exp[abs_q].size()-1];
   endfunction

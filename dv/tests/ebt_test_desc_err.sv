@@ -125,7 +125,7 @@ class ebt_test_desc_err extends ebt_test_base;
     tx_packets(bt, 4, $sformatf("r%0d_%0d_by", rx, p));
     env.host.tx_doorbell(bt);
     for (int k = 0; k < 4; k++) send_rx(rx_frame(48'h02_00_00_00_00_02, n_by++, "by_rx"), 0);
-    wait_done();
+    wait_done(50000);
     expect_stop(1, rx, idx, p);
     begin
       int t;

@@ -182,7 +182,17 @@ class ebt_test_drv extends ebt_test_base;
       args.push_back(longint'(a));
       args.push_back(hi - lo);
     end
-    drv.run_ok(ebt_drv_port::OP_TX_POST, args, "tx_post");
+    // A full ring answers busy: consume completions and try again.
+    forever begin
+      int ret;
+      int n;
+      drv.run_op(ebt_drv_port::OP_TX_POST, args, ret);
+      if (ret == 0) break;
+      if (ret != ebt_drv_port::E_BUSY) $fatal(1, "%s: tx_post returned %0d", name, ret);
+      drv.run_ok(ebt_drv_port::OP_TX_DOORBELL, '{h}, "tx_doorbell");
+      for (int h2 = 0; h2 < qs.size(); h2++) poll(h2, n);
+      wait_cycles(50);
+    end
     if (int'(drv.result(0)) != qs[h].prod)
       $fatal(1, "%s: driver posted at %0d, expected %0d", name, drv.result(0), qs[h].prod);
     qs[h].prod = (qs[h].prod + nb) & 16'hFFFF;

@@ -17,6 +17,7 @@ class ebt_test_port_reset extends ebt_test_base;
   bit run_on[2];
   bit paused[2];
   int n_sent[2];
+  int n_before;  // packets of the reset port sent before the release
 
   function new(ebt_env e);
     super.new(e, "port_reset");
@@ -57,21 +58,6 @@ class ebt_test_port_reset extends ebt_test_base;
       wait_cycles(int'(env.rng.range(40, 300)));
     end
   endtask
-
-  // Everything the reset port has in flight becomes optional (TX frames, RX deliveries).
-  function void make_optional(int p);
-    foreach (env.sb.tx_exp[q]) begin
-      if (env.sb.tx_port_of[q] != p) continue;
-      foreach (env.sb.tx_exp[q][i]) env.sb.tolerated[q].push_back(env.sb.tx_exp[q][i]);
-      env.sb.tx_exp[q].delete();
-      env.sb.tol_deadline[q] = 64'h7FFF_FFFF_FFFF_FFFF;
-    end
-    foreach (env.sb.rx_exp[q]) begin
-      foreach (env.sb.rx_exp[q][p][i]) env.sb.rx_tolerated[q].push_back(env.sb.rx_exp[q][p][i]);
-      env.sb.rx_exp[q][p].delete();
-    end
-    env.sb.cnt.drops_unknown = 1;
-  endfunction
 
   virtual task run();
     int hold;
@@ -116,8 +102,9 @@ class ebt_test_port_reset extends ebt_test_base;
     wait_cycles(int'(env.rng.range(0, 200)));
     hold = int'(env.rng.range(2, 40));
     @(negedge env.rst.clk);
-    make_optional(rp);
-    env.rst.port_rst_n[rp] = 1'b0;
+    env.sb.port_optional(rp);
+    env.sb.cnt.drops_unknown = 1;
+    env.rst.port_rst_n[rp]   = 1'b0;
     $display("[%0d] %s: port %0d reset for %0d cycles, %0d TX frames and %0d RX deliveries %s",
              g_cycle, name, rp, hold, env.sb.pending_tx_frames(), env.sb.pending_rx(),
              "still required");
@@ -128,13 +115,18 @@ class ebt_test_port_reset extends ebt_test_base;
     wait_cycles(2000);
     foreach (env.sb.tol_deadline[q]) env.sb.tol_deadline[q] = longint'(g_cycle);
     paused[rp] = 0;
+    n_before   = n_sent[rp];
     $display("[%0d] %s: port %0d traffic resumes", g_cycle, name, rp);
     wait_cycles(6000);
     for (int p = 0; p < np; p++) run_on[p] = 0;
     wait_cycles(400);
     wait_done();
-    $display("%s: %0d optional frames seen; sent %0d/%0d per port", name, env.sb.n_tolerated,
-             n_sent[0], n_sent[np-1]);
+    $display("%s: %0d optional frames seen; sent %0d/%0d per port, %0d on port %0d after %s", name,
+             env.sb.n_tolerated, n_sent[0], n_sent[np-1], n_sent[rp] - n_before, rp, "the reset");
+    if (n_sent[rp] - n_before < 5)
+      $fatal(
+        1, "%s: only %0d packets on the reset port after the reset", name, n_sent[rp] - n_before
+      );
     finish();
   endtask
 endclass

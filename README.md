@@ -48,14 +48,19 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   `sw/gen_regmap.py` generates the RTL constants, the C header `sw/ebt_regs.h` and
   `doc/registers.rst` [regs_access].
 - Function table written by the PF (queue ranges, stream ID, enable), function error status,
-  event MSIs, 64-byte mailboxes each way.
+  event MSIs, 64-byte mailboxes each way [mbox, drv].
+- Software: a small C99 driver `sw/ebt_drv.c` over `sw/ebt_regs.h` (init, function and queue
+  setup, TX post, RX post and poll, interrupt vectors, mailboxes, function-level reset
+  request), its register and memory accesses through an access layer of callbacks; the
+  testbench runs it against the RTL through DPI-C [drv].
 - Queue manager: contexts for all TX and RX queues in SRAM behind a 32-entry write-back cache,
   doorbell coalescing, ownership check and translation of function-relative queue numbers,
   enable with configuration push, disable with drain, error stop, per-queue epoch.
 - Descriptor fetcher: up to 8 descriptors per read, 16-entry per-queue caches, 32 reads
   outstanding (8 on Compact) returning out of order and reordered, refetch at half empty,
   never across the ring end, abort and late-data discard by epoch; an error in the middle of a
-  batch keeps the descriptors before the failing beat and stops the queue there [tx_error].
+  batch keeps the descriptors before the failing beat and stops the queue there [tx_error,
+  desc_err (TX; RX is a known issue)].
 - Transmit scheduler per port: token bucket per function, deficit-weighted round robin by
   bytes among functions, round robin among a function's queues by a hierarchical bitmap search,
   credit-limited, one grant per cycle [perf_tx].
@@ -110,7 +115,8 @@ and Python 3.
 
 - `make lint`: Verilator `-Wall` and slang on both configurations of `ebt_nic` (waivers with
   reasons in `lint/verilator.vlt`), the Verible format check, and the register-map check (the
-  generated files match `sw/ebt_regmap.toml`).
+  generated files match `sw/ebt_regmap.toml`), and the C driver `sw/ebt_drv.c` compiled as C99
+  with `-Wall -Wextra -Werror` (its DPI-C layer of the testbench as C++).
 - `make test`: every unit test in `dv/unit/*` and the top-level tests of
   `dv/tests/tests.txt` on both configurations, assertions on, fixed seeds, every top-level run
   from a random initial state of every flop and RAM, one of them with a reset under traffic
@@ -155,7 +161,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 2. The TX source MAC and VLAN check is not built; the SAV registers read zero (tx_drops_c0_s1
    fails: a disallowed frame is sent).
 3. The function-level reset sequence is not built: FN_FLR records the request, done never
-   sets, qm never sends the scrub (flr_c0_s1 fails). The statistics unit does not clear on it.
+   sets, qm never sends the scrub (flr_c0_s1 and drv_c0_s1_drv_flr_1 fail). The statistics
+   unit does not clear on it.
 4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
    of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
    5,000); the architecture's 10 M frames/s assumed one write per frame.
@@ -199,7 +206,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     dfetch marking a disabled queue's outstanding reads stale; txsched without the
     count-greater-than-zero check at grant (redundant) and with a one-cycle re-grant hold;
     cmpl dropping an interrupt that meets the flush of its queue's line in the same cycle.
-18. Not yet tested at top level: RX payload write errors, mailboxes, counters through the
-    registers, a port reset alone, quota accounting with both ports delivering to one function
+18. Not yet tested at top level: quota accounting with both ports delivering to one function
     in the same cycle (covered by the rxbuf unit test only), coverage collection, formal and
     mutation runs (CI adds them once every feature runs at the top level).
+19. RX descriptor-read error in the middle of a batch: the frames that should fill the buffers
+    fetched before the failing beat are written but not all completed (Dual: none of 8;
+    Compact: the last one), so the queue's stop loses frames in flight (desc_err_c0_s1 and
+    desc_err_c1_s1 fail in their RX rounds; every TX position passes).
