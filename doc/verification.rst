@@ -474,3 +474,44 @@ perf_rx Dual s1                          pass: 0 drops in 100,000 frames
 tx_tso, tx_drops, flr (Dual s1)          fail as listed in ``dv/known_failures.txt``
 perf_rx Compact s1 (5,000 frames)        fails as listed: 2,495 drops
 ======================================== ========================================================
+
+Register periphery, counters and error corner cases
+---------------------------------------------------
+
+The C driver runs inside the simulation through DPI-C (``drv``); the counter check runs at
+the end of every test that reaches ``finish``. Seed 1, each run from a random initial state
+(``+verilator+rand+reset+2 +verilator+seed+1``), against the RTL of this branch:
+
+======================================== ========================================================
+run                                      result
+======================================== ========================================================
+drv Dual, Compact                        pass: NUM_FUNC, setup, mailboxes both ways, 40 packets
+                                         and the RX frames on the driver's queues; counters
+drv Dual ``+drv_flr=1``                  fails (known): the reset request through the driver
+                                         times out, FN_FLR.done never sets
+cmpl_race Dual, Compact                  pass: 120 of 120 RX completions checked for ordering
+desc_err Dual, Compact                   TX rounds pass at all eight positions (Dual stops at 8
+                                         or 12, the failing 64-byte beat; Compact at 8 + p);
+                                         RX round 0 fails (known): frames into the buffers
+                                         before the failing beat get no completion (Dual all 8,
+                                         Compact the last one)
+rx_dma_err Dual, Compact                 pass: DMA error flag, Q_STATUS cause 3, event MSI,
+                                         function 2 untouched
+msi Dual, Compact                        pass: timer firings 4,310 and 4,462 cycles (Dual),
+                                         4,071 and 4,104 (Compact) for 16 ticks (4,096 cycles)
+mbox Dual                                pass: 46 messages, 31 sends while busy ignored
+port_reset Dual, Compact                 pass: port 1 (Dual) or port 0 (Compact) reset under
+                                         traffic, 2 and 4 optional frames seen
+tx_basic, rx_basic Dual, Compact         pass with the counter check (101 counters compared on
+                                         Dual)
+======================================== ========================================================
+
+Planted faults, each on a copy of the repository (never in the project), Compact, seed 1:
+rxdma retiring a frame without waiting for its payload's write responses is caught by
+cmpl_race (ordering monitor: completion AW before the payload's write response).
+
+Not covered: a 64-bit counter read that tears needs a counter to cross 2^32 between the two
+reads, which no top-level run reaches (the statistics unit test covers the carry into bit
+32); the top level checks the per-function high-word latch by interleaving two functions'
+reads and exact values at rest. The counter check reads at the end of a test only, not
+during traffic.
