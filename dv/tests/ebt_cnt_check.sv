@@ -98,15 +98,12 @@ class ebt_cnt_check;
       exp = own ? env.sb.cnt.q_get(q, i) : 0;
       rd(f, Q_BASE + 8 * i, lo);
       rd(f, Q_BASE + 8 * i + 4, hi);
-      compare($sformatf(
-              "function %0d queue %0d (%s) %s",
-              f,
-              rel,
-              own ? "own" : "not owned",
-              ebt_cnt_model::cnt_name(
-                i
-              )
-              ), {hi, lo}, exp, !own || cnt_exact_q(q, i));
+      begin
+        string what;
+        what = $sformatf("function %0d queue %0d %s", f, rel, ebt_cnt_model::cnt_name(i));
+        if (!own) what = {what, " (not owned)"};
+        compare(what, {hi, lo}, exp, !own || cnt_exact_q(q, i));
+      end
     end
   endtask
 

@@ -6,7 +6,9 @@
 // MBOX_PF_PEND_LO/HI) against a model of the unit page's protocol, reads the words, compares
 // them with the message as sent and acknowledges. Every accepted send must be followed by an
 // event MSI of the receiver (PF: its event vector; function: its own) issued after the send.
-// Meanwhile function 1 sends TX packets and receives RX frames, checked as usual.
+// Meanwhile function 1 sends TX packets and receives RX frames, checked as usual, and its TX
+// packet counter is read at random (low word, then high) between the consumed and the posted
+// packet counts, never decreasing.
 class ebt_test_mbox extends ebt_test_base;
   localparam int MBOX_CTRL = 'h05C;
   localparam int MBOX_OUT = 'h080;
@@ -28,6 +30,9 @@ class ebt_test_mbox extends ebt_test_base;
   int n_dropped = 0;
   int n_recv = 0;
   bit traffic_on = 1;
+  int n_posted = 0;  // TX packets of function 1 posted
+  longint unsigned last_cnt = 0;
+  int n_cnt_reads = 0;
 
   function new(ebt_env e);
     super.new(e, "mbox");
@@ -142,6 +147,32 @@ class ebt_test_mbox extends ebt_test_base;
     if ({hi, lo} != exp) $fatal(1, "%s: MBOX_PF_PEND %08h_%08h, expected %016h", name, hi, lo, exp);
   endtask
 
+  // Function 1's TX packet counter read under traffic, low word then high: never below the
+  // packets whose completions were consumed, never above those posted, never decreasing.
+  task read_tx_counter();
+    bit [31:0] lo;
+    bit [31:0] hi;
+    longint unsigned v;
+    longint unsigned done_n;
+    env.host.reg_rd(1, 'h450, lo);
+    env.host.reg_rd(1, 'h454, hi);
+    v      = {hi, lo};
+    done_n = env.sb.cnt.fn_get(1, ebt_cnt_model::C_TX_PKTS);
+    if (v < done_n || v > longint'(n_posted) || v < last_cnt)
+      $fatal(
+        1,
+        "%s: function 1 TX packets read %0d under traffic (%0d consumed, %0d posted, %0d %s)",
+        name,
+        v,
+        done_n,
+        n_posted,
+        last_cnt,
+        "read before"
+      );
+    last_cnt = v;
+    n_cnt_reads++;
+  endtask
+
   // Background traffic of function 1.
   task traffic(ebt_q_state tq);
     int k;
@@ -158,6 +189,7 @@ class ebt_test_mbox extends ebt_test_base;
       for (int i = 0; i < int'(env.rng.range(20, 800)); i++) pay.push_back(8'(env.rng.next32()));
       b.build(pkt, pay, env.rng);
       env.host.tx_post(tq, pkt, d0, 1, $sformatf("mbox_tx%0d", k));
+      n_posted++;
       env.host.tx_doorbell(tq);
       fr.data = pkt;
       fr.name = $sformatf("mbox_rx%0d", k);
@@ -201,12 +233,13 @@ class ebt_test_mbox extends ebt_test_base;
       int f;
       f = int'(env.rng.range(1, nf));
       case (env.rng.range(
-        0, 4
+        0, 5
       ))
         0: send(f, 0);
         1: send(f, 1);
         2: recv(f, 1);
         3: recv(f, 0);
+        4: read_tx_counter();
         default: check_pend();
       endcase
     end
@@ -216,8 +249,8 @@ class ebt_test_mbox extends ebt_test_base;
     end
     check_pend();
     traffic_on = 0;
-    $display("%s: %0d messages sent and received, %0d sends while busy ignored", name, n_sent,
-             n_dropped);
+    $display("%s: %0d messages sent and received, %0d sends while busy ignored, %0d %s", name,
+             n_sent, n_dropped, n_cnt_reads, "counter reads under traffic");
     if (n_sent < 10 || n_dropped == 0 || n_recv != n_sent)
       $fatal(
         1,
