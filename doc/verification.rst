@@ -506,9 +506,13 @@ tx_basic, rx_basic Dual, Compact         pass with the counter check (101 counte
                                          Dual)
 ======================================== ========================================================
 
-Planted faults, each on a copy of the repository (never in the project), Compact, seed 1:
-rxdma retiring a frame without waiting for its payload's write responses is caught by
-cmpl_race (ordering monitor: completion AW before the payload's write response).
+Planted faults, on copies of the repository (never in the project), Compact, seed 1: rxdma
+retiring a frame without waiting for its payload's write responses is caught by cmpl_race
+(ordering monitor: completion AW before the payload's write response); cmpl's re-arm not
+firing at once when the waiting completions reach the count (only the timer starting) is
+caught by msi ("re-arm with 8 waiting": no MSI within 600 cycles); the statistics unit adding
+one byte to every RX length is caught by the counter check of rx_basic (function and queue
+RX bytes against the model).
 
 Not covered: a 64-bit counter read that tears needs a counter to cross 2^32 between the two
 reads, which no top-level run reaches (the statistics unit test covers the carry into bit
