@@ -167,6 +167,9 @@ Build (Dual-100G Server, ``CfgSel=0``; Compact adds ``-GCfgSel=1`` and another `
     -GCfgSel=0 --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir build/tb_nic/cfg0 \
     -o sim
 
+``dv/tb/tb_nic.f`` also lists the C driver ``sw/ebt_drv.c`` and its DPI-C layer
+``dv/tb/ebt_drv_dpi.cpp`` (compiled by Verilator's C++ compiler and linked with ``-pthread``).
+
 Run a test from a random initial state of every flop and RAM (``+verilator+rand+reset+2``,
 seeded by ``+verilator+seed+N``; without them every variable starts at zero), then recheck
 what it transmitted::
@@ -499,11 +502,17 @@ rx_dma_err Dual, Compact                 pass: DMA error flag, Q_STATUS cause 3,
                                          function 2 untouched
 msi Dual, Compact                        pass: timer firings 4,310 and 4,462 cycles (Dual),
                                          4,071 and 4,104 (Compact) for 16 ticks (4,096 cycles)
-mbox Dual                                pass: 46 messages, 31 sends while busy ignored
+mbox Dual, Compact                       pass: 36 and 31 messages, 29 and 26 sends while busy
+                                         ignored, 35 and 29 counter reads under traffic
 port_reset Dual, Compact                 pass: port 1 (Dual) or port 0 (Compact) reset under
                                          traffic, 2 and 4 optional frames seen
 tx_basic, rx_basic Dual, Compact         pass with the counter check (101 counters compared on
                                          Dual)
+tx_error, regs_access, csum_example,     pass with the counter check (Dual); perf_tx compares
+rx_latency, reset_traffic, rx_isolation, 675 counters
+perf_tx, perf_rx Dual
+msi, mbox, port_reset, cmpl_race,        pass (Dual seed 2), also tx_error, reset_traffic and
+rx_dma_err, drv seed 2                   regs_access seed 2
 ======================================== ========================================================
 
 Planted faults, on copies of the repository (never in the project), Compact, seed 1: rxdma
