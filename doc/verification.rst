@@ -511,8 +511,8 @@ tx_basic, rx_basic Dual, Compact         pass with the counter check (101 counte
 tx_error, regs_access, csum_example,     pass with the counter check (Dual); perf_tx compares
 rx_latency, reset_traffic, rx_isolation, 675 counters
 perf_tx, perf_rx Dual
-msi, mbox, port_reset, cmpl_race,        pass (Dual seed 2), also tx_error, reset_traffic and
-rx_dma_err, drv seed 2                   regs_access seed 2
+msi, mbox, port_reset, cmpl_race,        pass (Dual and Compact seed 2); tx_error,
+rx_dma_err, drv seed 2                   reset_traffic and regs_access Dual seed 2 pass
 ======================================== ========================================================
 
 Planted faults, on copies of the repository (never in the project), Compact, seed 1: rxdma
