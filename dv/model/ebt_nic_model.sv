@@ -113,6 +113,10 @@ class ebt_nic_model;
     e.desc_idx   = first_idx & 16'hFFFF;
     e.desc_count = ndesc;
     e.status     = ebt_pkg::TXS_OK;
+    e.host_len   = pkt.size();
+    e.tso        = d0.tso;
+    e.hdr_len    = int'(d0.hdr_len);
+    e.mss        = int'(d0.mss);
     p            = ebt_pkt_info::parse(pkt);
     // A large send: the specification's limits and header checks (TSO_BAD), then the source
     // check of the whole send on its first segment; nothing is sent when either refuses it.
