@@ -735,7 +735,10 @@ initial begin
   step_errors();
   step_drain();
   step_flr(1, 1'b1);
-  step_flr(NumFunc - 1, 1'b0);
+  // A function without enabled queues (Dual); on Compact the last function's range overlaps
+  // function 2's (it is disabled), so function 2 is reset instead: ranges of functions in
+  // use are disjoint.
+  step_flr((NumFunc == 4) ? 2 : NumFunc - 1, 1'b0);
   step_final();
   if (errors != 0) $fatal(1, "%0d errors", errors);
   $display("TEST PASSED");

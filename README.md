@@ -99,8 +99,13 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
 - AXI4 manager: read and write arbitration, ID map, whole-burst W order, AxUSER = stream ID of
   the requesting function, per-function outstanding counts.
 
-Not built yet (see the known issues): TCP segmentation offload, the TX source MAC/VLAN check,
-the function-level reset sequence.
+- Function-level reset: quiesce, queue scrub walk in qm, drain of the function's AXI
+  transactions and RX buffer (bounded, timeout reported), scrub of its completion state,
+  vectors, counters, mailboxes and error state, done and the PF's event MSI, one reset at a
+  time with further requests queued or absorbed [flr with `+flr_plain`; unit tests
+  regs_fm_flr, qm, cmpl, stats, rxbuf].
+
+Not built yet (see the known issues): TCP segmentation offload, the TX source MAC/VLAN check.
 
 ## How to run
 
@@ -154,8 +159,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    the large-send latency target is not measured).
 2. The TX source MAC and VLAN check is not built; the SAV registers read zero (tx_drops_c0_s1
    fails: a disallowed frame is sent).
-3. The function-level reset sequence is not built: FN_FLR records the request, done never
-   sets, qm never sends the scrub (flr_c0_s1 fails). The statistics unit does not clear on it.
+3. Function-level reset: flr_c0_s1 fails only because function 2's large send needs TCP
+   segmentation offload (item 1); with `+flr_plain` (plain packets on function 2) it passes.
+   The drain wait trusts the AXI counts and rxbuf's idle signal; cmpl's scrub waits for the
+   function's combining lines to leave on their flush timer.
 4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
    of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
    5,000); the architecture's 10 M frames/s assumed one write per frame.
@@ -181,9 +188,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     completions of its queues, each MSI after at least one answered completion); the stricter
     "new completion since the previous MSI" reading is wrong for a re-arm with completions
     waiting and only warns (`+msi_strict=1` makes it fatal).
-11. A CQDB re-arm of a queue whose waiting completions reach the moderation count fires at
-    once; the host interface page can be read as "only the timer starts" (differs only with a
-    non-zero timer). The spec wording is to be settled.
+11. The completion-ring re-arm rule is settled in the host interface page (fire at once when
+    the completions not yet consumed reach the count, else start the timer, or wait armed);
+    cmpl follows it. The top-level reference model does not predict moderation.
 12. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
     disables stall Q_CTRL writes; the moderation timer resolution on Dual is 2,048 cycles.
 13. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
