@@ -303,7 +303,9 @@ counter unchanged), then traffic and an exact readout again. Metas with ``tso_ba
 ten) are sent throughout and must not count.
 
 Seeds 1 to 10 pass in both configurations (with the scrub and ``tso_bad`` steps: seeds 1 to
-4). Nine planted faults were each caught by seed 1
+4). The last function loses its TX queues just before its scrub, so its TX function counters
+must be cleared without a queue row: a planted fault that clears the function entry only
+with a queue row is caught. Nine planted faults were each caught by seed 1
 (Dual; the drop sum also on Compact): no s2 forwarding, no s3 forwarding, accumulator
 overwriting instead of adding, the carry into the high half dropped, the foreign-queue compare
 off by one, the lost count adding one instead of the number of lost events, a drop read

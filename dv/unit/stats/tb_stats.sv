@@ -684,9 +684,13 @@ module tb_stats;
              m_ev[1], m_ev[2], m_ev[3], m_port[0], n_reads);
 
     // Function-level reset scrubs: a function with whole ranges, one without TX queues, the
-    // last one; then exactly their counters read zero.
+    // last one after losing its TX queues; then exactly their counters read zero.
     scrub(0);
     scrub(1);
+    // The last function loses its TX queues just before its reset: its TX function counters
+    // still hold traffic and must be cleared without a queue row.
+    txq_cnt[NumFunc-1] = 0;
+    fm_all_func_cfg[NumFunc-1].txq_count = '0;
     scrub(NumFunc - 1);
     read_all(CMP_EXACT, 1'b0);
     $display("scrub readout passed");
