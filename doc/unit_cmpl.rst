@@ -211,7 +211,8 @@ and moderation written from the host programming model. Checked:
 - idle latency (9 cycles), sustained acceptance (1.000 per cycle Dual), 169 M/s with
   200-cycle responses on Dual.
 
-Seeds 1 to 8 pass on both configurations (the re-arm rule and reset steps: seeds 1 to 4).
+Seeds 1 to 4 pass on both configurations with the re-arm rule and reset steps (seeds 5 to 8
+passed before those steps were added).
 Planted faults in the reset caught: vector words not zeroed by the scrub; no discard of the
 function's completions (both the input discard and the w0 drop removed). Either discard alone
 keeps the function's completions out of memory, so removing only one is not detected. Planted faults caught: MSI without waiting

@@ -173,7 +173,7 @@ register map predicts every read (mailbox words once written), the function tabl
 access, the number of change pulses, and requires an event MSI with the function's vector
 after every function's last event (queue error or mailbox send to it) and none for a function
 without events. FN_CTRL and FN_FLR are only read there (no
-reset is started). Seeds 1-5 pass on both configurations.
+reset is started). Seeds 1-4 pass on both configurations.
 
 ``dv/unit/regs_fm_flr`` and ``dv/unit/regs_fm_flr_compact``, ``tb_fm_flr``: the FLR sequence
 against models of the answering units written from the interface specification (qm takes

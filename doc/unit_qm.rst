@@ -215,7 +215,8 @@ epochs, states). Checked:
   state, a queue enabled again at once and a later disable drained normally (the engine is
   free); and the walk of a disabled function's ranges.
 
-Seeds 1 to 8 pass on both configurations (the function-level reset steps: seeds 1 to 4). A
+Seeds 1 to 4 pass on both configurations with the function-level reset steps (seeds 5 to 8
+passed before those steps were added). A
 planted fault in the walk (one queue past the TX range) is caught by ``ebt_qm_flr_chk``. Three planted faults (no forwarding, no miss-queue
 ordering check, fill not written) are each caught.
 

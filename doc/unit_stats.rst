@@ -103,12 +103,14 @@ Function-level reset scrub
 On ``fm_all_flr_scrub_valid`` the unit registers the function, reads its TX and RX ranges
 from ``fm_all_func_cfg`` one cycle later and starts every counter pipeline at once: the TX
 pipelines walk the TX range, the RX pipelines (RX packets and every RX drop part) the RX
-range. A walk enters one clear update per cycle ahead of every source and register read
-(the sources wait in their buffers): the update writes zero into the queue entry and the
-function entry instead of adding (it forwards like any update, so a read after it sees
+range. A walk enters a clear update in every cycle that no source and no register read asks
+for the pipeline, and takes the slot anyway after yielding three, so other functions' events
+keep at least three slots in four (no event is lost at the traffic rates of the random
+phase) and the walk ends even under a flood. The update writes zero into the queue entry and
+the function entry instead of adding (it forwards like any update, so a read after it sees
 zero). A range of no queue, or queues beyond the configuration's count, clears the function
-entry only. When every pipeline's walk has ended, ``stats_fm_scrub_done`` pulses; the walk
-of a 1,024-queue range takes 1,024 cycles plus the pipeline depth. Events of the function
+entry only. When every pipeline's walk has ended, ``stats_fm_scrub_done`` pulses; the walk of
+a 1,024-queue range takes 1,024 to 4,096 cycles plus the pipeline depth. Events of the function
 still buffered when the walk passes, and drops counted while the function stays in reset
 after the scrub, count from zero again. The port counters and ``STATS_LOST`` are not
 per-function and are not cleared.
@@ -299,11 +301,12 @@ of random size, one owns no TX queue and one no RX queue. Phases:
 Between phases 5 and 6: function-level reset scrubs of function 0 (whole ranges), function 1
 (no TX queue) and the last function, each acknowledged exactly once, then every counter read
 exactly again (the scrubbed functions' counters and their queues' rows zero, every other
-counter unchanged), then traffic and an exact readout again. Metas with ``tso_bad`` (one in
-ten) are sent throughout and must not count.
+counter unchanged), then traffic and an exact readout again, then a scrub under the random
+phase's traffic rates (the walk ends, sources are served during it, ``STATS_LOST`` stays
+zero). Metas with ``tso_bad`` (one in ten) are sent throughout and must not count.
 
-Seeds 1 to 10 pass in both configurations (with the scrub and ``tso_bad`` steps: seeds 1 to
-4). The last function loses its TX queues just before its scrub, so its TX function counters
+Seeds 1 to 4 pass in both configurations with the scrub and ``tso_bad`` steps (seeds 5 to 10
+passed before those steps were added). The last function loses its TX queues just before its scrub, so its TX function counters
 must be cleared without a queue row: a planted fault that clears the function entry only
 with a queue row is caught. Nine planted faults were each caught by seed 1
 (Dual; the drop sum also on Compact): no s2 forwarding, no s3 forwarding, accumulator

@@ -10,8 +10,8 @@
 //           (admission per port, enqueue engine and flush) that a read sums; port counters
 //           and the lost-event count are flops. Register target "stats" (ebt_stats_regs).
 //           A function-level reset scrub clears the function's counters and those of every
-//           queue in its ranges (each pipeline walks one row per cycle), then pulses
-//           stats_fm_scrub_done.
+//           queue in its ranges (each pipeline walks its rows in idle slots, at least one row
+//           per four cycles), then pulses stats_fm_scrub_done.
 // Latency:  event to counter RAM 6 cycles on an idle pipeline (observe register, buffer,
 //           arbiter, read, add, write); register reads as in ebt_stats_regs.
 // Handshakes: events are sampled on valid && ready (or valid for no-ready channels and the

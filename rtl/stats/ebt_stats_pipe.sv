@@ -5,9 +5,10 @@
 //           the queue bank (entry = absolute queue, only when the key's qen is set) and the
 //           function bank (entry = function) together. A register read returns both entries
 //           as they are after every update granted before it. A function-level reset scrub
-//           walks the function's queue range, one clear update per cycle (queue entry and
-//           function entry to zero) ahead of every source, then pulses scrub_done; a range
-//           of no queue (or beyond NumQ) clears the function entry only.
+//           walks the function's queue range with clear updates (queue entry and function
+//           entry to zero) in cycles no source or read asks for, and at least every fourth
+//           cycle, then pulses scrub_done; a range of no queue (or beyond NumQ) clears the
+//           function entry only.
 // Latency:  event to RAM write 5 cycles on an idle pipeline (accumulator, FIFO, s0, s1, s2);
 //           register read grant to rd_rsp_valid 3 cycles.
 // Handshakes: events have no ready; rd_req_valid/rd_req_ready (hold until ready); rd_rsp_valid
@@ -109,19 +110,36 @@ module ebt_stats_pipe
   logic              sc_qen;
   logic              sc_last;
   logic              sc_go;
+  logic              src_any;
+  logic [       1:0] sc_wait;  // cycles the walk has yielded to the sources
 
   assign sc_abs  = {1'b0, sc_base} + sc_idx;
   assign sc_qen  = (sc_idx < sc_count) && (sc_abs < (QID_W + 1)'(NumQ));
   assign sc_last = !sc_qen || ((sc_idx + 1'b1) >= sc_count);
-  assign sc_go   = sc_active && !busy;
+  // The walk takes idle slots, and a slot of its own after yielding three: other
+  // functions' events keep at least three slots in four, the walk is never starved.
+  always_comb begin
+    src_any = rd_req_valid;
+    for (int k = 0; k < NumSrc; k++) begin
+      src_any = src_any || src_valid[k];
+    end
+  end
+
+  assign sc_go = sc_active && !busy && (!src_any || (sc_wait == 2'd3));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sc_active  <= 1'b0;
       sc_idx     <= '0;
+      sc_wait    <= '0;
       scrub_done <= 1'b0;
     end else begin
       scrub_done <= sc_go && sc_last;
+      if (scrub_valid || sc_go) begin
+        sc_wait <= '0;
+      end else if (sc_active && !busy) begin
+        sc_wait <= sc_wait + 1'b1;
+      end
       if (scrub_valid) begin
         sc_active <= 1'b1;
         sc_idx    <= '0;
@@ -144,9 +162,9 @@ module ebt_stats_pipe
 
   always_comb begin
     for (int k = 0; k < NumSrc; k++) begin
-      arb_req[k] = src_valid[k] && !busy && !sc_active;
+      arb_req[k] = src_valid[k] && !busy && !sc_go;
     end
-    arb_req[NumSrc] = rd_req_valid && !busy && !sc_active;
+    arb_req[NumSrc] = rd_req_valid && !busy && !sc_go;
   end
 
   ebt_rr_arb #(

@@ -619,6 +619,18 @@ module tb_stats;
     for (int q = 0; q < rxq_cnt[f]; q++) for (int k = 0; k < 4; k++) m_rxq[f*Region+q][k] = 0;
   endtask
 
+  // The walk under traffic must not take the slots of every source: record that sources were
+  // served while it ran.
+  task automatic scrub_watch();
+    int unsigned n;
+    n = 0;
+    repeat (3 * NumRxq + 100) begin
+      @(posedge core_clk);
+      if (u_dut.u_txp.sc_active && u_dut.u_txp.arb_valid) n++;
+    end
+    if (n == 0) $fatal(1, "no event counted during the scrub walk");
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------------------
@@ -689,7 +701,7 @@ module tb_stats;
     scrub(1);
     // The last function loses its TX queues just before its reset: its TX function counters
     // still hold traffic and must be cleared without a queue row.
-    txq_cnt[NumFunc-1] = 0;
+    txq_cnt[NumFunc-1]                   = 0;
     fm_all_func_cfg[NumFunc-1].txq_count = '0;
     scrub(NumFunc - 1);
     read_all(CMP_EXACT, 1'b0);
@@ -700,6 +712,18 @@ module tb_stats;
     repeat (3000) @(posedge core_clk);
     drain();
     read_all(CMP_EXACT, 1'b0);
+    // A scrub under the random-traffic rates: the walk ends and no event of any function is
+    // lost meanwhile (the counts are cleared by the reset below).
+    set_rates((NumPorts > 1) ? 35 : 80, (NumPorts > 1) ? 35 : 80, 80, 50, 25, 30, 85, 30);
+    traffic_on = 1'b1;
+    repeat (200) @(posedge core_clk);
+    fork
+      scrub(0);
+      scrub_watch();
+    join
+    drain();
+    reg_rd(0, REG_STATS_LOST, d);
+    if (d !== '0) $fatal(1, "%0d events lost during a scrub under traffic", d);
 
     // Reset under traffic: every counter reads zero after the sweep.
     traffic_on = 1'b1;
