@@ -4,6 +4,9 @@
 //           out-of-order responses across IDs (same ID in order), optional beat interleaving
 //           of read data across IDs; SLVERR/DECERR by address range and by beat; random ready
 //           stalls on AR, AW and W. Listeners see every accepted request and response.
+//           Per stream ID (AxUSER): reads held back by extra cycles or withheld until
+//           released (their data is taken when the read is accepted, so a late answer
+//           carries the memory as it was), write responses held back by extra cycles.
 //           While the reset is low, everything in flight is dropped.
 // Timing:   drives on the falling core clock edge, samples 10 ps later; a handshake decided
 //           there takes effect at the next rising edge (cycle g_cycle + 1).
@@ -26,6 +29,13 @@ class ebt_axi_mem_agent;
   int unsigned w_stall_pct = 10;
   bit ooo = 1;  // answer different IDs in any order
   bit interleave = 1;  // interleave read beats of different IDs
+
+  // Per stream ID: extra read latency, reads withheld until release_reads(), extra write
+  // response latency.
+  int unsigned rd_hold[bit [15:0]];
+  bit rd_withhold[bit [15:0]];
+  int unsigned wr_hold[bit [15:0]];
+  longint unsigned n_withheld = 0;  // reads accepted while their stream ID was withheld
 
   bit trace = 0;  // +trace_axi
   ebt_axi_err_rule rules[$];
@@ -76,6 +86,30 @@ class ebt_axi_mem_agent;
     ar_stall_pct = 0;
     aw_stall_pct = 0;
     w_stall_pct  = 0;
+  endfunction
+
+  // Answer the withheld reads of stream ID u from the next cycle on (with the data they
+  // read when accepted) and stop withholding new ones.
+  function void release_reads(bit [15:0] u);
+    rd_withhold.delete(u);
+    foreach (rd_q[i])
+    if (rd_q[i].user == u && rd_q[i].ready_cycle == 64'h7FFF_FFFF_FFFF_FFFF)
+      rd_q[i].ready_cycle = longint'(g_cycle) + 1;
+  endfunction
+
+  // Reads of stream ID u not yet answered.
+  function int unsigned reads_of(bit [15:0] u);
+    int unsigned n = 0;
+    foreach (rd_q[i]) if (rd_q[i].user == u) n++;
+    return n;
+  endfunction
+
+  // Writes of stream ID u whose response has not been sent.
+  function int unsigned writes_of(bit [15:0] u);
+    int unsigned n = 0;
+    foreach (aw_q[i]) if (aw_q[i].user == u) n++;
+    foreach (b_q[i]) if (b_q[i].user == u) n++;
+    return n;
   endfunction
 
   function int unsigned outstanding();
@@ -175,7 +209,8 @@ class ebt_axi_mem_agent;
     if (r_cur == null) return;
     a = r_cur.beat_addr(r_cur.beat, beat_bytes);
     d = 0;
-    for (int i = 0; i < int'(beat_bytes); i++) d[8*i+:8] = mem.rd8(a + 64'(i));
+    if (r_cur.rsnap.size() > r_cur.beat) d = r_cur.rsnap[r_cur.beat];
+    else for (int i = 0; i < int'(beat_bytes); i++) d[8*i+:8] = mem.rd8(a + 64'(i));
     vif.rvalid = 1;
     vif.rid    = r_cur.id;
     vif.rdata  = d;
@@ -219,6 +254,21 @@ class ebt_axi_mem_agent;
     t.hs_cycle    = c;
     t.ready_cycle = c + longint'(fixed_lat ? rd_fixed : rng.range(rd_min, rd_max));
     // Same ID stays in order: never ready before an older read of the ID.
+    if (rd_hold.exists(t.user)) t.ready_cycle += longint'(rd_hold[t.user]);
+    if (rd_withhold.exists(t.user)) begin
+      t.ready_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
+      n_withheld++;
+    end
+    // A held read answers with the memory as it was when the read was accepted.
+    if (rd_hold.exists(t.user) || rd_withhold.exists(t.user))
+      for (int b = 0; b <= int'(t.len); b++) begin
+        bit [511:0] d;
+        bit [ 63:0] a;
+        a = t.beat_addr(b, beat_bytes);
+        d = 0;
+        for (int i = 0; i < int'(beat_bytes); i++) d[8*i+:8] = mem.rd8(a + 64'(i));
+        t.rsnap.push_back(d);
+      end
     foreach (rd_q[i])
     if (rd_q[i].id == t.id && rd_q[i].ready_cycle > t.ready_cycle)
       t.ready_cycle = rd_q[i].ready_cycle;
@@ -301,6 +351,7 @@ class ebt_axi_mem_agent;
         n_err_resp++;
       end
       t.ready_cycle = t.wlast_cycle + longint'(fixed_lat ? wr_fixed : rng.range(wr_min, wr_max));
+      if (wr_hold.exists(t.user)) t.ready_cycle += longint'(wr_hold[t.user]);
       foreach (b_q[i])
       if (b_q[i].id == t.id && b_q[i].ready_cycle > t.ready_cycle)
         t.ready_cycle = b_q[i].ready_cycle;

@@ -15,6 +15,7 @@ class ebt_axi_txn;
   bit     [511:0] wdata                                                  [$];
   bit     [ 63:0] wstrb                                                  [$];
   longint         wlast_cycle;
+  bit     [511:0] rsnap                                                  [$];  // held read data
 
   // Byte address of beat b (INCR, full-width beats, first beat possibly unaligned).
   function bit [63:0] beat_addr(int b, int beat_bytes);

@@ -222,9 +222,11 @@ class ebt_host_drv extends ebt_axi_listener;
     if (omon != null) omon.msi_vec[a] = (f << 4) | v;
   endtask
 
-  // Queue setup sequence, steps 2 and 3, for function f's queue rel.
+  // Queue setup sequence, steps 2 and 3, for function f's queue rel. Rings are allocated
+  // unless ring_at / cq_at give their bases (a test reusing a ring's memory).
   task q_setup(int f, int rel, bit rx, int ring_log2, int cq_log2, int port_or_buf_log2, int vec,
-               int mod_count, int mod_timer, output ebt_q_state qs);
+               int mod_count, int mod_timer, output ebt_q_state qs, input bit [63:0] ring_at = 0,
+               input bit [63:0] cq_at = 0);
     bit [31:0] st;
     int t;
     int abs_q;
@@ -236,8 +238,8 @@ class ebt_host_drv extends ebt_axi_listener;
     qs.abs_q     = abs_q;
     qs.ring_log2 = ring_log2;
     qs.cq_log2   = cq_log2;
-    qs.ring_base = alloc(f, (1 << ring_log2) * (rx ? 8 : 16), 64);
-    qs.cq_base   = alloc(f, (1 << cq_log2) * 16, 64);
+    qs.ring_base = (ring_at != 0) ? ring_at : alloc(f, (1 << ring_log2) * (rx ? 8 : 16), 64);
+    qs.cq_base   = (cq_at != 0) ? cq_at : alloc(f, (1 << cq_log2) * 16, 64);
     for (int i = 0; i < (1 << cq_log2); i++) mem.wr128(qs.cq_base + 64'(16 * i), 128'h0);
     if (rx) qs.buf_log2 = port_or_buf_log2;
     else qs.port = port_or_buf_log2;
@@ -429,6 +431,7 @@ class ebt_host_drv extends ebt_axi_listener;
       repeat (poll_gap) @(negedge axil.vif.clk);
       if (!poll_on) continue;
       foreach (active[i]) begin
+        if (!active[i].enabled) continue;  // a test took the queue away (reset, disable)
         poll_queue(active[i], n);
         if (n == 0) continue;
         if (active[i].rx && auto_repost) begin

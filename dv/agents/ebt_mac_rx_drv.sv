@@ -3,7 +3,9 @@
 //           byte credit (line_bytes per port clock) is positive, and each frame costs its
 //           bytes plus preamble, FCS and inter-frame gap (24 B). tuser (frame error) is driven
 //           with tlast from the frame's err flag. There is no tready: the block must accept.
-//           Records the core cycle of each frame's last beat.
+//           Records the core cycle of each frame's last beat. A new frame starts only once
+//           the port clock count n_pclk has reached hold_until, so a test can line up the
+//           frame starts of both ports (same count on both: their clocks share the frequency).
 class ebt_mac_rx_drv;
   virtual ebt_axis_if vif;
   int                 port;
@@ -16,6 +18,8 @@ class ebt_mac_rx_drv;
   longint unsigned    n_bytes         = 0;
   ebt_frame           cur;
   int                 pos;
+  longint unsigned    n_pclk          = 0;  // port clock cycles since time zero
+  longint unsigned    hold_until      = 0;  // no new frame starts before this n_pclk
   localparam int OVERHEAD_BYTES = 8 + 4 + 12;
 
   function new(virtual ebt_axis_if v, int p, int unsigned bb, int unsigned lb);
@@ -42,6 +46,7 @@ class ebt_mac_rx_drv;
     vif.tdata  = 0;
     forever begin
       @(negedge vif.clk);
+      n_pclk++;
       vif.tvalid = 0;
       vif.tlast  = 0;
       vif.tuser  = 0;
@@ -55,7 +60,7 @@ class ebt_mac_rx_drv;
       if (credit > int'(line_bytes + beat_bytes)) credit = int'(line_bytes + beat_bytes);
       if (credit <= 0) continue;
       if (cur == null) begin
-        if (q.size() == 0) continue;
+        if (q.size() == 0 || n_pclk < hold_until) continue;
         cur             = q.pop_front();
         cur.port        = port;
         pos             = 0;
