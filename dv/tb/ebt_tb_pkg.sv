@@ -4,6 +4,11 @@
 package ebt_tb_pkg;
   // Core cycles since reset release, advanced by the testbench top on each rising edge.
   longint unsigned g_cycle = 0;
+  // Cycles in which rxbuf took a classification from every port for one function (set by
+  // the testbench top from the classification channels, to detect the case, never to
+  // predict it), and the function of the last such cycle.
+  longint unsigned g_cls_same_fn = 0;
+  int g_cls_same_fn_func = -1;
 
   // Register offsets of the register map (function region, then PF-reserved region).
   localparam int R_TXDB = 'h000;
@@ -105,9 +110,19 @@ package ebt_tb_pkg;
   `include "ebt_test_tx_tso.sv"
   `include "ebt_test_regs_access.sv"
   `include "ebt_req_watch.sv"
-  `include "ebt_test_flr.sv"
   `include "ebt_test_rx_isolation.sv"
   `include "ebt_test_tx_drops.sv"
   `include "ebt_test_reset_traffic.sv"
+  `include "ebt_rxb_model.sv"
+  `include "ebt_cov_adm.sv"
+  `include "ebt_test_isol.sv"
+  `include "ebt_test_flr.sv"
+  `include "ebt_test_flr_timeout.sv"
+  `include "ebt_test_flr_rx.sv"
+  `include "ebt_test_flr_random.sv"
+  `include "ebt_test_rx_quota.sv"
+  `include "ebt_test_rx_quota_edge.sv"
+  `include "ebt_test_rx_filter.sv"
+  `include "ebt_test_db_foreign.sv"
   `include "ebt_test_select.sv"
 endpackage

@@ -324,6 +324,22 @@ module tb_nic #(
 
 
   // ---------------------------------------------------------------------------------------
+  // Same-cycle admission detector: rxbuf takes a classification from both ports for one
+  // function in one cycle (observed only, to record that the case happened).
+  // ---------------------------------------------------------------------------------------
+  if (NumPorts > 1) begin : g_cls_tap
+    always @(posedge core_clk) begin
+      if (core_rst_n && u_dut.rxclass_rxbuf_cls_valid[0] && u_dut.rxclass_rxbuf_cls_ready[0] &&
+          u_dut.rxclass_rxbuf_cls_valid[1] && u_dut.rxclass_rxbuf_cls_ready[1] &&
+          !u_dut.rxclass_rxbuf_cls[0].drop && !u_dut.rxclass_rxbuf_cls[1].drop &&
+          !u_dut.rxclass_rxbuf_cls[0].replicate && !u_dut.rxclass_rxbuf_cls[1].replicate &&
+          u_dut.rxclass_rxbuf_cls[0].func == u_dut.rxclass_rxbuf_cls[1].func) begin
+        ebt_tb_pkg::g_cls_same_fn++;
+        ebt_tb_pkg::g_cls_same_fn_func = int'(u_dut.rxclass_rxbuf_cls[0].func);
+      end
+    end
+  end
+  // ---------------------------------------------------------------------------------------
   // Watchdog and test
   // ---------------------------------------------------------------------------------------
   longint unsigned max_cycles;

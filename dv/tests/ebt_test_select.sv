@@ -13,6 +13,13 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_rx_isolation  t_rx_isolation;
   ebt_test_tx_drops      t_tx_drops;
   ebt_test_reset_traffic t_reset_traffic;
+  ebt_test_flr_timeout   t_flr_timeout;
+  ebt_test_flr_rx        t_flr_rx;
+  ebt_test_flr_random    t_flr_random;
+  ebt_test_rx_quota      t_rx_quota;
+  ebt_test_rx_quota_edge t_rx_quota_edge;
+  ebt_test_rx_filter     t_rx_filter;
+  ebt_test_db_foreign    t_db_foreign;
   case (name)
     "tx_basic": begin
       t_tx_basic = new(env);
@@ -65,6 +72,34 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "reset_traffic": begin
       t_reset_traffic = new(env);
       return t_reset_traffic;
+    end
+    "flr_timeout": begin
+      t_flr_timeout = new(env);
+      return t_flr_timeout;
+    end
+    "flr_rx": begin
+      t_flr_rx = new(env);
+      return t_flr_rx;
+    end
+    "flr_random": begin
+      t_flr_random = new(env);
+      return t_flr_random;
+    end
+    "rx_quota": begin
+      t_rx_quota = new(env);
+      return t_rx_quota;
+    end
+    "rx_quota_edge": begin
+      t_rx_quota_edge = new(env);
+      return t_rx_quota_edge;
+    end
+    "rx_filter": begin
+      t_rx_filter = new(env);
+      return t_rx_filter;
+    end
+    "db_foreign": begin
+      t_db_foreign = new(env);
+      return t_db_foreign;
     end
     default: return null;
   endcase

@@ -1,0 +1,389 @@
+// ebt_test_isol: common steps of the function-level reset and receive isolation tests:
+// the receive buffer's admission model, FLR request and completion (FN_FLR, FN_CTRL,
+// FN_STATUS), counter reads (STATS_* 64-bit pairs), receive-buffer register reads,
+// filter commands with their status, and test frames that carry a unique tag.
+class ebt_test_isol extends ebt_test_base;
+  localparam int R_FN_ERR_CAUSE = 'h04C;
+  localparam int R_FN_ERR_COUNT = 'h050;
+  localparam int R_FN_TXQ_INFO = 'h054;
+  localparam int R_MBOX_CTRL = 'h05C;
+  localparam int R_MBOX_OUT = 'h080;
+  localparam int R_MBOX_IN = 'h0C0;
+  localparam int R_STATS_QSEL = 'h400;
+  localparam int R_STATS_Q_RX_PKTS = 'h428;
+  localparam int R_STATS_Q_RX_DROPS = 'h438;
+  localparam int R_STATS_FN_TX_PKTS = 'h450;
+  localparam int R_STATS_FN_RX_PKTS = 'h468;
+  localparam int R_STATS_FN_RX_DROPS = 'h478;
+  localparam int R_MBOX_PF_CTRL = 'h854;
+  localparam int R_TXS_WEIGHT = 'h888;
+  localparam int R_FILT_MISSES = 'h924;
+  localparam int R_MBOX_PF_IN = 'h9C0;
+  // FN_FLR bits (PF region, FSEL).
+  localparam int FLR_REQ = 0;
+  localparam int FLR_DONE = 1;
+  localparam int FLR_BUSY = 2;
+  localparam int FLR_TIMEOUT = 3;
+  // The specification's drain limit of a function-level reset, in core cycles.
+  localparam int FLR_DRAIN_CYCLES = 65536;
+
+  ebt_rxb_model rxb;
+  int           n_checks = 0;  // register values compared with the model
+
+  function new(ebt_env e, string n);
+    super.new(e, n);
+    rxb = new(e.cfg);
+  endfunction
+
+  function void expect_eq(string what, longint unsigned got, longint unsigned exp);
+    n_checks++;
+    if (got != exp) $fatal(1, "%s: %s is %0d, expected %0d", name, what, got, exp);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Receive buffer
+  // ---------------------------------------------------------------------------------------
+  task rxb_program(int pool_cells, int f, int quota_cells, int pool_limit);
+    env.host.reg_wr(0, R_RXB_POOL_SIZE, 32'(pool_cells));
+    env.host.reg_wr(0, R_FSEL, 32'(f));
+    env.host.reg_wr(0, R_RXB_QUOTA, 32'(quota_cells));
+    env.host.reg_wr(0, R_RXB_POOL, 32'(pool_limit));
+    rxb.pool_size = pool_cells;
+    rxb.set_func(f, quota_cells, pool_limit);
+  endtask
+
+  // RXB_FREE, RXB_QUOTA and RXB_POOL of the listed functions against the model.
+  task rxb_check(string when, int funcs[$]);
+    bit [31:0] v;
+    env.host.reg_rd(0, R_RXB_FREE, v);
+    expect_eq($sformatf("RXB_FREE %s", when), v[15:0], rxb.free_cells());
+    env.host.reg_rd(0, R_RXB_POOL_SIZE, v);
+    expect_eq($sformatf("RXB_POOL_SIZE %s", when), v[15:0], rxb.pool_size);
+    foreach (funcs[i]) begin
+      env.host.reg_wr(0, R_FSEL, 32'(funcs[i]));
+      env.host.reg_rd(0, R_RXB_QUOTA, v);
+      expect_eq($sformatf("RXB_QUOTA of function %0d %s", funcs[i], when), v[15:0], rxb.get(
+                rxb.quota, funcs[i]));
+      env.host.reg_rd(0, R_RXB_POOL, v);
+      expect_eq($sformatf("RXB_POOL of function %0d %s", funcs[i], when), v[15:0], rxb.get(
+                rxb.pool_lim, funcs[i]));
+    end
+  endtask
+
+  // Predict a received frame, pass each delivery through the admission model, queue the
+  // frame on port p; returns the deliveries admitted.
+  function int send_rx_adm(ebt_frame fr, int p);
+    ebt_rx_expect xs[$];
+    int n;
+    fr.port = p;
+    env.model.predict_rx(fr, xs);
+    n = 0;
+    foreach (xs[i]) begin
+      // Frames of the queue already delivered have left the buffer.
+      if (env.model.rxq.exists(xs[i].abs_q)) rx_sync(env.model.rxq[xs[i].abs_q]);
+    end
+    foreach (xs[i])
+    if (rxb.admit(xs[i].func, xs[i].abs_q, xs[i].length)) begin
+      env.sb.add_rx(xs[i]);
+      n++;
+    end
+    env.mac_rx[p].send(fr);
+    return n;
+  endfunction
+
+  // Frames of queue q that the scoreboard has seen delivered leave the admission model
+  // (oldest first; the block frees them earlier, when their data has left on W).
+  function void rx_sync(ebt_q_state q);
+    int pend;
+    pend = 0;
+    if (env.sb.rx_exp.exists(q.abs_q))
+      for (int p = 0; p < 2; p++) pend += env.sb.rx_exp[q.abs_q][p].size();
+    while (rxb.held(q.abs_q) > pend) rxb.release_one(q.abs_q);
+  endfunction
+
+  // Wait until every predicted delivery to queue q has been seen.
+  task wait_q_delivered(ebt_q_state q, longint unsigned limit);
+    longint unsigned t0;
+    int pend;
+    t0 = g_cycle;
+    forever begin
+      pend = 0;
+      if (env.sb.rx_exp.exists(q.abs_q))
+        for (int p = 0; p < 2; p++) pend += env.sb.rx_exp[q.abs_q][p].size();
+      if (pend == 0) return;
+      if (g_cycle - t0 > limit)
+        $fatal(
+          1,
+          "%s: %0d deliveries to RX queue %0d missing after %0d cycles",
+          name,
+          pend,
+          q.abs_q,
+          limit
+        );
+      wait_cycles(20);
+    end
+  endtask
+
+  // Wait until both MAC drivers are idle and the last frame has had time to be decided.
+  task rx_settle(int extra = 400);
+    while (!env.mac_rx[0].idle() || !env.mac_rx[1].idle()) wait_cycles(10);
+    wait_cycles(extra);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------------------
+  task rd64(int f, int off_lo, output longint unsigned v);
+    bit [31:0] lo;
+    bit [31:0] hi;
+    env.host.reg_rd(f, off_lo, lo);
+    env.host.reg_rd(f, off_lo + 4, hi);
+    v = {hi, lo};
+  endtask
+
+  // Function f's RX drop counter and its queue rel's RX drop counter against the model.
+  task check_rx_drops(string when, int f, int rels[$]);
+    longint unsigned v;
+    rd64(f, R_STATS_FN_RX_DROPS, v);
+    expect_eq($sformatf("STATS_FN_RX_DROPS of function %0d %s", f, when), v, rxb.cnt(rxb.drops_f, f
+              ));
+    foreach (rels[i]) begin
+      env.host.reg_wr(f, R_STATS_QSEL, 32'(rels[i]));
+      rd64(f, R_STATS_Q_RX_DROPS, v);
+      expect_eq($sformatf("STATS_Q_RX_DROPS of function %0d queue %0d %s", f, rels[i], when), v,
+                rxb.cnt(rxb.drops_q, env.model.fn[f].rxq_base + rels[i]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Function-level reset
+  // ---------------------------------------------------------------------------------------
+  // Request the reset of f: by the PF through FN_FLR, or by f itself through FN_CTRL.
+  task flr_request(int f, bit self);
+    if (self) env.host.reg_wr(f, R_FN_CTRL, 32'h1);
+    else begin
+      env.host.reg_wr(0, R_FSEL, 32'(f));
+      env.host.reg_wr(0, R_FN_FLR, 32'h1 << FLR_REQ);
+    end
+  endtask
+
+  // Poll f's FN_STATUS (its own page, no FSEL) until done; then FN_FLR through FSEL.
+  task flr_wait(int f, longint unsigned limit, output bit [31:0] flr, output longint unsigned at);
+    bit [31:0] st;
+    longint unsigned t0;
+    t0 = g_cycle;
+    do begin
+      env.host.reg_rd(f, R_FN_STATUS, st);
+      if (g_cycle - t0 > limit)
+        $fatal(
+          1,
+          "%s: FLR of function %0d not done within %0d cycles (FN_STATUS %08h)",
+          name,
+          f,
+          limit,
+          st
+        );
+      if (!st[1]) wait_cycles(20);
+    end while (!st[1]);
+    at = g_cycle;
+    if (st[0]) $fatal(1, "%s: FN_STATUS of function %0d shows done and busy: %08h", name, f, st);
+    env.host.reg_wr(0, R_FSEL, 32'(f));
+    env.host.reg_rd(0, R_FN_FLR, flr);
+    if (!flr[FLR_DONE] || flr[FLR_BUSY])
+      $fatal(1, "%s: FN_FLR of function %0d reads %08h after FN_STATUS done", name, f, flr);
+  endtask
+
+  // What a reset clears of function f, read back: vectors (address, data, pending), RSS key,
+  // table and enable, event vector, error cause and count, function counters; and what
+  // survives: the PF-written assignment as the model holds it, RXB settings, weight.
+  // Vectors in skip_vec (a bit per vector) were programmed again since the reset.
+  task flr_check_state(int f, bit [31:0] weight_exp, bit [15:0] skip_vec = 16'h0);
+    bit [31:0] v;
+    longint unsigned c;
+    ebt_fn_state s;
+    s = env.model.fn[f];
+    for (int vec = 0; vec < 16; vec++) begin
+      if (skip_vec[vec]) continue;
+      env.host.reg_rd(f, R_MSI_ADDR_LO + 16 * vec, v);
+      expect_eq($sformatf("MSI_ADDR_LO[%0d] of function %0d after reset", vec, f), v, 0);
+      env.host.reg_rd(f, R_MSI_ADDR_HI + 16 * vec, v);
+      expect_eq($sformatf("MSI_ADDR_HI[%0d] of function %0d after reset", vec, f), v, 0);
+      env.host.reg_rd(f, R_MSI_DATA + 16 * vec, v);
+      expect_eq($sformatf("MSI_DATA[%0d] of function %0d after reset", vec, f), v, 0);
+      env.host.reg_rd(f, R_MSI_CTRL + 16 * vec, v);
+      expect_eq($sformatf("MSI_CTRL[%0d].pending of function %0d after reset", vec, f), v[1], 0);
+    end
+    for (int i = 0; i < 10; i++) begin
+      env.host.reg_rd(f, R_RSS_KEY + 4 * i, v);
+      expect_eq($sformatf("RSS_KEY[%0d] of function %0d after reset", i, f), v, 0);
+    end
+    for (int w = 0; w < int'(env.cfg.rss_table) / 2; w++) begin
+      env.host.reg_rd(f, R_RSS_IND + 4 * w, v);
+      expect_eq($sformatf("RSS_IND[%0d] of function %0d after reset", w, f), v, 0);
+    end
+    env.host.reg_rd(f, R_RSS_CTRL, v);
+    expect_eq($sformatf("RSS_CTRL of function %0d after reset", f), v, 0);
+    env.host.reg_rd(f, R_FN_EVENT_VEC, v);
+    expect_eq($sformatf("FN_EVENT_VEC of function %0d after reset", f), v, 0);
+    env.host.reg_rd(f, R_FN_ERR_CAUSE, v);
+    expect_eq($sformatf("FN_ERR_CAUSE of function %0d after reset", f), v, 0);
+    env.host.reg_rd(f, R_FN_ERR_COUNT, v);
+    expect_eq($sformatf("FN_ERR_COUNT of function %0d after reset", f), v, 0);
+    for (int i = 0; i < 16; i++) begin
+      env.host.reg_rd(f, R_MBOX_IN + 4 * i, v);
+      expect_eq($sformatf("MBOX_IN[%0d] of function %0d after reset", i, f), v, 0);
+    end
+    env.host.reg_rd(f, R_MBOX_CTRL, v);
+    expect_eq($sformatf("MBOX_CTRL busy and valid of function %0d after reset", f), {v[8], v[1]},
+              0);
+    rd64(f, R_STATS_FN_TX_PKTS, c);
+    expect_eq($sformatf("STATS_FN_TX_PKTS of function %0d after reset", f), c, 0);
+    rd64(f, R_STATS_FN_RX_PKTS, c);
+    expect_eq($sformatf("STATS_FN_RX_PKTS of function %0d after reset", f), c, 0);
+    rd64(f, R_STATS_FN_RX_DROPS, c);
+    expect_eq($sformatf("STATS_FN_RX_DROPS of function %0d after reset", f), c, 0);
+    env.host.reg_wr(0, R_FSEL, 32'(f));
+    for (int i = 0; i < 16; i++) begin
+      env.host.reg_rd(0, R_MBOX_PF_IN + 4 * i, v);
+      expect_eq($sformatf("MBOX_PF_IN[%0d] of function %0d after reset", i, f), v, 0);
+    end
+    env.host.reg_rd(0, R_FN_TXQ, v);
+    expect_eq($sformatf("FN_TXQ of function %0d after reset", f), v,
+              (32'(s.txq_count) << 16) | 32'(s.txq_base));
+    env.host.reg_rd(0, R_FN_RXQ, v);
+    expect_eq($sformatf("FN_RXQ of function %0d after reset", f), v,
+              (32'(s.rxq_count) << 16) | 32'(s.rxq_base));
+    env.host.reg_rd(0, R_FN_STREAM, v);
+    expect_eq($sformatf("FN_STREAM of function %0d after reset", f), v[15:0], s.stream_id);
+    env.host.reg_rd(0, R_FN_CFG, v);
+    expect_eq($sformatf("FN_CFG.enable of function %0d after reset", f), v[0], s.enable);
+    env.host.reg_rd(0, R_TXS_WEIGHT, v);
+    expect_eq($sformatf("TXS_WEIGHT of function %0d after reset", f), v[15:0], weight_exp[15:0]);
+    if (rxb.quota.exists(f)) begin
+      env.host.reg_rd(0, R_RXB_QUOTA, v);
+      expect_eq($sformatf("RXB_QUOTA of function %0d after reset", f), v[15:0], rxb.quota[f]);
+      env.host.reg_rd(0, R_RXB_POOL, v);
+      expect_eq($sformatf("RXB_POOL of function %0d after reset", f), v[15:0], rxb.pool_lim[f]);
+    end
+  endtask
+
+  // Before a reset: give f's registers that the reset must clear non-zero values (vectors
+  // are set up by the test; here the RSS key, table and enable, the event vector, and a
+  // mailbox message each way).
+  task flr_dirty(int f);
+    env.host.msi_setup(f, 3);
+    for (int i = 0; i < 10; i++) env.host.reg_wr(f, R_RSS_KEY + 4 * i, 32'hA5A5_0000 | 32'(i));
+    for (int w = 0; w < int'(env.cfg.rss_table) / 2; w++) env.host.reg_wr(f, R_RSS_IND + 4 * w, 0);
+    env.host.reg_wr(f, R_FN_EVENT_VEC, 32'd3);
+    for (int i = 0; i < 16; i++) env.host.reg_wr(f, R_MBOX_OUT + 4 * i, 32'h5A00_0000 | 32'(i));
+    env.host.reg_wr(f, R_MBOX_CTRL, 32'h1);
+    env.host.reg_wr(0, R_FSEL, 32'(f));
+    for (int i = 0; i < 16; i++)
+      env.host.reg_wr(0, 'h980 + 4 * i, 32'h6B00_0000 | 32'(i));  // MBOX_PF_OUT
+    env.host.reg_wr(0, R_MBOX_PF_CTRL, 32'h1);
+  endtask
+
+  // The model's view after a reset of f: RSS state cleared (the PF assignment stays).
+  function void flr_model(int f);
+    env.model.fn[f].rss_en = 0;
+    foreach (env.model.fn[f].rss_key[i]) env.model.fn[f].rss_key[i] = 0;
+    foreach (env.model.fn[f].rss_ind[i]) env.model.fn[f].rss_ind[i] = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Filter commands
+  // ---------------------------------------------------------------------------------------
+  // Add (cmd 1) or delete (cmd 2) an entry; returns FILT_CMD's status and slot. The model's
+  // entry list follows only when the command succeeded.
+  task filt_cmd(int cmd, bit [47:0] mac, bit match_vlan, bit [11:0] vid, bit [63:0] map,
+                output int status, output int slot);
+    bit [31:0] st;
+    int t;
+    env.host.reg_wr(0, R_FILT_MAC_LO, mac[31:0]);
+    env.host.reg_wr(0, R_FILT_MAC_HI, (32'(match_vlan) << 28) | (32'(vid) << 16) | 32'(mac[47:32]));
+    env.host.reg_wr(0, R_FILT_MAP_LO, map[31:0]);
+    env.host.reg_wr(0, R_FILT_MAP_HI, map[63:32]);
+    env.host.reg_wr(0, R_FILT_CMD, 32'(cmd));
+    t = 0;
+    do begin
+      env.host.reg_rd(0, R_FILT_CMD, st);
+      if (++t > 200) $fatal(1, "%s: filter command stays busy", name);
+    end while (st[31]);
+    status = int'(st[17:16]);
+    slot   = int'(st[11:0]);
+    if (status != 0) return;
+    if (cmd == 1) begin
+      bit found;
+      found = 0;
+      foreach (env.model.filt[i])
+      if (env.model.filt[i].mac == mac && env.model.filt[i].match_vlan == match_vlan &&
+          (!match_vlan || env.model.filt[i].vid == vid)) begin
+        env.model.filt[i].func_map = map;
+        found                      = 1;
+      end
+      if (!found) begin
+        ebt_filt_entry e = new();
+        e.mac        = mac;
+        e.match_vlan = match_vlan;
+        e.vid        = vid;
+        e.func_map   = map;
+        env.model.filt.push_back(e);
+      end
+    end else begin
+      foreach (env.model.filt[i])
+      if (env.model.filt[i].mac == mac && env.model.filt[i].match_vlan == match_vlan &&
+          (!match_vlan || env.model.filt[i].vid == vid)) begin
+        env.model.filt.delete(i);
+        break;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Frames
+  // ---------------------------------------------------------------------------------------
+  // A UDP/IPv4 frame of len bytes to dmac whose payload starts with a 32-bit tag.
+  function ebt_frame mk(bit [47:0] dmac, int len, bit [31:0] tag);
+    ebt_pkt_build b = new();
+    byte unsigned d[$];
+    byte unsigned pay[$];
+    ebt_frame fr = new();
+    b.dmac  = dmac;
+    b.udp   = 1;
+    b.sport = 16'(env.rng.next32());
+    b.src4  = env.rng.next32();
+    for (int i = 0; i < len - 42; i++) pay.push_back(8'(i + int'(tag)));
+    for (int i = 0; i < 4 && i < pay.size(); i++) pay[i] = tag[31-8*i-:8];
+    b.build(d, pay, env.rng);
+    fr.data = d;
+    fr.name = $sformatf("t%08h", tag);
+    return fr;
+  endfunction
+
+  // A UDP packet of len payload bytes for TX queue q, tagged so that no two are alike.
+  task tx_one(ebt_q_state q, int len, bit [31:0] tag, int nbuf, string nm);
+    ebt_pkt_build b = new();
+    byte unsigned pkt[$];
+    byte unsigned pay[$];
+    ebt_pkg::ebt_tx_desc_t d0;
+    b.udp  = 1;
+    b.src4 = tag;
+    for (int i = 0; i < len; i++) pay.push_back(8'(i * 7 + int'(tag)));
+    for (int i = 0; i < 4 && i < len; i++) pay[i] = tag[31-8*i-:8];
+    b.build(pkt, pay, env.rng);
+    d0         = '0;
+    d0.ip_csum = 1;
+    d0.l4_csum = 1;
+    env.host.tx_post(q, pkt, d0, nbuf, nm);
+  endtask
+
+  // Take a queue away from the poller and the scoreboard (its function is being reset).
+  function void drop_queue(ebt_q_state q);
+    q.enabled = 0;
+    if (q.rx) env.sb.rx_exp.delete(q.abs_q);
+    else begin
+      env.sb.abandon_tx(q.abs_q);
+      env.host.tx_chunks.delete(q.abs_q);  // its buffers are never reused
+    end
+  endfunction
+endclass
