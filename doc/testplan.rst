@@ -17,8 +17,12 @@ PF-reserved region SLVERR from a non-PF page     host expects SLVERR            
 page above the function count DECERR             not addressable in either configuration      not testable
 queue setup sequence, Q_STATUS.enabled           polled before use                            all
 queue disable and drain (Q_STATUS.drained)       polled after disable                         tx_error
-doorbell ownership (foreign queue ignored,       DB_DROPPED count, no traffic                 regs_access
-counted)
+doorbell ownership (foreign queue ignored,       DB_DROPPED count, no traffic                 regs_access,
+counted)                                                                                      db_foreign
+TXDB, RXDB, CQDB and queue window beyond the     exact DB_DROPPED, no AXI request of either   db_foreign
+count (would be another function's queue)        function, the other's Q_PROD unchanged
+reassignment of queue ranges by the PF           traffic through the new translation, AxUSER  db_foreign
+                                                 of the new owner, former queue foreign
 doorbell coalescing                              batched doorbells, several per batch         tx_basic
 TX gather 1..16 buffers, any byte alignment      frames equal the model                       tx_basic
 IPv4 header checksum insertion                   model, Python recheck                        tx_basic, csum_example
@@ -44,12 +48,19 @@ RX checksum check, good and bad                  flags                          
 RX fragment, runt, FCS error, bad length,        flags                                        rx_basic
 oversize flags
 MAC/VLAN filter, replication, miss to PF queue   queue of every delivery                      rx_basic
+filter add and delete under traffic, placement   every FILT_CMD slot against the placement    rx_filter
+(set, way, overflow CAM), CAM full, not found    rule; status 1 and 2; deliveries after each
+                                                 change; FILT_MISSES
+replication to one, three and all functions,     replicas against the model; the refused      rx_filter
+one function without space                       function's drop counters
 RSS Toeplitz hash, indirection table, hash type  hash, type and queue compared                rx_basic, perf_rx
 multi-buffer frames, buffer count, desc index    read back and compared                       rx_basic
 RX completion after payload write responses      ordering monitor                             rx_basic, perf_rx
 RX 128-byte line rate, no drop in 100,000        drops counted, asserted                      perf_rx
 RX latency <= 150 cycles                         measured, asserted                           rx_latency
-RX quota / common pool admission                 quotas programmed; drop counts               not yet
+RX quota / common pool admission                 admission model (quota, pool limit, pool     rx_quota, flr_rx
+                                                 size); RXB_FREE, RXB settings, drop and
+                                                 packet counters per function and queue
 isolation: flooding function without buffers     other function's drops                       rx_isolation
 RX payload write error (DMA error flag, stop)    completion flag, Q_STATUS                    not yet
 completion ring phase bit and wrap               polling by phase across wraps                rx_basic, perf_rx
@@ -61,6 +72,16 @@ AxUSER = stream ID of the function               ordering monitor, every request
 AXI protocol, 4 KB rule, W count, WLAST          ebt_axi_mgr_chk, ordering monitor            all
 MAC stream rules                                 ebt_axis_chk, MAC TX monitor                 all
 function-level reset, scrub, done, PF interrupt  FN_STATUS, traffic of others                 flr
+FLR scrub and what survives                      vectors, RSS, event vector, mailboxes, error flr, flr_rx
+                                                 state, counters zero; FN_TXQ/RXQ/STREAM/CFG,
+                                                 RXB, TXS_WEIGHT read back
+FLR in reset: doorbells ignored, DB_DROPPED      DB_DROPPED, FN_STATUS/FN_FLR busy            flr, flr_timeout
+FLR with RX frames stored and writes in flight   RXB_FREE after, whole quota again, rings     flr_rx
+                                                 reused: no stale completion
+random FLRs (PF or self, two pending) under      others exact; reset function exact after     flr_random
+traffic of every function                        done
+FLR drain that never finishes                    FN_FLR.timeout within 65,536 + 4,096 cycles, flr_timeout
+                                                 others keep running, late reads discarded
 mailboxes                                        data both ways, MSI                          not yet
 counters per function and queue                  against model counts                         not yet
 port reset alone                                 other port keeps running                     not yet
@@ -91,11 +112,15 @@ Corner cases named by the requirements
 =============================================================== ===============================
 corner case                                                     test
 =============================================================== ===============================
-FLR with reads still in flight while another function is        flr (reads of 200-600 cycles
-mid-segment; late data must never reach a reused queue          outstanding at the request,
-                                                                function 2 mid-way through a
-                                                                64 KB send; the same queue is
-                                                                reused at once)
+FLR with reads still in flight while another function is        flr (descriptor and payload reads
+mid-segment; late data must never reach a reused queue          held back 3,000 cycles at the
+                                                                request, function 2 mid-way
+                                                                through a 64 KB send; the same
+                                                                queue reused at once with new
+                                                                rings); flr_timeout (reads
+                                                                withheld past the drain limit,
+                                                                answered only after the queue
+                                                                is reused)
 a completion racing its own payload writes                      rx_basic (random write-response
                                                                 order and latency up to 400
                                                                 cycles; ordering monitor)
@@ -105,11 +130,12 @@ a sum equal to FFFF                                             tx_basic (UDP se
                                                                 sum_ffff_* on IPv4 and IPv6)
 odd-length payloads                                             tx_basic, rx_basic (odd_*)
 a short final segment                                           tx_tso (one-byte last segment)
-quota accounting when both ports deliver frames to the same     rx_basic sends every corpus
-function in the same cycle                                      frame on both ports to one
-                                                                function (exact same-cycle
-                                                                collision not forced; drop
-                                                                accounting not yet checked)
+quota accounting when both ports deliver frames to the same     rx_quota_edge (identical frames
+function in the same cycle                                      lined up on both ports at the
+                                                                quota edge; same-cycle
+                                                                classification recorded by
+                                                                cg_adm_edge and required; drop
+                                                                and packet counters exact)
 =============================================================== ===============================
 
 Cover points
@@ -128,3 +154,7 @@ coverage database (``verilator --coverage-user``).
 - ``cg_tx_status``: every TX completion status 0..6.
 - ``cg_spread``: direction x function (PF, 1-15, 16-63) x function-relative queue (0, 1-7,
   8-63, 64+).
+- ``cg_adm_edge`` (``dv/model/ebt_cov_adm.sv``, sampled by rx_quota_edge per attempt):
+  classifications of both ports for one function taken in the same core cycle or apart, x
+  deliveries of the pair (none, one, both); rx_quota_edge fails on Dual unless the same-cycle
+  bin is hit.

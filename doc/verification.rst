@@ -28,7 +28,10 @@ dv/agents/ebt_axi_mem_agent.sv  AXI4 subordinate memory: sparse memory (``ebt_me
                                 fixed latency (reads 500, writes 200 cycles), out-of-order answers
                                 across IDs (in order per ID), beat-interleaved read data, SLVERR or
                                 DECERR by address range and by beat (``ebt_axi_err_rule``), random
-                                ready stalls on AR, AW and W, listeners for monitors
+                                ready stalls on AR, AW and W, listeners for monitors; per stream ID
+                                reads held back by extra cycles or withheld until released (their
+                                data taken at acceptance, so a late answer carries the old memory),
+                                write responses held back
 dv/agents/ebt_axil_drv.sv       AXI4-Lite manager: read and write tasks, AW and W in random order
                                 with random delays, random B/R ready delay
 dv/agents/ebt_host_drv.sv       host driver: PF assignment, RX buffer quotas, filter entries, RSS,
@@ -41,13 +44,19 @@ dv/agents/ebt_mac_tx_mon.sv     MAC TX model per port in the port clock: tready 
                                 + FCS 4 B + gap 12 B against 40 (10) bytes per port clock; random
                                 stall mode; frame capture file for the Python recheck
 dv/agents/ebt_mac_rx_drv.sv     MAC RX model per port: frames at no more than the line rate with the
-                                same accounting, tuser (frame error) with tlast
+                                same accounting, tuser (frame error) with tlast; a frame starts only
+                                from a given port clock count, to line up both ports' frame starts
 dv/agents/ebt_pkt_build.sv      builds Ethernet/VLAN/IPv4 (options)/IPv6 (extension headers)/TCP/UDP
                                 frames with correct or garbage checksums, and sum-FFFF payloads
 dv/model/ebt_nic_model.sv       the reference model (below)
 dv/model/ebt_scoreboard.sv      per-queue in-order comparison (below)
 dv/model/ebt_cov.sv             covergroups (packet types, lengths, offload flags, TX status, RX
                                 flags, function and queue spread)
+dv/model/ebt_rxb_model.sv       receive-buffer admission model (below)
+dv/model/ebt_cov_adm.sv         covergroup of admission at a quota edge (same-cycle pair x outcome)
+dv/tests/ebt_test_isol.sv       common steps of the FLR and RX isolation tests: FLR request and
+                                wait, what a reset clears and keeps, counter and RXB reads against
+                                the admission model, filter commands with status and slot
 dv/sva/ebt_axi_mgr_chk.sv       AXI4 manager protocol: AW/W/AR stable until ready, size = full beat,
                                 INCR, AxCACHE 0011, AxPROT 000, no burst over or across 4 KB, W
                                 beats = AWLEN + 1 with WLAST (W may lead AW), no B/R without an
@@ -90,6 +99,17 @@ Reference model
   good or bad flag, the IPv4 header flags as checked on the whole frame. The Toeplitz
   implementation is checked at start against the published RSS verification vector (IPv4
   66.9.149.187:2794 to 161.142.100.80:1766 gives 323e8fc2, with TCP 51ccc178).
+
+Admission model
+  ``ebt_rxb_model`` follows the receive buffer page: a destination is admitted at frame start
+  when the uncommitted cells hold a maximum-frame reservation R (6 cells Dual, 24 Compact) and
+  the function's quota bucket has R left, else its pool limit and the pool both have R left;
+  the admitted frame then holds its own cells in that bucket until it leaves the buffer. Drops
+  are counted per function and absolute queue as the statistics unit counts them. The model
+  is exact when each earlier frame's reservation has been trimmed before the next decision, so
+  the tests that compare exactly use 1,518-byte frames (exactly R cells) or frames spaced far
+  apart, and keep frames in the buffer by posting no buffers; with buffers posted, a frame
+  leaves the model when the scoreboard has seen its completion (the block frees it earlier).
 
 Scoreboard
   TX frames seen on a port are matched against the head of each TX queue assigned to that
@@ -247,11 +267,50 @@ reset_traffic  function 1 sends random packets (as tx_basic) from four TX queues
 regs_access    NUM_FUNC; SLVERR for reads and writes of the PF-reserved region from non-PF pages;
                unlisted offset reads zero; MSI mask resets to one; foreign doorbells ignored, no
                DMA, counted in DB_DROPPED.
-flr            function 2 mid-way through a 64 KB send and function 1 with reads in flight (200 to
-               600 cycles); the PF resets function 1 and polls FN_FLR.done; PF event MSI;
-               FN_STATUS; no request with function 1's stream ID between done and re-enable;
-               function 1's old frames tolerated only until done; its queue set up again on the
-               same number sends new packets exactly; function 2's send completes intact.
+flr            function 2 mid-way through a 64 KB send and function 1 with descriptor and payload
+               reads in flight, every read of function 1 held back 3,000 cycles (plus 200 to 600);
+               the PF resets function 1; while busy a doorbell is ignored and counted; PF event
+               MSI; FN_STATUS and FN_FLR; function 1's vectors, RSS key, table and enable, event
+               vector, mailboxes both ways, error state and counters read zero, FN_TXQ, FN_RXQ,
+               FN_STREAM, FN_CFG and TXS_WEIGHT read back; no request with function 1's stream
+               ID between done and re-enable; function 1's old frames tolerated only until done;
+               its queue set up again at once on the same number with new rings sends new
+               packets exactly; function 2's send completes exact and whole.
+flr_rx         function 1 with 1,518-byte frames stored on a bufferless queue and frames being
+               written with write responses held back 1,500 cycles; function 2 holding frames and
+               receiving throughout; reset of function 1; RXB_FREE and RXB settings against the
+               admission model after it; the queues set up again on the same ring and
+               completion-ring memory (a stale completion would appear); function 1 then takes
+               exactly its quota plus pool limit (one more frame dropped, counters exact) and
+               every admitted frame is delivered.
+flr_random     functions 1 to 6 (Compact 3) sending and receiving at random; random rounds reset
+               one or two random functions, by the PF or by themselves; their traffic before the
+               reset is tolerated, after it checked exactly; all other traffic exact throughout.
+flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR.timeout no
+               earlier than 65,536 cycles and no later than 65,536 + 4,096 (+200 for the poll)
+               after the request, busy and doorbells counted meanwhile, PF event MSI; function 2
+               sends and receives on every port throughout; function 1's queues set up again
+               with new rings, then the withheld reads are answered: nothing of them may reach
+               the reused queues.
+rx_quota       three functions with different quotas and pool limits and no buffers: one takes
+               its quota and the whole pool, the others still get their quota without a drop;
+               RXB_FREE, per-function and per-queue drop and packet counters against the model
+               after each phase; then delivery of every admitted frame, RXB_FREE back to every
+               cell, and the pool taken again by another function.
+rx_quota_edge  one function one reservation below its quota; identical 1,518-byte frames lined
+               up on both ports (swept offsets); exactly one admitted per attempt (drop counter
+               per attempt, delivery), the same-cycle case recorded in ``cg_adm_edge`` and
+               required on Dual; counters and RXB_FREE at the end. Compact: pairs back to back on
+               its single port.
+rx_filter      every function with a unicast entry; a set and the CAM filled (every slot checked
+               against the placement rule), full (status 1); deletes (and not found, status 2)
+               and re-adds into the freed way and CAM slot under traffic; broadcast to all,
+               multicast to three and to one, the last function without space (only its
+               replicas dropped and counted); misses to the PF's queue and dropped; FILT_MISSES.
+db_foreign     TXDB, RXDB, CQDB and the queue window beyond the function's count (the next
+               function's queues): ignored, no AXI request, exact DB_DROPPED, the other
+               function's queue unchanged; traffic; then the PF moves the queue ranges (queues
+               drained first) and both functions run on the new translation.
 ============== ================================================================================
 
 Coverage: build with ``--coverage-user`` and run with
@@ -305,6 +364,21 @@ design that differs fails the named test and one of the two must change.
 - FLR: old frames of the reset function may still leave until FN_FLR.done (jobs already in
   the offload pipeline finish or are discarded whole), none after done plus 200 cycles; the
   reset function issues no AXI request between done and the next queue enable.
+- DB_DROPPED counts every TXDB, RXDB and CQDB whose relative queue is not below the
+  function's count, and every queue-window read or write while QSEL is not below it (a QSEL
+  write itself is not counted); a function in reset counts its doorbells too.
+- After a function-level reset: MSI address, data and pending read zero (the mask is not
+  checked: the reset value is one and the scrub clears it); FN_EVENT_VEC, FN_ERR_CAUSE,
+  FN_ERR_COUNT, RSS_KEY, RSS_IND, RSS_CTRL, MBOX_IN, MBOX_PF_IN and the mailbox busy and
+  valid bits read zero; TXS_WEIGHT survives as a TX weight. RX_DEFQ is not relied on: the
+  tests use default queue 0 for a function that is reset (the receive classifier holds
+  RX_DEFQ at zero during the reset).
+- A reset whose drain never finishes ends within ``FLR_DRAIN_CYCLES`` + 4,096 cycles of the
+  request (the queue scrub, the function scrub and done take far less than 4,096), and not
+  before ``FLR_DRAIN_CYCLES``.
+- Filter placement: FILT_CMD's slot is set x 4 + way for the hashed part, the first free way
+  of the set, and the first free CAM slot when the set is full; an add to a full table and a
+  delete of an absent key change nothing.
 - Payload read error: Q_STATUS.error index is not asserted (printed); descriptor read error:
   index is the first descriptor of the failing 64-byte line.
 - The large-send latency is measured from the cycle the AXI4-Lite doorbell write has both

@@ -155,7 +155,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 2. The TX source MAC and VLAN check is not built; the SAV registers read zero (tx_drops_c0_s1
    fails: a disallowed frame is sent).
 3. The function-level reset sequence is not built: FN_FLR records the request, done never
-   sets, qm never sends the scrub (flr_c0_s1 fails). The statistics unit does not clear on it.
+   sets, qm never sends the scrub (flr, flr_rx, flr_random and flr_timeout fail on both
+   configurations). The statistics unit does not clear on it.
 4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
    of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
    5,000); the architecture's 10 M frames/s assumed one write per frame.
