@@ -3,11 +3,11 @@
 // 64 KB large send on port 0; function 1 has twenty packets on the same port, and every read
 // of function 1 is held back by the memory by 3,000 cycles (plus the usual 200 to 600), its
 // data taken when the read was accepted. Once function 2 is mid-send and function 1 has both
-// descriptor and payload reads in flight, the PF requests the reset of function 1. While the
-// reset runs (FN_STATUS busy) a doorbell of function 1 is ignored and counted in DB_DROPPED.
-// The PF polls done; the PF's event vector must fire; function 1's vectors, RSS state, event
-// vector, mailboxes, error state and counters read zero and its PF-written assignment reads
-// back. From done until its queue is enabled again no request may carry function 1's stream
+// descriptor and payload reads in flight, one of them issued within the last 200 cycles, the
+// PF requests the reset of function 1. While the reset runs (FN_STATUS busy) a doorbell of
+// function 1 is ignored and counted in DB_DROPPED. The PF polls done; the PF's event vector
+// must fire; function 1's vectors, RSS state, event vector, mailboxes, error state and
+// counters read zero and its PF-written assignment reads back. From done until its queue is enabled again no request may carry function 1's stream
 // ID. Function 1's old packets may still be sent only until done (+200 cycles); its queue is
 // set up again at once on the same queue number with new rings and new data, which must
 // arrive exactly (late data never reaches the reused queue). Function 2's send must complete
@@ -34,14 +34,19 @@ class ebt_test_flr extends ebt_test_isol;
   endtask
 
   // Reads of stream u in flight to [lo, hi) and outside it.
+  // Reads of stream u in flight to [lo, hi) and outside it, and the cycles since the
+  // youngest of them was accepted.
   function void reads_split(bit [15:0] u, bit [63:0] lo, bit [63:0] hi, output int in_r,
-                            output int out_r);
+                            output int out_r, output longint age);
     in_r  = 0;
     out_r = 0;
+    age   = 64'h7FFF_FFFF;
     foreach (env.axi.rd_q[i])
     if (env.axi.rd_q[i].user == u) begin
       if (env.axi.rd_q[i].addr >= lo && env.axi.rd_q[i].addr < hi) in_r++;
       else out_r++;
+      if (longint'(g_cycle) - env.axi.rd_q[i].hs_cycle < age)
+        age = longint'(g_cycle) - env.axi.rd_q[i].hs_cycle;
     end
   endfunction
 
@@ -57,6 +62,7 @@ class ebt_test_flr extends ebt_test_isol;
     int nd;
     int np;
     int pf_msi0;
+    longint age;
     longint unsigned done_cycle;
     longint unsigned req_cycle;
     env.axi.rd_min                = 200;
@@ -94,7 +100,7 @@ class ebt_test_flr extends ebt_test_isol;
     t = 0;
     do begin
       wait_cycles(1);
-      reads_split(stream_of(1), q1.ring_base, q1.ring_base + 64'(16 << q1.ring_log2), nd, np);
+      reads_split(stream_of(1), q1.ring_base, q1.ring_base + 64'(16 << q1.ring_log2), nd, np, age);
       if (++t > 300000)
         $fatal(
           1,
@@ -104,7 +110,8 @@ class ebt_test_flr extends ebt_test_isol;
           nd,
           np
         );
-    end while (!(env.sb.n_tx_frames >= 3 && nd > 0 && np > 0));
+      // A read accepted within the last 200 cycles keeps the reset busy for over 2,800 more.
+    end while (!(env.sb.n_tx_frames >= 3 && nd > 0 && np > 0 && age < 200));
     pf_msi0 = env.host.msi_total(0, 15);
     env.host.reg_rd(1, R_DB_DROPPED, dbd0);
     $display("%s: FLR of function 1 at %0d: %0d descriptor and %0d payload reads in flight, %s %0d",

@@ -8,7 +8,9 @@
 // reset is requested; two requests at once exercise the pending bitmap. After done (no
 // timeout expected) each reset function's queues are set up again with new rings and its
 // traffic resumes, checked exactly. Every other function's traffic is checked exactly
-// throughout. +resets=N sets the number of reset rounds (default Dual 6, Compact 4).
+// throughout. +resets=N sets the number of reset rounds (default Dual 6, Compact 4);
+// +by_disable disables and drains the queues instead of resetting the function (the same
+// traffic and tolerance rules, without the reset).
 class ebt_test_flr_random extends ebt_test_isol;
   int nf;
   ebt_q_state tq[int];
@@ -19,6 +21,7 @@ class ebt_test_flr_random extends ebt_test_isol;
   int n_tx[int];
   int n_rx[int];
   int n_resets = 0;
+  bit by_disable = 0;  // +by_disable: queue disable and drain in place of the reset
 
   function new(ebt_env e);
     super.new(e, "flr_random");
@@ -73,6 +76,19 @@ class ebt_test_flr_random extends ebt_test_isol;
     end
   endtask
 
+  // Disable queue q (Q_CTRL.enable = 0) and wait for Q_STATUS.drained.
+  task disable_q(ebt_q_state q);
+    bit [31:0] st;
+    int t;
+    env.host.reg_wr(q.func, R_QSEL, (32'(q.rx) << 16) | 32'(q.rel));
+    env.host.reg_wr(q.func, R_Q_CTRL, 32'h0);
+    t = 0;
+    do begin
+      env.host.reg_rd(q.func, R_Q_STATUS, st);
+      if (++t > 5000) $fatal(1, "%s: queue %0d never drained (%08h)", name, q.abs_q, st);
+    end while (!st[1]);
+  endtask
+
   // One reset round over the functions in fs.
   task reset_round(int fs[$]);
     bit [31:0] flr;
@@ -91,6 +107,20 @@ class ebt_test_flr_random extends ebt_test_isol;
       void'(rxb.release_queue(rq[f].abs_q));
       rxb.clear_counts(f, '{rq[f].abs_q});
       self[f] = env.rng.chance(50);
+    end
+    if (by_disable) begin
+      // The variant without the reset: the queues are disabled and drained instead.
+      foreach (fs[i]) begin
+        disable_q(tq[fs[i]]);
+        disable_q(rq[fs[i]]);
+        env.sb.tol_deadline[tq[fs[i]].abs_q] = longint'(g_cycle) + 200;
+        n_resets++;
+      end
+      foreach (fs[i]) begin
+        setup_queues(fs[i]);
+        paused[fs[i]] = 0;
+      end
+      return;
     end
     foreach (fs[i]) begin
       $display("%s: [%0d] reset of function %0d requested %s", name, g_cycle, fs[i],
@@ -118,6 +148,7 @@ class ebt_test_flr_random extends ebt_test_isol;
     int pend;
     nf = (env.cfg.num_func >= 8) ? 6 : 3;
     if (!$value$plusargs("resets=%d", nres)) nres = (nf == 6) ? 6 : 4;
+    by_disable     = $test$plusargs("by_disable");
     env.axi.rd_min = 50;
     env.axi.rd_max = 800;
     env.axi.wr_min = 20;
