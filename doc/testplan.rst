@@ -132,7 +132,8 @@ odd-length payloads                                             tx_basic, rx_bas
 a short final segment                                           tx_tso (one-byte last segment)
 quota accounting when both ports deliver frames to the same     rx_quota_edge (identical frames
 function in the same cycle                                      lined up on both ports at the
-                                                                quota edge; same-cycle
+                                                                quota edge and at the pool
+                                                                limit edge; same-cycle
                                                                 classification recorded by
                                                                 cg_adm_edge and required; drop
                                                                 and packet counters exact)

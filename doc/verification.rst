@@ -297,11 +297,12 @@ rx_quota       three functions with different quotas and pool limits and no buff
                RXB_FREE, per-function and per-queue drop and packet counters against the model
                after each phase; then delivery of every admitted frame, RXB_FREE back to every
                cell, and the pool taken again by another function.
-rx_quota_edge  one function one reservation below its quota; identical 1,518-byte frames lined
-               up on both ports (swept offsets); exactly one admitted per attempt (drop counter
-               per attempt, delivery), the same-cycle case recorded in ``cg_adm_edge`` and
-               required on Dual; counters and RXB_FREE at the end. Compact: pairs back to back on
-               its single port.
+rx_quota_edge  one function one reservation below its quota, then another one reservation
+               below its pool limit; identical 1,518-byte frames lined up on both ports (swept
+               offsets); exactly one admitted per attempt (drop counter per attempt, delivery),
+               the same-cycle case recorded in ``cg_adm_edge`` and required on Dual for both
+               edges; counters and RXB_FREE at the end. Compact: pairs back to back on its
+               single port.
 rx_filter      every function with a unicast entry; a set and the CAM filled (every slot checked
                against the placement rule), full (status 1); deletes (and not found, status 2)
                and re-adds into the freed way and CAM slot under traffic; broadcast to all,
@@ -485,3 +486,32 @@ perf_rx Dual s1                          pass: 0 drops in 100,000 frames
 tx_tso, tx_drops, flr (Dual s1)          fail as listed in ``dv/known_failures.txt``
 perf_rx Compact s1 (5,000 frames)        fails as listed: 2,495 drops
 ======================================== ========================================================
+
+Function-level reset, admission, filter and doorbell tests (seed 1, random initial state,
+``dv/tests/run_test.sh``), on the design before the function-level reset sequence and
+segmentation were built:
+
+======================================== ========================================================
+run                                      result
+======================================== ========================================================
+rx_quota Dual, Compact                   pass: every RXB_FREE, RXB setting, drop and packet
+                                         counter equals the admission model (95 values on Compact)
+rx_quota_edge Dual                       pass: 40 attempts, 5 with both classifications in the
+                                         same cycle, exactly one frame of each pair admitted
+rx_quota_edge Compact                    pass: 8 back-to-back pairs on the single port
+rx_filter Dual, Compact                  pass: set and CAM full after 19 (Compact 7) more
+                                         entries, every slot and status as predicted, 3 (7)
+                                         replicas of the function without space refused, 11
+                                         misses counted
+db_foreign Dual, Compact                 pass: DB_DROPPED exact (CQDB counted), no request of
+                                         either function, traffic after the reassignment
+flr_random +by_disable Dual, Compact     pass: 10 (6) queue disables and drains under traffic,
+                                         7 old frames tolerated, everything else exact
+rx_basic Dual, Compact                   pass
+flr, flr_rx, flr_random, flr_timeout     fail as listed in ``dv/known_failures.txt``: the large
+Dual and Compact                         send ends with status TOO_LONG (flr), FN_FLR.done never
+                                         sets (flr_rx, flr_random), FN_STATUS shows no reset in
+                                         progress (flr_timeout); the steps after the reset have
+                                         not run
+======================================== ========================================================
+
