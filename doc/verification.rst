@@ -496,8 +496,9 @@ run                                      result
 ======================================== ========================================================
 rx_quota Dual, Compact                   pass: every RXB_FREE, RXB setting, drop and packet
                                          counter equals the admission model (95 values on Compact)
-rx_quota_edge Dual                       pass: 40 attempts, 5 with both classifications in the
-                                         same cycle, exactly one frame of each pair admitted
+rx_quota_edge Dual                       pass: 40 attempts per edge, 6 (quota) and 4 (pool)
+                                         with both classifications in the same cycle, exactly
+                                         one frame of each pair admitted
 rx_quota_edge Compact                    pass: 8 back-to-back pairs on the single port
 rx_filter Dual, Compact                  pass: set and CAM full after 19 (Compact 7) more
                                          entries, every slot and status as predicted, 3 (7)
@@ -515,3 +516,9 @@ Dual and Compact                         send ends with status TOO_LONG (flr), F
                                          not run
 ======================================== ========================================================
 
+Planted fault, applied once to a copy of the repository (never to the project): port 1's
+quota check in the receive buffer's admission taken against the counters only, without port
+0's same-cycle charge. rx_quota_edge (Dual, seed 1) then fails at its second attempt: both
+frames of the pair admitted at the quota edge. The classifications of that pair were taken
+one cycle apart, inside one two-cycle admission round, so the cover point's same-cycle bin
+is the stricter of the two cases.
