@@ -509,6 +509,8 @@ db_foreign Dual, Compact                 pass: DB_DROPPED exact (CQDB counted), 
 flr_random +by_disable Dual, Compact     pass: 10 (6) queue disables and drains under traffic,
                                          7 old frames tolerated, everything else exact
 rx_basic Dual, Compact                   pass
+rx_quota, rx_quota_edge, rx_filter,      pass with seed 2 as well, both configurations (Dual
+db_foreign, flr_random +by_disable       rx_quota_edge: 3 and 4 same-cycle attempts)
 flr, flr_rx, flr_random, flr_timeout     fail as listed in ``dv/known_failures.txt``: the large
 Dual and Compact                         send ends with status TOO_LONG (flr), FN_FLR.done never
                                          sets (flr_rx, flr_random), FN_STATUS shows no reset in
