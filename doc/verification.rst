@@ -524,3 +524,8 @@ quota check in the receive buffer's admission taken against the counters only, w
 frames of the pair admitted at the quota edge. The classifications of that pair were taken
 one cycle apart, inside one two-cycle admission round, so the cover point's same-cycle bin
 is the stricter of the two cases.
+
+A second planted fault, on another copy: the queue manager's ownership check accepting a
+relative queue equal to the function's count (``<=`` for ``<``). db_foreign (Dual, seed 1)
+fails at once: the window write through QSEL = count reached the next function's queue and
+read back DEAD0000 instead of zero.
