@@ -31,7 +31,10 @@ dv/agents/ebt_axi_mem_agent.sv  AXI4 subordinate memory: sparse memory (``ebt_me
                                 writes), random ready stalls on AR, AW and W, write-response
                                 latency by address range (completion rings answered at once while
                                 payload writes are held), write data committed at the response
-                                (``commit_at_b``), listeners for monitors
+                                (``commit_at_b``), listeners for monitors; per stream ID reads held
+                                back by extra cycles or withheld until released (their data taken
+                                at acceptance, so a late answer carries the old memory), write
+                                responses held back
 dv/agents/ebt_drv_port.sv       runs operations of the C driver ``sw/ebt_drv.c`` through DPI-C:
                                 serves each register access of the driver on the AXI4-Lite driver
                                 and each memory access on the host memory
@@ -50,7 +53,8 @@ dv/agents/ebt_mac_tx_mon.sv     MAC TX model per port in the port clock: tready 
                                 + FCS 4 B + gap 12 B against 40 (10) bytes per port clock; random
                                 stall mode; frame capture file for the Python recheck
 dv/agents/ebt_mac_rx_drv.sv     MAC RX model per port: frames at no more than the line rate with the
-                                same accounting, tuser (frame error) with tlast
+                                same accounting, tuser (frame error) with tlast; a frame starts only
+                                from a given port clock count, to line up both ports' frame starts
 dv/agents/ebt_pkt_build.sv      builds Ethernet/VLAN/IPv4 (options)/IPv6 (extension headers)/TCP/UDP
                                 frames with correct or garbage checksums, and sum-FFFF payloads
 dv/model/ebt_nic_model.sv       the reference model (below)
@@ -60,6 +64,11 @@ dv/model/ebt_cnt_model.sv       counter model: per queue and function, from ever
 dv/tests/ebt_cnt_check.sv       end-of-test check of every counter against the counter model
 dv/model/ebt_cov.sv             covergroups (packet types, lengths, offload flags, TX status, RX
                                 flags, function and queue spread)
+dv/model/ebt_rxb_model.sv       receive-buffer admission model (below)
+dv/model/ebt_cov_adm.sv         covergroup of admission at a quota edge (same-cycle pair x outcome)
+dv/tests/ebt_test_isol.sv       common steps of the FLR and RX isolation tests: FLR request and
+                                wait, what a reset clears and keeps, counter and RXB reads against
+                                the admission model, filter commands with status and slot
 dv/sva/ebt_axi_mgr_chk.sv       AXI4 manager protocol: AW/W/AR stable until ready, size = full beat,
                                 INCR, AxCACHE 0011, AxPROT 000, no burst over or across 4 KB, W
                                 beats = AWLEN + 1 with WLAST (W may lead AW), no B/R without an
@@ -102,6 +111,17 @@ Reference model
   good or bad flag, the IPv4 header flags as checked on the whole frame. The Toeplitz
   implementation is checked at start against the published RSS verification vector (IPv4
   66.9.149.187:2794 to 161.142.100.80:1766 gives 323e8fc2, with TCP 51ccc178).
+
+Admission model
+  ``ebt_rxb_model`` follows the receive buffer page: a destination is admitted at frame start
+  when the uncommitted cells hold a maximum-frame reservation R (6 cells Dual, 24 Compact) and
+  the function's quota bucket has R left, else its pool limit and the pool both have R left;
+  the admitted frame then holds its own cells in that bucket until it leaves the buffer. Drops
+  are counted per function and absolute queue as the statistics unit counts them. The model
+  is exact when each earlier frame's reservation has been trimmed before the next decision, so
+  the tests that compare exactly use 1,518-byte frames (exactly R cells) or frames spaced far
+  apart, and keep frames in the buffer by posting no buffers; with buffers posted, a frame
+  leaves the model when the scoreboard has seen its completion (the block frees it earlier).
 
 Scoreboard
   TX frames seen on a port are matched against the head of each TX queue assigned to that
@@ -320,45 +340,51 @@ reset_traffic  function 1 sends random packets (as tx_basic) from four TX queues
 regs_access    NUM_FUNC; SLVERR for reads and writes of the PF-reserved region from non-PF pages;
                unlisted offset reads zero; MSI mask resets to one; foreign doorbells ignored, no
                DMA, counted in DB_DROPPED.
-flr            function 2 mid-way through a 64 KB send and function 1 with reads in flight (200 to
-               600 cycles); the PF resets function 1 and polls FN_FLR.done; PF event MSI;
-               FN_STATUS; no request with function 1's stream ID between done and re-enable;
-               function 1's old frames tolerated only until done; its queue set up again on the
-               same number sends new packets exactly; function 2's send completes intact.
-drv            the C driver ``sw/ebt_drv.c`` through DPI-C: NUM_FUNC checked, PF and function 1
-               assigned, MSI and event vectors, TX queues (one per port) and an RX queue set up
-               by the driver's queue setup sequence; mailbox function 1 to PF and PF to function
-               1 (event MSIs, MBOX_PF_PEND, same words, a second receive empty); then 40 TX
-               packets posted and rung by the driver and RX frames into buffers the driver
-               posted, both completion rings polled and re-armed by the driver, every frame and
-               completion against the model. ``+drv_flr=1`` then resets function 1 through the
-               driver (FN_FLR.done, PF event MSI) and expects its counters scrubbed.
-cmpl_race      completion and MSI writes answered at once, payload write responses held 300 to
-               1,500 cycles out of order, write data visible in memory only at its response;
-               120 RX frames (60 to 1,514 bytes, multi-buffer) over three queues and every port
-               plus TX packets; ordering monitor on every RX completion, buffer bytes and fields.
-desc_err       SLVERR/DECERR on the descriptor at ring index 8 + p, p = 0..7, first on a TX queue
-               (24 one-descriptor packets) then on an RX queue (24 buffers), a fresh queue per
-               round: exactly the work before the first descriptor of the failing beat is done,
-               Q_STATUS error, cause and index, FN_STATUS, FN_ERR_CAUSE, event MSI; function 2
-               carries TX and RX traffic throughout without error.
-rx_dma_err     SLVERR on the buffer of one RX descriptor of function 1, DECERR on one of function
-               3: frames before it delivered exactly, the failing frame's completion with the
-               DMA error flag (bytes not compared), nothing after it, Q_STATUS cause RX payload
-               write, FN_STATUS, FN_ERR_CAUSE, event MSI; function 2 untouched, no event MSI.
-msi            vectors read back; masked vector: pending set, one MSI on unmask; moderation by
-               count 4 and timer 16 ticks on one TX queue with the test consuming completions:
-               count, disarmed silence, CQDB without arm, and every case of the re-arm rule
-               (w >= count at once, 0 < w < count by timer or by count, w = 0 waits armed).
-mbox           200 random mailbox steps between the PF and functions 1..7 (Compact 1..3) under
-               function 1's TX and RX traffic: model of valid/busy per direction, words written
-               while busy dropped and sends ignored, MBOX_CTRL, MBOX_PF_CTRL, FN_STATUS[3],
-               MBOX_PF_PEND, words as sent, an event MSI after every accepted send.
-port_reset     port_rst_n of the last port (Dual: port 1, Compact: port 0) low 2 to 40 cycles
-               under traffic while the core runs; the other port's traffic is checked strictly
-               throughout, the reset port's in-flight frames become optional (TX completions
-               stay required), the register port answers during the reset, and the reset port's
-               new traffic after the release is checked in full.
+flr            function 2 mid-way through a 64 KB send and function 1 with descriptor and payload
+               reads in flight, every read of function 1 held back 3,000 cycles (plus 200 to 600);
+               the PF resets function 1; while busy a doorbell is ignored and counted; PF event
+               MSI; FN_STATUS and FN_FLR; function 1's vectors, RSS key, table and enable, event
+               vector, mailboxes both ways, error state and counters read zero, FN_TXQ, FN_RXQ,
+               FN_STREAM, FN_CFG and TXS_WEIGHT read back; no request with function 1's stream
+               ID between done and re-enable; function 1's old frames tolerated only until done;
+               its queue set up again at once on the same number with new rings sends new
+               packets exactly; function 2's send completes exact and whole.
+flr_rx         function 1 with 1,518-byte frames stored on a bufferless queue and frames being
+               written with write responses held back 1,500 cycles; function 2 holding frames and
+               receiving throughout; reset of function 1; RXB_FREE and RXB settings against the
+               admission model after it; the queues set up again on the same ring and
+               completion-ring memory (a stale completion would appear); function 1 then takes
+               exactly its quota plus pool limit (one more frame dropped, counters exact) and
+               every admitted frame is delivered.
+flr_random     functions 1 to 6 (Compact 3) sending and receiving at random; random rounds reset
+               one or two random functions, by the PF or by themselves; their traffic before the
+               reset is tolerated, after it checked exactly; all other traffic exact throughout.
+flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR.timeout no
+               earlier than 65,536 cycles and no later than 65,536 + 4,096 (+200 for the poll)
+               after the request, busy and doorbells counted meanwhile, PF event MSI; function 2
+               sends and receives on every port throughout; function 1's queues set up again
+               with new rings, then the withheld reads are answered: nothing of them may reach
+               the reused queues.
+rx_quota       three functions with different quotas and pool limits and no buffers: one takes
+               its quota and the whole pool, the others still get their quota without a drop;
+               RXB_FREE, per-function and per-queue drop and packet counters against the model
+               after each phase; then delivery of every admitted frame, RXB_FREE back to every
+               cell, and the pool taken again by another function.
+rx_quota_edge  one function one reservation below its quota, then another one reservation
+               below its pool limit; identical 1,518-byte frames lined up on both ports (swept
+               offsets); exactly one admitted per attempt (drop counter per attempt, delivery),
+               the same-cycle case recorded in ``cg_adm_edge`` and required on Dual for both
+               edges; counters and RXB_FREE at the end. Compact: pairs back to back on its
+               single port.
+rx_filter      every function with a unicast entry; a set and the CAM filled (every slot checked
+               against the placement rule), full (status 1); deletes (and not found, status 2)
+               and re-adds into the freed way and CAM slot under traffic; broadcast to all,
+               multicast to three and to one, the last function without space (only its
+               replicas dropped and counted); misses to the PF's queue and dropped; FILT_MISSES.
+db_foreign     TXDB, RXDB, CQDB and the queue window beyond the function's count (the next
+               function's queues): ignored, no AXI request, exact DB_DROPPED, the other
+               function's queue unchanged; traffic; then the PF moves the queue ranges (queues
+               drained first) and both functions run on the new translation.
 ============== ================================================================================
 
 Coverage: build with ``--coverage-user`` and run with
@@ -439,6 +465,21 @@ design that differs fails the named test and one of the two must change.
 - FLR: old frames of the reset function may still leave until FN_FLR.done (jobs already in
   the offload pipeline finish or are discarded whole), none after done plus 200 cycles; the
   reset function issues no AXI request between done and the next queue enable.
+- DB_DROPPED counts every TXDB, RXDB and CQDB whose relative queue is not below the
+  function's count, and every queue-window read or write while QSEL is not below it (a QSEL
+  write itself is not counted); a function in reset counts its doorbells too.
+- After a function-level reset: MSI address, data and pending read zero (the mask is not
+  checked: the reset value is one and the scrub clears it); FN_EVENT_VEC, FN_ERR_CAUSE,
+  FN_ERR_COUNT, RSS_KEY, RSS_IND, RSS_CTRL, MBOX_IN, MBOX_PF_IN and the mailbox busy and
+  valid bits read zero; TXS_WEIGHT survives as a TX weight. RX_DEFQ is not relied on: the
+  tests use default queue 0 for a function that is reset (the receive classifier holds
+  RX_DEFQ at zero during the reset).
+- A reset whose drain never finishes ends within ``FLR_DRAIN_CYCLES`` + 4,096 cycles of the
+  request (the queue scrub, the function scrub and done take far less than 4,096), and not
+  before ``FLR_DRAIN_CYCLES``.
+- Filter placement: FILT_CMD's slot is set x 4 + way for the hashed part, the first free way
+  of the set, and the first free CAM slot when the set is full; an add to a full table and a
+  delete of an absent key change nothing.
 - Payload read error: Q_STATUS.error index is not asserted (printed); descriptor read error:
   index is the first descriptor of the failing 64-byte line.
 - The large-send latency is measured from the cycle the AXI4-Lite doorbell write has both
@@ -550,6 +591,10 @@ Large sends, the source address check and transmit rate limits (seed 1, every ru
 random initial state through ``dv/tests/run_test.sh``; the RTL these ran on has neither
 segmentation nor the source check, so their tests fail as ``dv/known_failures.txt`` lists):
 
+Function-level reset, admission, filter and doorbell tests (seed 1, random initial state,
+``dv/tests/run_test.sh``), on the design before the function-level reset sequence and
+segmentation were built:
+
 ======================================== ========================================================
 run                                      result
 ======================================== ========================================================
@@ -596,7 +641,7 @@ quantum forced to 2,048 bytes (TXS_WEIGHT ignored at the visit) made tx_rate fai
 queues of 12 packets per function did not keep the Dual functions backlogged at the
 scheduler (shares followed packet counts, 42%, 35%, 22%) and failed; each function now has
 four queues of 24 packets on Dual.
-=======
+
 drv Dual, Compact                        pass: NUM_FUNC, setup, mailboxes both ways, 40 packets
                                          and the RX frames on the driver's queues; counters
 drv Dual ``+drv_flr=1``                  fails (known): the reset request through the driver
@@ -637,3 +682,38 @@ reads, which no top-level run reaches (the statistics unit test covers the carry
 32); the top level checks the per-function high-word latch by interleaving two functions'
 reads and exact values at rest. The counter check reads at the end of a test only, not
 during traffic.
+rx_quota Dual, Compact                   pass: every RXB_FREE, RXB setting, drop and packet
+                                         counter equals the admission model (95 values on Compact)
+rx_quota_edge Dual                       pass: 40 attempts per edge, 6 (quota) and 4 (pool)
+                                         with both classifications in the same cycle, exactly
+                                         one frame of each pair admitted
+rx_quota_edge Compact                    pass: 8 back-to-back pairs on the single port
+rx_filter Dual, Compact                  pass: set and CAM full after 19 (Compact 7) more
+                                         entries, every slot and status as predicted, 3 (7)
+                                         replicas of the function without space refused, 11
+                                         misses counted
+db_foreign Dual, Compact                 pass: DB_DROPPED exact (CQDB counted), no request of
+                                         either function, traffic after the reassignment
+flr_random +by_disable Dual, Compact     pass: 10 (6) queue disables and drains under traffic,
+                                         7 old frames tolerated, everything else exact
+rx_basic Dual, Compact                   pass
+rx_quota, rx_quota_edge, rx_filter,      pass with seed 2 as well, both configurations (Dual
+db_foreign, flr_random +by_disable       rx_quota_edge: 3 and 4 same-cycle attempts)
+flr, flr_rx, flr_random, flr_timeout     fail as listed in ``dv/known_failures.txt``: the large
+Dual and Compact                         send ends with status TOO_LONG (flr), FN_FLR.done never
+                                         sets (flr_rx, flr_random), FN_STATUS shows no reset in
+                                         progress (flr_timeout); the steps after the reset have
+                                         not run
+======================================== ========================================================
+
+Planted fault, applied once to a copy of the repository (never to the project): port 1's
+quota check in the receive buffer's admission taken against the counters only, without port
+0's same-cycle charge. rx_quota_edge (Dual, seed 1) then fails at its second attempt: both
+frames of the pair admitted at the quota edge. The classifications of that pair were taken
+one cycle apart, inside one two-cycle admission round, so the cover point's same-cycle bin
+is the stricter of the two cases.
+
+A second planted fault, on another copy: the queue manager's ownership check accepting a
+relative queue equal to the function's count (``<=`` for ``<``). db_foreign (Dual, seed 1)
+fails at once: the window write through QSEL = count reached the next function's queue and
+read back DEAD0000 instead of zero.

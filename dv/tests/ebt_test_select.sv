@@ -23,6 +23,13 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_msi           t_msi;
   ebt_test_mbox          t_mbox;
   ebt_test_port_reset    t_port_reset;
+  ebt_test_flr_timeout   t_flr_timeout;
+  ebt_test_flr_rx        t_flr_rx;
+  ebt_test_flr_random    t_flr_random;
+  ebt_test_rx_quota      t_rx_quota;
+  ebt_test_rx_quota_edge t_rx_quota_edge;
+  ebt_test_rx_filter     t_rx_filter;
+  ebt_test_db_foreign    t_db_foreign;
   case (name)
     "tx_basic": begin
       t_tx_basic = new(env);
@@ -115,6 +122,34 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "port_reset": begin
       t_port_reset = new(env);
       return t_port_reset;
+    end
+    "flr_timeout": begin
+      t_flr_timeout = new(env);
+      return t_flr_timeout;
+    end
+    "flr_rx": begin
+      t_flr_rx = new(env);
+      return t_flr_rx;
+    end
+    "flr_random": begin
+      t_flr_random = new(env);
+      return t_flr_random;
+    end
+    "rx_quota": begin
+      t_rx_quota = new(env);
+      return t_rx_quota;
+    end
+    "rx_quota_edge": begin
+      t_rx_quota_edge = new(env);
+      return t_rx_quota_edge;
+    end
+    "rx_filter": begin
+      t_rx_filter = new(env);
+      return t_rx_filter;
+    end
+    "db_foreign": begin
+      t_db_foreign = new(env);
+      return t_db_foreign;
     end
     default: return null;
   endcase
