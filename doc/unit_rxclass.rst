@@ -109,8 +109,10 @@ same cycle. RAMs have no reset, so a scrubber in ``ebt_rxclass_regs`` writes zer
 and indirection word after reset (one word of each a cycle: 4,096 cycles on Dual, 40 on
 Compact) and to a function's words when its ``flr_active`` rises (64 / 10 cycles); RSS_KEY and
 RSS_IND accesses wait while it runs, other registers do not. While ``flr_active`` is high the
-function's RSS_CTRL.enable and RX_DEFQ are held at zero and the function is removed from every
-map. The range check on every indirection entry and default queue stays as a second guard.
+function's RSS_CTRL.enable (its own setting) is held at zero and the function is removed from
+every map; RX_DEFQ, written by the PF, survives the reset and PF writes to it take effect
+during it. The range check on every indirection entry and default queue stays as a second
+guard.
 
 Run-time changes
 ----------------
@@ -212,8 +214,9 @@ model, the placement rule and the decision rules above.
   checked during the traffic.
 - Sustained phase: one header per cycle on every port, no stall, latency <= 16.
 - RSS tables read zero after reset; a function-level reset removes the function from the
-  maps (frames dropped), clears RSS_CTRL and RX_DEFQ and scrubs the key and table; traffic
-  after it ends.
+  maps (frames dropped), clears RSS_CTRL and scrubs the key and table; RX_DEFQ, set to the
+  function's last queue before the reset, reads back unchanged, a PF write during the reset
+  takes effect, and the frames after the reset (RSS off) must reach that queue.
 - Run-time changes under traffic (section "Run-time changes"): with headers on every port
   (gaps, back-pressure), a register thread issues filter adds and deletes (a set filled and
   spilled into the CAM, full, not found, updates in place, re-adds of freed slots), RSS_KEY

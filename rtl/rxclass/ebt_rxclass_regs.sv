@@ -4,7 +4,7 @@
 //           the FILT_* operands, FILT_CMD (starts the command engine) and FILT_MISSES are
 //           flops. After reset, and for a function at the start of its function-level reset,
 //           the RSS key and indirection words are scrubbed to zero; the reset also clears the
-//           function's RSS enable and default queue while it lasts.
+//           function's RSS enable while it lasts. The PF-written default queue survives.
 // Latency:  one request at a time: flop registers answer one cycle after acceptance, RSS
 //           table reads nine cycles after (registered token, pipeline, answer). A FILT_CMD
 //           write waits while a command runs.
@@ -230,11 +230,12 @@ module ebt_rxclass_regs
       if (!rst_n) begin
         rss_en[f] <= 1'b0;
         defq[f]   <= '0;
-      end else if (fm_all_func_cfg[f].flr_active) begin
-        rss_en[f] <= 1'b0;
-        defq[f]   <= '0;
       end else begin
-        if (wr_fn && (req.addr == RSS_CTRL_OFS) && sel) begin
+        // RSS_CTRL is the function's own setting and is cleared while its reset lasts;
+        // RX_DEFQ is the PF's assignment and survives the reset.
+        if (fm_all_func_cfg[f].flr_active) begin
+          rss_en[f] <= 1'b0;
+        end else if (wr_fn && (req.addr == RSS_CTRL_OFS) && sel) begin
           rss_en[f] <= req.wdata[0];
         end
         if (wr_pf && (req.addr == RX_DEFQ_OFS) && sel) begin

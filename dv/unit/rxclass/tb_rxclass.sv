@@ -1007,10 +1007,13 @@ module tb_rxclass;
     kinds["sustained"] = 1;
 
     // 8. Function-level reset of f_rss: removed from maps, RSS state cleared and scrubbed.
+    //    The function's own RSS_CTRL is cleared; RX_DEFQ is the PF's assignment and survives
+    //    (interface specification, "Function-level reset"), so it is set to the function's
+    //    last queue first: the frames after the reset (RSS off) must go there.
+    set_defq(f_rss, QPerF - 1);
     @(negedge clk);
     fcfg[f_rss].flr_active = 1'b1;
     m_rss_en[f_rss]        = 0;
-    m_defq[f_rss]          = 0;
     for (int i = 0; i < 40; i++) m_key[f_rss][i] = 0;
     for (int i = 0; i < RssN; i++) m_ind[f_rss][i] = 0;
     repeat (2) @(negedge clk);
@@ -1021,7 +1024,14 @@ module tb_rxclass;
     rd(0, f_rss, 12'h230, d);
     if (d != 0) fail("RSS_CTRL not cleared by the function-level reset");
     rd(1, f_rss, 12'h900, d);
-    if (d != 0) fail("RX_DEFQ not cleared by the function-level reset");
+    if (d != 32'(QPerF - 1)) begin
+      fail($sformatf("RX_DEFQ %0d after the function-level reset, expected %0d", d, QPerF - 1));
+    end
+    // A PF write during the reset takes effect (the PF's assignment is not held).
+    set_defq(f_rss, 0);
+    rd(1, f_rss, 12'h900, d);
+    if (d != 0) fail($sformatf("RX_DEFQ %0d after a PF write during the reset, expected 0", d));
+    set_defq(f_rss, QPerF - 1);
     for (int w = 0; w < 10; w++) begin
       rd(0, f_rss, 12'h200 + 4 * w, d);
       if (d != 0) fail($sformatf("RSS_KEY[%0d] not scrubbed", w));
@@ -1036,6 +1046,8 @@ module tb_rxclass;
       for (int i = 0; i < 8; i++) send_q[p].push_back(mk_hdr(mac_a, 0, 0, 2, 1, 0));
     end
     drain();
+    rd(1, f_rss, 12'h900, d);
+    if (d != 32'(QPerF - 1)) fail($sformatf("RX_DEFQ %0d after the reset ended", d));
     kinds["function-level reset"] = 1;
 
     // 9. Run-time changes under traffic: filter adds and deletes (set spill into the CAM,
