@@ -137,7 +137,9 @@ and ``last`` set is returned instead. txdma reserves room for 16 descriptors per
 
 RX availability: ``dfetch_rxdma_avail_valid``, ``_ready``, ``dfetch_rxdma_avail``
 (``ebt_rx_avail_t``): descriptors newly valid in an RX queue's cache, in ring order. rxdma
-keeps a count per queue.
+keeps a count per queue. ``last`` is set on the event of the read that failed (its count is
+the descriptors before the failing beat, possibly zero): no further descriptor of the queue
+will become available until it is enabled again.
 
 RX descriptor read (rxdma -> dfetch): ``rxdma_dfetch_desc_req_valid``, ``_ready``,
 ``rxdma_dfetch_desc_req`` (``ebt_rx_desc_req_t``); ``dfetch_rxdma_desc_rsp_valid``,

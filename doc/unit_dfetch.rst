@@ -210,7 +210,11 @@ instead:
 * RX: the report is sent when rxdma has read every cached descriptor before the failing
   index, by the request that makes ``cons = valid``. rxdma reads descriptors only for
   frames, so the error becomes visible (Q_STATUS, function event) only once frames have
-  used the buffers before the failing index; until then the queue keeps receiving into them;
+  used the buffers before the failing index; until then the queue keeps receiving into them.
+  The failing read's availability event is marked ``last`` (sent even when it adds no
+  descriptor), so rxdma knows that no more will come: a head frame that needs more buffers
+  than are left takes the rest and is dropped (:doc:`unit_rxdma`, "Stops and
+  descriptor-read errors"), which releases the report;
 * the report carries the cause and the failing index (``valid``). qm's stop then finds the
   good work taken; the stream answers the requests already accepted (it does not check
   epochs), so the descriptors reach txdma and rxdma;
@@ -264,10 +268,10 @@ Choices where the specification leaves room:
   and the queue listed again), never a stall: the stream empties them without an event.
   The unit test proves the rule at the smallest buffers with the largest frames (section
   "Verification").
-* Not covered by the refetch rule: an RX queue whose read error is held (see "Descriptor
-  errors") with fewer good descriptors before the failing index than its head frame needs
-  never reaches ``cons = valid``, so the report stays held and the queue waits without an
-  error being reported, until it is disabled.
+* An RX queue whose read error is held (see "Descriptor errors") with fewer good
+  descriptors before the failing index than its head frame needs is not covered by the
+  refetch rule; the availability marked ``last`` lets rxdma take the rest (dropping that
+  frame), so ``cons = valid`` is reached and the report is sent.
 
 Latency and throughput
 ----------------------
@@ -359,8 +363,14 @@ tags stale on disable was not caught: with acknowledgements that wait for every 
 engine's epoch check it only guards flows qm does not produce (re-enable without a drained
 disable); it stays as a second guard.
 
-Not tested at unit level: an RX read error held while the head frame needs more than the
-good descriptors before the failing index (see "Choices"), back-pressure on
+* an RX read error held while the consumer's head frame needs more than the good
+  descriptors before the failing index: the consumer model stops taking at the error and,
+  once an availability marked ``last`` has arrived, asks for the rest in one request as
+  rxdma does; the report must then come with the checks above (at least one such rest
+  request per run). Every RX availability of zero descriptors must be marked ``last``, and
+  ``last`` must come at most once per enable and only on a queue whose read failed.
+
+Not tested at unit level: back-pressure on
 ``dfetch_qm_qerr`` longer than a few cycles,
 ``QOP_SCRUB``, several queues disabled at once, a stop from another unit while an error
 report is held (same path as the disable), timing and area.

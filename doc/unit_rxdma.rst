@@ -25,13 +25,17 @@ Microarchitecture
 
 Queue state
   Flops per queue: enabled, stopped (by a write error), epoch (4 bits; 4,096 bits on Dual).
+  The epoch is that of the last enable, disable or scrub: a ``QOP_STOP`` clears the enable
+  but keeps the epoch (see "Stops and descriptor-read errors" below).
   A RAM per queue (``ebt_rxdma_sel``): buffer size, owning function, cached descriptors not
-  yet claimed, head frame present and the buffers it needs (``ceil(len / 2^buf_log2)``,
-  1 to 6). One event per cycle updates it in a read-modify-write pipeline with a one-deep
-  bypass: selection (priority), queue enable (restarts the state), head event from rxbuf,
-  descriptor availability from dfetch. After each event the queue is eligible when enabled,
-  not stopped, a head frame waits and the cached descriptors cover it; eligible queues are
-  bits of a flop bitmap (1,024 bits) and counted per function.
+  yet claimed, descriptor end (an availability marked ``last`` has arrived), head frame
+  present and the buffers it needs (``ceil(len / 2^buf_log2)``, 1 to 6). One event per
+  cycle updates it in a read-modify-write pipeline with a one-deep bypass: selection
+  (priority), queue enable (restarts the state), head event from rxbuf, descriptor
+  availability from dfetch. After each event the queue is eligible when enabled, not
+  stopped, a head frame waits and the cached descriptors cover it, or, after the descriptor
+  end, at least one is cached; eligible queues are bits of a flop bitmap (1,024 bits) and
+  counted per function.
 
 Selection
   Round robin among functions with eligible queues (``ebt_rr_arb``), then round robin among
@@ -72,11 +76,35 @@ Retirement and completion
   frames of the queue discarded), and reports ``QERR_PAY_WR`` once with the frame's first
   descriptor index on ``rxdma_qm_qerr``.
 
+Stops and descriptor-read errors
+  The architecture's rule for a descriptor-read error is that the descriptors before the
+  failing beat are used and the queue stops at the failing index. dfetch holds its report
+  until rxdma has asked for every descriptor before that index (see :doc:`unit_dfetch`,
+  "Descriptor errors"), so when qm's ``QOP_STOP`` arrives every frame placed in those
+  descriptors has already been issued. The stop clears the queue's enable (no further
+  selection, and a frame selected but not yet issued asks for no descriptors and is
+  consumed without writes) but keeps the epoch, so the frames already issued are written
+  and completed (cmpl keeps the enable epoch as well); no frame is ever given a descriptor
+  at or after the failing index, since dfetch never announces one. A stop caused by another
+  unit is handled the same way. A write error of the queue itself
+  sets ``stopped``, which discards its later frames; a disable or scrub changes the epoch,
+  which discards every frame of the queue not yet retired.
+
+  A head frame that needs more buffers than the good descriptors left before the failing
+  index can never be placed, and without a request for those descriptors dfetch would hold
+  the report for ever. Once the availability marked ``last`` has arrived, such a frame is
+  therefore selected with the remaining descriptors (1 to 5): it asks rxbuf for the frame
+  and dfetch for those descriptors, and is consumed without writes and without a completion
+  (its cells are freed; no counter records it). That request releases dfetch's report, and
+  the queue then stops with cause ``QERR_DESC_RD`` and the failing index; the frames behind
+  it are flushed by rxbuf on the stop. With no good descriptor left, dfetch reports at once.
+
 Drain
   On ``QOP_DISABLE`` of an RX queue rxdma snapshots the frames granted and not yet retired
   and acknowledges on ``rxdma_qm_qack`` when those have retired and rxbuf's flushed event for
   the queue has arrived. ``QOP_STOP`` and ``QOP_SCRUB`` clear the enable without an
-  acknowledgement; ``QOP_ENABLE`` restarts the queue's state (no descriptors, no head).
+  acknowledgement (a stop keeps the epoch, see above); ``QOP_ENABLE`` restarts the queue's
+  state (no descriptors, no head, no descriptor end).
 
 Latency and throughput
 ----------------------

@@ -310,6 +310,7 @@ module ebt_dfetch
 
   assign dfetch_rxdma_avail.qid   = rxav_out.qid;
   assign dfetch_rxdma_avail.count = rxav_out.cnt;
+  assign dfetch_rxdma_avail.last  = rxav_out.last;
   assign rxav_room                = has_room(rxav_count);
 
   ebt_fifo #(

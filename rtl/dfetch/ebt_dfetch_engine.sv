@@ -482,7 +482,9 @@ module ebt_dfetch_engine
               nxt_st.open_tso = rt_tail_s2;
             end
             txavail_push = !rx_s2 && (ev_s2.pkts != '0);
-            rxavail_push = rx_s2 && (ev_s2.cnt != '0);
+            // RX: a failing read always announces itself (last, possibly with no
+            // descriptor) so that rxdma knows no more descriptors will come.
+            rxavail_push = rx_s2 && ((ev_s2.cnt != '0) || ev_s2.bad);
             if (ev_s2.bad) begin
               // No fetch from here on. The report waits until the consumer has used the good
               // descriptors before the failing index (valid), so that qm's stop cannot
@@ -563,6 +565,7 @@ module ebt_dfetch_engine
   assign txavail.tso  = {rt_tsom_s2[DF_BATCH_MAX-1:1], rt_starts ? rt_tsom_s2[0] : c_st.open_tso};
   assign rxavail.qid  = qid_s2;
   assign rxavail.cnt  = ev_s2.cnt;
+  assign rxavail.last = ev_s2.bad;
 
   // ------------------------------------------------------------------ write back
   always_ff @(posedge core_clk or negedge core_rst_n) begin

@@ -98,6 +98,7 @@ package ebt_dfetch_pkg;
   typedef struct packed {
     logic [QID_W-1:0]    qid;
     logic [DF_CNT_W-1:0] cnt;
+    logic                last;  // RX: the fetch stopped at a read error
   } df_avail_t;
 
   // Whole TX packets newly cached by one read, with the large-send flag of each packet (its

@@ -316,7 +316,8 @@ package ebt_pkg;
   // RX descriptors newly cached for a queue.
   typedef struct packed {
     logic [QID_W-1:0]      qid;
-    logic [DESC_CNT_W-1:0] count;  // 1..16 more descriptors valid in the cache
+    logic [DESC_CNT_W-1:0] count;  // 0..16 more descriptors valid in the cache (0 only with last)
+    logic                  last;   // a read error stopped the fetch: no more for this enable
   } ebt_rx_avail_t;
 
   // Request for the next count RX descriptors of a queue (rxdma has counted them).

@@ -94,6 +94,7 @@ module ebt_rxdma
   logic [   NumQ-1:0] q_en;
   logic [   NumQ-1:0] q_stop;
   logic [   NumQ-1:0] q_on;
+  logic [   NumQ-1:0] q_live;
   logic [EPOCH_W-1:0] q_epoch    [NumQ];
   logic [  QIdxW-1:0] cfg_q;
   logic               cfg_rx;
@@ -103,6 +104,16 @@ module ebt_rxdma
   assign cfg_q  = qm_all_qcfg.qid[QIdxW-1:0];
   assign cfg_rx = qm_all_qcfg_valid && qm_all_qcfg.rx;
   assign q_on   = q_en & ~q_stop;
+  assign q_live = ~q_stop;
+
+  // q_on gates selection and new descriptor requests. A QOP_STOP (an error reported by
+  // another unit, such as a descriptor-read error) ends new work only: it clears the enable
+  // but keeps the epoch, so frames already issued, whose descriptors were read before the
+  // stop, are still written and completed (cmpl keeps the enable epoch too). dfetch sends
+  // a descriptor-read error only after rxdma has asked for every good descriptor, so these
+  // frames are exactly those placed before the failing index. A disable or scrub changes
+  // the epoch and discards them; a write error of the queue (q_stop) discards its later
+  // frames.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,8 +127,10 @@ module ebt_rxdma
         q_stop[stop_q] <= 1'b1;
       end
       if (cfg_rx) begin
-        q_epoch[cfg_q] <= qm_all_qcfg.epoch;
-        q_en[cfg_q]    <= (qm_all_qcfg.op == QOP_ENABLE);
+        if (qm_all_qcfg.op != QOP_STOP) begin
+          q_epoch[cfg_q] <= qm_all_qcfg.epoch;
+        end
+        q_en[cfg_q] <= (qm_all_qcfg.op == QOP_ENABLE);
         if (qm_all_qcfg.op == QOP_ENABLE) begin
           q_stop[cfg_q] <= 1'b0;
         end
@@ -158,6 +171,7 @@ module ebt_rxdma
   logic [FUNC_W-1:0] sel_func;
   logic [       3:0] sel_buf_log2;
   logic [       2:0] sel_bufs;
+  logic              sel_drop;
   logic              flushed_valid;
   logic [ QIdxW-1:0] flushed_q;
 
@@ -187,7 +201,8 @@ module ebt_rxdma
     .sel_q        (sel_q),
     .sel_func     (sel_func),
     .sel_buf_log2 (sel_buf_log2),
-    .sel_bufs     (sel_bufs)
+    .sel_bufs     (sel_bufs),
+    .sel_drop     (sel_drop)
   );
 
   // ------------------------------------------------------------------ writer
@@ -205,8 +220,10 @@ module ebt_rxdma
     .sel_func      (sel_func),
     .sel_buf_log2  (sel_buf_log2),
     .sel_bufs      (sel_bufs),
+    .sel_drop      (sel_drop),
     .sel_room      (sel_room),
     .q_on          (q_on),
+    .q_live        (q_live),
     .q_epoch       (q_epoch),
     .deq_valid     (rxdma_rxbuf_deq_valid),
     .deq_ready     (rxdma_rxbuf_deq_ready),

@@ -1,7 +1,8 @@
 // ebt_rxdma_chk: concurrent assertions of the receive DMA writer, bound to ebt_rxdma.
 // Function: valid/ready stability on every channel rxdma drives (AW, W, completion, error,
 //           dequeue, descriptor request), AW within one 4 KB page, outstanding-frame count
-//           bounds, and the drain acknowledgement only while a drain is pending.
+//           bounds, a dropped selection with at least one descriptor, and the drain
+//           acknowledgement only while a drain is pending.
 // Latency:  none (checker).
 // Handshakes: none (observes only).
 module ebt_rxdma_chk
@@ -38,6 +39,9 @@ module ebt_rxdma_chk
   input logic                         dr_active,
   input logic                         grant_valid,
   input logic                         retire_valid,
+  input logic                         sel_valid,
+  input logic                         sel_drop,
+  input logic             [      2:0] sel_bufs,
   input logic             [      9:0] in_flight
 );
 
@@ -88,6 +92,10 @@ module ebt_rxdma_chk
   assert property (rxdma_axi_aw_valid |-> (rxdma_axi_aw.addr[$clog2(BeatB)-1:0] == '0));
   a_dreq_count :
   assert property (rxdma_dfetch_desc_req_valid |-> (rxdma_dfetch_desc_req.count != '0));
+  // a frame dropped for too few descriptors (after a read error) still takes at least one,
+  // so that its request releases dfetch's held error report
+  a_drop_bufs :
+  assert property (sel_valid && sel_drop |-> (sel_bufs != '0));
   a_cmpl_rx :
   assert property (rxdma_cmpl_req_valid |-> rxdma_cmpl_req.rx);
   a_qerr_cause :

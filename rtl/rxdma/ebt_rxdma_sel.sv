@@ -3,8 +3,11 @@
 //           count) in a RAM updated by one event per cycle (queue enable, selection, head
 //           event from rxbuf, descriptor availability from dfetch) in a read-modify-write
 //           pipeline with a one-deep bypass. A queue is eligible when it is enabled, not
-//           stopped, has a head frame and caches enough descriptors for it; eligible queues
-//           are bits of a flop bitmap, counted per function. Selection is round robin among
+//           stopped, has a head frame and caches enough descriptors for it, or, once dfetch
+//           has announced that a read error ended the fetch, caches fewer but at least one
+//           (the frame is then selected to be dropped with the remaining descriptors, which
+//           releases dfetch's held error report); eligible queues are bits of a flop bitmap,
+//           counted per function. Selection is round robin among
 //           functions with eligible queues, then round robin among the function's queues
 //           (a two-level word/bit search limited to the function's queue range); a granted
 //           queue is locked until its selection event has updated its state.
@@ -49,7 +52,8 @@ module ebt_rxdma_sel
   output logic           [ QIdxW-1:0] sel_q,
   output logic           [FUNC_W-1:0] sel_func,
   output logic           [       3:0] sel_buf_log2,
-  output logic           [       2:0] sel_bufs
+  output logic           [       2:0] sel_bufs,
+  output logic                        sel_drop                 // drop the frame (too few)
 );
 
   localparam int unsigned WayN = (NumQ < 32) ? NumQ : 32;
@@ -74,6 +78,7 @@ module ebt_rxdma_sel
     logic [3:0]        buf_log2;
     logic [FUNC_W-1:0] func;
     logic [4:0]        desc;       // cached descriptors not yet claimed
+    logic              desc_end;   // a read error ended the fetch: desc is all there will be
     logic              head;       // a head frame is waiting
     logic [2:0]        head_bufs;  // buffers the head frame needs
   } qstate_t;
@@ -83,6 +88,7 @@ module ebt_rxdma_sel
     logic [QIdxW-1:0]     q;
     logic [FRM_LEN_W-1:0] len;
     logic [4:0]           count;
+    logic                 last;
     logic [FUNC_W-1:0]    func;
     logic [3:0]           buf_log2;
   } event_t;
@@ -185,6 +191,7 @@ module ebt_rxdma_sel
       ev_s0.ev    = EV_AVAIL;
       ev_s0.q     = avail.qid[QIdxW-1:0];
       ev_s0.count = avail.count;
+      ev_s0.last  = avail.last;
     end
   end
 
@@ -232,6 +239,11 @@ module ebt_rxdma_sel
     return 3'(sum >> b);
   endfunction
 
+  // A selected head frame with fewer cached descriptors than it needs (only after desc_end)
+  // takes the rest of them and is dropped.
+  logic s1_short;
+  assign s1_short = (st_s1.desc < 5'(st_s1.head_bufs));
+
   always_comb begin
     st_new = st_s1;
     case (ev_s1.ev)
@@ -245,11 +257,12 @@ module ebt_rxdma_sel
         st_new.head_bufs = bufs_of(ev_s1.len, st_s1.buf_log2);
       end
       EV_AVAIL: begin
-        st_new.desc = st_s1.desc + ev_s1.count;
+        st_new.desc     = st_s1.desc + ev_s1.count;
+        st_new.desc_end = st_s1.desc_end || ev_s1.last;
       end
       EV_SELECT: begin
         st_new.head = 1'b0;
-        st_new.desc = st_s1.desc - 5'(st_s1.head_bufs);
+        st_new.desc = s1_short ? '0 : st_s1.desc - 5'(st_s1.head_bufs);
       end
       default: ;
     endcase
@@ -258,7 +271,8 @@ module ebt_rxdma_sel
   // Eligibility after the event. A queue granted this cycle or locked is not set again.
   logic now_elig;
   assign now_elig = (ev_s1.ev != EV_NONE) && (ev_s1.ev != EV_SELECT) && q_on[ev_s1.q] &&
-                    st_new.head && (st_new.desc >= 5'(st_new.head_bufs)) &&
+                    st_new.head && ((st_new.desc >= 5'(st_new.head_bufs)) ||
+                                    (st_new.desc_end && (st_new.desc != '0))) &&
                     !lock[ev_s1.q] && !(clr_en && (clr_q == ev_s1.q));
   assign set_en = now_elig && !elig_set_q;
   assign set_q = ev_s1.q;
@@ -280,7 +294,8 @@ module ebt_rxdma_sel
       sel_q        <= ev_s1.q;
       sel_func     <= st_s1.func;
       sel_buf_log2 <= st_s1.buf_log2;
-      sel_bufs     <= st_s1.head_bufs;
+      sel_bufs     <= s1_short ? st_s1.desc[2:0] : st_s1.head_bufs;
+      sel_drop     <= s1_short;
     end
   end
 

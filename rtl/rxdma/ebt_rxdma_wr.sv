@@ -5,12 +5,13 @@
 //           split at buffer ends and 4 KB boundaries, each with its own tag (Outst tags in
 //           a ring, allocated and retired in order), and streams the rows from rxbuf onto W,
 //           releasing each row to rxbuf once its last beat has left on W. A frame whose
-//           queue was disabled, stopped or re-enabled since selection, or that rxbuf found
-//           flushed, is consumed without writes under a tag that is done at once, so that
-//           retirement stays in selection order. A frame retires when every tag up to its
-//           last has its write response; only then is its completion requested (unless its
-//           epoch is stale or its queue stopped earlier). A write error stops the queue: the
-//           frame's completion carries dma_err and the error is reported once.
+//           queue was disabled or re-enabled since issue (epoch), stopped before issue, or
+//           stopped by a write error, or that rxbuf found flushed, is consumed without
+//           writes under a tag that is done at once, so that retirement stays in selection
+//           order. A frame retires when every tag up to its last has its write response;
+//           only then is its completion requested (unless its epoch is stale or a write
+//           error stopped its queue earlier). A write error stops the queue: the frame's
+//           completion carries dma_err and the error is reported once.
 // Latency:  selection to frame and descriptor requests 1 cycle; frame in to first AW 2 cycles
 //           after the first descriptor; last write response to completion request 1 cycle.
 // Handshakes: as in the interface specification; frames, rows and descriptor responses
@@ -36,9 +37,12 @@ module ebt_rxdma_wr
   input  logic             [ FUNC_W-1:0] sel_func,
   input  logic             [        3:0] sel_buf_log2,
   input  logic             [        2:0] sel_bufs,
+  input  logic                           sel_drop,
   output logic                           sel_room,
-  // live queue state (ebt_rxdma)
+  // live queue state (ebt_rxdma): q_on enabled and not stopped (new work), q_live no
+  // write error (issued work goes on), q_epoch
   input  logic             [   NumQ-1:0] q_on,
+  input  logic             [   NumQ-1:0] q_live,
   input  logic             [EPOCH_W-1:0] q_epoch       [NumQ],
   // rxbuf
   output logic                           deq_valid,
@@ -104,6 +108,7 @@ module ebt_rxdma_wr
     logic [FUNC_W-1:0] func;
     logic [3:0]        buf_log2;
     logic [2:0]        bufs;
+    logic              drop;
   } sel_t;
 
   typedef struct packed {
@@ -111,6 +116,7 @@ module ebt_rxdma_wr
     logic [FUNC_W-1:0]  func;
     logic [3:0]         buf_log2;
     logic [2:0]         bufs;
+    logic               drop;
     logic [EPOCH_W-1:0] epoch;
     logic               desc_sent;
   } meta_t;
@@ -153,7 +159,7 @@ module ebt_rxdma_wr
     .rst_n     (rst_n),
     .in_valid  (sel_valid),
     .in_ready  (sel_in_ready),
-    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs}),
+    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs, sel_drop}),
     .out_valid (sel_head_valid),
     .out_ready (sel_pop),
     .out_data  (sel_head),
@@ -224,6 +230,7 @@ module ebt_rxdma_wr
       iss.func      <= sel_head.func;
       iss.buf_log2  <= sel_head.buf_log2;
       iss.bufs      <= sel_head.bufs;
+      iss.drop      <= sel_head.drop;
       iss.epoch     <= q_epoch[sel_head.q];
       iss.desc_sent <= q_on[sel_head.q];
     end
@@ -371,8 +378,8 @@ module ebt_rxdma_wr
   cinfo_t                                 ci_in;
   logic                                   ci_in_ready;
 
-  assign disc_now = frmq_head.empty || !meta_head.desc_sent ||
-                    (q_epoch[meta_head.q] != meta_head.epoch) || !q_on[meta_head.q];
+  assign disc_now = frmq_head.empty || !meta_head.desc_sent || meta_head.drop ||
+                    (q_epoch[meta_head.q] != meta_head.epoch) || !q_live[meta_head.q];
   assign ag_start = (ag_state == AG_IDLE) && meta_valid && frmq_valid;
   assign meta_pop = ag_start;
   assign frm_done_empty = ag_start && frmq_head.empty;
@@ -584,7 +591,7 @@ module ebt_rxdma_wr
   assign ret_ok = (alloc_ptr != ret_ptr) && tag_done[ret_tag];
   assign ret_frame = tag_last[ret_tag];
   assign ret_err = frame_err || tag_err[ret_tag];
-  assign ret_discard = (q_epoch[ci_q] != ci_head.epoch) || !q_on[ci_q];
+  assign ret_discard = (q_epoch[ci_q] != ci_head.epoch) || !q_live[ci_q];
   assign ret_step    = ret_ok && (!ret_frame || tag_dummy[ret_tag] ||
                                   (ci_valid && cmpl_free && qerr_in_ready));
   assign ci_pop = ret_step && ret_frame && !tag_dummy[ret_tag];

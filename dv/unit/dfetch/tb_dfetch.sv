@@ -135,6 +135,13 @@ module tb_dfetch;
   longint unsigned q_err_quiet[NT];  // no AR of the queue from this cycle on, 0 none
   int unsigned q_err_tag[NT];  // tag of the read with the failing beat
   bit q_err_cancel[NT];  // consumer stops at the error; a disable must cancel the report
+  // RX: consumer stops at the error as if its head frame needed more buffers than are left;
+  // once dfetch marks an availability last (the fetch ended at a read error) it takes the rest
+  // in one request, as rxdma does when it drops such a frame, and the report must follow.
+  bit q_err_short[NT];
+  int unsigned q_last_seen[NT];  // RX availabilities marked last since the enable
+  int unsigned n_short_rest;  // rest requests made after a last availability
+  bit rest_req;  // the rxdma model made a rest request this cycle
   bit q_stopped[NT];
   logic [127:0] q_desc[NT][int unsigned];  // expected descriptor by index
   bit q_eop[NT][int unsigned];
@@ -228,6 +235,7 @@ module tb_dfetch;
     q_eop[t].delete();
     q_pkt_tso[t].delete();
     q_err_quiet[t] = 0;
+    q_last_seen[t] = 0;
   endtask
 
   // ---------------------------------------------------------------- qm model: doorbells
@@ -507,7 +515,14 @@ module tb_dfetch;
         t = find_tq(1'b1, 32'(dfetch_rxdma_avail.qid));
         if (t < 0) $fatal(1, "RX avail for unknown queue");
         if (!q_en[t]) $fatal(1, "RX avail for disabled queue %0d", t);
-        if (dfetch_rxdma_avail.count == 0) $fatal(1, "RX avail of zero");
+        if (dfetch_rxdma_avail.count == 0 && !dfetch_rxdma_avail.last)
+          $fatal(1, "RX avail of zero without last");
+        if (dfetch_rxdma_avail.last) begin
+          if (!q_err_fired[t])
+            $fatal(1, "RX avail marked last on queue %0d without a read error", t);
+          q_last_seen[t]++;
+          if (q_last_seen[t] != 1) $fatal(1, "RX avail marked last twice on queue %0d", t);
+        end
         if (!q_closing[t]) begin
           q_avail[t] += dfetch_rxdma_avail.count;
           q_av_total[t] += dfetch_rxdma_avail.count;
@@ -517,6 +532,26 @@ module tb_dfetch;
       dfetch_rxdma_avail_ready <= ($urandom % 3) != 0;
       if (rxdma_dfetch_desc_req_valid && rxdma_dfetch_desc_req_ready) begin
         rxdma_dfetch_desc_req_valid <= 1'b0;
+      end
+      // A short queue takes the rest of its good descriptors once the last one is announced.
+      rest_req = 0;
+      if (!frames && (!rxdma_dfetch_desc_req_valid || rxdma_dfetch_desc_req_ready) &&
+          rx_reqs.size() < 4) begin
+        for (int unsigned tt = NQ; tt < NT; tt++) begin
+          if (!rest_req && q_err_short[tt] && q_err_kind[tt] == ERR_RD && q_last_seen[tt] != 0 &&
+              q_en[tt] && !q_closing[tt] && q_avail[tt] != 0) begin
+            req_t r;
+            rest_req    = 1;
+            r.t         = tt;
+            r.cnt       = q_avail[tt];
+            q_avail[tt] = 0;
+            n_short_rest++;
+            rx_reqs.push_back(r);
+            rxdma_dfetch_desc_req_valid <= 1'b1;
+            rxdma_dfetch_desc_req.qid   <= QID_W'(q_qid[tt]);
+            rxdma_dfetch_desc_req.count <= DESC_CNT_W'(r.cnt);
+          end
+        end
       end
       // Frame mode: like rxdma, one request of FrameBufs descriptors for a head frame, only
       // once that many are available (the queue's cached count covers the frame).
@@ -544,7 +579,7 @@ module tb_dfetch;
           rxdma_dfetch_desc_req.count <= DESC_CNT_W'(r.cnt);
         end
       end
-      if (!frames && (!rxdma_dfetch_desc_req_valid || rxdma_dfetch_desc_req_ready) &&
+      if (!frames && !rest_req && (!rxdma_dfetch_desc_req_valid || rxdma_dfetch_desc_req_ready) &&
           (fast || ($urandom % 2) == 0) && rx_reqs.size() < 4) begin
         int t;
         t = NQ + ($urandom % NQ);
@@ -561,6 +596,7 @@ module tb_dfetch;
         end
         if (!fast && q_err_kind[t] != ERR_NONE && ($urandom % 8) != 0) t = NT;
         if (t < NT && q_err_cancel[t] && q_err_kind[t] != ERR_NONE && q_err_fired[t]) t = NT;
+        if (t < NT && q_err_short[t] && q_err_kind[t] != ERR_NONE && q_err_fired[t]) t = NT;
         if (t < NT && q_en[t] && !q_closing[t] && q_avail[t] != 0) begin
           req_t r;
           r.t   = t;
@@ -847,6 +883,7 @@ module tb_dfetch;
     n_reads               = 0;
     n_errs                = 0;
     n_cancel              = 0;
+    n_short_rest          = 0;
     n_acks                = 0;
     n_dis_inflight        = 0;
     ack_wait              = -1;
@@ -882,6 +919,7 @@ module tb_dfetch;
       q_err_cons[t]   = -1;
       q_err_quiet[t]  = 0;
       q_err_cancel[t] = 0;
+      q_err_short[t]  = 0;
     end
     // Error queues: a read error on TX and RX, a zero length and a too-long packet.
     q_err_kind[1]      = ERR_RD;
@@ -899,6 +937,11 @@ module tb_dfetch;
     q_err_kind[NQ+2]   = ERR_RD;
     q_err_at[NQ+2]     = 20 + $urandom % 12;
     q_err_cancel[NQ+2] = 1;
+    // RX read error whose good descriptors before the failing index are too few for the
+    // consumer's head frame: the report must still come (after the rest is taken).
+    q_err_kind[NQ+3]   = ERR_RD;
+    q_err_at[NQ+3]     = 20 + $urandom % 12;
+    q_err_short[NQ+3]  = 1;
     repeat (5) @(posedge core_clk);
     core_rst_n = 1'b1;
     repeat (5) @(posedge core_clk);
@@ -1114,8 +1157,10 @@ module tb_dfetch;
     wait_cycles(200);
     if (rds.size() != 0) $fatal(1, "reads still outstanding at the end");
     // A cancel queue whose error found no good work left reports at once (checked as usual).
-    if (n_errs + n_cancel != 6 || n_errs < 4)
-      $fatal(1, "%0d error reports and %0d cancelled, expected 6 in all", n_errs, n_cancel);
+    if (n_errs + n_cancel != 7 || n_errs < 5)
+      $fatal(1, "%0d error reports and %0d cancelled, expected 7 in all", n_errs, n_cancel);
+    if (n_short_rest == 0) $fatal(1, "no rest request after a last RX availability");
+    $display("RX rest requests after a last availability: %0d", n_short_rest);
     if (n_cancel == 0) $fatal(1, "no held error report was cancelled");
     if (n_dis_inflight == 0) $fatal(1, "no disable with reads in flight was exercised");
     for (int t = 0; t < NT; t++) begin
