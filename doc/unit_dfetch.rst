@@ -302,7 +302,8 @@ Verification
 ------------
 
 Unit tests ``dv/unit/dfetch`` (Dual) and ``dv/unit/dfetch_compact`` (Compact), one
-testbench ``tb_dfetch.sv``; seeds 1-20 pass on both. The testbench models are written from
+testbench ``tb_dfetch.sv``; seeds 1-4 pass on both (seeds 1-20 before the RX case with too
+few good descriptors was added). The testbench models are written from
 the interface and host-interface pages:
 
 * host memory with TX and RX rings on 12 TX and 12 RX queues (all 8 + 8 on Compact), ring

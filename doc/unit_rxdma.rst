@@ -133,5 +133,9 @@ Verification
 
 Tested together with rxbuf by ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``; see
 :doc:`unit_rxbuf` for the list. SLVERR and DECERR are injected at random on the failing buffer.
+The stop after a descriptor-read error is tested at the top level by ``desc_err`` (RX rounds:
+every frame placed before the failing beat written and completed, then the stop with cause and
+index); dfetch's side of the ``last`` availability by the dfetch unit test.
 Not tested: a write error on a multi-buffer frame's middle piece, descriptor responses slower
-than 4 cycles.
+than 4 cycles, and the drop of a head frame that needs more buffers than the good descriptors
+left after a descriptor-read error (no test sends a multi-buffer frame into such a queue).

@@ -602,11 +602,10 @@ drv Dual, Compact                        pass: NUM_FUNC, setup, mailboxes both w
 drv Dual ``+drv_flr=1``                  fails (known): the reset request through the driver
                                          times out, FN_FLR.done never sets
 cmpl_race Dual, Compact                  pass: 120 of 120 RX completions checked for ordering
-desc_err Dual, Compact                   TX rounds pass at all eight positions (Dual stops at 8
-                                         or 12, the failing 64-byte beat; Compact at 8 + p);
-                                         RX round 0 fails (known): frames into the buffers
-                                         before the failing beat get no completion (Dual all 8,
-                                         Compact the last one)
+desc_err Dual, Compact                   pass: TX and RX rounds at all eight positions (Dual
+                                         stops at 8 or 12, the failing 64-byte beat; Compact at
+                                         8 + p; RX Dual at 8, Compact at 8 + p rounded to its
+                                         beat); every frame before the failing beat completed
 rx_dma_err Dual, Compact                 pass: DMA error flag, Q_STATUS cause 3, event MSI,
                                          function 2 untouched
 msi Dual, Compact                        pass: timer firings 4,310 and 4,462 cycles (Dual),

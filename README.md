@@ -60,7 +60,7 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   outstanding (8 on Compact) returning out of order and reordered, refetch at half empty,
   never across the ring end, abort and late-data discard by epoch; an error in the middle of a
   batch keeps the descriptors before the failing beat and stops the queue there [tx_error,
-  desc_err (TX; RX is a known issue)].
+  desc_err].
 - Transmit scheduler per port: token bucket per function, deficit-weighted round robin by
   bytes among functions, round robin among a function's queues by a hierarchical bitmap search,
   credit-limited, one grant per cycle [perf_tx].
@@ -198,7 +198,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     4 combining lines churn with more than two busy queues.
 14. dfetch assumes an RX frame needs at most 6 buffers for its refetch trigger; a frame
     needing more than 8 can stall its queue. On RX a descriptor-read error becomes visible
-    only when frames have used the descriptors before it.
+    only when frames have used the descriptors before it; a head frame that needs more
+    buffers than the good descriptors left before the failing index is dropped without a
+    completion or counter (not yet exercised by a test).
 15. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
     one function waiting at once are counted once. Event MSIs are coalesced per function.
 16. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
@@ -210,7 +212,3 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 18. Not yet tested at top level: quota accounting with both ports delivering to one function
     in the same cycle (covered by the rxbuf unit test only), coverage collection, formal and
     mutation runs (CI adds them once every feature runs at the top level).
-19. RX descriptor-read error in the middle of a batch: the frames that should fill the buffers
-    fetched before the failing beat are written but not all completed (Dual: none of 8;
-    Compact: the last one), so the queue's stop loses frames in flight (desc_err_c0_s1 and
-    desc_err_c1_s1 fail in their RX rounds; every TX position passes).
