@@ -1,5 +1,5 @@
-# Ebbtide-NIC build: lint, test and elab on both shipped configurations.
-# Every tool is called directly; a missing tool fails the target.
+# Ebbtide-NIC build: lint, test and elab on both shipped configurations; formal and
+# coverage sign-off. Every tool is called directly; a missing tool fails the target.
 
 BUILD     ?= build
 VERILATOR ?= verilator
@@ -7,6 +7,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE   ?= verible-verilog-format
 PYTHON    ?= python3
+SBY       ?= sby
 JOBS      ?= 4
 TOP_JOBS  ?= $(shell nproc)
 
@@ -28,7 +29,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/result)
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regmap test test-unit test-top \
-        perf elab clean
+        perf elab formal coverage clean
 all: lint test elab
 
 # ------------------------------------------------------------------------------ lint
@@ -105,6 +106,34 @@ elab:
 	  $(YOSYS) -q -l $(BUILD)/elab/$$c.log -p "read_slang -G CfgSel=$$sel \
 	    --top $(TOP) -f $(BUILD)/elab/rtl.f; script syn/elab.ys" || exit 1; \
 	done
+
+# ------------------------------------------------------------------------------ formal
+# One SymbiYosys run per block and parameter set (block:task, see dv/formal/<block>/). A run
+# passes only when sby exits 0 with PASS (a complete proof: PDR, mode prove) and the model
+# holds at least one assertion; a failed, undecided or timed-out proof fails the target.
+FORMAL_RUNS := prio_enc:n5 prio_enc:n8 rr_arb:n5 rr_arb:n8 reg_slice: \
+               fifo:flop3 fifo:flop4 fifo:ram4 fifo:ram5 fifo:ob1_4 fifo:ob1_5
+FORMAL_TIME_LIMIT ?= 1200
+
+formal:
+	@command -v $(SBY) > /dev/null || { echo "formal: $(SBY) not found"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for r in $(FORMAL_RUNS); do \
+	  blk=$${r%%:*}; task=$${r#*:}; name=$$blk$${task:+_$$task}; \
+	  rm -rf $(BUILD)/formal/$$name; \
+	  ( cd dv/formal/$$blk && timeout $(FORMAL_TIME_LIMIT) $(SBY) -f \
+	    -d $(abspath $(BUILD))/formal/$$name $$blk.sby $$task ) \
+	    > $(BUILD)/formal/$$name.log 2>&1; rc=$$?; \
+	  nassert=$$(grep -cE 'cell [$$](check|assert) ' \
+	    $(BUILD)/formal/$$name/model/design_prep.il 2>/dev/null); \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(BUILD)/formal/$$name/status 2>/dev/null \
+	      && [ "$${nassert:-0}" -gt 0 ]; then \
+	    echo "PASS formal $$name ($$nassert assertions proved)"; \
+	  else \
+	    echo "FAIL formal $$name (sby exit $$rc, $${nassert:-0} assertions; see" \
+	      "$(BUILD)/formal/$$name.log)"; fail=1; \
+	  fi; \
+	done; exit $$fail
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,67 @@
+// ebt_fifo_fv: formal harness of ebt_fifo (free inputs, properties attached).
+// Function: instantiates the FIFO and its properties for SymbiYosys; reset is low in the
+//           first cycle and free afterwards.
+// Latency:  as the FIFO.
+// Handshakes: in_valid, in_data and out_ready are free inputs.
+module ebt_fifo_fv #(
+  parameter  int unsigned Width    = 4,
+  parameter  int unsigned Depth    = 3,
+  parameter  bit          RamBased = 1'b0,
+  parameter  int unsigned OutDepth = 2,
+  localparam int unsigned CntW     = $clog2(Depth + 1)
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic             in_valid,
+  input logic [Width-1:0] in_data,
+  input logic             out_ready
+);
+
+  logic             fv_first = 1'b1;  // formal harness only: the first cycle
+  logic             in_ready;
+  logic             out_valid;
+  logic [Width-1:0] out_data;
+  logic [ CntW-1:0] fifo_count;
+
+  always_ff @(posedge clk) begin
+    fv_first <= 1'b0;
+  end
+
+  m_reset_first :
+  assume property (@(posedge clk) !fv_first || !rst_n);
+
+  ebt_fifo #(
+    .Width   (Width),
+    .Depth   (Depth),
+    .RamBased(RamBased),
+    .OutDepth(OutDepth)
+  ) u_dut (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .in_data   (in_data),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_data  (out_data),
+    .fifo_count(fifo_count)
+  );
+
+  ebt_fifo_props #(
+    .Width   (Width),
+    .Depth   (Depth),
+    .RamBased(RamBased),
+    .OutDepth(OutDepth)
+  ) u_props (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .in_data   (in_data),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_data  (out_data),
+    .fifo_count(fifo_count)
+  );
+
+endmodule

@@ -1,0 +1,20 @@
+# ebt_prio_enc: every property for all inputs, N = 5 (not a power of two) and N = 8.
+[tasks]
+n5
+n8
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+n5: read_slang -G N=5 --top ebt_prio_enc_fv ebt_prio_enc.sv ebt_prio_enc_props.sv ebt_prio_enc_fv.sv
+n8: read_slang -G N=8 --top ebt_prio_enc_fv ebt_prio_enc.sv ebt_prio_enc_props.sv ebt_prio_enc_fv.sv
+prep -top ebt_prio_enc_fv
+
+[files]
+../../../rtl/common/ebt_prio_enc.sv
+ebt_prio_enc_props.sv
+ebt_prio_enc_fv.sv

@@ -1,0 +1,15 @@
+# ebt_reg_slice: every property proved unbounded (PDR), 4-bit words.
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G Width=4 --top ebt_reg_slice_fv ebt_reg_slice.sv ebt_reg_slice_props.sv ebt_reg_slice_fv.sv
+prep -top ebt_reg_slice_fv
+
+[files]
+../../../rtl/common/ebt_reg_slice.sv
+ebt_reg_slice_props.sv
+ebt_reg_slice_fv.sv
