@@ -10,11 +10,16 @@ mode prove
 abc pdr
 
 [script]
-n5: read_slang -G N=5 --top ebt_prio_enc_fv ebt_prio_enc.sv ebt_prio_enc_props.sv ebt_prio_enc_fv.sv
-n8: read_slang -G N=8 --top ebt_prio_enc_fv ebt_prio_enc.sv ebt_prio_enc_props.sv ebt_prio_enc_fv.sv
+n5: read_slang -G N=5 --top ebt_prio_enc_fv -f files.f
+n8: read_slang -G N=8 --top ebt_prio_enc_fv -f files.f
 prep -top ebt_prio_enc_fv
 
 [files]
 ../../../rtl/common/ebt_prio_enc.sv
+ebt_prio_enc_props.sv
+ebt_prio_enc_fv.sv
+
+[file files.f]
+ebt_prio_enc.sv
 ebt_prio_enc_props.sv
 ebt_prio_enc_fv.sv
