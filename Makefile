@@ -112,7 +112,8 @@ elab:
 # passes only when sby exits 0 with PASS (a complete proof: PDR, mode prove) and the model
 # holds at least one assertion; a failed, undecided or timed-out proof fails the target.
 FORMAL_RUNS := prio_enc:n5 prio_enc:n8 rr_arb:n5 rr_arb:n8 reg_slice: \
-               fifo:flop3 fifo:flop4 fifo:ram4 fifo:ram5 fifo:ob1_4 fifo:ob1_5
+               fifo:flop3 fifo:flop4 fifo:ram4 fifo:ram5 fifo:ob1_4 fifo:ob1_5 \
+               bitmap_rr:w1 bitmap_rr:w2 bitmap_rr:w4 axi_outst:
 FORMAL_TIME_LIMIT ?= 1200
 
 formal:
@@ -134,6 +135,29 @@ formal:
 	      "$(BUILD)/formal/$$name.log)"; fail=1; \
 	  fi; \
 	done; exit $$fail
+
+# ------------------------------------------------------------------------------ coverage
+# Line, branch and covergroup coverage of every unit test and every top-level run of the
+# test list (not the long ones), merged with verilator_coverage; report per unit and in
+# total against the requirements' 90%, exclusions (each with its reason) in
+# dv/cov_exclusions.txt. A missed target, a failed run or missing data fails the target.
+COV_JOBS ?= 2
+
+coverage:
+	@for t in $(VERILATOR) verilator_coverage; do \
+	  command -v $$t > /dev/null || { echo "coverage: $$t not found"; exit 1; }; \
+	done
+	@PYTHON=$(PYTHON) dv/run_cov.sh $(BUILD) $(COV_JOBS)
+	@rm -f $(BUILD)/cov/merged.dat
+	@verilator_coverage --write $(BUILD)/cov/merged.dat $(BUILD)/cov/*/*/coverage.dat
+	@$(PYTHON) dv/py/cov_report.py --exclude dv/cov_exclusions.txt \
+	  --details $(BUILD)/cov/missed.txt $(BUILD)/cov/merged.dat > $(BUILD)/cov/report.txt; \
+	  rc=$$?; cat $(BUILD)/cov/report.txt; \
+	  nodat=$$(for r in $(BUILD)/cov/*/*/result; do \
+	    [ -s $$(dirname $$r)/coverage.dat ] || echo $$(dirname $$r); done); \
+	  [ -z "$$nodat" ] || { echo "runs without coverage data:"; echo "$$nodat"; rc=1; }; \
+	  if grep -h '^FAIL' $(BUILD)/cov/*/*/result; then rc=1; fi; \
+	  exit $$rc
 
 clean:
 	rm -rf $(BUILD)

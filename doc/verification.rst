@@ -478,3 +478,80 @@ perf_rx Dual s1                          pass: 0 drops in 100,000 frames
 tx_tso, tx_drops, flr (Dual s1)          fail as listed in ``dv/known_failures.txt``
 perf_rx Compact s1 (5,000 frames)        fails as listed: 2,495 drops
 ======================================== ========================================================
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the common cells and one credit counter. Each block has a
+folder in ``dv/formal``: the properties (``ebt_<cell>_props.sv``), a harness that instantiates
+the cell with free inputs (``ebt_<cell>_fv.sv``) and the run file (``<cell>.sby``, one task
+per parameter set). Every run is ``mode prove`` with the ``abc pdr`` engine, so a pass is a
+complete, unbounded proof (property directed reachability finds an inductive invariant); no
+run is a bounded check. A run passes only when sby exits 0 with PASS and the prepared model
+holds at least one assertion; a failed proof, an undecided one (UNKNOWN), an error or a
+time-out (``FORMAL_TIME_LIMIT``, 1,200 s a run) fails the target. In every harness the reset
+is low in the first cycle and free afterwards, so the properties also hold across a reset at
+any time.
+
+The SymbiYosys front end (``read_slang``) reads immediate assertions and a clocked
+``assert property`` of one expression, not implications or sequences. The properties are
+therefore written once in that form (``!rst_n || expr``, with any history kept in the
+property module's own registers instead of ``$past``), and the same files are bound in
+simulation (``dv/formal/ebt_formal_bind.sv``, ``dv/formal/axi_outst/ebt_axi_outst_bind.sv``),
+where Verilator checks them as concurrent assertions: in the unit tests ``common_fifo``,
+``common_arb``, ``axi`` and ``axi_compact``. The cells' own checkers (``*_chk.sv``, with
+implications) stay bound everywhere as before.
+
+============== ============================ ===================================================
+block          parameter sets proved        properties
+============== ============================ ===================================================
+ebt_prio_enc   N = 5, 8                     found exactly when a request is set; idx names a
+                                            set request; no request below idx; idx 0 when
+                                            nothing is requested (combinational: immediate
+                                            assertions, for every input)
+ebt_rr_arb     N = 5, 8                     grant one-hot or zero, only to requesters;
+                                            grant_valid exactly when a request is set;
+                                            grant_idx names the granted bit; fairness: a
+                                            request held high is granted before N accepted
+                                            grants to others
+ebt_reg_slice  4-bit words                  against a two-entry reference queue kept from the
+                                            ports: out_valid exactly when a word is held,
+                                            in_ready exactly when fewer than two are held,
+                                            out_data the oldest word (order, no loss, no
+                                            duplicate), output stable while stalled
+ebt_fifo       flops Depth 3, 4; RAM with   against a Depth-entry reference queue: fifo_count
+               two-entry output stage       equals the words held, in_ready low exactly when
+               Depth 4, 5; RAM with         full, out_valid only with a word held and out_data
+               one-entry output stage       the oldest, output stable while stalled, and a
+               Depth 4, 5; 4-bit words      held word shown within 0 (flops), 2 (RAM, output
+                                            stage 2) or 1 (output stage 1) cycles
+ebt_bitmap_rr  N = 4 in one word, 8 in two  against a shadow bitmap kept from the set and clear
+               words, 16 in four words      ports: a new grant names a requester set when it
+               (4 bits a word)              was chosen (never one not set, never one granted
+                                            twice without being set again); grant stable while
+                                            stalled; fairness: a requester that stays set is
+                                            granted before N + 4 (N + Ways) other grants
+ebt_axi_outst  two functions, IDs 0 to 3,   each function's outstanding count equals a
+               up to 3 requests an ID       reference count kept from the issue and response
+                                            events, two cycles later: it never drifts,
+                                            underflows or overflows
+============== ============================ ===================================================
+
+Assumptions of the ``ebt_axi_outst`` harness (the AXI rules the cell relies on): a response
+only for an ID with a request outstanding, a reused ID keeps its function while outstanding
+(the cell's stated rule), function numbers below the function count, IDs limited to 0..3 and
+at most 3 requests in flight per ID (the other table entries are then never written or
+read; the counter width is that of the design, 9 bits). In simulation the same property
+module is bound with no assumption, so the whole ID range is checked there.
+
+Findings. The bitmap search does not keep strict round-robin fairness: the proof of "granted
+before N other grants" fails (counterexample with N = 8: a requester set in the cycle the
+registered summary search runs sees its word skipped, and waits while the current word is
+granted once more, 8 other grants). The bound proved is N + Ways; the bitmap search's header
+states the look-ahead, and the unit test's fairness bound of N holds on its traffic. Two
+planted faults in the properties, on a copy outside the project (the arbiter's fairness
+bound lowered to 2 accepted grants, the outstanding count compared one cycle early), were
+each reported as a failed proof with a counterexample.
+
+Run time on the 8-core host under load: the whole target about 5 minutes, most of it the
+16-requester bitmap search (about 3 minutes); every other run takes seconds.

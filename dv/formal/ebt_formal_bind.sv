@@ -15,3 +15,8 @@ bind ebt_fifo ebt_fifo_props #(
   .RamBased(RamBased),
   .OutDepth(OutDepth)
 ) u_fifo_props (.*);
+
+bind ebt_bitmap_rr ebt_bitmap_rr_props #(
+  .N   (N),
+  .Ways(Ways)
+) u_bitmap_rr_props (.*);

@@ -2,3 +2,4 @@
 -f rtl/common/common.f
 -f rtl/axi/axi.f
 dv/unit/axi/tb_axi.sv
+-f dv/formal/formal_axi.f

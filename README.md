@@ -120,6 +120,11 @@ and Python 3.
 - `make elab`: slang's unassigned-variable check and Yosys (`syn/elab.ys`) on both
   configurations: hierarchy, no latch, no combinational loop, no multiply driven net.
 - `make perf`: the long performance runs (not part of CI).
+- `make formal`: SymbiYosys (PDR, complete proofs) on the priority encoder, round-robin
+  arbiter, register slice, FIFO (flop and RAM versions), bitmap search and the AXI unit's
+  outstanding counts (not yet part of CI; needs SymbiYosys and ABC).
+- `make coverage`: line, branch and covergroup coverage of the unit and top-level tests,
+  report per unit against the 90% target (not yet part of CI).
 
 File lists: `rtl/ebt_nic.f` (everything, in compile order); `python3 syn/flist.py rtl/ebt_nic.f
 --no-sva` gives the synthesis list without checker and bind files.
