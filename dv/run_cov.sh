@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# Coverage run: every unit test and every top-level run of dv/tests/tests.txt (not the long
+# ones), built with Verilator line, branch and covergroup coverage, one database per run.
+# Usage: dv/run_cov.sh BUILD JOBS [all|top|unit]
+# At most JOBS processes at a time: the two top-level builds side by side with one Verilator
+# job each, then the top-level runs, then each unit test's build and run. Every run writes
+# BUILD/cov/<unit|top>/<name>/coverage.dat and a verdict line in .../result; a run that fails
+# still counts for coverage if it wrote its database, and is listed as failed.
+# The top-level runs start from a random initial state seeded by their seed, as in
+# dv/run_top.sh. The end time of each phase goes to BUILD/cov/times_<part>.txt (epoch
+# seconds). "top" or "unit" runs one part alone, so that the two can share the job budget.
+set -uo pipefail
+build=${1:?usage: dv/run_cov.sh BUILD JOBS [all|top|unit]}
+jobs=${2:-2}
+part=${3:-all}
+limit=${TEST_TIME_LIMIT:-1800}
+python=${PYTHON:-python3}
+cov=$build/cov
+covflags="--coverage-line --coverage-user"
+mkdir -p "$cov/unit" "$cov/top"
+
+stamp() {
+  echo "$1 $(date +%s)" >> "$cov/times_$part.txt"
+}
+
+: > "$cov/times_$part.txt"
+stamp start
+# ---------------------------------------------------------------------------- top level
+# Both configurations build side by side, one Verilator job each.
+build_top() {
+  local cfg=$1 dir=$cov/top/cfg$1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
+      $covflags --x-assign unique --x-initial unique lint/verilator.vlt \
+      -GCfgSel="$cfg" --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f \
+      -Mdir "$dir/obj" -o ../sim > "$dir/build.log" 2>&1; then
+    echo "build failed: top-level testbench, CfgSel=$cfg (see $dir/build.log)"
+  fi
+  rm -rf "$dir/obj"
+}
+
+run_top() {
+  local line=$1 name cfg seed extra dir sim rc verdict
+  read -r name cfg seed extra <<< "$line"
+  dir=$cov/top/${name}_c${cfg}_s${seed}$(echo "$extra" | tr -c 'a-zA-Z0-9\n' '_' \
+    | sed 's/^_*/_/;s/_*$//;s/^_$//')
+  mkdir -p "$dir"
+  sim=$cov/top/cfg$cfg/sim
+  if [ ! -x "$sim" ]; then
+    verdict="FAIL $(basename "$dir") (no simulation binary: build failed)"
+  else
+    # shellcheck disable=SC2086
+    timeout "$limit" "$sim" +test="$name" +seed="$seed" +tx_capture="$dir/tx.cap" \
+      +tx_sends="$dir/tx.sends" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$dir/coverage.dat" $extra > "$dir/run.log" 2>&1
+    rc=$?
+    if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$dir/run.log"; then
+      verdict="PASS $(basename "$dir")"
+    elif [ $rc -eq 124 ]; then
+      verdict="FAIL $(basename "$dir") (time-out after ${limit} s)"
+    else
+      verdict="FAIL $(basename "$dir") (exit $rc)"
+    fi
+  fi
+  rm -f "$dir/tx.cap" "$dir/tx.sends"
+  echo "$verdict" > "$dir/result"
+  cat "$dir/result"
+}
+
+# ---------------------------------------------------------------------------- unit tests
+# Each unit test builds with one Verilator job and runs at once; JOBS of them side by side.
+unit_one() {
+  local t=$1 dir=$cov/unit/$1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  # shellcheck disable=SC2046,SC2086
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
+      $covflags lint/verilator.vlt --top-module "$(cat "dv/unit/$t/top")" \
+      -f "dv/unit/$t/tb.f" $(cat "dv/unit/$t/args" 2>/dev/null) -Mdir "$dir/obj" -o ../sim \
+      > "$dir/build.log" 2>&1; then
+    echo "build failed: unit $t (see $dir/build.log)"
+  fi
+  rm -rf "$dir/obj"
+  # shellcheck disable=SC2046,SC2086
+  dv/run_one.sh "$t" "$dir/sim" "$dir/run.log" "$dir/result" \
+    +verilator+coverage+file+"$dir/coverage.dat" $(cat "dv/unit/$t/plusargs" 2>/dev/null)
+}
+
+export -f build_top run_top unit_one
+export cov covflags limit python
+
+if [ "$part" != unit ]; then
+  printf '%s\n' 0 1 | xargs -P "$jobs" -I{} bash -c 'build_top "$@"' _ {}
+  stamp top_built
+  grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$' | grep -v '# long' \
+    | xargs -P "$jobs" -I{} bash -c 'run_top "$@"' _ {}
+  stamp top_run
+fi
+if [ "$part" != top ]; then
+  for tf in dv/unit/*/tb.f; do basename "$(dirname "$tf")"; done \
+    | xargs -P "$jobs" -I{} bash -c 'unit_one "$@"' _ {}
+  stamp unit_run
+fi
