@@ -59,7 +59,11 @@ dv/sva/ebt_axis_chk.sv          MAC streams: payload stable until tready (TX), t
 dv/sva/ebt_order_mon.sv         ordering monitor by address (below)
 dv/py/gen_corpus.py             scapy frame corpus generator (fixed seed)
 dv/py/recheck_tx.py             scapy recheck of every captured TX frame
-dv/py/cov_report.py             summary of the covergroup bins from Verilator coverage databases
+dv/py/cov_report.py             code coverage per unit and in total (lines, branches, exclusions)
+                                and the covergroup bins, from Verilator coverage databases
+dv/run_cov.sh                   coverage builds and runs of every unit test and top-level run
+dv/cov_exclusions.txt           code coverage exclusions, each with its reason
+dv/formal/                      formal properties, harnesses and SymbiYosys runs (below)
 dv/tests/*.sv                   one test per file; ``ebt_test_select.sv`` maps names to tests
 dv/tests/tests.txt              the list of runs (test, configuration, seed, plusargs) for CI
 dv/tests/run_test.sh            build once per configuration, run one test, recheck its capture
@@ -551,7 +555,84 @@ granted once more, 8 other grants). The bound proved is N + Ways; the bitmap sea
 states the look-ahead, and the unit test's fairness bound of N holds on its traffic. Two
 planted faults in the properties, on a copy outside the project (the arbiter's fairness
 bound lowered to 2 accepted grants, the outstanding count compared one cycle early), were
-each reported as a failed proof with a counterexample.
+each reported as a failed proof with a counterexample; on the simulation side, the FIFO's
+latency bound set to zero stopped ``common_fifo`` at its first RAM-based word (the same
+property text, bound by ``ebt_formal_bind.sv``).
 
 Run time on the 8-core host under load: the whole target about 5 minutes, most of it the
 16-requester bitmap search (about 3 minutes); every other run takes seconds.
+
+Code and functional coverage
+----------------------------
+
+``make coverage`` (``dv/run_cov.sh``, then ``verilator_coverage`` and
+``dv/py/cov_report.py``) builds every unit test of ``dv/unit`` and the top-level testbench of
+both configurations with ``--coverage-line --coverage-user``, runs every unit test and every
+line of ``dv/tests/tests.txt`` that is not marked long (top-level runs from a random initial
+state, as in ``make test``), each writing its own database, merges them with
+``verilator_coverage --write`` and reports per unit (folder under ``rtl/``) and in total.
+
+What Verilator 5.052 measures: ``--coverage-line`` gives line points, one per block of
+procedural statements (naming the source lines of its statements), and branch points, one
+per arm of each ``if`` and of each ``?:`` operator; continuous assignments carry no point,
+and toggle coverage is not used. The report gives three figures: source lines (a line named
+by a hit line point is hit), statement blocks, and branches. The target is the requirements'
+90% of lines and of branches; a point counts once per source position over all instances,
+both configurations and all runs (hit when any of them hit it). Only ``rtl/`` counts;
+exclusions are in ``dv/cov_exclusions.txt``, each with its reason (today one: the assertion
+checkers ``*_chk.sv``, which are bound for simulation and are not design logic); an exclusion
+that matches nothing fails the report. The test plan's cover points are the bins of the
+covergroups in ``dv/model/ebt_cov.sv`` (``--coverage-user``), read from the same merged
+database; each bin never hit is listed. Cover properties in the RTL's checkers are listed
+with their counts, for information.
+
+The target fails when lines or branches are below 90%, when a cover bin was never hit, when a
+run failed or wrote no database, or when a tool is missing. A run that stops with ``$fatal``
+writes no database, so the runs listed in ``dv/known_failures.txt`` add nothing to the figure.
+
+What was measured. The first run of the target, on the 8-core host shared with seven other
+builds and a synthesis run (load average about 20), did not finish: the coverage builds are
+slow. With one Verilator job each, the Compact top-level build took 15 minutes and the Dual
+one 39 minutes (the testbench classes compile as one file); the Compact top-level runs took
+9 minutes one at a time, the Dual ones (two at a time) about 8 minutes except tx_rate and
+perf_rx, still running after 8 and 4 minutes; a unit test's coverage build and run takes 2 to
+4 minutes, and 10 of the 45 had finished. The figure below merges what had finished: 21
+top-level runs (every run of the list on both configurations except the ones below) and the
+unit tests axi, axi_compact, cmpl, cmpl_compact, common_arb, common_async_fifo, common_fifo,
+csum, txsched and txsched_compact. Missing: the Dual tx_rate and perf_rx runs (not finished),
+the runs that stop with ``$fatal`` (tx_tso and tx_tso_rand on both configurations, tx_drops on
+both, perf_tso, flr, Compact perf_rx: the known failures), and 35 unit tests (not run).
+
+==================== ============== ============== ==============
+unit                 lines          blocks         branches
+==================== ============== ============== ==============
+axi                  100.0          100.0          100.0
+cmpl                 97.6           96.3           98.0
+common               100.0          100.0          100.0
+csum                 84.6 (below)   91.7           100.0
+dfetch               100.0          100.0          96.1
+fm                   66.9 (below)   70.2           75.9 (below)
+port                 75.0 (below)   76.9           92.9
+qm                   90.0           88.1           84.8 (below)
+regs                 91.3           90.4           94.0
+rxbuf                94.8           93.3           96.2
+rxclass              87.1 (below)   88.9           91.7
+rxdma                98.6           97.0           91.9
+rxparse              97.7           98.5           97.6
+stats                83.2 (below)   83.3           70.0 (below)
+txdma                100.0          100.0          96.4
+txoff                93.9           94.3           89.1 (below)
+txsched              97.7           98.2           94.3
+total                92.7           92.4           91.9
+==================== ============== ============== ==============
+
+In total 2,596 of 2,801 lines, 1,251 of 1,354 blocks and 2,091 of 2,276 branches were hit,
+above the 90% target; seven units are below it (csum, fm, port, qm, rxclass, stats, txoff).
+The cover bins are below target: 16 of 87 never hit: ``cg_pkt`` TX without L4, no-L3 frames
+with TCP or UDP; ``cg_rx_flag`` DMA error; ``cg_spread`` functions in the high range and
+queues 8 to 63 and 64 and up, both directions; ``cg_tx_req`` TSO; ``cg_tx_status`` flushed,
+malformed, source denied and TSO header bad (the TSO and source-check runs stop with
+``$fatal`` and write no database). The RTL's one cover property (``c_cq_stall`` in the queue
+manager's checker) was never hit. The merging over instances and configurations and the
+absence of points on continuous assignments make the line and branch figures an upper
+bound of what a per-instance or expression measure would give.
