@@ -591,17 +591,18 @@ run failed or wrote no database, or when a tool is missing. A run that stops wit
 writes no database, so the runs listed in ``dv/known_failures.txt`` add nothing to the figure.
 
 What was measured. The first run of the target, on the 8-core host shared with seven other
-builds and a synthesis run (load average about 20), did not finish: the coverage builds are
-slow. With one Verilator job each, the Compact top-level build took 15 minutes and the Dual
-one 39 minutes (the testbench classes compile as one file); the Compact top-level runs took
-9 minutes one at a time, the Dual ones (two at a time) about 8 minutes except tx_rate and
-perf_rx, still running after 8 and 4 minutes; a unit test's coverage build and run takes 2 to
-4 minutes, and 10 of the 45 had finished. The figure below merges what had finished: 21
-top-level runs (every run of the list on both configurations except the ones below) and the
-unit tests axi, axi_compact, cmpl, cmpl_compact, common_arb, common_async_fifo, common_fifo,
-csum, txsched and txsched_compact. Missing: the Dual tx_rate and perf_rx runs (not finished),
-the runs that stop with ``$fatal`` (tx_tso and tx_tso_rand on both configurations, tx_drops on
-both, perf_tso, flr, Compact perf_rx: the known failures), and 35 unit tests (not run).
+builds and a synthesis run (load average about 20), was not run to its end: the coverage
+builds are slow. With one Verilator job each, the Compact top-level build took 15 minutes and
+the Dual one 39 minutes (the testbench classes compile as one file); the Compact top-level
+runs took 9 minutes one at a time, the Dual ones 10 minutes two at a time; a unit test's
+coverage build and run takes 2 to 4 minutes, and 15 of the 45 had finished. The whole target
+therefore takes well over an hour on such a host. The figure below merges what had finished:
+23 top-level runs (every run of the list on both configurations except the ones below) and
+the unit tests axi, axi_compact, cmpl, cmpl_compact, common_arb, common_async_fifo,
+common_fifo, csum, dfetch, dfetch_compact, port, port_compact, port_compact_fast, txsched and
+txsched_compact. Missing: the runs that stop with ``$fatal`` (tx_tso and tx_tso_rand on both
+configurations, tx_drops on both, perf_tso, flr, Compact perf_rx: the known failures) and 30
+unit tests (not run).
 
 ==================== ============== ============== ==============
 unit                 lines          blocks         branches
@@ -610,11 +611,11 @@ axi                  100.0          100.0          100.0
 cmpl                 97.6           96.3           98.0
 common               100.0          100.0          100.0
 csum                 84.6 (below)   91.7           100.0
-dfetch               100.0          100.0          96.1
+dfetch               100.0          100.0          99.3
 fm                   66.9 (below)   70.2           75.9 (below)
 port                 75.0 (below)   76.9           92.9
 qm                   90.0           88.1           84.8 (below)
-regs                 91.3           90.4           94.0
+regs                 91.3           90.4           96.0
 rxbuf                94.8           93.3           96.2
 rxclass              87.1 (below)   88.9           91.7
 rxdma                98.6           97.0           91.9
@@ -623,14 +624,14 @@ stats                83.2 (below)   83.3           70.0 (below)
 txdma                100.0          100.0          96.4
 txoff                93.9           94.3           89.1 (below)
 txsched              97.7           98.2           94.3
-total                92.7           92.4           91.9
+total                92.7           92.4           92.1
 ==================== ============== ============== ==============
 
-In total 2,596 of 2,801 lines, 1,251 of 1,354 blocks and 2,091 of 2,276 branches were hit,
+In total 2,596 of 2,801 lines, 1,251 of 1,354 blocks and 2,097 of 2,276 branches were hit,
 above the 90% target; seven units are below it (csum, fm, port, qm, rxclass, stats, txoff).
-The cover bins are below target: 16 of 87 never hit: ``cg_pkt`` TX without L4, no-L3 frames
-with TCP or UDP; ``cg_rx_flag`` DMA error; ``cg_spread`` functions in the high range and
-queues 8 to 63 and 64 and up, both directions; ``cg_tx_req`` TSO; ``cg_tx_status`` flushed,
+The cover bins are below target: 14 of 87 never hit: ``cg_pkt`` TX without L4, no-L3 frames
+with TCP or UDP; ``cg_rx_flag`` DMA error; ``cg_spread`` functions in the high range, queues
+64 and up in both directions, TX queues 8 to 63; ``cg_tx_req`` TSO; ``cg_tx_status`` flushed,
 malformed, source denied and TSO header bad (the TSO and source-check runs stop with
 ``$fatal`` and write no database). The RTL's one cover property (``c_cq_stall`` in the queue
 manager's checker) was never hit. The merging over instances and configurations and the

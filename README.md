@@ -209,10 +209,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     registers, a port reset alone, quota accounting with both ports delivering to one function
     in the same cycle (covered by the rxbuf unit test only), coverage collection, formal and
     mutation runs (CI adds them once every feature runs at the top level).
-19. Coverage (`make coverage`, first, partial run: 21 top-level runs and 10 of 45 unit tests):
-    lines 92.7%, branches 91.9% in total, but csum, fm, port, qm, rxclass, stats and txoff are
-    below 90%, and 16 of 87 test-plan cover bins were never hit (TSO, TX drop statuses, queues
-    above 7, high functions, RX DMA error). The full target takes over an hour on a loaded host
+19. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
+    lines 92.7%, branches 92.1% in total, but csum, fm, port, qm, rxclass, stats and txoff are
+    below 90%, and 14 of 87 test-plan cover bins were never hit (TSO, TX drop statuses, queues
+    64 and up, high functions, RX DMA error). The full target takes over an hour on a loaded host
     (one Dual coverage build 39 minutes); runs that stop with `$fatal` write no coverage data.
 20. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
