@@ -126,6 +126,11 @@ and Python 3.
 - `make elab`: slang's unassigned-variable check and Yosys (`syn/elab.ys`) on both
   configurations: hierarchy, no latch, no combinational loop, no multiply driven net.
 - `make perf`: the long performance runs (not part of CI).
+- `make formal`: SymbiYosys (PDR, complete proofs) on the priority encoder, round-robin
+  arbiter, register slice, FIFO (flop and RAM versions), bitmap search and the AXI unit's
+  outstanding counts (not yet part of CI; needs SymbiYosys and ABC).
+- `make coverage`: line, branch and covergroup coverage of the unit and top-level tests,
+  report per unit against the 90% target (not yet part of CI).
 
 File lists: `rtl/ebt_nic.f` (everything, in compile order); `python3 syn/flist.py rtl/ebt_nic.f
 --no-sva` gives the synthesis list without checker and bind files.
@@ -212,3 +217,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 18. Not yet tested at top level: quota accounting with both ports delivering to one function
     in the same cycle (covered by the rxbuf unit test only), coverage collection, formal and
     mutation runs (CI adds them once every feature runs at the top level).
+19. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
+    lines 92.7%, branches 92.1% in total, but csum, fm, port, qm, rxclass, stats and txoff are
+    below 90%, and 14 of 87 test-plan cover bins were never hit (TSO, TX drop statuses, queues
+    64 and up, high functions, RX DMA error). The full target takes over an hour on a loaded host
+    (one Dual coverage build 39 minutes); runs that stop with `$fatal` write no coverage data.
+20. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
+    stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
+    the look-ahead summary search can see its word skipped once).
