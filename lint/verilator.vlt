@@ -7,3 +7,6 @@ lint_off -rule SYNCASYNCNET
 // event (queue hold, segment state, context credits); they are defined in the interface.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/txsched/ebt_txsched_func.sv" -match "*'charge'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/txsched/ebt_txsched_queue.sv" -match "*'avail'*"
+// The scheduler does not yet take the contexts freed by queue operations; txdma drives the
+// wire.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ebt_nic.sv" -match "*'txdma_txsched_ctx_free'*"

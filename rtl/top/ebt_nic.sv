@@ -229,6 +229,7 @@ module ebt_nic
   ebt_rx_desc_rsp_t              dfetch_rxdma_desc_rsp;
   logic                          txdma_txsched_charge_valid  [NumPorts];
   ebt_tx_charge_t                txdma_txsched_charge        [NumPorts];
+  logic                          txdma_txsched_ctx_free      [NumPorts];
   logic                          txoff_txsched_credit        [NumPorts];
   logic                          txsched_txdma_job_valid     [NumPorts];
   logic                          txsched_txdma_job_ready     [NumPorts];
@@ -652,6 +653,7 @@ module ebt_nic
     .txdma_txoff_err            (txdma_txoff_err),
     .txdma_txsched_charge_valid (txdma_txsched_charge_valid),
     .txdma_txsched_charge       (txdma_txsched_charge),
+    .txdma_txsched_ctx_free     (txdma_txsched_ctx_free),
     .txdma_qm_qerr_valid        (txdma_qm_qerr_valid),
     .txdma_qm_qerr_ready        (txdma_qm_qerr_ready),
     .txdma_qm_qerr              (txdma_qm_qerr)

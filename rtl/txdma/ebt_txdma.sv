@@ -1,13 +1,15 @@
 // ebt_txdma: transmit DMA reader, one instance shared by the ports.
-// Function: takes jobs from the ports' schedulers (round robin), asks dfetch for each job's
-//           descriptors, sums their lengths into the job's meta and charge (ebt_txdma_jobs),
-//           walks the buffers into payload reads (ebt_txdma_rd: 1 KB split, tags, reorder
-//           space reserved at issue), and drains each port's reorder ring in job order
-//           (ebt_txdma_drain): meta first, then the packet realigned to lane 0 with the
-//           buffers concatenated. Keeps the epoch of every TX queue to flush stale jobs, and
-//           reports a payload read error once per queue and epoch.
-// Latency:  job grant to descriptor request 1 cycle; last descriptor to meta and charge 2
-//           cycles; first descriptor response to its first AR valid 6 cycles.
+// Function: takes jobs from the ports' schedulers (round robin), asks dfetch for each packet
+//           job's descriptors, sums their lengths into the job's meta and charge, keeps
+//           large sends in segmentation contexts and cuts one segment per job
+//           (ebt_txdma_jobs, ebt_txdma_ctx), walks the buffers into payload reads
+//           (ebt_txdma_rd: 1 KB split, tags, reorder space reserved at issue), and drains each
+//           port's reorder ring in job order (ebt_txdma_drain): meta first, then the packet
+//           realigned to lane 0 (a continuation segment to its lane). Keeps the epoch and
+//           stop state of every TX queue to flush stale jobs, and reports a payload read
+//           error once per queue and epoch.
+// Latency:  job grant to descriptor request 1 cycle; last descriptor to charge 3 cycles;
+//           first descriptor response to its first AR valid 6 cycles.
 // Handshakes: valid/ready on jobs, descriptor requests, AR, meta, data and qerr; descriptor
 //           responses, R beats, qcfg pushes and charges have no ready (room for 16
 //           descriptors is reserved per request, a job-queue entry per job).
@@ -60,6 +62,8 @@ module ebt_txdma
   // Charges to txsched, per port (no ready)
   output logic                         txdma_txsched_charge_valid [NumPorts],
   output ebt_tx_charge_t               txdma_txsched_charge       [NumPorts],
+  // Segmentation context freed by a queue operation, per port (pulse)
+  output logic                         txdma_txsched_ctx_free     [NumPorts],
   // Queue error reports to qm
   output logic                         txdma_qm_qerr_valid,
   input  logic                         txdma_qm_qerr_ready,
@@ -83,14 +87,20 @@ module ebt_txdma
   end
 
   // ---------------------------------------------------------------------------- queue state
-  // Epoch of every TX queue, and a hold bit set by a reported payload error (cleared by the
-  // next enable) so that later jobs of the same epoch are flushed, not sent.
+  // Epoch of every TX queue, a hold bit set by a reported payload error (cleared by the
+  // next enable) so that later jobs of the same epoch are flushed, not sent, and a stop bit
+  // set by QOP_STOP (cleared by the next enable) that keeps a large send from starting.
   logic                   qcfg_s0_valid;
   ebt_qop_e               qcfg_s0_op;
-  logic     [  QIdxW-1:0] qcfg_s0_qid;
+  logic     [  QID_W-1:0] qcfg_s0_qid;
+  logic     [ PORT_W-1:0] qcfg_s0_port;
   logic     [EPOCH_W-1:0] qcfg_s0_epoch;
   logic     [EPOCH_W-1:0] q_epoch       [  NumTxq];
   logic     [ NumTxq-1:0] q_hold;
+  logic     [ NumTxq-1:0] q_stop;
+  logic     [  QID_W-1:0] fin_lk_qid;
+  logic     [EPOCH_W-1:0] fin_lk_epoch;
+  logic                   fin_lk_stop;
   logic                   hold_set      [NumPorts];
   logic     [  QID_W-1:0] hold_qid      [NumPorts];
   logic     [  QID_W-1:0] lk_qid        [NumPorts];
@@ -108,7 +118,8 @@ module ebt_txdma
   always_ff @(posedge core_clk) begin
     if (qm_all_qcfg_valid) begin
       qcfg_s0_op    <= qm_all_qcfg.op;
-      qcfg_s0_qid   <= qm_all_qcfg.qid[QIdxW-1:0];
+      qcfg_s0_qid   <= qm_all_qcfg.qid;
+      qcfg_s0_port  <= qm_all_qcfg.port;
       qcfg_s0_epoch <= qm_all_qcfg.epoch;
     end
   end
@@ -123,7 +134,7 @@ module ebt_txdma
         q_epoch[q] <= '0;
       end
     end else if (qcfg_s0_valid && (qcfg_s0_op != QOP_STOP)) begin
-      q_epoch[qcfg_s0_qid] <= qcfg_s0_epoch;
+      q_epoch[qcfg_s0_qid[QIdxW-1:0]] <= qcfg_s0_epoch;
     end
   end
 
@@ -133,7 +144,8 @@ module ebt_txdma
       q_hold <= '0;
     end else begin
       for (int q = 0; q < NumTxq; q++) begin
-        if (qcfg_s0_valid && (qcfg_s0_op == QOP_ENABLE) && (qcfg_s0_qid == QIdxW'(q))) begin
+        if (qcfg_s0_valid && (qcfg_s0_op == QOP_ENABLE) &&
+            (qcfg_s0_qid[QIdxW-1:0] == QIdxW'(q))) begin
           q_hold[q] <= 1'b0;
         end else begin
           for (int p = 0; p < NumPorts; p++) begin
@@ -144,6 +156,23 @@ module ebt_txdma
         end
       end
     end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      q_stop <= '0;
+    end else if (qcfg_s0_valid) begin
+      q_stop[qcfg_s0_qid[QIdxW-1:0]] <= (qcfg_s0_op == QOP_STOP);
+    end
+  end
+
+  assign fin_lk_epoch = q_epoch[fin_lk_qid[QIdxW-1:0]];
+  assign fin_lk_stop  = q_stop[fin_lk_qid[QIdxW-1:0]];
+
+  // A smaller configuration leaves the upper queue-number bits zero.
+  if (QIdxW < QID_W) begin : g_qid_hi
+    logic unused_qid_hi;
+    assign unused_qid_hi = ^fin_lk_qid[QID_W-1:QIdxW];
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_lk
@@ -175,6 +204,14 @@ module ebt_txdma
     .dfetch_txdma_desc_rsp      (dfetch_txdma_desc_rsp),
     .txdma_txsched_charge_valid (txdma_txsched_charge_valid),
     .txdma_txsched_charge       (txdma_txsched_charge),
+    .txdma_txsched_ctx_free     (txdma_txsched_ctx_free),
+    .qcfg_s0_valid              (qcfg_s0_valid),
+    .qcfg_s0_op                 (qcfg_s0_op),
+    .qcfg_s0_qid                (qcfg_s0_qid),
+    .qcfg_s0_port               (qcfg_s0_port),
+    .fin_lk_qid                 (fin_lk_qid),
+    .fin_lk_epoch               (fin_lk_epoch),
+    .fin_lk_stop                (fin_lk_stop),
     .jq_valid                   (jq_valid),
     .jq_ready                   (job_pop),
     .jq_head                    (jq_head),

@@ -1,10 +1,12 @@
 // ebt_txdma_drain: in-order drain of one port's reorder ring in txdma.
-// Function: takes the port's jobs in order; decides flush (stale response, no payload, epoch
-//           changed, or an earlier payload error of the queue in this epoch), sends the meta,
-//           then walks the job's reads through the ring one beat per cycle as the beats
-//           arrive (valid bit per ring position), frees each position, and hands the beats
-//           to the byte packer (ebt_txdma_pack) with their lane rotation. A flushed job's
-//           beats are released without output. A payload error on any beat of a packet is
+// Function: takes the port's jobs in order; decides flush (stale job, epoch changed, or an
+//           earlier payload error of the queue in this epoch), rebuilds the meta's segment
+//           position (k and payload offset from per-context counters, lane from the header
+//           length), sends the meta, then walks the job's reads through the ring one beat per
+//           cycle as the beats arrive (valid bit per ring position), frees each position,
+//           and hands the beats to the byte packer (ebt_txdma_pack) with their lane rotation;
+//           a continuation segment starts at its lane. A flushed or refused job's beats are
+//           released without output. A payload error on any beat of a packet or segment is
 //           reported once per queue (QERR_PAY_RD, first descriptor) with the last beat.
 // Latency:  job to meta valid 1 cycle; arrived beat to ring read 1 cycle; ring read to the
 //           output 5 cycles (RAM, two rotation stages, packer, output slice).
@@ -58,6 +60,9 @@ module ebt_txdma_drain
 );
 
   localparam int unsigned LaneW = $clog2(KeepW);
+  localparam int unsigned NumCtx = Cfg.tso_ctx;
+  localparam int unsigned CtxW = ebt_cfg_pkg::idx_w(NumCtx);
+  localparam int unsigned VlanB = 4;  // bytes of an inserted VLAN tag
 
   typedef enum logic [1:0] {
     DR_JOB  = 2'd0,  // waiting for the next job
@@ -65,42 +70,101 @@ module ebt_txdma_drain
     DR_DATA = 2'd2   // walking the job's reads
   } dr_state_e;
 
-  dr_state_e                   dr_state;
-  dr_state_e                   dr_state_next;
-  logic                        cur_has_data;
-  logic      [ DESC_CNT_W-1:0] cur_nbufs;
-  logic                        cur_discard;
-  logic      [ DESC_CNT_W-1:0] cur_bufs;  // buffers of the packet not yet finished
-  logic      [      QID_W-1:0] cur_qid;
-  logic      [ RING_IDX_W-1:0] cur_first_idx;
-  logic                        cur_err;  // error seen on an earlier beat of the packet
-  logic      [      LaneW-1:0] cur_fill;  // packet bytes of the current output beat so far
-  logic      [TXD_BEATS_W-1:0] beat_k;  // beat of the current read
-  logic      [   RobAddrW-1:0] rd_ptr;
+  dr_state_e dr_state;
+  dr_state_e dr_state_next;
+  logic cur_has_data;
+  logic [DESC_CNT_W-1:0] cur_nbufs;
+  logic cur_discard;
+  logic [DESC_CNT_W-1:0] cur_bufs;  // buffers of the packet not yet finished
+  logic [QID_W-1:0] cur_qid;
+  logic [RING_IDX_W-1:0] cur_first_idx;
+  logic cur_err;  // error seen on an earlier beat of the packet
+  logic cur_first;  // no beat of the job walked yet
+  logic [LaneW-1:0] cur_lane;  // lane of the job's first byte
+  logic [LaneW-1:0] cur_fill;  // packet bytes of the current output beat so far
+  logic [TXD_BEATS_W-1:0] beat_k;  // beat of the current read
+  logic [RobAddrW-1:0] rd_ptr;
 
-  logic                        job_flush;
-  logic                        job_take;
+  logic job_flush;
+  logic job_take;
 
   // Ring state in flops: arrived beats and the error of each beat.
-  logic      [   RobBeats-1:0] rob_vld;
-  logic      [   RobBeats-1:0] rob_err;
+  logic [RobBeats-1:0] rob_vld;
+  logic [RobBeats-1:0] rob_err;
 
   // ---------------------------------------------------------------------------- job and meta
-  assign lk_qid     = job.meta.qid;
-  assign job_flush  = job.meta.flush || !job.has_data || (lk_epoch != job.meta.epoch) || lk_hold;
-  assign job_ready  = (dr_state == DR_JOB);
-  assign job_take   = job_valid && job_ready;
+  // A refused large send (tso_bad) has no data: reads made before the refusal are dropped.
+  // A packet without bytes is sent as a flush.
+  logic job_cont;
+  logic [LaneW-1:0] job_lane;
+  logic [TSO_CTX_W-1:0] job_ctx;
+  logic [SEG_IDX_W-1:0] job_k;
+  logic [PKT_LEN_W-1:0] job_off;
+  ebt_tx_meta_t job_meta;
+  // Segment number and payload offset of the next segment of each context: every segment
+  // but the last carries mss payload bytes, so the offset advances by mss.
+  logic [SEG_IDX_W-1:0] ctx_k[NumCtx];
+  logic [PKT_LEN_W-1:0] ctx_off[NumCtx];
+
+  assign lk_qid = job.meta.qid;
+  assign job_flush = job.meta.flush || (!job.has_data && !job.meta.tso_bad) ||
+                     (lk_epoch != job.meta.epoch) || lk_hold;
+  assign job_ready = (dr_state == DR_JOB);
+  assign job_take = job_valid && job_ready;
   assign meta_valid = (dr_state == DR_META);
+  assign job_cont = job.meta.seg && !job.meta.seg_first;
+  assign job_ctx = job.meta.ctx;
+  assign job_lane  = job_cont ?
+                     LaneW'(job.meta.hdr_len + (job.meta.vlan_ins ? HDR_LEN_W'(VlanB) : '0)) : '0;
+  assign job_k = job_cont ? ctx_k[job_ctx[CtxW-1:0]] : '0;
+  assign job_off = job_cont ? ctx_off[job_ctx[CtxW-1:0]] : '0;
+
+  always_comb begin
+    job_meta.qid        = job.meta.qid;
+    job_meta.func       = job.meta.func;
+    job_meta.epoch      = job.meta.epoch;
+    job_meta.seq        = job.meta.seq;
+    job_meta.first_idx  = job.meta.first_idx;
+    job_meta.desc_count = job.meta.desc_count;
+    job_meta.len        = job.meta.len;
+    job_meta.ip_csum    = job.meta.ip_csum;
+    job_meta.l4_csum    = job.meta.l4_csum;
+    job_meta.tso        = job.meta.tso;
+    job_meta.vlan_ins   = job.meta.vlan_ins;
+    job_meta.vlan_tci   = job.meta.vlan_tci;
+    job_meta.mss        = job.meta.mss;
+    job_meta.hdr_len    = job.meta.hdr_len;
+    job_meta.flush      = job_flush;
+    job_meta.seg        = job.meta.seg;
+    job_meta.seg_first  = job.meta.seg_first;
+    job_meta.seg_last   = job.meta.seg_last;
+    job_meta.ctx        = job.meta.ctx;
+    job_meta.seg_idx    = job_k;
+    job_meta.seg_off    = job_off;
+    job_meta.lane       = TXD_LANE_W'(job_lane);
+    job_meta.tso_bad    = job.meta.tso_bad && !job_flush;
+  end
 
   always_ff @(posedge core_clk) begin
     if (job_take) begin
-      meta          <= job.meta;
-      meta.flush    <= job_flush;
+      meta          <= job_meta;
       cur_has_data  <= job.has_data;
       cur_nbufs     <= job.nbufs;
-      cur_discard   <= job_flush;
+      cur_discard   <= job_flush || job.meta.tso_bad;
       cur_qid       <= job.meta.qid;
       cur_first_idx <= job.meta.first_idx;
+      cur_lane      <= job_lane;
+    end
+  end
+
+  // The counters follow the segments in job order, flushed ones included (a send's later
+  // segments are all flushed once one is).
+  always_ff @(posedge core_clk) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      if (job_take && job.meta.seg && (job_ctx == TSO_CTX_W'(c))) begin
+        ctx_k[c]   <= job_k + 1'b1;
+        ctx_off[c] <= job_off + PKT_LEN_W'(job.meta.mss);
+      end
     end
   end
 
@@ -134,6 +198,7 @@ module ebt_txdma_drain
   assign pk_beat.n = beat_n;
   assign pk_beat.last = pkt_last;
   assign pk_beat.err = beat_err;
+  assign pk_beat.first = cur_first;
 
   assign err_valid = beat_go && beat_report;
   assign err_data.rx = 1'b0;
@@ -153,21 +218,24 @@ module ebt_txdma_drain
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      dr_state <= DR_JOB;
-      rd_ptr   <= '0;
-      beat_k   <= '0;
-      cur_bufs <= '0;
-      cur_err  <= 1'b0;
-      cur_fill <= '0;
+      dr_state  <= DR_JOB;
+      rd_ptr    <= '0;
+      beat_k    <= '0;
+      cur_bufs  <= '0;
+      cur_err   <= 1'b0;
+      cur_fill  <= '0;
+      cur_first <= 1'b0;
     end else begin
       dr_state <= dr_state_next;
       if (meta_valid && meta_ready) begin
-        cur_bufs <= cur_nbufs;
-        cur_err  <= 1'b0;
-        cur_fill <= '0;
+        cur_bufs  <= cur_nbufs;
+        cur_err   <= 1'b0;
+        cur_fill  <= cur_lane;
+        cur_first <= 1'b1;
       end else if (beat_go) begin
-        rd_ptr  <= rd_ptr + 1'b1;
-        cur_err <= beat_err;
+        rd_ptr    <= rd_ptr + 1'b1;
+        cur_err   <= beat_err;
+        cur_first <= 1'b0;
         if (seg_last_beat) begin
           beat_k <= '0;
           if (seg.buf_end) begin

@@ -1,7 +1,9 @@
 // ebt_txdma_drain_chk: concurrent assertions of ebt_txdma_drain (one port of txdma).
-// Function: meta and data held until ready; keep contiguous from lane 0 and full on every
-//           beat but the last; err only with last; no data beat while no job is being
-//           walked; a read's buffer belongs to the packet being walked.
+// Function: meta and data held until ready; a continuation's meta lane is the header length
+//           (with the VLAN tag) modulo the beat, every other meta's lane zero; keep is one
+//           contiguous run, full on every beat but the first of a continuation and the
+//           last; a job's first data beat starts exactly at its meta's lane (keep clear
+//           below it); err only with last; a buffer end belongs to the job being walked.
 // Latency:  checker only.
 // Handshakes: observes the drain's channels.
 module ebt_txdma_drain_chk
@@ -34,22 +36,78 @@ module ebt_txdma_drain_chk
   input logic         [DESC_CNT_W-1:0] cur_bufs
 );
 
+  localparam int unsigned LaneW = $clog2(KeepW);
+  localparam int unsigned Depth = 8;
+
+  logic [KeepW-1:0] keep_low;  // lowest set lane of keep
+  logic [LaneW-1:0] exp_lane;  // lane the meta asks for
+  logic             meta_data;  // the meta announces data beats
+
+  assign keep_low = out_keep & (~out_keep + 1'b1);
+  assign exp_lane  = (meta.seg && !meta.seg_first) ?
+                     LaneW'(meta.hdr_len + (meta.vlan_ins ? 8'd4 : 8'd0)) : '0;
+  assign meta_data = !meta.flush && !meta.tso_bad && (meta.len != '0);
+
+  // Lanes of the metas whose data has not started, in job order.
+  logic [LaneW-1:0] lane_q                                                  [Depth];
+  logic [      3:0] lane_wr;
+  logic [      3:0] lane_rd;
+  logic             in_job;  // a data beat of the current job has been seen
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      lane_wr <= '0;
+      lane_rd <= '0;
+      in_job  <= 1'b0;
+    end else begin
+      if (meta_valid && meta_ready && meta_data) begin
+        lane_q[lane_wr[2:0]] <= exp_lane;
+        lane_wr              <= lane_wr + 1'b1;
+      end
+      if (out_valid && out_ready) begin
+        if (!in_job) begin
+          lane_rd <= lane_rd + 1'b1;
+        end
+        in_job <= !out_last;
+      end
+    end
+  end
+
   a_meta_stable :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     (meta_valid && !meta_ready) |=> (meta_valid && $stable(
     meta
   )));
+  a_meta_lane :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (meta_valid && !meta.flush) |-> (meta.lane == TXD_LANE_W'(exp_lane)));
   a_data_stable :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     (out_valid && !out_ready) |=> (out_valid && $stable(
     {out_data, out_keep, out_last, out_err}
   )));
-  a_keep_full :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    (out_valid && !out_last) |-> (out_keep == '1));
   a_keep_contig :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    out_valid |-> (out_keep[0] && (((out_keep + 1'b1) & out_keep) == '0)));
+    out_valid |-> ((out_keep != '0) && (((out_keep + keep_low) & out_keep) == '0)));
+  a_keep_full :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (out_valid && !out_last) |-> out_keep[KeepW-1]);
+  a_keep_mid :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (out_valid && in_job && !out_last) |-> (out_keep == '1));
+  a_first_data_meta :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (out_valid && !in_job) |-> (lane_wr != lane_rd));
+  // The first beat starts at the meta's lane: clear below it, set at it.
+  a_first_lane :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (out_valid && !in_job) |-> (keep_low == (KeepW'(1) << lane_q[lane_rd[2:0]])));
+  a_later_lane0 :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (out_valid && in_job) |-> out_keep[0]);
+  a_lane_depth :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    32'(4'(lane_wr - lane_rd)) <= Depth);
   a_err_last :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     (out_valid && out_err) |-> out_last);
@@ -58,5 +116,8 @@ module ebt_txdma_drain_chk
   a_seg_in_pkt :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     (beat_go && seg_last_beat && seg_valid && seg.buf_end) |-> (cur_bufs != '0));
+
+  logic unused_data;
+  assign unused_data = ^out_data;
 
 endmodule

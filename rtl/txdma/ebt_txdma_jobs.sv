@@ -1,15 +1,20 @@
-// ebt_txdma_jobs: job intake and descriptor collector of txdma.
-// Function: takes the ports' jobs round robin (a job queue entry and room for 16 descriptors
-//           reserved per job), sends one descriptor request per job, and collects the
-//           responses (in request order): per job the first descriptor's offload fields and
-//           index, the descriptor and non-zero buffer counts and the saturating length sum.
-//           At the job's last (or stale) response it pushes the job with its meta into the
-//           port's job queue and sends the charge; each non-zero buffer goes to the port's
-//           buffer queue for the read walker.
+// ebt_txdma_jobs: job intake, descriptor collector and segment cutter of txdma.
+// Function: takes the ports' jobs round robin (a job queue entry and room for 16 buffers
+//           reserved per job) and asks dfetch for the descriptors of each packet job. The
+//           collector takes the responses in request order: per job the first descriptor's
+//           offload fields, the counts and the length sum; each non-zero buffer goes to the
+//           port's buffer queue. A probe whose first descriptor has tso allocates a
+//           segmentation context (ebt_txdma_ctx), stores the descriptors there and passes on
+//           only the first segment's bytes; its end (stage fin) checks the send's limits.
+//           A continuation job reads its context: cut min(mss, bytes left), then one piece
+//           per descriptor from the cursor (stage em) into the buffer queue. Each job ends
+//           with its job-queue entry and, in job order, its charge.
 // Latency:  grant to descriptor request valid 1 cycle; response to buffer queue output 2
-//           cycles; last response to job queue output and charge 2 cycles.
+//           cycles; last response to job queue output and charge 3 cycles; a continuation at
+//           the head to its charge 3 cycles, to its first piece in the buffer queue 4.
 // Handshakes: jobs, descriptor request and the queue outputs valid/ready; descriptor
-//           responses and charges have no ready.
+//           responses, charges and ctx_free have no ready. A packet job is taken only while
+//           no continuation waits ahead of it, so responses never arrive during a cut.
 module ebt_txdma_jobs
   import ebt_pkg::*;
   import ebt_txdma_pkg::*;
@@ -17,30 +22,40 @@ module ebt_txdma_jobs
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           NumPorts = Cfg.num_ports
 ) (
-  input  logic             core_clk,
-  input  logic             core_rst_n,
+  input  logic                           core_clk,
+  input  logic                           core_rst_n,
   // Jobs from txsched, per port
-  input  logic             txsched_txdma_job_valid    [NumPorts],
-  output logic             txsched_txdma_job_ready    [NumPorts],
-  input  ebt_tx_job_t      txsched_txdma_job          [NumPorts],
+  input  logic                           txsched_txdma_job_valid    [NumPorts],
+  output logic                           txsched_txdma_job_ready    [NumPorts],
+  input  ebt_tx_job_t                    txsched_txdma_job          [NumPorts],
   // Descriptor requests to dfetch
-  output logic             txdma_dfetch_desc_req_valid,
-  input  logic             txdma_dfetch_desc_req_ready,
-  output ebt_tx_desc_req_t txdma_dfetch_desc_req,
+  output logic                           txdma_dfetch_desc_req_valid,
+  input  logic                           txdma_dfetch_desc_req_ready,
+  output ebt_tx_desc_req_t               txdma_dfetch_desc_req,
   // Descriptor responses from dfetch (no ready)
-  input  logic             dfetch_txdma_desc_rsp_valid,
-  input  ebt_tx_desc_rsp_t dfetch_txdma_desc_rsp,
-  // Charges to txsched, per port (no ready)
-  output logic             txdma_txsched_charge_valid [NumPorts],
-  output ebt_tx_charge_t   txdma_txsched_charge       [NumPorts],
+  input  logic                           dfetch_txdma_desc_rsp_valid,
+  input  ebt_tx_desc_rsp_t               dfetch_txdma_desc_rsp,
+  // Charges and freed contexts to txsched, per port (no ready)
+  output logic                           txdma_txsched_charge_valid [NumPorts],
+  output ebt_tx_charge_t                 txdma_txsched_charge       [NumPorts],
+  output logic                           txdma_txsched_ctx_free     [NumPorts],
+  // Queue configuration stage of the caller (TX pushes only)
+  input  logic                           qcfg_s0_valid,
+  input  ebt_qop_e                       qcfg_s0_op,
+  input  logic             [  QID_W-1:0] qcfg_s0_qid,
+  input  logic             [ PORT_W-1:0] qcfg_s0_port,
+  // Queue state lookup for the end of a probe (combinational in the caller)
+  output logic             [  QID_W-1:0] fin_lk_qid,
+  input  logic             [EPOCH_W-1:0] fin_lk_epoch,
+  input  logic                           fin_lk_stop,
   // Job queues to the drains, per port
-  output logic             jq_valid                   [NumPorts],
-  input  logic             jq_ready                   [NumPorts],
-  output txd_job_t         jq_head                    [NumPorts],
+  output logic                           jq_valid                   [NumPorts],
+  input  logic                           jq_ready                   [NumPorts],
+  output txd_job_t                       jq_head                    [NumPorts],
   // Buffer queues to the read walker, per port
-  output logic             buf_valid                  [NumPorts],
-  input  logic             buf_ready                  [NumPorts],
-  output txd_buf_t         buf_head                   [NumPorts]
+  output logic                           buf_valid                  [NumPorts],
+  input  logic                           buf_ready                  [NumPorts],
+  output txd_buf_t                       buf_head                   [NumPorts]
 );
 
   localparam int unsigned JobDepth = Cfg.tx_jobs_port;
@@ -48,15 +63,28 @@ module ebt_txdma_jobs
   localparam int unsigned DescDepth = 2 * TXD_DESC_RSV;
   localparam int unsigned DescCntW = $clog2(DescDepth + 1);
   localparam int unsigned PendDepth = NumPorts * DescDepth / TXD_DESC_RSV;
+  localparam int unsigned PendCntW = $clog2(PendDepth + 1);
   localparam int unsigned PortIdxW = ebt_cfg_pkg::idx_w(NumPorts);
+  localparam int unsigned NumCtx = Cfg.tso_ctx;
+  localparam int unsigned CtxW = ebt_cfg_pkg::idx_w(NumCtx);
+  localparam int unsigned MaxFrame = Cfg.max_frame_bytes;
+  localparam int unsigned VlanB = 4;  // bytes of an inserted VLAN tag
 
   if (JobDepth < 2) begin : g_bad_jobs
     $error("ebt_txdma_jobs: tx_jobs_port must be at least 2");
   end
+  if (TSO_MAX_SEND != (1 << PKT_LEN_W) - 1) begin : g_bad_max_send
+    $error("ebt_txdma_jobs: the send limit is checked as the length field's overflow");
+  end
+  if (JobDepth * $bits(txd_job_t) > 4096) begin : g_bad_jq
+    $error("ebt_txdma_jobs: job queue over 4,096 bits of flops");
+  end
 
   // ---------------------------------------------------------------------------- job intake
   // A job is taken when the request register is free, a pending slot and room for 16
-  // descriptors are free, and its port's job queue has a reserved entry for it.
+  // buffers are free, and its port's job queue has a reserved entry for it. A packet job
+  // also waits while a continuation is pending: its responses could otherwise arrive while
+  // the continuation is cut, and responses have no ready.
   logic      [NumPorts-1:0] job_req;
   logic      [NumPorts-1:0] job_grant;
   logic      [PortIdxW-1:0] job_grant_idx;
@@ -68,18 +96,25 @@ module ebt_txdma_jobs
   logic                     pend_pop;
   txd_pend_t                pend_in;
   txd_pend_t                pend_head;
-  logic      [         1:0] pend_rsv        [NumPorts];
-  logic      [DescCntW-1:0] desc_count      [NumPorts];
+  logic      [         1:0] pend_rsv                                                 [NumPorts];
+  logic      [DescCntW-1:0] desc_count                                               [NumPorts];
   logic      [NumPorts-1:0] desc_room;
-  logic      [ JobCntW-1:0] job_rsv         [NumPorts];
+  logic      [ JobCntW-1:0] job_rsv                                                  [NumPorts];
+  logic      [PendCntW-1:0] cont_pend;  // continuation jobs in the pending queue
+  logic                     eo_valid;  // a cut piece on its way to the buffer queue
+  logic      [  PORT_W-1:0] eo_port;
+  logic                     cont_head;  // the pending queue's head is a continuation
+  logic                     cont_pop;
 
   assign req_free = !txdma_dfetch_desc_req_valid || txdma_dfetch_desc_req_ready;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_req
-    // Room for 16 more descriptors of the port beyond those already requested.
-    assign desc_room[p] = (32'(desc_count[p]) + TXD_DESC_RSV * (32'(pend_rsv[p]) + 1)) <= DescDepth;
+    // Room for 16 more buffers of the port beyond those already requested (a cut's last
+    // piece may still be in stage eo after its job has left the pending queue).
+    assign desc_room[p] = (32'(desc_count[p]) + 32'(eo_valid && (eo_port == PORT_W'(p))) +
+                           TXD_DESC_RSV * (32'(pend_rsv[p]) + 1)) <= DescDepth;
     assign job_req[p] = txsched_txdma_job_valid[p] && (job_rsv[p] != JobCntW'(JobDepth)) &&
-                        desc_room[p];
+                        desc_room[p] && (txsched_txdma_job[p].cont || (cont_pend == '0));
   end
 
   if (NumPorts > 1) begin : g_arb
@@ -109,11 +144,12 @@ module ebt_txdma_jobs
   assign pend_in.port = PORT_W'(job_grant_idx);
   assign pend_in.job  = txsched_txdma_job[job_grant_idx];
 
+  // A continuation makes no descriptor request: its descriptors are in its context.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       txdma_dfetch_desc_req_valid <= 1'b0;
     end else if (req_free) begin
-      txdma_dfetch_desc_req_valid <= job_take;
+      txdma_dfetch_desc_req_valid <= job_take && !pend_in.job.cont;
     end
   end
 
@@ -121,6 +157,14 @@ module ebt_txdma_jobs
     if (job_take) begin
       txdma_dfetch_desc_req.qid   <= pend_in.job.qid;
       txdma_dfetch_desc_req.epoch <= pend_in.job.epoch;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cont_pend <= '0;
+    end else begin
+      cont_pend <= cont_pend + PendCntW'(job_take && pend_in.job.cont) - PendCntW'(cont_pop);
     end
   end
 
@@ -142,29 +186,81 @@ module ebt_txdma_jobs
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign cont_head = pend_out_valid && pend_head.job.cont;
+
+  // ---------------------------------------------------------------------------- contexts
+  logic                              alloc_en;
+  txd_ctx_t                          alloc_fields;
+  logic                              alloc_found;
+  logic             [      CtxW-1:0] alloc_idx;
+  logic                              row_wr_en;
+  logic             [      CtxW-1:0] row_wr_ctx;
+  logic             [           3:0] row_wr_row;
+  txd_row_t                          row_wr_data;
+  logic                              fin_live;
+  logic                              fin_free;
+  txd_cur_t                          fin_cur;
+  logic                              lk_hit;
+  logic             [      CtxW-1:0] lk_idx;
+  logic                              rd_live;
+  txd_ctx_t                          rd_fields;
+  txd_cur_t                          rd_cur;
+  logic             [DESC_CNT_W-1:0] rd_desc_count;
+  logic                              cut_en;
+  logic                              cut_last;
+  logic             [ PKT_LEN_W-1:0] cut_left;
+  logic                              cur_wr_en;
+  logic             [           3:0] cur_wr_d;
+  logic             [ BUF_LEN_W-1:0] cur_wr_off;
+  logic                              row_rd_en;
+  logic             [           3:0] row_rd_row;
+  txd_row_t                          row_rd_data;
+  logic             [    NumCtx-1:0] ctx_valid                                           [NumPorts];
+
   // ---------------------------------------------------------------------------- collector
+  // Stage rsp_s0: the registered response, taken by the job at the pending queue's head.
   logic                              rsp_s0_valid;
   ebt_tx_desc_rsp_t                  rsp_s0;
   logic                              col_first;  // next response is the first of its job
   logic             [ PKT_LEN_W-1:0] col_len;
+  logic                              col_ov;  // the length sum overflowed the field
   logic             [DESC_CNT_W-1:0] col_cnt;
-  logic             [DESC_CNT_W-1:0] col_nbufs;  // buffers of non-zero length so far
-  logic             [DESC_CNT_W-1:0] col_nbufs_next;
-  logic             [   PKT_LEN_W:0] col_len_sum;
+  logic             [DESC_CNT_W-1:0] col_nbufs;  // buffers pushed so far
   // Only the offload fields of the first descriptor are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  ebt_tx_desc_t                      col_desc0;  // first descriptor: offload fields
-  logic             [RING_IDX_W-1:0] col_idx0;
-  logic             [ PKT_LEN_W-1:0] col_len_next;
-  logic             [DESC_CNT_W-1:0] col_cnt_next;
+  ebt_tx_desc_t                      col_desc0;
   ebt_tx_desc_t                      col_d0;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic             [RING_IDX_W-1:0] col_idx0;
   logic             [RING_IDX_W-1:0] col_i0;
+  logic             [ PKT_LEN_W-1:0] col_len_next;
+  logic             [   PKT_LEN_W:0] col_len_sum;
+  logic                              col_ov_next;
+  logic             [DESC_CNT_W-1:0] col_cnt_next;
+  logic             [DESC_CNT_W-1:0] col_nbufs_next;
   logic                              col_end;
-  txd_job_t                          col_job;
-  logic                              buf_push;
-  logic                              buf_in_ready                                        [NumPorts];
-  txd_buf_t                          buf_in;
+  // Large send of the job being collected
+  logic                              col_tso;  // the first descriptor has tso
+  logic                              col_ctx_on;  // a context is allocated to the job
+  logic             [      CtxW-1:0] col_ctx;
+  logic                              col_lim;  // mss and header length within the limits
+  logic             [ PKT_LEN_W-1:0] col_target;  // bytes of a full first segment
+  logic             [           3:0] col_cur_d;  // cursor after the first segment
+  logic             [ BUF_LEN_W-1:0] col_cur_off;
+  logic                              tso_now;
+  logic                              ctx_on_now;
+  logic             [      CtxW-1:0] ctx_now;
+  logic                              lim_now;
+  logic                              lim_first;
+  logic             [ PKT_LEN_W-1:0] target_now;
+  logic             [ PKT_LEN_W-1:0] sum_before;
+  logic                              below;
+  logic             [ PKT_LEN_W-1:0] room;
+  logic             [ BUF_LEN_W-1:0] piece;
+  logic                              push_ok;
+  logic                              crosses;
+  logic                              rsp_push;
+  txd_buf_t                          rsp_buf;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -180,80 +276,483 @@ module ebt_txdma_jobs
     end
   end
 
-  assign col_d0         = col_first ? rsp_s0.desc : col_desc0;
-  assign col_i0         = col_first ? rsp_s0.idx : col_idx0;
+  assign col_d0 = col_first ? rsp_s0.desc : col_desc0;
+  assign col_i0 = col_first ? rsp_s0.idx : col_idx0;
   // The length saturates: a packet longer than the field can hold is still far over the
-  // maximum frame, and txoff drops it as too long.
-  assign col_len_sum    = {1'b0, (col_first ? '0 : col_len)} + (PKT_LEN_W + 1)'(rsp_s0.desc.len);
-  assign col_len_next   = col_len_sum[PKT_LEN_W] ? '1 : col_len_sum[PKT_LEN_W-1:0];
-  assign col_nbufs_next = (col_first ? '0 : col_nbufs) + DESC_CNT_W'(rsp_s0.desc.len != '0);
-  assign col_cnt_next   = (col_first ? '0 : col_cnt) + 1'b1;
-  assign col_end        = rsp_s0_valid && (rsp_s0.last || rsp_s0.stale);
-  assign pend_pop       = col_end;
+  // maximum frame, and txoff drops it as too long; a large send that long is refused.
+  assign sum_before = col_first ? '0 : col_len;
+  assign col_len_sum = {1'b0, sum_before} + (PKT_LEN_W + 1)'(rsp_s0.desc.len);
+  assign col_len_next = col_len_sum[PKT_LEN_W] ? '1 : col_len_sum[PKT_LEN_W-1:0];
+  assign col_ov_next = col_len_sum[PKT_LEN_W] || (!col_first && col_ov);
+  assign col_cnt_next = (col_first ? '0 : col_cnt) + 1'b1;
+  assign col_nbufs_next = (col_first ? '0 : col_nbufs) + DESC_CNT_W'(rsp_push);
+  assign col_end = rsp_s0_valid && (rsp_s0.last || rsp_s0.stale);
+  assign pend_pop = col_end || cont_pop;
+
+  // First segment of a large send: hdr_len + mss bytes from the packet's start, fewer when
+  // the packet ends first. The first descriptor's limits decide whether any read is made.
+  assign lim_first = (rsp_s0.desc.mss >= MSS_W'(TSO_MIN_MSS)) &&
+                     (rsp_s0.desc.hdr_len >= HDR_LEN_W'(TSO_MIN_HDR)) &&
+                     ((PKT_LEN_W'(rsp_s0.desc.hdr_len) + PKT_LEN_W'(rsp_s0.desc.mss) +
+                       (rsp_s0.desc.vlan_ins ? PKT_LEN_W'(VlanB) : '0)) <= PKT_LEN_W'(MaxFrame));
+  assign tso_now = col_first ? (rsp_s0.desc.tso && !rsp_s0.stale) : col_tso;
+  assign ctx_on_now = col_first ? alloc_en : col_ctx_on;
+  assign ctx_now = col_first ? alloc_idx : col_ctx;
+  assign lim_now = col_first ? lim_first : col_lim;
+  assign target_now = col_first ? (PKT_LEN_W'(rsp_s0.desc.hdr_len) + PKT_LEN_W'(rsp_s0.desc.mss)) :
+                      col_target;
+  assign below = (sum_before < target_now);
+  assign room = target_now - sum_before;
+  assign crosses = tso_now && below && (PKT_LEN_W'(rsp_s0.desc.len) >= room);
+  always_comb begin
+    if (!tso_now) begin
+      piece = rsp_s0.desc.len;
+    end else if (!below) begin
+      piece = '0;
+    end else if (crosses) begin
+      piece = BUF_LEN_W'(room);
+    end else begin
+      piece = rsp_s0.desc.len;
+    end
+  end
+  // A tso packet that is not a probe holds no context and is refused without reads.
+  assign push_ok = !tso_now || (ctx_on_now && lim_now);
+
+  // Allocation: a probe's first descriptor with tso (a free context always exists, since
+  // the scheduler's credits never exceed the free contexts).
+  assign alloc_en = rsp_s0_valid && col_first && rsp_s0.desc.tso && !rsp_s0.stale &&
+                    pend_head.job.probe && !cont_head;
+  assign alloc_fields.qid = pend_head.job.qid;
+  assign alloc_fields.epoch = pend_head.job.epoch;
+  assign alloc_fields.func = pend_head.job.func;
+  assign alloc_fields.first_idx = rsp_s0.idx;
+  assign alloc_fields.ip_csum = rsp_s0.desc.ip_csum;
+  assign alloc_fields.l4_csum = rsp_s0.desc.l4_csum;
+  assign alloc_fields.vlan_ins = rsp_s0.desc.vlan_ins;
+  assign alloc_fields.vlan_tci = rsp_s0.desc.vlan_tci;
+  assign alloc_fields.mss = rsp_s0.desc.mss;
+  assign alloc_fields.hdr_len = rsp_s0.desc.hdr_len;
+
+  // Every descriptor of a send with a context is kept, zero-length ones included.
+  assign row_wr_en = rsp_s0_valid && !rsp_s0.stale && ctx_on_now;
+  assign row_wr_ctx = ctx_now;
+  assign row_wr_row = 4'(col_cnt_next - 1'b1);
+  assign row_wr_data.addr = rsp_s0.desc.addr;
+  assign row_wr_data.len = rsp_s0.desc.len;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       col_first <= 1'b1;
       col_len   <= '0;
+      col_ov    <= 1'b0;
       col_cnt   <= '0;
       col_nbufs <= '0;
     end else if (rsp_s0_valid) begin
       col_nbufs <= col_nbufs_next;
       col_first <= col_end;
       col_len   <= col_len_next;
+      col_ov    <= col_ov_next;
       col_cnt   <= col_cnt_next;
     end
   end
 
   always_ff @(posedge core_clk) begin
     if (rsp_s0_valid && col_first) begin
-      col_desc0 <= rsp_s0.desc;
-      col_idx0  <= rsp_s0.idx;
+      col_desc0  <= rsp_s0.desc;
+      col_idx0   <= rsp_s0.idx;
+      col_tso    <= tso_now;
+      col_ctx_on <= alloc_en;
+      col_ctx    <= alloc_idx;
+      col_lim    <= lim_first;
+      col_target <= target_now;
     end
-  end
-
-  always_comb begin
-    col_job                = '0;
-    col_job.meta.qid       = pend_head.job.qid;
-    col_job.meta.func      = pend_head.job.func;
-    col_job.meta.epoch     = pend_head.job.epoch;
-    col_job.meta.seq       = pend_head.job.seq;
-    col_job.meta.first_idx = col_i0;
-    col_job.meta.flush     = rsp_s0.stale;
-    col_job.has_data       = !rsp_s0.stale && (col_nbufs_next != '0);
-    col_job.nbufs          = rsp_s0.stale ? '0 : col_nbufs_next;
-    if (!rsp_s0.stale) begin
-      col_job.meta.desc_count = col_cnt_next;
-      col_job.meta.len        = col_len_next;
-      col_job.meta.ip_csum    = col_d0.ip_csum;
-      col_job.meta.l4_csum    = col_d0.l4_csum;
-      col_job.meta.tso        = col_d0.tso;
-      col_job.meta.vlan_ins   = col_d0.vlan_ins;
-      col_job.meta.vlan_tci   = col_d0.vlan_tci;
-      col_job.meta.mss        = col_d0.mss;
-      col_job.meta.hdr_len    = col_d0.hdr_len;
+    if (rsp_s0_valid && crosses) begin
+      col_cur_d   <= 4'(col_cnt_next - 1'b1);
+      col_cur_off <= BUF_LEN_W'(room);
     end
   end
 
   // Buffers of zero length carry no bytes and make no read.
-  assign buf_push    = rsp_s0_valid && !rsp_s0.stale && (rsp_s0.desc.len != '0);
-  assign buf_in.port = pend_head.port;
-  assign buf_in.func = pend_head.job.func;
-  assign buf_in.addr = rsp_s0.desc.addr;
-  assign buf_in.len  = rsp_s0.desc.len;
+  assign rsp_push     = rsp_s0_valid && !rsp_s0.stale && (piece != '0) && push_ok;
+  assign rsp_buf.port = pend_head.port;
+  assign rsp_buf.func = pend_head.job.func;
+  assign rsp_buf.addr = rsp_s0.desc.addr;
+  assign rsp_buf.len  = piece;
 
-  // Per port: requests open, and the port's buffer queue.
-  for (genvar p = 0; p < NumPorts; p++) begin : g_buf
-    logic buf_push_p;
+  // ---------------------------------------------------------------------------- fin
+  // Stage fin: the job's last response is in; decide the meta, the charge and the context.
+  logic                            fin_valid;
+  logic           [    PORT_W-1:0] fin_port;
+  ebt_tx_job_t                     fin_job;
+  logic                            fin_stale;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ebt_tx_desc_t                    fin_d0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [RING_IDX_W-1:0] fin_idx0;
+  logic           [DESC_CNT_W-1:0] fin_cnt;
+  logic           [ PKT_LEN_W-1:0] fin_len;
+  logic                            fin_ov;
+  logic           [DESC_CNT_W-1:0] fin_nbufs;
+  logic                            fin_tso;
+  logic                            fin_ctx_on;
+  logic           [      CtxW-1:0] fin_ctx;
+  logic                            fin_lim;
+  logic           [ PKT_LEN_W-1:0] fin_target;
+  logic           [           3:0] fin_cur_d;
+  logic           [ BUF_LEN_W-1:0] fin_cur_off;
+  logic                            fin_kill;
+  logic                            fin_good;
+  logic                            fin_single;
+  txd_job_t                        fin_jq;
+  ebt_tx_charge_t                  fin_chg;
 
-    assign buf_push_p = buf_push && (pend_head.port == PORT_W'(p));
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fin_valid <= 1'b0;
+    end else begin
+      fin_valid <= col_end;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (col_end) begin
+      fin_port    <= pend_head.port;
+      fin_job     <= pend_head.job;
+      fin_stale   <= rsp_s0.stale;
+      fin_d0      <= col_d0;
+      fin_idx0    <= col_i0;
+      fin_cnt     <= col_cnt_next;
+      fin_len     <= col_len_next;
+      fin_ov      <= col_ov_next;
+      fin_nbufs   <= col_nbufs_next;
+      fin_tso     <= tso_now;
+      fin_ctx_on  <= ctx_on_now;
+      fin_ctx     <= ctx_now;
+      fin_lim     <= lim_now;
+      fin_target  <= target_now;
+      fin_cur_d   <= crosses ? 4'(col_cnt_next - 1'b1) : col_cur_d;
+      fin_cur_off <= crosses ? BUF_LEN_W'(room) : col_cur_off;
+    end
+  end
+
+  // A queue operation since the grant (seen as a changed epoch or a stop, or in this very
+  // cycle) means no one would free the context later: the send is dropped here.
+  assign fin_lk_qid = fin_job.qid;
+  assign fin_kill = (fin_lk_epoch != fin_job.epoch) || fin_lk_stop ||
+                    (qcfg_s0_valid && (qcfg_s0_op != QOP_ENABLE) && (qcfg_s0_qid == fin_job.qid));
+  // TSO_MAX_SEND is the largest length the field holds: the overflow flag checks it.
+  assign fin_good = fin_lim && !fin_ov && (fin_len > PKT_LEN_W'(fin_d0.hdr_len));
+  assign fin_single = (fin_len <= fin_target);
+
+  assign fin_live = fin_valid && fin_ctx_on && fin_good && !fin_kill && !fin_single;
+  assign fin_free = fin_valid && fin_ctx_on && !fin_live;
+  assign fin_cur.left = fin_len - fin_target;
+  assign fin_cur.d = fin_cur_d;
+  assign fin_cur.off = fin_cur_off;
+
+  always_comb begin
+    fin_jq                = '0;
+    fin_jq.meta.qid       = fin_job.qid;
+    fin_jq.meta.func      = fin_job.func;
+    fin_jq.meta.epoch     = fin_job.epoch;
+    fin_jq.meta.seq       = fin_job.seq;
+    fin_jq.meta.first_idx = fin_idx0;
+    fin_chg               = '0;
+    fin_chg.qid           = fin_job.qid;
+    fin_chg.func          = fin_job.func;
+    fin_chg.hold          = fin_job.probe;
+    fin_chg.ctx_rel       = fin_job.probe;
+    if (fin_stale) begin
+      fin_jq.meta.flush = 1'b1;
+    end else begin
+      fin_jq.meta.desc_count = fin_cnt;
+      fin_jq.meta.len        = fin_len;
+      fin_jq.meta.ip_csum    = fin_d0.ip_csum;
+      fin_jq.meta.l4_csum    = fin_d0.l4_csum;
+      fin_jq.meta.tso        = fin_d0.tso;
+      fin_jq.meta.vlan_ins   = fin_d0.vlan_ins;
+      fin_jq.meta.vlan_tci   = fin_d0.vlan_tci;
+      fin_jq.meta.mss        = fin_d0.mss;
+      fin_jq.meta.hdr_len    = fin_d0.hdr_len;
+      fin_jq.nbufs           = fin_nbufs;
+      fin_jq.has_data        = (fin_nbufs != '0);
+      fin_chg.bytes          = fin_len;
+      if (fin_tso && (!fin_ctx_on || !fin_good)) begin
+        // Refused: no data follows (reads already made are discarded by the drain).
+        fin_jq.meta.tso_bad = 1'b1;
+      end else if (fin_tso && fin_kill) begin
+        fin_jq.meta.flush = 1'b1;
+        fin_chg.bytes     = '0;
+      end else if (fin_tso) begin
+        fin_jq.meta.seg       = 1'b1;
+        fin_jq.meta.seg_first = 1'b1;
+        fin_jq.meta.seg_last  = fin_single;
+        fin_jq.meta.ctx       = TSO_CTX_W'(fin_ctx);
+        fin_jq.meta.len       = fin_single ? fin_len : fin_target;
+        fin_chg.bytes         = fin_jq.meta.len;
+        fin_chg.seg_more      = !fin_single;
+        fin_chg.ctx_rel       = fin_single;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------- cutter
+  // A continuation at the head: CT_IDLE looks its context up, CT_CUT reads the context,
+  // charges and starts the descriptor reads, CT_EMIT turns one descriptor per cycle into a
+  // piece until the segment's payload is covered.
+  typedef enum logic [1:0] {
+    CT_IDLE = 2'd0,
+    CT_CUT  = 2'd1,
+    CT_EMIT = 2'd2
+  } ct_state_e;
+
+  ct_state_e                       ct_state;
+  ct_state_e                       ct_state_next;
+  logic                            ct_look;
+  logic                            ct_hit;
+  logic           [      CtxW-1:0] ct_ctx;
+  logic                            ct_ok;
+  logic           [   PKT_LEN_W:0] ct_diff;  // bytes left minus mss, with sign
+  logic                            ct_last;
+  logic           [ PKT_LEN_W-1:0] ct_pay;
+  logic           [ PKT_LEN_W-1:0] ct_bytes;
+  txd_job_t                        ct_jq;
+  ebt_tx_charge_t                  ct_chg;
+  txd_job_t                        em_jq;
+  logic           [      CtxW-1:0] em_ctx;
+  logic           [    PORT_W-1:0] em_port;
+  logic           [    FUNC_W-1:0] em_func;
+  logic           [           3:0] em_d;
+  logic           [ BUF_LEN_W-1:0] em_off;
+  logic           [ PKT_LEN_W-1:0] em_rem;
+  logic           [DESC_CNT_W-1:0] em_cnt;
+  logic           [ BUF_LEN_W-1:0] em_avail;
+  logic                            em_end;
+  logic           [ BUF_LEN_W-1:0] em_piece;
+  logic                            em_done;
+  // Stage eo: one piece on its way to the buffer queue (address + offset added here).
+  logic           [    FUNC_W-1:0] eo_func;
+  logic           [    ADDR_W-1:0] eo_addr;
+  logic           [ BUF_LEN_W-1:0] eo_off;
+  logic           [ BUF_LEN_W-1:0] eo_len;
+  txd_buf_t                        eo_buf;
+
+  assign ct_look = (ct_state == CT_IDLE) && cont_head && !fin_valid;
+  assign ct_ok = ct_hit && rd_live;
+  assign ct_diff = {1'b0, rd_cur.left} - (PKT_LEN_W + 1)'(rd_fields.mss);
+  assign ct_last = ct_diff[PKT_LEN_W] || (ct_diff == '0);
+  assign ct_pay = ct_last ? rd_cur.left : PKT_LEN_W'(rd_fields.mss);
+  assign ct_bytes = ct_last ? (PKT_LEN_W'(rd_fields.hdr_len) + rd_cur.left) :
+                    (PKT_LEN_W'(rd_fields.hdr_len) + PKT_LEN_W'(rd_fields.mss));
+  assign em_avail = row_rd_data.len - em_off;
+  assign em_end = (PKT_LEN_W'(em_avail) >= em_rem);
+  assign em_piece = em_end ? BUF_LEN_W'(em_rem) : em_avail;
+  assign em_done = (ct_state == CT_EMIT) && em_end;
+  assign cont_pop = ((ct_state == CT_CUT) && !ct_ok) || em_done;
+
+  always_comb begin
+    ct_state_next = ct_state;
+    case (ct_state)
+      CT_IDLE: if (ct_look) ct_state_next = CT_CUT;
+      CT_CUT:  ct_state_next = ct_ok ? CT_EMIT : CT_IDLE;
+      CT_EMIT: if (em_end) ct_state_next = CT_IDLE;
+      default: ct_state_next = CT_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ct_state <= CT_IDLE;
+    end else begin
+      ct_state <= ct_state_next;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (ct_look) begin
+      ct_hit <= lk_hit;
+      ct_ctx <= lk_idx;
+    end
+  end
+
+  // Meta and charge of the segment (or of a stale continuation).
+  always_comb begin
+    ct_jq            = '0;
+    ct_jq.meta.qid   = pend_head.job.qid;
+    ct_jq.meta.func  = pend_head.job.func;
+    ct_jq.meta.epoch = pend_head.job.epoch;
+    ct_jq.meta.seq   = pend_head.job.seq;
+    ct_chg           = '0;
+    ct_chg.qid       = pend_head.job.qid;
+    ct_chg.func      = pend_head.job.func;
+    ct_chg.hold      = 1'b1;
+    if (!ct_ok) begin
+      ct_jq.meta.flush = 1'b1;
+    end else begin
+      ct_jq.meta.first_idx  = rd_fields.first_idx;
+      ct_jq.meta.desc_count = rd_desc_count;
+      ct_jq.meta.len        = ct_bytes;
+      ct_jq.meta.ip_csum    = rd_fields.ip_csum;
+      ct_jq.meta.l4_csum    = rd_fields.l4_csum;
+      ct_jq.meta.tso        = 1'b1;
+      ct_jq.meta.vlan_ins   = rd_fields.vlan_ins;
+      ct_jq.meta.vlan_tci   = rd_fields.vlan_tci;
+      ct_jq.meta.mss        = rd_fields.mss;
+      ct_jq.meta.hdr_len    = rd_fields.hdr_len;
+      ct_jq.meta.seg        = 1'b1;
+      ct_jq.meta.seg_last   = ct_last;
+      ct_jq.meta.ctx        = TSO_CTX_W'(ct_ctx);
+      ct_jq.has_data        = 1'b1;
+      ct_chg.bytes          = ct_bytes;
+      ct_chg.seg_more       = !ct_last;
+      ct_chg.ctx_rel        = ct_last;
+    end
+  end
+
+  assign cut_en     = (ct_state == CT_CUT) && ct_ok;
+  assign cut_last   = ct_last;
+  assign cut_left   = ct_last ? '0 : ct_diff[PKT_LEN_W-1:0];
+
+  // Descriptor rows: the cursor's row at the cut, then the next row every emit cycle (the
+  // read after the segment's last piece is not used).
+  assign row_rd_en  = cut_en || ((ct_state == CT_EMIT) && !em_end);
+  assign row_rd_row = (ct_state == CT_CUT) ? rd_cur.d : (em_d + 1'b1);
+
+  always_ff @(posedge core_clk) begin
+    if (cut_en) begin
+      em_jq   <= ct_jq;
+      em_ctx  <= ct_ctx;
+      em_port <= pend_head.port;
+      em_func <= rd_fields.func;
+      em_d    <= rd_cur.d;
+      em_off  <= rd_cur.off;
+      em_rem  <= ct_pay;
+      em_cnt  <= '0;
+    end else if ((ct_state == CT_EMIT) && !em_end) begin
+      em_d   <= em_d + 1'b1;
+      em_off <= '0;
+      em_rem <= em_rem - PKT_LEN_W'(em_avail);
+      em_cnt <= em_cnt + DESC_CNT_W'(em_piece != '0);
+    end
+  end
+
+  // The next segment starts after this one's last piece (at the buffer's end it skips on).
+  assign cur_wr_en  = em_done;
+  assign cur_wr_d   = em_d;
+  assign cur_wr_off = em_off + em_piece;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      eo_valid <= 1'b0;
+    end else begin
+      eo_valid <= (ct_state == CT_EMIT) && (em_piece != '0);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (ct_state == CT_EMIT) begin
+      eo_port <= em_port;
+      eo_func <= em_func;
+      eo_addr <= row_rd_data.addr;
+      eo_off  <= em_off;
+      eo_len  <= em_piece;
+    end
+  end
+
+  assign eo_buf.port = eo_port;
+  assign eo_buf.func = eo_func;
+  assign eo_buf.addr = eo_addr + ADDR_W'(eo_off);
+  assign eo_buf.len  = eo_len;
+
+  ebt_txdma_ctx #(
+    .Cfg(Cfg)
+  ) u_ctx (
+    .core_clk              (core_clk),
+    .core_rst_n            (core_rst_n),
+    .alloc_en              (alloc_en),
+    .alloc_port            (PortIdxW'(pend_head.port)),
+    .alloc_fields          (alloc_fields),
+    .alloc_found           (alloc_found),
+    .alloc_idx             (alloc_idx),
+    .row_wr_en             (row_wr_en),
+    .row_wr_port           (PortIdxW'(pend_head.port)),
+    .row_wr_ctx            (row_wr_ctx),
+    .row_wr_row            (row_wr_row),
+    .row_wr_data           (row_wr_data),
+    .fin_live              (fin_live),
+    .fin_free              (fin_free),
+    .fin_port              (PortIdxW'(fin_port)),
+    .fin_ctx               (fin_ctx),
+    .fin_cur               (fin_cur),
+    .fin_desc_count        (fin_cnt),
+    .lk_port               (PortIdxW'(pend_head.port)),
+    .lk_qid                (pend_head.job.qid),
+    .lk_epoch              (pend_head.job.epoch),
+    .lk_hit                (lk_hit),
+    .lk_idx                (lk_idx),
+    .rd_port               ((ct_state == CT_CUT) ? PortIdxW'(pend_head.port) : PortIdxW'(em_port)),
+    .rd_ctx                ((ct_state == CT_CUT) ? ct_ctx : em_ctx),
+    .rd_live               (rd_live),
+    .rd_fields             (rd_fields),
+    .rd_cur                (rd_cur),
+    .rd_desc_count         (rd_desc_count),
+    .cut_en                (cut_en),
+    .cut_last              (cut_last),
+    .cut_left              (cut_left),
+    .cur_wr_en             (cur_wr_en),
+    .cur_wr_port           (PortIdxW'(em_port)),
+    .cur_wr_ctx            (em_ctx),
+    .cur_wr_d              (cur_wr_d),
+    .cur_wr_off            (cur_wr_off),
+    .row_rd_en             (row_rd_en),
+    .row_rd_row            (row_rd_row),
+    .row_rd_data           (row_rd_data),
+    .qcfg_s0_valid         (qcfg_s0_valid),
+    .qcfg_s0_op            (qcfg_s0_op),
+    .qcfg_s0_qid           (qcfg_s0_qid),
+    .qcfg_s0_port          (qcfg_s0_port),
+    .txdma_txsched_ctx_free(txdma_txsched_ctx_free),
+    .ctx_valid_o           (ctx_valid)
+  );
+
+  // ---------------------------------------------------------------------------- queues
+  // Per port: requests open, the buffer queue (response buffers or cut pieces, never both
+  // in one cycle), the job queue (fin or cutter, never both in one cycle) and the charge.
+  logic     buf_in_ready[NumPorts];
+  logic     jq_in_ready [NumPorts];
+  txd_job_t jq_in;
+  logic     jq_fin;
+  logic     jq_ct;
+
+  txd_job_t em_jq_last;
+
+  // The job-queue entry of a cut segment, with its piece count once the last one is known.
+  always_comb begin
+    em_jq_last       = em_jq;
+    em_jq_last.nbufs = em_cnt + DESC_CNT_W'(em_piece != '0);
+  end
+
+  assign jq_fin = fin_valid;
+  assign jq_ct  = cont_pop;
+  assign jq_in  = jq_fin ? fin_jq : (((ct_state == CT_CUT) && !ct_ok) ? ct_jq : em_jq_last);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic     buf_push_p;
+    txd_buf_t buf_in_p;
+    logic     jq_push;
+    logic     chg_fin;
+    logic     chg_ct;
+
+    assign buf_push_p = (rsp_push && (pend_head.port == PORT_W'(p))) ||
+                        (eo_valid && (eo_port == PORT_W'(p)));
+    assign buf_in_p = eo_valid ? eo_buf : rsp_buf;
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
         pend_rsv[p] <= '0;
       end else begin
         pend_rsv[p] <= pend_rsv[p] + 2'(job_take && job_grant[p]) -
-                       2'(col_end && (pend_head.port == PORT_W'(p)));
+                       2'(pend_pop && (pend_head.port == PORT_W'(p)));
       end
     end
 
@@ -265,21 +764,15 @@ module ebt_txdma_jobs
       .rst_n     (core_rst_n),
       .in_valid  (buf_push_p),
       .in_ready  (buf_in_ready[p]),
-      .in_data   (buf_in),
+      .in_data   (buf_in_p),
       .out_valid (buf_valid[p]),
       .out_ready (buf_ready[p]),
       .out_data  (buf_head[p]),
       .fifo_count(desc_count[p])
     );
-  end
 
-  // ---------------------------------------------------------------------------- job queues
-  logic jq_in_ready[NumPorts];
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic jq_push;
-
-    assign jq_push = col_end && (pend_head.port == PORT_W'(p));
+    assign jq_push = (jq_fin && (fin_port == PORT_W'(p))) ||
+                     (jq_ct && (pend_head.port == PORT_W'(p)));
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -292,15 +785,14 @@ module ebt_txdma_jobs
 
     /* verilator lint_off PINCONNECTEMPTY */
     ebt_fifo #(
-      .Width   ($bits(txd_job_t)),
-      .Depth   (JobDepth),
-      .RamBased(1'b1)
+      .Width($bits(txd_job_t)),
+      .Depth(JobDepth)
     ) u_jobq (
       .clk       (core_clk),
       .rst_n     (core_rst_n),
       .in_valid  (jq_push),
       .in_ready  (jq_in_ready[p]),
-      .in_data   (col_job),
+      .in_data   (jq_in),
       .out_valid (jq_valid[p]),
       .out_ready (jq_ready[p]),
       .out_data  (jq_head[p]),
@@ -308,33 +800,36 @@ module ebt_txdma_jobs
       /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    // Charge: the packet's bytes once all its descriptors are read.
+    // Charge: a packet's when its descriptors are in, a segment's when it is cut.
+    assign chg_fin = fin_valid && (fin_port == PORT_W'(p));
+    assign chg_ct  = (ct_state == CT_CUT) && (pend_head.port == PORT_W'(p));
+
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
         txdma_txsched_charge_valid[p] <= 1'b0;
       end else begin
-        txdma_txsched_charge_valid[p] <= jq_push && !rsp_s0.stale;
+        txdma_txsched_charge_valid[p] <= chg_fin || chg_ct;
       end
     end
 
     always_ff @(posedge core_clk) begin
-      if (jq_push) begin
-        txdma_txsched_charge[p].qid      <= pend_head.job.qid;
-        txdma_txsched_charge[p].func     <= pend_head.job.func;
-        txdma_txsched_charge[p].bytes    <= col_len_next;
-        txdma_txsched_charge[p].hold     <= 1'b0;
-        txdma_txsched_charge[p].seg_more <= 1'b0;
-        txdma_txsched_charge[p].ctx_rel  <= 1'b0;
+      if (chg_fin) begin
+        txdma_txsched_charge[p] <= fin_chg;
+      end else if (chg_ct) begin
+        txdma_txsched_charge[p] <= ct_chg;
       end
     end
-
   end
 
-  // Entries are reserved before they are requested; these readies and the pending queue's
-  // valid are checked in the checker module and are otherwise unused.
+  // Entries are reserved before they are requested; these readies, the pending queue's
+  // valid and the allocation's found are checked in the checker module.
+  logic ct_state_emit;
+  assign ct_state_emit = (ct_state == CT_EMIT);
+
   logic unused_ready;
   always_comb begin
-    unused_ready = pend_out_valid;
+    unused_ready = pend_out_valid ^ alloc_found ^ (^ctx_valid[0]) ^ ct_state_emit ^
+                   (^rd_fields.qid) ^ (^rd_fields.epoch) ^ fin_job.cont;
     for (int p = 0; p < NumPorts; p++) begin
       unused_ready = unused_ready ^ jq_in_ready[p] ^ buf_in_ready[p];
     end

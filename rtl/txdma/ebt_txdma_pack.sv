@@ -5,7 +5,9 @@
 //           carry, the rest from the rotated beat. A full beat is emitted and the wrapped
 //           lanes become the new carry; the packet's last beat is emitted with its keep, and
 //           when it leaves a carry as well, that carry follows one cycle later as the last
-//           beat (the input stalls for that cycle). Lanes past keep are driven zero.
+//           beat (the input stalls for that cycle). Lanes past keep are driven zero. A job's
+//           first output beat keeps the lanes below the fill of its first input beat clear
+//           (a continuation segment starts at its lane), data zero there too.
 // Latency:  in_valid to out_valid 5 cycles (RAM output, coarse rotate, fine rotate, packer,
 //           output slice).
 // Handshakes: in_valid/in_ready, with in_data the RAM output one cycle after in_valid (the
@@ -66,6 +68,11 @@ module ebt_txdma_pack
   logic      [LaneW-1:0] extra_cnt;
   logic                  extra_err;
   logic      [DataW-1:0] carry;
+  logic                  head_pend;  // the job's first output beat has not been emitted
+  logic      [LaneW-1:0] head_lane;  // lane of the job's first byte
+  logic                  head_now;
+  logic      [LaneW-1:0] head_lane_now;
+  logic      [KeepW-1:0] head_mask;  // lanes the first output beat may carry
 
   assign pk_adv   = slice_ready && !extra_pend;
   assign in_ready = pk_adv;
@@ -132,9 +139,13 @@ module ebt_txdma_pack
   pk_out_t             emit;
   logic                emit_valid;
 
-  assign sum      = SumW'(s3_beat.fill[LaneW-1:0]) + SumW'(s3_beat.n);
-  assign sum_full = sum[LaneW];  // sum >= KeepW
-  assign merged   = (carry & bit_mask(s3_fill_mask)) | (s3_data & ~bit_mask(s3_fill_mask));
+  assign sum           = SumW'(s3_beat.fill[LaneW-1:0]) + SumW'(s3_beat.n);
+  assign sum_full      = sum[LaneW];  // sum >= KeepW
+  assign merged        = (carry & bit_mask(s3_fill_mask)) | (s3_data & ~bit_mask(s3_fill_mask));
+
+  assign head_now      = (s3_valid && s3_beat.first) || head_pend;
+  assign head_lane_now = (s3_valid && s3_beat.first) ? s3_beat.fill[LaneW-1:0] : head_lane;
+  assign head_mask     = head_now ? ~lane_mask(SumW'(head_lane_now)) : '1;
 
   always_comb begin
     emit_valid = 1'b0;
@@ -151,11 +162,13 @@ module ebt_txdma_pack
     end else if (s3_valid) begin
       if (sum_full) begin
         emit_valid = 1'b1;
+        emit.keep  = head_mask;
+        emit.data  = merged & bit_mask(head_mask);
         emit.last  = s3_beat.last && (sum[LaneW-1:0] == '0);
         emit.err   = emit.last && s3_beat.err;
       end else if (s3_beat.last) begin
         emit_valid = 1'b1;
-        emit.keep  = lane_mask(sum);
+        emit.keep  = lane_mask(sum) & head_mask;
         emit.data  = merged & bit_mask(emit.keep);
         emit.last  = 1'b1;
         emit.err   = s3_beat.err;
@@ -172,6 +185,21 @@ module ebt_txdma_pack
       end
     end else if (s3_valid && pk_adv && sum_full && s3_beat.last) begin
       extra_pend <= (sum[LaneW-1:0] != '0);
+    end
+  end
+
+  // The first output beat is emitted by the input beat that fills it or ends the job.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      head_pend <= 1'b0;
+    end else if (s3_valid && pk_adv) begin
+      head_pend <= head_now && !sum_full && !s3_beat.last;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (s3_valid && pk_adv && s3_beat.first) begin
+      head_lane <= s3_beat.fill[LaneW-1:0];
     end
   end
 

@@ -36,12 +36,65 @@ package ebt_txdma_pkg;
     logic [BUF_LEN_W-1:0] len;   // 1..65535
   } txd_buf_t;
 
+  // Meta fields kept in a port's job queue: the meta without the segment position
+  // (seg_idx, seg_off, lane), which the drain rebuilds from its per-context counters and
+  // the header length, so that the queue stays within the flop rule.
+  typedef struct packed {
+    logic [QID_W-1:0]      qid;
+    logic [FUNC_W-1:0]     func;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [JOB_SEQ_W-1:0]  seq;
+    logic [RING_IDX_W-1:0] first_idx;
+    logic [DESC_CNT_W-1:0] desc_count;
+    logic [PKT_LEN_W-1:0]  len;
+    logic                  ip_csum;
+    logic                  l4_csum;
+    logic                  tso;
+    logic                  vlan_ins;
+    logic [VLAN_TCI_W-1:0] vlan_tci;
+    logic [MSS_W-1:0]      mss;
+    logic [HDR_LEN_W-1:0]  hdr_len;
+    logic                  flush;
+    logic                  seg;
+    logic                  seg_first;
+    logic                  seg_last;
+    logic [TSO_CTX_W-1:0]  ctx;
+    logic                  tso_bad;
+  } txd_jmeta_t;
+
   // One job waiting in its port's job queue for the drain.
   typedef struct packed {
     logic                  has_data;  // at least one payload byte follows in the ring
-    logic [DESC_CNT_W-1:0] nbufs;     // buffers of non-zero length (their reads follow)
-    ebt_tx_meta_t          meta;      // flush set here when the descriptor response was stale
+    logic [DESC_CNT_W-1:0] nbufs;     // buffers or segment pieces (their reads follow)
+    txd_jmeta_t            meta;      // flush set here when the job is stale
   } txd_job_t;
+
+  // Fields of a large send kept in its segmentation context, written at allocation.
+  typedef struct packed {
+    logic [QID_W-1:0]      qid;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [FUNC_W-1:0]     func;
+    logic [RING_IDX_W-1:0] first_idx;
+    logic                  ip_csum;
+    logic                  l4_csum;
+    logic                  vlan_ins;
+    logic [VLAN_TCI_W-1:0] vlan_tci;
+    logic [MSS_W-1:0]      mss;
+    logic [HDR_LEN_W-1:0]  hdr_len;
+  } txd_ctx_t;
+
+  // Cursor of a large send: payload bytes not yet cut, and where they start.
+  typedef struct packed {
+    logic [PKT_LEN_W-1:0] left;  // payload bytes of the segments still to cut
+    logic [3:0]           d;     // descriptor of the next byte
+    logic [BUF_LEN_W-1:0] off;   // offset of the next byte in that descriptor's buffer
+  } txd_cur_t;
+
+  // One descriptor of a large send as its context keeps it.
+  typedef struct packed {
+    logic [ADDR_W-1:0]    addr;
+    logic [BUF_LEN_W-1:0] len;
+  } txd_row_t;
 
   // A job whose descriptor request has been sent, waiting for its responses.
   typedef struct packed {
@@ -51,11 +104,12 @@ package ebt_txdma_pkg;
 
   // Control of one beat read from the reorder buffer on its way through the byte packer.
   typedef struct packed {
-    logic [TXD_LANE_W-1:0] rot;   // lane rotation: lane lo of the beat moves to lane fill
-    logic [TXD_LANE_W-1:0] fill;  // packet bytes already held for the current output beat
-    logic [TXD_NB_W-1:0]   n;     // packet bytes in this beat
-    logic                  last;  // last beat of the packet
-    logic                  err;   // a beat of the packet was answered with an error
+    logic [TXD_LANE_W-1:0] rot;    // lane rotation: lane lo of the beat moves to lane fill
+    logic [TXD_LANE_W-1:0] fill;   // packet bytes already held for the current output beat
+    logic [TXD_NB_W-1:0]   n;      // packet bytes in this beat
+    logic                  last;   // last beat of the packet
+    logic                  err;    // a beat of the packet was answered with an error
+    logic                  first;  // first beat of the job: lanes below fill stay clear
   } txd_beat_t;
 
 endpackage

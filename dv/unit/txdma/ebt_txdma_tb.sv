@@ -1,12 +1,15 @@
 // ebt_txdma_tb: unit test of the transmit DMA reader.
-// Function: random jobs on every port (1..16 buffers of random unaligned address and length,
-//           1-byte buffers and 1 KB / 4 KB crossings included), a descriptor fetcher model
-//           (some responses stale), an AXI memory model with random latency, out-of-order
-//           tags and beat interleaving, SLVERR injected on buffers in an error region, and
-//           epoch changes under traffic. Each port's byte stream, meta, charges and error
-//           reports are compared with what the specification predicts from the generated
-//           packets. +perf: 1518-byte frames, 500-cycle memory, no back-pressure; reports the
-//           packet rate per port and checks it against the line-rate budget.
+// Function: a scheduler model grants random jobs on every port: plain packets (1..16 buffers
+//           of random unaligned address and length, 1 KB / 4 KB crossings), probes, large
+//           sends (1 byte to 64 KB of payload, odd MSS, 1..16 buffers, VLAN insertion,
+//           refused sends) and their continuations after each charge, with context credits,
+//           queue holds and stray continuations. A descriptor fetcher model (some responses
+//           stale), an AXI memory model with random latency, out-of-order tags and beat
+//           interleaving, SLVERR on buffers in an error region, and disables, scrubs and
+//           error stops under traffic. Meta, bytes, lanes, charges, error reports and the
+//           context credits are compared with what the specification predicts from the
+//           generated packets. +perf: 1518-byte frames at 500-cycle memory without
+//           back-pressure against the line rate, then one 64 KB send at MSS 1460.
 // Latency:  testbench.
 // Handshakes: drives and checks every txdma channel.
 module ebt_txdma_tb
@@ -22,11 +25,19 @@ module ebt_txdma_tb
   localparam int unsigned DataW = Cfg.data_w;
   localparam int unsigned KeepW = DataW / 8;
   localparam int unsigned NumQ = (Cfg.num_txq < 16) ? Cfg.num_txq : 16;
+  localparam int unsigned QPerPort = NumQ / NumPorts;
   localparam logic [63:0] ErrBase = 64'h0000_8000_0000_0000;
   // Line rate of a port and the core cycles (2 ns) one 1518-byte frame takes on the line
   // (preamble and inter-frame gap included: 1538 bytes).
   localparam real LineGbps = (CfgSel == 1) ? 25.0 : 100.0;
   localparam real PktCyc = 1538.0 * 8.0 / LineGbps / 2.0;
+  // The large send of the throughput phase: 64 KB of payload at MSS 1460 behind a 54-byte
+  // header; a full segment is a 1514-byte frame, 1538 bytes on the line with FCS,
+  // preamble and gap.
+  localparam int unsigned PerfMss = 1460;
+  localparam int unsigned PerfHdr = 54;
+  localparam int unsigned PerfPayload = 65536;
+  localparam real SegCyc = real'(PerfHdr + PerfMss + 24) * 8.0 / LineGbps / 2.0;
 
   logic core_clk = 1'b0;
   logic core_rst_n = 1'b0;
@@ -60,6 +71,7 @@ module ebt_txdma_tb
   logic                         d_err      [NumPorts];
   logic                         chg_valid  [NumPorts];
   ebt_tx_charge_t               chg        [NumPorts];
+  logic                         ctx_free   [NumPorts];
   logic                         qerr_valid;
   logic                         qerr_ready;
   ebt_qerr_t                    qerr;
@@ -96,6 +108,7 @@ module ebt_txdma_tb
     .txdma_txoff_err            (d_err),
     .txdma_txsched_charge_valid (chg_valid),
     .txdma_txsched_charge       (chg),
+    .txdma_txsched_ctx_free     (ctx_free),
     .txdma_qm_qerr_valid        (qerr_valid),
     .txdma_qm_qerr_ready        (qerr_ready),
     .txdma_qm_qerr              (qerr)
@@ -111,23 +124,38 @@ module ebt_txdma_tb
   longint unsigned cyc = 0;
 
   // ---------------------------------------------------------------------------- state
-  int unsigned q_epoch[NumPorts][NumQ];
-  bit q_stopped[NumPorts][NumQ];
-  longint q_chg_time[NumPorts][NumQ];  // cycle of the last epoch push
-  int unsigned q_prev_epoch[NumPorts][NumQ];
-  bit q_held[NumPorts][NumQ];  // an error packet of this epoch was sent
-  bit q_prev_held[NumPorts][NumQ];
-  int unsigned q_idx[NumPorts][NumQ];  // next descriptor ring index
-  int unsigned gen_count[NumPorts];
+  int unsigned q_epoch[NumPorts][QPerPort];
+  bit q_stopped[NumPorts][QPerPort];  // error stop: no grants until enabled
+  bit q_disabled[NumPorts][QPerPort];  // disabled or scrubbed: no grants until enabled
+  longint q_chg_time[NumPorts][QPerPort];  // cycle of the last epoch or hold change
+  int unsigned q_prev_epoch[NumPorts][QPerPort];
+  bit q_held[NumPorts][QPerPort];  // an error packet of this epoch was sent
+  bit q_prev_held[NumPorts][QPerPort];
+  int unsigned q_idx[NumPorts][QPerPort];  // next descriptor ring index
+  // Scheduler model of each queue: waiting for a probe or continuation charge, large send
+  // in progress (next grant is a continuation), and the send.
+  bit q_wait_chg[NumPorts][QPerPort];
+  bit q_seg_active[NumPorts][QPerPort];
+  txdma_pkt q_send[NumPorts][QPerPort];
+  longint q_free_time[NumPorts][QPerPort];  // last disable, scrub or stop push
+  int credits[NumPorts];  // context credits of the port
+  int unsigned gen_count[NumPorts];  // new packets granted
+  int unsigned job_count[NumPorts];  // jobs granted, continuations included
   int unsigned done_count[NumPorts];
   int unsigned in_flight[NumPorts];
   int unsigned next_seq[NumPorts];
   txdma_pkt cur_job[NumPorts];  // job offered, not yet accepted
-  txdma_pkt accepted[$];  // accepted, descriptor request not yet seen
+  longint cont_after[NumPorts];  // perf: a continuation is offered from this cycle
+  txdma_pkt accepted[$];  // accepted packet jobs, descriptor request not yet seen
   txdma_pkt fetch_q[$];  // requested, responses not yet sent
   txdma_pkt exp_meta[NumPorts][$];  // jobs in port order, meta not yet seen
   txdma_pkt exp_chg[NumPorts][$];
-  txdma_pkt exp_data[NumPorts][$];  // metas seen with flush = 0
+  // Data expected per port: the job, its byte range and the lane of its first byte
+  txdma_pkt exp_data[NumPorts][$];
+  int unsigned exp_from[NumPorts][$];
+  int unsigned exp_to[NumPorts][$];
+  int unsigned exp_lane[NumPorts][$];
+  bit exp_err[NumPorts][$];
   ebt_qerr_t exp_qerr[$];
   logic [7:0] cur_bytes[NumPorts][$];
   int unsigned cur_pos[NumPorts];
@@ -136,9 +164,22 @@ module ebt_txdma_tb
   int unsigned n_flush = 0;
   int unsigned n_err = 0;
   int unsigned n_pkts = 0;
+  int unsigned n_segs = 0;
+  int unsigned n_sends = 0;
+  int unsigned n_bad = 0;
+  int unsigned n_killed = 0;
+  int unsigned n_stale_cont = 0;
+  int unsigned n_ctx_free = 0;
   int unsigned n_ambig = 0;
   longint first_done[NumPorts];
   longint last_done[NumPorts];
+  // Throughput phase of the large send (perf)
+  bit tso_phase = 0;
+  bit tso_phase_done = 0;
+  txdma_pkt perf_send;
+  longint seg_end[$];
+  longint t_send_job = -1;
+  longint t_send_ar = -1;
 
   // descriptor response generator
   txdma_pkt rsp_pkt;
@@ -156,44 +197,133 @@ module ebt_txdma_tb
   } rd_t;
   rd_t                 rd_q          [$];
   bit          [127:0] tag_out;
-  int unsigned         ar_func       [logic [63:0]];  // read start address -> requesting function
+  int unsigned         ar_func       [logic [63:0]];  // legal read start address -> function
   int unsigned         max_outst = 0;
 
   function automatic int unsigned urand(int unsigned lo, int unsigned hi);
     return lo + ($urandom % (hi - lo + 1));
   endfunction
 
+  task automatic fail(string msg);
+    $display("FAIL @%0d: %s", cyc, msg);
+    $fatal(1, msg);
+  endtask
+
   // ---------------------------------------------------------------------------- packet gen
-  function automatic txdma_pkt new_pkt(int unsigned p);
+  function automatic logic [63:0] rand_addr();
+    logic [63:0] a;
+    a = {17'h0, 15'($urandom), 32'($urandom)};
+    if (urand(0, 3) == 0) begin
+      a[11:0] = 12'(4096 - urand(1, 64));  // just below a 4 KB boundary
+    end else if (urand(0, 3) == 0) begin
+      a[9:0] = 10'(1024 - urand(1, 64));  // just below a 1 KB boundary
+    end
+    return a;
+  endfunction
+
+  // Split total bytes into nb buffers (each at most 65535; zero-length ones now and then).
+  function automatic void split(txdma_pkt k, int unsigned total, int unsigned nb);
+    int unsigned left = total;
+    for (int i = 0; i < nb; i++) begin
+      int unsigned l;
+      if (i == nb - 1) begin
+        l = left;
+      end else if (urand(0, 19) == 0) begin
+        l = 0;
+      end else begin
+        l = urand(0, (left < 3 * total / nb + 1) ? left : 3 * total / nb + 1);
+        if (left - l > 65535 * (nb - 1 - i)) l = left - 65535 * (nb - 1 - i);
+      end
+      if (l > 65535) l = 65535;
+      k.addr.push_back(rand_addr());
+      k.len.push_back(l);
+      left -= l;
+    end
+  endfunction
+
+  // The error region holds one buffer of non-zero length.
+  function automatic void pick_err(txdma_pkt k);
+    int cand[$];
+    foreach (k.len[i]) if (k.len[i] != 0) cand.push_back(i);
+    if (cand.size() == 0) begin
+      k.err = 0;
+      return;
+    end
+    k.err_buf         = cand[urand(0, cand.size()-1)];
+    k.addr[k.err_buf] = k.addr[k.err_buf] | ErrBase;
+  endfunction
+
+  function automatic txdma_pkt new_job(int unsigned p, int unsigned qi, bit want_tso, bit probe);
     txdma_pkt    k = new();
-    int unsigned nb;
-    int unsigned q;
-    int unsigned tries = 0;
-    do begin
-      q = urand(0, NumQ / NumPorts - 1) * NumPorts + p;
-      tries++;
-    end while (q_stopped[p][q/NumPorts] && tries < 200);
+    int unsigned q = qi * NumPorts + p;
     k.port      = p;
     k.qid       = q;
     k.func      = q % Cfg.num_func;
-    k.epoch     = q_epoch[p][q/NumPorts];
-    k.seq       = next_seq[p];
-    next_seq[p] = (next_seq[p] + 1) % 256;
+    k.epoch     = q_epoch[p][qi];
+    k.probe     = probe;
+    k.cont      = 0;
     k.stale     = !perf && (urand(0, 99) < 4);
     k.err       = !perf && !k.stale && (urand(0, 99) < 5);
     k.flags     = 5'($urandom);
+    k.flags[2]  = want_tso;
     k.hdr_len   = 8'($urandom);
     k.mss       = 16'($urandom);
     k.tci       = 16'($urandom);
-    k.first_idx = q_idx[p][q/NumPorts];
-    if (perf) begin
+    k.first_idx = q_idx[p][qi];
+    if (perf && want_tso) begin
+      k.flags   = 5'b00100;
+      k.hdr_len = 8'(PerfHdr);
+      k.mss     = 16'(PerfMss);
+      k.addr.push_back({24'h0, 8'(p), 32'($urandom)} & ~64'h3f);
+      k.len.push_back(PerfHdr);
+      k.addr.push_back({24'h0, 8'(p), 32'($urandom)} & ~64'h3f);
+      k.len.push_back(PerfPayload / 2);
+      k.addr.push_back({24'h0, 8'(p), 32'($urandom)} & ~64'h3f);
+      k.len.push_back(PerfPayload / 2);
+    end else if (perf) begin
       k.addr.push_back({24'h0, 8'(p), 32'($urandom)} & ~64'h3f);
       k.len.push_back(1518);
+    end else if (want_tso) begin
+      int unsigned v;
+      int unsigned pay;
+      int unsigned nb;
+      int unsigned bad;
+      v         = k.flags[3] ? 4 : 0;
+      k.hdr_len = 8'(urand(54, 130));
+      case (urand(
+        0, 3
+      ))
+        0: k.mss = 16'(urand(64, 200));
+        1: k.mss = 16'(urand(500, 1522 - 130 - 4) | 1);  // odd
+        default: k.mss = 16'(urand(64, 1522 - 130 - 4));
+      endcase
+      case (urand(
+        0, 9
+      ))
+        0, 1, 2: pay = urand(1, k.mss);
+        3: pay = urand(1, 16);
+        4: pay = urand(20000, 65536);
+        default: pay = urand(k.mss, 6 * k.mss);
+      endcase
+      if (pay > 20 * k.mss && k.mss < 1000) k.mss = 16'(urand(1000, 1380));
+      bad = (urand(0, 99) < 10) ? urand(1, 5) : 0;
+      case (bad)
+        1: k.mss = 16'(urand(0, 63));
+        2: k.hdr_len = 8'(urand(14, 53));
+        3: k.mss = 16'(1522 - v - k.hdr_len + urand(1, 100));
+        4: pay = 0;
+        5: pay = 262143 - k.hdr_len + urand(1, 40000);
+        default: ;
+      endcase
+      nb = urand(1, 16);
+      if (k.hdr_len + pay > 65535 * nb) nb = 16;
+      split(k, k.hdr_len + pay, nb);
+      if (k.err) pick_err(k);
     end else begin
+      int unsigned nb;
       nb = (urand(0, 3) == 0) ? urand(1, 16) : urand(1, 3);
       for (int i = 0; i < nb; i++) begin
         int unsigned l;
-        logic [63:0] a;
         case (urand(
           0, 5
         ))
@@ -202,30 +332,50 @@ module ebt_txdma_tb
           2: l = urand(900, 2100);
           default: l = urand(1, 400);
         endcase
-        a = {17'h0, 15'($urandom), 32'($urandom)};
-        if (urand(0, 3) == 0) begin
-          a[11:0] = 12'(4096 - urand(1, 64));  // just below a 4 KB boundary
-        end else if (urand(0, 3) == 0) begin
-          a[9:0] = 10'(1024 - urand(1, 64));  // just below a 1 KB boundary
-        end
-        k.addr.push_back(a);
+        k.addr.push_back(rand_addr());
         k.len.push_back(l);
       end
-      if (k.err) begin
-        // The error region holds one buffer that is read (a zero-length one is not).
-        int unsigned e = urand(0, nb - 1);
-        if (k.len[e] == 0) begin
-          k.err = 0;
-          foreach (k.len[i]) if (k.len[i] != 0) e = i;
-          if (k.len[e] != 0) k.err = 1;
-        end
-        if (k.err) k.addr[e] = k.addr[e] | ErrBase;
-      end
+      if (k.err) pick_err(k);
     end
     if (!k.stale) begin
-      q_idx[p][q/NumPorts] = (q_idx[p][q/NumPorts] + k.addr.size()) % 65536;
+      q_idx[p][qi] = (q_idx[p][qi] + k.addr.size()) % 65536;
     end
     return k;
+  endfunction
+
+  function automatic txdma_pkt new_cont(int unsigned p, int unsigned qi, txdma_pkt s);
+    txdma_pkt k = new();
+    int unsigned q = qi * NumPorts + p;
+    k.port  = p;
+    k.qid   = q;
+    k.func  = q % Cfg.num_func;
+    k.epoch = q_epoch[p][qi];
+    k.cont  = 1;
+    k.send  = s;
+    return k;
+  endfunction
+
+  // Legal start addresses of the reads of a packet: each buffer's address, each 1 KB
+  // boundary inside it and, for a large send, each segment's first payload byte.
+  function automatic void add_starts(txdma_pkt k);
+    int unsigned pos = 0;
+    foreach (k.addr[i]) begin
+      for (
+        logic [63:0] ra = k.addr[i]; ra < k.addr[i] + 64'(k.len[i]); ra = (ra | 64'h3ff) + 1
+      ) begin
+        ar_func[ra] = k.func;
+      end
+    end
+    if (k.is_tso() && k.probe && k.tso_ok(Cfg.max_frame_bytes)) begin
+      for (int unsigned kk = 1; kk < k.nsegs(); kk++) begin
+        int unsigned at = k.hdr_len + kk * k.mss;
+        pos = 0;
+        foreach (k.addr[i]) begin
+          if (at >= pos && at < pos + k.len[i]) ar_func[k.addr[i]+64'(at-pos)] = k.func;
+          pos += k.len[i];
+        end
+      end
+    end
   endfunction
 
   // Port 0's txoff stops taking data for a while; the other port must keep running.
@@ -241,23 +391,24 @@ module ebt_txdma_tb
     if (NumPorts > 1 && cyc == StallTo) other_at_to = done_count[NumPorts-1];
   end
 
-  // A port has a queue that is not stopped.
-  function automatic bit port_open(int unsigned p);
-    for (int i = 0; i < NumQ / NumPorts; i++) begin
-      if (!q_stopped[p][i]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   // Epoch the DUT applied at cycle t (pushes take effect two cycles after they are sent).
   function automatic bit epoch_ambiguous(int unsigned p, int unsigned qi, longint t);
     return (t >= q_chg_time[p][qi] + 1) && (t <= q_chg_time[p][qi] + 3);
   endfunction
 
-  task automatic fail(string msg);
-    $display("FAIL @%0d: %s", cyc, msg);
-    $fatal(1, msg);
-  endtask
+  // Queues a new job may be granted on.
+  function automatic bit q_grantable(int unsigned p, int unsigned qi);
+    return !q_stopped[p][qi] && !q_disabled[p][qi] && !q_wait_chg[p][qi];
+  endfunction
+
+  // Every generated job has left, and no large send waits for more grants.
+  function automatic bit port_finished(int unsigned p);
+    if (cur_job[p] != null || in_flight[p] != 0) return 0;
+    for (int i = 0; i < QPerPort; i++) begin
+      if (q_seg_active[p][i] || q_wait_chg[p][i]) return 0;
+    end
+    return 1;
+  endfunction
 
   // ---------------------------------------------------------------------------- main loop
   initial begin
@@ -273,6 +424,7 @@ module ebt_txdma_tb
     tag_out = '0;
     for (int p = 0; p < NumPorts; p++) begin
       gen_count[p]  = 0;
+      job_count[p]  = 0;
       done_count[p] = 0;
       in_flight[p]  = 0;
       next_seq[p]   = 0;
@@ -281,14 +433,21 @@ module ebt_txdma_tb
       meta_seen[p]  = 0;
       first_done[p] = 0;
       last_done[p]  = 0;
-      for (int q = 0; q < NumQ; q++) begin
+      credits[p]    = Cfg.tso_ctx;
+      cont_after[p] = 0;
+      for (int q = 0; q < QPerPort; q++) begin
         q_epoch[p][q]      = 0;
         q_prev_epoch[p][q] = 0;
         q_stopped[p][q]    = 0;
+        q_disabled[p][q]   = 0;
         q_chg_time[p][q]   = -100;
         q_held[p][q]       = 0;
         q_prev_held[p][q]  = 0;
         q_idx[p][q]        = 0;
+        q_wait_chg[p][q]   = 0;
+        q_seg_active[p][q] = 0;
+        q_send[p][q]       = null;
+        q_free_time[p][q]  = -100;
       end
     end
     rsp_pkt = null;
@@ -312,7 +471,8 @@ module ebt_txdma_tb
     qerr_ready = 1'b0;
   end
 
-  // Grant to first payload AR of the first job, from idle.
+  // Grant to first payload AR of the first job, from idle; the same for the large send of
+  // the throughput phase (the port is idle when it is granted).
   longint t_job = -1;
   longint t_req = -1;
   longint t_rsp = -1;
@@ -323,59 +483,113 @@ module ebt_txdma_tb
       if (t_req < 0 && dreq_valid && dreq_ready) t_req = longint'(cyc);
       if (t_rsp < 0 && drsp_valid) t_rsp = longint'(cyc);
       if (t_ar < 0 && ar_valid) t_ar = longint'(cyc);
+      if (tso_phase && t_send_job >= 0 && t_send_ar < 0 && ar_valid) t_send_ar = longint'(cyc);
     end
   end
 
   // Watchdog
   always @(posedge core_clk) begin
     cyc <= cyc + 1;
-    if (cyc > 400000) begin
+    if (cyc > 600000) begin
       for (int p = 0; p < NumPorts; p++) begin
-        $display("port %0d: generated %0d done %0d in flight %0d meta %0d data %0d rd %0d", p,
-                 gen_count[p], done_count[p], in_flight[p], exp_meta[p].size(), exp_data[p].size(),
-                 rd_q.size());
+        $display("port %0d: new %0d jobs %0d done %0d in flight %0d meta %0d data %0d rd %0d", p,
+                 gen_count[p], job_count[p], done_count[p], in_flight[p], exp_meta[p].size(),
+                 exp_data[p].size(), rd_q.size());
       end
       fail("watchdog: traffic did not complete");
     end
   end
 
-  // Job drivers (txsched model with tx_jobs_port credits)
+  // ---------------------------------------------------------------------------- scheduler
+  // Per port: one job offered at a time, within the port's job credits. A queue waiting for
+  // a probe or continuation charge is not granted; a queue with a send in progress gets a
+  // continuation; a new packet is a probe when a context credit is free (always for a large
+  // send). Now and then a continuation is granted to a queue without a send (stale) or a
+  // large send without a probe (refused).
   for (genvar gp = 0; gp < NumPorts; gp++) begin : g_jobs
     always @(posedge core_clk) begin
       if (core_rst_n) begin
         if (job_valid[gp] && job_ready[gp]) begin
-          accepted.push_back(cur_job[gp]);
-          exp_meta[gp].push_back(cur_job[gp]);
-          if (!cur_job[gp].stale) exp_chg[gp].push_back(cur_job[gp]);
+          txdma_pkt j;
+          j = cur_job[gp];
+          if (!j.cont) accepted.push_back(j);
+          exp_meta[gp].push_back(j);
+          exp_chg[gp].push_back(j);
           in_flight[gp]++;
+          job_count[gp]++;
+          if (tso_phase && j.probe) t_send_job = longint'(cyc);
           cur_job[gp] = null;
           job_valid[gp] <= 1'b0;
         end
-        if ((cur_job[gp] == null) && (gen_count[gp] < jobs_per_port) && port_open(
-            gp
-          ) && (in_flight[gp] + 1 < Cfg.tx_jobs_port) && (perf || urand(
+        if ((cur_job[gp] == null) && (in_flight[gp] + 1 < Cfg.tx_jobs_port) && (perf || urand(
             0, 99
           ) < 60)) begin
-          cur_job[gp] = new_pkt(gp);
-          gen_count[gp]++;
-          job_valid[gp] <= 1'b1;
-          job[gp].qid   <= QID_W'(cur_job[gp].qid);
-          job[gp].func  <= FUNC_W'(cur_job[gp].func);
-          job[gp].epoch <= EPOCH_W'(cur_job[gp].epoch);
-          job[gp].seq   <= JOB_SEQ_W'(cur_job[gp].seq);
+          int unsigned cand[$];
+          int unsigned qi;
+          txdma_pkt    j;
+          j = null;
+          cand.delete();
+          for (int i = 0; i < QPerPort; i++) if (q_grantable(gp, i)) cand.push_back(i);
+          if (cand.size() != 0) begin
+            qi = cand[urand(0, cand.size()-1)];
+            if (q_seg_active[gp][qi]) begin
+              if (!perf || longint'(cyc) >= cont_after[gp]) j = new_cont(gp, qi, q_send[gp][qi]);
+            end else if (!perf && gen_count[gp] < jobs_per_port && urand(0, 99) == 0) begin
+              j = new_cont(gp, qi, null);
+            end else if (perf && tso_phase && gp == 0 && perf_send == null) begin
+              j         = new_job(gp, qi, 1'b1, 1'b1);
+              perf_send = j;
+              credits[gp]--;
+            end else if (gen_count[gp] < jobs_per_port && !tso_phase) begin
+              bit tso;
+              bit probe;
+              tso   = !perf && (urand(0, 99) < 30) && (credits[gp] > 0);
+              probe = tso || (!perf && urand(0, 99) < 25 && credits[gp] > 0);
+              if (!perf && !tso && !probe && urand(0, 99) == 0) tso = 1;
+              j = new_job(gp, qi, tso, probe);
+              if (probe) credits[gp]--;
+              gen_count[gp]++;
+            end
+          end
+          if (j != null) begin
+            j.seq        = next_seq[gp];
+            next_seq[gp] = (next_seq[gp] + 1) % 256;
+            cur_job[gp]  = j;
+            j.grant_at   = longint'(cyc);
+            if (j.probe || j.cont) q_wait_chg[gp][j.qid/NumPorts] = 1;
+            job_valid[gp] <= 1'b1;
+            job[gp].qid   <= QID_W'(j.qid);
+            job[gp].func  <= FUNC_W'(j.func);
+            job[gp].epoch <= EPOCH_W'(j.epoch);
+            job[gp].seq   <= JOB_SEQ_W'(j.seq);
+            job[gp].probe <= j.probe;
+            job[gp].cont  <= j.cont;
+          end
         end
       end
     end
   end
 
-  // Queue configuration pushes: random disable/enable cycles; stop after an error report.
+  // ---------------------------------------------------------------------------- queue ops
+  // qm model: an error report stops the queue; random disables and scrubs under traffic,
+  // each followed later by an enable. A disable, scrub or stop ends the queue's large send.
   int unsigned qcfg_gap = 0;
   int unsigned stop_q[$];
+
+  task automatic free_push(int unsigned p, int unsigned qi);
+    q_seg_active[p][qi] = 0;
+    q_free_time[p][qi]  = longint'(cyc);
+    if (q_send[p][qi] != null && q_send[p][qi].alive) begin
+      q_send[p][qi].freed    = 1;
+      q_send[p][qi].freed_at = longint'(cyc);
+      q_send[p][qi].alive    = 0;
+    end
+  endtask
+
   always @(posedge core_clk) begin
     qcfg_valid <= 1'b0;
     if (qcfg_gap != 0) qcfg_gap--;
     if (core_rst_n && qcfg_gap == 0 && stop_q.size() != 0) begin
-      // qm model: an error report stops the queue with a new epoch.
       int unsigned q;
       int unsigned p;
       int unsigned qi;
@@ -387,6 +601,7 @@ module ebt_txdma_tb
       q_epoch[p][qi]      = (q_epoch[p][qi] + 1) % 16;
       q_chg_time[p][qi]   = longint'(cyc);
       q_stopped[p][qi]    = 1;
+      free_push(p, qi);
       qcfg_valid <= 1'b1;
       qcfg       <= '0;
       qcfg.op    <= QOP_STOP;
@@ -395,25 +610,38 @@ module ebt_txdma_tb
       qcfg.port  <= PORT_W'(p);
       qcfg_gap = 8;
     end else if (core_rst_n && !perf && qcfg_gap == 0 && urand(0, 999) < 3) begin
-      // Re-enable a stopped queue, or disable and re-enable a running one under traffic.
       int unsigned p;
       int unsigned qi;
       int unsigned q;
+      ebt_qop_e    op;
       p  = urand(0, NumPorts - 1);
-      qi = urand(0, NumQ / NumPorts - 1);
-      for (int i = 0; i < NumQ / NumPorts; i++) begin
-        if (q_stopped[p][i]) qi = i;
+      qi = urand(0, QPerPort - 1);
+      for (int i = 0; i < QPerPort; i++) begin
+        if (q_stopped[p][i] || q_disabled[p][i]) qi = i;
       end
       q                   = qi * NumPorts + p;
       q_prev_epoch[p][qi] = q_epoch[p][qi];
       q_prev_held[p][qi]  = q_held[p][qi];
-      q_epoch[p][qi]      = (q_epoch[p][qi] + 1) % 16;
       q_chg_time[p][qi]   = longint'(cyc);
-      q_stopped[p][qi]    = 0;
-      q_held[p][qi]       = 0;
+      if (q_stopped[p][qi]) begin
+        // Re-enable after an error stop, with a new epoch.
+        op               = QOP_ENABLE;
+        q_epoch[p][qi]   = (q_epoch[p][qi] + 1) % 16;
+        q_stopped[p][qi] = 0;
+        q_held[p][qi]    = 0;
+      end else if (q_disabled[p][qi]) begin
+        op                = QOP_ENABLE;
+        q_disabled[p][qi] = 0;
+        q_held[p][qi]     = 0;
+      end else begin
+        op                = (urand(0, 9) == 0) ? QOP_SCRUB : QOP_DISABLE;
+        q_epoch[p][qi]    = (q_epoch[p][qi] + 1) % 16;
+        q_disabled[p][qi] = 1;
+        free_push(p, qi);
+      end
       qcfg_valid <= 1'b1;
       qcfg       <= '0;
-      qcfg.op    <= QOP_ENABLE;
+      qcfg.op    <= op;
       qcfg.qid   <= QID_W'(q);
       qcfg.epoch <= EPOCH_W'(q_epoch[p][qi]);
       qcfg.port  <= PORT_W'(p);
@@ -421,14 +649,14 @@ module ebt_txdma_tb
     end
   end
 
-  // Descriptor fetcher model
+  // ---------------------------------------------------------------------------- dfetch
   always @(posedge core_clk) begin
     dreq_ready <= perf || (urand(0, 99) >= bp_pct);
     drsp_valid <= 1'b0;
     if (core_rst_n) begin
       if (dreq_valid && dreq_ready) begin
         txdma_pkt k;
-        if (accepted.size() == 0) fail("descriptor request without an accepted job");
+        if (accepted.size() == 0) fail("descriptor request without an accepted packet job");
         k = accepted.pop_front();
         if (dreq.qid != QID_W'(k.qid) || dreq.epoch != EPOCH_W'(k.epoch)) begin
           fail($sformatf(
@@ -445,6 +673,7 @@ module ebt_txdma_tb
         rsp_pkt  = fetch_q.pop_front();
         rsp_i    = 0;
         rsp_wait = perf ? 2 : urand(1, 6);
+        if (!rsp_pkt.stale) add_starts(rsp_pkt);
       end
       if (rsp_pkt != null) begin
         if (rsp_wait != 0) begin
@@ -460,15 +689,7 @@ module ebt_txdma_tb
           end else begin
             r.desc.addr = rsp_pkt.addr[rsp_i];
             r.desc.len  = 16'(rsp_pkt.len[rsp_i]);
-            // Every read of the buffer starts at its address or at a later 1 KB boundary.
-            for (
-              logic [63:0] ra = rsp_pkt.addr[rsp_i];
-              ra < rsp_pkt.addr[rsp_i] + 64'(rsp_pkt.len[rsp_i]);
-              ra = (ra | 64'h3ff) + 1
-            ) begin
-              ar_func[ra] = rsp_pkt.func;
-            end
-            r.desc.eop = (rsp_i == rsp_pkt.addr.size() - 1);
+            r.desc.eop  = (rsp_i == rsp_pkt.addr.size() - 1);
             if (rsp_i == 0) begin
               {r.desc.vlan_ins, r.desc.tso, r.desc.l4_csum, r.desc.ip_csum} = rsp_pkt.flags[3:0];
               r.desc.hdr_len                                                = rsp_pkt.hdr_len;
@@ -478,6 +699,7 @@ module ebt_txdma_tb
               // Offload fields of later descriptors must be ignored.
               {r.desc.vlan_ins, r.desc.tso, r.desc.l4_csum, r.desc.ip_csum} = 4'($urandom);
               r.desc.mss                                                    = 16'($urandom);
+              r.desc.hdr_len                                                = 8'($urandom);
             end
             r.idx  = 16'((rsp_pkt.first_idx + rsp_i) % 65536);
             r.last = r.desc.eop;
@@ -491,7 +713,7 @@ module ebt_txdma_tb
     end
   end
 
-  // AXI memory model
+  // ---------------------------------------------------------------------------- memory
   always @(posedge core_clk) begin
     ar_ready <= perf || (urand(0, 99) >= bp_pct);
     r_valid  <= 1'b0;
@@ -512,7 +734,9 @@ module ebt_txdma_tb
         if ((ar.addr >> 12) != (end_a >> 12)) fail("AR crosses a 4 KB boundary");
         if ((ar.addr >> 10) != (end_a >> 10)) fail("AR crosses a 1 KB boundary");
         if (bytes > 1024 + KeepW) fail("AR longer than 1 KB");
-        if (!ar_func.exists(ar.addr)) fail("AR address is not the start of a read of a buffer");
+        if (!ar_func.exists(ar.addr)) begin
+          fail($sformatf("AR address %h is not a legal read start", ar.addr));
+        end
         if (ar.func != FUNC_W'(ar_func[ar.addr])) begin
           fail($sformatf("AR func %0d, expected %0d", ar.func, ar_func[ar.addr]));
         end
@@ -550,29 +774,294 @@ module ebt_txdma_tb
     end
   end
 
-  // Charges
+  // ---------------------------------------------------------------------------- charges
+  // Exactly one per job in job order. A continuation's outcome (segment k or stale) and a
+  // probe's (first segment or dropped by a queue operation since its grant) are decided by
+  // the DUT within the limits the specification allows, and recorded for the meta check.
+  function automatic int unsigned sat_total(txdma_pkt k);
+    return (k.total() > 262143) ? 262143 : k.total();
+  endfunction
+
+  task automatic check_charge(int unsigned p, txdma_pkt j, ebt_tx_charge_t c);
+    int unsigned qi = j.qid / NumPorts;
+    int unsigned e_bytes;
+    bit e_hold;
+    bit e_more;
+    bit e_rel;
+    e_hold = j.probe || j.cont;
+    e_more = 0;
+    e_rel  = j.probe;
+    if (c.qid != QID_W'(j.qid) || c.func != FUNC_W'(j.func)) begin
+      fail($sformatf(
+           "port %0d charge qid %0d func %0d, expected %0d %0d", p, c.qid, c.func, j.qid, j.func));
+    end
+    if (j.cont) begin
+      txdma_pkt s = j.send;
+      bit got_stale = (c.bytes == 0) && !c.seg_more && !c.ctx_rel;
+      if (got_stale) begin
+        if (s != null && !s.freed)
+          fail($sformatf("port %0d q %0d: stale cut of a live send", p, j.qid));
+        j.cut_stale = 1;
+        n_stale_cont++;
+        e_bytes = 0;
+        e_rel   = 0;
+      end else begin
+        int unsigned pay;
+        if (s == null)
+          fail($sformatf("port %0d q %0d: continuation without a send was cut", p, j.qid));
+        if (s.freed && longint'(cyc) > s.freed_at + 6) begin
+          fail($sformatf(
+               "port %0d q %0d: cut %0d cycles after its context was freed",
+               p,
+               j.qid,
+               longint'(cyc) - s.freed_at
+               ));
+        end
+        j.k = s.next_k;
+        s.next_k++;
+        pay = s.payload() - j.k * s.mss;
+        if (pay > s.mss) pay = s.mss;
+        e_bytes = s.hdr_len + pay;
+        e_more  = (j.k + 1 < s.nsegs());
+        e_rel   = !e_more;
+        if (!e_more) s.alive = 0;
+      end
+    end else if (j.probe && !j.stale && j.is_tso() && j.tso_ok(Cfg.max_frame_bytes)) begin
+      bit single = (j.payload() <= j.mss);
+      n_sends++;
+      if (c.bytes == 0 && c.ctx_rel && !c.seg_more) begin
+        if (q_free_time[p][qi] < j.grant_at - 2) begin
+          fail($sformatf("port %0d q %0d: large send dropped without a queue operation", p, j.qid));
+        end
+        j.killed = 1;
+        n_killed++;
+        e_bytes = 0;
+      end else begin
+        // A queue operation after the grant, in force before the send's end was decided
+        // (the charge follows that decision by one cycle, a push takes two to apply), must
+        // have dropped the send: no one would free its context later.
+        if (q_free_time[p][qi] >= j.grant_at && longint'(cyc) >= q_free_time[p][qi] + 4) begin
+          fail($sformatf("port %0d q %0d: large send not dropped after a queue operation", p, j.qid
+               ));
+        end
+        j.k      = 0;
+        j.next_k = 1;
+        j.alive  = !single;
+        e_bytes  = single ? j.total() : j.hdr_len + j.mss;
+        e_more   = !single;
+        e_rel    = single;
+        // A queue operation after the grant frees the context once the send is live.
+        if (j.alive && q_free_time[p][qi] >= j.grant_at - 2) begin
+          j.freed    = 1;
+          j.freed_at = q_free_time[p][qi];
+          j.alive    = 0;
+        end
+        if (e_more) q_send[p][qi] = j;
+      end
+    end else begin
+      e_bytes = j.stale ? 0 : sat_total(j);
+    end
+    if (c.bytes != PKT_LEN_W'(e_bytes) || c.hold != e_hold || c.seg_more != e_more ||
+        c.ctx_rel != e_rel) begin
+      $display("job: probe %0d cont %0d stale %0d flags %b hdr %0d mss %0d total %0d bufs %p",
+               j.probe, j.cont, j.stale, j.flags, j.hdr_len, j.mss, j.total(), j.len);
+      if (j.send != null) begin
+        $display("send: k %0d flags %b hdr %0d mss %0d total %0d bufs %p seq %0d", j.k,
+                 j.send.flags, j.send.hdr_len, j.send.mss, j.send.total(), j.send.len, j.send.seq);
+      end
+      fail({
+           $sformatf(
+             "port %0d seq %0d q %0d charge bytes %0d hold %0d more %0d rel %0d,",
+             p,
+             j.seq,
+             j.qid,
+             c.bytes,
+             c.hold,
+             c.seg_more,
+             c.ctx_rel
+           ),
+           $sformatf(" expected %0d %0d %0d %0d", e_bytes, e_hold, e_more, e_rel)
+           });
+    end
+    // Scheduler model: the charge ends the hold and sets or clears the send state.
+    if (e_hold) q_wait_chg[p][qi] = 0;
+    if (e_hold) q_seg_active[p][qi] = c.seg_more;
+    if (c.seg_more && perf) cont_after[p] = longint'(cyc) + 4;
+    if (c.ctx_rel) credits[p]++;
+    if (credits[p] > int'(Cfg.tso_ctx))
+      fail($sformatf("port %0d: context credit returned twice", p));
+  endtask
+
   for (genvar gp = 0; gp < NumPorts; gp++) begin : g_chg
     always @(posedge core_clk) begin
       if (core_rst_n && chg_valid[gp]) begin
-        txdma_pkt k;
         if (exp_chg[gp].size() == 0) fail("unexpected charge");
-        k = exp_chg[gp].pop_front();
-        if (chg[gp].func != FUNC_W'(k.func) || chg[gp].bytes != PKT_LEN_W'(k.total())) begin
-          fail($sformatf(
-               "port %0d charge func %0d bytes %0d, expected %0d %0d",
-               gp,
-               chg[gp].func,
-               chg[gp].bytes,
-               k.func,
-               k.total()
-               ));
-        end
+        check_charge(gp, exp_chg[gp].pop_front(), chg[gp]);
+      end
+      if (core_rst_n && ctx_free[gp]) begin
+        credits[gp]++;
+        n_ctx_free++;
+        if (credits[gp] > int'(Cfg.tso_ctx)) fail($sformatf("port %0d: context freed twice", gp));
       end
     end
   end
 
-  // Meta and data scoreboard
+  // ---------------------------------------------------------------------------- meta, data
+  // Expected meta fields of a job whose outcome the charge has settled. The drain's own
+  // flush (epoch changed, earlier error of the queue) is predicted as for packets.
+  task automatic check_meta(int unsigned p, txdma_pkt k, ebt_tx_meta_t m);
+    int unsigned qi = k.qid / NumPorts;
+    txdma_pkt    s;  // the send (or the packet)
+    bit          forced;  // flushed whatever the queue state
+    bit          want_flush;
+    int unsigned ep_now;
+    bit          held_now;
+    bit          ambig;
+    bit          is_seg;
+    bit          bad;
+    int unsigned from;
+    int unsigned to;
+    int unsigned lane;
+    int unsigned e_len;
+    meta_seen[p] = 1'b0;
+    s            = k.cont ? k.send : k;
+    if (m.qid != QID_W'(k.qid) || m.func != FUNC_W'(k.func) || m.epoch != EPOCH_W'(k.epoch) ||
+        m.seq != JOB_SEQ_W'(k.seq)) begin
+      fail(
+        $sformatf(
+        "port %0d meta job fields qid %0d seq %0d, expected %0d %0d", p, m.qid, m.seq, k.qid, k.seq
+        ));
+    end
+    forced = k.cont ? k.cut_stale : (k.stale || k.killed);
+    is_seg = !forced && (k.cont || (k.probe && k.is_tso() && k.tso_ok(Cfg.max_frame_bytes)));
+    bad    = !forced && !k.cont && k.is_tso() && !is_seg;
+    // The drain decided one cycle before the meta became valid; a push takes effect in the
+    // DUT two cycles after it is sent.
+    if (meta_rise[p] - 1 >= q_chg_time[p][qi] + 2) begin
+      ep_now   = q_epoch[p][qi];
+      held_now = q_held[p][qi];
+    end else begin
+      ep_now   = q_prev_epoch[p][qi];
+      held_now = q_prev_held[p][qi];
+    end
+    want_flush = forced || (!k.cont && !bad && k.total() == 0) ||
+                 (EPOCH_W'(k.epoch) != EPOCH_W'(ep_now)) || (held_now && k.epoch == ep_now);
+    ambig = epoch_ambiguous(p, qi, meta_rise[p] - 1) && !forced;
+    if (ambig) n_ambig++;
+    if (!ambig && m.flush != want_flush) begin
+      fail({
+           $sformatf(
+             "port %0d seq %0d q %0d flush %0d, expected %0d (forced %0d",
+             p,
+             k.seq,
+             k.qid,
+             m.flush,
+             want_flush,
+             forced
+           ),
+           $sformatf(
+             " epoch %0d/%0d held %0d change @%0d meta @%0d)",
+             k.epoch,
+             q_epoch[p][qi],
+             q_held[p][qi],
+             q_chg_time[p][qi],
+             meta_rise[p]
+           )
+           });
+    end
+    if (m.flush) begin
+      n_flush++;
+      in_flight[p]--;
+      done_count[p]++;
+      return;
+    end
+    if (is_seg) begin
+      s.seg_range(k.k, from, to);
+      e_len = to - from + (k.k == 0 ? 0 : s.hdr_len);
+      lane  = (k.k == 0) ? 0 : (s.hdr_len + s.vlan_bytes()) % KeepW;
+    end else begin
+      from  = 0;
+      to    = k.total();
+      e_len = sat_total(k);
+      lane  = 0;
+    end
+    if (m.len != PKT_LEN_W'(e_len) || m.desc_count != DESC_CNT_W'(s.addr.size()) ||
+        m.first_idx != RING_IDX_W'(s.first_idx) ||
+        {m.vlan_ins, m.tso, m.l4_csum, m.ip_csum} != s.flags[3:0] || m.hdr_len != s.hdr_len ||
+        m.mss != s.mss || m.vlan_tci != s.tci) begin
+      fail($sformatf(
+           "port %0d seq %0d meta fields: len %0d exp %0d cnt %0d exp %0d",
+           p,
+           k.seq,
+           m.len,
+           e_len,
+           m.desc_count,
+           s.addr.size()
+           ));
+    end
+    if (m.seg != is_seg || m.tso_bad != bad || m.lane != LANE_W'(lane)) begin
+      fail($sformatf(
+           "port %0d seq %0d seg %0d tso_bad %0d lane %0d, expected %0d %0d %0d",
+           p,
+           k.seq,
+           m.seg,
+           m.tso_bad,
+           m.lane,
+           is_seg,
+           bad,
+           lane
+           ));
+    end
+    if (is_seg) begin
+      if (m.seg_first != (k.k == 0) || m.seg_last != (k.k + 1 == s.nsegs()) ||
+          m.seg_idx != SEG_IDX_W'(k.k) || m.seg_off != PKT_LEN_W'(k.k * s.mss)) begin
+        fail($sformatf(
+             "port %0d seq %0d segment %0d: first %0d last %0d idx %0d off %0d",
+             p,
+             k.seq,
+             k.k,
+             m.seg_first,
+             m.seg_last,
+             m.seg_idx,
+             m.seg_off
+             ));
+      end
+      if (k.k == 0) begin
+        s.ctx       = m.ctx;
+        s.ctx_known = 1;
+      end else if (!s.ctx_known || m.ctx != TSO_CTX_W'(s.ctx)) begin
+        fail($sformatf("port %0d seq %0d: context %0d, the send's is %0d", p, k.seq, m.ctx, s.ctx));
+      end
+      if (32'(m.ctx) >= Cfg.tso_ctx) fail("context number out of range");
+      n_segs++;
+    end else if (m.seg_first || m.seg_last || m.seg_idx != 0 || m.seg_off != 0) begin
+      fail($sformatf("port %0d seq %0d: segment fields on a packet", p, k.seq));
+    end
+    if (bad) begin
+      // Refused: no data follows.
+      n_bad++;
+      in_flight[p]--;
+      done_count[p]++;
+      return;
+    end
+    exp_data[p].push_back(k);
+    exp_from[p].push_back(from);
+    exp_to[p].push_back(to);
+    exp_lane[p].push_back(lane);
+    exp_err[p].push_back(s.range_err(from, to));
+    if (s.range_err(from, to)) begin
+      ebt_qerr_t e;
+      e.rx    = 1'b0;
+      e.qid   = QID_W'(k.qid);
+      e.cause = QERR_PAY_RD;
+      e.idx   = RING_IDX_W'(s.first_idx);
+      exp_qerr.push_back(e);
+      q_held[p][qi] = 1'b1;
+    end
+  endtask
+
   for (genvar gp = 0; gp < NumPorts; gp++) begin : g_sb
+    int unsigned lane0;
     always @(posedge core_clk) begin
       meta_ready[gp] <= perf || (urand(0, 99) >= bp_pct);
       d_ready[gp]    <= (perf || (urand(0, 99) >= bp_pct)) && !port_stalled(gp);
@@ -582,100 +1071,24 @@ module ebt_txdma_tb
           meta_rise[gp] = longint'(cyc);
         end
         if (meta_valid[gp] && meta_ready[gp]) begin
-          txdma_pkt    k;
-          int unsigned qi;
-          bit          want_flush;
-          int unsigned ep_now;
-          bit          held_now;
-          bit          ambig;
-          meta_seen[gp] = 1'b0;
           if (exp_meta[gp].size() == 0) fail("unexpected meta");
-          k  = exp_meta[gp].pop_front();
-          qi = k.qid / NumPorts;
-          if (meta[gp].qid != QID_W'(k.qid) || meta[gp].func != FUNC_W'(k.func) ||
-              meta[gp].epoch != EPOCH_W'(k.epoch) || meta[gp].seq != JOB_SEQ_W'(k.seq)) begin
-            fail($sformatf(
-                 "port %0d meta job fields qid %0d seq %0d, expected %0d %0d",
-                 gp,
-                 meta[gp].qid,
-                 meta[gp].seq,
-                 k.qid,
-                 k.seq
-                 ));
-          end
-          // Flush when stale, epoch changed, or an earlier error of the queue in this epoch.
-          // The drain decided one cycle before the meta became valid; a push takes effect
-          // in the DUT two cycles after it is sent.
-          if (meta_rise[gp] - 1 >= q_chg_time[gp][qi] + 2) begin
-            ep_now   = q_epoch[gp][qi];
-            held_now = q_held[gp][qi];
-          end else begin
-            ep_now   = q_prev_epoch[gp][qi];
-            held_now = q_prev_held[gp][qi];
-          end
-          want_flush = k.stale || (k.total() == 0) || (EPOCH_W'(k.epoch) != EPOCH_W'(ep_now)) ||
-                       (held_now && k.epoch == ep_now);
-          ambig = epoch_ambiguous(gp, qi, meta_rise[gp] - 1) && !k.stale;
-          if (ambig) n_ambig++;
-          if (!ambig && meta[gp].flush != want_flush) begin
-            fail($sformatf(
-                 {
-                   "port %0d seq %0d q %0d flush %0d, expected %0d (stale %0d epoch",
-                   " %0d/%0d held %0d change @%0d meta @%0d)"
-                 },
-                 gp,
-                 k.seq,
-                 k.qid,
-                 meta[gp].flush,
-                 want_flush,
-                 k.stale,
-                 k.epoch,
-                 q_epoch[gp][qi],
-                 q_held[gp][qi],
-                 q_chg_time[gp][qi],
-                 meta_rise[gp]
-                 ));
-          end
-          if (!meta[gp].flush) begin
-            if (meta[gp].len != PKT_LEN_W'(k.total()) ||
-                meta[gp].desc_count != DESC_CNT_W'(k.addr.size()) ||
-                meta[gp].first_idx != RING_IDX_W'(k.first_idx) ||
-                {meta[gp].vlan_ins, meta[gp].tso, meta[gp].l4_csum, meta[gp].ip_csum} !=
-                k.flags[3:0] || meta[gp].hdr_len != k.hdr_len || meta[gp].mss != k.mss ||
-                meta[gp].vlan_tci != k.tci) begin
-              fail($sformatf(
-                   "port %0d seq %0d meta fields: len %0d exp %0d cnt %0d exp %0d",
-                   gp,
-                   k.seq,
-                   meta[gp].len,
-                   k.total(),
-                   meta[gp].desc_count,
-                   k.addr.size()
-                   ));
-            end
-            exp_data[gp].push_back(k);
-            if (k.err) begin
-              ebt_qerr_t e;
-              e.rx    = 1'b0;
-              e.qid   = QID_W'(k.qid);
-              e.cause = QERR_PAY_RD;
-              e.idx   = RING_IDX_W'(k.first_idx);
-              exp_qerr.push_back(e);
-              q_held[gp][qi] = 1'b1;
-            end
-          end else begin
-            n_flush++;
-            in_flight[gp]--;
-            done_count[gp]++;
-          end
+          check_meta(gp, exp_meta[gp].pop_front(), meta[gp]);
         end
         if (d_valid[gp] && d_ready[gp]) begin
           txdma_pkt k;
           if (exp_data[gp].size() == 0) fail("data beat without a meta");
-          k = exp_data[gp][0];
-          if (cur_pos[gp] == 0) k.bytes(cur_bytes[gp]);
+          k     = exp_data[gp][0];
+          lane0 = 0;
+          if (cur_pos[gp] == 0) begin
+            txdma_pkt s;
+            s = k.cont ? k.send : k;
+            s.range_bytes(exp_from[gp][0], exp_to[gp][0], cur_bytes[gp]);
+            lane0 = exp_lane[gp][0];
+          end
           for (int b = 0; b < KeepW; b++) begin
             if (d_keep[gp][b]) begin
+              if (b < lane0)
+                fail($sformatf("port %0d seq %0d: keep set below lane %0d", gp, k.seq, lane0));
               if (cur_pos[gp] >= cur_bytes[gp].size()) fail("packet longer than its buffers");
               if (d_data[gp][8*b+:8] != cur_bytes[gp][cur_pos[gp]]) begin
                 fail($sformatf(
@@ -688,13 +1101,15 @@ module ebt_txdma_tb
                      ));
               end
               cur_pos[gp]++;
-            end else if (b == 0) begin
-              fail("keep does not start at lane 0");
+            end else if (b == lane0 || (b > lane0 && d_keep[gp][b-1] && !d_last[gp])) begin
+              fail($sformatf(
+                   "port %0d seq %0d: keep does not run from lane %0d to the end", gp, k.seq, lane0
+                   ));
             end
           end
-          if (!d_last[gp] && d_keep[gp] != '1) fail("partial keep before the last beat");
-          if (d_keep[gp] != '0 && ((d_keep[gp] + 1'b1) & d_keep[gp]) != '0) begin
-            fail("keep not contiguous from lane 0");
+          if (d_keep[gp] != '0 && ((d_keep[gp] >> lane0) & ((d_keep[gp] >> lane0) + 1'b1)) != '0)
+          begin
+            fail("keep not contiguous");
           end
           if (d_last[gp]) begin
             if (cur_pos[gp] != cur_bytes[gp].size()) begin
@@ -706,17 +1121,27 @@ module ebt_txdma_tb
                    cur_bytes[gp].size()
                    ));
             end
-            if (d_err[gp] != k.err) begin
-              fail($sformatf("port %0d seq %0d err %0d expected %0d", gp, k.seq, d_err[gp], k.err));
+            if (d_err[gp] != exp_err[gp][0]) begin
+              fail($sformatf(
+                   "port %0d seq %0d err %0d expected %0d", gp, k.seq, d_err[gp], exp_err[gp][0]));
             end
-            if (k.err) n_err++;
+            if (exp_err[gp][0]) n_err++;
+            if (tso_phase && k.cont == 1 || (tso_phase && k == perf_send)) begin
+              seg_end.push_back(longint'(cyc));
+            end
             void'(exp_data[gp].pop_front());
+            void'(exp_from[gp].pop_front());
+            void'(exp_to[gp].pop_front());
+            void'(exp_lane[gp].pop_front());
+            void'(exp_err[gp].pop_front());
             cur_pos[gp] = 0;
             n_pkts++;
             in_flight[gp]--;
             done_count[gp]++;
-            if (first_done[gp] == 0) first_done[gp] = longint'(cyc);
-            last_done[gp] = longint'(cyc);
+            if (!tso_phase) begin
+              if (first_done[gp] == 0) first_done[gp] = longint'(cyc);
+              last_done[gp] = longint'(cyc);
+            end
           end else if (d_err[gp]) begin
             fail("err before the last beat");
           end
@@ -725,7 +1150,7 @@ module ebt_txdma_tb
     end
   end
 
-  // Error reports
+  // ---------------------------------------------------------------------------- errors
   always @(posedge core_clk) begin
     qerr_ready <= perf || (urand(0, 99) >= bp_pct);
     if (core_rst_n && qerr_valid && qerr_ready) begin
@@ -742,38 +1167,76 @@ module ebt_txdma_tb
     end
   end
 
-  // End of test
+  // ---------------------------------------------------------------------------- end
   always @(posedge core_clk) begin
     bit all_done;
     all_done = core_rst_n;
     for (int p = 0; p < NumPorts; p++) begin
-      if (done_count[p] != jobs_per_port) all_done = 0;
+      if (gen_count[p] != jobs_per_port || !port_finished(p)) all_done = 0;
     end
+    if (all_done && perf && !tso_phase) begin
+      // Plain phase over: report it, then the large send on port 0 of an idle block.
+      for (int p = 0; p < NumPorts; p++) begin
+        real rate;
+        rate = real'(done_count[p] - 1) / real'(last_done[p] - first_done[p]);
+        $display("port %0d: %0.2f cycles per 1518-byte packet (line rate %0.0f Gb/s: %0.2f)", p,
+                 1.0 / rate, LineGbps, PktCyc);
+        if (1.0 / rate > PktCyc / 0.98) fail("transmit rate below 98% of line rate");
+      end
+      repeat (600) @(posedge core_clk);
+      tso_phase = 1;
+      all_done  = 0;
+    end
+    if (all_done && perf && tso_phase && perf_send == null) all_done = 0;
     if (all_done) begin
       repeat (20) @(posedge core_clk);
       if (exp_qerr.size() != 0) fail("error report missing");
       for (int p = 0; p < NumPorts; p++) begin
-        if (exp_chg[p].size() != 0) fail("charge missing");
-      end
-      $display("packets %0d, flushed %0d (epoch race %0d), with error %0d, max reads %0d", n_pkts,
-               n_flush, n_ambig, n_err, max_outst);
-      if (perf) begin
-        for (int p = 0; p < NumPorts; p++) begin
-          real rate;
-          rate = real'(done_count[p] - 1) / real'(last_done[p] - first_done[p]);
-          $display("port %0d: %0.2f cycles per 1518-byte packet (line rate %0.0f Gb/s: %0.2f)", p,
-                   1.0 / rate, LineGbps, PktCyc);
-          if (1.0 / rate > PktCyc / 0.98) fail("transmit rate below 98% of line rate");
+        if (exp_chg[p].size() != 0) begin
+          fail($sformatf(
+               "port %0d: charge missing for seq %0d q %0d (%0d missing)",
+               p,
+               exp_chg[p][0].seq,
+               exp_chg[p][0].qid,
+               exp_chg[p].size()
+               ));
+        end
+        if (credits[p] != int'(Cfg.tso_ctx)) begin
+          fail($sformatf("port %0d: %0d of %0d context credits returned", p, credits[p], Cfg.tso_ctx
+               ));
         end
       end
+      $display("packets and segments %0d (segments %0d), sends %0d, refused %0d, dropped %0d",
+               n_pkts, n_segs, n_sends, n_bad, n_killed);
+      $display("stale continuations %0d, contexts freed by queue operations %0d", n_stale_cont,
+               n_ctx_free);
+      $display("flushed %0d (epoch race %0d), with error %0d, max reads %0d", n_flush, n_ambig,
+               n_err, max_outst);
       if (n_pkts == 0) fail("no packet delivered");
       if (!perf && NumPorts > 1) begin
         $display("port 1 jobs done while port 0 was stalled: %0d", other_at_to - other_at_from);
         if (other_at_to - other_at_from < 100) fail("port 1 blocked by the stalled port 0");
       end
+      if (!perf && (n_sends < 20 || n_segs < 100 || n_bad == 0 || n_stale_cont == 0)) begin
+        fail("too few large sends, segments, refused sends or stale continuations");
+      end
       $display("grant to first AR: %0d cycles (descriptor model %0d; budget 12)", t_ar - t_job,
                t_rsp - t_req);
       if (perf && (t_ar - t_job > 12)) fail("grant to first payload AR over 12 cycles");
+      if (perf) begin
+        int unsigned n;
+        real per_seg;
+        n = perf_send.nsegs();
+        $display("large send: %0d segments, grant to first payload AR %0d cycles (budget 12)",
+                 seg_end.size(), t_send_ar - t_send_job);
+        if (seg_end.size() != n) fail("large send: segment count");
+        if (t_send_ar - t_send_job > 12) fail("large send: grant to first payload AR over 12");
+        // Full segments only: from the end of the first to the end of the last full one.
+        per_seg = real'(seg_end[n-2] - seg_end[0]) / real'(n - 2);
+        $display("large send: %0.2f cycles per %0d-byte segment (line rate: %0.2f)", per_seg,
+                 PerfHdr + PerfMss, SegCyc);
+        if (per_seg > SegCyc / 0.98) fail("large send: segment rate below 98% of line rate");
+      end
       $display("TEST PASSED");
       $finish;
     end

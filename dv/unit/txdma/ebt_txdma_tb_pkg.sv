@@ -1,7 +1,10 @@
-// ebt_txdma_tb_pkg: packet record of the txdma unit test.
-// Function: one transmit packet as the test generates it: its job, its buffers and the
-//           expected outcome (error injected, stale descriptor response). Host memory is a
-//           pure function of the address, so the expected bytes follow from the buffers.
+// ebt_txdma_tb_pkg: job record of the txdma unit test.
+// Function: one transmit job as the test generates it: a packet (its job, its buffers and
+//           the expected outcome: error injected, stale descriptor response), the first
+//           segment of a large send (the packet carries the send), or a continuation (it
+//           refers to its send's first job and gets its segment number from the charge).
+//           Host memory is a pure function of the address, so the expected bytes of every
+//           packet and segment follow from the buffers and the specification's cut rule.
 // Latency:  none (package).
 // Handshakes: none (package).
 package ebt_txdma_tb_pkg;
@@ -18,14 +21,30 @@ package ebt_txdma_tb_pkg;
     int unsigned        epoch;
     int unsigned        seq;
     int unsigned        first_idx;
+    bit                 probe;  // job carries a context credit
+    bit                 cont;  // continuation job
     bit                 stale;  // dfetch answers this job's request as stale
     bit                 err;  // one buffer lies in the error region of the memory model
+    int                 err_buf;  // that buffer
     bit          [ 4:0] flags;  // offload flags of the first descriptor (eop excluded)
     bit          [ 7:0] hdr_len;
     bit          [15:0] mss;
     bit          [15:0] tci;
-    logic        [63:0] addr                                                            [$];
-    int unsigned        len                                                             [$];
+    logic        [63:0] addr                                                                   [$];
+    int unsigned        len                                                                    [$];
+    longint             grant_at;  // cycle the job was offered (its epoch was taken)
+    // Outcome decided by the charge
+    bit                 killed;  // a large send dropped at its first segment (queue operation)
+    bit                 cut_stale;  // continuation found no context
+    int unsigned        k;  // segment number of this job (large sends)
+    txdma_pkt           send;  // continuation: the first job of its send
+    // Send state, on a large send's first job
+    bit                 alive;  // segments remain to be cut
+    bit                 freed;  // a queue operation freed the send's context
+    longint             freed_at;
+    int unsigned        next_k;
+    int unsigned        ctx;
+    bit                 ctx_known;
 
     function int unsigned total();
       int unsigned t = 0;
@@ -33,14 +52,59 @@ package ebt_txdma_tb_pkg;
       return t;
     endfunction
 
-    // Expected packet bytes: the buffers concatenated.
-    function void bytes(ref logic [7:0] q[$]);
+    function bit is_tso();
+      return flags[2];
+    endfunction
+
+    function int unsigned vlan_bytes();
+      return flags[3] ? 4 : 0;
+    endfunction
+
+    // The send is within the specification's large-send limits.
+    function bit tso_ok(int unsigned max_frame);
+      int unsigned t = total();
+      return (mss >= 64) && (hdr_len >= 54) && (hdr_len + mss + vlan_bytes() <= max_frame) &&
+             (t > hdr_len) && (t <= 262143);
+    endfunction
+
+    function int unsigned payload();
+      return total() - hdr_len;
+    endfunction
+
+    function int unsigned nsegs();
+      return (payload() + mss - 1) / mss;
+    endfunction
+
+    // Packet bytes [from, to) of the send.
+    function void range_bytes(int unsigned from, int unsigned to, ref logic [7:0] q[$]);
+      int unsigned pos = 0;
       q.delete();
       foreach (addr[i]) begin
         for (int unsigned b = 0; b < len[i]; b++) begin
-          q.push_back(mem_byte(addr[i] + 64'(b)));
+          if (pos >= from && pos < to) q.push_back(mem_byte(addr[i] + 64'(b)));
+          pos++;
         end
       end
+    endfunction
+
+    // Byte range of segment kk of a large send: the first segment starts with the header.
+    function void seg_range(int unsigned kk, output int unsigned from, output int unsigned to);
+      int unsigned p = payload();
+      int unsigned e = (kk + 1) * mss;
+      if (e > p) e = p;
+      from = (kk == 0) ? 0 : hdr_len + kk * mss;
+      to   = hdr_len + e;
+    endfunction
+
+    // A byte range touches the error buffer.
+    function bit range_err(int unsigned from, int unsigned to);
+      int unsigned pos = 0;
+      if (!err) return 0;
+      foreach (len[i]) begin
+        if (i == err_buf && len[i] != 0 && from < pos + len[i] && to > pos) return 1;
+        pos += len[i];
+      end
+      return 0;
     endfunction
   endclass
 

@@ -48,6 +48,8 @@ module ebt_txdma_compact
   // Charges to txsched, per port (no ready)
   output logic                         txdma_txsched_charge_valid [NumPorts],
   output ebt_tx_charge_t               txdma_txsched_charge       [NumPorts],
+  // Segmentation context freed by a queue operation, per port (pulse)
+  output logic                         txdma_txsched_ctx_free     [NumPorts],
   // Queue error reports to qm
   output logic                         txdma_qm_qerr_valid,
   input  logic                         txdma_qm_qerr_ready,
@@ -86,6 +88,7 @@ module ebt_txdma_compact
     .txdma_txoff_err            (txdma_txoff_err),
     .txdma_txsched_charge_valid (txdma_txsched_charge_valid),
     .txdma_txsched_charge       (txdma_txsched_charge),
+    .txdma_txsched_ctx_free     (txdma_txsched_ctx_free),
     .txdma_qm_qerr_valid        (txdma_qm_qerr_valid),
     .txdma_qm_qerr_ready        (txdma_qm_qerr_ready),
     .txdma_qm_qerr              (txdma_qm_qerr)
