@@ -2,17 +2,22 @@ Transmit DMA reader (txdma)
 ===========================
 
 ``ebt_txdma`` (``rtl/txdma``, one instance shared by the ports) turns each scheduler job into
-the packet's bytes: it asks dfetch for the job's descriptors, reads the buffers over AXI in
-reads of at most 1 KB, places the returning beats in the port's reorder ring, and drains every
-port in job order as a meta record followed by the packet realigned to byte lane 0. Channels
-are those of :doc:`interfaces` (sections "Transmit path", "Descriptor cache", "AXI clients",
-"Queue configuration push" and "Error reports"); the descriptor format is in
+the bytes of a packet or of one segment of a large send: it asks dfetch for a packet job's
+descriptors, keeps a large send in a segmentation context and cuts one segment per job, reads
+the buffers over AXI in reads of at most 1 KB, places the returning beats in the port's
+reorder ring, and drains every port in job order as a meta record followed by the packet
+realigned to byte lane 0 (a continuation segment's payload to its lane). Channels are those
+of :doc:`interfaces` (sections "Transmit path", "Large sends (TSO)", "Descriptor cache",
+"AXI clients", "Queue configuration push" and "Error reports"); the descriptor format is in
 :doc:`host_interface`.
 
 Files: ``ebt_txdma_pkg.sv`` (internal records), ``ebt_txdma.sv`` (top: per-port segment and
-error queues, queue epochs, error report output), ``ebt_txdma_jobs.sv`` (job intake,
-descriptor collector, job and buffer queues, charges), ``ebt_txdma_rd.sv`` (read walker, tags,
-AR, read-data placement), ``ebt_txdma_drain.sv`` (one port's in-order drain and ring),
+error queues, queue epochs and stop bits, error report output), ``ebt_txdma_jobs.sv`` (job
+intake, descriptor collector, probe end, job and buffer queues, charges),
+``ebt_txdma_ctx.sv`` (segmentation contexts: valid bits, send fields, cursors, descriptor
+RAM, lookup, frees by queue operations), ``ebt_txdma_cut.sv`` (segment cutter of
+continuation jobs), ``ebt_txdma_rd.sv`` (read walker, tags, AR, read-data placement),
+``ebt_txdma_drain.sv`` (one port's in-order drain, meta rebuild and ring),
 ``ebt_txdma_pack.sv`` (one port's byte packer), ``ebt_txdma_chk.sv``,
 ``ebt_txdma_jobs_chk.sv``, ``ebt_txdma_drain_chk.sv`` and ``ebt_txdma_bind.sv``
 (assertions).
@@ -25,9 +30,13 @@ Block diagram
    txsched_txdma_job[p] --> rr_arb --> desc request reg --> txdma_dfetch_desc_req
                                |
                                +--> pending jobs FIFO (port, job)
-   dfetch_txdma_desc_rsp --> rsp_s0 --> collector --+--> job queue[p]  (meta, buffer count)
-                                                    +--> charge[p]
-                                                    +--> buffer queue[p] (addr, len, func)
+   dfetch_txdma_desc_rsp --> rsp_s0 --> collector --> fin --+--> job queue[p] (meta, count)
+                                           |                +--> charge[p]
+                                           +--> buffer queue[p] (addr, len, func)
+                                           +--> contexts: alloc (prio_enc), rows (1r1w RAM)
+   continuation at the pending head --> cut: look, cut, emit --> eo --> buffer queue[p]
+                                        |  (context fields, cursor, rows)  +--> charge[p]
+   qcfg (DISABLE, STOP, SCRUB) --> contexts --> txdma_txsched_ctx_free[p]
    buffer queue[p] --> w0[p] (per-port cursor) --> rr --> w1 (beats) --> w2 (issue)
                                                               |   tag bitmap + prio_enc
                                                               |   reorder space[p]
@@ -35,7 +44,8 @@ Block diagram
                                                               +--> segment queue[p]
                                                               +--> tag table (port, position)
    axi_txdma_r --> r_s0 (tag lookup) --> r_s1 --> ring RAM[p] write, arrived bit, error bit
-   job queue[p] + segment queue[p] --> drain[p] --> meta reg --> txdma_txoff_meta[p]
+   job queue[p] + segment queue[p] --> drain[p] --> meta reg (k, offset, lane rebuilt)
+                                                     --> txdma_txoff_meta[p]
                                           +--> ring read --> pack[p] --> txdma_txoff_*[p]
    drain[p] error --> qerr FIFO[p] --> rr --> txdma_qm_qerr
 
@@ -45,10 +55,16 @@ Job intake and descriptors
 Jobs of the ports are taken round robin (``ebt_rr_arb``), one per cycle at most. A port's job
 is eligible when its job queue has a free entry counted from acceptance (depth
 ``Cfg.tx_jobs_port``, the scheduler's credit count, so a job is never refused for want of an
-entry) and its buffer queue has room for 16 descriptors beyond the requests still open
-(``interfaces``: txdma reserves room for 16 descriptors per request). The request register
-holds the descriptor request until dfetch takes it; a small FIFO keeps the job of every open
-request, since responses come back in request order.
+entry) and its buffer queue has room for 16 buffers beyond the jobs still pending
+(``interfaces``: txdma reserves room for 16 descriptors per request; a continuation's pieces
+use the same room). The request register holds the descriptor request until dfetch takes it;
+a small FIFO keeps every pending job (packets and continuations), since responses come back
+in request order and jobs finish in that order. A continuation sends no descriptor request.
+
+Responses have no ready, so a packet job is not taken while a continuation is pending: its
+responses could otherwise arrive while the continuation is being cut. The continuation is cut
+as soon as the jobs before it have their responses, so this costs a packet job a few cycles
+only while the other port's large send is between two segments.
 
 The collector registers each response (``rsp_s0``) and, per job, keeps the first descriptor's
 offload fields and ring index, counts the descriptors and the buffers of non-zero length, and
@@ -56,9 +72,86 @@ sums the lengths. The sum saturates at the field's maximum: a packet too long fo
 length is far over the maximum frame and txoff drops it as too long. At the ``last`` (or
 ``stale``) response it pushes the job into the port's job queue with the finished meta
 (``len``, ``desc_count``, ``first_idx``, offload fields; ``flush`` for a stale response) and
-sends the charge (``func``, ``bytes``) on ``txdma_txsched_charge`` the next cycle. A stale job
-gets no charge. Every non-zero buffer goes to the port's buffer queue (32 entries, flops);
-zero-length buffers (a descriptor error that dfetch reports) make no read.
+sends the charge on ``txdma_txsched_charge`` (stage ``fin``, one cycle later; see "Large
+sends" for the fields of a probe). Every job gets exactly one charge, in job order: a stale
+packet job is charged zero bytes. Every non-zero buffer goes to the port's buffer queue (32
+entries, flops); zero-length buffers (a descriptor error that dfetch reports) make no read.
+
+Large sends
+-----------
+
+Contexts. ``ebt_txdma_ctx`` keeps ``Cfg.tso_ctx`` contexts per port (Dual 16, Compact 2):
+per context a valid and a live bit (flops, reset), the send's fields (queue, epoch, function,
+first index, descriptor count, checksum and VLAN flags, VLAN tag, MSS, header length) and its
+cursor (payload bytes left, descriptor, offset in that descriptor's buffer) in flops, and the
+send's descriptors (address and length, 80 bits) in one ``ebt_ram_1r1w`` row each: 16 rows
+per context, 512 rows on Dual (40,960 bits), 32 on Compact. A free context is the lowest clear
+valid bit of the port (``ebt_prio_enc``); a continuation finds its context by comparing its
+queue and epoch with the port's live contexts (16 compares, no RAM search).
+
+Probe. A probe whose first descriptor has ``tso`` allocates a context at that first response
+(one is always free: the scheduler's context credits never exceed the free contexts) and
+writes every descriptor of the packet into the context's rows as it arrives. Only the first
+segment's bytes go to the buffer queue: the first ``hdr_len + mss`` bytes of the packet
+(fewer when the packet ends first). A buffer that crosses that point passes its first part,
+and the point becomes the cursor (descriptor, offset); later buffers make no read. If the
+first descriptor already fails the limits on ``mss`` and ``hdr_len``, no read is made at all.
+The end of the probe (stage ``fin``, after its last response) checks the limits of the
+specification: ``mss`` at least ``TSO_MIN_MSS``, ``hdr_len`` at least ``TSO_MIN_HDR``,
+``hdr_len + mss`` (+ 4 with ``vlan_ins``) at most ``Cfg.max_frame_bytes``, at least one
+payload byte, and a total length that fits the 18-bit field (``TSO_MAX_SEND`` is its largest
+value, so the check is the sum's overflow). Outcomes, with their charge:
+
+* not a large send, or a stale response: as a packet, charge with ``hold`` and ``ctx_rel``;
+* outside the limits: one meta with ``tso_bad`` and no data (reads already made are
+  discarded by the drain), the context freed, charge of the packet's length with ``hold``
+  and ``ctx_rel``;
+* a ``QOP_DISABLE``, ``QOP_STOP`` or ``QOP_SCRUB`` of the queue since the grant (seen as a
+  changed epoch or the queue's stop bit, both looked up with the last response, or as a queue
+  operation in the last two cycles): the send is dropped here, since no later operation would
+  free its context: flush meta, context freed, charge of zero bytes with ``hold`` and
+  ``ctx_rel``;
+* a send of one segment: the first segment's meta (``seg``, ``seg_first``, ``seg_last``),
+  context freed, charge of its bytes with ``hold`` and ``ctx_rel``;
+* otherwise the context becomes live with bytes left = length - ``hdr_len`` - ``mss``;
+  charge of ``hdr_len + mss`` with ``hold`` and ``seg_more``.
+
+A packet job (not a probe) whose first descriptor has ``tso`` holds no context credit; the
+specification's scheduler never grants one, and txdma refuses it with ``tso_bad`` (no read,
+no ``hold``, no ``ctx_rel``).
+
+Continuation. ``ebt_txdma_cut`` takes a continuation at the head of the pending queue: one
+cycle looks the context up, the next reads its fields and cursor, cuts ``pay = min(mss,
+left)`` (bytes left minus ``mss`` with its sign, both sums in parallel), sends the charge
+(``hdr_len + pay``, ``hold``, ``seg_more`` unless this is the last segment, else ``ctx_rel``
+and the context freed) and reads the cursor's descriptor row. Then one row per cycle becomes a
+piece: from the cursor's offset (zero after the first row) up to the segment's end; a row with
+no bytes left is skipped. The address is added in a stage of its own (``eo``) before the piece
+enters the buffer queue as a buffer of its own, so the read walker splits it at 1 KB like any
+buffer. The end test compares the row's length with bytes-left-plus-offset, computed a cycle
+earlier, so that only one compare follows the RAM. At the segment's end the cursor is written
+back (same descriptor, offset after the piece) and the job-queue entry is pushed with its
+piece count. A continuation that finds no live context of its queue and epoch is stale:
+flush meta, charge of zero bytes with ``hold`` only.
+
+The charge of a segment leaves three cycles after the continuation reaches the head of the
+pending queue, long before its data: with 500-cycle reads the reads of the next segments are
+issued while the earlier segments' data is still outstanding (64 reads on Dual).
+
+Queue operations. A ``QOP_DISABLE``, ``QOP_STOP`` or ``QOP_SCRUB`` of a queue frees its live
+context and pulses ``txdma_txsched_ctx_free`` of the port one cycle after the push's stage
+``s0``, unless the same cycle's cut frees it as the last segment (its charge carries
+``ctx_rel``). A context of a probe still collecting is not live; the probe end drops the send
+(above). So each context returns exactly one credit.
+
+Where the descriptors live. The architecture keeps a large send's descriptors in dfetch's
+descriptor cache until its last segment. This design copies them into the segmentation
+context instead, as the probe's responses arrive: dfetch's interface stays one request per
+packet, its cache slots are freed as they are read (so its refetch and cache accounting need
+no large-send state), and a continuation needs no request to dfetch, so its charge and its
+first read follow the grant within a few cycles. The cost is the context RAM (80 bits x 16
+descriptors per context) and the rule that a packet job is not taken while a continuation is
+pending (above).
 
 Reads
 -----
@@ -108,12 +201,22 @@ Drain and realignment
 ---------------------
 
 Per port, jobs leave in job order. For each job the drain decides flush one cycle after the job
-reaches the head of its queue: the job is flushed when its response was stale, it has no bytes,
-its queue's epoch differs from the job's (the queue was disabled, stopped or scrubbed since the
-grant), or a payload error of the same queue has already been reported in this epoch. It sends
-the meta (``flush`` set for a flushed job), then walks the job's reads through the ring, one
-beat per cycle as the beats arrive. A flushed job's beats are released without output, so
-late data of a stale job is discarded and its space reused only after it has arrived.
+reaches the head of its queue: the job is flushed when it is stale (response, continuation or
+dropped send), it has no bytes, its queue's epoch differs from the job's (the queue was
+disabled or scrubbed since the grant), or a payload error of the same queue has already been
+reported in this epoch. It sends the meta (``flush`` set for a flushed job; ``tso_bad`` only
+when not flushed), then walks the job's reads through the ring, one beat per cycle as the
+beats arrive. A flushed or refused job's beats are released without output, so late data of a
+stale job is discarded and its space reused only after it has arrived.
+
+The job queue holds the meta without its segment position (126 bits x 32 entries on Dual,
+within the flop limit). The drain rebuilds it: ``lane`` = (``hdr_len`` + 4 with
+``vlan_ins``) mod the beat for a continuation, else 0; ``seg_idx`` and ``seg_off`` from a
+counter pair per context, zero on the first segment and advanced by one and by ``mss`` after
+every segment of the context (every segment but the last carries ``mss`` payload bytes). The
+counters are updated from the meta register the cycle after the job is taken, before the next
+job can be taken. A continuation's data starts with ``fill`` = ``lane``; the packer keeps the
+lanes below it clear (keep and data) on the job's first output beat.
 
 The packer concatenates the reads without gaps. For a beat carrying ``n`` bytes from lane
 ``lo``, the drain computes ``fill`` (bytes already held for the current output beat, a 6-bit
@@ -132,36 +235,51 @@ order (both channels are in job order).
 Errors
 ------
 
-The error bits of a packet's beats are ORed as the drain reads them. The last beat of a packet
-with an error carries ``err``; the packet is still drained whole and in order (txoff drops it
-and writes the error completion). With that last beat the drain pushes ``{rx 0, qid,
-QERR_PAY_RD, idx = first descriptor}`` into the port's error FIFO (it waits for room) and sets
-the queue's hold bit, so later jobs of the same queue and epoch are flushed and the queue is
-reported once; the ports' FIFOs are merged round robin onto ``txdma_qm_qerr``. The hold bit is
-cleared by the queue's next ``QOP_ENABLE``. Other queues are not affected. A payload error on
-a flushed job is not reported (its queue is already disabled or stopped).
+The error bits of a packet's (or segment's) beats are ORed as the drain reads them. The last
+beat of a packet or segment with an error carries ``err``; the packet is still drained whole
+and in order (txoff drops it and writes the error completion). With that last beat the drain
+pushes ``{rx 0, qid, QERR_PAY_RD, idx = first descriptor}`` into the port's error FIFO (it
+waits for room) and sets the queue's hold bit, so later jobs of the same queue and epoch are
+flushed and the queue is reported once; the ports' FIFOs are merged round robin onto
+``txdma_qm_qerr``. The hold bit is cleared by the queue's next ``QOP_ENABLE``. In a large send
+the later segments of that epoch are flushed; qm's ``QOP_STOP`` then frees the send's
+context. Other queues are not affected. A payload error on a flushed or refused job is not
+reported (its queue is already disabled or stopped, or nothing of it is sent).
 
 Queue state
 -----------
 
 From every TX ``qm_all_qcfg`` push (registered, applied two cycles later) txdma keeps the
-queue's epoch (1,024 x 4 flops) and clears the hold bit on ``QOP_ENABLE``. The drains read
-both combinationally by queue number.
+queue's epoch (1,024 x 4 flops; a stop keeps the epoch so that jobs already read finish),
+clears the hold bit on ``QOP_ENABLE``, and keeps a stop bit (set by ``QOP_STOP``, cleared by
+the next push of the queue) for the probe end. The drains read epoch and hold combinationally
+by queue number; the collector reads epoch and stop bit with a probe's last response. The
+registered push also frees the queue's live context (above).
 
 Latency and throughput
 ----------------------
 
 * Grant to descriptor request: 1 cycle. First response to its first AR valid: 6 cycles
-  (response register, buffer queue, cursor, ``w1``, ``w2``, AR register). Measured in the unit
-  test from idle: grant to first AR 10 cycles, 3 of them in the descriptor model; budget 12.
+  (response register, buffer queue, cursor, ``w1``, ``w2``, AR register); the same for a
+  large send's first segment. Last response to charge: 2 cycles (``fin``, charge register).
+  A continuation at the head of the pending queue to its charge: 3 cycles; to its first piece
+  in the buffer queue: 4 cycles. Measured in the unit test from idle: grant to first AR 10
+  cycles, 3 of them in the descriptor model, for a packet and for a large send's probe;
+  budget 12.
 * R: one beat per cycle, always (500 M beats/s of the 390 M the two ports need).
 * Drain: one beat per cycle per port, plus about three cycles per job (meta decision, meta
   handshake, possible carry beat): a 1518-byte frame takes at least 27 cycles of the 61.5 its
   line time allows.
 * Outstanding reads: 64 on Dual (about 33 needed at 500-cycle latency), 8 on Compact.
   Measured (unit test, 1518-byte frames on both ports, memory answering after 500 cycles, no
-  back-pressure): 48.0 core cycles per frame per port on Dual (line rate needs 61.5 including
-  preamble and gap), 165.7 on Compact (25 Gb/s needs 246).
+  back-pressure): 48.1 core cycles per frame per port on Dual (line rate needs 61.5 including
+  preamble and gap), 169.0 on Compact (25 Gb/s needs 246).
+* Large send (unit test, one send of 64 KB of payload at MSS 1460 behind a 54-byte header in
+  three buffers, memory answering after 500 cycles, the scheduler model granting the next
+  continuation 4 cycles after each charge): 26.2 cycles per 1514-byte segment on Dual (line
+  rate needs 61.5 for a 1538-byte line frame), 165.6 on Compact (246 needed); 45 segments.
+  The reads of the following segments are issued while the earlier segments' data is
+  outstanding, up to the 64 tags.
 * Small packets: about 4 to 5 cycles per one-beat packet per port; the specification sets no
   small-packet transmit target.
 
@@ -172,41 +290,80 @@ The longest paths expected: the drain's beat decision (segment-queue head, arriv
 read position through a 512-way select, last-beat compare, ready of the packer) fanning out to
 the arrived-bit clear and the ring read enable; the cursor selection (select of the port's
 64-bit address, 11-bit subtract, 16-bit compare); and the epoch lookup (1,024-way select of 4
-bits and a compare). Each is a few logic levels over a register-to-register cycle; none has
-been timed yet.
+bits and a compare). For large sends: the first-segment clip in the collector (18-bit
+subtract, then a compare with the buffer length and a select into the buffer queue; the push
+enable avoids the subtract); the probe end (compares of registered values; the queue-state
+lookup is done a cycle earlier); the cut (16-way select of the context, an 18-bit subtract
+and a parallel add, select into the charge register); the emit stage (RAM output, one 18-bit
+compare and a 16-bit subtract; the 64-bit address add has its own stage ``eo``, and the RAM
+read enable does not depend on the compare); the drain's per-context counters are updated a
+cycle after the job is taken, from registers. None has been timed yet.
 
 Assertions
 ----------
 
 ``ebt_txdma_chk``: descriptor request, AR and qerr held until ready. ``ebt_txdma_jobs_chk``:
 the buffer queues and job queues never refuse a push (the reservations hold, and the job
-reservation count stays within the queue depth); a response arrives only for an open request;
-job ready only with valid. ``ebt_txdma_drain_chk`` (each port): meta and data held until
-ready; keep contiguous from lane 0 and full on every beat but the last; ``err`` only with
-``last``; an error report always has room; a buffer end belongs to the job being walked. The
-common cells' checkers cover the FIFOs, slices and arbiters.
+reservation count stays within the queue depth); a response arrives only for an open request
+and never while a continuation is at the head; the buffer queue and the job queue have one
+source per cycle; job ready only with valid; one charge per job in job order (the charge's
+queue and ``hold`` are those of the oldest uncharged job of the port, ``ctx_rel`` never for
+a plain packet nor with ``seg_more``, a probe's charge always with one of them); a large-send
+probe always finds a free context; a context is made live or freed only while allocated, and
+a cut only on an allocated context; a freed-context pulse follows an allocated context; a cut
+reads only rows below the send's descriptor count. ``ebt_txdma_drain_chk`` (each port): meta
+and data held until ready; the meta's lane is (``hdr_len`` + 4 with ``vlan_ins``) mod the beat
+for a continuation and 0 otherwise; keep is one contiguous run reaching the top lane on every
+beat but the last, full on every beat but a job's first and last; a job's first beat starts
+exactly at its meta's lane (clear below it, set at it), later beats at lane 0; ``err`` only
+with ``last``; an error report always has room; a buffer end belongs to the job being
+walked. The common cells' checkers cover the FIFOs, slices and arbiters.
 
 Tests
 -----
 
-``dv/unit/txdma`` (Dual) and ``dv/unit/txdma_compact``: 600 random jobs per port (1 to 16
-buffers of random address and length: 1-byte buffers, a few zero-length ones, 900 to 2,100
-bytes, buffers starting just below a 1 KB or 4 KB boundary), random back-pressure on every
-channel (25 %), a descriptor model (4 % stale responses), an AXI memory model (latency 4 to 80
-cycles, a random ready read served per beat, so tags return out of order and interleave; AR
-checked for tag uniqueness, the 1 KB and 4 KB rules and the outstanding limit), SLVERR on one
-middle beat of reads in an error region holding one buffer of 5 % of the packets, queue
-disable/enable under traffic and a qm model that stops a queue with a new epoch on its error
-report; every AR is checked to start at a buffer's address or 1 KB boundary and to carry the
-job's function. Expected values come from the generated packets: each port's bytes (the buffers
-concatenated), keep, err on the last beat, meta fields, flush (stale, no bytes, epoch changed
-when the drain decided, or an earlier error in the epoch; a decision within two cycles of an
-epoch change accepts either), charges in order, and one error report per errored packet. On
-Dual, port 0's txoff stops taking data for 6,000 cycles and port 1 must complete at least 100
-jobs meanwhile (it completes about 180; with the isolation check removed it completes 11).
-``dv/unit/txdma_perf`` and ``txdma_compact_perf``: the throughput and grant-to-AR measurements
-above, checked against 98 % of line rate and 12 cycles. Seeds 1 to 10 pass on both
-configurations; the suite runs seed 1.
+``dv/unit/txdma`` (Dual) and ``dv/unit/txdma_compact``: a scheduler model grants 600 new
+packets per port and the continuations of their large sends, within the port's job credits
+and context credits, with the queue hold after each probe and continuation until its charge.
+Plain packets have 1 to 16 buffers of random address and length (1-byte buffers, a few
+zero-length ones, 900 to 2,100 bytes, buffers starting just below a 1 KB or 4 KB boundary);
+a quarter of them are probes. 30 % of new packets are large sends: header 54 to 130 bytes,
+MSS 64 to 1,388 (odd ones included), 1 byte to 64 KB of payload, the whole split over 1 to
+16 unaligned buffers (some of zero length), random VLAN insertion; 10 % of them break one
+limit (MSS, header length, frame size, no payload, total length). Now and then a continuation
+is granted to a queue without a send (stale) and a large send without a probe (refused).
+Random back-pressure on every channel (25 %), a descriptor model (4 % stale responses), an AXI
+memory model (latency 4 to 80 cycles, a random ready read served per beat, so tags return out
+of order and interleave; AR checked for tag uniqueness, the 1 KB and 4 KB rules, the
+outstanding limit, and for starting at a buffer's address, a 1 KB boundary or a segment's
+first payload byte, with the job's function), SLVERR on one middle beat of reads in an error
+region holding one buffer of 5 % of the packets and sends (so an error can fall in any
+segment of a send), disables and scrubs under traffic followed by enables, and a qm model that
+stops a queue on its error report. Expected values come from the generated packets and the
+specification's cut rule: each port's bytes (the buffers concatenated, a segment's bytes from
+``hdr_len + k x mss``), the lane of each first beat and keep clear below it, err on the last
+beat of each packet or segment that touches the error buffer, every meta field (segment
+fields, context number stable over a send), flush (stale job, continuation or dropped send,
+no bytes, epoch changed when the drain decided, or an earlier error in the epoch; a decision
+within two cycles of an epoch change accepts either), every charge in order (bytes, ``hold``,
+``seg_more``, ``ctx_rel``; a continuation may be stale only once its send's context was freed,
+and must be within six cycles of that; a send may be dropped only after a queue operation
+since its grant, and must be when that operation was in force at its end), one error report
+per errored packet or segment, and the context credits (never above ``Cfg.tso_ctx``, counting
+``ctx_rel`` and ``txdma_txsched_ctx_free``, all back at the end). A run fails when it sees too
+few large sends, segments, refused sends or stale continuations. On Dual, port 0's txoff
+stops taking data for 6,000 cycles and port 1 must complete at least 100 jobs meanwhile (it
+completes about 220). ``dv/unit/txdma_perf`` and ``txdma_compact_perf``: the throughput and
+grant-to-AR measurements above for 1518-byte frames, then one 64 KB send at MSS 1460 on port
+0, checked against 98 % of line rate and 12 cycles. Seeds 1 to 4 pass on both configurations
+(1 to 24 on Dual); the suite runs seed 1.
+
+Faults planted by hand to check the test (each caught on seeds 1 to 3): the lane without the
+VLAN tag, the cursor not advanced after a segment, no keep clearing below the lane, the emit
+end test off by the offset, the segment offset counter advanced by the header length, and the
+probe end ignoring a changed epoch (caught by the drop rule on seeds 2 and 3). Not caught: a
+context freed both by its last cut and by a queue operation in the same cycle (the
+coincidence did not occur in three seeds; the credit count would report it).
 
 Not tested here: interaction with the real dfetch, txsched, axi and txoff (top-level tests),
 reset in the middle of traffic, and a ring mapping to single-port banks.
@@ -214,8 +371,14 @@ reset in the middle of traffic, and a ring mapping to single-port banks.
 Choices made where the specification is open
 --------------------------------------------
 
-* A stale job's meta has ``len`` 0 and ``desc_count`` 0, and gets no charge.
+* A stale job's meta has ``len`` 0 and ``desc_count`` 0; its charge has zero bytes.
 * The meta of the next job may precede the last data beats of the previous one (above).
 * Zero-length buffers are skipped; a packet with no bytes is sent as a flush meta.
 * After a reported payload error, further jobs of the queue in the same epoch are flushed
   rather than sent, until the queue is enabled again.
+* A refused large send (``tso_bad``) is charged the packet's length; a send dropped at its
+  probe end by a queue operation is charged zero bytes and sent as a flush meta.
+* A stale continuation's meta carries only the job's fields (queue, function, epoch, seq) and
+  ``flush``; a flushed meta never has ``tso_bad``.
+* A packet job (not a probe) whose first descriptor has ``tso`` is refused with ``tso_bad``:
+  it holds no context credit.

@@ -119,6 +119,12 @@ module ebt_txdma_drain
   assign job_k = job_cont ? ctx_k[job_ctx[CtxW-1:0]] : '0;
   assign job_off = job_cont ? ctx_off[job_ctx[CtxW-1:0]] : '0;
 
+  // Fewer contexts leave the upper bits of the context number zero.
+  if (CtxW < TSO_CTX_W) begin : g_ctx_hi
+    logic unused_ctx_hi;
+    assign unused_ctx_hi = ^job_ctx[TSO_CTX_W-1:CtxW];
+  end
+
   always_comb begin
     job_meta.qid        = job.meta.qid;
     job_meta.func       = job.meta.func;
@@ -158,12 +164,24 @@ module ebt_txdma_drain
   end
 
   // The counters follow the segments in job order, flushed ones included (a send's later
-  // segments are all flushed once one is).
+  // segments are all flushed once one is). They are updated from the meta register the
+  // cycle after the job is taken, before the next job can be taken (two cycles later at
+  // the earliest), so the adds stay off the job queue's output path.
+  logic ctr_upd;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ctr_upd <= 1'b0;
+    end else begin
+      ctr_upd <= job_take && job.meta.seg;
+    end
+  end
+
   always_ff @(posedge core_clk) begin
     for (int c = 0; c < NumCtx; c++) begin
-      if (job_take && job.meta.seg && (job_ctx == TSO_CTX_W'(c))) begin
-        ctx_k[c]   <= job_k + 1'b1;
-        ctx_off[c] <= job_off + PKT_LEN_W'(job.meta.mss);
+      if (ctr_upd && (meta.ctx == TSO_CTX_W'(c))) begin
+        ctx_k[c]   <= meta.seg_idx + 1'b1;
+        ctx_off[c] <= meta.seg_off + PKT_LEN_W'(meta.mss);
       end
     end
   end

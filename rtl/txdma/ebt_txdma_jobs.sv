@@ -1,4 +1,4 @@
-// ebt_txdma_jobs: job intake, descriptor collector and segment cutter of txdma.
+// ebt_txdma_jobs: job intake and descriptor collector of txdma.
 // Function: takes the ports' jobs round robin (a job queue entry and room for 16 buffers
 //           reserved per job) and asks dfetch for the descriptors of each packet job. The
 //           collector takes the responses in request order: per job the first descriptor's
@@ -6,9 +6,9 @@
 //           port's buffer queue. A probe whose first descriptor has tso allocates a
 //           segmentation context (ebt_txdma_ctx), stores the descriptors there and passes on
 //           only the first segment's bytes; its end (stage fin) checks the send's limits.
-//           A continuation job reads its context: cut min(mss, bytes left), then one piece
-//           per descriptor from the cursor (stage em) into the buffer queue. Each job ends
-//           with its job-queue entry and, in job order, its charge.
+//           A continuation job is cut from its context by ebt_txdma_cut: min(mss, bytes
+//           left), one piece per descriptor from the cursor into the buffer queue. Each job
+//           ends with its job-queue entry and, in job order, its charge.
 // Latency:  grant to descriptor request valid 1 cycle; response to buffer queue output 2
 //           cycles; last response to job queue output and charge 3 cycles; a continuation at
 //           the head to its charge 3 cycles, to its first piece in the buffer queue 4.
@@ -44,7 +44,8 @@ module ebt_txdma_jobs
   input  ebt_qop_e                       qcfg_s0_op,
   input  logic             [  QID_W-1:0] qcfg_s0_qid,
   input  logic             [ PORT_W-1:0] qcfg_s0_port,
-  // Queue state lookup for the end of a probe (combinational in the caller)
+  // Queue state lookup for the end of a probe, with its last response (combinational in
+  // the caller)
   output logic             [  QID_W-1:0] fin_lk_qid,
   input  logic             [EPOCH_W-1:0] fin_lk_epoch,
   input  logic                           fin_lk_stop,
@@ -373,11 +374,14 @@ module ebt_txdma_jobs
   end
 
   // Buffers of zero length carry no bytes and make no read.
-  assign rsp_push     = rsp_s0_valid && !rsp_s0.stale && (piece != '0) && push_ok;
+  // Same as piece != 0, without the subtract in the enable: a crossing buffer's piece is
+  // the non-zero room before the end of the first segment.
+  assign rsp_push     = rsp_s0_valid && !rsp_s0.stale && (rsp_s0.desc.len != '0) && push_ok &&
+                        (!tso_now || below);
   assign rsp_buf.port = pend_head.port;
   assign rsp_buf.func = pend_head.job.func;
   assign rsp_buf.addr = rsp_s0.desc.addr;
-  assign rsp_buf.len  = piece;
+  assign rsp_buf.len = piece;
 
   // ---------------------------------------------------------------------------- fin
   // Stage fin: the job's last response is in; decide the meta, the charge and the context.
@@ -401,6 +405,10 @@ module ebt_txdma_jobs
   logic           [           3:0] fin_cur_d;
   logic           [ BUF_LEN_W-1:0] fin_cur_off;
   logic                            fin_kill;
+  logic           [   EPOCH_W-1:0] fin_epoch_q;  // the queue's epoch at the last response
+  logic                            fin_stop_q;  // the queue's stop bit at the last response
+  logic                            qcfg_s1_free;  // queue operation of the previous cycle
+  logic           [     QID_W-1:0] qcfg_s1_qid;
   logic                            fin_good;
   logic                            fin_single;
   txd_job_t                        fin_jq;
@@ -417,6 +425,8 @@ module ebt_txdma_jobs
   always_ff @(posedge core_clk) begin
     if (col_end) begin
       fin_port    <= pend_head.port;
+      fin_epoch_q <= fin_lk_epoch;
+      fin_stop_q  <= fin_lk_stop;
       fin_job     <= pend_head.job;
       fin_stale   <= rsp_s0.stale;
       fin_d0      <= col_d0;
@@ -437,18 +447,36 @@ module ebt_txdma_jobs
 
   // A queue operation since the grant (seen as a changed epoch or a stop, or in this very
   // cycle) means no one would free the context later: the send is dropped here.
-  assign fin_lk_qid = fin_job.qid;
-  assign fin_kill = (fin_lk_epoch != fin_job.epoch) || fin_lk_stop ||
-                    (qcfg_s0_valid && (qcfg_s0_op != QOP_ENABLE) && (qcfg_s0_qid == fin_job.qid));
-  // TSO_MAX_SEND is the largest length the field holds: the overflow flag checks it.
-  assign fin_good = fin_lim && !fin_ov && (fin_len > PKT_LEN_W'(fin_d0.hdr_len));
-  assign fin_single = (fin_len <= fin_target);
+  // The queue state is looked up with the last response (it changes the cycle after a
+  // queue operation's stage s0), so the operations of that cycle and the next are compared
+  // here directly.
+  assign fin_lk_qid = pend_head.job.qid;
+  assign fin_kill = (fin_epoch_q != fin_job.epoch) || fin_stop_q ||
+                    (qcfg_s0_valid && (qcfg_s0_op != QOP_ENABLE) && (qcfg_s0_qid == fin_job.qid)) ||
+                    (qcfg_s1_free && (qcfg_s1_qid == fin_job.qid));
 
-  assign fin_live = fin_valid && fin_ctx_on && fin_good && !fin_kill && !fin_single;
-  assign fin_free = fin_valid && fin_ctx_on && !fin_live;
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      qcfg_s1_free <= 1'b0;
+    end else begin
+      qcfg_s1_free <= qcfg_s0_valid && (qcfg_s0_op != QOP_ENABLE);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (qcfg_s0_valid) begin
+      qcfg_s1_qid <= qcfg_s0_qid;
+    end
+  end
+  // TSO_MAX_SEND is the largest length the field holds: the overflow flag checks it.
+  assign fin_good     = fin_lim && !fin_ov && (fin_len > PKT_LEN_W'(fin_d0.hdr_len));
+  assign fin_single   = (fin_len <= fin_target);
+
+  assign fin_live     = fin_valid && fin_ctx_on && fin_good && !fin_kill && !fin_single;
+  assign fin_free     = fin_valid && fin_ctx_on && !fin_live;
   assign fin_cur.left = fin_len - fin_target;
-  assign fin_cur.d = fin_cur_d;
-  assign fin_cur.off = fin_cur_off;
+  assign fin_cur.d    = fin_cur_d;
+  assign fin_cur.off  = fin_cur_off;
 
   always_comb begin
     fin_jq                = '0;
@@ -497,172 +525,54 @@ module ebt_txdma_jobs
   end
 
   // ---------------------------------------------------------------------------- cutter
-  // A continuation at the head: CT_IDLE looks its context up, CT_CUT reads the context,
-  // charges and starts the descriptor reads, CT_EMIT turns one descriptor per cycle into a
-  // piece until the segment's payload is covered.
-  typedef enum logic [1:0] {
-    CT_IDLE = 2'd0,
-    CT_CUT  = 2'd1,
-    CT_EMIT = 2'd2
-  } ct_state_e;
+  txd_job_t                      cut_jq;
+  logic                          cut_chg_valid;
+  ebt_tx_charge_t                cut_chg;
+  logic                          ct_state_emit;
+  logic           [         3:0] em_d;
+  logic           [PortIdxW-1:0] rd_port;
+  logic           [    CtxW-1:0] rd_ctx;
+  logic           [PortIdxW-1:0] cur_wr_port;
+  logic           [    CtxW-1:0] cur_wr_ctx;
+  txd_buf_t                      eo_buf;
 
-  ct_state_e                       ct_state;
-  ct_state_e                       ct_state_next;
-  logic                            ct_look;
-  logic                            ct_hit;
-  logic           [      CtxW-1:0] ct_ctx;
-  logic                            ct_ok;
-  logic           [   PKT_LEN_W:0] ct_diff;  // bytes left minus mss, with sign
-  logic                            ct_last;
-  logic           [ PKT_LEN_W-1:0] ct_pay;
-  logic           [ PKT_LEN_W-1:0] ct_bytes;
-  txd_job_t                        ct_jq;
-  ebt_tx_charge_t                  ct_chg;
-  txd_job_t                        em_jq;
-  logic           [      CtxW-1:0] em_ctx;
-  logic           [    PORT_W-1:0] em_port;
-  logic           [    FUNC_W-1:0] em_func;
-  logic           [           3:0] em_d;
-  logic           [ BUF_LEN_W-1:0] em_off;
-  logic           [ PKT_LEN_W-1:0] em_rem;
-  logic           [DESC_CNT_W-1:0] em_cnt;
-  logic           [ BUF_LEN_W-1:0] em_avail;
-  logic                            em_end;
-  logic           [ BUF_LEN_W-1:0] em_piece;
-  logic                            em_done;
-  // Stage eo: one piece on its way to the buffer queue (address + offset added here).
-  logic           [    FUNC_W-1:0] eo_func;
-  logic           [    ADDR_W-1:0] eo_addr;
-  logic           [ BUF_LEN_W-1:0] eo_off;
-  logic           [ BUF_LEN_W-1:0] eo_len;
-  txd_buf_t                        eo_buf;
-
-  assign ct_look = (ct_state == CT_IDLE) && cont_head && !fin_valid;
-  assign ct_ok = ct_hit && rd_live;
-  assign ct_diff = {1'b0, rd_cur.left} - (PKT_LEN_W + 1)'(rd_fields.mss);
-  assign ct_last = ct_diff[PKT_LEN_W] || (ct_diff == '0);
-  assign ct_pay = ct_last ? rd_cur.left : PKT_LEN_W'(rd_fields.mss);
-  assign ct_bytes = ct_last ? (PKT_LEN_W'(rd_fields.hdr_len) + rd_cur.left) :
-                    (PKT_LEN_W'(rd_fields.hdr_len) + PKT_LEN_W'(rd_fields.mss));
-  assign em_avail = row_rd_data.len - em_off;
-  assign em_end = (PKT_LEN_W'(em_avail) >= em_rem);
-  assign em_piece = em_end ? BUF_LEN_W'(em_rem) : em_avail;
-  assign em_done = (ct_state == CT_EMIT) && em_end;
-  assign cont_pop = ((ct_state == CT_CUT) && !ct_ok) || em_done;
-
-  always_comb begin
-    ct_state_next = ct_state;
-    case (ct_state)
-      CT_IDLE: if (ct_look) ct_state_next = CT_CUT;
-      CT_CUT:  ct_state_next = ct_ok ? CT_EMIT : CT_IDLE;
-      CT_EMIT: if (em_end) ct_state_next = CT_IDLE;
-      default: ct_state_next = CT_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      ct_state <= CT_IDLE;
-    end else begin
-      ct_state <= ct_state_next;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (ct_look) begin
-      ct_hit <= lk_hit;
-      ct_ctx <= lk_idx;
-    end
-  end
-
-  // Meta and charge of the segment (or of a stale continuation).
-  always_comb begin
-    ct_jq            = '0;
-    ct_jq.meta.qid   = pend_head.job.qid;
-    ct_jq.meta.func  = pend_head.job.func;
-    ct_jq.meta.epoch = pend_head.job.epoch;
-    ct_jq.meta.seq   = pend_head.job.seq;
-    ct_chg           = '0;
-    ct_chg.qid       = pend_head.job.qid;
-    ct_chg.func      = pend_head.job.func;
-    ct_chg.hold      = 1'b1;
-    if (!ct_ok) begin
-      ct_jq.meta.flush = 1'b1;
-    end else begin
-      ct_jq.meta.first_idx  = rd_fields.first_idx;
-      ct_jq.meta.desc_count = rd_desc_count;
-      ct_jq.meta.len        = ct_bytes;
-      ct_jq.meta.ip_csum    = rd_fields.ip_csum;
-      ct_jq.meta.l4_csum    = rd_fields.l4_csum;
-      ct_jq.meta.tso        = 1'b1;
-      ct_jq.meta.vlan_ins   = rd_fields.vlan_ins;
-      ct_jq.meta.vlan_tci   = rd_fields.vlan_tci;
-      ct_jq.meta.mss        = rd_fields.mss;
-      ct_jq.meta.hdr_len    = rd_fields.hdr_len;
-      ct_jq.meta.seg        = 1'b1;
-      ct_jq.meta.seg_last   = ct_last;
-      ct_jq.meta.ctx        = TSO_CTX_W'(ct_ctx);
-      ct_jq.has_data        = 1'b1;
-      ct_chg.bytes          = ct_bytes;
-      ct_chg.seg_more       = !ct_last;
-      ct_chg.ctx_rel        = ct_last;
-    end
-  end
-
-  assign cut_en     = (ct_state == CT_CUT) && ct_ok;
-  assign cut_last   = ct_last;
-  assign cut_left   = ct_last ? '0 : ct_diff[PKT_LEN_W-1:0];
-
-  // Descriptor rows: the cursor's row at the cut, then the next row every emit cycle (the
-  // read after the segment's last piece is not used).
-  assign row_rd_en  = cut_en || ((ct_state == CT_EMIT) && !em_end);
-  assign row_rd_row = (ct_state == CT_CUT) ? rd_cur.d : (em_d + 1'b1);
-
-  always_ff @(posedge core_clk) begin
-    if (cut_en) begin
-      em_jq   <= ct_jq;
-      em_ctx  <= ct_ctx;
-      em_port <= pend_head.port;
-      em_func <= rd_fields.func;
-      em_d    <= rd_cur.d;
-      em_off  <= rd_cur.off;
-      em_rem  <= ct_pay;
-      em_cnt  <= '0;
-    end else if ((ct_state == CT_EMIT) && !em_end) begin
-      em_d   <= em_d + 1'b1;
-      em_off <= '0;
-      em_rem <= em_rem - PKT_LEN_W'(em_avail);
-      em_cnt <= em_cnt + DESC_CNT_W'(em_piece != '0);
-    end
-  end
-
-  // The next segment starts after this one's last piece (at the buffer's end it skips on).
-  assign cur_wr_en  = em_done;
-  assign cur_wr_d   = em_d;
-  assign cur_wr_off = em_off + em_piece;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      eo_valid <= 1'b0;
-    end else begin
-      eo_valid <= (ct_state == CT_EMIT) && (em_piece != '0);
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (ct_state == CT_EMIT) begin
-      eo_port <= em_port;
-      eo_func <= em_func;
-      eo_addr <= row_rd_data.addr;
-      eo_off  <= em_off;
-      eo_len  <= em_piece;
-    end
-  end
-
-  assign eo_buf.port = eo_port;
-  assign eo_buf.func = eo_func;
-  assign eo_buf.addr = eo_addr + ADDR_W'(eo_off);
-  assign eo_buf.len  = eo_len;
+  ebt_txdma_cut #(
+    .Cfg(Cfg)
+  ) u_cut (
+    .core_clk     (core_clk),
+    .core_rst_n   (core_rst_n),
+    .cont_head    (cont_head),
+    .pend_head    (pend_head),
+    .fin_valid    (fin_valid),
+    .lk_hit       (lk_hit),
+    .lk_idx       (lk_idx),
+    .rd_port      (rd_port),
+    .rd_ctx       (rd_ctx),
+    .rd_live      (rd_live),
+    .rd_fields    (rd_fields),
+    .rd_cur       (rd_cur),
+    .rd_desc_count(rd_desc_count),
+    .cut_en       (cut_en),
+    .cut_last     (cut_last),
+    .cut_left     (cut_left),
+    .cur_wr_en    (cur_wr_en),
+    .cur_wr_port  (cur_wr_port),
+    .cur_wr_ctx   (cur_wr_ctx),
+    .cur_wr_d     (cur_wr_d),
+    .cur_wr_off   (cur_wr_off),
+    .row_rd_en    (row_rd_en),
+    .row_rd_row   (row_rd_row),
+    .row_rd_data  (row_rd_data),
+    .cont_pop     (cont_pop),
+    .jq_entry     (cut_jq),
+    .chg_valid    (cut_chg_valid),
+    .chg          (cut_chg),
+    .eo_valid     (eo_valid),
+    .eo_port      (eo_port),
+    .eo_buf       (eo_buf),
+    .ct_state_emit(ct_state_emit),
+    .em_d         (em_d)
+  );
 
   ebt_txdma_ctx #(
     .Cfg(Cfg)
@@ -690,8 +600,8 @@ module ebt_txdma_jobs
     .lk_epoch              (pend_head.job.epoch),
     .lk_hit                (lk_hit),
     .lk_idx                (lk_idx),
-    .rd_port               ((ct_state == CT_CUT) ? PortIdxW'(pend_head.port) : PortIdxW'(em_port)),
-    .rd_ctx                ((ct_state == CT_CUT) ? ct_ctx : em_ctx),
+    .rd_port               (rd_port),
+    .rd_ctx                (rd_ctx),
     .rd_live               (rd_live),
     .rd_fields             (rd_fields),
     .rd_cur                (rd_cur),
@@ -700,8 +610,8 @@ module ebt_txdma_jobs
     .cut_last              (cut_last),
     .cut_left              (cut_left),
     .cur_wr_en             (cur_wr_en),
-    .cur_wr_port           (PortIdxW'(em_port)),
-    .cur_wr_ctx            (em_ctx),
+    .cur_wr_port           (cur_wr_port),
+    .cur_wr_ctx            (cur_wr_ctx),
     .cur_wr_d              (cur_wr_d),
     .cur_wr_off            (cur_wr_off),
     .row_rd_en             (row_rd_en),
@@ -724,17 +634,9 @@ module ebt_txdma_jobs
   logic     jq_fin;
   logic     jq_ct;
 
-  txd_job_t em_jq_last;
-
-  // The job-queue entry of a cut segment, with its piece count once the last one is known.
-  always_comb begin
-    em_jq_last       = em_jq;
-    em_jq_last.nbufs = em_cnt + DESC_CNT_W'(em_piece != '0);
-  end
-
   assign jq_fin = fin_valid;
   assign jq_ct  = cont_pop;
-  assign jq_in  = jq_fin ? fin_jq : (((ct_state == CT_CUT) && !ct_ok) ? ct_jq : em_jq_last);
+  assign jq_in  = jq_fin ? fin_jq : cut_jq;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     logic     buf_push_p;
@@ -802,7 +704,7 @@ module ebt_txdma_jobs
 
     // Charge: a packet's when its descriptors are in, a segment's when it is cut.
     assign chg_fin = fin_valid && (fin_port == PORT_W'(p));
-    assign chg_ct  = (ct_state == CT_CUT) && (pend_head.port == PORT_W'(p));
+    assign chg_ct  = cut_chg_valid && (pend_head.port == PORT_W'(p));
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -816,20 +718,16 @@ module ebt_txdma_jobs
       if (chg_fin) begin
         txdma_txsched_charge[p] <= fin_chg;
       end else if (chg_ct) begin
-        txdma_txsched_charge[p] <= ct_chg;
+        txdma_txsched_charge[p] <= cut_chg;
       end
     end
   end
 
   // Entries are reserved before they are requested; these readies, the pending queue's
   // valid and the allocation's found are checked in the checker module.
-  logic ct_state_emit;
-  assign ct_state_emit = (ct_state == CT_EMIT);
-
   logic unused_ready;
   always_comb begin
-    unused_ready = pend_out_valid ^ alloc_found ^ (^ctx_valid[0]) ^ ct_state_emit ^
-                   (^rd_fields.qid) ^ (^rd_fields.epoch) ^ fin_job.cont;
+    unused_ready = pend_out_valid ^ alloc_found ^ (^ctx_valid[0]) ^ ct_state_emit ^ fin_job.cont;
     for (int p = 0; p < NumPorts; p++) begin
       unused_ready = unused_ready ^ jq_in_ready[p] ^ buf_in_ready[p];
     end

@@ -48,7 +48,7 @@ module ebt_txdma_jobs_chk
   input logic [CtxW-1:0] fin_ctx,
   input logic [NumCtx-1:0] ctx_valid[NumPorts],
   input logic cut_en,
-  input logic [CtxW-1:0] ct_ctx,
+  input logic [CtxW-1:0] rd_ctx,
   input logic ct_state_emit,
   input logic [3:0] em_d,
   input logic [DESC_CNT_W-1:0] rd_desc_count,
@@ -82,7 +82,7 @@ module ebt_txdma_jobs_chk
     (fin_free || fin_live) |-> ctx_valid[fin_port][fin_ctx]);
   a_cut_valid :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    cut_en |-> ctx_valid[pend_head.port][ct_ctx]);
+    cut_en |-> ctx_valid[pend_head.port][rd_ctx]);
   // A cut reads only the send's descriptors.
   a_cut_row :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -3,6 +3,7 @@ rtl/txdma/ebt_txdma_pack.sv
 rtl/txdma/ebt_txdma_drain.sv
 rtl/txdma/ebt_txdma_rd.sv
 rtl/txdma/ebt_txdma_ctx.sv
+rtl/txdma/ebt_txdma_cut.sv
 rtl/txdma/ebt_txdma_jobs.sv
 rtl/txdma/ebt_txdma.sv
 rtl/txdma/ebt_txdma_chk.sv
