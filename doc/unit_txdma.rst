@@ -279,7 +279,10 @@ Latency and throughput
   continuation 4 cycles after each charge): 26.2 cycles per 1514-byte segment on Dual (line
   rate needs 61.5 for a 1538-byte line frame), 165.6 on Compact (246 needed); 45 segments.
   The reads of the following segments are issued while the earlier segments' data is
-  outstanding, up to the 64 tags.
+  outstanding, up to the 64 tags. With port 1 sending 1518-byte frames at the same time
+  (Dual): 46.4 cycles per segment on port 0 and 40.9 per frame on port 1 (both ports share
+  the read pipeline and the R channel, one beat per cycle); the send's grant to first AR is
+  then 12 cycles, the budget, as its first read waits its turn behind port 1's reads.
 * Small packets: about 4 to 5 cycles per one-beat packet per port; the specification sets no
   small-packet transmit target.
 
@@ -355,7 +358,8 @@ few large sends, segments, refused sends or stale continuations. On Dual, port 0
 stops taking data for 6,000 cycles and port 1 must complete at least 100 jobs meanwhile (it
 completes about 220). ``dv/unit/txdma_perf`` and ``txdma_compact_perf``: the throughput and
 grant-to-AR measurements above for 1518-byte frames, then one 64 KB send at MSS 1460 on port
-0, checked against 98 % of line rate and 12 cycles. Seeds 1 to 4 pass on both configurations
+0 while port 1 sends 40 more frames (Dual), each checked against 98 % of line rate and 12
+cycles. Seeds 1 to 4 pass on both configurations
 (1 to 24 on Dual); the suite runs seed 1.
 
 Faults planted by hand to check the test (each caught on seeds 1 to 3): the lane without the

@@ -175,7 +175,12 @@ module ebt_txdma_tb
   longint last_done[NumPorts];
   // Throughput phase of the large send (perf)
   bit tso_phase = 0;
-  bit tso_phase_done = 0;
+  // Port 1 (Dual) sends 1518-byte frames during the large send; their rate is measured too.
+  localparam int unsigned Phase2Pkts = 40;
+  int unsigned gen2 = 0;
+  int unsigned p1_done = 0;
+  longint p1_first = 0;
+  longint p1_last = 0;
   txdma_pkt perf_send;
   longint seg_end[$];
   longint t_send_job = -1;
@@ -483,7 +488,10 @@ module ebt_txdma_tb
       if (t_req < 0 && dreq_valid && dreq_ready) t_req = longint'(cyc);
       if (t_rsp < 0 && drsp_valid) t_rsp = longint'(cyc);
       if (t_ar < 0 && ar_valid) t_ar = longint'(cyc);
-      if (tso_phase && t_send_job >= 0 && t_send_ar < 0 && ar_valid) t_send_ar = longint'(cyc);
+      if (tso_phase && t_send_job >= 0 && t_send_ar < 0 && ar_valid &&
+          ar.addr == perf_send.addr[0]) begin
+        t_send_ar = longint'(cyc);
+      end
     end
   end
 
@@ -540,6 +548,9 @@ module ebt_txdma_tb
               j         = new_job(gp, qi, 1'b1, 1'b1);
               perf_send = j;
               credits[gp]--;
+            end else if (perf && tso_phase && gp == 1 && gen2 < Phase2Pkts) begin
+              j = new_job(gp, qi, 1'b0, 1'b0);
+              gen2++;
             end else if (gen_count[gp] < jobs_per_port && !tso_phase) begin
               bit tso;
               bit probe;
@@ -1141,6 +1152,10 @@ module ebt_txdma_tb
             if (!tso_phase) begin
               if (first_done[gp] == 0) first_done[gp] = longint'(cyc);
               last_done[gp] = longint'(cyc);
+            end else if (gp == 1) begin
+              if (p1_done == 0) p1_first = longint'(cyc);
+              p1_last = longint'(cyc);
+              p1_done++;
             end
           end else if (d_err[gp]) begin
             fail("err before the last beat");
@@ -1236,6 +1251,14 @@ module ebt_txdma_tb
         $display("large send: %0.2f cycles per %0d-byte segment (line rate: %0.2f)", per_seg,
                  PerfHdr + PerfMss, SegCyc);
         if (per_seg > SegCyc / 0.98) fail("large send: segment rate below 98% of line rate");
+        if (NumPorts > 1) begin
+          real p1_rate;
+          if (p1_done != Phase2Pkts) fail("port 1: frames missing during the large send");
+          p1_rate = real'(p1_last - p1_first) / real'(p1_done - 1);
+          $display("port 1 during the large send: %0.2f cycles per 1518-byte packet (%0.2f)",
+                   p1_rate, PktCyc);
+          if (p1_rate > PktCyc / 0.98) fail("port 1 below 98% of line rate during the large send");
+        end
       end
       $display("TEST PASSED");
       $finish;
