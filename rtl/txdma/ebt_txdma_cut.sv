@@ -70,7 +70,6 @@ module ebt_txdma_cut
     CT_EMIT = 2'd2
   } ct_state_e;
 
-
   ct_state_e                       ct_state;
   ct_state_e                       ct_state_next;
   logic                            ct_look;
