@@ -336,11 +336,6 @@ module ebt_nic
   logic                          axi_cmpl_b_valid;
   ebt_axi_binfo_t                axi_cmpl_b;
 
-  // Temporary: tied low until txdma drives the context-free pulse.
-  for (genvar p = 0; p < NumPorts; p++) begin : g_ctx_free_tmp
-    assign txdma_txsched_ctx_free[p] = 1'b0;
-  end
-
   // --------------------------------------------------------------------------------------
   // registers
   // --------------------------------------------------------------------------------------
@@ -722,6 +717,7 @@ module ebt_nic
     .txdma_txoff_err            (txdma_txoff_err),
     .txdma_txsched_charge_valid (txdma_txsched_charge_valid),
     .txdma_txsched_charge       (txdma_txsched_charge),
+    .txdma_txsched_ctx_free     (txdma_txsched_ctx_free),
     .txdma_qm_qerr_valid        (txdma_qm_qerr_valid),
     .txdma_qm_qerr_ready        (txdma_qm_qerr_ready),
     .txdma_qm_qerr              (txdma_qm_qerr)
