@@ -2,17 +2,22 @@ Transmit offload pipeline (txoff)
 =================================
 
 ``ebt_txoff`` (``rtl/txoff``, one instance per port, parameters ``Cfg`` and ``Port``) takes
-each job's meta and packet beats from txdma, drops stale jobs, inserts a VLAN tag when asked,
-parses the headers, inserts the IPv4 header checksum and the TCP/UDP checksum, pads short
-frames, and stores each frame whole in the port's TX buffer before it streams to the port.
-It is steps 5 to 7 of the architecture's transmit path. Channels are those of
-:doc:`interfaces` (sections "Transmit path" and "Queue configuration push"); descriptor
-offload flags and completion status are in :doc:`host_interface`.
+each job's meta and packet beats from txdma, inserts a VLAN tag when asked, builds each
+segment of a large send from its context's header template, checks the source MAC and VLAN
+against the function's allowed set, parses the headers, inserts the IPv4 header checksum and
+the TCP/UDP checksum, rewrites the per-segment fields of a large send, pads short frames, and
+stores each frame whole in the port's TX buffer before it streams to the port. It is steps 5
+to 7 of the architecture's transmit path. Channels are those of :doc:`interfaces` (sections
+"Transmit path", "Large sends (TSO)", "Source address check" and "Queue configuration push");
+descriptor offload flags and completion status are in :doc:`host_interface`.
 
-Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff.sv`` (top: epochs, input, VLAN
-insertion, header ring, body rows, body checksum, credits), ``ebt_txoff_parse.sv``,
-``ebt_txoff_scan.sv``, ``ebt_txoff_fin.sv``, ``ebt_txoff_txbuf.sv``, ``ebt_txoff_chk.sv`` and
-``ebt_txoff_bind.sv`` (assertions). Checksums use ``ebt_csum`` (:doc:`unit_csum`).
+Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff.sv`` (top: contexts, input,
+template injection, VLAN insertion, source address check, header ring, template RAM, body
+rows, body checksum, credits), ``ebt_txoff_parse.sv``, ``ebt_txoff_scan.sv``,
+``ebt_txoff_fin.sv``, ``ebt_txoff_txbuf.sv``, ``ebt_txoff_chk.sv`` and ``ebt_txoff_bind.sv``
+(assertions). Checksums use ``ebt_csum`` and ``ebt_csum_incr`` (:doc:`unit_csum`). The
+allowed-set table ``ebt_txoff_sav`` (one instance for all ports, register target of
+0x8C0-0x8FF) is its own module in the same folder.
 
 Ports
 -----
@@ -20,19 +25,25 @@ Ports
 ``core_clk``, ``core_rst_n``; ``qm_all_qcfg_valid``, ``qm_all_qcfg``; ``txdma_txoff_meta_valid``,
 ``_ready``, ``txdma_txoff_meta``; ``txdma_txoff_valid``, ``_ready``, ``_data``, ``_keep``,
 ``_last``, ``_err``; ``txoff_port_valid``, ``_ready``, ``_data``, ``_keep``, ``_last``;
+``txoff_sav_req_valid``, ``txoff_sav_req_func``, ``sav_txoff_rsp``;
 ``txoff_cmpl_req_valid``, ``_ready``, ``txoff_cmpl_req``; ``txoff_txsched_credit``.
 
-Not present: ``txoff_qm_qerr_*`` (no txoff event stops a queue: malformed, too long and read
-error frames are dropped and the queue continues; the payload read error itself is reported
-by txdma) and the register target for 0x8C0-0x8FF (source MAC/VLAN check, not yet built).
+Not present: ``txoff_qm_qerr_*`` (no txoff event stops a queue: malformed, too long, refused
+and read error frames are dropped and the queue continues; the payload read error itself is
+reported by txdma). The queue configuration push is used only to forget a large send
+(below); txoff keeps no queue epochs.
 
 Block diagram
 -------------
 
 ::
 
-   meta --> [epoch check] --+
-   beats -----------------> [VLAN insert] --> [route] --+--> header ring (flops, 4,096 bits)
+   meta --> [contexts, SAV lookup] --+          template RAM (per context) --+
+                                     |               ^ first segment         | continuation
+   beats ---------------------------> [VLAN insert / template beats] <------+
+                                              |
+                                              v
+                                     [SAV check, route] --+--> header ring (flops, 4,096 bits)
                                                         |       |  parse (6 stages)
                                                         |       |  scan --> 2 x ebt_csum
                                                         |       v          (IPv4 hdr, L4)
@@ -46,16 +57,16 @@ Block diagram
                                                                  \              |
                                                               reader --> txoff_port_*
 
-Input, epochs and jobs
-----------------------
+Input and jobs
+--------------
 
-txoff keeps the epoch of every TX queue (``Cfg.num_txq`` x 4 bits of flops: 4,096 on Dual),
-written by every ``qm_all_qcfg`` push with ``rx`` clear. A job whose meta epoch differs from
-its queue's is *stale*: its beats are consumed and dropped silently (no completion), and its
-credit is returned. A meta with ``flush`` set has no beats; it returns a credit and has no
-completion (the epoch rule of :doc:`interfaces`: stale work is discarded silently;
-``TXS_FLUSHED`` is therefore never produced by txoff). The next meta is accepted in the cycle
-of the previous job's last beat, so jobs follow each other without a gap.
+txdma decides staleness: a job of a disabled, stopped or scrubbed queue arrives as a meta
+with ``flush`` set and no beats; it returns a credit and has no completion (``TXS_FLUSHED``
+is therefore never produced by txoff). txoff keeps no queue epochs. A meta with ``tso_bad``
+(a large send refused by txdma, no beats) enters the pipeline as one empty beat so that its
+``TXS_TSO_BAD`` completion keeps its place in job order; it sends nothing. The next meta is
+accepted in the cycle of the previous job's last beat, so jobs follow each other without a
+gap (a refused send and a continuation segment take one idle input cycle).
 
 VLAN insertion
 --------------
@@ -85,7 +96,7 @@ with any options behind two VLAN tags everywhere, and IPv6 behind two tags with 
 bytes (Compact) or 168 bytes (Dual) of extension headers before a TCP header (56 and 184
 before UDP).
 
-Parse (ebt_txoff_parse, 6 cycles, one frame per cycle)
+Parse (ebt_txoff_parse, 7 cycles, one frame per cycle)
 ------------------------------------------------------
 
 =========== ================================================================================
@@ -103,7 +114,12 @@ s1 .. s4    one IPv6 extension header per stage: hop-by-hop (0), routing (43), d
 s5          TCP (6) or UDP (17) at the L4 offset; TCP data offset >= 5; the minimum L4
             header inside the window and inside the IP datagram; UDP length equal to the IP
             length minus the L4 offset; not a fragment. Positions of the checksum fields,
-            ranges for the scan, pseudo-header sum of protocol and L4 length.
+            ranges for the scan, pseudo-header sum of protocol and L4 length. Reads the TCP
+            sequence number and flags for a segment.
+s6          Segment of a large send (values unused for a packet): the header check, the
+            rewritten IPv4 total length or IPv6 payload length, identification + k,
+            sequence number + ``seg_off``, flags, and the one's-complement sums of the
+            template's and of the segment's total length and identification.
 =========== ================================================================================
 
 Offload decisions:
@@ -136,21 +152,24 @@ header, in network byte order.
 Status and drops
 ----------------
 
-In this order of precedence: stale (silent drop, no completion); ``err`` on the last beat:
-``TXS_RD_ERR``; more than 1,522 bytes after VLAN insertion (``Cfg.max_frame_bytes``):
-``TXS_TOO_LONG``; malformed header for a requested offload: ``TXS_MALFORMED``; else
-``TXS_OK``. A dropped frame is never sent in any part: its header rows are not written and its
-TX buffer rows are released in order by the reader without output. Rows beyond the maximum
-frame's are never written. A job with ``tso`` set is sent as one normal frame when it fits
-1,522 bytes and dropped as ``TXS_TOO_LONG`` otherwise (segmentation is not built; ``mss`` and
-``hdr_len`` are ignored). Frames shorter than 60 bytes are padded with zeros at the reader
-(the padding is outside every checksum).
+In this order of precedence: a segment of a forgotten or failed send (silent drop, no
+completion); ``err`` on the last beat: ``TXS_RD_ERR``; more than 1,522 bytes after VLAN
+insertion (``Cfg.max_frame_bytes``): ``TXS_TOO_LONG``; a ``tso_bad`` meta: ``TXS_TSO_BAD``;
+a packet with a malformed header for a requested offload: ``TXS_MALFORMED``; source address
+check failed (a packet or a first segment): ``TXS_SRC_DENIED``; a first segment failing the
+large-send header check: ``TXS_TSO_BAD``; else ``TXS_OK``. A dropped frame is never sent in
+any part: its header rows are not written and its TX buffer rows are released in order by
+the reader without output. Rows beyond the maximum frame's are never written. A job with
+``tso`` set but no ``seg`` (not a large send for txdma) is a packet: it is sent as one frame
+when it fits 1,522 bytes and dropped as ``TXS_TOO_LONG`` otherwise. Frames shorter than 60
+bytes are padded with zeros at the reader (the padding is outside every checksum).
 
 Completions and credits
 -----------------------
 
-One completion request per job that is not stale or flushed, in job order, when the frame is
-committed to the TX buffer (all rows written) or dropped: ``rx`` 0, the job's ``qid``,
+One completion request per packet and one per large send, in job order, when the frame (the
+send's last segment, or the segment at which it failed) is committed to the TX buffer (all
+rows written) or dropped: ``rx`` 0, the job's ``qid``,
 ``func``, ``epoch``; entry ``ebt_tx_cmpl_t`` with phase 0, ``desc_idx`` = ``first_idx``,
 ``desc_count`` and status. A four-entry FIFO drives ``txoff_cmpl_req``. One credit per job:
 at the flush meta, at the drop, or when the frame's last beat leaves on the port; a counter
@@ -196,14 +215,91 @@ beats, checksum engine 6, finalize 1, header row write slot 0-1, reader read slo
 row multiplexer and the padding mask). A longer frame's header is final earlier; its body
 sum is final 6 cycles after its last beat.
 
-Reserved for segmentation and the source check
------------------------------------------------
+Large sends (segmentation)
+--------------------------
 
-Segmentation (TSO) will build each segment from the header window kept in the ring: the
-parse result already locates the IPv4 identification, total length, TCP sequence number and
-flags; ``ebt_csum_incr`` gives the per-segment IPv4 header checksum, and the body engine the
-segment payload sum. The source MAC and VLAN check will sit in the finalize stage beside the
-status decision (``TXS_SRC_DENIED``), with its registers at 0x8C0-0x8FF.
+A large send arrives as one job per segment (``seg`` set), in job order, possibly interleaved
+with other jobs of the port. Its first segment (``seg_first``) carries ``hdr_len`` header
+bytes and ``mss`` payload bytes (fewer if it is also the last) from lane 0; a continuation
+carries only its payload, from lane ``lane`` = (``hdr_len`` + 4 with ``vlan_ins``) mod the
+beat's bytes.
+
+Contexts
+  ``Cfg.tso_ctx`` per port (Dual 16, Compact 2). Per context: the header template, one header
+  window of beats as sent (after VLAN insertion), in one ``ebt_ram_1r1w`` of ``tso_ctx`` x
+  window beats (Dual 64 x 512 bits = 32 Kbit, Compact 16 x 128 bits); a live bit and the
+  send's queue (flops, at the input); a failed bit (flops, in the finalize stage). The
+  template is written from the first segment's window beats as they are routed, no earlier
+  than its first beat. The positions and values each segment needs (L3 and L4 offsets,
+  IPv4 or IPv6, the template's identification, sequence number and flags, the template's
+  IPv4 header sum, the pseudo-header parts) are not stored: the parse and the window engine
+  derive them again from the template beats of every segment, one frame per cycle, in the
+  pipeline that every frame passes anyway. ``first_idx`` and ``desc_count`` come with every
+  segment's meta.
+
+Continuation segments
+  The input sends the template's whole header beats ((``hdr_len`` + 4 with ``vlan_ins``) /
+  beat bytes of them) into the VLAN stage register without taking input, then one beat
+  whose bytes below ``lane`` come from the template and the rest from the first payload
+  beat; later payload beats pass unchanged. The template RAM is read one beat ahead; the
+  first read waits one cycle after the meta (the first segment's last header beat may be
+  written in the meta's cycle; a read of the word being written would return the old one).
+  From there on the segment is a frame like any other: window, parse, scan, body sum.
+
+Per-segment rewrites (first segment included)
+  IPv4 total length or IPv6 payload length = segment length - L3 offset (- 40); IPv4
+  identification + k (``seg_idx``); TCP sequence number + ``seg_off``; FIN and PSH kept only
+  on the last segment, CWR only on the first. The parse treats a segment's datagram as ending
+  at the segment's end, so the pseudo-header carries the segment's TCP length. The L4 engine
+  sums the segment's sequence number and flags in place of the template's; with the
+  segment's payload sum from the body engine, the finalize stage inserts the TCP checksum. The
+  IPv4 engine sums the template's header (checksum field excluded): its complement is the
+  template's checksum HC, and the finalize stage applies the incremental update of the FPGA
+  TCP/IP checksum paper (section on checksum incremental update), HC' = ~(~HC + ~m + m'),
+  with ``ebt_csum_incr``, m the one's-complement sum of the template's total length and
+  identification and m' that of the segment's (two 16-bit fields changed at once are one
+  change of their sum). The update takes two cycles after the join, so a segment's first
+  header row (which holds the field) is written two cycles later than a packet's. A large
+  send implies both checksums (the IPv4 one on IPv4), whatever ``ip_csum`` and ``l4_csum``
+  say. The finalize stage patches all rewritten words into the header rows.
+
+Checks and completion
+  The first segment is parsed like a packet and checked: TCP over IPv4 or IPv6 (four
+  extension headers at most), not a fragment, the header inside the window, the TCP header
+  ending at ``hdr_len`` (+ 4 with ``vlan_ins``); else ``TXS_TSO_BAD``. Its source address
+  check covers the whole send. A first segment that fails (read error, source denied, header
+  check) completes the send with that status and sets the context's failed bit; a
+  continuation with a read error completes it with ``TXS_RD_ERR`` and sets it. A segment of
+  a failed send is dropped silently (nothing sent, credit returned). The send's last segment,
+  when nothing failed, completes it with ``TXS_OK`` when it is committed. The failed bit is
+  read at the join as it will be after the frame committing in the same cycle.
+
+Context reuse and forgetting
+  A new send may take a context right after the old send's last segment: the old segment's
+  template reads end before its last beat enters, and the new send writes the template at
+  its first segment's routed beats, strictly later. A ``QOP_DISABLE``, ``QOP_STOP`` or
+  ``QOP_SCRUB`` push of a send's queue clears the context's live bit: a later continuation
+  of it (not a flush) is dropped silently without template reads; segments accepted before
+  the push finish normally.
+
+Throughput and latency of segments
+  A continuation costs one input cycle more than its beats (the template read), so 1,514-byte
+  segments pass at 25 cycles each on Dual, well within the port's 61.5. The incremental update
+  adds up to two cycles to a segment whose header is final last.
+
+Source address check
+--------------------
+
+At each meta that needs a check (a packet or a first segment) txoff sends
+``txoff_sav_req_valid`` with the job's function; the answer (``ebt_sav_entry_t``) arrives
+``SAV_LAT`` (2) cycles later, which is no later than the job's first beat can reach the route
+stage, and waits in order in a four-entry FIFO (used directly when it arrives in that cycle).
+On the frame's first beat as sent (after VLAN insertion), with ``enable``: the source MAC
+(bytes 6-11, network order, as the entry's 48-bit value) must equal a valid entry; if bytes
+12-13 are 8100 or 88A8, the outer VLAN ID (low 12 bits of bytes 14-15) must equal a valid
+entry, else ``untagged_ok`` must be set; a frame shorter than 14 bytes, or tagged and shorter
+than 16, fails. A failure is ``TXS_SRC_DENIED`` (after the malformed check for a packet,
+before the header check for a large send): nothing is sent.
 
 Assertions (ebt_txoff_chk)
 --------------------------

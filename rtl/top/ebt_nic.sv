@@ -256,6 +256,9 @@ module ebt_nic
   logic                          txoff_cmpl_req_valid        [NumPorts];
   logic                          txoff_cmpl_req_ready        [NumPorts];
   ebt_cmpl_req_t                 txoff_cmpl_req              [NumPorts];
+  logic                          txoff_sav_req_valid         [NumPorts];
+  logic             [FUNC_W-1:0] txoff_sav_req_func          [NumPorts];
+  ebt_sav_entry_t                sav_txoff_rsp               [NumPorts];
   logic                          port_rxparse_valid          [NumPorts];
   logic                          port_rxparse_ready          [NumPorts];
   logic             [ DataW-1:0] port_rxparse_data           [NumPorts];
@@ -501,6 +504,16 @@ module ebt_nic
   );
 
   // --------------------------------------------------------------------------------------
+  // Temporary: source address check answers tied off (every function unchecked) until the
+  // source address table is instantiated on these wires.
+  // --------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NumPorts; p++) begin : g_sav_tie
+    logic unused_sav_req;
+    assign unused_sav_req   = ^{txoff_sav_req_valid[p], txoff_sav_req_func[p]};
+    assign sav_txoff_rsp[p] = '0;
+  end
+
+  // --------------------------------------------------------------------------------------
   // per-port units: scheduler, offload, port FIFOs, parser
   // --------------------------------------------------------------------------------------
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -553,6 +566,9 @@ module ebt_nic
       .txoff_port_data       (txoff_port_data[p]),
       .txoff_port_keep       (txoff_port_keep[p]),
       .txoff_port_last       (txoff_port_last[p]),
+      .txoff_sav_req_valid   (txoff_sav_req_valid[p]),
+      .txoff_sav_req_func    (txoff_sav_req_func[p]),
+      .sav_txoff_rsp         (sav_txoff_rsp[p]),
       .txoff_cmpl_req_valid  (txoff_cmpl_req_valid[p]),
       .txoff_cmpl_req_ready  (txoff_cmpl_req_ready[p]),
       .txoff_cmpl_req        (txoff_cmpl_req[p]),

@@ -1,59 +1,64 @@
 // ebt_txoff: transmit offload pipeline of one Ethernet port.
-// Function: takes a job's meta and packet beats from txdma; drops stale jobs silently (queue
-//           epoch from qm_all_qcfg); inserts the VLAN tag after the source MAC (vlan_ins);
-//           keeps each frame's header window (first 256 bytes Dual, 128 Compact) in a ring of
-//           flops and writes the rest into the TX buffer as it streams; parses the window
-//           (ebt_txoff_parse), sums it (ebt_txoff_scan) and the body (ebt_csum), finishes
-//           and patches the IPv4 header and TCP/UDP checksums (ebt_txoff_fin), writes the
+// Function: takes a job's meta and beats from txdma; inserts the VLAN tag after the source
+//           MAC (vlan_ins); builds a continuation segment of a large send from its context's
+//           header template (ebt_ram_1r1w) and its payload beats; keeps each frame's header
+//           window in a ring of flops and writes the rest into the TX buffer as it streams;
+//           checks the source MAC and VLAN against the function's allowed set (lookup at the
+//           meta); parses the window (ebt_txoff_parse), sums it (ebt_txoff_scan) and the body
+//           (ebt_csum), finishes checksums and segment fields (ebt_txoff_fin), writes the
 //           header rows into their reserved TX buffer rows and releases the whole frame to
-//           the port (ebt_txoff_txbuf). Malformed, too long and read-error frames are
-//           dropped whole with a completion status. TSO and the source MAC/VLAN check are
-//           not built: a tso job is sent as one frame if it fits the maximum frame.
-// Latency:  last beat in to frame valid at the port at most 22 cycles on Dual (27 Compact),
+//           the port (ebt_txoff_txbuf). Flush metas return their credit; dropped frames and
+//           refused sends complete with a status; a failed send's later segments are dropped
+//           silently.
+// Latency:  last beat in to frame valid at the port at most 23 cycles on Dual (28 Compact),
 //           depending on the frame's window beats (measured by the unit test).
 // Handshakes: meta and data valid-ready in (a job's meta before its beats); port, cmpl req
-//           valid-ready out; txoff_txsched_credit one pulse per job (sent, dropped,
-//           flushed or stale).
+//           valid-ready out; txoff_sav_req (no ready) answered SAV_LAT cycles later;
+//           txoff_txsched_credit one pulse per job (sent, dropped or flushed).
 module ebt_txoff #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
   parameter  int unsigned           Port  = 0,
   localparam int unsigned           DataW = Cfg.data_w,
   localparam int unsigned           KeepW = DataW / 8
 ) (
-  input  logic                               core_clk,
-  input  logic                               core_rst_n,
+  input  logic                                          core_clk,
+  input  logic                                          core_rst_n,
   // queue configuration push (qm -> all)
-  input  logic                               qm_all_qcfg_valid,
+  input  logic                                          qm_all_qcfg_valid,
   // Only the fields this unit uses are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  ebt_pkg::ebt_qcfg_t                 qm_all_qcfg,
+  input  ebt_pkg::ebt_qcfg_t                            qm_all_qcfg,
   /* verilator lint_on UNUSEDSIGNAL */
   // job meta (txdma -> txoff)
-  input  logic                               txdma_txoff_meta_valid,
-  output logic                               txdma_txoff_meta_ready,
+  input  logic                                          txdma_txoff_meta_valid,
+  output logic                                          txdma_txoff_meta_ready,
   // Only the fields this unit uses are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  ebt_pkg::ebt_tx_meta_t              txdma_txoff_meta,
+  input  ebt_pkg::ebt_tx_meta_t                         txdma_txoff_meta,
   /* verilator lint_on UNUSEDSIGNAL */
   // job data (txdma -> txoff), byte 0 in lane 0
-  input  logic                               txdma_txoff_valid,
-  output logic                               txdma_txoff_ready,
-  input  logic                   [DataW-1:0] txdma_txoff_data,
-  input  logic                   [KeepW-1:0] txdma_txoff_keep,
-  input  logic                               txdma_txoff_last,
-  input  logic                               txdma_txoff_err,
+  input  logic                                          txdma_txoff_valid,
+  output logic                                          txdma_txoff_ready,
+  input  logic                    [          DataW-1:0] txdma_txoff_data,
+  input  logic                    [          KeepW-1:0] txdma_txoff_keep,
+  input  logic                                          txdma_txoff_last,
+  input  logic                                          txdma_txoff_err,
   // frame out (txoff -> port)
-  output logic                               txoff_port_valid,
-  input  logic                               txoff_port_ready,
-  output logic                   [DataW-1:0] txoff_port_data,
-  output logic                   [KeepW-1:0] txoff_port_keep,
-  output logic                               txoff_port_last,
+  output logic                                          txoff_port_valid,
+  input  logic                                          txoff_port_ready,
+  output logic                    [          DataW-1:0] txoff_port_data,
+  output logic                    [          KeepW-1:0] txoff_port_keep,
+  output logic                                          txoff_port_last,
+  // source address check lookup (txoff -> sav, answered SAV_LAT cycles later)
+  output logic                                          txoff_sav_req_valid,
+  output logic                    [ebt_pkg::FUNC_W-1:0] txoff_sav_req_func,
+  input  ebt_pkg::ebt_sav_entry_t                       sav_txoff_rsp,
   // TX completion request (txoff -> cmpl)
-  output logic                               txoff_cmpl_req_valid,
-  input  logic                               txoff_cmpl_req_ready,
-  output ebt_pkg::ebt_cmpl_req_t             txoff_cmpl_req,
+  output logic                                          txoff_cmpl_req_valid,
+  input  logic                                          txoff_cmpl_req_ready,
+  output ebt_pkg::ebt_cmpl_req_t                        txoff_cmpl_req,
   // job credit (txoff -> txsched)
-  output logic                               txoff_txsched_credit
+  output logic                                          txoff_txsched_credit
 );
 
   import ebt_pkg::*;
@@ -73,9 +78,13 @@ module ebt_txoff #(
   localparam int unsigned RingBeats = 4096 / DataW;
   localparam int unsigned RingIdxW = $clog2(RingBeats);
   localparam int unsigned MaxRows = (Cfg.max_frame_bytes + RowBytes - 1) / RowBytes;
-  localparam int unsigned NumQ = Cfg.num_txq;
-  localparam int unsigned QIdxW = ebt_cfg_pkg::idx_w(NumQ);
   localparam int unsigned Lanes = DataW / 16;
+  localparam int unsigned NumCtx = Cfg.tso_ctx;
+  localparam int unsigned CtxIdxW = ebt_cfg_pkg::idx_w(NumCtx);
+  localparam int unsigned TplBeats = WinBeats;  // a template is at most one header window
+  localparam int unsigned TplBeatW = $clog2(TplBeats);
+  localparam int unsigned TplDepth = NumCtx * TplBeats;
+  localparam int unsigned TplAddrW = CtxIdxW + TplBeatW;
 
   if (Port >= Cfg.num_ports) begin : g_bad_port
     $error("ebt_txoff: Port beyond the configuration's ports");
@@ -89,6 +98,12 @@ module ebt_txoff #(
   if (MaxRows >= TxRows) begin : g_bad_txbuf
     $error("ebt_txoff: TX buffer smaller than two maximum frames");
   end
+  if ((NumCtx < 1) || (NumCtx > (1 << TSO_CTX_W)) || ((1 << CtxIdxW) != NumCtx)) begin : g_bad_ctx
+    $error("ebt_txoff: segmentation contexts must be a power of two within the meta's field");
+  end
+  if (BeatBytes > (1 << LANE_W)) begin : g_bad_lane
+    $error("ebt_txoff: beat wider than the meta's lane field");
+  end
 
   logic clk;
   logic rst_n;
@@ -96,38 +111,75 @@ module ebt_txoff #(
   assign rst_n = core_rst_n;
 
   // ------------------------------------------------------------------------------------
-  // Queue epochs (flops: NumQ x 4 bits, at most 4,096)
+  // Segmentation contexts: which are live, and for which queue
   // ------------------------------------------------------------------------------------
-  logic [EPOCH_W-1:0] epoch_tab[NumQ];
+  // A context is live from its send's first segment to its last (at the meta). A
+  // QOP_DISABLE, QOP_STOP or QOP_SCRUB push of the send's queue forgets it: txdma frees the
+  // context at the same push, and a later segment that still arrives is dropped silently.
+  // txdma decides staleness (flush metas), so txoff keeps no queue epochs.
+  logic [NumCtx-1:0] ctx_live;
+  logic [ QID_W-1:0] ctx_qid                                                    [NumCtx];
+  logic              ctx_set;  // a send's first segment takes its context
+  logic              ctx_clr;  // a send's last segment leaves its context
+  logic              forget;
 
-  // An error stop (QOP_STOP) ends new work only: jobs already past the scheduler finish, so
-  // the packets before a descriptor error are still sent. A disable or scrub flushes them.
+  logic [NumCtx-1:0] ctx_live_now;  // live, with a forget of this cycle applied
+
+  assign forget = qm_all_qcfg_valid && !qm_all_qcfg.rx && (qm_all_qcfg.op != QOP_ENABLE);
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      ctx_live_now[c] = ctx_live[c] && !(forget && (ctx_qid[c] == qm_all_qcfg.qid));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned q = 0; q < NumQ; q++) epoch_tab[q] <= '0;
-    end else if (qm_all_qcfg_valid && !qm_all_qcfg.rx && (qm_all_qcfg.op != QOP_STOP)) begin
-      epoch_tab[QIdxW'(qm_all_qcfg.qid)] <= qm_all_qcfg.epoch;
+      ctx_live <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (ctx_set && (CtxIdxW'(txdma_txoff_meta.ctx) == CtxIdxW'(c))) begin
+          ctx_live[c] <= 1'b1;
+        end else if ((ctx_clr && (CtxIdxW'(txdma_txoff_meta.ctx) == CtxIdxW'(c)))
+                     || (forget && (ctx_qid[c] == qm_all_qcfg.qid))) begin
+          ctx_live[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (ctx_set && (CtxIdxW'(txdma_txoff_meta.ctx) == CtxIdxW'(c))) begin
+        ctx_qid[c] <= txdma_txoff_meta.qid;
+      end
     end
   end
 
   // ------------------------------------------------------------------------------------
   // Input: meta, then the job's beats
   // ------------------------------------------------------------------------------------
-  logic                        in_busy;  // the accepted meta's beats are still arriving
-  logic                        in_first;  // next beat is the job's first
-  txoff_job_t                  in_job;
-  logic       [VLAN_TCI_W-1:0] in_tci;
-  logic                        meta_fire;
-  logic                        data_fire;
-  logic                        vs_adv;  // the VLAN stage register takes a beat this cycle
-  logic                        ins_extra;  // a carried tail beat of an inserted tag is due
-  logic       [       NbW-1:0] ins_extra_nb;
-  logic                        ins_extra_err;
-  logic       [          31:0] ins_carry;  // last four bytes of the previous beat
-  logic                        in_need_extra;
-  logic       [       NbW-1:0] in_nb;
-  txoff_job_t                  meta_job;
-  logic                        meta_flush;
+  logic                         in_busy;  // the accepted meta's beats are still arriving
+  logic                         in_first;  // next beat into the VLAN stage is the frame's first
+  logic                         in_synth;  // the job is a refused send: one empty beat is due
+  logic                         in_inj;  // the job is a continuation built from its template
+  txoff_job_t                   in_job;
+  logic       [ VLAN_TCI_W-1:0] in_tci;
+  logic                         meta_fire;
+  logic                         data_fire;
+  logic                         vs_adv;  // the VLAN stage register takes a beat this cycle
+  logic                         vs_beat;  // a beat is offered to the VLAN stage register
+  logic                         vs_fire;
+  logic                         ins_extra;  // a carried tail beat of an inserted tag is due
+  logic       [        NbW-1:0] ins_extra_nb;
+  logic                         ins_extra_err;
+  logic       [           31:0] ins_carry;  // last four bytes of the previous beat
+  logic                         in_need_extra;
+  logic       [        NbW-1:0] in_nb;
+  txoff_job_t                   meta_job;
+  logic                         meta_flush;
+  logic                         meta_cont;
+  logic       [TXOFF_OFS_W-1:0] meta_hdr_end;
 
   always_comb begin
     in_nb = '0;
@@ -138,51 +190,126 @@ module ebt_txoff #(
   assign in_need_extra = in_job.vlan_ins && txdma_txoff_last
                       && ({1'b0, in_nb} + (NbW + 1)'(32'd4) > (NbW + 1)'(BeatBytes));
 
-  assign txdma_txoff_ready = in_busy && vs_adv && !ins_extra;
+  // Template beats of a continuation: inj_hb whole beats, then (inj_lane != 0) one beat
+  // that takes bytes below inj_lane from the template and the rest from the first payload
+  // beat, whose first byte txdma placed at that lane.
+  logic [TplBeatW:0] inj_cnt;  // template beats sent so far
+  logic [TplBeatW:0] inj_hb;
+  logic [ByteIdxW-1:0] inj_lane;
+  logic inj_alone;  // a whole template beat is due
+  logic inj_merge;  // the template's last beat shares this beat with payload
+  logic tpl_dv;  // the template read data holds beat inj_cnt
+  logic tpl_start;  // the first template read of the job is due
+  logic tpl_use;  // the template beat goes into the VLAN stage this cycle
+  logic tpl_more;
+  logic tpl_rd_en;
+  logic [TplAddrW-1:0] tpl_rd_addr;
+  logic [DataW-1:0] tpl_rd_data;
+
+  assign inj_alone = in_busy && in_inj && (inj_cnt < inj_hb);
+  assign inj_merge = in_busy && in_inj && (inj_cnt == inj_hb) && (inj_lane != '0);
+
+  assign txdma_txoff_ready = in_busy && vs_adv && !ins_extra && !in_synth && !inj_alone
+                          && !(inj_merge && !tpl_dv);
   assign data_fire = txdma_txoff_valid && txdma_txoff_ready;
+  assign vs_beat = data_fire || ins_extra || (in_busy && in_synth) || (inj_alone && tpl_dv);
+  assign vs_fire = vs_adv && vs_beat;
   assign txdma_txoff_meta_ready = !ins_extra
                                && (!in_busy || (data_fire && txdma_txoff_last
                                                 && !in_need_extra));
   assign meta_fire = txdma_txoff_meta_valid && txdma_txoff_meta_ready;
   assign meta_flush = txdma_txoff_meta.flush;
+  assign meta_cont = txdma_txoff_meta.seg && !txdma_txoff_meta.seg_first;
+  assign meta_hdr_end = TXOFF_OFS_W'(txdma_txoff_meta.hdr_len)
+                     + (txdma_txoff_meta.vlan_ins ? TXOFF_OFS_W'(32'd4) : '0);
+
+  assign ctx_set = meta_fire && !meta_flush && !txdma_txoff_meta.tso_bad
+                && txdma_txoff_meta.seg && txdma_txoff_meta.seg_first
+                && !txdma_txoff_meta.seg_last;
+  assign ctx_clr = meta_fire && !meta_flush && meta_cont && txdma_txoff_meta.seg_last;
 
   always_comb begin
-    meta_job            = '0;
-    meta_job.qid        = txdma_txoff_meta.qid;
-    meta_job.func       = txdma_txoff_meta.func;
-    meta_job.epoch      = txdma_txoff_meta.epoch;
-    meta_job.first_idx  = txdma_txoff_meta.first_idx;
+    meta_job = '0;
+    meta_job.qid = txdma_txoff_meta.qid;
+    meta_job.func = txdma_txoff_meta.func;
+    meta_job.epoch = txdma_txoff_meta.epoch;
+    meta_job.first_idx = txdma_txoff_meta.first_idx;
     meta_job.desc_count = txdma_txoff_meta.desc_count;
-    meta_job.ip_csum    = txdma_txoff_meta.ip_csum;
-    meta_job.l4_csum    = txdma_txoff_meta.l4_csum;
-    meta_job.vlan_ins   = txdma_txoff_meta.vlan_ins;
-    meta_job.stale      = (txdma_txoff_meta.epoch != epoch_tab[QIdxW'(txdma_txoff_meta.qid)]);
+    meta_job.ip_csum = txdma_txoff_meta.ip_csum;
+    meta_job.l4_csum = txdma_txoff_meta.l4_csum;
+    // A continuation's template already carries the inserted tag.
+    meta_job.vlan_ins = txdma_txoff_meta.vlan_ins && !meta_cont;
+    meta_job.tso_bad = txdma_txoff_meta.tso_bad;
+    meta_job.silent = meta_cont && !ctx_live_now[CtxIdxW'(txdma_txoff_meta.ctx)];
+    meta_job.seg.seg = txdma_txoff_meta.seg && !txdma_txoff_meta.tso_bad;
+    meta_job.seg.first = txdma_txoff_meta.seg_first;
+    meta_job.seg.last = txdma_txoff_meta.seg_last;
+    meta_job.seg.ctx = txdma_txoff_meta.ctx;
+    meta_job.seg.idx = txdma_txoff_meta.seg_idx;
+    meta_job.seg.off = txdma_txoff_meta.seg_off;
+    meta_job.seg.hdr_end = meta_hdr_end;
+    meta_job.seg.len     = TXOFF_LEN_W'(txdma_txoff_meta.len)
+                         + (txdma_txoff_meta.vlan_ins ? TXOFF_LEN_W'(32'd4) : '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_busy  <= 1'b0;
       in_first <= 1'b0;
+      in_synth <= 1'b0;
+      in_inj   <= 1'b0;
     end else begin
       if (meta_fire) begin
-        in_busy  <= !meta_flush;
+        in_busy <= !meta_flush;
         in_first <= 1'b1;
-      end else if (data_fire && txdma_txoff_last) begin
-        in_busy <= 1'b0;
+        in_synth <= !meta_flush && txdma_txoff_meta.tso_bad;
+        in_inj   <= !meta_flush && !txdma_txoff_meta.tso_bad && meta_cont
+                 && ctx_live_now[CtxIdxW'(txdma_txoff_meta.ctx)];
+      end else if ((data_fire && txdma_txoff_last) || (vs_fire && in_synth)) begin
+        in_busy  <= 1'b0;
+        in_synth <= 1'b0;
+        in_inj   <= 1'b0;
       end
-      if (data_fire && !meta_fire) in_first <= 1'b0;
+      if (vs_fire && !meta_fire) in_first <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (meta_fire) begin
-      in_job <= meta_job;
-      in_tci <= txdma_txoff_meta.vlan_tci;
+      in_job   <= meta_job;
+      in_tci   <= txdma_txoff_meta.vlan_tci;
+      inj_hb   <= (TplBeatW + 1)'(meta_hdr_end >> ByteIdxW);
+      inj_lane <= meta_hdr_end[ByteIdxW-1:0];
+    end
+  end
+
+  // Template reads, one cycle ahead of use. The first read waits one cycle after the meta:
+  // the first segment's last header beat may be written in the meta's cycle.
+  assign tpl_use = vs_adv && ((inj_alone && tpl_dv) || (inj_merge && data_fire));
+  assign tpl_more = (inj_cnt + 1'b1 < inj_hb) || ((inj_cnt + 1'b1 == inj_hb) && (inj_lane != '0));
+  assign tpl_rd_en = tpl_start || (tpl_use && tpl_more);
+  assign tpl_rd_addr = {
+    CtxIdxW'(in_job.seg.ctx), tpl_start ? TplBeatW'(0) : TplBeatW'(inj_cnt + 1'b1)
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_start <= 1'b0;
+      tpl_dv    <= 1'b0;
+      inj_cnt   <= '0;
+    end else begin
+      tpl_start <= meta_fire && !meta_flush && !txdma_txoff_meta.tso_bad && meta_cont
+                && ctx_live_now[CtxIdxW'(txdma_txoff_meta.ctx)];
+      if (tpl_rd_en) tpl_dv <= 1'b1;
+      else if (tpl_use) tpl_dv <= 1'b0;
+      if (meta_fire) inj_cnt <= '0;
+      else if (tpl_use) inj_cnt <= inj_cnt + 1'b1;
     end
   end
 
   // ------------------------------------------------------------------------------------
-  // VLAN insertion: 4-byte 802.1Q tag after byte 11; later bytes move up by four
+  // VLAN insertion: 4-byte 802.1Q tag after byte 11; later bytes move up by four.
+  // Template beats of a continuation enter here too.
   // ------------------------------------------------------------------------------------
   logic                   fb_valid;  // stage register: one beat of the frame as sent
   logic       [DataW-1:0] fb_data;
@@ -211,6 +338,19 @@ module ebt_txoff #(
       vs_data[31:0] = ins_carry;
       vs_nb         = ins_extra_nb;
       vs_last       = 1'b1;
+    end else if (in_synth) begin
+      vs_data = '0;
+      vs_nb   = '0;
+      vs_last = 1'b1;
+    end else if (inj_alone) begin
+      vs_data = tpl_rd_data;
+      vs_nb   = NbW'(BeatBytes);
+      vs_last = 1'b0;
+    end else if (inj_merge) begin
+      for (int unsigned j = 0; j < BeatBytes; j++) begin
+        if (ByteIdxW'(j) < inj_lane) vs_data[8*j+:8] = tpl_rd_data[8*j+:8];
+      end
+      vs_nb = NbW'(inj_lane) + in_nb;
     end else if (in_job.vlan_ins) begin
       for (int unsigned j = 0; j < BeatBytes; j++) begin
         if (in_first && (j < 12)) vs_data[8*j+:8] = txdma_txoff_data[8*j+:8];
@@ -228,19 +368,19 @@ module ebt_txoff #(
       fb_valid  <= 1'b0;
       ins_extra <= 1'b0;
     end else begin
-      if (vs_adv) fb_valid <= data_fire || ins_extra;
+      if (vs_adv) fb_valid <= vs_beat;
       if (ins_extra && vs_adv) ins_extra <= 1'b0;
       else if (data_fire && in_need_extra) ins_extra <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_fire || (ins_extra && vs_adv)) begin
+    if (vs_fire) begin
       fb_data  <= vs_data;
       fb_nb    <= vs_nb;
       fb_first <= !ins_extra && in_first;
       fb_last  <= vs_last;
-      fb_err   <= ins_extra ? ins_extra_err : (txdma_txoff_err && txdma_txoff_last);
+      fb_err   <= ins_extra ? ins_extra_err : (txdma_txoff_err && txdma_txoff_last && data_fire);
       fb_job   <= in_job;
       if (!ins_extra && in_first) begin
         fb_job.runt <= in_job.vlan_ins && txdma_txoff_last && (in_nb < NbW'(32'd14));
@@ -254,6 +394,88 @@ module ebt_txoff #(
       ins_extra_nb  <= NbW'(vs_total - (NbW + 1)'(BeatBytes));
       ins_extra_err <= txdma_txoff_err && txdma_txoff_last;
     end
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Source address check: lookup at the meta, answer SAV_LAT cycles later, checked on the
+  // frame's first beat as sent (after VLAN insertion). Continuations are covered by their
+  // send's first segment (same template); refused sends need no check.
+  // ------------------------------------------------------------------------------------
+  logic                         sav_req;
+  logic           [SAV_LAT-1:0] sav_due;  // requests in flight, one bit per cycle of latency
+  logic                         sav_head_valid;
+  ebt_sav_entry_t               sav_head;
+  logic                         sav_f_valid;
+  ebt_sav_entry_t               sav_f;
+  logic                         sav_pop;
+  logic                         sav_f_in_ready;
+  logic                         sav_need;  // the first beat in the stage register needs the check
+  logic                         sav_deny_now;
+
+  assign sav_req             = meta_fire && !meta_flush && !txdma_txoff_meta.tso_bad && !meta_cont;
+  assign txoff_sav_req_valid = sav_req;
+  assign txoff_sav_req_func  = txdma_txoff_meta.func;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sav_due <= '0;
+    else sav_due <= {sav_due[SAV_LAT-2:0], sav_req};
+  end
+
+  // Answers wait in order for their frame's first beat; one arriving in the cycle that beat
+  // routes is used at once.
+  assign sav_head_valid = sav_f_valid || sav_due[SAV_LAT-1];
+  assign sav_head       = sav_f_valid ? sav_f : sav_txoff_rsp;
+
+  logic [$clog2(4 + 1)-1:0] sav_fifo_count;  // fill level, not needed
+  ebt_fifo #(
+    .Width($bits(ebt_sav_entry_t)),
+    .Depth(4)
+  ) u_sav_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (sav_due[SAV_LAT-1] && !(sav_pop && !sav_f_valid)),
+    .in_ready  (sav_f_in_ready),
+    .in_data   (sav_txoff_rsp),
+    .out_valid (sav_f_valid),
+    .out_ready (sav_pop && sav_f_valid),
+    .out_data  (sav_f),
+    .fifo_count(sav_fifo_count)
+  );
+
+  assign sav_need = fb_first && !fb_job.silent && !fb_job.tso_bad
+                 && !(fb_job.seg.seg && !fb_job.seg.first);
+  assign sav_pop = route_fire && sav_need;
+
+  always_comb begin
+    logic        mac_ok;
+    logic        vid_ok;
+    logic        has_tag;
+    logic [47:0] src_mac;
+    logic [11:0] vid;
+    logic [15:0] tpid;
+    src_mac = {
+      fb_data[8*6+:8],
+      fb_data[8*7+:8],
+      fb_data[8*8+:8],
+      fb_data[8*9+:8],
+      fb_data[8*10+:8],
+      fb_data[8*11+:8]
+    };
+    tpid = {fb_data[8*12+:8], fb_data[8*13+:8]};
+    vid = {fb_data[8*14+:4], fb_data[8*15+:8]};
+    has_tag = (tpid == ETH_TYPE_VLAN) || (tpid == ETH_TYPE_QINQ);
+    mac_ok = 1'b0;
+    vid_ok = 1'b0;
+    for (int unsigned i = 0; i < SAV_MACS; i++) begin
+      if (sav_head.mac_valid[i] && (sav_head.mac[i] == src_mac)) mac_ok = 1'b1;
+    end
+    for (int unsigned i = 0; i < SAV_VLANS; i++) begin
+      if (sav_head.vlan_valid[i] && (sav_head.vlan_id[i] == vid)) vid_ok = 1'b1;
+    end
+    // A frame too short to hold its source MAC and EtherType (or its whole tag) fails.
+    sav_deny_now = sav_need && sav_head.enable
+                && (!mac_ok || (fb_nb < NbW'(32'd14)) || (has_tag && (fb_nb < NbW'(32'd16)))
+                    || (has_tag ? !vid_ok : !sav_head.untagged_ok));
   end
 
   // ------------------------------------------------------------------------------------
@@ -292,11 +514,18 @@ module ebt_txoff #(
   logic [RowW-1:0] body_row;
   logic [DataW-1:0] body_stage[RowBeats-1];
 
-  assign cur_beat = fb_first ? '0 : rt_beat;
-  assign cur_len = (fb_first ? '0 : {1'b0, rt_len}) + (TXOFF_LEN_W + 1)'(fb_nb);
-  assign cur_base = fb_first ? ring_wr : rt_base;
+  assign cur_beat  = fb_first ? '0 : rt_beat;
+  assign cur_len   = (fb_first ? '0 : {1'b0, rt_len}) + (TXOFF_LEN_W + 1)'(fb_nb);
+  assign cur_base  = fb_first ? ring_wr : rt_base;
   assign cur_start = fb_first ? alloc_ptr : rt_start;
-  assign cur_job = fb_first ? fb_job : rt_job;
+  txoff_job_t fb_job_chk;  // the job with its source address check result
+
+  always_comb begin
+    fb_job_chk          = fb_job;
+    fb_job_chk.sav_deny = sav_deny_now;
+  end
+
+  assign cur_job = fb_first ? fb_job_chk : rt_job;
   assign cur_win = (cur_beat < TXOFF_LEN_W'(WinBeats));
   assign cur_row = cur_beat >> 2;
   assign cur_row_end = !cur_win && (fb_last || (cur_beat[1:0] == 2'(RowBeats - 1)))
@@ -311,6 +540,7 @@ module ebt_txoff #(
     end
     if (cur_win && (ring_count >= (RingIdxW + 1)'(RingBeats))) route_ok = 1'b0;
     if (cur_row_end && body_pend && !body_wr_done) route_ok = 1'b0;
+    if (sav_need && !sav_head_valid) route_ok = 1'b0;
   end
 
   assign route_fire = fb_valid && route_ok;
@@ -329,7 +559,7 @@ module ebt_txoff #(
     if (route_fire && fb_first) begin
       rt_base  <= ring_wr;
       rt_start <= alloc_ptr;
-      rt_job   <= fb_job;
+      rt_job   <= fb_job_chk;
     end
   end
 
@@ -337,6 +567,27 @@ module ebt_txoff #(
   always_ff @(posedge clk) begin
     if (route_fire && cur_win) ring[ring_wr] <= fb_data;
   end
+
+  // Header template of a large send: the first segment's window beats as sent, per context.
+  logic                tpl_wr_en;
+  logic [TplAddrW-1:0] tpl_wr_addr;
+
+  assign tpl_wr_en   = route_fire && cur_win && cur_job.seg.seg && cur_job.seg.first
+                    && !cur_job.silent;
+  assign tpl_wr_addr = {CtxIdxW'(cur_job.seg.ctx), TplBeatW'(cur_beat)};
+
+  ebt_ram_1r1w #(
+    .Width(DataW),
+    .Depth(TplDepth)
+  ) u_tpl (
+    .clk    (clk),
+    .wr_en  (tpl_wr_en),
+    .wr_addr(tpl_wr_addr),
+    .wr_data(fb_data),
+    .rd_en  (tpl_rd_en),
+    .rd_addr(tpl_rd_addr),
+    .rd_data(tpl_rd_data)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,6 +718,7 @@ module ebt_txoff #(
       win.req_ip    <= cur_job.ip_csum;
       win.req_l4    <= cur_job.l4_csum;
       win.runt      <= cur_job.runt;
+      win.seg       <= cur_job.seg;
     end
   end
 
@@ -645,6 +897,6 @@ module ebt_txoff #(
   // Never low on a push (frames in flight bound them); checked by ebt_txoff_chk.
   logic unused_top;
   assign unused_top = ^{bsum_in_ready, end_in_ready, prs_fifo_ready, bsum_fifo_count,
-                       end_fifo_count, cmpl_fifo_count};
+                       end_fifo_count, cmpl_fifo_count, sav_f_in_ready, sav_fifo_count};
 
 endmodule

@@ -3,50 +3,74 @@
 //           frames leave at one beat per cycle once started, every internal per-frame FIFO
 //           has room when pushed (frames in flight bound them), the two window checksum
 //           engines answer together, a body row waits at most one write slot, frames in
-//           flight and ring occupancy stay within their bounds.
+//           flight and ring occupancy stay within their bounds; large sends: template
+//           reads only of a live context, a continuation's lane right after its header,
+//           one completion per send, never more credits than jobs; source address check:
+//           the answer is there when a frame's first beat needs it, its FIFO has room.
 // Latency:  checker only.
 // Handshakes: observes.
 module ebt_txoff_chk #(
-  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
-  localparam int unsigned           DataW = Cfg.data_w,
-  localparam int unsigned           KeepW = DataW / 8
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg     = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           DataW   = Cfg.data_w,
+  localparam int unsigned           KeepW   = DataW / 8,
+  localparam int unsigned           NumCtx  = Cfg.tso_ctx,
+  localparam int unsigned           CtxIdxW = ebt_cfg_pkg::idx_w(NumCtx)
 ) (
-  input logic                               clk,
-  input logic                               rst_n,
-  input logic                               meta_valid,
-  input logic                               meta_ready,
-  input ebt_pkg::ebt_tx_meta_t              meta,
-  input logic                               in_valid,
-  input logic                               in_ready,
-  input logic                   [DataW-1:0] in_data,
-  input logic                               in_last,
-  input logic                               port_valid,
-  input logic                               port_ready,
-  input logic                   [DataW-1:0] port_data,
-  input logic                   [KeepW-1:0] port_keep,
-  input logic                               port_last,
-  input logic                               cmpl_valid,
-  input logic                               cmpl_ready,
-  input ebt_pkg::ebt_cmpl_req_t             cmpl,
-  input logic                               prs_valid,
-  input logic                               prs_fifo_ready,
-  input logic                               bsum_push,
-  input logic                               bsum_in_ready,
-  input logic                               end_push,
-  input logic                               end_in_ready,
-  input logic                               pend_push,
-  input logic                               pend_in_ready,
-  input logic                               res_push,
-  input logic                               res_in_ready,
-  input logic                               ip_out_valid,
-  input logic                               l4_out_valid,
-  input logic                               body_pend,
-  input logic                               body_wr_done,
-  input logic                   [      3:0] frames,
-  input logic                               fin_cmpl_valid,
-  input logic                               fin_cmpl_ready,
-  input logic                               rd_valid,
-  input logic                               rd_ready
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic                                 meta_valid,
+  input logic                                 meta_ready,
+  input ebt_pkg::ebt_tx_meta_t                meta,
+  input logic                                 in_valid,
+  input logic                                 in_ready,
+  input logic                   [  DataW-1:0] in_data,
+  input logic                                 in_last,
+  input logic                                 port_valid,
+  input logic                                 port_ready,
+  input logic                   [  DataW-1:0] port_data,
+  input logic                   [  KeepW-1:0] port_keep,
+  input logic                                 port_last,
+  input logic                                 cmpl_valid,
+  input logic                                 cmpl_ready,
+  input ebt_pkg::ebt_cmpl_req_t               cmpl,
+  input logic                                 prs_valid,
+  input logic                                 prs_fifo_ready,
+  input logic                                 bsum_push,
+  input logic                                 bsum_in_ready,
+  input logic                                 end_push,
+  input logic                                 end_in_ready,
+  input logic                                 pend_push,
+  input logic                                 pend_in_ready,
+  input logic                                 res_push,
+  input logic                                 res_in_ready,
+  input logic                                 ip_out_valid,
+  input logic                                 l4_out_valid,
+  input logic                                 body_pend,
+  input logic                                 body_wr_done,
+  input logic                   [        3:0] frames,
+  input logic                                 fin_cmpl_valid,
+  input logic                                 fin_cmpl_ready,
+  input logic                                 rd_valid,
+  input logic                                 rd_ready,
+  // large sends
+  input logic                                 meta_fire,
+  input logic                                 credit,
+  input logic                                 tpl_rd_en,
+  input logic                                 in_busy,
+  input logic                                 in_inj,
+  input logic                                 meta_inj,
+  input logic                   [CtxIdxW-1:0] meta_ctx,
+  input logic                   [ NumCtx-1:0] ctx_live,
+  input logic                                 c_adv,
+  input logic                                 c_seg,
+  input logic                                 c_first,
+  input logic                   [CtxIdxW-1:0] c_ctx,
+  input logic                                 c_cmpl,
+  // source address check
+  input logic                                 sav_push,
+  input logic                                 sav_in_ready,
+  input logic                                 sav_wait,
+  input logic                                 sav_head_valid
 );
 
   logic port_in_frame;
@@ -112,5 +136,48 @@ module ebt_txoff_chk #(
     fin_cmpl_valid && !fin_cmpl_ready |=> fin_cmpl_valid || !rd_ready);
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> rd_valid);
+
+  // Large sends.
+  localparam int unsigned BeatBytes = DataW / 8;
+
+  logic [NumCtx-1:0] send_done;  // the context's send has had its completion
+  logic [      31:0] jobs_in;
+  logic [      31:0] credits_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_done   <= '0;
+      jobs_in     <= '0;
+      credits_out <= '0;
+    end else begin
+      if (c_adv && c_seg) begin
+        if (c_first) send_done[c_ctx] <= c_cmpl;
+        else if (c_cmpl) send_done[c_ctx] <= 1'b1;
+      end
+      jobs_in     <= jobs_in + 32'(meta_fire);
+      credits_out <= credits_out + 32'(credit);
+    end
+  end
+
+  // Template reads only for a continuation that found its context live at its meta.
+  a_tpl_job :
+  assert property (@(posedge clk) disable iff (!rst_n) tpl_rd_en |-> in_busy && in_inj);
+  a_inj_live :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_inj |-> ctx_live[meta_ctx]);
+  a_cont_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meta_fire && meta.seg && !meta.seg_first && !meta.flush && !meta.tso_bad
+    |-> (32'(meta.lane) == (32'(meta.hdr_len) + (meta.vlan_ins ? 32'd4 : 32'd0)) % BeatBytes));
+  a_one_cmpl_per_send :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    c_adv && c_seg && !c_first && c_cmpl |-> !send_done[c_ctx]);
+  a_credits_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n) credits_out <= jobs_in);
+
+  // Source address check.
+  a_sav_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sav_push |-> sav_in_ready);
+  a_sav_answer_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sav_wait |-> sav_head_valid);
 
 endmodule

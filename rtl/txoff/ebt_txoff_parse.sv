@@ -4,9 +4,11 @@
 //           four extension headers (hop-by-hop, routing, destination options, fragment),
 //           then TCP or UDP. Decides which checksums apply, their field positions, the byte
 //           ranges the window checksum scan sums, the pseudo-header protocol and length sum,
-//           and whether a requested offload makes the frame malformed.
-// Latency:  6 cycles, fixed: one stage for Ethernet and L3, one per extension header, one
-//           for L4 and the decision. One frame per cycle.
+//           and whether a requested offload makes the frame malformed. For a segment of a
+//           large send: the datagram ends at the segment's end, the header check of the
+//           contract, and the rewritten length, identification, sequence number and flags.
+// Latency:  7 cycles, fixed: one stage for Ethernet and L3, one per extension header, one
+//           for L4 and the decision, one for the segment's values. One frame per cycle.
 // Handshakes: win_valid (no ready) in; prs_valid (no ready) out. The ring beats of a frame
 //           stay unchanged until the frame is committed, long after its parse.
 module ebt_txoff_parse #(
@@ -73,6 +75,8 @@ module ebt_txoff_parse #(
     logic                     walking;     // IPv6 extension walk still in progress
     logic                     ext_bad;     // extension header truncated
     logic [TXOFF_IPEND_W-1:0] ip_end;
+    logic [15:0]              tl_raw;      // IPv4 total length as in the window
+    logic [15:0]              id_raw;      // IPv4 identification as in the window
   } prs_st_t;
 
   logic       st_valid  [SL4+2];
@@ -151,9 +155,10 @@ module ebt_txoff_parse #(
   always_comb begin
     l3_d = eth_d;
     l3_d.ip_hdr_end = eth_d.l3 + l3_hlen;
+    // A segment's total length is rewritten: the template's value is not checked.
     l3_d.ipv4_ok    = l3_v4 && (l3_w0[11:8] >= 4'd5)
                    && ({1'b0, l3_d.ip_hdr_end} <= {1'b0, eth_d.win.win_bytes})
-                   && (l3_w2 >= 16'(l3_hlen));
+                   && (win.seg.seg || (l3_w2 >= 16'(l3_hlen)));
     l3_d.ipv6_ok = l3_v6 && ({1'b0, eth_d.l3} + 10'd40 <= {1'b0, eth_d.win.win_bytes});
     l3_d.frag = l3_v4 && (l3_w6[13] || (l3_w6[12:0] != 13'd0));
     l3_d.nh = l3_v4 ? l3_w8[7:0] : l3_w6[15:8];
@@ -162,6 +167,10 @@ module ebt_txoff_parse #(
     l3_d.ip_end     = l3_v4 ? TXOFF_IPEND_W'(eth_d.l3) + TXOFF_IPEND_W'(l3_w2)
                             : TXOFF_IPEND_W'(eth_d.l3) + TXOFF_IPEND_W'(32'd40)
                               + TXOFF_IPEND_W'(l3_w4);
+    // A segment's datagram ends with the segment (its length field is rewritten to match).
+    if (win.seg.seg) l3_d.ip_end = TXOFF_IPEND_W'(win.seg.len);
+    l3_d.tl_raw = l3_w2;
+    l3_d.id_raw = l3_w4;
   end
 
   always_ff @(posedge clk) begin
@@ -224,12 +233,16 @@ module ebt_txoff_parse #(
   logic                           ip_ok;
   txoff_prs_t                     prs_d;
   logic       [TXOFF_IPEND_W-1:0] l4_min;
+  logic       [             15:0] l4_wsh;  // TCP sequence number, high word
+  logic       [             15:0] l4_wsl;  // TCP sequence number, low word
 
   assign l4_st = st[SL4];
   assign l4_tcp = (l4_st.nh == IP_PROTO_TCP);
   assign l4_udp = (l4_st.nh == IP_PROTO_UDP);
   assign l4_wt = win_word(l4_st.win.base, l4_st.cur[TXOFF_OFS_W-1:0] + 9'd12);
   assign l4_wu = win_word(l4_st.win.base, l4_st.cur[TXOFF_OFS_W-1:0] + 9'd4);
+  assign l4_wsh = l4_wu;
+  assign l4_wsl = win_word(l4_st.win.base, l4_st.cur[TXOFF_OFS_W-1:0] + 9'd6);
   assign l4_ofs_ext = TXOFF_IPEND_W'(l4_st.cur);
   assign l4_min = l4_tcp ? TXOFF_IPEND_W'(32'd20) : TXOFF_IPEND_W'(32'd8);
   assign l4_len = l4_st.ip_end - l4_ofs_ext;
@@ -248,6 +261,14 @@ module ebt_txoff_parse #(
     prs_d.l4_en = l4_st.win.req_l4 && l4_ok;
     prs_d.malformed  = l4_st.win.runt || (l4_st.win.req_ip && !ip_ok)
                     || (l4_st.win.req_l4 && !l4_ok);
+    // A large send implies both checksums (the IPv4 one on IPv4 only); a header that does
+    // not fit is refused by the segment check instead of being malformed.
+    if (l4_st.win.seg.seg) begin
+      prs_d.ip_en     = ip_ok;
+      prs_d.l4_en     = l4_ok;
+      prs_d.malformed = 1'b0;
+    end
+    prs_d.ipv6 = l4_st.ipv6_ok;
     prs_d.udp = l4_udp;
     prs_d.l3_ofs = l4_st.l3;
     prs_d.ip_hdr_end = l4_st.ip_hdr_end;
@@ -264,12 +285,79 @@ module ebt_txoff_parse #(
     prs_d.pseudo = ebt_csum_pkg::ones_add16({8'h00, l4_st.nh}, l4_len[15:0]);
   end
 
+  // Raw fields for the segment stage.
+  typedef struct packed {
+    logic        hdr_ok;  // TCP over IPv4/IPv6, no fragment, minimum header in the window
+    logic [3:0]  doff;
+    logic [7:0]  flags;
+    logic [31:0] seq;
+    logic [15:0] tl;
+    logic [15:0] id;
+  } seg_raw_t;
+
+  seg_raw_t st_l4_raw;
+
   always_ff @(posedge clk) begin
-    if (st_valid[SL4]) st_l4_prs <= prs_d;
+    if (st_valid[SL4]) begin
+      st_l4_prs <= prs_d;
+      st_l4_raw.hdr_ok <= (l4_st.ipv4_ok || l4_st.ipv6_ok) && !l4_st.ext_bad && !l4_st.frag
+                       && l4_tcp && l4_in_win;
+      st_l4_raw.doff <= l4_wt[15:12];
+      st_l4_raw.flags <= l4_wt[7:0];
+      st_l4_raw.seq <= {l4_wsh, l4_wsl};
+      st_l4_raw.tl <= l4_st.tl_raw;
+      st_l4_raw.id <= l4_st.id_raw;
+    end
   end
 
-  assign prs_valid = st_valid[SL4+1];
-  assign prs       = st_l4_prs;
+  // ------------------------------------------------------------------------------------
+  // s(2+IPV6_EXT_MAX): values of a segment of a large send (unused for a packet)
+  // ------------------------------------------------------------------------------------
+  txoff_prs_t        sg_d;
+  // The segment record of which this stage reads some fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  txoff_seg_t        sg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [ 9:0] sg_tcp_end;  // end of the TCP header
+  logic       [15:0] sg_ip_len;
+  logic       [15:0] sg_ip_id;
+  logic       [ 7:0] sg_clr;  // flags this segment clears
+
+  assign sg = st_l4_prs.win.seg;
+  assign sg_tcp_end = {1'b0, st_l4_prs.l4_ofs} + {4'b0000, st_l4_raw.doff, 2'b00};
+  assign sg_ip_len  = st_l4_prs.ipv6 ? sg.len - 16'(st_l4_prs.l3_ofs) - 16'd40
+                                     : sg.len - 16'(st_l4_prs.l3_ofs);
+  assign sg_ip_id = st_l4_raw.id + sg.idx;
+  assign sg_clr     = (sg.last ? 8'h00 : (TCP_FLAG_FIN | TCP_FLAG_PSH))
+                    | (sg.first ? 8'h00 : TCP_FLAG_CWR);
+
+  always_comb begin
+    sg_d = st_l4_prs;
+    sg_d.tso_bad    = !st_l4_raw.hdr_ok || (st_l4_raw.doff < 4'd5)
+                   || (sg_tcp_end != {1'b0, sg.hdr_end})
+                   || (sg.hdr_end > st_l4_prs.win.win_bytes);
+    sg_d.ip_len_new = sg_ip_len;
+    sg_d.ip_id_new = sg_ip_id;
+    sg_d.seq_new = st_l4_raw.seq + 32'(sg.off);
+    sg_d.flags_new = st_l4_raw.flags & ~sg_clr;
+    sg_d.ip_m_old = ebt_csum_pkg::ones_add16(st_l4_raw.tl, st_l4_raw.id);
+    sg_d.ip_m_new = ebt_csum_pkg::ones_add16(sg_ip_len, sg_ip_id);
+  end
+
+  logic       sg_valid;
+  txoff_prs_t sg_prs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sg_valid <= 1'b0;
+    else sg_valid <= st_valid[SL4+1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (st_valid[SL4+1]) sg_prs <= sg_d;
+  end
+
+  assign prs_valid = sg_valid;
+  assign prs       = sg_prs;
 
   // The pseudo-header length is 16 bits; a longer datagram fails l4_in_ip first.
   logic unused_parse;

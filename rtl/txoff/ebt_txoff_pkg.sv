@@ -31,6 +31,23 @@ package ebt_txoff_pkg;
   localparam logic [7:0] IP_PROTO_DSTOPTS = 8'd60;
   localparam int unsigned IPV6_EXT_MAX = 4;  // extension headers walked
 
+  // TCP flags rewritten per segment of a large send.
+  localparam logic [7:0] TCP_FLAG_FIN = 8'h01;
+  localparam logic [7:0] TCP_FLAG_PSH = 8'h08;
+  localparam logic [7:0] TCP_FLAG_CWR = 8'h80;
+
+  // Segment of a large send, from its meta (every field zero for a packet).
+  typedef struct packed {
+    logic                   seg;      // job is one segment of a large send
+    logic                   first;    // first segment: its data carries the header
+    logic                   last;     // last segment of the send
+    logic [TSO_CTX_W-1:0]   ctx;      // segmentation context of the port
+    logic [SEG_IDX_W-1:0]   idx;      // k: IPv4 identification + k
+    logic [PKT_LEN_W-1:0]   off;      // payload offset: sequence number + off
+    logic [TXOFF_OFS_W-1:0] hdr_end;  // header bytes as sent: hdr_len, + 4 with vlan_ins
+    logic [TXOFF_LEN_W-1:0] len;      // segment frame bytes as sent
+  } txoff_seg_t;
+
   // Job fields of a frame, from its meta.
   typedef struct packed {
     logic [QID_W-1:0]      qid;
@@ -42,7 +59,10 @@ package ebt_txoff_pkg;
     logic                  l4_csum;
     logic                  vlan_ins;
     logic                  runt;        // VLAN insertion into a packet under 14 bytes
-    logic                  stale;       // epoch differs from the queue's: drop silently
+    logic                  silent;      // drop without completion: segment of a forgotten send
+    logic                  tso_bad;     // large send refused by txdma: complete as TSO_BAD
+    logic                  sav_deny;    // source MAC or VLAN not allowed (first beat)
+    txoff_seg_t            seg;
   } txoff_job_t;
 
   // Header window of a frame, complete (capture -> parse).
@@ -53,6 +73,7 @@ package ebt_txoff_pkg;
     logic                    req_ip;     // IPv4 header checksum requested
     logic                    req_l4;     // TCP/UDP checksum requested
     logic                    runt;       // VLAN insertion into a packet under 14 bytes
+    txoff_seg_t              seg;
   } txoff_win_t;
 
   // Parse result of a frame (parse -> scan -> finalize).
@@ -72,6 +93,16 @@ package ebt_txoff_pkg;
     logic [TXOFF_OFS_W-1:0]   addr_hi;
     logic [TXOFF_IPEND_W-1:0] ip_end;      // end of the IP datagram
     logic [15:0]              pseudo;      // protocol + L4 length, one's-complement sum
+    // Large send: the header check of a first segment, and the fields every segment
+    // rewrites (the template's values and the segment's).
+    logic                     tso_bad;     // not TCP over IPv4/IPv6 ending at hdr_end
+    logic                     ipv6;
+    logic [15:0]              ip_len_new;  // IPv4 total length or IPv6 payload length
+    logic [15:0]              ip_id_new;   // IPv4 identification + k
+    logic [31:0]              seq_new;     // TCP sequence number + payload offset
+    logic [7:0]               flags_new;   // TCP flags: FIN, PSH last only, CWR first only
+    logic [15:0]              ip_m_old;    // template's total length + identification
+    logic [15:0]              ip_m_new;    // segment's total length + identification
   } txoff_prs_t;
 
   // Window checksum sums of a frame (scan -> finalize).

@@ -5,7 +5,9 @@
 //           window plus the pseudo-header addresses, with the L4 checksum field replaced by
 //           the pseudo-header protocol and length sum. A frame that
 //           needs neither checksum takes one beat with empty masks, so results stay in order.
-//           Header offsets are all even, so the engines never need their swap input.
+//           Header offsets are all even, so the engines never need their swap input. For a
+//           segment of a large send the L4 engine sums the segment's sequence number and
+//           flags in place of the template's; the IPv4 engine sums the template's header.
 // Latency:  a parse result that finds the scan idle is scanned at once; a frame's sums are
 //           offered csum_latency cycles after its last window beat is scanned (FIFO bypass
 //           when empty); a frame of n window beats takes n scan cycles.
@@ -108,8 +110,18 @@ module ebt_txoff_scan #(
   logic [BeatBytes-1:0] scan_ip_mask;
   logic [BeatBytes-1:0] scan_l4_mask;
 
-  assign scan_idx  = RingIdxW'(scan_prs.win.base) + RingIdxW'(scan_beat);
-  assign scan_data = ring[scan_idx];
+  // Positions of the segment's rewritten TCP fields: the sequence number's two words (word
+  // index, the L4 offset is even) and the flags byte.
+  logic [     PosW-2:0] scan_seq_hi;
+  logic [     PosW-2:0] scan_seq_lo;
+  logic [     PosW-1:0] scan_flags;
+
+  assign scan_seq_hi = (PosW - 1)'(scan_prs.l4_ofs[TXOFF_OFS_W-1:1]) + (PosW - 1)'(32'd2);
+  assign scan_seq_lo = (PosW - 1)'(scan_prs.l4_ofs[TXOFF_OFS_W-1:1]) + (PosW - 1)'(32'd3);
+  assign scan_flags  = PosW'(scan_prs.l4_ofs) + PosW'(32'd13);
+
+  assign scan_idx    = RingIdxW'(scan_prs.win.base) + RingIdxW'(scan_beat);
+  assign scan_data   = ring[scan_idx];
 
   always_comb begin
     for (int unsigned j = 0; j < BeatBytes; j++) begin
@@ -120,6 +132,9 @@ module ebt_txoff_scan #(
       logic            in_l4;
       logic            ip_field;
       logic            l4_field;
+      logic            seq_hi;
+      logic            seq_lo;
+      logic            flags;
       pos             = PosW'(scan_beat) * PosW'(BeatBytes) + PosW'(j);
       in_win          = pos < PosW'(scan_prs.win.win_bytes);
       in_ip           = (pos >= PosW'(scan_prs.l3_ofs)) && (pos < PosW'(scan_prs.ip_hdr_end));
@@ -127,12 +142,21 @@ module ebt_txoff_scan #(
       in_addr         = (pos >= PosW'(scan_prs.addr_lo)) && (pos < PosW'(scan_prs.addr_hi));
       in_l4           = (pos >= PosW'(scan_prs.l4_ofs)) && (pos < PosW'(scan_prs.l4_win_end));
       l4_field        = (pos[PosW-1:1] == {1'b0, scan_prs.l4_pos[TXOFF_OFS_W-1:1]});
+      seq_hi          = scan_prs.win.seg.seg && (pos[PosW-1:1] == scan_seq_hi);
+      seq_lo          = scan_prs.win.seg.seg && (pos[PosW-1:1] == scan_seq_lo);
+      flags           = scan_prs.win.seg.seg && (pos == scan_flags);
       scan_ip_mask[j] = scan_prs.ip_en && in_win && in_ip && !ip_field;
       scan_l4_mask[j] = scan_prs.l4_en && in_win && (in_addr || in_l4);
       // The TCP/UDP checksum field (even offset) carries the pseudo-header protocol and
       // length sum instead of its own bytes, so the engine's sum includes them.
       if (l4_field) begin
         scan_l4_data[8*j+:8] = pos[0] ? scan_prs.pseudo[7:0] : scan_prs.pseudo[15:8];
+      end else if (seq_hi) begin
+        scan_l4_data[8*j+:8] = pos[0] ? scan_prs.seq_new[23:16] : scan_prs.seq_new[31:24];
+      end else if (seq_lo) begin
+        scan_l4_data[8*j+:8] = pos[0] ? scan_prs.seq_new[7:0] : scan_prs.seq_new[15:8];
+      end else if (flags) begin
+        scan_l4_data[8*j+:8] = scan_prs.flags_new;
       end else begin
         scan_l4_data[8*j+:8] = scan_data[8*j+:8];
       end

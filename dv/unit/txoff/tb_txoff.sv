@@ -20,28 +20,31 @@ module tb_txoff #(
   localparam int unsigned WinBytes = (RowBytes >= 128) ? RowBytes : 128;
   localparam int unsigned NumQ = 8;
 
-  logic                      clk;
-  logic                      rst_n;
-  logic                      qcfg_valid;
-  ebt_qcfg_t                 qcfg;
-  logic                      meta_valid;
-  logic                      meta_ready;
-  ebt_tx_meta_t              meta;
-  logic                      in_valid;
-  logic                      in_ready;
-  logic          [DataW-1:0] in_data;
-  logic          [KeepW-1:0] in_keep;
-  logic                      in_last;
-  logic                      in_err;
-  logic                      port_valid;
-  logic                      port_ready;
-  logic          [DataW-1:0] port_data;
-  logic          [KeepW-1:0] port_keep;
-  logic                      port_last;
-  logic                      cmpl_valid;
-  logic                      cmpl_ready;
-  ebt_cmpl_req_t             cmpl;
-  logic                      credit;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        qcfg_valid;
+  ebt_qcfg_t                   qcfg;
+  logic                        meta_valid;
+  logic                        meta_ready;
+  ebt_tx_meta_t                meta;
+  logic                        in_valid;
+  logic                        in_ready;
+  logic           [ DataW-1:0] in_data;
+  logic           [ KeepW-1:0] in_keep;
+  logic                        in_last;
+  logic                        in_err;
+  logic                        port_valid;
+  logic                        port_ready;
+  logic           [ DataW-1:0] port_data;
+  logic           [ KeepW-1:0] port_keep;
+  logic                        port_last;
+  logic                        cmpl_valid;
+  logic                        cmpl_ready;
+  ebt_cmpl_req_t               cmpl;
+  logic                        credit;
+  logic                        sav_req_valid;
+  logic           [FUNC_W-1:0] sav_req_func;
+  ebt_sav_entry_t              sav_rsp;
 
   ebt_txoff #(
     .Cfg (Cfg),
@@ -65,6 +68,9 @@ module tb_txoff #(
     .txoff_port_data       (port_data),
     .txoff_port_keep       (port_keep),
     .txoff_port_last       (port_last),
+    .txoff_sav_req_valid   (sav_req_valid),
+    .txoff_sav_req_func    (sav_req_func),
+    .sav_txoff_rsp         (sav_rsp),
     .txoff_cmpl_req_valid  (cmpl_valid),
     .txoff_cmpl_req_ready  (cmpl_ready),
     .txoff_cmpl_req        (cmpl),
@@ -86,23 +92,30 @@ module tb_txoff #(
   // Jobs and expectations
   // ------------------------------------------------------------------------------------
   typedef struct {
-    ebt_tx_meta_t m;
-    bytes_t       pkt;
-    bit           err;
-  } job_t;
-
-  typedef struct {
     ebt_tx_status_e status;
     logic [QID_W-1:0] qid;
     logic [RING_IDX_W-1:0] idx;
     logic [DESC_CNT_W-1:0] cnt;
   } exp_cmpl_t;
 
+  // One job (or a queue configuration push, in job order) and what it must produce.
+  typedef struct {
+    ebt_tx_meta_t m;
+    bytes_t       pkt;        // data bytes, the first at lane `lane` of the first beat
+    int unsigned  lane;
+    bit           err;
+    bit           nodata;     // flush or refused send: meta only
+    bit           push;       // not a job: a queue configuration push
+    ebt_qcfg_t    qc;
+    bit           has_frame;
+    bytes_t       frame;
+    bit           has_cmpl;
+    exp_cmpl_t    cmpl;
+  } job_t;
+
   job_t meta_q[$];
   job_t data_q[$];
   bytes_t exp_frames[$];
-  longint exp_lastin[$];  // cycle of the job's last beat in, per expected frame
-  bit exp_frame_ok[$];  // the frame is expected (true) for the latency queue
   exp_cmpl_t exp_cmpls[$];
   int unsigned n_jobs;
   int unsigned n_frames;
@@ -115,54 +128,144 @@ module tb_txoff #(
   int lat_max;
   bit lat_on;
 
-  // Queue the job and its expected result.
+  // Source address check table of the test's functions (func = queue / 2), answered
+  // SAV_LAT cycles after each lookup.
+  ebt_sav_entry_t sav_tab[NumQ/2];
+  ebt_sav_entry_t sav_pipe[SAV_LAT];
+
+  always @(posedge clk) begin
+    sav_pipe[0] <= sav_req_valid ? sav_tab[sav_req_func] : ebt_sav_entry_t'(32'(rnd()));
+    for (int i = 1; i < int'(SAV_LAT); i++) sav_pipe[i] <= sav_pipe[i-1];
+  end
+  assign sav_rsp = sav_pipe[SAV_LAT-1];
+
+  function automatic job_t job_new();
+    job_t j;
+    j.m         = '0;
+    j.pkt       = {};
+    j.lane      = 0;
+    j.err       = 0;
+    j.nodata    = 0;
+    j.push      = 0;
+    j.qc        = '0;
+    j.has_frame = 0;
+    j.frame     = {};
+    j.has_cmpl  = 0;
+    j.cmpl      = '{status: TXS_OK, qid: '0, idx: '0, cnt: '0};
+    return j;
+  endfunction
+
+  // Queue a job: meta, data and its expectations, in job order.
+  task automatic emit(job_t j);
+    j.m.seq = JOB_SEQ_W'(n_jobs);
+    meta_q.push_back(j);
+    if (j.push) return;
+    if (!j.nodata) data_q.push_back(j);
+    if (j.has_frame) exp_frames.push_back(j.frame);
+    if (j.has_cmpl) exp_cmpls.push_back(j.cmpl);
+    n_jobs++;
+  endtask
+
+  function automatic exp_cmpl_t cmpl_of(ebt_tx_meta_t m, ebt_tx_status_e st);
+    exp_cmpl_t c;
+    c.status = st;
+    c.qid    = m.qid;
+    c.idx    = m.first_idx;
+    c.cnt    = m.desc_count;
+    return c;
+  endfunction
+
+  function automatic ebt_tx_meta_t meta_base(int unsigned q);
+    ebt_tx_meta_t m;
+    m            = '0;
+    m.qid        = QID_W'(q);
+    m.func       = FUNC_W'(q / 2);
+    m.epoch      = q_epoch[q];
+    m.first_idx  = RING_IDX_W'(rnd());
+    m.desc_count = DESC_CNT_W'(urange(1, 16));
+    m.vlan_tci   = VLAN_TCI_W'(rnd());
+    return m;
+  endfunction
+
+  // Queue the job and its expected result. A stale job is what txdma sends for a job of a
+  // disabled queue: a flush meta.
   task automatic add_job(bytes_t pkt, bit ip_cs, bit l4_cs, bit vins, bit tso, bit err, bit stale,
                          int unsigned q);
-    job_t j;
-    exp_t e;
-    j.m = '0;
-    j.m.qid = QID_W'(q);
-    j.m.func = FUNC_W'(q / 2);
-    j.m.epoch = stale ? q_epoch[q] + 1'b1 : q_epoch[q];
-    j.m.seq = JOB_SEQ_W'(n_jobs);
-    j.m.first_idx = RING_IDX_W'(rnd());
-    j.m.desc_count = DESC_CNT_W'(urange(1, 16));
-    j.m.len = PKT_LEN_W'(pkt.size());
-    j.m.ip_csum = ip_cs;
-    j.m.l4_csum = l4_cs;
-    j.m.tso = tso;
-    j.m.mss = tso ? 16'd1460 : 16'd0;
-    j.m.hdr_len = tso ? 8'd54 : 8'd0;
+    job_t        j;
+    exp_t        e;
+    logic [15:0] tci;
+    if (stale) begin
+      add_flush(q);
+      return;
+    end
+    j            = job_new();
+    j.m          = meta_base(q);
+    j.m.len      = PKT_LEN_W'(pkt.size());
+    j.m.ip_csum  = ip_cs;
+    j.m.l4_csum  = l4_cs;
+    j.m.tso      = tso;
+    j.m.mss      = tso ? 16'd1460 : 16'd0;
+    j.m.hdr_len  = tso ? 8'd54 : 8'd0;
     j.m.vlan_ins = vins;
-    j.m.vlan_tci = VLAN_TCI_W'(rnd());
-    j.m.flush = 1'b0;
+    tci          = j.m.vlan_tci;
+    sav_fit(pkt, tci, vins, q / 2);
+    j.m.vlan_tci = tci;
     j.pkt = pkt;
     j.err = err;
-    e =
-      ref_process(pkt, ip_cs, l4_cs, vins, j.m.vlan_tci, err, stale, WinBytes, Cfg.max_frame_bytes);
-    if (!e.silent) begin
-      exp_cmpl_t c;
-      c.status = e.status;
-      c.qid    = j.m.qid;
-      c.idx    = j.m.first_idx;
-      c.cnt    = j.m.desc_count;
-      exp_cmpls.push_back(c);
-      if (e.status == TXS_OK) exp_frames.push_back(e.frame);
+    e = ref_process(pkt, ip_cs, l4_cs, vins, j.m.vlan_tci, err, 0, WinBytes, Cfg.max_frame_bytes);
+    if ((e.status == TXS_OK) && sav_denied(
+        vins ? vlan_insert(pkt, j.m.vlan_tci) : pkt, sav_tab[q/2]
+      )) begin
+      e.status = TXS_SRC_DENIED;
     end
-    meta_q.push_back(j);
-    data_q.push_back(j);
-    n_jobs++;
+    j.has_cmpl  = 1;
+    j.cmpl      = cmpl_of(j.m, e.status);
+    j.has_frame = (e.status == TXS_OK);
+    j.frame     = e.frame;
+    emit(j);
   endtask
 
   task automatic add_flush(int unsigned q);
     job_t j;
-    j.m       = '0;
-    j.m.qid   = QID_W'(q);
+    j         = job_new();
+    j.m       = meta_base(q);
     j.m.epoch = q_epoch[q] + 1'b1;
     j.m.flush = 1'b1;
-    meta_q.push_back(j);
-    n_jobs++;
+    j.nodata  = 1;
+    emit(j);
   endtask
+
+  // A large send refused by txdma: one meta with tso_bad, completed as TSO_BAD.
+  task automatic add_tso_bad(int unsigned q);
+    job_t j;
+    j             = job_new();
+    j.m           = meta_base(q);
+    j.m.tso       = 1'b1;
+    j.m.tso_bad   = 1'b1;
+    j.m.seg       = urange(0, 1);
+    j.m.seg_first = j.m.seg;
+    j.m.ctx       = TSO_CTX_W'(rnd());
+    j.m.mss       = 16'(rnd());
+    j.m.hdr_len   = 8'(rnd());
+    j.nodata      = 1;
+    j.has_cmpl    = 1;
+    j.cmpl        = cmpl_of(j.m, TXS_TSO_BAD);
+    emit(j);
+  endtask
+
+  // A queue configuration push in job order (a disable makes txoff forget the queue's send).
+  task automatic add_push(ebt_qop_e op, int unsigned q);
+    job_t j;
+    j          = job_new();
+    j.push     = 1;
+    j.qc       = '0;
+    j.qc.op    = op;
+    j.qc.qid   = QID_W'(q);
+    j.qc.epoch = q_epoch[q];
+    emit(j);
+  endtask
+
+  `include "tb_txoff_tso.svh"
 
   // ------------------------------------------------------------------------------------
   // Drivers
@@ -175,7 +278,14 @@ module tb_txoff #(
     meta       = '0;
     @(posedge rst_n);
     forever begin
-      if (!tb_reset && (meta_q.size() != 0) && ((rnd() % 100) >= in_gap_pct)) begin
+      if (!tb_reset && (meta_q.size() != 0) && meta_q[0].push) begin
+        meta_valid <= 1'b0;
+        qcfg_valid <= 1'b1;
+        qcfg       <= meta_q[0].qc;
+        @(posedge clk);
+        qcfg_valid <= 1'b0;
+        void'(meta_q.pop_front());
+      end else if (!tb_reset && (meta_q.size() != 0) && ((rnd() % 100) >= in_gap_pct)) begin
         meta_valid <= 1'b1;
         meta       <= meta_q[0].m;
         do @(posedge clk); while (!meta_ready && !tb_reset);
@@ -188,6 +298,11 @@ module tb_txoff #(
   end
 
   longint last_in_cycle;
+  longint lastin_q[$];  // cycle of the last beat in of each job that has a frame
+  bit seg_lat_on;
+  int seg_lat_max;
+  longint seg_t_first;  // first frame beat of the measured send
+  longint seg_t_last;  // last frame beat so far
 
   initial begin
     in_valid = 1'b0;
@@ -205,7 +320,7 @@ module tb_txoff #(
         job_t j;
         int   nb;
         j  = data_q.pop_front();
-        nb = (j.pkt.size() + BeatBytes - 1) / BeatBytes;
+        nb = (j.lane + j.pkt.size() + BeatBytes - 1) / BeatBytes;
         for (int b = 0; b < nb; b++) begin
           while ((rnd() % 100) < in_gap_pct) begin
             in_valid <= 1'b0;
@@ -216,13 +331,16 @@ module tb_txoff #(
           in_err   <= j.err && (b == nb - 1);
           for (int k = 0; k < int'(BeatBytes); k++) begin
             int g;
-            g = b * BeatBytes + k;
-            in_data[8*k+:8] <= (g < j.pkt.size()) ? j.pkt[g] : 8'(rnd());
-            in_keep[k]      <= (g < j.pkt.size());
+            g = b * BeatBytes + k - j.lane;
+            in_data[8*k+:8] <= (g >= 0 && g < j.pkt.size()) ? j.pkt[g] : 8'(rnd());
+            in_keep[k]      <= (g >= 0 && g < j.pkt.size());
           end
           do @(posedge clk); while (!in_ready && !tb_reset);
           if (tb_reset) break;
-          if (b == nb - 1) last_in_cycle = cycle;
+          if (b == nb - 1) begin
+            last_in_cycle = cycle;
+            if (j.has_frame) lastin_q.push_back(cycle);
+          end
         end
       end
     end
@@ -255,6 +373,16 @@ module tb_txoff #(
           if (lat > lat_max) lat_max = lat;
         end
       end
+      if (port_valid && port_ready && !in_frame) begin
+        // First beat of a frame: latency from its job's last beat in.
+        if (lastin_q.size() != 0) begin
+          int lat;
+          lat = int'(cycle - lastin_q.pop_front());
+          if (seg_lat_on && (lat > seg_lat_max)) seg_lat_max = lat;
+        end
+        if (seg_lat_on && (seg_t_first < 0)) seg_t_first = cycle;
+      end
+      if (port_valid && port_ready && port_last) seg_t_last = cycle;
       if (port_valid && port_ready) begin
         bit seen_zero;
         seen_zero = 0;
@@ -313,15 +441,9 @@ module tb_txoff #(
   // Sequences
   // ------------------------------------------------------------------------------------
   task automatic set_epoch(int unsigned q, logic [EPOCH_W-1:0] ep);
-    @(posedge clk);
-    qcfg_valid <= 1'b1;
-    qcfg       <= '0;
-    qcfg.op    <= QOP_ENABLE;
-    qcfg.qid   <= QID_W'(q);
-    qcfg.epoch <= ep;
-    @(posedge clk);
-    qcfg_valid <= 1'b0;
     q_epoch[q] = ep;
+    add_push(QOP_ENABLE, q);
+    while (meta_q.size() != 0) @(posedge clk);
   endtask
 
   // Reset in the middle of traffic: everything in flight is lost; the unit must then work
@@ -336,6 +458,7 @@ module tb_txoff #(
     data_q.delete();
     exp_frames.delete();
     exp_cmpls.delete();
+    lastin_q.delete();
     cur_frame.delete();
     in_frame  = 0;
     n_jobs    = 0;
@@ -534,6 +657,12 @@ module tb_txoff #(
     cycle          = 0;
     in_frame       = 0;
     tb_reset       = 0;
+    sav_fit_pct    = 75;
+    seg_lat_on     = 0;
+    seg_lat_max    = 0;
+    seg_t_first    = -1;
+    seg_t_last     = 0;
+    for (int f = 0; f < int'(NumQ / 2); f++) sav_tab[f] = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = seed * 32'h9E3779B9 + 32'h1234567;
     if (rng == 0) rng = 1;
@@ -543,16 +672,25 @@ module tb_txoff #(
     @(posedge clk);
     for (int q = 0; q < int'(NumQ); q++) set_epoch(q, EPOCH_W'(q + 3));
 
-    // Directed, full rate, then with back-pressure.
-    directed();
-    drain();
-    $display("directed: %0d jobs, %0d frames", n_jobs, n_frames);
-    in_gap_pct     = 20;
-    port_ready_pct = 60;
-    cmpl_ready_pct = 70;
-    directed();
-    drain();
-    $display("directed with back-pressure: %0d jobs, %0d frames", n_jobs, n_frames);
+    // Directed, full rate, then with back-pressure, then again after a reset with jobs (large
+    // sends included) in flight under back-pressure.
+    for (int pass = 0; pass < 3; pass++) begin
+      if (pass == 2) begin
+        in_gap_pct     = 10;
+        port_ready_pct = 50;
+        tso_mix(6, NumCtx, 60, 3000);
+        reset_mid_traffic(300 + rnd() % 200);
+      end
+      in_gap_pct     = (pass == 1) ? 20 : 0;
+      port_ready_pct = (pass == 1) ? 60 : 100;
+      cmpl_ready_pct = (pass == 1) ? 70 : 100;
+      directed();
+      drain();
+      $display(
+        "directed%s: %0d jobs, %0d frames",
+        (pass == 1) ? " with back-pressure" : (pass == 2) ? " after reset under traffic" : "",
+        n_jobs, n_frames);
+    end
 
     // Random jobs, random gaps and back-pressure.
     for (int phase = 0; phase < 4; phase++) begin
@@ -566,16 +704,35 @@ module tb_txoff #(
     end
     $display("random: %0d jobs, %0d frames, %0d completions", n_jobs, n_frames, n_cmpls);
 
-    // Reset with jobs in flight, then directed traffic again.
-    in_gap_pct     = 10;
-    port_ready_pct = 50;
-    random_jobs(200);
-    reset_mid_traffic(300 + rnd() % 200);
+    // Source address check, then large sends: directed at full rate and with back-pressure,
+    // then random sends interleaved with packets under random back-pressure.
     in_gap_pct     = 0;
     port_ready_pct = 100;
-    directed();
+    cmpl_ready_pct = 100;
+    sav_directed();
     drain();
-    $display("after reset under traffic: %0d jobs checked again", n_jobs);
+    $display("source address check: %0d jobs, %0d frames", n_jobs, n_frames);
+    for (int f = 0; f < int'(NumQ / 2); f++) sav_tab[f] = sav_random(f == 3 ? 1 : 0);
+    for (int pass = 0; pass < 2; pass++) begin
+      in_gap_pct     = pass ? 20 : 0;
+      port_ready_pct = pass ? 60 : 100;
+      cmpl_ready_pct = pass ? 70 : 100;
+      tso_directed();
+      drain();
+      $display("large sends, directed%s: %0d jobs, %0d frames", pass ? " with back-pressure" : "",
+               n_jobs, n_frames);
+    end
+    for (int phase = 0; phase < 4; phase++) begin
+      in_gap_pct     = (phase == 0) ? 0 : urange(0, 30);
+      port_ready_pct = (phase == 0) ? 100 : urange(30, 100);
+      cmpl_ready_pct = (phase == 0) ? 100 : urange(20, 100);
+      for (int f = 0; f < int'(NumQ / 2); f++) sav_tab[f] = sav_random(urange(0, 3));
+      tso_mix(40, NumCtx, 25, (phase == 3) ? 65536 : 6000);
+      drain();
+    end
+    for (int f = 0; f < int'(NumQ / 2); f++) sav_tab[f] = '0;
+    $display("large sends, random: %0d jobs, %0d frames, %0d completions", n_jobs, n_frames,
+             n_cmpls);
 
     // Latency: one frame at a time, port ready.
     in_gap_pct     = 0;
@@ -624,6 +781,35 @@ module tb_txoff #(
       $display("throughput: %0d beats in %0d cycles (%0d%% of one beat per cycle)", beats,
                t1 - t0 + 1, 100 * beats / int'(t1 - t0 + 1));
       if (100 * beats / int'(t1 - t0 + 1) < 95) $fatal(1, "input below the core rate");
+    end
+
+    // Large send: a 64 KB send at MSS 1460, both sides at full rate; segments must leave at
+    // the port's line rate (Dual one 1,514-byte segment per 61.5 core cycles, Compact 246),
+    // each within the latency budget of its last beat (Dual 24 cycles).
+    begin
+      pkt_cfg_t    c;
+      int unsigned hl;
+      int unsigned nseg;
+      int unsigned per_seg;
+      int unsigned line;
+      c    = cfg_default();
+      nseg = (65536 + 1459) / 1460;
+      line = (CfgSel == 0) ? 61 : 246;
+      repeat (10) @(posedge clk);
+      seg_lat_max = 0;
+      seg_t_first = -1;
+      seg_lat_on  = 1;
+      add_send(tso_pkt(c, 65536, hl), hl, 1460, 0, 0, 0);
+      drain();
+      seg_lat_on = 0;
+      per_seg    = int'(seg_t_last - seg_t_first + 1) / nseg;
+      $display(
+        "large send: %0d segments in %0d cycles (%0d per segment, line rate %0d); %s %0d cycles",
+        nseg, seg_t_last - seg_t_first + 1, per_seg, line, "latency at most", seg_lat_max);
+      if (per_seg > line) $fatal(1, "segments below the port's line rate");
+      if ((CfgSel == 0) && (seg_lat_max > 24)) begin
+        $fatal(1, "segment latency %0d above the 24-cycle budget", seg_lat_max);
+      end
     end
 
     if (n_credits != n_jobs) $fatal(1, "credits %0d, jobs %0d", n_credits, n_jobs);

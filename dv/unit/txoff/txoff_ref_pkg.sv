@@ -1,7 +1,8 @@
 // txoff_ref_pkg: behavioural reference of the transmit offload pipeline, written from its
-// specification (doc/unit_txoff.rst): VLAN insertion, header parse, IPv4 header checksum,
-// TCP/UDP checksum over the pseudo-header (computed byte by byte), padding, drop status.
-// Also builds the test packets.
+// specification (the unit page and the interface page's "Large sends" and "Source address
+// check" sections): VLAN insertion, header parse, IPv4 header checksum, TCP/UDP checksum
+// over the pseudo-header (computed byte by byte), padding, drop status, the source address
+// check, and the segmentation of a large send with every checksum recomputed from scratch.
 package txoff_ref_pkg;
 
   import ebt_pkg::*;
@@ -11,6 +12,7 @@ package txoff_ref_pkg;
   // One's-complement sum of bytes as network-order words, the last odd byte padded with zero.
   function automatic int unsigned ones_sum(bytes_t b, int unsigned start, int unsigned stop,
                                            int unsigned init);
+    /*verilator no_inline_task*/
     longint unsigned acc;
     acc = init;
     for (int unsigned i = start; i < stop; i += 2) begin
@@ -36,6 +38,7 @@ package txoff_ref_pkg;
   function automatic exp_t ref_process(bytes_t pkt, bit ip_csum, bit l4_csum, bit vlan_ins,
                                        logic [15:0] tci, bit err, bit stale, int unsigned win_bytes,
                                        int unsigned max_frame);
+    /*verilator no_inline_task*/
     exp_t        e;
     bytes_t      f;
     int unsigned len;
@@ -176,6 +179,239 @@ package txoff_ref_pkg;
     end
     e.frame = f;
     return e;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------
+  // Source address check
+  // ----------------------------------------------------------------------------------------
+  function automatic bytes_t vlan_insert(bytes_t pkt, logic [15:0] tci);
+    /*verilator no_inline_task*/
+    bytes_t t;
+    for (int i = 0; i < 12 && i < pkt.size(); i++) t.push_back(pkt[i]);
+    t.push_back(8'h81);
+    t.push_back(8'h00);
+    t.push_back(tci[15:8]);
+    t.push_back(tci[7:0]);
+    for (int i = 12; i < pkt.size(); i++) t.push_back(pkt[i]);
+    return t;
+  endfunction
+
+  // True when the frame as sent is refused: with the check enabled, its source MAC must be
+  // a valid entry and its outer VLAN ID a valid entry; an untagged frame needs untagged_ok.
+  // A frame too short to hold its source MAC and EtherType, or its whole outer tag, fails.
+  function automatic bit sav_denied(bytes_t f, ebt_sav_entry_t e);
+    /*verilator no_inline_task*/
+    logic [47:0] mac;
+    bit          has_tag;
+    bit          ok;
+    if (!e.enable) return 0;
+    if (f.size() < 14) return 1;
+    mac     = {f[6], f[7], f[8], f[9], f[10], f[11]};
+    has_tag = (word_at(f, 12) == 16'h8100) || (word_at(f, 12) == 16'h88A8);
+    if (has_tag && (f.size() < 16)) return 1;
+    ok = 0;
+    for (int i = 0; i < SAV_MACS; i++) if (e.mac_valid[i] && (e.mac[i] == mac)) ok = 1;
+    if (!ok) return 1;
+    if (!has_tag) return !e.untagged_ok;
+    ok = 0;
+    for (int i = 0; i < SAV_VLANS; i++) begin
+      if (e.vlan_valid[i] && (e.vlan_id[i] == {f[14][3:0], f[15]})) ok = 1;
+    end
+    return !ok;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------
+  // Large sends
+  // ----------------------------------------------------------------------------------------
+  // One segment job of a send and what it must produce.
+  typedef struct {
+    bytes_t         data;       // data channel bytes (a continuation: payload only)
+    int unsigned    lane;       // lane of the first data byte
+    int unsigned    len;        // meta len: header plus the segment's payload
+    int unsigned    idx;        // k
+    int unsigned    off;        // k x mss
+    bit             first;
+    bit             last;
+    bit             err;        // payload read error on the segment's last beat
+    bit             flush;      // sent as a flush meta (no data)
+    bit             has_frame;
+    bytes_t         frame;
+    bit             has_cmpl;
+    ebt_tx_status_e status;
+  } seg_t;
+
+  typedef struct {
+    bit          ok;
+    bit          v4;
+    int unsigned l3;
+    int unsigned l4;
+  } tso_hdr_t;
+
+  // The header checks of a large send on its first segment as sent: TCP over IPv4 or IPv6
+  // (up to four extension headers), not a fragment, the header inside the window, the TCP
+  // header ending at hdr_end.
+  function automatic tso_hdr_t tso_check(bytes_t f, int unsigned hdr_end, int unsigned win);
+    /*verilator no_inline_task*/
+    tso_hdr_t    h;
+    int unsigned avail;
+    int unsigned off;
+    int unsigned etype;
+    int unsigned nh;
+    bit          frag;
+    bit          l3ok;
+    h     = '{ok: 0, v4: 0, l3: 0, l4: 0};
+    avail = (f.size() < win) ? f.size() : win;
+    off   = 12;
+    for (int t = 0; t < 2; t++) begin
+      if ((word_at(f, off) == 16'h8100) || (word_at(f, off) == 16'h88A8)) off += 4;
+    end
+    h.l3  = off + 2;
+    etype = word_at(f, off);
+    frag  = 0;
+    l3ok  = 0;
+    nh    = 256;
+    if ((etype == 16'h0800) && (f[h.l3][7:4] == 4) && (f[h.l3][3:0] >= 5)
+        && (h.l3 + 4 * f[h.l3][3:0] <= avail)) begin
+      l3ok = 1;
+      h.v4 = 1;
+      h.l4 = h.l3 + 4 * f[h.l3][3:0];
+      nh   = f[h.l3+9];
+      frag = f[h.l3+6][5] || (f[h.l3+6][4:0] != 0) || (f[h.l3+7] != 0);
+    end else if ((etype == 16'h86DD) && (f[h.l3][7:4] == 6) && (h.l3 + 40 <= avail)) begin
+      int n;
+      l3ok = 1;
+      nh   = f[h.l3+6];
+      h.l4 = h.l3 + 40;
+      n    = 0;
+      while ((n < 4) && ((nh == 0) || (nh == 43) || (nh == 60) || (nh == 44))) begin
+        if (h.l4 + 8 > avail) begin
+          nh = 256;
+          break;
+        end
+        if (nh == 44) frag = 1;
+        off = (nh == 44) ? 8 : 8 * (f[h.l4+1] + 1);
+        nh  = f[h.l4];
+        h.l4 += off;
+        n++;
+      end
+    end
+    h.ok = l3ok && !frag && (nh == 6) && (h.l4 + 20 <= avail) && (f[h.l4+12][7:4] >= 5)
+        && (h.l4 + 4 * f[h.l4+12][7:4] == hdr_end) && (hdr_end <= win);
+    return h;
+  endfunction
+
+  function automatic void put16(ref bytes_t b, input int unsigned ofs, int unsigned v);
+    b[ofs]   = 8'(v >> 8);
+    b[ofs+1] = 8'(v);
+  endfunction
+
+  // Segment frame k, every field and checksum computed from scratch.
+  function automatic bytes_t seg_frame(bytes_t hdr, bytes_t pay, tso_hdr_t h, int unsigned k,
+                                       int unsigned off, bit first, bit last);
+    /*verilator no_inline_task*/
+    bytes_t             f;
+    int unsigned        len;
+    int unsigned        s;
+    int unsigned        c;
+    logic        [31:0] seq;
+    f = hdr;
+    foreach (pay[i]) f.push_back(pay[i]);
+    len = f.size();
+    if (h.v4) begin
+      put16(f, h.l3 + 2, len - h.l3);
+      put16(f, h.l3 + 4, (word_at(f, h.l3 + 4) + k) & 16'hFFFF);
+      put16(f, h.l3 + 10, 0);
+      put16(f, h.l3 + 10, (~ones_sum(f, h.l3, h.l4, 0)) & 16'hFFFF);
+    end else begin
+      put16(f, h.l3 + 4, len - h.l3 - 40);
+    end
+    seq = {f[h.l4+4], f[h.l4+5], f[h.l4+6], f[h.l4+7]};
+    seq += 32'(off);
+    for (int i = 0; i < 4; i++) f[h.l4+4+i] = seq[31-8*i-:8];
+    if (!last) f[h.l4+13] &= 8'hF6;
+    if (!first) f[h.l4+13] &= 8'h7F;
+    put16(f, h.l4 + 16, 0);
+    s = 6 + (len - h.l4);
+    if (h.v4) s = ones_sum(f, h.l3 + 12, h.l3 + 20, s);
+    else s = ones_sum(f, h.l3 + 8, h.l3 + 40, s);
+    s = ones_sum(f, h.l4, len, s);
+    c = (~s) & 16'hFFFF;
+    put16(f, h.l4 + 16, c);
+    while (f.size() < 60) f.push_back(8'h00);
+    return f;
+  endfunction
+
+  // A large send cut into its segment jobs, as txdma presents them, with the expected
+  // frames and the send's one completion. err_seg: segment with a payload read error (-1:
+  // none); later segments then come as flush metas (flush_rest) or as data to be dropped.
+  function automatic void ref_tso(
+    bytes_t pkt, int unsigned hdr_len, int unsigned mss, bit vins, logic [15:0] tci, int err_seg,
+    bit flush_rest, ebt_sav_entry_t sav, int unsigned win, int unsigned beat, ref seg_t segs[$]);
+    /*verilator no_inline_task*/
+    bytes_t         hdr;
+    bytes_t         f0;
+    int unsigned    hdr_end;
+    int unsigned    pay;
+    int unsigned    nseg;
+    tso_hdr_t       h;
+    ebt_tx_status_e st0;
+    bit             failed;
+    segs.delete();
+    hdr_end = hdr_len + (vins ? 4 : 0);
+    pay     = pkt.size() - hdr_len;
+    nseg    = (pay + mss - 1) / mss;
+    for (int unsigned i = 0; i < hdr_len; i++) hdr.push_back(pkt[i]);
+    if (vins) hdr = vlan_insert(hdr, tci);
+    for (int unsigned i = 0; i < hdr_len + ((pay < mss) ? pay : mss); i++) f0.push_back(pkt[i]);
+    if (vins) f0 = vlan_insert(f0, tci);
+    h = tso_check(f0, hdr_end, win);
+    if (err_seg == 0) st0 = TXS_RD_ERR;
+    else if (sav_denied(f0, sav)) st0 = TXS_SRC_DENIED;
+    else if (!h.ok) st0 = TXS_TSO_BAD;
+    else st0 = TXS_OK;
+    failed = 0;
+    for (int unsigned k = 0; k < nseg; k++) begin
+      seg_t        g;
+      bytes_t      p;
+      int unsigned n;
+      n = (k == nseg - 1) ? pay - k * mss : mss;
+      for (int unsigned i = 0; i < n; i++) p.push_back(pkt[hdr_len+k*mss+i]);
+      g.first     = (k == 0);
+      g.last      = (k == nseg - 1);
+      g.idx       = k;
+      g.off       = k * mss;
+      g.len       = hdr_len + n;
+      g.err       = (int'(k) == err_seg);
+      g.flush     = failed && (err_seg >= 0) && flush_rest;
+      g.has_frame = 0;
+      g.has_cmpl  = 0;
+      g.status    = TXS_OK;
+      if (k == 0) begin
+        g.lane = 0;
+        g.data = {};
+        for (int unsigned i = 0; i < hdr_len + n; i++) g.data.push_back(pkt[i]);
+      end else begin
+        g.lane = hdr_end % beat;
+        g.data = p;
+      end
+      if (g.flush) g.data = {};
+      if (!failed) begin
+        if (k == 0 && st0 != TXS_OK) begin
+          g.has_cmpl = 1;
+          g.status   = st0;
+          failed     = 1;
+        end else if (g.err) begin
+          g.has_cmpl = 1;
+          g.status   = TXS_RD_ERR;
+          failed     = 1;
+        end else begin
+          g.has_frame = 1;
+          g.frame     = seg_frame(hdr, p, h, k, g.off, g.first, g.last);
+          g.has_cmpl  = g.last;
+        end
+      end
+      segs.push_back(g);
+    end
   endfunction
 
 endpackage
