@@ -73,8 +73,11 @@ Incremental update after one 16-bit field changes from ``m`` to ``m'``:
 (5) of the FPGA TCP/IP checksum paper (section on checksum incremental update), whose
 worked example is HC = 1200, m = 4006, m' = 3006, HC' = 2200. Two stages, one
 ``ones_add16`` each: ``s0 = ~HC + ~m``, then ``~(s0 + m')``. ``out_valid`` two cycles after
-``in_valid``; one update per cycle. It is built for the per-segment IPv4 header checksum of
-segmentation (not yet used by txoff).
+``in_valid``; one update per cycle; ``out_hc`` holds until the next update. Several fields
+changed at once are one change of their one's-complement sum (``~`` distributes over the
+one's-complement sum): the transmit offload pipeline updates each segment's IPv4 header
+checksum from its template's for the total length and identification together, with m and
+m' the sums of the two words before and after (:doc:`unit_txoff`, "Large sends").
 
 Assertions (ebt_csum_chk)
 -------------------------
@@ -99,10 +102,13 @@ folded (the RFC 1071 method), independently of the engine's structure.
   byte range and 4,096 random masks for 32 lanes; 2,000 random frames of 1 to 1,600 bytes at
   random start bytes, back to back, then with 30% idle cycles. 8,567 (32 lanes) and 67,639
   (8 lanes) results checked per run.
-- ``ebt_csum_incr``: the worked example 1200, 4006 -> 3006 gives 2200 (directed), and 5,000
-  random 20-byte headers where one word changes (a tenth of them a TTL-like decrement)
-  compared with a full recomputation.
+- ``ebt_csum_incr``: the worked example 1200, 4006 -> 3006 gives 2200 (directed); three
+  directed updates whose additions carry out of bit 15 and wrap around (0001 with 0000 ->
+  FFFE gives 0002, 0000 with 0001 -> FFFF gives 0001, FFFE with 8000 -> 8001 gives FFFD,
+  worked by hand); 5,000 random 20-byte headers where one word changes (a tenth of them a
+  TTL-like decrement) and 2,000 where the total length and identification change together
+  (the combined form the transmit pipeline uses), each compared with a full recomputation.
 
-Run with seeds 1, 2, 3 and 7: all pass. A planted fault (accumulator without end-around
+Run with seeds 1, 2, 3, 4 and 7: all pass. A planted fault (accumulator without end-around
 carry) is caught. Not tested: formal proof; the engine's timing is argued, not measured
 (synthesis is outside this unit's test).

@@ -175,6 +175,13 @@ module tb_csum;
 
     // Worked example, directed: 1200 with 4006 -> 3006 gives 2200.
     incr_check(16'h1200, 16'h4006, 16'h3006, 16'h2200);
+    // Carries that wrap around, worked by hand: ~0001 + ~0000 = FFFE + FFFF = 1:FFFD -> FFFE,
+    // + FFFE = 1:FFFC -> FFFD, complement 0002; ~0000 + ~0001 = FFFF + FFFE -> FFFE,
+    // + FFFF -> FFFE, complement 0001; ~FFFE + ~8000 = 0001 + 7FFF = 8000, + 8001 = 1:0001
+    // -> 0002, complement FFFD.
+    incr_check(16'h0001, 16'h0000, 16'hFFFE, 16'h0002);
+    incr_check(16'h0000, 16'h0001, 16'hFFFF, 16'h0001);
+    incr_check(16'hFFFE, 16'h8000, 16'h8001, 16'hFFFD);
 
     // Random headers: incremental update equals the recomputed checksum.
     for (int i = 0; i < 5000; i++) begin
@@ -189,6 +196,22 @@ module tb_csum;
       hdr_new      = hdr;
       hdr_new[idx] = m_new;
       incr_check(hc, hdr[idx], m_new, ref_hdr_csum(hdr_new));
+    end
+    // Two words changed at once, as for a segment's total length and identification: the
+    // update with the one's-complement sums of the old and of the new words.
+    for (int i = 0; i < 2000; i++) begin
+      logic [15:0] m_old2;
+      logic [15:0] m_new2;
+      foreach (hdr[k]) hdr[k] = 16'(rnd());
+      hdr[0]     = 16'h4500;
+      hdr[5]     = 16'h0000;
+      hc         = ref_hdr_csum(hdr);
+      hdr_new    = hdr;
+      hdr_new[1] = 16'(rnd());
+      hdr_new[2] = hdr[2] + 16'(rnd() % 64);
+      m_old2     = ~ref_hdr_csum('{hdr[1], hdr[2], 0, 0, 0, 0, 0, 0, 0, 0});
+      m_new2     = ~ref_hdr_csum('{hdr_new[1], hdr_new[2], 0, 0, 0, 0, 0, 0, 0, 0});
+      incr_check(hc, m_old2, m_new2, ref_hdr_csum(hdr_new));
     end
     done_incr = 1'b1;
   end
