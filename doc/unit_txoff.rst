@@ -202,14 +202,15 @@ Throughput
   frames between window capture and commit, the scan's one cycle per window beat (never more
   than the frame's own beats). Dual frames of one beat (up to 64 bytes) pass at one per two
   cycles, above the 100 Gb/s rate of 64-byte frames (one per 3.4 cycles).
-- The only input bubble: one cycle when VLAN insertion makes a job one beat longer.
+- Input bubbles: one cycle when VLAN insertion makes a job one beat longer, one per
+  continuation segment (the template read) and one per refused send.
 
 Latency
 -------
 
 Last beat in to frame valid at the port, idle port (measured over the test's frame mix,
-seeds 1 to 10): Dual at most 22 cycles (budget 24), Compact 27. Path for a frame ending in
-its last window beat on Dual: VLAN and route registers 2, window record 1, parse 6, scan 4
+seeds 1 to 6): Dual at most 23 cycles (budget 24), Compact 28. Path for a frame ending in
+its last window beat on Dual: VLAN and route registers 2, window record 1, parse 7, scan 4
 beats, checksum engine 6, finalize 1, header row write slot 0-1, reader read slot and RAM
 1-2 (the first row goes to the port straight from the RAM output, a RAM-to-output path of a
 row multiplexer and the padding mask). A longer frame's header is final earlier; its body
@@ -283,9 +284,12 @@ Context reuse and forgetting
   the push finish normally.
 
 Throughput and latency of segments
-  A continuation costs one input cycle more than its beats (the template read), so 1,514-byte
-  segments pass at 25 cycles each on Dual, well within the port's 61.5. The incremental update
-  adds up to two cycles to a segment whose header is final last.
+  A continuation costs one input cycle more than its beats (the template read). The unit
+  test's 64 KB send at MSS 1460 (45 segments, port always ready) took 24 cycles per segment
+  on Dual (the port's line rate is one 1,514-byte segment per 61.5) and 95 on Compact (line
+  rate 246); last beat in to the segment's frame valid at the port was at most 15 cycles on
+  Dual and 23 on Compact. The incremental update adds up to two cycles to a segment whose
+  header is final last (a short final segment).
 
 Source address check
 --------------------
@@ -306,46 +310,76 @@ Assertions (ebt_txoff_chk)
 
 Valid and payload stable until ready on meta, data, port and completion channels; port
 frames continuous once started and full beats before the last; the per-frame FIFOs (parse
-results, engine results, body sums, frame ends) never full on a push; the two window engines
-answer together; a pending body row written within one cycle; frames in flight at most 8.
+results, engine results, body sums, frame ends, source check answers) never full on a push;
+the two window engines answer together; a pending body row written within one cycle; frames
+in flight at most 8. Large sends: template reads only for a continuation that found its
+context live at its meta; a continuation's lane equal to its header length (+ 4) modulo the
+beat; one completion per send; never more credits returned than jobs taken. Source check:
+the answer is there whenever a first beat that needs it waits at the route stage.
 
 Verification
 ------------
 
 ``dv/unit/txoff`` (Dual) and ``dv/unit/txoff_compact`` (``-GCfgSel=1``), top ``tb_txoff``. A
-behavioural reference (``txoff_ref_pkg``) written from this page parses each packet with a
-plain byte loop and computes the checksums byte by byte; ``txoff_pkt_pkg`` builds packets.
-Every frame on the port is compared byte for byte, every completion field is compared, the
-credit count must equal the job count, and the port stream is checked for continuity and
-``keep``.
+behavioural reference (``txoff_ref_pkg``) written from this page and the interface page
+parses each packet with a plain byte loop and computes the checksums byte by byte; for a
+large send it cuts the segments as txdma presents them and builds every segment frame from
+scratch (lengths, identification, sequence number, flags, and both checksums recomputed in
+full, so the incremental update is checked against an independent computation);
+``txoff_pkt_pkg`` builds packets; the test answers the source check lookups from its own
+table ``SAV_LAT`` cycles later. Every frame on the port is compared byte for byte, every
+completion field is compared, the credit count must equal the job count, and the port
+stream is checked for continuity and ``keep``.
 
-- Directed (twice: at full rate, then with 20% input gaps, port ready 60%, completion ready
-  70%): TCP and UDP over IPv4 with IHL 5, 10, 15 and TCP options, with every combination of
-  offloads and VLAN insertion; TCP and UDP over IPv6 with 0 to 4 extension headers
-  (hop-by-hop, destination, routing), with insertion, and with ``ip_csum`` (malformed);
-  extension headers past the Compact window; IPv6 fragment header and IPv4 fragment;
-  one and two tags present, and a tag inserted in front; UDP results of zero (FFFF) over
-  IPv4 and IPv6; short frames (1, 14, 42, 59, 60 bytes, a 46-byte UDP frame) padded;
-  malformed requests (ARP with ``l4_csum`` or ``ip_csum``, IHL 4, TCP data offset 4, UDP
-  length mismatch, IP length beyond the frame, frame longer than the datagram, truncated
-  header, insertion into a 10-byte packet); 1,518 and 1,522 bytes with and without
-  insertion, 1,523 and 3,000 bytes (too long), ``tso`` at 1,054 (sent) and 1,523 bytes (too
-  long); read errors (short, long, and too long); stale jobs and a flush; every length from
-  1 byte to the window plus four beats.
-- Random: 1,600 jobs in four phases (random gaps up to 30%, port and completion ready down
-  to 20-30%), random tags, IPv4 options, IPv6 extension headers, TCP options, lengths, offload
-  flags, insertion, TSO flag, read errors, stale jobs and flushes, with epoch changes
-  between phases.
-- Reset under traffic: reset asserted with 200 random jobs in flight under back-pressure,
-  then the directed list again from the clean state; also run from random initial state
-  (``+verilator+rand+reset+2``).
+- Directed packets (full rate; with 20% input gaps, port ready 60%, completion ready 70%;
+  and again after a reset with jobs in flight): TCP and UDP over IPv4 with IHL 5, 10, 15 and
+  TCP options, with every combination of offloads and VLAN insertion; TCP and UDP over IPv6
+  with 0 to 4 extension headers (hop-by-hop, destination, routing), with insertion, and with
+  ``ip_csum`` (malformed); extension headers past the Compact window; IPv6 fragment header
+  and IPv4 fragment; one and two tags present, and a tag inserted in front; UDP results of
+  zero (FFFF) over IPv4 and IPv6; short frames (1, 14, 42, 59, 60 bytes, a 46-byte UDP
+  frame) padded; malformed requests (ARP with ``l4_csum`` or ``ip_csum``, IHL 4, TCP data
+  offset 4, UDP length mismatch, IP length beyond the frame, frame longer than the datagram,
+  truncated header, insertion into a 10-byte packet); 1,518 and 1,522 bytes with and without
+  insertion, 1,523 and 3,000 bytes (too long), ``tso`` without ``seg`` at 1,054 (sent) and
+  1,523 bytes (too long); read errors (short, long, and too long); flush metas; every length
+  from 1 byte to the window plus four beats.
+- Random packets: 1,600 jobs in four phases (random gaps up to 30%, port and completion
+  ready down to 20-30%), random tags, IPv4 options, IPv6 extension headers, TCP options,
+  lengths, offload flags, insertion, TSO flag, read errors and flushes.
+- Source address check: four functions (check disabled; untagged allowed; tagged only; no
+  valid entry), packets and large sends with 0, 1 and 2 tags, with and without insertion,
+  every frame first with its own random source MAC and VLAN, then made to match an entry;
+  frames of 12 to 16 bytes of a checked function.
+- Large sends, directed (full rate, then under back-pressure): payloads of 1, 2, 63, 64,
+  1,459, 1,460, 1,461, 2,921 and 10,000 bytes over IPv4 (IHL 5; IHL 15 with TCP options and
+  insertion at the largest MSS) and IPv6 (0 to 2 tags, hop-by-hop and destination options
+  headers) at odd MSS; 64 KB sends over IPv4 at 1,460 and over IPv6 with an extension header
+  at 1,001 with insertion; MSS 64 and 65 with final segments of one byte; header mismatches
+  (header length a word too long or short, with insertion, UDP, IPv4 fragment, IPv6 fragment
+  header, not IP, extension headers past the Compact window), each refused as
+  ``TXS_TSO_BAD`` with its later segments dropped silently; ``tso_bad`` metas; read errors in
+  segment 0, 1 and 2 with the later segments as flushes or as data; a queue disabled,
+  stopped or scrubbed in mid-send (later segments as data or flushes, no completion) and the
+  context reused at once; four sends back to back on one context with the smallest
+  segments.
+- Large sends, random: 160 sends in four phases, interleaved at segment boundaries with
+  packets, refused sends and flushes, up to ``tso_ctx`` sends in progress, a freed context
+  taken again first; random headers (tags, IPv4 options, IPv6 extension headers, TCP
+  options), insertion, MSS from 64 (odd values included) to the largest the header allows,
+  payloads from 1 byte to 6,000 (64 KB in the last phase), read errors, header length
+  mismatches, random source check tables; random gaps and back-pressure.
+- Reset under traffic: reset asserted with random jobs and large sends in flight under
+  back-pressure, then the directed packet list again from the clean state.
 - Latency: 60 single frames on an idle port, including frames that end in the last window
-  beat or just after it; Dual fails above 24 cycles.
+  beat or just after it; Dual fails above 24 cycles. A 64 KB send at MSS 1460: fails below
+  the port's line rate or (Dual) with a segment above 24 cycles.
 - Throughput: 100 back-to-back 1,518-byte frames.
 
-Seeds 1 to 10 pass on both configurations (and seeds 1 and 5 from random initial state).
-Planted faults (no FFFF for a zero UDP result, padding not zeroed) are caught. Yosys
-elaboration of ``ebt_txoff`` in both configurations finds no latch, loop or multiple driver.
-Not tested here: a real txdma in front (the test's driver follows the interface), frames over
-3,000 bytes, IPv6 routing headers with segments left, and coverage; timing is argued, not
-measured by synthesis.
+Seeds 1 to 6 pass on Dual and 1 to 4 on Compact. Planted faults, each caught on seed 1:
+the incremental update given the template's sum as the new value (wrong IPv4 header
+checksum), FIN and PSH kept on every segment, later segments of a failed send not dropped,
+an untagged frame passing a check without ``untagged_ok``. Not tested here: a real txdma in front (the
+test's driver follows the interface), frames over 3,000 bytes that are not large sends, IPv6
+routing headers with segments left, random initial state for the new test, and coverage;
+timing is argued, not measured by synthesis.
