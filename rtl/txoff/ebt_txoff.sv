@@ -401,82 +401,32 @@ module ebt_txoff #(
   // frame's first beat as sent (after VLAN insertion). Continuations are covered by their
   // send's first segment (same template); refused sends need no check.
   // ------------------------------------------------------------------------------------
-  logic                         sav_req;
-  logic           [SAV_LAT-1:0] sav_due;  // requests in flight, one bit per cycle of latency
-  logic                         sav_head_valid;
-  ebt_sav_entry_t               sav_head;
-  logic                         sav_f_valid;
-  ebt_sav_entry_t               sav_f;
-  logic                         sav_pop;
-  logic                         sav_f_in_ready;
-  logic                         sav_need;  // the first beat in the stage register needs the check
-  logic                         sav_deny_now;
-
-  assign sav_req             = meta_fire && !meta_flush && !txdma_txoff_meta.tso_bad && !meta_cont;
-  assign txoff_sav_req_valid = sav_req;
-  assign txoff_sav_req_func  = txdma_txoff_meta.func;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sav_due <= '0;
-    else sav_due <= {sav_due[SAV_LAT-2:0], sav_req};
-  end
-
-  // Answers wait in order for their frame's first beat; one arriving in the cycle that beat
-  // routes is used at once.
-  assign sav_head_valid = sav_f_valid || sav_due[SAV_LAT-1];
-  assign sav_head       = sav_f_valid ? sav_f : sav_txoff_rsp;
-
-  logic [$clog2(4 + 1)-1:0] sav_fifo_count;  // fill level, not needed
-  ebt_fifo #(
-    .Width($bits(ebt_sav_entry_t)),
-    .Depth(4)
-  ) u_sav_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (sav_due[SAV_LAT-1] && !(sav_pop && !sav_f_valid)),
-    .in_ready  (sav_f_in_ready),
-    .in_data   (sav_txoff_rsp),
-    .out_valid (sav_f_valid),
-    .out_ready (sav_pop && sav_f_valid),
-    .out_data  (sav_f),
-    .fifo_count(sav_fifo_count)
-  );
+  logic sav_need;  // the first beat in the stage register needs the check
+  logic sav_head_valid;
+  logic sav_deny;
+  logic sav_deny_now;
 
   assign sav_need = fb_first && !fb_job.silent && !fb_job.tso_bad
                  && !(fb_job.seg.seg && !fb_job.seg.first);
-  assign sav_pop = route_fire && sav_need;
 
-  always_comb begin
-    logic        mac_ok;
-    logic        vid_ok;
-    logic        has_tag;
-    logic [47:0] src_mac;
-    logic [11:0] vid;
-    logic [15:0] tpid;
-    src_mac = {
-      fb_data[8*6+:8],
-      fb_data[8*7+:8],
-      fb_data[8*8+:8],
-      fb_data[8*9+:8],
-      fb_data[8*10+:8],
-      fb_data[8*11+:8]
-    };
-    tpid = {fb_data[8*12+:8], fb_data[8*13+:8]};
-    vid = {fb_data[8*14+:4], fb_data[8*15+:8]};
-    has_tag = (tpid == ETH_TYPE_VLAN) || (tpid == ETH_TYPE_QINQ);
-    mac_ok = 1'b0;
-    vid_ok = 1'b0;
-    for (int unsigned i = 0; i < SAV_MACS; i++) begin
-      if (sav_head.mac_valid[i] && (sav_head.mac[i] == src_mac)) mac_ok = 1'b1;
-    end
-    for (int unsigned i = 0; i < SAV_VLANS; i++) begin
-      if (sav_head.vlan_valid[i] && (sav_head.vlan_id[i] == vid)) vid_ok = 1'b1;
-    end
-    // A frame too short to hold its source MAC and EtherType (or its whole tag) fails.
-    sav_deny_now = sav_need && sav_head.enable
-                && (!mac_ok || (fb_nb < NbW'(32'd14)) || (has_tag && (fb_nb < NbW'(32'd16)))
-                    || (has_tag ? !vid_ok : !sav_head.untagged_ok));
-  end
+  ebt_txoff_srccheck #(
+    .DataW(DataW)
+  ) u_src (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .req_valid          (meta_fire && !meta_flush && !txdma_txoff_meta.tso_bad && !meta_cont),
+    .req_func           (txdma_txoff_meta.func),
+    .txoff_sav_req_valid(txoff_sav_req_valid),
+    .txoff_sav_req_func (txoff_sav_req_func),
+    .sav_txoff_rsp      (sav_txoff_rsp),
+    .chk_pop            (route_fire && sav_need),
+    .chk_data           (fb_data[127:0]),
+    .chk_nb             (fb_nb),
+    .ans_valid          (sav_head_valid),
+    .deny               (sav_deny)
+  );
+
+  assign sav_deny_now = sav_need && sav_deny;
 
   // ------------------------------------------------------------------------------------
   // Route: header window beats to the ring, body beats to the TX buffer and the body sum
@@ -897,6 +847,6 @@ module ebt_txoff #(
   // Never low on a push (frames in flight bound them); checked by ebt_txoff_chk.
   logic unused_top;
   assign unused_top = ^{bsum_in_ready, end_in_ready, prs_fifo_ready, bsum_fifo_count,
-                       end_fifo_count, cmpl_fifo_count, sav_f_in_ready, sav_fifo_count};
+                       end_fifo_count, cmpl_fifo_count};
 
 endmodule

@@ -54,8 +54,8 @@ bind ebt_txoff ebt_txoff_chk #(
   .c_first(u_fin.c_end.job.seg.first),
   .c_ctx(CtxIdxW'(u_fin.c_end.job.seg.ctx)),
   .c_cmpl(u_fin.c_cmpl),
-  .sav_push(sav_due[SAV_LAT-1] && !(sav_pop && !sav_f_valid)),
-  .sav_in_ready(sav_f_in_ready),
+  .sav_push(u_src.push),
+  .sav_in_ready(u_src.f_in_ready),
   .sav_wait(fb_valid && sav_need),
   .sav_head_valid(sav_head_valid)
 );
