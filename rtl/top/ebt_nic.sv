@@ -537,6 +537,16 @@ module ebt_nic
   );
 
   // --------------------------------------------------------------------------------------
+  // Temporary: source address check answers tied off (every function unchecked) until the
+  // source address table is instantiated on these wires.
+  // --------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NumPorts; p++) begin : g_sav_tie
+    logic unused_sav_req;
+    assign unused_sav_req   = ^{txoff_sav_req_valid[p], txoff_sav_req_func[p]};
+    assign sav_txoff_rsp[p] = '0;
+  end
+
+  // --------------------------------------------------------------------------------------
   // per-port units: scheduler, offload, port FIFOs, parser
   // --------------------------------------------------------------------------------------
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -590,6 +600,9 @@ module ebt_nic
       .txoff_port_data       (txoff_port_data[p]),
       .txoff_port_keep       (txoff_port_keep[p]),
       .txoff_port_last       (txoff_port_last[p]),
+      .txoff_sav_req_valid   (txoff_sav_req_valid[p]),
+      .txoff_sav_req_func    (txoff_sav_req_func[p]),
+      .sav_txoff_rsp         (sav_txoff_rsp[p]),
       .txoff_cmpl_req_valid  (txoff_cmpl_req_valid[p]),
       .txoff_cmpl_req_ready  (txoff_cmpl_req_ready[p]),
       .txoff_cmpl_req        (txoff_cmpl_req[p]),
