@@ -537,16 +537,6 @@ module ebt_nic
   );
 
   // --------------------------------------------------------------------------------------
-  // Temporary: source address check answers tied off (every function unchecked) until the
-  // source address table is instantiated on these wires.
-  // --------------------------------------------------------------------------------------
-  for (genvar p = 0; p < NumPorts; p++) begin : g_sav_tie
-    logic unused_sav_req;
-    assign unused_sav_req   = ^{txoff_sav_req_valid[p], txoff_sav_req_func[p]};
-    assign sav_txoff_rsp[p] = '0;
-  end
-
-  // --------------------------------------------------------------------------------------
   // per-port units: scheduler, offload, port FIFOs, parser
   // --------------------------------------------------------------------------------------
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -684,16 +674,6 @@ module ebt_nic
     .txoff_sav_req_func (txoff_sav_req_func),
     .sav_txoff_rsp      (sav_txoff_rsp)
   );
-
-  // TEMPORARY: no lookups until txoff drives txoff_sav_req_*; the answers are not used.
-  for (genvar p = 0; p < NumPorts; p++) begin : g_sav_tmp
-    /* verilator lint_off UNUSEDSIGNAL */
-    ebt_sav_entry_t sav_rsp_unused;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign txoff_sav_req_valid[p] = 1'b0;
-    assign txoff_sav_req_func[p]  = '0;
-    assign sav_rsp_unused         = sav_txoff_rsp[p];
-  end
 
   // --------------------------------------------------------------------------------------
   // transmit DMA reader
