@@ -4,8 +4,8 @@
 //           next grant is a continuation) and hold (a probe or continuation is granted and its
 //           charge is not back). The port's context credits start at Cfg.tso_ctx; a probe
 //           takes one, a charge with ctx_rel and a ctx_free pulse return one each. The
-//           grantable mask is: not held, and a continuation, or cached packets that need no
-//           credit or find one. Per function it counts the work a search can find: pk (plain
+//           grantable mask is: enabled, not held, and a continuation, or cached packets that
+//           need no credit or find one. Per function it counts the work a search can find: pk (plain
 //           packets and continuations) and pt (packets of tso_any queues, usable only with a
 //           credit); held and mid-send queues count nothing, so a function is selected only
 //           when one of its queues can be granted and a waiting send costs no DWRR visits.
@@ -28,7 +28,10 @@ module ebt_txsched_lsend
   // Queue state of ebt_txsched_queue
   input  logic [    NumQ-1:0] q_en,
   input  logic [    NumQ-1:0] elig,          // cached packets, not just granted
+  input  logic [    NumQ-1:0] cnt_nz,        // cached packet count not zero
   output logic [    NumQ-1:0] grantable,
+  output logic [    NumQ-1:0] seg_map,       // seg_active, for the grant's job kind
+  output logic [    NumQ-1:0] tso_map,       // tso_any, for the grant's job kind
   // Configuration of queue qcq this cycle (any op clears its large-send state)
   input  logic                cfg_en,
   input  logic [      QW-1:0] qcq,
@@ -43,9 +46,8 @@ module ebt_txsched_lsend
   // Grant of queue qg (stage B)
   input  logic                g_ok,
   input  logic [      QW-1:0] qg,
-  output logic                g_allow,       // qg may be granted now
-  output logic                g_probe,
-  output logic                g_cont,
+  input  logic                g_probe,       // seg_map and tso_map of qg, read in words
+  input  logic                g_cont,
   // Grant of the last cycle (stage C); gu_ok: not overridden by a configuration of gc_q
   input  logic                gc_valid,
   input  logic                gu_ok,
@@ -123,10 +125,14 @@ module ebt_txsched_lsend
   assign h_cnt     = cnt_h + TS_CNT_W'(h_same_a);
   assign h_tso     = tso_any[h_q] || (h_same_a && a_tso);
 
-  assign grantable = ~hold & (seg_act | (elig & ~(tso_any &{NumQ{!ctx_ok}})));
-  assign g_cont    = seg_act[qg];
-  assign g_probe   = !seg_act[qg] && tso_any[qg];
-  assign g_allow   = !hold[qg] && (seg_act[qg] || !tso_any[qg] || ctx_ok);
+  // Every condition of a grant is in the bitmap (enabled, not held, a send in progress or
+  // a cached packet that needs no credit or finds one), so the grant takes the first set
+  // bit with no per-queue check after the search. A bit of a queue whose count is zero
+  // without a send in progress is never set (elig implies a count; cnt_nz keeps the rule
+  // in the bitmap rather than in a 1,024:1 read after it).
+  assign grantable = ~hold & q_en & (seg_act | (elig & cnt_nz & ~(tso_any & {NumQ{!ctx_ok}})));
+  assign seg_map   = seg_act;
+  assign tso_map   = tso_any;
 
   // Later statements win. A configuration and an availability never share a cycle; a
   // grant needs a queue without hold and a hold charge needs one with it, so those two never
