@@ -92,9 +92,13 @@ Token buckets
 -------------
 
 Tokens are signed byte counts per function. A refill walk visits one function per cycle and
-adds ``TXS_RATE`` bytes, capped at ``TXS_BURST`` (the amount ``min(rate, burst - tokens)`` is
-computed in one cycle and added in the next, so a charge in between is kept); a walk starts every ``TXS_PERIOD`` cycles
-(a period shorter than the function count stretches to it). A charge from txdma subtracts the
+adds ``TXS_RATE`` bytes, capped at ``TXS_BURST``, in three register steps: the walked
+function's tokens, rate and burst are registered; the amount ``min(rate, burst - tokens)``
+is computed in the next cycle (``burst - tokens`` and ``burst - tokens - rate`` side by side);
+it is added to the function's current tokens in the cycle after, so a charge in between is
+kept and the sum never exceeds the burst. A function is walked again only ``NumFunc`` cycles
+later (at least three, checked at elaboration), after its refill was written. A walk starts
+every ``TXS_PERIOD`` cycles (a period shorter than the function count stretches to it). A charge from txdma subtracts the
 packet's bytes (saturating) from a limited function's tokens; a refill and a charge of the
 same function in one cycle are combined. A function with negative tokens is not a
 candidate unless ``TXS_RATE.unlimited`` (the reset value) is set. The long-run rate of a
@@ -137,7 +141,7 @@ still has packets), so those searches cannot grant it again and the round-robin 
 kept; an availability event in those two cycles is folded into the re-set. A grant needs a
 non-zero count, and the count is decremented in stage C, before the queue can be granted
 again, so a queue is never granted more packets than dfetch announced. Searches and grants
-not yet counted (stages A, B, C) are subtracted from the function's packet count when the
+not yet counted (stages A, B, C and the work-count change register) are subtracted from the function's packet count when the
 function is selected.
 
 Large sends
@@ -161,8 +165,13 @@ The rules are those of :doc:`interfaces`, section "Large sends (TSO)", per queue
 * Context credits return on ``ctx_rel`` of a charge and on ``txdma_txsched_ctx_free`` (a
   pulse; both may come in one cycle). Charges and pulses are registered on entry.
 
-Grantable bitmap: ``not hold and (seg_active or (elig and (not tso_any or credit free)))``,
-a bitwise expression over the 1,024 queues; stage A's word summaries and stage B's re-read use
+Grantable bitmap: ``enabled and not hold and (seg_active or (elig and count > 0 and (not
+tso_any or credit free)))``, a bitwise expression over the 1,024 queues (``count > 0`` is a
+flag per entry of the count array); stage A's word summaries and stage B's re-read use it.
+Every condition of a grant is in the bitmap, so stage B takes the first set bit with no
+per-queue read after its search (the large-send kind of the found queue is read through the
+candidate word, a 32:1 multiplexer on the bit index); the checker asserts each condition at
+every grant (enabled, count or send in progress, not held, credit for a probe, kind). Using
 it, so with no credit left the queues whose next grant would be a probe are skipped while
 every other queue (plain packets, continuations) is scheduled as usual. A probe in stage B
 sees the credit count after the previous cycle's grant, so two probes never share one
@@ -172,8 +181,13 @@ Work per function: a queue counts, by its state, nothing while held, one continu
 ``pk`` while mid-send, its cached packets in ``pt`` while ``tso_any``, else its cached
 packets in ``pk``. Every event (availability, count update, charge ending a hold,
 configuration) adds the change of its queue's share; events of one cycle on the same
-function are summed. A function is a candidate when ``pk`` plus (with a credit free) ``pt``
-exceeds its searches in flight (counts saturated at 4 for the compare). A function whose
+function are summed. The changes are registered and added one cycle later (the event's
+state reads and the per-function sum are in different cycles), so a grant's decrement is
+claimed for one more cycle after stage C. A function is a candidate when ``pk`` plus (with a
+credit free) ``pt`` exceeds its searches in flight and grants not yet counted (stages A, B,
+C and the change register, at most four; counts saturated at 5 for the compare). Other
+events reach the counts one cycle later than their queue's state; a count that lags behind a
+disable or a probe can cost the function a miss, never a wrong grant. A function whose
 queues are all held, mid-send between segments or waiting for a credit is therefore not
 selected, so it neither costs search slots nor collects DWRR quanta for visits that would
 find nothing.
@@ -320,9 +334,9 @@ Planted faults (each on a copy, Dual unless noted): a continuation taking a pack
 continuation after the re-enable), no hold at a probe or continuation grant (caught by the
 checker's work-count range), probes never marked (a large send granted as a packet), the
 ``ctx_free`` pulse ignored (Compact: credits leak and the sends never drain) each fail the
-test. The credit check exists twice, in the grantable bitmap and as a guard at grant;
-removing either alone is not caught (the other one holds); removing both fails the test
-(the checker's probe-credit assertion).
+test. The credit check is in the grantable bitmap, with the checker's probe-credit
+assertion behind it (with the earlier guard at grant also present, removing both failed the
+test; the guard is now that assertion).
 
 Planted faults of the plain scheduler (before large sends): the drain acknowledgement
 ignoring jobs in flight, a credit off by one and a visit granted without the deficit check

@@ -130,7 +130,7 @@ module ebt_txsched_lsend
   // bit with no per-queue check after the search. A bit of a queue whose count is zero
   // without a send in progress is never set (elig implies a count; cnt_nz keeps the rule
   // in the bitmap rather than in a 1,024:1 read after it).
-  assign grantable = ~hold & q_en & (seg_act | (elig & cnt_nz & ~(tso_any & {NumQ{!ctx_ok}})));
+  assign grantable = ~hold & q_en & (seg_act | (elig & cnt_nz & ~(tso_any &{NumQ{!ctx_ok}})));
   assign seg_map   = seg_act;
   assign tso_map   = tso_any;
 
@@ -268,16 +268,49 @@ module ebt_txsched_lsend
     end
   end
 
+  // The deltas are registered and added one cycle later: the event's state reads (1,024:1
+  // multiplexers behind the availability input) and the per-function sum (a multiplexer and
+  // a five-operand add) are in different cycles. A grant's decrement is then still claimed
+  // for one cycle after stage C (r_valid below), so the lag never shows a granted packet as
+  // unclaimed work; other events only make the count lag, at worst costing a miss.
+  logic   [NumSrc-1:0] d_v;
+  logic   [ FIdxW-1:0] d_f     [NumSrc];
+  delta_t              d_dpk   [NumSrc];
+  delta_t              d_dpt   [NumSrc];
+  logic                r_valid;
+  logic   [FUNC_W-1:0] r_func;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      d_v     <= '0;
+      r_valid <= 1'b0;
+    end else begin
+      d_v     <= src_v;
+      r_valid <= gc_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    for (int s = 0; s < NumSrc; s++) begin
+      if (src_v[s]) begin
+        d_f[s]   <= src_f[s];
+        d_dpk[s] <= src_dpk[s];
+        d_dpt[s] <= src_dpt[s];
+      end
+    end
+    if (gc_valid) r_func <= gc_func;
+  end
+
   logic [TS_PK_W-1:0] pk[NumFunc];
   logic [TS_PK_W-1:0] pt[NumFunc];
 
-  // The count of function x after every event of this cycle.
+  // The count of function x after every registered event.
   function automatic logic [TS_PK_W-1:0] upd(logic [FIdxW-1:0] x, logic [TS_PK_W-1:0] v,
                                              logic pick_pt);
     delta_t r;
     r = delta_t'({2'b00, v});
     for (int s = 0; s < NumSrc; s++) begin
-      if (src_v[s] && src_f[s] == x) r = r + (pick_pt ? src_dpt[s] : src_dpk[s]);
+      if (d_v[s] && d_f[s] == x) r = r + (pick_pt ? d_dpt[s] : d_dpk[s]);
     end
     return TS_PK_W'(r);
   endfunction
@@ -290,28 +323,28 @@ module ebt_txsched_lsend
       end
     end else begin
       for (int s = 0; s < NumSrc; s++) begin
-        if (src_v[s]) begin
-          pk[src_f[s]] <= upd(src_f[s], pk[src_f[s]], 1'b0);
-          pt[src_f[s]] <= upd(src_f[s], pt[src_f[s]], 1'b1);
+        if (d_v[s]) begin
+          pk[d_f[s]] <= upd(d_f[s], pk[d_f[s]], 1'b0);
+          pt[d_f[s]] <= upd(d_f[s], pt[d_f[s]], 1'b1);
         end
       end
     end
   end
 
   // ------------------------------------------------------------------ selectable functions
-  // Work not claimed by the searches in flight (at most three); counts saturate at 4 so the
-  // compare stays small.
-  function automatic logic [2:0] sat4(logic [TS_PK_W-1:0] v);
-    return (v > TS_PK_W'(4)) ? 3'd4 : 3'(v);
+  // Work not claimed by the searches in flight and the grants not yet counted (stages A, B,
+  // C and the delta register: at most four); counts saturate at 5 so the compare stays small.
+  function automatic logic [2:0] sat5(logic [TS_PK_W-1:0] v);
+    return (v > TS_PK_W'(5)) ? 3'd5 : 3'(v);
   endfunction
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
       logic [3:0] work;
-      logic [1:0] claims;
-      work = 4'(sat4(pk[f])) + (ctx_ok ? 4'(sat4(pt[f])) : 4'd0);
-      claims = 2'(a_valid && a_func == FUNC_W'(f)) + 2'(b_valid && b_func == FUNC_W'(f)) +
-               2'(gc_valid && gc_func == FUNC_W'(f));
+      logic [2:0] claims;
+      work = 4'(sat5(pk[f])) + (ctx_ok ? 4'(sat5(pt[f])) : 4'd0);
+      claims = 3'(a_valid && a_func == FUNC_W'(f)) + 3'(b_valid && b_func == FUNC_W'(f)) +
+               3'(gc_valid && gc_func == FUNC_W'(f)) + 3'(r_valid && r_func == FUNC_W'(f));
       pk_ok[f] = (work > 4'(claims));
     end
   end
