@@ -82,6 +82,7 @@ module ebt_txsched_queue
   logic [NumQ-1:0] elig;
   logic [QW-1:0] rd_addr[NumRd];
   logic [TS_CNT_W-1:0] cnt_rd[NumRd];
+  logic [NumQ-1:0] cnt_nz;  // count not zero, per queue
   logic [FUNC_W-1:0] func_rd[NumRd];
   logic [EPOCH_W-1:0] epoch_rd[NumRd];
   logic cw_a_en;
@@ -301,7 +302,6 @@ module ebt_txsched_queue
   logic [NumQ-1:0] grantable;
   logic [NumQ-1:0] seg_map;
   logic [NumQ-1:0] tso_map;
-  logic [NumQ-1:0] cnt_nz;
   logic            g_probe;
   logic            g_cont;
 
@@ -475,8 +475,17 @@ module ebt_txsched_queue
     return pre;
   endfunction
 
-  assign c1x = c1 & (prefix_or(c1) << 1);
-  assign c2x = c2 & (prefix_or(c2) << 1);
+  if (NW == 1) begin : g_one_word
+    assign c1x = '0;
+    assign c2x = '0;
+  end else begin : g_words
+    logic [NW-2:0] pre1;  // candidates at or below each word but the last
+    logic [NW-2:0] pre2;
+    assign pre1 = (NW - 1)'(prefix_or(c1));
+    assign pre2 = (NW - 1)'(prefix_or(c2));
+    assign c1x  = c1 & {pre1, 1'b0};
+    assign c2x  = c2 & {pre2, 1'b0};
+  end
 
   ebt_txsched_ffs #(
     .N(NW)
