@@ -22,7 +22,10 @@ read_verilog $::env(EBT_NETLIST)
 link_design $::env(EBT_TOP)
 read_sdc $::env(EBT_SDC)
 if {$ebt_repair} {
-  puts "=== repair_design (fanout and load buffering before placement)"
+  # The kit's Liberty sets no fanout limit; 16 is what a buffer tree built after placement
+  # keeps a net to, so a wide enable or address net is timed through its buffer tree.
+  puts "=== repair_design (fanout and load buffering before placement, fanout 16)"
+  set_max_fanout 16 [current_design]
   repair_design
 }
 
