@@ -26,7 +26,9 @@ if {$ebt_repair} {
   # keeps a net to, so a wide enable or address net is timed through its buffer tree.
   puts "=== repair_design (fanout and load buffering before placement, fanout 16)"
   set_max_fanout 16 [current_design]
-  repair_design
+  # -pre_placement: gain-based buffering of high-fanout nets, the mode meant for a netlist
+  # without placement.
+  repair_design -pre_placement
 }
 
 # Before placement the reset trees are unbuffered single nets, so their recovery and
