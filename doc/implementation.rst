@@ -236,6 +236,55 @@ index registered on the write clock; macro read clock on the write clock) were c
 Results
 -------
 
+Units of Dual-100G Server alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-units SYN_CFG=dual`` (or ``make synth SYN_CFG=dual SYN_UNIT=<unit>`` for one)
+synthesizes each unit as its own top with the Dual parameter set (``Cfg =
+ebt_cfg_pkg::CFG_DUAL``, a per-port unit as port 0) from the same ``syn/config.mk`` and
+``syn/ebt_nic.sdc`` (in unit mode every port of the unit has 20% of its clock's period as
+input or output delay). Two figures per unit, both at the slow corner with ideal clocks: the
+netlist as synthesized (OpenSTA; a net that drives hundreds of pins is still one unbuffered
+net there, for example a write address shared by every RAM tile of a cache), and the same
+netlist after ``repair_design -pre_placement`` with a fanout limit of 16 (OpenROAD, wire load
+models, no placement), which builds the buffer trees the flow builds after placement; the
+second figure is the one that says whether the logic depth fits the 2.0 ns period.
+
+These runs were made on the design before the last changes of the session that produced
+them were merged: the function manager, queue manager and register unit before the
+function-level reset sequence, the others before the large-send and receive-error changes;
+the figures of the changed units are therefore to be measured again.
+
+========= ========= ========== ======= ====== ======= =========== =========================
+unit      WNS ps    WNS ps     cells   flops  macros  area um2    worst path after
+          synth.    buffered                                      buffering
+========= ========= ========== ======= ====== ======= =========== =========================
+regs      +1,106.8  +1,106.8     4,606    536       0        580  register read mux
+fm        +961.1    +961.1      49,784  7,643       1      9,854
+qm        +586.7    +586.7      56,805  8,601      27     32,593
+dfetch    -11,484.0 +250.9      94,740 10,791     448    135,458  state read to desc ready
+rxparse   +564.7    +703.3      88,038 18,759      22     14,985  IPv6 extension walk
+rxdma     -623.5    see below  130,397 17,224      56     23,538
+port      +553.9    +1,080.1    11,484  2,498      23      5,057
+axi       +817.3    +817.3      39,964  6,376       0      5,330
+rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671
+========= ========= ========== ======= ====== ======= =========== =========================
+
+rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design`` without
+``-pre_placement``); the pre-placement figure was not finished. Not yet synthesized alone on
+Dual: txsched (the run of the design before its timing changes was still in cell mapping
+after 80 minutes), txdma, txoff, cmpl, stats, rxbuf; no unit of Compact alone. The transmit
+scheduler's page gives Compact figures of its own unit runs (+477.9 ps after its refill and
+search changes).
+
+dfetch's 448 macros are its descriptor caches (1,024 queues x 16 descriptors each way) in
+128 x 64 register-file tiles; the kit's large single-port RAMs would hold them in far less
+area with a documented conflict rule, which is listed as a size issue.
+
+Compact, whole block
+~~~~~~~~~~~~~~~~~~~~
+
+
 Measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
 slow corner, ideal clocks and no wire load before placement). The first table is the run
 after the port FIFOs moved to ``ebt_ram_1r1w_2c``; everything after it (the failed memory

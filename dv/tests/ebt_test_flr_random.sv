@@ -111,6 +111,7 @@ class ebt_test_flr_random extends ebt_test_isol;
     if (by_disable) begin
       // The variant without the reset: the queues are disabled and drained instead.
       foreach (fs[i]) begin
+        cnt_inexact(fs[i]);
         disable_q(tq[fs[i]]);
         disable_q(rq[fs[i]]);
         env.sb.tol_deadline[tq[fs[i]].abs_q] = longint'(g_cycle) + 200;

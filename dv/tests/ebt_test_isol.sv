@@ -33,6 +33,22 @@ class ebt_test_isol extends ebt_test_base;
   function new(ebt_env e, string n);
     super.new(e, n);
     rxb = new(e.cfg);
+    // These tests predict RX drops with their admission model and compare the drop counters
+    // with it themselves (check_rx_drops); the end-of-test counter model does not see them.
+    env.sb.cnt.drops_unknown = 1;
+  endfunction
+
+  // Counters of function f and of its queues that the end-of-test check cannot predict
+  // exactly: traffic around a reset or a disable is tolerated, not predicted, and the
+  // statistics scrub races the function's counter events still in flight.
+  function void cnt_inexact(int f);
+    ebt_fn_state s;
+    s = env.model.fn[f];
+    for (int i = 0; i < ebt_cnt_model::NCNT; i++) begin
+      env.sb.cnt.mark_inexact(f, -1, i);
+      for (int k = 0; k < s.txq_count; k++) env.sb.cnt.mark_inexact(f, s.txq_base + k, i);
+      for (int k = 0; k < s.rxq_count; k++) env.sb.cnt.mark_inexact(f, s.rxq_base + k, i);
+    end
   endfunction
 
   function void expect_eq(string what, longint unsigned got, longint unsigned exp);
@@ -160,6 +176,7 @@ class ebt_test_isol extends ebt_test_base;
   // ---------------------------------------------------------------------------------------
   // Request the reset of f: by the PF through FN_FLR, or by f itself through FN_CTRL.
   task flr_request(int f, bit self);
+    cnt_inexact(f);
     if (self) env.host.reg_wr(f, R_FN_CTRL, 32'h1);
     else begin
       env.host.reg_wr(0, R_FSEL, 32'(f));
