@@ -32,7 +32,7 @@ class ebt_test_isol extends ebt_test_base;
 
   function new(ebt_env e, string n);
     super.new(e, n);
-    rxb = new(e.cfg);
+    rxb                      = new(e.cfg);
     // These tests predict RX drops with their admission model and compare the drop counters
     // with it themselves (check_rx_drops); the end-of-test counter model does not see them.
     env.sb.cnt.drops_unknown = 1;
