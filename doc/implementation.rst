@@ -281,6 +281,12 @@ dfetch's 448 macros are its descriptor caches (1,024 queues x 16 descriptors eac
 128 x 64 register-file tiles; the kit's large single-port RAMs would hold them in far less
 area with a documented conflict rule, which is listed as a size issue.
 
+RAMs added with large sends and the source address check, not yet in the macro tables of
+this page (their mapping follows the same wrappers): txdma's send descriptors per port
+(``ebt_ram_1r1w``, 80 bits x 512 rows on Dual, 32 on Compact), txoff's header templates per
+port (``ebt_ram_1r1w``, 512 bits x 64 rows on Dual, 128 x 16 on Compact) and the SAV table
+(``ebt_ram_1r1w``, 250 bits x 64 rows, one copy per port and one for register reads on Dual).
+
 Compact, whole block
 ~~~~~~~~~~~~~~~~~~~~
 

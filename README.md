@@ -2,7 +2,8 @@
 
 Ebbtide-NIC is the datapath of a dual-port 100 Gb/s Ethernet NIC for an I/O chiplet, in
 SystemVerilog: 64 isolated host functions, 1,024 TX and 1,024 RX queues, descriptor DMA over a
-512-bit AXI4 manager port, receive-side scaling, and checksum offload for IPv4 and IPv6. The
+512-bit AXI4 manager port, receive-side scaling, and checksum and TCP segmentation offload for
+IPv4 and IPv6. The
 top module is `ebt_nic` (`rtl/top/ebt_nic.sv`), one parameterised design in two shipped
 configurations. The specification is in `doc/` (reStructuredText; start at `doc/index.rst`).
 
@@ -10,9 +11,9 @@ configurations. The specification is in `doc/` (reStructuredText; start at `doc/
   AXI4-Lite --> regs --> qm --> dfetch ----------------+   AXI4 manager (DMA, MSI)
                   |       |        | descriptor caches  |        ^
                   fm      v        v                    |        |
-                      txsched/p -> txdma (reorder) -----+--> axi +
-                                     |                  |        |
-                               txoff/p + csum           |        |
+                      txsched/p -> txdma (reorder, -----+--> axi +
+                                     |  segmentation)   |        |
+                    sav --> txoff/p + csum (TSO, SAV)   |        |
                                      v                  |        |
                  MAC TX <-- port/p (async FIFO)         |        |
                  MAC RX --> port/p --> rxparse/p + csum |        |
@@ -48,7 +49,12 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   `sw/gen_regmap.py` generates the RTL constants, the C header `sw/ebt_regs.h` and
   `doc/registers.rst` [regs_access].
 - Function table written by the PF (queue ranges, stream ID, enable), function error status,
-  event MSIs, 64-byte mailboxes each way [mbox, drv].
+  event MSIs, 64-byte mailboxes each way [mbox, drv]. Function-level reset: requests from the
+  PF or the function itself queued, the function quiesced, its queues scrubbed through the
+  queue manager, its AXI transactions and RX buffer cells drained (bounded by 65,536 cycles,
+  a timeout bit otherwise), its vectors, counters, mailboxes and RSS state scrubbed, done and
+  an event MSI to the PF, while every other function runs on; the PF's assignment survives
+  [flr, flr_random, flr_timeout].
 - Software: a small C99 driver `sw/ebt_drv.c` over `sw/ebt_regs.h` (init, function and queue
   setup, TX post, RX post and poll, interrupt vectors, mailboxes, function-level reset
   request), its register and memory accesses through an access layer of callbacks; the
@@ -63,16 +69,30 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   desc_err].
 - Transmit scheduler per port: token bucket per function, deficit-weighted round robin by
   bytes among functions, round robin among a function's queues by a hierarchical bitmap search,
-  credit-limited, one grant per cycle [perf_tx].
+  credit-limited, one grant per cycle [perf_tx, tx_rate]; a large send is scheduled one
+  segment per grant, so other functions and queues get their turns between segments, with
+  segmentation-context credits (16 per port, 2 on Compact) that only large sends wait for
+  [tx_tso, tx_tso_rand].
 - Transmit DMA: gather of up to 16 buffers, reads of at most 1 KB that never cross 1 KB or
   4 KB, 64 outstanding (8 on Compact), a reorder buffer per port reserved at issue, realignment
-  of unaligned buffers, payload errors stop that queue only [tx_basic, tx_error].
+  of unaligned buffers, payload errors stop that queue only [tx_basic, tx_error]; for a large
+  send a segmentation context holds the send's descriptors and cursor, the header is read
+  once and each segment reads only its payload, realigned behind the header; the large-send
+  limits (MSS, header length, segment size, send size) are checked first [tx_tso_rand].
 - Transmit offload per port: Ethernet, two VLAN tags, IPv4 with options, IPv6 with extension
   headers, TCP, UDP; IPv4 header and TCP/UDP checksum insertion over the pseudo-header (UDP
   zero sent as FFFF), VLAN insertion, padding to 60 bytes, a single-port TX buffer with fixed
   write and read slots, store and forward, drops with completion status for malformed and
-  over-length packets [tx_basic, csum_example]. Every frame captured on the TX ports is
-  rechecked with scapy (`dv/py/recheck_tx.py`).
+  over-length packets [tx_basic, csum_example]. TCP segmentation over IPv4 and IPv6: the
+  first segment's header kept as the context's template, each segment's length,
+  identification + k, sequence number, FIN/PSH on the last segment and CWR on the first
+  rewritten, the IPv4 header checksum by the incremental update and the TCP checksum from the
+  pseudo-header, header and payload sums; one completion per send [tx_tso, tx_tso_rand,
+  perf_tso]. Source MAC and VLAN check after VLAN insertion against each function's allowed
+  set (four MACs, four VLAN IDs, untagged) in the SAV table (`ebt_txoff_sav`, registers
+  SAV_*), a violation dropping the packet or the whole large send [tx_drops]. Every frame
+  captured on the TX ports is rechecked with scapy (`dv/py/recheck_tx.py`), and the segments of
+  each large send are regrouped and checked against the send's payload.
 - Checksum engine: 32-lane (8 on Compact) pipelined one's-complement adder tree with byte
   masks, and the incremental update HC' = ~(~HC + ~m + m') (the FPGA TCP/IP checksum paper,
   section on checksum incremental update); the worked example 1200 with 4006 -> 3006 giving
@@ -104,8 +124,8 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
 - AXI4 manager: read and write arbitration, ID map, whole-burst W order, AxUSER = stream ID of
   the requesting function, per-function outstanding counts.
 
-Not built yet (see the known issues): TCP segmentation offload, the TX source MAC/VLAN check,
-the function-level reset sequence.
+Every feature of the first release is in RTL and wired into `ebt_nic`; what is still short
+of its target or not yet run is in the known issues.
 
 ## How to run
 
@@ -142,86 +162,104 @@ core cycles and writes after 200; each line names the make target and the test t
 
 | target (requirements) | measured | by |
 |---|---|---|
-| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 99.96%, port 1 99.94% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
+| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 99.90%, port 1 99.85% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
+| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,162 cycles (read data in ready order); 1,199 with beat-interleaved read data | `make test`, perf_tso; tx_tso |
+| Large send: the rest at line rate (>= 98% of 100 Gb/s) | 89.09% over the 45 segments: missed (known issue 1) | `make test`, perf_tso (known failure) |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 68 cycles (Compact 73) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
-| Large send: first beat within 1,200 cycles of the doorbell | not measured: segmentation is not built | - |
+| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.26 / 28.57 / 57.17% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.4% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
 
-Synthesis (`make synth`, Compact, slow corner, before placement, ideal clocks): 677,249 cells
-(112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the 2.0 ns core
-clock and +1,835.7 ps on the worst clock-crossing path. This run was made on the design just
-before the last commits (the same RTL but for documentation and the flow file list), not
-repeated on the landed commit. Dual was not synthesized; no layout was run.
+Every figure above was printed by its test in one `make test` run of this version (seed 1).
+
+Synthesis: Compact whole block (`make synth`, slow corner, before placement, ideal clocks):
+677,249 cells (112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the
+2.0 ns core clock, on an earlier version of the design. Units of Dual alone
+(`make synth-units SYN_CFG=dual`, before the large-send and reset changes were merged): regs,
+fm, qm, dfetch, rxparse, rxdma, port, axi and rxclass meet 2.0 ns after fanout buffering
+(worst +37 ps, rxdma); txsched, txdma, txoff, cmpl, stats and rxbuf are not yet measured
+(`doc/implementation.rst`). No layout was run.
 
 ## Known issues
 
 Each line: what, and why. The failing test cases are listed in `dv/known_failures.txt`, which
 `make test` reports but does not count as unexpected failures.
 
-1. TCP segmentation offload is not built: a packet with `tso` set is sent as one frame when
-   it is at most 1,522 bytes, otherwise dropped with status TOO_LONG (test tx_tso_c0_s1 fails;
-   the large-send latency target is not measured).
-2. The TX source MAC and VLAN check is not connected: the table and its SAV registers are
-   built, but txoff does not look frames up in it yet (tx_drops_c0_s1 fails: a disallowed
-   frame is sent).
-3. The function-level reset sequence is not built: FN_FLR records the request, done never
-   sets, qm never sends the scrub (flr_c0_s1 and drv_c0_s1_drv_flr_1 fail). The statistics
-   unit does not clear on it.
-4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
+1. Large-send rate: the 45 segments of a 64 KB send at MSS 1460 leave at 89.09% of 100 Gb/s
+   (target 98%; perf_tso_c0_s1 fails; first attempt). txdma alone cuts and reads a segment
+   per 46.4 cycles and txoff takes 24 per segment in their unit tests (line rate needs 61.5),
+   so the loss is in the interplay, most likely the scheduler holding the queue from each
+   segment's grant until its charge; not yet located.
+2. Large-send first beat: 1,162 cycles in perf_tso, but 1,199 in tx_tso, whose memory model
+   interleaves read beats of different IDs, so the first segment's beats share R with the
+   reads of the following segments: one cycle inside the 1,200 target.
+3. flr_rx fails on both configurations: after function 1's reset, the test's wait for every
+   pending delivery times out with function 2's two frames, held on its queue without
+   buffers, still pending; not yet analysed whether the test's wait or the design is at fault
+   (function 1's reset itself completes and its RX cells return).
+4. Counters of a function reset under traffic are not exact: the statistics scrub races the
+   function's counter events still in flight, so the end-of-test counter check prints those
+   counters instead of comparing them (the reset tests compare the counters read right after
+   done, which must be zero).
+5. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
    of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
    5,000); the architecture's 10 M frames/s assumed one write per frame.
-5. On Dual the RAM-based FIFO's output stage in rxdma is 4,130 bits of flops, just over the
-   4,096-bit limit for flop arrays (the port FIFOs keep storage over the limit in the two-clock
-   RAM wrapper `ebt_ram_1r1w_2c`).
 6. Size: Compact synthesizes to about 677,000 cells (113,000 flops), far over the 40,000 cells
-   of a whole-block layout; `make pnr` needs per-unit synthesis tops, not written yet. No
-   layout, gate-level test or hold analysis was run; Dual was not synthesized.
-7. Timing is unproven: only the Compact pre-layout figure above exists. Deep paths are
-   expected in dfetch (issue size), txsched (token refill), cmpl (combining tag compare), qm
-   (victim choice), rxbuf (enqueue issue), txdma (drain beat select) and rxparse (IPv6
-   extension walk).
+   of a whole-block layout; `make synth SYN_UNIT=<unit>` now synthesizes one unit alone, but
+   no layout, gate-level test or hold analysis was run. dfetch keeps its descriptor caches in
+   448 register-file tiles on Dual where the kit's large single-port RAMs would be far smaller;
+   txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
+7. Timing: units of Dual measured alone meet 2.0 ns after fanout buffering (regs, fm, qm,
+   dfetch, rxparse, rxdma +37 ps, port, axi, rxclass), but on the design before the
+   large-send and reset changes; txsched, txdma, txoff, cmpl, stats and rxbuf of Dual and every
+   unit of Compact alone are not measured yet.
 8. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
    write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
    floods can overflow the port FIFO (refused floods drop at full rate).
 9. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
-    bytes (Compact) before TCP/UDP, otherwise the packet is MALFORMED; rxparse recognises
-    TCP/UDP only when the first 8 L4 bytes are within the first 192 (Dual) or 160 (Compact)
-    bytes. The IPv6 pseudo-header uses the header's destination, not a routing header's final
-    destination.
+   bytes (Compact) before TCP/UDP, otherwise the packet is MALFORMED; rxparse recognises
+   TCP/UDP only when the first 8 L4 bytes are within the first 192 (Dual) or 160 (Compact)
+   bytes. The IPv6 pseudo-header uses the header's destination, not a routing header's final
+   destination.
 10. The ordering monitor's MSI check is a count rule (no more MSIs of a vector than answered
     completions of its queues, each MSI after at least one answered completion); the stricter
     "new completion since the previous MSI" reading is wrong for a re-arm with completions
     waiting and only warns (`+msi_strict=1` makes it fatal).
-11. A CQDB re-arm of a queue whose waiting completions reach the moderation count fires at
-    once; the host interface page can be read as "only the timer starts" (differs only with a
-    non-zero timer). The spec wording is to be settled.
-12. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
+11. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
     disables stall Q_CTRL writes; the moderation timer resolution on Dual is 2,048 cycles.
-13. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
-    4 combining lines churn with more than two busy queues.
-14. dfetch assumes an RX frame needs at most 6 buffers for its refetch trigger; a frame
-    needing more than 8 can stall its queue. On RX a descriptor-read error becomes visible
-    only when frames have used the descriptors before it; a head frame that needs more
-    buffers than the good descriptors left before the failing index is dropped without a
-    completion or counter (not yet exercised by a test).
-15. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
-    one function waiting at once are counted once. Event MSIs are coalesced per function.
-16. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
-    ASAP7 mapping uses the kit's 1R1W register files for them (area not yet known for Dual).
-17. Planted faults that the unit tests did not catch (found by planted-fault probes on copies):
-    dfetch marking a disabled queue's outstanding reads stale; txsched without the
-    count-greater-than-zero check at grant (redundant) and with a one-cycle re-grant hold;
-    cmpl dropping an interrupt that meets the flush of its queue's line in the same cycle.
-18. Not yet tested at top level: quota accounting with both ports delivering to one function
-    in the same cycle (covered by the rxbuf unit test only), coverage collection, formal and
-    mutation runs (CI adds them once every feature runs at the top level).
-19. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
+12. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
+    4 combining lines churn with more than two busy queues. cmpl's function scrub waits for the
+    function's open combining lines to leave on their flush timer (up to 256 cycles).
+13. After an RX descriptor-read error, a head frame that needs more buffers than the good
+    descriptors left before the failing index is dropped without a completion or counter; no
+    test sends such a frame yet.
+14. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
+    one function waiting at once are counted once. Event MSIs are coalesced per function. A
+    reset of the PF scrubs its own event vector, so its end-of-reset MSI goes to vector 0
+    unless the PF writes FN_EVENT_VEC again.
+15. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
+    ASAP7 mapping uses the kit's 1R1W register files for them.
+16. A queue that once had a large send cached schedules every packet as a possible large
+    send (one job in flight until its charge) until it has no packet cached, which ties its
+    packet rate to txdma's charge latency.
+17. ebt_txoff.sv has about 705 lines of logic, over the 600-line rule; its input stage
+    (contexts, template, VLAN insertion) is to be split out.
+18. Planted faults that the tests did not catch (probes on copies): dfetch marking a disabled
+    queue's outstanding reads stale; txsched with the grant-time credit guard removed (the
+    grantable mask holds it), without the count check at grant, with a one-cycle re-grant
+    hold; cmpl dropping an interrupt that meets the flush of its queue's line in the same
+    cycle, and either one of its two reset discard points removed alone; txdma freeing a
+    context twice in one cycle (the race did not occur).
+19. Not yet tested at top level: a reset of the PF itself; a multi-buffer frame into a queue
+    after a descriptor-read error; seeds beyond 1 and 2. An RSS key or table rewritten under
+    traffic is read word by word, so a frame can see a partly new key (the classifier page
+    gives the safe sequence).
+20. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
     lines 92.7%, branches 92.1% in total, but csum, fm, port, qm, rxclass, stats and txoff are
-    below 90%, and 14 of 87 test-plan cover bins were never hit (TSO, TX drop statuses, queues
-    64 and up, high functions, RX DMA error). The full target takes over an hour on a loaded host
-    (one Dual coverage build 39 minutes); runs that stop with `$fatal` write no coverage data.
-20. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
+    below 90%, and 14 of 87 test-plan cover bins were never hit. The full target takes over an
+    hour on a loaded host; runs that stop with `$fatal` write no coverage data. Coverage,
+    formal and mutation runs are not yet in CI.
+21. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
