@@ -250,8 +250,7 @@ netlist after ``repair_design -pre_placement`` with a fanout limit of 16 (OpenRO
 models, no placement), which builds the buffer trees the flow builds after placement; the
 second figure is the one that says whether the logic depth fits the 2.0 ns period.
 
-These runs were made on the design before the last changes of the session that produced
-them were merged: the function manager, queue manager and register unit before the
+These runs were made on an earlier state of the design: the function manager, queue manager and register unit before the
 function-level reset sequence, the others before the large-send and receive-error changes;
 the figures of the changed units are therefore to be measured again.
 
