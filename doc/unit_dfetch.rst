@@ -291,27 +291,12 @@ Latency and throughput
   load about half the engine's slots remain for them.
 * Streams: one descriptor per cycle per direction.
 
-Timing and size
----------------
-
-Measured on Dual-100G Server with ``make synth SYN_CFG=dual SYN_UNIT=dfetch`` (the unit
-alone, slow corner, 2.0 ns, every port with 20 % of a period as input or output delay):
-98,032 cells, 11,458 flops, 448 macros (123,284 um2 of 136,011 um2; the two descriptor
-caches' register-file tiles), worst setup slack -11,493 ps as synthesized and -5,394 ps in
-``synth_report_buffered.txt``. Both figures are fanout artifacts: before placement
-``repair_design`` inserts no buffer (it resized 114 cells and left 725 slew and 552
-capacitance violations), so the worst paths run through single nets of 258 loads (the
-stream's current-read register ``cur`` and the tag table's match into ``tag_tso``, each
-about 2.1 ns on one net) and the write address of the RX cache tiles (384 macro pins).
-An OpenROAD query on the same netlist after ``repair_design`` that lists the worst flop
-endpoints and skips paths with a net of more than 32 loads finds the worst such path at
-+453 ps. The s1 issue size (stream query, forward multiplexer, five-way minimum) reaches
-``is_n_s2`` 1.17 ns after the gate the high-fanout ``cur`` net drives, and the tag table's
-path has 0.53 ns before its high-fanout net and 0.19 ns after; both fit once those nets are
-buffered.
-No RTL change was made for timing; the figure that decides it needs the nets buffered
-(placement, or a repair that buffers unplaced nets), which the synthesis report does not
-do yet. Compact was not synthesized for this unit.
+Timing notes (not yet synthesised with the ASAP7 library): a generic-gate mapping with
+Yosys and abc (two-input gates and multiplexers, longest topological path) gives 57 levels
+for the unit (s1: stream query, forward multiplexer and the five-way minimum of the issue
+size) and 52 for the tag table (retirement priority encoder to the age-matrix update). The s2
+read-modify-write loop (forward multiplexer, 16-bit adds) is shorter. These are the first
+paths to check at 500 MHz.
 
 Verification
 ------------
