@@ -273,8 +273,8 @@ rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design
 ``-pre_placement``); the pre-placement figure was not finished. Not yet synthesized alone on
 Dual: txsched (the run of the design before its timing changes was still in cell mapping
 after 80 minutes), txdma, txoff, cmpl, stats, rxbuf; no unit of Compact alone. The transmit
-scheduler's page gives Compact figures of its own unit runs (+477.9 ps after its refill and
-search changes).
+scheduler alone on Compact gave +280.5 ps (15,360 cells, 1,253 flops) with
+``make synth SYN_CFG=compact SYN_UNIT=txsched``.
 
 dfetch's 448 macros are its descriptor caches (1,024 queues x 16 descriptors each way) in
 128 x 64 register-file tiles; the kit's large single-port RAMs would hold them in far less

@@ -162,16 +162,17 @@ core cycles and writes after 200; each line names the make target and the test t
 
 | target (requirements) | measured | by |
 |---|---|---|
-| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 99.90%, port 1 99.85% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
-| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,162 cycles (read data in ready order); 1,199 with beat-interleaved read data | `make test`, perf_tso; tx_tso |
-| Large send: the rest at line rate (>= 98% of 100 Gb/s) | 89.09% over the 45 segments: missed (known issue 1) | `make test`, perf_tso (known failure) |
+| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 100.01%, port 1 99.94% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
+| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,181 cycles (read data in ready order); 1,442 with beat-interleaved read data (known issue 2) | `make test`, perf_tso; tx_tso (known failure) |
+| Large send: the rest at line rate (>= 98% of 100 Gb/s) | 93.28% over the 45 segments: missed (known issue 1) | `make test`, perf_tso (known failure) |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 68 cycles (Compact 73) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.26 / 28.57 / 57.17% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.4% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
 
-Every figure above was printed by its test in one `make test` run of this version (seed 1).
+Every figure above was printed by its test (seed 1) on the RTL of this version; the TX rows
+were rerun after the scheduler's timing changes were backed out (known issue 7).
 
 Synthesis: Compact whole block (`make synth`, slow corner, before placement, ideal clocks):
 677,249 cells (112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the
@@ -186,14 +187,15 @@ fm, qm, dfetch, rxparse, rxdma, port, axi and rxclass meet 2.0 ns after fanout b
 Each line: what, and why. The failing test cases are listed in `dv/known_failures.txt`, which
 `make test` reports but does not count as unexpected failures.
 
-1. Large-send rate: the 45 segments of a 64 KB send at MSS 1460 leave at 89.09% of 100 Gb/s
+1. Large-send rate: the 45 segments of a 64 KB send at MSS 1460 leave at 93.28% of 100 Gb/s
    (target 98%; perf_tso_c0_s1 fails; first attempt). txdma alone cuts and reads a segment
    per 46.4 cycles and txoff takes 24 per segment in their unit tests (line rate needs 61.5),
    so the loss is in the interplay, most likely the scheduler holding the queue from each
    segment's grant until its charge; not yet located.
-2. Large-send first beat: 1,162 cycles in perf_tso, but 1,199 in tx_tso, whose memory model
-   interleaves read beats of different IDs, so the first segment's beats share R with the
-   reads of the following segments: one cycle inside the 1,200 target.
+2. Large-send first beat: 1,181 cycles in perf_tso (target 1,200), but 1,442 in tx_tso
+   (tx_tso_c0_s1 fails), whose memory model interleaves read beats of different IDs: the
+   first segment's beats share R with the reads of the following segments, which txdma
+   issues at once; with the scheduler's backed-out timing changes it was 1,199.
 3. flr_rx fails on both configurations: after function 1's reset, the test's wait for every
    pending delivery times out with function 2's two frames, held on its queue without
    buffers, still pending; not yet analysed whether the test's wait or the design is at fault
@@ -213,7 +215,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 7. Timing: units of Dual measured alone meet 2.0 ns after fanout buffering (regs, fm, qm,
    dfetch, rxparse, rxdma +37 ps, port, axi, rxclass), but on the design before the
    large-send and reset changes; txsched, txdma, txoff, cmpl, stats and rxbuf of Dual and every
-   unit of Compact alone are not measured yet.
+   unit of Compact alone are not measured yet. The scheduler's timing changes (three-step
+   token refill, look-ahead word choice, full grantable bitmap, registered work counts; Compact
+   txsched +280 ps to +478 ps) were backed out because with them tx_basic seed 2 on Dual
+   stops with 30 frames pending and no AXI request outstanding; the token refill and the
+   stage A word choice remain the expected deep paths.
 8. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
    write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
    floods can overflow the port FIFO (refused floods drop at full rate).
