@@ -168,7 +168,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 68 cycles (Compact 73) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
-| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.26 / 28.57 / 57.17% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.4% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
+| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.31 / 28.51 / 57.18% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.7% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
 
 Every figure above was printed by its test (seed 1) on the RTL of this version; the TX rows
