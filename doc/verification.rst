@@ -509,14 +509,16 @@ pending), perf_rx on Compact (known rate limit), tx_basic seed 2 on Dual (see be
 flr_random, which failed only in the end-of-test counter check: the counter model did not
 know the admission model's drops or the counters a reset scrubs. Those tests now compare the
 drop counters with their admission model only and leave the counters of a reset or disabled
-function out of the end-of-test comparison (README known issue 4); rerun on the same build
+function out of the end-of-test comparison (README known issue 5); rerun on the same build
 after that change, rx_quota, rx_quota_edge, flr_timeout and flr_random (both
 configurations, with and without ``+by_disable``) pass and flr_rx_c0_s1 fails as before. After that run the transmit scheduler's timing changes were backed out (with them
 tx_basic seed 2 on Dual stopped with frames pending; the run above counted it as a failure
 too); on the resulting RTL perf_tso gives a first beat of 1,181 cycles and segments at
 93.28% of line rate, tx_tso_c0_s1 fails its first-beat check at 1,442 cycles (read beats
 interleaved), and tx_basic seed 2, perf_tx (100.01% / 99.94%) and the other transmit runs
-listed in the README pass. The
+listed in the README pass. In the ``.ci/run`` on that RTL flr_random_c1_s1 failed (an RX
+completion of a reused queue with bytes that match no expected frame; README known issue 4),
+with every other result as above. The
 subsections below record what each part of the
 environment was run against when it was written, on the design of that time.
 
