@@ -64,9 +64,11 @@ Errors and event MSIs (``ebt_fm_err``)
 - A queue error from qm sets its cause bit, increments FN_ERR_COUNT and makes an event MSI
   pending for the function.
 - An MSI write error from cmpl (no ready) sets a pending bit per function; a priority encoder
-  takes them into the same pipeline as cause ``QERR_CMPL_WR``, without an MSI. Two MSI write
-  errors of one function that arrive while the first still waits count once (the bitmap
-  cannot lose an event, but it merges them).
+  takes them into the same pipeline as cause ``QERR_CMPL_WR``, without an MSI.
+- Every error is counted: FN_ERR_COUNT rises by exactly the number of queue errors and MSI
+  write errors of the function, however closely they arrive (cmpl can report one MSI write
+  error per cycle, several of one function back to back, while queue errors wait too). The
+  function's event MSI still coalesces (one pending bit per function).
 - Events from the two sources alternate when both wait. One event is processed every two
   cycles: the count is read in one cycle and written back incremented in the next, with no
   forwarding path, so a second event is not admitted meanwhile. Queue errors are rare, so the

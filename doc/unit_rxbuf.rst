@@ -169,6 +169,23 @@ RXB_QUOTA, RXB_POOL (per function through FSEL), RXB_POOL_SIZE and RXB_FREE as i
 :doc:`registers`; answered the cycle after the request, ``err`` zero. Reset values are zero
 as in the register map, so nothing is admitted until the PF assigns quotas or a pool.
 RXB_FREE counts the cells not holding a frame (never-used cells plus the free FIFO).
+RXB_USED (per function through FSEL) reads the function's cells charged to its quota bucket
+in [15:0] and to its pool bucket in [31:16]; RXB_POOL_USED reads the pool bucket's cells of
+all functions. Both include the reservations of frames being received (a maximum frame each
+until the frame's end trims it), so on an idle buffer they equal the cells of the stored
+frames of the function (of all functions).
+
+Changing a limit under traffic
+  RXB_QUOTA, RXB_POOL and RXB_POOL_SIZE may be written at any time, with frames of the
+  function stored, being received or being read. A written value is used by every admission
+  decision made from the second cycle after the write is answered; decisions already made
+  stand. A frame keeps the bucket it was charged to (its record holds the bucket) and its
+  cells are released to that bucket, whatever the limits are meanwhile, so no count is ever
+  charged in one bucket and released from another, and no count underflows or overflows.
+  A limit lowered below the cells in use refuses every new frame of that bucket (NO_SPACE)
+  until the use has fallen below the limit by a maximum frame; nothing stored is dropped,
+  truncated or moved between buckets by the write. A raised limit admits from the next
+  decision. Writes of the PF that change no value have no effect on any count.
 
 Latency and throughput
 ----------------------

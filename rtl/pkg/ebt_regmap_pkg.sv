@@ -870,6 +870,23 @@ package ebt_regmap_pkg;
   localparam int unsigned REG_RXB_FREE_CELLS_W = 16;
   localparam logic [15:0] REG_RXB_FREE_CELLS_RESET = 16'd0;
 
+  // RXB_USED: pf region, RO, FSEL
+  localparam logic [11:0] REG_RXB_USED = 12'h950;
+  localparam logic [31:0] REG_RXB_USED_RESET = 32'h00000000;
+  localparam int unsigned REG_RXB_USED_QUOTA_CELLS_LSB = 0;
+  localparam int unsigned REG_RXB_USED_QUOTA_CELLS_W = 16;
+  localparam logic [15:0] REG_RXB_USED_QUOTA_CELLS_RESET = 16'd0;
+  localparam int unsigned REG_RXB_USED_POOL_CELLS_LSB = 16;
+  localparam int unsigned REG_RXB_USED_POOL_CELLS_W = 16;
+  localparam logic [15:0] REG_RXB_USED_POOL_CELLS_RESET = 16'd0;
+
+  // RXB_POOL_USED: pf region, RO
+  localparam logic [11:0] REG_RXB_POOL_USED = 12'h954;
+  localparam logic [31:0] REG_RXB_POOL_USED_RESET = 32'h00000000;
+  localparam int unsigned REG_RXB_POOL_USED_CELLS_LSB = 0;
+  localparam int unsigned REG_RXB_POOL_USED_CELLS_W = 16;
+  localparam logic [15:0] REG_RXB_POOL_USED_CELLS_RESET = 16'd0;
+
   // MBOX_PF_OUT: pf region, RW, FSEL
   localparam logic [11:0] REG_MBOX_PF_OUT = 12'h980;
   localparam int unsigned REG_MBOX_PF_OUT_COUNT = 16;
