@@ -46,10 +46,14 @@ module ebt_fifo #(
   end
 
   logic            fifo_push;
+  logic            fifo_pop;
+  logic            rd_advance;  // the entry at rd_ptr leaves the array this cycle
   logic [PtrW-1:0] wr_ptr;
   logic [PtrW-1:0] rd_ptr;
 
   assign fifo_push = in_valid && in_ready;
+  assign fifo_pop  = out_valid && out_ready;
+  assign in_ready  = (fifo_count != CntW'(Depth));
 
   function automatic logic [PtrW-1:0] ptr_inc(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
@@ -63,126 +67,44 @@ module ebt_fifo #(
     end
   end
 
-  if (!RamBased) begin : g_flops
-    logic [Width-1:0] fifo_mem [Depth];
-    logic             fifo_pop;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr <= '0;
+    end else if (rd_advance) begin
+      rd_ptr <= ptr_inc(rd_ptr);
+    end
+  end
 
-    assign fifo_pop  = out_valid && out_ready;
-    assign in_ready  = (fifo_count != CntW'(Depth));
-    assign out_valid = (fifo_count != '0);
-    assign out_data  = fifo_mem[rd_ptr];
+  // Every entry held, the output stage of the RAM variants included.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_count <= '0;
+    end else if (fifo_push && !fifo_pop) begin
+      fifo_count <= fifo_count + 1'b1;
+    end else if (!fifo_push && fifo_pop) begin
+      fifo_count <= fifo_count - 1'b1;
+    end
+  end
+
+  if (!RamBased) begin : g_flops
+    logic [Width-1:0] fifo_mem[Depth];
+
+    assign rd_advance = fifo_pop;
+    assign out_valid  = (fifo_count != '0);
+    assign out_data   = fifo_mem[rd_ptr];
 
     always_ff @(posedge clk) begin
       if (fifo_push) begin
         fifo_mem[wr_ptr] <= in_data;
       end
     end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_ptr     <= '0;
-        fifo_count <= '0;
-      end else begin
-        if (fifo_pop) begin
-          rd_ptr <= ptr_inc(rd_ptr);
-        end
-        if (fifo_push && !fifo_pop) begin
-          fifo_count <= fifo_count + 1'b1;
-        end else if (!fifo_push && fifo_pop) begin
-          fifo_count <= fifo_count - 1'b1;
-        end
-      end
-    end
-  end else if (OutDepth == 1) begin : g_ram_ob1
-    // One held word (ob) plus the RAM's read data of the previous cycle (rd_pending) as a
-    // bypass; at most one of the two holds a word, so a read is issued only when neither
-    // will hold one after this cycle.
-    logic [ CntW-1:0] ram_count;  // entries in the RAM not yet read
-    logic             rd_pending;  // a RAM read was issued last cycle
-    logic             ob_valid;
-    logic [Width-1:0] ob_data;
-    logic             ram_rd;
-    logic [Width-1:0] ram_rd_data;
-    logic             ob_pop;
-    logic             held_after;  // a word is held after this cycle
-
-    assign ob_pop     = out_valid && out_ready;
-    assign out_valid  = ob_valid || rd_pending;
-    assign out_data   = ob_valid ? ob_data : ram_rd_data;
-    assign held_after = out_valid && !ob_pop;
-    assign ram_rd     = (ram_count != '0) && !held_after;
-    assign in_ready   = (fifo_count != CntW'(Depth));
-
-    ebt_ram_1r1w #(
-      .Width(Width),
-      .Depth(Depth)
-    ) u_ram (
-      .clk    (clk),
-      .wr_en  (fifo_push),
-      .wr_addr(wr_ptr),
-      .wr_data(in_data),
-      .rd_en  (ram_rd),
-      .rd_addr(rd_ptr),
-      .rd_data(ram_rd_data)
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_ptr     <= '0;
-        ram_count  <= '0;
-        rd_pending <= 1'b0;
-        ob_valid   <= 1'b0;
-      end else begin
-        rd_pending <= ram_rd;
-        if (ram_rd) begin
-          rd_ptr <= ptr_inc(rd_ptr);
-        end
-        if (fifo_push && !ram_rd) begin
-          ram_count <= ram_count + 1'b1;
-        end else if (!fifo_push && ram_rd) begin
-          ram_count <= ram_count - 1'b1;
-        end
-        ob_valid <= held_after;
-      end
-    end
-
-    // A bypassed word that does not pop is captured; a held word stays until it pops.
-    always_ff @(posedge clk) begin
-      if (rd_pending && !ob_pop) begin
-        ob_data <= ram_rd_data;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fifo_count <= '0;
-      end else if (fifo_push && !ob_pop) begin
-        fifo_count <= fifo_count + 1'b1;
-      end else if (!fifo_push && ob_pop) begin
-        fifo_count <= fifo_count - 1'b1;
-      end
-    end
   end else begin : g_ram
-    localparam int unsigned ObDepth = 2;
-
     logic [ CntW-1:0] ram_count;  // entries in the RAM not yet read
     logic             rd_pending;  // a RAM read was issued last cycle
-    logic [      1:0] ob_count;  // entries in the output stage
-    logic [Width-1:0] ob_data                                                  [ObDepth];
-    logic             ob_head;  // output stage entry at the head
     logic             ram_rd;
     logic [Width-1:0] ram_rd_data;
-    logic             ob_pop;
-    logic [      1:0] ob_count_after;
-    logic             ob_tail;  // output stage entry the arriving word goes to
 
-    assign ob_pop         = out_valid && out_ready;
-    assign ob_count_after = ob_count + {1'b0, rd_pending} - {1'b0, ob_pop};
-    // Read when the word fits the output stage even if nothing pops next cycle.
-    assign ram_rd         = (ram_count != '0) && (ob_count_after < 2'(ObDepth));
-    assign in_ready       = (fifo_count != CntW'(Depth));
-    assign out_valid      = (ob_count != '0);
-    assign out_data       = ob_data[ob_head];
+    assign rd_advance = ram_rd;
 
     ebt_ram_1r1w #(
       .Width(Width),
@@ -199,45 +121,80 @@ module ebt_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rd_ptr     <= '0;
         ram_count  <= '0;
         rd_pending <= 1'b0;
-        ob_count   <= '0;
-        ob_head    <= 1'b0;
       end else begin
         rd_pending <= ram_rd;
-        if (ram_rd) begin
-          rd_ptr <= ptr_inc(rd_ptr);
-        end
         if (fifo_push && !ram_rd) begin
           ram_count <= ram_count + 1'b1;
         end else if (!fifo_push && ram_rd) begin
           ram_count <= ram_count - 1'b1;
         end
-        ob_count <= ob_count_after;
-        if (ob_pop) begin
-          ob_head <= !ob_head;
+      end
+    end
+
+    if (OutDepth == 1) begin : g_ob1
+      // One held word (ob) plus the RAM's read data of the previous cycle (rd_pending) as a
+      // bypass; at most one of the two holds a word, so a read is issued only when neither
+      // will hold one after this cycle.
+      logic             ob_valid;
+      logic [Width-1:0] ob_data;
+      logic             held_after;  // a word is held after this cycle
+
+      assign out_valid  = ob_valid || rd_pending;
+      assign out_data   = ob_valid ? ob_data : ram_rd_data;
+      assign held_after = out_valid && !fifo_pop;
+      assign ram_rd     = (ram_count != '0) && !held_after;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ob_valid <= 1'b0;
+        end else begin
+          ob_valid <= held_after;
         end
       end
-    end
 
-    // The word read last cycle enters the output stage behind the entries it holds:
-    // (head after the pop) + (entries left after the pop) reduces to head ^ count[0].
-    assign ob_tail = ob_head ^ ob_count[0];
-
-    always_ff @(posedge clk) begin
-      if (rd_pending) begin
-        ob_data[ob_tail] <= ram_rd_data;
+      // A bypassed word that does not pop is captured; a held word stays until it pops.
+      always_ff @(posedge clk) begin
+        if (rd_pending && !fifo_pop) begin
+          ob_data <= ram_rd_data;
+        end
       end
-    end
+    end else begin : g_ob2
+      localparam int unsigned ObDepth = 2;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fifo_count <= '0;
-      end else if (fifo_push && !ob_pop) begin
-        fifo_count <= fifo_count + 1'b1;
-      end else if (!fifo_push && ob_pop) begin
-        fifo_count <= fifo_count - 1'b1;
+      logic [      1:0] ob_count;  // entries in the output stage
+      logic [Width-1:0] ob_data                                                  [ObDepth];
+      logic             ob_head;  // output stage entry at the head
+      logic [      1:0] ob_count_after;
+      logic             ob_tail;  // output stage entry the arriving word goes to
+
+      assign ob_count_after = ob_count + {1'b0, rd_pending} - {1'b0, fifo_pop};
+      // Read when the word fits the output stage even if nothing pops next cycle.
+      assign ram_rd         = (ram_count != '0) && (ob_count_after < 2'(ObDepth));
+      assign out_valid      = (ob_count != '0);
+      assign out_data       = ob_data[ob_head];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ob_count <= '0;
+          ob_head  <= 1'b0;
+        end else begin
+          ob_count <= ob_count_after;
+          if (fifo_pop) begin
+            ob_head <= !ob_head;
+          end
+        end
+      end
+
+      // The word read last cycle enters the output stage behind the entries it holds:
+      // (head after the pop) + (entries left after the pop) reduces to head ^ count[0].
+      assign ob_tail = ob_head ^ ob_count[0];
+
+      always_ff @(posedge clk) begin
+        if (rd_pending) begin
+          ob_data[ob_tail] <= ram_rd_data;
+        end
       end
     end
   end
