@@ -57,15 +57,20 @@ Payload writes
   A frame whose queue is still enabled with the sampled epoch writes its bytes into
   consecutive buffers: each AW covers the rest of the frame, of the buffer, or of the 4 KB
   page, whichever ends first (buffers are 64-byte aligned and at least 256 bytes, so every
-  piece is whole beats; strobes cut the frame's last beat). Each AW takes the next tag of a
-  ring of ``rx_wr_outst`` tags (128 Dual, 4 Compact), allocated and retired in order, so tags
-  are unique among outstanding writes. W beats come from a row buffer (4 rows, credits to
+  piece is whole beats; strobes cut the frame's last beat). Each AW takes the next entry of
+  a retirement ring of ``max(rx_wr_outst, 16)`` entries (128 Dual, 16 Compact), allocated and
+  retired in order; the entry number is the AXI tag, so tags are unique among outstanding
+  writes. Separately, at most ``rx_wr_outst`` writes (128 Dual, 4 Compact) are between the
+  load of their AW register and their response: a response frees its write slot in its own
+  cycle (an AW may be loaded in the cycle the response arrives), not at the frame's
+  retirement, so a frame that waits in the ring for cmpl to take its completion holds no
+  write slot. W beats come from a row buffer (4 rows, credits to
   rxbuf) and go out only for bursts whose AW has been accepted; each row is released to
   rxbuf when its last beat has left on W, with the row's ``free`` flag returned (a shared
   frame's cells are freed by rxbuf after its last replica). A frame whose queue was
   disabled, stopped or re-enabled since selection, or that rxbuf reports empty, is consumed
-  without writes (its descriptors and rows dropped) under a tag marked done at once, so
-  retirement order holds.
+  without writes (its descriptors and rows dropped) under a ring entry marked done at once,
+  so retirement order holds; it takes no write slot.
 
 Retirement and completion
   Tags retire in order as their responses arrive (any order, no ready); a frame retires
@@ -116,8 +121,26 @@ Latency and throughput
   on both ports. Measured: 3,000 128-byte frames on both ports over 64 queues at 167 Mpps
   (168.9 offered) with 200-cycle write responses, no drop.
 - Write responses: 128 tags cover 169 M writes/s at 200 cycles (Little's law: about 70).
-  Compact's 4 tags allow about 10 M frames/s with 200-cycle responses, the architecture's
-  stated limit.
+- Compact's 4 write slots. The memory of the performance runs answers a write 200 cycles
+  after its last W beat, so a write of ``n`` beats (16 bytes each) holds its slot for
+  ``n + 200 + 4`` cycles: measured 224 cycles for 20 beats from the AW register load to the
+  response at rxdma (the 4 are the AW register and the AXI unit's slice on the way out, its
+  B register on the way back, and the response cycle). With one write per frame of ``L``
+  bytes, 4 slots carry ``4 x 500 MHz / (ceil(L / 16) + 204)`` frames/s. At 25 Gb/s a frame
+  with its 24 bytes of preamble, FCS and gap arrives every ``0.16 x (L + 24)`` cycles, so the
+  slots keep up when ``4 x 0.16 x (L + 24) >= ceil(L / 16) + 204``, which holds from about
+  330 bytes (328). For 320 bytes: 20 beats, 224 cycles, 4 / 224 x 500 MHz = 8.93 M frames/s
+  against 9.08 M at line rate (1.7% short); for 336 bytes: 225 cycles, 8.89 M against
+  8.68 M. The architecture's "about 10 M frames/s, line rate from about 300 bytes" is
+  4 / 200 cycles, which leaves out the burst's own beats and the turnaround.
+- A frame longer than its buffer takes one write per buffer. With 256-byte buffers a
+  320-byte frame is a 16-beat and a 4-beat write; the second AW follows the first at once
+  and its beats follow the first's 16, so both hold a slot for about 220 cycles and only two
+  frames are in flight: about 4.5 M frames/s, half the line rate. Measured by ``perf_rx`` on
+  Compact with 5,000 frames at 25 Gb/s (seed 1): 320-byte frames into 256-byte buffers
+  (the default) 2,472 dropped (2,495 with the tag freed only at retirement); into 512-byte
+  buffers (``+rx_buf_log2=9``) 65 dropped; 336-byte frames into 512-byte buffers
+  (``+rx_frame_len=336 +rx_buf_log2=9``) none, and none at 352 and 384 bytes.
 - Per queue: a head frame's next head event comes 3 cycles after its dequeue and the queue is
   eligible 2 cycles later, so one queue alone sustains about one frame per 8 cycles.
 

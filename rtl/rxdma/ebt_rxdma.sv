@@ -77,11 +77,15 @@ module ebt_rxdma
   localparam int unsigned NumQ = Cfg.num_rxq;
   localparam int unsigned QIdxW = ebt_cfg_pkg::idx_w(NumQ);
   localparam int unsigned FlyW = 10;  // frames between selection and retirement, counted
+  // Retirement ring of the writer: at least 16 entries, so that frames waiting for their
+  // completion to be taken (cmpl has its own write limit) never hold back payload writes
+  // when the payload write limit is small (Compact: 4).
+  localparam int unsigned RetDepth = (Cfg.rx_wr_outst < 16) ? 16 : Cfg.rx_wr_outst;
 
   if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
     $error("ebt_rxdma: inconsistent configuration");
   end
-  if ((1 << FlyW) <= (Cfg.rx_wr_outst + 4 * FrmCredits)) begin : g_bad_fly
+  if ((1 << FlyW) <= (RetDepth + 4 * FrmCredits)) begin : g_bad_fly
     $error("ebt_rxdma: FlyW too small for the frames in flight");
   end
 
@@ -211,7 +215,8 @@ module ebt_rxdma
   ebt_rxdma_wr #(
     .Cfg       (Cfg),
     .FrmCredits(FrmCredits),
-    .RowCredits(RowCredits)
+    .RowCredits(RowCredits),
+    .RetDepth  (RetDepth)
   ) u_wr (
     .clk           (clk),
     .rst_n         (rst_n),

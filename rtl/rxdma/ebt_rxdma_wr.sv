@@ -2,8 +2,9 @@
 // Function: for each selected frame it asks rxbuf for the frame and dfetch for the frame's
 //           descriptors (frame and descriptor credits are taken first); it then writes the
 //           payload into consecutive buffers of the queue's buffer size, one AW per piece
-//           split at buffer ends and 4 KB boundaries, each with its own tag (Outst tags in
-//           a ring, allocated and retired in order), and streams the rows from rxbuf onto W,
+//           split at buffer ends and 4 KB boundaries, each with its own tag (RetDepth tags in
+//           a ring, allocated and retired in order; at most Outst of them are AXI writes
+//           without their response, the slot freed at the response), and streams rows onto W,
 //           releasing each row to rxbuf once its last beat has left on W. A frame whose
 //           queue was disabled or re-enabled since issue (epoch), stopped before issue, or
 //           stopped by a write error, or that rxbuf found flushed, is consumed without
@@ -23,6 +24,7 @@ module ebt_rxdma_wr
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg        = ebt_cfg_pkg::CFG_DUAL,
   parameter  int unsigned           FrmCredits = 8,
   parameter  int unsigned           RowCredits = 4,
+  parameter  int unsigned           RetDepth   = 16,
   localparam int unsigned           NumQ       = Cfg.num_rxq,
   localparam int unsigned           QIdxW      = ebt_cfg_pkg::idx_w(NumQ),
   localparam int unsigned           DataW      = Cfg.data_w,
@@ -89,7 +91,8 @@ module ebt_rxdma_wr
 );
 
   localparam int unsigned Outst = Cfg.rx_wr_outst;
-  localparam int unsigned TagW = $clog2(Outst);
+  localparam int unsigned TagW = $clog2(RetDepth);
+  localparam int unsigned OutstW = $clog2(Outst + 1);
   localparam int unsigned BeatB = DataW / 8;
   localparam int unsigned BeatShift = $clog2(BeatB);
   localparam int unsigned DescDepth = 32;
@@ -99,8 +102,9 @@ module ebt_rxdma_wr
   localparam int unsigned FrmCntW = $clog2(FrmCredits + 1);
   localparam int unsigned DescCntW = $clog2(DescDepth + 1);
 
-  if ((Outst & (Outst - 1)) != 0 || Outst < 2 || TagW > AXI_TAG_W) begin : g_bad_outst
-    $error("ebt_rxdma_wr: rx_wr_outst must be a power of two that fits the tag");
+  if (Outst < 1 || RetDepth < Outst || (RetDepth & (RetDepth - 1)) != 0 || RetDepth < 2 ||
+      TagW > AXI_TAG_W) begin : g_bad_outst
+    $error("ebt_rxdma_wr: RetDepth a power of two, at least rx_wr_outst, that fits the tag");
   end
 
   typedef struct packed {
@@ -301,23 +305,25 @@ module ebt_rxdma_wr
   );
 
   // ------------------------------------------------------------------ tags
-  logic [Outst-1:0] tag_done;
-  logic [Outst-1:0] tag_err;
-  logic [Outst-1:0] tag_last;
-  logic [Outst-1:0] tag_dummy;
-  logic [   TagW:0] alloc_ptr;
-  logic [   TagW:0] ret_ptr;
-  logic             tag_room;
-  logic             tag_alloc;
-  logic             tag_alloc_last;
-  logic             tag_alloc_dummy;
-  logic             ret_step;
-  logic [ TagW-1:0] alloc_tag;
-  logic [ TagW-1:0] ret_tag;
+  logic [RetDepth-1:0] tag_done;
+  logic [RetDepth-1:0] tag_err;
+  logic [RetDepth-1:0] tag_last;
+  logic [RetDepth-1:0] tag_dummy;
+  logic [      TagW:0] alloc_ptr;
+  logic [      TagW:0] ret_ptr;
+  logic                tag_room;
+  logic [  OutstW-1:0] wr_outst;  // AXI writes loaded into the AW register, no response yet
+  logic                wr_room;
+  logic                tag_alloc;
+  logic                tag_alloc_last;
+  logic                tag_alloc_dummy;
+  logic                ret_step;
+  logic [    TagW-1:0] alloc_tag;
+  logic [    TagW-1:0] ret_tag;
 
   assign alloc_tag = alloc_ptr[TagW-1:0];
   assign ret_tag   = ret_ptr[TagW-1:0];
-  assign tag_room  = ((alloc_ptr - ret_ptr) != (TagW + 1)'(Outst));
+  assign tag_room  = ((alloc_ptr - ret_ptr) != (TagW + 1)'(RetDepth));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,9 +410,23 @@ module ebt_rxdma_wr
 
   assign aw_free = !aw_valid || aw_ready;
   assign wi_room = (wi_count < ($clog2(WiDepth + 1))'(WiDepth - 1));
-  assign aw_load  = (ag_state == AG_RUN) && buf_valid && aw_free && tag_room && wi_room &&
-                    (!chunk_frame_last || ci_in_ready);
+  assign aw_load  = (ag_state == AG_RUN) && buf_valid && aw_free && tag_room && wr_room &&
+                    wi_room && (!chunk_frame_last || ci_in_ready);
+  // A discarded frame takes a ring entry that is done at once, and no write slot.
   assign disc_finish = (ag_state == AG_DISC) && (d_left == '0) && !aw_valid && tag_room && wi_room;
+
+  // The write limit counts from the AW register load to the response; a response in this
+  // cycle frees its slot for a load in the same cycle (b_valid is a register output of the
+  // AXI unit). A frame that waits in the ring for its completion to be taken holds no slot.
+  assign wr_room = (wr_outst != OutstW'(Outst)) || b_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_outst <= '0;
+    end else if (aw_load != b_valid) begin
+      wr_outst <= aw_load ? wr_outst + 1'b1 : wr_outst - 1'b1;
+    end
+  end
 
   // A buffer is loaded in the start cycle and whenever the previous one is used up.
   logic buf_load;
@@ -529,13 +549,13 @@ module ebt_rxdma_wr
   logic ci_valid;
   logic ci_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // fill level not needed: tags bound it
-  logic [$clog2(Outst+1)-1:0] ci_count;
+  logic [$clog2(RetDepth+1)-1:0] ci_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ebt_fifo #(
     .Width   ($bits(cinfo_t)),
-    .Depth   (Outst),
-    .RamBased(($bits(cinfo_t) * Outst) > 4096)
+    .Depth   (RetDepth),
+    .RamBased(($bits(cinfo_t) * RetDepth) > 4096)
   ) u_ci (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -617,9 +617,11 @@ module tb_rxbuf #(
     int     q;
     int     slot;
   } brec_t;
-  awrec_t awq                 [  $];
-  brec_t  bq                  [  $];
-  bit     tag_busy            [128];
+  awrec_t awq                                                             [  $];
+  brec_t  bq                                                              [  $];
+  bit     tag_busy                                                        [128];
+  int     n_wr_outst = 0;  // writes accepted on AW without their response
+  int     max_wr_outst = 0;
   longint first_aw_cycle = -1;
 
   initial begin
@@ -647,6 +649,10 @@ module tb_rxbuf #(
         if (int'(aw.func) != a.q / QPF) fail("AW function is not the queue's owner");
         if (tag_busy[a.tag]) fail("write tag reused while outstanding");
         tag_busy[a.tag] = 1'b1;
+        n_wr_outst++;
+        if (n_wr_outst > max_wr_outst) max_wr_outst = n_wr_outst;
+        if (n_wr_outst > int'(Cfg.rx_wr_outst))
+          fail($sformatf("%0d payload writes outstanding, limit %0d", n_wr_outst, Cfg.rx_wr_outst));
         b_out[a.q][a.slot]++;
         b_seen[a.q][a.slot] = 1'b1;
         awq.push_back(a);
@@ -700,6 +706,7 @@ module tb_rxbuf #(
           b.resp = bq[pick].err ?
             (($urandom_range(0, 1) != 0) ? AXI_RESP_DECERR : AXI_RESP_SLVERR) : AXI_RESP_OKAY;
           tag_busy[bq[pick].tag] = 1'b0;
+          n_wr_outst--;
           b_out[bq[pick].q][bq[pick].slot]--;
           bq.delete(pick);
         end
@@ -1363,7 +1370,9 @@ module tb_rxbuf #(
         fail($sformatf("function %0d accounting leaked", f));
       if (!fm_idle[f]) fail($sformatf("function %0d not idle at the end", f));
     end
-    $display("completions %0d, drops %p", n_cmpl, drops);
+    if (n_wr_outst != 0) fail($sformatf("%0d payload writes without a response", n_wr_outst));
+    $display("completions %0d, drops %p, payload writes outstanding at most %0d (limit %0d)",
+             n_cmpl, drops, max_wr_outst, Cfg.rx_wr_outst);
     $display("TEST PASSED");
     $finish;
   end
