@@ -365,7 +365,8 @@ cmpl: ``<c>_axi_aw_valid``, ``_ready``, ``<c>_axi_aw`` (``ebt_axi_req_t``); ``<c
 (``ebt_axi_binfo_t``), *no ready*. A client's W beats follow its AW order; the axi unit sends a
 client's whole W burst after granting its AW and before another client's W. AxID is
 ``{client, tag}`` (ID map in :doc:`unit_axi`); AxSIZE is the full beat, AxBURST INCR, AxUSER the
-stream ID of ``func``. A client limits its own outstanding requests to its tag space and keeps
+stream ID of ``func``. A client limits its own outstanding requests to its tag space (a write
+client to ``rx_wr_outst`` or ``cmpl_wr_outst`` writes) and keeps
 tags unique among its outstanding requests (rxdma may reuse a write tag: same-ID writes are
 answered in order).
 

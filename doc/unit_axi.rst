@@ -71,6 +71,15 @@ Latency and throughput
 - One AR, one AW and one W beat per cycle sustained; R and B one per cycle (the port's rate).
   Arbitration alternates between two requesting clients, so each gets at least every second
   grant.
+- Write slots: the unit adds no limit of its own; rxdma keeps at most ``rx_wr_outst``
+  payload writes (128 Dual, 4 Compact) and cmpl at most ``cmpl_wr_outst`` completion and MSI
+  writes (32 Dual, 4 Compact) between AW and B, which the checker asserts on the manager
+  port. Between a B on the port and the AW that reuses its slot there are 3 cycles: the B
+  input register, the client's AW register and the AW slice. With a memory that answers
+  200 cycles after the last W beat, a burst of ``n`` beats therefore holds its slot for
+  about ``n + 204`` cycles, not 200: on Compact, 4 slots carry 4 x 500 MHz / 224 = 8.93 M
+  writes/s of 320 bytes (20 beats). The receive rates that follow from it are in
+  :doc:`unit_rxdma` ("Latency and throughput").
 - ``axi_fm_rd_outst`` / ``axi_fm_wr_outst``: +1 two cycles after the request's handshake
   cycle, -1 three cycles after the RLAST or B handshake cycle. The count is never below the
   true number of outstanding transactions, which is what function-level reset needs.
@@ -91,8 +100,9 @@ Assertions (``ebt_axi_chk``, ``ebt_axi_outst_chk``)
 Manager-port AR, AW and W payload stable while valid and not ready; client AR/AW held while
 waiting; no burst crosses a 4 KB boundary (AR and AW addresses and lengths); requests name an
 existing function; a read ID is never reissued while outstanding; a reused write ID keeps its
-stream ID; R and B only for outstanding IDs; the order FIFO never overflows; counts never go
-below zero or past their maximum. Checks start the cycle after reset release.
+stream ID; R and B only for outstanding IDs; the order FIFO never overflows; writes
+outstanding on the port per write client (by AWID[7] and BID[7]) within ``rx_wr_outst`` and
+``cmpl_wr_outst``; counts never go below zero or past their maximum. Checks start the cycle after reset release.
 
 Verification
 ------------
@@ -114,6 +124,7 @@ configurations. A planted fault (order FIFO popped on
 every W beat instead of WLAST) fails the test.
 
 Not done: per-function or per-client outstanding limits inside this unit (clients limit
-themselves to their tag space, as :doc:`interfaces` specifies). Line coverage (Verilator,
+themselves, as :doc:`interfaces` specifies; the per-client write limits are asserted, the
+read limits are not). Line coverage (Verilator,
 ``dv/unit/axi``, seed 1): every line of ``ebt_axi``; branch and toggle coverage not
 collected; formal not run.

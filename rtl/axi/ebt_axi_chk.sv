@@ -2,7 +2,9 @@
 // Function: manager-port AR, AW and W hold while valid && !ready; client requests hold too;
 //           no burst crosses a 4 KB boundary; requests name an existing function; a read ID
 //           is not reissued while outstanding; a reused write ID keeps its function; R and B
-//           only for outstanding IDs; the write order FIFO never overflows.
+//           only for outstanding IDs; the write order FIFO never overflows; writes outstanding
+//           on the manager port per write client within its limit (rx_wr_outst for rxdma,
+//           cmpl_wr_outst for cmpl).
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_axi_chk
@@ -188,6 +190,36 @@ module ebt_axi_chk
       end
     end
   end
+
+  // Writes outstanding per client on the manager port (AW handshake to B), against the
+  // configuration's limits; counted here from the port alone.
+  localparam int unsigned WrCntW = 8;
+  logic [WrCntW-1:0] wr_outst_rx;
+  logic [WrCntW-1:0] wr_outst_cm;
+  logic              aw_rx;
+  logic              aw_cm;
+  logic              b_rx;
+  logic              b_cm;
+
+  assign aw_rx = aw_fire && (m_axi_awid[AXI_ID_W-1] == AXI_WR_CLIENT_RXDMA);
+  assign aw_cm = aw_fire && (m_axi_awid[AXI_ID_W-1] == AXI_WR_CLIENT_CMPL);
+  assign b_rx  = b_fire && (m_axi_bid[AXI_ID_W-1] == AXI_WR_CLIENT_RXDMA);
+  assign b_cm  = b_fire && (m_axi_bid[AXI_ID_W-1] == AXI_WR_CLIENT_CMPL);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wr_outst_rx <= '0;
+      wr_outst_cm <= '0;
+    end else begin
+      wr_outst_rx <= wr_outst_rx + WrCntW'(aw_rx) - WrCntW'(b_rx);
+      wr_outst_cm <= wr_outst_cm + WrCntW'(aw_cm) - WrCntW'(b_cm);
+    end
+  end
+
+  a_rxdma_wr_limit :
+  assert property (@(posedge core_clk) disable iff (!chk_on) 32'(wr_outst_rx) <= Cfg.rx_wr_outst);
+  a_cmpl_wr_limit :
+  assert property (@(posedge core_clk) disable iff (!chk_on) 32'(wr_outst_cm) <= Cfg.cmpl_wr_outst);
 
   a_rd_id_unique :
   assert property (@(posedge core_clk) disable iff (!chk_on) ar_fire |-> !rd_busy[m_axi_arid]);
