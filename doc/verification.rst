@@ -269,8 +269,10 @@ perf_tx        1518-byte frames (both checksums offloaded) from 64 queues of 16 
                (320 bits per port clock at 100 Gb/s) and must reach 98% on every port; per-
                function byte share printed.
 perf_rx        128-byte IPv4 UDP frames at line rate on every port (Compact: 320-byte, its stated
-               limit) to 64 RSS queues of function 1 (Compact: 4), writes answered after 200
-               cycles; prints "D drops in N frames" (N = 100,000 by default) and fails on any.
+               limit) to 64 RSS queues of function 1 (Compact: 4), 256-byte buffers, writes
+               answered after 200 cycles; prints "D drops in N frames" (N = 100,000 by default)
+               and fails on any. ``+rx_frame_len`` and ``+rx_buf_log2`` set the frame length and
+               the buffer size (Compact also runs 336-byte frames into 512-byte buffers).
 rx_latency     eight 60-byte frames (64 on the wire) on an idle block, each after 1,000 idle
                cycles; cycles from the last beat at the MAC to the AW valid of the completion
                write, minus the payload's write-response wait (B cycle minus last W cycle);
@@ -548,7 +550,9 @@ rx_latency                   pass: 64 cycles (265 with the payload write-respons
 rx_isolation                 pass: no drop of function 1 in 400 frames under 14,510 flood frames;
                              Compact pass (7,200 flood frames)
 perf_rx                      pass: 0 drops in 100,000 frames at line rate on both ports; Compact
-                             (320-byte frames at 25 Gb/s) fails: 2,495 drops in 5,000 frames
+                             (320-byte frames at 25 Gb/s, 256-byte buffers: two writes per
+                             frame) fails: 2,472 drops in 5,000 frames; 336-byte frames into
+                             512-byte buffers pass (0 drops in 5,000)
 perf_tx                      pass: 100.0% of 100 Gb/s on both ports (320 bits per port clock);
                              bytes per function within 2.2% of each other; Python recheck passes;
                              Compact pass (100.0% of 25 Gb/s)

@@ -1,8 +1,10 @@
 // ebt_test_perf_rx: receive throughput. 128-byte IPv4 UDP frames at the line rate on every
-// port (Compact: 320-byte frames, its documented limit) to function 1, spread by RSS over 64
+// port (Compact: 320-byte frames, the architecture's limit) to function 1, spread by RSS over 64
 // RX queues (Compact: 4); writes answered after 200 core cycles; the host keeps buffers
 // posted. Counts the frames that never arrive ("drops in N frames"); any drop fails.
-// +frames=N sets N (default 100000, the requirement's figure).
+// +frames=N sets N (default 100000, the requirement's figure). +rx_frame_len=L and
+// +rx_buf_log2=B set the frame length and the RX buffer size 2^B (defaults 128 or 320 bytes
+// and 256-byte buffers), for the Compact figures of one payload write per frame.
 class ebt_test_perf_rx extends ebt_test_base;
   function new(ebt_env e);
     super.new(e, "perf_rx");
@@ -14,6 +16,7 @@ class ebt_test_perf_rx extends ebt_test_base;
     int n;
     int nq;
     int flen;
+    int buf_log2;
     int sent;
     int drops;
     longint unsigned t0;
@@ -25,6 +28,9 @@ class ebt_test_perf_rx extends ebt_test_base;
     env.host.cq_arm    = 0;
     nq                 = (env.cfg.num_rxq >= 128) ? 64 : 4;
     flen               = (env.cfg.cfg_sel == 0) ? 128 : 320;
+    buf_log2           = 8;
+    void'($value$plusargs("rx_frame_len=%d", flen));
+    void'($value$plusargs("rx_buf_log2=%d", buf_log2));
     env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
     env.host.pf_assign(1, 1, 1, 1, nq, stream_of(1));
     rx_buffer_split('{0, 1});
@@ -34,7 +40,7 @@ class ebt_test_perf_rx extends ebt_test_base;
     env.host.msi_setup(1, 0, 1);
     for (int q = 0; q < nq; q++) begin
       ebt_q_state s;
-      env.host.q_setup(1, q, 1, 9, 9, 8, 0, 16, 100, s);
+      env.host.q_setup(1, q, 1, 9, 9, buf_log2, 0, 16, 100, s);
       qs.push_back(s);
     end
     rss_spread(1, nq);
@@ -74,8 +80,9 @@ class ebt_test_perf_rx extends ebt_test_base;
     t1 = g_cycle;
     wait_quiet(20000, drops);
     drops += int'(env.sb.n_rx_dropped);
-    $display("%s: %0d frames of %0d bytes sent in %0d core cycles (%0d per port at line rate)",
-             name, n, flen, t1 - t0, n / int'(env.cfg.num_ports));
+    $display("%s: %0d frames of %0d bytes (%0d-byte buffers) sent in %0d core cycles (%0d %s",
+             name, n, flen, 1 << buf_log2, t1 - t0, n / int'(env.cfg.num_ports),
+             "per port at line rate)");
     $display("%s: %0d drops in %0d frames", name, drops, n);
     if (drops != 0) begin
       $fatal(1, "%s: %0d of %0d frames were not delivered", name, drops, n);

@@ -169,7 +169,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 68 cycles (Compact 73) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.31 / 28.51 / 57.18% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.7% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
-| Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
+| Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 6); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
 
 Every figure above was printed by its test (seed 1) on the RTL of this version; the TX rows
 were rerun after the scheduler's timing changes were backed out (known issue 8).
@@ -209,9 +209,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    function's counter events still in flight, so the end-of-test counter check prints those
    counters instead of comparing them (the reset tests compare the counters read right after
    done, which must be zero).
-6. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
-   of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
-   5,000); the architecture's 10 M frames/s assumed one write per frame.
+6. Compact receive rate: 320-byte frames at 25 Gb/s into 256-byte buffers lose about half
+   (perf_rx_c1_s1_frames_5000 fails: 2,472 of 5,000 dropped). Each frame is two payload
+   writes (256 and 64 bytes), and the requirements' 4 writes outstanding, answered 200
+   cycles after their last beat, carry two frames per about 222 cycles (4.5 M of the 9.08 M
+   frames/s of line rate). With one write per frame (512-byte buffers) a write of n beats
+   holds its slot n + 204 cycles, so line rate needs frames of about 330 bytes and more:
+   320-byte frames lose 65 of 5,000, 336-byte frames none (receive DMA writer page, "Latency
+   and throughput"). The architecture's 10 M frames/s from about 300 bytes is 4 writes per
+   200 cycles and leaves out each burst's own beats and the turnaround.
 7. Size: Compact synthesizes to about 677,000 cells (113,000 flops), far over the 40,000 cells
    of a whole-block layout; `make synth SYN_UNIT=<unit>` now synthesizes one unit alone, but
    no layout, gate-level test or hold analysis was run. dfetch keeps its descriptor caches in
