@@ -110,7 +110,8 @@ Verification
 ``dv/unit/axi`` (Dual-100G Server) and ``dv/unit/axi_compact`` (Single-25G Compact),
 ``tb_axi``: 1,500 random bursts per client (random function, address, 1 to 64 beats inside a
 4 KB page, mostly aligned, some unaligned starts, unique tags, up to 24 outstanding per
-client, random valid gaps); W beats offered as soon as their AW is offered. A memory model with
+client and a write client no more than its configured limit (4 each on Compact), random
+valid gaps); W beats offered as soon as their AW is offered. A memory model with
 random ready and latency returns read beats of different IDs interleaved and out of order,
 answers writes out of order, and answers SLVERR and DECERR for two address regions. Checked:
 every AR/AW field (ID, address, length, size, burst, cache, prot, AxUSER against the function
@@ -120,8 +121,9 @@ equal an independent count taken on the manager port (at the latencies above) in
 cycle, and all counts are zero after the traffic. Back-pressure and client gaps change every
 500 cycles. One reset in the middle of the traffic drops what is in flight (clients and memory
 model forget it, counts restart at zero) and the traffic continues. Seeds 1-3 pass on both
-configurations. A planted fault (order FIFO popped on
-every W beat instead of WLAST) fails the test.
+configurations (rerun on both with the write clients' limits). A planted fault (order FIFO
+popped on every W beat instead of WLAST) fails the test (rerun on Compact); write clients
+with 24 writes outstanding fail the checker's limit assertion on Compact.
 
 Not done: per-function or per-client outstanding limits inside this unit (clients limit
 themselves, as :doc:`interfaces` specifies; the per-client write limits are asserted, the

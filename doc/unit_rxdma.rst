@@ -156,6 +156,10 @@ Verification
 
 Tested together with rxbuf by ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``; see
 :doc:`unit_rxbuf` for the list. SLVERR and DECERR are injected at random on the failing buffer.
+The testbench's memory counts the payload writes between AW and B and fails above
+``rx_wr_outst`` (it prints the largest count: 4 on Compact, 16 on Dual with its short
+responses); a planted fault that ignores the write limit fails it on Compact. At the top
+level the AXI unit's checker asserts the same limit on the manager port.
 The stop after a descriptor-read error is tested at the top level by ``desc_err`` (RX rounds:
 every frame placed before the failing beat written and completed, then the stop with cause and
 index); dfetch's side of the ``last`` availability by the dfetch unit test.

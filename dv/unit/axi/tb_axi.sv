@@ -25,6 +25,12 @@ module tb_axi;
   localparam int unsigned StrbW = DataW / 8;
   localparam int unsigned OutstW = AXI_ID_W + 1;
   localparam int unsigned MaxOutst = 24;  // per client, below the 128 tags
+  // Write clients keep to their configured limits as well (rxdma, cmpl), which the unit's
+  // checker asserts on the manager port.
+  localparam int unsigned WrLimit[2] = '{
+    (Cfg.rx_wr_outst < MaxOutst) ? Cfg.rx_wr_outst : MaxOutst,
+    (Cfg.cmpl_wr_outst < MaxOutst) ? Cfg.cmpl_wr_outst : MaxOutst
+  };
 
   logic core_clk = 1'b0;
   logic core_rst_n = 1'b0;
@@ -337,7 +343,7 @@ module tb_axi;
       end else begin
         if (wc_aw_valid[c] && wc_aw_ready[c]) wc_aw_valid[c] <= 1'b0;
         if ((!wc_aw_valid[c] || wc_aw_ready[c]) && traffic_on && issued < NumBursts
-            && open < MaxOutst && $urandom_range(
+            && open < WrLimit[c] && $urandom_range(
             99
           ) >= gap_pct) begin
           logic         [AXI_TAG_W-1:0] t;
