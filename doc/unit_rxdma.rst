@@ -123,9 +123,10 @@ Latency and throughput
 - Write responses: 128 tags cover 169 M writes/s at 200 cycles (Little's law: about 70).
 - Compact's 4 write slots. The memory of the performance runs answers a write 200 cycles
   after its last W beat, so a write of ``n`` beats (16 bytes each) holds its slot for
-  ``n + 200 + 4`` cycles: measured 224 cycles for 20 beats from the AW register load to the
-  response at rxdma (the 4 are the AW register and the AXI unit's slice on the way out, its
-  B register on the way back, and the response cycle). With one write per frame of ``L``
+  ``n + 204`` cycles: measured 224 cycles for 20 beats from the AW register load to the
+  response at rxdma (the n beats, the memory's 200 cycles, and about 4 cycles of registers
+  and handshakes: the AW register and the AXI unit's AW slice, the first W beat one cycle
+  behind its AW, the AXI unit's B register). With one write per frame of ``L``
   bytes, 4 slots carry ``4 x 500 MHz / (ceil(L / 16) + 204)`` frames/s. At 25 Gb/s a frame
   with its 24 bytes of preamble, FCS and gap arrives every ``0.16 x (L + 24)`` cycles, so the
   slots keep up when ``4 x 0.16 x (L + 24) >= ceil(L / 16) + 204``, which holds from about
@@ -138,9 +139,10 @@ Latency and throughput
   and its beats follow the first's 16, so both hold a slot for about 220 cycles and only two
   frames are in flight: about 4.5 M frames/s, half the line rate. Measured by ``perf_rx`` on
   Compact with 5,000 frames at 25 Gb/s (seed 1): 320-byte frames into 256-byte buffers
-  (the default) 2,472 dropped (2,495 with the tag freed only at retirement); into 512-byte
-  buffers (``+rx_buf_log2=9``) 65 dropped; 336-byte frames into 512-byte buffers
-  (``+rx_frame_len=336 +rx_buf_log2=9``) none, and none at 352 and 384 bytes.
+  (the default) 2,472 dropped; into 512-byte buffers (``+rx_buf_log2=9``) 65 dropped;
+  336-byte frames into 512-byte buffers (``+rx_frame_len=336 +rx_buf_log2=9``) none, and
+  none at 352 and 384 bytes. With the write slot freed only at the frame's in-order
+  retirement (two cycles later) the first two were 2,495 and 108.
 - Per queue: a head frame's next head event comes 3 cycles after its dequeue and the queue is
   eligible 2 cycles later, so one queue alone sustains about one frame per 8 cycles.
 
