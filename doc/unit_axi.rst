@@ -71,6 +71,15 @@ Latency and throughput
 - One AR, one AW and one W beat per cycle sustained; R and B one per cycle (the port's rate).
   Arbitration alternates between two requesting clients, so each gets at least every second
   grant.
+- Write slots: the unit adds no limit of its own; rxdma keeps at most ``rx_wr_outst``
+  payload writes (128 Dual, 4 Compact) and cmpl at most ``cmpl_wr_outst`` completion and MSI
+  writes (32 Dual, 4 Compact) between AW and B, which the checker asserts on the manager
+  port. Between a B on the port and the AW that reuses its slot there are 3 cycles: the B
+  input register, the client's AW register and the AW slice. With a memory that answers
+  200 cycles after the last W beat, a burst of ``n`` beats therefore holds its slot for
+  about ``n + 204`` cycles, not 200: on Compact, 4 slots carry 4 x 500 MHz / 224 = 8.93 M
+  writes/s of 320 bytes (20 beats). The receive rates that follow from it are in
+  :doc:`unit_rxdma` ("Latency and throughput").
 - ``axi_fm_rd_outst`` / ``axi_fm_wr_outst``: +1 two cycles after the request's handshake
   cycle, -1 three cycles after the RLAST or B handshake cycle. The count is never below the
   true number of outstanding transactions, which is what function-level reset needs.
@@ -91,8 +100,9 @@ Assertions (``ebt_axi_chk``, ``ebt_axi_outst_chk``)
 Manager-port AR, AW and W payload stable while valid and not ready; client AR/AW held while
 waiting; no burst crosses a 4 KB boundary (AR and AW addresses and lengths); requests name an
 existing function; a read ID is never reissued while outstanding; a reused write ID keeps its
-stream ID; R and B only for outstanding IDs; the order FIFO never overflows; counts never go
-below zero or past their maximum. Checks start the cycle after reset release.
+stream ID; R and B only for outstanding IDs; the order FIFO never overflows; writes
+outstanding on the port per write client (by AWID[7] and BID[7]) within ``rx_wr_outst`` and
+``cmpl_wr_outst``; counts never go below zero or past their maximum. Checks start the cycle after reset release.
 
 Verification
 ------------
@@ -100,7 +110,8 @@ Verification
 ``dv/unit/axi`` (Dual-100G Server) and ``dv/unit/axi_compact`` (Single-25G Compact),
 ``tb_axi``: 1,500 random bursts per client (random function, address, 1 to 64 beats inside a
 4 KB page, mostly aligned, some unaligned starts, unique tags, up to 24 outstanding per
-client, random valid gaps); W beats offered as soon as their AW is offered. A memory model with
+client and a write client no more than its configured limit (4 each on Compact), random
+valid gaps); W beats offered as soon as their AW is offered. A memory model with
 random ready and latency returns read beats of different IDs interleaved and out of order,
 answers writes out of order, and answers SLVERR and DECERR for two address regions. Checked:
 every AR/AW field (ID, address, length, size, burst, cache, prot, AxUSER against the function
@@ -110,10 +121,12 @@ equal an independent count taken on the manager port (at the latencies above) in
 cycle, and all counts are zero after the traffic. Back-pressure and client gaps change every
 500 cycles. One reset in the middle of the traffic drops what is in flight (clients and memory
 model forget it, counts restart at zero) and the traffic continues. Seeds 1-3 pass on both
-configurations. A planted fault (order FIFO popped on
-every W beat instead of WLAST) fails the test.
+configurations (rerun on both with the write clients' limits). A planted fault (order FIFO
+popped on every W beat instead of WLAST) fails the test (rerun on Compact); write clients
+with 24 writes outstanding fail the checker's limit assertion on Compact.
 
 Not done: per-function or per-client outstanding limits inside this unit (clients limit
-themselves to their tag space, as :doc:`interfaces` specifies). Line coverage (Verilator,
+themselves, as :doc:`interfaces` specifies; the per-client write limits are asserted, the
+read limits are not). Line coverage (Verilator,
 ``dv/unit/axi``, seed 1): every line of ``ebt_axi``; branch and toggle coverage not
 collected; formal not run.
