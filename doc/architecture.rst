@@ -170,5 +170,10 @@ Performance arithmetic (Dual-100G Server, 500 MHz core, memory reads 500 cycles,
   Little's law at 200 cycles of write latency: about 70 writes in flight; 128 are allowed.
 - RX latency budget, last beat to completion AW: FIFO 8, parse final 12, enqueue 8, select to
   payload AW 20, completion 12: 60 of the 150 allowed, plus the payload's write response.
-- Single-25G Compact keeps 8 reads and 4 writes outstanding: with 200-cycle write responses it
-  sustains about 10 M RX frames/s, which is 25 Gb/s for frames of about 300 bytes and more.
+- Single-25G Compact keeps 8 reads and 4 writes outstanding. A write holds its slot for its
+  own beats, the 200-cycle response and about 4 cycles of registers, so with one write per
+  frame (a buffer that holds the frame whole) it sustains 4 x 500 MHz / (beats + 204) RX
+  frames/s: 25 Gb/s line rate for frames of about 330 bytes and more. An earlier estimate of
+  about 10 M frames/s from about 300 bytes counted 200 cycles per write and left out the
+  burst's beats and the turnaround; the arithmetic is in :doc:`unit_rxdma`. A frame spread
+  over two buffers takes two slots and halves the rate.
