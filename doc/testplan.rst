@@ -81,6 +81,8 @@ RX payload write error (DMA error flag, stop)    completion flag, Q_STATUS, even
 completion ring phase bit and wrap               polling by phase across wraps                rx_basic, perf_rx
 interrupt moderation count and timer, re-arm     MSI count and order; count, timer window and tx_basic, rx_basic, msi
                                                  every case of the re-arm rule, step by step
+MSIs never more than armings (enable, CQDB       ordering monitor, every MSI of a queue       all
+with the arm bit): a firing disarms              vector that is not an event vector
 MSI vector data, mask, pending                   MSI data checked; address/data read back;    tx_basic (data), msi
                                                  masked vector: pending, one MSI on unmask
 MSI after the completion's write response        ordering monitor                             tx_basic, rx_basic

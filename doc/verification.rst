@@ -141,9 +141,16 @@ Ordering monitor
   An AXI listener that knows every ring, buffer and vector address. (1) No RX completion write
   (its AW valid) before the write response of every payload write to the lines of the
   buffers it names. (2) No MSI of a queue vector before the write response of a completion of
-  a queue using it; and, by default, not without a completion written since the previous MSI
-  of the vector unless the moderation timer can have expired (``+msi_strict=0`` turns the
-  second part into a warning). (3) AxUSER of every
+  a queue using it, and never more MSIs of a vector than completion entries of its queues
+  answered before them; an MSI without a completion written since the previous MSI of the
+  vector, unless the moderation timer can have expired, is printed as a warning (a re-arm
+  with completions still waiting sends one legitimately; ``+msi_strict=1`` makes it an
+  error). Arming rule: never more MSIs of a queue vector than armings of its queues accepted
+  on the AXI4-Lite port before the MSI's AW (a queue enable, or a CQDB with the arm bit),
+  since a firing disarms the queue and only those arm it again; the monitor follows QSEL and
+  Q_IRQ for each queue's vector, and leaves out the vectors that function events may use (a
+  vector ever written to the function's FN_EVENT_VEC, and vector 0 from reset and after a
+  function-level reset until FN_EVENT_VEC is written). (3) AxUSER of every
   request equals the stream ID of the function whose memory it addresses (each function has
   its own 256 MB window above 4 GB). (4) No request crosses 4 KB.
 
@@ -742,7 +749,7 @@ A second planted fault, on another copy: the queue manager's ownership check acc
 relative queue equal to the function's count (``<=`` for ``<``). db_foreign (Dual, seed 1)
 fails at once: the window write through QSEL = count reached the next function's queue and
 read back DEAD0000 instead of zero.
-=======
+
 Formal proofs
 -------------
 

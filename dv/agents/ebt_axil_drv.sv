@@ -12,6 +12,7 @@ class ebt_axil_drv;
   longint unsigned n_wr = 0;
   longint unsigned n_rd = 0;
   longint unsigned last_wr_cycle = 0;  // core cycle at which the last write's AW and W were both in
+  ebt_order_mon omon;  // told of every write when its AW and W are both in (MSI arming rule)
 
   function new(virtual ebt_axil_if v, ebt_rng r);
     vif = v;
@@ -78,6 +79,7 @@ class ebt_axil_drv;
       if (aw_done && w_done && !both) begin
         both          = 1;
         last_wr_cycle = g_cycle + 1;
+        if (omon != null) omon.note_reg_wr(addr, data);
       end
       if (vif.bready && vif.bvalid) begin
         b_done = 1;

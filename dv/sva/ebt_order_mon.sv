@@ -8,6 +8,9 @@
 //              at least one completion of its own: count, timer or re-arm with completions
 //              waiting); +msi_strict=1 adds the stricter reading "a new completion since the
 //              previous MSI", which a re-arm with waiting completions legitimately breaks;
+//              and never more MSIs of a queue vector than armings of its queues before them
+//              (a firing disarms the queue; only an enable or a CQDB with the arm bit arms
+//              it), for every vector that is not its function's event vector;
 //          (3) AxUSER of every request equals the stream ID of the function whose memory it
 //              addresses; (4) no request crosses a 4 KB boundary.
 // Records the AW-valid cycle of every completion entry for latency measurements.
@@ -30,6 +33,15 @@ class ebt_order_mon extends ebt_axi_listener;
   longint unsigned n_msi_no_new = 0;
   int n_msi[int];  // {func, vector} -> MSIs seen
   bit msi_strict = 0;  // +msi_strict=1: an MSI without a new completion since the last fails
+  // Arming rule, from the register writes as the AXI4-Lite driver has them accepted.
+  int qsel_of[int];  // function -> {rx, relative queue} of its QSEL
+  int qvec_of[int];  // {function, rx, relative queue} -> vector of its Q_IRQ
+  int arms[int];  // {func, vector} -> queue enables and CQDBs with the arm bit so far
+  int n_msi_armed[int];  // {func, vector} -> MSIs checked against arms
+  bit ev_set[int];  // function -> FN_EVENT_VEC written nonzero since reset or its last FLR
+  bit ev_vec[int];  // {func, vector} -> ever written as the function's event vector
+  int fsel = -1;  // the PF's FSEL
+  longint unsigned n_arm_checked = 0;
 
   function new(ebt_mem m, int unsigned bb);
     int v;
@@ -52,6 +64,67 @@ class ebt_order_mon extends ebt_axi_listener;
     cq_b.delete();
     last_msi.delete();
     n_msi.delete();
+    qsel_of.delete();
+    qvec_of.delete();
+    arms.delete();
+    n_msi_armed.delete();
+    ev_set.delete();
+    ev_vec.delete();
+  endfunction
+
+  // Register write accepted on the AXI4-Lite port (AW and W in): page f, offset, data.
+  // Tracks QSEL and Q_IRQ to know each queue's vector, counts the armings (Q_CTRL enable,
+  // CQDB with the arm bit) per vector, and the vectors that function events may use
+  // (FN_EVENT_VEC; vector 0 from reset and after a function-level reset).
+  function void note_reg_wr(bit [31:0] addr, bit [31:0] d);
+    int f;
+    int off;
+    int q;
+    f   = int'(addr >> 12);
+    off = int'(addr[11:0]);
+    q   = qsel_of.exists(f) ? qsel_of[f] : 0;
+    case (off)
+      R_QSEL: qsel_of[f] = (int'(d[16]) << 10) | int'(d[9:0]);
+      R_Q_IRQ: qvec_of[(f<<11)|q] = int'(d[3:0]);
+      R_Q_CTRL: if (d[0] && qvec_of.exists((f << 11) | q)) count_arm(f, qvec_of[(f<<11)|q]);
+      R_CQDB: begin
+        q = (int'(d[30]) << 10) | int'(d[25:16]);
+        if (d[31] && qvec_of.exists((f << 11) | q)) count_arm(f, qvec_of[(f<<11)|q]);
+      end
+      R_FN_EVENT_VEC: begin
+        ev_vec[(f<<4)|int'(d[3:0])] = 1;
+        if (d[3:0] != 0) ev_set[f] = 1;
+      end
+      R_FN_CTRL: if (d[0]) ev_set[f] = 0;
+      R_FN_FLR: if (d[0] && f == 0 && fsel >= 0) ev_set[fsel] = 0;
+      R_FSEL: if (f == 0) fsel = int'(d[5:0]);
+      default: ;
+    endcase
+  endfunction
+
+  local function void count_arm(int f, int v);
+    arms[(f<<4)|v] = arms.exists((f << 4) | v) ? arms[(f<<4)|v] + 1 : 1;
+  endfunction
+
+  // Arming rule for an MSI of {func, vector} k seen at AW valid cycle c.
+  local function void check_armed(int k, longint c);
+    int a;
+    if (ev_vec.exists(k)) return;
+    if ((k & 15) == 0 && !(ev_set.exists(k >> 4) && ev_set[k>>4])) return;
+    n_arm_checked++;
+    n_msi_armed[k] = n_msi_armed.exists(k) ? n_msi_armed[k] + 1 : 1;
+    a              = arms.exists(k) ? arms[k] : 0;
+    if (n_msi_armed[k] > a)
+      $fatal(
+        1,
+        "order_mon: MSI %0d of function %0d vector %0d (AW valid at %0d) but only %0d %s",
+        n_msi_armed[k],
+        k >> 4,
+        k & 15,
+        c,
+        a,
+        "armings (queue enables, CQDBs with the arm bit) of its queues before it"
+      );
   endfunction
 
   function void add_queue(ebt_q_state qs);
@@ -115,6 +188,7 @@ class ebt_order_mon extends ebt_axi_listener;
         bit any;
         ok  = 0;
         any = 0;
+        check_armed(k, t.valid_cycle);
         if (cq_b.exists(k))
           foreach (cq_b[k][i]) begin
             if (cq_b[k][i] <= t.valid_cycle) any = 1;

@@ -35,6 +35,7 @@ class ebt_env;
     omon  = new(mem, cfg.beat_bytes);
     host  = new(cfg, axil, mem, rng, model, sb, cov, omon);
     axi.add_listener(omon);
+    axil.omon = omon;
     axi.add_listener(host);
     cap_fd = 0;
     if (cap_file != "") begin
