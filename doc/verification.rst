@@ -238,7 +238,7 @@ Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, 
 (perf_tx, perf_rx), ``+pkts=N`` (reset_traffic, second burst), ``+sends=N`` (tx_tso_rand,
 default 48 Dual, 24 Compact), ``+window=N`` (tx_rate, core cycles per measurement window,
 default 100,000 Dual, 200,000 Compact), ``+frames=N`` (cmpl_race, rx_dma_err), ``+rounds=N``
-(desc_err), ``+steps=N`` (mbox), ``+pkts=N`` and ``+drv_flr=1`` (drv). Every test prints
+(desc_err, 1 to 16: round p fails descriptor 8 + p of the 24 posted), ``+steps=N`` (mbox), ``+pkts=N`` and ``+drv_flr=1`` (drv). Every test prints
 ``TEST PASSED`` or stops with ``$fatal``. Every test that reaches its end compares all
 counters with the counter model (``ebt_cnt_check``): each function reads its own page only,
 64-bit counters low word then high, two functions' reads interleaved.
@@ -749,6 +749,56 @@ A second planted fault, on another copy: the queue manager's ownership check acc
 relative queue equal to the function's count (``<=`` for ``<``). db_foreign (Dual, seed 1)
 fails at once: the window write through QSEL = count reached the next function's queue and
 read back DEAD0000 instead of zero.
+
+Seed sweep
+----------
+
+The random and mixed tests were run beyond the fixed seeds of ``dv/tests/tests.txt`` with
+``dv/tests/run_test.sh`` (random initial state seeded by the seed, Python recheck of every
+TX capture): tx_tso_rand, tx_basic ``+pkts=300``, rx_basic, rx_filter, rx_quota,
+reset_traffic, tx_drops, desc_err, rx_dma_err, cmpl_race, mbox, msi, port_reset and drv, on a
+host shared with other builds (load average 20 to 55 on 8 cores), so fewer seeds were run
+than planned:
+
+- Dual: seeds 2 and 3 of all 14 tests (28 runs); seed 2 of tx_tso_rand ``+sends=200``,
+  tx_basic ``+pkts=2000``, cmpl_race ``+frames=1000`` and desc_err ``+rounds=40``.
+- Compact: seeds 2 to 4 of all 14 tests and seed 5 of tx_tso_rand (43 runs); seeds 2 and 3
+  of all 14 again in a coverage build (``--coverage-line --coverage-user``), with every
+  line of the test list that is not long as the baseline.
+- Every line of the test list at its own seed, both configurations, for the run times below.
+
+Result: every run passed except the known failures of ``dv/known_failures.txt`` (same first
+error each time) and desc_err ``+rounds=40``, a test limit: round p fails descriptor 8 + p
+of the 24 posted, so round 16 places the error on a descriptor that is never posted and the
+queue rightly shows no error. The test now refuses a ``+rounds`` outside 1 to 16.
+No RTL fault was found by the extra seeds.
+
+Coverage of the extra seeds (Compact): against the union of the test list's runs, seeds 2
+and 3 of the 14 tests hit no RTL line or branch and no cover bin that the fixed seeds miss.
+The only differences are points hit in every test of one seed and none of another, from the
+random initial state before reset (combinational blocks evaluated on non-reset datapath
+registers: the register slice, the queue manager's miss path, the statistics unit's second
+receive-drop pipeline, which Compact instantiates but never feeds, so its random initial key
+stays for the whole run). The random tests thus reach their coverage on the fixed seeds; the
+cover bins the test list misses on Compact (TX completion status 6 "flushed", TX packets
+without L4, functions 16 and up and queues 8 and up, which Compact does not have) need new
+test cases, not seeds. No seed was added to the test list.
+
+MSI arming rule. Most runs print warnings of an MSI with no completion written since the
+vector's previous MSI (about 12 a run, 1,600 in the sweep), which a re-arm with completions
+waiting produces legitimately, so that check cannot fail by default. A trace of rx_basic
+(Compact, seed 2) showed each such MSI following a CQDB with the arm bit, with one MSI per
+arming of the queue (48 MSIs for 49 armings, and likewise on every vector). The ordering
+monitor now also checks that rule (above). With it, every line of the test list on Compact
+gives the same result as before (perf_tx and perf_rx not rerun); it has not yet been run on
+Dual.
+
+Run times (seconds, one run at a time of two, load average 20 to 55; a build with two
+Verilator jobs): Dual build 1,447, Compact build 347, the Compact coverage build 967. The
+test list's runs take 2,707 s in sequence, 2,031 on Dual and 676 on Compact; five runs take
+55% of it: perf_rx Dual (100,000 frames) 601, tx_rate Dual 361 and Compact 176, perf_tx Dual
+199 and Compact 148; then flr_rx Dual 106, msi Dual 78, perf_rx Compact 69, flr_timeout Dual
+68; every other run takes under 60 s, most 5 to 30 s.
 
 Formal proofs
 -------------

@@ -167,6 +167,9 @@ class ebt_test_desc_err extends ebt_test_base;
     ebt_q_state br;
     int nrounds;
     if (!$value$plusargs("rounds=%d", nrounds)) nrounds = 8;
+    // Round p fails descriptor 8 + p of the 24 posted: positions beyond 23 are never fetched.
+    if (nrounds < 1 || nrounds > 16)
+      $fatal(1, "%s: +rounds=%0d outside 1..16 (error at descriptors 8..23)", name, nrounds);
     env.axi.interleave = 1;
     env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
     env.host.pf_assign(1, 1, 1, 1, 1, stream_of(1));
