@@ -790,8 +790,12 @@ waiting produces legitimately, so that check cannot fail by default. A trace of 
 (Compact, seed 2) showed each such MSI following a CQDB with the arm bit, with one MSI per
 arming of the queue (48 MSIs for 49 armings, and likewise on every vector). The ordering
 monitor now also checks that rule (above). With it, every line of the test list on Compact
-gives the same result as before (perf_tx and perf_rx not rerun); it has not yet been run on
-Dual.
+gives the same result as before (perf_rx not rerun), and so do seed 2 of reset_traffic and
+cmpl_race; it has not yet been run on Dual. Planted fault, on a copy outside the project:
+the completion engine's firing leaving the queue armed. On Compact, rx_basic (seed 2) then
+stops at the arming rule (the sixth MSI of function 1's vector 2 after five armings) and msi
+at its own count (two MSIs of a disarmed vector); tx_basic (seed 1) still passes, its queues
+using vector 0, which the rule leaves out as a possible event vector.
 
 Run times (seconds, one run at a time of two, load average 20 to 55; a build with two
 Verilator jobs): Dual build 1,447, Compact build 347, the Compact coverage build 967. The
