@@ -790,8 +790,8 @@ waiting produces legitimately, so that check cannot fail by default. A trace of 
 (Compact, seed 2) showed each such MSI following a CQDB with the arm bit, with one MSI per
 arming of the queue (48 MSIs for 49 armings, and likewise on every vector). The ordering
 monitor now also checks that rule (above). With it, every line of the test list on Compact
-gives the same result as before (perf_rx not rerun), and so do seeds 2 to 5 of the 14 sweep
-tests there (56 runs). On Dual, the test list's lines of rx_basic (seeds 1 and 2), tx_basic,
+gives the same result as before (perf_rx not rerun), and so do seeds 3 to 5 of the 14 sweep
+tests there (42 runs) and seed 2 of rx_basic, reset_traffic and cmpl_race. On Dual, the test list's lines of rx_basic (seeds 1 and 2), tx_basic,
 msi, mbox, drv (with and without ``+drv_flr=1``), cmpl_race, tx_error, rx_dma_err,
 port_reset, reset_traffic, desc_err, tx_tso_rand, flr and db_foreign pass with it; each test
 prints how many MSIs it checked and how many against the armings (tx_basic on Dual 108 of
