@@ -75,6 +75,14 @@ RX latency <= 150 cycles                         measured, asserted             
 RX quota / common pool admission                 admission model (quota, pool limit, pool     rx_quota, flr_rx
                                                  size); RXB_FREE, RXB settings, drop and
                                                  packet counters per function and queue
+RXB_USED (quota and pool cells per function),    against the admission model where the        rx_quota,
+RXB_POOL_USED                                    buffer is idle; cells of the held frames     rx_quota_edge,
+                                                 in the bucket admission chose; 0/0 and 0     rx_limit_change
+                                                 once every frame is delivered
+RXB_QUOTA, RXB_POOL, RXB_POOL_SIZE changed       window admission model (exact outside the    rx_limit_change
+under traffic: raised, lowered below the use,    stated windows); no frame cut, certain drops
+unchanged, while frames arrive and are read      never delivered, drop counters exact; no
+                                                 count moved between buckets or wrapped
 isolation: flooding function without buffers     other function's drops                       rx_isolation
 RX payload write error (DMA error flag, stop)    completion flag, Q_STATUS, event MSI, other  rx_dma_err
                                                  functions untouched (SLVERR and DECERR)
@@ -85,6 +93,9 @@ MSI vector data, mask, pending                   MSI data checked; address/data 
                                                  masked vector: pending, one MSI on unmask
 MSI after the completion's write response        ordering monitor                             tx_basic, rx_basic
 function-event MSI on errors                     MSI on FN_EVENT_VEC                          tx_error
+every MSI write error counted (FN_ERR_COUNT),    FN_ERR_COUNT equal to the error responses    msi_err_count
+back to back and interleaved across functions,   the memory agent answered per function;
+cause QERR_CMPL_WR, no event MSI                 FN_ERR_CAUSE, FN_STATUS, W1C; others 0
 AxUSER = stream ID of the function               ordering monitor, every request              all
 AXI protocol, 4 KB rule, W count, WLAST          ebt_axi_mgr_chk, ordering monitor            all
 MAC stream rules                                 ebt_axis_chk, MAC TX monitor                 all

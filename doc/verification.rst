@@ -66,6 +66,15 @@ dv/model/ebt_cov.sv             covergroups (packet types, lengths, offload flag
                                 flags, function and queue spread)
 dv/model/ebt_rxb_model.sv       receive-buffer admission model (below)
 dv/model/ebt_cov_adm.sv         covergroup of admission at a quota edge (same-cycle pair x outcome)
+dv/model/ebt_rxb_win.sv         admission under limits changed by the PF while frames arrive, with
+                                bounds over the decision, trim and write windows (below);
+                                ``ebt_rxb_lim`` (a limit's writes and when each may apply) and
+                                ``ebt_rxb_frm`` (a frame's possible outcomes)
+dv/tests/ebt_rxb_use.sv         RXB_USED and RXB_POOL_USED reads against expected cells (exact or
+                                bounds); mismatches reported at the end of the test
+dv/tests/ebt_msi_err_mon.sv     AXI listener: MSI writes answered with an error or OKAY per
+                                function, at their write response, with the order and cycle of
+                                each error
 dv/tests/ebt_test_isol.sv       common steps of the FLR and RX isolation tests: FLR request and
                                 wait, what a reset clears and keeps, counter and RXB reads against
                                 the admission model, filter commands with status and slot
@@ -126,6 +135,26 @@ Admission model
   the tests that compare exactly use 1,518-byte frames (exactly R cells) or frames spaced far
   apart, and keep frames in the buffer by posting no buffers; with buffers posted, a frame
   leaves the model when the scoreboard has seen its completion (the block frees it earlier).
+  Its used cells per function and bucket are what RXB_USED must read where the buffer is
+  idle, and its pool cells what RXB_POOL_USED must read.
+
+Admission under changing limits
+  ``ebt_rxb_win`` predicts frames sent to queues without posted buffers (nothing is released
+  while it evaluates them) of random lengths, from both ports, while the PF writes RXB_QUOTA,
+  RXB_POOL and RXB_POOL_SIZE. The block's decision, trim and write instants are not visible
+  to the testbench, so the model keeps a lower and an upper bound of each count at every
+  decision. Windows (core cycles): a frame's decision falls in [first beat + 2, min(last
+  beat, first beat + 64) + 120] (header window, port FIFO, header record, classification and
+  the admission round of the interface and unit pages, with margin), frames of one port in
+  order; an admitted frame holds R cells until its trim, which falls in [last beat, last
+  beat + 200]; a written value may apply from the cycle its register access started and
+  applies from the third cycle after its answer was seen (the page says from the second
+  cycle after the answer). Another function receiving with buffers posted holds at most K
+  frames, counted as K x R cells in the physical bound. A frame whose outcome (quota bucket,
+  pool bucket, refused) is the same over all the bounds is an exact prediction; any other is
+  in the window, where the scoreboard accepts its delivery (bytes compared) or its absence,
+  and the frame is resolved afterwards by whether it was delivered, so that the held cells
+  and the drop counters are checked exactly after all.
 
 Scoreboard
   TX frames seen on a port are matched against the head of each TX queue assigned to that

@@ -7,7 +7,8 @@
 //           committed at the response. Listeners see every accepted request and response.
 //           Per stream ID (AxUSER): reads held back by extra cycles or withheld until
 //           released (their data is taken when the read is accepted, so a late answer
-//           carries the memory as it was), write responses held back by extra cycles.
+//           carries the memory as it was), write responses held back by extra cycles;
+//           write responses by address range withheld until released.
 //           While the reset is low, everything in flight is dropped.
 // Timing:   drives on the falling core clock edge, samples 10 ps later; a handshake decided
 //           there takes effect at the next rising edge (cycle g_cycle + 1).
@@ -40,6 +41,10 @@ class ebt_axi_mem_agent;
   int unsigned wlat_min[$];
   int unsigned wlat_max[$];
   bit commit_at_b = 0;
+  // Write responses of bursts starting in [whold_lo[i], whold_hi[i]) are withheld until
+  // release_writes(), then sent one per cycle (for instance MSI write errors back to back).
+  bit [63:0] whold_lo[$];
+  bit [63:0] whold_hi[$];
 
   // Per stream ID: extra read latency, reads withheld until release_reads(), extra write
   // response latency.
@@ -129,6 +134,26 @@ class ebt_axi_mem_agent;
     foreach (rd_q[i])
     if (rd_q[i].user == u && rd_q[i].ready_cycle == 64'h7FFF_FFFF_FFFF_FFFF)
       rd_q[i].ready_cycle = longint'(g_cycle) + 1;
+  endfunction
+
+  function void add_wr_withhold(bit [63:0] lo, bit [63:0] hi);
+    whold_lo.push_back(lo);
+    whold_hi.push_back(hi);
+  endfunction
+
+  // Answer every withheld write from the next cycle on and stop withholding.
+  function void release_writes();
+    whold_lo.delete();
+    whold_hi.delete();
+    foreach (b_q[i])
+    if (b_q[i].ready_cycle == 64'h7FFF_FFFF_FFFF_FFFF) b_q[i].ready_cycle = longint'(g_cycle) + 1;
+  endfunction
+
+  // Write responses withheld now.
+  function int unsigned withheld_writes();
+    int unsigned n = 0;
+    foreach (b_q[i]) if (b_q[i].ready_cycle == 64'h7FFF_FFFF_FFFF_FFFF) n++;
+    return n;
   endfunction
 
   // Reads of stream ID u not yet answered.
@@ -381,6 +406,8 @@ class ebt_axi_mem_agent;
       end
       t.ready_cycle = t.wlast_cycle + longint'(wr_latency(t.addr));
       if (wr_hold.exists(t.user)) t.ready_cycle += longint'(wr_hold[t.user]);
+      foreach (whold_lo[i])
+      if (t.addr >= whold_lo[i] && t.addr < whold_hi[i]) t.ready_cycle = 64'h7FFF_FFFF_FFFF_FFFF;
       foreach (b_q[i])
       if (b_q[i].id == t.id && b_q[i].ready_cycle > t.ready_cycle)
         t.ready_cycle = b_q[i].ready_cycle;

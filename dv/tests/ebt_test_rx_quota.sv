@@ -12,9 +12,14 @@
 // frame must be delivered exactly, RX packet counters per function and queue must match,
 // and RXB_FREE must return to every cell. Finally function 3, the pool now free, takes its
 // quota and its pool limit again on its second queue, and one more frame is dropped.
+// Wherever RXB_FREE is checked, RXB_USED of each function (quota and pool cells) and
+// RXB_POOL_USED are compared with the model too (reported at the end).
 class ebt_test_rx_quota extends ebt_test_isol;
+  ebt_rxb_use use_chk;
+
   function new(ebt_env e);
     super.new(e, "rx_quota");
+    use_chk = new(e, "rx_quota");
   endfunction
 
   function bit [47:0] mac_of(int f);
@@ -30,6 +35,7 @@ class ebt_test_rx_quota extends ebt_test_isol;
 
   task check_all(string when, ebt_q_state qs[$]);
     rxb_check(when, '{1, 2, 3});
+    use_chk.expect_model(when, rxb, '{1, 2, 3});
     check_rx_drops(when, 1, '{0, 1});
     check_rx_drops(when, 2, '{0});
     check_rx_drops(when, 3, '{0, 1});
@@ -112,7 +118,9 @@ class ebt_test_rx_quota extends ebt_test_isol;
     end
     wait_cycles(1000);
     rxb_check("at the end", '{1, 2, 3});
+    use_chk.expect_model("at the end", rxb, '{0, 1, 2, 3});
     $display("%s: %0d register values checked against the model", name, n_checks);
     finish();
+    use_chk.report();
   endtask
 endclass

@@ -15,14 +15,17 @@
 // delivery). At the end the per-function and per-queue drop and packet counters and RXB_FREE
 // match the model. On Compact (one port) the pair goes back to back on its single port and
 // the same-cycle case cannot occur. +attempts=N per function (default 40 Dual, 8 Compact).
+// Where RXB_FREE is checked, RXB_USED and RXB_POOL_USED are compared with the model too.
 class ebt_test_rx_quota_edge extends ebt_test_isol;
   ebt_cov_adm cov;
+  ebt_rxb_use use_chk;
   int         np;
   int         n_att;
 
   function new(ebt_env e);
     super.new(e, "rx_quota_edge");
-    cov = new();
+    cov     = new();
+    use_chk = new(e, "rx_quota_edge");
   endfunction
 
   function bit [47:0] mac_of(int f);
@@ -41,6 +44,7 @@ class ebt_test_rx_quota_edge extends ebt_test_isol;
     rx_settle();
     env.host.pf_set_defq(f, 0);
     rxb_check($sformatf("with function %0d at the %s edge", f, what), '{f});
+    use_chk.expect_model($sformatf("with function %0d at the %s edge", f, what), rxb, '{1, 2});
     hits = 0;
     rd64(f, R_STATS_FN_RX_DROPS, d0);
     for (int a = 0; a < n_att; a++) begin
@@ -113,6 +117,7 @@ class ebt_test_rx_quota_edge extends ebt_test_isol;
     rd64(f, R_STATS_Q_RX_PKTS, v);
     expect_eq($sformatf("STATS_Q_RX_PKTS of function %0d queue 0", f), v, n_att);
     rxb_check($sformatf("after the %s attempts", what), '{f});
+    use_chk.expect_model($sformatf("after the %s attempts", what), rxb, '{1, 2});
     // Deliver the two held frames; their cells return.
     env.host.rx_post(q1, 4);
     env.host.rx_doorbell(q1);
@@ -154,6 +159,8 @@ class ebt_test_rx_quota_edge extends ebt_test_isol;
       );
     rxb_check("at the end", '{1, 2});
     expect_eq("RXB_FREE is every cell at the end", rxb.free_cells(), rxb.cells_total);
+    use_chk.expect_model("at the end", rxb, '{0, 1, 2});
     finish();
+    use_chk.report();
   endtask
 endclass

@@ -143,6 +143,16 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t_rx_quota_edge = new(env);
       return t_rx_quota_edge;
     end
+    "rx_limit_change": begin
+      ebt_test_rx_limit_change t;
+      t = new(env);
+      return t;
+    end
+    "msi_err_count": begin
+      ebt_test_msi_err_count t;
+      t = new(env);
+      return t;
+    end
     "rx_filter": begin
       t_rx_filter = new(env);
       return t_rx_filter;
