@@ -34,7 +34,8 @@ dv/agents/ebt_axi_mem_agent.sv  AXI4 subordinate memory: sparse memory (``ebt_me
                                 (``commit_at_b``), listeners for monitors; per stream ID reads held
                                 back by extra cycles or withheld until released (their data taken
                                 at acceptance, so a late answer carries the old memory), write
-                                responses held back
+                                responses held back; write responses by address range withheld
+                                until released (then one per cycle)
 dv/agents/ebt_drv_port.sv       runs operations of the C driver ``sw/ebt_drv.c`` through DPI-C:
                                 serves each register access of the driver on the AXI4-Lite driver
                                 and each memory access on the host memory
@@ -143,18 +144,24 @@ Admission under changing limits
   while it evaluates them) of random lengths, from both ports, while the PF writes RXB_QUOTA,
   RXB_POOL and RXB_POOL_SIZE. The block's decision, trim and write instants are not visible
   to the testbench, so the model keeps a lower and an upper bound of each count at every
-  decision. Windows (core cycles): a frame's decision falls in [first beat + 2, min(last
-  beat, first beat + 64) + 120] (header window, port FIFO, header record, classification and
-  the admission round of the interface and unit pages, with margin), frames of one port in
-  order; an admitted frame holds R cells until its trim, which falls in [last beat, last
-  beat + 200]; a written value may apply from the cycle its register access started and
-  applies from the third cycle after its answer was seen (the page says from the second
-  cycle after the answer). Another function receiving with buffers posted holds at most K
-  frames, counted as K x R cells in the physical bound. A frame whose outcome (quota bucket,
-  pool bucket, refused) is the same over all the bounds is an exact prediction; any other is
-  in the window, where the scoreboard accepts its delivery (bytes compared) or its absence,
-  and the frame is resolved afterwards by whether it was delivered, so that the held cells
-  and the drop counters are checked exactly after all.
+  decision. Windows (core cycles): a frame's decision falls in [first beat + 12, min(last
+  beat, first beat + 48) + 80] (the header window of 3 or 10 beats, then the port FIFO, the
+  parser's header record, classification and the admission round, 21 to 39 cycles by the
+  interface and unit pages, taken with margin), frames of one port in order; an admitted
+  frame holds R cells until its trim, which falls in [last beat, last beat + 100] (port
+  FIFO, parse final and enqueue, 28 cycles by the latency budget); a written value may apply
+  from the cycle its register access started and applies from the third cycle after its
+  answer was seen (the page says from the second cycle after the answer). Another function
+  receiving with buffers posted holds at most K frames, counted as K x R cells in the
+  physical bound. Frames whose windows overlap are evaluated twice, the second time with the
+  outcomes found for the others. A frame whose outcome (quota bucket, pool bucket, refused)
+  is the same over all the bounds is an exact prediction; any other is in the window, where
+  the scoreboard accepts its delivery (bytes compared) or its absence. After delivery every
+  frame is resolved by whether it was delivered, each frame of the window is evaluated again
+  against the others' actual outcomes and must match where the bounds now fix its outcome
+  (one frame's uncertainty otherwise spreads to the next frames of its function), and the
+  held cells and the drop counters are checked exactly. If the block took longer than these
+  windows, a prediction could be wrong; the margins are about twice the stated latencies.
 
 Scoreboard
   TX frames seen on a port are matched against the head of each TX queue assigned to that
@@ -419,6 +426,102 @@ db_foreign     TXDB, RXDB, CQDB and the queue window beyond the function's count
                function's queue unchanged; traffic; then the PF moves the queue ranges (queues
                drained first) and both functions run on the new translation.
 ============== ================================================================================
+
+Receive-buffer use and limits under traffic, MSI write errors:
+
+================ ==============================================================================
+test             what it drives and checks
+================ ==============================================================================
+rx_quota,        as above, and wherever RXB_FREE is compared: RXB_USED of each function (quota
+rx_quota_edge    and pool cells) and RXB_POOL_USED against the admission model, the held frames'
+                 cells in the bucket admission chose (quota first, then pool), zero once they
+                 are delivered; a wrong value is reported at the end of the run.
+rx_limit_change  held functions (Dual 1-4, Compact 1-2) receive frames of 60 to 1,518 bytes
+                 (40% of them exactly R cells) on every port into a queue without buffers; a
+                 flowing function (Dual 5, Compact 3) receives on every port with buffers, at
+                 most K frames (4, Compact 2) predicted and not delivered, its quota never
+                 below K x R. Rounds (5, Compact 7): random base limits while idle; a first
+                 burst with random writes of RXB_QUOTA, RXB_POOL and RXB_POOL_SIZE at random
+                 times (zero, unchanged, raised, lowered, anything up to a maximum that keeps
+                 the whole buffer from filling); once decided, a second burst while the PF
+                 writes limits below the cells the model knows in use; the held state read
+                 (RXB_USED of every receiving function, RXB_POOL_USED, RXB_FREE); buffers
+                 posted for every frame that may have been admitted, limits written again while
+                 they are read; then RXB_USED 0/0 for every receiving function and the PF,
+                 RXB_POOL_USED 0, RXB_FREE every cell, drop counters of each function and queue
+                 exact. Admission by the window model above: a certain outcome is exact (a
+                 refused frame delivered is an unexpected frame; an admitted one missing is a
+                 missing delivery); a frame in the window may be delivered or not. Once
+                 resolved by delivery, the held reads: quota + pool cells of each function
+                 equal to its admitted frames' cells exactly, each bucket within the bounds
+                 (exact when none of its frames was in the window), RXB_FREE the buffer less
+                 the held cells; each frame of the window evaluated again against the others'
+                 actual outcomes must match where the bounds then fix it. Fails if over 40%
+                 of the frames stay in the window, if any of the three outcomes never occurred
+                 for certain, or if no write went below the use.
+msi_err_count    function A (1): TX queues on vectors 0..n-1 (Dual n = 6, Compact 3), SLVERR on
+                 its MSI writes of vectors 0..n-2; B (2): n queues, DECERR on all its MSI
+                 writes; C (3): the completion ring of its first queue answered 1,500 cycles
+                 late, all its MSIs OKAY. Four rounds: a packet on C's first queue, then one on
+                 every queue of A and B interleaved; every MSI waits behind C's completion
+                 (bursts retire in order), then A's and B's MSI write responses are withheld
+                 until no more come and released at once, so their errors are answered on
+                 consecutive cycles, interleaved. After each round FN_ERR_COUNT of A and B
+                 equals the error responses the agent answered for each (``ebt_msi_err_mon``,
+                 at the write response), FN_ERR_CAUSE shows QERR_CMPL_WR and FN_STATUS the
+                 error (both clear by W1C), C reads no count, cause or error. At the end no
+                 event MSI (an MSI write error raises none), every captured MSI on an error
+                 vector was answered with an error and the others OKAY, and A's errors came
+                 back to back at least once and interleaved with B's. ``+spaced``: the same
+                 with one packet every 400 cycles and nothing held (errors one at a time).
+================ ==============================================================================
+
+What these tests were run against: the design before RXB_USED, RXB_POOL_USED and the
+counting of every MSI write error were built (RXB_USED and RXB_POOL_USED read zero, and MSI
+write errors of one function that arrive together are counted once). Seed 1, random initial
+state, ``dv/tests/run_test.sh``:
+
+======================================== =====================================================
+run                                      result
+======================================== =====================================================
+rx_quota, rx_quota_edge Dual, Compact    fail only at their end, on the use registers (11 and
+                                         6 values read zero instead of the held cells); every
+                                         other check and the counter check pass
+rx_limit_change Dual (before the         fails only on the use registers (51 of 269 values);
+recheck of the window was added)         160 held frames: 50 admitted in the quota bucket, 10
+                                         in the pool bucket, 44 refused for certain, 56 in the
+                                         window at first evaluation; 124 limit writes, 22
+                                         below the use, 12 written back; 207 deliveries,
+                                         RXB_FREE and drop counters exact; 35 s
+rx_limit_change Compact                  fails only on the use registers (36 of 135 values);
+                                         84 held frames: 19 admitted in the quota bucket, 4 in
+                                         the pool bucket, 42 refused for certain, 19 in the
+                                         window, of which the recheck fixed 5 (as predicted)
+                                         and left 14 open; 107 limit writes, 14 below the use,
+                                         6 written back; every delivery, RXB_FREE and drop
+                                         counter exact; seeds 2 and 3 the same way (9 and 1
+                                         left open); about 10 s
+msi_err_count Dual                       fails: FN_ERR_COUNT 4 for 5 errors of function 1
+                                         and 3 for 6 of function 2 in round 0, 18 for 20 and
+                                         12 for 24 after four rounds; 9 responses withheld a
+                                         round, errors back to back 8 (A) and 7 (B) times,
+                                         interleaved 17 times
+msi_err_count Compact                    fails: FN_ERR_COUNT 5 for 6 errors of function 2 in
+                                         round 1, 10 for 12 after four rounds; 4 responses
+                                         withheld a round, errors back to back 1 (A) and 2 (B)
+                                         times, interleaved 8 times
+msi_err_count Dual, Compact ``+spaced``  pass: 20 and 8 errors of A, 24 and 12 of B, counted
+                                         exactly; cause, W1C, no event MSI
+======================================== =====================================================
+
+Planted fault, on a copy outside the project: port 0's quota check in the receive buffer's
+admission written as a 16-bit difference (quota - used >= R), which wraps once a quota is
+lowered below the cells in use. rx_limit_change (Compact, seed 1) fails in its second round:
+a frame the model refuses for certain is delivered ("matches no expected frame"). The MSI
+test's planted fault is the design of this branch itself (errors of one function that
+arrive together merged): the bunched runs fail, the ``+spaced`` runs pass. Faults the use
+registers would show (a release to the other bucket, a trim not applied, a wrapped count)
+could not be planted: the registers read zero on this branch.
 
 Coverage: build with ``--coverage-user`` and run with
 ``+verilator+coverage+file+FILE.dat``; ``build/venv/bin/python dv/py/cov_report.py *.dat``

@@ -16,6 +16,7 @@ class ebt_rxb_frm;
   bit           can_p;  // may be admitted in the pool bucket
   bit           can_drop;  // may be refused (NO_SPACE)
   bit           delivered;  // resolved after delivery: seen by the scoreboard
+  bit           in_window;  // more than one outcome possible when first evaluated
 
   function bit sure();
     return (int'(can_q) + int'(can_p) + int'(can_drop)) == 1;

@@ -4,11 +4,20 @@
 // evaluated; each admitted frame holds R cells from its decision until its end trims the
 // charge to its own cells. The model does not see the decision or trim cycles, so it keeps
 // lower and upper bounds of every count at each decision:
-//   decision of frame i: in [first beat + 2, min(last beat, first beat + HDR_SPAN) + DEC_LAT]
-//   (the header window, the port FIFO, the parser's header record, classification and the
-//   two-cycle admission round, with margin); frames of one port are decided in order;
-//   trim of frame j: in [last beat, last beat + TRIM_LAT];
+//   decision of frame i: in [first beat + DEC_MIN, min(last beat, first beat + HDR_SPAN) +
+//   DEC_LAT]: the header window (Dual 3, Compact 10 beats), then the port FIFO (up to 8),
+//   the parser's header record (8 + 3), classification (8, at most 16) and the admission
+//   round (2 to 4), about 21 to 39 cycles, taken with margin; frames of one port are decided
+//   in order;
+//   trim of frame j: in [last beat, last beat + TRIM_LAT] (port FIFO 8, parse final 12,
+//   enqueue 8 on an idle block, taken with margin);
 //   a limit: every value that may be in effect in the decision's window (ebt_rxb_lim).
+// Frames whose windows overlap are evaluated twice: the second pass uses the possible
+// outcomes found for the others in the first (each pass is sound given sound inputs).
+// After delivery every frame's outcome is known (recheck): each frame of the window is
+// evaluated again against the resolved outcomes of the others, and where the bounds then
+// fix its outcome, what happened must be that outcome; only the frames still open count as
+// the final window.
 // A frame is admitted in the quota bucket when the uncommitted cells hold R and
 // used_quota + R <= RXB_QUOTA, else in the pool bucket when used_pool + R <= RXB_POOL and
 // pool_used + R <= RXB_POOL_SIZE, else refused. Where the bounds decide one outcome the
@@ -16,9 +25,10 @@
 // and the frame is resolved later by whether it was delivered. phys_extra is the most other
 // traffic (a function with its buffers posted) can hold at any time.
 class ebt_rxb_win;
-  localparam longint HDR_SPAN = 64;
-  localparam longint DEC_LAT = 120;
-  localparam longint TRIM_LAT = 200;
+  localparam longint DEC_MIN = 12;
+  localparam longint HDR_SPAN = 48;
+  localparam longint DEC_LAT = 80;
+  localparam longint TRIM_LAT = 100;
 
   int         cells_total;
   int         r_cells;
@@ -33,6 +43,8 @@ class ebt_rxb_win;
   int         n_sure_p           = 0;
   int         n_sure_drop        = 0;
   int         n_window           = 0;
+  int         n_open             = 0;  // still open after the recheck
+  int         n_fixed            = 0;  // fixed by the recheck and found as predicted
 
   function new(int total, int r);
     cells_total = total;
@@ -52,7 +64,7 @@ class ebt_rxb_win;
   endfunction
 
   function longint dec_lo(ebt_rxb_frm m);
-    return m.fr.first_cycle + 2;
+    return m.fr.first_cycle + DEC_MIN;
   endfunction
 
   function longint dec_hi(ebt_rxb_frm m);
@@ -77,10 +89,20 @@ class ebt_rxb_win;
   // known), in order of their earliest decision. A frame not yet evaluated that may be
   // decided before i counts as possibly holding R in both its function's buckets.
   function void evaluate();
-    ebt_rxb_frm ord[$];
+    ebt_rxb_frm ord [$];
+    ebt_rxb_frm todo[$];
     ord = frms;
     ord.sort(m) with (dec_lo(m) * 4 + longint'(m.port));
-    foreach (ord[n]) if (!ord[n].evaluated) eval_one(ord[n]);
+    foreach (ord[n]) if (!ord[n].evaluated) todo.push_back(ord[n]);
+    foreach (todo[n]) eval_one(todo[n]);
+    foreach (todo[n]) eval_one(todo[n]);
+    foreach (todo[n]) begin
+      todo[n].in_window = !todo[n].sure();
+      if (!todo[n].sure()) n_window++;
+      else if (todo[n].can_q) n_sure_q++;
+      else if (todo[n].can_p) n_sure_p++;
+      else n_sure_drop++;
+    end
   endfunction
 
   local function void eval_one(ebt_rxb_frm i);
@@ -168,10 +190,6 @@ class ebt_rxb_win;
     if (!i.can_q && !i.can_p && !i.can_drop)
       $fatal(1, "rxb_win: no outcome possible for frame '%s'", i.fr.name);
     i.evaluated = 1;
-    if (!i.sure()) n_window++;
-    else if (i.can_q) n_sure_q++;
-    else if (i.can_p) n_sure_p++;
-    else n_sure_drop++;
   endfunction
 
   // Bounds of what the registers must show once every frame of the round has been decided
@@ -206,6 +224,54 @@ class ebt_rxb_win;
         j.can_p = 0;
       end
     end
+  endfunction
+
+  // After resolve(): every frame of the window evaluated again (twice, in decision order)
+  // against the others' resolved outcomes; returns the frames whose outcome contradicts
+  // what the bounds now fix, each described in bad.
+  function int recheck(ref string bad[$]);
+    ebt_rxb_frm ord[$];
+    int n_bad;
+    bit dl;
+    n_bad = 0;
+    ord   = frms;
+    ord.sort(m) with (dec_lo(m) * 4 + longint'(m.port));
+    for (int pass = 0; pass < 2; pass++)
+    foreach (ord[n]) begin
+      ebt_rxb_frm i;
+      i = ord[n];
+      if (!i.in_window) continue;
+      dl = i.delivered;
+      eval_one(i);
+      if (pass == 1) begin
+        if (i.sure()) begin
+          if (dl != i.may_admit()) begin
+            n_bad++;
+            bad.push_back($sformatf(
+                          "frame '%s' of function %0d %s, but the bounds give %s",
+                          i.fr.name,
+                          i.func,
+                          dl ? "was delivered" : "was refused",
+                          i.may_admit() ? "admitted" : "refused"
+                          ));
+          end else n_fixed++;
+        end else n_open++;
+      end
+      // Keep only what happened.
+      if (dl) i.can_drop = 0;
+      else begin
+        i.can_q = 0;
+        i.can_p = 0;
+      end
+      if (!i.can_q && !i.can_p && !i.can_drop) begin
+        // A contradiction (reported in the second pass): keep the actual outcome, with both
+        // buckets possible, so that the bounds stay sound.
+        i.can_q    = dl;
+        i.can_p    = dl;
+        i.can_drop = !dl;
+      end
+    end
+    return n_bad;
   endfunction
 
   // The next round starts from an empty buffer.

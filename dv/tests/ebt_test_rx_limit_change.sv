@@ -20,10 +20,11 @@
 // (bytes checked) or dropped; it is resolved by whether it was delivered, and then the
 // held-state reads are checked: per function quota + pool cells equal to the cells of its
 // admitted frames exactly, each bucket within the bounds (exact when no frame of the
-// function was in the window), RXB_FREE the whole buffer less the held cells. The test fails
-// when more than half of the frames fall in the window or no frame was refused, admitted in
-// the quota bucket or admitted in the pool bucket for certain. +rounds=N (default 5 Dual,
-// 7 Compact).
+// function was in the window), RXB_FREE the whole buffer less the held cells. Each frame of
+// the window is then evaluated again against the others' actual outcomes, and must match
+// where the bounds fix its outcome. The test fails when more than 40% of the frames stay in
+// the window, or when no frame was refused, admitted in the quota bucket or admitted
+// in the pool bucket for certain. +rounds=N (default 5 Dual, 7 Compact).
 class ebt_test_rx_limit_change extends ebt_test_isol;
   ebt_rxb_win win;
   ebt_rxb_use use_chk;
@@ -44,6 +45,7 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
   int n_frames = 0;
   int n_writes = 0;
   int n_below = 0;  // writes below the cells the model knows in use
+  int n_back = 0;  // writes of such a limit back to its value before
   int n_same = 0;
   int n_flow = 0;
   bit traffic_on;
@@ -187,6 +189,14 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
     end
   endtask
 
+  // A planned write: kind 0-2 below the use, kind 4-6 the same limit back to its value
+  // before that.
+  task forced_write(int kind, int f, int v);
+    lim_write(kind % 4, f, v);
+    if (kind < 4) n_below++;
+    else n_back++;
+  endtask
+
   // One burst of held frames with writes meanwhile, then settled and evaluated.
   task traffic(int n, int forced_kind[$], int forced_f[$], int forced_v[$]);
     traffic_on = 1;
@@ -198,15 +208,12 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
         nw = int'(env.rng.range(1, 3)) + forced_kind.size();
         for (int i = 0; i < nw; i++) begin
           wait_cycles(int'(env.rng.range(1, n * 80 / nw + 1)));
-          if (forced_kind.size() > 0 && env.rng.chance(60)) begin
-            lim_write(forced_kind.pop_front(), forced_f.pop_front(), forced_v.pop_front());
-            n_below++;
-          end else random_write();
+          if (forced_kind.size() > 0 && env.rng.chance(60))
+            forced_write(forced_kind.pop_front(), forced_f.pop_front(), forced_v.pop_front());
+          else random_write();
         end
-        while (forced_kind.size() > 0) begin
-          lim_write(forced_kind.pop_front(), forced_f.pop_front(), forced_v.pop_front());
-          n_below++;
-        end
+        while (forced_kind.size() > 0)
+        forced_write(forced_kind.pop_front(), forced_f.pop_front(), forced_v.pop_front());
       end
     join
     rx_settle(600);
@@ -214,7 +221,19 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
     win.evaluate();
   endtask
 
-  // Writes that put limits below the cells the model knows in use (certain lower bounds).
+  // Writes that put limits below the cells the model knows in use (certain lower bounds),
+  // some followed later in the burst by a write of the value back.
+  task plan(int kind, int f, int lo, ref int kinds[$], ref int fs[$], ref int vs[$]);
+    kinds.push_back(kind);
+    fs.push_back(f);
+    vs.push_back(lo - int'(env.rng.range(1, (lo < r) ? lo : r)));
+    if (env.rng.chance(50)) begin
+      kinds.push_back(kind + 4);
+      fs.push_back(f);
+      vs.push_back(lim_of(kind, f).cur());
+    end
+  endtask
+
   task below_use_plan(output int kinds[$], output int fs[$], output int vs[$]);
     int q_lo;
     int q_hi;
@@ -227,23 +246,11 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
     vs    = {};
     foreach (held_f[i]) begin
       win.held_bounds(held_f[i], q_lo, q_hi, p_lo, p_hi);
-      if (q_lo > 0 && env.rng.chance(70)) begin
-        kinds.push_back(0);
-        fs.push_back(held_f[i]);
-        vs.push_back(q_lo - int'(env.rng.range(1, (q_lo < r) ? q_lo : r)));
-      end
-      if (p_lo > 0 && env.rng.chance(50)) begin
-        kinds.push_back(1);
-        fs.push_back(held_f[i]);
-        vs.push_back(p_lo - int'(env.rng.range(1, (p_lo < r) ? p_lo : r)));
-      end
+      if (q_lo > 0 && env.rng.chance(70)) plan(0, held_f[i], q_lo, kinds, fs, vs);
+      if (p_lo > 0 && env.rng.chance(50)) plan(1, held_f[i], p_lo, kinds, fs, vs);
     end
     win.held_bounds(-1, dummy, dummy, s_lo, dummy);
-    if (s_lo > 0 && (kinds.size() == 0 || env.rng.chance(50))) begin
-      kinds.push_back(2);
-      fs.push_back(0);
-      vs.push_back(s_lo - int'(env.rng.range(1, (s_lo < r) ? s_lo : r)));
-    end
+    if (s_lo > 0 && (kinds.size() == 0 || env.rng.chance(50))) plan(2, 0, s_lo, kinds, fs, vs);
   endtask
 
   task disable_q(ebt_q_state q);
@@ -328,6 +335,14 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
     end
     foreach (hq[f]) env.sb.rx_tolerated.delete(hq[f].abs_q);
     win.resolve();
+    begin
+      string bad[$];
+      if (win.recheck(bad) != 0) begin
+        foreach (bad[i]) $display("%s: ADMISSION MISMATCH %s", name, bad[i]);
+        $fatal(1, "%s: %0d frames of the window contradict the model once the others are %s", name,
+               bad.size(), "resolved");
+      end
+    end
   endfunction
 
   // Wait until every cell is free again and the last completions have been taken.
@@ -341,11 +356,12 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
       if (g_cycle - t0 > 60000)
         $fatal(
           1,
-          "%s: RXB_FREE %0d of %0d cells %s after 60,000 cycles",
+          "%s: RXB_FREE %0d of %0d cells %s after 60,000 cycles (%s)",
           name,
           v[15:0],
           rxb.cells_total,
-          when
+          when,
+          "frames held beyond the buffers posted for the prediction"
         );
       wait_cycles(200);
     end
@@ -383,10 +399,10 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
         int n;
         n = 0;
         foreach (win.frms[k]) if (win.frms[k].func == held_f[i] && win.frms[k].may_admit()) n++;
-        if (n > 0) begin
-          env.host.rx_post(hq[held_f[i]], n);
-          env.host.rx_doorbell(hq[held_f[i]]);
-        end
+        // Four more than predicted: a frame admitted against the prediction is delivered
+        // and reported by the scoreboard (the queue is set up again next round).
+        env.host.rx_post(hq[held_f[i]], n + 4);
+        env.host.rx_doorbell(hq[held_f[i]]);
       end
       random_writes(int'(env.rng.range(1, 3)), 600);
     join
@@ -510,12 +526,15 @@ class ebt_test_rx_limit_change extends ebt_test_isol;
              win.n_window, n_flow);
     $display("%s: %0d limit writes, %0d below the cells in use, %0d unchanged", name, n_writes,
              n_below, n_same);
-    if (win.n_window * 2 > n_frames)
+    $display("%s: %0d limits written back after being lowered below the use", name, n_back);
+    $display("%s: of the window, %0d fixed once the others were resolved (as predicted), %0d %s",
+             name, win.n_fixed, win.n_open, "still open");
+    if (win.n_open * 5 > n_frames * 2)
       $fatal(
         1,
-        "%s: %0d of %0d frames in the window: the check is too loose",
+        "%s: %0d of %0d frames stay in the window: the check is too loose",
         name,
-        win.n_window,
+        win.n_open,
         n_frames
       );
     if (win.n_sure_q == 0 || win.n_sure_p == 0 || win.n_sure_drop == 0)
