@@ -487,12 +487,14 @@ run                                      result
 rx_quota, rx_quota_edge Dual, Compact    fail only at their end, on the use registers (11 and
                                          6 values read zero instead of the held cells); every
                                          other check and the counter check pass
-rx_limit_change Dual (before the         fails only on the use registers (51 of 269 values);
-recheck of the window was added)         160 held frames: 50 admitted in the quota bucket, 10
+rx_limit_change Dual                     fails only on the use registers (51 of 269 values);
+                                         160 held frames: 50 admitted in the quota bucket, 10
                                          in the pool bucket, 44 refused for certain, 56 in the
-                                         window at first evaluation; 124 limit writes, 22
-                                         below the use, 12 written back; 207 deliveries,
-                                         RXB_FREE and drop counters exact; 35 s
+                                         window, of which the recheck fixed 18 (as predicted)
+                                         and left 38 open; 124 limit writes, 22 below the use,
+                                         12 written back; 207 deliveries, RXB_FREE and drop
+                                         counters exact; seed 2 the same way (26 left open);
+                                         15 to 35 s
 rx_limit_change Compact                  fails only on the use registers (36 of 135 values);
                                          84 held frames: 19 admitted in the quota bucket, 4 in
                                          the pool bucket, 42 refused for certain, 19 in the
