@@ -25,6 +25,7 @@ file                        contents
 ``ebt_rxbuf_walkq.sv``      queue of frame chains to return to the free-cell list
 ``ebt_rxbuf_rd.sv``         read engine (rows to rxdma) and free-chain walker
 ``ebt_rxbuf_chk.sv``        concurrent assertions, bound by ``ebt_rxbuf_bind.sv``
+``ebt_rxbuf_adm_chk.sv``    assertions on the admission counts, bound to ``ebt_rxbuf_adm``
 =========================== ===============================================================
 
 ``rtl/rxbuf/rxbuf.f`` lists them; ``rtl/rxdma/rxdma.f`` needs the package, so the rxbuf list
@@ -97,6 +98,21 @@ Admission
   counters and against the counters plus port 0's charge (same function and bucket, and the
   pool and physical totals), and port 0's outcome selects, so two frames of one function at
   its quota edge are never both admitted when only one fits. Port 0 wins such a tie.
+  Counts and limits: the use counts (quota and pool bucket per function, pool bucket of all
+  functions) are 16 bits, as wide as the limits. Every comparison is ``use + R`` (or
+  ``use + 2R`` for port 1) against the limit in two more bits, so a limit written below the
+  use refuses without any subtraction that could wrap. A charge is made only when the count
+  plus the charge is within a 16-bit limit, and releases return exactly what was charged to
+  the bucket the frame's record (or replica node) names, so no count can overflow or
+  underflow. The counts are not bounded by the buffer's cells: each replica of a frame stored
+  once is charged to its own function, so the pool bucket of all functions can exceed the
+  cells (on Compact, 8 stored maximum frames to 4 functions charge 768 cells to the pool).
+  The limits are plain registers read by the decision logic, so a written value is used
+  from the cycle its write is answered, earlier than the specification requires; the counts
+  are never touched by a limit write. ``ebt_rxbuf_adm_chk`` asserts, per function and bucket,
+  that no count underflows or wraps, that a ledger of all charges minus all releases never
+  goes negative and equals the count, and that a count just charged is within the limit of
+  its decision; and that the uncommitted cells stay within the buffer.
 
 Queue lists
   Frame records (length, flags, L3/L4 types, VLAN, RSS hash and type, function, bucket,

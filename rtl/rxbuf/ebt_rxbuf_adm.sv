@@ -78,6 +78,12 @@ module ebt_rxbuf_adm
   output logic                         func_idle    [ NumFunc]
 );
 
+  // Use counts are as wide as the limits: a charge is admitted only when the count plus the
+  // charge stays within a limit of RXB_CELLS_W bits, and releases return only what was
+  // charged, so no count can wrap. They cannot be held to the physical cell count: the
+  // replicas of a frame stored once are charged to each subscribed function, so the pool
+  // bucket of all functions together can exceed the cells of the buffer.
+  localparam int unsigned UseW = RXB_CELLS_W;
   localparam int unsigned SumW = RXB_CELLS_W + 2;
   localparam int unsigned NumShared = rxb_num_shared(NumFunc);
   localparam int unsigned SlotW = $clog2(NumShared + 1);
@@ -86,9 +92,9 @@ module ebt_rxbuf_adm
 
   // ------------------------------------------------------------------ state
   logic                   phase_apply;  // 0: decide, 1: apply
-  logic [       CntW-1:0] used_q                                     [NumFunc];
-  logic [       CntW-1:0] used_p                                     [NumFunc];
-  logic [       CntW-1:0] pool_used;
+  logic [       UseW-1:0] used_q                                     [NumFunc];
+  logic [       UseW-1:0] used_p                                     [NumFunc];
+  logic [       UseW-1:0] pool_used;
   logic [       CntW-1:0] uncom;
   logic [RXB_CELLS_W-1:0] quota                                      [NumFunc];
   logic [RXB_CELLS_W-1:0] plimit                                     [NumFunc];
@@ -231,26 +237,26 @@ module ebt_rxbuf_adm
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // f is a small loop index
-  function automatic logic [CntW-1:0] rel_term(logic v, logic [FUNC_W-1:0] rf, logic rb,
+  function automatic logic [UseW-1:0] rel_term(logic v, logic [FUNC_W-1:0] rf, logic rb,
                                                logic [NcW-1:0] rc, int unsigned f, logic b);
-    return (v && (rf[FuncIdxW-1:0] == FuncIdxW'(f)) && (rb == b)) ? CntW'(rc) : '0;
+    return (v && (rf[FuncIdxW-1:0] == FuncIdxW'(f)) && (rb == b)) ? UseW'(rc) : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar f = 0; f < NumFunc; f++) begin : g_cnt
-    logic [CntW-1:0] chg_q;
-    logic [CntW-1:0] chg_p;
-    logic [CntW-1:0] rel_q;
-    logic [CntW-1:0] rel_p;
+    logic [UseW-1:0] chg_q;
+    logic [UseW-1:0] chg_p;
+    logic [UseW-1:0] rel_q;
+    logic [UseW-1:0] rel_p;
     always_comb begin
       chg_q = '0;
       chg_p = '0;
       for (int p = 0; p < NumPorts; p++) begin
         if (rsp_valid[p] && a_admit[p] && (a_func[p] == FuncIdxW'(f))) begin
           if (a_bucket[p]) begin
-            chg_p = chg_p + CntW'(MaxCells);
+            chg_p = chg_p + UseW'(MaxCells);
           end else begin
-            chg_q = chg_q + CntW'(MaxCells);
+            chg_q = chg_q + UseW'(MaxCells);
           end
         end
       end
@@ -307,8 +313,8 @@ module ebt_rxbuf_adm
     end
   end
 
-  logic [CntW-1:0] pool_chg;
-  logic [CntW-1:0] pool_rel;
+  logic [UseW-1:0] pool_chg;
+  logic [UseW-1:0] pool_rel;
   logic [CntW-1:0] uncom_chg;
   logic [CntW-1:0] uncom_ret;
 
@@ -322,16 +328,16 @@ module ebt_rxbuf_adm
           uncom_chg = uncom_chg + CntW'(MaxCells);
         end
         if (a_bucket[p]) begin
-          pool_chg = pool_chg + CntW'(MaxCells);
+          pool_chg = pool_chg + UseW'(MaxCells);
         end
       end
       if (trim_valid[p]) begin
         uncom_ret = uncom_ret + CntW'(trim_cells[p]);
       end
     end
-    pool_rel = ((rel_a_valid && rel_a_bucket) ? CntW'(rel_a_cells) : '0) +
-               ((rel_b_valid && rel_b_bucket) ? CntW'(rel_b_cells) : '0) +
-               ((rel_c_valid && rel_c_bucket) ? CntW'(rel_c_cells) : '0);
+    pool_rel = ((rel_a_valid && rel_a_bucket) ? UseW'(rel_a_cells) : '0) +
+               ((rel_b_valid && rel_b_bucket) ? UseW'(rel_b_cells) : '0) +
+               ((rel_c_valid && rel_c_bucket) ? UseW'(rel_c_cells) : '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -377,6 +383,8 @@ module ebt_rxbuf_adm
         ebt_regmap_pkg::REG_RXB_POOL:      reg_rdata = REG_DATA_W'(plimit[reg_func]);
         ebt_regmap_pkg::REG_RXB_POOL_SIZE: reg_rdata = REG_DATA_W'(pool_size);
         ebt_regmap_pkg::REG_RXB_FREE:      reg_rdata = REG_DATA_W'(free_cells);
+        ebt_regmap_pkg::REG_RXB_USED:      reg_rdata = {used_p[reg_func], used_q[reg_func]};
+        ebt_regmap_pkg::REG_RXB_POOL_USED: reg_rdata = REG_DATA_W'(pool_used);
         default:                           ;
       endcase
     end

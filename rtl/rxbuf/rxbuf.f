@@ -8,4 +8,5 @@ rtl/rxbuf/ebt_rxbuf_q.sv
 rtl/rxbuf/ebt_rxbuf_rd.sv
 rtl/rxbuf/ebt_rxbuf.sv
 rtl/rxbuf/ebt_rxbuf_chk.sv
+rtl/rxbuf/ebt_rxbuf_adm_chk.sv
 rtl/rxbuf/ebt_rxbuf_bind.sv
