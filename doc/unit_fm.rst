@@ -8,7 +8,7 @@ function-level reset (FLR) as the interface specification defines it (section
 
 Files: ``ebt_fm.sv`` (register target, function table), ``ebt_fm_err.sv`` (error events, event
 MSIs), ``ebt_fm_mbox.sv`` (mailboxes), ``ebt_fm_flr.sv`` (FLR sequencer), ``ebt_fm_chk.sv``,
-``ebt_fm_flr_chk.sv`` and ``ebt_fm_bind.sv`` (assertions).
+``ebt_fm_flr_chk.sv``, ``ebt_fm_err_chk.sv`` and ``ebt_fm_bind.sv`` (assertions).
 
 Ports
 -----
@@ -63,16 +63,34 @@ Errors and event MSIs (``ebt_fm_err``)
 
 - A queue error from qm sets its cause bit, increments FN_ERR_COUNT and makes an event MSI
   pending for the function.
-- An MSI write error from cmpl (no ready) sets a pending bit per function; a priority encoder
-  takes them into the same pipeline as cause ``QERR_CMPL_WR``, without an MSI.
+- An MSI write error from cmpl (no ready) adds one to a small count of waiting MSI write
+  errors of its function. An ``ebt_rr_arb`` over the functions with a non-zero count takes
+  one function's whole count into the same pipeline as cause ``QERR_CMPL_WR``, without an
+  MSI; the pipeline adds the count to FN_ERR_COUNT in one step, so one take clears any
+  number of errors and a report per cycle is sustained. A report in the cycle its
+  function's count is taken stays waiting.
+- Bound of the waiting count: a take is possible every other cycle and the sources
+  alternate, so while errors wait, MSI write errors are taken at least every four cycles;
+  the round robin takes each other waiting function at most once before a waiting function,
+  so a function is taken within ``4 * NumFunc`` cycles of its first waiting error. With at
+  most one report per cycle its count is at most ``4 * NumFunc`` (256 on Dual, 16 on
+  Compact): 9 bits on Dual, 5 on Compact, which never saturate. The number of completion and
+  MSI writes outstanding does not bound it: cmpl goes on sending a function's MSIs after a
+  write error, so the bound comes from the drain, not from the writes in flight.
+  ``ebt_fm_err_chk`` asserts the bound, and that per function the count plus the waiting
+  errors plus the errors in the pipeline equals a ledger of every queue error taken and MSI
+  write error reported.
 - Every error is counted: FN_ERR_COUNT rises by exactly the number of queue errors and MSI
   write errors of the function, however closely they arrive (cmpl can report one MSI write
   error per cycle, several of one function back to back, while queue errors wait too). The
   function's event MSI still coalesces (one pending bit per function).
-- Events from the two sources alternate when both wait. One event is processed every two
-  cycles: the count is read in one cycle and written back incremented in the next, with no
-  forwarding path, so a second event is not admitted meanwhile. Queue errors are rare, so the
-  rate has no effect on the datapath.
+- Events from the two sources alternate when both wait. One event is taken every two
+  cycles: it is registered (s0), reads the count at the end of s0 and writes the count plus
+  its errors at the end of s1 (a 32-bit add in its own stage). The next event enters s0 while
+  the previous one is in s1, so it reads the count after that write and no forwarding path is
+  needed. An event in s0 while its function is scrubbed counts from zero after the scrub; a
+  scrub wins over the s1 write of its function in the same cycle. Queue errors are rare, so
+  the rate has no effect on the datapath.
 - Event MSIs: one pending bit per function (events coalesce while their MSI waits), an
   ``ebt_rr_arb`` over the functions, and an output register holding ``{func, vector}``; the
   vector is the function's FN_EVENT_VEC when the MSI is taken from the pending bits. The end

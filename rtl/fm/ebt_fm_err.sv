@@ -1,23 +1,29 @@
 // ebt_fm_err: function error events of the function manager.
 // Function: takes queue errors forwarded by qm (cause, function) and MSI write errors reported
-//           by cmpl (function; cause QERR_CMPL_WR). Each event sets the function's cause bit,
-//           increments its 32-bit error count and, for queue errors only, makes an event MSI
-//           pending for the function. Pending MSIs (one per function: events coalesce while
-//           one waits) are sent round robin on the function's FN_EVENT_VEC vector; mailbox
-//           events of ebt_fm and the end of a function-level reset (for the PF) join the same
-//           pending bits. A function in reset gets no event MSI; its scrub clears its count,
-//           its pending MSI and its waiting MSI-error event.
-// Latency:  event accepted to cause and count updated: 2 cycles; to MSI valid: 3 cycles or
-//           more. One event is processed every two cycles (a read-increment-write of the
-//           shared count adder without a forwarding path).
-// Handshakes: qm_fm_fn_err valid/ready; cmpl_fm_msi_err no ready (kept in a pending bitmap,
-//           so none is lost); fm_cmpl_fn_msi valid/ready from an output register.
+//           by cmpl (function; cause QERR_CMPL_WR). Each event sets the function's cause bit
+//           and raises its 32-bit error count; a queue error also makes an event MSI pending.
+//           MSI write errors wait as a small count per function (at most 4 * NumFunc),
+//           drained round robin and added to the error count in one step, so every one is
+//           counted at one report per cycle sustained. Pending MSIs (one per function: events
+//           coalesce while one waits) are sent round robin on the function's FN_EVENT_VEC
+//           vector; mailbox events and the end of a function-level reset (for the PF) join
+//           the same pending bits. A function in reset gets no event MSI; its scrub clears
+//           its count, its pending MSI and its waiting MSI write errors.
+// Latency:  event taken to cause and count updated: 2 cycles; to MSI valid: 3 cycles or
+//           more. One event (a queue error, or all waiting MSI write errors of one function)
+//           is taken every two cycles: a read-add-write of the count without forwarding.
+// Handshakes: qm_fm_fn_err valid/ready; cmpl_fm_msi_err no ready (kept in the per-function
+//           waiting counts, which cannot saturate); fm_cmpl_fn_msi valid/ready from an
+//           output register.
 module ebt_fm_err
   import ebt_pkg::*;
 #(
   parameter  int unsigned NumFunc  = 64,
   localparam int unsigned FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc),
-  localparam int unsigned CauseW   = 2 ** $bits(ebt_qerr_cause_e)
+  localparam int unsigned CauseW   = 2 ** $bits(ebt_qerr_cause_e),
+  // Waiting MSI write errors of one function never exceed 4 * NumFunc (see below).
+  localparam int unsigned WaitMax  = 4 * NumFunc,
+  localparam int unsigned WaitW    = $clog2(WaitMax + 1)
 ) (
   input  logic                       core_clk,
   input  logic                       core_rst_n,
@@ -53,35 +59,53 @@ module ebt_fm_err
   end
 
   // ---------------------------------------------------------------------------------------
-  // Event sources: qm's channel and the MSI-error bitmap, alternating when both wait
+  // Event sources: qm's channel and the waiting MSI write errors, alternating when both wait
   // ---------------------------------------------------------------------------------------
-  logic            [ NumFunc-1:0] msi_err_pend;
+  // Bound of the waiting count: a take is possible every other cycle and the two sources
+  // alternate, so while any MSI write error waits one function's errors are taken at least
+  // every four cycles; the round robin takes every other waiting function at most once
+  // before a waiting function f, so f is taken within 4 * NumFunc cycles of its first
+  // waiting error. At most one error is reported per cycle, so f's count holds at most
+  // 4 * NumFunc when taken, and a take leaves at most the one error of that cycle.
+  logic            [   WaitW-1:0] msi_err_wait                                   [NumFunc];
+  logic            [ NumFunc-1:0] msi_err_pend;  // msi_err_wait[f] is not zero
+  logic            [ NumFunc-1:0] msi_err_grant;
   logic                           msi_err_found;
   logic            [FuncIdxW-1:0] msi_err_idx;
+  logic            [FuncIdxW-1:0] msi_err_in_func;
   logic                           ev_valid_s0;
   logic            [FuncIdxW-1:0] ev_func_s0;
   ebt_qerr_cause_e                ev_cause_s0;
   logic                           ev_msi_s0;
+  logic            [   WaitW-1:0] ev_n_s0;  // errors the event adds to the count
   logic                           ev_valid_s1;
   logic            [FuncIdxW-1:0] ev_func_s1;
   ebt_qerr_cause_e                ev_cause_s1;
   logic                           ev_msi_s1;
+  logic            [   WaitW-1:0] ev_n_s1;
   logic            [        31:0] cnt_s1;
   logic                           ev_free;
   logic                           take_qm;
   logic                           take_msi_err;
   logic                           prio_qm;
 
-  ebt_prio_enc #(
+  assign msi_err_in_func = cmpl_fm_msi_err_func[FuncIdxW-1:0];
+
+  ebt_rr_arb #(
     .N(NumFunc)
-  ) u_msi_err_enc (
-    .req  (msi_err_pend),
-    .found(msi_err_found),
-    .idx  (msi_err_idx)
+  ) u_msi_err_arb (
+    .clk         (core_clk),
+    .rst_n       (core_rst_n),
+    .req         (msi_err_pend),
+    .grant_accept(take_msi_err),
+    .grant       (msi_err_grant),
+    .grant_idx   (msi_err_idx),
+    .grant_valid (msi_err_found)
   );
 
-  // One event in the two stages at a time: s1's count write is never read stale by s0.
-  assign ev_free            = !ev_valid_s0 && !ev_valid_s1;
+  // An event leaves s0 for s1 every time, so the count an event in s0 reads at the end of
+  // its cycle already holds the write of the event before it (in s1 in that same cycle).
+  assign ev_free            = !ev_valid_s0;
   assign take_qm            = ev_free && qm_fm_fn_err_valid && (prio_qm || !msi_err_found);
   assign take_msi_err       = ev_free && msi_err_found && !take_qm;
   assign qm_fm_fn_err_ready = take_qm;
@@ -94,18 +118,26 @@ module ebt_fm_err
     end
   end
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      msi_err_pend <= '0;
-    end else begin
-      for (int f = 0; f < NumFunc; f++) begin
-        if (cmpl_fm_msi_err_valid && (cmpl_fm_msi_err_func[FuncIdxW-1:0] == FuncIdxW'(f))) begin
-          msi_err_pend[f] <= 1'b1;
-        end else if (take_msi_err && (msi_err_idx == FuncIdxW'(f))) begin
-          msi_err_pend[f] <= 1'b0;
-        end else if (scrub_valid && (scrub_func == FuncIdxW'(f))) begin
-          msi_err_pend[f] <= 1'b0;
-        end
+  // Waiting counts: a report adds one; a take moves the whole count into the pipeline (a
+  // report of the same cycle stays waiting); a scrub clears the count (a report of the
+  // scrub's cycle stays waiting, as it comes after the scrub).
+  for (genvar f = 0; f < NumFunc; f++) begin : g_wait
+    logic in_f;
+    logic take_f;
+    logic scrub_f;
+    assign in_f    = cmpl_fm_msi_err_valid && (msi_err_in_func == FuncIdxW'(f));
+    assign take_f  = take_msi_err && msi_err_grant[f];
+    assign scrub_f = scrub_valid && (scrub_func == FuncIdxW'(f));
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        msi_err_wait[f] <= '0;
+        msi_err_pend[f] <= 1'b0;
+      end else if (take_f || scrub_f) begin
+        msi_err_wait[f] <= WaitW'(in_f);
+        msi_err_pend[f] <= in_f;
+      end else if (in_f) begin
+        msi_err_wait[f] <= msi_err_wait[f] + 1'b1;
+        msi_err_pend[f] <= 1'b1;
       end
     end
   end
@@ -128,16 +160,25 @@ module ebt_fm_err
       ev_func_s0  <= qm_fm_fn_err.func[FuncIdxW-1:0];
       ev_cause_s0 <= qm_fm_fn_err.cause;
       ev_msi_s0   <= 1'b1;
+      ev_n_s0     <= WaitW'(1);
     end else if (take_msi_err) begin
       ev_func_s0  <= msi_err_idx;
       ev_cause_s0 <= QERR_CMPL_WR;
       ev_msi_s0   <= 1'b0;
+      ev_n_s0     <= msi_err_wait[msi_err_idx];
     end
     if (ev_valid_s0) begin
       ev_func_s1  <= ev_func_s0;
       ev_cause_s1 <= ev_cause_s0;
       ev_msi_s1   <= ev_msi_s0;
-      cnt_s1      <= err_count[ev_func_s0];
+      ev_n_s1     <= ev_n_s0;
+      // An event in s0 while its function is scrubbed counts from zero after the scrub, so
+      // the scrub is never undone by the count read before it.
+      if (scrub_valid && (scrub_func == ev_func_s0)) begin
+        cnt_s1 <= '0;
+      end else begin
+        cnt_s1 <= err_count[ev_func_s0];
+      end
     end
   end
 
@@ -149,7 +190,7 @@ module ebt_fm_err
     end else begin
       // A scrub wins over an update of its function in the same cycle.
       if (ev_valid_s1) begin
-        err_count[ev_func_s1] <= cnt_s1 + 1'b1;
+        err_count[ev_func_s1] <= cnt_s1 + 32'(ev_n_s1);
       end
       if (scrub_valid) begin
         err_count[scrub_func] <= '0;

@@ -1,7 +1,11 @@
 // tb_fm: unit test of ebt_fm (function table, function registers, function errors).
 // Function: drives the register bus directly with random accesses to every fm register of
 //           random functions, queue errors from qm (held until ready) and MSI write errors
-//           from cmpl (spaced so none coalesce), with random ready on the event MSI channel.
+//           from cmpl, spaced, then in bursts of one function on consecutive cycles
+//           interleaved with other functions and with queue errors, then one report every
+//           cycle sustained; random ready on the event MSI channel. FN_ERR_COUNT must rise by
+//           exactly the number of errors of each function (the register map: each one
+//           counted).
 //           A model typed from the register-map specification predicts every read, the
 //           function table after every access, the change pulses, error counts and causes,
 //           W1C, both mailboxes of every function (words, send, busy, incoming valid,
@@ -313,6 +317,15 @@ module tb_fm;
   // ---------------------------------------------------------------------------------------
   bit errs_on;
   int unsigned cerr_gap;
+  // MSI write error pattern: 0 spaced by eight cycles or more; 1 bursts of one function on
+  // consecutive cycles, a quarter of the reports of another function in between; 2 one
+  // report every cycle, of a few functions
+  int unsigned cerr_mode;
+  int unsigned qerr_pct;  // probability of a new queue error per cycle, percent
+  int unsigned burst_left;
+  int unsigned burst_f;
+  int last_cerr_f;  // function of the previous cycle's report, -1 if none
+  int unsigned n_cerr_b2b;  // reports of the same function as the previous cycle's
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -331,23 +344,56 @@ module tb_fm;
         n_qerr++;
         err_valid <= 1'b0;
       end
-      if ((!err_valid || err_ready) && errs_on && $urandom_range(3) == 0) begin
+      if ((!err_valid || err_ready) && errs_on && $urandom_range(99) < qerr_pct) begin
         err_valid <= 1'b1;
         err.func  <= FUNC_W'($urandom_range(NumFunc - 1));
         err.cause <= ebt_qerr_cause_e'($urandom_range(1, 6));
       end
-      // MSI write errors, at least eight cycles apart (so no two wait together).
+      // MSI write errors: at most one report per cycle, as cmpl makes them.
       cerr_valid <= 1'b0;
       if (cerr_gap != 0) cerr_gap--;
-      else if (errs_on && $urandom_range(4) == 0) begin
-        int unsigned f;
-        f = $urandom_range(NumFunc - 1);
-        cerr_valid <= 1'b1;
-        cerr_func  <= FUNC_W'(f);
-        m[f].cause[QERR_CMPL_WR] = 1'b1;
-        m[f].count++;
-        n_cerr++;
-        cerr_gap = 8;
+      if (errs_on) begin
+        int f;
+        f = -1;
+        case (cerr_mode)
+          0: begin
+            if (cerr_gap == 0 && $urandom_range(4) == 0) begin
+              f        = $urandom_range(NumFunc - 1);
+              cerr_gap = 8;
+            end
+          end
+          1: begin
+            if (burst_left == 0 && $urandom_range(2) == 0) begin
+              burst_left = $urandom_range(1, 48);
+              burst_f    = $urandom_range(NumFunc - 1);
+            end
+            if (burst_left != 0) begin
+              burst_left--;
+              f = ($urandom_range(3) == 0) ? $urandom_range(NumFunc - 1) : burst_f;
+            end
+          end
+          default: begin
+            case ($urandom_range(
+              3
+            ))
+              0: f = 0;
+              1: f = NumFunc - 1;
+              2: f = burst_f;
+              default: f = $urandom_range(NumFunc - 1);
+            endcase
+          end
+        endcase
+        if (f >= 0) begin
+          cerr_valid <= 1'b1;
+          cerr_func  <= FUNC_W'(f);
+          m[f].cause[QERR_CMPL_WR] = 1'b1;
+          m[f].count++;
+          n_cerr++;
+          if (f == last_cerr_f) n_cerr_b2b++;
+        end
+        last_cerr_f = f;
+      end else begin
+        last_cerr_f = -1;
       end
       if (msi_valid && msi_ready) begin
         int unsigned f;
@@ -369,8 +415,14 @@ module tb_fm;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    req_valid = 1'b0;
-    errs_on   = 1'b0;
+    req_valid   = 1'b0;
+    errs_on     = 1'b0;
+    cerr_mode   = 0;
+    qerr_pct    = 25;
+    burst_left  = 0;
+    burst_f     = 0;
+    last_cerr_f = -1;
+    n_cerr_b2b  = 0;
     for (int f = 0; f < NumFunc; f++) begin
       m[f]          = '{default: '0};
       last_err_t[f] = -1;
@@ -414,8 +466,13 @@ module tb_fm;
         if ($urandom_range(3) == 0) @(negedge core_clk);
       end
       settle();
-      // Errors with register traffic that leaves the error state alone.
-      errs_on = 1'b1;
+      // Errors with register traffic that leaves the error state alone: MSI write errors
+      // spaced (first round), in bursts with queue errors at every rate, and one per cycle
+      // sustained (queue errors still taken in between).
+      cerr_mode = rnd % 3;
+      qerr_pct  = (rnd % 2 == 0) ? 25 : 90;
+      burst_f   = $urandom_range(NumFunc - 1);
+      errs_on   = 1'b1;
       for (int i = 0; i < 300; i++) begin
         int unsigned f;
         f = $urandom_range(NumFunc - 1);
@@ -438,8 +495,10 @@ module tb_fm;
           $fatal(1, "function %0d: no event MSI after its last event", f);
       end
     end
-    if (n_msi == 0 || n_qerr == 0 || n_cerr == 0 || n_mbox_send < 20 || n_word_cmp < 20)
+    if (n_msi == 0 || n_qerr == 0 || n_cerr == 0 || n_mbox_send < 20 || n_word_cmp < 20 ||
+        n_cerr_b2b < 200)
       $fatal(1, "stimulus too weak");
+    $display("MSI write errors of the same function on consecutive cycles %0d", n_cerr_b2b);
     $display("queue errors %0d, MSI write errors %0d, mailbox sends %0d, words compared %0d",
              n_qerr, n_cerr, n_mbox_send, n_word_cmp);
     $display("event MSIs %0d", n_msi);
