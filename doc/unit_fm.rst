@@ -186,9 +186,12 @@ Verification
 ``dv/unit/regs_fm`` (Dual-100G Server) and ``dv/unit/regs_fm_compact`` (Single-25G
 Compact), ``tb_fm``: drives the register bus directly. Six rounds of: event vectors; 600
 random accesses (half of them mailbox words and controls of random functions, back to back
-and spaced); 300 table accesses while qm reports random queue errors (held until ready) and
-cmpl reports MSI write errors (spaced eight cycles, so none merge) with random MSI ready; then
-every function's FN_STATUS, FN_ERR_CAUSE (W1C) and FN_ERR_COUNT. A model typed from the
+and spaced); 300 table accesses while qm reports random queue errors (held until ready, new
+ones 25% or 90% of cycles) and cmpl reports MSI write errors, by round: spaced eight cycles
+or more; in bursts of up to 48 consecutive cycles of one function with a quarter of the
+reports of other functions in between; one report every cycle of four functions (0, the
+last, one random, any); with random MSI ready; then every function's FN_STATUS, FN_ERR_CAUSE
+(W1C) and FN_ERR_COUNT, which must equal the number of errors of the function. A model typed from the
 register map predicts every read (mailbox words once written), the function table after every
 access, the number of change pulses, and requires an event MSI with the function's vector
 after every function's last event (queue error or mailbox send to it) and none for a function
@@ -214,7 +217,9 @@ vector. Seeds 1-4 pass on both configurations. Planted faults caught by seed 1: 
 without waiting for the drain; event MSIs not masked during a reset; mailbox valid bits not
 scrubbed.
 
-Not verified: merging of MSI write errors of one function is not exercised by the test;
-the unit tests of fm do not run with real qm, cmpl and stats (the top-level FLR test does). Line coverage (Verilator,
+Planted faults caught by seed 1: the earlier pending bit per function (MSI write errors of
+one function merged while one waits), and a take that adds one instead of the waiting count
+(caught by the checker's count ledger).
+Not verified: the unit tests of fm do not run with real qm, cmpl and stats (the top-level FLR test does). Line coverage (Verilator,
 ``dv/unit/regs_fm``, seed 1): every line of ``ebt_fm``, ``ebt_fm_err`` and ``ebt_fm_mbox``;
 branch and toggle coverage not collected; formal not run.

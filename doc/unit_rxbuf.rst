@@ -282,8 +282,30 @@ in reset refused, a scrubbed queue's stored frames dropped, ``rxbuf_fm_idle`` of
 low while it holds frames and high once the scrub has freed them, the free-cell count back
 to its value before, the function receiving again afterwards; idle of every function at the
 end); a write error (completion with DMA error, one error report, no later completion,
-stop and drain). At the end every cell, reservation and accounted cell must have returned
-(RXB_FREE, internal counters).
+stop and drain); limits changed under traffic (below). At the end every cell, reservation
+and accounted cell must have returned (RXB_FREE, internal counters).
+Limits changed under traffic: two functions' frames are held on queues without buffers while
+two other functions' traffic flows; the test keeps its own accounting from the admission
+rule of this page (quota bucket if the use plus a maximum frame fits, else the pool bucket
+if the function's pool use and the pool's use plus a maximum frame fit, else refused) and
+predicts every decision, and on the idle buffer RXB_USED of the first functions and
+RXB_POOL_USED must equal the cells of the held frames by bucket. Steps: quota filled with
+one-cell frames; the quota lowered to one cell while a maximum frame decided before the
+write is still being received (admitted and kept); new frames refused (NO_SPACE), then taken
+by the pool; the quota raised (admitted at the next decision); lowered again and the use
+falling as held frames are read, one buffer at a time, with a limit written while frames are
+being read, refused until the use is a maximum frame below the limit; writes of unchanged
+values changing no count; the pool size lowered below the pool's use of two functions while
+a maximum pool frame is received, both functions refused, one function's quota raised (its
+frame to the quota bucket while the pool refuses the other), the pool frames read one by
+one lowering the pool bucket only (a frame keeps its bucket), the pool admitting again once
+its use is a maximum frame below the size, the size raised; random writes of the quota,
+pool limit and pool size of two functions every 2 to 30 cycles with their traffic and
+others' flowing, RXB_USED and RXB_POOL_USED read meanwhile never above the largest limit
+written, every admitted frame delivered, and all counts zero once drained; and replicas of
+maximum frames to four functions held (as many as shared-frame slots) with 16-bit pool
+limits, so that the pool bucket holds more than the buffer's cells (768 on Compact: this
+wraps a count sized by the buffer's cells), read back exactly, then read out to zero.
 Not tested: register access through ``regs`` (the test drives the register bus directly), the
 Compact line-rate limit, back-to-back operations on one queue at the maximum rate, running
 out of replica nodes or shared-frame slots, frames longer than the reservation (truncation).

@@ -326,6 +326,16 @@ module tb_fm;
   int unsigned burst_f;
   int last_cerr_f;  // function of the previous cycle's report, -1 if none
   int unsigned n_cerr_b2b;  // reports of the same function as the previous cycle's
+  int unsigned max_wait;  // largest waiting MSI write error count seen (stimulus strength)
+
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      for (int f = 0; f < NumFunc; f++) begin
+        if (int'(u_dut.u_err.msi_err_wait[f]) > max_wait)
+          max_wait = int'(u_dut.u_err.msi_err_wait[f]);
+      end
+    end
+  end
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -423,6 +433,7 @@ module tb_fm;
     burst_f     = 0;
     last_cerr_f = -1;
     n_cerr_b2b  = 0;
+    max_wait    = 0;
     for (int f = 0; f < NumFunc; f++) begin
       m[f]          = '{default: '0};
       last_err_t[f] = -1;
@@ -496,9 +507,11 @@ module tb_fm;
       end
     end
     if (n_msi == 0 || n_qerr == 0 || n_cerr == 0 || n_mbox_send < 20 || n_word_cmp < 20 ||
-        n_cerr_b2b < 200)
+        n_cerr_b2b < 200 || max_wait < 4)
       $fatal(1, "stimulus too weak");
     $display("MSI write errors of the same function on consecutive cycles %0d", n_cerr_b2b);
+    $display("largest count of waiting MSI write errors of one function %0d (bound %0d)", max_wait,
+             4 * NumFunc);
     $display("queue errors %0d, MSI write errors %0d, mailbox sends %0d, words compared %0d",
              n_qerr, n_cerr, n_mbox_send, n_word_cmp);
     $display("event MSIs %0d", n_msi);

@@ -863,6 +863,10 @@ module tb_rxbuf #(
         if (txq[p].size() || fbq[p].size() || lbq[p].size() || admq[p].size()) idle = 1'b0;
       end
       if (awq.size() || bq.size() || cq_valid) idle = 1'b0;
+      // buffers posted that the descriptor cache model has still to announce
+      for (int q = 0; q < NQ; q++) begin
+        if (qenabled[q] && posted[q] > announced[q] && announced[q] - consumed[q] < 16) idle = 1'b0;
+      end
       if (cycle - last_activity < 300) idle = 1'b0;
       if (n_cls_done != n_sent || n_st_done != n_sent) idle = 1'b0;
       if (cycle - t0 > max_cycles) fail("watchdog: traffic did not drain");
@@ -877,6 +881,187 @@ module tb_rxbuf #(
     if (r < 70) return $urandom_range(257, 1024);
     return $urandom_range(1025, 1522);
   endfunction
+
+  // ------------------------------------------------------------------ limits under traffic
+  // The test's own accounting, from the receive buffer's specification: a destination is
+  // charged to its quota bucket if its use plus a maximum frame fits RXB_QUOTA, else to its
+  // pool bucket if that fits RXB_POOL and the pool's use of all functions plus a maximum
+  // frame fits RXB_POOL_SIZE, else refused; on an idle buffer a bucket's use is the cells of
+  // the function's stored frames charged to it (RXB_USED, RXB_POOL_USED).
+  rxb_frame held             [ $];  // frames held on queues without buffers, in order
+  int       held_b           [int];  // their bucket by frame id: 0 quota, 1 pool
+  rxb_frame live             [ $];  // traffic of other functions meanwhile
+  int       lim_q            [NF];  // limits last written by the test
+  int       lim_p            [NF];
+  int       lim_ps;
+  int       lim_q_max        [NF];  // largest values written in the random part
+  int       lim_p_max        [NF];
+  int       lim_ps_max;
+  int       n_lim_checks = 0;
+
+  function automatic int cells_of(int len);
+    int c;
+    c = (len + CellB - 1) / CellB;
+    return (c > R) ? R : c;
+  endfunction
+
+  rxb_frame rep_held[$];  // replicated frames held, every replica charged to the pool
+
+  // cells of stored frames of function f (f < 0: of every function) in bucket b; a replica
+  // counts for its own function until it has been delivered on that function's queue
+  function automatic int m_use(int f, int b);
+    int s;
+    s = 0;
+    foreach (held[i]) begin
+      if ((f < 0 || held[i].func == f) && !held[i].delivered && held_b[held[i].id] == b)
+        s += cells_of(held[i].len);
+    end
+    if (b == 1) begin
+      foreach (rep_held[i]) begin
+        foreach (rep_held[i].rep_q[k]) begin
+          int q;
+          int got[$];
+          q   = rep_held[i].rep_q[k];
+          got = rep_held[i].rep_got.find_index(x) with (x == q);
+          if ((f < 0 || q / QPF == f) && got.size() == 0) s += cells_of(rep_held[i].len);
+        end
+      end
+    end
+    return s;
+  endfunction
+
+  // bucket the specification gives a new frame of function f, -1 when refused
+  function automatic int m_predict(int f);
+    if (m_use(f, 0) + R <= lim_q[f]) return 0;
+    if (m_use(f, 1) + R <= lim_p[f] && m_use(-1, 1) + R <= lim_ps) return 1;
+    return -1;
+  endfunction
+
+  task automatic set_lim(logic [11:0] addr, int f, int v);
+    reg_write(addr, f, v);
+    if (addr == ebt_regmap_pkg::REG_RXB_QUOTA) lim_q[f] = v;
+    else if (addr == ebt_regmap_pkg::REG_RXB_POOL) lim_p[f] = v;
+    else lim_ps = v;
+  endtask
+
+  // n frames of other functions (quota buckets only) on port 0
+  task automatic send_live(int n);
+    for (int i = 0; i < n; i++) begin
+      rxb_frame f;
+      f = mk(0, (i % 2) * QPF, rand_len(), FATE_ANY);
+      live.push_back(f);
+      send(f);
+    end
+  endtask
+
+  // A frame of the queue's function, its fate predicted from the test's accounting, sent with
+  // traffic of other functions; returns when the buffer is idle again.
+  task automatic send_held(int port, int q, int len);
+    rxb_frame f;
+    int       b;
+    b = m_predict(q / QPF);
+    f = mk(port, q, len, (b < 0) ? FATE_ADM_DROP : FATE_DELIVER);
+    if (b < 0) begin
+      exp_drops[int'(RXB_DROP_NO_SPACE)]++;
+    end else begin
+      held.push_back(f);
+      held_b[f.id] = b;
+    end
+    send(f);
+    send_live(2);
+    wait_idle(50000);
+    if (f.delivered) fail($sformatf("frame %0d delivered from a queue without buffers", f.id));
+  endtask
+
+  // A maximum frame of the queue's function; once its decision is made and while its beats
+  // still arrive, a limit is written (the decision stands).
+  task automatic send_long_and_write(int q, logic [11:0] addr, int lf, int v);
+    rxb_frame f;
+    int       b;
+    longint   t0;
+    b              = m_predict(q / QPF);
+    f              = mk(NP - 1, q, Cfg.max_frame_bytes, (b < 0) ? FATE_ADM_DROP : FATE_DELIVER);
+    f.cls_delay    = 0;
+    rate_pct[NP-1] = 100;
+    if (b < 0) begin
+      exp_drops[int'(RXB_DROP_NO_SPACE)]++;
+    end else begin
+      held.push_back(f);
+      held_b[f.id] = b;
+    end
+    send(f);
+    if (NP > 1) send_live(3);
+    t0 = cycle;
+    while (!f.decided) begin
+      @(negedge clk);
+      if (cycle - t0 > 20000) fail("long frame never decided");
+    end
+    if (f.last_cycle != 0) fail("long frame ended before the limit was written");
+    set_lim(addr, lf, v);
+    if (f.last_cycle != 0) fail("long frame ended before the write was answered");
+    wait_idle(50000);
+    for (int p = 0; p < NP; p++) rate_pct[p] = 60;
+  endtask
+
+  // RXB_USED of the given functions and RXB_POOL_USED on an idle buffer against the model
+  task automatic check_use(string what);
+    int d;
+    for (int f = 0; f < NF; f++) begin
+      int e;
+      if (NF > 8 && f > 4) break;
+      e = (m_use(f, 1) << 16) | m_use(f, 0);
+      reg_read(ebt_regmap_pkg::REG_RXB_USED, f, d);
+      if (d != e) fail($sformatf("%s: RXB_USED of function %0d %h, expected %h", what, f, d, e));
+    end
+    reg_read(ebt_regmap_pkg::REG_RXB_POOL_USED, 0, d);
+    if (d != m_use(-1, 1))
+      fail($sformatf("%s: RXB_POOL_USED %0d, expected %0d", what, d, m_use(-1, 1)));
+    n_lim_checks++;
+  endtask
+
+  // number of frames of the list delivered
+  function automatic int n_delivered(int q);
+    int n;
+    n = 0;
+    foreach (held[i]) if (held[i].qid == q && held[i].delivered) n++;
+    return n;
+  endfunction
+
+  // buffers for exactly the frames a holding queue still holds: every one delivered
+  task automatic drain_all(int q);
+    int n;
+    n = 0;
+    foreach (held[i]) if (held[i].qid == q && !held[i].delivered) n++;
+    if (n != 0) drain_some(q, n);
+  endtask
+
+  // k more buffers on a holding queue: exactly its next k frames are delivered (every frame
+  // fits one 2 KB buffer)
+  task automatic drain_some(int q, int k);
+    int n0;
+    n0 = n_delivered(q);
+    post(q, k);
+    wait_idle(50000);
+    if (n_delivered(q) != n0 + k) begin
+      $display("  queue %0d: posted %0d announced %0d consumed %0d done %0d nonempty %0d", q,
+               posted[q], announced[q], consumed[q], done_idx[q], dut_rxbuf.u_q.nonempty[q]);
+      $display("  enabled %0d auto %0d av_valid %0d av.qid %0d av_ready %0d", qenabled[q],
+               auto_post[q], av_valid, av.qid, av_ready);
+      foreach (held[i])
+      if (held[i].qid == q)
+        $display(
+          "  frame %0d len %0d admitted %0d delivered %0d first %0d last %0d",
+          held[i].id,
+          held[i].len,
+          held[i].admitted,
+          held[i].delivered,
+          held[i].first_cycle,
+          held[i].last_cycle
+        );
+      fail($sformatf(
+           "queue %0d: %0d frames delivered, %0d buffers posted", q, n_delivered(q) - n0, k));
+    end
+  endtask
 
   // ------------------------------------------------------------------ the test
   // ------------------------------------------------------------------ the test
@@ -1146,6 +1331,220 @@ module tb_rxbuf #(
       post(qb, 32);
       post(qc, 32);
       wait_idle(20000);
+    end
+    set_quotas();
+
+    // ---------------------------------------------------------------- limits under traffic
+    // RXB_QUOTA, RXB_POOL and RXB_POOL_SIZE written while frames of the function are stored
+    // (queues without buffers), being received and being read, with other functions'
+    // traffic flowing; RXB_USED and RXB_POOL_USED read against the test's accounting.
+    begin
+      int fx;
+      int fy;
+      int qx;
+      int qy;
+      int d;
+      int d2;
+      fx = 2;
+      fy = 3;
+      qx = fx * QPF + 1;
+      qy = fy * QPF + 1;
+      q_restart(qx, 11);
+      q_restart(qy, 11);
+      for (int f = 0; f < NF; f++) begin
+        lim_q[f] = QInit;
+        lim_p[f] = NumCells;
+      end
+      lim_ps = NumCells - NF * QInit;
+      // other functions: quota buckets only, room for their traffic
+      for (int f = 0; f < 2; f++) begin
+        set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, f, (CfgSel == 0) ? 16 * R : 3 * R);
+        set_lim(ebt_regmap_pkg::REG_RXB_POOL, f, 0);
+      end
+      for (int p = 0; p < NP; p++) rate_pct[p] = 60;
+      wait_idle(20000);
+      check_use("idle before");
+      // quota bucket only
+      set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, fx, 3 * R);
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL, fx, 0);
+      for (int i = 0; i < R; i++) send_held(i % NP, qx, $urandom_range(16, CellB));
+      check_use("quota, R one-cell frames");
+      // lowered below the use while a maximum frame decided before the write is received
+      send_long_and_write(qx, ebt_regmap_pkg::REG_RXB_QUOTA, fx, 1);
+      reg_read(ebt_regmap_pkg::REG_RXB_QUOTA, fx, d);
+      if (d != 1) fail("RXB_QUOTA read back after the write under traffic");
+      check_use("quota lowered below the use");
+      for (int i = 0; i < 3; i++) send_held(i % NP, qx, $urandom_range(16, 3 * CellB));
+      if (m_predict(fx) != -1) fail("test: the lowered quota should refuse");
+      // the pool takes it while the quota refuses
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL, fx, R);
+      send_held(0, qx, $urandom_range(16, CellB));
+      send_held(NP - 1, qx, $urandom_range(16, CellB));  // pool limit full now
+      check_use("pool bucket while the quota refuses");
+      // raised: the next decision admits to the quota again
+      set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, fx, 3 * R);
+      send_held(0, qx, $urandom_range(16, CellB));
+      check_use("quota raised");
+      // lowered again, then the use falls as frames are read: refused until the use is a
+      // maximum frame below the limit; the limit written while frames are being read
+      set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, fx, R + 2);
+      for (int k = 0; k < 6; k++) begin
+        int n;
+        int n0;
+        n  = (k < 2) ? R / 2 : 1;
+        n0 = n_delivered(qx);
+        post(qx, n);
+        if (k == 3) set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, fx, R + 3);
+        wait_idle(50000);
+        if (n_delivered(qx) != n0 + n) fail("quota test: frames delivered do not match buffers");
+        check_use($sformatf("quota lowered, use falling, step %0d", k));
+        send_held(k % NP, qx, $urandom_range(16, CellB));
+      end
+      if (m_use(fx, 0) + R > lim_q[fx]) fail("test: the use never fell below the limit");
+      check_use("quota after the use fell");
+      // a write that changes no value changes no count
+      reg_read(ebt_regmap_pkg::REG_RXB_USED, fx, d);
+      set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, fx, lim_q[fx]);
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL, fx, lim_p[fx]);
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL_SIZE, 0, lim_ps);
+      reg_read(ebt_regmap_pkg::REG_RXB_USED, fx, d2);
+      if (d2 != d) fail("a write of the same limit changed RXB_USED");
+      // everything of fx read out
+      drain_all(qx);
+      check_use("quota test drained");
+
+      // pool size lowered below the pool's use, two functions in the pool
+      set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, fx, 0);
+      set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, fy, 0);
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL, fx, NumCells);
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL, fy, NumCells);
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL_SIZE, 0, 2 * R + 2);
+      send_held(0, qx, $urandom_range(16, CellB));
+      send_held(NP - 1, qy, $urandom_range(16, CellB));
+      check_use("pool, two functions");
+      send_long_and_write(qx, ebt_regmap_pkg::REG_RXB_POOL_SIZE, 0, 1);
+      check_use("pool size lowered below the use");
+      send_held(0, qx, $urandom_range(16, CellB));
+      send_held(NP - 1, qy, $urandom_range(16, CellB));
+      // the quota of fx raised: its next frame goes to the quota bucket, the pool refuses fy
+      set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, fx, 2 * R);
+      if (m_predict(fx) != 0 || m_predict(fy) != -1) fail("test: quota raise plan");
+      send_held(0, qx, $urandom_range(16, CellB));
+      send_held(NP - 1, qy, $urandom_range(16, CellB));
+      check_use("quota raised while the pool refuses");
+      // still below the use; frames keep their bucket: reading fx's pool frames lowers the
+      // pool only, and the pool admits again once its use is a maximum frame below the size
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL_SIZE, 0, R + 1);
+      drain_some(qx, 1);
+      check_use("one pool frame of fx read");
+      if (m_predict(fy) != -1) fail("test: pool plan, first frame read");
+      send_held(NP - 1, qy, $urandom_range(16, CellB));
+      drain_some(qx, 1);
+      check_use("the maximum pool frame of fx read");
+      if (m_predict(fy) != 1) fail("test: pool plan, maximum frame read");
+      send_held(NP - 1, qy, $urandom_range(16, CellB));
+      check_use("pool admits again");
+      // the pool size raised under traffic: the next decisions use it
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL_SIZE, 0, 2 * R + 4);
+      send_held(NP - 1, qy, $urandom_range(16, CellB));
+      drain_some(qx, 1);
+      send_held(NP - 1, qy, $urandom_range(16, CellB));
+      send_held(0, qx, $urandom_range(16, CellB));
+      check_use("pool size raised");
+      drain_all(qx);
+      drain_all(qy);
+      check_use("pool test drained");
+
+      // random limits of fx and fy and the pool size written every few cycles while frames
+      // of fx, fy and others flow; RXB_USED and RXB_POOL_USED never exceed the largest
+      // limit written (a frame is admitted only within a limit)
+      auto_post[qx] = 1'b1;
+      auto_post[qy] = 1'b1;
+      post(qx, 32);
+      post(qy, 32);
+      for (int f = 0; f < NF; f++) begin
+        lim_q_max[f] = lim_q[f];
+        lim_p_max[f] = lim_p[f];
+      end
+      lim_ps_max = lim_ps;
+      for (int p = 0; p < NP; p++) rate_pct[p] = 90;
+      for (int i = 0; i < ((CfgSel == 0) ? 240 : 120); i++) begin
+        rxb_frame f;
+        int       lf;
+        int       v;
+        f = mk(i % NP, (i % 3 == 2) ? 0 : ((i % 3 == 0) ? qx : qy), rand_len(), FATE_ANY);
+        live.push_back(f);
+        send(f);
+        repeat ($urandom_range(2, 30)) @(negedge clk);
+        lf = (i % 2 == 0) ? fx : fy;
+        v  = $urandom_range(0, 4 * R);
+        case ($urandom_range(
+          0, 3
+        ))
+          0: set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, lf, v);
+          1: set_lim(ebt_regmap_pkg::REG_RXB_POOL, lf, v);
+          2: set_lim(ebt_regmap_pkg::REG_RXB_POOL_SIZE, 0, $urandom_range(0, 6 * R));
+          default: begin
+            reg_read(ebt_regmap_pkg::REG_RXB_USED, lf, d);
+            reg_read(ebt_regmap_pkg::REG_RXB_POOL_USED, 0, d2);
+            if ((d & 16'hFFFF) > lim_q_max[lf] || (d >> 16) > lim_p_max[lf] || d2 > lim_ps_max)
+              fail($sformatf("RXB_USED %h / RXB_POOL_USED %0d above every limit written", d, d2));
+          end
+        endcase
+        lim_q_max[lf] = (lim_q[lf] > lim_q_max[lf]) ? lim_q[lf] : lim_q_max[lf];
+        lim_p_max[lf] = (lim_p[lf] > lim_p_max[lf]) ? lim_p[lf] : lim_p_max[lf];
+        lim_ps_max    = (lim_ps > lim_ps_max) ? lim_ps : lim_ps_max;
+      end
+      wait_idle(200000);
+      check_use("random limits, drained");
+      begin
+        int n_adm;
+        n_adm = 0;
+        foreach (live[i]) begin
+          if (!live[i].decided) fail($sformatf("frame %0d never decided", live[i].id));
+          if (live[i].admitted && !live[i].delivered)
+            fail($sformatf("admitted frame %0d not delivered", live[i].id));
+          n_adm += int'(live[i].admitted);
+        end
+        if (n_adm < live.size() / 4) fail("limits under traffic: too few frames admitted");
+        $display("limits under traffic: %0d use checks, %0d of %0d other frames admitted",
+                 n_lim_checks, n_adm, live.size());
+      end
+
+      // Replicas of frames stored once are each charged to their function's pool bucket, so
+      // the pool's use exceeds the cells of the buffer when the PF allows it: every count
+      // must hold it (no wrap).
+      for (int f = 0; f < 4; f++) begin
+        defq[f] = QID_W'(1);
+        q_restart(f * QPF + 1, 11);
+        set_lim(ebt_regmap_pkg::REG_RXB_QUOTA, f, 0);
+        set_lim(ebt_regmap_pkg::REG_RXB_POOL, f, 16'hFFFF);
+      end
+      set_lim(ebt_regmap_pkg::REG_RXB_POOL_SIZE, 0, 16'hFFFF);
+      for (int i = 0; i < rxb_num_shared(NF); i++) begin
+        rxb_frame f;
+        f            = mk(i % NP, 0, Cfg.max_frame_bytes, FATE_DELIVER);
+        f.replicate  = 1'b1;
+        f.map        = 64'hF;
+        f.resp_left  = 4;
+        f.exp_admits = 4;
+        for (int k = 0; k < 4; k++) f.rep_q.push_back(k * QPF + 1);
+        for (int k = 0; k < 4; k++) if (m_predict(k) != 1) fail("test: replica plan");
+        rep_held.push_back(f);
+        send(f);
+        wait_idle(50000);
+      end
+      check_use("replicas held, pool use above the buffer's cells");
+      reg_read(ebt_regmap_pkg::REG_RXB_POOL_USED, 0, d);
+      if ((CfgSel != 0) && d <= NumCells) fail("test: the replica charges should exceed the cells");
+      for (int f = 0; f < 4; f++) begin
+        auto_post[f*QPF+1] = 1'b1;
+        post(f * QPF + 1, 32);
+      end
+      wait_idle(100000);
+      check_use("replicas read");
+      for (int f = 0; f < 4; f++) defq[f] = '0;
+      for (int p = 0; p < NP; p++) rate_pct[p] = 100;
     end
     set_quotas();
 

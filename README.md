@@ -48,8 +48,9 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   four accesses open. The register map is written once in `sw/ebt_regmap.toml`;
   `sw/gen_regmap.py` generates the RTL constants, the C header `sw/ebt_regs.h` and
   `doc/registers.rst` [regs_access].
-- Function table written by the PF (queue ranges, stream ID, enable), function error status,
-  event MSIs, 64-byte mailboxes each way [mbox, drv]. Function-level reset: requests from the
+- Function table written by the PF (queue ranges, stream ID, enable), function error status
+  and count (every queue error and MSI write error counted, one MSI write error per cycle
+  sustained), event MSIs, 64-byte mailboxes each way [mbox, drv]. Function-level reset: requests from the
   PF or the function itself queued, the function quiesced, its queues scrubbed through the
   queue manager, its AXI transactions and RX buffer cells drained (bounded by 65,536 cycles,
   a timeout bit otherwise), its vectors, counters, mailboxes and RSS state scrubbed, done and
@@ -109,8 +110,9 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   (128, 16 on Compact), miss to the PF default queue or drop [rx_basic].
 - Receive buffer: one shared cell buffer in a single-port RAM with a fixed time-division round,
   admission at frame start against the function's guaranteed quota and the common pool, both
-  ports accounted in the same cycle, per-queue frame lists, reference-counted replicas
-  [rx_isolation, perf_rx].
+  ports accounted in the same cycle, per-queue frame lists, reference-counted replicas; the
+  limits may be written under traffic and each function's use is readable (RXB_USED,
+  RXB_POOL_USED) [rx_isolation, perf_rx].
 - Receive DMA: round robin among functions then queues, multi-buffer frames, writes split at
   buffer and 4 KB boundaries, 128 outstanding (4 on Compact), cells freed as the data leaves,
   in-order retirement, completion only after every payload write response [rx_basic, perf_rx;
