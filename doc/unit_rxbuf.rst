@@ -260,8 +260,11 @@ Verification
 
 ``dv/unit/rxbuf`` (Dual) and ``dv/unit/rxbuf_compact`` (Compact) run one test of rxbuf and
 rxdma together (``tb_rxbuf``), with assertions on, seeds 1 to 4 passing in both
-configurations with the reset drain checks (seeds up to 30 passed before they were added). Planted faults caught: a completion not waiting for its write responses, port 1
-ignoring port 0's same-cycle charge, a shared frame's count one short. It drives every port
+configurations with the reset drain checks and the limits changed under traffic (seeds up to
+30 passed before those were added). Planted faults caught: a completion not waiting for its write responses, port 1
+ignoring port 0's same-cycle charge, a shared frame's count one short, a consumed frame's
+cells released to the other bucket (Compact, by the checker's pool underflow assertion).
+It drives every port
 with random gaps, classifications late by up to ``RX_HDR_BEATS + 16`` cycles and statuses by up
 to 16; models dfetch's descriptor cache and an AXI memory with random ready, write responses
 with random latency in any order and error injection; and checks every completion against the

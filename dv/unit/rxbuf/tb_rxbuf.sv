@@ -250,6 +250,10 @@ module tb_rxbuf #(
         av_valid || dreq_valid || drsp_valid) begin
       last_activity <= cycle;
     end
+    // port side too: a frame whose status was just taken has not reached the DMA side yet
+    for (int p = 0; p < NP; p++) begin
+      if (d_valid[p] || cls_valid[p] || st_valid[p]) last_activity <= cycle;
+    end
   end
 
   function automatic int bufs_of(int len, int q);
@@ -1011,7 +1015,23 @@ module tb_rxbuf #(
       if (NF > 8 && f > 4) break;
       e = (m_use(f, 1) << 16) | m_use(f, 0);
       reg_read(ebt_regmap_pkg::REG_RXB_USED, f, d);
-      if (d != e) fail($sformatf("%s: RXB_USED of function %0d %h, expected %h", what, f, d, e));
+      if (d != e) begin
+        foreach (frames[id]) begin
+          rxb_frame x;
+          x = frames[id];
+          if (x.func == f && x.admitted && !x.delivered)
+            $display(
+              "  frame %0d q %0d len %0d fate %0d first %0d last %0d",
+              id,
+              x.qid,
+              x.len,
+              x.fate,
+              x.first_cycle,
+              x.last_cycle
+            );
+        end
+        fail($sformatf("%s: RXB_USED of function %0d %h, expected %h", what, f, d, e));
+      end
     end
     reg_read(ebt_regmap_pkg::REG_RXB_POOL_USED, 0, d);
     if (d != m_use(-1, 1))
