@@ -217,9 +217,10 @@ vector. Seeds 1-4 pass on both configurations. Planted faults caught by seed 1: 
 without waiting for the drain; event MSIs not masked during a reset; mailbox valid bits not
 scrubbed.
 
-Planted faults caught by seed 1: the earlier pending bit per function (MSI write errors of
-one function merged while one waits), and a take that adds one instead of the waiting count
-(caught by the checker's count ledger).
+Planted faults caught by seed 1: a pending bit per function instead of the waiting count
+(MSI write errors of one function merged while one waits; caught by the FN_ERR_COUNT
+compare), and a take that adds one instead of the waiting count (caught by the checker's
+count ledger).
 Not verified: the unit tests of fm do not run with real qm, cmpl and stats (the top-level FLR test does). Line coverage (Verilator,
 ``dv/unit/regs_fm``, seed 1): every line of ``ebt_fm``, ``ebt_fm_err`` and ``ebt_fm_mbox``;
 branch and toggle coverage not collected; formal not run.
