@@ -263,7 +263,9 @@ rxdma together (``tb_rxbuf``), with assertions on, seeds 1 to 4 passing in both
 configurations with the reset drain checks and the limits changed under traffic (seeds up to
 30 passed before those were added). Planted faults caught: a completion not waiting for its write responses, port 1
 ignoring port 0's same-cycle charge, a shared frame's count one short, a consumed frame's
-cells released to the other bucket (Compact, by the checker's pool underflow assertion).
+cells released to the other bucket (Compact, by the checker's pool underflow assertion),
+use counts as wide as the buffer's cell count (Compact, RXB_POOL_USED reads 256 for the 768
+cells charged to the held replicas).
 It drives every port
 with random gaps, classifications late by up to ``RX_HDR_BEATS + 16`` cycles and statuses by up
 to 16; models dfetch's descriptor cache and an AXI memory with random ready, write responses
