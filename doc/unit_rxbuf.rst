@@ -25,6 +25,7 @@ file                        contents
 ``ebt_rxbuf_walkq.sv``      queue of frame chains to return to the free-cell list
 ``ebt_rxbuf_rd.sv``         read engine (rows to rxdma) and free-chain walker
 ``ebt_rxbuf_chk.sv``        concurrent assertions, bound by ``ebt_rxbuf_bind.sv``
+``ebt_rxbuf_adm_chk.sv``    assertions on the admission counts, bound to ``ebt_rxbuf_adm``
 =========================== ===============================================================
 
 ``rtl/rxbuf/rxbuf.f`` lists them; ``rtl/rxdma/rxdma.f`` needs the package, so the rxbuf list
@@ -97,6 +98,21 @@ Admission
   counters and against the counters plus port 0's charge (same function and bucket, and the
   pool and physical totals), and port 0's outcome selects, so two frames of one function at
   its quota edge are never both admitted when only one fits. Port 0 wins such a tie.
+  Counts and limits: the use counts (quota and pool bucket per function, pool bucket of all
+  functions) are 16 bits, as wide as the limits. Every comparison is ``use + R`` (or
+  ``use + 2R`` for port 1) against the limit in two more bits, so a limit written below the
+  use refuses without any subtraction that could wrap. A charge is made only when the count
+  plus the charge is within a 16-bit limit, and releases return exactly what was charged to
+  the bucket the frame's record (or replica node) names, so no count can overflow or
+  underflow. The counts are not bounded by the buffer's cells: each replica of a frame stored
+  once is charged to its own function, so the pool bucket of all functions can exceed the
+  cells (on Compact, 8 stored maximum frames to 4 functions charge 768 cells to the pool).
+  The limits are plain registers read by the decision logic, so a written value is used
+  from the cycle its write is answered, earlier than the specification requires; the counts
+  are never touched by a limit write. ``ebt_rxbuf_adm_chk`` asserts, per function and bucket,
+  that no count underflows or wraps, that a ledger of all charges minus all releases never
+  goes negative and equals the count, and that a count just charged is within the limit of
+  its decision; and that the uncommitted cells stay within the buffer.
 
 Queue lists
   Frame records (length, flags, L3/L4 types, VLAN, RSS hash and type, function, bucket,
@@ -244,8 +260,13 @@ Verification
 
 ``dv/unit/rxbuf`` (Dual) and ``dv/unit/rxbuf_compact`` (Compact) run one test of rxbuf and
 rxdma together (``tb_rxbuf``), with assertions on, seeds 1 to 4 passing in both
-configurations with the reset drain checks (seeds up to 30 passed before they were added). Planted faults caught: a completion not waiting for its write responses, port 1
-ignoring port 0's same-cycle charge, a shared frame's count one short. It drives every port
+configurations with the reset drain checks and the limits changed under traffic (seeds up to
+30 passed before those were added). Planted faults caught: a completion not waiting for its write responses, port 1
+ignoring port 0's same-cycle charge, a shared frame's count one short, a consumed frame's
+cells released to the other bucket (Compact, by the checker's pool underflow assertion),
+use counts as wide as the buffer's cell count (Compact, RXB_POOL_USED reads 256 for the 768
+cells charged to the held replicas).
+It drives every port
 with random gaps, classifications late by up to ``RX_HDR_BEATS + 16`` cycles and statuses by up
 to 16; models dfetch's descriptor cache and an AXI memory with random ready, write responses
 with random latency in any order and error injection; and checks every completion against the
@@ -266,8 +287,30 @@ in reset refused, a scrubbed queue's stored frames dropped, ``rxbuf_fm_idle`` of
 low while it holds frames and high once the scrub has freed them, the free-cell count back
 to its value before, the function receiving again afterwards; idle of every function at the
 end); a write error (completion with DMA error, one error report, no later completion,
-stop and drain). At the end every cell, reservation and accounted cell must have returned
-(RXB_FREE, internal counters).
+stop and drain); limits changed under traffic (below). At the end every cell, reservation
+and accounted cell must have returned (RXB_FREE, internal counters).
+Limits changed under traffic: two functions' frames are held on queues without buffers while
+two other functions' traffic flows; the test keeps its own accounting from the admission
+rule of this page (quota bucket if the use plus a maximum frame fits, else the pool bucket
+if the function's pool use and the pool's use plus a maximum frame fit, else refused) and
+predicts every decision, and on the idle buffer RXB_USED of the first functions and
+RXB_POOL_USED must equal the cells of the held frames by bucket. Steps: quota filled with
+one-cell frames; the quota lowered to one cell while a maximum frame decided before the
+write is still being received (admitted and kept); new frames refused (NO_SPACE), then taken
+by the pool; the quota raised (admitted at the next decision); lowered again and the use
+falling as held frames are read, one buffer at a time, with a limit written while frames are
+being read, refused until the use is a maximum frame below the limit; writes of unchanged
+values changing no count; the pool size lowered below the pool's use of two functions while
+a maximum pool frame is received, both functions refused, one function's quota raised (its
+frame to the quota bucket while the pool refuses the other), the pool frames read one by
+one lowering the pool bucket only (a frame keeps its bucket), the pool admitting again once
+its use is a maximum frame below the size, the size raised; random writes of the quota,
+pool limit and pool size of two functions every 2 to 30 cycles with their traffic and
+others' flowing, RXB_USED and RXB_POOL_USED read meanwhile never above the largest limit
+written, every admitted frame delivered, and all counts zero once drained; and replicas of
+maximum frames to four functions held (as many as shared-frame slots) with 16-bit pool
+limits, so that the pool bucket holds more than the buffer's cells (768 on Compact: this
+wraps a count sized by the buffer's cells), read back exactly, then read out to zero.
 Not tested: register access through ``regs`` (the test drives the register bus directly), the
 Compact line-rate limit, back-to-back operations on one queue at the maximum rate, running
 out of replica nodes or shared-frame slots, frames longer than the reservation (truncation).
