@@ -1,7 +1,7 @@
 // tb_ram_asap7: test of the ASAP7 RAM mapping (syn/ram_asap7.f with the macro models).
-// Function: one random checker per RAM shape of the Single-25G Compact configuration over
-//           4,096 bits (tiled from macros), some flop shapes and a non-power-of-two depth
-//           over three banks; the two-clock 1R1W wrapper at the port FIFO shapes of both
+// Function: one random checker per RAM shape of the Single-25G Compact configuration that
+//           maps to macros, some flop shapes (small, or kept in flops by the area rule) and
+//           a non-power-of-two depth over three banks; the two-clock 1R1W wrapper at the port FIFO shapes of both
 //           configurations and some more, with the write clock faster and then slower than
 //           the read clock; each compares against its own reference model.
 // Latency:  prints TEST PASSED when every checker is done without error; $fatal otherwise
@@ -12,15 +12,49 @@ module tb_ram_asap7;
   localparam int unsigned Cycles = 4000;
   localparam int unsigned Watchdog = 12 * Cycles;
   localparam int unsigned NumSp = 7;
-  localparam int unsigned NumRf = 10;
+  localparam int unsigned NumRf = 16;
   // Width, depth of the single-port shapes.
   localparam int unsigned SpW[NumSp] = '{512, 512, 94, 207, 32, 500, 40};
   localparam int unsigned SpD[NumSp] = '{128, 256, 64, 16, 128, 4, 300};
   // Width, depth of the 1R1W shapes.
-  localparam int unsigned RfW[NumRf] = '{128, 207, 134, 146, 410, 31, 112, 128, 16, 64};
-  localparam int unsigned RfD[NumRf] = '{128, 32, 32, 32, 16, 288, 256, 512, 16, 64};
-  // Width, depth of the two-clock 1R1W shapes: the port FIFOs (Compact RX, Dual RX, Dual TX,
-  // Compact TX in flops), three banks of a non-power-of-two depth, a small flop shape.
+  localparam int unsigned RfW[NumRf] = '{
+    128,
+    207,
+    134,
+    146,
+    410,
+    31,
+    112,
+    128,
+    16,
+    64,
+    80,
+    160,
+    127,
+    8,
+    103,
+    192
+  };
+  localparam int unsigned RfD[NumRf] = '{
+    128,
+    32,
+    32,
+    32,
+    16,
+    288,
+    256,
+    512,
+    16,
+    64,
+    32,
+    16,
+    16,
+    256,
+    16,
+    8
+  };
+  // Width, depth of the two-clock 1R1W shapes: the port FIFO shapes (Compact RX, Dual RX, Dual
+  // TX, Compact TX), three banks of a non-power-of-two depth, a small flop shape.
   localparam int unsigned Num2c = 6;
   localparam int unsigned TcW[Num2c] = '{147, 579, 578, 146, 40, 8};
   localparam int unsigned TcD[Num2c] = '{128, 64, 16, 16, 300, 4};

@@ -2,13 +2,22 @@
 // Function: lists the kit's single-port fakeram macros and 1R1W fakeregfile macros (word
 //           width, depth, footprint from the LEF) and picks, for a Width x Depth, the macro
 //           whose tile (columns x banks) has the smallest footprint including the placement
-//           halo. Arrays of at most FlopMaxBits bits stay in flops.
+//           halo. An array over FlopMaxBits bits is always a tile; one of MacroMinBits to
+//           FlopMaxBits bits is a tile when that tile takes at most two thirds of the area
+//           the same bits take in flops; any other array stays in flops.
 // Latency:  none (package, elaboration-time functions only).
 // Handshakes: none (package).
 package ebt_asap7_ram_pkg;
 
   // Largest array kept in flops (the flow refuses larger memories).
   localparam int unsigned FlopMaxBits = 4096;
+  // Smallest array put into a macro; smaller ones stay next to their logic in flops.
+  localparam int unsigned MacroMinBits = 1024;
+  // Area of one bit of a flop array in nm^2: the flop the flow maps to (DFFHQx4, 0.3645 um2),
+  // the enable multiplexer in front of it and its share of the read multiplexer. Measured:
+  // ebt_fm of Single-25G Compact synthesized alone with its 4,096-bit mailbox in flops and
+  // in one macro differs by 2,942 um2 of standard cells, 0.72 um2 per bit.
+  localparam longint unsigned FlopBitNm2 = 700_000;
   // Halo added on each side of a macro when comparing footprints, in nm (MACRO_PLACE_HALO).
   localparam longint unsigned HaloNm = 2000;
 
@@ -110,6 +119,31 @@ package ebt_asap7_ram_pkg;
   // Register-file macro for an ebt_ram_1r1w of width x depth.
   function automatic ebt_asap7_macro_e best_rf(int unsigned width, int unsigned depth);
     return best_macro(NumSpMacros, NumMacros - 1, width, depth);
+  endfunction
+
+  // Flops of width x depth: up to FlopMaxBits bits, and either under MacroMinBits or with
+  // the cheapest macro tile m over two thirds of the flops' area (a macro reads 218 ps after
+  // its clock and is placed with a halo, so only a clear saving is taken).
+  function automatic bit keep_flops(ebt_asap7_macro_e m, int unsigned width, int unsigned depth);
+    longint unsigned bits;
+    bits = longint'(width) * longint'(depth);
+    if (bits > longint'(FlopMaxBits)) begin
+      return 1'b0;
+    end
+    if (bits < longint'(MacroMinBits)) begin
+      return 1'b1;
+    end
+    return 3 * tile_cost(m, width, depth) > 2 * bits * FlopBitNm2;
+  endfunction
+
+  // Flops for an ebt_ram_1rw of width x depth.
+  function automatic bit sp_flops(int unsigned width, int unsigned depth);
+    return keep_flops(best_sp(width, depth), width, depth);
+  endfunction
+
+  // Flops for an ebt_ram_1r1w (or ebt_ram_1r1w_2c) of width x depth.
+  function automatic bit rf_flops(int unsigned width, int unsigned depth);
+    return keep_flops(best_rf(width, depth), width, depth);
   endfunction
 
 endpackage

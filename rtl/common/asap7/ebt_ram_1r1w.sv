@@ -1,7 +1,8 @@
 // ebt_ram_1r1w: one-read one-write synchronous RAM, ASAP7 synthesis mapping (syn/ram_asap7.f).
-// Function: same ports and behaviour as the behavioural model in rtl/common. Up to
-//           FlopMaxBits bits the array is flops; a larger one is a tile of one kind of the
-//           kit's 1R1W fakeregfile macro (ebt_asap7_ram_pkg::best_rf), both macro clocks on
+// Function: same ports and behaviour as the behavioural model in rtl/common. An array that
+//           ebt_asap7_ram_pkg::rf_flops keeps in flops (small, or no clearly smaller tile) is
+//           flops; any other is a tile of one kind of the kit's 1R1W fakeregfile macro
+//           (ebt_asap7_ram_pkg::best_rf), both macro clocks on
 //           clk: width by concatenation, depth by banks on the upper address bits. Each bank
 //           has its own read and write port, so a read and a write in different banks or in
 //           the same bank proceed together: there is no bank conflict. The read data is
@@ -34,7 +35,7 @@ module ebt_ram_1r1w
     $error("ebt_ram_1r1w: Depth must be at least 2");
   end
 
-  if (Width * Depth <= FlopMaxBits) begin : g_flops
+  if (rf_flops(Width, Depth)) begin : g_flops
 
     logic [Width-1:0] ram_mem[Depth];
 

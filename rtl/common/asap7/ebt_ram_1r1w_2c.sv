@@ -1,9 +1,10 @@
 // ebt_ram_1r1w_2c: one-read one-write RAM with separate clocks, ASAP7 synthesis mapping
 //           (syn/ram_asap7.f).
-// Function: same ports and behaviour as the behavioural model in rtl/common. Up to
-//           FlopMaxBits bits the array is flops (written on wr_clk, read register on rd_clk);
-//           a larger one is a tile of one kind of the kit's 1R1W fakeregfile macro
-//           (ebt_asap7_ram_pkg::best_rf) with the macro's wclk on wr_clk and rclk on rd_clk:
+// Function: same ports and behaviour as the behavioural model in rtl/common. An array that
+//           ebt_asap7_ram_pkg::rf_flops keeps in flops is flops (written on wr_clk, read
+//           register on rd_clk); any other is a tile of one kind of the kit's 1R1W
+//           fakeregfile macro (ebt_asap7_ram_pkg::best_rf) with the macro's wclk on wr_clk
+//           and rclk on rd_clk:
 //           width by concatenation, depth by banks on the upper address bits, only the
 //           addressed bank's write or read enabled. The read data is selected by a bank index
 //           registered on rd_clk with the read.
@@ -36,7 +37,7 @@ module ebt_ram_1r1w_2c
     $error("ebt_ram_1r1w_2c: Depth must be at least 2");
   end
 
-  if (Width * Depth <= FlopMaxBits) begin : g_flops
+  if (rf_flops(Width, Depth)) begin : g_flops
 
     logic [Width-1:0] ram_mem[Depth];
 

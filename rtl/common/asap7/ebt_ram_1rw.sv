@@ -1,7 +1,8 @@
 // ebt_ram_1rw: single-port synchronous RAM, ASAP7 synthesis mapping (syn/ram_asap7.f).
-// Function: same ports and behaviour as the behavioural model in rtl/common. Up to
-//           FlopMaxBits bits the array is flops; a larger one is a tile of one kind of the
-//           kit's single-port fakeram macro (ebt_asap7_ram_pkg::best_sp): width by
+// Function: same ports and behaviour as the behavioural model in rtl/common. An array that
+//           ebt_asap7_ram_pkg::sp_flops keeps in flops (small, or no clearly smaller tile) is
+//           flops; any other is a tile of one kind of the kit's single-port fakeram macro
+//           (ebt_asap7_ram_pkg::best_sp): width by
 //           concatenation (unused top bits written 0), depth by banks on the upper address
 //           bits, only the addressed bank enabled, read data selected by a bank index
 //           registered with the read.
@@ -32,7 +33,7 @@ module ebt_ram_1rw
     $error("ebt_ram_1rw: Depth must be at least 2");
   end
 
-  if (Width * Depth <= FlopMaxBits) begin : g_flops
+  if (sp_flops(Width, Depth)) begin : g_flops
 
     logic [Width-1:0] ram_mem[Depth];
 
