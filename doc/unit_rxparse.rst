@@ -9,8 +9,8 @@ Files: ``ebt_rxparse.sv`` (input stage, FIFOs, flow control), ``ebt_rxparse_l3.s
 window, Ethernet, VLAN, fixed L3 fields), ``ebt_rxparse_l4.sv`` (IPv6 extension headers, L4
 fields, parse result), ``ebt_rxparse_status.sv`` (data release, checksum masks, status),
 ``ebt_rxparse_csum.sv`` (the only connection to the checksum engine ``ebt_csum``),
-``ebt_rxparse_pkg.sv`` (constants, internal records), ``ebt_rxparse_chk.sv`` and
-``ebt_rxparse_bind.sv`` (assertions). File list ``rtl/rxparse/rxparse.f``; it needs
+``ebt_rxparse_pkg.sv`` (constants, internal records), ``ebt_rxparse_chk.sv``,
+``ebt_rxparse_status_chk.sv`` and ``ebt_rxparse_bind.sv`` (assertions). File list ``rtl/rxparse/rxparse.f``; it needs
 ``rtl/csum/csum.f`` before it.
 
 Ports
@@ -33,8 +33,8 @@ Microarchitecture
 
   port -> s0 beat register -+-> data FIFO (32 beats, RAM) ------------------+
                             |                                               v
-                            +-> s1 window -> s2 Eth/VLAN -> s3 L3 fields     release (gated by
-                                -> s4, s5 extension walk -> s6 L4 fields     the parse result)
+                            +-> beat store -> s1 window -> s2 Eth/VLAN       release (gated by
+                                -> s3 L3 fields -> s4, s5 walk -> s6 L4      the parse result)
                                 -> s7 result -+-> header FIFO (16, RAM) -> rxclass    |
                                               +-> result FIFO (16, RAM) --------------+
                                                                                       v
@@ -46,7 +46,12 @@ Header window. The first ``RX_HDR_BEATS`` beats (Dual 3 x 64 = 192 bytes, Compac
 160 bytes; ``ebt_rxparse_pkg::hdr_beats``) of a frame, or all of a shorter frame, are
 collected into a byte window; bytes past the frame end read zero. The window is complete at
 beat ``RX_HDR_BEATS - 1`` or at the last beat, whichever comes first, so one-beat frames give
-one window per cycle. Every stage after s1 works on the window at explicit byte offsets:
+one window per cycle. Each beat of the window is written into its place of the beat store
+(``RX_HDR_BEATS`` beats) as it passes s0, the completing beat included; s1 reads the window
+from the store, with the beats after the completing one (a short frame) read as zero, and
+keeps no copy of its own. The store holds the window for that cycle: the first beat that can
+overwrite it is the next frame's beat 0, which is in s0 during the window's s1 cycle and is
+written at the end of it. Every stage after s1 works on the window at explicit byte offsets:
 
 - s2 (Ethernet): destination MAC bytes 0-5, source MAC 6-11, types at 12, 16 and 20. A type
   of 0x8100 or 0x88A8 at 12 is the outer tag (TCI bytes 14-15, reported); a second one at 16
@@ -57,14 +62,20 @@ one window per cycle. Every stage after s1 works on the window at explicit byte 
   IPv6 when the type is 0x86DD and the version 6: payload length (4-5), next header (6),
   source (8-23), destination (24-39). The candidate extension header words (next header,
   length, fragment word) at L3 offsets 40 + 8k are extracted here for every k that fits the
-  window (17 on Dual, 13 on Compact).
+  window (17 on Dual, 13 on Compact), and so are the L4 fields at IHL x 4 (source and
+  destination port, UDP checksum field; IHL 5 to 15). The L3 window is not kept after s3:
+  the later stages need only these words.
 - s4, s5 (extension headers): a walk of two headers per stage over the candidate words:
   hop-by-hop (0), routing (43) and destination options (60) advance by (length + 1) x 8
   bytes, the fragment header (44) by 8 bytes and sets the fragment flag. At most four
   extension headers are followed; a fifth, or one outside the window, leaves the L4 type
   unknown.
-- s6 (L4): L4 offset IHL x 4 (IPv4) or 40 + walk (IPv6), a multiplexer over the 4-byte
-  aligned offsets; ports (bytes 0-3) and the UDP checksum field (6-7).
+- s6 (L4): L4 offset IHL x 4 (IPv4) or 40 + 8 k after the walk (IPv6). IPv4 takes the
+  fields extracted in s3; IPv6 takes the ports (bytes 0-3) from candidate word k, a
+  multiplexer over the candidates. The UDP checksum field (bytes 6-7) matters only over
+  IPv4 (a zero field there means "not computed"); over IPv6 it is not read. An L4 header
+  whose first 8 bytes are not in the window is not recognised (below), so every recognised
+  one starts at a candidate.
 - s7 (result): header record and parse result, pushed in the same cycle into the header FIFO
   and the result FIFO (both RAM-based ``ebt_fifo``, so the result never becomes visible before
   the header record).
@@ -142,16 +153,24 @@ RAMs
 ----
 
 Three ``ebt_fifo`` instances with ``RamBased`` (``ebt_ram_1r1w``): data 32 x 578 bits (Dual) /
-32 x 146 (Compact); header records 16 x 410; parse results 16 x 107. Flops: the header
-window and the s1..s6 copies of the L3 window (about 1,400 bits per stage on Dual), the
-pending and status FIFOs (16 entries each).
+32 x 146 (Compact); header records 16 x 410; parse results 16 x 107. Flops: the beat store
+of the header window (192 bytes on Dual, 160 on Compact), the s2 copy of the L3 window, the
+candidate words of s3 to s5 (17 x 32 bits on Dual, 13 x 32 on Compact, with the 48 bits of
+IPv4 L4 fields), the L3 fields of s3 to s6, the status FIFO (16 entries) and the pending
+FIFO (8 entries). The pending FIFO holds a frame from its last beat in c2 until its sums
+arrive, ``csum_latency`` cycles later (6 on Dual, 5 on Compact), and the checksum engine
+never stalls, so at one frame per cycle it holds at most ``csum_latency`` frames when the
+next is pushed; its depth is that plus two, rounded up to a power of two (8), and an
+assertion (``ebt_rxparse_status_chk``) checks that it never refuses a frame.
 
 Assertions (``ebt_rxparse_chk``)
 --------------------------------
 
 Output valid/payload stable until accepted on the three outputs; keep lane 0 set on every
 beat; the data, header and result FIFOs never see a refused push; a frame's first data beat
-never leaves before its header record is available.
+never leaves before its header record is available. ``ebt_rxparse_status_chk`` (bound to
+``ebt_rxparse_status``): the pending FIFO never refuses a frame and never runs empty when
+a frame's sums arrive.
 
 Verification
 ------------
@@ -165,7 +184,7 @@ one's-complement sum, parse rules written from this page and the interface speci
   first and later fragments, bad IPv4 header checksum, bad TCP and UDP checksums, UDP zero
   checksum over IPv4 and IPv6, checksums computing to 0000 (TCP) and FFFF (UDP, IPv6 TCP),
   padded frame, runts, FCS error, IP length past the frame and short, IHL 4, oversize, a
-    1522-byte double-tagged frame, long IPv6 UDP, frames padded with non-zero bytes, an IPv6
+  1522-byte double-tagged frame, long IPv6 UDP, frames padded with non-zero bytes, an IPv6
   hop-by-hop header that pushes the L4 header past the header window.
 - 1,500 random frames (seeded) with random input gaps and random back-pressure on all three
   outputs; every header record, data byte and status compared.

@@ -165,10 +165,10 @@ module ebt_rxparse
   // ---------------------------------------------------------------------------------------
   // Header pipeline
   // ---------------------------------------------------------------------------------------
-  logic                                s3_valid;
-  ebt_rxparse_l3_t                     s3_l3;
-  logic            [ NumExt-1:0][31:0] s3_ext_tbl;
-  logic            [L3Bytes-1:0][ 7:0] s3_l3win;
+  logic                                 s3_valid;
+  ebt_rxparse_l3_t                      s3_l3;
+  logic            [  NumExt-1:0][31:0] s3_ext_tbl;
+  logic            [L4_FLD_W-1:0]       s3_ip4_l4;
 
   ebt_rxparse_l3 #(
     .Cfg(Cfg)
@@ -183,7 +183,7 @@ module ebt_rxparse
     .s3_valid   (s3_valid),
     .s3_l3      (s3_l3),
     .s3_ext_tbl (s3_ext_tbl),
-    .s3_l3win   (s3_l3win)
+    .s3_ip4_l4  (s3_ip4_l4)
   );
 
   ebt_rxparse_l4 #(
@@ -194,7 +194,7 @@ module ebt_rxparse
     .s3_valid  (s3_valid),
     .s3_l3     (s3_l3),
     .s3_ext_tbl(s3_ext_tbl),
-    .s3_l3win  (s3_l3win),
+    .s3_ip4_l4 (s3_ip4_l4),
     .s7_valid  (s7_valid),
     .s7_hdr    (s7_hdr),
     .s7_res    (s7_res)

@@ -2,8 +2,11 @@
 // Function: collects the first RX_HDR_BEATS beats of every frame (fewer for a short frame)
 //           into a byte window, zero beyond the frame end; decodes up to two VLAN tags
 //           (0x8100 or 0x88A8), normalises the window to the L3 header, and extracts the IPv4
-//           and IPv6 fixed fields and the candidate IPv6 extension header words (next header,
-//           length, fragment word every 8 bytes after the fixed header).
+//           and IPv6 fixed fields, the candidate IPv6 extension header words (next header,
+//           length, fragment word every 8 bytes after the fixed header), and the L4 bytes
+//           the later stages can need: ports and UDP checksum field at IHL x 4 (IPv4); over
+//           IPv6 the ports are bytes 0-3 of a candidate word and the UDP checksum field is
+//           not needed (a zero field is an error there). The window itself ends here.
 // Latency:  s1 window one cycle after the completing beat in s0, s2 Ethernet, s3 L3 fields:
 //           s3_valid three cycles after the completing s0 beat. One window per cycle.
 // Handshakes: none; valid pipeline without stalls (the caller reserves room downstream).
@@ -32,7 +35,7 @@ module ebt_rxparse_l3
   output logic                                  s3_valid,
   output ebt_rxparse_l3_t                       s3_l3,
   output logic            [   NumExt-1:0][31:0] s3_ext_tbl,   // {nh, len, fragment word}
-  output logic            [  L3Bytes-1:0][ 7:0] s3_l3win
+  output logic            [ L4_FLD_W-1:0]       s3_ip4_l4     // L4 fields at IHL x 4 (IPv4)
 );
 
   if (WinBytes > 255) begin : g_bad_window
@@ -43,15 +46,19 @@ module ebt_rxparse_l3
   end
 
   // ---------------------------------------------------------------------------------------
-  // s1: window assembly
+  // s1: window assembly. Every beat of the window, the completing one included, is kept in
+  // acc_beat; s1 reads the window from there. The first beat that can overwrite it is the
+  // next frame's beat 0, which is in s0 while the window is in s1 and is written at the end
+  // of that cycle, so acc_beat holds the whole window for the s1 cycle. Beats after the
+  // completing one (a short frame) read zero.
   // ---------------------------------------------------------------------------------------
   logic [BeatBytes-1:0][          7:0]      s0_data_masked;
   logic                                     s0_win_done;
-  logic [ HdrBeats-2:0][BeatBytes-1:0][7:0] acc_beat;  // beats 0..HdrBeats-2 of the frame
-  logic [ HdrBeats-1:0][BeatBytes-1:0][7:0] s0_win;
+  logic [ HdrBeats-1:0][BeatBytes-1:0][7:0] acc_beat;  // beats 0..HdrBeats-1 of the frame
   logic [   WOFS_W-1:0]                     s0_keep_bytes;
   logic [   WOFS_W-1:0]                     s0_avail;
   logic                                     s1_valid;
+  logic [ BeatIdxW-1:0]                     s1_beat_idx;  // beat that completed the window
   logic [ WinBytes-1:0][          7:0]      s1_win;
   logic [   WOFS_W-1:0]                     s1_avail;
 
@@ -78,19 +85,7 @@ module ebt_rxparse_l3
   assign s0_avail = s0_short ? WOFS_W'(WOFS_W'(s0_beat_idx) * WOFS_W'(BeatBytes) + s0_keep_bytes)
                              : WOFS_W'(WinBytes);
 
-  always_comb begin
-    for (int unsigned k = 0; k < HdrBeats; k++) begin
-      if (BeatIdxW'(k) == s0_beat_idx) begin
-        s0_win[k] = s0_data_masked;
-      end else if ((k < HdrBeats - 1) && (BeatIdxW'(k) < s0_beat_idx)) begin
-        s0_win[k] = acc_beat[(k<HdrBeats-1)?k : 0];
-      end else begin
-        s0_win[k] = '0;
-      end
-    end
-  end
-
-  for (genvar k = 0; k < HdrBeats - 1; k++) begin : g_acc
+  for (genvar k = 0; k < HdrBeats; k++) begin : g_acc
     always_ff @(posedge clk) begin
       if (s0_valid && (s0_beat_idx == BeatIdxW'(unsigned'(k)))) begin
         acc_beat[k] <= s0_data_masked;
@@ -108,8 +103,14 @@ module ebt_rxparse_l3
 
   always_ff @(posedge clk) begin
     if (s0_win_done) begin
-      s1_win   <= s0_win;
-      s1_avail <= s0_avail;
+      s1_beat_idx <= s0_beat_idx;
+      s1_avail    <= s0_avail;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < HdrBeats; k++) begin
+      s1_win[k*BeatBytes+:BeatBytes] = (BeatIdxW'(k) <= s1_beat_idx) ? acc_beat[k] : '0;
     end
   end
 
@@ -188,8 +189,28 @@ module ebt_rxparse_l3
   // ---------------------------------------------------------------------------------------
   // s3: IPv4 and IPv6 fixed fields (offsets from the L3 header), extension header words
   // ---------------------------------------------------------------------------------------
-  logic [3:0] s2_version;
+  logic [         3:0] s2_version;
+  logic [L4_FLD_W-1:0] s2_ip4_l4;
+
   assign s2_version = s2_l3win[0][7:4];
+
+  // L4 fields at the IPv4 header's end, IHL x 4 for IHL 5 to 15 (all inside the window);
+  // a smaller IHL has no L4 header and reads zero.
+  always_comb begin
+    s2_ip4_l4 = '0;
+    for (int unsigned ihl = IPV4_MIN_BYTES / 4; ihl < 16; ihl++) begin
+      if (s2_l3win[0][3:0] == 4'(ihl)) begin
+        s2_ip4_l4 = {
+          s2_l3win[4*ihl],
+          s2_l3win[4*ihl+1],
+          s2_l3win[4*ihl+2],
+          s2_l3win[4*ihl+3],
+          s2_l3win[4*ihl+6],
+          s2_l3win[4*ihl+7]
+        };
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,7 +252,7 @@ module ebt_rxparse_l3
           s2_l3win[IPV6_HDR_BYTES+EXT_UNIT_BYTES*e+3]
         };
       end
-      s3_l3win <= s2_l3win;
+      s3_ip4_l4 <= s2_ip4_l4;
     end
   end
 

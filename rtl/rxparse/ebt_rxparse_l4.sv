@@ -1,9 +1,10 @@
 // ebt_rxparse_l4: IPv6 extension header walk, TCP/UDP fields and the parse result.
 // Function: follows up to four IPv6 extension headers (hop-by-hop, routing, destination
-//           options, fragment; two per stage), locates the L4 header (IPv4: IHL * 4), reads
-//           the ports and the UDP checksum field, and builds the header record for the
-//           classifier and the parse result (checksum ranges, lengths, types) for the
-//           checksum and status path.
+//           options, fragment; two per stage), locates the L4 header (IPv4: IHL * 4), takes
+//           its ports and UDP checksum field from the candidates extracted in s3 (IPv4: the
+//           one at IHL x 4; IPv6: the one at the walk's end), and builds the header record
+//           for the classifier and the parse result (checksum ranges, lengths, types) for
+//           the checksum and status path.
 // Latency:  s4, s5 extension walk, s6 L4 fields, s7 result: s7_valid four cycles after
 //           s3_valid. One frame per cycle.
 // Handshakes: none; valid pipeline without stalls.
@@ -19,22 +20,18 @@ module ebt_rxparse_l4
   localparam int unsigned L3Bytes = WinBytes - ETH_HDR_BYTES,
   localparam int unsigned NumExt = (L3Bytes - IPV6_HDR_BYTES - EXT_UNIT_BYTES) / EXT_UNIT_BYTES + 1
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+  input  logic                                  clk,
+  input  logic                                  rst_n,
   // L3 stage
-  input  logic                                 s3_valid,
-  input  ebt_rxparse_l3_t                      s3_l3,
-  input  logic             [ NumExt-1:0][31:0] s3_ext_tbl,
-  input  logic             [L3Bytes-1:0][ 7:0] s3_l3win,
+  input  logic                                  s3_valid,
+  input  ebt_rxparse_l3_t                       s3_l3,
+  input  logic             [  NumExt-1:0][31:0] s3_ext_tbl,
+  input  logic             [L4_FLD_W-1:0]       s3_ip4_l4,
   // result
-  output logic                                 s7_valid,
-  output ebt_rx_hdr_t                          s7_hdr,
-  output ebt_rxparse_res_t                     s7_res
+  output logic                                  s7_valid,
+  output ebt_rx_hdr_t                           s7_hdr,
+  output ebt_rxparse_res_t                      s7_res
 );
-
-  // L4 header candidates: 4-byte aligned offsets from the L3 header whose 8 peeked bytes
-  // lie in the window.
-  localparam int unsigned NumL4Pos = (L3Bytes - L4_PEEK_BYTES) / 4 + 1;
 
   if (MAX_EXT_HDRS != 4) begin : g_bad_ext
     $error("ebt_rxparse_l4: the walk has two stages of two extension headers");
@@ -84,18 +81,19 @@ module ebt_rxparse_l4
   // ---------------------------------------------------------------------------------------
   // s4, s5: extension header walk, two headers per stage
   // ---------------------------------------------------------------------------------------
-  ebt_rxparse_ext_t                     s3_ext_init;
-  ebt_rxparse_ext_t                     s3_ext_mid;
-  ebt_rxparse_ext_t                     s4_ext_mid;
-  logic                                 s4_valid;
-  ebt_rxparse_l3_t                      s4_l3;
-  ebt_rxparse_ext_t                     s4_ext;
-  logic             [ NumExt-1:0][31:0] s4_ext_tbl;
-  logic             [L3Bytes-1:0][ 7:0] s4_l3win;
-  logic                                 s5_valid;
-  ebt_rxparse_l3_t                      s5_l3;
-  ebt_rxparse_ext_t                     s5_ext;
-  logic             [L3Bytes-1:0][ 7:0] s5_l3win;
+  ebt_rxparse_ext_t                      s3_ext_init;
+  ebt_rxparse_ext_t                      s3_ext_mid;
+  ebt_rxparse_ext_t                      s4_ext_mid;
+  logic                                  s4_valid;
+  ebt_rxparse_l3_t                       s4_l3;
+  ebt_rxparse_ext_t                      s4_ext;
+  logic             [  NumExt-1:0][31:0] s4_ext_tbl;
+  logic             [L4_FLD_W-1:0]       s4_ip4_l4;
+  logic                                  s5_valid;
+  ebt_rxparse_l3_t                       s5_l3;
+  ebt_rxparse_ext_t                      s5_ext;
+  logic             [  NumExt-1:0][31:0] s5_ext_tbl;
+  logic             [L4_FLD_W-1:0]       s5_ip4_l4;
 
   always_comb begin
     s3_ext_init      = '0;
@@ -125,28 +123,29 @@ module ebt_rxparse_l4
       s4_l3      <= s3_l3;
       s4_ext     <= s3_ext_mid;
       s4_ext_tbl <= s3_ext_tbl;
-      s4_l3win   <= s3_l3win;
+      s4_ip4_l4  <= s3_ip4_l4;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s4_valid) begin
-      s5_l3    <= s4_l3;
-      s5_ext   <= s4_ext_mid;
-      s5_l3win <= s4_l3win;
+      s5_l3      <= s4_l3;
+      s5_ext     <= s4_ext_mid;
+      s5_ext_tbl <= s4_ext_tbl;
+      s5_ip4_l4  <= s4_ip4_l4;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // s6: L4 header location and fields
   // ---------------------------------------------------------------------------------------
-  logic        s5_chain_ok;  // the walk ended on a non-extension header
-  logic [11:0] s5_l4_ofs;  // from the L3 header
-  logic [ 7:0] s5_proto;
-  logic        s5_frag;  // the datagram is a fragment
-  logic        s5_frag_later;  // a fragment other than the first: no L4 header
-  logic        s5_l4_in_win;
-  logic [63:0] s5_l4_peek;  // first 8 bytes of the L4 header, byte 0 first
+  logic                s5_chain_ok;  // the walk ended on a non-extension header
+  logic [        11:0] s5_l4_ofs;  // from the L3 header
+  logic [         7:0] s5_proto;
+  logic                s5_frag;  // the datagram is a fragment
+  logic                s5_frag_later;  // a fragment other than the first: no L4 header
+  logic                s5_l4_in_win;
+  logic [L4_FLD_W-1:0] s5_l4_peek;  // ports and UDP checksum field of the L4 header
 
   assign s5_chain_ok = s5_l3.ip4 || (s5_l3.ip6 && !s5_ext.trunc && !is_ext(s5_ext.nh));
   assign s5_l4_ofs     = s5_l3.ip6 ? (12'(IPV6_HDR_BYTES) + 12'(s5_ext.ext_idx) * 12'd8)
@@ -158,24 +157,31 @@ module ebt_rxparse_l4
   assign s5_l4_in_win  = s5_chain_ok && (s5_l3.ip6 || (s5_l3.ip4_ihl >= 4'd5)) &&
                          ((s5_l4_ofs + 12'(L4_PEEK_BYTES)) <= 12'(s5_l3.avail_l3));
 
-  // Multiplexer over the 4-byte aligned candidate offsets.
+  // IPv4: the fields taken at IHL x 4. IPv6: the L4 header is at 40 + 8 x ext_idx, the
+  // candidate ext_idx, whose bytes 0-3 (its extension header word) are the ports; the UDP
+  // checksum field only matters over IPv4 and reads zero. A walk that ends past the last
+  // candidate leaves the L4 header outside the window (s5_l4_in_win clear).
   always_comb begin
     s5_l4_peek = '0;
-    for (int unsigned m = 0; m < NumL4Pos; m++) begin
-      if (s5_l4_ofs == 12'(4 * m)) begin
-        s5_l4_peek = net64(s5_l3win[4*m+:L4_PEEK_BYTES]);
+    if (s5_l3.ip6) begin
+      for (int unsigned e = 0; e < NumExt; e++) begin
+        if (s5_ext.ext_idx == 9'(e)) begin
+          s5_l4_peek = {s5_ext_tbl[e], 16'h0000};
+        end
       end
+    end else begin
+      s5_l4_peek = s5_ip4_l4;
     end
   end
 
-  logic                   s6_valid;
-  ebt_rxparse_l3_t        s6_l3;
-  logic            [11:0] s6_l4_ofs;
-  logic            [ 7:0] s6_proto;
-  logic                   s6_frag;
-  logic                   s6_tcp;
-  logic                   s6_udp;
-  logic            [63:0] s6_l4_peek;
+  logic                           s6_valid;
+  ebt_rxparse_l3_t                s6_l3;
+  logic            [        11:0] s6_l4_ofs;
+  logic            [         7:0] s6_proto;
+  logic                           s6_frag;
+  logic                           s6_tcp;
+  logic                           s6_udp;
+  logic            [L4_FLD_W-1:0] s6_l4_peek;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,7 +237,7 @@ module ebt_rxparse_l4
   // Fields consumed in earlier stages, and the peeked bytes between ports and checksum.
   logic unused_fields;
   assign unused_fields = ^{s5_ext.done, s6_l3.avail_l3, s6_l3.ip6_nh, s6_l3.ip4_mf,
-                           s6_l3.ip4_frag_ofs, s6_l3.ip4_proto, s6_l4_peek[31:16]};
+                           s6_l3.ip4_frag_ofs, s6_l3.ip4_proto};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,8 +258,8 @@ module ebt_rxparse_l4
       s7_hdr.fragment   <= s6_frag;
       s7_hdr.src_ip     <= (s6_l3.ip4 || s6_l3.ip6) ? s6_l3.src_ip : '0;
       s7_hdr.dst_ip     <= (s6_l3.ip4 || s6_l3.ip6) ? s6_l3.dst_ip : '0;
-      s7_hdr.src_port   <= (s6_tcp || s6_udp) ? s6_l4_peek[63:48] : '0;
-      s7_hdr.dst_port   <= (s6_tcp || s6_udp) ? s6_l4_peek[47:32] : '0;
+      s7_hdr.src_port   <= (s6_tcp || s6_udp) ? s6_l4_peek[47:32] : '0;
+      s7_hdr.dst_port   <= (s6_tcp || s6_udp) ? s6_l4_peek[31:16] : '0;
 
       s7_res.ip4_chk    <= s6_l3.ip4 && s6_ip4_hdr_in;
       s7_res.ip4_start  <= s6_l3.l3_ofs;

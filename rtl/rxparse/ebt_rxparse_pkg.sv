@@ -30,6 +30,7 @@ package ebt_rxparse_pkg;
   localparam int unsigned TCP_MIN_BYTES = 20;
   localparam int unsigned UDP_HDR_BYTES = 8;
   localparam int unsigned L4_PEEK_BYTES = 8;  // L4 bytes read: ports and UDP checksum
+  localparam int unsigned L4_FLD_W = 48;  // L4 fields kept: source, destination port, UDP csum
   localparam int unsigned MIN_RX_BYTES = 60;  // shorter frames are runts
 
   // Byte offsets inside the header window, and inside a frame (room for an IP length

@@ -44,7 +44,11 @@ module ebt_rxparse_status
 );
 
   localparam int unsigned StatDepth = 16;
-  localparam int unsigned PendDepth = 16;
+  // A frame waits in the pending FIFO from its last beat in c2 until its sums are valid,
+  // csum_latency cycles later, and the sums never stall: with one frame per cycle at most,
+  // csum_latency frames are held when the next one is pushed. Two more entries than that,
+  // rounded up to a power of two (8 on both configurations).
+  localparam int unsigned PendDepth = 1 << $clog2(ebt_csum_pkg::csum_latency(DataW / 16) + 2);
   localparam int unsigned StatCntW = $clog2(StatDepth + 1);
   localparam int unsigned KeepCntW = $clog2(BeatBytes + 1);
   localparam logic [FOFS_W-1:0] OfsMax = {FOFS_W{1'b1}};

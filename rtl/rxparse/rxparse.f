@@ -5,4 +5,5 @@ rtl/rxparse/ebt_rxparse_l4.sv
 rtl/rxparse/ebt_rxparse_status.sv
 rtl/rxparse/ebt_rxparse.sv
 rtl/rxparse/ebt_rxparse_chk.sv
+rtl/rxparse/ebt_rxparse_status_chk.sv
 rtl/rxparse/ebt_rxparse_bind.sv
