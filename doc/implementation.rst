@@ -138,13 +138,26 @@ write mask tied to all ones). ``rtl/common/asap7/ebt_asap7_ram_pkg.sv``
 holds the table of all 18 macros with their word width, depth and LEF size. For a wrapper
 of ``Width`` x ``Depth``:
 
-- up to 4,096 bits the array stays in flops (the behavioural body);
-- otherwise one macro kind is chosen at elaboration, the one whose tile (columns x banks)
-  has the smallest footprint with the 2 um halo on every side: ``ebt_ram_1rw`` from the 15
-  single-port macros, ``ebt_ram_1r1w`` and ``ebt_ram_1r1w_2c`` from the 3 register files. Width is covered by
-  concatenation (unused top bits written 0, read bits dropped); depth by banks on the upper
-  address bits, only the addressed bank enabled; read data is selected by the bank index
-  registered with the read, which holds with the data until the next read.
+- one macro kind is chosen at elaboration, the one whose tile (columns x banks) has the
+  smallest footprint with the 2 um halo on every side: ``ebt_ram_1rw`` from the 15
+  single-port macros, ``ebt_ram_1r1w`` and ``ebt_ram_1r1w_2c`` from the 3 register files;
+- the array is that tile when it has more than 4,096 bits (``FlopMaxBits``, the flow's
+  limit), or when it has at least 1,024 bits (``MacroMinBits``) and the tile's footprint is
+  at most two thirds of the area of the same bits in flops; otherwise it stays in flops (the
+  behavioural body). A bit of a flop array is taken as 0.70 um2 (``FlopBitNm2``): measured on
+  ``ebt_fm`` of Single-25G Compact synthesized alone, whose 4,096-bit mailbox RAM took 2,942
+  um2 of standard cells more in flops (22,670 cells, 4,782 flops, 3,500 um2) than in one
+  ``fakeram7_128x64`` (4,171 cells, 654 flops, 902 um2 of which 344 um2 the macro), that is
+  0.72 um2 per bit for the flop, its enable multiplexer and its share of the read
+  multiplexer. The margin of a third keeps in flops the arrays whose tile saves little:
+  a macro output arrives 218 ps after the clock (a flop's about 50 ps) and each macro is
+  one more block to place. Arrays under 1,024 bits stay next to their logic;
+- width is covered by concatenation (unused top bits written 0, read bits dropped); depth by
+  banks on the upper address bits, only the addressed bank enabled; read data is selected by
+  the bank index registered with the read, which holds with the data until the next read.
+
+The rule is fixed by the shape alone, so the same wrapper instance maps the same way in every
+run; a wrapper behaves the same in flops and in macros (``make test-ram-asap7`` checks both).
 
 A 1R1W wrapper deeper or wider than any register file is tiled from register files in the
 same way. Each bank has its own read and write port, so a read and a write in the same cycle
@@ -153,8 +166,8 @@ conflict rule is needed.
 
 The two-clock wrapper ``ebt_ram_1r1w_2c`` (the storage of ``ebt_async_fifo`` over 4,096
 bits) is tiled in the same way, with each macro's ``wclk`` on ``wr_clk`` and ``rclk`` on
-``rd_clk``; the bank index of the read is registered on ``rd_clk``. Up to 4,096 bits it is an
-array of flops written on ``wr_clk`` with an output register on ``rd_clk``. The macro has no
+``rd_clk``; the bank index of the read is registered on ``rd_clk``. Where the rule keeps it in
+flops it is an array of flops written on ``wr_clk`` with an output register on ``rd_clk``. The macro has no
 timing arc from its write clock to its read clock, so STA does not time the storage crossing
 through a macro; it relies on the FIFO protocol: a word is written at the write edge that steps
 the write pointer, and the reader reads it no earlier than the third read edge after that
@@ -179,37 +192,45 @@ instance (``ebt_nic.`` omitted)                      type W x D     mapping     
 ``u_rxbuf.u_cells``                                  1rw  512x256   fakeram7_256x256 2x1    2
 ``g_port[0].u_txoff.u_txbuf.u_ram``                  1rw  512x128   fakeram7_128x64 8x1     8
 ``u_cmpl.u_msi.u_vec_ram``                           1rw  94x64     fakeram7_64x25 4x1      4
+``u_qm.u_ctx.u_miss.u_ctx_sram``                     1rw  207x16    fakeram_32x46 5x1       5
+``u_fm.u_mbox.u_ram``                                1rw  32x128    fakeram7_128x64 1x1     1
 ``u_txdma.g_port[0].u_drain.u_rob``                  1r1w 128x512   fakeregfile_128x64 2x4  8
 ``u_rxbuf.u_q.u_rec``                                1r1w 112x256   fakeregfile_128x64 2x2  4
 ``u_dfetch.u_tx_stream.g_bank[0].u_bank``            1r1w 128x128   fakeregfile_128x64 2x1  2
 ``u_rxbuf.u_q.u_link``                               1r1w 31x288    fakeregfile_128x64 1x3  3
+``u_rxbuf.u_free`` (``u_ram``), ``u_rxbuf.u_next``   1r1w 8x256     fakeregfile_128x64 1x2  2 each
+``u_dfetch.u_rx_stream.g_bank[0..1].u_bank``         1r1w 64x64     fakeregfile_64x64 1x1   1 each
 ``u_qm.u_ctx.u_line_ram``                            1r1w 207x32    fakeregfile_32x46 5x1   5
 ``g_port[0].u_rxparse.u_hdr_fifo`` (``u_ram``)       1r1w 410x16    fakeregfile_32x46 9x1   9
 ``g_port[0].u_rxparse.u_dat_fifo`` (``u_ram``)       1r1w 146x32    fakeregfile_32x46 4x1   4
+``g_port[0].u_rxparse.u_res_fifo`` (``u_ram``)       1r1w 103x16    fakeregfile_32x46 3x1   3
 ``u_rxbuf.g_wr[0].u_wr.u_stage`` (``u_ram``)         1r1w 134x32    fakeregfile_32x46 3x1   3
+``u_dfetch.u_engine.u_state``                        1r1w 160x16    fakeregfile_32x46 4x1   4
+``g_port[0].u_txoff.u_tpl``                          1r1w 128x16    fakeregfile_32x46 3x1   3
+``u_cmpl.u_qstate.u_state_ram``                      1r1w 127x16    fakeregfile_32x46 3x1   3
+``u_txdma.u_jobs.u_ctx.u_rows``                      1r1w 80x32     fakeregfile_32x46 2x1   2
 ``g_port[0].u_port.u_rx_fifo`` (``u_ram``)           2c   147x128   fakeregfile_128x64 3x1  3
-42 further instances, 8 to 4,096 bits                both           flops                   0
+further instances, 8 to 2,116 bits                   both           flops                   0
 ==================================================== ==== ========= ======================= ======
 
 Type ``2c`` is ``ebt_ram_1r1w_2c``.
-Total: 55 macros (14 single-port, 41 register files) of five kinds: fakeram7_256x256,
-fakeram7_128x64, fakeram7_64x25, fakeregfile_128x64, fakeregfile_32x46. The flop
-instances: ``u_fm.u_mbox.u_ram`` (32x128, 1rw), ``u_qm.u_ctx.u_miss.u_ctx_sram`` (207x16,
-1rw), ``u_rxclass.u_filt.u_cmd_set_ram`` (500x4, 1rw), two ``u_dfetch.u_rx_stream`` banks
-(64x64), ``u_dfetch.u_engine.u_state`` (159x16), ten ``u_stats`` counter banks (64x4, 64x8,
-128x4, 128x8, 192x4, 192x8), ``u_rxdma.u_wr.u_w.u_rows`` (529x4),
-``u_rxclass`` set (500x4), indirection (20x32) and ten key RAMs (32x4), the four
-``u_cmpl.u_wc`` banks (128x4), ``u_cmpl.u_qstate`` (127x16, 33x16), ``u_rxbuf`` free list and
-next pointers (8x256 each), ``u_rxbuf.u_q`` (26x8, 20x32), ``u_rxparse.u_res_fifo`` (103x16),
-``u_qm.u_notify.u_prod_ram`` (16x16) and ``u_rxdma.u_sel.u_state`` (19x8).
+Total: 82 macros (20 single-port, 62 register files) of seven kinds: fakeram7_256x256,
+fakeram7_128x64, fakeram7_64x25, fakeram_32x46, fakeregfile_128x64, fakeregfile_64x64,
+fakeregfile_32x46 (``syn/config.mk`` lists them for Compact). The wrappers left in flops are
+under 1,024 bits (``u_rxclass`` indirection 20x32 and key RAMs 32x4, ``u_cmpl.u_qstate``
+timers 33x16, ``u_rxbuf.u_q`` 26x8 and 9x32, ``u_qm.u_notify.u_prod_ram`` 16x16,
+``u_rxdma.u_sel.u_state`` 20x8, the small ``u_stats`` banks) or have no tile two thirds
+smaller than their flops, all of them shallow: ``u_rxclass.u_filt.u_cmd_set_ram`` and the
+lookup set RAM (500x4), ``u_rxdma.u_wr.u_w.u_rows`` (525x4), the SAV copies (250x4), the
+``u_stats`` queue and function banks of 8 or 4 entries (up to 192x8). A shallow array fills
+a 32-row register file only partly, so its tile is as large as its flops.
 
 No wrapper shape of the Compact configuration is impossible with the kit's macros. The
 port RX FIFO (``ebt_async_fifo``, 147x128) is now a two-clock wrapper (row ``2c``); its TX
-FIFO (146x16, 2,336 bits) and the RX FIFO's output stage (147x2) stay in flops. With the
-mapping, the whole block elaborated in Yosys (``read_slang`` with the flow's file list, the
-macros as black boxes, ``proc``, ``memory -nomap``) has no memory over 4,096 bits in Compact
-(largest 4,096) and 20 ``fakeregfile_128x64``; ``make synth`` itself has not been run again
-since (see Results).
+FIFO (146x16, 2,336 bits, the asynchronous FIFO's own flop storage) and the RX FIFO's output
+stage (147x2) stay in flops. With the mapping, the whole block elaborated in Yosys
+(``read_slang`` with the flow's file list, the macros as black boxes, ``proc``, ``memory
+-nomap``) has no memory over 4,096 bits in Compact (largest 2,784, a flop FIFO of txdma).
 
 Dual-100G Server needs 54 wrapper instances over 4,096 bits, the four port FIFOs included; all can be tiled (its macro
 list in ``syn/config.mk`` is every macro of the kit). The deep 1R1W ones become many
@@ -235,6 +256,262 @@ index registered on the write clock; macro read clock on the write clock) were c
 
 Results
 -------
+
+Size by unit
+~~~~~~~~~~~~
+
+``make size`` (``syn/Makefile.inc``; not part of CI) elaborates both configurations with the
+synthesis file list (RAM wrappers from ``syn/ram_asap7.f``, the macros as black boxes from
+their Liberty files) in Yosys: ``read_slang``, ``proc``, ``opt -fast``, ``memory -nomap``,
+``opt -fast``, ``wreduce``; ``syn/size_report.py`` then counts, per unit (the first instance
+level, a per-port unit summed over its ports), the flop bits of registers and of the flop
+arrays left to the flow, and the RAM macros, and lists every flop array and every wide
+register. It counts before the flow's full optimisation; on the units that the flow has
+synthesized alone the counts agree within 3 % with the flow's flop count (Compact fm 4,746
+against 4,782, qm 7,545 against 7,801, dfetch 14,705 against 14,886, txdma 10,806 against
+10,772). The figures below come from the commands of ``make size`` run one configuration at
+a time; the target itself was not run to its end (on a shared, loaded machine a Dual run
+takes 20 to 40 minutes and about 2.5 GB).
+
+Before is the design without the two changes below; after is with both. Totals: Dual
+383,717 flop bits and 1,161 macros before, 311,139 and 1,191 after (-19 %); Compact 138,885
+and 55 before, 103,016 and 82 after (-26 %).
+
+- RAM mapping: wrappers of 1,024 to 4,096 bits go into a macro tile where the tile takes at
+  most two thirds of the area of their flops (RAM mapping above). Compact: 11 wrapper
+  instances leave flops for 27 more macros; Dual: 26 wrapper instances leave flops for 30
+  more macros (the 20 RSS key RAMs of the two lookup copies, 32 x 64 each; four statistics
+  function banks, 64 x 64; the two parse result FIFOs, 103 x 16).
+- rxparse: the s1 copy of the header window is gone (s1 reads the beat store, which now
+  keeps the completing beat too), the L3 window is not carried past s3 (the ports and UDP
+  checksum field at IHL x 4 and the extension header words are extracted there), and the
+  pending FIFO is 8 entries deep, derived from the checksum latency (see the receive parser
+  page). The rxparse unit tests pass unchanged on both configurations (seeds 1 to 4); the
+  top-level receive tests were not run on this state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 11 11 11 11 11 11 11 11
+
+   * - unit
+     - Dual flops before
+     - Dual flops after
+     - Dual macros before
+     - Dual macros after
+     - Compact flops before
+     - Compact flops after
+     - Compact macros before
+     - Compact macros after
+   * - txsched
+     - 65,633
+     - 65,633
+     - 0
+     - 0
+     - 1,238
+     - 1,238
+     - 0
+     - 0
+   * - txoff
+     - 53,930
+     - 53,930
+     - 32
+     - 32
+     - 22,164
+     - 20,116
+     - 8
+     - 11
+   * - rxclass
+     - 52,248
+     - 11,288
+     - 98
+     - 118
+     - 11,059
+     - 11,059
+     - 0
+     - 0
+   * - rxparse
+     - 44,010
+     - 28,776
+     - 44
+     - 50
+     - 17,274
+     - 10,299
+     - 13
+     - 16
+   * - txdma
+     - 39,874
+     - 39,874
+     - 72
+     - 72
+     - 10,806
+     - 8,246
+     - 8
+     - 10
+   * - stats
+     - 28,701
+     - 12,317
+     - 77
+     - 81
+     - 13,421
+     - 13,421
+     - 0
+     - 0
+   * - rxbuf
+     - 21,540
+     - 21,540
+     - 180
+     - 180
+     - 8,242
+     - 4,148
+     - 12
+     - 16
+   * - cmpl
+     - 19,539
+     - 19,539
+     - 68
+     - 68
+     - 11,992
+     - 9,960
+     - 4
+     - 7
+   * - rxdma
+     - 17,244
+     - 17,244
+     - 56
+     - 56
+     - 7,814
+     - 7,814
+     - 0
+     - 0
+   * - dfetch
+     - 11,601
+     - 11,601
+     - 448
+     - 448
+     - 14,705
+     - 3,953
+     - 2
+     - 8
+   * - qm
+     - 8,685
+     - 8,685
+     - 27
+     - 27
+     - 7,545
+     - 4,233
+     - 5
+     - 10
+   * - fm
+     - 7,874
+     - 7,874
+     - 1
+     - 1
+     - 4,746
+     - 650
+     - 0
+     - 1
+   * - axi
+     - 6,364
+     - 6,364
+     - 0
+     - 0
+     - 1,980
+     - 1,980
+     - 0
+     - 0
+   * - port
+     - 5,014
+     - 5,014
+     - 46
+     - 46
+     - 2,803
+     - 2,803
+     - 3
+     - 3
+   * - sav
+     - 909
+     - 909
+     - 12
+     - 12
+     - 2,589
+     - 2,589
+     - 0
+     - 0
+   * - regs
+     - 549
+     - 549
+     - 0
+     - 0
+     - 505
+     - 505
+     - 0
+     - 0
+   * - total
+     - 383,717
+     - 311,139
+     - 1,161
+     - 1,191
+     - 138,885
+     - 103,016
+     - 55
+     - 82
+
+Cells of Single-25G Compact units synthesized alone with the flow (``make synth
+SYN_CFG=compact SYN_UNIT=<unit>``, slow corner, before placement); the before figures are
+from the same target on the design before the changes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 11 11 11 11 11 11 11 11
+
+   * - unit
+     - cells before
+     - cells after
+     - flops before
+     - flops after
+     - area before
+     - area after
+     - WNS before
+     - WNS after
+   * - fm
+     - 22,670
+     - 4,171
+     - 4,782
+     - 654
+     - 3,500
+     - 902
+     - +1,036
+     - +1,037
+   * - rxparse
+     - 67,236
+     - 46,070
+     - 14,592
+     - 10,042
+     - 11,126
+     - 8,257
+     - +854
+     - +838
+
+Area in um2, worst setup slack (WNS) in ps as synthesized (OpenSTA, ideal clocks). After
+fanout buffering fm gives +959 before and +1,069 after, rxparse +757 before; the rxparse
+figure after buffering was not finished. Neither unit's worst path is in the changed logic
+(fm: an input to a ready output; rxparse: the header FIFO count from
+rxparse_rxclass_hdr_ready, before and after).
+
+The fm figure after includes its one macro (344 um2 of the 902 um2), the rxparse figures
+both include their macros (13 before, 1,071 um2; 16 after). The other units whose flops
+changed (qm, dfetch, txdma, txoff, cmpl, rxbuf) were not synthesized again; their cells
+before are: qm 43,525, dfetch 84,154, txdma 59,770, txoff 162,237 (flow, unit alone). No
+Dual unit was synthesized on either state for this table.
+
+At about 103,000 flop bits Compact is still far over a whole-block layout (about 30,000
+cells route in an hour); the largest remaining flop structures are listed by ``make size``.
+Those of Compact: txoff (20,116 bits: the 4,096-bit ring of the parser and the 8-entry
+scan FIFOs of 304 to 336 bits), the statistics banks and their source FIFOs (13,421: banks
+of 4 or 8 entries, too shallow for a register file), rxclass (11,059: the two 500 x 4
+copies of the filter set and the CAM), rxparse (10,299), cmpl (9,960: the 594 x 4 burst
+queue, the 230 x 8 skid FIFO and the combining banks), txdma (8,246) and rxdma (7,814:
+the 525 x 4 W-row buffer).
 
 Units of Dual-100G Server alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -277,8 +554,14 @@ scheduler alone on Compact gave +280.5 ps (15,360 cells, 1,253 flops) with
 ``make synth SYN_CFG=compact SYN_UNIT=txsched``.
 
 dfetch's 448 macros are its descriptor caches (1,024 queues x 16 descriptors each way) in
-128 x 64 register-file tiles; the kit's large single-port RAMs would hold them in far less
-area with a documented conflict rule, which is listed as a size issue.
+128 x 64 register-file tiles. By the LEF sizes that tile is the densest macro of the kit
+(8.36 x 33.6 um for 8,192 bits, 34 um2 per Kbit); every single-port macro takes about 44
+um2 per Kbit (``fakeram7_256x256`` 33.25 x 84 um for 65,536 bits), and only with the 2 um
+halo on every side does the largest one come out ahead (51 against 58 um2 per Kbit). A
+single-port cache would therefore save little area; it would cut the number of macros to
+place (about 48 instead of 448), but the single-port macros have no write mask, so a
+beat that fills only some descriptors of a 256-bit row needs a read-merge-write slot in a
+fixed schedule. This stays a size issue.
 
 RAMs added with large sends and the source address check, not yet in the macro tables of
 this page (their mapping follows the same wrappers): txdma's send descriptors per port
@@ -379,6 +662,10 @@ synthesis top per unit (not written yet).
 Not run
 -------
 
+- Size by unit: the top-level tests (``rx_basic``, ``rx_filter``, ``perf_rx`` and the
+  others that pass frames through rxparse) on the receive parser's changed windows; the
+  flow's synthesis of the Compact units other than fm and rxparse after the RAM mapping's
+  area rule, and of the whole Compact block; any Dual unit.
 - ``make pnr`` (floorplan to route), the gate-level test of the netlist and its run from X
   in Icarus: not run.
 - Hold at the fast corner: not reported before the clock tree.

@@ -1,9 +1,9 @@
 // tb_ram_asap7: test of the ASAP7 RAM mapping (syn/ram_asap7.f with the macro models).
 // Function: one random checker per RAM shape of the Single-25G Compact configuration that
 //           maps to macros, some flop shapes (small, or kept in flops by the area rule) and
-//           a non-power-of-two depth over three banks; the two-clock 1R1W wrapper at the port FIFO shapes of both
-//           configurations and some more, with the write clock faster and then slower than
-//           the read clock; each compares against its own reference model.
+//           a non-power-of-two depth over three banks; the two-clock 1R1W wrapper at the
+//           port FIFO shapes of both configurations and some more, with the write clock
+//           faster and then slower than the read clock; each against its own model.
 // Latency:  prints TEST PASSED when every checker is done without error; $fatal otherwise
 //           or when the cycle watchdog expires. Seed: +seed=N (default 1).
 // Handshakes: none.

@@ -212,11 +212,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 6. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
    of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
    5,000); the architecture's 10 M frames/s assumed one write per frame.
-7. Size: Compact synthesizes to about 677,000 cells (113,000 flops), far over the 40,000 cells
-   of a whole-block layout; `make synth SYN_UNIT=<unit>` now synthesizes one unit alone, but
-   no layout, gate-level test or hold analysis was run. dfetch keeps its descriptor caches in
-   448 register-file tiles on Dual where the kit's large single-port RAMs would be far smaller;
-   txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
+7. Size: Compact synthesized whole to about 677,000 cells (113,000 flops) before the RAM
+   mapping's area rule and the receive parser's window changes; `make size` counts 103,016
+   flop bits now against 138,885 before (`doc/implementation.rst`, Size by unit), but the
+   whole block was not synthesized again and is still far over the 40,000 cells of a
+   whole-block layout; no layout, gate-level test or hold analysis was run. dfetch keeps its
+   descriptor caches in 448 register-file tiles on Dual; by the kit's LEF sizes its
+   single-port macros are not denser than that register file (about 44 against 34 um2 per
+   Kbit, 51 against 58 with the placement halo) and have no write mask, so a single-port
+   cache would mainly cut the macro count, at the cost of a read-merge-write schedule; not
+   built. txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
 8. Timing: units of Dual measured alone meet 2.0 ns after fanout buffering (regs, fm, qm,
    dfetch, rxparse, rxdma +37 ps, port, axi, rxclass), but on the design before the
    large-send and reset changes; txsched, txdma, txoff, cmpl, stats and rxbuf of Dual and every
