@@ -270,7 +270,8 @@ register. It counts before the flow's full optimisation; on the units that the f
 synthesized alone the counts agree within 3 % with the flow's flop count (Compact fm 4,746
 against 4,782, qm 7,545 against 7,801, dfetch 14,705 against 14,886, txdma 10,806 against
 10,772). The figures below come from the commands of ``make size`` run one configuration at
-a time; the target itself was not run to its end (on a shared, loaded machine a Dual run
+a time; ``make size SIZE_CFGS=compact`` reproduces the Compact figures after exactly, the
+Dual run of the target was not taken to its end (on a shared, loaded machine a Dual run
 takes 20 to 40 minutes and about 2.5 GB).
 
 Before is the design without the two changes below; after is with both. Totals: Dual
