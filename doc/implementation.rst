@@ -494,8 +494,8 @@ from the same target on the design before the changes:
      - +838
 
 Area in um2, worst setup slack (WNS) in ps as synthesized (OpenSTA, ideal clocks). After
-fanout buffering fm gives +959 before and +1,069 after, rxparse +757 before; the rxparse
-figure after buffering was not finished. Neither unit's worst path is in the changed logic
+fanout buffering fm gives +959 before and +1,069 after, rxparse +757 before and +774
+after. Neither unit's worst path is in the changed logic
 (fm: an input to a ready output; rxparse: the header FIFO count from
 rxparse_rxclass_hdr_ready, before and after).
 
