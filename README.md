@@ -220,11 +220,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    320-byte frames lose 65 of 5,000, 336-byte frames none (receive DMA writer page, "Latency
    and throughput"). The architecture's 10 M frames/s from about 300 bytes is 4 writes per
    200 cycles and leaves out each burst's own beats and the turnaround.
-7. Size: Compact synthesizes to about 677,000 cells (113,000 flops), far over the 40,000 cells
-   of a whole-block layout; `make synth SYN_UNIT=<unit>` now synthesizes one unit alone, but
-   no layout, gate-level test or hold analysis was run. dfetch keeps its descriptor caches in
-   448 register-file tiles on Dual where the kit's large single-port RAMs would be far smaller;
-   txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
+7. Size: Compact synthesized whole to about 677,000 cells (113,000 flops) before the RAM
+   mapping's area rule and the receive parser's window changes; `make size` counts 103,016
+   flop bits now against 138,885 before (`doc/implementation.rst`, Size by unit), but the
+   whole block was not synthesized again and is still far over the 40,000 cells of a
+   whole-block layout; no layout, gate-level test or hold analysis was run. dfetch keeps its
+   descriptor caches in 448 register-file tiles on Dual; by the kit's LEF sizes its
+   single-port macros are not denser than that register file (about 44 against 34 um2 per
+   Kbit, 51 against 58 with the placement halo) and have no write mask, so a single-port
+   cache would mainly cut the macro count, at the cost of a read-merge-write schedule; not
+   built. txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
 8. Timing: units of Dual measured alone meet 2.0 ns after fanout buffering (regs, fm, qm,
    dfetch, rxparse, rxdma +37 ps, port, axi, rxclass), but on the design before the
    large-send and reset changes; txsched, txdma, txoff, cmpl, stats and rxbuf of Dual and every
