@@ -133,10 +133,11 @@ class ebt_test_flr_rx extends ebt_test_isol;
     rxb.clear_counts(1, '{a0.abs_q, a1.abs_q});
     env.axi.wr_hold.delete(stream_of(1));
     // Function 2's queue-0 frames are delivered as they come; wait for a quiet moment to
-    // compare RXB_FREE (function 2's held frames only).
+    // compare RXB_FREE (function 2's held frames only). Its two frames on queue 1 have no
+    // buffer and stay held (predicted, not yet deliverable), so the wait is per queue.
     stop_f2 = 1;
     rx_settle(100);
-    wait_done(200000);
+    wait_q_delivered(b0, 200000);
     void'(rxb.release_queue(b0.abs_q));
     rxb_check("after the reset", '{1, 2});
     flr_model(1);
@@ -161,16 +162,26 @@ class ebt_test_flr_rx extends ebt_test_isol;
     env.host.rx_doorbell(a0);
     env.host.rx_post(a1, 16);
     env.host.rx_doorbell(a1);
-    wait_done(200000);
+    wait_q_delivered(a1, 200000);
+    wait_q_delivered(a0, 200000);
     void'(rxb.release_queue(a1.abs_q));
     wait_cycles(2000);
     rxb_check("at the end", '{1, 2});
+    // Function 2's two frames held through function 1's reset: buffers now, delivered
+    // exactly, and their cells return.
+    qa = rxb.held(b1.abs_q);
+    expect_eq("frames of function 2 held on its queue without buffers (model)", qa, 2);
+    env.host.rx_post(b1, 16);
+    env.host.rx_doorbell(b1);
+    wait_done(200000);
+    void'(rxb.release_queue(b1.abs_q));
+    wait_cycles(2000);
+    rxb_check("after function 2's held frames", '{1, 2});
     rd64(1, R_STATS_FN_RX_PKTS, v);
     expect_eq("STATS_FN_RX_PKTS of function 1 after the reset", v, 4 * sc);
-    qa = rxb.held(b1.abs_q);
     pa = n_f2;
-    $display("%s: function 2 received %0d frames, holds %0d; %0d register values checked", name,
-             pa, qa, n_checks);
+    $display("%s: function 2 received %0d frames and %0d held ones; %0d register values checked",
+             name, pa, qa, n_checks);
     finish();
   endtask
 endclass
