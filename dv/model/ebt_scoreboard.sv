@@ -29,6 +29,7 @@ class ebt_scoreboard extends ebt_frame_sink;
   longint unsigned n_rx_dropped = 0;
   ebt_cnt_model cnt;  // counters of every matched completion
   ebt_rx_expect rx_tolerated[int][$];  // abs RX queue -> deliveries allowed, not required
+  ebt_rx_expect rx_hist[$];  // the last 4,096 RX deliveries predicted, for mismatch reports
 
   function new(ebt_tb_cfg c, ebt_cov cv);
     cfg = c;
@@ -93,6 +94,8 @@ class ebt_scoreboard extends ebt_frame_sink;
 
   function void add_rx(ebt_rx_expect x);
     rx_exp[x.abs_q][x.port].push_back(x);
+    rx_hist.push_back(x);
+    if (rx_hist.size() > 4096) void'(rx_hist.pop_front());
   endfunction
 
   static function bit same(const ref byte unsigned a[$], const ref byte unsigned b[$]);
@@ -243,6 +246,12 @@ class ebt_scoreboard extends ebt_frame_sink;
               data, rx_exp[abs_q][p][0].data
             )
           )
+        };
+      foreach (rx_hist[i])
+      if (same(data, rx_hist[i].data))
+        s = {
+          s,
+          $sformatf(" it is '%s', predicted for RX queue %0d;", rx_hist[i].name, rx_hist[i].abs_q)
         };
       error($sformatf(
             "RX queue %0d: completion %h with %0d bytes matches no expected frame:%s",

@@ -11,6 +11,11 @@
 // throughout. +resets=N sets the number of reset rounds (default Dual 6, Compact 4);
 // +by_disable disables and drains the queues instead of resetting the function (the same
 // traffic and tolerance rules, without the reset).
+// No frame may be dropped for space, or its queue's later deliveries could not be predicted:
+// the RX buffer is shared out as guaranteed quotas among functions 1 to N (no common pool),
+// and a function's next frame waits until its quota certainly holds it, every frame it has
+// outstanding counted as a maximum-frame reservation (a frame's cells are released no later
+// than its completion). At the end RXB_FREE must be back to every cell.
 class ebt_test_flr_random extends ebt_test_isol;
   int nf;
   ebt_q_state tq[int];
@@ -22,6 +27,7 @@ class ebt_test_flr_random extends ebt_test_isol;
   int n_rx[int];
   int n_resets = 0;
   bit by_disable = 0;  // +by_disable: queue disable and drain in place of the reset
+  int quota_cells;  // RXB_QUOTA of each traffic function
 
   function new(ebt_env e);
     super.new(e, "flr_random");
@@ -42,6 +48,21 @@ class ebt_test_flr_random extends ebt_test_isol;
     tq[f] = t;
     rq[f] = r;
   endtask
+
+  // Deliveries predicted for queue q and not yet seen.
+  function int rx_pending(ebt_q_state q);
+    int n;
+    n = 0;
+    if (env.sb.rx_exp.exists(q.abs_q))
+      for (int p = 0; p < 2; p++) n += env.sb.rx_exp[q.abs_q][p].size();
+    return n;
+  endfunction
+
+  // Function f's quota certainly holds one more frame, each outstanding one counted as a
+  // maximum-frame reservation.
+  function bit rx_room(int f);
+    return (rx_pending(rq[f]) + 1) * rxb.r_cells <= quota_cells;
+  endfunction
 
   function bit wire_busy(int f);
     foreach (on_wire[f][i]) if (on_wire[f][i].last_cycle == 0) return 1;
@@ -64,6 +85,8 @@ class ebt_test_flr_random extends ebt_test_isol;
       if (env.rng.chance(60)) begin
         ebt_frame fr;
         int p;
+        while (!paused[f] && !stopped && !rx_room(f)) wait_cycles(20);
+        if (paused[f] || stopped) continue;
         fr = mk(mac_of(f), int'(env.rng.range(60, 1500)), (32'(f) << 24) | 32'h0080_0000 | 32'(k));
         fr.last_cycle = 0;
         p = int'(env.rng.range(0, env.cfg.num_ports - 1));
@@ -158,12 +181,11 @@ class ebt_test_flr_random extends ebt_test_isol;
     env.host.msi_setup(0, 15);
     env.host.reg_wr(0, R_FN_EVENT_VEC, 32'd15);
     for (int f = 1; f <= nf; f++) env.host.pf_assign(f, f, 1, f, 1, stream_of(f));
-    begin
-      int fl[$];
-      for (int f = 0; f <= nf; f++) fl.push_back(f);
-      rx_buffer_split(fl);
-    end
-    for (int f = 0; f <= nf; f++) rxb.set_func(f, 1 << 20, 1 << 20);  // space is ample
+    // Guaranteed quotas of functions 1 to N that leave the physical room for one more
+    // maximum frame; the PF receives nothing here.
+    quota_cells = (rxb.cells_total - rxb.r_cells) / nf;
+    rxb_program(0, 0, 0, 0);
+    for (int f = 1; f <= nf; f++) rxb_program(0, f, quota_cells, 0);
     env.host.pf_set_rx_miss(0);
     for (int f = 1; f <= nf; f++) begin
       env.host.pf_set_defq(f, 0);
@@ -199,6 +221,15 @@ class ebt_test_flr_random extends ebt_test_isol;
     stopped = 1;
     wait_cycles(800);
     wait_done(1000000);
+    // Every cell is back: nothing of a reset or disabled queue stays in the buffer.
+    for (int f = 1; f <= nf; f++) rx_sync(rq[f]);
+    wait_cycles(500);
+    begin
+      int fl[$];
+      for (int f = 0; f <= nf; f++) fl.push_back(f);
+      rxb_check("at the end", fl);
+    end
+    expect_eq("RXB_FREE at the end (model)", rxb.free_cells(), rxb.cells_total);
     for (int f = 1; f <= nf; f++)
       $display("%s: function %0d: %0d TX packets, %0d RX frames", name, f, n_tx[f], n_rx[f]);
     $display("%s: %0d resets; %0d old frames tolerated", name, n_resets, env.sb.n_tolerated);
