@@ -103,9 +103,10 @@ FLR scrub and what survives                      vectors, RSS, event vector, mai
                                                  RXB, TXS_WEIGHT read back
 FLR in reset: doorbells ignored, DB_DROPPED      DB_DROPPED, FN_STATUS/FN_FLR busy            flr, flr_timeout
 FLR with RX frames stored and writes in flight   RXB_FREE after, whole quota again, rings     flr_rx
-                                                 reused: no stale completion
+                                                 reused: no stale completion; another
+                                                 function's held frames delivered after it
 random FLRs (PF or self, two pending) under      others exact; reset function exact after     flr_random
-traffic of every function                        done
+traffic of every function                        done; RXB_FREE back to every cell at the end
 FLR drain that never finishes                    FN_FLR.timeout within 65,536 + 4,096 cycles, flr_timeout
                                                  others keep running, late reads discarded
 Compact configuration                            same tests with ``-GCfgSel=1``               tx_basic, rx_basic, csum_example

@@ -359,10 +359,16 @@ flr_rx         function 1 with 1,518-byte frames stored on a bufferless queue an
                admission model after it; the queues set up again on the same ring and
                completion-ring memory (a stale completion would appear); function 1 then takes
                exactly its quota plus pool limit (one more frame dropped, counters exact) and
-               every admitted frame is delivered.
+               every admitted frame is delivered; the waits are per queue, since function 2's
+               two frames stay held without buffers; at the end they get buffers and must be
+               delivered exactly, and RXB_FREE returns to the model's count.
 flr_random     functions 1 to 6 (Compact 3) sending and receiving at random; random rounds reset
                one or two random functions, by the PF or by themselves; their traffic before the
                reset is tolerated, after it checked exactly; all other traffic exact throughout.
+               The RX buffer is shared out as guaranteed quotas among those functions (no
+               pool), and a function sends its next frame only when its quota certainly holds
+               it (each outstanding frame counted as a maximum-frame reservation), so no frame
+               is refused for space; at the end RXB_FREE is back to every cell.
 flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR.timeout no
                earlier than 65,536 cycles and no later than 65,536 + 4,096 (+200 for the poll)
                after the request, busy and doorbells counted meanwhile, PF event MSI; function 2
@@ -499,6 +505,25 @@ design that differs fails the named test and one of the two must change.
 What was run
 ------------
 
+Function-level reset runs, on the RTL of this version (``dv/tests/run_test.sh``, each from
+a random initial state): flr_random (with and without ``+by_disable``), flr_rx, flr,
+flr_timeout and drv ``+drv_flr=1`` on both configurations, seeds 1 to 6: all 72 runs pass
+(each under a minute on Compact and under three minutes on Dual on a loaded host).
+Two failures listed before were test faults, not design faults. flr_random_c1_s1: the
+completion that matched no expected frame carried frame ``t01800042``, sent to function 1's
+queue after its re-enable; the expected head ``t01800040`` had been refused at admission for
+space (NO_SPACE), which the receive buffer unit page ("Admission") prescribes when neither
+the quota nor the pool holds a maximum frame: on Compact the test's functions shared 256
+cells of 64 bytes, 32 guaranteed each and a pool of 128, a maximum frame reserves 24, and
+frames waited for Compact's 4 outstanding writes, while the test's admission model assumed
+unlimited space. No data of a queue's previous life reached the reused queue. The test now
+programs quotas that the model knows and holds each function's next frame until its quota
+certainly takes it. flr_rx: the waits for every pending delivery included function 2's two
+frames held, as specified, on a queue without buffers; the waits are now per queue, and
+those frames are delivered at the end. Added to ``dv/tests/tests.txt`` from these runs: flr
+and flr_rx seed 2 on Dual, flr_random seeds 2 and 3 (``+by_disable``) and drv
+``+drv_flr=1`` on Compact.
+
 Latest: one ``make test`` of the design with large sends, the source address check, the
 function-level reset sequence and the receive error fix all merged (every unit test and
 every line of ``dv/tests/tests.txt``, seed 1 or as listed, each from a random initial
@@ -517,8 +542,8 @@ too); on the resulting RTL perf_tso gives a first beat of 1,181 cycles and segme
 93.28% of line rate, tx_tso_c0_s1 fails its first-beat check at 1,442 cycles (read beats
 interleaved), and tx_basic seed 2, perf_tx (100.01% / 99.94%) and the other transmit runs
 listed in the README pass. In the ``.ci/run`` on that RTL flr_random_c1_s1 failed (an RX
-completion of a reused queue with bytes that match no expected frame; README known issue 4),
-with every other result as above. The
+completion of a reused queue with bytes that match no expected frame; a test fault, see
+above), with every other result as above. The
 subsections below record what each part of the
 environment was run against when it was written, on the design of that time.
 

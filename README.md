@@ -54,7 +54,7 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   queue manager, its AXI transactions and RX buffer cells drained (bounded by 65,536 cycles,
   a timeout bit otherwise), its vectors, counters, mailboxes and RSS state scrubbed, done and
   an event MSI to the PF, while every other function runs on; the PF's assignment survives
-  [flr, flr_random, flr_timeout].
+  [flr, flr_rx, flr_random, flr_timeout].
 - Software: a small C99 driver `sw/ebt_drv.c` over `sw/ebt_regs.h` (init, function and queue
   setup, TX post, RX post and poll, interrupt vectors, mailboxes, function-level reset
   request), its register and memory accesses through an access layer of callbacks; the
@@ -196,15 +196,6 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    (tx_tso_c0_s1 fails), whose memory model interleaves read beats of different IDs: the
    first segment's beats share R with the reads of the following segments, which txdma
    issues at once; with the scheduler's backed-out timing changes it was 1,199.
-3. flr_rx fails on both configurations: after function 1's reset, the test's wait for every
-   pending delivery times out with function 2's two frames, held on its queue without
-   buffers, still pending; not yet analysed whether the test's wait or the design is at fault
-   (function 1's reset itself completes and its RX cells return).
-4. flr_random_c1_s1 fails: on Compact, after random resets of functions 1 to 3 under traffic,
-   an RX completion of function 1's reused queue 1 carries 1,020 bytes that match no frame
-   expected there (first difference at byte 16). Whether old data reached a reused queue or
-   the test tolerates too little around the reset is not analysed; it must be settled before a
-   release (the Dual run and both +by_disable runs pass).
 5. Counters of a function reset under traffic are not exact: the statistics scrub races the
    function's counter events still in flight, so the end-of-test counter check prints those
    counters instead of comparing them (the reset tests compare the counters read right after
