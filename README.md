@@ -172,7 +172,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
 
 Every figure above was printed by its test (seed 1) on the RTL of this version; the TX rows
-were rerun after the scheduler's timing changes were backed out (known issue 8).
+were rerun after the scheduler's timing changes were backed out (known issue 6).
 
 Synthesis: Compact whole block (`make synth`, slow corner, before placement, ideal clocks):
 677,249 cells (112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the
@@ -196,19 +196,19 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    (tx_tso_c0_s1 fails), whose memory model interleaves read beats of different IDs: the
    first segment's beats share R with the reads of the following segments, which txdma
    issues at once; with the scheduler's backed-out timing changes it was 1,199.
-5. Counters of a function reset under traffic are not exact: the statistics scrub races the
+3. Counters of a function reset under traffic are not exact: the statistics scrub races the
    function's counter events still in flight, so the end-of-test counter check prints those
    counters instead of comparing them (the reset tests compare the counters read right after
    done, which must be zero).
-6. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
+4. Compact receive rate: with 4 writes outstanding and 200-cycle write responses, about half
    of the 320-byte frames at 25 Gb/s are dropped (perf_rx_c1_s1_frames_5000 fails: 2,495 of
    5,000); the architecture's 10 M frames/s assumed one write per frame.
-7. Size: Compact synthesizes to about 677,000 cells (113,000 flops), far over the 40,000 cells
+5. Size: Compact synthesizes to about 677,000 cells (113,000 flops), far over the 40,000 cells
    of a whole-block layout; `make synth SYN_UNIT=<unit>` now synthesizes one unit alone, but
    no layout, gate-level test or hold analysis was run. dfetch keeps its descriptor caches in
    448 register-file tiles on Dual where the kit's large single-port RAMs would be far smaller;
    txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
-8. Timing: units of Dual measured alone meet 2.0 ns after fanout buffering (regs, fm, qm,
+6. Timing: units of Dual measured alone meet 2.0 ns after fanout buffering (regs, fm, qm,
    dfetch, rxparse, rxdma +37 ps, port, axi, rxclass), but on the design before the
    large-send and reset changes; txsched, txdma, txoff, cmpl, stats and rxbuf of Dual and every
    unit of Compact alone are not measured yet. The scheduler's timing changes (three-step
@@ -216,52 +216,52 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    txsched +280 ps to +478 ps) were backed out because with them tx_basic seed 2 on Dual
    stops with 30 frames pending and no AXI request outstanding; the token refill and the
    stage A word choice remain the expected deep paths.
-9. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
+7. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
    write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
    floods can overflow the port FIFO (refused floods drop at full rate).
-10. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
+8. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
    bytes (Compact) before TCP/UDP, otherwise the packet is MALFORMED; rxparse recognises
    TCP/UDP only when the first 8 L4 bytes are within the first 192 (Dual) or 160 (Compact)
    bytes. The IPv6 pseudo-header uses the header's destination, not a routing header's final
    destination.
-11. The ordering monitor's MSI check is a count rule (no more MSIs of a vector than answered
+9. The ordering monitor's MSI check is a count rule (no more MSIs of a vector than answered
     completions of its queues, each MSI after at least one answered completion); the stricter
     "new completion since the previous MSI" reading is wrong for a re-arm with completions
     waiting and only warns (`+msi_strict=1` makes it fatal).
-12. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
+10. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
     disables stall Q_CTRL writes; the moderation timer resolution on Dual is 2,048 cycles.
-13. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
+11. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
     4 combining lines churn with more than two busy queues. cmpl's function scrub waits for the
     function's open combining lines to leave on their flush timer (up to 256 cycles).
-14. After an RX descriptor-read error, a head frame that needs more buffers than the good
+12. After an RX descriptor-read error, a head frame that needs more buffers than the good
     descriptors left before the failing index is dropped without a completion or counter; no
     test sends such a frame yet.
-15. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
+13. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
     one function waiting at once are counted once. Event MSIs are coalesced per function. A
     reset of the PF scrubs its own event vector, so its end-of-reset MSI goes to vector 0
     unless the PF writes FN_EVENT_VEC again.
-16. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
+14. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
     ASAP7 mapping uses the kit's 1R1W register files for them.
-17. A queue that once had a large send cached schedules every packet as a possible large
+15. A queue that once had a large send cached schedules every packet as a possible large
     send (one job in flight until its charge) until it has no packet cached, which ties its
     packet rate to txdma's charge latency.
-18. ebt_txoff.sv has about 705 lines of logic, over the 600-line rule; its input stage
+16. ebt_txoff.sv has about 705 lines of logic, over the 600-line rule; its input stage
     (contexts, template, VLAN insertion) is to be split out.
-19. Planted faults that the tests did not catch (probes on copies): dfetch marking a disabled
+17. Planted faults that the tests did not catch (probes on copies): dfetch marking a disabled
     queue's outstanding reads stale; txsched with the grant-time credit guard removed (the
     grantable mask holds it), without the count check at grant, with a one-cycle re-grant
     hold; cmpl dropping an interrupt that meets the flush of its queue's line in the same
     cycle, and either one of its two reset discard points removed alone; txdma freeing a
     context twice in one cycle (the race did not occur).
-20. Not yet tested at top level: a reset of the PF itself; a multi-buffer frame into a queue
-    after a descriptor-read error; seeds beyond 1 and 2. An RSS key or table rewritten under
-    traffic is read word by word, so a frame can see a partly new key (the classifier page
-    gives the safe sequence).
-21. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
+18. Not yet tested at top level: a reset of the PF itself; a multi-buffer frame into a queue
+    after a descriptor-read error; seeds beyond 1 and 2 (beyond 6 for the reset tests). An
+    RSS key or table rewritten under traffic is read word by word, so a frame can see a
+    partly new key (the classifier page gives the safe sequence).
+19. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
     lines 92.7%, branches 92.1% in total, but csum, fm, port, qm, rxclass, stats and txoff are
     below 90%, and 14 of 87 test-plan cover bins were never hit. The full target takes over an
     hour on a loaded host; runs that stop with `$fatal` write no coverage data. Coverage,
     formal and mutation runs are not yet in CI.
-22. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
+20. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
