@@ -522,7 +522,13 @@ certainly takes it. flr_rx: the waits for every pending delivery included functi
 frames held, as specified, on a queue without buffers; the waits are now per queue, and
 those frames are delivered at the end. Added to ``dv/tests/tests.txt`` from these runs: flr
 and flr_rx seed 2 on Dual, flr_random seeds 2 and 3 (``+by_disable``) and drv
-``+drv_flr=1`` on Compact.
+``+drv_flr=1`` on Compact. Further Compact runs: flr_random seeds 7 to 20 with and without
+``+by_disable``, flr and flr_rx seed 7: all pass but flr_random_c1_s13, a design fault kept
+as a known failure (README known issues): a frame of a packet from before function 3's
+reset leaves 329 cycles after done (the reading above allows 200), and two payload reads
+of the function are issued after the drain and answered after done. The drain waits for
+the function's AXI counts only, which are zero between two transmit jobs' reads while
+txdma still holds a job granted before the reset.
 
 Latest: one ``make test`` of the design with large sends, the source address check, the
 function-level reset sequence and the receive error fix all merged (every unit test and

@@ -265,3 +265,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 20. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
+21. A function-level reset can finish while transmit jobs of the function granted before it
+    are still in txdma or txoff: the drain waits only for the function's outstanding AXI
+    counts, which can be zero between the reads of two such jobs; the later job's payload
+    reads are then issued after the drain, and its frame leaves after FN_FLR.done
+    (flr_random_c1_s13 fails: a frame of function 3's packet from before its reset leaves
+    329 cycles after done, the limit being 200, and two of its reads are issued after the
+    drain and answered after done). The frames are whole packets of the function from
+    before the reset, but the architecture's reset sequence lets the function's transmit
+    jobs finish before done; the drain has to wait for them (txsched knows each port's jobs
+    in flight until txoff returns their credit: a flag per port, set while a job of the
+    function in reset is in flight, added to the drain condition). What becomes of such a
+    job's completion after done is not yet checked.
