@@ -45,13 +45,24 @@ Selection
   meanwhile is never granted. A search starts every other cycle (one frame per two cycles);
   a granted queue's bit is cleared and the queue locked until its selection event has
   claimed the descriptors, so a queue is never granted twice for one head frame. A bit found
-  on a queue that is no longer enabled is cleared without a grant.
+  on a queue that is no longer enabled is cleared without a grant. A queue's disable, stop
+  or scrub push clears its bit in the cycle of the push (and lowers its function's count):
+  while the writer is held up, for example by another function's unanswered writes, no
+  search runs, and a bit left set would grant the queue once it is enabled again, on a
+  restarted state that the bit does not describe (a head frame whose descriptors have not
+  all arrived would be dropped with those it has).
 
 Issue
   A selected frame takes a frame credit (at most 8 frames between dequeue and their last
   row released) and room for its descriptors (a 32-entry descriptor FIFO), samples the
   queue's epoch and enable, then asks rxbuf for the frame and dfetch for the frame's
-  descriptors (none when the queue was disabled meanwhile).
+  descriptors (none when the queue was disabled meanwhile). The selection carries the
+  queue's epoch from when it was made: one whose queue is enabled again with another epoch
+  (disabled or scrubbed, then enabled, while the selection waited behind a held-up writer)
+  is dropped before issue, without a request, and retires at once (in a cycle without
+  another retirement). Its frame was flushed; issued, it would dequeue the new head frame
+  with the old frame's buffer count and take descriptors of the frames behind it, writing a
+  frame of one function into buffers of another.
 
 Payload writes
   A frame whose queue is still enabled with the sampled epoch writes its bytes into

@@ -138,6 +138,10 @@ module ebt_rxdma
     end
   end
 
+  // A disable, stop or scrub push ends the queue's eligibility for selection at once.
+  logic q_off_valid;
+  assign q_off_valid = cfg_rx && (qm_all_qcfg.op != QOP_ENABLE);
+
   // Enable pushes wait for the state pipeline (at most one every eight cycles arrives).
   logic              en_pend;
   logic [ QIdxW-1:0] en_q;
@@ -186,6 +190,9 @@ module ebt_rxdma
     .en_func      (en_func),
     .en_buf_log2  (en_buf_log2),
     .q_on         (q_on),
+    .off_valid    (q_off_valid),
+    .off_q        (cfg_q),
+    .off_func     (qm_all_qcfg.func),
     .func_cfg     (fm_all_func_cfg),
     .qev_valid    (rxbuf_rxdma_qev_valid),
     .qev_ready    (rxbuf_rxdma_qev_ready),

@@ -96,6 +96,10 @@ module ebt_rxdma_chk
   // so that its request releases dfetch's held error report
   a_drop_bufs :
   assert property (sel_valid && sel_drop |-> (sel_bufs != '0));
+  // a selected frame that is written claims at least one buffer (a grant on a state with no
+  // head frame, such as a queue enabled again, would claim none)
+  a_sel_bufs :
+  assert property (sel_valid && !sel_drop |-> (sel_bufs != '0));
   a_cmpl_rx :
   assert property (rxdma_cmpl_req_valid |-> rxdma_cmpl_req.rx);
   a_qerr_cause :

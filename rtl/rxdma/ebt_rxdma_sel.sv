@@ -10,7 +10,8 @@
 //           counted per function. Selection is round robin among
 //           functions with eligible queues, then round robin among the function's queues
 //           (a two-level word/bit search limited to the function's queue range); a granted
-//           queue is locked until its selection event has updated its state.
+//           queue is locked until its selection event has updated its state. A queue's
+//           disable, stop or scrub clears its eligibility bit at once.
 // Latency:  event to eligible 2 cycles; search 3 cycles; grant to selection out 2 cycles.
 // Handshakes: head events and availability valid/ready; selections out have no ready
 //           (a search starts only with room for its result); flushed events are pulses.
@@ -34,6 +35,11 @@ module ebt_rxdma_sel
   input  logic           [       3:0] en_buf_log2,
   // live queue flags (owned by ebt_rxdma)
   input  logic           [  NumQ-1:0] q_on,                    // enabled and not stopped
+  input  logic                        off_valid,               // disable, stop or scrub push
+  input  logic           [ QIdxW-1:0] off_q,
+  /* verilator lint_off UNUSEDSIGNAL */  // function bits above the table width are zero
+  input  logic           [FUNC_W-1:0] off_func,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  ebt_func_cfg_t               func_cfg     [NumFunc],
   // head events and flushed events (rxbuf)
   input  logic                        qev_valid,
@@ -104,6 +110,8 @@ module ebt_rxdma_sel
   logic [   QIdxW-1:0] clr_q;
   logic [FuncIdxW-1:0] clr_f;
   logic                g_grant;  // clr_en with a real grant
+  logic                off_en;  // a stopped queue's set bit cleared
+  logic [FuncIdxW-1:0] off_f;
   logic                unlock_en;
   logic [   QIdxW-1:0] unlock_q;
 
@@ -119,6 +127,15 @@ module ebt_rxdma_sel
   logic elig_set_q;
   assign elig_set_q = elig[q_word(set_q)][q_bit(set_q)];
 
+  // A queue that stops taking new work loses its eligibility bit in the cycle of the push.
+  // Left set, the bit would survive while the search waits for room (the writer held up by
+  // unanswered writes) and grant the queue after it is enabled again, on a restarted state
+  // that the bit does not describe (a head frame without its descriptors would be dropped).
+  // The search and the event pipeline may touch the same queue in that cycle: the search's
+  // clear is counted once, and the event pipeline's set is suppressed.
+  assign off_en = off_valid && elig[q_word(off_q)][q_bit(off_q)] && !(clr_en && (clr_q == off_q));
+  assign off_f = off_func[FuncIdxW-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int w = 0; w < Words; w++) begin
@@ -128,6 +145,9 @@ module ebt_rxdma_sel
     end else begin
       if (clr_en) begin
         elig[q_word(clr_q)][q_bit(clr_q)] <= 1'b0;
+      end
+      if (off_valid) begin
+        elig[q_word(off_q)][q_bit(off_q)] <= 1'b0;
       end
       if (set_en) begin
         elig[q_word(set_q)][q_bit(set_q)] <= 1'b1;
@@ -147,7 +167,8 @@ module ebt_rxdma_sel
         elig_cnt[f] <= '0;
       end else begin
         elig_cnt[f] <= elig_cnt[f] + ECntW'(set_en && (set_f == FuncIdxW'(f))) -
-                       ECntW'(clr_en && (clr_f == FuncIdxW'(f)));
+                       ECntW'(clr_en && (clr_f == FuncIdxW'(f))) -
+                       ECntW'(off_en && (off_f == FuncIdxW'(f)));
       end
     end
   end
@@ -274,7 +295,7 @@ module ebt_rxdma_sel
                     st_new.head && ((st_new.desc >= 5'(st_new.head_bufs)) ||
                                     (st_new.desc_end && (st_new.desc != '0))) &&
                     !lock[ev_s1.q] && !(clr_en && (clr_q == ev_s1.q));
-  assign set_en = now_elig && !elig_set_q;
+  assign set_en = now_elig && !elig_set_q && !(off_valid && (off_q == set_q));
   assign set_q = ev_s1.q;
   assign set_f = st_new.func[FuncIdxW-1:0];
   assign unlock_en = (ev_s1.ev == EV_SELECT);

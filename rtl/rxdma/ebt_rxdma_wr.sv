@@ -11,7 +11,8 @@
 //           order. A frame retires when every tag up to its last has its write response;
 //           only then is its completion requested (unless its epoch is stale or a write
 //           error stopped its queue earlier). A write error stops the queue: the frame's
-//           completion carries dma_err and the error is reported once.
+//           completion carries dma_err and the error is reported once. A selection whose
+//           queue was enabled again since it was made is dropped before issue.
 // Latency:  selection to frame and descriptor requests 1 cycle; frame in to first AW 2 cycles
 //           after the first descriptor; last write response to completion request 1 cycle.
 // Handshakes: as in the interface specification; frames, rows and descriptor responses
@@ -104,11 +105,12 @@ module ebt_rxdma_wr
   end
 
   typedef struct packed {
-    logic [QIdxW-1:0]  q;
-    logic [FUNC_W-1:0] func;
-    logic [3:0]        buf_log2;
-    logic [2:0]        bufs;
-    logic              drop;
+    logic [QIdxW-1:0]   q;
+    logic [FUNC_W-1:0]  func;
+    logic [3:0]         buf_log2;
+    logic [2:0]         bufs;
+    logic               drop;
+    logic [EPOCH_W-1:0] epoch;     // the queue's epoch when the frame was selected
   } sel_t;
 
   typedef struct packed {
@@ -159,7 +161,7 @@ module ebt_rxdma_wr
     .rst_n     (rst_n),
     .in_valid  (sel_valid),
     .in_ready  (sel_in_ready),
-    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs, sel_drop}),
+    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs, sel_drop, q_epoch[sel_q]}),
     .out_valid (sel_head_valid),
     .out_ready (sel_pop),
     .out_data  (sel_head),
@@ -182,10 +184,19 @@ module ebt_rxdma_wr
 
   assign iss_finish = iss_busy && (iss_deq_done || deq_ready) &&
                       (!iss.desc_sent || iss_desc_done || desc_req_ready) && meta_in_ready;
-  assign iss_take   = sel_head_valid && (!iss_busy || iss_finish) &&
+  // A selection made before its queue was disabled (or scrubbed) and enabled again belongs
+  // to a frame that is gone: issued, it would dequeue the new head frame of the queue with
+  // the old frame's buffer count and take another frame's descriptors. It is dropped
+  // without a request and retires at once, in a cycle without another retirement.
+  logic sel_stale;
+  logic sel_skip;
+  logic ret_now;
+  assign sel_stale = sel_head_valid && q_on[sel_head.q] && (q_epoch[sel_head.q] != sel_head.epoch);
+  assign sel_skip = sel_stale && !ret_now;
+  assign iss_take   = sel_head_valid && !sel_stale && (!iss_busy || iss_finish) &&
                       (frm_inflight < FrmCntW'(FrmCredits)) &&
                       ((desc_resv + DescCntW'(sel_head.bufs)) <= DescCntW'(DescDepth));
-  assign sel_pop = iss_take;
+  assign sel_pop = iss_take || sel_skip;
 
   assign deq_valid = iss_busy && !iss_deq_done;
   assign deq.qid = QID_W'(iss.q);
@@ -595,7 +606,8 @@ module ebt_rxdma_wr
   assign ret_step    = ret_ok && (!ret_frame || tag_dummy[ret_tag] ||
                                   (ci_valid && cmpl_free && qerr_in_ready));
   assign ci_pop = ret_step && ret_frame && !tag_dummy[ret_tag];
-  assign retire_valid = ret_step && ret_frame;
+  assign ret_now = ret_step && ret_frame;
+  assign retire_valid = ret_now || sel_skip;
   assign stop_valid = ci_pop && ret_err && !ret_discard;
   assign stop_q = ci_q;
 
