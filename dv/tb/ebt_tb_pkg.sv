@@ -147,6 +147,7 @@ package ebt_tb_pkg;
   `include "ebt_test_flr.sv"
   `include "ebt_test_flr_timeout.sv"
   `include "ebt_test_flr_rx.sv"
+  `include "ebt_test_flr_stall.sv"
   `include "ebt_test_flr_random.sv"
   `include "ebt_test_rx_quota.sv"
   `include "ebt_test_rx_quota_edge.sv"

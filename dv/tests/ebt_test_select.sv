@@ -25,6 +25,7 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_port_reset    t_port_reset;
   ebt_test_flr_timeout   t_flr_timeout;
   ebt_test_flr_rx        t_flr_rx;
+  ebt_test_flr_stall     t_flr_stall;
   ebt_test_flr_random    t_flr_random;
   ebt_test_rx_quota      t_rx_quota;
   ebt_test_rx_quota_edge t_rx_quota_edge;
@@ -130,6 +131,10 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "flr_rx": begin
       t_flr_rx = new(env);
       return t_flr_rx;
+    end
+    "flr_stall": begin
+      t_flr_stall = new(env);
+      return t_flr_stall;
     end
     "flr_random": begin
       t_flr_random = new(env);
