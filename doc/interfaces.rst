@@ -336,10 +336,15 @@ pending bitmap, and a request for a function already pending or in reset is abso
    its segmentation context, rxbuf frees the queue's frames (cells and replica reference
    counts return to the pool and to the function's quota), rxdma and cmpl clear the queue's
    ring state.
-3. Drain: fm waits until ``axi_fm_rd_outst[f]`` and ``axi_fm_wr_outst[f]`` are zero and
+3. Drain: fm waits until ``axi_fm_rd_outst[f]`` and ``axi_fm_wr_outst[f]`` are zero,
    ``rxbuf_fm_idle[f]`` (the function holds no RX buffer cell and no frame in admission) is
-   set, for at most ``FLR_DRAIN_CYCLES`` (65,536) cycles from the end of step 2; on expiry the
-   reset goes on and FN_FLR.timeout is set. Late responses are absorbed by the epoch checks.
+   set and ``txsched_fm_tx_busy`` of every txsched instance is low (a level: no job of the
+   function granted before step 1 is in flight, that is, txoff has returned the credit of
+   every such job, whose frame has then left on the port or was dropped), for at most
+   ``FLR_DRAIN_CYCLES`` (65,536) cycles from the end of step 2; on expiry the reset goes on
+   and FN_FLR.timeout is set. Late responses are absorbed by the epoch checks. The AXI
+   counts alone do not suffice: they are zero between two jobs' reads while txdma still
+   holds a job of the function, whose reads would then be issued after the drain.
 4. Function scrub: ``fm_all_flr_scrub_valid`` (pulse) with ``fm_all_flr_scrub_func``. cmpl
    clears the function's 16 vectors (address, data, mask, pending), stats its function counters
    and the counters of the queues in its ranges (a walk of one counter row per cycle),
@@ -384,11 +389,11 @@ Unit instance summary
 unit     instances   channels in / out
 ======== =========== =================================================================
 regs     1           AXI4-Lite / register bus to each target (stats included)
-fm       1           regs, qm fn_err, flr done, axi counts, rxbuf idle, scrub dones /
+fm       1           regs, qm fn_err, flr done, axi counts, rxbuf idle, TX busy, scrub dones /
                      func_cfg, fn_msi, flr to qm, function scrub
 qm       1           regs, qerr, qack, flr / qcfg, fetch, cqdb, fn_err, flr done
 dfetch   1           qcfg, fetch, AXI R, desc requests / AXI AR, avail, desc responses
-txsched  per port    qcfg, avail, charge, ctx free, credit, regs / job
+txsched  per port    qcfg, avail, charge, ctx free, credit, regs / job, qack, TX busy
 txdma    1           qcfg, jobs, desc responses, AXI R / AXI AR, desc requests, meta+data
 txoff    per port    qcfg, meta+data, sav rsp / frame to port, cmpl req, credit, sav req
 sav      1           regs, sav req per port / sav rsp per port

@@ -132,8 +132,9 @@ IDLE      take the lowest pending function; its ``flr_active`` rises (table one 
 QREQ      ``fm_qm_flr_valid`` once the broadcast table shows ``flr_active``, so that qm drops
           the function's doorbells before its walk starts
 QWAIT     wait for ``qm_fm_flr_done`` (qm's last ``QOP_SCRUB`` push has been sent)
-DRAIN     wait until ``axi_fm_rd_outst[f]`` and ``axi_fm_wr_outst[f]`` are zero and
-          ``rxbuf_fm_idle[f]`` is set (read through one register stage), at most
+DRAIN     wait until ``axi_fm_rd_outst[f]`` and ``axi_fm_wr_outst[f]`` are zero,
+          ``rxbuf_fm_idle[f]`` is set and no ``txsched_fm_tx_busy`` is high (read through
+          one register stage), at most
           ``FLR_DRAIN_CYCLES`` cycles from the end of QWAIT; on expiry the reset goes on and
           the timeout is recorded
 SCRUB     ``fm_all_flr_scrub_valid`` pulse on entry; collect ``cmpl_fm_scrub_done``,

@@ -18,6 +18,7 @@ module ebt_fm
 #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg     = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           NumFunc = Cfg.num_func,
+  localparam int unsigned           NumPort = Cfg.num_ports,
   localparam int unsigned           OutstW  = AXI_ID_W + 1
 ) (
   input  logic                       core_clk,
@@ -48,6 +49,7 @@ module ebt_fm
   input  logic          [OutstW-1:0] axi_fm_rd_outst       [NumFunc],
   input  logic          [OutstW-1:0] axi_fm_wr_outst       [NumFunc],
   input  logic                       rxbuf_fm_idle         [NumFunc],
+  input  logic                       txsched_fm_tx_busy    [NumPort],
   output logic                       fm_all_flr_scrub_valid,
   output logic          [FUNC_W-1:0] fm_all_flr_scrub_func,
   input  logic                       cmpl_fm_scrub_done,
@@ -331,10 +333,15 @@ module ebt_fm
   // Function-level reset sequence
   // ---------------------------------------------------------------------------------------
   logic [NumFunc-1:0] rxbuf_idle_vec;
+  logic               tx_busy;  // a transmit job of the function in reset is in flight
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
       rxbuf_idle_vec[f] = rxbuf_fm_idle[f];
+    end
+    tx_busy = 1'b0;
+    for (int p = 0; p < NumPort; p++) begin
+      tx_busy = tx_busy || txsched_fm_tx_busy[p];
     end
   end
 
@@ -353,6 +360,7 @@ module ebt_fm
     .axi_fm_rd_outst       (axi_fm_rd_outst),
     .axi_fm_wr_outst       (axi_fm_wr_outst),
     .rxbuf_fm_idle         (rxbuf_idle_vec),
+    .tx_busy               (tx_busy),
     .fm_all_flr_scrub_valid(fm_all_flr_scrub_valid),
     .fm_all_flr_scrub_func (fm_all_flr_scrub_func),
     .cmpl_fm_scrub_done    (cmpl_fm_scrub_done),

@@ -2,9 +2,10 @@
 // Function: requests (FN_FLR by the PF, FN_CTRL by the function) set a pending bit; a request
 //           of a function already pending or in reset is absorbed. A priority encoder picks
 //           the lowest pending function; the sequence is quiesce (flr_active), queue scrub
-//           through qm, drain wait (the function's AXI reads and writes outstanding zero and
-//           its RX buffer idle, at most FLR_DRAIN_CYCLES), function scrub (pulse to cmpl,
-//           stats and fm itself; wait for the three acknowledgements), done. Done sets
+//           through qm, drain wait (the function's AXI reads and writes outstanding zero, no
+//           transmit job of it in flight, its RX buffer idle, at most FLR_DRAIN_CYCLES),
+//           function scrub (pulse to cmpl, stats and fm itself; wait for the three
+//           acknowledgements), done. Done sets
 //           FN_FLR.done, records the timeout and raises the PF's event MSI.
 // Latency:  request to flr_active: 2 cycles when idle; the rest is set by the answers.
 // Handshakes: fm_qm_flr valid/ready (valid only once the function table shows flr_active);
@@ -33,6 +34,8 @@ module ebt_fm_flr
   input  logic [  OutstW-1:0] axi_fm_rd_outst       [NumFunc],
   input  logic [  OutstW-1:0] axi_fm_wr_outst       [NumFunc],
   input  logic [ NumFunc-1:0] rxbuf_fm_idle,
+  // a transmit job of the function in reset is in flight (txsched, every port)
+  input  logic                tx_busy,
   // function scrub
   output logic                fm_all_flr_scrub_valid,
   output logic [  FUNC_W-1:0] fm_all_flr_scrub_func,
@@ -182,7 +185,7 @@ module ebt_fm_flr
       drain_ok_s0 <= 1'b0;
     end else begin
       drain_ok_s0 <= (state == FS_DRAIN) && (axi_fm_rd_outst[flr_cur] == '0)
-                  && (axi_fm_wr_outst[flr_cur] == '0) && rxbuf_fm_idle[flr_cur];
+                  && (axi_fm_wr_outst[flr_cur] == '0) && rxbuf_fm_idle[flr_cur] && !tx_busy;
     end
   end
 

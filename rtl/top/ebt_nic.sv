@@ -199,6 +199,7 @@ module ebt_nic
   logic                          dfetch_qm_qack_valid;
   ebt_qack_t                     dfetch_qm_qack;
   logic                          txsched_qm_qack_valid       [NumPorts];
+  logic                          txsched_fm_tx_busy          [NumPorts];
   ebt_qack_t                     txsched_qm_qack             [NumPorts];
   logic                          rxdma_qm_qack_valid;
   ebt_qack_t                     rxdma_qm_qack;
@@ -434,6 +435,7 @@ module ebt_nic
     .axi_fm_rd_outst       (axi_fm_rd_outst),
     .axi_fm_wr_outst       (axi_fm_wr_outst),
     .rxbuf_fm_idle         (rxbuf_fm_idle),
+    .txsched_fm_tx_busy    (txsched_fm_tx_busy),
     .fm_all_flr_scrub_valid(fm_all_flr_scrub_valid),
     .fm_all_flr_scrub_func (fm_all_flr_scrub_func),
     .cmpl_fm_scrub_done    (cmpl_fm_scrub_done),
@@ -565,7 +567,8 @@ module ebt_nic
       .txsched_txdma_job_ready   (txsched_txdma_job_ready[p]),
       .txsched_txdma_job         (txsched_txdma_job[p]),
       .txsched_qm_qack_valid     (txsched_qm_qack_valid[p]),
-      .txsched_qm_qack           (txsched_qm_qack[p])
+      .txsched_qm_qack           (txsched_qm_qack[p]),
+      .txsched_fm_tx_busy        (txsched_fm_tx_busy[p])
     );
 
     ebt_txoff #(

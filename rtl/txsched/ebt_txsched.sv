@@ -7,7 +7,8 @@
 //           needs one of Cfg.tx_jobs_port credits, and its queue is kept in an in-flight
 //           FIFO in seq order until txoff returns the credit. A QOP_DISABLE or QOP_STOP
 //           stops scheduling the queue at once; the DISABLE is acknowledged when no job of
-//           the queue is in flight. Registers TXS_* of the port (ebt_txsched_regs).
+//           the queue is in flight; fm's reset drain sees whether a job of the function in
+//           reset is in flight. Registers TXS_* of the port (ebt_txsched_regs).
 // Latency:  availability accepted to job valid: 5 cycles on an idle port (eligible 1,
 //           selection 1, stages A and B 2, job FIFO 1). One grant per cycle sustained.
 // Handshakes: avail and job valid/ready; configuration, charge, credit pulse and qack
@@ -50,7 +51,9 @@ module ebt_txsched
   output ebt_tx_job_t    txsched_txdma_job,
   // Drain acknowledgement to qm (no ready)
   output logic           txsched_qm_qack_valid,
-  output ebt_qack_t      txsched_qm_qack
+  output ebt_qack_t      txsched_qm_qack,
+  // Function-level reset drain (fm): a job of the function in reset is in flight (level)
+  output logic           txsched_fm_tx_busy
 );
 
   localparam int unsigned Jobs = Cfg.tx_jobs_port;
@@ -253,8 +256,35 @@ module ebt_txsched
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */  // function bits above the table width are zero
+  logic [FUNC_W-1:0] infl_func[Jobs];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge core_clk) begin
     if (gr_valid) infl_qid[infl_wr] <= gr_qid;
+    if (gr_valid) infl_func[infl_wr] <= gr_func;
+  end
+
+  // A job granted before its function's reset began stays in flight until txoff returns
+  // its credit (its frame has left on the port, or it was dropped); fm's drain waits for
+  // it. Only one function is in reset at a time; the flag is registered.
+  logic flr_busy;
+
+  always_comb begin
+    flr_busy = 1'b0;
+    for (int j = 0; j < Jobs; j++) begin
+      if (infl_vld[j] && fm_all_func_cfg[infl_func[j][FIdxW-1:0]].flr_active) begin
+        flr_busy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      txsched_fm_tx_busy <= 1'b0;
+    end else begin
+      txsched_fm_tx_busy <= flr_busy;
+    end
   end
 
   // ------------------------------------------------------------------ drain acknowledgement

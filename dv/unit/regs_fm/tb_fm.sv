@@ -21,6 +21,7 @@ module tb_fm;
     CfgSel == 0 ? ebt_cfg_pkg::CFG_SEL_DUAL : ebt_cfg_pkg::CFG_SEL_COMPACT
   );
   localparam int unsigned NumFunc = Cfg.num_func;
+  localparam int unsigned NumPort = Cfg.num_ports;
   localparam int unsigned OutstW = AXI_ID_W + 1;
 
   logic core_clk = 1'b0;
@@ -45,6 +46,7 @@ module tb_fm;
   logic          [FUNC_W-1:0] cerr_func;
   logic          [OutstW-1:0] outst          [NumFunc];
   logic                       rx_idle        [NumFunc];
+  logic                       tx_busy        [NumPort];
   logic                       flr_valid;
   logic          [FUNC_W-1:0] flr_func;
   logic                       scrub_valid;
@@ -76,6 +78,7 @@ module tb_fm;
     .axi_fm_rd_outst       (outst),
     .axi_fm_wr_outst       (outst),
     .rxbuf_fm_idle         (rx_idle),
+    .txsched_fm_tx_busy    (tx_busy),
     .fm_all_flr_scrub_valid(scrub_valid),
     .fm_all_flr_scrub_func (scrub_func),
     .cmpl_fm_scrub_done    (1'b0),
@@ -85,6 +88,9 @@ module tb_fm;
   for (genvar f = 0; f < NumFunc; f++) begin : g_outst
     assign outst[f]   = '0;
     assign rx_idle[f] = 1'b1;
+  end
+  for (genvar p = 0; p < NumPort; p++) begin : g_tx_busy
+    assign tx_busy[p] = 1'b0;
   end
 
   // No reset is requested in this test.

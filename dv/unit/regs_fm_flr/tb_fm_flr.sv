@@ -23,6 +23,7 @@ module tb_fm_flr;
     CfgSel == 0 ? ebt_cfg_pkg::CFG_SEL_DUAL : ebt_cfg_pkg::CFG_SEL_COMPACT
   );
   localparam int unsigned NumFunc = Cfg.num_func;
+  localparam int unsigned NumPort = Cfg.num_ports;
   localparam int unsigned OutstW = AXI_ID_W + 1;
   // Register offsets (register map).
   localparam int unsigned A_STATUS = 'h040;
@@ -72,6 +73,7 @@ module tb_fm_flr;
   logic          [OutstW-1:0] rd_outst    [NumFunc];
   logic          [OutstW-1:0] wr_outst    [NumFunc];
   logic                       rx_idle     [NumFunc];
+  logic                       tx_busy     [NumPort];
   logic                       scrub_valid;
   logic          [FUNC_W-1:0] scrub_func;
   logic                       cmpl_done;
@@ -103,6 +105,7 @@ module tb_fm_flr;
     .axi_fm_rd_outst       (rd_outst),
     .axi_fm_wr_outst       (wr_outst),
     .rxbuf_fm_idle         (rx_idle),
+    .txsched_fm_tx_busy    (tx_busy),
     .fm_all_flr_scrub_valid(scrub_valid),
     .fm_all_flr_scrub_func (scrub_func),
     .cmpl_fm_scrub_done    (cmpl_done),
@@ -240,10 +243,11 @@ module tb_fm_flr;
         rd_outst[cur] <= '0;
         wr_outst[cur] <= '0;
         rx_idle[cur]  <= 1'b1;
+        for (int p = 0; p < NumPort; p++) tx_busy[p] <= 1'b0;
         drain_at = -1;
       end
       if (cur >= 0 && rd_outst[cur] == 0 && wr_outst[cur] == 0 && rx_idle[cur] &&
-          t_drained < 0 && t_qdone >= 0)
+          !tx_any() && t_drained < 0 && t_qdone >= 0)
         t_drained = cyc;
       // Function scrub pulse: only after the drain (registered once) or the time limit.
       if (scrub_valid) begin
@@ -318,12 +322,19 @@ module tb_fm_flr;
     repeat (200) @(negedge core_clk);
   endtask
 
+  function automatic bit tx_any();
+    for (int p = 0; p < NumPort; p++) if (tx_busy[p]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Outstanding work of f before its reset (cleared by the drain model).
   task automatic make_busy(int unsigned f);
     @(negedge core_clk);
     rd_outst[f] = OutstW'($urandom_range(30, 1));
     wr_outst[f] = OutstW'($urandom_range(30, 0));
     rx_idle[f]  = 1'b0;
+    // a transmit job of the function in flight on one port (txsched's drain flag)
+    if ($urandom_range(1)) tx_busy[$urandom_range(NumPort-1)] = 1'b1;
   endtask
 
   // Poll FN_FLR of f (PF region: FSEL's function is f) until done and not busy.
@@ -458,6 +469,7 @@ module tb_fm_flr;
       rx_idle[f]  = 1'b1;
       n_qreq[f]   = 0;
     end
+    for (int p = 0; p < NumPort; p++) tx_busy[p] = 1'b0;
     repeat (5) @(posedge core_clk);
     core_rst_n = 1'b1;
     repeat (3) @(negedge core_clk);

@@ -49,6 +49,7 @@ module tb_txsched;
   ebt_tx_job_t    txsched_txdma_job;
   logic           txsched_qm_qack_valid;
   ebt_qack_t      txsched_qm_qack;
+  logic           txsched_fm_tx_busy;
 
   ebt_txsched #(
     .Cfg (Cfg),
@@ -75,7 +76,8 @@ module tb_txsched;
     .txsched_txdma_job_ready   (txsched_txdma_job_ready),
     .txsched_txdma_job         (txsched_txdma_job),
     .txsched_qm_qack_valid     (txsched_qm_qack_valid),
-    .txsched_qm_qack           (txsched_qm_qack)
+    .txsched_qm_qack           (txsched_qm_qack),
+    .txsched_fm_tx_busy        (txsched_fm_tx_busy)
   );
 
   // ---------------------------------------------------------------- model state
