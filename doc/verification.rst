@@ -369,6 +369,13 @@ flr_random     functions 1 to 6 (Compact 3) sending and receiving at random; ran
                pool), and a function sends its next frame only when its quota certainly holds
                it (each outstanding frame counted as a maximum-frame reservation), so no frame
                is refused for space; at the end RXB_FREE is back to every cell.
+flr_stall      function 2's payload writes answered 10,000 cycles late, with more small frames
+               than the writer's write tags, frame credits and selections, so that the
+               writer stops selecting; function 1's frame waits behind them, eligible, and the
+               PF resets function 1; after done its queue is set up again with one buffer and
+               a frame that needs two; once the writer runs again the frame must still wait
+               for its second buffer and then be delivered exactly; function 2's frames
+               exact; RXB_FREE back to every cell.
 flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR.timeout no
                earlier than 65,536 cycles and no later than 65,536 + 4,096 (+200 for the poll)
                after the request, busy and doorbells counted meanwhile, PF event MSI; function 2
@@ -523,12 +530,25 @@ frames held, as specified, on a queue without buffers; the waits are now per que
 those frames are delivered at the end. Added to ``dv/tests/tests.txt`` from these runs: flr
 and flr_rx seed 2 on Dual, flr_random seeds 2 and 3 (``+by_disable``) and drv
 ``+drv_flr=1`` on Compact. Further Compact runs: flr_random seeds 7 to 20 with and without
-``+by_disable``, flr and flr_rx seed 7: all pass but flr_random_c1_s13, a design fault kept
-as a known failure (README known issues): a frame of a packet from before function 3's
-reset leaves 329 cycles after done (the reading above allows 200), and two payload reads
-of the function are issued after the drain and answered after done. The drain waits for
-the function's AXI counts only, which are zero between two transmit jobs' reads while
-txdma still holds a job granted before the reset.
+``+by_disable``, flr and flr_rx seed 7: all passed but flr_random_c1_s13, a design fault:
+a frame of a packet from before function 3's reset left 329 cycles after done (the reading
+above allows 200), and two payload reads of the function were issued after the drain and
+answered after done. The drain waited for the function's AXI counts only, which are zero
+between two transmit jobs' reads while txdma still holds a job granted before the reset;
+it now also waits for txsched's flag of a job of the function in flight (interface
+specification, "Function-level reset", step 3), and flr_random_c1_s13 passes. The new test
+flr_stall found a second design fault: a selection of the receive DMA writer that waited,
+behind another function's unanswered writes, across its queue's scrub and re-enable was
+issued with the new epoch and dequeued the new frame with the old frame's buffer count, so
+the frame's second piece went to a buffer of the other function with function 1's stream
+ID (the ordering monitor stopped the run: AxUSER 0101 on a write to function 2's buffer).
+The writer now drops such a selection before issue (receive DMA unit page, "Issue"); it
+also clears a queue's eligibility bit on its disable, stop or scrub, a path these runs did
+not reach (no bit was set at a scrub). On that RTL, Compact: flr_stall seeds 1 to 3,
+flr_random_c1_s13, flr_random seeds 1, 3, 5, 6 and (``+by_disable``) 2, 4, flr_rx and flr seeds 1 and 2,
+flr_timeout, drv ``+drv_flr=1``, rx_dma_err, desc_err, db_foreign and rx_basic seed 1: all
+pass; the fm unit tests regs_fm and regs_fm_flr (with a
+transmit-busy flag in its drain model) pass. Dual was not rebuilt on that RTL.
 
 Latest: one ``make test`` of the design with large sends, the source address check, the
 function-level reset sequence and the receive error fix all merged (every unit test and

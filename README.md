@@ -54,7 +54,7 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   queue manager, its AXI transactions and RX buffer cells drained (bounded by 65,536 cycles,
   a timeout bit otherwise), its vectors, counters, mailboxes and RSS state scrubbed, done and
   an event MSI to the PF, while every other function runs on; the PF's assignment survives
-  [flr, flr_rx, flr_random, flr_timeout].
+  [flr, flr_rx, flr_random, flr_stall, flr_timeout].
 - Software: a small C99 driver `sw/ebt_drv.c` over `sw/ebt_regs.h` (init, function and queue
   setup, TX post, RX post and poll, interrupt vectors, mailboxes, function-level reset
   request), its register and memory accesses through an access layer of callbacks; the
@@ -265,15 +265,3 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 20. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
-21. A function-level reset can finish while transmit jobs of the function granted before it
-    are still in txdma or txoff: the drain waits only for the function's outstanding AXI
-    counts, which can be zero between the reads of two such jobs; the later job's payload
-    reads are then issued after the drain, and its frame leaves after FN_FLR.done
-    (flr_random_c1_s13 fails: a frame of function 3's packet from before its reset leaves
-    329 cycles after done, the limit being 200, and two of its reads are issued after the
-    drain and answered after done). The frames are whole packets of the function from
-    before the reset, but the architecture's reset sequence lets the function's transmit
-    jobs finish before done; the drain has to wait for them (txsched knows each port's jobs
-    in flight until txoff returns their credit: a flag per port, set while a job of the
-    function in reset is in flight, added to the drain condition). What becomes of such a
-    job's completion after done is not yet checked.
