@@ -546,8 +546,9 @@ The writer now drops such a selection before issue (receive DMA unit page, "Issu
 also clears a queue's eligibility bit on its disable, stop or scrub, a path these runs did
 not reach (no bit was set at a scrub). On that RTL, Compact: flr_stall seeds 1 to 3,
 flr_random_c1_s13, flr_random seeds 1, 3, 5, 6 and (``+by_disable``) 2, 4, flr_rx and flr seeds 1 and 2,
-flr_timeout, drv ``+drv_flr=1``, rx_dma_err, desc_err, db_foreign and rx_basic seed 1: all
-pass; the fm unit tests regs_fm and regs_fm_flr (with a
+flr_timeout, drv ``+drv_flr=1``, rx_dma_err, desc_err, db_foreign, rx_basic, tx_basic,
+rx_quota, rx_quota_edge, cmpl_race, reset_traffic, port_reset, rx_filter, tx_drops, msi,
+mbox, rx_isolation and tx_tso seed 1: all pass; ``make lint`` and ``make elab`` pass; the fm unit tests regs_fm and regs_fm_flr (with a
 transmit-busy flag in its drain model) pass. Dual was not rebuilt on that RTL.
 
 Latest: one ``make test`` of the design with large sends, the source address check, the
