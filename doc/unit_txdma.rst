@@ -164,8 +164,8 @@ turns (round robin) for the shared read pipeline, one read per cycle:
 * ``w1``: beats = (lane + bytes + beat - 1) / beat, with lane = address mod beat; the bytes of
   its first beat (``min(bytes, beat - lane)``) and of its last beat.
 * ``w2``: issue when a tag is free (priority encoder over a flop bitmap of
-  ``Cfg.tx_rd_outst`` tags), the port has reorder space for the read's beats, and the AR
-  register is free. The read's beats are reserved at the port's ring allocation pointer (in
+  ``Cfg.tx_rd_outst`` tags), the port has reorder space for the read's beats, the AR
+  register is free and the read pacing allows it (below). The read's beats are reserved at the port's ring allocation pointer (in
   issue order), the tag table records ``{port, position}``, and a segment record (lane, beats,
   bytes of the first and last beat, end of buffer) goes to the port's segment queue.
 
@@ -173,6 +173,17 @@ Port isolation: a port's cursor takes part only while its ring has room for thre
 reads (``w1``, ``w2`` and the new one: 48 of 512 beats on Dual) and its segment queue for three
 records. A port whose txoff has stopped taking data therefore stops only its own reads; the
 other port's reads go on through the shared stages. On Compact (one port) the check is off.
+
+Read pacing: R carries at most one beat per cycle, so reads issued faster than that gain
+nothing, and with a memory that serves any ready read (whole bursts in any order, or beats of
+different IDs interleaved, both legal AXI) they delay the oldest job: its beats then compete
+with those of every read issued after it, while the drain waits for it in job order. ``w2``
+keeps ``pace_owed``, the beats issued that the cycles since have not covered (plus the read's
+beats at issue, minus one per cycle, never below zero), and issues only while it is at most
+``TXD_PACE_SLACK`` (4 beats). Reads then leave at one beat per cycle on average, and a job's
+reads are ready at the memory about when the beats of the reads before them are through. A
+read of up to 1 KB is never split by it, and one-beat reads still issue one per cycle. It
+is a 5-bit counter on Dual (7 on Compact) and a compare on the issue condition.
 
 The AR carries ``tag`` (the client tag; AXI ID = ``{1, tag}``), the address as it is (the
 first beat may be partial), ``len`` = beats - 1 and ``func`` (AxUSER). A tag is freed by its
@@ -266,23 +277,36 @@ Latency and throughput
   in the buffer queue: 4 cycles. Measured in the unit test from idle: grant to first AR 10
   cycles, 3 of them in the descriptor model, for a packet and for a large send's probe;
   budget 12.
-* R: one beat per cycle, always (500 M beats/s of the 390 M the two ports need).
+* R: one beat per cycle, always (500 M beats/s of the 390 M the two ports need). Reads are
+  issued at the same rate on average (read pacing, section "Reads").
 * Drain: one beat per cycle per port, plus about three cycles per job (meta decision, meta
   handshake, possible carry beat): a 1518-byte frame takes at least 27 cycles of the 61.5 its
   line time allows.
 * Outstanding reads: 64 on Dual (about 33 needed at 500-cycle latency), 8 on Compact.
   Measured (unit test, 1518-byte frames on both ports, memory answering after 500 cycles, no
-  back-pressure): 48.1 core cycles per frame per port on Dual (line rate needs 61.5 including
-  preamble and gap), 169.0 on Compact (25 Gb/s needs 246).
+  back-pressure, reads paced): 47.7 and 48.0 core cycles per frame on ports 0 and 1 on Dual
+  (line rate needs 61.5 including preamble and gap), 167.2 on Compact (25 Gb/s needs 246).
 * Large send (unit test, one send of 64 KB of payload at MSS 1460 behind a 54-byte header in
   three buffers, memory answering after 500 cycles, the scheduler model granting the next
   continuation 4 cycles after each charge): 26.2 cycles per 1514-byte segment on Dual (line
   rate needs 61.5 for a 1538-byte line frame), 165.6 on Compact (246 needed); 45 segments.
   The reads of the following segments are issued while the earlier segments' data is
   outstanding, up to the 64 tags. With port 1 sending 1518-byte frames at the same time
-  (Dual): 46.4 cycles per segment on port 0 and 40.9 per frame on port 1 (both ports share
+  (Dual): 46.2 cycles per segment on port 0 and 48.4 per frame on port 1 (both ports share
   the read pipeline and the R channel, one beat per cycle); the send's grant to first AR is
-  then 12 cycles, the budget, as its first read waits its turn behind port 1's reads.
+  then 10 to 12 cycles (budget 12), as its first read may wait its turn behind port 1's
+  reads. Compact: 167.1 cycles per segment.
+* Large send at the top level (Dual, memory answering after 500 cycles, MAC at line rate):
+  with the read pacing the first beat leaves 1,097 cycles after the doorbell when the memory
+  answers whole bursts of ready reads in any order (perf_tso) and 1,109 when it interleaves
+  the beats of all ready reads (tx_tso); the 45 segments leave at 100.1% of line rate
+  (perf_tso). Without it txdma issued the reads of the first 20 or so segments (as many as
+  the port's 512 reorder beats hold) within a few hundred cycles; they became ready together
+  500 cycles later and the memory served them in random order, so the in-order drain waited
+  for each segment's oldest read: the first segment's beats were spread over the others'
+  (first beat 1,442 cycles with interleaved beats), and with whole bursts the second segment
+  came about 200 cycles after the first had left, which cost 93.3% of line rate over the
+  send.
 * Small packets: about 4 to 5 cycles per one-beat packet per port; the specification sets no
   small-packet transmit target.
 

@@ -13,6 +13,7 @@ package ebt_txdma_pkg;
   localparam int unsigned TXD_BEATS_W = 7;  // beats of one read, 1..64
   localparam int unsigned TXD_CHUNK_W = 11;  // bytes of one read, 1..1024
   localparam int unsigned TXD_DESC_RSV = 16;  // descriptor slots reserved per request
+  localparam int unsigned TXD_PACE_SLACK = 4;  // read beats issued ahead of one per cycle
 
   // Entries of a port's segment queue: reads issued and not yet drained.
   function automatic int unsigned txd_seg_depth(int unsigned rd_outst);

@@ -4,6 +4,7 @@
 //           the read's beats in its port's reorder ring at issue (in order), and records
 //           tag -> {port, ring position} in a flop table. Returning beats (any tag order,
 //           interleaved) are written at their reserved position one per cycle.
+//           Reads are paced to the R channel's one beat per cycle.
 // Latency:  buffer at the input to AR valid: 3 cycles (chunk, beats, issue); R beat to
 //           reorder-buffer write: 2 cycles.
 // Handshakes: buf valid/ready; AR valid/ready (registered, held until accepted); R has no
@@ -57,6 +58,7 @@ module ebt_txdma_rd
   localparam int unsigned PageW = $clog2(TXD_READ_BYTES);
   localparam int unsigned PortIdxW = ebt_cfg_pkg::idx_w(NumPorts);
   localparam int unsigned MaxReadBeats = TXD_READ_BYTES / BeatB;
+  localparam int unsigned PaceW = $clog2(TXD_PACE_SLACK + MaxReadBeats + 1);
 
   if (NumTags < 2 || NumTags > (1 << AXI_TAG_W)) begin : g_bad_tags
     $error("ebt_txdma_rd: tx_rd_outst must be 2..128");
@@ -112,6 +114,7 @@ module ebt_txdma_rd
   logic                       w2_fire;
   logic                       w2_rob_ok;
   logic                       w2_ar_free;
+  logic                       w2_issue_ok;
   // Reorder space per port
   logic     [      FreeW-1:0] rob_free     [NumPorts];
   logic     [   RobAddrW-1:0] rob_alloc_ptr[NumPorts];
@@ -245,11 +248,34 @@ module ebt_txdma_rd
     .idx  (tag_free_idx)
   );
 
+  // ---------------------------------------------------------------------------- read pacing
+  // R returns at most one beat per cycle, so reads are issued no faster than that (plus
+  // TXD_PACE_SLACK beats ahead). A read is then ready at the memory only about when the
+  // beats of the reads before it are through: a memory that interleaves the beats of every
+  // ready read cannot spread a job's beats over the reads of the jobs granted after it,
+  // which would delay every job by the reads behind it. Throughput is unchanged, since R
+  // carries no more than one beat per cycle anyway. pace_owed counts the beats issued that
+  // the cycles since have not yet covered.
+  logic [PaceW-1:0] pace_owed;
+  logic             pace_ok;
+
+  assign pace_ok = (pace_owed <= PaceW'(TXD_PACE_SLACK));
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pace_owed <= '0;
+    end else begin
+      pace_owed <= pace_owed - PaceW'(pace_owed != '0) + (w2_fire ? PaceW'(w2_seg.beats) : '0);
+    end
+  end
+
   // ---------------------------------------------------------------------------- reorder space
-  assign w2_rob_ok  = (rob_free[w2_port] >= FreeW'(w2_seg.beats));
-  assign w2_ar_free = !txdma_axi_ar_valid || txdma_axi_ar_ready;
-  assign w2_fire    = w2_valid && tag_found && w2_rob_ok && seg_ready[w2_port] && w2_ar_free;
-  assign seg_data   = w2_seg;
+  assign w2_rob_ok   = (rob_free[w2_port] >= FreeW'(w2_seg.beats));
+  assign w2_ar_free  = !txdma_axi_ar_valid || txdma_axi_ar_ready;
+  // The AR register is free and the pacing allows a read.
+  assign w2_issue_ok = w2_ar_free && pace_ok;
+  assign w2_fire     = w2_valid && tag_found && w2_rob_ok && seg_ready[w2_port] && w2_issue_ok;
+  assign seg_data    = w2_seg;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     logic [FreeW-1:0] rob_take;

@@ -75,7 +75,9 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   [tx_tso, tx_tso_rand].
 - Transmit DMA: gather of up to 16 buffers, reads of at most 1 KB that never cross 1 KB or
   4 KB, 64 outstanding (8 on Compact), a reorder buffer per port reserved at issue, realignment
-  of unaligned buffers, payload errors stop that queue only [tx_basic, tx_error]; for a large
+  of unaligned buffers, reads paced to the one beat per cycle that R returns, so that a job's
+  data is not spread over the reads issued after it, payload errors stop that queue only
+  [tx_basic, tx_error]; for a large
   send a segmentation context holds the send's descriptors and cursor, the header is read
   once and each segment reads only its payload, realigned behind the header; the large-send
   limits (MSS, header length, segment size, send size) are checked first [tx_tso_rand].
@@ -162,17 +164,18 @@ core cycles and writes after 200; each line names the make target and the test t
 
 | target (requirements) | measured | by |
 |---|---|---|
-| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 100.01%, port 1 99.94% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
-| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,181 cycles (read data in ready order); 1,442 with beat-interleaved read data (known issue 2) | `make test`, perf_tso; tx_tso (known failure) |
-| Large send: the rest at line rate (>= 98% of 100 Gb/s) | 93.28% over the 45 segments: missed (known issue 1) | `make test`, perf_tso (known failure) |
+| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 99.96%, port 1 99.97% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
+| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,097 cycles (ready reads answered whole, in any order); 1,109 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
+| Large send: the rest at line rate (>= 98% of 100 Gb/s) | 100.10% over the 45 segments | `make test`, perf_tso |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 68 cycles (Compact 73) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
-| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.31 / 28.51 / 57.18% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.7% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
+| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.28 / 28.55 / 57.17% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.5% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
 
-Every figure above was printed by its test (seed 1) on the RTL of this version; the TX rows
-were rerun after the scheduler's timing changes were backed out (known issue 8).
+Every figure above was printed by its test (seed 1) on the RTL of this version; the TX and
+large-send rows were rerun after the scheduler's timing changes were backed out (known issue
+8) and again with txdma's read pacing.
 
 Synthesis: Compact whole block (`make synth`, slow corner, before placement, ideal clocks):
 677,249 cells (112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the
@@ -187,15 +190,14 @@ fm, qm, dfetch, rxparse, rxdma, port, axi and rxclass meet 2.0 ns after fanout b
 Each line: what, and why. The failing test cases are listed in `dv/known_failures.txt`, which
 `make test` reports but does not count as unexpected failures.
 
-1. Large-send rate: the 45 segments of a 64 KB send at MSS 1460 leave at 93.28% of 100 Gb/s
-   (target 98%; perf_tso_c0_s1 fails; first attempt). txdma alone cuts and reads a segment
-   per 46.4 cycles and txoff takes 24 per segment in their unit tests (line rate needs 61.5),
-   so the loss is in the interplay, most likely the scheduler holding the queue from each
-   segment's grant until its charge; not yet located.
-2. Large-send first beat: 1,181 cycles in perf_tso (target 1,200), but 1,442 in tx_tso
-   (tx_tso_c0_s1 fails), whose memory model interleaves read beats of different IDs: the
-   first segment's beats share R with the reads of the following segments, which txdma
-   issues at once; with the scheduler's backed-out timing changes it was 1,199.
+1. Large-send figures are measured for one send on an idle block (perf_tso, tx_tso); a send
+   sharing its port with other queues' traffic, or several sends at once, are checked for
+   content (tx_tso_rand) but have no rate or latency figure.
+2. txdma paces its reads to R's one beat per cycle (4 beats ahead), which keeps a job's data
+   from waiting behind the reads issued after it as long as the memory answers reads roughly
+   in the order they become ready; a memory whose latency varies from read to read can still
+   return a job's read after later ones, and the in-order drain then waits for it.
+   Descriptor reads of dfetch are not paced.
 3. flr_rx fails on both configurations: after function 1's reset, the test's wait for every
    pending delivery times out with function 2's two frames, held on its queue without
    buffers, still pending; not yet analysed whether the test's wait or the design is at fault
