@@ -304,9 +304,9 @@ Latency and throughput
   the port's 512 reorder beats hold) within a few hundred cycles; they became ready together
   500 cycles later and the memory served them in random order, so the in-order drain waited
   for each segment's oldest read: the first segment's beats were spread over the others'
-  (first beat 1,442 cycles with interleaved beats), and with whole bursts the second segment
-  came about 200 cycles after the first had left, which cost 93.3% of line rate over the
-  send.
+  (first beat 1,442 cycles with interleaved beats), and with whole bursts the segments after
+  the first waited for reads served late: 93.3% of line rate over the send, about 200 cycles
+  of line time lost.
 * Small packets: about 4 to 5 cycles per one-beat packet per port; the specification sets no
   small-packet transmit target.
 
