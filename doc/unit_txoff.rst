@@ -11,9 +11,10 @@ to 7 of the architecture's transmit path. Channels are those of :doc:`interfaces
 "Transmit path", "Large sends (TSO)", "Source address check" and "Queue configuration push");
 descriptor offload flags and completion status are in :doc:`host_interface`.
 
-Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff.sv`` (top: contexts, input,
-template injection, VLAN insertion, header ring, template RAM, body rows, body checksum,
-credits), ``ebt_txoff_parse.sv``, ``ebt_txoff_scan.sv``,
+Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff.sv`` (top: route stage, header
+ring, template writes, body rows, body checksum, credits), ``ebt_txoff_in.sv`` (input stage:
+contexts, meta and beats, template RAM and injection, VLAN insertion, up to the stage
+register), ``ebt_txoff_parse.sv``, ``ebt_txoff_scan.sv``,
 ``ebt_txoff_fin.sv``, ``ebt_txoff_txbuf.sv``, ``ebt_txoff_srccheck.sv`` (source address
 check: lookup, answers, compare), ``ebt_txoff_chk.sv`` and ``ebt_txoff_bind.sv``
 (assertions). Checksums use ``ebt_csum`` and ``ebt_csum_incr`` (:doc:`unit_csum`). The

@@ -83,7 +83,6 @@ module ebt_txoff #(
   localparam int unsigned CtxIdxW = ebt_cfg_pkg::idx_w(NumCtx);
   localparam int unsigned TplBeats = WinBeats;  // a template is at most one header window
   localparam int unsigned TplBeatW = $clog2(TplBeats);
-  localparam int unsigned TplDepth = NumCtx * TplBeats;
   localparam int unsigned TplAddrW = CtxIdxW + TplBeatW;
 
   if (Port >= Cfg.num_ports) begin : g_bad_port
@@ -111,290 +110,53 @@ module ebt_txoff #(
   assign rst_n = core_rst_n;
 
   // ------------------------------------------------------------------------------------
-  // Segmentation contexts: which are live, and for which queue
+  // Input stage: contexts, template injection, VLAN insertion (ebt_txoff_in)
   // ------------------------------------------------------------------------------------
-  // A context is live from its send's first segment to its last (at the meta). A
-  // QOP_DISABLE, QOP_STOP or QOP_SCRUB push of the send's queue forgets it: txdma frees the
-  // context at the same push, and a later segment that still arrives is dropped silently.
-  // txdma decides staleness (flush metas), so txoff keeps no queue epochs.
-  logic [NumCtx-1:0] ctx_live;
-  logic [ QID_W-1:0] ctx_qid                                                    [NumCtx];
-  logic              ctx_set;  // a send's first segment takes its context
-  logic              ctx_clr;  // a send's last segment leaves its context
-  logic              forget;
+  logic                      meta_fire;
+  logic                      meta_flush;
+  logic                      meta_cont;
+  logic                      fb_valid;  // stage register: one beat of the frame as sent
+  logic       [   DataW-1:0] fb_data;
+  logic       [     NbW-1:0] fb_nb;
+  logic                      fb_first;
+  logic                      fb_last;
+  logic                      fb_err;
+  txoff_job_t                fb_job;
+  logic                      route_fire;
+  logic                      tpl_wr_en;
+  logic       [TplAddrW-1:0] tpl_wr_addr;
 
-  logic [NumCtx-1:0] ctx_live_now;  // live, with a forget of this cycle applied
-
-  assign forget = qm_all_qcfg_valid && !qm_all_qcfg.rx && (qm_all_qcfg.op != QOP_ENABLE);
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      ctx_live_now[c] = ctx_live[c] && !(forget && (ctx_qid[c] == qm_all_qcfg.qid));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_live <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumCtx; c++) begin
-        if (ctx_set && (CtxIdxW'(txdma_txoff_meta.ctx) == CtxIdxW'(c))) begin
-          ctx_live[c] <= 1'b1;
-        end else if ((ctx_clr && (CtxIdxW'(txdma_txoff_meta.ctx) == CtxIdxW'(c)))
-                     || (forget && (ctx_qid[c] == qm_all_qcfg.qid))) begin
-          ctx_live[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      if (ctx_set && (CtxIdxW'(txdma_txoff_meta.ctx) == CtxIdxW'(c))) begin
-        ctx_qid[c] <= txdma_txoff_meta.qid;
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------------------------
-  // Input: meta, then the job's beats
-  // ------------------------------------------------------------------------------------
-  logic                         in_busy;  // the accepted meta's beats are still arriving
-  logic                         in_first;  // next beat into the VLAN stage is the frame's first
-  logic                         in_synth;  // the job is a refused send: one empty beat is due
-  logic                         in_inj;  // the job is a continuation built from its template
-  txoff_job_t                   in_job;
-  logic       [ VLAN_TCI_W-1:0] in_tci;
-  logic                         meta_fire;
-  logic                         data_fire;
-  logic                         vs_adv;  // the VLAN stage register takes a beat this cycle
-  logic                         vs_beat;  // a beat is offered to the VLAN stage register
-  logic                         vs_fire;
-  logic                         ins_extra;  // a carried tail beat of an inserted tag is due
-  logic       [        NbW-1:0] ins_extra_nb;
-  logic                         ins_extra_err;
-  logic       [           31:0] ins_carry;  // last four bytes of the previous beat
-  logic                         in_need_extra;
-  logic       [        NbW-1:0] in_nb;
-  txoff_job_t                   meta_job;
-  logic                         meta_flush;
-  logic                         meta_cont;
-  logic       [TXOFF_OFS_W-1:0] meta_hdr_end;
-
-  always_comb begin
-    in_nb = '0;
-    for (int unsigned j = 0; j < KeepW; j++) in_nb = in_nb + NbW'(txdma_txoff_keep[j]);
-  end
-
-  // The beat overflows into one more output beat when the tag makes it longer than a beat.
-  assign in_need_extra = in_job.vlan_ins && txdma_txoff_last
-                      && ({1'b0, in_nb} + (NbW + 1)'(32'd4) > (NbW + 1)'(BeatBytes));
-
-  // Template beats of a continuation: inj_hb whole beats, then (inj_lane != 0) one beat
-  // that takes bytes below inj_lane from the template and the rest from the first payload
-  // beat, whose first byte txdma placed at that lane.
-  logic [TplBeatW:0] inj_cnt;  // template beats sent so far
-  logic [TplBeatW:0] inj_hb;
-  logic [ByteIdxW-1:0] inj_lane;
-  logic inj_alone;  // a whole template beat is due
-  logic inj_merge;  // the template's last beat shares this beat with payload
-  logic tpl_dv;  // the template read data holds beat inj_cnt
-  logic tpl_start;  // the first template read of the job is due
-  logic tpl_use;  // the template beat goes into the VLAN stage this cycle
-  logic tpl_more;
-  logic tpl_rd_en;
-  logic [TplAddrW-1:0] tpl_rd_addr;
-  logic [DataW-1:0] tpl_rd_data;
-
-  assign inj_alone = in_busy && in_inj && (inj_cnt < inj_hb);
-  assign inj_merge = in_busy && in_inj && (inj_cnt == inj_hb) && (inj_lane != '0);
-
-  assign txdma_txoff_ready = in_busy && vs_adv && !ins_extra && !in_synth && !inj_alone
-                          && !(inj_merge && !tpl_dv);
-  assign data_fire = txdma_txoff_valid && txdma_txoff_ready;
-  assign vs_beat = data_fire || ins_extra || (in_busy && in_synth) || (inj_alone && tpl_dv);
-  assign vs_fire = vs_adv && vs_beat;
-  assign txdma_txoff_meta_ready = !ins_extra
-                               && (!in_busy || (data_fire && txdma_txoff_last
-                                                && !in_need_extra));
-  assign meta_fire = txdma_txoff_meta_valid && txdma_txoff_meta_ready;
-  assign meta_flush = txdma_txoff_meta.flush;
-  assign meta_cont = txdma_txoff_meta.seg && !txdma_txoff_meta.seg_first;
-  assign meta_hdr_end = TXOFF_OFS_W'(txdma_txoff_meta.hdr_len)
-                     + (txdma_txoff_meta.vlan_ins ? TXOFF_OFS_W'(32'd4) : '0);
-
-  assign ctx_set = meta_fire && !meta_flush && !txdma_txoff_meta.tso_bad
-                && txdma_txoff_meta.seg && txdma_txoff_meta.seg_first
-                && !txdma_txoff_meta.seg_last;
-  assign ctx_clr = meta_fire && !meta_flush && meta_cont && txdma_txoff_meta.seg_last;
-
-  always_comb begin
-    meta_job = '0;
-    meta_job.qid = txdma_txoff_meta.qid;
-    meta_job.func = txdma_txoff_meta.func;
-    meta_job.epoch = txdma_txoff_meta.epoch;
-    meta_job.first_idx = txdma_txoff_meta.first_idx;
-    meta_job.desc_count = txdma_txoff_meta.desc_count;
-    meta_job.ip_csum = txdma_txoff_meta.ip_csum;
-    meta_job.l4_csum = txdma_txoff_meta.l4_csum;
-    // A continuation's template already carries the inserted tag.
-    meta_job.vlan_ins = txdma_txoff_meta.vlan_ins && !meta_cont;
-    meta_job.tso_bad = txdma_txoff_meta.tso_bad;
-    meta_job.silent = meta_cont && !ctx_live_now[CtxIdxW'(txdma_txoff_meta.ctx)];
-    meta_job.seg.seg = txdma_txoff_meta.seg && !txdma_txoff_meta.tso_bad;
-    meta_job.seg.first = txdma_txoff_meta.seg_first;
-    meta_job.seg.last = txdma_txoff_meta.seg_last;
-    meta_job.seg.ctx = txdma_txoff_meta.ctx;
-    meta_job.seg.idx = txdma_txoff_meta.seg_idx;
-    meta_job.seg.off = txdma_txoff_meta.seg_off;
-    meta_job.seg.hdr_end = meta_hdr_end;
-    meta_job.seg.len     = TXOFF_LEN_W'(txdma_txoff_meta.len)
-                         + (txdma_txoff_meta.vlan_ins ? TXOFF_LEN_W'(32'd4) : '0);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_busy  <= 1'b0;
-      in_first <= 1'b0;
-      in_synth <= 1'b0;
-      in_inj   <= 1'b0;
-    end else begin
-      if (meta_fire) begin
-        in_busy <= !meta_flush;
-        in_first <= 1'b1;
-        in_synth <= !meta_flush && txdma_txoff_meta.tso_bad;
-        in_inj   <= !meta_flush && !txdma_txoff_meta.tso_bad && meta_cont
-                 && ctx_live_now[CtxIdxW'(txdma_txoff_meta.ctx)];
-      end else if ((data_fire && txdma_txoff_last) || (vs_fire && in_synth)) begin
-        in_busy  <= 1'b0;
-        in_synth <= 1'b0;
-        in_inj   <= 1'b0;
-      end
-      if (vs_fire && !meta_fire) in_first <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (meta_fire) begin
-      in_job   <= meta_job;
-      in_tci   <= txdma_txoff_meta.vlan_tci;
-      inj_hb   <= (TplBeatW + 1)'(meta_hdr_end >> ByteIdxW);
-      inj_lane <= meta_hdr_end[ByteIdxW-1:0];
-    end
-  end
-
-  // Template reads, one cycle ahead of use. The first read waits one cycle after the meta:
-  // the first segment's last header beat may be written in the meta's cycle.
-  assign tpl_use = vs_adv && ((inj_alone && tpl_dv) || (inj_merge && data_fire));
-  assign tpl_more = (inj_cnt + 1'b1 < inj_hb) || ((inj_cnt + 1'b1 == inj_hb) && (inj_lane != '0));
-  assign tpl_rd_en = tpl_start || (tpl_use && tpl_more);
-  assign tpl_rd_addr = {
-    CtxIdxW'(in_job.seg.ctx), tpl_start ? TplBeatW'(0) : TplBeatW'(inj_cnt + 1'b1)
-  };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tpl_start <= 1'b0;
-      tpl_dv    <= 1'b0;
-      inj_cnt   <= '0;
-    end else begin
-      tpl_start <= meta_fire && !meta_flush && !txdma_txoff_meta.tso_bad && meta_cont
-                && ctx_live_now[CtxIdxW'(txdma_txoff_meta.ctx)];
-      if (tpl_rd_en) tpl_dv <= 1'b1;
-      else if (tpl_use) tpl_dv <= 1'b0;
-      if (meta_fire) inj_cnt <= '0;
-      else if (tpl_use) inj_cnt <= inj_cnt + 1'b1;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------
-  // VLAN insertion: 4-byte 802.1Q tag after byte 11; later bytes move up by four.
-  // Template beats of a continuation enter here too.
-  // ------------------------------------------------------------------------------------
-  logic                   fb_valid;  // stage register: one beat of the frame as sent
-  logic       [DataW-1:0] fb_data;
-  logic       [  NbW-1:0] fb_nb;
-  logic                   fb_first;
-  logic                   fb_last;
-  logic                   fb_err;
-  txoff_job_t             fb_job;
-  logic                   route_fire;
-  logic       [DataW-1:0] vs_data;
-  logic       [  NbW-1:0] vs_nb;
-  logic                   vs_last;
-  logic       [    NbW:0] vs_total;
-  logic       [     31:0] vs_tag;
-
-  assign vs_adv   = !fb_valid || route_fire;
-  assign vs_tag   = {in_tci[7:0], in_tci[15:8], ETH_TYPE_VLAN[7:0], ETH_TYPE_VLAN[15:8]};
-  assign vs_total = {1'b0, in_nb} + (NbW + 1)'(32'd4);
-
-  always_comb begin
-    vs_data = txdma_txoff_data;
-    vs_nb   = in_nb;
-    vs_last = txdma_txoff_last;
-    if (ins_extra) begin
-      vs_data       = '0;
-      vs_data[31:0] = ins_carry;
-      vs_nb         = ins_extra_nb;
-      vs_last       = 1'b1;
-    end else if (in_synth) begin
-      vs_data = '0;
-      vs_nb   = '0;
-      vs_last = 1'b1;
-    end else if (inj_alone) begin
-      vs_data = tpl_rd_data;
-      vs_nb   = NbW'(BeatBytes);
-      vs_last = 1'b0;
-    end else if (inj_merge) begin
-      for (int unsigned j = 0; j < BeatBytes; j++) begin
-        if (ByteIdxW'(j) < inj_lane) vs_data[8*j+:8] = tpl_rd_data[8*j+:8];
-      end
-      vs_nb = NbW'(inj_lane) + in_nb;
-    end else if (in_job.vlan_ins) begin
-      for (int unsigned j = 0; j < BeatBytes; j++) begin
-        if (in_first && (j < 12)) vs_data[8*j+:8] = txdma_txoff_data[8*j+:8];
-        else if (in_first && (j < 16)) vs_data[8*j+:8] = vs_tag[8*(j-12)+:8];
-        else if (!in_first && (j < 4)) vs_data[8*j+:8] = ins_carry[8*j+:8];
-        else vs_data[8*j+:8] = txdma_txoff_data[8*(j-4)+:8];
-      end
-      vs_nb   = (vs_total > (NbW + 1)'(BeatBytes)) ? NbW'(BeatBytes) : NbW'(vs_total);
-      vs_last = txdma_txoff_last && !in_need_extra;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fb_valid  <= 1'b0;
-      ins_extra <= 1'b0;
-    end else begin
-      if (vs_adv) fb_valid <= vs_beat;
-      if (ins_extra && vs_adv) ins_extra <= 1'b0;
-      else if (data_fire && in_need_extra) ins_extra <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (vs_fire) begin
-      fb_data  <= vs_data;
-      fb_nb    <= vs_nb;
-      fb_first <= !ins_extra && in_first;
-      fb_last  <= vs_last;
-      fb_err   <= ins_extra ? ins_extra_err : (txdma_txoff_err && txdma_txoff_last && data_fire);
-      fb_job   <= in_job;
-      if (!ins_extra && in_first) begin
-        fb_job.runt <= in_job.vlan_ins && txdma_txoff_last && (in_nb < NbW'(32'd14));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_fire) begin
-      ins_carry     <= txdma_txoff_data[DataW-32+:32];
-      ins_extra_nb  <= NbW'(vs_total - (NbW + 1)'(BeatBytes));
-      ins_extra_err <= txdma_txoff_err && txdma_txoff_last;
-    end
-  end
+  ebt_txoff_in #(
+    .Cfg(Cfg)
+  ) u_in (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .qm_all_qcfg_valid     (qm_all_qcfg_valid),
+    .qm_all_qcfg           (qm_all_qcfg),
+    .txdma_txoff_meta_valid(txdma_txoff_meta_valid),
+    .txdma_txoff_meta_ready(txdma_txoff_meta_ready),
+    .txdma_txoff_meta      (txdma_txoff_meta),
+    .txdma_txoff_valid     (txdma_txoff_valid),
+    .txdma_txoff_ready     (txdma_txoff_ready),
+    .txdma_txoff_data      (txdma_txoff_data),
+    .txdma_txoff_keep      (txdma_txoff_keep),
+    .txdma_txoff_last      (txdma_txoff_last),
+    .txdma_txoff_err       (txdma_txoff_err),
+    .meta_fire             (meta_fire),
+    .meta_flush            (meta_flush),
+    .meta_cont             (meta_cont),
+    .tpl_wr_en             (tpl_wr_en),
+    .tpl_wr_addr           (tpl_wr_addr),
+    .tpl_wr_data           (fb_data),
+    .fb_valid              (fb_valid),
+    .fb_data               (fb_data),
+    .fb_nb                 (fb_nb),
+    .fb_first              (fb_first),
+    .fb_last               (fb_last),
+    .fb_err                (fb_err),
+    .fb_job                (fb_job),
+    .route_fire            (route_fire)
+  );
 
   // ------------------------------------------------------------------------------------
   // Source address check: lookup at the meta, answer SAV_LAT cycles later, checked on the
@@ -518,26 +280,11 @@ module ebt_txoff #(
     if (route_fire && cur_win) ring[ring_wr] <= fb_data;
   end
 
-  // Header template of a large send: the first segment's window beats as sent, per context.
-  logic                tpl_wr_en;
-  logic [TplAddrW-1:0] tpl_wr_addr;
-
+  // Header template of a large send: the first segment's window beats as sent, per context
+  // (the template RAM is in ebt_txoff_in).
   assign tpl_wr_en   = route_fire && cur_win && cur_job.seg.seg && cur_job.seg.first
                     && !cur_job.silent;
   assign tpl_wr_addr = {CtxIdxW'(cur_job.seg.ctx), TplBeatW'(cur_beat)};
-
-  ebt_ram_1r1w #(
-    .Width(DataW),
-    .Depth(TplDepth)
-  ) u_tpl (
-    .clk    (clk),
-    .wr_en  (tpl_wr_en),
-    .wr_addr(tpl_wr_addr),
-    .wr_data(fb_data),
-    .rd_en  (tpl_rd_en),
-    .rd_addr(tpl_rd_addr),
-    .rd_data(tpl_rd_data)
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

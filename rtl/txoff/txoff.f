@@ -4,6 +4,7 @@ rtl/txoff/ebt_txoff_scan.sv
 rtl/txoff/ebt_txoff_fin.sv
 rtl/txoff/ebt_txoff_txbuf.sv
 rtl/txoff/ebt_txoff_srccheck.sv
+rtl/txoff/ebt_txoff_in.sv
 rtl/txoff/ebt_txoff.sv
 rtl/txoff/ebt_txoff_chk.sv
 rtl/txoff/ebt_txoff_bind.sv

@@ -256,8 +256,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 17. A queue that once had a large send cached schedules every packet as a possible large
     send (one job in flight until its charge) until it has no packet cached, which ties its
     packet rate to txdma's charge latency.
-18. ebt_txoff.sv has about 705 lines of logic, over the 600-line rule; its input stage
-    (contexts, template, VLAN insertion) is to be split out.
+18. ebt_txdma_jobs.sv has about 620 lines of logic, just over the 600-line rule; its
+    descriptor collector and probe end stage are the part to split out next.
 19. Planted faults that the tests did not catch (probes on copies): dfetch marking a disabled
     queue's outstanding reads stale; txsched with the grant-time credit guard removed (the
     grantable mask holds it), without the count check at grant, with a one-cycle re-grant
