@@ -92,9 +92,13 @@ Token buckets
 -------------
 
 Tokens are signed byte counts per function. A refill walk visits one function per cycle and
-adds ``TXS_RATE`` bytes, capped at ``TXS_BURST`` (the amount ``min(rate, burst - tokens)`` is
-computed in one cycle and added in the next, so a charge in between is kept); a walk starts every ``TXS_PERIOD`` cycles
-(a period shorter than the function count stretches to it). A charge from txdma subtracts the
+adds ``TXS_RATE`` bytes, capped at ``TXS_BURST``, in three register steps: the walked
+function's tokens, rate and burst are registered; the amount ``min(rate, burst - tokens)``
+is computed in the next cycle (``burst - tokens`` and ``burst - tokens - rate`` side by side);
+it is added to the function's current tokens in the cycle after, so a charge in between is
+kept and the sum never exceeds the burst. A function is walked again only ``NumFunc`` cycles
+later (at least three, checked at elaboration), after its refill was written. A walk starts
+every ``TXS_PERIOD`` cycles (a period shorter than the function count stretches to it). A charge from txdma subtracts the
 packet's bytes (saturating) from a limited function's tokens; a refill and a charge of the
 same function in one cycle are combined. A function with negative tokens is not a
 candidate unless ``TXS_RATE.unlimited`` (the reset value) is set. The long-run rate of a
@@ -137,7 +141,7 @@ still has packets), so those searches cannot grant it again and the round-robin 
 kept; an availability event in those two cycles is folded into the re-set. A grant needs a
 non-zero count, and the count is decremented in stage C, before the queue can be granted
 again, so a queue is never granted more packets than dfetch announced. Searches and grants
-not yet counted (stages A, B, C) are subtracted from the function's packet count when the
+not yet counted (stages A, B, C and the work-count change register) are subtracted from the function's packet count when the
 function is selected.
 
 Large sends
@@ -161,8 +165,13 @@ The rules are those of :doc:`interfaces`, section "Large sends (TSO)", per queue
 * Context credits return on ``ctx_rel`` of a charge and on ``txdma_txsched_ctx_free`` (a
   pulse; both may come in one cycle). Charges and pulses are registered on entry.
 
-Grantable bitmap: ``not hold and (seg_active or (elig and (not tso_any or credit free)))``,
-a bitwise expression over the 1,024 queues; stage A's word summaries and stage B's re-read use
+Grantable bitmap: ``enabled and not hold and (seg_active or (elig and count > 0 and (not
+tso_any or credit free)))``, a bitwise expression over the 1,024 queues (``count > 0`` is a
+flag per entry of the count array); stage A's word summaries and stage B's re-read use it.
+Every condition of a grant is in the bitmap, so stage B takes the first set bit with no
+per-queue read after its search (the large-send kind of the found queue is read through the
+candidate word, a 32:1 multiplexer on the bit index); the checker asserts each condition at
+every grant (enabled, count or send in progress, not held, credit for a probe, kind). Using
 it, so with no credit left the queues whose next grant would be a probe are skipped while
 every other queue (plain packets, continuations) is scheduled as usual. A probe in stage B
 sees the credit count after the previous cycle's grant, so two probes never share one
@@ -172,8 +181,13 @@ Work per function: a queue counts, by its state, nothing while held, one continu
 ``pk`` while mid-send, its cached packets in ``pt`` while ``tso_any``, else its cached
 packets in ``pk``. Every event (availability, count update, charge ending a hold,
 configuration) adds the change of its queue's share; events of one cycle on the same
-function are summed. A function is a candidate when ``pk`` plus (with a credit free) ``pt``
-exceeds its searches in flight (counts saturated at 4 for the compare). A function whose
+function are summed. The changes are registered and added one cycle later (the event's
+state reads and the per-function sum are in different cycles), so a grant's decrement is
+claimed for one more cycle after stage C. A function is a candidate when ``pk`` plus (with a
+credit free) ``pt`` exceeds its searches in flight and grants not yet counted (stages A, B,
+C and the change register, at most four; counts saturated at 5 for the compare). Other
+events reach the counts one cycle later than their queue's state; a count that lags behind a
+disable or a probe can cost the function a miss, never a wrong grant. A function whose
 queues are all held, mid-send between segments or waiting for a credit is therefore not
 selected, so it neither costs search slots nor collects DWRR quanta for visits that would
 find nothing.
@@ -220,17 +234,18 @@ Choices where the specification leaves room:
 Latency and throughput
 ----------------------
 
-* Availability accepted to job valid on an idle port: 5 cycles (eligible, selection,
-  stage A, stage B and job FIFO). With dfetch's ~6 cycles from the last R beat this fits the
+* Availability accepted to job valid on an idle port: 6 cycles (eligible and work-count
+  change, work count, selection, stage A, stage B and job FIFO; by the pipeline, one more
+  than before the work-count change register). With dfetch's ~6 cycles from the last R beat this fits the
   16-cycle budget from descriptor return to grant.
 * One grant per cycle sustained: measured 1.00 grants per cycle with 256 eligible queues of
   one function (Dual) and with 8 queues (Compact), credits returned at once.
 * 1518-byte frames at 100 Gb/s need one grant per ~60 cycles per port; 64-byte frames one
   per ~7 cycles.
 * Large sends: a charge that ends a hold (with ``seg_more``) to the next segment's job valid
-  on an idle port: 5 cycles (charge register, flags and work count, selection, stages A and
-  B, job FIFO; the FIFO stage overlaps). One send therefore gets a segment per txdma
-  charge latency plus about 5 cycles; at 1,514-byte segments and a charge latency under
+  on an idle port: 6 cycles (charge register, flags and work-count change, work count,
+  selection, stages A and B, job FIFO; the FIFO stage overlaps). One send therefore gets a
+  segment per txdma charge latency plus about 6 cycles; at 1,514-byte segments and a charge latency under
   50 cycles that is above the 25 bytes per cycle of a 100 Gb/s port, so a single send can
   fill the line. A queue with ``tso_any`` set has one job in flight at a time (each probe
   holds it until its charge), also for its packets that are not large sends, until the
@@ -238,18 +253,64 @@ Latency and throughput
 * Plain packets are unaffected: they need no credit and no hold (1.00 grants per cycle
   measured with large-send logic present).
 
-Timing notes (not yet synthesised with the ASAP7 library): a generic-gate mapping with
-Yosys and abc (two-input gates and multiplexers, longest topological path) gives 67 levels
-for the whole unit, in the token refill of ``ebt_txsched_func`` (64:1 multiplexer,
-three-input add, saturation, write), and 59 in the stage A word choice of
-``ebt_txsched_queue``; the function selection into stage A only multiplexes registers (each
-function's range is kept in a local copy refreshed by a walk over the functions). These
-paths are above what 2 ns allows on the slow corner and are the first to cut, for example
-by registering the refill's multiplexer output (the add is relative, so a charge in between
-is kept) and by splitting stage A at the word summaries. The large-send logic adds two gate
-levels (the grantable mask) in front of stage A's word summaries and stage B's re-read, and
-the work counts sum up to four signed deltas per function in one cycle (count reads of
-1,024:1 multiplexers in front); neither has been mapped yet.
+Timing and size
+---------------
+
+Measured with ``make synth SYN_CFG=<compact|dual> SYN_UNIT=txsched`` (the unit alone with the
+configuration's parameters, Port 0; slow corner, 2.0 ns core clock, every port with 20 % of a
+period as input or output delay). The figures are from ``synth_report_buffered.txt``
+(after ``repair_design``); on Compact the netlist as synthesized gives the same worst slack.
+
+Changes made for 500 MHz (behaviour and the one grant per cycle unchanged; unit tests and
+the top-level runs listed under Verification):
+
+* token refill in three register steps (values of the walked function registered, amount
+  computed, amount added), so no cycle holds a 64:1 multiplexer, a subtract and the
+  saturating add in series;
+* stage A's second candidate word found beside the first (lowest candidate with another
+  candidate below it, by a prefix OR) instead of a second search after clearing the first;
+* every grant condition in the grantable bitmap, so stage B has no 1,024:1 read after its
+  bit search (the earlier guards are assertions of the large-send checker); the found
+  queue's large-send kind is read through its candidate word;
+* per-function work-count changes registered and added one cycle later, so the availability
+  input's state reads and the per-function sum are in different cycles (one more claim, see
+  "Large sends").
+
+=========================== ================ ================ ================ =============
+run                         WNS (buffered)   worst path       cells            flops
+=========================== ================ ================ ================ =============
+Compact, before the changes +280.5 ps        availability     15,360           1,253
+                                             input to ``pk``
+Compact, with the changes   +477.9 ps        ``pt`` to ``pt`` 15,991           1,397
+                                             (registered
+                                             change added)
+Dual                        not yet measured
+=========================== ================ ================ ================ =============
+
+Dual-100G Server has not been timed yet, before or after the changes: its synthesis of the
+unit alone was still in cell mapping (abc) after 40 minutes when these figures were taken. The paths named
+by the earlier generic-gate estimate (token refill 67 levels, stage A word choice 59) are
+the ones cut above, together with the two the large-send logic added (the stage B reads
+behind the bit search and the work-count sum behind the availability input); the function
+selection into stage A (work flags, 64-input search, 64:1 range and start multiplexers, the
+start's increment and range compare) is the next to check. Before placement,
+``repair_design`` inserts no buffer (seen on dfetch's report), so a Dual report must be read
+with its high-fanout nets set aside until the flow buffers them.
+
+Flops, Dual, one instance (from the state table above): per-queue state 20,480 (bitmaps
+5,120; count 5,120, function 6,144 and epoch 4,096 in flop banks with six combinational read
+ports), per-function state 11,472 (settings 4,176, tokens and deficits 3,328, work counts
+1,920, range copies 1,408, last queue 640), jobs in flight 352, pipeline registers the rest.
+Compact: 8 queues and 4 functions make the per-function settings, counters and pipeline
+registers most of its flops. What a production design would not spend in flops: the
+function and epoch arrays (10,240 bits per port, two instances) are written only by a
+configuration push; epoch is read only by the grant, and function by the grant and by the
+work-count events (availability, count update, charge, configuration). The epoch belongs in
+a RAM read by the grant a cycle later (job FIFO push in stage C), and the function too once
+each work-count event carries its queue's function instead of reading the array; that moves
+the job push and the credit accounting by a cycle and was not done here. The TXS settings
+(4,160 bits) are read by the refill walk and by three DWRR flag refreshes and could be a RAM
+read by the walk with the weights kept in flops.
 
 Verification
 ------------
@@ -320,9 +381,9 @@ Planted faults (each on a copy, Dual unless noted): a continuation taking a pack
 continuation after the re-enable), no hold at a probe or continuation grant (caught by the
 checker's work-count range), probes never marked (a large send granted as a packet), the
 ``ctx_free`` pulse ignored (Compact: credits leak and the sends never drain) each fail the
-test. The credit check exists twice, in the grantable bitmap and as a guard at grant;
-removing either alone is not caught (the other one holds); removing both fails the test
-(the checker's probe-credit assertion).
+test. The credit check is in the grantable bitmap, with the checker's probe-credit
+assertion behind it (with the earlier guard at grant also present, removing both failed the
+test; the guard is now that assertion).
 
 Planted faults of the plain scheduler (before large sends): the drain acknowledgement
 ignoring jobs in flight, a credit off by one and a visit granted without the deficit check
@@ -338,6 +399,12 @@ large send at the top level needs txdma's side of the rules (charges with ``hold
 ``seg_more`` and ``ctx_rel``, the context-free pulse): a probe charged without ``hold``
 leaves its queue held. tx_tso and flr (Dual seed 1) fail as listed in the known failures
 (the send completes with status TOO_LONG).
+
+With the timing changes of "Timing and size": unit tests seeds 1-4 pass on both
+configurations (Dual seed 1: 1.00 grants per cycle with 256 queues, rate 5.09 of 5.00 bytes
+per cycle, 11 and 209 plain jobs while every context is held; Compact seed 1: 1.00 grants
+per cycle with 8 queues, rate 1.18 of 1.20); tx_basic on Dual and Compact (seed 1, 153
+frames rechecked each) and perf_tx on Dual (seed 1: 99.90 % and 99.85 % of 100 Gb/s) pass.
 
 Not tested at unit level: search misses
 from inconsistent queue ranges, token saturation limits, timing and area.

@@ -8,8 +8,9 @@
 //           FIFO in seq order until txoff returns the credit. A QOP_DISABLE or QOP_STOP
 //           stops scheduling the queue at once; the DISABLE is acknowledged when no job of
 //           the queue is in flight. Registers TXS_* of the port (ebt_txsched_regs).
-// Latency:  availability accepted to job valid: 5 cycles on an idle port (eligible 1,
-//           selection 1, stages A and B 2, job FIFO 1). One grant per cycle sustained.
+// Latency:  availability accepted to job valid: 6 cycles on an idle port (eligible and
+//           work-count change 1, work count 1, selection 1, stages A and B 2, job FIFO 1).
+//           One grant per cycle sustained.
 // Handshakes: avail and job valid/ready; configuration, charge, credit pulse and qack
 //           without ready; register requests always ready, response one cycle later.
 module ebt_txsched

@@ -45,6 +45,10 @@ module ebt_txsched_func
   output logic [  NumFunc-1:0] tok_ok
 );
 
+  if (NumFunc < 3) begin : g_bad_func
+    $error("ebt_txsched_func: the refill pipeline needs at least three functions");
+  end
+
   localparam logic [TS_BYTES_W-1:0] BytesMin = {1'b1, {(TS_BYTES_W - 1) {1'b0}}};
 
   // a - b, saturating at the most negative value.
@@ -138,30 +142,54 @@ module ebt_txsched_func
   end
 
   // ------------------------------------------------------------------ tokens
-  // Refill stage 1: the amount to add, min(rate, burst - tokens) (zero above the burst).
-  // Stage 2 adds it, so charges landing in between are kept.
+  // Refill in three steps, one register each, so that no cycle holds a 64:1 multiplexer and
+  // an add in series: R0 registers the walked function's tokens, rate and burst; R1 computes
+  // the amount to add, min(rate, burst - tokens) (zero above the burst), with burst - tokens
+  // and burst - tokens - rate side by side; R2 adds it to the function's current tokens.
+  // The tokens read at R0 are two cycles old at R2: charges in between only lower them, so
+  // the sum never exceeds the burst (the charge is kept); the same function is walked again
+  // only NumFunc >= 3 cycles later, after its previous refill was written.
+  logic                  r0_v;
+  logic [     FIdxW-1:0] r0_f;
+  logic [TS_BYTES_W-1:0] r0_tok;
+  logic [ TS_RATE_W-1:0] r0_rate;
+  logic [ TS_RATE_W-1:0] r0_burst;
   logic                  rf_v;
   logic [     FIdxW-1:0] rf_f;
   logic [TS_BYTES_W-1:0] rf_add;
-  logic [  TS_BYTES_W:0] rf_room;
-
-  assign rf_room = {1'b0, TS_BYTES_W'(cfg_burst[wf])} - {tokens[wf][TS_BYTES_W-1], tokens[wf]};
+  logic [  TS_BYTES_W:0] rf_room;  // burst - tokens
+  logic [TS_BYTES_W+1:0] rf_over;  // burst - tokens - rate
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      r0_v <= 1'b0;
       rf_v <= 1'b0;
     end else begin
-      rf_v <= walk_act;
+      r0_v <= walk_act;
+      rf_v <= r0_v;
     end
   end
 
   always_ff @(posedge core_clk) begin
     if (walk_act) begin
-      rf_f <= wf;
+      r0_f     <= wf;
+      r0_tok   <= tokens[wf];
+      r0_rate  <= cfg_rate[wf];
+      r0_burst <= cfg_burst[wf];
+    end
+  end
+
+  assign rf_room = {1'b0, TS_BYTES_W'(r0_burst)} - {r0_tok[TS_BYTES_W-1], r0_tok};
+  assign rf_over = {2'b00, TS_BYTES_W'(r0_burst)} - {{2{r0_tok[TS_BYTES_W-1]}}, r0_tok} -
+                   {2'b00, TS_BYTES_W'(r0_rate)};
+
+  always_ff @(posedge core_clk) begin
+    if (r0_v) begin
+      rf_f <= r0_f;
       if (rf_room[TS_BYTES_W]) begin
         rf_add <= '0;
-      end else if (rf_room > (TS_BYTES_W + 1)'(cfg_rate[wf])) begin
-        rf_add <= TS_BYTES_W'(cfg_rate[wf]);
+      end else if (!rf_over[TS_BYTES_W+1] && (rf_over != '0)) begin
+        rf_add <= TS_BYTES_W'(r0_rate);
       end else begin
         rf_add <= TS_BYTES_W'(rf_room);
       end

@@ -4,8 +4,8 @@
 //           next grant is a continuation) and hold (a probe or continuation is granted and its
 //           charge is not back). The port's context credits start at Cfg.tso_ctx; a probe
 //           takes one, a charge with ctx_rel and a ctx_free pulse return one each. The
-//           grantable mask is: not held, and a continuation, or cached packets that need no
-//           credit or find one. Per function it counts the work a search can find: pk (plain
+//           grantable mask is: enabled, not held, and a continuation, or cached packets that
+//           need no credit or find one. Per function it counts the work a search can find: pk (plain
 //           packets and continuations) and pt (packets of tso_any queues, usable only with a
 //           credit); held and mid-send queues count nothing, so a function is selected only
 //           when one of its queues can be granted and a waiting send costs no DWRR visits.
@@ -28,7 +28,10 @@ module ebt_txsched_lsend
   // Queue state of ebt_txsched_queue
   input  logic [    NumQ-1:0] q_en,
   input  logic [    NumQ-1:0] elig,          // cached packets, not just granted
+  input  logic [    NumQ-1:0] cnt_nz,        // cached packet count not zero
   output logic [    NumQ-1:0] grantable,
+  output logic [    NumQ-1:0] seg_map,       // seg_active, for the grant's job kind
+  output logic [    NumQ-1:0] tso_map,       // tso_any, for the grant's job kind
   // Configuration of queue qcq this cycle (any op clears its large-send state)
   input  logic                cfg_en,
   input  logic [      QW-1:0] qcq,
@@ -43,9 +46,8 @@ module ebt_txsched_lsend
   // Grant of queue qg (stage B)
   input  logic                g_ok,
   input  logic [      QW-1:0] qg,
-  output logic                g_allow,       // qg may be granted now
-  output logic                g_probe,
-  output logic                g_cont,
+  input  logic                g_probe,       // seg_map and tso_map of qg, read in words
+  input  logic                g_cont,
   // Grant of the last cycle (stage C); gu_ok: not overridden by a configuration of gc_q
   input  logic                gc_valid,
   input  logic                gu_ok,
@@ -123,10 +125,14 @@ module ebt_txsched_lsend
   assign h_cnt     = cnt_h + TS_CNT_W'(h_same_a);
   assign h_tso     = tso_any[h_q] || (h_same_a && a_tso);
 
-  assign grantable = ~hold & (seg_act | (elig & ~(tso_any &{NumQ{!ctx_ok}})));
-  assign g_cont    = seg_act[qg];
-  assign g_probe   = !seg_act[qg] && tso_any[qg];
-  assign g_allow   = !hold[qg] && (seg_act[qg] || !tso_any[qg] || ctx_ok);
+  // Every condition of a grant is in the bitmap (enabled, not held, a send in progress or
+  // a cached packet that needs no credit or finds one), so the grant takes the first set
+  // bit with no per-queue check after the search. A bit of a queue whose count is zero
+  // without a send in progress is never set (elig implies a count; cnt_nz keeps the rule
+  // in the bitmap rather than in a 1,024:1 read after it).
+  assign grantable = ~hold & q_en & (seg_act | (elig & cnt_nz & ~(tso_any &{NumQ{!ctx_ok}})));
+  assign seg_map   = seg_act;
+  assign tso_map   = tso_any;
 
   // Later statements win. A configuration and an availability never share a cycle; a
   // grant needs a queue without hold and a hold charge needs one with it, so those two never
@@ -262,16 +268,49 @@ module ebt_txsched_lsend
     end
   end
 
+  // The deltas are registered and added one cycle later: the event's state reads (1,024:1
+  // multiplexers behind the availability input) and the per-function sum (a multiplexer and
+  // a five-operand add) are in different cycles. A grant's decrement is then still claimed
+  // for one cycle after stage C (r_valid below), so the lag never shows a granted packet as
+  // unclaimed work; other events only make the count lag, at worst costing a miss.
+  logic   [NumSrc-1:0] d_v;
+  logic   [ FIdxW-1:0] d_f     [NumSrc];
+  delta_t              d_dpk   [NumSrc];
+  delta_t              d_dpt   [NumSrc];
+  logic                r_valid;
+  logic   [FUNC_W-1:0] r_func;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      d_v     <= '0;
+      r_valid <= 1'b0;
+    end else begin
+      d_v     <= src_v;
+      r_valid <= gc_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    for (int s = 0; s < NumSrc; s++) begin
+      if (src_v[s]) begin
+        d_f[s]   <= src_f[s];
+        d_dpk[s] <= src_dpk[s];
+        d_dpt[s] <= src_dpt[s];
+      end
+    end
+    if (gc_valid) r_func <= gc_func;
+  end
+
   logic [TS_PK_W-1:0] pk[NumFunc];
   logic [TS_PK_W-1:0] pt[NumFunc];
 
-  // The count of function x after every event of this cycle.
+  // The count of function x after every registered event.
   function automatic logic [TS_PK_W-1:0] upd(logic [FIdxW-1:0] x, logic [TS_PK_W-1:0] v,
                                              logic pick_pt);
     delta_t r;
     r = delta_t'({2'b00, v});
     for (int s = 0; s < NumSrc; s++) begin
-      if (src_v[s] && src_f[s] == x) r = r + (pick_pt ? src_dpt[s] : src_dpk[s]);
+      if (d_v[s] && d_f[s] == x) r = r + (pick_pt ? d_dpt[s] : d_dpk[s]);
     end
     return TS_PK_W'(r);
   endfunction
@@ -284,28 +323,28 @@ module ebt_txsched_lsend
       end
     end else begin
       for (int s = 0; s < NumSrc; s++) begin
-        if (src_v[s]) begin
-          pk[src_f[s]] <= upd(src_f[s], pk[src_f[s]], 1'b0);
-          pt[src_f[s]] <= upd(src_f[s], pt[src_f[s]], 1'b1);
+        if (d_v[s]) begin
+          pk[d_f[s]] <= upd(d_f[s], pk[d_f[s]], 1'b0);
+          pt[d_f[s]] <= upd(d_f[s], pt[d_f[s]], 1'b1);
         end
       end
     end
   end
 
   // ------------------------------------------------------------------ selectable functions
-  // Work not claimed by the searches in flight (at most three); counts saturate at 4 so the
-  // compare stays small.
-  function automatic logic [2:0] sat4(logic [TS_PK_W-1:0] v);
-    return (v > TS_PK_W'(4)) ? 3'd4 : 3'(v);
+  // Work not claimed by the searches in flight and the grants not yet counted (stages A, B,
+  // C and the delta register: at most four); counts saturate at 5 so the compare stays small.
+  function automatic logic [2:0] sat5(logic [TS_PK_W-1:0] v);
+    return (v > TS_PK_W'(5)) ? 3'd5 : 3'(v);
   endfunction
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
       logic [3:0] work;
-      logic [1:0] claims;
-      work = 4'(sat4(pk[f])) + (ctx_ok ? 4'(sat4(pt[f])) : 4'd0);
-      claims = 2'(a_valid && a_func == FUNC_W'(f)) + 2'(b_valid && b_func == FUNC_W'(f)) +
-               2'(gc_valid && gc_func == FUNC_W'(f));
+      logic [2:0] claims;
+      work = 4'(sat5(pk[f])) + (ctx_ok ? 4'(sat5(pt[f])) : 4'd0);
+      claims = 3'(a_valid && a_func == FUNC_W'(f)) + 3'(b_valid && b_func == FUNC_W'(f)) +
+               3'(gc_valid && gc_func == FUNC_W'(f)) + 3'(r_valid && r_func == FUNC_W'(f));
       pk_ok[f] = (work > 4'(claims));
     end
   end

@@ -3,7 +3,8 @@
 //           probe needs one); a continuation is granted only to a queue whose send is in
 //           progress; a held queue is never granted before its charge; a charge with hold
 //           comes only for a held queue, and not in the cycle of its grant's count update;
-//           the per-function work counts never wrap.
+//           the per-function work counts never wrap; a grant is of an enabled queue with a
+//           cached packet or a send in progress, and a probe finds a credit.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_txsched_lsend_chk
@@ -18,6 +19,8 @@ module ebt_txsched_lsend_chk
 ) (
   input logic               core_clk,
   input logic               core_rst_n,
+  input logic [   NumQ-1:0] q_en,
+  input logic [   NumQ-1:0] cnt_nz,
   input logic [   CtxW-1:0] ctx_cnt,
   input logic               g_ok,
   input logic               g_probe,
@@ -25,6 +28,7 @@ module ebt_txsched_lsend_chk
   input logic [     QW-1:0] qg,
   input logic [   NumQ-1:0] hold,
   input logic [   NumQ-1:0] seg_act,
+  input logic [   NumQ-1:0] tso_any,
   input logic               h_valid,
   input logic               h_hold,
   input logic               h_rel,
@@ -54,6 +58,13 @@ module ebt_txsched_lsend_chk
   a_cont_active :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     g_ok && g_cont |-> seg_act[qg] && !g_probe);
+  a_grant_enabled :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) g_ok |-> q_en[qg]);
+  a_grant_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) g_ok && !g_cont |-> cnt_nz[qg]);
+  a_grant_kind :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    g_ok |-> g_cont == seg_act[qg] && g_probe == (!seg_act[qg] && tso_any[qg]));
   a_no_grant_held :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) g_ok |-> !hold[qg]);
   a_hold_charge :

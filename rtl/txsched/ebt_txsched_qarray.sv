@@ -1,7 +1,8 @@
 // ebt_txsched_qarray: per-queue flop array split into banks of at most 4,096 bits.
 // Function: Depth entries of Width bits with NumRd combinational read ports and three
 //           write ports; when write ports hit one entry in a cycle, port c wins over b,
-//           b over a. No reset: every entry is written before it is used.
+//           b over a; a flag per entry that is high when the entry is not zero.
+//           No reset: every entry is written before it is used.
 // Latency:  reads combinational; writes visible the next cycle.
 // Handshakes: none.
 module ebt_txsched_qarray #(
@@ -14,6 +15,7 @@ module ebt_txsched_qarray #(
   // Reads
   input  logic [AddrW-1:0] rd_addr[NumRd],
   output logic [Width-1:0] rd_data[NumRd],
+  output logic [Depth-1:0] rd_nz,           // entry not zero
   // Writes
   input  logic             wa_en,
   input  logic [AddrW-1:0] wa_addr,
@@ -60,6 +62,10 @@ module ebt_txsched_qarray #(
 
     for (genvar r = 0; r < NumRd; r++) begin : g_rd
       assign bank_rd[b][r] = mem[LowW'(rd_addr[r])];
+    end
+
+    for (genvar e = 0; e < BankD; e++) begin : g_nz
+      assign rd_nz[b*BankD+e] = (mem[e] != '0);
     end
   end
 

@@ -82,6 +82,7 @@ module ebt_txsched_queue
   logic [NumQ-1:0] elig;
   logic [QW-1:0] rd_addr[NumRd];
   logic [TS_CNT_W-1:0] cnt_rd[NumRd];
+  logic [NumQ-1:0] cnt_nz;  // count not zero, per queue
   logic [FUNC_W-1:0] func_rd[NumRd];
   logic [EPOCH_W-1:0] epoch_rd[NumRd];
   logic cw_a_en;
@@ -101,6 +102,10 @@ module ebt_txsched_queue
   logic gu_ok;  // count update not overridden by a configuration of the queue
   logic [FUNC_W-1:0] b_func;
   logic gc_cont;  // the grant in stage C is a continuation: no packet count taken
+  /* verilator lint_off UNUSEDSIGNAL */  // only the count array's zero flags are used
+  logic [NumQ-1:0] func_nz_unused;
+  logic [NumQ-1:0] epoch_nz_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg_en       = qc_valid && !qc.rx;
   assign cfg_on       = (qc.op == QOP_ENABLE) && (32'(qc.port) == Port);
@@ -122,6 +127,7 @@ module ebt_txsched_queue
     .clk    (core_clk),
     .rd_addr(rd_addr),
     .rd_data(cnt_rd),
+    .rd_nz  (cnt_nz),
     .wa_en  (cw_a_en),
     .wa_addr(qa),
     .wa_data(cw_a),
@@ -141,6 +147,7 @@ module ebt_txsched_queue
     .clk    (core_clk),
     .rd_addr(rd_addr),
     .rd_data(func_rd),
+    .rd_nz  (func_nz_unused),
     .wa_en  (1'b0),
     .wa_addr('0),
     .wa_data('0),
@@ -160,6 +167,7 @@ module ebt_txsched_queue
     .clk    (core_clk),
     .rd_addr(rd_addr),
     .rd_data(epoch_rd),
+    .rd_nz  (epoch_nz_unused),
     .wa_en  (1'b0),
     .wa_addr('0),
     .wa_data('0),
@@ -292,7 +300,8 @@ module ebt_txsched_queue
 
   // ------------------------------------------------------------------ large sends
   logic [NumQ-1:0] grantable;
-  logic            g_allow;
+  logic [NumQ-1:0] seg_map;
+  logic [NumQ-1:0] tso_map;
   logic            g_probe;
   logic            g_cont;
 
@@ -303,7 +312,10 @@ module ebt_txsched_queue
     .core_rst_n  (core_rst_n),
     .q_en        (q_en),
     .elig        (elig),
+    .cnt_nz      (cnt_nz),
     .grantable   (grantable),
+    .seg_map     (seg_map),
+    .tso_map     (tso_map),
     .cfg_en      (cfg_en),
     .qcq         (qcq),
     .cnt_c       (cnt_rd[RdC]),
@@ -315,7 +327,6 @@ module ebt_txsched_queue
     .fa          (FIdxW'(func_rd[RdA])),
     .g_ok        (g_ok),
     .qg          (qg),
-    .g_allow     (g_allow),
     .g_probe     (g_probe),
     .g_cont      (g_cont),
     .gc_valid    (gc_valid),
@@ -445,6 +456,8 @@ module ebt_txsched_queue
   );
 
   // Second candidate word in search order: the searches just ahead may empty the first.
+  // It is the lowest candidate with another candidate below it, so its search runs beside
+  // the first one (a prefix OR) instead of after it (clearing the first one's bit).
   logic [ NW-1:0] c1x;
   logic [ NW-1:0] c2x;
   logic           f1x;
@@ -452,11 +465,26 @@ module ebt_txsched_queue
   logic [NWW-1:0] w1x;
   logic [NWW-1:0] w2x;
 
-  always_comb begin
-    c1x     = c1;
-    c2x     = c2;
-    c1x[w1] = 1'b0;
-    c2x[w2] = 1'b0;
+  // Prefix OR in log2(NW) levels: pre[w] = |c[w:0].
+  function automatic logic [NW-1:0] prefix_or(logic [NW-1:0] c);
+    logic [NW-1:0] pre;
+    pre = c;
+    for (int d = 1; d < NW; d = d * 2) begin
+      pre = pre | (pre << d);
+    end
+    return pre;
+  endfunction
+
+  if (NW == 1) begin : g_one_word
+    assign c1x = '0;
+    assign c2x = '0;
+  end else begin : g_words
+    logic [NW-2:0] pre1;  // candidates at or below each word but the last
+    logic [NW-2:0] pre2;
+    assign pre1 = (NW - 1)'(prefix_or(c1));
+    assign pre2 = (NW - 1)'(prefix_or(c2));
+    assign c1x  = c1 & {pre1, 1'b0};
+    assign c2x  = c2 & {pre2, 1'b0};
   end
 
   ebt_txsched_ffs #(
@@ -530,14 +558,23 @@ module ebt_txsched_queue
     end
   end
 
-  logic [ WW-1:0] b_bits                                            [2];
-  logic           b_hit                                             [2];
-  logic [WLg-1:0] b_bit                                             [2];
-  logic           b_sel;  // the second candidate supplies the grant
+  logic [WW-1:0] b_bits[2];
+  logic b_hit[2];
+  logic [WLg-1:0] b_bit[2];
+  logic b_seg[2];  // the candidate's send is in progress (a continuation)
+  logic b_tso[2];  // ... it may be a large send (a probe)
+  logic b_sel;  // the second candidate supplies the grant
 
-  // The words are read again: bits cleared since stage A (grants) are not granted.
+  // The words are read again: bits cleared since stage A (grants) are not granted. The
+  // large-send flags of the found bit are read through the same word, so the late bit index
+  // only drives a 32:1 multiplexer.
   for (genvar k = 0; k < 2; k++) begin : g_cand
+    logic [WW-1:0] seg_word;
+    logic [WW-1:0] tso_word;
+
     assign b_bits[k] = b_found[k] ? (word_of(b_word[k]) & ge_mask(b_lo[k]) & le_mask(b_hi[k])) : '0;
+    assign seg_word = seg_map[int'(b_word[k])*WW+:WW];
+    assign tso_word = tso_map[int'(b_word[k])*WW+:WW];
 
     ebt_txsched_ffs #(
       .N(WW)
@@ -546,15 +583,19 @@ module ebt_txsched_queue
       .found(b_hit[k]),
       .idx  (b_bit[k])
     );
+
+    assign b_seg[k] = seg_word[b_bit[k]];
+    assign b_tso[k] = tso_word[b_bit[k]];
   end
 
   assign b_sel = !b_hit[0];
   assign qg       = b_sel ? QW'((int'(b_word[1]) << WLg) + int'(b_bit[1]))
                           : QW'((int'(b_word[0]) << WLg) + int'(b_bit[0]));
-  // A queue being reconfigured this cycle is not granted. A continuation needs no cached
-  // packet; the bitmap already implies the rest, checked again here as a guard.
-  assign g_ok     = b_valid && (b_hit[0] || b_hit[1]) && q_en[qg] && g_allow &&
-                    (g_cont || (cnt_rd[RdG] != '0)) && !(cfg_en && qcq == qg);
+  assign g_cont = b_sel ? b_seg[1] : b_seg[0];
+  assign g_probe = !g_cont && (b_sel ? b_tso[1] : b_tso[0]);
+  // Every other condition is in the bitmap (the large-send checker asserts them at each
+  // grant); a queue being reconfigured this cycle is not granted.
+  assign g_ok = b_valid && (b_hit[0] || b_hit[1]) && !(cfg_en && qcq == qg);
   assign gr_valid = g_ok;
   assign gr_qid = QID_W'(qg);
   assign gr_func = func_rd[RdG];
