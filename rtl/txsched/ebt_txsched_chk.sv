@@ -1,14 +1,17 @@
 // ebt_txsched_chk: concurrent assertions of ebt_txsched, bound to every instance.
 // Function: the job channel holds until accepted and its seq increments by one per job;
 //           grants never exceed the credits and find room in the job FIFO; credits return
-//           only for jobs in flight; a drain acknowledgement ends a pending drain.
+//           only for jobs in flight; a drain acknowledgement ends a pending drain. Bounded
+//           wait: while a function that is on, within its rate and has unclaimed work can be
+//           selected (a credit and job FIFO room free), a grant follows within MaxWait cycles.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_txsched_chk
   import ebt_pkg::*;
 #(
-  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
-  localparam int unsigned           JobsW = $clog2(Cfg.tx_jobs_port + 1)
+  parameter  ebt_cfg_pkg::ebt_cfg_t Cfg     = ebt_cfg_pkg::CFG_DUAL,
+  localparam int unsigned           NumFunc = Cfg.num_func,
+  localparam int unsigned           JobsW   = $clog2(Cfg.tx_jobs_port + 1)
 ) (
   input logic                    core_clk,
   input logic                    core_rst_n,
@@ -20,8 +23,32 @@ module ebt_txsched_chk
   input logic                    job_in_ready,
   input logic        [JobsW-1:0] jobs_out,
   input logic                    txsched_qm_qack_valid,
-  input logic                    ack_pend
+  input logic                    ack_pend,
+  input logic      [NumFunc-1:0] func_on,
+  input logic      [NumFunc-1:0] pk_ok,
+  input logic      [NumFunc-1:0] tok_ok,
+  input logic                    sel_allow
 );
+
+  // Longest wait for a grant with work selectable: DWRR visits repaying deficits (at most the
+  // bytes of the jobs in flight, one quantum of at least 64 bytes per visit and cycle) and
+  // the three-cycle search pipeline after each.
+  localparam int unsigned MaxWait = 16384;
+
+  int unsigned wait_n;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wait_n <= 0;
+    end else if (gr_valid || !sel_allow || ((func_on & pk_ok & tok_ok) == '0)) begin
+      wait_n <= 0;
+    end else begin
+      wait_n <= wait_n + 1;
+    end
+  end
+
+  a_grant_live :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) wait_n < MaxWait);
 
   a_job_hold :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -1,10 +1,12 @@
 // ebt_txsched_lsend_chk: concurrent assertions of ebt_txsched_lsend, bound to every instance.
-// Function: context credits stay within 0..Cfg.tso_ctx (a return never overflows them, a
-//           probe needs one); a continuation is granted only to a queue whose send is in
-//           progress; a held queue is never granted before its charge; a charge with hold
-//           comes only for a held queue, and not in the cycle of its grant's count update;
-//           the per-function work counts never wrap; a grant is of an enabled queue with a
-//           cached packet or a send in progress, and a probe finds a credit.
+// Function: context credits stay within 0..Cfg.tso_ctx; a continuation only for a send in
+//           progress; a held queue is not granted before its charge; a hold charge only for
+//           a held queue, not in its grant's count-update cycle; a grant is of an enabled
+//           queue with a cached packet or a send in progress. Against a shadow count per
+//           queue (announced minus granted packets): the eligibility bit is set for every
+//           enabled queue with packets outside its two cycles after a grant, and, whenever no
+//           work-count change is in flight, each function's pk and pt equal the sum of its
+//           queues' shares, and a function with a grantable queue is selectable.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_txsched_lsend_chk
@@ -15,13 +17,21 @@ module ebt_txsched_lsend_chk
   localparam int unsigned           NumFunc = Cfg.num_func,
   localparam int unsigned           NumQ    = Cfg.num_txq,
   localparam int unsigned           QW      = ebt_cfg_pkg::idx_w(NumQ),
+  localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc),
   localparam int unsigned           CtxW    = $clog2(Cfg.tso_ctx + 1)
 ) (
   input logic               core_clk,
   input logic               core_rst_n,
   input logic [   NumQ-1:0] q_en,
+  input logic [   NumQ-1:0] elig,
   input logic [   NumQ-1:0] cnt_nz,
+  input logic [   NumQ-1:0] grantable,
   input logic [   CtxW-1:0] ctx_cnt,
+  input logic               cfg_en,
+  input logic [     QW-1:0] qcq,
+  input logic               a_ok,
+  input logic [     QW-1:0] qa,
+  input logic [  FIdxW-1:0] fa,
   input logic               g_ok,
   input logic               g_probe,
   input logic               g_cont,
@@ -35,9 +45,16 @@ module ebt_txsched_lsend_chk
   input logic [     QW-1:0] h_q,
   input logic               free_r,
   input logic               gc_valid,
+  input logic               gu_ok,
+  input logic               gc_cont,
   input logic [     QW-1:0] gc_q,
+  input logic               a_valid,
+  input logic               b_valid,
+  input logic               r_valid,
+  input logic [        3:0] d_v,
   input logic [TS_PK_W-1:0] pk        [NumFunc],
-  input logic [TS_PK_W-1:0] pt        [NumFunc]
+  input logic [TS_PK_W-1:0] pt        [NumFunc],
+  input logic [NumFunc-1:0] pk_ok
 );
 
   localparam int unsigned MaxWork = NumQ * 16;
@@ -85,5 +102,145 @@ module ebt_txsched_lsend_chk
 
   a_work_range :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !work_wrap);
+
+  // ------------------------------------------------------------------ shadow counts
+  // Packets announced minus packets granted (a continuation takes none), cleared by every
+  // configuration of the queue; the function is the one of the queue's announcements.
+  int unsigned sh_cnt [NumQ];
+  int unsigned sh_func[NumQ];
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int q = 0; q < NumQ; q++) begin
+        sh_cnt[q]  <= 0;
+        sh_func[q] <= 0;
+      end
+    end else begin
+      if (cfg_en) begin
+        sh_cnt[qcq] <= 0;
+      end else if (a_ok && !(gu_ok && !gc_cont && gc_q == qa)) begin
+        sh_cnt[qa]  <= sh_cnt[qa] + 1;
+        sh_func[qa] <= 32'(fa);
+      end
+      if (gu_ok && !gc_cont) begin
+        sh_cnt[gc_q] <= sh_cnt[gc_q] - ((a_ok && qa == gc_q) ? 0 : 1);
+      end
+    end
+  end
+
+  // Queues granted one and two cycles ago: their eligibility bit is clear until the re-set.
+  logic          g1_v;
+  logic          g2_v;
+  logic [QW-1:0] g1_q;
+  logic [QW-1:0] g2_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      g1_v <= 1'b0;
+      g2_v <= 1'b0;
+      g1_q <= '0;
+      g2_q <= '0;
+    end else begin
+      g1_v <= g_ok;
+      g2_v <= g1_v;
+      g1_q <= qg;
+      g2_q <= g1_q;
+    end
+  end
+
+  // The design's zero flags and eligibility bits against the shadow counts. A queue with
+  // packets whose bit stays clear is never granted again; a count that disagrees with the
+  // announcements grants too many packets or strands them.
+  logic cnt_bad;
+  logic elig_lost;
+  logic elig_extra;
+
+  always_comb begin
+    cnt_bad    = 1'b0;
+    elig_lost  = 1'b0;
+    elig_extra = 1'b0;
+    for (int q = 0; q < NumQ; q++) begin
+      // (A queue never configured holds its initial count; only enabled ones are used.)
+      if (q_en[q] && (cnt_nz[q] != (sh_cnt[q] != 0) || sh_cnt[q] > 16)) cnt_bad = 1'b1;
+      if (q_en[q] && sh_cnt[q] != 0 && !elig[q] && !(g1_v && g1_q == QW'(q)) &&
+          !(g2_v && g2_q == QW'(q)))
+        elig_lost = 1'b1;
+      if (elig[q] && (!q_en[q] || sh_cnt[q] == 0)) elig_extra = 1'b1;
+    end
+  end
+
+  a_count_shadow :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !cnt_bad);
+  a_elig_kept :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !elig_lost);
+  a_elig_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !elig_extra);
+
+  // ------------------------------------------------------------------ work per function
+  // With no work-count change registered (d_v) and no grant in its count-update cycle (a
+  // probe or continuation sets hold at the grant, its change follows a cycle later), the
+  // counts must equal the sum of the queues' shares: held 0; mid-send 1 in pk; tso_any its
+  // packets in pt; else its packets in pk. With no search or grant in flight either, every
+  // function with a grantable queue must be selectable. Evaluated every fourth such cycle.
+  logic        [1:0] samp;
+  logic              quiet;
+  logic              idle;
+  logic              work_drift;
+  logic              work_hidden;
+
+  assign quiet = (d_v == '0) && !gc_valid;
+  assign idle  = quiet && !a_valid && !b_valid && !r_valid;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      samp        <= '0;
+      work_drift  <= 1'b0;
+      work_hidden <= 1'b0;
+    end else begin
+      samp        <= samp + 1'b1;
+      work_drift  <= 1'b0;
+      work_hidden <= 1'b0;
+      if (quiet && samp == '0) begin
+        int unsigned exp_pk[NumFunc];
+        int unsigned exp_pt[NumFunc];
+        bit          has_g [NumFunc];
+        for (int f = 0; f < NumFunc; f++) begin
+          exp_pk[f] = 0;
+          exp_pt[f] = 0;
+          has_g[f]  = 1'b0;
+        end
+        for (int q = 0; q < NumQ; q++) begin
+          if (sh_func[q] < NumFunc) begin
+            if (hold[q]) begin
+              // counts nothing
+            end else if (seg_act[q]) begin
+              exp_pk[sh_func[q]] += 1;
+            end else if (tso_any[q]) begin
+              exp_pt[sh_func[q]] += sh_cnt[q];
+            end else begin
+              exp_pk[sh_func[q]] += sh_cnt[q];
+            end
+            if (grantable[q]) has_g[sh_func[q]] = 1'b1;
+          end
+        end
+        for (int f = 0; f < NumFunc; f++) begin
+          if (32'(pk[f]) != exp_pk[f] || 32'(pt[f]) != exp_pt[f]) begin
+            work_drift <= 1'b1;
+            $display("%m: function %0d work pk %0d pt %0d, its queues' shares %0d and %0d", f,
+                     pk[f], pt[f], exp_pk[f], exp_pt[f]);
+          end
+          if (idle && has_g[f] && !pk_ok[f]) begin
+            work_hidden <= 1'b1;
+            $display("%m: function %0d has a grantable queue but is not selectable", f);
+          end
+        end
+      end
+    end
+  end
+
+  a_work_shares :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !work_drift);
+  a_work_visible :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !work_hidden);
 
 endmodule
