@@ -397,6 +397,9 @@ class ebt_host_drv extends ebt_axi_listener;
       void'(cut.pop_back());
       cut.push_back(pkt.size());
     end
+    // Cuts bumped up to the end would leave empty pieces there (a zero-length descriptor,
+    // which stops the queue): pull them back below the end, keeping every piece non-empty.
+    for (int i = cut.size() - 2; i >= 1; i--) if (cut[i] >= cut[i+1]) cut[i] = cut[i+1] - 1;
     cl      = new();
     first   = qs.prod;
     e       = model.predict_tx(qs.func, qs.abs_q, pkt, d0, nbuf, first);
