@@ -13,21 +13,21 @@ module ebt_txsched_chk
   localparam int unsigned           NumFunc = Cfg.num_func,
   localparam int unsigned           JobsW   = $clog2(Cfg.tx_jobs_port + 1)
 ) (
-  input logic                    core_clk,
-  input logic                    core_rst_n,
-  input logic                    txsched_txdma_job_valid,
-  input logic                    txsched_txdma_job_ready,
-  input ebt_tx_job_t             txsched_txdma_job,
-  input logic                    txoff_txsched_credit,
-  input logic                    gr_valid,
-  input logic                    job_in_ready,
-  input logic        [JobsW-1:0] jobs_out,
-  input logic                    txsched_qm_qack_valid,
-  input logic                    ack_pend,
-  input logic      [NumFunc-1:0] func_on,
-  input logic      [NumFunc-1:0] pk_ok,
-  input logic      [NumFunc-1:0] tok_ok,
-  input logic                    sel_allow
+  input logic                      core_clk,
+  input logic                      core_rst_n,
+  input logic                      txsched_txdma_job_valid,
+  input logic                      txsched_txdma_job_ready,
+  input ebt_tx_job_t               txsched_txdma_job,
+  input logic                      txoff_txsched_credit,
+  input logic                      gr_valid,
+  input logic                      job_in_ready,
+  input logic        [  JobsW-1:0] jobs_out,
+  input logic                      txsched_qm_qack_valid,
+  input logic                      ack_pend,
+  input logic        [NumFunc-1:0] func_on,
+  input logic        [NumFunc-1:0] pk_ok,
+  input logic        [NumFunc-1:0] tok_ok,
+  input logic                      sel_allow
 );
 
   // Longest wait for a grant with work selectable: DWRR visits repaying deficits (at most the

@@ -5,12 +5,12 @@
 //           charge is not back). The port's context credits start at Cfg.tso_ctx; a probe
 //           takes one, a charge with ctx_rel and a ctx_free pulse return one each. The
 //           grantable mask is: enabled, not held, and a continuation, or cached packets that
-//           need no credit or find one. Per function it counts the work a search can find: pk (plain
-//           packets and continuations) and pt (packets of tso_any queues, usable only with a
-//           credit); held and mid-send queues count nothing, so a function is selected only
-//           when one of its queues can be granted and a waiting send costs no DWRR visits.
-// Latency:  flags, counts and credits are written the cycle after their event; charges and
-//           ctx_free pulses are registered on entry and applied one cycle later.
+//           need no credit or find one. Per function it counts the work a search can find:
+//           pk (plain packets and continuations) and pt (packets of tso_any queues, usable
+//           only with a credit); held and mid-send queues count nothing, so a function is
+//           selected only when one of its queues can be granted.
+// Latency:  flags and credits are written the cycle after their event, work counts the cycle
+//           after that; charges and ctx_free pulses are registered on entry.
 // Handshakes: none (events come from ebt_txsched_queue; charge and ctx_free have no ready).
 module ebt_txsched_lsend
   import ebt_pkg::*;

@@ -182,11 +182,11 @@ module ebt_txsched_lsend_chk
   // counts must equal the sum of the queues' shares: held 0; mid-send 1 in pk; tso_any its
   // packets in pt; else its packets in pk. With no search or grant in flight either, every
   // function with a grantable queue must be selectable. Evaluated every fourth such cycle.
-  logic        [1:0] samp;
-  logic              quiet;
-  logic              idle;
-  logic              work_drift;
-  logic              work_hidden;
+  logic [1:0] samp;
+  logic       quiet;
+  logic       idle;
+  logic       work_drift;
+  logic       work_hidden;
 
   assign quiet = (d_v == '0) && !gc_valid;
   assign idle  = quiet && !a_valid && !b_valid && !r_valid;
