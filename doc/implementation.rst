@@ -267,14 +267,28 @@ rxdma     -623.5    see below  130,397 17,224      56     23,538
 port      +553.9    +1,080.1    11,484  2,498      23      5,057
 axi       +817.3    +817.3      39,964  6,376       0      5,330
 rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671
+txsched   not       not        -       -      -       -           cell mapping unfinished
+          finished  finished                                      (see below)
+========= ========= ========== ======= ====== ======= =========== =========================
+
+Transmit scheduler on Single-25G Compact alone (``make synth SYN_CFG=compact
+SYN_UNIT=txsched``, with the scheduler's timing changes, on the current design):
+
+========= ========= ========== ======= ====== ======= =========== =========================
+unit      WNS ps    WNS ps     cells   flops  macros  area um2    worst path after
+          synth.    buffered                                      buffering
+========= ========= ========== ======= ====== ======= =========== =========================
+txsched   +537.9    +383.5      16,170  1,397       0      1,984  work-count change to
+                                                                  ``pk``/``pt``
 ========= ========= ========== ======= ====== ======= =========== =========================
 
 rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design`` without
 ``-pre_placement``); the pre-placement figure was not finished. Not yet synthesized alone on
-Dual: txsched (the run of the design before its timing changes was still in cell mapping
-after 80 minutes), txdma, txoff, cmpl, stats, rxbuf; no unit of Compact alone. The transmit
-scheduler alone on Compact gave +280.5 ps (15,360 cells, 1,253 flops) with
-``make synth SYN_CFG=compact SYN_UNIT=txsched``.
+Dual: txsched (``make synth SYN_CFG=dual SYN_UNIT=txsched``: the run of the design before its
+timing changes was still in cell mapping after 80 minutes, the run with them was still in
+cell mapping after two hours), txdma, txoff, cmpl, stats, rxbuf. The transmit scheduler alone on
+Compact gave +280.5 ps (15,360 cells, 1,253 flops) before its timing changes and the figures
+of the table above with them.
 
 dfetch's 448 macros are its descriptor caches (1,024 queues x 16 descriptors each way) in
 128 x 64 register-file tiles; the kit's large single-port RAMs would hold them in far less

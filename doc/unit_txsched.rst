@@ -258,8 +258,9 @@ Timing and size
 
 Measured with ``make synth SYN_CFG=<compact|dual> SYN_UNIT=txsched`` (the unit alone with the
 configuration's parameters, Port 0; slow corner, 2.0 ns core clock, every port with 20 % of a
-period as input or output delay). The figures are from ``synth_report_buffered.txt``
-(after ``repair_design``); on Compact the netlist as synthesized gives the same worst slack.
+period as input or output delay). Two figures per run: the netlist as synthesized
+(``synth_report.txt``) and after ``repair_design`` fanout buffering
+(``synth_report_buffered.txt``).
 
 Changes made for 500 MHz (behaviour and the one grant per cycle unchanged; unit tests and
 the top-level runs listed under Verification):
@@ -276,26 +277,36 @@ the top-level runs listed under Verification):
   input's state reads and the per-function sum are in different cycles (one more claim, see
   "Large sends").
 
-=========================== ================ ================ ================ =============
-run                         WNS (buffered)   worst path       cells            flops
-=========================== ================ ================ ================ =============
-Compact, before the changes +280.5 ps        availability     15,360           1,253
-                                             input to ``pk``
-Compact, with the changes   +477.9 ps        ``pt`` to ``pt`` 15,991           1,397
-                                             (registered
-                                             change added)
-Dual                        not yet measured
-=========================== ================ ================ ================ =============
+=========================== ============ ============ ==================== ======= ======
+run                         WNS as       WNS after    worst path           cells   flops
+                            synthesized  buffering
+=========================== ============ ============ ==================== ======= ======
+Compact, before the changes +280.5 ps    not taken    availability input   15,360  1,253
+                                                      to ``pk``
+Compact, with the changes   +537.9 ps    +383.5 ps    registered change    16,170  1,397
+                                                      (``d_f``) or ``pt``
+                                                      to ``pt``
+Dual, with the changes      see below    see below
+=========================== ============ ============ ==================== ======= ======
 
-Dual-100G Server has not been timed yet, before or after the changes: its synthesis of the
-unit alone was still in cell mapping (abc) after 40 minutes when these figures were taken. The paths named
-by the earlier generic-gate estimate (token refill 67 levels, stage A word choice 59) are
-the ones cut above, together with the two the large-send logic added (the stage B reads
-behind the bit search and the work-count sum behind the availability input); the function
-selection into stage A (work flags, 64-input search, 64:1 range and start multiplexers, the
-start's increment and range compare) is the next to check. Before placement,
-``repair_design`` inserts no buffer (seen on dfetch's report), so a Dual report must be read
-with its high-fanout nets set aside until the flow buffers them.
+Compact with the changes was measured with ``make synth SYN_CFG=compact SYN_UNIT=txsched``
+on the design of this page (the checkers are not synthesized); area 1,983.7 um2, no macro.
+Its worst paths are the per-function work-count update: a registered change's function
+compared with every function, the sum of up to four changes and the write of ``pk`` and
+``pt`` (about 1.4 ns as synthesized, 1.6 ns after buffering). Dual was started with ``make
+synth SYN_CFG=dual SYN_UNIT=txsched`` on the same design; its state is given under
+"Dual timing" below.
+
+Dual timing
+~~~~~~~~~~~
+
+The Dual run of the unit alone spends most of its time in the flow's final cell mapping
+(abc), as the run before the changes did (still in cell mapping after 80 minutes); see the
+implementation page's unit table for the state of the latest run. The Dual paths to
+watch are those Compact does not have: the 1,024:1 reads of the count, function and epoch
+arrays behind the availability, grant and charge inputs, stage B's 32:1 word read, bit search
+and grant fan-out (``elig``, ``hold``, ``last_q``, job FIFO write), and the 64-function
+selection into stage A.
 
 Flops, Dual, one instance (from the state table above): per-queue state 20,480 (bitmaps
 5,120; count 5,120, function 6,144 and epoch 4,096 in flop banks with six combinational read
@@ -405,6 +416,41 @@ configurations (Dual seed 1: 1.00 grants per cycle with 256 queues, rate 5.09 of
 per cycle, 11 and 209 plain jobs while every context is held; Compact seed 1: 1.00 grants
 per cycle with 8 queues, rate 1.18 of 1.20); tx_basic on Dual and Compact (seed 1, 153
 frames rechecked each) and perf_tx on Dual (seed 1: 99.90 % and 99.85 % of 100 Gb/s) pass.
+
+tx_basic seed 2 on Dual (``+pkts=300``) stopped with frames pending and nothing outstanding
+on AXI with these changes. A trace of the scheduler's inputs showed every announced packet
+granted on both ports and queue 2 taken off port 0 by a ``QOP_STOP`` from qm: the queue had
+been stopped by an error. The cause was in the test's host model: cutting a packet into
+buffers, cut points bumped past the packet's end were clamped to the end, so the last
+buffers could be empty; a zero-length descriptor is ``QERR_BAD_DESC`` by the specification and
+stops the queue, and the test then waited for ring space forever. The cut points depend on
+the random stream, which the test shares with timing-dependent threads, so the changed
+scheduler timing moved this seed onto such a packet (a model of the cutting gives an empty
+buffer for about 0.5 % of multi-buffer packets of 42 to 200 bytes). The host model now pulls
+such cuts back below the end (every buffer keeps at least one byte); the scheduler's RTL was
+not changed for it.
+
+Checks added against this class of fault (``ebt_txsched_lsend_chk``, ``ebt_txsched_chk``,
+bound in the unit tests and at the top level):
+
+* a shadow packet count per queue (announcements minus packet grants, cleared by a
+  configuration) against the count array's zero flags, and the eligibility bit set for every
+  enabled queue with packets except in the two cycles after its grant (a bit cleared and
+  never set again leaves a queue that is never granted);
+* when no work-count change is in flight, each function's ``pk`` and ``pt`` equal the sum of
+  its queues' shares from the shadow counts and the queues' large-send state (a lost or
+  doubled change is a count that drifts from the queues' real packets), and, with no search
+  in flight, a function with a grantable queue is selectable;
+* bounded wait: while a function that is on, within its rate and with unclaimed work can be
+  selected (a credit and job FIFO room free), a grant follows within 16,384 cycles.
+
+The unit tests now run from a random initial state of every flop (as the top-level runs do).
+Planted faults (Dual, seed 1, each on a copy): an availability's work-count change dropped
+when it meets a grant's change of the same function fails the test at cycle 430 (the
+work-share check: function 0 counted 46 packets, its queues held 79); the re-set after a
+grant without the availability that arrives in its cycle is not caught (the test's
+availability events never arrive in that cycle, as noted below), so the eligibility check
+is exercised only by the top-level runs there.
 
 Not tested at unit level: search misses
 from inconsistent queue ranges, token saturation limits, timing and area.

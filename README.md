@@ -221,10 +221,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    dfetch, rxparse, rxdma +37 ps, port, axi, rxclass), but on the design before the
    large-send and reset changes; txsched, txdma, txoff, cmpl, stats and rxbuf of Dual and every
    unit of Compact alone are not measured yet. The scheduler's timing changes (three-step
-   token refill, look-ahead word choice, full grantable bitmap, registered work counts; Compact
-   txsched +280 ps to +478 ps) were backed out because with them tx_basic seed 2 on Dual
-   stops with 30 frames pending and no AXI request outstanding; the token refill and the
-   stage A word choice remain the expected deep paths.
+   token refill, look-ahead word choice, full grantable bitmap, registered work counts) are in:
+   Compact txsched alone +537.9 ps as synthesized, +383.5 ps after buffering; Dual txsched
+   alone not yet measured (its synthesis spends over an hour in cell mapping). The tx_basic
+   seed 2 stop seen with them was the host model cutting a packet into an empty last buffer
+   (a zero-length descriptor stops the queue), now fixed; the TX rows above were measured
+   before the timing changes went in.
 9. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
    write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
    floods can overflow the port FIFO (refused floods drop at full rate).
