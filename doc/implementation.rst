@@ -286,7 +286,7 @@ rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design
 ``-pre_placement``); the pre-placement figure was not finished. Not yet synthesized alone on
 Dual: txsched (``make synth SYN_CFG=dual SYN_UNIT=txsched``: the run of the design before its
 timing changes was still in cell mapping after 80 minutes, the run with them was still in
-cell mapping after two hours), txdma, txoff, cmpl, stats, rxbuf. The transmit scheduler alone on
+cell mapping after 1 hour 55 minutes, when it was reported), txdma, txoff, cmpl, stats, rxbuf. The transmit scheduler alone on
 Compact gave +280.5 ps (15,360 cells, 1,253 flops) before its timing changes and the figures
 of the table above with them.
 
