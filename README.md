@@ -225,8 +225,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    Compact txsched alone +537.9 ps as synthesized, +383.5 ps after buffering; Dual txsched
    alone not yet measured (its synthesis spends over an hour in cell mapping). The tx_basic
    seed 2 stop seen with them was the host model cutting a packet into an empty last buffer
-   (a zero-length descriptor stops the queue), now fixed; the TX rows above were measured
-   before the timing changes went in.
+   (a zero-length descriptor stops the queue), now fixed (the run passes); the TX rows above
+   were measured before the timing changes went in.
 9. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
    write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
    floods can overflow the port FIFO (refused floods drop at full rate).
