@@ -446,10 +446,9 @@ bound in the unit tests and at the top level):
 
 The unit tests now run from a random initial state of every flop (as the top-level runs do).
 Run with the checks and the host-model correction: both unit tests (``make test-unit``, seed
-1), tx_basic on Dual seed 1 (153 frames rechecked) and seeds 2 and 3 with ``+pkts=300``
+1), tx_basic on Dual seed 1 (153 frames rechecked) and seeds 2 to 6 with ``+pkts=300``
 (303 frames rechecked each, no assertion) and tx_basic on Compact seeds 1-3 (153 frames
-each) pass; the other Dual top-level runs (tx_basic seeds 4-6, tx_rate, tx_tso_rand,
-perf_tx, flr_random) and tx_rate and tx_tso_rand on Compact were not run on this version.
+each) pass; tx_rate, tx_tso_rand, perf_tx and flr_random were not run on this version.
 Planted faults (Dual, seed 1, each on a copy): an availability's work-count change dropped
 when it meets a grant's change of the same function fails the test at cycle 430 (the
 work-share check: function 0 counted 46 packets, its queues held 79); the re-set after a
