@@ -547,7 +547,19 @@ axi       +817.3    +817.3      39,964  6,376       0      5,330
 rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671
 txsched   not       not        -       -      -       -           cell mapping unfinished
           finished  finished                                      (see below)
+cmpl      -311.9    -158.2     123,007 19,583      68      36,031  combining tag compare
+                                                                  (skid FIFO read pointer
+                                                                  to line bank write address)
+stats     +122.9    +46.8      179,378 28,943      77      44,899
 ========= ========= ========== ======= ====== ======= =========== =========================
+
+The cmpl and stats rows were measured with ``make synth-units SYN_CFG=dual SYN_UNITS="cmpl
+stats rxbuf txdma txoff txsched"`` on the design before the RAM mapping's area rule, the
+receive parser's window change, the scheduler's timing changes, the receive DMA writer's
+write slots, the function error counts and the RX buffer use registers; rxbuf, txdma and
+txoff of that run had not finished when these figures were taken. The cmpl path is the
+combining stage's tag compare of the next completion against all 64 open lines, feeding the
+line banks' write address in the same cycle.
 
 Transmit scheduler on Single-25G Compact alone (``make synth SYN_CFG=compact
 SYN_UNIT=txsched``, with the scheduler's timing changes, on the current design):
@@ -583,6 +595,36 @@ this page (their mapping follows the same wrappers): txdma's send descriptors pe
 (``ebt_ram_1r1w``, 80 bits x 512 rows on Dual, 32 on Compact), txoff's header templates per
 port (``ebt_ram_1r1w``, 512 bits x 64 rows on Dual, 128 x 16 on Compact) and the SAV table
 (``ebt_ram_1r1w``, 250 bits x 64 rows, one copy per port and one for register reads on Dual).
+
+Units of Single-25G Compact alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-units SYN_CFG=compact`` on the same earlier state as the cmpl and stats rows
+above (before the RAM mapping's area rule and the other changes listed there); the scheduler
+row is before its timing changes (with them: the table above). Both figures at the slow
+corner, ideal clocks, as for Dual; every unit meets the 2.0 ns core clock, and port meets the
+3.2 ns port clock.
+
+========= ========= ========== ======= ====== ======= ===========
+unit      WNS ps    WNS ps     cells   flops  macros  area um2
+          synth.    buffered
+========= ========= ========== ======= ====== ======= ===========
+regs      +1,083.0  +1,042.1     4,521    512       0        568
+fm        +1,035.8  +959.4      22,670  4,782       0      3,500
+qm        +688.9    +596.5      43,525  7,801       5      6,432
+dfetch    +563.3    +383.9      84,154 14,886       2     12,018
+txsched   +280.5    +140.1      15,360  1,253       0      1,860
+txdma     +691.9    +663.5      59,770 10,772       8     10,464
+txoff     +412.0    +386.3     162,237 17,977       8     22,381
+rxparse   +854.2    +756.9      67,236 14,592      13     11,126
+rxclass   +852.7    +817.7      57,902  8,310       0      8,132
+rxbuf     +476.8    +415.4      44,504  8,115      12     13,856
+rxdma     +583.2    +611.7      44,044  8,371       0      6,148
+cmpl      +625.9    +585.9      64,357 12,554       4      9,430
+stats     +297.4    +233.3      77,117 13,973       0     10,771
+axi       +901.2    +872.0      11,590  1,968       0      1,579
+port      +662.3    +1,100.0    15,011  2,797       3      2,887
+========= ========= ========== ======= ====== ======= ===========
 
 Compact, whole block
 ~~~~~~~~~~~~~~~~~~~~
