@@ -46,7 +46,9 @@ p1     modify and write back; the word is forwarded from the previous cycle's wr
        counts for moderation; other epochs and disabled queues are discarded.
 p2     entry offset in the ring, low 20 bits of the line address
 p3     upper bits of the 64-byte line address
-w0     combining (from the skid FIFO)
+wl     tag lookup: the skid FIFO's head key compared with every open line; the hit vector
+       is registered with the operation into the w0 register
+w0     combining (from the w0 register)
 f0     pick one line to flush; read its four entry banks
 f1     the line's entries to the burst queue; AW and W follow
 ====== ======================================================================================
@@ -75,6 +77,25 @@ matching line, if any, is closed and flushed first). A line leaves when:
 - the flush timer expires (two steps of 128 cycles: 128 to 256 cycles after the line opened);
 - the write path is idle (burst queue empty and nothing entering it), so an idle block adds
   no latency.
+
+Lookup stage and its hazard rule. The tag compare (the incoming key against the 64 line
+tags on Dual) is done at wl, in the cycle the operation leaves the skid FIFO, and its hit
+vector is registered; w0 uses only registered inputs for the hit. Between the compare in
+cycle t and its use at w0 in t+1 the lines can change in two ways only, both handled without
+a bubble:
+
+- a line stops being live (flushed at f0, or closed by w0 when a completion opens the next
+  line of its queue): the registered vector is masked with the current live bits at w0;
+- the operation at w0 in cycle t opens a line (the only way a line opens): its key is
+  compared with the key leaving the FIFO in t (one compare), and if equal and w0 opened a
+  line, that line is added to the vector at t+1 (forwarding).
+
+A line's tag changes only when it is opened, which needs it not valid, so a registered hit
+is never a stale tag. An operation stalled at w0 (no free line, or an interrupt with no room
+in its wait FIFO) keeps its corrected vector; nothing opens a line while w0 is stalled.
+Consecutive completions of one queue therefore still take one cycle each at w0. The lookup
+adds one cycle to the latency of every completion and interrupt; the skid FIFO credit is
+unchanged (the w0 register only adds room).
 
 Forced lines go first, then expired ones, then idle flushes. Lines of one queue leave in ring
 order: a line opened while an older line of its queue is still waiting is held until that one

@@ -1,15 +1,15 @@
 // ebt_cmpl_wc: write-combining lines of cmpl.
 // Function: Cfg.wc_lines open 64-byte lines keyed by queue (tag CAM and metadata in flops,
-//           entry data in four 128-bit bank RAMs, one per slot). w0 takes one operation per
-//           cycle from the skid FIFO: a completion joins its queue's line or opens a free
-//           one; an interrupt fire attaches to the queue's open line (forcing its flush) or,
+//           entry data in four 128-bit bank RAMs, one per slot). wl compares the skid FIFO
+//           head's key with every tag and registers the hit vector with the operation; w0
+//           takes one operation per cycle: a completion joins its queue's line or opens one; an interrupt fire attaches to the queue's open line (forcing its flush) or,
 //           with no open line, waits for every completion burst issued so far. f0 picks one
 //           line to flush per cycle: forced (full, ring end, interrupt, drain, eviction) first,
 //           then expired (flush timer 128..256 cycles), then any line while the write path
 //           is idle; f1 hands the line's entries to the write path. A completion or an
 //           interrupt of a function in function-level reset is dropped at w0 (it has not
 //           reached AXI); lines already holding its entries still flush.
-// Latency:  skid FIFO push at t, w0 at t+1; idle block: flush at w0+1, burst at w0+2.
+// Latency:  skid FIFO push at t, wl at t+1, w0 at t+2; idle: flush at w0+1, burst at w0+2.
 // Handshakes: skid FIFO in has no ready (credited by the caller); flush_take when
 //           issue_ok; MSI waits pushed without ready (credited by ebt_cmpl_msi).
 module ebt_cmpl_wc
@@ -61,10 +61,13 @@ module ebt_cmpl_wc
   end
 
   // -------------------------------------------------------------- skid FIFO
-  logic          head_valid;
+  logic          skid_valid;
+  ebt_cmpl_wop_t skid_head;
+  logic          skid_pop;
+  logic          skid_in_ready;
+  logic          head_valid;  // w0 register holds an operation
   ebt_cmpl_wop_t head;
   logic          head_pop;
-  logic          skid_in_ready;
 
   ebt_fifo #(
     .Width($bits(ebt_cmpl_wop_t)),
@@ -75,9 +78,9 @@ module ebt_cmpl_wc
     .in_valid  (in_valid),
     .in_ready  (skid_in_ready),
     .in_data   (in_wop),
-    .out_valid (head_valid),
-    .out_ready (head_pop),
-    .out_data  (head),
+    .out_valid (skid_valid),
+    .out_ready (skid_pop),
+    .out_data  (skid_head),
     .fifo_count(skid_count)
   );
 
@@ -170,9 +173,55 @@ module ebt_cmpl_wc
   logic          w0_evict;
   logic [LW-1:0] w0_line;
 
+  // wl: the skid FIFO head's tag is compared with every line here, one cycle before w0, and
+  // the hit vector is registered with the operation. Between the compare (cycle t) and its
+  // use at w0 (t+1) a line can only stop being live (flush, close: masked with tag_live at
+  // w0) or be opened by the operation that was at w0 in cycle t; that one is forwarded: its
+  // key is compared with the incoming key (wl_keq) and, if it opened a line, the line is
+  // added at w0. An operation held at w0 (stall) keeps its corrected vector; nothing opens a
+  // line while w0 is stalled, so the vector stays exact.
+  logic [NL-1:0] wl_vec;
+  logic          wl_keq;
+  logic [NL-1:0] hit_q;
+  logic          hit_fresh_q;  // loaded from the FIFO in the previous cycle
+  logic          hit_keq_q;  // its key equals the operation then at w0
+  logic          alloc_q;  // the previous cycle's w0 opened a line
+  logic [LW-1:0] alloc_line_q;
+  logic [NL-1:0] alloc_fwd;
+
+  assign skid_pop = skid_valid && (!head_valid || head_pop);
+  assign wl_keq   = (skid_head.key == head.key);
+
   always_comb begin
     for (int l = 0; l < NL; l++) begin
-      hit_vec[l] = tag_live[l] && (tag_key[l] == head.key);
+      wl_vec[l]    = tag_live[l] && (tag_key[l] == skid_head.key);
+      alloc_fwd[l] = hit_fresh_q && hit_keq_q && alloc_q && (alloc_line_q == LW'(l));
+      hit_vec[l]   = tag_live[l] && (hit_q[l] || alloc_fwd[l]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid  <= 1'b0;
+      hit_fresh_q <= 1'b0;
+      alloc_q     <= 1'b0;
+    end else begin
+      head_valid  <= skid_pop || (head_valid && !head_pop);
+      hit_fresh_q <= skid_pop;
+      alloc_q     <= head_pop && w0_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_pop) begin
+      head      <= skid_head;
+      hit_q     <= wl_vec;
+      hit_keq_q <= wl_keq;
+    end else if (head_valid) begin
+      hit_q <= hit_vec;
+    end
+    if (head_pop && w0_alloc) begin
+      alloc_line_q <= free_line;
     end
   end
 
