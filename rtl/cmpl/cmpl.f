@@ -9,4 +9,5 @@ rtl/cmpl/ebt_cmpl.sv
 rtl/cmpl/ebt_cmpl_chk.sv
 rtl/cmpl/ebt_cmpl_sub_chk.sv
 rtl/cmpl/ebt_cmpl_fscrub_chk.sv
+rtl/cmpl/ebt_cmpl_wc_chk.sv
 rtl/cmpl/ebt_cmpl_bind.sv

@@ -31,3 +31,17 @@ bind ebt_cmpl_fscrub ebt_cmpl_fscrub_chk u_fscrub_chk (
   .*,
   .fx_state(fx_state)
 );
+
+bind ebt_cmpl_wc ebt_cmpl_wc_chk #(
+  .NL(NL)
+) u_wc_chk (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .head_valid(head_valid),
+  .head_pop  (head_pop),
+  .skid_pop  (skid_pop),
+  .head_key  (head.key),
+  .tag_live  (tag_live),
+  .tag_key   (tag_key),
+  .hit_vec   (hit_vec)
+);

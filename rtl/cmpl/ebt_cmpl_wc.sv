@@ -254,7 +254,19 @@ module ebt_cmpl_wc
 
   // A line flushed in this cycle no longer takes entries or interrupts.
   assign eff_hit    = hit_found && !(flush_take && (fsel_line == hit_line));
-  assign addr_match = (line_addr[hit_line] == head.line_addr);
+  // A queue has at most one live line, so hit_vec is one-hot or zero (checked in
+  // ebt_cmpl_wc_chk): the hit line's address is an AND-OR select in parallel with the
+  // encoder, not a multiplexer behind it.
+  logic [CM_BASE_W-1:0] hit_addr;
+
+  always_comb begin
+    hit_addr = '0;
+    for (int l = 0; l < NL; l++) begin
+      hit_addr = hit_addr | ({CM_BASE_W{hit_vec[l]}} & line_addr[l]);
+    end
+  end
+
+  assign addr_match = (hit_addr == head.line_addr);
 
   logic w0_flr_drop;
   assign w0_flr_drop = head_valid && (head.place || head.fire)
