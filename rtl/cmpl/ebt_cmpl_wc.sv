@@ -253,7 +253,7 @@ module ebt_cmpl_wc
   );
 
   // A line flushed in this cycle no longer takes entries or interrupts.
-  assign eff_hit    = hit_found && !(flush_take && (fsel_line == hit_line));
+  assign eff_hit = hit_found && !(flush_take && (fsel_line == hit_line));
   // A queue has at most one live line, so hit_vec is one-hot or zero (checked in
   // ebt_cmpl_wc_chk): the hit line's address is an AND-OR select in parallel with the
   // encoder, not a multiplexer behind it.

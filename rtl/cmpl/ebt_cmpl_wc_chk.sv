@@ -17,7 +17,7 @@ module ebt_cmpl_wc_chk
   input logic                skid_pop,
   input logic [CM_KEY_W-1:0] head_key,
   input logic [      NL-1:0] tag_live,
-  input logic [CM_KEY_W-1:0] tag_key [NL],
+  input logic [CM_KEY_W-1:0] tag_key   [NL],
   input logic [      NL-1:0] hit_vec
 );
 
@@ -34,6 +34,5 @@ module ebt_cmpl_wc_chk
   a_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> $onehot0(hit_vec));
   a_w0_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    skid_pop |-> !head_valid || head_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) skid_pop |-> !head_valid || head_pop);
 endmodule
