@@ -59,7 +59,8 @@ timer, producer index, armed, completions since the last interrupt, timer runnin
 cmpl keeps the enable epoch through a disable or stop, so the queue's in-flight work still
 completes. Both RAMs are cleared in the 2 x ``num_txq`` cycles after reset.
 
-Latency: completion request to AW on an idle block is 9 cycles (measured; budget 12).
+Latency: completion request to AW on an idle block is 10 cycles (measured; budget 12), one
+of them the tag lookup wl.
 
 Write combining
 ---------------
@@ -229,7 +230,7 @@ and moderation written from the host programming model. Checked:
 - completion write error reported once with the queue and an index of the failing burst; MSI
   write error reported with the function;
 - drain not acknowledged while completions are held, acknowledged after all their responses;
-- idle latency (9 cycles), sustained acceptance (1.000 per cycle Dual), 169 M/s with
+- idle latency (10 cycles), sustained acceptance (1.000 per cycle Dual), 169 M/s with
   200-cycle responses on Dual.
 
 Seeds 1 to 4 pass on both configurations with the re-arm rule and reset steps (seeds 5 to 8
