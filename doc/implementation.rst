@@ -267,13 +267,24 @@ rxdma     -623.5    see below  130,397 17,224      56     23,538
 port      +553.9    +1,080.1    11,484  2,498      23      5,057
 axi       +817.3    +817.3      39,964  6,376       0      5,330
 rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671
+cmpl      -311.9    -158.2     123,007 19,583      68     36,031  tag compare to bank waddr
 ========= ========= ========== ======= ====== ======= =========== =========================
+
+cmpl's row is the design before the combining stage's tag lookup moved one stage ahead of w0
+(the skid FIFO's read pointer, its read multiplexer, the key compared with all 64 line tags,
+the hit line and the bank RAMs' write address in one cycle). With the lookup stage
+(``make synth SYN_CFG=dual SYN_UNIT=cmpl``) the Dual figures are not yet measured: the run
+had not finished when this page was written. On Compact, ``make synth SYN_CFG=compact
+SYN_UNIT=cmpl`` with the lookup stage gives +714.7 ps as synthesized and +629.2 ps after
+fanout buffering (TNS 0), 64,943 cells (71,135 buffered), 12,787 flops, 4 macros, area
+9,545 um2; its worst path is in the MSI engine (the wait FIFO's read pointer to the vector
+RAM's chip enable), not in the combining stage.
 
 rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design`` without
 ``-pre_placement``); the pre-placement figure was not finished. Not yet synthesized alone on
 Dual: txsched (the run of the design before its timing changes was still in cell mapping
-after 80 minutes), txdma, txoff, cmpl, stats, rxbuf; no unit of Compact alone. The transmit
-scheduler alone on Compact gave +280.5 ps (15,360 cells, 1,253 flops) with
+after 80 minutes), txdma, txoff, stats, rxbuf; of Compact only txsched and cmpl alone. The
+transmit scheduler alone on Compact gave +280.5 ps (15,360 cells, 1,253 flops) with
 ``make synth SYN_CFG=compact SYN_UNIT=txsched``.
 
 dfetch's 448 macros are its descriptor caches (1,024 queues x 16 descriptors each way) in

@@ -252,5 +252,13 @@ Not done or not tested
   by the test.
 - The state RAM is read and written every cycle: if the synthesis mapping of a large
   ``ebt_ram_1r1w`` uses single-port banks, its conflict rule must allow that.
-- w0 is the longest path (64-entry CAM, priority encoders, line address compare); no timing
-  run yet. No coverage run, no formal proof.
+- Timing: the tag compare is at wl, ahead of w0 (see Write combining). Before that change
+  ``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gave -311.9 ps as synthesized and -158.2 ps after
+  fanout buffering, the worst path from the skid FIFO's read pointer through the tag compare
+  and hit line to the bank RAMs' write address. With the lookup stage, Compact
+  (``make synth SYN_CFG=compact SYN_UNIT=cmpl``) gives +714.7 ps as synthesized and +629.2 ps
+  buffered, worst path in the MSI engine; the Dual figure is not yet measured. w0 still holds
+  the priority encoder, the line address compare and the metadata update of the hit line.
+- The lookup's hazard rule is checked by an assertion (the corrected hit vector against a
+  direct compare at w0); a planted fault with the forwarding removed is caught by it. No
+  coverage run, no formal proof.
