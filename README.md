@@ -166,7 +166,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,181 cycles (read data in ready order); 1,442 with beat-interleaved read data (known issue 2) | `make test`, perf_tso; tx_tso (known failure) |
 | Large send: the rest at line rate (>= 98% of 100 Gb/s) | 93.28% over the 45 segments: missed (known issue 1) | `make test`, perf_tso (known failure) |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
-| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 68 cycles (Compact 73) | `make test`, rx_latency |
+| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 74) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.31 / 28.51 / 57.18% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.7% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 2,495 of 5,000 320-byte frames dropped | `make test`, perf_rx on Compact (known failure) |
