@@ -272,9 +272,11 @@ cmpl      -311.9    -158.2     123,007 19,583      68     36,031  tag compare to
 
 cmpl's row is the design before the combining stage's tag lookup moved one stage ahead of w0
 (the skid FIFO's read pointer, its read multiplexer, the key compared with all 64 line tags,
-the hit line and the bank RAMs' write address in one cycle). With the lookup stage
-(``make synth SYN_CFG=dual SYN_UNIT=cmpl``) the Dual figures are not yet measured: the run
-had not finished when this page was written. On Compact, ``make synth SYN_CFG=compact
+the hit line and the bank RAMs' write address in one cycle). With the lookup stage,
+``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gives +106.4 ps as synthesized (TNS 0), 122,688
+cells, 19,885 flops, 68 macros, area 36,115 um2; the worst path is now the state pipeline's
+reset-clear flag to the state RAM's write address (an unbuffered fanout); the figure after
+fanout buffering of that run was not finished when this page was written. On Compact, ``make synth SYN_CFG=compact
 SYN_UNIT=cmpl`` with the lookup stage gives +714.7 ps as synthesized and +629.2 ps after
 fanout buffering (TNS 0), 64,943 cells (71,135 buffered), 12,787 flops, 4 macros, area
 9,545 um2; its worst path is in the MSI engine (the wait FIFO's read pointer to the vector

@@ -257,7 +257,8 @@ Not done or not tested
   fanout buffering, the worst path from the skid FIFO's read pointer through the tag compare
   and hit line to the bank RAMs' write address. With the lookup stage, Compact
   (``make synth SYN_CFG=compact SYN_UNIT=cmpl``) gives +714.7 ps as synthesized and +629.2 ps
-  buffered, worst path in the MSI engine; the Dual figure is not yet measured. w0 still holds
+  buffered, worst path in the MSI engine; Dual gives +106.4 ps as synthesized (TNS 0),
+  worst path the state RAM's reset-clear write address; its buffered figure is not measured. w0 still holds
   the priority encoder, the line address compare and the metadata update of the hit line.
 - The lookup's hazard rule is checked by an assertion (the corrected hit vector against a
   direct compare at w0); a planted fault with the forwarding removed is caught by it. No
