@@ -268,6 +268,8 @@ port      +553.9    +1,080.1    11,484  2,498      23      5,057
 axi       +817.3    +817.3      39,964  6,376       0      5,330
 rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671
 cmpl      -311.9    -158.2     123,007 19,583      68     36,031  tag compare to bank waddr
+cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  register request to MSI
+                                                                  vector RAM enable
 ========= ========= ========== ======= ====== ======= =========== =========================
 
 cmpl's row is the design before the combining stage's tag lookup moved one stage ahead of w0
@@ -275,8 +277,8 @@ cmpl's row is the design before the combining stage's tag lookup moved one stage
 the hit line and the bank RAMs' write address in one cycle). With the lookup stage,
 ``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gives +106.4 ps as synthesized (TNS 0), 122,688
 cells, 19,885 flops, 68 macros, area 36,115 um2; the worst path is now the state pipeline's
-reset-clear flag to the state RAM's write address (an unbuffered fanout); the figure after
-fanout buffering of that run was not finished when this page was written. On Compact, ``make synth SYN_CFG=compact
+reset-clear flag to the state RAM's write address (an unbuffered fanout); after fanout buffering +272.7 ps (TNS 0), the worst path from
+the register request input to the MSI vector RAM's chip enable (row ``cmpl wl``). On Compact, ``make synth SYN_CFG=compact
 SYN_UNIT=cmpl`` with the lookup stage gives +714.7 ps as synthesized and +629.2 ps after
 fanout buffering (TNS 0), 64,943 cells (71,135 buffered), 12,787 flops, 4 macros, area
 9,545 um2; its worst path is in the MSI engine (the wait FIFO's read pointer to the vector

@@ -258,7 +258,8 @@ Not done or not tested
   and hit line to the bank RAMs' write address. With the lookup stage, Compact
   (``make synth SYN_CFG=compact SYN_UNIT=cmpl``) gives +714.7 ps as synthesized and +629.2 ps
   buffered, worst path in the MSI engine; Dual gives +106.4 ps as synthesized (TNS 0),
-  worst path the state RAM's reset-clear write address; its buffered figure is not measured. w0 still holds
+  and +272.7 ps after fanout buffering (TNS 0), worst path the register request input to
+  the MSI vector RAM's chip enable. w0 still holds
   the priority encoder, the line address compare and the metadata update of the hit line.
 - The lookup's hazard rule is checked by an assertion (the corrected hit vector against a
   direct compare at w0); a planted fault with the forwarding removed is caught by it. No
