@@ -547,38 +547,31 @@ axi       +817.3    +817.3      39,964  6,376       0      5,330
 rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671
 txsched   not       not        -       -      -       -           cell mapping unfinished
           finished  finished                                      (see below)
-cmpl      -311.9    -158.2     123,007 19,583      68      36,031  combining tag compare
-                                                                  (skid FIFO read pointer
-                                                                  to line bank write address)
+cmpl      -311.9    -158.2     123,007 19,583      68     36,031  tag compare to bank waddr
+cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  register request to MSI
+                                                                  vector RAM enable
 stats     +122.9    +46.8      179,378 28,943      77      44,899
-========= ========= ========== ======= ====== ======= =========== =========================
+========= ========= ========== ======= ====== ======= =========== =========================== ========= ========== ======= ====== ======= =========== =========================
 
-The cmpl and stats rows were measured with ``make synth-units SYN_CFG=dual SYN_UNITS="cmpl
-stats rxbuf txdma txoff txsched"`` on the design before the RAM mapping's area rule, the
-receive parser's window change, the scheduler's timing changes, the receive DMA writer's
-write slots, the function error counts and the RX buffer use registers; rxbuf, txdma and
-txoff of that run had not finished when these figures were taken. The cmpl path is the
-combining stage's tag compare of the next completion against all 64 open lines, feeding the
-line banks' write address in the same cycle.
-
-Transmit scheduler on Single-25G Compact alone (``make synth SYN_CFG=compact
-SYN_UNIT=txsched``, with the scheduler's timing changes, on the current design):
-
-========= ========= ========== ======= ====== ======= =========== =========================
-unit      WNS ps    WNS ps     cells   flops  macros  area um2    worst path after
-          synth.    buffered                                      buffering
-========= ========= ========== ======= ====== ======= =========== =========================
-txsched   +537.9    +383.5      16,170  1,397       0      1,984  work-count change to
-                                                                  ``pk``/``pt``
-========= ========= ========== ======= ====== ======= =========== =========================
+cmpl's row is the design before the combining stage's tag lookup moved one stage ahead of w0
+(the skid FIFO's read pointer, its read multiplexer, the key compared with all 64 line tags,
+the hit line and the bank RAMs' write address in one cycle). With the lookup stage,
+``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gives +106.4 ps as synthesized (TNS 0), 122,688
+cells, 19,885 flops, 68 macros, area 36,115 um2; the worst path is now the state pipeline's
+reset-clear flag to the state RAM's write address (an unbuffered fanout); after fanout buffering +272.7 ps (TNS 0), the worst path from
+the register request input to the MSI vector RAM's chip enable (row ``cmpl wl``). On Compact, ``make synth SYN_CFG=compact
+SYN_UNIT=cmpl`` with the lookup stage gives +714.7 ps as synthesized and +629.2 ps after
+fanout buffering (TNS 0), 64,943 cells (71,135 buffered), 12,787 flops, 4 macros, area
+9,545 um2; its worst path is in the MSI engine (the wait FIFO's read pointer to the vector
+RAM's chip enable), not in the combining stage.
 
 rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design`` without
 ``-pre_placement``); the pre-placement figure was not finished. Not yet synthesized alone on
 Dual: txsched (``make synth SYN_CFG=dual SYN_UNIT=txsched``: the run of the design before its
 timing changes was still in cell mapping after 80 minutes, the run with them was still in
-cell mapping after 1 hour 55 minutes, when it was reported), txdma, txoff, cmpl, stats, rxbuf. The transmit scheduler alone on
-Compact gave +280.5 ps (15,360 cells, 1,253 flops) before its timing changes and the figures
-of the table above with them.
+cell mapping after 1 hour 55 minutes, when it was reported), txdma, txoff, rxbuf. The
+transmit scheduler alone on Compact gave +280.5 ps (15,360 cells, 1,253 flops) before its
+timing changes and the figures of the table above with them.
 
 dfetch's 448 macros are its descriptor caches (1,024 queues x 16 descriptors each way) in
 128 x 64 register-file tiles. By the LEF sizes that tile is the densest macro of the kit

@@ -46,7 +46,9 @@ p1     modify and write back; the word is forwarded from the previous cycle's wr
        counts for moderation; other epochs and disabled queues are discarded.
 p2     entry offset in the ring, low 20 bits of the line address
 p3     upper bits of the 64-byte line address
-w0     combining (from the skid FIFO)
+wl     tag lookup: the skid FIFO's head key compared with every open line; the hit vector
+       is registered with the operation into the w0 register
+w0     combining (from the w0 register)
 f0     pick one line to flush; read its four entry banks
 f1     the line's entries to the burst queue; AW and W follow
 ====== ======================================================================================
@@ -57,7 +59,8 @@ timer, producer index, armed, completions since the last interrupt, timer runnin
 cmpl keeps the enable epoch through a disable or stop, so the queue's in-flight work still
 completes. Both RAMs are cleared in the 2 x ``num_txq`` cycles after reset.
 
-Latency: completion request to AW on an idle block is 9 cycles (measured; budget 12).
+Latency: completion request to AW on an idle block is 10 cycles (measured; budget 12), one
+of them the tag lookup wl.
 
 Write combining
 ---------------
@@ -75,6 +78,25 @@ matching line, if any, is closed and flushed first). A line leaves when:
 - the flush timer expires (two steps of 128 cycles: 128 to 256 cycles after the line opened);
 - the write path is idle (burst queue empty and nothing entering it), so an idle block adds
   no latency.
+
+Lookup stage and its hazard rule. The tag compare (the incoming key against the 64 line
+tags on Dual) is done at wl, in the cycle the operation leaves the skid FIFO, and its hit
+vector is registered; w0 uses only registered inputs for the hit. Between the compare in
+cycle t and its use at w0 in t+1 the lines can change in two ways only, both handled without
+a bubble:
+
+- a line stops being live (flushed at f0, or closed by w0 when a completion opens the next
+  line of its queue): the registered vector is masked with the current live bits at w0;
+- the operation at w0 in cycle t opens a line (the only way a line opens): its key is
+  compared with the key leaving the FIFO in t (one compare), and if equal and w0 opened a
+  line, that line is added to the vector at t+1 (forwarding).
+
+A line's tag changes only when it is opened, which needs it not valid, so a registered hit
+is never a stale tag. An operation stalled at w0 (no free line, or an interrupt with no room
+in its wait FIFO) keeps its corrected vector; nothing opens a line while w0 is stalled.
+Consecutive completions of one queue therefore still take one cycle each at w0. The lookup
+adds one cycle to the latency of every completion and interrupt; the skid FIFO credit is
+unchanged (the w0 register only adds room).
 
 Forced lines go first, then expired ones, then idle flushes. Lines of one queue leave in ring
 order: a line opened while an older line of its queue is still waiting is held until that one
@@ -208,7 +230,7 @@ and moderation written from the host programming model. Checked:
 - completion write error reported once with the queue and an index of the failing burst; MSI
   write error reported with the function;
 - drain not acknowledged while completions are held, acknowledged after all their responses;
-- idle latency (9 cycles), sustained acceptance (1.000 per cycle Dual), 169 M/s with
+- idle latency (10 cycles), sustained acceptance (1.000 per cycle Dual), 169 M/s with
   200-cycle responses on Dual.
 
 Seeds 1 to 4 pass on both configurations with the re-arm rule and reset steps (seeds 5 to 8
@@ -230,5 +252,15 @@ Not done or not tested
   by the test.
 - The state RAM is read and written every cycle: if the synthesis mapping of a large
   ``ebt_ram_1r1w`` uses single-port banks, its conflict rule must allow that.
-- w0 is the longest path (64-entry CAM, priority encoders, line address compare); no timing
-  run yet. No coverage run, no formal proof.
+- Timing: the tag compare is at wl, ahead of w0 (see Write combining). Before that change
+  ``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gave -311.9 ps as synthesized and -158.2 ps after
+  fanout buffering, the worst path from the skid FIFO's read pointer through the tag compare
+  and hit line to the bank RAMs' write address. With the lookup stage, Compact
+  (``make synth SYN_CFG=compact SYN_UNIT=cmpl``) gives +714.7 ps as synthesized and +629.2 ps
+  buffered, worst path in the MSI engine; Dual gives +106.4 ps as synthesized (TNS 0),
+  and +272.7 ps after fanout buffering (TNS 0), worst path the register request input to
+  the MSI vector RAM's chip enable. w0 still holds
+  the priority encoder, the line address compare and the metadata update of the hit line.
+- The lookup's hazard rule is checked by an assertion (the corrected hit vector against a
+  direct compare at w0); a planted fault with the forwarding removed is caught by it. No
+  coverage run, no formal proof.

@@ -170,7 +170,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,097 cycles (ready reads answered whole, in any order); 1,109 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
 | Large send: the rest at line rate (>= 98% of 100 Gb/s) | 100.10% over the 45 segments | `make test`, perf_tso |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
-| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 68 cycles (Compact 73) | `make test`, rx_latency |
+| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 74) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.28 / 28.55 / 57.17% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.5% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 6); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
