@@ -551,7 +551,24 @@ cmpl      -311.9    -158.2     123,007 19,583      68     36,031  tag compare to
 cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  register request to MSI
                                                                   vector RAM enable
 stats     +122.9    +46.8      179,378 28,943      77      44,899
-========= ========= ========== ======= ====== ======= =========== =========================== ========= ========== ======= ====== ======= =========== =========================
+========= ========= ========== ======= ====== ======= =========== =========================
+
+The first cmpl row and the stats row were measured with ``make synth-units SYN_CFG=dual
+SYN_UNITS="cmpl stats rxbuf txdma txoff txsched"`` on the design before the RAM mapping's
+area rule, the receive parser's window change, the scheduler's timing changes, the receive
+DMA writer's write slots, the function error counts and the RX buffer use registers; rxbuf,
+txdma and txoff of that run had not finished when these figures were taken.
+
+Transmit scheduler on Single-25G Compact alone (``make synth SYN_CFG=compact
+SYN_UNIT=txsched``, with the scheduler's timing changes, on the current design):
+
+========= ========= ========== ======= ====== ======= =========== =========================
+unit      WNS ps    WNS ps     cells   flops  macros  area um2    worst path after
+          synth.    buffered                                      buffering
+========= ========= ========== ======= ====== ======= =========== =========================
+txsched   +537.9    +383.5      16,170  1,397       0      1,984  work-count change to
+                                                                  ``pk``/``pt``
+========= ========= ========== ======= ====== ======= =========== =========================
 
 cmpl's row is the design before the combining stage's tag lookup moved one stage ahead of w0
 (the skid FIFO's read pointer, its read multiplexer, the key compared with all 64 line tags,
