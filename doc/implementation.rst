@@ -570,7 +570,7 @@ txsched   +537.9    +383.5      16,170  1,397       0      1,984  work-count cha
                                                                   ``pk``/``pt``
 ========= ========= ========== ======= ====== ======= =========== =========================
 
-cmpl's row is the design before the combining stage's tag lookup moved one stage ahead of w0
+The first cmpl row is the design before the combining stage's tag lookup moved one stage ahead of w0
 (the skid FIFO's read pointer, its read multiplexer, the key compared with all 64 line tags,
 the hit line and the bank RAMs' write address in one cycle). With the lookup stage,
 ``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gives +106.4 ps as synthesized (TNS 0), 122,688
