@@ -704,7 +704,7 @@ pending), perf_rx on Compact (known rate limit), tx_basic seed 2 on Dual (see be
 flr_random, which failed only in the end-of-test counter check: the counter model did not
 know the admission model's drops or the counters a reset scrubs. Those tests now compare the
 drop counters with their admission model only and leave the counters of a reset or disabled
-function out of the end-of-test comparison (README known issue 3); rerun on the same build
+function out of the end-of-test comparison (README known issue 4); rerun on the same build
 after that change, rx_quota, rx_quota_edge, flr_timeout and flr_random (both
 configurations, with and without ``+by_disable``) pass and flr_rx_c0_s1 fails as before. After that run the transmit scheduler's timing changes were backed out (with them
 tx_basic seed 2 on Dual stopped with frames pending; the run above counted it as a failure

@@ -173,19 +173,19 @@ core cycles and writes after 200; each line names the make target and the test t
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 74) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.28 / 28.55 / 57.17% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.5% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
-| Compact receive at 25 Gb/s (architecture: about 10 M frames/s) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 6); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
+| Compact receive at 25 Gb/s (architecture: line rate from about 330-byte frames in whole buffers) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 5); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
 
-Every figure above was printed by its test (seed 1) on the RTL of this version; the TX and
-large-send rows were rerun after the scheduler's timing changes were backed out (known issue
-8) and again with txdma's read pacing.
+Every figure above was printed by its test (seed 1) in the `.ci/run` of this version.
 
 Synthesis: Compact whole block (`make synth`, slow corner, before placement, ideal clocks):
 677,249 cells (112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the
-2.0 ns core clock, on an earlier version of the design. Units of Dual alone
-(`make synth-units SYN_CFG=dual`, before the large-send and reset changes were merged): regs,
-fm, qm, dfetch, rxparse, rxdma, port, axi and rxclass meet 2.0 ns after fanout buffering
-(worst +37 ps, rxdma); txsched, txdma, txoff, cmpl, stats and rxbuf are not yet measured
-(`doc/implementation.rst`). No layout was run.
+2.0 ns core clock, on an earlier version of the design. Every unit of Compact alone
+(`make synth-units SYN_CFG=compact`) meets 2.0 ns (worst +140 ps after fanout buffering,
+txsched; port meets 3.2 ns), and of Dual alone regs, fm, qm, dfetch, rxparse, rxdma, port,
+axi, rxclass, stats (+46.8 ps) and cmpl (+272.7 ps with its tag lookup stage, -158.2 ps
+before it) meet 2.0 ns after fanout buffering; txsched, txdma, txoff and rxbuf of Dual have
+no figure yet (`doc/implementation.rst`, which names the design state of each run). No
+layout was run.
 
 ## Known issues
 
@@ -200,20 +200,23 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    in the order they become ready; a memory whose latency varies from read to read can still
    return a job's read after later ones, and the in-order drain then waits for it.
    Descriptor reads of dfetch are not paced.
-3. Counters of a function reset under traffic are not exact: the statistics scrub races the
+3. flr_stall fails on Dual (flr_stall_c0_s1): function 1 is reset while function 2's payload
+   writes are held 10,000 cycles; afterwards two frames of function 2, which is not reset,
+   are never delivered and the next frame is written to the first one's descriptor, so frames
+   are lost. Not analysed; the Compact run passes. A release needs this settled.
+4. Counters of a function reset under traffic are not exact: the statistics scrub races the
    function's counter events still in flight, so the end-of-test counter check prints those
    counters instead of comparing them (the reset tests compare the counters read right after
    done, which must be zero).
-6. Compact receive rate: 320-byte frames at 25 Gb/s into 256-byte buffers lose about half
+5. Compact receive rate: 320-byte frames at 25 Gb/s into 256-byte buffers lose about half
    (perf_rx_c1_s1_frames_5000 fails: 2,472 of 5,000 dropped). Each frame is two payload
    writes (256 and 64 bytes), and the requirements' 4 writes outstanding, answered 200
    cycles after their last beat, carry two frames per about 222 cycles (4.5 M of the 9.08 M
    frames/s of line rate). With one write per frame (512-byte buffers) a write of n beats
    holds its slot n + 204 cycles, so line rate needs frames of about 330 bytes and more:
    320-byte frames lose 65 of 5,000, 336-byte frames none (receive DMA writer page, "Latency
-   and throughput"). The architecture's 10 M frames/s from about 300 bytes is 4 writes per
-   200 cycles and leaves out each burst's own beats and the turnaround.
-7. Size: Compact synthesized whole to about 677,000 cells (113,000 flops) before the RAM
+   and throughput"; the architecture page states the same limit).
+6. Size: Compact synthesized whole to about 677,000 cells (113,000 flops) before the RAM
    mapping's area rule and the receive parser's window changes; `make size` counts 103,016
    flop bits now against 138,885 before (`doc/implementation.rst`, Size by unit), but the
    whole block was not synthesized again and is still far over the 40,000 cells of a
@@ -223,62 +226,73 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    Kbit, 51 against 58 with the placement halo) and have no write mask, so a single-port
    cache would mainly cut the macro count, at the cost of a read-merge-write schedule; not
    built. txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
-8. Timing: units of Dual measured alone meet 2.0 ns after fanout buffering (regs, fm, qm,
-   dfetch, rxparse, rxdma +37 ps, port, axi, rxclass), but on the design before the
-   large-send and reset changes; txsched, txdma, txoff, cmpl, stats and rxbuf of Dual and every
-   unit of Compact alone are not measured yet. The scheduler's timing changes (three-step
-   token refill, look-ahead word choice, full grantable bitmap, registered work counts) are in:
-   Compact txsched alone +537.9 ps as synthesized, +383.5 ps after buffering; Dual txsched
-   alone not yet measured (its synthesis spends over an hour in cell mapping). The tx_basic
-   seed 2 stop seen with them was the host model cutting a packet into an empty last buffer
-   (a zero-length descriptor stops the queue), now fixed (the run passes); the TX rows above
-   were measured before the timing changes went in.
-7. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
+7. Timing: Dual txsched alone did not finish synthesis (still in cell mapping after 1 hour
+   55 minutes, with its timing changes), and Dual txdma, txoff and rxbuf alone have no figure
+   yet. The unit figures were taken on several states of the design: units changed since
+   (RAM wrappers of 1,024 to 4,096 bits now in macros, whose read paths start about 218 ps
+   after the clock instead of about 50; rxparse, rxdma with its write slot freed by the
+   response in the same cycle, fm, rxbuf) are not timed again. The scheduler's timing changes
+   (three-step token refill, look-ahead word choice, full grantable bitmap, registered work
+   counts) are in; the tx_basic seed 2 stop seen with them was the host model cutting a
+   packet into an empty last buffer (a zero-length descriptor stops the queue), now fixed.
+8. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
    write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
    floods can overflow the port FIFO (refused floods drop at full rate).
-8. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
+9. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
    bytes (Compact) before TCP/UDP, otherwise the packet is MALFORMED; rxparse recognises
    TCP/UDP only when the first 8 L4 bytes are within the first 192 (Dual) or 160 (Compact)
    bytes. The IPv6 pseudo-header uses the header's destination, not a routing header's final
    destination.
-9. The ordering monitor's MSI check is a count rule (no more MSIs of a vector than answered
-    completions of its queues, each MSI after at least one answered completion); the stricter
-    "new completion since the previous MSI" reading is wrong for a re-arm with completions
-    waiting and only warns (`+msi_strict=1` makes it fatal).
-10. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
+10. The ordering monitor checks that a queue vector sends no more MSIs than its queues were
+    armed (enables and re-arming completion-ring doorbells before the MSI) and each MSI after
+    an answered completion; vectors that function events may use (vector 0 from reset, any
+    vector written to FN_EVENT_VEC) are left out, so tests whose queues use vector 0 get no
+    arming check, and a re-arm of an already armed queue counts as an arming.
+11. qm: Q_STATUS.enabled reads one as soon as the enable push is queued; more than 16 queued
     disables stall Q_CTRL writes; the moderation timer resolution on Dual is 2,048 cycles.
-11. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
+12. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
     4 combining lines churn with more than two busy queues. cmpl's function scrub waits for the
     function's open combining lines to leave on their flush timer (up to 256 cycles).
-12. After an RX descriptor-read error, a head frame that needs more buffers than the good
+13. After an RX descriptor-read error, a head frame that needs more buffers than the good
     descriptors left before the failing index is dropped without a completion or counter; no
     test sends such a frame yet.
-13. regs: the four open requests are shared by reads and writes. fm: two MSI-write errors of
-    one function waiting at once are counted once. Event MSIs are coalesced per function. A
-    reset of the PF scrubs its own event vector, so its end-of-reset MSI goes to vector 0
-    unless the PF writes FN_EVENT_VEC again.
-14. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
+14. regs: the four open requests are shared by reads and writes. fm: FN_ERR_COUNT is exact
+    once waiting MSI write errors are added, which can take up to 4 x functions + 2 cycles;
+    event MSIs are coalesced per function; a reset of the PF scrubs its own event vector, so
+    its end-of-reset MSI goes to vector 0 unless the PF writes FN_EVENT_VEC again.
+15. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
     ASAP7 mapping uses the kit's 1R1W register files for them.
-15. A queue that once had a large send cached schedules every packet as a possible large
+16. A queue that once had a large send cached schedules every packet as a possible large
     send (one job in flight until its charge) until it has no packet cached, which ties its
     packet rate to txdma's charge latency.
-18. ebt_txdma_jobs.sv has about 620 lines of logic, just over the 600-line rule; its
+17. ebt_txdma_jobs.sv has about 620 lines of logic, just over the 600-line rule; its
     descriptor collector and probe end stage are the part to split out next.
-19. Planted faults that the tests did not catch (probes on copies): dfetch marking a disabled
+18. Planted faults that the tests did not catch (probes on copies): dfetch marking a disabled
     queue's outstanding reads stale; txsched with the grant-time credit guard removed (the
     grantable mask holds it), without the count check at grant, with a one-cycle re-grant
-    hold; cmpl dropping an interrupt that meets the flush of its queue's line in the same
-    cycle, and either one of its two reset discard points removed alone; txdma freeing a
-    context twice in one cycle (the race did not occur).
-18. Not yet tested at top level: a reset of the PF itself; a multi-buffer frame into a queue
-    after a descriptor-read error; seeds beyond 1 and 2 (beyond 6 for the reset tests). An
-    RSS key or table rewritten under traffic is read word by word, so a frame can see a
-    partly new key (the classifier page gives the safe sequence).
-19. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
+    hold, and an availability folded into the re-set after a grant dropped (the unit test
+    never sends one in that cycle); cmpl dropping an interrupt that meets the flush of its
+    queue's line in the same cycle, and either one of its two reset discard points removed
+    alone; txdma freeing a context twice in one cycle (the race did not occur). Not planted:
+    cmpl's combining lookup without its live-bit masking. rxdma's clearing of a queue's
+    selection eligibility on disable, stop or scrub has never been exercised by a run.
+19. Not yet tested at top level: a reset of the PF itself; a multi-buffer frame into a queue
+    after a descriptor-read error; seeds beyond 1 and 2 (beyond 6 for the reset tests; a
+    sweep of 14 tests over seeds 2 to 5 found no design fault). An RSS key or table rewritten
+    under traffic is read word by word, so a frame can see a partly new key (the classifier
+    page gives the safe sequence).
+20. rx_limit_change predicts admission within windows around each decision and trim (about
+    twice the specified latencies); frames inside a window are accepted either way and then
+    rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
+    block could make its exact predictions wrong. On Compact only 4 MSI responses can be
+    withheld at once, so msi_err_count sees back-to-back errors only a few times a run.
+21. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
     lines 92.7%, branches 92.1% in total, but csum, fm, port, qm, rxclass, stats and txoff are
     below 90%, and 14 of 87 test-plan cover bins were never hit. The full target takes over an
     hour on a loaded host; runs that stop with `$fatal` write no coverage data. Coverage,
-    formal and mutation runs are not yet in CI.
-20. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
+    formal and mutation runs are not yet in CI, and `make mutants` does not exist yet.
+22. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
+23. CI (`.ci/run`) takes about 27 minutes on 8 cores, over the 10-minute aim: the Dual
+    testbench build and the long runs (perf_rx on Dual, tx_rate, perf_tx) dominate.
