@@ -717,6 +717,17 @@ above), with every other result as above. The
 subsections below record what each part of the
 environment was run against when it was written, on the design of that time.
 
+On the RTL of this version a ``.ci/run`` in a fresh clone (``make lint test elab``, 8 cores,
+about 24 minutes) ended "119 passed, 0 failed" with two known failures: flr_stall_c0_s1 (two
+frames of function 2, which is not reset, are never delivered after function 1's reset
+while function 2's writes are held; not analysed) and perf_rx_c1_s1_frames_5000 (Compact
+write-slot limit). Every other run of ``dv/tests/tests.txt`` passed, among them perf_tso
+(first beat 1,098 cycles, segments at 100.10%), tx_tso (1,104 cycles with interleaved read
+beats), perf_tx (100.00% on both ports), rx_latency (69 cycles, Compact 74), perf_rx on Dual
+(0 drops in 100,000), rx_limit_change, msi_err_count, rx_quota and rx_quota_edge with the RX
+buffer use registers, flr_rx, flr_random (Compact seeds 1, 2, 3 and 13) and flr_stall on
+Compact.
+
 Before the RTL existed the environment was brought up against a behavioural stand-in kept
 only in the build folder (never part of the project): all tests compiled in both
 configurations; planted faults (a flipped TX byte, a completion racing its payload, an MSI

@@ -166,13 +166,13 @@ core cycles and writes after 200; each line names the make target and the test t
 
 | target (requirements) | measured | by |
 |---|---|---|
-| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 99.96%, port 1 99.97% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
-| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,097 cycles (ready reads answered whole, in any order); 1,109 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
+| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 100.00%, port 1 100.00% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
+| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,098 cycles (ready reads answered whole, in any order); 1,104 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
 | Large send: the rest at line rate (>= 98% of 100 Gb/s) | 100.10% over the 45 segments | `make test`, perf_tso |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 74) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
-| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.28 / 28.55 / 57.17% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.5% of TXS_RATE / TXS_PERIOD on both ports | `make test`, tx_rate |
+| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.28 / 28.58 / 57.14% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.8% of TXS_RATE / TXS_PERIOD on both ports and both configurations | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: line rate from about 330-byte frames in whole buffers) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 5); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
 
 Every figure above was printed by its test (seed 1) in the `.ci/run` of this version.
@@ -294,5 +294,5 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 22. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
-23. CI (`.ci/run`) takes about 27 minutes on 8 cores, over the 10-minute aim: the Dual
+23. CI (`.ci/run`) takes about 24 minutes on 8 cores, over the 10-minute aim: the Dual
     testbench build and the long runs (perf_rx on Dual, tx_rate, perf_tx) dominate.
