@@ -551,13 +551,22 @@ cmpl      -311.9    -158.2     123,007 19,583      68     36,031  tag compare to
 cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  register request to MSI
                                                                   vector RAM enable
 stats     +122.9    +46.8      179,378 28,943      77      44,899
+rxbuf     -946.6    -756.1     185,874 24,505     180     227,736  status valid to admission
+                                                                  to pool use count
 ========= ========= ========== ======= ====== ======= =========== =========================
 
 The first cmpl row and the stats row were measured with ``make synth-units SYN_CFG=dual
 SYN_UNITS="cmpl stats rxbuf txdma txoff txsched"`` on the design before the RAM mapping's
 area rule, the receive parser's window change, the scheduler's timing changes, the receive
-DMA writer's write slots, the function error counts and the RX buffer use registers; rxbuf,
-txdma and txoff of that run had not finished when these figures were taken.
+DMA writer's write slots, the function error counts and the RX buffer use registers; txdma
+and txoff of that run had not finished when these figures were taken. The rxbuf row (same
+run) fails by 756 ps after buffering: from the parser's status valid of port 0 (an input,
+20% of the period) through the admission decision of both ports (port 1 decided against
+the counts plus port 0's charge, quota and pool compares per destination) into the
+function's pool use count, about 60 cells in one cycle. The decision has to be split over
+its two-cycle round (decide, then apply the charges, as the RX buffer page specifies) with
+the compares registered; not yet done, and the use counts have since been widened to 16
+bits, which lengthens the path.
 
 Transmit scheduler on Single-25G Compact alone (``make synth SYN_CFG=compact
 SYN_UNIT=txsched``, with the scheduler's timing changes, on the current design):
@@ -586,7 +595,7 @@ rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design
 ``-pre_placement``); the pre-placement figure was not finished. Not yet synthesized alone on
 Dual: txsched (``make synth SYN_CFG=dual SYN_UNIT=txsched``: the run of the design before its
 timing changes was still in cell mapping after 80 minutes, the run with them was still in
-cell mapping after 1 hour 55 minutes, when it was reported), txdma, txoff, rxbuf. The
+cell mapping after 1 hour 55 minutes, when it was reported), txdma, txoff. The
 transmit scheduler alone on Compact gave +280.5 ps (15,360 cells, 1,253 flops) before its
 timing changes and the figures of the table above with them.
 
