@@ -48,6 +48,8 @@ payload read error inside a large send           earlier segments sent, status 1
                                                  stops, other queues go on
 large send: first beat within 1,200 cycles of    measured, asserted                           perf_tso, tx_tso
 the doorbell; 45 segments at >= 98% of line rate
+64-byte packets of another function behind     longest wait in segment times measured and   tx_tso_wait
+continuous 64 KB sends on the same port         asserted against tx_jobs_port + 2
 TX rate limit (TXS_RATE / TXS_PERIOD) within 2%  bytes at the MAC over long windows,          tx_rate
                                                  asserted, both ports
 DWRR weights 1:2:4 within 2%, idle function's    byte shares, asserted                        tx_rate

@@ -199,6 +199,32 @@ count-update cycle of a grant of the queue (the share before the grant leaves). 
 hold in the count-update cycle of its own grant cannot happen (the job passes the job FIFO
 and txdma first); the checker asserts it.
 
+Other traffic behind large sends
+--------------------------------
+
+Large sends are preempted at segment boundaries; the bound on how long another function's
+packet waits behind them follows from the job credits and DWRR:
+
+* A job's credit returns only when its frame's last beat has left on the port (or the job
+  was dropped or flushed), and a port's jobs leave in grant order, so at most
+  ``tx_jobs_port`` jobs (Dual 32, Compact 8) are between grant and port at any time.
+* When function B's packet becomes grantable while function A's sends keep the port full,
+  A keeps the turn only while its deficit is positive. With the credits all held, grants
+  come one per returned credit, so each of A's charges (under 50 cycles after its grant)
+  lands before A's next grant, and A takes at most ``ceil(TXS_WEIGHT / segment wire
+  bytes)`` more segments before B is visited: one for weights up to one segment, two for
+  the reset weight of 2,048 bytes at MSS 1,460.
+* B's packet then leaves after the at most ``tx_jobs_port - 1`` jobs granted before it.
+
+Segment time: the wire time of one full segment at line rate, header, FCS, preamble and
+inter-frame gap included; at MSS 1,460 with a 54-byte header, 1,538 bytes: 61.5 core cycles
+on Dual (100 Gb/s), 246 on Compact (25 Gb/s). The wait of a packet is its doorbell-to-first-
+beat time at the MAC less that of the same packet on an idle port. Bound, with equal weights
+of 2,048 bytes: at most ``tx_jobs_port + 2`` segment times, Dual 34 (2,091 cycles), Compact
+10 (2,460 cycles), which is less than one 64 KB send (45 segments). The test tx_tso_wait
+measures it with one function sending 64 KB sends continuously from two queues and another
+function sending 64-byte packets on the same port, and asserts it.
+
 Credits, jobs and drain
 -----------------------
 
