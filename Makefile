@@ -68,6 +68,8 @@ lint-c:
 	@$(CXX) -std=c++17 -Wall -Wextra -Werror -fsyntax-only dv/tb/ebt_drv_dpi.cpp
 
 # ------------------------------------------------------------------------------ test
+# Unit-test builds run at a lower priority (nice) than the Dual top-level build, which is
+# the longest step of the test target.
 test: test-unit test-top
 	@$(PYTHON) dv/summarize.py --known dv/known_failures.txt $(UNIT_RESULTS) \
 	  $(BUILD)/top/*/result
@@ -76,7 +78,7 @@ test-unit: $(UNIT_RESULTS)
 
 $(BUILD)/unit/%/sim: FORCE
 	@mkdir -p $(BUILD)/unit/$*
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	@nice -n 5 $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	  $(WAIVERS) --top-module $$(cat dv/unit/$*/top) -f dv/unit/$*/tb.f \
 	  $$(cat dv/unit/$*/args 2>/dev/null) -Mdir $(BUILD)/unit/$*/obj -o ../sim \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { echo "build failed: $*"; rm -f $@; }

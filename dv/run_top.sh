@@ -5,6 +5,10 @@
 # "# long" run only with --long. A run passes when the simulation exits 0 and prints
 # TEST PASSED, and the scapy recheck of the frames captured on the TX ports passes.
 # Verdicts go to BUILD/top/<test>_c<cfg>_s<seed>/result for dv/summarize.py.
+# Order: the Compact runs start as soon as the Compact testbench is built, while the larger
+# Dual build goes on; then the Dual runs. Within a configuration, lines marked "# slow" start
+# first, so that the longest runs do not start last. Runs of Compact run at a lower priority
+# (nice) than the Dual build and runs, which are the critical path.
 # Every run starts from a random initial state of every flop and RAM: the testbench is built
 # with --x-assign unique --x-initial unique and run with +verilator+rand+reset+2 and
 # +verilator+seed+<seed>, so a design that relies on an initial value fails.
@@ -25,10 +29,11 @@ build_cfg() {
     echo "build failed: top-level testbench, CfgSel=$cfg (see $dir/build.log)"
     rm -f "$dir/sim"
   fi
+  touch "$dir/build.done"
 }
 
 run_one() {
-  local line=$1 name cfg seed extra dir sim cap sends rc verdict
+  local line=$1 name cfg seed extra dir sim cap sends rc verdict start prio
   read -r name cfg seed extra <<< "$line"
   dir=$build/top/${name}_c${cfg}_s${seed}$(echo "$extra" | tr -c 'a-zA-Z0-9\n' '_' \
     | sed 's/^_*/_/;s/_*$//;s/^_$//')
@@ -40,8 +45,11 @@ run_one() {
   if [ ! -x "$sim" ]; then
     echo "FAIL $(basename "$dir") (no simulation binary: build failed)" > "$dir/result"
   else
+    prio=0
+    [ "$cfg" = 1 ] && prio=5
+    start=$(date +%s)
     # shellcheck disable=SC2086
-    timeout "$limit" "$sim" +test="$name" +seed="$seed" +tx_capture="$cap" +tx_sends="$sends" \
+    nice -n "$prio" timeout "$limit" "$sim" +test="$name" +seed="$seed" +tx_capture="$cap" +tx_sends="$sends" \
       +verilator+rand+reset+2 +verilator+seed+"$seed" $extra > "$dir/run.log" 2>&1
     rc=$?
     if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$dir/run.log"; then
@@ -57,19 +65,44 @@ run_one() {
       verdict="FAIL $(basename "$dir") (exit $rc)"
     fi
     echo "$verdict" > "$dir/result"
+    echo $(( $(date +%s) - start )) > "$dir/seconds"
   fi
   cat "$dir/result"
 }
 export -f run_one
 export build limit python
 
+# The test list of one configuration, "# slow" lines first; long lines only with --long.
+list_cfg() {
+  local cfg=$1 pass line body
+  for pass in slow rest; do
+    grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$' | while read -r line; do
+      case "$line" in
+        *"# long"*) [ "$long" = "--long" ] || continue ;;
+      esac
+      body=${line%%#*}
+      read -r _ c _ <<< "$body"
+      [ "$c" = "$cfg" ] || continue
+      case "$line" in
+        *"# slow"*) [ "$pass" = slow ] || continue ;;
+        *) [ "$pass" = rest ] || continue ;;
+      esac
+      echo "$body"
+    done
+  done
+}
+
+rm -f "$build"/top/cfg0/build.done "$build"/top/cfg1/build.done
 build_cfg 0 &
 build_cfg 1 &
-wait
 
-grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$' | while read -r line; do
-  case "$line" in
-    *"# long"*) [ "$long" = "--long" ] || continue ;;
-  esac
-  echo "${line%%#*}"
-done | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+# Each configuration's runs are fed to the common job pool once its build is done.
+{
+  for cfg in 1 0; do
+    while [ ! -e "$build/top/cfg$cfg/build.done" ]; do
+      sleep 2
+    done
+    list_cfg "$cfg"
+  done
+} | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
+wait
