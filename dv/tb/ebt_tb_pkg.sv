@@ -129,6 +129,8 @@ package ebt_tb_pkg;
   `include "ebt_test_perf_tso.sv"
   `include "ebt_rate_meter.sv"
   `include "ebt_test_tx_rate.sv"
+  `include "ebt_frame_clock.sv"
+  `include "ebt_test_tx_tso_wait.sv"
   `include "ebt_test_regs_access.sv"
   `include "ebt_req_watch.sv"
   `include "ebt_test_rx_isolation.sv"

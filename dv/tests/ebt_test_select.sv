@@ -15,6 +15,7 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_reset_traffic t_reset_traffic;
   ebt_test_tx_tso_rand   t_tx_tso_rand;
   ebt_test_perf_tso      t_perf_tso;
+  ebt_test_tx_tso_wait   t_tx_tso_wait;
   ebt_test_tx_rate       t_tx_rate;
   ebt_test_drv           t_drv;
   ebt_test_cmpl_race     t_cmpl_race;
@@ -87,6 +88,10 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "tx_tso_rand": begin
       t_tx_tso_rand = new(env);
       return t_tx_tso_rand;
+    end
+    "tx_tso_wait": begin
+      t_tx_tso_wait = new(env);
+      return t_tx_tso_wait;
     end
     "perf_tso": begin
       t_perf_tso = new(env);
