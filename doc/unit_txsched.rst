@@ -223,7 +223,14 @@ beat time at the MAC less that of the same packet on an idle port. Bound, with e
 of 2,048 bytes: at most ``tx_jobs_port + 2`` segment times, Dual 34 (2,091 cycles), Compact
 10 (2,460 cycles), which is less than one 64 KB send (45 segments). The test tx_tso_wait
 measures it with one function sending 64 KB sends continuously from two queues and another
-function sending 64-byte packets on the same port, and asserts it.
+function sending 64-byte packets on the same port, and asserts it: with ``make test``
+(tx_tso_wait, seed 1) the longest wait over 100 packets was 1,513 cycles, 24.59 segment
+times, on Dual (mean 23.20) and 1,698 cycles, 6.90 segment times, on Compact (mean 5.64),
+the sends keeping the line 99.91% and 99.79% busy. These figures agree with the derivation
+above (a reading, not a measurement of the parts): up to ``tx_jobs_port`` jobs granted
+ahead (Dual 1,968 cycles, Compact 1,969) plus A's segments of its turn, less the small
+packet's own payload read (500 cycles of memory latency), which the idle latency contains
+and a full port hides behind the jobs ahead.
 
 Credits, jobs and drain
 -----------------------
@@ -483,6 +490,13 @@ work-share check: function 0 counted 46 packets, its queues held 79); the re-set
 grant without the availability that arrives in its cycle is not caught (the test's
 availability events never arrive in that cycle, as noted below), so the eligibility check
 is exercised only by the top-level runs there.
+
+Planted faults against tx_tso_wait (Compact, seed 1, each on a copy): the current function
+kept while it is a candidate whatever its deficit (the DWRR deficit check of the stay
+decision removed) fails the test (the first small packet under the sends is not at the MAC
+100,000 cycles after its doorbell); a copy of the test with function A's ``TXS_WEIGHT`` at
+65,535 bytes, outside the bound's equal weights, fails it with a longest wait of 12,038
+cycles, 48.92 segment times (mean 23.85).
 
 Not tested at unit level: search misses
 from inconsistent queue ranges, token saturation limits, timing and area.

@@ -274,7 +274,8 @@ Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, 
 (perf_tx, perf_rx), ``+pkts=N`` (reset_traffic, second burst), ``+sends=N`` (tx_tso_rand,
 default 48 Dual, 24 Compact), ``+window=N`` (tx_rate, core cycles per measurement window,
 default 100,000 Dual, 200,000 Compact), ``+frames=N`` (cmpl_race, rx_dma_err), ``+rounds=N``
-(desc_err, 1 to 16: round p fails descriptor 8 + p of the 24 posted), ``+steps=N`` (mbox), ``+pkts=N`` and ``+drv_flr=1`` (drv). Every test prints
+(desc_err, 1 to 16: round p fails descriptor 8 + p of the 24 posted), ``+steps=N`` (mbox), ``+pkts=N`` and ``+drv_flr=1`` (drv),
+``+small_pkts=N`` and ``+idle_pkts=N`` (tx_tso_wait). Every test prints
 ``TEST PASSED`` or stops with ``$fatal``. Every test that reaches its end compares all
 counters with the counter model (``ebt_cnt_check``): each function reads its own page only,
 64-bit counters low word then high, two functions' reads interleaved.
@@ -352,6 +353,27 @@ perf_tso       Dual, memory at 500/200 cycles, MAC at line rate: a 64 KB send (5
                at MSS 1460 on an idle block; prints the cycles from the doorbell to the first
                beat at the MAC (fails above 1,200) and the wire rate of its 45 segments (from the
                first beat to the last, preamble, FCS and gap counted; fails below 98%).
+tx_tso_wait    small packets behind continuous large sends on port 0, memory at 500/200 cycles,
+               MAC at line rate, both functions at the reset weight (2,048 bytes): function 1
+               sends 64 KB IPv4 TCP sends (54-byte header, MSS 1460, 45 segments, 2-4 buffers,
+               random payload) from two queues, each kept three sends ahead; function 2 sends
+               60-byte packets (64 on the wire) from one queue, one at a time, each a random
+               1 to 32 segment times after the previous one's first beat. Latency: doorbell
+               (AXI4-Lite write accepted) to the first beat of the packet's frame at the MAC,
+               the frame found by its content (the model's prediction). Wait: latency under
+               the sends less the largest of 8 idle-port latencies; prints the longest and the
+               mean in cycles and segment times (1,538 wire bytes: 61.5 cycles Dual, 246
+               Compact), the frames and longest MAC idle gap between the longest-waiting
+               packet's doorbell and its first beat, and fails when the longest wait exceeds
+               ``tx_jobs_port`` + 2 segment times (Dual 34, Compact 10; scheduler page, "Other
+               traffic behind large sends") or when function 1's wire bytes over the
+               measurement are below 98% of the line rate (the sends must keep the port full
+               for the wait to mean anything: 98% is the large-send line-rate figure of the
+               requirements, and function 2's packets take 0.1 to 0.2% of the line). The
+               test stops if either queue of function 1 has fewer than two sends open at a
+               small packet's doorbell. ``+small_pkts=N`` (default 100) and ``+idle_pkts=N``
+               (8). Every segment, frame and completion against the model, the Python recheck
+               of frames and sends, counters. Dual and Compact.
 tx_drops       function 1 with the source check on (MACs A and B valid, C present but not valid;
                VLANs 100 and 200 valid, 300 not valid; untagged allowed); between good packets:
                MACs B (sent), C and D (status 4), inserted and in-packet tags (200 and 100 sent,
@@ -1008,7 +1030,9 @@ Verilator jobs): Dual build 1,447, Compact build 347, the Compact coverage build
 test list's runs take 2,707 s in sequence, 2,031 on Dual and 676 on Compact; five runs take
 55% of it: perf_rx Dual (100,000 frames) 601, tx_rate Dual 361 and Compact 176, perf_tx Dual
 199 and Compact 148; then flr_rx Dual 106, msi Dual 78, perf_rx Compact 69, flr_timeout Dual
-68; every other run takes under 60 s, most 5 to 30 s.
+68; every other run takes under 60 s, most 5 to 30 s. tx_tso_wait, added later, took 209 s
+on Dual and 72 to 103 s on Compact (simulation alone, load average 14 to 18; the Python
+recheck of its 6,138 and 2,988 frames after it).
 
 Formal proofs
 -------------

@@ -73,7 +73,8 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   credit-limited, one grant per cycle [perf_tx, tx_rate]; a large send is scheduled one
   segment per grant, so other functions and queues get their turns between segments, with
   segmentation-context credits (16 per port, 2 on Compact) that only large sends wait for
-  [tx_tso, tx_tso_rand].
+  [tx_tso, tx_tso_rand]; another function's small packets wait behind continuous large
+  sends no more than the scheduler page's bound [tx_tso_wait].
 - Transmit DMA: gather of up to 16 buffers, reads of at most 1 KB that never cross 1 KB or
   4 KB, 64 outstanding (8 on Compact), a reorder buffer per port reserved at issue, realignment
   of unaligned buffers, reads paced to the one beat per cycle that R returns, so that a job's
@@ -169,13 +170,16 @@ core cycles and writes after 200; each line names the make target and the test t
 | TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 100.00%, port 1 100.00% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
 | Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,098 cycles (ready reads answered whole, in any order); 1,104 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
 | Large send: the rest at line rate (>= 98% of 100 Gb/s) | 100.10% over the 45 segments | `make test`, perf_tso |
+| Large sends preempted at segment boundaries: a 60-byte packet (64 on the wire) of another function behind one function's continuous 64 KB sends from two queues waits at most `tx_jobs_port` + 2 segment times (scheduler page: Dual 34, Compact 10) | longest 1,513 cycles = 24.59 segment times, mean 23.20, over 100 packets, the sends at 99.91% of the line; Compact longest 1,698 cycles = 6.90, mean 5.64, 99.79% | `make test`, tx_tso_wait |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 74) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.28 / 28.58 / 57.14% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.8% of TXS_RATE / TXS_PERIOD on both ports and both configurations | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: line rate from about 330-byte frames in whole buffers) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 5); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
 
-Every figure above was printed by its test (seed 1) in the `.ci/run` of this version.
+Every figure above was printed by its test (seed 1) in the `.ci/run` of this version, but
+tx_tso_wait's, printed by `dv/tests/run_test.sh tx_tso_wait 0 1` and `... 1 1` (the same
+lines of `dv/tests/tests.txt`), not yet in a `.ci/run`.
 
 Synthesis: Compact whole block (`make synth`, slow corner, before placement, ideal clocks):
 677,249 cells (112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the
@@ -192,9 +196,12 @@ layout was run.
 Each line: what, and why. The failing test cases are listed in `dv/known_failures.txt`, which
 `make test` reports but does not count as unexpected failures.
 
-1. Large-send figures are measured for one send on an idle block (perf_tso, tx_tso); a send
-   sharing its port with other queues' traffic, or several sends at once, are checked for
-   content (tx_tso_rand) but have no rate or latency figure.
+1. Large-send figures are measured for one send on an idle block (perf_tso, tx_tso) and for
+   one function's continuous 64 KB sends from two queues beside another function's 60-byte
+   packets on one port, at equal weights (tx_tso_wait: the small packets' wait and the
+   sends' wire rate); sends of more queues or functions at once, other weights and sizes,
+   and large sends beside heavier plain traffic are checked for content (tx_tso_rand) but
+   have no rate or latency figure.
 2. txdma paces its reads to R's one beat per cycle (4 beats ahead), which keeps a job's data
    from waiting behind the reads issued after it as long as the memory answers reads roughly
    in the order they become ready; a memory whose latency varies from read to read can still
