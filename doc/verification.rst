@@ -1030,7 +1030,7 @@ Verilator jobs): Dual build 1,447, Compact build 347, the Compact coverage build
 test list's runs take 2,707 s in sequence, 2,031 on Dual and 676 on Compact; five runs take
 55% of it: perf_rx Dual (100,000 frames) 601, tx_rate Dual 361 and Compact 176, perf_tx Dual
 199 and Compact 148; then flr_rx Dual 106, msi Dual 78, perf_rx Compact 69, flr_timeout Dual
-68; every other run takes under 60 s, most 5 to 30 s. tx_tso_wait, added later, took 209 s
+68; every other run takes under 60 s, most 5 to 30 s. tx_tso_wait, added later, took 173 to 209 s
 on Dual and 72 to 103 s on Compact (simulation alone, load average 14 to 18; the Python
 recheck of its 6,138 and 2,988 frames after it).
 
