@@ -13,14 +13,14 @@ of :doc:`interfaces` (sections "Transmit path", "Large sends (TSO)", "Descriptor
 
 Files: ``ebt_txdma_pkg.sv`` (internal records), ``ebt_txdma.sv`` (top: per-port segment and
 error queues, queue epochs and stop bits, error report output), ``ebt_txdma_jobs.sv`` (job
-intake, descriptor collector, probe end, job and buffer queues, charges),
-``ebt_txdma_ctx.sv`` (segmentation contexts: valid bits, send fields, cursors, descriptor
+intake, pending jobs, job and buffer queues, charges), ``ebt_txdma_col.sv`` (descriptor
+collector and probe end, stage ``fin``), ``ebt_txdma_ctx.sv`` (segmentation contexts: valid bits, send fields, cursors, descriptor
 RAM, lookup, frees by queue operations), ``ebt_txdma_cut.sv`` (segment cutter of
 continuation jobs), ``ebt_txdma_rd.sv`` (read walker, tags, AR, read-data placement),
 ``ebt_txdma_drain.sv`` (one port's in-order drain, meta rebuild and ring),
 ``ebt_txdma_pack.sv`` (one port's byte packer), ``ebt_txdma_chk.sv``,
-``ebt_txdma_jobs_chk.sv``, ``ebt_txdma_drain_chk.sv`` and ``ebt_txdma_bind.sv``
-(assertions).
+``ebt_txdma_jobs_chk.sv``, ``ebt_txdma_col_chk.sv``, ``ebt_txdma_drain_chk.sv`` and
+``ebt_txdma_bind.sv`` (assertions).
 
 Block diagram
 -------------
@@ -329,10 +329,11 @@ cycle after the job is taken, from registers. None has been timed yet.
 Assertions
 ----------
 
-``ebt_txdma_chk``: descriptor request, AR and qerr held until ready. ``ebt_txdma_jobs_chk``:
-the buffer queues and job queues never refuse a push (the reservations hold, and the job
-reservation count stays within the queue depth); a response arrives only for an open request
-and never while a continuation is at the head; the buffer queue and the job queue have one
+``ebt_txdma_chk``: descriptor request, AR and qerr held until ready. ``ebt_txdma_col_chk``:
+a response arrives only for an open request and never while a continuation is at the head;
+the probe end never both makes a context live and frees it. ``ebt_txdma_jobs_chk``: the
+buffer queues and job queues never refuse a push (the reservations hold, and the job
+reservation count stays within the queue depth); the buffer queue and the job queue have one
 source per cycle; job ready only with valid; one charge per job in job order (the charge's
 queue and ``hold`` are those of the oldest uncharged job of the port, ``ctx_rel`` never for
 a plain packet nor with ``seg_more``, a probe's charge always with one of them); a large-send

@@ -1,8 +1,9 @@
-// ebt_txdma_bind: attaches the txdma checkers to ebt_txdma, ebt_txdma_jobs and
-//                 ebt_txdma_drain instances.
+// ebt_txdma_bind: attaches the txdma checkers to ebt_txdma, ebt_txdma_jobs, ebt_txdma_col
+//                 and ebt_txdma_drain instances.
 // Function: assertion attachment only.
 // Latency:  none.
 // Handshakes: none.
 bind ebt_txdma ebt_txdma_chk u_chk (.*);
 bind ebt_txdma_jobs ebt_txdma_jobs_chk #(.Cfg(Cfg)) u_jobs_chk (.*);
+bind ebt_txdma_col ebt_txdma_col_chk u_col_chk (.*);
 bind ebt_txdma_drain ebt_txdma_drain_chk #(.Cfg(Cfg)) u_drain_chk (.*);

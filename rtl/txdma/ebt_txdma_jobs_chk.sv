@@ -1,8 +1,7 @@
 // ebt_txdma_jobs_chk: concurrent assertions of ebt_txdma_jobs (txdma job intake and cutter).
 // Function: the reservations that replace ready on the descriptor responses hold (a buffer
-//           queue and a job queue never refuse a push, a response arrives only for an open
-//           request and never while a continuation is at the head); one charge per job in
-//           job order (qid and hold of the oldest uncharged job of the port); the context
+//           queue and a job queue never refuse a push); one charge per job in job order
+//           (qid and hold of the oldest uncharged job of the port); the context
 //           bitmap stays consistent (a large-send probe always finds a free context, a
 //           context is freed only while allocated, at most one live context per freed queue);
 //           a cut never walks past the send's descriptors.
@@ -25,10 +24,8 @@ module ebt_txdma_jobs_chk
   input ebt_tx_job_t txsched_txdma_job[NumPorts],
   input logic txdma_txsched_charge_valid[NumPorts],
   input ebt_tx_charge_t txdma_txsched_charge[NumPorts],
-  input logic rsp_s0_valid,
   input logic rsp_push,
   input logic eo_valid,
-  input logic cont_head,
   input logic fin_valid,
   input logic cont_pop,
   input logic buf_in_ready[NumPorts],
@@ -37,7 +34,6 @@ module ebt_txdma_jobs_chk
   input txd_pend_t pend_head,  // the port only
   input txd_cur_t rd_cur,  // the descriptor only
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic pend_out_valid,
   input logic jq_in_ready[NumPorts],
   input logic [JobCntW-1:0] job_rsv[NumPorts],
   input logic alloc_en,
@@ -63,11 +59,6 @@ module ebt_txdma_jobs_chk
   a_jobq_room :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     col_end |-> jq_in_ready[pend_head.port]);
-  a_rsp_open :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) rsp_s0_valid |-> pend_out_valid);
-  // A packet job waits behind a pending continuation, so no response arrives during a cut.
-  a_rsp_not_cont :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) rsp_s0_valid |-> !cont_head);
   a_buf_one_source :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !(rsp_push && eo_valid));
   a_jq_one_source :
@@ -75,8 +66,6 @@ module ebt_txdma_jobs_chk
   // Credits never exceed free contexts: a large-send probe always finds one.
   a_alloc_found :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) alloc_en |-> alloc_found);
-  a_fin_one :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) !(fin_free && fin_live));
   a_fin_free_valid :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     (fin_free || fin_live) |-> ctx_valid[fin_port][fin_ctx]);

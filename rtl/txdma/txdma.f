@@ -4,9 +4,11 @@ rtl/txdma/ebt_txdma_drain.sv
 rtl/txdma/ebt_txdma_rd.sv
 rtl/txdma/ebt_txdma_ctx.sv
 rtl/txdma/ebt_txdma_cut.sv
+rtl/txdma/ebt_txdma_col.sv
 rtl/txdma/ebt_txdma_jobs.sv
 rtl/txdma/ebt_txdma.sv
 rtl/txdma/ebt_txdma_chk.sv
 rtl/txdma/ebt_txdma_jobs_chk.sv
+rtl/txdma/ebt_txdma_col_chk.sv
 rtl/txdma/ebt_txdma_drain_chk.sv
 rtl/txdma/ebt_txdma_bind.sv
