@@ -14,11 +14,11 @@ of :doc:`interfaces` (sections "Transmit path", "Large sends (TSO)", "Descriptor
 Files: ``ebt_txdma_pkg.sv`` (internal records), ``ebt_txdma.sv`` (top: per-port segment and
 error queues, queue epochs and stop bits, error report output), ``ebt_txdma_jobs.sv`` (job
 intake, pending jobs, job and buffer queues, charges), ``ebt_txdma_col.sv`` (descriptor
-collector and probe end, stage ``fin``), ``ebt_txdma_ctx.sv`` (segmentation contexts: valid bits, send fields, cursors, descriptor
-RAM, lookup, frees by queue operations), ``ebt_txdma_cut.sv`` (segment cutter of
-continuation jobs), ``ebt_txdma_rd.sv`` (read walker, tags, AR, read-data placement),
-``ebt_txdma_drain.sv`` (one port's in-order drain, meta rebuild and ring),
-``ebt_txdma_pack.sv`` (one port's byte packer), ``ebt_txdma_chk.sv``,
+collector and probe end, stage ``fin``), ``ebt_txdma_ctx.sv`` (segmentation contexts: valid
+bits, send fields, cursors, descriptor RAM, lookup, frees by queue operations),
+``ebt_txdma_cut.sv`` (segment cutter of continuation jobs), ``ebt_txdma_rd.sv`` (read walker,
+tags, AR, read-data placement), ``ebt_txdma_drain.sv`` (one port's in-order drain, meta rebuild
+and ring), ``ebt_txdma_pack.sv`` (one port's byte packer), ``ebt_txdma_chk.sv``,
 ``ebt_txdma_jobs_chk.sv``, ``ebt_txdma_col_chk.sv``, ``ebt_txdma_drain_chk.sv`` and
 ``ebt_txdma_bind.sv`` (assertions).
 
@@ -310,21 +310,59 @@ Latency and throughput
 * Small packets: about 4 to 5 cycles per one-beat packet per port; the specification sets no
   small-packet transmit target.
 
-Timing notes (500 MHz)
-----------------------
+Timing (500 MHz)
+----------------
 
-The longest paths expected: the drain's beat decision (segment-queue head, arrived bit of the
-read position through a 512-way select, last-beat compare, ready of the packer) fanning out to
-the arrived-bit clear and the ring read enable; the cursor selection (select of the port's
-64-bit address, 11-bit subtract, 16-bit compare); and the epoch lookup (1,024-way select of 4
-bits and a compare). For large sends: the first-segment clip in the collector (18-bit
-subtract, then a compare with the buffer length and a select into the buffer queue; the push
-enable avoids the subtract); the probe end (compares of registered values; the queue-state
-lookup is done a cycle earlier); the cut (16-way select of the context, an 18-bit subtract
-and a parallel add, select into the charge register); the emit stage (RAM output, one 18-bit
-compare and a 16-bit subtract; the 64-bit address add has its own stage ``eo``, and the RAM
-read enable does not depend on the compare); the drain's per-context counters are updated a
-cycle after the job is taken, from registers. None has been timed yet.
+Measured with ``make synth-units SYN_CFG=dual SYN_UNITS=txdma`` and ``SYN_CFG=compact``: the
+unit alone with the configuration's parameters, slow corner, ideal clocks, 20% of the 2.0 ns
+period as input and output delay on every port; WNS as synthesized (OpenSTA, high-fanout nets
+unbuffered) and after fanout buffering (``repair_design -pre_placement``, fanout 16, wire
+load models, no placement), the second being the one that says whether the logic depth fits.
+Cells, flops and area as synthesized (after buffering in brackets); the macros are the reorder
+rings and the context rows.
+
+============ ========= ========= ================== ====== ====== ==================
+config       WNS ps    WNS ps    cells              flops  macros area um2
+             synth.    buffered
+============ ========= ========= ================== ====== ====== ==================
+Dual         -281.5    +326.8    255,939 (281,761)  39,815     72 53,610 (56,078)
+Compact      +780.0    +653.8    45,802 (50,015)     8,139     10 8,692 (9,024)
+============ ========= ========= ================== ====== ====== ==================
+
+Both meet the 2.0 ns core clock after buffering; no path has negative slack there, so no
+logic was changed for timing. Since buffering alone removes every failing path of Dual, its
+negative figure as synthesized comes from unbuffered high-fanout nets. Worst paths:
+
+* Dual, after buffering: the cutter's state register through the selects of the cutting
+  stage (port and context of the row read, the context's cursor) into the read address of the
+  context-row RAM (eight register-file tiles). Most of its delay is the buffer tree of the
+  state decode, which selects the cursor fields of all 32 contexts; the logic itself is about
+  ten gates.
+* Dual, as synthesized: a drain's read pointer, as one unbuffered net into the 512-way select
+  of the arrived bit (about 1.06 ns at the first inverter, fanout 38), then the beat decision
+  into the reorder-space counter of the read walker. After buffering it is not among the five
+  worst paths of the report (all five end at the context-row RAM's read address).
+* Compact, after buffering: the registered response through the first-segment clip of the
+  collector (first-segment target, room, crossing test, piece) into an entry of the port's
+  buffer queue. As synthesized: a drain's read pointer through the beat decision into its own
+  increment.
+
+The design before the collector moved into its own module (the same logic) gave on Dual
+-231.3 ps as synthesized and +145.5 ps after buffering, with the same two worst paths,
+253,508 cells (278,899 after buffering), 39,815 flops, 72 macros, 53,355 um2 (55,759). The
+two netlists of the same logic differ by 2,431 cells and by 181 ps of worst slack after
+buffering: a single run's figure is no more precise than that.
+
+Other deep paths expected from the structure, timed only within the figures above: the drain's
+beat decision (segment-queue head, arrived bit of the read position through a 512-way select,
+last-beat compare, ready of the packer) fanning out to the arrived-bit clear and the ring read
+enable; the cursor selection (select of the port's 64-bit address, 11-bit subtract, 16-bit
+compare); the epoch lookup (1,024-way select of 4 bits and a compare); the probe end (compares
+of registered values; the queue-state lookup is done a cycle earlier); the cut (16-way select of
+the context, an 18-bit subtract and a parallel add, select into the charge register); the emit
+stage (RAM output, one 18-bit compare and a 16-bit subtract; the 64-bit address add has its own
+stage ``eo``, and the RAM read enable does not depend on the compare); the drain's per-context
+counters are updated a cycle after the job is taken, from registers.
 
 Assertions
 ----------

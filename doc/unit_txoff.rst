@@ -218,6 +218,39 @@ beats, checksum engine 6, finalize 1, header row write slot 0-1, reader read slo
 row multiplexer and the padding mask). A longer frame's header is final earlier; its body
 sum is final 6 cycles after its last beat.
 
+Timing (500 MHz)
+----------------
+
+Measured with ``make synth-units SYN_CFG=dual SYN_UNITS=txoff`` and ``SYN_CFG=compact``: the
+unit alone (one port) with the configuration's parameters, slow corner, ideal clocks, 20% of
+the 2.0 ns period as input and output delay on every port; WNS as synthesized (OpenSTA,
+high-fanout nets unbuffered) and after fanout buffering (``repair_design -pre_placement``,
+fanout 16, wire load models, no placement), the second being the one that says whether the
+logic depth fits. Cells and area as synthesized (after buffering in brackets).
+
+============ ========= ========= ================== ====== ====== ========================
+config       WNS ps    WNS ps    cells              flops  macros area um2
+             synth.    buffered
+============ ========= ========= ================== ====== ====== ========================
+Dual         +154.2    +26.9     195,076 (215,708)  23,666     16 48,176 (49,701)
+Compact      +333.8    +282.3    152,217 (167,000)  15,801     11 21,095 (22,195)
+============ ========= ========= ================== ====== ====== ========================
+
+Both meet the 2.0 ns core clock; no path has negative slack, so no logic was changed for
+timing. The worst path is the same on both configurations, as synthesized and after
+buffering: from the ``txdma_txoff_keep`` input through the byte count of the beat (a sum of
+the 64 keep bits on Dual), the test for the extra beat of an inserted tag, the meta ready and
+the meta acceptance into the source-check request ``txoff_sav_req_valid`` (an output). It is
+a path through the unit from input to output, charged 800 ps of input and output delay here;
+the next ends are the ``txdma_txoff_meta_ready`` output (+193.6 ps on Dual after buffering)
+and the context queue registers of the input stage (+320.7 ps). In the block the keep comes
+from txdma's output register slice and the request is the read enable of the source-check
+table's RAM, so the unit-alone figure does not bound the whole-block margin; the whole block
+of Dual has not been synthesized. The thin Dual margin (27 ps) has an easy remedy if needed:
+``keep`` is contiguous from lane 0 on a packet's last beat (:doc:`interfaces`, "Transmit
+path"), and a continuation inserts no tag, so the extra-beat test could read one keep bit
+instead of the sum; not done.
+
 Large sends (segmentation)
 --------------------------
 
@@ -381,7 +414,7 @@ stream is checked for continuity and ``keep``.
 Seeds 1 to 6 pass on Dual and 1 to 4 on Compact. Planted faults, each caught on seed 1:
 the incremental update given the template's sum as the new value (wrong IPv4 header
 checksum), FIN and PSH kept on every segment, later segments of a failed send not dropped,
-an untagged frame passing a check without ``untagged_ok``. Not tested here: a real txdma in front (the
-test's driver follows the interface), frames over 3,000 bytes that are not large sends, IPv6
-routing headers with segments left, random initial state for the new test, and coverage;
-timing is argued, not measured by synthesis.
+an untagged frame passing a check without ``untagged_ok``. Not tested here: a real txdma in
+front (the test's driver follows the interface), frames over 3,000 bytes that are not large
+sends, IPv6 routing headers with segments left, random initial state for the new test, and
+coverage; timing is in "Timing" above.
