@@ -331,8 +331,45 @@ module ebt_rxdma_sel
   logic s0_phase;  // searches start every other cycle
   logic [QIdxW-1:0] ptr[NumFunc];  // last queue granted per function
 
-  for (genvar f = 0; f < NumFunc; f++) begin : g_freq
-    assign f_req[f] = (elig_cnt[f] != '0) && (func_cfg[f].rxq_count != '0);
+  // Each function's queue range, kept in registers loaded when the function table's range
+  // differs: the range then reaches the arbiter and the start computation from flops, not
+  // through the function table's wide bus. The PF changes a range only while the function
+  // has no enabled queue, so the one cycle of lag never meets an eligible queue. The start
+  // of each function's next search (after its last granted queue, wrapping inside the range)
+  // is computed per function in parallel, so that the arbiter's grant only selects it.
+  logic [NumFunc-1:0] rng_any;  // the function has RX queues
+  logic [QIdxW-1:0] rng_lo[NumFunc];  // first queue of the range
+  logic [QIdxW-1:0] rng_hi[NumFunc];  // last queue of the range, limited to the queue count
+  logic [QIdxW-1:0] rng_start[NumFunc];  // start of the function's next search
+
+  for (genvar f = 0; f < NumFunc; f++) begin : g_rng
+    logic [QIdxW:0] cfg_end;
+    logic [QIdxW-1:0] cfg_lo;
+    logic [QIdxW-1:0] cfg_hi;
+    logic cfg_any;
+    logic rng_load;
+
+    assign cfg_lo = func_cfg[f].rxq_base[QIdxW-1:0];
+    assign cfg_end = (QIdxW+1)'(func_cfg[f].rxq_base) + (QIdxW+1)'(func_cfg[f].rxq_count) - 1'b1;
+    assign cfg_hi = (cfg_end > (QIdxW + 1)'(NumQ - 1)) ? QIdxW'(NumQ - 1) : cfg_end[QIdxW-1:0];
+    assign cfg_any = func_cfg[f].rxq_count != '0;
+    assign rng_load = (cfg_any != rng_any[f]) || (cfg_lo != rng_lo[f]) || (cfg_hi != rng_hi[f]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rng_any[f] <= 1'b0;
+        rng_lo[f]  <= '0;
+        rng_hi[f]  <= '0;
+      end else if (rng_load) begin
+        rng_any[f] <= cfg_any;
+        rng_lo[f]  <= cfg_lo;
+        rng_hi[f]  <= cfg_hi;
+      end
+    end
+
+    assign rng_start[f] = ((ptr[f] >= rng_hi[f]) || (ptr[f] < rng_lo[f])) ? rng_lo[f] :
+                          ptr[f] + 1'b1;
+    assign f_req[f] = (elig_cnt[f] != '0) && rng_any[f];
   end
 
   ebt_rr_arb #(
@@ -352,13 +389,10 @@ module ebt_rxdma_sel
   logic [QIdxW-1:0] f_lo;
   logic [QIdxW-1:0] f_hi;
   logic [QIdxW-1:0] f_start;
-  logic [  QIdxW:0] f_end;
 
-  assign f_lo = func_cfg[f_idx].rxq_base[QIdxW-1:0];
-  assign f_end   = (QIdxW+1)'(func_cfg[f_idx].rxq_base) +
-                   (QIdxW+1)'(func_cfg[f_idx].rxq_count) - 1'b1;
-  assign f_hi = (f_end > (QIdxW + 1)'(NumQ - 1)) ? QIdxW'(NumQ - 1) : f_end[QIdxW-1:0];
-  assign f_start = ((ptr[f_idx] >= f_hi) || (ptr[f_idx] < f_lo)) ? f_lo : ptr[f_idx] + 1'b1;
+  assign f_lo    = rng_lo[f_idx];
+  assign f_hi    = rng_hi[f_idx];
+  assign f_start = rng_start[f_idx];
 
   logic                s1_valid;
   logic [FuncIdxW-1:0] s1_f;
