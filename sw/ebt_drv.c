@@ -182,12 +182,14 @@ int ebt_tx_post(ebt_queue_t *q, const ebt_tx_buf_t *bufs, unsigned n,
                 const ebt_tx_offload_t *off) {
   unsigned i;
   if (q->rx != 0u || n == 0u || n > EBT_MAX_TX_BUFS) return EBT_E_ARG;
+  if (off != NULL && off->tso && (off->mss == 0u || off->hdr_len == 0u)) return EBT_E_ARG;
+  for (i = 0; i < n; i++)
+    if (bufs[i].len == 0u) return EBT_E_ARG;
   if (ring_space(q) < n) return EBT_E_BUSY;
   for (i = 0; i < n; i++) {
     uint8_t d[EBT_TX_DESC_BYTES];
     uint8_t fl = 0;
     uint64_t slot = q->prod & ((1u << q->ring_log2) - 1u);
-    if (bufs[i].len == 0u) return EBT_E_ARG;
     memset(d, 0, sizeof d);
     put_le(&d[0], bufs[i].addr, 8);
     put_le(&d[8], bufs[i].len, 2);
@@ -216,11 +218,12 @@ int ebt_tx_doorbell(ebt_queue_t *q) {
 int ebt_rx_post(ebt_queue_t *q, const uint64_t *bufs, unsigned n) {
   unsigned i;
   if (q->rx == 0u) return EBT_E_ARG;
+  for (i = 0; i < n; i++)
+    if ((bufs[i] & 63u) != 0u) return EBT_E_ARG;
   if (ring_space(q) < n) return EBT_E_BUSY;
   for (i = 0; i < n; i++) {
     uint8_t d[EBT_RX_DESC_BYTES];
     uint64_t slot = q->prod & ((1u << q->ring_log2) - 1u);
-    if ((bufs[i] & 63u) != 0u) return EBT_E_ARG;
     put_le(d, bufs[i], 8);
     q->dev->io.mem_wr(q->dev->io.ctx, q->ring + slot * EBT_RX_DESC_BYTES, d, sizeof d);
     q->prod = (uint16_t)(q->prod + 1u);
@@ -319,3 +322,212 @@ int ebt_stats_rd64(ebt_dev_t *dev, unsigned f, uint32_t off_lo, uint64_t *value)
   return r;
 }
 
+
+/* ---- Receive-side scaling ---------------------------------------------------------- */
+
+int ebt_rss_enable(ebt_dev_t *dev, unsigned f, unsigned enable) {
+  if (f >= dev->num_func) return EBT_E_ARG;
+  return ebt_reg_wr(dev, f, EBT_REG_RSS_CTRL, EBT_FLD(enable != 0u, EBT_REG_RSS_CTRL_ENABLE));
+}
+
+int ebt_rss_set(ebt_dev_t *dev, unsigned f, const uint8_t key[EBT_RSS_KEY_BYTES],
+                const uint16_t *table, unsigned n, unsigned enable) {
+  unsigned i;
+  int r;
+  if (f >= dev->num_func || key == NULL || table == NULL || n == 0u || (n & 1u) != 0u ||
+      n > EBT_RSS_TABLE_MAX)
+    return EBT_E_ARG;
+  for (i = 0; i < n; i++)
+    if (table[i] > (EBT_REG_RSS_IND_ENTRY_EVEN_MASK >> EBT_REG_RSS_IND_ENTRY_EVEN_SHIFT))
+      return EBT_E_ARG;
+  /* Frames go to RX_DEFQ while the key and the table are partly written. */
+  r = ebt_rss_enable(dev, f, 0u);
+  for (i = 0; i < EBT_REG_RSS_KEY_COUNT && r == EBT_OK; i++) {
+    uint32_t w = ((uint32_t)key[4u * i] << 24) | ((uint32_t)key[4u * i + 1u] << 16) |
+                 ((uint32_t)key[4u * i + 2u] << 8) | (uint32_t)key[4u * i + 3u];
+    r = ebt_reg_wr(dev, f, EBT_REG_RSS_KEY(i), w);
+  }
+  for (i = 0; i < n / 2u && r == EBT_OK; i++)
+    r = ebt_reg_wr(dev, f, EBT_REG_RSS_IND(i),
+                   EBT_FLD(table[2u * i + 1u], EBT_REG_RSS_IND_ENTRY_ODD) |
+                       EBT_FLD(table[2u * i], EBT_REG_RSS_IND_ENTRY_EVEN));
+  /* The last table write has been answered: the enable is accepted at least three cycles
+   * after it, as the classifier requires. */
+  if (r == EBT_OK && enable != 0u) r = ebt_rss_enable(dev, f, 1u);
+  return r;
+}
+
+/* ---- Receive classification (PF) ---------------------------------------------------- */
+
+int ebt_rx_defq(ebt_dev_t *dev, unsigned f, unsigned rel) {
+  int r;
+  if (f >= dev->num_func || rel >= dev->num_queues) return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK) r = ebt_reg_wr(dev, 0, EBT_REG_RX_DEFQ, EBT_FLD(rel, EBT_REG_RX_DEFQ_QUEUE));
+  return r;
+}
+
+int ebt_rx_miss(ebt_dev_t *dev, unsigned to_pf) {
+  return ebt_reg_wr(dev, 0, EBT_REG_RX_MISS, EBT_FLD(to_pf != 0u, EBT_REG_RX_MISS_TO_PF));
+}
+
+/* One filter command (add or delete) on the key in FILT_MAC_*; waits for busy low. */
+static int filt_cmd(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid,
+                    uint64_t func_map, uint32_t cmd, unsigned *slot) {
+  unsigned i;
+  uint32_t v = 0;
+  int r;
+  if ((mac >> 48) != 0u || vid > (EBT_REG_FILT_MAC_HI_VID_MASK >> EBT_REG_FILT_MAC_HI_VID_SHIFT))
+    return EBT_E_ARG;
+  if (dev->num_func < 64u && (func_map >> dev->num_func) != 0u) return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FILT_MAC_LO, (uint32_t)mac);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_FILT_MAC_HI,
+                   EBT_FLD(match_vlan != 0u, EBT_REG_FILT_MAC_HI_MATCH_VLAN) |
+                       EBT_FLD(vid, EBT_REG_FILT_MAC_HI_VID) |
+                       EBT_FLD((uint32_t)(mac >> 32), EBT_REG_FILT_MAC_HI_MAC));
+  if (r == EBT_OK) r = ebt_reg_wr(dev, 0, EBT_REG_FILT_MAP_LO, (uint32_t)func_map);
+  if (r == EBT_OK) r = ebt_reg_wr(dev, 0, EBT_REG_FILT_MAP_HI, (uint32_t)(func_map >> 32));
+  if (r == EBT_OK) r = ebt_reg_wr(dev, 0, EBT_REG_FILT_CMD, cmd);
+  if (r != EBT_OK) return r;
+  /* The write is answered before the command ends: read until busy is low. */
+  for (i = 0; i < EBT_POLL_LIMIT; i++) {
+    r = ebt_reg_rd(dev, 0, EBT_REG_FILT_CMD, &v);
+    if (r != EBT_OK) return r;
+    if ((v & EBT_REG_FILT_CMD_BUSY_MASK) == 0u) break;
+  }
+  if (i == EBT_POLL_LIMIT) return EBT_E_TIMEOUT;
+  if (slot != NULL) *slot = EBT_GET(v, EBT_REG_FILT_CMD_SLOT);
+  switch (EBT_GET(v, EBT_REG_FILT_CMD_STATUS)) {
+    case 0u: return EBT_OK;
+    case 1u: return EBT_E_FULL;
+    case 2u: return EBT_E_NOENT;
+    default: return EBT_E_RESP;
+  }
+}
+
+int ebt_filt_add(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid,
+                 uint64_t func_map, unsigned *slot) {
+  return filt_cmd(dev, mac, match_vlan, vid, func_map, EBT_REG_FILT_CMD_ADD_MASK, slot);
+}
+
+int ebt_filt_del(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid,
+                 unsigned *slot) {
+  return filt_cmd(dev, mac, match_vlan, vid, 0u, EBT_REG_FILT_CMD_DEL_MASK, slot);
+}
+
+/* ---- Transmit scheduler (PF) -------------------------------------------------------- */
+
+int ebt_txs_set(ebt_dev_t *dev, unsigned f, unsigned p, unsigned unlimited, uint32_t rate,
+                uint32_t burst, uint32_t weight) {
+  uint32_t base = EBT_REG_TXS_PORT1_SIZE * p;
+  int r;
+  if (f >= dev->num_func || p >= dev->num_ports ||
+      rate > (EBT_REG_TXS_RATE_BYTES_MASK >> EBT_REG_TXS_RATE_BYTES_SHIFT) ||
+      burst > (EBT_REG_TXS_BURST_BYTES_MASK >> EBT_REG_TXS_BURST_BYTES_SHIFT) ||
+      weight > (EBT_REG_TXS_WEIGHT_QUANTUM_MASK >> EBT_REG_TXS_WEIGHT_QUANTUM_SHIFT))
+    return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_TXS_BURST + base, EBT_FLD(burst, EBT_REG_TXS_BURST_BYTES));
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_TXS_WEIGHT + base,
+                   EBT_FLD(weight, EBT_REG_TXS_WEIGHT_QUANTUM));
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_TXS_RATE + base,
+                   EBT_FLD(unlimited != 0u, EBT_REG_TXS_RATE_UNLIMITED) |
+                       EBT_FLD(rate, EBT_REG_TXS_RATE_BYTES));
+  return r;
+}
+
+int ebt_txs_period(ebt_dev_t *dev, unsigned p, uint32_t cycles) {
+  if (p >= dev->num_ports || cycles == 0u ||
+      cycles > (EBT_REG_TXS_PERIOD_CYCLES_MASK >> EBT_REG_TXS_PERIOD_CYCLES_SHIFT))
+    return EBT_E_ARG;
+  return ebt_reg_wr(dev, 0, EBT_REG_TXS_PERIOD + EBT_REG_TXS_PORT1_SIZE * p,
+                    EBT_FLD(cycles, EBT_REG_TXS_PERIOD_CYCLES));
+}
+
+/* ---- Receive buffer (PF) ------------------------------------------------------------ */
+
+int ebt_rxb_pool_size(ebt_dev_t *dev, uint32_t cells) {
+  if (cells > (EBT_REG_RXB_POOL_SIZE_CELLS_MASK >> EBT_REG_RXB_POOL_SIZE_CELLS_SHIFT))
+    return EBT_E_ARG;
+  return ebt_reg_wr(dev, 0, EBT_REG_RXB_POOL_SIZE, EBT_FLD(cells, EBT_REG_RXB_POOL_SIZE_CELLS));
+}
+
+int ebt_rxb_set(ebt_dev_t *dev, unsigned f, uint32_t quota, uint32_t pool) {
+  int r;
+  if (f >= dev->num_func ||
+      quota > (EBT_REG_RXB_QUOTA_CELLS_MASK >> EBT_REG_RXB_QUOTA_CELLS_SHIFT) ||
+      pool > (EBT_REG_RXB_POOL_CELLS_MASK >> EBT_REG_RXB_POOL_CELLS_SHIFT))
+    return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, 0, EBT_REG_RXB_QUOTA, EBT_FLD(quota, EBT_REG_RXB_QUOTA_CELLS));
+  if (r == EBT_OK) r = ebt_reg_wr(dev, 0, EBT_REG_RXB_POOL, EBT_FLD(pool, EBT_REG_RXB_POOL_CELLS));
+  return r;
+}
+
+int ebt_rxb_use(ebt_dev_t *dev, unsigned f, uint32_t *quota_used, uint32_t *pool_used) {
+  uint32_t v = 0;
+  int r;
+  if (f >= dev->num_func) return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK) r = ebt_reg_rd(dev, 0, EBT_REG_RXB_USED, &v);
+  if (r != EBT_OK) return r;
+  *quota_used = EBT_GET(v, EBT_REG_RXB_USED_QUOTA_CELLS);
+  *pool_used = EBT_GET(v, EBT_REG_RXB_USED_POOL_CELLS);
+  return EBT_OK;
+}
+
+int ebt_rxb_totals(ebt_dev_t *dev, uint32_t *free_cells, uint32_t *pool_used_all) {
+  uint32_t v = 0;
+  int r = ebt_reg_rd(dev, 0, EBT_REG_RXB_FREE, &v);
+  if (r != EBT_OK) return r;
+  *free_cells = EBT_GET(v, EBT_REG_RXB_FREE_CELLS);
+  r = ebt_reg_rd(dev, 0, EBT_REG_RXB_POOL_USED, &v);
+  if (r != EBT_OK) return r;
+  *pool_used_all = EBT_GET(v, EBT_REG_RXB_POOL_USED_CELLS);
+  return EBT_OK;
+}
+
+/* ---- Source address check (PF) ------------------------------------------------------ */
+
+static int sav_ctrl(ebt_dev_t *dev, const ebt_sav_t *s) {
+  return ebt_reg_wr(dev, 0, EBT_REG_SAV_CTRL,
+                    EBT_FLD(s->untagged_ok != 0u, EBT_REG_SAV_CTRL_UNTAGGED) |
+                        EBT_FLD(s->check != 0u, EBT_REG_SAV_CTRL_CHECK));
+}
+
+int ebt_sav_set(ebt_dev_t *dev, unsigned f, const ebt_sav_t *s) {
+  unsigned i;
+  int r;
+  if (f >= dev->num_func || s == NULL || s->n_mac > EBT_SAV_MACS || s->n_vlan > EBT_SAV_VLANS)
+    return EBT_E_ARG;
+  for (i = 0; i < s->n_mac; i++)
+    if ((s->mac[i] >> 48) != 0u) return EBT_E_ARG;
+  for (i = 0; i < s->n_vlan; i++)
+    if (s->vlan[i] > (EBT_REG_SAV_VLAN_VID_MASK >> EBT_REG_SAV_VLAN_VID_SHIFT)) return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK && s->check == 0u) r = sav_ctrl(dev, s);
+  /* Each entry is seen register by register: its valid bit is cleared before its address
+   * changes and set with the new address's high half. */
+  for (i = 0; i < EBT_SAV_MACS && r == EBT_OK; i++) {
+    r = ebt_reg_wr(dev, 0, EBT_REG_SAV_MAC_HI(i), 0u);
+    if (r == EBT_OK && i < s->n_mac) {
+      r = ebt_reg_wr(dev, 0, EBT_REG_SAV_MAC_LO(i), (uint32_t)s->mac[i]);
+      if (r == EBT_OK)
+        r = ebt_reg_wr(dev, 0, EBT_REG_SAV_MAC_HI(i),
+                       EBT_REG_SAV_MAC_HI_VALID_MASK |
+                           EBT_FLD((uint32_t)(s->mac[i] >> 32), EBT_REG_SAV_MAC_HI_MAC));
+    }
+  }
+  for (i = 0; i < EBT_SAV_VLANS && r == EBT_OK; i++)
+    r = ebt_reg_wr(dev, 0, EBT_REG_SAV_VLAN(i),
+                   (i < s->n_vlan) ? (EBT_REG_SAV_VLAN_VALID_MASK |
+                                      EBT_FLD(s->vlan[i], EBT_REG_SAV_VLAN_VID))
+                                   : 0u);
+  if (r == EBT_OK && s->check != 0u) r = sav_ctrl(dev, s);
+  return r;
+}

@@ -28,10 +28,16 @@ extern "C" {
 #define EBT_E_BUSY (-4)    /* mailbox still holds an unread message */
 #define EBT_E_EMPTY (-5)   /* nothing to receive */
 #define EBT_E_QERR (-6)    /* the queue reports an error (see ebt_q_status) */
+#define EBT_E_FULL (-7)    /* filter add: no free way in the set and no free CAM slot */
+#define EBT_E_NOENT (-8)   /* filter delete: no entry with that key */
 
 #define EBT_NUM_VEC 16u
 #define EBT_MBOX_WORDS 16u
 #define EBT_POLL_LIMIT 2000u
+#define EBT_RSS_KEY_BYTES 40u
+#define EBT_RSS_TABLE_MAX 128u /* indirection entries (Dual 128, Compact 16) */
+#define EBT_SAV_MACS 4u
+#define EBT_SAV_VLANS 4u
 
 /* Access layer. Register addresses are AXI4-Lite byte addresses (page included); the
  * register callbacks return 0 for OKAY, else the AXI response code. Memory addresses are
@@ -110,7 +116,10 @@ int ebt_q_disable(ebt_queue_t *q);
 int ebt_q_status(ebt_queue_t *q, uint32_t *status);
 
 /* Transmit: writes the packet's descriptors (1 to 16 buffers); ebt_tx_doorbell exposes
- * every descriptor written so far. */
+ * every descriptor written so far. off (may be NULL) goes in the first descriptor: IPv4
+ * header checksum, TCP/UDP checksum, VLAN insertion of vlan_tci, TSO at mss with hdr_len
+ * header bytes (both nonzero with tso). Arguments are checked before any descriptor is
+ * written, so a refused packet leaves the ring as it was. */
 int ebt_tx_post(ebt_queue_t *q, const ebt_tx_buf_t *bufs, unsigned n,
                 const ebt_tx_offload_t *off);
 int ebt_tx_doorbell(ebt_queue_t *q);
@@ -134,6 +143,63 @@ int ebt_mbox_recv(ebt_dev_t *dev, unsigned f, unsigned at_pf, uint32_t *words);
 /* Function-level reset of f, requested by the PF (by_pf) or by f on its own page; waits for
  * the done bit. */
 int ebt_flr(ebt_dev_t *dev, unsigned f, unsigned by_pf);
+
+/* Receive-side scaling of function f, on its own page. The key and table are changed in the
+ * classifier's safe sequence: RSS_CTRL.enable cleared (frames go to RX_DEFQ), the 40 key
+ * bytes and the n table entries (function-relative queues; n even, the configuration's
+ * table size) written, then RSS_CTRL.enable set to enable. Every access returns after its
+ * response, so the enable is accepted well after the last table write is answered; frames
+ * use the old key and table, RX_DEFQ, or the new ones. The register map has no per-type
+ * hash enables: TCP and UDP frames that are not fragments are hashed with their ports,
+ * other IPv4 and IPv6 frames over their addresses. */
+int ebt_rss_set(ebt_dev_t *dev, unsigned f, const uint8_t key[EBT_RSS_KEY_BYTES],
+                const uint16_t *table, unsigned n, unsigned enable);
+int ebt_rss_enable(ebt_dev_t *dev, unsigned f, unsigned enable);
+
+/* Receive classification set by the PF: the default queue of function f (function-relative),
+ * the filter miss policy (to_pf 1: the PF's default queue, 0: drop), and filter entries by
+ * the command interface. mac is the 48-bit address as a number (first byte in [47:40]);
+ * with match_vlan the entry matches only frames whose outer tag carries vid. Add of a key
+ * already present updates its function map in place (the block reports no duplicate). The
+ * call waits for the command to finish and returns EBT_OK with the entry's slot, EBT_E_FULL
+ * or EBT_E_NOENT; slot may be NULL. */
+int ebt_rx_defq(ebt_dev_t *dev, unsigned f, unsigned rel);
+int ebt_rx_miss(ebt_dev_t *dev, unsigned to_pf);
+int ebt_filt_add(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid,
+                 uint64_t func_map, unsigned *slot);
+int ebt_filt_del(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid,
+                 unsigned *slot);
+
+/* Transmit scheduler of function f on port p: with unlimited the token bucket is off, else
+ * rate bytes are added per refill period, up to burst bytes (both below 2^24); weight is the
+ * DWRR quantum in bytes (below 2^16). The refill period (cycles, below 2^16) is per port. */
+int ebt_txs_set(ebt_dev_t *dev, unsigned f, unsigned p, unsigned unlimited, uint32_t rate,
+                uint32_t burst, uint32_t weight);
+int ebt_txs_period(ebt_dev_t *dev, unsigned p, uint32_t cycles);
+
+/* Shared receive buffer, in cells: the common pool's size; function f's guaranteed quota
+ * and common-pool limit; the use of f (cells charged to its quota and to the pool), and the
+ * free cells and the pool's use by all functions. Limits are 16 bits. */
+int ebt_rxb_pool_size(ebt_dev_t *dev, uint32_t cells);
+int ebt_rxb_set(ebt_dev_t *dev, unsigned f, uint32_t quota, uint32_t pool);
+int ebt_rxb_use(ebt_dev_t *dev, unsigned f, uint32_t *quota_used, uint32_t *pool_used);
+int ebt_rxb_totals(ebt_dev_t *dev, uint32_t *free_cells, uint32_t *pool_used_all);
+
+/* Source address check of function f's transmitted frames: up to four allowed source MACs
+ * and four allowed VLAN IDs; entries past n_mac and n_vlan are invalidated. An entry being
+ * rewritten is invalidated first, so while the call runs a frame is allowed only a source
+ * the old or the new setting allows. SAV_CTRL (check, untagged allowed) is written last
+ * when the check is on, first when it is turned off. */
+typedef struct ebt_sav {
+  unsigned check;       /* check the source MAC and VLAN */
+  unsigned untagged_ok; /* frames without a VLAN tag are allowed */
+  unsigned n_mac;
+  uint64_t mac[EBT_SAV_MACS];
+  unsigned n_vlan;
+  uint16_t vlan[EBT_SAV_VLANS];
+} ebt_sav_t;
+
+int ebt_sav_set(ebt_dev_t *dev, unsigned f, const ebt_sav_t *s);
 
 /* Counters: a 64-bit counter read low word first (the low read latches the high word). */
 int ebt_stats_rd64(ebt_dev_t *dev, unsigned f, uint32_t off_lo, uint64_t *value);
