@@ -269,7 +269,6 @@ class ebt_host_drv extends ebt_axi_listener;
 
   task pf_filter_add(bit [47:0] mac, bit match_vlan, bit [11:0] vid, bit [63:0] map);
     bit [31:0] st;
-    ebt_filt_entry e;
     int t;
     reg_wr(0, R_FILT_MAC_LO, mac[31:0]);
     reg_wr(0, R_FILT_MAC_HI, (32'(match_vlan) << 28) | (32'(vid) << 16) | 32'(mac[47:32]));
@@ -282,12 +281,7 @@ class ebt_host_drv extends ebt_axi_listener;
       if (++t > 200) $fatal(1, "host: filter command stays busy");
     end while (st[31]);
     if (st[17:16] != 0) $fatal(1, "host: filter add of %012h failed, status %0d", mac, st[17:16]);
-    e            = new();
-    e.mac        = mac;
-    e.match_vlan = match_vlan;
-    e.vid        = vid;
-    e.func_map   = map;
-    model.filt.push_back(e);
+    model.filt_add(mac, match_vlan, vid, map);
   endtask
 
   // Function f: RSS key (40 bytes), indirection table of function-relative queues, enable.
@@ -365,6 +359,37 @@ class ebt_host_drv extends ebt_axi_listener;
   // ---------------------------------------------------------------------------------------
   // Transmit
   // ---------------------------------------------------------------------------------------
+  // The prediction of a packet about to be posted at qs.prod: the model's frames and
+  // completion to the scoreboard, a large send to the +tx_sends file for the Python recheck,
+  // the model's frames to the model capture. Used by tx_post and by posts through the driver.
+  function ebt_tx_expect tx_expect(ebt_q_state qs, const ref byte unsigned pkt[$],
+                                   input ebt_pkg::ebt_tx_desc_t d0, int nbuf, string name);
+    ebt_tx_expect e;
+    e       = model.predict_tx(qs.func, qs.abs_q, pkt, d0, nbuf, qs.prod);
+    e.name  = name;
+    e.rel_q = qs.rel;
+    sb.add_tx(e);
+    if (cov != null) cov.sample_tx_req(d0, nbuf);
+    if (d0.tso && sends_fd != 0) begin
+      last_send_id = n_sends++;
+      $fwrite(sends_fd, "send %0d %0d %0d %0d %0d %0d %04h %s ", last_send_id, e.port, qs.abs_q,
+              d0.mss, d0.hdr_len, d0.vlan_ins, d0.vlan_tci,
+              (e.status == ebt_pkg::TXS_OK) ? "all" : "none");
+      foreach (pkt[i]) $fwrite(sends_fd, "%02x", pkt[i]);
+      $fwrite(sends_fd, "\n");
+      $fflush(sends_fd);
+    end
+    if (model_cap_fd != 0) begin
+      foreach (e.frames[k]) begin
+        $fwrite(model_cap_fd, "%0d ", e.port);
+        foreach (e.frames[k].data[i]) $fwrite(model_cap_fd, "%02x", e.frames[k].data[i]);
+        $fwrite(model_cap_fd, "\n");
+      end
+      $fflush(model_cap_fd);
+    end
+    return e;
+  endfunction
+
   // Write one packet (nbuf buffers at random byte offsets) and its descriptors; the model
   // predicts it now. The doorbell is rung separately (tx_doorbell) so packets can batch.
   task tx_post(ebt_q_state qs, const ref byte unsigned pkt[$], input ebt_pkg::ebt_tx_desc_t d0,
@@ -372,9 +397,7 @@ class ebt_host_drv extends ebt_axi_listener;
     int cut[$];
     int n;
     int pos;
-    int first;
     ebt_chunk_list cl;
-    ebt_tx_expect e;
     if (nbuf < 1) nbuf = 1;
     if (nbuf > pkt.size()) nbuf = pkt.size();
     // Wait for ring space (completions free it).
@@ -400,30 +423,8 @@ class ebt_host_drv extends ebt_axi_listener;
     // Cuts bumped up to the end would leave empty pieces there (a zero-length descriptor,
     // which stops the queue): pull them back below the end, keeping every piece non-empty.
     for (int i = cut.size() - 2; i >= 1; i--) if (cut[i] >= cut[i+1]) cut[i] = cut[i+1] - 1;
-    cl      = new();
-    first   = qs.prod;
-    e       = model.predict_tx(qs.func, qs.abs_q, pkt, d0, nbuf, first);
-    e.name  = name;
-    e.rel_q = qs.rel;
-    sb.add_tx(e);
-    if (cov != null) cov.sample_tx_req(d0, nbuf);
-    if (d0.tso && sends_fd != 0) begin
-      last_send_id = n_sends++;
-      $fwrite(sends_fd, "send %0d %0d %0d %0d %0d %0d %04h %s ", last_send_id, e.port, qs.abs_q,
-              d0.mss, d0.hdr_len, d0.vlan_ins, d0.vlan_tci,
-              (e.status == ebt_pkg::TXS_OK) ? "all" : "none");
-      foreach (pkt[i]) $fwrite(sends_fd, "%02x", pkt[i]);
-      $fwrite(sends_fd, "\n");
-      $fflush(sends_fd);
-    end
-    if (model_cap_fd != 0) begin
-      foreach (e.frames[k]) begin
-        $fwrite(model_cap_fd, "%0d ", e.port);
-        foreach (e.frames[k].data[i]) $fwrite(model_cap_fd, "%02x", e.frames[k].data[i]);
-        $fwrite(model_cap_fd, "\n");
-      end
-      $fflush(model_cap_fd);
-    end
+    cl = new();
+    void'(tx_expect(qs, pkt, d0, nbuf, name));
     for (int i = 0; i < nbuf; i++) begin
       ebt_pkg::ebt_tx_desc_t d;
       bit [63:0] ch;

@@ -52,6 +52,41 @@ class ebt_nic_model;
     rx_miss_pf = 1;
   endfunction
 
+  // Index in filt of the entry with this key (MAC, VLAN flag and, when flagged, VLAN ID), or
+  // -1 when there is none.
+  function int filt_find(bit [47:0] mac, bit match_vlan, bit [11:0] vid);
+    foreach (filt[i])
+    if (filt[i].mac == mac && filt[i].match_vlan == match_vlan &&
+        (!match_vlan || filt[i].vid == vid))
+      return i;
+    return -1;
+  endfunction
+
+  // A filter add the block answered done: an entry with the same key gets the new function
+  // map in place, else the entry is added.
+  function void filt_add(bit [47:0] mac, bit match_vlan, bit [11:0] vid, bit [63:0] map);
+    ebt_filt_entry e;
+    int i;
+    i = filt_find(mac, match_vlan, vid);
+    if (i >= 0) begin
+      filt[i].func_map = map;
+      return;
+    end
+    e            = new();
+    e.mac        = mac;
+    e.match_vlan = match_vlan;
+    e.vid        = vid;
+    e.func_map   = map;
+    filt.push_back(e);
+  endfunction
+
+  // A filter delete the block answered done.
+  function void filt_del(bit [47:0] mac, bit match_vlan, bit [11:0] vid);
+    int i;
+    i = filt_find(mac, match_vlan, vid);
+    if (i >= 0) filt.delete(i);
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // Transmit
   // ---------------------------------------------------------------------------------------

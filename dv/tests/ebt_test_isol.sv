@@ -329,31 +329,8 @@ class ebt_test_isol extends ebt_test_base;
     status = int'(st[17:16]);
     slot   = int'(st[11:0]);
     if (status != 0) return;
-    if (cmd == 1) begin
-      bit found;
-      found = 0;
-      foreach (env.model.filt[i])
-      if (env.model.filt[i].mac == mac && env.model.filt[i].match_vlan == match_vlan &&
-          (!match_vlan || env.model.filt[i].vid == vid)) begin
-        env.model.filt[i].func_map = map;
-        found                      = 1;
-      end
-      if (!found) begin
-        ebt_filt_entry e = new();
-        e.mac        = mac;
-        e.match_vlan = match_vlan;
-        e.vid        = vid;
-        e.func_map   = map;
-        env.model.filt.push_back(e);
-      end
-    end else begin
-      foreach (env.model.filt[i])
-      if (env.model.filt[i].mac == mac && env.model.filt[i].match_vlan == match_vlan &&
-          (!match_vlan || env.model.filt[i].vid == vid)) begin
-        env.model.filt.delete(i);
-        break;
-      end
-    end
+    if (cmd == 1) env.model.filt_add(mac, match_vlan, vid, map);
+    else env.model.filt_del(mac, match_vlan, vid);
   endtask
 
   // ---------------------------------------------------------------------------------------
