@@ -44,6 +44,19 @@ class ebt_drv_port;
   localparam int OP_MBOX_RECV = 16;
   localparam int OP_FLR = 17;
   localparam int OP_STATS_RD64 = 18;
+  localparam int OP_RSS_SET = 19;
+  localparam int OP_RSS_ENABLE = 20;
+  localparam int OP_RX_DEFQ = 21;
+  localparam int OP_RX_MISS = 22;
+  localparam int OP_FILT_ADD = 23;
+  localparam int OP_FILT_DEL = 24;
+  localparam int OP_TXS_SET = 25;
+  localparam int OP_TXS_PERIOD = 26;
+  localparam int OP_RXB_POOL_SIZE = 27;
+  localparam int OP_RXB_SET = 28;
+  localparam int OP_RXB_USE = 29;
+  localparam int OP_RXB_TOTALS = 30;
+  localparam int OP_SAV_SET = 31;
   // Request kinds.
   localparam int K_REG_RD = 1;
   localparam int K_REG_WR = 2;
@@ -55,6 +68,8 @@ class ebt_drv_port;
   localparam int E_TIMEOUT = -1;
   localparam int E_BUSY = -4;
   localparam int E_EMPTY = -5;
+  localparam int E_FULL = -7;
+  localparam int E_NOENT = -8;
 
   ebt_axil_drv axil;
   ebt_mem mem;

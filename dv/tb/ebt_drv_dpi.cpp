@@ -33,13 +33,26 @@ enum Op {
   kOpMboxSend = 15,
   kOpMboxRecv = 16,
   kOpFlr = 17,
-  kOpStatsRd64 = 18
+  kOpStatsRd64 = 18,
+  kOpRssSet = 19,
+  kOpRssEnable = 20,
+  kOpRxDefq = 21,
+  kOpRxMiss = 22,
+  kOpFiltAdd = 23,
+  kOpFiltDel = 24,
+  kOpTxsSet = 25,
+  kOpTxsPeriod = 26,
+  kOpRxbPoolSize = 27,
+  kOpRxbSet = 28,
+  kOpRxbUse = 29,
+  kOpRxbTotals = 30,
+  kOpSavSet = 31
 };
 
 // Request kinds returned by ebt_dpi_next.
 enum Kind { kRegRd = 1, kRegWr = 2, kMemWr = 3, kMemRd = 4, kDone = 5 };
 
-const int kArgs = 48;
+const int kArgs = 160;
 const int kResults = 20;
 const int kQueues = 64;
 const size_t kBuf = 4096;
@@ -238,6 +251,58 @@ int dispatch(int op) {
       int r = ebt_stats_rd64(&g_dev, ua(0), ua(1), &v);
       g_res[0] = static_cast<long long>(v);
       return r;
+    }
+    case kOpRssSet: {
+      // f, enable, n, ten key words (byte 4i in [31:24]), then n table entries.
+      uint8_t key[EBT_RSS_KEY_BYTES];
+      uint16_t tab[EBT_RSS_TABLE_MAX];
+      unsigned n = ua(2);
+      if (n > EBT_RSS_TABLE_MAX || 13 + static_cast<int>(n) > kArgs) return EBT_E_ARG;
+      for (unsigned i = 0; i < EBT_RSS_KEY_BYTES; i++)
+        key[i] = static_cast<uint8_t>(ua(3 + static_cast<int>(i / 4)) >> (24 - 8 * (i % 4)));
+      for (unsigned i = 0; i < n; i++) tab[i] = static_cast<uint16_t>(ua(13 + static_cast<int>(i)));
+      return ebt_rss_set(&g_dev, ua(0), key, tab, n, ua(1));
+    }
+    case kOpRssEnable: return ebt_rss_enable(&g_dev, ua(0), ua(1));
+    case kOpRxDefq: return ebt_rx_defq(&g_dev, ua(0), ua(1));
+    case kOpRxMiss: return ebt_rx_miss(&g_dev, ua(0));
+    case kOpFiltAdd:
+    case kOpFiltDel: {
+      unsigned slot = 0xFFFFu;
+      uint64_t mac = static_cast<uint64_t>(g_arg[0]);
+      int r = (op == kOpFiltAdd)
+                  ? ebt_filt_add(&g_dev, mac, ua(1), ua(2), static_cast<uint64_t>(g_arg[3]), &slot)
+                  : ebt_filt_del(&g_dev, mac, ua(1), ua(2), &slot);
+      g_res[0] = slot;
+      return r;
+    }
+    case kOpTxsSet: return ebt_txs_set(&g_dev, ua(0), ua(1), ua(2), ua(3), ua(4), ua(5));
+    case kOpTxsPeriod: return ebt_txs_period(&g_dev, ua(0), ua(1));
+    case kOpRxbPoolSize: return ebt_rxb_pool_size(&g_dev, ua(0));
+    case kOpRxbSet: return ebt_rxb_set(&g_dev, ua(0), ua(1), ua(2));
+    case kOpRxbUse:
+    case kOpRxbTotals: {
+      uint32_t a = 0;
+      uint32_t b = 0;
+      int r = (op == kOpRxbUse) ? ebt_rxb_use(&g_dev, ua(0), &a, &b)
+                                : ebt_rxb_totals(&g_dev, &a, &b);
+      g_res[0] = a;
+      g_res[1] = b;
+      return r;
+    }
+    case kOpSavSet: {
+      // f, check, untagged_ok, n_mac, n_vlan, four MACs, four VLAN IDs.
+      ebt_sav_t sv;
+      memset(&sv, 0, sizeof sv);
+      sv.check = ua(1);
+      sv.untagged_ok = ua(2);
+      sv.n_mac = ua(3);
+      sv.n_vlan = ua(4);
+      for (unsigned i = 0; i < EBT_SAV_MACS; i++)
+        sv.mac[i] = static_cast<uint64_t>(g_arg[5 + static_cast<int>(i)]);
+      for (unsigned i = 0; i < EBT_SAV_VLANS; i++)
+        sv.vlan[i] = static_cast<uint16_t>(ua(9 + static_cast<int>(i)));
+      return ebt_sav_set(&g_dev, ua(0), &sv);
     }
     default: return EBT_E_ARG;
   }

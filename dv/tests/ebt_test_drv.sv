@@ -13,8 +13,8 @@ class ebt_test_drv extends ebt_test_base;
   ebt_q_state  qs   [$];  // driver handle h is qs[h]
   int          rx_h;
 
-  function new(ebt_env e);
-    super.new(e, "drv");
+  function new(ebt_env e, string n = "drv");
+    super.new(e, n);
   endfunction
 
   // Mirror of a queue the driver set up, for the model, scoreboard and ordering monitor.
@@ -142,16 +142,13 @@ class ebt_test_drv extends ebt_test_base;
       $fatal(1, "%s: a second mailbox receive returned %0d, expected empty", name, ret);
   endtask
 
-  // One TX packet: the application writes its buffers, the model predicts, the driver posts.
+  // One TX packet: UDP or TCP over IPv4 or IPv6 with both checksums requested (IPv4 header
+  // checksum on IPv4), one or two buffers.
   task tx_packet(int h, int k);
     ebt_pkt_build b = new();
     byte unsigned pkt[$];
     byte unsigned pay[$];
     ebt_pkg::ebt_tx_desc_t d0;
-    ebt_tx_expect e;
-    longint args[$];
-    int nb;
-    int cut;
     b.udp          = env.rng.chance(50);
     b.v6           = env.rng.chance(30);
     b.src4         = 32'h0A01_0000 | 32'(k);
@@ -162,27 +159,38 @@ class ebt_test_drv extends ebt_test_base;
     d0         = '0;
     d0.l4_csum = 1;
     d0.ip_csum = !b.v6;
-    nb         = env.rng.chance(40) ? 2 : 1;
-    cut        = (nb == 2) ? int'(env.rng.range(1, pkt.size() - 1)) : pkt.size();
-    e          = env.model.predict_tx(qs[h].func, qs[h].abs_q, pkt, d0, nb, qs[h].prod);
-    e.name     = $sformatf("drv_pkt%0d", k);
-    e.rel_q    = qs[h].rel;
-    env.sb.add_tx(e);
-    args = {h, nb, d0.ip_csum, d0.l4_csum, 0, 0, 0, 0, 0};
+    drv_tx_post(h, pkt, d0, env.rng.chance(40) ? 2 : 1, $sformatf("drv_pkt%0d", k));
+  endtask
+
+  // Post one packet through the driver: the application writes it into nb buffers (cut at
+  // random, each at a random byte offset), the host's prediction is made at the queue's
+  // producer index, and the driver writes the descriptors with d0's offload request (IPv4
+  // and L4 checksums, TSO with MSS and header length, VLAN insertion). A full ring answers
+  // busy: completions are consumed and the post is tried again.
+  task drv_tx_post(int h, const ref byte unsigned pkt[$], input ebt_pkg::ebt_tx_desc_t d0, int nb,
+                   string nm);
+    longint args[$];
+    int cut[$];
+    int step;
+    step = pkt.size() / nb;
+    if (nb < 1 || nb > 16 || step < 2)
+      $fatal(1, "%s: %0d buffers for %0d bytes", name, nb, pkt.size());
+    void'(env.host.tx_expect(qs[h], pkt, d0, nb, nm));
+    cut.push_back(0);
+    for (int i = 1; i < nb; i++) cut.push_back(i * step + int'(env.rng.range(0, step / 2)));
+    cut.push_back(pkt.size());
+    args = {h, nb, d0.ip_csum, d0.l4_csum, d0.tso, d0.vlan_ins, d0.hdr_len, d0.mss, d0.vlan_tci};
     for (int i = 0; i < nb; i++) begin
       bit [63:0] a;
       byte unsigned piece[$];
-      int lo;
-      int hi;
-      lo    = (i == 0) ? 0 : cut;
-      hi    = (i == nb - 1) ? pkt.size() : cut;
-      piece = pkt[lo:hi-1];
-      a     = env.host.get_chunk(qs[h].func, 11) + 64'(env.rng.range(0, 63));
+      int n;
+      n     = cut[i+1] - cut[i];
+      a     = env.host.get_chunk(qs[h].func, (n > 1984) ? 17 : 11) + 64'(env.rng.range(0, 63));
+      piece = pkt[cut[i]:cut[i+1]-1];
       env.mem.wr_bytes(a, piece);
       args.push_back(longint'(a));
-      args.push_back(hi - lo);
+      args.push_back(n);
     end
-    // A full ring answers busy: consume completions and try again.
     forever begin
       int ret;
       int n;

@@ -31,6 +31,7 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_rx_quota_edge t_rx_quota_edge;
   ebt_test_rx_filter     t_rx_filter;
   ebt_test_db_foreign    t_db_foreign;
+  ebt_test_drv_steer     t_drv_steer;
   case (name)
     "tx_basic": begin
       t_tx_basic = new(env);
@@ -95,6 +96,10 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "tx_rate": begin
       t_tx_rate = new(env);
       return t_tx_rate;
+    end
+    "drv_steer": begin
+      t_drv_steer = new(env);
+      return t_drv_steer;
     end
     "drv": begin
       t_drv = new(env);
