@@ -70,3 +70,72 @@ File lists
 ``rtl/ebt_nic.f`` lists every RTL file in compile order (packages, common cells, units, top).
 ``rtl/ebt_nic_dual.f`` and ``rtl/ebt_nic_compact.f`` add the configuration parameter for
 Verilator-style tools.
+
+Software driver
+---------------
+
+``sw/ebt_drv.h`` and ``sw/ebt_drv.c`` are a small C99 driver over the generated register
+header ``sw/ebt_regs.h`` (:doc:`registers`). Every register and host-memory access goes
+through an access layer of four callbacks (``ebt_io_t``: register read and write, memory
+write and read), so the same code runs on hardware and in the testbench. The driver keeps no
+global state: a device handle (``ebt_dev_t``) and one handle per queue (``ebt_queue_t``).
+Every call returns ``EBT_OK`` (0) or a negative code: ``EBT_E_TIMEOUT`` (a polled register
+never reached its state within ``EBT_POLL_LIMIT`` reads), ``EBT_E_RESP`` (SLVERR or DECERR),
+``EBT_E_ARG``, ``EBT_E_BUSY`` (ring or mailbox full), ``EBT_E_EMPTY``, ``EBT_E_QERR``,
+``EBT_E_FULL`` and ``EBT_E_NOENT`` (filter commands). A register write callback must return
+only after the write's response, which the RSS sequence below relies on.
+
+========================== ==================================================================
+call                       what it does
+========================== ==================================================================
+``ebt_init``               reads NUM_FUNC (functions, ports, queues per direction)
+``ebt_reg_rd/_wr``         one register of a function's page
+``ebt_fn_setup``           PF: a function's TX and RX queue ranges, stream ID, RX discard,
+                           enable
+``ebt_msi_setup/_mask``    a function's MSI vector (address, data, mask)
+``ebt_event_vec``          a function's vector for function events
+``ebt_q_setup``            queue setup sequence of :doc:`host_interface` (rings, vector,
+                           moderation, port or buffer size), waits for Q_STATUS.enabled
+``ebt_q_disable``          disable and wait for Q_STATUS.drained
+``ebt_q_status``           Q_STATUS of a queue
+``ebt_tx_post``            a packet's TX descriptors (1 to 16 buffers) with the offload
+                           request of its first descriptor: IPv4 header checksum, L4
+                           checksum, VLAN insertion (TCI), TSO (MSS, header length);
+                           arguments are checked before any descriptor is written
+``ebt_tx_doorbell``        TXDB with the producer index
+``ebt_rx_post/_doorbell``  RX buffers (64-byte aligned) and RXDB
+``ebt_cq_poll``            the next completion by its phase bit; frees TX descriptors
+``ebt_cq_doorbell``        CQDB with the consumer index, optionally re-arming
+``ebt_mbox_send/_recv``    mailboxes, PF side or function side
+``ebt_flr``                function-level reset by the PF or by the function, waits for done
+``ebt_stats_rd64``         a 64-bit counter, low word first
+``ebt_rss_set``            a function's RSS key (40 bytes) and indirection table (the
+                           configuration's entries: 128 Dual, 16 Compact), in the
+                           classifier's safe sequence: RSS_CTRL.enable cleared, key and table
+                           written, the enable set after the last table write was answered
+``ebt_rss_enable``         RSS_CTRL.enable alone
+``ebt_rx_defq``            PF: a function's default RX queue (RX_DEFQ)
+``ebt_rx_miss``            PF: filter miss policy (PF default queue or drop)
+``ebt_filt_add/_del``      PF: a MAC/VLAN filter command; waits for FILT_CMD busy low and
+                           returns the slot, or ``EBT_E_FULL`` / ``EBT_E_NOENT``. An add of a
+                           key already present updates its function map in place (the block
+                           has no duplicate status)
+``ebt_txs_set``            PF: a function's TXS_RATE (or unlimited), TXS_BURST and TXS_WEIGHT
+                           on a port
+``ebt_txs_period``         PF: a port's refill period (TXS_PERIOD)
+``ebt_rxb_pool_size``      PF: cells of the common pool (RXB_POOL_SIZE)
+``ebt_rxb_set``            PF: a function's guaranteed quota and pool limit
+``ebt_rxb_use``            PF: a function's cells charged to its quota and to the pool
+``ebt_rxb_totals``         PF: RXB_FREE and RXB_POOL_USED
+``ebt_sav_set``            PF: a function's source check (enable, untagged allowed, up to four
+                           MACs and four VLAN IDs); an entry is invalidated before it is
+                           rewritten, SAV_CTRL written last when the check is on
+========================== ==================================================================
+
+The register map has no per-type RSS hash enables: RSS_CTRL.enable is the only control
+(TCP and UDP frames that are not fragments are hashed with their ports, other IPv4 and IPv6
+frames over their addresses). The driver does not know the RSS table size of the
+configuration from NUM_FUNC; the caller passes the number of entries. ``make lint-c``
+compiles the driver as C99 with ``-Wall -Wextra -Werror -pedantic``. Tests ``drv`` (setup,
+mailboxes, traffic, reset) and ``drv_steer`` (RSS, filter, receive buffer, scheduler, source
+check, large sends) run the driver against the RTL through DPI-C (:doc:`verification`).

@@ -113,6 +113,12 @@ port reset alone                                 other port checked strictly thr
                                                  reset port carries traffic again
 C driver (sw/): init, function and queue setup,  driver run through DPI-C against the RTL;    drv
 mailbox, TX post, RX post and poll, re-arm       traffic on its queues against the model
+C driver (sw/): RSS key and table, filter add    driver run through DPI-C against the RTL;    drv_steer
+and delete with status, miss policy, default     queues from the model, filter status and
+queue, TXS rate, RXB quota and use, source       slot from the classifier page's placement,
+check, TSO and VLAN insertion in the post        RXB_USED from the admission model, rate
+                                                 within 2% of TXS_RATE / TXS_PERIOD, Python
+                                                 recheck of the large sends
 FLR scrub and what survives                      vectors, RSS, event vector, mailboxes, error flr, flr_rx
                                                  state, counters zero; FN_TXQ/RXQ/STREAM/CFG,
                                                  RXB, TXS_WEIGHT read back

@@ -274,7 +274,9 @@ Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, 
 (perf_tx, perf_rx), ``+pkts=N`` (reset_traffic, second burst), ``+sends=N`` (tx_tso_rand,
 default 48 Dual, 24 Compact), ``+window=N`` (tx_rate, core cycles per measurement window,
 default 100,000 Dual, 200,000 Compact), ``+frames=N`` (cmpl_race, rx_dma_err), ``+rounds=N``
-(desc_err, 1 to 16: round p fails descriptor 8 + p of the 24 posted), ``+steps=N`` (mbox), ``+pkts=N`` and ``+drv_flr=1`` (drv). Every test prints
+(desc_err, 1 to 16: round p fails descriptor 8 + p of the 24 posted), ``+steps=N`` (mbox),
+``+pkts=N`` and ``+drv_flr=1`` (drv), ``+window=N`` (drv_steer, rate window in core cycles,
+default 100,000 Dual, 200,000 Compact). Every test prints
 ``TEST PASSED`` or stops with ``$fatal``. Every test that reaches its end compares all
 counters with the counter model (``ebt_cnt_check``): each function reads its own page only,
 64-bit counters low word then high, two functions' reads interleaved.
@@ -880,6 +882,16 @@ drv Dual, Compact                        pass: NUM_FUNC, setup, mailboxes both w
                                          and the RX frames on the driver's queues; counters
 drv Dual ``+drv_flr=1``                  fails (known): the reset request through the driver
                                          times out, FN_FLR.done never sets
+drv_steer Dual, Compact                  pass (seed 1 both; Compact seeds 2 to 4 too): filter
+                                         placement and status from the classifier page (Dual 20
+                                         entries of one set then full, Compact 8), update in
+                                         place, delete, not found, re-add; RXB_USED of 5 held
+                                         maximum frames 12 quota / 18 pool cells (Dual), 48 / 72
+                                         (Compact) as the admission model; RSS frames on 3 queues
+                                         twice; miss to the PF queue, then dropped, FILT_MISSES
+                                         +2; rate set by the driver 4.963 of 5.000 bytes per
+                                         cycle (Dual), 1.247 of 1.250 (Compact), bound 2%;
+                                         source check; 2 large sends rechecked in Python
 cmpl_race Dual, Compact                  pass: 120 of 120 RX completions checked for ordering
 desc_err Dual, Compact                   pass: TX and RX rounds at all eight positions (Dual
                                          stops at 8 or 12, the failing 64-byte beat; Compact at
@@ -901,6 +913,14 @@ perf_tx, perf_rx Dual
 msi, mbox, port_reset, cmpl_race,        pass (Dual and Compact seed 2); tx_error,
 rx_dma_err, drv seed 2                   reset_traffic and regs_access Dual seed 2 pass
 ======================================== ========================================================
+
+Planted faults in the driver (each in a copy of ``sw/ebt_drv.c``, drv_steer Compact seed 1):
+RSS_IND entries of a word swapped (an RX frame on another queue than the model's), RSS_CTRL
+not set again after the table (a frame on the default queue), a filter delete answered not
+found returned as done, RX_DEFQ written without FSEL, RXB_USED fields swapped (RXB_USED against
+the admission model), TXS_RATE.unlimited inverted (line rate measured, traffic never drains),
+the SAV VLAN entries not written (completion status SRC_DENIED against OK) and the VLAN flag
+dropped from the TX descriptor (frame without its tag): all eight fail the test.
 
 Planted faults, on copies of the repository (never in the project), Compact, seed 1: rxdma
 retiring a frame without waiting for its payload's write responses is caught by cmpl_race

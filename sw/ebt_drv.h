@@ -172,7 +172,8 @@ int ebt_filt_del(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid
 
 /* Transmit scheduler of function f on port p: with unlimited the token bucket is off, else
  * rate bytes are added per refill period, up to burst bytes (both below 2^24); weight is the
- * DWRR quantum in bytes (below 2^16). The refill period (cycles, below 2^16) is per port. */
+ * DWRR quantum in bytes (below 2^16). The refill period (1 to 65535 cycles; the block
+ * stretches one shorter than the function count to it) is per port. */
 int ebt_txs_set(ebt_dev_t *dev, unsigned f, unsigned p, unsigned unlimited, uint32_t rate,
                 uint32_t burst, uint32_t weight);
 int ebt_txs_period(ebt_dev_t *dev, unsigned p, uint32_t cycles);

@@ -57,9 +57,12 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   an event MSI to the PF, while every other function runs on; the PF's assignment survives
   [flr, flr_rx, flr_random, flr_stall, flr_timeout].
 - Software: a small C99 driver `sw/ebt_drv.c` over `sw/ebt_regs.h` (init, function and queue
-  setup, TX post, RX post and poll, interrupt vectors, mailboxes, function-level reset
-  request), its register and memory accesses through an access layer of callbacks; the
-  testbench runs it against the RTL through DPI-C [drv].
+  setup, TX post with checksum, VLAN and TSO offload requests, RX post and poll, interrupt
+  vectors, mailboxes, function-level reset request, RSS key and table, MAC/VLAN filter
+  commands with their status, default queue and miss policy, transmit scheduler settings,
+  receive-buffer quotas and use, source address check), its register and memory accesses
+  through an access layer of callbacks; the testbench runs it against the RTL through DPI-C
+  [drv, drv_steer].
 - Queue manager: contexts for all TX and RX queues in SRAM behind a 32-entry write-back cache,
   doorbell coalescing, ownership check and translation of function-relative queue numbers,
   enable with configuration push, disable with drain, error stop, per-queue epoch.
@@ -298,3 +301,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     the look-ahead summary search can see its word skipped once).
 23. CI (`.ci/run`) takes about 24 minutes on 8 cores, over the 10-minute aim: the Dual
     testbench build and the long runs (perf_rx on Dual, tx_rate, perf_tx) dominate.
+24. A frame dropped for want of a destination (filter miss with RX_MISS = 0) is counted as an
+    RX drop of function 0 (drv_steer reads 1 for its one such drop); the statistics page counts
+    a NO_DEST drop for its drop event's function, but no page says which function a miss
+    carries, and the counter model predicts none, so drv_steer prints that counter without
+    comparing it. The driver's RSS call has no hash-type enables to set: the register map has
+    only RSS_CTRL.enable. The filter has no duplicate status: an add of a key present updates
+    it in place (the driver returns done with the same slot).
