@@ -882,7 +882,7 @@ drv Dual, Compact                        pass: NUM_FUNC, setup, mailboxes both w
                                          and the RX frames on the driver's queues; counters
 drv Dual ``+drv_flr=1``                  fails (known): the reset request through the driver
                                          times out, FN_FLR.done never sets
-drv_steer Dual, Compact                  pass (seed 1 both; Compact seeds 2 to 4 too): filter
+drv_steer Dual, Compact                  pass (seed 1 both, Compact 2 to 4, Dual 2): filter
                                          placement and status from the classifier page (Dual 20
                                          entries of one set then full, Compact 8), update in
                                          place, delete, not found, re-add; RXB_USED of 5 held
