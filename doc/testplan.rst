@@ -37,7 +37,7 @@ source MAC/VLAN check (status 4): valid and      completion compare, no frame; s
 invalid entries, inserted and in-packet tags,    also the test's own expectation
 untagged allowed or not, check disabled, large
 sends denied and allowed
-SAV registers: reset zero, per function (FSEL),  read back, SLVERR expected                 tx_drops
+SAV registers: reset zero, per function (FSEL),  read back, SLVERR expected                   tx_drops
 PF-reserved
 TSO: lengths, identification, sequence, flags,   model, Python recheck of every segment and   tx_tso, tx_tso_rand
 checksums per segment, VLAN insertion, gathered  of each send (count, sizes, sequence,
@@ -48,8 +48,8 @@ payload read error inside a large send           earlier segments sent, status 1
                                                  stops, other queues go on
 large send: first beat within 1,200 cycles of    measured, asserted                           perf_tso, tx_tso
 the doorbell; 45 segments at >= 98% of line rate
-64-byte packets of another function behind     longest wait in segment times measured and   tx_tso_wait
-continuous 64 KB sends on the same port         asserted against tx_jobs_port + 2
+64-byte packets of another function behind       longest wait in segment times measured and   tx_tso_wait
+continuous 64 KB sends on the same port          asserted against tx_jobs_port + 2
 TX rate limit (TXS_RATE / TXS_PERIOD) within 2%  bytes at the MAC over long windows,          tx_rate
                                                  asserted, both ports
 DWRR weights 1:2:4 within 2%, idle function's    byte shares, asserted                        tx_rate

@@ -850,10 +850,7 @@ Large sends, the source address check and transmit rate limits (seed 1, every ru
 random initial state through ``dv/tests/run_test.sh``; the RTL these ran on has neither
 segmentation nor the source check, so their tests fail as ``dv/known_failures.txt`` lists):
 
-Function-level reset, admission, filter and doorbell tests (seed 1, random initial state,
-``dv/tests/run_test.sh``), on the design before the function-level reset sequence and
-segmentation were built:
-
+======================================== ========================================================
 run                                      result
 ======================================== ========================================================
 tx_basic Dual, Compact                   pass; Python recheck 153 frames each
@@ -878,7 +875,7 @@ model against Python, tx_tso_rand        the model's frames (``+tx_model_capture
                                          send file and ``--model``: Dual 1,907 frames and 70
                                          sends (51 sent, 19 refused), Compact 937 frames and
                                          40 sends, every frame and send passes
-======================================== =================================================
+======================================== ========================================================
 Register periphery, counters and error corner cases
 ---------------------------------------------------
 
