@@ -10,15 +10,17 @@ channels with the receive buffer are specified in :doc:`unit_rxbuf`, the others 
 Files
 -----
 
-======================= ===================================================================
-file                    contents
-======================= ===================================================================
-``ebt_rxdma.sv``        top: queue enable, stop and epoch state, drain acknowledgement
-``ebt_rxdma_sel.sv``    per-queue state RAM, eligibility bitmap, two-level round robin
-``ebt_rxdma_wr.sv``     issue, AW generation, tags, retirement, completion, error report
-``ebt_rxdma_w.sv``      W channel: burst information, row buffer, strobes, row releases
-``ebt_rxdma_chk.sv``    concurrent assertions, bound by ``ebt_rxdma_bind.sv``
-======================= ===================================================================
+=========================== ======================================================================
+file                        contents
+=========================== ======================================================================
+``ebt_rxdma.sv``            top: queue enable, stop and epoch state, drain acknowledgement
+``ebt_rxdma_sel.sv``        per-queue state RAM, eligibility bitmap, two-level round robin
+``ebt_rxdma_wr.sv``         issue, AW generation, tags, retirement, completion, error report
+``ebt_rxdma_w.sv``          W channel: burst information, row buffer, strobes, row releases
+``ebt_rxdma_chk.sv``        concurrent assertions, bound by ``ebt_rxdma_bind.sv``
+``ebt_rxdma_epoch_chk.sv``  assertions on selections and frames against the queue epochs, bound by
+                            ``ebt_rxdma_bind.sv``
+=========================== ======================================================================
 
 Microarchitecture
 -----------------
@@ -166,6 +168,17 @@ Assumptions on the neighbours
 
 Verification
 ------------
+
+``ebt_rxdma_epoch_chk`` keeps its own count of each RX queue's epoch changes from the queue
+configuration pushes (every enable, disable and scrub; a stop keeps the epoch) and its own
+enable flag, mirrors the selection FIFO and the frames between issue and frame start, and
+asserts: a selection is dropped as stale only when its queue's epoch changed since the
+selection and the queue is enabled again, and such a selection is never issued while the
+queue is enabled; descriptors are requested exactly for the frames whose queue is enabled at
+issue; a frame issued with its descriptors, whose queue's epoch has not changed since its
+selection and that no write error stopped, is never consumed without its writes when rxbuf
+hands it over (not empty, not a drop after a descriptor-read error). A frame of a function
+that is not reset can therefore not be lost in the writer without a failing assertion.
 
 Tested together with rxbuf by ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``; see
 :doc:`unit_rxbuf` for the list. SLVERR and DECERR are injected at random on the failing buffer.
