@@ -91,6 +91,17 @@ Admission
   and ``pool_used + R <= RXB_POOL_SIZE`` (pool bucket). The frame is charged R in its
   bucket; the enqueue engine trims the charge to the frame's cells, and the cells are
   released when rxdma has taken the frame's last row, or when the frame is dropped.
+  The charge is trimmed at enqueue, not at the frame's last beat (the writer returns only
+  the physical part then): a frame holds R of its function's bucket from its decision until
+  its status has arrived and the enqueue engine has taken it. Per port at most seven frames
+  are in that window at once (two decided ahead of the frame being written, that frame, and
+  four ended frames waiting for their status or the enqueue engine), so a function that must
+  not be refused needs, beyond its stored cells, up to ``7 R`` per port that delivers to it
+  (42 cells per port on Dual, 168 on Compact). The window fills with small frames at line
+  rate, and fastest when both ports deliver to one queue, whose list takes one operation
+  every three cycles (see "Queue lists"). Seen in a display-probed copy running flr_stall
+  (Dual, seed 1, 60- to 128-byte frames at line rate on both ports into one queue): 13
+  frames of the function in the window at once, 194 cells charged against about 116 stored.
   A replicated frame is decided one subscribed function at a time (lowest first), each
   replica charged R to its own function; the frame's physical reservation and a
   shared-frame slot are taken with its first admitted replica only.
@@ -187,9 +198,9 @@ as in the register map, so nothing is admitted until the PF assigns quotas or a 
 RXB_FREE counts the cells not holding a frame (never-used cells plus the free FIFO).
 RXB_USED (per function through FSEL) reads the function's cells charged to its quota bucket
 in [15:0] and to its pool bucket in [31:16]; RXB_POOL_USED reads the pool bucket's cells of
-all functions. Both include the reservations of frames being received (a maximum frame each
-until the frame's end trims it), so on an idle buffer they equal the cells of the stored
-frames of the function (of all functions).
+all functions. Both include the reservations of frames between admission and enqueue (a
+maximum frame each until the enqueue engine trims it, see "Admission"), so on an idle buffer
+they equal the cells of the stored frames of the function (of all functions).
 
 Changing a limit under traffic
   RXB_QUOTA, RXB_POOL and RXB_POOL_SIZE may be written at any time, with frames of the

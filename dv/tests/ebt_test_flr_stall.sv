@@ -1,13 +1,16 @@
 // ebt_test_flr_stall: function-level reset while the receive DMA writer is held up by another
 // function. Function 2's payload writes are answered 10,000 cycles late and it receives more
-// small frames than the writer has write tags, frame credits and selections, so the writer
-// stops taking selections. Function 1's frame then waits, with its buffers posted, on its
-// queue 0 (eligible, not selected); the PF resets function 1. After done the queue is set up
-// again with new rings, one buffer is posted and a frame that needs two buffers is sent:
-// that frame must wait for its second buffer, whatever the writer's state from before the
-// reset. Once function 2's writes have been answered and the writer runs again, the second
-// buffer is posted and the frame must be delivered exactly (two buffers, first descriptor
-// index 0); every frame of function 2 is delivered exactly; RXB_FREE is back to every cell.
+// small frames than the writer has write slots and frame credits; the test waits until every
+// write slot holds one of function 2's writes, so the writer issues no further write, and then
+// 2,000 cycles more, so that function 2's next frames hold the writer's frame credits.
+// Function 1's frame then waits, with its buffers posted, behind them (selected or eligible,
+// not issued); the PF resets function 1. After done the queue is set up again with new rings,
+// one buffer is posted and a frame that needs two buffers is sent: that frame must wait for
+// its second buffer, whatever the writer's state from before the reset. Once function 2's
+// writes have been answered and the writer runs again, the second buffer is posted and the
+// frame must be delivered exactly (two buffers, first descriptor index 0); every frame of
+// function 2 is admitted (its drop counters read zero before the reset) and delivered exactly;
+// RXB_FREE is back to every cell.
 class ebt_test_flr_stall extends ebt_test_isol;
   localparam int HoldCycles = 10000;
 
@@ -25,14 +28,18 @@ class ebt_test_flr_stall extends ebt_test_isol;
     int w2;
     ebt_cfg_pkg::ebt_cfg_t c;
     c  = ebt_cfg_pkg::cfg_of(ebt_cfg_pkg::ebt_cfg_sel_e'(env.cfg.cfg_sel));
-    // More frames of function 2 than write tags plus frame credits (8) plus selections (8).
+    // More frames of function 2 than write slots plus frame credits (8).
     nb = int'(c.rx_wr_outst) + 24;
     env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
     env.host.pf_assign(1, 1, 1, 1, 1, stream_of(1));
     env.host.pf_assign(2, 2, 1, 2, 1, stream_of(2));
     rxb_program(0, 0, 0, 0);
     rxb_program(0, 1, 3 * rxb.r_cells, 0);
-    rxb_program(0, 2, nb * rxb.cells_of(128) + 2 * rxb.r_cells, 0);
+    // A frame holds a maximum-frame reservation in its function's quota from its admission
+    // until the enqueue engine trims it to its cells, and small frames from both ports into
+    // one queue put many frames in that window at once: function 2 gets the buffer less
+    // function 1's quota and one reservation, so that none of its frames is refused.
+    rxb_program(0, 2, rxb.cells_total - 4 * rxb.r_cells, 0);
     env.host.pf_set_rx_miss(0);
     env.host.pf_filter_add(48'h02_00_00_00_00_01, 0, 0, 64'h2);
     env.host.pf_filter_add(48'h02_00_00_00_00_02, 0, 0, 64'h4);
@@ -61,13 +68,25 @@ class ebt_test_flr_stall extends ebt_test_isol;
         k % int'(env.cfg.num_ports)
       ));
     rx_settle(1000);
-    w2 = env.axi.writes_of(stream_of(2));
-    if (w2 == 0) $fatal(1, "%s: no write of function 2 in flight", name);
-    // Function 1's frame waits, eligible, behind them; then its reset.
+    check_rx_drops("before the reset", 2, '{0});
+    // The writer fills its write slots at the pace of the descriptor reads.
+    t  = 0;
+    w2 = int'(env.axi.writes_of(stream_of(2)));
+    while (w2 < int'(c.rx_wr_outst)) begin
+      if (++t > HoldCycles / 40) $fatal(1, "%s: only %0d writes of function 2 open", name, w2);
+      wait_cycles(20);
+      w2 = int'(env.axi.writes_of(stream_of(2)));
+    end
+    // Function 2's next frames take the writer's frame credits meanwhile (their descriptors
+    // come at the pace of the reads); function 1's frame then waits behind them, selected
+    // or eligible, not issued; then its reset.
+    wait_cycles(2000);
     void'(send_rx_adm(mk(48'h02_00_00_00_00_01, 200, 32'h0100_0000), 0));
     rx_settle(500);
+    w2 = int'(env.axi.writes_of(stream_of(2)));
+    if (w2 != int'(c.rx_wr_outst)) $fatal(1, "%s: the writer ran on (%0d writes open)", name, w2);
     $display("%s: [%0d] reset of function 1 with %0d writes of function 2 unanswered", name,
-             g_cycle, env.axi.writes_of(stream_of(2)));
+             g_cycle, w2);
     drop_queue(a0);
     flr_request(1, 0);
     flr_wait(1, FLR_DRAIN_CYCLES + 40000, flr, at);
