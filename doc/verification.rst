@@ -415,11 +415,14 @@ flr_random     functions 1 to 6 (Compact 3) sending and receiving at random; ran
                it (each outstanding frame counted as a maximum-frame reservation), so no frame
                is refused for space; at the end RXB_FREE is back to every cell.
 flr_stall      function 2's payload writes answered 10,000 cycles late, with more small frames
-               than the writer's write tags, frame credits and selections, so that the
-               writer stops selecting; function 1's frame waits behind them, eligible, and the
-               PF resets function 1; after done its queue is set up again with one buffer and
-               a frame that needs two; once the writer runs again the frame must still wait
-               for its second buffer and then be delivered exactly; function 2's frames
+               than the writer's write slots and frame credits; the test waits until every
+               write slot holds one of function 2's writes (the writer issues no further
+               write, checked again before the reset); function 1's frame waits behind them
+               and the PF resets function 1; after done its queue is set up again with one
+               buffer and a frame that needs two; once the writer runs again the frame must
+               still wait for its second buffer and then be delivered exactly; function 2's
+               drop counters zero before the reset (its quota covers a maximum-frame
+               reservation for every frame between admission and enqueue) and its frames
                exact; RXB_FREE back to every cell.
 flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR.timeout no
                earlier than 65,536 cycles and no later than 65,536 + 4,096 (+200 for the poll)
@@ -727,6 +730,35 @@ beats), perf_tx (100.00% on both ports), rx_latency (69 cycles, Compact 74), per
 (0 drops in 100,000), rx_limit_change, msi_err_count, rx_quota and rx_quota_edge with the RX
 buffer use registers, flr_rx, flr_random (Compact seeds 1, 2, 3 and 13) and flr_stall on
 Compact.
+
+flr_stall_c0_s1 was then analysed with display probes in a copy of the design: no frame was
+lost in rxdma, rxbuf or fm, and the reset played no part. About 1,500 cycles before the
+reset, rxbuf refused ten of function 2's 152 frames for want of space (NO_SPACE, counted in
+function 2's drop counters), among them frames 115 and 116; frame 117 was therefore the next
+frame of the queue and took descriptor 115. The test had given function 2 a quota of its
+frames' cells plus two maximum-frame reservations and predicted every frame admitted, but a
+frame is charged a maximum-frame reservation from its admission until the enqueue engine
+trims it (receive buffer page, "Admission"), and with small frames from both ports into one
+queue 13 frames were in that window at once (194 cells charged at the peak, against a quota
+of 164). The test broke that sentence of the specification, not the design. The probes also
+showed that on Dual the writer was still issuing at the pace of the descriptor reads when
+function 1's frame came (96 writes open), so that frame was written before its reset and the
+test's held-up writer was never reached. Now function 2's quota is the buffer less function
+1's quota and one reservation, the test reads function 2's drop counters before the reset
+(zero), waits until every write slot holds one of function 2's writes and 2,000 cycles more
+before function 1's frame is sent, and checks that none of those writes has been answered at
+the reset; function 1's reset then ends about 100 cycles after its request on both
+configurations (so the frame had not been dequeued). ``ebt_rxdma_epoch_chk`` (receive DMA
+unit page, "Verification") was added. With the writer's stale-selection drop removed in a
+copy (a stale selection issued instead), flr_stall seed 1 stops on its ``a_stale_issue``
+assertion on both configurations (Compact with the test before its 2,000-cycle wait, Dual
+with the final test), so both runs pass through that drop. Runs of the final test and RTL,
+all passing: flr_stall Dual seeds 1, 2, 3 and Compact seeds 1, 2, 3; seed 1 of flr, flr_rx,
+flr_random with and without ``+by_disable``, flr_timeout, rx_basic and cmpl_race on both
+configurations, rx_quota and rx_isolation on Dual; the unit tests rxbuf and rxbuf_compact
+(rxdma with rxbuf, with the new checker); and ``make lint``. ``make elab`` was not run (the
+checker is not part of the synthesis file list). The clearing of a queue's eligibility bit
+on disable, stop or scrub was not checked.
 
 Before the RTL existed the environment was brought up against a behavioural stand-in kept
 only in the build folder (never part of the project): all tests compiled in both
