@@ -399,12 +399,23 @@ module ebt_stats
   logic [       4:0] lost_now;
   logic              lost_vec   [NumLostSrc];
 
+  // Carry select: the high half's increment is formed beside the low half's and picked by
+  // the low half's all-ones, so the carry chain is half the counter's width.
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    localparam int unsigned HalfW = CNT_W / 2;
+    logic [HalfW-1:0] drops_lo;
+    logic [HalfW-1:0] drops_hi;
+    logic [CNT_W-1:0] drops_next;
+
+    assign drops_lo   = port_drops[p][HalfW-1:0];
+    assign drops_hi   = port_drops[p][CNT_W-1:HalfW];
+    assign drops_next = {(&drops_lo) ? drops_hi + 1'b1 : drops_hi, drops_lo + 1'b1};
+
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
         port_drops[p] <= '0;
       end else if (port_stats_rx_drop[p]) begin
-        port_drops[p] <= port_drops[p] + 1'b1;
+        port_drops[p] <= drops_next;
       end
     end
   end
