@@ -9,6 +9,13 @@
 # The top-level runs start from a random initial state seeded by their seed, as in
 # dv/run_top.sh. The end time of each phase goes to BUILD/cov/times_<part>.txt (epoch
 # seconds). "top" or "unit" runs one part alone, so that the two can share the job budget.
+# Subsets (for measuring part of the target; the coverage target itself runs everything):
+#   COV_CFGS="1"          configurations of the top-level part (default "0 1")
+#   COV_TESTS="a b"       top-level tests by name, every line of the list naming one of them
+#                         (default: every line that is not marked long)
+#   COV_UNITS="csum fm"   unit tests by folder name under dv/unit (default: every one)
+#   COV_KEEP_BUILD=1      reuse an existing top-level build of a configuration
+# A subset name that matches nothing stops the script with an error.
 set -uo pipefail
 build=${1:?usage: dv/run_cov.sh BUILD JOBS [all|top|unit]}
 jobs=${2:-2}
@@ -17,7 +24,39 @@ limit=${TEST_TIME_LIMIT:-1800}
 python=${PYTHON:-python3}
 cov=$build/cov
 covflags="--coverage-line --coverage-user"
+cfgs=${COV_CFGS:-0 1}
 mkdir -p "$cov/unit" "$cov/top"
+
+# The selected lines of the test list, and the selected unit tests; an unknown name fails.
+top_lines() {
+  local lines t
+  lines=$(grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$' | grep -v '# long')
+  lines=$(awk -v cfgs=" $cfgs " 'index(cfgs, " " $2 " ")' <<< "$lines")
+  if [ -n "${COV_TESTS:-}" ]; then
+    for t in $COV_TESTS; do
+      awk -v t="$t" '$1 == t' <<< "$lines" | grep -q . \
+        || { echo "run_cov.sh: no line of the test list for $t in CfgSel $cfgs" >&2; exit 2; }
+    done
+    lines=$(awk -v ts=" $COV_TESTS " 'index(ts, " " $1 " ")' <<< "$lines")
+  fi
+  echo "$lines"
+}
+unit_names() {
+  local t
+  if [ -n "${COV_UNITS:-}" ]; then
+    for t in $COV_UNITS; do
+      [ -f "dv/unit/$t/tb.f" ] || { echo "run_cov.sh: no unit test $t" >&2; exit 2; }
+      echo "$t"
+    done
+  else
+    for tf in dv/unit/*/tb.f; do basename "$(dirname "$tf")"; done
+  fi
+}
+for c in $cfgs; do
+  case $c in 0|1) ;; *) echo "run_cov.sh: CfgSel must be 0 or 1: $c" >&2; exit 2 ;; esac
+done
+sel_top=$(top_lines) || exit 2
+sel_unit=$(unit_names) || exit 2
 
 stamp() {
   echo "$1 $(date +%s)" >> "$cov/times_$part.txt"
@@ -29,6 +68,9 @@ stamp start
 # Both configurations build side by side, one Verilator job each.
 build_top() {
   local cfg=$1 dir=$cov/top/cfg$1
+  if [ "${COV_KEEP_BUILD:-0}" = 1 ] && [ -x "$dir/sim" ]; then
+    return
+  fi
   rm -rf "$dir"
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
@@ -88,17 +130,15 @@ unit_one() {
 }
 
 export -f build_top run_top unit_one
-export cov covflags limit python
+export cov covflags limit python COV_KEEP_BUILD
 
 if [ "$part" != unit ]; then
-  printf '%s\n' 0 1 | xargs -P "$jobs" -I{} bash -c 'build_top "$@"' _ {}
+  printf '%s\n' $cfgs | xargs -P "$jobs" -I{} bash -c 'build_top "$@"' _ {}
   stamp top_built
-  grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$' | grep -v '# long' \
-    | xargs -P "$jobs" -I{} bash -c 'run_top "$@"' _ {}
+  echo "$sel_top" | xargs -P "$jobs" -I{} bash -c 'run_top "$@"' _ {}
   stamp top_run
 fi
 if [ "$part" != top ]; then
-  for tf in dv/unit/*/tb.f; do basename "$(dirname "$tf")"; done \
-    | xargs -P "$jobs" -I{} bash -c 'unit_one "$@"' _ {}
+  echo "$sel_unit" | xargs -P "$jobs" -I{} bash -c 'unit_one "$@"' _ {}
   stamp unit_run
 fi
