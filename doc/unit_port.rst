@@ -108,7 +108,12 @@ Tests
 
 ``dv/unit/port`` (Dual, port clock 312.3 MHz against a 500 MHz core), ``port_fast`` (Dual,
 port clock 732 MHz, faster than the core), ``port_compact`` and ``port_compact_fast``
-(Compact), ``port_reset`` (Dual, ``port_rst_n`` asserted for 20 core cycles under traffic).
+(Compact), ``port_reset`` (Dual, ``port_rst_n`` asserted for 20 core cycles under traffic),
+``port_reset_mid`` (Dual, the same reset asserted in the cycle rxparse takes a beat of a
+frame that is not its last, so that the core side must end that frame with its closing
+beat), ``port_core_reset`` (Dual, ``core_rst_n`` alone asserted for 20 core cycles under
+traffic, from a cycle in which the MAC is inside an RX frame; the txoff and rxparse models
+are reset with the core and abandon their frames).
 Each sends 400 random TX frames (1 byte to the maximum frame, whole, one beat per cycle once
 started) against random MAC tready (75 %), and 400 random RX frames from a MAC model paced at
 60 % of the port clock with ``tuser`` on the last beat of 10 %, with random rxparse ready
@@ -118,8 +123,16 @@ order and with their error flag, or are dropped whole; the number of dropped fra
 number of ``port_stats_rx_drop`` pulses; the stall drops at least one frame; with a faster core
 no frame is dropped outside the stall. With the reset, only frames overlapping the reset may be
 lost, and a frame that arrives in part around it must be closed with ``err`` (the MAC model
-starts again four port cycles after the reset, the integration rule above). Seeds 1 to 6 pass
-on every variant; the suite runs seed 1.
+starts again four port cycles after the reset, the integration rule above); port_reset_mid
+requires at least one such closed frame. Seeds 1 to 6 pass on port, port_fast,
+port_compact, port_compact_fast and port_reset; seeds 1 to 3 pass on port_reset_mid. The
+suite runs seed 1.
 
-Not tested here: a core reset under traffic, and back-to-back one-beat drops at the counter's
-backlog limit.
+A core reset alone is not specified (:doc:`integration`, "Resets", names resets together at
+power-up and a port reset alone). port_core_reset fails at seeds 1 to 3: the link reset
+empties the TX FIFO while the MAC is inside a frame, so that frame never gets its last beat
+and the MAC receives its start run together with a later frame (1,931 bytes at seed 1, more
+than the maximum frame); ``mac_tx_tuser`` is never set, so the MAC is not told to discard
+it. It is listed as a known failure.
+
+Not tested here: back-to-back one-beat drops at the counter's backlog limit.

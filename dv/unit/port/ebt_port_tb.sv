@@ -6,15 +6,21 @@
 //           model stalls at random and, in one window, for a long time: frames must arrive
 //           whole and in order or be dropped whole, and every dropped frame must give exactly
 //           one port_stats_rx_drop pulse. A port reset under traffic (PortReset) must only
-//           lose frames around it. Clock periods are unrelated; PortFast makes the port clock
-//           faster than the core.
+//           lose frames around it; with ResetMidFrame the reset waits for a frame that
+//           rxparse has taken in part, which must then be ended by a closing beat with err.
+//           A core reset alone under traffic (CoreReset, while the MAC is inside an RX frame)
+//           resets the txoff and rxparse models with the core; it too must only lose frames
+//           around it.
+//           Clock periods are unrelated; PortFast makes the port clock faster than the core.
 // Latency:  testbench.
 // Handshakes: drives and checks every port channel.
 `timescale 1ps / 1ps
 module ebt_port_tb #(
-  parameter int unsigned CfgSel    = 0,
-  parameter bit          PortFast  = 1'b0,
-  parameter bit          PortReset = 1'b0
+  parameter int unsigned CfgSel        = 0,
+  parameter bit          PortFast      = 1'b0,
+  parameter bit          PortReset     = 1'b0,
+  parameter bit          ResetMidFrame = 1'b0,
+  parameter bit          CoreReset     = 1'b0
 );
   import ebt_port_tb_pkg::*;
 
@@ -125,8 +131,8 @@ module ebt_port_tb #(
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("port test: CfgSel=%0d PortFast=%0d PortReset=%0d seed=%0d", CfgSel, PortFast,
-             PortReset, seed);
+    $display("port test: CfgSel=%0d PortFast=%0d PortReset=%0d ResetMidFrame=%0d CoreReset=%0d",
+             CfgSel, PortFast, PortReset, ResetMidFrame, CoreReset, " seed=%0d", seed);
     #(20000);
     core_rst_n = 1'b1;
     #(7000);
@@ -140,23 +146,37 @@ module ebt_port_tb #(
     if (core_cyc > 200000) fail("watchdog: traffic did not complete");
   end
 
-  // Port reset under traffic (PortReset): a few port cycles in the middle of the run.
+  // Port reset under traffic (PortReset): 20 core cycles in the middle of the run, from
+  // RstAt, or with ResetMidFrame from the first cycle after it in which rxparse takes a beat
+  // of a frame that is not its last (asserted by the RX checker below, in that cycle, so that
+  // the reset finds the frame partly delivered).
   localparam longint RstAt = 6000;
   longint rst_from = -1;
   longint rst_to = -1;
   always @(posedge core_clk) begin
-    if (PortReset && core_cyc == RstAt) begin
+    if (PortReset && !ResetMidFrame && core_cyc == RstAt) begin
       port_rst_n <= 1'b0;
       rst_from = core_cyc;
     end
-    if (PortReset && core_cyc == RstAt + 20) begin
+    if (PortReset && rst_from >= 0 && rst_to < 0 && core_cyc == rst_from + 20) begin
       port_rst_n <= 1'b1;
+      rst_to = core_cyc;
+    end
+    // CoreReset: from the first cycle after RstAt in which the MAC is inside an RX frame.
+    if (CoreReset && rst_from < 0 && core_cyc >= RstAt && mrx_cur != null && mrx_pos > 0) begin
+      core_rst_n <= 1'b0;
+      rst_from = core_cyc;
+      $display("core reset from core cycle %0d, TX frames %0d sent, %0d at the MAC", core_cyc,
+               tx_sent, tx_got);
+    end
+    if (CoreReset && rst_from >= 0 && rst_to < 0 && core_cyc == rst_from + 20) begin
+      core_rst_n <= 1'b1;
       rst_to = core_cyc;
     end
   end
   // A frame is exempt from the drop count when it overlaps the reset window (with margin).
   function automatic bit near_reset(longint t0, longint t1);
-    return PortReset && rst_from >= 0 && (t1 + 200 >= rst_from) &&
+    return (PortReset || CoreReset) && rst_from >= 0 && (t1 + 200 >= rst_from) &&
            (rst_to < 0 || t0 <= rst_to + 200);
   endfunction
 
@@ -212,6 +232,11 @@ module ebt_port_tb #(
       end else begin
         tx_valid <= 1'b0;
       end
+    end else begin
+      // txoff is reset with the core: the frame it was sending is abandoned.
+      if (tx_cur != null) tx_cur.t_end = core_cyc;
+      tx_cur = null;
+      tx_valid <= 1'b0;
     end
   end
 
@@ -235,7 +260,16 @@ module ebt_port_tb #(
           bit ok;
           ok = 0;
           while (!ok) begin
-            if (tx_q.size() == 0) fail("TX frame at the MAC that was never sent");
+            if (tx_q.size() == 0) begin
+              fail($sformatf(
+                   "TX frame at the MAC that was never sent (%0d bytes, id %0d) at core cycle %0d",
+                   mtx_bytes.size(),
+                   {
+                     mtx_bytes[1], mtx_bytes[0]
+                   },
+                   core_cyc
+                   ));
+            end
             f  = tx_q.pop_front();
             ok = (f.bytes == mtx_bytes);
             if (!ok) begin
@@ -329,13 +363,16 @@ module ebt_port_tb #(
 
   always @(posedge core_clk) begin
     if (rx_sent >= NumFrames / 3 && StallFrom > core_cyc &&
-        (!PortReset || core_cyc > RstAt + 1000)) begin
+        (!(PortReset || CoreReset) || core_cyc > RstAt + 1000)) begin
       StallFrom = core_cyc;
       StallTo   = core_cyc + 1500;
     end
     rx_stall = (core_cyc >= StallFrom) && (core_cyc < StallTo);
     rx_ready <= !rx_stall && (urand(0, 99) < 80);
-    if (core_rst_n) begin
+    if (!core_rst_n) begin
+      // rxparse is reset with the core: a frame it had taken in part is forgotten.
+      rx_bytes.delete();
+    end else begin
       if (rx_drop) begin
         rx_drops++;
         if (core_cyc >= StallFrom && core_cyc < StallTo + 100) rx_drops_in_stall++;
@@ -345,6 +382,10 @@ module ebt_port_tb #(
           if (rx_keep[b]) rx_bytes.push_back(rx_data[8*b+:8]);
         end
         if (!rx_last && rx_keep != '1) fail("RX partial keep before the last beat");
+        if (PortReset && ResetMidFrame && rst_from < 0 && core_cyc >= RstAt && !rx_last) begin
+          port_rst_n <= 1'b0;
+          rst_from = core_cyc;
+        end
         if (rx_last && rx_err && near_reset(
             core_cyc, core_cyc
           ) && (rx_q.size() == 0 || rx_q[0].bytes != rx_bytes)) begin
@@ -400,6 +441,7 @@ module ebt_port_tb #(
       if (rx_drops_in_stall == 0) fail("the rxparse stall dropped no frame");
       if (!PortFast && (rx_drops != rx_drops_in_stall)) fail("RX drops outside the stall");
       if (rx_got < NumFrames / 4) fail("too few RX frames delivered");
+      if (ResetMidFrame && rx_closed == 0) fail("no frame closed by the reset");
       $display("TEST PASSED");
       $finish;
     end

@@ -298,3 +298,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     the look-ahead summary search can see its word skipped once).
 23. CI (`.ci/run`) takes about 24 minutes on 8 cores, over the 10-minute aim: the Dual
     testbench build and the long runs (perf_rx on Dual, tx_rate, perf_tx) dominate.
+24. A core reset alone under traffic (not specified: the integration page asserts the resets
+    together at power-up and defines a port reset alone) cuts the TX frame the MAC is
+    receiving: the link reset empties the TX FIFO, that frame never gets its last beat and
+    the MAC receives its start run together with a later frame, and `mac_tx_tuser` is never
+    set to have it discarded (unit test port_core_reset fails; a known failure). With no TX
+    frame at the MAC during the core reset, the RX side kept frame boundaries in a probe.
