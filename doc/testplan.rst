@@ -124,6 +124,11 @@ random FLRs (PF or self, two pending) under      others exact; reset function ex
 traffic of every function                        done; RXB_FREE back to every cell at the end
 FLR drain that never finishes                    FN_FLR.timeout within 65,536 + 4,096 cycles, flr_timeout
                                                  others keep running, late reads discarded
+traffic of a function of the upper range (40 on  frames, completions, RSS queue choice and    spread
+Dual) on queues far into its ranges (TX 100, RX  counters against the model
+90 on Dual); TX without TCP/UDP (IPv4 ICMP,
+IPv6 with no next header, non-IP type) sent as
+is, and with an L4 checksum request MALFORMED
 Compact configuration                            same tests with ``-GCfgSel=1``               tx_basic, rx_basic, csum_example
 ================================================ ============================================ ==================
 

@@ -157,6 +157,7 @@ package ebt_tb_pkg;
   `include "ebt_test_rx_quota_edge.sv"
   `include "ebt_test_rx_filter.sv"
   `include "ebt_test_db_foreign.sv"
+  `include "ebt_test_spread.sv"
   `include "ebt_test_rx_limit_change.sv"
   `include "ebt_msi_err_mon.sv"
   `include "ebt_test_msi_err_count.sv"

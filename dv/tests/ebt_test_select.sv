@@ -31,6 +31,7 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_rx_quota_edge t_rx_quota_edge;
   ebt_test_rx_filter     t_rx_filter;
   ebt_test_db_foreign    t_db_foreign;
+  ebt_test_spread        t_spread;
   case (name)
     "tx_basic": begin
       t_tx_basic = new(env);
@@ -165,6 +166,10 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "db_foreign": begin
       t_db_foreign = new(env);
       return t_db_foreign;
+    end
+    "spread": begin
+      t_spread = new(env);
+      return t_spread;
     end
     default: return null;
   endcase
