@@ -2,10 +2,12 @@
 # Coverage run: every unit test and every top-level run of dv/tests/tests.txt (not the long
 # ones), built with Verilator line, branch and covergroup coverage, one database per run.
 # Usage: dv/run_cov.sh BUILD JOBS [all|top|unit]
-# At most JOBS processes at a time: the two top-level builds side by side with one Verilator
-# job each, then the top-level runs, then each unit test's build and run. Every run writes
-# BUILD/cov/<unit|top>/<name>/coverage.dat and a verdict line in .../result; a run that fails
-# still counts for coverage if it wrote its database, and is listed as failed.
+# At most JOBS processes at a time: the top-level builds side by side, JOBS split between
+# them (Verilator groups its output into as many C++ files as it has jobs, so one job means
+# one very large compile), then the top-level runs, then each unit test's build and run.
+# Every run writes BUILD/cov/<unit|top>/<name>/coverage.dat and a verdict line in
+# .../result; a run that fails still counts for coverage if it wrote its database, and is
+# listed as failed.
 # The top-level runs start from a random initial state seeded by their seed, as in
 # dv/run_top.sh. The end time of each phase goes to BUILD/cov/times_<part>.txt (epoch
 # seconds). "top" or "unit" runs one part alone, so that the two can share the job budget.
@@ -25,6 +27,8 @@ python=${PYTHON:-python3}
 cov=$build/cov
 covflags="--coverage-line --coverage-user"
 cfgs=${COV_CFGS:-0 1}
+ncfg=$(wc -w <<< "$cfgs")
+top_build_jobs=$(( jobs / ncfg > 0 ? jobs / ncfg : 1 ))
 mkdir -p "$cov/unit" "$cov/top"
 
 # The selected lines of the test list, and the selected unit tests; an unknown name fails.
@@ -73,7 +77,7 @@ build_top() {
   fi
   rm -rf "$dir"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$top_build_jobs" \
       $covflags --x-assign unique --x-initial unique lint/verilator.vlt \
       -GCfgSel="$cfg" --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f \
       -Mdir "$dir/obj" -o ../sim > "$dir/build.log" 2>&1; then
@@ -130,7 +134,7 @@ unit_one() {
 }
 
 export -f build_top run_top unit_one
-export cov covflags limit python COV_KEEP_BUILD
+export cov covflags limit python top_build_jobs COV_KEEP_BUILD
 
 if [ "$part" != unit ]; then
   printf '%s\n' $cfgs | xargs -P "$jobs" -I{} bash -c 'build_top "$@"' _ {}
