@@ -1098,6 +1098,13 @@ both configurations with ``--coverage-line --coverage-user``, runs every unit te
 line of ``dv/tests/tests.txt`` that is not marked long (top-level runs from a random initial
 state, as in ``make test``), each writing its own database, merges them with
 ``verilator_coverage --write`` and reports per unit (folder under ``rtl/``) and in total.
+A partial run for measuring part of the target is selected by ``COV_CFGS`` (configurations
+of the top-level part), ``COV_TESTS`` (top-level tests by name), ``COV_UNITS`` (unit tests)
+and ``COV_KEEP_BUILD`` (reuse a top-level build), as the script's header describes, e.g.
+``COV_CFGS=1 dv/run_cov.sh build 2 top``; its databases are merged and reported by the same
+two commands as the target's. The top-level builds share the job budget: Verilator groups
+its C++ output into as many files as it has jobs, and with one job the Dual model is a
+single 37 MB file.
 
 What Verilator 5.052 measures: ``--coverage-line`` gives line points, one per block of
 procedural statements (naming the source lines of its statements), and branch points, one
@@ -1106,8 +1113,10 @@ and toggle coverage is not used. The report gives three figures: source lines (a
 by a hit line point is hit), statement blocks, and branches. The target is the requirements'
 90% of lines and of branches; a point counts once per source position over all instances,
 both configurations and all runs (hit when any of them hit it). Only ``rtl/`` counts;
-exclusions are in ``dv/cov_exclusions.txt``, each with its reason (today one: the assertion
-checkers ``*_chk.sv``, which are bound for simulation and are not design logic); an exclusion
+exclusions are in ``dv/cov_exclusions.txt``, each with its reason (today two: the assertion
+checkers ``*_chk.sv``, which are bound for simulation and are not design logic, and the
+checksum engine's constant function ``level_reg``, which only the generate loop calls, at
+elaboration, so none of its statements runs in simulation); an exclusion
 that matches nothing fails the report. The test plan's cover points are the bins of the
 covergroups in ``dv/model/ebt_cov.sv`` (``--coverage-user``), read from the same merged
 database; each bin never hit is listed. Cover properties in the RTL's checkers are listed
@@ -1117,50 +1126,88 @@ The target fails when lines or branches are below 90%, when a cover bin was neve
 run failed or wrote no database, or when a tool is missing. A run that stops with ``$fatal``
 writes no database, so the runs listed in ``dv/known_failures.txt`` add nothing to the figure.
 
-What was measured. The first run of the target, on the 8-core host shared with seven other
-builds and a synthesis run (load average about 20), was not run to its end: the coverage
-builds are slow. With one Verilator job each, the Compact top-level build took 15 minutes and
-the Dual one 39 minutes (the testbench classes compile as one file); the Compact top-level
-runs took 9 minutes one at a time, the Dual ones 10 minutes two at a time; a unit test's
-coverage build and run takes 2 to 4 minutes, and 15 of the 45 had finished. The whole target
-therefore takes well over an hour on such a host. The figure below merges what had finished:
-23 top-level runs (every run of the list on both configurations except the ones below) and
-the unit tests axi, axi_compact, cmpl, cmpl_compact, common_arb, common_async_fifo,
-common_fifo, csum, dfetch, dfetch_compact, port, port_compact, port_compact_fast, txsched and
-txsched_compact. Missing: the runs that stop with ``$fatal`` (tx_tso and tx_tso_rand on both
-configurations, tx_drops on both, perf_tso, flr, Compact perf_rx: the known failures) and 30
-unit tests (not run).
+What was measured. The target has not yet been run whole. On the 8-core host shared with
+seven other builds (load average about 20), a unit test's coverage build and run takes 2 to
+15 minutes, the Compact top-level build about 15 minutes and its runs about 20 minutes; a Dual
+top-level build with one Verilator job had spent 70 minutes on the first of its two C++ files
+and was stopped. The figure below therefore merges, with the exclusions above:
+
+- every unit test of ``dv/unit`` (45, seed 1, ``dv/run_cov.sh build 2 unit`` with
+  ``COV_UNITS`` in batches): all pass but ``port_core_reset``, a known failure, which stops
+  with ``$fatal`` and adds nothing;
+- every line of ``dv/tests/tests.txt`` on Compact that is not marked long (40 runs,
+  ``COV_CFGS=1 dv/run_cov.sh build 2 top``, and for the spread test alone
+  ``COV_TESTS=spread``): all pass but ``perf_rx_c1_s1_frames_5000``, a known failure
+  (no database);
+- no top-level run on Dual: the Dual-only logic is reached here by the unit tests, which run
+  every unit on Dual, and the cover bins that need Dual (below) were not sampled.
 
 ==================== ============== ============== ==============
 unit                 lines          blocks         branches
 ==================== ============== ============== ==============
 axi                  100.0          100.0          100.0
-cmpl                 97.6           96.3           98.0
+cmpl                 97.7           96.5           99.2
 common               100.0          100.0          100.0
-csum                 84.6 (below)   91.7           100.0
+csum                 100.0          100.0          100.0
 dfetch               100.0          100.0          99.3
-fm                   66.9 (below)   70.2           75.9 (below)
-port                 75.0 (below)   76.9           92.9
-qm                   90.0           88.1           84.8 (below)
-regs                 91.3           90.4           96.0
-rxbuf                94.8           93.3           96.2
-rxclass              87.1 (below)   88.9           91.7
-rxdma                98.6           97.0           91.9
-rxparse              97.7           98.5           97.6
-stats                83.2 (below)   83.3           70.0 (below)
-txdma                100.0          100.0          96.4
-txoff                93.9           94.3           89.1 (below)
-txsched              97.7           98.2           94.3
-total                92.7           92.4           92.1
+fm                   100.0          100.0          99.1
+port                 91.7           92.3           92.9
+qm                   97.8           97.0           96.4
+regs                 100.0          100.0          100.0
+rxbuf                98.9           98.1           99.5
+rxclass              98.5           98.3           99.3
+rxdma                99.3           98.5           96.9
+rxparse              100.0          100.0          97.7
+stats                100.0          100.0          100.0
+txdma                100.0          100.0          100.0
+txoff                99.1           99.3           98.8
+txsched              97.8           98.4           94.7
+total                99.0           98.8           98.5
 ==================== ============== ============== ==============
 
-In total 2,596 of 2,801 lines, 1,251 of 1,354 blocks and 2,097 of 2,276 branches were hit,
-above the 90% target; seven units are below it (csum, fm, port, qm, rxclass, stats, txoff).
-The cover bins are below target: 14 of 87 never hit: ``cg_pkt`` TX without L4, no-L3 frames
-with TCP or UDP; ``cg_rx_flag`` DMA error; ``cg_spread`` functions in the high range, queues
-64 and up in both directions, TX queues 8 to 63; ``cg_tx_req`` TSO; ``cg_tx_status`` flushed,
-malformed, source denied and TSO header bad (the TSO and source-check runs stop with
-``$fatal`` and write no database). The RTL's one cover property (``c_cq_stall`` in the queue
-manager's checker) was never hit. The merging over instances and configurations and the
-absence of points on continuous assignments make the line and branch figures an upper
-bound of what a per-instance or expression measure would give.
+In total 3,060 of 3,091 lines (99.0%), 1,465 of 1,483 blocks and 2,481 of 2,520 branches
+(98.5%) were hit; every unit is at or above the 90% target for lines and for branches. The
+points never hit are listed in ``build/cov/missed.txt`` by the report.
+
+The earlier partial run (23 top-level runs and 15 unit tests) had seven units below 90%:
+csum lines 84.6%, fm lines 66.9% and branches 75.9%, port lines 75.0%, qm branches 84.8%,
+rxclass lines 87.1%, stats lines 83.2% and branches 70.0%, txoff branches 89.1%. fm, qm,
+rxclass, stats and txoff reach the target with their own unit tests (regs_fm, regs_fm_flr,
+qm, rxclass, stats, txoff, sav and their Compact forms had not run then); csum is short of
+two lines that no simulation can run (``level_reg``, excluded above); port needed a reset
+that finds a frame partly delivered to rxparse (``port_reset_mid``: the closing beat). Two
+lines of port remain unhit: the port-side RX adapter's skip of a frame cut by the link
+reset while its own domain runs, which only a core reset alone reaches; ``port_core_reset``
+reaches them but fails on the TX side (known issues), and a probe on a copy with TX idle
+around the reset passed at seeds 1 to 3 and hit them.
+
+Cover bins: 69 of 87 hit in this merge; 18 never hit, all but three of them bins that only
+Dual can hit:
+
+- ``cg_spread`` functions 16 to 63, queues 8 to 63 and 64 and up (both directions and the
+  coverpoint): Compact has 4 functions and 8 queues each way. The spread test sends traffic
+  there on Dual (function 40, TX queues 40 and 100, RX queues 33 and 90); its Dual line
+  passes (``dv/tests/run_test.sh spread 0 1``, seed 1, a build without coverage, 60 TX and
+  60 RX completions checked, 48 frames rechecked with scapy) but wrote no database.
+- ``cg_adm_edge``, 8 of its 11 bins: the same-cycle bins need two ports, and on Compact
+  rx_quota_edge only produced deliveries of one of a pair; rx_quota_edge on Dual requires the
+  same-cycle bin.
+- ``cg_pkt`` crosses of L3 none with TCP and with UDP: TCP and UDP are named by the IPv4
+  protocol or IPv6 next-header field, so a frame without L3 has L4 type none (the model's
+  parse, and :doc:`host_interface`, RX completion, l3_type and l4_type); these two bins
+  cannot be hit and contradict the specification; they are left in place.
+- ``cg_tx_status`` flushed (status 6): :doc:`host_interface` lists status 6 "flushed by
+  disable or reset", but :doc:`unit_txoff` ("Input and jobs") states that a flushed job has
+  no completion and that ``TXS_FLUSHED`` is never produced, and no unit produces it; the bin
+  cannot be hit until one of the two pages changes.
+
+Of the 14 bins the earlier partial run missed, six are hit now: TX without L4 (the spread
+test), the DMA error flag (rx_dma_err), TSO and the statuses malformed, source denied and
+TSO header bad (tx_tso, tx_tso_rand and tx_drops, which the earlier run lost to ``$fatal``,
+pass under coverage on Compact; their earlier stop was not reproduced and its cause is not
+known).
+
+The RTL's one cover property (``c_cq_stall`` in the queue manager's checker) was never hit.
+The merging over instances and configurations and the absence of points on continuous
+assignments make the line and branch figures an upper bound of what a per-instance or
+expression measure would give.

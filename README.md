@@ -288,11 +288,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
     block could make its exact predictions wrong. On Compact only 4 MSI responses can be
     withheld at once, so msi_err_count sees back-to-back errors only a few times a run.
-21. Coverage (`make coverage`, first, partial run: 23 top-level runs and 15 of 45 unit tests):
-    lines 92.7%, branches 92.1% in total, but csum, fm, port, qm, rxclass, stats and txoff are
-    below 90%, and 14 of 87 test-plan cover bins were never hit. The full target takes over an
-    hour on a loaded host; runs that stop with `$fatal` write no coverage data. Coverage,
-    formal and mutation runs are not yet in CI, and `make mutants` does not exist yet.
+21. Coverage (`make coverage` not yet run whole; a merge of the 45 unit tests and the 40
+    Compact top-level runs, no Dual top-level run): lines 99.0%, branches 98.5% in total,
+    every unit at or above 90% (port lowest, 91.7% of lines). 69 of 87 test-plan cover bins
+    hit; of the 18 others, 15 need Dual (functions 16 and up, queues 8 and up, same-cycle
+    admission: Dual's runs, spread and rx_quota_edge among them, were not measured), and 3
+    cannot be hit: L3 none crossed with TCP and with UDP, and TX status 6 "flushed", which
+    the host interface page lists but the transmit offload page says is never produced
+    (one of the two pages must change). A Dual coverage build did not finish in 70 minutes on
+    the loaded host; runs that stop with `$fatal` write no coverage data, and the target fails
+    on any failed run, known failures included. Coverage, formal and mutation runs are not
+    yet in CI, and `make mutants` does not exist yet.
 22. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
