@@ -33,6 +33,7 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
   ebt_test_rx_filter     t_rx_filter;
   ebt_test_db_foreign    t_db_foreign;
   ebt_test_drv_steer     t_drv_steer;
+  ebt_test_spread        t_spread;
   case (name)
     "tx_basic": begin
       t_tx_basic = new(env);
@@ -175,6 +176,10 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
     "db_foreign": begin
       t_db_foreign = new(env);
       return t_db_foreign;
+    end
+    "spread": begin
+      t_spread = new(env);
+      return t_spread;
     end
     default: return null;
   endcase
