@@ -77,7 +77,8 @@ bytes       field        meaning
 0-1         desc_idx     ring index of the packet's first descriptor
 2           desc_count   descriptors of the packet
 3           status       0 OK, 1 payload read error, 2 malformed, 3 too long, 4 source denied,
-                         5 TSO header inconsistent, 6 flushed by disable or reset
+                         5 TSO header inconsistent; 6 is reserved (a job flushed by a queue
+                         disable or function-level reset has no completion)
 15 bit 7    phase
 =========== ============ ======================================================================
 

@@ -200,14 +200,16 @@ Cover points
 Sampled in ``dv/model/ebt_cov.sv`` by the scoreboard and the host driver; read from the
 coverage database (``verilator --coverage-user``).
 
-- ``cg_pkt``: direction x L3 (none, IPv4, IPv6) x L4 (none, TCP, UDP); VLAN tags 0/1/2;
+- ``cg_pkt``: direction x L4 (none, TCP, UDP); the L3/L4 pairs a frame can have (no L3 with
+  no L4; IPv4 and IPv6 each with none, TCP, UDP: TCP and UDP are named by the IP header);
+  VLAN tags 0/1/2;
   length bins runt, 60-64, 65-127, 128-511, 512-1023, 1024-1518, 1519-1522, oversize; odd
   length.
 - ``cg_rx_flag``: each RX completion flag (IPv4 good/bad, L4 good/bad, fragment, runt, FCS,
   bad length, oversize, DMA error, VLAN).
 - ``cg_tx_req``: IPv4 checksum, L4 checksum (crossed), TSO, VLAN insertion, descriptors per
   packet 1, 2-4, 5-15, 16.
-- ``cg_tx_status``: every TX completion status 0..6.
+- ``cg_tx_status``: every TX completion status 0..5 (6 is reserved and never written).
 - ``cg_spread``: direction x function (PF, 1-15, 16-63) x function-relative queue (0, 1-7,
   8-63, 64+).
 - ``cg_adm_edge`` (``dv/model/ebt_cov_adm.sv``, sampled by rx_quota_edge per attempt):

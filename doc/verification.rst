@@ -1265,14 +1265,12 @@ Dual can hit:
 - ``cg_adm_edge``, 8 of its 11 bins: the same-cycle bins need two ports, and on Compact
   rx_quota_edge only produced deliveries of one of a pair; rx_quota_edge on Dual requires the
   same-cycle bin.
-- ``cg_pkt`` crosses of L3 none with TCP and with UDP: TCP and UDP are named by the IPv4
-  protocol or IPv6 next-header field, so a frame without L3 has L4 type none (the model's
-  parse, and :doc:`host_interface`, RX completion, l3_type and l4_type); these two bins
-  cannot be hit and contradict the specification; they are left in place.
-- ``cg_tx_status`` flushed (status 6): :doc:`host_interface` lists status 6 "flushed by
-  disable or reset", but :doc:`unit_txoff` ("Input and jobs") states that a flushed job has
-  no completion and that ``TXS_FLUSHED`` is never produced, and no unit produces it; the bin
-  cannot be hit until one of the two pages changes.
+- ``cg_pkt`` crosses of L3 none with TCP and with UDP, and ``cg_tx_status`` flushed (status
+  6), were bins the specification rules out: TCP and UDP are named by the IPv4 protocol or
+  IPv6 next-header field, so a frame without L3 has L4 type none, and a job flushed by a
+  queue disable or reset has no completion (:doc:`unit_txoff`, "Input and jobs"). The L3/L4
+  cross is now a coverpoint of the seven possible pairs, status 6 is marked reserved in
+  :doc:`host_interface` and has no bin; these changes came after the coverage run above.
 
 Of the 14 bins the earlier partial run missed, six are hit now: TX without L4 (the spread
 test), the DMA error flag (rx_dma_err), TSO and the statuses malformed, source denied and

@@ -34,7 +34,18 @@ class ebt_cov;
       bins over_max = {[1523 : 16383]};
     }
     cp_odd: coverpoint odd {bins even = {0}; bins odd_len = {1};}
-    x_l3_l4: cross cp_l3, cp_l4;
+    // L4 types exist only under an IP header, so the pairs are listed, not crossed.
+    cp_l3_l4: coverpoint {
+      2'(l3), 2'(l4)
+    } {
+      bins none_none = {4'h0};
+      bins v4_none = {4'h4};
+      bins v4_tcp = {4'h5};
+      bins v4_udp = {4'h6};
+      bins v6_none = {4'h8};
+      bins v6_tcp = {4'h9};
+      bins v6_udp = {4'ha};
+    }
     x_dir_l4: cross cp_dir, cp_l4;
   endgroup
 
@@ -73,7 +84,6 @@ class ebt_cov;
       bins too_long = {3};
       bins src_denied = {4};
       bins tso_bad = {5};
-      bins flushed = {6};
     }
   endgroup
 

@@ -153,7 +153,7 @@ package ebt_pkg;
     TXS_TOO_LONG   = 8'd3,  // longer than the maximum frame (without TSO)
     TXS_SRC_DENIED = 8'd4,  // source MAC or VLAN not allowed for the function
     TXS_TSO_BAD    = 8'd5,  // TSO header length or MSS inconsistent with the headers
-    TXS_FLUSHED    = 8'd6   // discarded by a queue disable or function-level reset
+    TXS_FLUSHED    = 8'd6   // reserved: a flushed job has no completion
   } ebt_tx_status_e;
 
   // TX completion, 16 bytes: one per packet (one per large send), in ring order.
