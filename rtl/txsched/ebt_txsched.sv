@@ -9,8 +9,8 @@
 //           stops scheduling the queue at once; the DISABLE is acknowledged when no job of
 //           the queue is in flight; fm's reset drain sees whether a job of the function in
 //           reset is in flight. Registers TXS_* of the port (ebt_txsched_regs).
-// Latency:  availability accepted to job valid: 6 cycles on an idle port (eligible and
-//           work-count change 1, work count 1, selection 1, stages A and B 2, job FIFO 1).
+// Latency:  availability accepted to job valid: 7 cycles on an idle port (eligible and
+//           work-count change 1, work count 1, selection 1, stages A, B and C 3, job FIFO 1).
 //           One grant per cycle sustained.
 // Handshakes: avail and job valid/ready; configuration, charge, credit pulse and qack
 //           without ready; register requests always ready, response one cycle later.
@@ -60,7 +60,8 @@ module ebt_txsched
   localparam int unsigned Jobs = Cfg.tx_jobs_port;
   localparam int unsigned JobsW = $clog2(Jobs + 1);
   localparam int unsigned JIdxW = ebt_cfg_pkg::idx_w(Jobs);
-  localparam int unsigned JobDepth = 4;
+  // Room for the searches and grants in flight (stages A, B and C) beside the job waiting.
+  localparam int unsigned JobDepth = 8;
   localparam int unsigned JobCntW = $clog2(JobDepth + 1);
   localparam int unsigned FIdxW = ebt_cfg_pkg::idx_w(NumFunc);
 
@@ -130,7 +131,8 @@ module ebt_txsched
     end
   end
 
-  // A selection reserves a credit and a job FIFO entry for itself and the searches ahead.
+  // A selection reserves a credit and a job FIFO entry for itself and the searches and the
+  // grant ahead of it.
   assign sel_allow = (32'(jobs_out) + 32'(inflight) < Jobs) &&
                      (32'(job_count) + 32'(inflight) < JobDepth);
 

@@ -36,13 +36,17 @@ module ebt_txsched_lsend
   input  logic                cfg_en,
   input  logic [      QW-1:0] qcq,
   input  logic [TS_CNT_W-1:0] cnt_c,         // its cached packets
-  input  logic [   FIdxW-1:0] fc,
+  /* verilator lint_off UNUSEDSIGNAL */  // the enable's function, for the checker's shadow
+  input  logic                cfg_on,        // an enable of this port
+  input  logic [   FIdxW-1:0] cfg_func,
+  /* verilator lint_on UNUSEDSIGNAL */
   // Availability accepted for queue qa
   input  logic                a_ok,
   input  logic [      QW-1:0] qa,
   input  logic                a_tso,
   input  logic [TS_CNT_W-1:0] cnt_a,
-  input  logic [   FIdxW-1:0] fa,
+  // Function of the queue of last cycle's availability or configuration (table read)
+  input  logic [   FIdxW-1:0] fs,
   // Grant of queue qg (stage B)
   input  logic                g_ok,
   input  logic [      QW-1:0] qg,
@@ -53,18 +57,18 @@ module ebt_txsched_lsend
   input  logic                gu_ok,
   input  logic [      QW-1:0] gc_q,
   input  logic [TS_CNT_W-1:0] cnt_u,
-  input  logic [   FIdxW-1:0] fg,
+  input  logic [   FIdxW-1:0] fg,            // function of gc_q (table read)
   output logic                gc_cont,       // no packet count taken
   // Charges (no ready) and context-free pulses from txdma
   input  logic                charge_valid,
   input  logic [      QW-1:0] charge_qid,
+  input  logic [   FIdxW-1:0] charge_func,   // the job's function: its queue's while held
   input  logic                charge_hold,
   input  logic                charge_more,   // seg_more
   input  logic                charge_rel,    // ctx_rel
   input  logic                ctx_free,
   output logic [      QW-1:0] h_q,           // queue of the registered charge
   input  logic [TS_CNT_W-1:0] cnt_h,
-  input  logic [   FIdxW-1:0] fh,
   // Searches claiming work of a function (stages A, B, C)
   input  logic                a_valid,
   input  logic [  FUNC_W-1:0] a_func,
@@ -85,6 +89,7 @@ module ebt_txsched_lsend
   logic h_hold;
   logic h_more;
   logic h_rel;
+  logic [FIdxW-1:0] h_func;
   logic free_r;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -103,6 +108,7 @@ module ebt_txsched_lsend
       h_hold <= charge_hold;
       h_more <= charge_more;
       h_rel  <= charge_rel;
+      h_func <= charge_func;
     end
   end
 
@@ -209,10 +215,12 @@ module ebt_txsched_lsend
 
   always_comb begin
     src_v       = '0;
-    src_f[SrcA] = fa;
+    // The availability's and the configuration's function are read from the table in this
+    // cycle and arrive with their registered change (d_f below).
+    src_f[SrcA] = '0;
     src_f[SrcC] = fg;
-    src_f[SrcH] = fh;
-    src_f[SrcG] = fc;
+    src_f[SrcH] = h_func;
+    src_f[SrcG] = '0;
     for (int s = 0; s < NumSrc; s++) begin
       src_dpk[s] = '0;
       src_dpt[s] = '0;
@@ -275,6 +283,7 @@ module ebt_txsched_lsend
   // unclaimed work; other events only make the count lag, at worst costing a miss.
   logic   [NumSrc-1:0] d_v;
   logic   [ FIdxW-1:0] d_f     [NumSrc];
+  logic   [ FIdxW-1:0] d_fr    [NumSrc];  // registered functions (SrcC, SrcH)
   delta_t              d_dpk   [NumSrc];
   delta_t              d_dpt   [NumSrc];
   logic                r_valid;
@@ -293,12 +302,20 @@ module ebt_txsched_lsend
   always_ff @(posedge core_clk) begin
     for (int s = 0; s < NumSrc; s++) begin
       if (src_v[s]) begin
-        d_f[s]   <= src_f[s];
+        d_fr[s]  <= src_f[s];
         d_dpk[s] <= src_dpk[s];
         d_dpt[s] <= src_dpt[s];
       end
     end
     if (gc_valid) r_func <= gc_func;
+  end
+
+  // The availability and the configuration never share a cycle, so one table read serves
+  // both of their changes.
+  always_comb begin
+    d_f       = d_fr;
+    d_f[SrcA] = fs;
+    d_f[SrcG] = fs;
   end
 
   logic [TS_PK_W-1:0] pk[NumFunc];

@@ -6,7 +6,10 @@
 //           queue (announced minus granted packets): the eligibility bit is set for every
 //           enabled queue with packets outside its two cycles after a grant, and, whenever no
 //           work-count change is in flight, each function's pk and pt equal the sum of its
-//           queues' shares, and a function with a grantable queue is selectable.
+//           queues' shares, and a function with a grantable queue is selectable. Against a
+//           shadow function per queue (set by its enable): the functions read from the table
+//           for the availability, configuration and grant changes, and the charge's function
+//           at the end of a hold.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_txsched_lsend_chk
@@ -28,10 +31,15 @@ module ebt_txsched_lsend_chk
   input logic [   NumQ-1:0] grantable,
   input logic [   CtxW-1:0] ctx_cnt,
   input logic               cfg_en,
+  input logic               cfg_on,
+  input logic [  FIdxW-1:0] cfg_func,
   input logic [     QW-1:0] qcq,
   input logic               a_ok,
   input logic [     QW-1:0] qa,
-  input logic [  FIdxW-1:0] fa,
+  input logic [  FIdxW-1:0] fs,
+  input logic [  FIdxW-1:0] fg,
+  input logic [  FIdxW-1:0] h_func,
+  input logic               h_live,
   input logic               g_ok,
   input logic               g_probe,
   input logic               g_cont,
@@ -105,7 +113,7 @@ module ebt_txsched_lsend_chk
 
   // ------------------------------------------------------------------ shadow counts
   // Packets announced minus packets granted (a continuation takes none), cleared by every
-  // configuration of the queue; the function is the one of the queue's announcements.
+  // configuration of the queue; the function is the one of the queue's last enable.
   int unsigned sh_cnt [NumQ];
   int unsigned sh_func[NumQ];
 
@@ -118,15 +126,43 @@ module ebt_txsched_lsend_chk
     end else begin
       if (cfg_en) begin
         sh_cnt[qcq] <= 0;
+        if (cfg_on) sh_func[qcq] <= 32'(cfg_func);
       end else if (a_ok && !(gu_ok && !gc_cont && gc_q == qa)) begin
-        sh_cnt[qa]  <= sh_cnt[qa] + 1;
-        sh_func[qa] <= 32'(fa);
+        sh_cnt[qa] <= sh_cnt[qa] + 1;
       end
       if (gu_ok && !gc_cont) begin
         sh_cnt[gc_q] <= sh_cnt[gc_q] - ((a_ok && qa == gc_q) ? 0 : 1);
       end
     end
   end
+
+  // Functions read from the table (one cycle after the read) and the held job's function.
+  logic          sa_v;  // last cycle's availability of an enabled queue
+  logic          sc_v;  // last cycle's disable, stop or scrub of an enabled queue
+  logic [QW-1:0] s_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sa_v <= 1'b0;
+      sc_v <= 1'b0;
+      s_q  <= '0;
+    end else begin
+      sa_v <= a_ok;
+      sc_v <= cfg_en && q_en[qcq] && !cfg_on;
+      s_q  <= cfg_en ? qcq : qa;
+    end
+  end
+
+  a_func_avail :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) sa_v |-> 32'(fs) == sh_func[s_q]);
+  a_func_cfg :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) sc_v |-> 32'(fs) == sh_func[s_q]);
+  a_func_grant :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    gc_valid |-> 32'(fg) == sh_func[gc_q]);
+  a_func_charge :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    h_live |-> 32'(h_func) == sh_func[h_q]);
 
   // Queues granted one and two cycles ago: their eligibility bit is clear until the re-set.
   logic          g1_v;

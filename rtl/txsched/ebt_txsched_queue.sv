@@ -1,6 +1,7 @@
 // ebt_txsched_queue: per-queue state of one port's scheduler and the pipelined queue search.
-// Function: per TX queue of the port: enable, function, epoch and count of cached packets
-//           (flop arrays in banks of at most 4,096 bits), a 1,024-bit eligibility bitmap
+// Function: per TX queue of the port: enable, count of cached packets (flop array in banks of
+//           at most 4,096 bits), function and epoch (ebt_txsched_qtab: two RAM copies, read
+//           by the availability and by the grant), a 1,024-bit eligibility bitmap
 //           (count > 0) masked into a grantable bitmap by the large-send state and the
 //           per-function work counts of ebt_txsched_lsend. A search for function f looks at
 //           [txq_base, txq_base + txq_count) from the function table, starting after the
@@ -10,9 +11,10 @@
 //           continuation by the queue's state); stage C updates the counts (a continuation
 //           takes no packet). A granted queue's bit is cleared at grant and set again two
 //           cycles later if it still has packets, so the searches behind it never grant it
-//           twice; a grant needs a non-zero count (or a send in progress).
-// Latency:  selection registered into A, A registered into B, grant in B: 2 cycles after the
-//           selection. Availability to eligible: 1 cycle.
+//           twice; a grant needs a non-zero count (or a send in progress). The job leaves in
+//           stage C with the function and epoch read for the granted queue in stage B.
+// Latency:  selection registered into A, A registered into B, grant decided in B, job out
+//           in C: 3 cycles after the selection. Availability to eligible: 1 cycle.
 // Handshakes: avail valid/ready (not ready in a configuration cycle); the grant has no ready
 //           (room was reserved when the function was selected).
 module ebt_txsched_queue
@@ -49,7 +51,7 @@ module ebt_txsched_queue
   input  logic                         sel_valid,
   input  logic           [ FUNC_W-1:0] sel_func,
   output logic           [NumFunc-1:0] pk_ok,
-  // Grant (stage B)
+  // Job of the grant (stage C)
   output logic                         gr_valid,
   output logic           [  QID_W-1:0] gr_qid,
   output logic           [ FUNC_W-1:0] gr_func,
@@ -57,7 +59,7 @@ module ebt_txsched_queue
   output logic                         gr_probe,
   output logic                         gr_cont,
   output logic                         miss,
-  // Searches in flight (stages A and B), for the caller's credit accounting
+  // Searches and grants in flight (stages A, B and C), for the caller's credit accounting
   output logic           [        1:0] inflight
 );
 
@@ -65,13 +67,13 @@ module ebt_txsched_queue
   localparam int unsigned NW = NumQ / WW;  // words
   localparam int unsigned WLg = $clog2(WW);
   localparam int unsigned NWW = ebt_cfg_pkg::idx_w(NW);
-  localparam int unsigned NumRd = 6;
+  localparam int unsigned NumRd = 4;
   localparam int unsigned RdA = 0;  // availability
-  localparam int unsigned RdG = 1;  // grant (stage B)
-  localparam int unsigned RdC = 2;  // configuration
-  localparam int unsigned RdR = 3;  // re-set after a grant
-  localparam int unsigned RdU = 4;  // count update of the grant (stage C)
-  localparam int unsigned RdH = 5;  // charge ending a hold
+  localparam int unsigned RdC = 1;  // configuration
+  localparam int unsigned RdU = 2;  // count update of the grant (stage C)
+  localparam int unsigned RdH = 3;  // charge ending a hold
+  localparam int unsigned TabW = FIdxW + EPOCH_W;  // function and epoch of a queue
+  localparam int unsigned TabPack = (NumQ >= 16) ? 8 : NumQ / 2;  // queues per table word
 
   if ((NumQ & (NumQ - 1)) != 0 || NumQ < 2) begin : g_bad_q
     $error("ebt_txsched_queue: num_txq must be a power of two");
@@ -83,8 +85,6 @@ module ebt_txsched_queue
   logic [QW-1:0] rd_addr[NumRd];
   logic [TS_CNT_W-1:0] cnt_rd[NumRd];
   logic [NumQ-1:0] cnt_nz;  // count not zero, per queue
-  logic [FUNC_W-1:0] func_rd[NumRd];
-  logic [EPOCH_W-1:0] epoch_rd[NumRd];
   logic cw_a_en;
   logic [TS_CNT_W-1:0] cw_a;
   logic cw_b_en;
@@ -102,10 +102,11 @@ module ebt_txsched_queue
   logic gu_ok;  // count update not overridden by a configuration of the queue
   logic [FUNC_W-1:0] b_func;
   logic gc_cont;  // the grant in stage C is a continuation: no packet count taken
-  /* verilator lint_off UNUSEDSIGNAL */  // only the count array's zero flags are used
-  logic [NumQ-1:0] func_nz_unused;
-  logic [NumQ-1:0] epoch_nz_unused;
+  logic gc_probe;  // ... a probe
+  /* verilator lint_off UNUSEDSIGNAL */  // the epoch of port S's read is not used
+  logic [TabW-1:0] tab_s;  // function and epoch of last cycle's port S read
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [TabW-1:0] tab_g;  // ... of the queue granted last cycle
 
   assign cfg_en       = qc_valid && !qc.rx;
   assign cfg_on       = (qc.op == QOP_ENABLE) && (32'(qc.port) == Port);
@@ -113,10 +114,8 @@ module ebt_txsched_queue
   assign qcq          = QW'(qc.qid);
 
   assign rd_addr[RdA] = qa;
-  assign rd_addr[RdG] = qg;
   assign rd_addr[RdU] = gc_q;
   assign rd_addr[RdC] = qcq;
-  assign rd_addr[RdR] = qr;
   assign rd_addr[RdH] = qh;
 
   ebt_txsched_qarray #(
@@ -139,44 +138,26 @@ module ebt_txsched_queue
     .wc_data('0)
   );
 
-  ebt_txsched_qarray #(
-    .Width(FUNC_W),
+  // Function and epoch: written by an enable of this port; port S is read by the
+  // availability (its function's work count) and by the configuration (the function whose
+  // work the queue leaves), which never share a cycle (the availability is not ready then);
+  // port G by the grant in stage B for the job in stage C.
+  ebt_txsched_qtab #(
+    .Width(TabW),
     .Depth(NumQ),
-    .NumRd(NumRd)
-  ) u_func (
-    .clk    (core_clk),
-    .rd_addr(rd_addr),
-    .rd_data(func_rd),
-    .rd_nz  (func_nz_unused),
-    .wa_en  (1'b0),
-    .wa_addr('0),
-    .wa_data('0),
-    .wb_en  (1'b0),
-    .wb_addr('0),
-    .wb_data('0),
-    .wc_en  (cfg_en && cfg_on),
-    .wc_addr(qcq),
-    .wc_data(qc.func)
-  );
-
-  ebt_txsched_qarray #(
-    .Width(EPOCH_W),
-    .Depth(NumQ),
-    .NumRd(NumRd)
-  ) u_epoch (
-    .clk    (core_clk),
-    .rd_addr(rd_addr),
-    .rd_data(epoch_rd),
-    .rd_nz  (epoch_nz_unused),
-    .wa_en  (1'b0),
-    .wa_addr('0),
-    .wa_data('0),
-    .wb_en  (1'b0),
-    .wb_addr('0),
-    .wb_data('0),
-    .wc_en  (cfg_en && cfg_on),
-    .wc_addr(qcq),
-    .wc_data(qc.epoch)
+    .Pack (TabPack)
+  ) u_tab (
+    .clk   (core_clk),
+    .rst_n (core_rst_n),
+    .s_en  (cfg_en || (avail_valid && avail_ready)),
+    .s_q   (cfg_en ? qcq : qa),
+    .s_data(tab_s),
+    .g_en  (g_ok),
+    .g_q   (qg),
+    .g_data(tab_g),
+    .w_en  (cfg_en && cfg_on),
+    .w_q   (qcq),
+    .w_data({FIdxW'(qc.func), qc.epoch})
   );
 
   // ------------------------------------------------------------------ events
@@ -204,8 +185,9 @@ module ebt_txsched_queue
 
   always_ff @(posedge core_clk) begin
     if (g_ok) begin
-      gc_q    <= qg;
-      gc_func <= b_func;
+      gc_q     <= qg;
+      gc_func  <= b_func;
+      gc_probe <= g_probe;
     end
   end
 
@@ -235,7 +217,7 @@ module ebt_txsched_queue
       if (g_ok) r1_q <= qg;
       if (r1_valid) qr <= r1_q;
       // Later statements win: re-set, availability, grant clear, configuration.
-      if (r2_valid) elig[qr] <= q_en[qr] && ((cnt_rd[RdR] != '0) || (a_ok && qa == qr));
+      if (r2_valid) elig[qr] <= q_en[qr] && (cnt_nz[qr] || (a_ok && qa == qr));
       if (a_ok && !r_hold) elig[qa] <= 1'b1;
       if (g_ok) elig[qg] <= 1'b0;
       if (cfg_en) begin
@@ -319,12 +301,13 @@ module ebt_txsched_queue
     .cfg_en      (cfg_en),
     .qcq         (qcq),
     .cnt_c       (cnt_rd[RdC]),
-    .fc          (FIdxW'(func_rd[RdC])),
+    .cfg_on      (cfg_on),
+    .cfg_func    (FIdxW'(qc.func)),
     .a_ok        (a_ok),
     .qa          (qa),
     .a_tso       (avail.tso),
     .cnt_a       (cnt_rd[RdA]),
-    .fa          (FIdxW'(func_rd[RdA])),
+    .fs          (tab_s[TabW-1-:FIdxW]),
     .g_ok        (g_ok),
     .qg          (qg),
     .g_probe     (g_probe),
@@ -333,17 +316,17 @@ module ebt_txsched_queue
     .gu_ok       (gu_ok),
     .gc_q        (gc_q),
     .cnt_u       (cnt_rd[RdU]),
-    .fg          (FIdxW'(func_rd[RdU])),
+    .fg          (tab_g[TabW-1-:FIdxW]),
     .gc_cont     (gc_cont),
     .charge_valid(charge_valid),
     .charge_qid  (QW'(charge.qid)),
+    .charge_func (FIdxW'(charge.func)),
     .charge_hold (charge.hold),
     .charge_more (charge.seg_more),
     .charge_rel  (charge.ctx_rel),
     .ctx_free    (ctx_free),
     .h_q         (qh),
     .cnt_h       (cnt_rd[RdH]),
-    .fh          (FIdxW'(func_rd[RdH])),
     .a_valid     (a_valid),
     .a_func      (a_s.func),
     .b_valid     (b_valid),
@@ -352,7 +335,7 @@ module ebt_txsched_queue
     .pk_ok       (pk_ok)
   );
 
-  assign inflight = 2'(a_valid) + 2'(b_valid);
+  assign inflight = 2'(a_valid) + 2'(b_valid) + 2'(gc_valid);
 
   // ------------------------------------------------------------------ stage A: word choice
   logic [ NW-1:0] nz;
@@ -596,12 +579,14 @@ module ebt_txsched_queue
   // Every other condition is in the bitmap (the large-send checker asserts them at each
   // grant); a queue being reconfigured this cycle is not granted.
   assign g_ok = b_valid && (b_hit[0] || b_hit[1]) && !(cfg_en && qcq == qg);
-  assign gr_valid = g_ok;
-  assign gr_qid = QID_W'(qg);
-  assign gr_func = func_rd[RdG];
-  assign gr_epoch = epoch_rd[RdG];
-  assign gr_probe = g_probe;
-  assign gr_cont = g_cont;
+  // The job of stage C: a configuration of the queue in this cycle does not cancel it (its
+  // old epoch makes it stale in txdma), as for a job already in the job FIFO.
+  assign gr_valid = gc_valid;
+  assign gr_qid = QID_W'(gc_q);
+  assign gr_func = FUNC_W'(tab_g[TabW-1-:FIdxW]);
+  assign gr_epoch = tab_g[EPOCH_W-1:0];
+  assign gr_probe = gc_probe;
+  assign gr_cont = gc_cont;
   assign miss = b_valid && !g_ok;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin

@@ -1,5 +1,6 @@
 rtl/txsched/ebt_txsched_pkg.sv
 rtl/txsched/ebt_txsched_qarray.sv
+rtl/txsched/ebt_txsched_qtab.sv
 rtl/txsched/ebt_txsched_ffs.sv
 rtl/txsched/ebt_txsched_regs.sv
 rtl/txsched/ebt_txsched_func.sv
