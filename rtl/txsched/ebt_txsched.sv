@@ -9,8 +9,9 @@
 //           stops scheduling the queue at once; the DISABLE is acknowledged when no job of
 //           the queue is in flight; fm's reset drain sees whether a job of the function in
 //           reset is in flight. Registers TXS_* of the port (ebt_txsched_regs).
-// Latency:  availability accepted to job valid: 7 cycles on an idle port (eligible and
-//           work-count change 1, work count 1, selection 1, stages A, B and C 3, job FIFO 1).
+// Latency:  availability accepted to job valid: 8 cycles on an idle port (availability
+//           register 1, eligible and work-count change 1, work count 1, selection 1, stages
+//           A, B and C 3, job FIFO 1). A configuration applies 2 cycles after its push.
 //           One grant per cycle sustained.
 // Handshakes: avail and job valid/ready; configuration, charge, credit pulse and qack
 //           without ready; register requests always ready, response one cycle later.
@@ -295,9 +296,10 @@ module ebt_txsched
   logic [QID_W-1:0] ack_qid;
   logic             ack_busy;
   logic             ack_done;
-  logic             ack_arm;
+  logic             ack_req;  // a DISABLE of a queue of this port, applied next cycle
+  logic             ack_arm;  // ... applied by the queue search this cycle
 
-  assign ack_arm = qc_valid && !qc.rx && (qc.op == QOP_DISABLE) && (32'(qc.port) == Port);
+  assign ack_req = qc_valid && !qc.rx && (qc.op == QOP_DISABLE) && (32'(qc.port) == Port);
 
   always_comb begin
     ack_busy = 1'b0;
@@ -312,8 +314,10 @@ module ebt_txsched
     if (!core_rst_n) begin
       ack_pend              <= 1'b0;
       txsched_qm_qack_valid <= 1'b0;
+      ack_arm               <= 1'b0;
     end else begin
       txsched_qm_qack_valid <= ack_done;
+      ack_arm               <= ack_req;
       if (ack_arm) begin
         ack_pend <= 1'b1;
       end else if (ack_done) begin
@@ -323,7 +327,7 @@ module ebt_txsched
   end
 
   always_ff @(posedge core_clk) begin
-    if (ack_arm) ack_qid <= qc.qid;
+    if (ack_req) ack_qid <= qc.qid;
     if (ack_done) begin
       txsched_qm_qack.rx  <= 1'b0;
       txsched_qm_qack.qid <= ack_qid;

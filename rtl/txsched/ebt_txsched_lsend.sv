@@ -45,7 +45,7 @@ module ebt_txsched_lsend
   input  logic [      QW-1:0] qa,
   input  logic                a_tso,
   input  logic [TS_CNT_W-1:0] cnt_a,
-  // Function of the queue of last cycle's availability or configuration (table read)
+  // Function of the availability's or the configuration's queue (table read)
   input  logic [   FIdxW-1:0] fs,
   // Grant of queue qg (stage B)
   input  logic                g_ok,
@@ -67,7 +67,6 @@ module ebt_txsched_lsend
   input  logic                charge_more,   // seg_more
   input  logic                charge_rel,    // ctx_rel
   input  logic                ctx_free,
-  output logic [      QW-1:0] h_q,           // queue of the registered charge
   input  logic [TS_CNT_W-1:0] cnt_h,
   // Searches claiming work of a function (stages A, B, C)
   input  logic                a_valid,
@@ -86,6 +85,7 @@ module ebt_txsched_lsend
 
   // ------------------------------------------------------------------ registered inputs
   logic h_valid;
+  logic [QW-1:0] h_q;  // queue of the registered charge
   logic h_hold;
   logic h_more;
   logic h_rel;
@@ -215,12 +215,11 @@ module ebt_txsched_lsend
 
   always_comb begin
     src_v       = '0;
-    // The availability's and the configuration's function are read from the table in this
-    // cycle and arrive with their registered change (d_f below).
-    src_f[SrcA] = '0;
+    // The availability and the configuration never share a cycle: one table read serves both.
+    src_f[SrcA] = fs;
     src_f[SrcC] = fg;
     src_f[SrcH] = h_func;
-    src_f[SrcG] = '0;
+    src_f[SrcG] = fs;
     for (int s = 0; s < NumSrc; s++) begin
       src_dpk[s] = '0;
       src_dpt[s] = '0;
@@ -283,7 +282,6 @@ module ebt_txsched_lsend
   // unclaimed work; other events only make the count lag, at worst costing a miss.
   logic   [NumSrc-1:0] d_v;
   logic   [ FIdxW-1:0] d_f     [NumSrc];
-  logic   [ FIdxW-1:0] d_fr    [NumSrc];  // registered functions (SrcC, SrcH)
   delta_t              d_dpk   [NumSrc];
   delta_t              d_dpt   [NumSrc];
   logic                r_valid;
@@ -302,20 +300,12 @@ module ebt_txsched_lsend
   always_ff @(posedge core_clk) begin
     for (int s = 0; s < NumSrc; s++) begin
       if (src_v[s]) begin
-        d_fr[s]  <= src_f[s];
+        d_f[s]   <= src_f[s];
         d_dpk[s] <= src_dpk[s];
         d_dpt[s] <= src_dpt[s];
       end
     end
     if (gc_valid) r_func <= gc_func;
-  end
-
-  // The availability and the configuration never share a cycle, so one table read serves
-  // both of their changes.
-  always_comb begin
-    d_f       = d_fr;
-    d_f[SrcA] = fs;
-    d_f[SrcG] = fs;
   end
 
   logic [TS_PK_W-1:0] pk[NumFunc];

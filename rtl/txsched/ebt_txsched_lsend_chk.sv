@@ -6,7 +6,8 @@
 //           queue (announced minus granted packets): the eligibility bit is set for every
 //           enabled queue with packets outside its two cycles after a grant, and, whenever no
 //           work-count change is in flight, each function's pk and pt equal the sum of its
-//           queues' shares, and a function with a grantable queue is selectable. Against a
+//           queues' shares, and a function with a grantable queue is selectable; the counts
+//           read for the availability, configuration, grant and charge equal it. Against a
 //           shadow function per queue (set by its enable): the functions read from the table
 //           for the availability, configuration and grant changes, and the charge's function
 //           at the end of a hold.
@@ -23,46 +24,50 @@ module ebt_txsched_lsend_chk
   localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc),
   localparam int unsigned           CtxW    = $clog2(Cfg.tso_ctx + 1)
 ) (
-  input logic               core_clk,
-  input logic               core_rst_n,
-  input logic [   NumQ-1:0] q_en,
-  input logic [   NumQ-1:0] elig,
-  input logic [   NumQ-1:0] cnt_nz,
-  input logic [   NumQ-1:0] grantable,
-  input logic [   CtxW-1:0] ctx_cnt,
-  input logic               cfg_en,
-  input logic               cfg_on,
-  input logic [  FIdxW-1:0] cfg_func,
-  input logic [     QW-1:0] qcq,
-  input logic               a_ok,
-  input logic [     QW-1:0] qa,
-  input logic [  FIdxW-1:0] fs,
-  input logic [  FIdxW-1:0] fg,
-  input logic [  FIdxW-1:0] h_func,
-  input logic               h_live,
-  input logic               g_ok,
-  input logic               g_probe,
-  input logic               g_cont,
-  input logic [     QW-1:0] qg,
-  input logic [   NumQ-1:0] hold,
-  input logic [   NumQ-1:0] seg_act,
-  input logic [   NumQ-1:0] tso_any,
-  input logic               h_valid,
-  input logic               h_hold,
-  input logic               h_rel,
-  input logic [     QW-1:0] h_q,
-  input logic               free_r,
-  input logic               gc_valid,
-  input logic               gu_ok,
-  input logic               gc_cont,
-  input logic [     QW-1:0] gc_q,
-  input logic               a_valid,
-  input logic               b_valid,
-  input logic               r_valid,
-  input logic [        3:0] d_v,
-  input logic [TS_PK_W-1:0] pk        [NumFunc],
-  input logic [TS_PK_W-1:0] pt        [NumFunc],
-  input logic [NumFunc-1:0] pk_ok
+  input logic                core_clk,
+  input logic                core_rst_n,
+  input logic [    NumQ-1:0] q_en,
+  input logic [    NumQ-1:0] elig,
+  input logic [    NumQ-1:0] cnt_nz,
+  input logic [    NumQ-1:0] grantable,
+  input logic [    CtxW-1:0] ctx_cnt,
+  input logic                cfg_en,
+  input logic                cfg_on,
+  input logic [   FIdxW-1:0] cfg_func,
+  input logic [      QW-1:0] qcq,
+  input logic                a_ok,
+  input logic [      QW-1:0] qa,
+  input logic [   FIdxW-1:0] fs,
+  input logic [   FIdxW-1:0] fg,
+  input logic [   FIdxW-1:0] h_func,
+  input logic                h_live,
+  input logic [TS_CNT_W-1:0] cnt_a,
+  input logic [TS_CNT_W-1:0] cnt_c,
+  input logic [TS_CNT_W-1:0] cnt_u,
+  input logic [TS_CNT_W-1:0] cnt_h,
+  input logic                g_ok,
+  input logic                g_probe,
+  input logic                g_cont,
+  input logic [      QW-1:0] qg,
+  input logic [    NumQ-1:0] hold,
+  input logic [    NumQ-1:0] seg_act,
+  input logic [    NumQ-1:0] tso_any,
+  input logic                h_valid,
+  input logic                h_hold,
+  input logic                h_rel,
+  input logic [      QW-1:0] h_q,
+  input logic                free_r,
+  input logic                gc_valid,
+  input logic                gu_ok,
+  input logic                gc_cont,
+  input logic [      QW-1:0] gc_q,
+  input logic                a_valid,
+  input logic                b_valid,
+  input logic                r_valid,
+  input logic [         3:0] d_v,
+  input logic [ TS_PK_W-1:0] pk        [NumFunc],
+  input logic [ TS_PK_W-1:0] pt        [NumFunc],
+  input logic [ NumFunc-1:0] pk_ok
 );
 
   localparam int unsigned MaxWork = NumQ * 16;
@@ -136,27 +141,25 @@ module ebt_txsched_lsend_chk
     end
   end
 
-  // Functions read from the table (one cycle after the read) and the held job's function.
-  logic          sa_v;  // last cycle's availability of an enabled queue
-  logic          sc_v;  // last cycle's disable, stop or scrub of an enabled queue
-  logic [QW-1:0] s_q;
+  // Counts read from the count RAMs (before this cycle's updates) against the shadow.
+  a_cnt_avail :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) a_ok |-> 32'(cnt_a) == sh_cnt[qa]);
+  a_cnt_cfg :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    cfg_en && q_en[qcq] |-> 32'(cnt_c) == sh_cnt[qcq]);
+  a_cnt_grant :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    gu_ok |-> 32'(cnt_u) == sh_cnt[gc_q]);
+  a_cnt_charge :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    h_live |-> 32'(cnt_h) == sh_cnt[h_q]);
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      sa_v <= 1'b0;
-      sc_v <= 1'b0;
-      s_q  <= '0;
-    end else begin
-      sa_v <= a_ok;
-      sc_v <= cfg_en && q_en[qcq] && !cfg_on;
-      s_q  <= cfg_en ? qcq : qa;
-    end
-  end
-
+  // Functions read from the table and the held job's function.
   a_func_avail :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) sa_v |-> 32'(fs) == sh_func[s_q]);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) a_ok |-> 32'(fs) == sh_func[qa]);
   a_func_cfg :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) sc_v |-> 32'(fs) == sh_func[s_q]);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    cfg_en && q_en[qcq] && !cfg_on |-> 32'(fs) == sh_func[qcq]);
   a_func_grant :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     gc_valid |-> 32'(fg) == sh_func[gc_q]);

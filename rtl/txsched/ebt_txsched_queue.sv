@@ -67,11 +67,7 @@ module ebt_txsched_queue
   localparam int unsigned NW = NumQ / WW;  // words
   localparam int unsigned WLg = $clog2(WW);
   localparam int unsigned NWW = ebt_cfg_pkg::idx_w(NW);
-  localparam int unsigned NumRd = 4;
-  localparam int unsigned RdA = 0;  // availability
-  localparam int unsigned RdC = 1;  // configuration
-  localparam int unsigned RdU = 2;  // count update of the grant (stage C)
-  localparam int unsigned RdH = 3;  // charge ending a hold
+  localparam int unsigned CntPack = (NumQ >= 16) ? 8 : NumQ / 2;  // queues per count word
   localparam int unsigned TabW = FIdxW + EPOCH_W;  // function and epoch of a queue
   localparam int unsigned TabPack = (NumQ >= 16) ? 8 : NumQ / 2;  // queues per table word
 
@@ -82,20 +78,27 @@ module ebt_txsched_queue
   // ------------------------------------------------------------------ per-queue arrays
   logic [NumQ-1:0] q_en;
   logic [NumQ-1:0] elig;
-  logic [QW-1:0] rd_addr[NumRd];
-  logic [TS_CNT_W-1:0] cnt_rd[NumRd];
   logic [NumQ-1:0] cnt_nz;  // count not zero, per queue
-  logic cw_a_en;
-  logic [TS_CNT_W-1:0] cw_a;
-  logic cw_b_en;
-  logic [TS_CNT_W-1:0] cw_b;
+  logic a_ok;  // availability counted
+  logic g_ok;  // grant in stage B
+  logic g_probe;  // ... a probe
+  logic [TS_CNT_W-1:0] cnt_s;  // count of the availability's or configuration's queue
+  logic [TS_CNT_W-1:0] cnt_g;  // ... of the queue in stage C
+  logic [TS_CNT_W-1:0] cnt_h;  // ... of the registered charge's queue
+  logic acc;  // availability accepted: registered, applied next cycle
+  logic av_valid;
+  logic [QW-1:0] av_q;
+  logic av_tso;
+  logic cfg_rd;  // configuration of a TX queue: its count is read, applied next cycle
+  /* verilator lint_off UNUSEDSIGNAL */  // only op, queue, port and function are used
+  ebt_qcfg_t qcr;  // the configuration applied this cycle
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cfg_en;  // configuration of a TX queue this cycle
   logic cfg_on;  // the configuration enables it on this port
   logic [QW-1:0] qa;
   logic [QW-1:0] qg;
   logic [QW-1:0] qcq;
   logic [QW-1:0] qr;
-  logic [QW-1:0] qh;
   logic gc_valid;  // stage C: the grant of last cycle updates the counts
   logic [QW-1:0] gc_q;
   logic [FUNC_W-1:0] gc_func;  // the searched function, for the in-flight accounting
@@ -108,40 +111,62 @@ module ebt_txsched_queue
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TabW-1:0] tab_g;  // ... of the queue granted last cycle
 
-  assign cfg_en       = qc_valid && !qc.rx;
-  assign cfg_on       = (qc.op == QOP_ENABLE) && (32'(qc.port) == Port);
-  assign qa           = QW'(avail.qid);
-  assign qcq          = QW'(qc.qid);
+  // The configuration and the availability are registered once more so that their reads
+  // of the count RAMs (port S, which they share: the availability is not ready in the
+  // configuration's read cycle) are issued a cycle before they apply.
+  assign cfg_rd      = qc_valid && !qc.rx;
+  assign avail_ready = !cfg_rd;
+  assign acc         = avail_valid && avail_ready;
 
-  assign rd_addr[RdA] = qa;
-  assign rd_addr[RdU] = gc_q;
-  assign rd_addr[RdC] = qcq;
-  assign rd_addr[RdH] = qh;
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cfg_en   <= 1'b0;
+      av_valid <= 1'b0;
+    end else begin
+      cfg_en   <= cfg_rd;
+      av_valid <= acc;
+    end
+  end
 
-  ebt_txsched_qarray #(
+  always_ff @(posedge core_clk) begin
+    if (cfg_rd) qcr <= qc;
+    if (acc) begin
+      av_q   <= QW'(avail.qid);
+      av_tso <= avail.tso;
+    end
+  end
+
+  assign cfg_on = (qcr.op == QOP_ENABLE) && (32'(qcr.port) == Port);
+  assign qa     = av_q;
+  assign qcq    = QW'(qcr.qid);
+
+  // Cached packets per queue: announcements minus packet grants in RAMs (port S for the
+  // availability and the configuration, port G for the grant, port H for the charge).
+  ebt_txsched_qcnt #(
     .Width(TS_CNT_W),
     .Depth(NumQ),
-    .NumRd(NumRd)
+    .Pack (CntPack)
   ) u_cnt (
-    .clk    (core_clk),
-    .rd_addr(rd_addr),
-    .rd_data(cnt_rd),
-    .rd_nz  (cnt_nz),
-    .wa_en  (cw_a_en),
-    .wa_addr(qa),
-    .wa_data(cw_a),
-    .wb_en  (cw_b_en),
-    .wb_addr(gc_q),
-    .wb_data(cw_b),
-    .wc_en  (cfg_en),
-    .wc_addr(qcq),
-    .wc_data('0)
+    .clk  (core_clk),
+    .rst_n(core_rst_n),
+    .s_rd (cfg_rd || acc),
+    .s_rq (cfg_rd ? QW'(qc.qid) : QW'(avail.qid)),
+    .s_cnt(cnt_s),
+    .s_inc(a_ok),
+    .s_clr(cfg_en),
+    .g_rd (g_ok),
+    .g_rq (qg),
+    .g_cnt(cnt_g),
+    .g_dec(gu_ok && !gc_cont),
+    .h_rd (charge_valid),
+    .h_rq (QW'(charge.qid)),
+    .h_cnt(cnt_h),
+    .nz   (cnt_nz)
   );
 
-  // Function and epoch: written by an enable of this port; port S is read by the
-  // availability (its function's work count) and by the configuration (the function whose
-  // work the queue leaves), which never share a cycle (the availability is not ready then);
-  // port G by the grant in stage B for the job in stage C.
+  // Function and epoch: written by an enable of this port in its read cycle; port S is read
+  // with the count (the availability's function for its work count, the configuration's the
+  // function whose work the queue leaves), port G by the grant in stage B for the job in C.
   ebt_txsched_qtab #(
     .Width(TabW),
     .Depth(NumQ),
@@ -149,31 +174,28 @@ module ebt_txsched_queue
   ) u_tab (
     .clk   (core_clk),
     .rst_n (core_rst_n),
-    .s_en  (cfg_en || (avail_valid && avail_ready)),
-    .s_q   (cfg_en ? qcq : qa),
+    .s_en  (cfg_rd || acc),
+    .s_q   (cfg_rd ? QW'(qc.qid) : QW'(avail.qid)),
     .s_data(tab_s),
     .g_en  (g_ok),
     .g_q   (qg),
     .g_data(tab_g),
-    .w_en  (cfg_en && cfg_on),
-    .w_q   (qcq),
+    .w_en  (cfg_rd && (qc.op == QOP_ENABLE) && (32'(qc.port) == Port)),
+    .w_q   (QW'(qc.qid)),
     .w_data({FIdxW'(qc.func), qc.epoch})
   );
 
   // ------------------------------------------------------------------ events
-  logic a_ok;  // availability counted
-  logic g_ok;  // grant in stage B
   logic r1_valid;  // a queue granted one cycle ago
   logic r2_valid;  // a queue granted two cycles ago: its bit is set again if it has packets
   logic [QW-1:0] r1_q;
   logic r_hold;  // the availability's queue is inside its two cycles after a grant
 
   // The availability of a disabled queue is dropped (its cache was cleared).
-  assign avail_ready = !cfg_en;
-  assign a_ok        = avail_valid && avail_ready && q_en[qa];
+  assign a_ok  = av_valid && q_en[qa];
   // A configuration of the queue in the update cycle clears its count (and subtracts the
   // count, this packet included, from its function): the update is dropped.
-  assign gu_ok       = gc_valid && !(cfg_en && qcq == gc_q);
+  assign gu_ok = gc_valid && !(cfg_en && qcq == gc_q);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -191,13 +213,6 @@ module ebt_txsched_queue
     end
   end
 
-  // A continuation takes no packet: its update writes nothing.
-  always_comb begin
-    cw_a_en = a_ok && !(gu_ok && !gc_cont && gc_q == qa);
-    cw_a    = cnt_rd[RdA] + 1'b1;
-    cw_b_en = gu_ok && !gc_cont;
-    cw_b    = cnt_rd[RdU] - 1'b1 + TS_CNT_W'(a_ok && qa == gc_q);
-  end
 
   // A granted queue's bit stays clear for two cycles: the two searches behind the grant
   // started from the function's previous round-robin position and must not find it.
@@ -284,7 +299,6 @@ module ebt_txsched_queue
   logic [NumQ-1:0] grantable;
   logic [NumQ-1:0] seg_map;
   logic [NumQ-1:0] tso_map;
-  logic            g_probe;
   logic            g_cont;
 
   ebt_txsched_lsend #(
@@ -300,13 +314,13 @@ module ebt_txsched_queue
     .tso_map     (tso_map),
     .cfg_en      (cfg_en),
     .qcq         (qcq),
-    .cnt_c       (cnt_rd[RdC]),
+    .cnt_c       (cnt_s),
     .cfg_on      (cfg_on),
-    .cfg_func    (FIdxW'(qc.func)),
+    .cfg_func    (FIdxW'(qcr.func)),
     .a_ok        (a_ok),
     .qa          (qa),
-    .a_tso       (avail.tso),
-    .cnt_a       (cnt_rd[RdA]),
+    .a_tso       (av_tso),
+    .cnt_a       (cnt_s),
     .fs          (tab_s[TabW-1-:FIdxW]),
     .g_ok        (g_ok),
     .qg          (qg),
@@ -315,7 +329,7 @@ module ebt_txsched_queue
     .gc_valid    (gc_valid),
     .gu_ok       (gu_ok),
     .gc_q        (gc_q),
-    .cnt_u       (cnt_rd[RdU]),
+    .cnt_u       (cnt_g),
     .fg          (tab_g[TabW-1-:FIdxW]),
     .gc_cont     (gc_cont),
     .charge_valid(charge_valid),
@@ -325,8 +339,7 @@ module ebt_txsched_queue
     .charge_more (charge.seg_more),
     .charge_rel  (charge.ctx_rel),
     .ctx_free    (ctx_free),
-    .h_q         (qh),
-    .cnt_h       (cnt_rd[RdH]),
+    .cnt_h       (cnt_h),
     .a_valid     (a_valid),
     .a_func      (a_s.func),
     .b_valid     (b_valid),
@@ -578,7 +591,9 @@ module ebt_txsched_queue
   assign g_probe = !g_cont && (b_sel ? b_tso[1] : b_tso[0]);
   // Every other condition is in the bitmap (the large-send checker asserts them at each
   // grant); a queue being reconfigured this cycle is not granted.
-  assign g_ok = b_valid && (b_hit[0] || b_hit[1]) && !(cfg_en && qcq == qg);
+  // A configuration's read cycle grants nothing, so its clearing of the count finds the
+  // count RAMs' grant write port free in the next cycle (the search is a miss).
+  assign g_ok = b_valid && (b_hit[0] || b_hit[1]) && !(cfg_en && qcq == qg) && !cfg_rd;
   // The job of stage C: a configuration of the queue in this cycle does not cancel it (its
   // old epoch makes it stale in txdma), as for a job already in the job FIFO.
   assign gr_valid = gc_valid;
