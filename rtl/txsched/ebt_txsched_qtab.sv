@@ -3,10 +3,12 @@
 //           copies of equal content: read port S (availability, configuration) reads one,
 //           read port G (grant) the other. A write of entry w_q takes the word from port S's
 //           read of the same entry in its cycle (s_q == w_q, s_en), merges the new entry
-//           into it and writes the word into both copies in the next cycle. A read of that
-//           word issued in the write cycle returns the written word (forward).
+//           into it and writes the word into both copies in the next cycle. Port S's read of
+//           that word issued in the write cycle returns the written word (forward); port G
+//           must not read the written entry in the write cycle (checker), its other entries
+//           are unchanged in the RAM's word.
 // Latency:  reads one cycle. An entry written in cycle t (w_en) is read as new by reads
-//           issued from t + 1; a read issued in t returns the entry before the write.
+//           issued from t + 1 (port G: t + 2); a read issued in t returns the entry before.
 // Handshakes: none; one S read, one G read and one write request per cycle.
 module ebt_txsched_qtab #(
   parameter  int unsigned Width = 10,
@@ -51,13 +53,13 @@ module ebt_txsched_qtab #(
 
   // ------------------------------------------------------------------ request registers
   logic              wr_v;  // write of the merged word this cycle
+  logic [ AddrW-1:0] wr_q;  // ... of this entry
   logic [WAddrW-1:0] wr_wa;
   logic [  OffW-1:0] wr_off;
   logic [ Width-1:0] wr_d;
   logic [  OffW-1:0] s_off;  // entry of the word read last cycle
   logic [  OffW-1:0] g_off;
   logic              s_fwd;  // the word read last cycle was written in that cycle
-  logic              g_fwd;
   logic [ WordW-1:0] m_word;  // merged word written this cycle
   logic [ WordW-1:0] m_q;  // the word written last cycle
 
@@ -65,30 +67,29 @@ module ebt_txsched_qtab #(
     if (!rst_n) begin
       wr_v  <= 1'b0;
       s_fwd <= 1'b0;
-      g_fwd <= 1'b0;
     end else begin
       wr_v  <= w_en;
       s_fwd <= s_en && wr_v && word_of(s_q) == wr_wa;
-      g_fwd <= g_en && wr_v && word_of(g_q) == wr_wa;
     end
   end
 
   always_ff @(posedge clk) begin
     if (w_en) begin
-      wr_wa  <= word_of(w_q);
-      wr_off <= off_of(w_q);
-      wr_d   <= w_data;
+      wr_q <= w_q;
+      wr_d <= w_data;
     end
     if (s_en) s_off <= off_of(s_q);
     if (g_en) g_off <= off_of(g_q);
     if (wr_v) m_q <= m_word;
   end
 
+  assign wr_wa  = word_of(wr_q);
+  assign wr_off = off_of(wr_q);
+
   // ------------------------------------------------------------------ RAM copies
   logic [WordW-1:0] s_ram;
   logic [WordW-1:0] g_ram;
   logic [WordW-1:0] s_word;
-  logic [WordW-1:0] g_word;
 
   ebt_ram_1r1w #(
     .Width(WordW),
@@ -117,7 +118,6 @@ module ebt_txsched_qtab #(
   );
 
   assign s_word = s_fwd ? m_q : s_ram;
-  assign g_word = g_fwd ? m_q : g_ram;
 
   // The write's word is port S's read of the write cycle (the same entry, so the same word).
   always_comb begin
@@ -126,6 +126,6 @@ module ebt_txsched_qtab #(
   end
 
   assign s_data = s_word[s_off*Width+:Width];
-  assign g_data = g_word[g_off*Width+:Width];
+  assign g_data = g_ram[g_off*Width+:Width];
 
 endmodule

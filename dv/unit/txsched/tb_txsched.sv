@@ -1048,6 +1048,53 @@ module tb_txsched;
       for (int q = 0; q < NumQ; q++) q_tso_pct[q] = 0;
     end
 
+    // ------------------------------------------------------------ announcement meets grant
+    // One function with two queues, each kept at one or two cached packets by announcements
+    // at random moments, credits back at once: announcements often arrive in the cycle in
+    // which their queue's grant (with one packet cached before it) takes its count.
+    begin
+      int unsigned f;
+      int unsigned qb;
+      int unsigned g0;
+      f  = 1;
+      qb = NumQ - 2;
+      for (int g = 0; g < NumFunc; g++) fm_all_func_cfg[g].enable = 1'b0;
+      ack_any = 1;
+      for (int q = 0; q < NumQ; q++) begin
+        if (q_en[q]) begin
+          q_en[q] = 0;
+          qcfg(q, QOP_DISABLE, q_here[q] ? Port : 1 - Port);
+        end
+      end
+      while (qcfg_q.size() != 0) @(posedge core_clk);
+      repeat (2000) @(posedge core_clk);
+      ack_any = 0;
+      for (int q = 0; q < NumQ; q++) q_here[q] = 0;
+      setup_func(f, qb, 2);
+      for (int j = 0; j < 2; j++) begin
+        q_tso_pct[qb+j] = 0;
+        enable_q(qb + j, f, Port);
+      end
+      wait_qcfg();
+      f_min[f]      = 64;
+      f_max[f]      = 64;
+      line_mode     = 1;
+      charge_lat    = 4;
+      job_ready_pct = 100;
+      g0            = n_jobs;
+      for (int c = 0; c < 20000; c++) begin
+        @(posedge core_clk);
+        if (av_q.size() == 0 && ($urandom % 3) == 0) begin
+          int unsigned q;
+          q = qb + $urandom % 2;
+          if (q_cached[q] < 2) av_q.push_back('{q: q, pkt: new_pkt(q)});
+        end
+      end
+      $display("announcements meeting grants: %0d jobs in 20000 cycles", n_jobs - g0);
+      if (n_jobs - g0 < 2000) $fatal(1, "too few grants with two queues");
+      drain_all();
+    end
+
     // ------------------------------------------------------------ round robin and rate
     // One function with many queues, charges of 64 bytes, credits back at once.
     begin
