@@ -69,11 +69,15 @@ module ebt_txsched_lsend
   input  logic                ctx_free,
   input  logic [TS_CNT_W-1:0] cnt_h,
   // Searches claiming work of a function (stages A, B, C)
+  input  logic                sel_valid,     // the selection entering stage A
+  input  logic [   FIdxW-1:0] sel_func,
+  /* verilator lint_off UNUSEDSIGNAL */  // the stages' functions, for the checker
   input  logic                a_valid,
   input  logic [  FUNC_W-1:0] a_func,
   input  logic                b_valid,
   input  logic [  FUNC_W-1:0] b_func,
   input  logic [  FUNC_W-1:0] gc_func,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic [ NumFunc-1:0] pk_ok
 );
 
@@ -285,7 +289,6 @@ module ebt_txsched_lsend
   delta_t              d_dpk   [NumSrc];
   delta_t              d_dpt   [NumSrc];
   logic                r_valid;
-  logic   [FUNC_W-1:0] r_func;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -305,7 +308,6 @@ module ebt_txsched_lsend
         d_dpt[s] <= src_dpt[s];
       end
     end
-    if (gc_valid) r_func <= gc_func;
   end
 
   logic [TS_PK_W-1:0] pk[NumFunc];
@@ -341,17 +343,38 @@ module ebt_txsched_lsend
   // ------------------------------------------------------------------ selectable functions
   // Work not claimed by the searches in flight and the grants not yet counted (stages A, B,
   // C and the delta register: at most four); counts saturate at 5 so the compare stays small.
+  // The claims are kept as one-hot function vectors per stage, moved along with the search
+  // (the selection's is decoded on entry to stage A), so that the selection's next decision
+  // starts from flops and not from function compares.
   function automatic logic [2:0] sat5(logic [TS_PK_W-1:0] v);
     return (v > TS_PK_W'(5)) ? 3'd5 : 3'(v);
   endfunction
+
+  logic [NumFunc-1:0] a_oh;  // function of the search in stage A, one-hot (zero: none)
+  logic [NumFunc-1:0] b_oh;  // ... in stage B
+  logic [NumFunc-1:0] gc_oh;  // ... of the grant in stage C
+  logic [NumFunc-1:0] r_oh;  // ... of the grant whose change is registered
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      a_oh  <= '0;
+      b_oh  <= '0;
+      gc_oh <= '0;
+      r_oh  <= '0;
+    end else begin
+      a_oh  <= sel_valid ? (NumFunc'(1) << sel_func) : '0;
+      b_oh  <= a_oh;
+      gc_oh <= g_ok ? b_oh : '0;
+      r_oh  <= gc_oh;
+    end
+  end
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
       logic [3:0] work;
       logic [2:0] claims;
-      work = 4'(sat5(pk[f])) + (ctx_ok ? 4'(sat5(pt[f])) : 4'd0);
-      claims = 3'(a_valid && a_func == FUNC_W'(f)) + 3'(b_valid && b_func == FUNC_W'(f)) +
-               3'(gc_valid && gc_func == FUNC_W'(f)) + 3'(r_valid && r_func == FUNC_W'(f));
+      work     = 4'(sat5(pk[f])) + (ctx_ok ? 4'(sat5(pt[f])) : 4'd0);
+      claims   = 3'(a_oh[f]) + 3'(b_oh[f]) + 3'(gc_oh[f]) + 3'(r_oh[f]);
       pk_ok[f] = (work > 4'(claims));
     end
   end

@@ -10,7 +10,8 @@
 //           read for the availability, configuration, grant and charge equal it. Against a
 //           shadow function per queue (set by its enable): the functions read from the table
 //           for the availability, configuration and grant changes, and the charge's function
-//           at the end of a hold.
+//           at the end of a hold. The one-hot claims of the search stages match their
+//           functions.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_txsched_lsend_chk
@@ -64,6 +65,13 @@ module ebt_txsched_lsend_chk
   input logic                a_valid,
   input logic                b_valid,
   input logic                r_valid,
+  input logic [  FUNC_W-1:0] a_func,
+  input logic [  FUNC_W-1:0] b_func,
+  input logic [  FUNC_W-1:0] gc_func,
+  input logic [ NumFunc-1:0] a_oh,
+  input logic [ NumFunc-1:0] b_oh,
+  input logic [ NumFunc-1:0] gc_oh,
+  input logic [ NumFunc-1:0] r_oh,
   input logic [         3:0] d_v,
   input logic [ TS_PK_W-1:0] pk        [NumFunc],
   input logic [ TS_PK_W-1:0] pt        [NumFunc],
@@ -153,6 +161,26 @@ module ebt_txsched_lsend_chk
   a_cnt_charge :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     h_live |-> 32'(cnt_h) == sh_cnt[h_q]);
+
+  // The one-hot claims of the stages against their valid bits and functions.
+  logic [FUNC_W-1:0] r_func_sh;
+
+  always_ff @(posedge core_clk) begin
+    if (gc_valid) r_func_sh <= gc_func;
+  end
+
+  function automatic logic [NumFunc-1:0] oh(logic v, logic [FUNC_W-1:0] f);
+    return v ? (NumFunc'(1) << f) : '0;
+  endfunction
+
+  a_claim_a :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) a_oh == oh(a_valid, a_func));
+  a_claim_b :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) b_oh == oh(b_valid, b_func));
+  a_claim_c :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) gc_oh == oh(gc_valid, gc_func));
+  a_claim_r :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) r_oh == oh(r_valid, r_func_sh));
 
   // Functions read from the table and the held job's function.
   a_func_avail :

@@ -340,6 +340,8 @@ module ebt_txsched_queue
     .charge_rel  (charge.ctx_rel),
     .ctx_free    (ctx_free),
     .cnt_h       (cnt_h),
+    .sel_valid   (sel_valid),
+    .sel_func    (FIdxW'(sel_func)),
     .a_valid     (a_valid),
     .a_func      (a_s.func),
     .b_valid     (b_valid),
