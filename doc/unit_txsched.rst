@@ -15,17 +15,19 @@ configuration register, credits, job FIFO, jobs in flight, drain acknowledgement
 ``ebt_txsched_regs.sv`` (register target), ``ebt_txsched_func.sv`` (token buckets and DWRR),
 ``ebt_txsched_queue.sv`` (per-queue state and the queue search), ``ebt_txsched_lsend.sv``
 (large-send state per queue, context credits, grantable work per function),
-``ebt_txsched_qarray.sv`` (per-queue flop arrays in banks of at most 4,096 bits),
+``ebt_txsched_qcnt.sv`` (cached packet counts per queue in RAMs),
+``ebt_txsched_qtab.sv`` (function and epoch per queue in RAMs),
 ``ebt_txsched_ffs.sv`` (two-level lowest-set-bit finder built from ``ebt_prio_enc``),
-``ebt_txsched_chk.sv``, ``ebt_txsched_lsend_chk.sv`` and ``ebt_txsched_bind.sv``
-(assertions).
+``ebt_txsched_chk.sv``, ``ebt_txsched_lsend_chk.sv``, ``ebt_txsched_qcnt_chk.sv``,
+``ebt_txsched_qtab_chk.sv`` and ``ebt_txsched_bind.sv`` (assertions).
 
 Pipeline
 --------
 
 ::
 
-   dfetch avail --> count[q]++ , pk[f] or pt[f] ++ , elig[q] = 1 , tso_any[q] |= tso
+   dfetch avail --> registered (count, function read) --> count[q]++ , pk[f] or pt[f] ++ ,
+                    elig[q] = 1 , tso_any[q] |= tso
                                                |
    G0  function selection (ebt_txsched_func): candidates = enabled function, work not
        claimed by searches in flight (pk, plus pt while a context credit is free),
@@ -35,13 +37,14 @@ Pipeline
        [start, end), else in [base, start); edge words masked; a second candidate word
         |
    B   the chosen words read again, masked, priority encoder -> queue; grant:
-       elig[q] = 0 for two cycles, last[f] = q, credit taken, seq++, job FIFO push,
-       queue into the in-flight FIFO; continuation if seg_active[q], else probe if
-       tso_any[q] (a context credit taken); hold[q] = 1 for a probe or continuation
+       elig[q] = 0 for two cycles, last[f] = q, credit taken; continuation if
+       seg_active[q], else probe if tso_any[q] (a context credit taken); hold[q] = 1 for
+       a probe or continuation; count, function and epoch of q read
         |
-   C   plain: count[q]--, pk[f]--; probe: count[q]--, pt[f] -= count[q] (the queue is
-       held); continuation: pk[f]-- only (a configuration of the queue in this cycle
-       overrides)
+   C   job FIFO push with the function and epoch read, seq++, queue into the in-flight
+       FIFO; plain: count[q]--, pk[f]--; probe: count[q]--, pt[f] -= count[q] (the queue
+       is held); continuation: pk[f]-- only (a configuration of the queue in this cycle
+       overrides the count update, not the job)
 
    charge with hold (registered) --> hold[q] = 0; seg_more: seg_active[q] = 1, pk[f]++;
        else seg_active[q] = 0 and the queue's packets count again (tso_any[q] cleared when
@@ -59,9 +62,12 @@ state               size (Dual)                    storage
 =================== ============================== =======================================
 enabled on the port 1,024 x 1                      flops (reset)
 eligible bitmap     1,024 x 1 (32 words of 32)     flops (reset)
-cached packets      1,024 x 5 (0..16)              2 flop banks of 512 x 5
-function            1,024 x 6                      2 flop banks of 512 x 6
-epoch               1,024 x 4                      1 flop bank of 1,024 x 4
+cached packets      1,024 x 5 (0..16), as          ``ebt_txsched_qcnt``: 6 ``ebt_ram_1r1w``
+                    announcements A and packet     of 128 x 40 (8 queues a word; A and D,
+                    grants D (5 bits each, modulo  three copies each); count-not-zero
+                    32)                            bitmap 1,024 x 1 in flops (reset)
+function and epoch  1,024 x (6 + 4)                ``ebt_txsched_qtab``: 2 ``ebt_ram_1r1w``
+                                                   of 128 x 80 (8 queues a word)
 tso_any             1,024 x 1                      flops (reset)
 seg_active          1,024 x 1                      flops (reset)
 hold                1,024 x 1                      flops (reset)
@@ -74,19 +80,53 @@ TXS settings        64 x (24 + 1 + 24 + 16) + 16   flops (reset to the register 
 jobs in flight      32 x 10 + valid bits           flops
 =================== ============================== =======================================
 
-No array is over 4,096 bits and none is searched by a loop: the queue search is the
+No flop array is over 4,096 bits and none is searched by a loop: the queue search is the
 two-level bitmap search below, the function search a priority encoder over 64 candidates.
-The count, function and epoch arrays have six combinational read ports (availability,
-grant, configuration, re-set, count update, charge).
+On the ASAP7 mapping each ``ebt_ram_1r1w`` of Dual is one ``fakeregfile_128x64`` tile
+(count copies) or two (function and epoch copies): 10 macros per instance; on Compact (8
+queues) they are flops.
+
+Per-queue tables in RAM, each read one cycle before the stage that uses it:
+
+* Count. Two events change a queue's count in one cycle (an availability, +1, and a grant's
+  count update, -1, of another queue) and a RAM has one write port, so the count is kept
+  as two counters modulo 32: A (announcements, written only by the availability) and D
+  (packet grants, written only by stage C); count = A - D, exact since a count is at most
+  16. Three readers need a count in the same cycle: port S (the availability or the
+  configuration, which never share a cycle: the availability is not ready in the
+  configuration's read cycle), port G (stage B reads for stage C) and port H (the charge is
+  read on entry for its registered stage), so each of A and D has three copies, all written
+  with the same word: the writer reads its own copy, changes one entry and writes the word
+  into the three, so the entries of every configured queue agree in all copies (their
+  initial contents need not). A configuration sets A and D of its queue to zero; it uses D's
+  write port, so the search in stage B in the configuration's read cycle grants nothing
+  (a miss). A read of a word written in the read cycle takes the written word (forward);
+  every count is the one before the writes of the cycle that uses it, so the same-cycle
+  cases below are those of combinational reads. The count-not-zero bitmap
+  (flops) is written with each update: 1 by an availability, ``count - 1 != 0`` by a grant
+  (an availability of its queue in the same cycle included), 0 by a configuration.
+* Function and epoch. Written by ``QOP_ENABLE`` of this port in the configuration's read
+  cycle (the word read on port S, the entry replaced, written into both copies the next
+  cycle). Port S gives the function of the availability's queue (its work count) and of a
+  configured queue (whose work leaves), port G the function and epoch of the queue granted
+  in stage B for its job in stage C, which also gives the count update's function. A
+  charge's function is the job's (``txdma_txsched_charge.func``): a held queue is not
+  configured again before its job's charge, so it is the queue's (the checker asserts it).
+
+The availability is registered on entry and the configuration a second time (after the
+push register of ``ebt_txsched``), so that their count reads are issued a cycle ahead; a
+configuration is applied two cycles after the push, within the eight the interface allows.
 
 A queue of this port becomes enabled with ``QOP_ENABLE`` whose ``port`` is ``Port`` (count
-zero, function and epoch stored). ``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB`` disable it at
-once: count zero, bit clear, ``tso_any`` and ``seg_active`` clear, its function's work
+zero, function and epoch stored); every TX configuration sets the queue's count to zero.
+``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB`` disable it at once: count zero, bit clear,
+``tso_any`` and ``seg_active`` clear, its function's work
 reduced by the queue's share, and a grant of that queue in the same cycle is cancelled.
 ``hold`` is kept: the held job's charge still comes (one charge per job) and clears it; the
-next enable follows the drain acknowledgement, which is after that charge. Availability events of a disabled queue
+next enable follows the drain acknowledgement, which is after that charge. Availability events
+of a disabled queue
 are accepted and dropped (its cache was cleared). The availability channel is not ready in
-the one cycle a configuration push is applied.
+the configuration's read cycle.
 
 Token buckets
 -------------
@@ -98,7 +138,8 @@ is computed in the next cycle (``burst - tokens`` and ``burst - tokens - rate`` 
 it is added to the function's current tokens in the cycle after, so a charge in between is
 kept and the sum never exceeds the burst. A function is walked again only ``NumFunc`` cycles
 later (at least three, checked at elaboration), after its refill was written. A walk starts
-every ``TXS_PERIOD`` cycles (a period shorter than the function count stretches to it). A charge from txdma subtracts the
+every ``TXS_PERIOD`` cycles (a period shorter than the function count stretches to it). A
+charge from txdma subtracts the
 packet's bytes (saturating) from a limited function's tokens; a refill and a charge of the
 same function in one cycle are combined. A function with negative tokens is not a
 candidate unless ``TXS_RATE.unlimited`` (the reset value) is set. The long-run rate of a
@@ -141,7 +182,8 @@ still has packets), so those searches cannot grant it again and the round-robin 
 kept; an availability event in those two cycles is folded into the re-set. A grant needs a
 non-zero count, and the count is decremented in stage C, before the queue can be granted
 again, so a queue is never granted more packets than dfetch announced. Searches and grants
-not yet counted (stages A, B, C and the work-count change register) are subtracted from the function's packet count when the
+not yet counted (stages A, B, C and the work-count change register) are subtracted from the
+function's packet count when the
 function is selected.
 
 Large sends
@@ -194,10 +236,11 @@ find nothing.
 
 Same-cycle hazards handled: an availability of a queue granted in the same cycle or in its
 count-update cycle (the share moves with the count after that update); a charge and an
-availability of one held queue (the packet is counted at the charge); a configuration in the
-count-update cycle of a grant of the queue (the share before the grant leaves). A charge with
-hold in the count-update cycle of its own grant cannot happen (the job passes the job FIFO
-and txdma first); the checker asserts it.
+availability of one held queue (the packet is counted at the charge). A configuration in the
+count-update cycle of a grant cannot happen (stage B grants nothing in the
+configuration's read cycle); the work-count logic for it (the share before the grant leaves)
+is kept. A charge with hold in the count-update cycle of its own grant cannot happen (the
+job passes the job FIFO and txdma first); the checker asserts it.
 
 Other traffic behind large sends
 --------------------------------
@@ -229,7 +272,8 @@ Credits, jobs and drain
 -----------------------
 
 A selection is allowed only when ``jobs in flight + searches in flight < tx_jobs_port`` and
-the job FIFO has room for it and the searches ahead (the grant then always finds both).
+the job FIFO (8 entries) has room for it and the searches ahead (stages A, B and C; the
+grant then always finds both).
 ``seq`` increments by one per grant. The queue of every granted job is kept in a FIFO of
 ``tx_jobs_port`` entries in seq order; ``txoff_txsched_credit`` removes the oldest. On a
 ``QOP_DISABLE`` of a queue of this port the queue stops being scheduled in the cycle the push
@@ -251,7 +295,8 @@ Choices where the specification leaves room:
   the channels of the instance summary table: a function that is disabled or in FLR is not
   scheduled. ``txsched_fm_tx_busy`` (registered level) is high while a job of the function in
   FLR, granted before the reset began, is in the port's in-flight list (its function is kept
-  beside its queue), so that fm's drain waits until txoff has returned its credit. The ranges are copied by a walk (one function per cycle, 64 cycles per round);
+  beside its queue), so that fm's drain waits until txoff has returned its credit. The ranges
+  are copied by a walk (one function per cycle, 64 cycles per round);
   the PF changes a function's range only while the function has no enabled queue.
 * A function's packet count follows the function each queue was enabled with (qcfg); the
   search uses the range of ``fm_all_func_cfg``. Both must agree (qm checks ownership); a
@@ -262,18 +307,21 @@ Choices where the specification leaves room:
 Latency and throughput
 ----------------------
 
-* Availability accepted to job valid on an idle port: 6 cycles (eligible and work-count
-  change, work count, selection, stage A, stage B and job FIFO; by the pipeline, one more
-  than before the work-count change register). With dfetch's ~6 cycles from the last R beat this fits the
-  16-cycle budget from descriptor return to grant.
+* Availability accepted to job valid on an idle port: 8 cycles by the pipeline (availability
+  register, eligible and work-count change, work count, selection, stages A, B and C, job
+  FIFO; the count and table reads take the availability register and stage C). With dfetch's ~6
+  cycles from the last R beat this fits the 16-cycle budget from
+  descriptor return to grant.
 * One grant per cycle sustained: measured 1.00 grants per cycle with 256 eligible queues of
   one function (Dual) and with 8 queues (Compact), credits returned at once.
 * 1518-byte frames at 100 Gb/s need one grant per ~60 cycles per port; 64-byte frames one
   per ~7 cycles.
 * Large sends: a charge that ends a hold (with ``seg_more``) to the next segment's job valid
-  on an idle port: 6 cycles (charge register, flags and work-count change, work count,
-  selection, stages A and B, job FIFO; the FIFO stage overlaps). One send therefore gets a
-  segment per txdma charge latency plus about 6 cycles; at 1,514-byte segments and a charge latency under
+  on an idle port: 7 cycles by the pipeline (charge register, flags and work-count change, work
+  count,
+  selection, stages A, B and C, job FIFO; the FIFO stage overlaps). One send therefore gets a
+  segment per txdma charge latency plus about 6 cycles; at 1,514-byte segments and a charge
+  latency under
   50 cycles that is above the 25 bytes per cycle of a 100 Gb/s port, so a single send can
   fill the line. A queue with ``tso_any`` set has one job in flight at a time (each probe
   holds it until its charge), also for its packets that are not large sends, until the
@@ -303,7 +351,12 @@ the top-level runs listed under Verification):
   queue's large-send kind is read through its candidate word;
 * per-function work-count changes registered and added one cycle later, so the availability
   input's state reads and the per-function sum are in different cycles (one more claim, see
-  "Large sends").
+  "Large sends");
+* the claims of the searches in flight (stages A, B, C and the change register) kept as
+  one-hot function vectors moved along with the search (the selection's decoded on entry to
+  stage A), so the next selection's candidates start from flops instead of four function
+  compares per function (the Dual path from stage A's valid bit through the DWRR decision
+  to stage A's range and round-robin start).
 
 =========================== ============ ============ ==================== ======= ======
 run                         WNS as       WNS after    worst path           cells   flops
@@ -314,42 +367,84 @@ Compact, before the changes +280.5 ps    not taken    availability input   15,36
 Compact, with the changes   +537.9 ps    +383.5 ps    registered change    16,170  1,397
                                                       (``d_f``) or ``pt``
                                                       to ``pt``
-Dual, with the changes      see below    see below
+Dual, with the changes      not finished not finished
+Compact, RAMs and one-hot   +551.1 ps    +443.3 ps    registered change    18,093  1,757
+claims                                                (``d_f``) to ``pt``
+                                                      and ``pk``
+Dual, RAMs (h)              -265.9 ps    -384.6 ps    ``a_valid`` through  238,425 19,351
+                                                      the claims, the DWRR
+                                                      decision and the
+                                                      range to stage A
+Dual, RAMs and one-hot      -195.7 ps    -221.1 ps    function table input 236,965 19,600
+claims (h)                                            (enable) or credit
+                                                      count through the
+                                                      DWRR decision and
+                                                      the range to stage A
 =========================== ============ ============ ==================== ======= ======
+
+(h): ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``: the
+flow's cell mapping module by module with its single-pass mapping script (``abc_area``:
+choice computation, delay-driven mapping with area recovery, gate sizing against the
+2.0 ns clock) instead of the five-pass script, which had not finished on the large-send
+module in 21 minutes on the shared host. The clock and the delays are those of every run.
+The report script's cell section does not read the hierarchical netlist (``Error 2204``, so
+the target reports the unit as failed); cells, flops, macros and area of these rows are from
+the flow's ``synth_stat.txt``.
+
+The runs of this version, with ``TMPDIR=/tmp TERM=xterm make synth-units SYN_CFG=<compact|
+dual> SYN_THREADS=2 SYN_UNITS=txsched`` (Dual with the (h) arguments): Compact 2,247.8 um2,
+no macro (8 queues: the RAM wrappers are flops). Dual before the one-hot claims 30,558 um2
+with 10 ``fakeregfile_128x64`` macros (2,751.9 um2): large-send module 73,633 cells, function
+selection 60,382, queue search 55,249, registers 26,548, count RAMs' logic 10,872, table
+1,191. Dual with the one-hot claims (the design of this page) 30,499.9 um2 with the same 10
+macros. Its worst paths all end in stage A's search record: as synthesized from the
+function table input (``fm_all_func_cfg``, enable and reset flags, 20 % of the period as
+input delay: 446 ps) through the candidate flags, the DWRR decision (64-way priority
+encoders, ``sel_func`` at 1,211 ps) and the range and round-robin start of the selected
+function (64:1 multiplexers of ``rg_base``, ``rg_end`` and ``last_q``, the start compare:
+about 960 ps) to ``a_s``; after buffering from the credit count (``ctx_cnt``, through every
+function's work sum) the same way. Not met: Dual misses the 2.0 ns clock by 221 ps after
+buffering. The next steps, not built: register the function table's enable and reset flags
+(a function is then scheduled or stopped one cycle later) and the credit-free flag, and keep
+each function's next round-robin start in flops beside its range (written at its grant and
+by the range walk), so that stage A's entry is one 64:1 multiplexer after the decision.
 
 Compact with the changes was measured with ``make synth SYN_CFG=compact SYN_UNIT=txsched``
 on the design of this page (the checkers are not synthesized); area 1,983.7 um2, no macro.
 Its worst paths are the per-function work-count update: a registered change's function
 compared with every function, the sum of up to four changes and the write of ``pk`` and
-``pt`` (about 1.4 ns as synthesized, 1.6 ns after buffering). Dual was started with ``make
-synth SYN_CFG=dual SYN_UNIT=txsched`` on the same design; its state is given under
-"Dual timing" below.
+``pt`` (about 1.4 ns as synthesized, 1.6 ns after buffering). Dual with the changes did not
+finish (below).
 
-Dual timing
-~~~~~~~~~~~
+Per-queue tables in RAM
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The Dual run of the unit alone spends most of its time in the flow's final cell mapping
-(abc), as the run before the changes did (still in cell mapping after 80 minutes); see the
-implementation page's unit table for the state of the latest run. The Dual paths to
-watch are those Compact does not have: the 1,024:1 reads of the count, function and epoch
-arrays behind the availability, grant and charge inputs, stage B's 32:1 word read, bit search
-and grant fan-out (``elig``, ``hold``, ``last_q``, job FIFO write), and the 64-function
-selection into stage A.
+The Dual unit alone never finished the flow's final cell mapping (abc) with the per-queue
+count, function and epoch tables in flops: about 1 hour 55 minutes with the timing changes
+above, and in a run with ``SYNTH_HIERARCHICAL=1`` (cell mapping module by module) the
+large-send module alone had taken 21 minutes (8.5 minutes of processor time on the shared
+host) without finishing when stopped. Yosys's generic synthesis of that design (``synth
+-flatten -noabc`` of ``ebt_txsched``, Dual, the RAM wrappers of the ASAP7 mapping, before cell
+mapping) gives 270,580 cells, 172,115 of them 2:1 multiplexers, and 33,152 flops: the three
+tables had six combinational read ports each over 1,024 entries (about 92,000 multiplexers)
+and three write ports each. This version keeps them in RAMs ("Per-queue and per-function
+state"): the same generic synthesis gives 192,038 cells (113,539 multiplexers), 19,137 flops
+and 10 ``fakeregfile_128x64`` macros. What remains in flops per queue is the six bitmaps
+(enabled, eligible, count not zero, ``tso_any``, ``seg_active``, ``hold``; 6,144 bits), read
+as single bits at the queue of an event (availability, configuration, charge, re-set,
+count update) and as a whole by the grantable bitmap and stage A.
 
-Flops, Dual, one instance (from the state table above): per-queue state 20,480 (bitmaps
-5,120; count 5,120, function 6,144 and epoch 4,096 in flop banks with six combinational read
-ports), per-function state 11,472 (settings 4,176, tokens and deficits 3,328, work counts
-1,920, range copies 1,408, last queue 640), jobs in flight 352, pipeline registers the rest.
-Compact: 8 queues and 4 functions make the per-function settings, counters and pipeline
-registers most of its flops. What a production design would not spend in flops: the
-function and epoch arrays (10,240 bits per port, two instances) are written only by a
-configuration push; epoch is read only by the grant, and function by the grant and by the
-work-count events (availability, count update, charge, configuration). The epoch belongs in
-a RAM read by the grant a cycle later (job FIFO push in stage C), and the function too once
-each work-count event carries its queue's function instead of reading the array; that moves
-the job push and the credit accounting by a cycle and was not done here. The TXS settings
-(4,160 bits) are read by the refill walk and by three DWRR flag refreshes and could be a RAM
-read by the walk with the weights kept in flops.
+The Dual paths to watch are those Compact does not have: stage B's bit search driving the
+grant port's RAM addresses (count and table copies) and the grant fan-out (``elig``,
+``hold``, ``last_q``), the 1,024:1 single-bit reads of the bitmaps behind the registered
+availability, configuration and charge, and the 64-function selection into stage A.
+
+Flops, Dual, one instance: per-queue bitmaps 6,144; per-function state 11,472 (settings
+4,176, tokens and deficits 3,328, work counts 1,920, range copies 1,408, last queue 640);
+jobs in flight 352; the count and table write and forward registers about 220; pipeline
+registers the rest. The TXS settings (4,160 bits) are read by the refill walk and by three
+DWRR flag refreshes and could be a RAM read by the walk with the weights kept in flops (not
+done).
 
 Verification
 ------------
@@ -483,6 +578,39 @@ work-share check: function 0 counted 46 packets, its queues held 79); the re-set
 grant without the availability that arrives in its cycle is not caught (the test's
 availability events never arrive in that cycle, as noted below), so the eligibility check
 is exercised only by the top-level runs there.
+
+With the count and table RAMs (this version) the unit tests have a scenario more,
+"announcement meets grant": one function with two queues kept at one or two cached packets
+by announcements at random moments, credits back at once, so that an announcement is often
+applied in the count-update cycle of its queue's grant with one packet cached before it
+(Compact seed 1: 5,062 jobs in 20,000 cycles; Dual seed 1: 5,065). The lsend checker
+also compares every count read from the RAMs (availability, configuration, count update,
+charge) with the shadow count, and every function read from the table, and the charge's
+function at the end of a hold, with a shadow function per queue set by its enable, and the
+one-hot claims with the stages' functions. Run on the design of this page: both unit tests
+(``make build/unit/txsched/result build/unit/txsched_compact/result``, then the binaries
+with ``+seed=2`` to ``+seed=10``), seeds 1-10 pass on both. Planted faults (each on a copy,
+Compact seeds 1-3): the forward of the
+announcement words or of the grant words removed fails (``a_cnt_avail``); stage B granting in
+a configuration's read cycle fails (``a_d_port``); the grant's count-not-zero update without
+the announcement of its queue in the same cycle passed every seed before the new scenario
+(Dual seeds 1-3 too) and fails with it (``a_count_shadow``); the re-set after a grant without
+the announcement of its cycle, which had not been caught before, now fails
+(``a_elig_kept``). Not caught: the table's forward to port S removed (no announcement comes
+in the cycle after an enable's table write in these tests; dfetch announces a queue only
+after fetching for it).
+
+Top level (``dv/tests/run_test.sh``, seed 1), on the design of this page before the one-hot
+claims (the count and table RAMs in): Compact tx_basic (153 frames rechecked), tx_tso,
+tx_tso_rand, tx_rate (port 0 shares 0.1416, 0.2852, 0.5732 for 1/7, 2/7, 4/7; limited
+function 0.9982 of 1.0000 bytes per cycle), perf_tx (100.00 % of 25 Gb/s) and flr pass;
+Dual tx_basic (153 frames rechecked), tx_tso, tx_tso_rand (2,093 frames and 70 large sends
+rechecked), perf_tx (100.00 % and 100.04 % of 100 Gb/s on the two ports), tx_rate (port 0
+shares 0.1428, 0.2861, 0.5710; limited functions within 0.34 %), flr and flr_random pass.
+On the design of this page: Compact tx_basic (153 frames), tx_tso, tx_tso_rand (1,045
+frames and 42 large sends rechecked), perf_tx (100.00 %) and tx_rate (the same shares) pass;
+Dual was not run again (its testbench
+build takes about 30 minutes here).
 
 Not tested at unit level: search misses
 from inconsistent queue ranges, token saturation limits, timing and area.
