@@ -391,7 +391,7 @@ The report script's cell section does not read the hierarchical netlist (``Error
 the target reports the unit as failed); cells, flops, macros and area of these rows are from
 the flow's ``synth_stat.txt``.
 
-The runs of this version, with ``TMPDIR=/tmp TERM=xterm make synth-units SYN_CFG=<compact|
+The runs of this version, with ``make synth-units SYN_CFG=<compact|
 dual> SYN_THREADS=2 SYN_UNITS=txsched`` (Dual with the (h) arguments): Compact 2,247.8 um2,
 no macro (8 queues: the RAM wrappers are flops). Dual before the one-hot claims 30,558 um2
 with 10 ``fakeregfile_128x64`` macros (2,751.9 um2): large-send module 73,633 cells, function
