@@ -6,7 +6,12 @@
 //           queue (announced minus granted packets): the eligibility bit is set for every
 //           enabled queue with packets outside its two cycles after a grant, and, whenever no
 //           work-count change is in flight, each function's pk and pt equal the sum of its
-//           queues' shares, and a function with a grantable queue is selectable.
+//           queues' shares, and a function with a grantable queue is selectable; the counts
+//           read for the availability, configuration, grant and charge equal it. Against a
+//           shadow function per queue (set by its enable): the functions read from the table
+//           for the availability, configuration and grant changes, and the charge's function
+//           at the end of a hold. The one-hot claims of the search stages match their
+//           functions.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_txsched_lsend_chk
@@ -20,41 +25,57 @@ module ebt_txsched_lsend_chk
   localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc),
   localparam int unsigned           CtxW    = $clog2(Cfg.tso_ctx + 1)
 ) (
-  input logic               core_clk,
-  input logic               core_rst_n,
-  input logic [   NumQ-1:0] q_en,
-  input logic [   NumQ-1:0] elig,
-  input logic [   NumQ-1:0] cnt_nz,
-  input logic [   NumQ-1:0] grantable,
-  input logic [   CtxW-1:0] ctx_cnt,
-  input logic               cfg_en,
-  input logic [     QW-1:0] qcq,
-  input logic               a_ok,
-  input logic [     QW-1:0] qa,
-  input logic [  FIdxW-1:0] fa,
-  input logic               g_ok,
-  input logic               g_probe,
-  input logic               g_cont,
-  input logic [     QW-1:0] qg,
-  input logic [   NumQ-1:0] hold,
-  input logic [   NumQ-1:0] seg_act,
-  input logic [   NumQ-1:0] tso_any,
-  input logic               h_valid,
-  input logic               h_hold,
-  input logic               h_rel,
-  input logic [     QW-1:0] h_q,
-  input logic               free_r,
-  input logic               gc_valid,
-  input logic               gu_ok,
-  input logic               gc_cont,
-  input logic [     QW-1:0] gc_q,
-  input logic               a_valid,
-  input logic               b_valid,
-  input logic               r_valid,
-  input logic [        3:0] d_v,
-  input logic [TS_PK_W-1:0] pk        [NumFunc],
-  input logic [TS_PK_W-1:0] pt        [NumFunc],
-  input logic [NumFunc-1:0] pk_ok
+  input logic                core_clk,
+  input logic                core_rst_n,
+  input logic [    NumQ-1:0] q_en,
+  input logic [    NumQ-1:0] elig,
+  input logic [    NumQ-1:0] cnt_nz,
+  input logic [    NumQ-1:0] grantable,
+  input logic [    CtxW-1:0] ctx_cnt,
+  input logic                cfg_en,
+  input logic                cfg_on,
+  input logic [   FIdxW-1:0] cfg_func,
+  input logic [      QW-1:0] qcq,
+  input logic                a_ok,
+  input logic [      QW-1:0] qa,
+  input logic [   FIdxW-1:0] fs,
+  input logic [   FIdxW-1:0] fg,
+  input logic [   FIdxW-1:0] h_func,
+  input logic                h_live,
+  input logic [TS_CNT_W-1:0] cnt_a,
+  input logic [TS_CNT_W-1:0] cnt_c,
+  input logic [TS_CNT_W-1:0] cnt_u,
+  input logic [TS_CNT_W-1:0] cnt_h,
+  input logic                g_ok,
+  input logic                g_probe,
+  input logic                g_cont,
+  input logic [      QW-1:0] qg,
+  input logic [    NumQ-1:0] hold,
+  input logic [    NumQ-1:0] seg_act,
+  input logic [    NumQ-1:0] tso_any,
+  input logic                h_valid,
+  input logic                h_hold,
+  input logic                h_rel,
+  input logic [      QW-1:0] h_q,
+  input logic                free_r,
+  input logic                gc_valid,
+  input logic                gu_ok,
+  input logic                gc_cont,
+  input logic [      QW-1:0] gc_q,
+  input logic                a_valid,
+  input logic                b_valid,
+  input logic                r_valid,
+  input logic [  FUNC_W-1:0] a_func,
+  input logic [  FUNC_W-1:0] b_func,
+  input logic [  FUNC_W-1:0] gc_func,
+  input logic [ NumFunc-1:0] a_oh,
+  input logic [ NumFunc-1:0] b_oh,
+  input logic [ NumFunc-1:0] gc_oh,
+  input logic [ NumFunc-1:0] r_oh,
+  input logic [         3:0] d_v,
+  input logic [ TS_PK_W-1:0] pk        [NumFunc],
+  input logic [ TS_PK_W-1:0] pt        [NumFunc],
+  input logic [ NumFunc-1:0] pk_ok
 );
 
   localparam int unsigned MaxWork = NumQ * 16;
@@ -105,7 +126,7 @@ module ebt_txsched_lsend_chk
 
   // ------------------------------------------------------------------ shadow counts
   // Packets announced minus packets granted (a continuation takes none), cleared by every
-  // configuration of the queue; the function is the one of the queue's announcements.
+  // configuration of the queue; the function is the one of the queue's last enable.
   int unsigned sh_cnt [NumQ];
   int unsigned sh_func[NumQ];
 
@@ -118,15 +139,61 @@ module ebt_txsched_lsend_chk
     end else begin
       if (cfg_en) begin
         sh_cnt[qcq] <= 0;
+        if (cfg_on) sh_func[qcq] <= 32'(cfg_func);
       end else if (a_ok && !(gu_ok && !gc_cont && gc_q == qa)) begin
-        sh_cnt[qa]  <= sh_cnt[qa] + 1;
-        sh_func[qa] <= 32'(fa);
+        sh_cnt[qa] <= sh_cnt[qa] + 1;
       end
       if (gu_ok && !gc_cont) begin
         sh_cnt[gc_q] <= sh_cnt[gc_q] - ((a_ok && qa == gc_q) ? 0 : 1);
       end
     end
   end
+
+  // Counts read from the count RAMs (before this cycle's updates) against the shadow.
+  a_cnt_avail :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) a_ok |-> 32'(cnt_a) == sh_cnt[qa]);
+  a_cnt_cfg :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    cfg_en && q_en[qcq] |-> 32'(cnt_c) == sh_cnt[qcq]);
+  a_cnt_grant :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    gu_ok |-> 32'(cnt_u) == sh_cnt[gc_q]);
+  a_cnt_charge :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    h_live |-> 32'(cnt_h) == sh_cnt[h_q]);
+
+  // The one-hot claims of the stages against their valid bits and functions.
+  logic [FUNC_W-1:0] r_func_sh;
+
+  always_ff @(posedge core_clk) begin
+    if (gc_valid) r_func_sh <= gc_func;
+  end
+
+  function automatic logic [NumFunc-1:0] oh(logic v, logic [FUNC_W-1:0] f);
+    return v ? (NumFunc'(1) << f) : '0;
+  endfunction
+
+  a_claim_a :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) a_oh == oh(a_valid, a_func));
+  a_claim_b :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) b_oh == oh(b_valid, b_func));
+  a_claim_c :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) gc_oh == oh(gc_valid, gc_func));
+  a_claim_r :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) r_oh == oh(r_valid, r_func_sh));
+
+  // Functions read from the table and the held job's function.
+  a_func_avail :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) a_ok |-> 32'(fs) == sh_func[qa]);
+  a_func_cfg :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    cfg_en && q_en[qcq] && !cfg_on |-> 32'(fs) == sh_func[qcq]);
+  a_func_grant :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    gc_valid |-> 32'(fg) == sh_func[gc_q]);
+  a_func_charge :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    h_live |-> 32'(h_func) == sh_func[h_q]);
 
   // Queues granted one and two cycles ago: their eligibility bit is clear until the re-set.
   logic          g1_v;
