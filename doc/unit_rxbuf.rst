@@ -81,7 +81,18 @@ Free-cell list
 
 Admission
   Two-phase, every other cycle: decide from the counters, then apply the charges; releases
-  may come in any cycle and only lower the counts, so a decision is never optimistic. A
+  may come in any cycle and only lower the counts, so a decision is never optimistic.
+  Pipeline: in the decide cycle every compare of a count plus the charge against its limit
+  is made and registered (per port: quota and pool limit of its function; the pool size,
+  the uncommitted cells and the free shared-frame slots; for port 1 also with two charges,
+  and whether its function is port 0's). In the apply cycle the registered outcomes are
+  combined into both ports' responses (a few gates from flops; ``rsp_valid`` is a flop) and
+  the charges go into the counts, which the next decide cycle reads. Releases, trims at
+  frame end and cell and slot returns are registered as they arrive (release stage); the
+  decide cycle compares the counts less the releases in that stage, so a decision sees a
+  release from the cycle after its arrival, as it would if the release went into the count
+  at once, and the registers RXB_USED, RXB_POOL_USED and ``rxbuf_fm_idle`` show it one cycle
+  later. The response comes the cycle after the decide cycle, as before the split. A
   destination is refused, in this order, when the classification found none (NO_DEST), the
   function is disabled or in function-level reset (FUNC_OFF), the queue is not enabled or a
   replica's default queue is outside the function's range (QUEUE_OFF), or there is no space
@@ -110,9 +121,11 @@ Admission
   The limits are plain registers read by the decision logic, so a written value is used
   from the cycle its write is answered, earlier than the specification requires; the counts
   are never touched by a limit write. ``ebt_rxbuf_adm_chk`` asserts, per function and bucket,
-  that no count underflows or wraps, that a ledger of all charges minus all releases never
-  goes negative and equals the count, and that a count just charged is within the limit of
-  its decision; and that the uncommitted cells stay within the buffer.
+  that no count underflows or wraps, that a ledger of all charges minus all releases as they
+  arrive never goes negative and equals the count plus the releases still in the release
+  stage, and that a count just charged is within the limit of its decision; that the
+  uncommitted cells, with the returns in the release stage and those arriving, stay within
+  the buffer; and that the shared-frame slots stay within their number.
 
 Queue lists
   Frame records (length, flags, L3/L4 types, VLAN, RSS hash and type, function, bucket,

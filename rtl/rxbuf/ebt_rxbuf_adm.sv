@@ -5,13 +5,16 @@
 //           quota or its common-pool limit together with the pool's room. The frame reserves
 //           a maximum frame (MaxCells) in the chosen bucket; the writer and the enqueue
 //           engine return the unused part at frame end, consumption and drops the rest.
-//           Both ports are decided in the same cycle; port 1 is checked against the counters
-//           with port 0's charge added when port 0 is admitted, so that nothing is
+//           Both ports are decided in the same round; port 1 is also checked against the
+//           counts plus port 0's charge, and port 0's outcome selects, so that nothing is
 //           over-committed even for one function at its quota edge. func_idle tells, per
-//           function, that it holds no cell and no reservation (so no frame between
-//           admission and its last cell), for the function-level reset drain.
-// Latency:  decisions are made every other cycle (decide, then apply to the counters);
-//           the response is registered: one to three cycles after the request.
+//           function, that it holds no cell and no reservation, for the reset drain.
+// Latency:  a two-cycle round. Decide cycle: every compare of count plus charge against its
+//           limit, registered. Apply cycle: the registered compares are combined into the
+//           response (rsp_valid registered, admit and bucket a few gates from flops) and the
+//           charges go into the counts. Releases, trims and cell returns are registered; a
+//           decision compares the counts less the registered ones, so it sees a release from
+//           the cycle after its arrival. Response 1 to 3 cycles after the request.
 // Handshakes: req is held until rsp_valid (pulse, no ready); releases, trims and cell
 //           returns have no ready; register requests are answered the next cycle.
 module ebt_rxbuf_adm
@@ -87,6 +90,37 @@ module ebt_rxbuf_adm
   localparam int unsigned SumW = RXB_CELLS_W + 2;
   localparam int unsigned NumShared = rxb_num_shared(NumFunc);
   localparam int unsigned SlotW = $clog2(NumShared + 1);
+  localparam int unsigned NumRel = 3;  // release sources a, b, c
+
+  if (MaxCells > (1 << (UseW - 2))) begin : g_bad_max_cells
+    $error("ebt_rxbuf_adm: two maximum frames must fit the use count width");
+  end
+
+  // Outcomes of one port's decide cycle, registered for the apply cycle.
+  typedef struct packed {
+    logic elig;       // function and queue on: only space remains to be checked
+    logic need_phys;  // the frame takes its physical reservation with this destination
+    logic need_slot;  // and a shared-frame slot (replicated frame)
+    logic q_one;      // used_q + R <= RXB_QUOTA of the function
+    logic p_one;      // used_p + R <= RXB_POOL of the function
+  } fit_t;
+
+  // Port-independent outcomes of the decide cycle: room for one maximum frame.
+  typedef struct packed {
+    logic pool_one;  // pool_used + R <= RXB_POOL_SIZE
+    logic phys_one;  // uncommitted >= R
+    logic slot_one;  // a shared-frame slot is free
+  } room_t;
+
+  // Port 1's compares against the counts plus a maximum frame of port 0.
+  typedef struct packed {
+    logic same_f;    // port 1's function is port 0's
+    logic q_two;     // used_q + 2R <= RXB_QUOTA of port 1's function
+    logic p_two;     // used_p + 2R <= RXB_POOL of port 1's function
+    logic pool_two;  // pool_used + 2R <= RXB_POOL_SIZE
+    logic phys_two;  // uncommitted >= 2R
+    logic slot_two;  // two shared-frame slots are free
+  } two_t;
 
   logic [      SlotW-1:0] slots_free;  // shared-frame slots not held
 
@@ -99,6 +133,14 @@ module ebt_rxbuf_adm
   logic [RXB_CELLS_W-1:0] quota                                      [NumFunc];
   logic [RXB_CELLS_W-1:0] plimit                                     [NumFunc];
   logic [RXB_CELLS_W-1:0] pool_size;
+  // The counts with the registered releases and returns of this cycle applied (and no
+  // charge): what a decision reads, so a release is seen by the decision of the cycle after
+  // its arrival, as if it went into the count directly.
+  logic [       UseW-1:0] used_q_rl                                  [NumFunc];
+  logic [       UseW-1:0] used_p_rl                                  [NumFunc];
+  logic [       UseW-1:0] pool_rl;
+  logic [       CntW-1:0] uncom_rl;
+  logic [      SlotW-1:0] slots_rl;
 
   assign uncommitted = uncom;
 
@@ -110,20 +152,26 @@ module ebt_rxbuf_adm
     end
   end
 
-  // ------------------------------------------------------------------ decision
+  // ------------------------------------------------------------------ decide cycle
+  // Every compare reads the counts as the previous apply cycle left them (all charges of
+  // earlier rounds in) less the releases in the release stage, so the registered outcome is
+  // exact for this round's charges; releases arriving meanwhile only lower the counts, so it
+  // is never optimistic.
   localparam logic [SumW-1:0] R1 = SumW'(MaxCells);
   localparam logic [SumW-1:0] R2 = SumW'(2 * MaxCells);
 
   logic                  [FuncIdxW-1:0] d_func  [NumPorts];
   logic                                 d_elig  [NumPorts];
   ebt_rxbuf_drop_cause_e                d_cause [NumPorts];
-  logic                                 d_admit [NumPorts];
-  logic                                 d_bucket[NumPorts];
+  fit_t                                 d_fit   [NumPorts];
+  room_t                                d_room;
+  logic                                 d_decide[NumPorts];  // the port is decided this cycle
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_pre
     logic func_on;
-    assign d_func[p] = req[p].func[FuncIdxW-1:0];
-    assign func_on   = func_cfg[d_func[p]].enable && !func_cfg[d_func[p]].flr_active;
+    assign d_decide[p] = req_valid[p] && !phase_apply;
+    assign d_func[p]   = req[p].func[FuncIdxW-1:0];
+    assign func_on     = func_cfg[d_func[p]].enable && !func_cfg[d_func[p]].flr_active;
     // Causes in order of precedence; d_elig means only space remains to be checked.
     always_comb begin
       d_cause[p] = RXB_DROP_NO_SPACE;
@@ -138,81 +186,94 @@ module ebt_rxbuf_adm
         d_elig[p] = 1'b1;
       end
     end
+    // A frame reserves its physical cells (and a replicated one a shared-frame slot) with its
+    // first admitted destination only.
+    assign d_fit[p].elig      = d_elig[p];
+    assign d_fit[p].need_phys = !req_phys_held[p];
+    assign d_fit[p].need_slot = req_shared[p] && !req_phys_held[p];
+    assign d_fit[p].q_one     = (SumW'(used_q_rl[d_func[p]]) + R1) <= SumW'(quota[d_func[p]]);
+    assign d_fit[p].p_one     = (SumW'(used_p_rl[d_func[p]]) + R1) <= SumW'(plimit[d_func[p]]);
   end
 
-  // Port 0 against the counters.
-  logic q_fit0;
-  logic p_fit0;
-  logic pool_fit0;
-  logic phys0;
-  assign q_fit0    = (SumW'(used_q[d_func[0]]) + R1) <= SumW'(quota[d_func[0]]);
-  assign p_fit0    = (SumW'(used_p[d_func[0]]) + R1) <= SumW'(plimit[d_func[0]]);
-  assign pool_fit0 = (SumW'(pool_used) + R1) <= SumW'(pool_size);
-  // A frame reserves its physical cells (and a replicated one a shared-frame slot) with its
-  // first admitted destination only.
-  logic need_phys[NumPorts];
-  logic need_slot[NumPorts];
-  for (genvar p = 0; p < NumPorts; p++) begin : g_need
-    assign need_phys[p] = !req_phys_held[p];
-    assign need_slot[p] = req_shared[p] && !req_phys_held[p];
+  assign d_room.pool_one = (SumW'(pool_rl) + R1) <= SumW'(pool_size);
+  assign d_room.phys_one = SumW'(uncom_rl) >= R1;
+  assign d_room.slot_one = (slots_rl != '0);
+
+  fit_t a_fit[NumPorts];
+  room_t a_room;
+  logic a_admit[NumPorts];
+  logic a_bucket[NumPorts];
+  logic a_phys[NumPorts];
+  logic a_slot[NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_fit_s
+    always_ff @(posedge clk) begin
+      if (d_decide[p]) begin
+        a_fit[p] <= d_fit[p];
+      end
+    end
+    assign a_phys[p] = a_fit[p].need_phys;
+    assign a_slot[p] = a_fit[p].need_slot;
   end
-  assign phys0 = (!need_phys[0] || (SumW'(uncom) >= R1)) && (!need_slot[0] || (slots_free != '0));
-  assign d_admit[0]  = req_valid[0] && !phase_apply && d_elig[0] && phys0 &&
-                       (q_fit0 || (p_fit0 && pool_fit0));
-  assign d_bucket[0] = !q_fit0;
+
+  always_ff @(posedge clk) begin
+    if (!phase_apply) begin
+      a_room <= d_room;
+    end
+  end
+
+  // ------------------------------------------------------------------ apply cycle
+  // Port 0 from its registered compares.
+  assign a_admit[0]  = rsp_valid[0] && a_fit[0].elig &&
+                       (!a_fit[0].need_phys || a_room.phys_one) &&
+                       (!a_fit[0].need_slot || a_room.slot_one) &&
+                       (a_fit[0].q_one || (a_fit[0].p_one && a_room.pool_one));
+  assign a_bucket[0] = !a_fit[0].q_one;
 
   if (NumPorts > 1) begin : g_port1
-    // Port 1 against the counters plus port 0's charge: both sums are formed in parallel
-    // and port 0's outcome selects one, so the chain stays one compare deep.
-    logic same_f;
-    logic q_single;
-    logic q_double;
-    logic p_single;
-    logic p_double;
-    logic pool_single;
-    logic pool_double;
+    two_t d_two;
+    two_t a_two;
+    assign d_two.same_f   = (d_func[1] == d_func[0]);
+    assign d_two.q_two    = (SumW'(used_q_rl[d_func[1]]) + R2) <= SumW'(quota[d_func[1]]);
+    assign d_two.p_two    = (SumW'(used_p_rl[d_func[1]]) + R2) <= SumW'(plimit[d_func[1]]);
+    assign d_two.pool_two = (SumW'(pool_rl) + R2) <= SumW'(pool_size);
+    assign d_two.phys_two = SumW'(uncom_rl) >= R2;
+    assign d_two.slot_two = (slots_rl > SlotW'(1));
+    always_ff @(posedge clk) begin
+      if (d_decide[1]) begin
+        a_two <= d_two;
+      end
+    end
+    // Port 1 against the counts plus port 0's charge where port 0 is admitted: the single
+    // and double compares were both registered, port 0's outcome selects.
     logic q_fit1;
     logic p_fit1;
     logic pool_fit1;
     logic phys1;
-    assign same_f      = (d_func[1] == d_func[0]);
-    assign q_single    = (SumW'(used_q[d_func[1]]) + R1) <= SumW'(quota[d_func[1]]);
-    assign q_double    = (SumW'(used_q[d_func[1]]) + R2) <= SumW'(quota[d_func[1]]);
-    assign p_single    = (SumW'(used_p[d_func[1]]) + R1) <= SumW'(plimit[d_func[1]]);
-    assign p_double    = (SumW'(used_p[d_func[1]]) + R2) <= SumW'(plimit[d_func[1]]);
-    assign pool_single = (SumW'(pool_used) + R1) <= SumW'(pool_size);
-    assign pool_double = (SumW'(pool_used) + R2) <= SumW'(pool_size);
-    assign q_fit1      = (d_admit[0] && !d_bucket[0] && same_f) ? q_double : q_single;
-    assign p_fit1      = (d_admit[0] && d_bucket[0] && same_f) ? p_double : p_single;
-    assign pool_fit1   = (d_admit[0] && d_bucket[0]) ? pool_double : pool_single;
-    logic phys_two;
-    logic slot_two;
-    assign phys_two = d_admit[0] && need_phys[0];
-    assign slot_two = d_admit[0] && need_slot[0];
-    assign phys1 = (!need_phys[1] || (phys_two ? (SumW'(uncom) >= R2) : (SumW'(uncom) >= R1))) &&
-                   (!need_slot[1] || (slot_two ? (slots_free > SlotW'(1)) : (slots_free != '0)));
-    assign d_admit[1]  = req_valid[1] && !phase_apply && d_elig[1] && phys1 &&
-                         (q_fit1 || (p_fit1 && pool_fit1));
-    assign d_bucket[1] = !q_fit1;
+    logic phys_by0;
+    logic slot_by0;
+    assign q_fit1 = (a_admit[0] && !a_bucket[0] && a_two.same_f) ? a_two.q_two : a_fit[1].q_one;
+    assign p_fit1 = (a_admit[0] && a_bucket[0] && a_two.same_f) ? a_two.p_two : a_fit[1].p_one;
+    assign pool_fit1 = (a_admit[0] && a_bucket[0]) ? a_two.pool_two : a_room.pool_one;
+    assign phys_by0 = a_admit[0] && a_fit[0].need_phys;
+    assign slot_by0 = a_admit[0] && a_fit[0].need_slot;
+    assign phys1     = (!a_fit[1].need_phys || (phys_by0 ? a_two.phys_two : a_room.phys_one)) &&
+                       (!a_fit[1].need_slot || (slot_by0 ? a_two.slot_two : a_room.slot_one));
+    assign a_admit[1] = rsp_valid[1] && a_fit[1].elig && phys1 && (q_fit1 || (p_fit1 && pool_fit1));
+    assign a_bucket[1] = !q_fit1;
   end
 
   // ------------------------------------------------------------------ responses
-  logic a_admit [NumPorts];
-  logic a_bucket[NumPorts];
-
   for (genvar p = 0; p < NumPorts; p++) begin : g_rsp
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rsp_valid[p] <= 1'b0;
-        a_admit[p]   <= 1'b0;
       end else begin
-        rsp_valid[p] <= req_valid[p] && !phase_apply;
-        a_admit[p]   <= d_admit[p];
+        rsp_valid[p] <= d_decide[p];
       end
     end
     always_ff @(posedge clk) begin
-      if (req_valid[p] && !phase_apply) begin
-        a_bucket[p]   <= d_bucket[p];
+      if (d_decide[p]) begin
         drop[p].func  <= req[p].func;
         drop[p].qid   <= req[p].drop ? '0 : req[p].qid;
         drop[p].cause <= d_cause[p];
@@ -224,13 +285,77 @@ module ebt_rxbuf_adm
     assign drop_valid[p] = rsp_valid[p] && !a_admit[p];
   end
 
+  // ------------------------------------------------------------------ release stage
+  // Releases, trims and cell and slot returns are registered before they reach the counts:
+  // their sources (enqueue engine, frame end, rxdma's releases) decide late in the cycle.
+  // The decide cycle takes the registered ones off the counts it compares (the *_rl values),
+  // so a decision sees a release as early as if it had gone into the count directly.
+  logic              rel_in_valid  [  NumRel];
+  logic [FUNC_W-1:0] rel_in_func   [  NumRel];
+  logic              rel_in_bucket [  NumRel];
+  logic [   NcW-1:0] rel_in_cells  [  NumRel];
+  logic              rel_valid_s1  [  NumRel];
+  logic [FUNC_W-1:0] rel_func_s1   [  NumRel];
+  logic              rel_bucket_s1 [  NumRel];
+  logic [   NcW-1:0] rel_cells_s1  [  NumRel];
+  logic              trim_valid_s1 [NumPorts];
+  logic [   NcW-1:0] trim_cells_s1 [NumPorts];
+  logic              cell_freed_s1;
+  logic              slot_freed_s1;
+
+  assign rel_in_valid  = '{rel_a_valid, rel_b_valid, rel_c_valid};
+  assign rel_in_func   = '{rel_a_func, rel_b_func, rel_c_func};
+  assign rel_in_bucket = '{rel_a_bucket, rel_b_bucket, rel_c_bucket};
+  assign rel_in_cells  = '{rel_a_cells, rel_b_cells, rel_c_cells};
+
+  for (genvar k = 0; k < NumRel; k++) begin : g_rel_s
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rel_valid_s1[k] <= 1'b0;
+      end else begin
+        rel_valid_s1[k] <= rel_in_valid[k];
+      end
+    end
+    always_ff @(posedge clk) begin
+      if (rel_in_valid[k]) begin
+        rel_func_s1[k]   <= rel_in_func[k];
+        rel_bucket_s1[k] <= rel_in_bucket[k];
+        rel_cells_s1[k]  <= rel_in_cells[k];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_trim_s
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trim_valid_s1[p] <= 1'b0;
+      end else begin
+        trim_valid_s1[p] <= trim_valid[p];
+      end
+    end
+    always_ff @(posedge clk) begin
+      if (trim_valid[p]) begin
+        trim_cells_s1[p] <= trim_cells[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_freed_s1 <= 1'b0;
+      slot_freed_s1 <= 1'b0;
+    end else begin
+      cell_freed_s1 <= cell_freed;
+      slot_freed_s1 <= slot_freed;
+    end
+  end
+
   // ------------------------------------------------------------------ counters
-  // Charges are applied in the apply cycle from the registered decisions; releases may come
-  // in any cycle and only lower the counts, so a decision on older counts is never optimistic.
+  // Charges are applied in the apply cycle; registered releases in any cycle.
   logic [FuncIdxW-1:0] a_func[NumPorts];
   for (genvar p = 0; p < NumPorts; p++) begin : g_afunc
     always_ff @(posedge clk) begin
-      if (req_valid[p] && !phase_apply) begin
+      if (d_decide[p]) begin
         a_func[p] <= d_func[p];
       end
     end
@@ -252,7 +377,7 @@ module ebt_rxbuf_adm
       chg_q = '0;
       chg_p = '0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (rsp_valid[p] && a_admit[p] && (a_func[p] == FuncIdxW'(f))) begin
+        if (a_admit[p] && (a_func[p] == FuncIdxW'(f))) begin
           if (a_bucket[p]) begin
             chg_p = chg_p + UseW'(MaxCells);
           end else begin
@@ -260,20 +385,25 @@ module ebt_rxbuf_adm
           end
         end
       end
-      rel_q = rel_term(rel_a_valid, rel_a_func, rel_a_bucket, rel_a_cells, f, 1'b0) +
-        rel_term(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, f, 1'b0) +
-        rel_term(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, f, 1'b0);
-      rel_p = rel_term(rel_a_valid, rel_a_func, rel_a_bucket, rel_a_cells, f, 1'b1) +
-        rel_term(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, f, 1'b1) +
-        rel_term(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, f, 1'b1);
+      rel_q = '0;
+      rel_p = '0;
+      for (int k = 0; k < NumRel; k++) begin
+        rel_q = rel_q +
+          rel_term(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], f, 1'b0);
+        rel_p = rel_p +
+          rel_term(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], f, 1'b1);
+      end
     end
+    // A release never exceeds the count (asserted by the checker): no wrap.
+    assign used_q_rl[f] = used_q[f] - rel_q;
+    assign used_p_rl[f] = used_p[f] - rel_p;
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         used_q[f] <= '0;
         used_p[f] <= '0;
       end else begin
-        used_q[f] <= used_q[f] + chg_q - rel_q;
-        used_p[f] <= used_p[f] + chg_p - rel_p;
+        used_q[f] <= used_q_rl[f] + chg_q;
+        used_p[f] <= used_p_rl[f] + chg_p;
       end
     end
     always_ff @(posedge clk or negedge rst_n) begin
@@ -285,45 +415,23 @@ module ebt_rxbuf_adm
     end
   end
 
-  // physical and slot charges of the apply cycle
-  logic a_phys[NumPorts];
-  logic a_slot[NumPorts];
-  for (genvar p = 0; p < NumPorts; p++) begin : g_aphys
-    always_ff @(posedge clk) begin
-      if (req_valid[p] && !phase_apply) begin
-        a_phys[p] <= need_phys[p];
-        a_slot[p] <= need_slot[p];
-      end
-    end
-  end
-
+  // shared-frame slots, pool bucket of all functions, uncommitted cells
   logic [SlotW-1:0] slot_chg;
-  always_comb begin
-    slot_chg = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (rsp_valid[p] && a_admit[p] && a_slot[p]) slot_chg = slot_chg + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slots_free <= SlotW'(NumShared);
-    end else begin
-      slots_free <= slots_free - slot_chg + SlotW'(slot_freed);
-    end
-  end
-
-  logic [UseW-1:0] pool_chg;
-  logic [UseW-1:0] pool_rel;
-  logic [CntW-1:0] uncom_chg;
-  logic [CntW-1:0] uncom_ret;
+  logic [ UseW-1:0] pool_chg;
+  logic [ UseW-1:0] pool_rel;
+  logic [ CntW-1:0] uncom_chg;
+  logic [ CntW-1:0] uncom_ret;
 
   always_comb begin
+    slot_chg  = '0;
     pool_chg  = '0;
     uncom_chg = '0;
-    uncom_ret = CntW'(cell_freed);
+    uncom_ret = CntW'(cell_freed_s1);
     for (int p = 0; p < NumPorts; p++) begin
-      if (rsp_valid[p] && a_admit[p]) begin
+      if (a_admit[p]) begin
+        if (a_slot[p]) begin
+          slot_chg = slot_chg + 1'b1;
+        end
         if (a_phys[p]) begin
           uncom_chg = uncom_chg + CntW'(MaxCells);
         end
@@ -331,22 +439,31 @@ module ebt_rxbuf_adm
           pool_chg = pool_chg + UseW'(MaxCells);
         end
       end
-      if (trim_valid[p]) begin
-        uncom_ret = uncom_ret + CntW'(trim_cells[p]);
+      if (trim_valid_s1[p]) begin
+        uncom_ret = uncom_ret + CntW'(trim_cells_s1[p]);
       end
     end
-    pool_rel = ((rel_a_valid && rel_a_bucket) ? UseW'(rel_a_cells) : '0) +
-               ((rel_b_valid && rel_b_bucket) ? UseW'(rel_b_cells) : '0) +
-               ((rel_c_valid && rel_c_bucket) ? UseW'(rel_c_cells) : '0);
+    pool_rel = '0;
+    for (int k = 0; k < NumRel; k++) begin
+      if (rel_valid_s1[k] && rel_bucket_s1[k]) begin
+        pool_rel = pool_rel + UseW'(rel_cells_s1[k]);
+      end
+    end
   end
+
+  assign slots_rl = slots_free + SlotW'(slot_freed_s1);
+  assign pool_rl  = pool_used - pool_rel;
+  assign uncom_rl = uncom + uncom_ret;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_used <= '0;
-      uncom     <= CntW'(NumCells);
+      slots_free <= SlotW'(NumShared);
+      pool_used  <= '0;
+      uncom      <= CntW'(NumCells);
     end else begin
-      pool_used <= pool_used + pool_chg - pool_rel;
-      uncom     <= uncom - uncom_chg + uncom_ret;
+      slots_free <= slots_rl - slot_chg;
+      pool_used  <= pool_rl + pool_chg;
+      uncom      <= uncom_rl - uncom_chg;
     end
   end
 

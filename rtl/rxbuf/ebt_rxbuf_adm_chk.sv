@@ -2,10 +2,13 @@
 //                    bound to every ebt_rxbuf_adm instance.
 // Function: per function and bucket, and for the pool bucket of all functions and the
 //           uncommitted cells: no count underflows or wraps in the cycle's charges and
-//           releases; releases never exceed charges (a ledger of every charge and release,
-//           wider than the count, never goes negative and equals the count); a count just
+//           registered releases; releases never exceed charges (a ledger of every charge and
+//           every release as it arrives, wider than the count, never goes negative, and the
+//           count equals it plus the releases still in the release stage); a count just
 //           charged does not exceed the limit the decision was made against, however the
-//           limit changes later; the uncommitted cells never exceed the buffer.
+//           limit changes later; the uncommitted cells, with the returns still in the
+//           release stage, never exceed the buffer; the shared-frame slots stay within
+//           their number.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_rxbuf_adm_chk
@@ -21,39 +24,44 @@ module ebt_rxbuf_adm_chk
   localparam int unsigned NcW = $clog2(MaxCells + 1),
   localparam int unsigned CntW = $clog2(NumCells + 1),
   localparam int unsigned FuncIdxW = ebt_cfg_pkg::idx_w(NumFunc),
-  localparam int unsigned UseW = RXB_CELLS_W
+  localparam int unsigned UseW = RXB_CELLS_W,
+  localparam int unsigned NumRel = 3,
+  localparam int unsigned SlotW = $clog2(rxb_num_shared(NumFunc) + 1)
 ) (
   input logic                clk,
   input logic                rst_n,
   // decisions being applied
-  input logic                rsp_valid   [NumPorts],
-  input logic                a_admit     [NumPorts],
-  input logic                a_bucket    [NumPorts],
-  input logic                a_phys      [NumPorts],
-  input logic [FuncIdxW-1:0] a_func      [NumPorts],
-  // releases and physical returns
-  input logic                rel_a_valid,
-  input logic [  FUNC_W-1:0] rel_a_func,
-  input logic                rel_a_bucket,
-  input logic [     NcW-1:0] rel_a_cells,
-  input logic                rel_b_valid,
-  input logic [  FUNC_W-1:0] rel_b_func,
-  input logic                rel_b_bucket,
-  input logic [     NcW-1:0] rel_b_cells,
-  input logic                rel_c_valid,
-  input logic [  FUNC_W-1:0] rel_c_func,
-  input logic                rel_c_bucket,
-  input logic [     NcW-1:0] rel_c_cells,
-  input logic                trim_valid  [NumPorts],
-  input logic [     NcW-1:0] trim_cells  [NumPorts],
+  input logic                rsp_valid    [NumPorts],
+  input logic                a_admit      [NumPorts],
+  input logic                a_bucket     [NumPorts],
+  input logic                a_phys       [NumPorts],
+  input logic                a_slot       [NumPorts],
+  input logic [FuncIdxW-1:0] a_func       [NumPorts],
+  // releases as they arrive, and as the release stage applies them
+  input logic                rel_in_valid [  NumRel],
+  input logic [  FUNC_W-1:0] rel_in_func  [  NumRel],
+  input logic                rel_in_bucket[  NumRel],
+  input logic [     NcW-1:0] rel_in_cells [  NumRel],
+  input logic                rel_valid_s1 [  NumRel],
+  input logic [  FUNC_W-1:0] rel_func_s1  [  NumRel],
+  input logic                rel_bucket_s1[  NumRel],
+  input logic [     NcW-1:0] rel_cells_s1 [  NumRel],
+  // physical returns as they arrive, and as applied
+  input logic                trim_valid   [NumPorts],
+  input logic [     NcW-1:0] trim_cells   [NumPorts],
   input logic                cell_freed,
+  input logic                trim_valid_s1[NumPorts],
+  input logic [     NcW-1:0] trim_cells_s1[NumPorts],
+  input logic                cell_freed_s1,
+  input logic                slot_freed_s1,
   // counts and limits
-  input logic [    UseW-1:0] used_q      [ NumFunc],
-  input logic [    UseW-1:0] used_p      [ NumFunc],
+  input logic [    UseW-1:0] used_q       [ NumFunc],
+  input logic [    UseW-1:0] used_p       [ NumFunc],
   input logic [    UseW-1:0] pool_used,
   input logic [    CntW-1:0] uncom,
-  input logic [    UseW-1:0] quota       [ NumFunc],
-  input logic [    UseW-1:0] plimit      [ NumFunc],
+  input logic [   SlotW-1:0] slots_free,
+  input logic [    UseW-1:0] quota        [ NumFunc],
+  input logic [    UseW-1:0] plimit       [ NumFunc],
   input logic [    UseW-1:0] pool_size
 );
 
@@ -64,6 +72,7 @@ module ebt_rxbuf_adm_chk
   // Ledgers are this wide: far more charges than a simulation makes.
   localparam int unsigned LedW = 40;
   localparam int unsigned WideW = UseW + 2;
+  localparam int unsigned NumShared = rxb_num_shared(NumFunc);
 
   function automatic logic [WideW-1:0] rel_of(logic v, logic [FUNC_W-1:0] rf, logic rb,
                                               logic [NcW-1:0] rc, int unsigned f, logic b,
@@ -75,8 +84,10 @@ module ebt_rxbuf_adm_chk
   for (genvar f = 0; f < NumFunc; f++) begin : g_func
     logic [WideW-1:0] chg_q;
     logic [WideW-1:0] chg_p;
-    logic [WideW-1:0] rel_q;
+    logic [WideW-1:0] rel_q;  // applied this cycle (release stage)
     logic [WideW-1:0] rel_p;
+    logic [WideW-1:0] arr_q;  // arriving this cycle
+    logic [WideW-1:0] arr_p;
     always_comb begin
       chg_q = '0;
       chg_p = '0;
@@ -86,12 +97,20 @@ module ebt_rxbuf_adm_chk
           else chg_q = chg_q + WideW'(MaxCells);
         end
       end
-      rel_q = rel_of(rel_a_valid, rel_a_func, rel_a_bucket, rel_a_cells, f, 1'b0, 1'b0) +
-        rel_of(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, f, 1'b0, 1'b0) +
-        rel_of(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, f, 1'b0, 1'b0);
-      rel_p = rel_of(rel_a_valid, rel_a_func, rel_a_bucket, rel_a_cells, f, 1'b1, 1'b0) +
-        rel_of(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, f, 1'b1, 1'b0) +
-        rel_of(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, f, 1'b1, 1'b0);
+      rel_q = '0;
+      rel_p = '0;
+      arr_q = '0;
+      arr_p = '0;
+      for (int k = 0; k < NumRel; k++) begin
+        rel_q = rel_q +
+          rel_of(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], f, 1'b0, 1'b0);
+        rel_p = rel_p +
+          rel_of(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], f, 1'b1, 1'b0);
+        arr_q = arr_q +
+          rel_of(rel_in_valid[k], rel_in_func[k], rel_in_bucket[k], rel_in_cells[k], f, 1'b0, 1'b0);
+        arr_p = arr_p +
+          rel_of(rel_in_valid[k], rel_in_func[k], rel_in_bucket[k], rel_in_cells[k], f, 1'b1, 1'b0);
+      end
     end
 
     // The cycle's releases never exceed the count plus the cycle's charges, and the result
@@ -105,7 +124,8 @@ module ebt_rxbuf_adm_chk
     a_p_no_wrap :
     assert property (WideW'(used_p[f]) + chg_p - rel_p <= WideW'({UseW{1'b1}}));
 
-    // Ledger of every charge and release of the bucket since reset.
+    // Ledger of every charge and every arriving release of the bucket since reset: the
+    // releases in the stage are the difference between the ledger and the count.
     logic [LedW-1:0] led_q;
     logic [LedW-1:0] led_p;
     always_ff @(posedge clk or negedge rst_n) begin
@@ -113,14 +133,14 @@ module ebt_rxbuf_adm_chk
         led_q <= '0;
         led_p <= '0;
       end else begin
-        led_q <= led_q + LedW'(chg_q) - LedW'(rel_q);
-        led_p <= led_p + LedW'(chg_p) - LedW'(rel_p);
+        led_q <= led_q + LedW'(chg_q) - LedW'(arr_q);
+        led_p <= led_p + LedW'(chg_p) - LedW'(arr_p);
       end
     end
     a_q_ledger :
-    assert property (!led_q[LedW-1] && (led_q == LedW'(used_q[f])));
+    assert property (!led_q[LedW-1] && (led_q + LedW'(rel_q) == LedW'(used_q[f])));
     a_p_ledger :
-    assert property (!led_p[LedW-1] && (led_p == LedW'(used_p[f])));
+    assert property (!led_p[LedW-1] && (led_p + LedW'(rel_p) == LedW'(used_p[f])));
 
     // A count just charged is within the limit of the decision (made the cycle before the
     // charge), even when the limit has been written since. Registered explicitly: a $past
@@ -155,22 +175,34 @@ module ebt_rxbuf_adm_chk
   // ---------------------------------------------------------------- pool and physical
   logic [WideW-1:0] pchg;
   logic [WideW-1:0] prel;
+  logic [WideW-1:0] parr;
   logic [WideW-1:0] uchg;
   logic [WideW-1:0] uret;
+  logic [WideW-1:0] uarr;
+  logic [SlotW-1:0] schg;
   always_comb begin
     pchg = '0;
     uchg = '0;
-    uret = WideW'(cell_freed);
+    schg = '0;
+    uret = WideW'(cell_freed_s1);
+    uarr = WideW'(cell_freed);
     for (int p = 0; p < NumPorts; p++) begin
       if (rsp_valid[p] && a_admit[p]) begin
         if (a_bucket[p]) pchg = pchg + WideW'(MaxCells);
         if (a_phys[p]) uchg = uchg + WideW'(MaxCells);
+        if (a_slot[p]) schg = schg + 1'b1;
       end
-      if (trim_valid[p]) uret = uret + WideW'(trim_cells[p]);
+      if (trim_valid_s1[p]) uret = uret + WideW'(trim_cells_s1[p]);
+      if (trim_valid[p]) uarr = uarr + WideW'(trim_cells[p]);
     end
-    prel = rel_of(rel_a_valid, rel_a_func, rel_a_bucket, rel_a_cells, 0, 1'b1, 1'b1) +
-      rel_of(rel_b_valid, rel_b_func, rel_b_bucket, rel_b_cells, 0, 1'b1, 1'b1) +
-      rel_of(rel_c_valid, rel_c_func, rel_c_bucket, rel_c_cells, 0, 1'b1, 1'b1);
+    prel = '0;
+    parr = '0;
+    for (int k = 0; k < NumRel; k++) begin
+      prel = prel +
+        rel_of(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], 0, 1'b1, 1'b1);
+      parr = parr +
+        rel_of(rel_in_valid[k], rel_in_func[k], rel_in_bucket[k], rel_in_cells[k], 0, 1'b1, 1'b1);
+    end
   end
 
   a_pool_no_underflow :
@@ -179,19 +211,26 @@ module ebt_rxbuf_adm_chk
   assert property (WideW'(pool_used) + pchg - prel <= WideW'({UseW{1'b1}}));
   a_uncom_no_underflow :
   assert property (WideW'(uncom) + uret >= uchg);
+  // The cells returned this cycle are uncommitted already: with them the buffer still holds.
   a_uncom_bound :
-  assert property (WideW'(uncom) + uret - uchg <= WideW'(NumCells));
+  assert property (WideW'(uncom) + uret + uarr - uchg <= WideW'(NumCells));
 
   logic [LedW-1:0] led_pool;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       led_pool <= '0;
     end else begin
-      led_pool <= led_pool + LedW'(pchg) - LedW'(prel);
+      led_pool <= led_pool + LedW'(pchg) - LedW'(parr);
     end
   end
   a_pool_ledger :
-  assert property (!led_pool[LedW-1] && (led_pool == LedW'(pool_used)));
+  assert property (!led_pool[LedW-1] && (led_pool + LedW'(prel) == LedW'(pool_used)));
+
+  // Shared-frame slots: never more taken than exist, never more returned than taken.
+  a_slot_no_underflow :
+  assert property ((slots_free + SlotW'(slot_freed_s1)) >= schg);
+  a_slot_bound :
+  assert property (slots_free <= SlotW'(NumShared));
 
   logic            pchg_d1;
   logic [UseW-1:0] psize_d1;
