@@ -64,6 +64,9 @@ Port writer
   frame (first cell, cells, stored length, classification, bucket) until its status has
   arrived and its last row is in the RAM; the status of a refused frame is consumed in order.
   A frame longer than the reservation (R cells) is truncated to it and flagged oversize.
+  The status enters through a register slice (``ebt_reg_slice``), so neither the status
+  channel's ready nor the enqueue engine's choice depends combinationally on rxparse's
+  status valid.
 
 Slot round
   One wide single-port RAM, a row per cell. Slot ``2p`` of the round writes port ``p``'s
@@ -219,10 +222,12 @@ Changing a limit under traffic
 Latency and throughput
 ----------------------
 
-- Status (parse final) to head event on an idle block: 3 cycles when the frame's last row
-  is written; classification to decision 2 to 4 cycles; a row waits at most one round for
-  its slot. Measured by the unit test: last beat to head event 15 cycles with the status 12
-  cycles after the last beat.
+- Status (parse final) to head event on an idle block: 4 cycles when the frame's last row
+  is written (the status is registered in the port writer, then the enqueue engine's 3);
+  classification to decision 2 to 4 cycles; a row waits at most one round for its slot.
+  Measured by the unit test (``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``, seed 1): last
+  beat to head event 16 cycles with the status 12 cycles after the last beat, status to
+  head event 4.
 - Admission: one decision per port every two cycles (250 M/s per port, above the 148.8 Mpps
   of 64-byte frames), so a flooding function is dropped at frame start at line rate.
 - Storage: one row per port per round. Frames of up to four beats take one row, so 128-byte

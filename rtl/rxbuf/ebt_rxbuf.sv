@@ -8,7 +8,7 @@
 //           chained in a next-cell RAM. Stored frames are appended to per-queue lists, handed
 //           to rxdma on request, read row by row, and freed as rxdma releases each row; a
 //           replicated frame is stored once and freed after its last replica.
-// Latency:  status to queue event 3 cycles once the frame's last row is written; a row
+// Latency:  status to queue event 4 cycles once the frame's last row is written; a row
 //           waits at most one round for its slot.
 // Handshakes: inputs and outputs as in the interface specification; the rxbuf-rxdma
 //           channels are specified in the rxbuf unit page.

@@ -294,14 +294,14 @@ module ebt_rxbuf_adm
   logic [FUNC_W-1:0] rel_in_func   [  NumRel];
   logic              rel_in_bucket [  NumRel];
   logic [   NcW-1:0] rel_in_cells  [  NumRel];
-  logic              rel_valid_s1  [  NumRel];
-  logic [FUNC_W-1:0] rel_func_s1   [  NumRel];
-  logic              rel_bucket_s1 [  NumRel];
-  logic [   NcW-1:0] rel_cells_s1  [  NumRel];
-  logic              trim_valid_s1 [NumPorts];
-  logic [   NcW-1:0] trim_cells_s1 [NumPorts];
-  logic              cell_freed_s1;
-  logic              slot_freed_s1;
+  logic              rel_valid_s0  [  NumRel];
+  logic [FUNC_W-1:0] rel_func_s0   [  NumRel];
+  logic              rel_bucket_s0 [  NumRel];
+  logic [   NcW-1:0] rel_cells_s0  [  NumRel];
+  logic              trim_valid_s0 [NumPorts];
+  logic [   NcW-1:0] trim_cells_s0 [NumPorts];
+  logic              cell_freed_s0;
+  logic              slot_freed_s0;
 
   assign rel_in_valid  = '{rel_a_valid, rel_b_valid, rel_c_valid};
   assign rel_in_func   = '{rel_a_func, rel_b_func, rel_c_func};
@@ -311,16 +311,16 @@ module ebt_rxbuf_adm
   for (genvar k = 0; k < NumRel; k++) begin : g_rel_s
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rel_valid_s1[k] <= 1'b0;
+        rel_valid_s0[k] <= 1'b0;
       end else begin
-        rel_valid_s1[k] <= rel_in_valid[k];
+        rel_valid_s0[k] <= rel_in_valid[k];
       end
     end
     always_ff @(posedge clk) begin
       if (rel_in_valid[k]) begin
-        rel_func_s1[k]   <= rel_in_func[k];
-        rel_bucket_s1[k] <= rel_in_bucket[k];
-        rel_cells_s1[k]  <= rel_in_cells[k];
+        rel_func_s0[k]   <= rel_in_func[k];
+        rel_bucket_s0[k] <= rel_in_bucket[k];
+        rel_cells_s0[k]  <= rel_in_cells[k];
       end
     end
   end
@@ -328,25 +328,25 @@ module ebt_rxbuf_adm
   for (genvar p = 0; p < NumPorts; p++) begin : g_trim_s
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        trim_valid_s1[p] <= 1'b0;
+        trim_valid_s0[p] <= 1'b0;
       end else begin
-        trim_valid_s1[p] <= trim_valid[p];
+        trim_valid_s0[p] <= trim_valid[p];
       end
     end
     always_ff @(posedge clk) begin
       if (trim_valid[p]) begin
-        trim_cells_s1[p] <= trim_cells[p];
+        trim_cells_s0[p] <= trim_cells[p];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cell_freed_s1 <= 1'b0;
-      slot_freed_s1 <= 1'b0;
+      cell_freed_s0 <= 1'b0;
+      slot_freed_s0 <= 1'b0;
     end else begin
-      cell_freed_s1 <= cell_freed;
-      slot_freed_s1 <= slot_freed;
+      cell_freed_s0 <= cell_freed;
+      slot_freed_s0 <= slot_freed;
     end
   end
 
@@ -389,9 +389,9 @@ module ebt_rxbuf_adm
       rel_p = '0;
       for (int k = 0; k < NumRel; k++) begin
         rel_q = rel_q +
-          rel_term(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], f, 1'b0);
+          rel_term(rel_valid_s0[k], rel_func_s0[k], rel_bucket_s0[k], rel_cells_s0[k], f, 1'b0);
         rel_p = rel_p +
-          rel_term(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], f, 1'b1);
+          rel_term(rel_valid_s0[k], rel_func_s0[k], rel_bucket_s0[k], rel_cells_s0[k], f, 1'b1);
       end
     end
     // A release never exceeds the count (asserted by the checker): no wrap.
@@ -426,7 +426,7 @@ module ebt_rxbuf_adm
     slot_chg  = '0;
     pool_chg  = '0;
     uncom_chg = '0;
-    uncom_ret = CntW'(cell_freed_s1);
+    uncom_ret = CntW'(cell_freed_s0);
     for (int p = 0; p < NumPorts; p++) begin
       if (a_admit[p]) begin
         if (a_slot[p]) begin
@@ -439,19 +439,19 @@ module ebt_rxbuf_adm
           pool_chg = pool_chg + UseW'(MaxCells);
         end
       end
-      if (trim_valid_s1[p]) begin
-        uncom_ret = uncom_ret + CntW'(trim_cells_s1[p]);
+      if (trim_valid_s0[p]) begin
+        uncom_ret = uncom_ret + CntW'(trim_cells_s0[p]);
       end
     end
     pool_rel = '0;
     for (int k = 0; k < NumRel; k++) begin
-      if (rel_valid_s1[k] && rel_bucket_s1[k]) begin
-        pool_rel = pool_rel + UseW'(rel_cells_s1[k]);
+      if (rel_valid_s0[k] && rel_bucket_s0[k]) begin
+        pool_rel = pool_rel + UseW'(rel_cells_s0[k]);
       end
     end
   end
 
-  assign slots_rl = slots_free + SlotW'(slot_freed_s1);
+  assign slots_rl = slots_free + SlotW'(slot_freed_s0);
   assign pool_rl  = pool_used - pool_rel;
   assign uncom_rl = uncom + uncom_ret;
 

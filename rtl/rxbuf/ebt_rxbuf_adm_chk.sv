@@ -42,18 +42,18 @@ module ebt_rxbuf_adm_chk
   input logic [  FUNC_W-1:0] rel_in_func  [  NumRel],
   input logic                rel_in_bucket[  NumRel],
   input logic [     NcW-1:0] rel_in_cells [  NumRel],
-  input logic                rel_valid_s1 [  NumRel],
-  input logic [  FUNC_W-1:0] rel_func_s1  [  NumRel],
-  input logic                rel_bucket_s1[  NumRel],
-  input logic [     NcW-1:0] rel_cells_s1 [  NumRel],
+  input logic                rel_valid_s0 [  NumRel],
+  input logic [  FUNC_W-1:0] rel_func_s0  [  NumRel],
+  input logic                rel_bucket_s0[  NumRel],
+  input logic [     NcW-1:0] rel_cells_s0 [  NumRel],
   // physical returns as they arrive, and as applied
   input logic                trim_valid   [NumPorts],
   input logic [     NcW-1:0] trim_cells   [NumPorts],
   input logic                cell_freed,
-  input logic                trim_valid_s1[NumPorts],
-  input logic [     NcW-1:0] trim_cells_s1[NumPorts],
-  input logic                cell_freed_s1,
-  input logic                slot_freed_s1,
+  input logic                trim_valid_s0[NumPorts],
+  input logic [     NcW-1:0] trim_cells_s0[NumPorts],
+  input logic                cell_freed_s0,
+  input logic                slot_freed_s0,
   // counts and limits
   input logic [    UseW-1:0] used_q       [ NumFunc],
   input logic [    UseW-1:0] used_p       [ NumFunc],
@@ -103,9 +103,9 @@ module ebt_rxbuf_adm_chk
       arr_p = '0;
       for (int k = 0; k < NumRel; k++) begin
         rel_q = rel_q +
-          rel_of(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], f, 1'b0, 1'b0);
+          rel_of(rel_valid_s0[k], rel_func_s0[k], rel_bucket_s0[k], rel_cells_s0[k], f, 1'b0, 1'b0);
         rel_p = rel_p +
-          rel_of(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], f, 1'b1, 1'b0);
+          rel_of(rel_valid_s0[k], rel_func_s0[k], rel_bucket_s0[k], rel_cells_s0[k], f, 1'b1, 1'b0);
         arr_q = arr_q +
           rel_of(rel_in_valid[k], rel_in_func[k], rel_in_bucket[k], rel_in_cells[k], f, 1'b0, 1'b0);
         arr_p = arr_p +
@@ -184,7 +184,7 @@ module ebt_rxbuf_adm_chk
     pchg = '0;
     uchg = '0;
     schg = '0;
-    uret = WideW'(cell_freed_s1);
+    uret = WideW'(cell_freed_s0);
     uarr = WideW'(cell_freed);
     for (int p = 0; p < NumPorts; p++) begin
       if (rsp_valid[p] && a_admit[p]) begin
@@ -192,14 +192,14 @@ module ebt_rxbuf_adm_chk
         if (a_phys[p]) uchg = uchg + WideW'(MaxCells);
         if (a_slot[p]) schg = schg + 1'b1;
       end
-      if (trim_valid_s1[p]) uret = uret + WideW'(trim_cells_s1[p]);
+      if (trim_valid_s0[p]) uret = uret + WideW'(trim_cells_s0[p]);
       if (trim_valid[p]) uarr = uarr + WideW'(trim_cells[p]);
     end
     prel = '0;
     parr = '0;
     for (int k = 0; k < NumRel; k++) begin
       prel = prel +
-        rel_of(rel_valid_s1[k], rel_func_s1[k], rel_bucket_s1[k], rel_cells_s1[k], 0, 1'b1, 1'b1);
+        rel_of(rel_valid_s0[k], rel_func_s0[k], rel_bucket_s0[k], rel_cells_s0[k], 0, 1'b1, 1'b1);
       parr = parr +
         rel_of(rel_in_valid[k], rel_in_func[k], rel_in_bucket[k], rel_in_cells[k], 0, 1'b1, 1'b1);
     end
@@ -228,7 +228,7 @@ module ebt_rxbuf_adm_chk
 
   // Shared-frame slots: never more taken than exist, never more returned than taken.
   a_slot_no_underflow :
-  assert property ((slots_free + SlotW'(slot_freed_s1)) >= schg);
+  assert property ((slots_free + SlotW'(slot_freed_s0)) >= schg);
   a_slot_bound :
   assert property (slots_free <= SlotW'(NumShared));
 

@@ -8,7 +8,8 @@
 //           unused part of the frame's reservation and hands the frame, joined with its
 //           end-of-frame status, to the enqueue engine.
 // Latency:  classification to decision 2..4 cycles; a row is written in the port's next
-//           write slot (at most one round, 2 * NumPorts cycles, after its last beat).
+//           write slot (at most one round, 2 * NumPorts cycles, after its last beat); the
+//           status is registered (one cycle) before the frame is handed on.
 // Handshakes: rxparse data, status and rxclass records are valid/ready; the admission
 //           response, the cell grant and the write slot have no ready; fin is valid/ready.
 module ebt_rxbuf_wr
@@ -158,6 +159,26 @@ module ebt_rxbuf_wr
   );
 
   assign {stg_data, stg_last, stg_bytes} = stg_out;
+
+  // ------------------------------------------------------------------ status register
+  // The status is registered before it meets the enqueue engine's arbitration, so neither
+  // status_ready nor any enqueue decision is combinational from rxparse's status_valid.
+  logic           st_valid;
+  logic           st_ready;
+  ebt_rx_status_t st;
+
+  ebt_reg_slice #(
+    .Width($bits(ebt_rx_status_t))
+  ) u_st (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (status_valid),
+    .in_ready (status_ready),
+    .in_data  (status),
+    .out_valid(st_valid),
+    .out_ready(st_ready),
+    .out_data (st)
+  );
 
   // ------------------------------------------------------------------ admission (runs ahead)
   // A unicast frame needs one decision; a replicated frame one per subscribed function,
@@ -482,10 +503,9 @@ module ebt_rxbuf_wr
   // the status of a refused frame is consumed here.
   logic fin_rows_ok;
   assign fin_rows_ok = (rows_done != '0);
-  assign fin_valid = fin_q_valid && fin_head.admit && status_valid && fin_rows_ok;
-  assign fin_pop      = fin_q_valid && status_valid &&
-                        (fin_head.admit ? (fin_rows_ok && fin_ready) : 1'b1);
-  assign status_ready = fin_pop;
+  assign fin_valid = fin_q_valid && fin_head.admit && st_valid && fin_rows_ok;
+  assign fin_pop = fin_q_valid && st_valid && (fin_head.admit ? (fin_rows_ok && fin_ready) : 1'b1);
+  assign st_ready = fin_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,7 +525,7 @@ module ebt_rxbuf_wr
   assign fin_rep_bucket = fin_head.rep_bucket;
   assign fin_bucket     = fin_head.bucket;
   assign fin_cls        = fin_head.cls;
-  assign fin_status     = status;
+  assign fin_status     = st;
 
   // dec_in_ready is always high: a record is taken only with the FIFO empty.
   logic unused_dec_in_ready;
