@@ -183,7 +183,8 @@ Synthesis: Compact whole block (`make synth`, slow corner, before placement, ide
 (`make synth-units SYN_CFG=compact`) meets 2.0 ns (worst +140 ps after fanout buffering,
 txsched; port meets 3.2 ns), and of Dual alone regs, fm, qm, dfetch, rxparse, rxdma, port,
 axi, rxclass, stats (+46.8 ps) and cmpl (+272.7 ps with its tag lookup stage, -158.2 ps
-before it) meet 2.0 ns after fanout buffering; rxbuf fails by 756 ps (known issue 7);
+before it) meet 2.0 ns after fanout buffering; rxbuf failed by 756 ps before its admission
+was split over its two-cycle round and is not timed again yet (known issue 7);
 txsched, txdma and txoff of Dual have no figure yet (`doc/implementation.rst`, which names the design state of each run). No
 layout was run.
 
@@ -226,9 +227,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    Kbit, 51 against 58 with the placement halo) and have no write mask, so a single-port
    cache would mainly cut the macro count, at the cost of a read-merge-write schedule; not
    built. txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
-7. Timing: Dual rxbuf alone fails the 2.0 ns clock by 756 ps after fanout buffering (the
-   admission decision of both ports into the use counts in one cycle; to be split over its
-   two-cycle round). Dual txsched alone did not finish synthesis (still in cell mapping after
+7. Timing: Dual rxbuf alone failed the 2.0 ns clock by 756 ps after fanout buffering (from
+   port 0's status valid through both ports' admission into the pool use count in one
+   cycle). The admission is now split over its two-cycle round
+   (compares registered in the decide cycle, combined and charged in the apply cycle),
+   releases and returns are registered before the counts, and the status is registered in
+   each port writer (receive buffer page, "Admission" and "Latency and throughput"); Dual
+   and Compact rxbuf alone have not been synthesized again on this design. Dual txsched alone did not finish synthesis (still in cell mapping after
    1 hour 55 minutes, with its timing changes), and Dual txdma and txoff alone have no figure
    yet. The unit figures were taken on several states of the design: units changed since
    (RAM wrappers of 1,024 to 4,096 bits now in macros, whose read paths start about 218 ps
