@@ -229,13 +229,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    built. txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
 7. Timing: Dual rxbuf alone failed the 2.0 ns clock by 756 ps after fanout buffering (from
    port 0's status valid through both ports' admission into the pool use count in one
-   cycle). The admission is now split over its two-cycle round
-   (compares registered in the decide cycle, combined and charged in the apply cycle),
-   releases and returns are registered before the counts, and the status is registered in
-   each port writer (receive buffer page, "Admission" and "Latency and throughput"); Dual
-   and Compact rxbuf alone have not been synthesized again on this design. Dual txsched alone did not finish synthesis (still in cell mapping after
-   1 hour 55 minutes, with its timing changes), and Dual txdma and txoff alone have no figure
-   yet. The unit figures were taken on several states of the design: units changed since
+   cycle). The admission is now split over its two-cycle round (compares registered in the
+   decide cycle, combined and charged in the apply cycle), releases and returns are
+   registered before the counts, and the status is registered in each port writer (receive
+   buffer page, "Admission" and "Latency and throughput"); Dual and Compact rxbuf alone
+   have not been synthesized again on this design. Dual txsched alone did not finish
+   synthesis (still in cell mapping after 1 hour 55 minutes, with its timing changes), and
+   Dual txdma and txoff alone have no figure yet. The unit figures were taken on several states of the design: units changed since
    (RAM wrappers of 1,024 to 4,096 bits now in macros, whose read paths start about 218 ps
    after the clock instead of about 50; rxparse, rxdma with its write slot freed by the
    response in the same cycle, fm, rxbuf) are not timed again. The scheduler's timing changes
