@@ -183,8 +183,8 @@ Synthesis: Compact whole block (`make synth`, slow corner, before placement, ide
 (`make synth-units SYN_CFG=compact`) meets 2.0 ns (worst +140 ps after fanout buffering,
 txsched; port meets 3.2 ns), and of Dual alone regs, fm, qm, dfetch, rxparse, rxdma, port,
 axi, rxclass, stats (+46.8 ps) and cmpl (+272.7 ps with its tag lookup stage, -158.2 ps
-before it) meet 2.0 ns after fanout buffering; rxbuf failed by 756 ps before its admission
-was split over its two-cycle round and is not timed again yet (known issue 7);
+before it) meet 2.0 ns after fanout buffering; rxbuf fails by 373 ps with its admission
+split over its two-cycle round (756 ps before; known issue 7);
 txsched, txdma and txoff of Dual have no figure yet (`doc/implementation.rst`, which names the design state of each run). No
 layout was run.
 
@@ -232,10 +232,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    cycle). The admission is now split over its two-cycle round (compares registered in the
    decide cycle, combined and charged in the apply cycle), releases and returns are
    registered before the counts, and the status is registered in each port writer (receive
-   buffer page, "Admission" and "Latency and throughput"); Dual and Compact rxbuf alone
-   have not been synthesized again on this design. Dual txsched alone did not finish
-   synthesis (still in cell mapping after 1 hour 55 minutes, with its timing changes), and
-   Dual txdma and txoff alone have no figure yet. The unit figures were taken on several states of the design: units changed since
+   buffer page, "Admission" and "Latency and throughput"). With these, Dual rxbuf alone
+   (`make synth-units SYN_CFG=dual SYN_UNITS=rxbuf`) gives -638.9 ps as synthesized and
+   -372.7 ps after fanout buffering. No admission path is among the five worst endpoints
+   after buffering; all five run from a port writer's frame FIFO through the enqueue
+   engine's choice into the queue's non-empty lookup (-372.7 ps) and the shared-frame slot
+   counts (-318 to -347 ps); the enqueue engine is still to be split. Dual txsched alone
+   did not finish synthesis (still in cell mapping after 1 hour 55 minutes, with its timing
+   changes), and Dual txdma and txoff alone have no figure yet. The unit figures were taken
+   on several states of the design: units changed since
    (RAM wrappers of 1,024 to 4,096 bits now in macros, whose read paths start about 218 ps
    after the clock instead of about 50; rxparse, rxdma with its write slot freed by the
    response in the same cycle, fm, rxbuf) are not timed again. The scheduler's timing changes
