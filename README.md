@@ -243,7 +243,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    on several states of the design: units changed since
    (RAM wrappers of 1,024 to 4,096 bits now in macros, whose read paths start about 218 ps
    after the clock instead of about 50; rxparse, rxdma with its write slot freed by the
-   response in the same cycle, fm, rxbuf) are not timed again. The scheduler's timing changes
+   response in the same cycle, fm) are not timed again. The scheduler's timing changes
    (three-step token refill, look-ahead word choice, full grantable bitmap, registered work
    counts) are in; the tx_basic seed 2 stop seen with them was the host model cutting a
    packet into an empty last buffer (a zero-length descriptor stops the queue), now fixed.
