@@ -29,7 +29,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/result)
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-regmap lint-c test test-unit test-top \
-        perf elab formal coverage clean
+        perf elab formal coverage mutants clean
 all: lint test elab
 
 # ------------------------------------------------------------------------------ lint
@@ -165,6 +165,16 @@ coverage:
 	  [ -z "$$nodat" ] || { echo "runs without coverage data:"; echo "$$nodat"; rc=1; }; \
 	  if grep -h '^FAIL' $(BUILD)/cov/*/*/result; then rc=1; fi; \
 	  exit $$rc
+
+# ------------------------------------------------------------------------------ mutants
+# Planted one-line faults (dv/mutants/mutants.tsv), each applied to its own copy of the tree
+# under $(BUILD)/mutants and run against its named test, after a baseline run of every named
+# test on the unmutated tree. Fails on an error, an unwaived survivor or more than two
+# waivers (dv/mutants/run_mutants.sh). PYTHON needs scapy for the top-level TX recheck.
+MUT_JOBS ?= 2
+
+mutants:
+	@MUT_JOBS=$(MUT_JOBS) PYTHON=$(PYTHON) dv/mutants/run_mutants.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
