@@ -205,6 +205,10 @@ and moderation written from the host programming model. Checked:
   with the request's entry and the expected phase across several wraps (rings of 16-64
   entries); stale-epoch requests are never written; bursts never cross 4 KB; tags unique;
   outstanding within ``cmpl_wr_outst``; no partial strobe inside an entry;
+- W before AW: 300 completions with the model taking W beats before their AW (as an AXI4
+  subordinate may; the axi unit itself takes W only after the AW grant), AWREADY 20% of
+  cycles: every entry written once, in ring order, with its interrupts, and at least one W
+  beat taken before its AW;
 - combining with the write channel blocked for 200 cycles: 64 completions of four queues
   leave in at most 26 bursts on Dual (19 to 21 measured), 32 of two queues in at most 16 on
   Compact (9 to 12 measured);

@@ -190,6 +190,9 @@ one's-complement sum, parse rules written from this page and the interface speci
   outputs; every header record, data byte and status compared.
 - 400 back-to-back 64-byte frames (IPv4 TCP/UDP, IPv6 UDP), outputs ready: throughput, header
   before data, status within 16 cycles of the last beat.
+- 200 back-to-back 16-byte frames (runts of one beat, so one window per cycle on every
+  configuration), outputs ready: every header record and status compared, one frame per
+  cycle.
 
 Seeds 1 to 4 pass on both configurations. Five hand-made one-line faults were each caught:
 L4 checksum compare, second VLAN tag ignored, extension header length unit, runt bound, and

@@ -260,6 +260,12 @@ module tb_cmpl;
     int unsigned  aw_cycle;
   } burst_t;
 
+  typedef struct {
+    logic [DataW-1:0]   data;
+    logic [DataW/8-1:0] strb;
+    logic               last;
+  } w_beat_t;
+
   burst_t             aw_q               [$];
   burst_t             b_pend             [$];
   int unsigned        b_due              [$];
@@ -365,6 +371,44 @@ module tb_cmpl;
 
   int w_beat = 0;
 
+  // W beats taken before their AW (w_first), waiting for it.
+  bit w_first = 1'b0;
+  int unsigned n_w_early = 0;
+  w_beat_t w_early[$];
+
+  // One W beat of the oldest open AW: address, entries or MSI data, strobes, WLAST.
+  function automatic void take_w(logic [DataW-1:0] w_data, logic [DataW/8-1:0] w_strb,
+                                 logic w_last);
+    logic [63:0] ba;
+    ba = (aw_q[0].aw.addr & ~64'(BeatB - 1)) + 64'(w_beat * BeatB);
+    if (!aw_q[0].msi) begin
+      n_cmpl_beats++;
+      for (int e = 0; e < DataW / 128; e++) begin
+        if (w_strb[e*16+:16] == 16'hFFFF) begin
+          automatic int ent = entry_check(ba + 64'(e * 16), w_data[e*128+:128]);
+          if (ent >= 0) aw_q[0].ents.push_back(ent);
+        end else if (w_strb[e*16+:16] != 16'h0000) begin
+          fail("partial strobe inside a completion entry");
+        end
+      end
+    end else begin
+      if (w_strb != ((DataW / 8)'(4'hF) << (aw_q[0].aw.addr % BeatB)))
+        fail("MSI strobe does not match its address");
+      if (w_data[(aw_q[0].aw.addr%BeatB)*8+:32] != msi_data(
+          int'(aw_q[0].aw.func), int'((aw_q[0].aw.addr >> 2) % 16)
+        ))
+        fail("MSI data differs from the vector's");
+    end
+    if (w_last != (w_beat == aw_q[0].beats - 1)) fail("W last misplaced");
+    if (w_last) begin
+      b_due.push_back(b_due_of(aw_q[0]));
+      b_pend.push_back(aw_q.pop_front());
+      w_beat = 0;
+    end else begin
+      w_beat++;
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmpl_axi_aw_ready <= 1'b0;
@@ -392,38 +436,18 @@ module tb_cmpl;
         outst++;
         if (outst > Cfg.cmpl_wr_outst) fail("more writes outstanding than cmpl_wr_outst");
       end
+      // W beats taken before their AW (w_first) wait for it; then the beat in hand.
+      while (w_early.size() != 0 && aw_q.size() != 0) begin
+        take_w(w_early[0].data, w_early[0].strb, w_early[0].last);
+        void'(w_early.pop_front());
+      end
       if (cmpl_axi_w_valid && cmpl_axi_w_ready) begin
         if (aw_q.size() == 0) begin
-          fail("W beat before its AW");
+          if (!w_first) fail("W beat before its AW");
+          w_early.push_back('{cmpl_axi_w_data, cmpl_axi_w_strb, cmpl_axi_w_last});
+          n_w_early++;
         end else begin
-          logic [63:0] ba;
-          ba = (aw_q[0].aw.addr & ~64'(BeatB - 1)) + 64'(w_beat * BeatB);
-          if (!aw_q[0].msi) begin
-            n_cmpl_beats++;
-            for (int e = 0; e < DataW / 128; e++) begin
-              if (cmpl_axi_w_strb[e*16+:16] == 16'hFFFF) begin
-                automatic int ent = entry_check(ba + 64'(e * 16), cmpl_axi_w_data[e*128+:128]);
-                if (ent >= 0) aw_q[0].ents.push_back(ent);
-              end else if (cmpl_axi_w_strb[e*16+:16] != 16'h0000) begin
-                fail("partial strobe inside a completion entry");
-              end
-            end
-          end else begin
-            if (cmpl_axi_w_strb != ((DataW / 8)'(4'hF) << (aw_q[0].aw.addr % BeatB)))
-              fail("MSI strobe does not match its address");
-            if (cmpl_axi_w_data[(aw_q[0].aw.addr%BeatB)*8+:32] != msi_data(
-                int'(aw_q[0].aw.func), int'((aw_q[0].aw.addr >> 2) % 16)
-              ))
-              fail("MSI data differs from the vector's");
-          end
-          if (cmpl_axi_w_last != (w_beat == aw_q[0].beats - 1)) fail("W last misplaced");
-          if (cmpl_axi_w_last) begin
-            b_due.push_back(b_due_of(aw_q[0]));
-            b_pend.push_back(aw_q.pop_front());
-            w_beat = 0;
-          end else begin
-            w_beat++;
-          end
+          take_w(cmpl_axi_w_data, cmpl_axi_w_strb, cmpl_axi_w_last);
         end
       end
       // Write responses: any due one, out of order.
@@ -443,8 +467,9 @@ module tb_cmpl;
         end
       end
       cmpl_axi_aw_ready <= ($urandom_range(99) < aw_ready_pct);
-      // The axi unit sends a write burst only after its AW.
-      cmpl_axi_w_ready  <= ($urandom_range(99) < w_ready_pct) && (aw_q.size() != 0);
+      // The axi unit sends a write burst only after its AW; with w_first the model takes W
+      // beats before their AW, as an AXI4 subordinate may.
+      cmpl_axi_w_ready  <= ($urandom_range(99) < w_ready_pct) && (w_first || aw_q.size() != 0);
     end
   end
 

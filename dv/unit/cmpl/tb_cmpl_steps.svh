@@ -147,6 +147,35 @@ task automatic step_traffic();
   end
 endtask
 
+// W before AW: the model takes write data before the burst's AW, as an AXI4 subordinate may
+// (AW and W are separate valid/ready channels), so a burst's W often ends before its AW is
+// accepted; every entry must still be written once, in ring order, with its interrupts.
+task automatic step_w_first();
+  int ne0;
+  int n;
+  wait_quiet();
+  n            = 300;
+  ne0          = n_entries;
+  w_first      = 1'b1;
+  aw_ready_pct = 20;
+  w_ready_pct  = 100;
+  for (int i = 0; i < n; i++) begin
+    int qi;
+    qi = $urandom_range(qs.size() - 1);
+    if (qi == MASKED_Q || qi == TIMER_Q) qi = 0;
+    send_cmpl(qi);
+    if ($urandom_range(3) == 0) @(posedge clk);
+  end
+  wait_quiet();
+  check_msis("W before AW");
+  w_first      = 1'b0;
+  aw_ready_pct = 100;
+  $display("W before AW: %0d entries, %0d W beats taken before their AW", n_entries - ne0,
+           n_w_early);
+  if (n_entries - ne0 != n) fail("W before AW: entries missing or repeated");
+  if (n_w_early == 0) fail("W before AW: no W beat was taken before its AW");
+endtask
+
 // Write channel blocked: completions of a few queues wait in lines, which fill; once the
 // channel opens, whole lines leave as single bursts.
 task automatic step_combine();
@@ -722,6 +751,7 @@ initial begin
   repeat (2 * NumQ + 20) @(posedge clk);
   setup_queues();
   step_traffic();
+  step_w_first();
   step_combine();
   step_rearm();
   step_refire();

@@ -4,8 +4,9 @@
 //           computing to zero, odd lengths, runts, FCS errors, bad lengths, oversize) and
 //           compares the header records, the unchanged data and the status against
 //           rxparse_model_pkg's prediction; random input gaps and output back-pressure;
-//           back-to-back 64-byte frames at one beat per cycle with a throughput check;
-//           header-before-beat and status latency checks while the outputs are ready.
+//           back-to-back 64-byte and one-beat (16-byte) frames at one beat per cycle with
+//           throughput checks; header-before-beat and status latency checks while the
+//           outputs are ready.
 // Latency:  test only. Plusargs: +seed=N (default 1), +frames=N random frames (default 1500).
 // Handshakes: drives port_rxparse, consumes the three outputs.
 module tb_rxparse;
@@ -554,6 +555,32 @@ module tb_rxparse;
                t_last - t_first);
       if ((t_last - t_first) > (400 * ((64 + BeatBytes - 1) / BeatBytes)) + 4) begin
         fail("64-byte frames did not pass at one beat per cycle");
+      end
+    end
+
+    // 4. back-to-back one-beat frames (16-byte runts), outputs ready: one window per cycle,
+    // every frame's header record and status compared
+    begin
+      int n0;
+      n0      = exp_st.size();
+      t_first = -1;
+      for (int i = 0; i < 200; i++) begin
+        rx_frame_spec s;
+        s             = new();
+        s.seed        = 1000 + i;
+        s.l3          = K_NONE;
+        s.payload_len = 2;
+        s.pad_to      = 0;
+        if (t_first < 0) t_first = cycle;
+        if (build_frame(s).size() != 16) fail("one-beat frame is not 16 bytes");
+        send(s, "16-byte back-to-back");
+      end
+      t_last = cycle;
+      wait_drain();
+      $display("back-to-back: %0d frames of 16 bytes in %0d cycles", exp_st.size() - n0,
+               t_last - t_first);
+      if ((t_last - t_first) > (200 * ((16 + BeatBytes - 1) / BeatBytes)) + 4) begin
+        fail("16-byte frames did not pass at one beat per cycle");
       end
     end
 
