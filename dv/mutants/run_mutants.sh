@@ -110,13 +110,41 @@ run_test() {
   )
 }
 
+# run_eqy DIR CONFIG: equivalence of the mutated tree at DIR (gate: DIR/rtl) with the
+# unmutated one (gold: DIR/gold/rtl) by eqy with CONFIG, run from DIR. Prints "EQUIV <how>"
+# when every partition is proved, "NOTEQ <why>" when one is not, "ERROR <why>" otherwise.
+run_eqy() {
+  local dir=$1 cfg=$2 rc
+  (
+    cd "$dir" || exit 1
+    [ -f "$cfg" ] || { echo "ERROR no eqy configuration $cfg"; exit 0; }
+    mkdir -p gold build
+    cp -r "$OLDPWD/rtl" gold/
+    timeout "$limit" eqy -f -j 2 -d build/eqy "$cfg" > build/eqy.log 2>&1
+    rc=$?
+    if [ $rc -eq 124 ]; then
+      echo "ERROR eqy wall-clock time-out after $limit s"
+    elif grep -q 'Could not prove' build/eqy.log; then
+      echo "NOTEQ eqy: $(grep -m1 'Could not prove' build/eqy.log | cut -c1-100)"
+    elif [ $rc -eq 0 ] && grep -q 'Successfully proved designs equivalent' build/eqy.log; then
+      echo "EQUIV eqy: $(grep -c 'Proved equivalence of partition' build/eqy.log) partitions proved"
+    else
+      echo "ERROR eqy exit $rc (build/eqy.log)"
+    fi
+  )
+}
+
 # A top-level TX capture is rechecked with scapy: without it a passing run could not be
 # told from a failed recheck, so a missing scapy stops the run.
-if echo "$rows" | awk -F'\t' '{ print $6 }' | grep -q ' '; then
+if echo "$rows" | awk -F'\t' '$6 !~ /^eqy:/ { print $6 }' | grep -q ' '; then
   "$python" -c 'import scapy' 2> /dev/null || {
     echo "mutants: $python has no scapy (set PYTHON, as .ci/run does)"
     exit 1
   }
+fi
+
+if echo "$rows" | awk -F'\t' '{ print $6 }' | grep -q '^eqy:'; then
+  command -v eqy > /dev/null || { echo "mutants: eqy not found"; exit 1; }
 fi
 
 # run_row LINE: plant and run one row; writes OUT/<id>.verdict ("verdict<TAB>detail").
@@ -124,11 +152,13 @@ run_row() {
   local id draw file line kind test old new waiver dir cur indent base res
   IFS=$'\t' read -r id draw file line kind test old new waiver <<< "$1"
   dir=$out/$id
-  base=$(grep -F -x -- "$test" "$out/base/tests.txt" > /dev/null && \
-    grep -m1 -F -- "$test"$'\t' "$out/base/results.txt" | cut -f2)
-  if [ "${base%% *}" != PASS ]; then
-    printf 'error\tthe test fails unmutated: %s\n' "${base:-not run}" > "$out/$id.verdict"
-    return
+  if [ "${test#eqy:}" = "$test" ]; then
+    base=$(grep -F -x -- "$test" "$out/base/tests.txt" > /dev/null && \
+      grep -m1 -F -- "$test"$'\t' "$out/base/results.txt" | cut -f2)
+    if [ "${base%% *}" != PASS ]; then
+      printf 'error\tthe test fails unmutated: %s\n' "${base:-not run}" > "$out/$id.verdict"
+      return
+    fi
   fi
   copy_tree "$dir"
   cur=$(sed -n "${line}p" "$dir/$file")
@@ -144,9 +174,15 @@ run_row() {
     printf 'error\tthe new text leaves the file unchanged\n' > "$out/$id.verdict"
     return
   fi
-  res=$(run_test "$dir" "$test")
+  if [ "${test#eqy:}" != "$test" ]; then
+    res=$(run_eqy "$dir" "${test#eqy:}")
+  else
+    res=$(run_test "$dir" "$test")
+  fi
   case "$res" in
     PASS) printf 'survived\t%s\n' "the test passed" > "$out/$id.verdict" ;;
+    EQUIV*) printf 'equivalent\t%s\n' "${res#EQUIV }" > "$out/$id.verdict" ;;
+    NOTEQ*) printf 'survived\t%s\n' "${res#NOTEQ }" > "$out/$id.verdict" ;;
     FAIL*) printf 'killed\t%s\n' "${res#FAIL }" > "$out/$id.verdict" ;;
     *) printf 'error\t%s\n' "${res#ERROR }" > "$out/$id.verdict" ;;
   esac
@@ -155,14 +191,14 @@ run_row() {
 run_base() {
   printf '%s\t%s\n' "$1" "$(run_test "$out/base" "$1")" >> "$out/base/results.txt"
 }
-export -f run_test run_row run_base copy_tree
+export -f run_test run_eqy run_row run_base copy_tree
 export out limit python
 
 # Baseline: every named test on the unmutated tree.
 echo "mutants: baseline runs on the unmutated tree ($out/base)"
 copy_tree "$out/base"
 # Top-level tests first: their builds are the longest.
-echo "$rows" | awk -F'\t' '{ print $6 }' | sort -u | awk '{ print (NF > 1 ? 0 : 1) "\t" $0 }' \
+echo "$rows" | awk -F'\t' '$6 !~ /^eqy:/ { print $6 }' | sort -u | awk '{ print (NF > 1 ? 0 : 1) "\t" $0 }' \
   | sort -s -k1,1n | cut -f2- > "$out/base/tests.txt"
 : > "$out/base/results.txt"
 tr '\n' '\0' < "$out/base/tests.txt" | xargs -0 -P "$jobs" -I{} bash -c 'run_base "$1"' _ {}
@@ -197,8 +233,9 @@ cat "$out/summary.txt"
 nk=$(awk 'NR > 1 && $4 == "killed"' "$out/summary.txt" | wc -l)
 ns=$(awk 'NR > 1 && $4 == "survived"' "$out/summary.txt" | wc -l)
 nw=$(awk 'NR > 1 && $4 == "waived"' "$out/summary.txt" | wc -l)
+nq=$(awk 'NR > 1 && $4 == "equivalent"' "$out/summary.txt" | wc -l)
 ne=$(awk 'NR > 1 && $4 == "error"' "$out/summary.txt" | wc -l)
-echo "mutants: $nk killed, $ns survived, $nw waived, $ne errors of $(echo "$rows" | wc -l)" \
+echo "mutants: $nk killed, $nq proved equivalent, $ns survived, $nw waived, $ne errors of $(echo "$rows" | wc -l)" \
   "($nwaive waivers in the table, at most 2)" | tee -a "$out/summary.txt"
 [ "$ns" -eq 0 ] && [ "$ne" -eq 0 ] && [ "$nwaive" -le 2 ] || fail=1
 if [ -n "$ids" ]; then
