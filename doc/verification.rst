@@ -1164,3 +1164,119 @@ malformed, source denied and TSO header bad (the TSO and source-check runs stop 
 manager's checker) was never hit. The merging over instances and configurations and the
 absence of points on continuous assignments make the line and branch figures an upper
 bound of what a per-instance or expression measure would give.
+
+Mutation testing
+----------------
+
+``make mutants`` (``dv/mutants/run_mutants.sh``) measures the tests with 30 planted one-line
+faults. They are deliberate test bugs, each applied only to its own copy of the tree
+(``build/mutants/<id>``), never to the product. The table ``dv/mutants/mutants.tsv`` holds,
+per fault, the file and line, the old text exactly, the new text, the kind (control or
+data), the test that must catch it and, for a waived one, the reason.
+
+How the lines were drawn, once: ``dv/mutants/candidates.py`` lists the logic lines of
+``rtl/**/*.sv`` (left out: checkers, bind files, the configuration, register-map and RAM
+macro packages, macro models, comments, blank lines, declarations, module port lists,
+instance connections, loop headers, generate conditions and elaboration-time parameter
+checks); ``dv/mutants/draw.sh`` shuffles the list with ``shuf --random-source`` fed by a
+fixed string, so the draw is repeated from the repository alone (the table's header names
+the revision, the candidate count, 6,584, and the list's SHA-256). Lines were taken in draw
+order, skipping a line whose unit already had two faults, a line of a kind that already had
+fifteen, a reset branch condition (``if (!rst_n)``: a fault there stops the whole block) and
+a clock or reset alias; the thirtieth was draw 295. ``dv/mutants/draw_log.txt`` lists every
+drawn line with what became of it. The 30 faults cover all 17 units (two each, one in port,
+csum, regs and axi), 15 control and 15 data.
+
+The run: first a baseline, every test named by the table on an unmutated copy (a test that
+fails unmutated measures nothing; its rows are errors). Then per row: copy ``rtl``, ``dv``,
+``lint``, ``sw``, ``syn`` and the Makefile, check that the line reads the old text
+(indentation aside), replace it, build and run the test in the copy (unit tests as in the
+Makefile; a top-level line as ``dv/run_top.sh`` does, random initial state and the scapy
+recheck of the TX capture included). Verdicts: killed (``$fatal``, a failed check or
+assertion, the testbench's cycle watchdog, a failed recheck), survived (passed), or error
+(old text not found, build failure, the wall-clock limit ``MUT_TIME_LIMIT``, 1,800 s: no
+kill). A row whose test is ``eqy:<configuration>`` is a survivor proved equivalent: the run
+puts the unmutated RTL in ``gold/rtl`` of the copy and runs eqy there; equivalent only when
+every partition is proved. The target fails on an error, on an unwaived survivor, or on more
+than two waivers in the table. At most ``MUT_JOBS`` (default 2) rows run at once, each
+Verilator build with ``-j 2``; ``MUT_IDS`` runs some rows only (a partial run, which exits 2
+and is never a verdict). A summary (id, unit, kind, verdict, test) ends the run and is kept
+in ``build/mutants/summary.txt``.
+
+Equivalence proofs of survivors (``dv/mutants/eqy``): M06 (a default of a decode variable
+that every path assigns before reading it) is proved by eqy's SAT strategy on
+``ebt_stats_regs`` in the Compact configuration (wrapper ``ebt_stats_regs_c1.sv``; 2,540
+partitions, about 7 minutes). M19 (the reset value of the head of the RAM FIFO's two-entry
+output stage, which is only ever addressed relative to that head) changes a reset value, so
+the FIFO's state cannot be paired by name: the harness ``ebt_fifo_ob2_fv.sv`` (4-bit words,
+Depth 4) resets the FIFO in the first cycle and at any time after, registers what its ports
+show (the word only while ``out_valid``), and eqy's sby strategy proves the whole harness
+as one partition with ``abc pdr`` (unbounded). Both configurations were checked to fail on a
+real difference, in a copy outside the project: the port-drop owner check of
+``ebt_stats_regs`` inverted (eqy: partitions ``dec_lat`` and ``dec_rdata`` not equivalent)
+and the output stage's write slot taken as the head (``obs_q`` not equivalent).
+
+Waivers (two, the most allowed): M01, the reset value of the transmit scheduler's refill
+walk (a walk right after reset adds nothing while every rate and burst holds its reset value
+of zero; it shows only if TXS_RATE and TXS_BURST are both written within NumFunc + 2 cycles
+of reset release, so it is not equivalent and no proof applies), and M04, the default of the
+transmit offload's job record (the two fields it leaves at the default are rewritten or
+replaced before ebt_txoff reads them, but in datapath registers without reset, which eqy's
+paired-state partitions cannot take, and the unit is too large for a reset-based PDR
+miter). The table gives each reason in full.
+
+Tests added for survivors: M12 (the completion writer's "W done" flag never set) survived
+``cmpl_compact``, whose memory model took W beats only after their AW, as the axi unit
+does; the unit test now has a step in which the model takes W beats before their AW, as an
+AXI4 subordinate may (300 completions, AWREADY 20% of cycles; 208 W beats taken early on
+Compact, 99 on Dual), and the fault then stops the test with wrong entries and a misplaced
+WLAST. The unmutated design passes the new step on both configurations. The receive parser's
+unit test also gained 200 back-to-back one-beat (16-byte) frames, one window per cycle on
+every configuration (passes on both; M21 was already caught by the directed frames).
+
+Results (``make mutants``, 19 December 2026, on the shared 8-core host, load 15 to 25). The
+first run took the whole table as committed before the survivors were handled; the rows
+whose test or proof changed afterwards (M06, M12, M14, M19) were run again with ``MUT_IDS``
+in a copy of the final tree, with the baseline of ``cmpl_compact``. Every baseline passed.
+M21 and M22 ran with the receive parser's test as committed (the one-beat frames included),
+whose first-run baseline predates them; that test passes unmutated on both configurations.
+
+==== ======= ======= ========== =======================================================
+id   unit    kind    verdict    test (how it failed)
+==== ======= ======= ========== =======================================================
+M01  txsched control waived     txsched_compact passed (reason in the table)
+M02  stats   control killed     stats_compact: interleaved 64-bit reads wrong
+M03  qm      control killed     qm_compact: cycle watchdog
+M04  txoff   data    waived     txoff_compact passed (reason in the table)
+M05  rxbuf   data    killed     rxbuf_compact: frame flags differ
+M06  stats   control equivalent eqy M06 (stats_compact passed)
+M07  rxclass data    killed     rxclass_compact: classification errors
+M08  qm      data    killed     qm_compact: errors
+M09  txdma   control killed     txdma_compact: flush flag of a job differs
+M10  txdma   data    killed     txdma_compact: error flag missing on a job
+M11  rxclass control killed     rxclass_compact: classification errors
+M12  cmpl    control killed     cmpl_compact (new W-before-AW step): wrong entries
+M13  txoff   data    killed     txoff_compact: frame at the port of the wrong length
+M14  cmpl    control killed     cmpl_compact: errors
+M15  fm      data    killed     regs_fm_flr_compact: FN_FLR timeout bit missing
+M16  rxbuf   control killed     rxbuf_compact: completion for an unknown frame
+M17  txsched control killed     txsched_compact: large-send checker assertion
+M18  rxdma   control killed     rx_basic Compact seed 1: cycle watchdog
+M19  common  control equivalent eqy M19 (common_fifo passed)
+M20  port    data    killed     port_compact: partial keep before the last beat
+M21  rxparse control killed     rxparse_compact: header and status mismatches, watchdog
+M22  rxparse data    killed     rxparse_compact: errors
+M23  common  control killed     common_fifo: FIFO property assertion
+M24  dfetch  control killed     dfetch_compact: TX availability after a disable
+M25  dfetch  data    killed     dfetch_compact: queue error cause 0
+M26  csum    data    killed     csum: incremental update of the worked example wrong
+M27  rxdma   data    killed     rx_basic Compact seed 1: scoreboard error
+M28  fm      data    killed     regs_fm_compact: read value differs
+M29  regs    data    killed     regs_compact: read data or response differs
+M30  axi     data    killed     axi_compact: AW request check
+==== ======= ======= ========== =======================================================
+
+In all: 26 killed, 2 proved equivalent, 2 waived, no error. Every fault of the first run was
+caught except M01, M04, M06, M12 and M19 (25 of 30). Run time: the first run about 2 h 30
+min (the baseline alone 50 minutes; a unit build takes 3 to 10 minutes on the loaded host,
+the Compact top-level build about 10), the second 30 minutes.

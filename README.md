@@ -155,6 +155,11 @@ and Python 3.
   outstanding counts (not yet part of CI; needs SymbiYosys and ABC).
 - `make coverage`: line, branch and covergroup coverage of the unit and top-level tests,
   report per unit against the 90% target (not yet part of CI).
+- `make mutants`: the 30 planted one-line faults of `dv/mutants/mutants.tsv`, each applied to
+  its own copy of the tree under `build/mutants` and run against its named test (or eqy
+  proof) after a baseline run of every named test; fails on an error, an unwaived survivor or
+  more than two waivers (not yet part of CI; `MUT_JOBS`, default 2; needs eqy and, for the
+  top-level rows, `PYTHON` with scapy).
 
 File lists: `rtl/ebt_nic.f` (everything, in compile order); `python3 syn/flist.py rtl/ebt_nic.f
 --no-sva` gives the synthesis list without checker and bind files.
@@ -292,9 +297,18 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     lines 92.7%, branches 92.1% in total, but csum, fm, port, qm, rxclass, stats and txoff are
     below 90%, and 14 of 87 test-plan cover bins were never hit. The full target takes over an
     hour on a loaded host; runs that stop with `$fatal` write no coverage data. Coverage,
-    formal and mutation runs are not yet in CI, and `make mutants` does not exist yet.
+    formal and mutation runs are not yet in CI.
 22. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
 23. CI (`.ci/run`) takes about 24 minutes on 8 cores, over the 10-minute aim: the Dual
     testbench build and the long runs (perf_rx on Dual, tx_rate, perf_tx) dominate.
+24. Mutation testing (`make mutants`, verification page, "Mutation testing"): of the 30
+    planted faults 26 are caught by their tests, 2 are proved equivalent by eqy (M06, M19) and
+    2 are waived, the most allowed: M01 (the scheduler's refill walk started by reset, visible
+    only if a rate and burst are written within NumFunc + 2 cycles of reset) and M04 (a
+    default of txoff's job record that is rewritten before use, equivalent but not provable
+    with eqy's paired state). The whole target took about 2.5 hours on the loaded host, the
+    baseline of 18 tests alone 50 minutes. The table's line numbers are those of the RTL it
+    was drawn on: an edit of a listed line or above it makes that row an error until the row
+    is updated.
