@@ -528,32 +528,62 @@ netlist after ``repair_design -pre_placement`` with a fanout limit of 16 (OpenRO
 models, no placement), which builds the buffer trees the flow builds after placement; the
 second figure is the one that says whether the logic depth fits the 2.0 ns period.
 
-These runs were made on an earlier state of the design: the function manager, queue manager and register unit before the
-function-level reset sequence, the others before the large-send and receive-error changes;
-the figures of the changed units are therefore to be measured again.
+The column "state" says which design a row was measured on: "now" is this version's RTL of
+the unit (the unit unchanged since its run), "earlier" an earlier state whose changes to the
+unit are listed below the table; those rows are to be measured again.
 
-========= ========= ========== ======= ====== ======= =========== =========================
-unit      WNS ps    WNS ps     cells   flops  macros  area um2    worst path after
-          synth.    buffered                                      buffering
-========= ========= ========== ======= ====== ======= =========== =========================
-regs      +1,106.8  +1,106.8     4,606    536       0        580  register read mux
-fm        +961.1    +961.1      49,784  7,643       1      9,854
-qm        +586.7    +586.7      56,805  8,601      27     32,593
-dfetch    -11,484.0 +250.9      94,740 10,791     448    135,458  state read to desc ready
-rxparse   +564.7    +703.3      88,038 18,759      22     14,985  IPv6 extension walk
-rxdma     -623.5    see below  130,397 17,224      56     23,538
-port      +553.9    +1,080.1    11,484  2,498      23      5,057
-axi       +817.3    +817.3      39,964  6,376       0      5,330
-rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671
-txsched   not       not        -       -      -       -           cell mapping unfinished
-          finished  finished                                      (see below)
-cmpl      -311.9    -158.2     123,007 19,583      68     36,031  tag compare to bank waddr
-cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  register request to MSI
-                                                                  vector RAM enable
-stats     +122.9    +46.8      179,378 28,943      77      44,899
-rxbuf     -946.6    -756.1     185,874 24,505     180     227,736  status valid to admission
-                                                                  to pool use count
-========= ========= ========== ======= ====== ======= =========== =========================
+========= ========= ========== ======= ====== ======= =========== ======= ====================
+unit      WNS ps    WNS ps     cells   flops  macros  area um2    state   worst path after
+          synth.    buffered                                              buffering
+========= ========= ========== ======= ====== ======= =========== ======= ====================
+regs      +1,106.8  +1,106.8     4,606    536       0        580  earlier register read mux
+fm        +963.0    +874.6      60,351  8,482       1     11,022  now     MSI error arbiter to
+                                                                          error event register
+qm        +586.7    +586.7      56,805  8,601      27     32,593  earlier
+dfetch    -11,484.0 +250.9      94,740 10,791     448    135,458  earlier state read to desc
+                                                                          ready
+txsched   -195.7    -221.1     236,965 19,600      10     30,500  now     credit count to DWRR
+                                                                          decision to stage A
+txdma     -281.5    +326.8     255,939 39,815      72     53,610  now     cutter state to
+                                                                          context RAM address
+txoff     +154.2    +26.9      195,076 23,666      16     48,176  now     keep input to source
+                                                                          check request output
+rxparse   +468.8    +519.7      66,112 14,079      25     12,043  now     L4 stage s4 to s5
+rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671  earlier
+rxbuf     -638.9    -372.7     190,365 25,251     180    228,521  now     frame FIFO read
+                                                                          pointer to enqueue
+                                                                          engine
+rxdma     -666.6    -221.0     141,812 17,284      56     24,637  earlier function table input
+                                                                          to search start
+cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  earlier register request to
+                                                                          MSI vector RAM
+stats     +122.9    +46.8      179,378 28,943      77     44,899  earlier
+axi       +817.3    +817.3      39,964  6,376       0      5,330  earlier
+port      +553.9    +1,080.1    11,484  2,498      23      5,057  earlier
+========= ========= ========== ======= ====== ======= =========== ======= ====================
+
+Every row: ``make synth-units SYN_CFG=dual SYN_UNITS=<unit>``. txsched is the exception: its
+flattened mapping did not finish in two hours (six read ports over three 1,024-entry flop
+tables, 172,000 multiplexers), and even with those tables in RAMs (this version) the figure
+comes from ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``
+(module-by-module mapping, the same clock and port delays), whose netlist the target's own
+report cannot read (cells, flops and area from the flow's ``synth_stat.txt``); its two
+fix attempts took it from -384.6 to -221.1 ps after buffering, and the remaining path runs
+from the function table and the context credit count through the DWRR decision and the
+64-way range and last-queue multiplexers into stage A (scheduler page, "Timing and size").
+rxbuf went from -756.1 to -372.7 ps with the admission decision split over its round and
+the status input registered; the five worst endpoints are now in the enqueue engine (frame
+FIFO head, port arbitration, replica destination, queue lookup, interlock), not yet split.
+rxdma's row is the design before the function ranges were registered (the function table
+input through the arbiter's grant and the range multiplexers to the search start); with
+them the path no longer exists, and the unit was not timed again before this version was
+landed. txdma's and txoff's rows are their first figures; txoff's worst path runs through
+the unit from an input to an output, which in the whole block ends at the source check
+table's read enable and has not been timed there.
+
+Earlier states: regs, qm, dfetch, rxclass, axi and port before the function-level reset
+sequence and the large-send and receive-error changes; cmpl wl and stats as described below.
+The cmpl row without its tag lookup stage (-311.9 / -158.2 ps) is in the text below.
 
 The first cmpl row and the stats row were measured with ``make synth-units SYN_CFG=dual
 SYN_UNITS="cmpl stats rxbuf txdma txoff txsched"`` on the design before the RAM mapping's
@@ -618,9 +648,11 @@ port (``ebt_ram_1r1w``, 512 bits x 64 rows on Dual, 128 x 16 on Compact) and the
 Units of Single-25G Compact alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-units SYN_CFG=compact`` on the same earlier state as the cmpl and stats rows
-above (before the RAM mapping's area rule and the other changes listed there); the scheduler
-row is before its timing changes (with them: the table above). Both figures at the slow
+``make synth-units SYN_CFG=compact``. The txsched, txdma, txoff and rxbuf rows are this
+version's RTL of those units (txsched with its count and table RAMs, txdma after the split
+of its job unit, rxbuf with the admission split); the others were measured on the same
+earlier state as the cmpl and stats rows above (before the RAM mapping's area rule and the
+other changes listed there). Both figures at the slow
 corner, ideal clocks, as for Dual; every unit meets the 2.0 ns core clock, and port meets the
 3.2 ns port clock.
 
@@ -632,12 +664,12 @@ regs      +1,083.0  +1,042.1     4,521    512       0        568
 fm        +1,035.8  +959.4      22,670  4,782       0      3,500
 qm        +688.9    +596.5      43,525  7,801       5      6,432
 dfetch    +563.3    +383.9      84,154 14,886       2     12,018
-txsched   +280.5    +140.1      15,360  1,253       0      1,860
-txdma     +691.9    +663.5      59,770 10,772       8     10,464
-txoff     +412.0    +386.3     162,237 17,977       8     22,381
+txsched   +551.1    +443.3      18,093  1,757       0      2,248
+txdma     +780.0    +653.8      45,802  8,139      10      8,692
+txoff     +333.8    +282.3     152,217 15,801      11     21,095
 rxparse   +854.2    +756.9      67,236 14,592      13     11,126
 rxclass   +852.7    +817.7      57,902  8,310       0      8,132
-rxbuf     +476.8    +415.4      44,504  8,115      12     13,856
+rxbuf     +591.9    +580.2      23,263  4,203      16     12,064
 rxdma     +583.2    +611.7      44,044  8,371       0      6,148
 cmpl      +625.9    +585.9      64,357 12,554       4      9,430
 stats     +297.4    +233.3      77,117 13,973       0     10,771
@@ -648,8 +680,26 @@ port      +662.3    +1,100.0    15,011  2,797       3      2,887
 Compact, whole block
 ~~~~~~~~~~~~~~~~~~~~
 
+``make synth SYN_CFG=compact SYN_THREADS=2`` on the design of the previous version with the
+one-clock RAM wrapper already built on the two-clock one (the RAM mapping area rule and the
+receive parser's window change in; before the scheduler's RAMs, the transmit DMA split, the
+admission split and the other changes of this version):
 
-Measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
+=============================== =================================================================
+cells                           595,574 (95,279 flops, 82 macros), as synthesized
+area                            99,503 um2 (macros 19,207 um2)
+worst setup slack ``core_clk``  -32.5 ps as synthesized, -253.9 ps after fanout buffering (TNS
+                                -1,126.8 ps): the 64-bit port drop counter of the statistics unit
+                                incremented in one cycle
+worst setup slack ``port_clk0`` +2,031.3 ps as synthesized, +2,008.3 ps after buffering
+=============================== =================================================================
+
+The drop counter's increment now forms its high half's increment beside the low half's and
+picks it by the low half's carry (carry select: half the chain); the whole block was not
+synthesized again with it. The flow's synthesis step took about 1 hour 30 minutes on a
+shared host.
+
+The older runs: measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
 slow corner, ideal clocks and no wire load before placement). The first table is the run
 after the port FIFOs moved to ``ebt_ram_1r1w_2c``; everything after it (the failed memory
 check, the run with the limit raised, the worst paths and the flops by unit) predates that
