@@ -696,7 +696,7 @@ worst setup slack ``port_clk0`` +2,031.3 ps as synthesized, +2,008.3 ps after bu
 
 The drop counter's increment now forms its high half's increment beside the low half's and
 picks it by the low half's carry (carry select: half the chain); the whole block was not
-synthesized again with it. The flow's synthesis step took about 1 hour 30 minutes on a
+synthesized again with it. The flow's synthesis step took about 1 hour 45 minutes on a
 shared host.
 
 The older runs: measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
