@@ -72,9 +72,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement (pnr only).
+# 2 um of keep-out around each macro for its pin escape and power straps; the halo the RAM
+# mapping's area cost counts.
 export MACRO_PLACE_HALO = 2 2
+# Core area from the cell area: 35% leaves room for the buffers and resizing of timing and
+# hold repair and for routing on M2 to M7 (the kit routes no signal on M1). Not tuned: the
+# first layouts' value, kept while their routes show no global-route overflow.
 export CORE_UTILIZATION = 35
+# Target density of global placement, above the core utilisation (the placer needs that)
+# with room for the cells repair adds; below the platform's 0.60. Not tuned either.
 export PLACE_DENSITY = 0.55
+# Left at the flow's defaults: HOLD_SLACK_MARGIN and SETUP_SLACK_MARGIN 0 (repair to zero
+# slack, no over- or under-fix), TNS_END_PERCENT 100 (every violating endpoint repaired),
+# incremental repair after global route and the timing repair of clock tree synthesis on.
 
 # Yosys's cell mapper stalls with a long TMPDIR.
 export TMPDIR = /tmp

@@ -134,7 +134,7 @@ if {$ebt_whole} {
     set_false_path -hold -from [get_clocks port_clk0] -to [get_clocks core_clk]
   }
   # Inputs and outputs: MAC-side ports of the port unit on its port clock, all others on
-  # the core clock. Clock and reset pins are excluded.
+  # the core clock. Clock pins are excluded, reset pins are constrained below.
   foreach port [all_inputs] {
     set name [get_name $port]
     if {$name eq "core_clk" || $name eq "port_clk" || [string match *rst_n* $name]} {
@@ -153,8 +153,15 @@ if {$ebt_whole} {
       set_output_delay -clock core_clk $core_io_delay $port
     }
   }
-  # Resets are asynchronous and only reach ebt_rst_sync cells or reset pins (as above).
+  # Resets: timed like any input of their domain (port_rst_n of the port unit on the port
+  # clock), then excluded, as for the whole block: they are asynchronous and only reach
+  # ebt_rst_sync cells or reset pins.
   foreach port [get_ports -quiet *rst_n*] {
+    if {[string match port_* [get_name $port]]} {
+      set_input_delay -clock port_clk0 $port_io_delay $port
+    } else {
+      set_input_delay -clock core_clk $core_io_delay $port
+    }
     set_false_path -from $port
   }
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
