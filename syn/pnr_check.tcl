@@ -158,7 +158,7 @@ set macros 0
 set cell_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {$master in $physical_only} {
+  if {[$master getName] in $physical_only} {
     continue
   }
   incr cells
