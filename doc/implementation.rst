@@ -16,6 +16,7 @@ file                             content
 ``syn/ebt_nic.sdc``              timing constraints, both configurations
 ``syn/Makefile.inc``             targets ``synth``, ``pnr`` and ``test-ram-asap7``
 ``syn/report_synth.tcl``         OpenSTA report of the synthesized netlist
+``syn/pnr_check.tcl``            sign-off check of one laid-out unit (``make pnr``)
 ``syn/ram_asap7.f``              synthesis versions of ``ebt_ram_1rw``, ``ebt_ram_1r1w``,
                                  ``ebt_ram_1r1w_2c``
 ``syn/ram_asap7_models.f``       simulation models of the kit's macros
@@ -33,8 +34,8 @@ Flow
 ``SYNTH_ARGS = -noabc``, flattened) in ``$(BUILD)/syn/<cfg>``, then OpenSTA on the netlist at
 the slow corner (``syn/report_synth.tcl``): worst setup slack per clock, the five worst
 setup paths, cell, flop and macro counts and area, written to ``synth_report.txt``.
-``make pnr`` runs the whole flow to the final report (floorplan, macro placement, placement,
-clock tree, global and detailed route, ``finish``); it is not part of CI.
+``make pnr`` lays the units out one by one, floorplan to ``finish``, and checks each
+(Layout, below); it is not part of CI.
 
 ``SYN_CFG`` selects the configuration (``compact``, the default, or ``dual``),
 ``SYN_THREADS`` the flow's thread count (default 4) and ``SYN_FLOW_ARGS`` extra flow
@@ -77,7 +78,7 @@ Settings in ``syn/config.mk``:
    * - ``MACRO_PLACE_HALO = 2 2``
      - 2 um around each macro (also the halo the mapping's cost uses)
    * - ``CORE_UTILIZATION = 35``, ``PLACE_DENSITY = 0.55``
-     - starting point for a first layout (not yet run)
+     - layout settings, see Layout below
    * - ``TMPDIR = /tmp``
      - Yosys's cell mapper stalls with a long temporary folder name
    * - ``SYNTH_MEMORY_MAX_BITS``
@@ -732,8 +733,115 @@ regs 472. Flop arrays of 4,096 bits or less (wrappers kept in flops and flop FIF
 86,730 of the 131,128 flops; with their read multiplexers they are most of the cells.
 
 At 779,638 cells the Compact configuration is far past the 40,000 cells up to which the
-whole block goes through layout; ``make pnr`` would have to run unit by unit, which needs a
-synthesis top per unit (not written yet).
+whole block goes through layout, so ``make pnr`` runs unit by unit (Layout, below).
+
+Layout
+------
+
+The requirements ("Verification and sign-off") take the smallest shipped configuration
+through the stock flow whole or, past 40,000 cells, unit by unit from one configuration and
+SDC. Single-25G Compact synthesizes whole to about 677,000 cells (Compact, whole block,
+above), so ``make pnr`` lays it out unit by unit:
+
+``make pnr SYN_CFG=compact [PNR_UNITS="regs axi"] [SYN_THREADS=2]``
+
+- ``PNR_UNITS`` (default: every unit of ``SYN_UNITS``) are run one after the other, each in
+  the ``SYN_UNIT`` mode of ``syn/config.mk``: the unit is the top, with the configuration's
+  parameter set, the same settings and the same ``syn/ebt_nic.sdc`` (its unit branch: every
+  data port has an input or output delay of 20% of its clock's period, MAC-side ports of the
+  port unit on the port clock). The port unit is taken once, as port 0. Each unit runs in
+  ``$(BUILD)/syn/compact_<unit>``, its log in ``$(BUILD)/syn/pnr_compact_<unit>.log``.
+- Per unit the target runs the flow to ``finish`` (synthesis, floorplan, macro placement,
+  placement, clock tree, global and detailed route, fill, final report with OpenRCX
+  extraction), then ``syn/pnr_check.tcl`` through the flow's own ``run`` target (OpenROAD
+  with the flow's environment, log ``7_pnr_check.log`` in the unit's log folder).
+- The check reads ``6_final.odb``, ``6_final.sdc`` and the extracted ``6_final.spef`` with the
+  Liberty files of both corners and propagated clocks, and fails the unit unless:
+
+  - every signal net of two or more pins has a wire (no unrouted net), and OpenROAD's
+    ``design_is_routed`` agrees;
+  - the detailed router's final DRC report (``5_route_drc.rpt``) holds no violation and the
+    router's log gives the same count (zero) after its last iteration;
+  - ``check_setup`` finds no port without an input or output delay, no unclocked register,
+    no unconstrained endpoint and no combinational loop;
+  - setup WNS >= 0 at the slow corner (WC) and hold WNS >= 0 at the fast corner (BC) for
+    ``core_clk`` (2.0 ns) and, in the port unit, ``port_clk0`` (3.2 ns), and over all path
+    groups (the crossings' maximum delays and the recovery and removal checks of the reset
+    trees included).
+
+  A missing file, clock or count fails the unit as well. The target fails when any unit
+  fails, after the others have run.
+- The summary, one row per unit, is ``$(BUILD)/syn/pnr_compact.txt``: cells and macros
+  (without fill, tap and other physical-only cells), cell area, die area, utilisation of the
+  core, setup WNS at WC and hold WNS at BC per clock (ps), DRC count, unrouted nets, result,
+  run time in minutes.
+
+Layout settings (``syn/config.mk``; the clock periods and the SDC are those of synthesis, no
+exception was added for layout):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - setting
+     - reason
+   * - ``CORE_UTILIZATION = 35``
+     - core area from the cell area: room for the buffers and resizing of timing and hold
+       repair and for routing on M2 to M7 (the kit routes no signal on M1); not tuned, kept
+       while the global route shows no overflow (regs: 13.7% of the routing resource used,
+       no overflow on any layer)
+   * - ``PLACE_DENSITY = 0.55``
+     - global placement's target density, above the core utilisation (which the placer
+       requires) with room for the cells repair adds, below the platform's 0.60; not tuned
+   * - ``MACRO_PLACE_HALO = 2 2``
+     - 2 um keep-out around each macro for its pin escape and power straps (the halo the RAM
+       mapping's area cost counts)
+   * - ``HOLD_SLACK_MARGIN``, ``SETUP_SLACK_MARGIN``, ``TNS_END_PERCENT``,
+       ``SKIP_INCREMENTAL_REPAIR``, ``SKIP_CTS_REPAIR_TIMING``
+     - left at the flow's defaults: repair to zero slack at every corner (the logs show
+       ``repair_timing -setup_margin 0 -hold_margin 0 -repair_tns 100`` after the clock tree
+       and after global route), every violating endpoint repaired, incremental repair after
+       global route on
+   * - pin placement
+     - the flow's ``place_pins`` on M4 and M5 around the unit's boundary (a unit alone has no
+       neighbours to place its pins towards)
+
+In the unit branch of ``syn/ebt_nic.sdc`` the reset inputs carry an input delay of their
+domain before their false path, as in the whole-block branch, so that every port of a unit
+has a delay (``check_setup -no_input_delay`` flagged ``core_rst_n`` of regs otherwise).
+
+Layout results, Single-25G Compact
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+regs, laid out with the flow to ``finish`` on this version's RTL with two threads
+(``make pnr SYN_CFG=compact`` with ``SYN_UNIT=regs SYN_THREADS=2``, in the form the target
+had before the check was added, that is the flow's ``finish`` alone), then
+``syn/pnr_check.tcl`` through the flow's ``run`` target on the result. That layout was made
+with the SDC before the reset ports got their input delay: the check failed it on that
+alone (``check_setup``: "1 input port missing set_input_delay: core_rst_n"; every other
+check passed). The same check on the same layout with that one input delay added to a copy
+of its final SDC passed; the figures are those of both runs (the delay of a false-path
+reset input changes no slack). The unit has not been laid out again with the corrected SDC,
+so ``make pnr`` on regs is not yet a pass.
+
+================================ ============================================================
+cells                            4,891 (no macro; fill and tap cells left out), 602.2 um2
+die, core                        1,794.7 um2 (42.4 um square), core 1,622.8 um2
+utilisation of the core          37.1% (the flow's own report, tap cells counted: 38%)
+boundary pins                    856 (the global router's terminal count)
+global route                     13.7% of the routing resource used, no overflow on any layer
+detailed route                   violations after each iteration 1,404, 290, 224, 4, 0;
+                                 0 in the final DRC report; 0 unrouted nets
+setup WNS at WC, ``core_clk``    +920.1 ps (TNS 0): input ``sav_regs_rsp_valid`` to a read
+                                 data register
+hold WNS at BC, ``core_clk``     +37.7 ps (TNS 0): a flop's own feedback path
+run time                         61 minutes (50 of them the detailed route), peak memory
+                                 2.3 GB, on a shared machine with a load of about 20
+================================ ============================================================
+
+Units not laid out: axi was started after regs (``make pnr SYN_CFG=compact
+PNR_UNITS=axi``) and had not finished when this page was written; port,
+txsched, fm and the other units were not run. Compact is not yet through ``make pnr``.
 
 Not run
 -------
@@ -742,9 +850,10 @@ Not run
   others that pass frames through rxparse) on the receive parser's changed windows; the
   flow's synthesis of the Compact units other than fm and rxparse after the RAM mapping's
   area rule, and of the whole Compact block; any Dual unit.
-- ``make pnr`` (floorplan to route), the gate-level test of the netlist and its run from X
-  in Icarus: not run.
-- Hold at the fast corner: not reported before the clock tree.
+- ``make pnr``: only regs was laid out (Layout, above), with the SDC before the reset input
+  delay; axi was left running; no other unit. The gate-level test of the netlist and its run
+  from X in Icarus: not run.
+- Hold at the fast corner: not reported before the clock tree; after the layout of regs only.
 - Dual-100G Server: elaborated with the mapping (slang, Verilator lint of the mapping files
   clean), not synthesized.
 - ``make synth`` through ``syn/Makefile.inc`` after the port FIFOs moved to the two-clock

@@ -150,6 +150,12 @@ and Python 3.
 - `make elab`: slang's unassigned-variable check and Yosys (`syn/elab.ys`) on both
   configurations: hierarchy, no latch, no combinational loop, no multiply driven net.
 - `make perf`: the long performance runs (not part of CI).
+- `make pnr SYN_CFG=compact [PNR_UNITS="regs axi"] SYN_THREADS=2`: layout of Single-25G
+  Compact unit by unit with the stock OpenROAD flow on ASAP7 (`FLOW_HOME`), floorplan to
+  finish, then a check per unit (every net routed, no router DRC violation, setup at the slow
+  and hold at the fast corner met, every port constrained); summary in
+  `build/syn/pnr_compact.txt` (not part of CI; tens of minutes per unit,
+  implementation page, "Layout").
 - `make formal`: SymbiYosys (PDR, complete proofs) on the priority encoder, round-robin
   arbiter, register slice, FIFO (flop and RAM versions), bitmap search and the AXI unit's
   outstanding counts (not yet part of CI; needs SymbiYosys and ABC).
@@ -184,8 +190,11 @@ Synthesis: Compact whole block (`make synth`, slow corner, before placement, ide
 txsched; port meets 3.2 ns), and of Dual alone regs, fm, qm, dfetch, rxparse, rxdma, port,
 axi, rxclass, stats (+46.8 ps) and cmpl (+272.7 ps with its tag lookup stage, -158.2 ps
 before it) meet 2.0 ns after fanout buffering; rxbuf fails by 756 ps (known issue 7);
-txsched, txdma and txoff of Dual have no figure yet (`doc/implementation.rst`, which names the design state of each run). No
-layout was run.
+txsched, txdma and txoff of Dual have no figure yet (`doc/implementation.rst`, which names the design state of each run).
+Layout (`make pnr`, unit by unit): only regs of Compact was laid out, routed with 0 DRC
+violations and no unrouted net, setup +920.1 ps at the slow and hold +37.7 ps at the fast
+corner; its check failed on the reset input without delay of the SDC it was laid out with
+(fixed since, not laid out again), see known issue 6.
 
 ## Known issues
 
@@ -220,7 +229,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    mapping's area rule and the receive parser's window changes; `make size` counts 103,016
    flop bits now against 138,885 before (`doc/implementation.rst`, Size by unit), but the
    whole block was not synthesized again and is still far over the 40,000 cells of a
-   whole-block layout; no layout, gate-level test or hold analysis was run. dfetch keeps its
+   whole-block layout, so `make pnr` lays Compact out unit by unit. Only regs was laid out
+   (implementation page, "Layout"), with the SDC before its reset input got a delay: not yet
+   a pass of `make pnr`; axi was started and had not finished, the other units were not run.
+   No gate-level test was run. dfetch keeps its
    descriptor caches in 448 register-file tiles on Dual; by the kit's LEF sizes its
    single-port macros are not denser than that register file (about 44 against 34 um2 per
    Kbit, 51 against 58 with the placement halo) and have no write mask, so a single-port
