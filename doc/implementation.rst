@@ -839,9 +839,17 @@ run time                         61 minutes (50 of them the detailed route), pea
                                  2.3 GB, on a shared machine with a load of about 20
 ================================ ============================================================
 
-Units not laid out: axi was started after regs (``make pnr SYN_CFG=compact
-PNR_UNITS=axi``) and had not finished when this page was written; port,
-txsched, fm and the other units were not run. Compact is not yet through ``make pnr``.
+axi was started after regs with the corrected SDC (``make pnr SYN_CFG=compact
+PNR_UNITS=axi SYN_THREADS=2``) and was in the detailed route when this page was written, so
+it has no check result. What its flow logs showed up to then: 11,299 cells after synthesis,
+core 4,350.8 um2, cell area 1,655 um2 (38% of the core, the flow's report) after the repair
+of global route; global route 11.4% of the routing resource used, no overflow, 12,741 nets;
+the repair after the clock tree and after global route found no setup and no hold violation
+(``core_clk`` slack +856.6 ps in the flow's report after global route); 15 minutes from
+synthesis to the end of global route.
+
+Not laid out: port, txsched, fm and the other units. Compact is not yet through
+``make pnr``.
 
 Not run
 -------
