@@ -19,7 +19,8 @@ file                        contents
 ``ebt_stats_pipe.sv``       source buffers, arbiter, queue bank and function bank
 ``ebt_stats_regs.sv``       register target
 ``ebt_stats_chk.sv``,       concurrent assertions, bound by ``ebt_stats_bind.sv``
-``ebt_stats_bank_chk.sv``
+``ebt_stats_bank_chk.sv``,
+``ebt_stats_pipe_chk.sv``
 =========================== ===============================================================
 
 ``rtl/stats/stats.f`` lists them. It needs ``ebt_regmap_pkg`` and ``ebt_rxbuf_pkg`` (the drop
@@ -106,14 +107,39 @@ pipelines walk the TX range, the RX pipelines (RX packets and every RX drop part
 range. A walk enters a clear update in every cycle that no source and no register read asks
 for the pipeline, and takes the slot anyway after yielding three, so other functions' events
 keep at least three slots in four (no event is lost at the traffic rates of the random
-phase) and the walk ends even under a flood. The update writes zero into the queue entry and
-the function entry instead of adding (it forwards like any update, so a read after it sees
-zero). A range of no queue, or queues beyond the configuration's count, clears the function
-entry only. When every pipeline's walk has ended, ``stats_fm_scrub_done`` pulses; the walk of
-a 1,024-queue range takes 1,024 to 4,096 cycles plus the pipeline depth. Events of the function
-still buffered when the walk passes, and drops counted while the function stays in reset
-after the scrub, count from zero again. The port counters and ``STATS_LOST`` are not
-per-function and are not cleared.
+phase) and the walk ends even under a flood. The update writes zero into the queue entry
+instead of adding, and the walk's first update also into the function entry (they forward
+like any update, so a read after them sees zero). A range of no queue, or queues beyond the
+configuration's count, clears the function entry only. When every pipeline's walk has
+ended, ``stats_fm_scrub_done`` pulses; the walk of a 1,024-queue range takes 1,024 to 4,096
+cycles plus the pipeline depth. The port counters and ``STATS_LOST`` are not per-function
+and are not cleared. One scrub runs at a time: fm requests the next only after the
+acknowledgement (asserted).
+
+After the scrub the counters of the function and of its queues are exactly those of the
+events generated after the scrub request, whatever was buffered in the unit:
+
+- Every function has a generation bit, toggled in the cycle after its scrub request. An event
+  takes its function's bit in its handshake cycle (the cycle of the pulse for a drop). An
+  event whose handshake is in the scrub request's cycle or earlier is the old incarnation's;
+  wherever it is still buffered when the bit toggles, it is discarded: an accumulator holding
+  it is dropped (neither pushed nor merged into, so a merge never carries an old part into the
+  new generation; an event arriving meanwhile replaces it and is not counted as lost), and a
+  FIFO head holding it is popped without asking the arbiter, so its slot goes to the next
+  request. A discarded event is not lost and not counted in ``STATS_LOST``.
+- This is exact because fm starts the scrub only after the function's drain: every event of
+  the old incarnation was generated before the scrub request, and every event generated
+  after it (drops of frames refused while the function stays in reset included) belongs to
+  the new one and counts normally.
+- An event of the new generation can reach its row before the walk has cleared it. Each
+  counter entry carries a fresh flag: an event of the walked function granted while its queue
+  row is still ahead of the walk (or before the walk's first update, for the function entry)
+  counts from zero and sets the flag; the walk's clear of a fresh entry keeps its counts and
+  clears the flag, and clears a stale entry as before. The walk passes every row of its range
+  and the function entry, so no flag stays set after the acknowledgement. The check is two
+  compares of the granted queue against the walk position and the range end, no search.
+- Register reads during the walk see the entries as they stand (a row not yet walked still
+  shows the old incarnation's counts).
 
 Microarchitecture
 -----------------
@@ -127,8 +153,9 @@ Microarchitecture
                                       (queue bank and function bank side by side)
 
 Observation
-  Each event is registered once in the cycle after its handshake: key ``{qen, qid, func}`` and
-  one 32-bit increment per counter of the pipeline (packets 1, bytes, errors 0/1).
+  Each event is registered once in the cycle after its handshake: key ``{qen, qid, func, gen}``
+  (``gen`` the function's generation in the handshake cycle) and one 32-bit increment per
+  counter of the pipeline (packets 1, bytes, errors 0/1).
 
 Source buffer (``ebt_stats_src``)
   An accumulator register in front of an 8-entry flop FIFO. The accumulator is pushed into the
@@ -137,7 +164,8 @@ Source buffer (``ebt_stats_src``)
   events of one counter needs no more room; an event with another key is lost and counted in
   ``STATS_LOST``. The arbiter pops a FIFO at least once per round, so the accumulator absorbs
   only the events of one arbitration round (a few times 2^18 bytes): the 32-bit increments
-  cannot overflow.
+  cannot overflow. Stale events (older generation than their function's) are dropped in the
+  accumulator and at the FIFO head, as in the scrub section.
 
 Pipeline (``ebt_stats_pipe``)
   A round-robin arbiter (``ebt_rr_arb``) over the sources and the register read port grants one
@@ -148,14 +176,16 @@ Pipeline (``ebt_stats_pipe``)
 
 Bank (``ebt_stats_bank``)
   An ``ebt_ram_1r1w`` of one entry per queue or function, each entry all the pipeline's
-  counters side by side (one RAM word), so one read-modify-write updates them all. s0 reads
+  counters side by side and the scrub's fresh flag (one RAM word), so one read-modify-write
+  updates them all. s0 reads
   the RAM; s1 adds; s2 writes. Two updates of one entry close together are handled by
   forwarding: an update meets the one ahead of it in s2 (not yet written: its sum is taken
   instead of the RAM word) or in s3 (written in the cycle of the update's own read, which the
   1R1W RAM answers with the old word: the written sum is taken). Both compares are made in s0
   from flops and registered. The s1 add is a carry select: the 32-bit low add picks the high
   half or the high half plus one, both formed in parallel, so the stage is one 32-bit add and
-  two 2:1 multiplexers after the RAM output.
+  two 2:1 multiplexers after the RAM output, behind an AND that zeroes the base of a scrub
+  clear or a fresh update of an entry not yet fresh.
 
 Pipelines
   ========== ===================================== ====== =====================================
@@ -189,17 +219,17 @@ RAMs
 ========================== ======================== ======================
 pipeline                   Dual-100G Server          Single-25G Compact
 ========================== ======================== ======================
-TX_PKT queue / function    1,024 x 128 / 64 x 128   8 x 128 / 4 x 128
-TX_ERR queue / function    1,024 x 64 / 64 x 64     8 x 64 / 4 x 64
-RX_PKT queue / function    1,024 x 192 / 64 x 192   8 x 192 / 4 x 192
-RX_DROP (each part)        1,024 x 64 / 64 x 64     8 x 64 / 4 x 64
+TX_PKT queue / function    1,024 x 129 / 64 x 129   8 x 129 / 4 x 129
+TX_ERR queue / function    1,024 x 65 / 64 x 65     8 x 65 / 4 x 65
+RX_PKT queue / function    1,024 x 193 / 64 x 193   8 x 193 / 4 x 193
+RX_DROP (each part)        1,024 x 65 / 64 x 65     8 x 65 / 4 x 65
 parts of RX_DROP           3                        2
-total                      626,688 bits             6,144 bits
+total                      633,216 bits             6,204 bits
 ========================== ======================== ======================
 
 Every bank reads and writes in the same cycle, so each needs a true one-read one-write RAM.
 The ASAP7 kit's single-port macros cannot do that; the 1R1W wrapper's mapping (two banks or a
-register file) decides the area. 48-bit counters would save a quarter of the bits; they were
+register file) decides the area. The extra bit of every word is the scrub's fresh flag. 48-bit counters would save a quarter of the bits; they were
 not chosen because software expects 64-bit counters that never need an overflow check.
 
 Register map
@@ -266,8 +296,10 @@ Assertions
 read requests held until taken, at most one pipeline asked, answers only for taken reads; the
 observed TX meta and TX/RX completion channels hold valid and payload until ready (the counts
 assume one handshake per event). ``ebt_stats_bank_chk``: no update during the reset sweep, the
-sweep runs once, forwarding hits only name valid updates. The common cells' checkers cover the
-FIFOs and arbiters.
+sweep runs once, forwarding hits only name valid updates. ``ebt_stats_pipe_chk``: no event
+of a generation older than its function's (as it stood at the grant) is ever applied in s0;
+a scrub starts only while no walk runs; fresh updates are events only. The common cells'
+checkers cover the FIFOs and arbiters.
 
 Verification
 ------------
@@ -301,9 +333,16 @@ of random size, one owns no TX queue and one no RX queue. Phases:
 Between phases 5 and 6: function-level reset scrubs of function 0 (whole ranges), function 1
 (no TX queue) and the last function, each acknowledged exactly once, then every counter read
 exactly again (the scrubbed functions' counters and their queues' rows zero, every other
-counter unchanged), then traffic and an exact readout again, then a scrub under the random
-phase's traffic rates (the walk ends, sources are served during it, ``STATS_LOST`` stays
-zero). Metas with ``tso_bad`` (one in ten) are sent throughout and must not count.
+counter unchanged), then traffic and an exact readout again. Then two scrubs of function 0
+under traffic, each followed by an exact readout of every counter and ``STATS_LOST`` zero:
+one at the random phase's rates with the RX hot key (30 % of RX events) on function 0 and the
+TX hot key on a random function (TX sources are served during the walk), one under a flood of
+one key of function 0 on every source (every accumulator and FIFO holds its events at the
+request, accumulators merge across it, sources are served during the walk). The hot queue is
+function 0's last, which the walk reaches last, so events of the new generation reach it
+before the walk does. The model drops every event of the function whose
+handshake is in the scrub request's cycle or earlier and counts the later ones. Metas with
+``tso_bad`` (one in ten) are sent throughout and must not count.
 
 Seeds 1 to 4 pass in both configurations with the scrub and ``tso_bad`` steps (seeds 5 to 10
 passed before those steps were added). The last function loses its TX queues just before its scrub, so its TX function counters
@@ -319,8 +358,6 @@ drops without a queue. The regs unit tests (``dv/unit/regs``,
 Not done or not tested
 ----------------------
 
-- A scrub under traffic is not checked exactly (events of the function still buffered may
-  count after the walk); the scrub test runs with the sources quiet.
 - The PF cannot read another function's counters.
 - Not run: synthesis and timing of the s1 stage (RAM output, forwarding multiplexer, 32-bit
   add), the mapping of the 1R1W banks onto the kit's macros, coverage, formal, and the unit
