@@ -11,7 +11,8 @@
 //           and the lost-event count are flops. Register target "stats" (ebt_stats_regs).
 //           A function-level reset scrub clears the function's counters and those of every
 //           queue in its ranges (each pipeline walks its rows in idle slots, at least one row
-//           per four cycles), then pulses stats_fm_scrub_done.
+//           per four cycles), then pulses stats_fm_scrub_done. Its request toggles the
+//           function's generation: every event still buffered from before it is discarded.
 // Latency:  event to counter RAM 6 cycles on an idle pipeline (observe register, buffer,
 //           arbiter, read, add, write); register reads as in ebt_stats_regs.
 // Handshakes: events are sampled on valid && ready (or valid for no-ready channels and the
@@ -63,6 +64,7 @@ module ebt_stats
   localparam int unsigned WordW = MAX_CNTS * CNT_W;
   localparam int unsigned NumLostSrc = 2 * NumPorts + 1 + NumDrop;
   localparam int unsigned NumPipes = num_pipes(Cfg.num_ports);
+  localparam int unsigned FIdxW = ebt_cfg_pkg::idx_w(NumFunc);
 
   if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
     $error("ebt_stats: inconsistent configuration");
@@ -72,6 +74,21 @@ module ebt_stats
   end
   if (NumPorts > 2) begin : g_bad_ports
     $error("ebt_stats: the register map has port counters for two ports");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Function generations: a scrub request toggles its function's bit. An event takes the
+  // bit of its function in its handshake cycle, so an event of the scrub request's cycle or
+  // earlier carries the old generation and is discarded wherever it is still buffered.
+  // ---------------------------------------------------------------------------------------
+  logic [NumFunc-1:0] func_gen;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      func_gen <= '0;
+    end else if (fm_all_flr_scrub_valid) begin
+      func_gen[fm_all_flr_scrub_func[FIdxW-1:0]] <= !func_gen[fm_all_flr_scrub_func[FIdxW-1:0]];
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -110,11 +127,21 @@ module ebt_stats
 
     always_ff @(posedge core_clk) begin
       if (txdma_txoff_meta_valid[p] && txdma_txoff_meta_ready[p]) begin
-        txp_key[p] <= '{qen: 1'b1, qid: txdma_txoff_meta[p].qid, func: txdma_txoff_meta[p].func};
+        txp_key[p] <= '{
+          qen: 1'b1,
+          qid: txdma_txoff_meta[p].qid,
+          func: txdma_txoff_meta[p].func,
+          gen: func_gen[txdma_txoff_meta[p].func[FIdxW-1:0]]
+        };
         txp_inc[p] <= {INC_W'(txdma_txoff_meta[p].len), INC_W'(1)};
       end
       if (txoff_cmpl_req_valid[p] && txoff_cmpl_req_ready[p]) begin
-        txe_key[p] <= '{qen: 1'b1, qid: txoff_cmpl_req[p].qid, func: txoff_cmpl_req[p].func};
+        txe_key[p] <= '{
+          qen: 1'b1,
+          qid: txoff_cmpl_req[p].qid,
+          func: txoff_cmpl_req[p].func,
+          gen: func_gen[txoff_cmpl_req[p].func[FIdxW-1:0]]
+        };
         txe_inc[p] <= INC_W'(1);
       end
     end
@@ -143,7 +170,12 @@ module ebt_stats
 
   always_ff @(posedge core_clk) begin
     if (rxdma_cmpl_req_valid && rxdma_cmpl_req_ready) begin
-      rxp_key[0] <= '{qen: 1'b1, qid: rxdma_cmpl_req.qid, func: rxdma_cmpl_req.func};
+      rxp_key[0] <= '{
+        qen: 1'b1,
+        qid: rxdma_cmpl_req.qid,
+        func: rxdma_cmpl_req.func,
+        gen: func_gen[rxdma_cmpl_req.func[FIdxW-1:0]]
+      };
       rxp_inc[0] <= {INC_W'(rx_err), INC_W'(rx_cmpl.length), INC_W'(1)};
     end
   end
@@ -172,7 +204,8 @@ module ebt_stats
         rxd_key[d] <= '{
           qen: drop_qen,
           qid: drop_qen ? rxbuf_stats_drop[d].qid : '0,
-          func: rxbuf_stats_drop[d].func
+          func: rxbuf_stats_drop[d].func,
+          gen: func_gen[rxbuf_stats_drop[d].func[FIdxW-1:0]]
         };
         rxd_inc[d] <= INC_W'(1);
       end
@@ -261,6 +294,7 @@ module ebt_stats
   ) u_txp (
     .clk         (core_clk),
     .rst_n       (core_rst_n),
+    .func_gen    (func_gen),
     .ev_valid    (txp_valid),
     .ev_key      (txp_key),
     .ev_inc      (txp_inc),
@@ -288,6 +322,7 @@ module ebt_stats
   ) u_txe (
     .clk         (core_clk),
     .rst_n       (core_rst_n),
+    .func_gen    (func_gen),
     .ev_valid    (txe_valid),
     .ev_key      (txe_key),
     .ev_inc      (txe_inc),
@@ -315,6 +350,7 @@ module ebt_stats
   ) u_rxp (
     .clk         (core_clk),
     .rst_n       (core_rst_n),
+    .func_gen    (func_gen),
     .ev_valid    (rxp_valid),
     .ev_key      (rxp_key),
     .ev_inc      (rxp_inc),
@@ -361,6 +397,7 @@ module ebt_stats
     ) u_rxd (
       .clk         (core_clk),
       .rst_n       (core_rst_n),
+      .func_gen    (func_gen),
       .ev_valid    (part_valid),
       .ev_key      (part_key),
       .ev_inc      (part_inc),

@@ -3,9 +3,11 @@
 //           s0 reads the RAM, s1 adds, s2 writes. An update of an entry still in s2 (not yet
 //           written) or written in the cycle of the update's own read (s3) takes that result
 //           instead of the RAM word, so back-to-back updates of one entry are never lost.
-//           After reset a sweep writes zero into every entry (clr_busy high meanwhile). An
-//           update with upd_clr_s0 writes zero into its entry instead (function-level reset
-//           scrub); it forwards like any other update.
+//           After reset a sweep writes zero into every entry (clr_busy high meanwhile). Each
+//           entry carries a fresh flag beside its counters. An update with upd_fresh_s0
+//           (reset scrub still to pass the entry) adds to zero unless the entry is already
+//           fresh, and sets the flag; an update with upd_clr_s0 (the scrub's clear) writes
+//           zero unless the entry is fresh, and clears the flag; both forward like any other.
 // Latency:  update in s0 to the entry's new value on upd_sum_s2: 2 cycles; the new value is in
 //           the RAM from the next cycle on. One update per cycle sustained.
 // Handshakes: none; the caller presents at most one update per cycle and none while
@@ -17,7 +19,8 @@ module ebt_stats_bank
   parameter  int unsigned Cnts    = 1,
   localparam int unsigned IdxW    = (Entries <= 2) ? 1 : $clog2(Entries),
   localparam int unsigned IncsW   = Cnts * INC_W,
-  localparam int unsigned WordW   = Cnts * CNT_W
+  localparam int unsigned WordW   = Cnts * CNT_W,
+  localparam int unsigned RamW    = WordW + 1
 ) (
   input  logic             clk,
   input  logic             rst_n,
@@ -26,6 +29,7 @@ module ebt_stats_bank
   input  logic [ IdxW-1:0] upd_idx_s0,
   input  logic [IncsW-1:0] upd_inc_s0,
   input  logic             upd_clr_s0,
+  input  logic             upd_fresh_s0,
   // entry after the update (s2)
   output logic [WordW-1:0] upd_sum_s2,
   // reset sweep in progress
@@ -67,7 +71,9 @@ module ebt_stats_bank
   logic [ IdxW-1:0] upd_idx_s2;
   logic [IncsW-1:0] upd_inc_s1;
   logic             upd_clr_s1;
-  logic [WordW-1:0] upd_sum_s3;
+  logic             upd_fresh_s1;
+  logic [ RamW-1:0] upd_word_s2;
+  logic [ RamW-1:0] upd_word_s3;
   // The update in s0 meets the one now in s1 again in s2 (fwd_s2) and the one now in s2
   // again in s3 (fwd_s3); both compares are made here, from flops, and registered.
   logic             fwd_s2_s0;
@@ -90,28 +96,30 @@ module ebt_stats_bank
 
   always_ff @(posedge clk) begin
     if (upd_valid_s0) begin
-      upd_idx_s1 <= upd_idx_s0;
-      upd_inc_s1 <= upd_inc_s0;
-      upd_clr_s1 <= upd_clr_s0;
-      fwd_s2_s1  <= fwd_s2_s0;
-      fwd_s3_s1  <= fwd_s3_s0;
+      upd_idx_s1   <= upd_idx_s0;
+      upd_inc_s1   <= upd_inc_s0;
+      upd_clr_s1   <= upd_clr_s0;
+      upd_fresh_s1 <= upd_fresh_s0;
+      fwd_s2_s1    <= fwd_s2_s0;
+      fwd_s3_s1    <= fwd_s3_s0;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Counter RAM
   // ---------------------------------------------------------------------------------------
-  logic             ram_wr_en;
-  logic [ IdxW-1:0] ram_wr_addr;
-  logic [WordW-1:0] ram_wr_data;
-  logic [WordW-1:0] ram_rd_data;
+  logic            ram_wr_en;
+  logic [IdxW-1:0] ram_wr_addr;
+  // RAM word: the counters, then the fresh flag on top.
+  logic [RamW-1:0] ram_wr_data;
+  logic [RamW-1:0] ram_rd_data;
 
   assign ram_wr_en   = clr_busy || upd_valid_s2;
   assign ram_wr_addr = clr_busy ? clr_idx : upd_idx_s2;
-  assign ram_wr_data = clr_busy ? '0 : upd_sum_s2;
+  assign ram_wr_data = clr_busy ? '0 : upd_word_s2;
 
   ebt_ram_1r1w #(
-    .Width(WordW),
+    .Width(RamW),
     .Depth(Entries)
   ) u_ram (
     .clk    (clk),
@@ -125,20 +133,28 @@ module ebt_stats_bank
 
   // ---------------------------------------------------------------------------------------
   // s1: forwarding and add. Carry select: the high half and the high half plus one are
-  // formed beside the 32-bit low add, which picks one with its carry.
+  // formed beside the 32-bit low add, which picks one with its carry. A scrub clear or a
+  // fresh update of an entry that is not yet fresh starts from zero (an AND before the add).
   // ---------------------------------------------------------------------------------------
+  logic [ RamW-1:0] word_s1;
   logic [WordW-1:0] base_s1;
+  logic             keep_s1;
   logic [WordW-1:0] sum_s1;
+  logic             fresh_s1;
 
   always_comb begin
     if (fwd_s2_s1) begin
-      base_s1 = upd_sum_s2;
+      word_s1 = upd_word_s2;
     end else if (fwd_s3_s1) begin
-      base_s1 = upd_sum_s3;
+      word_s1 = upd_word_s3;
     end else begin
-      base_s1 = ram_rd_data;
+      word_s1 = ram_rd_data;
     end
   end
+
+  assign keep_s1  = word_s1[WordW] || !(upd_clr_s1 || upd_fresh_s1);
+  assign base_s1  = keep_s1 ? word_s1[WordW-1:0] : '0;
+  assign fresh_s1 = upd_fresh_s1 || (word_s1[WordW] && !upd_clr_s1);
 
   always_comb begin
     for (int c = 0; c < Cnts; c++) begin
@@ -148,22 +164,21 @@ module ebt_stats_bank
       hi_base = base_s1[c*CNT_W+HalfW+:HalfW];
       sum_s1[c*CNT_W+:CNT_W] = {lo_sum[HalfW] ? hi_base + 1'b1 : hi_base, lo_sum[HalfW-1:0]};
     end
-    if (upd_clr_s1) begin
-      sum_s1 = '0;
-    end
   end
 
   always_ff @(posedge clk) begin
     if (upd_valid_s1) begin
-      upd_idx_s2 <= upd_idx_s1;
-      upd_sum_s2 <= sum_s1;
+      upd_idx_s2  <= upd_idx_s1;
+      upd_word_s2 <= {fresh_s1, sum_s1};
     end
   end
+
+  assign upd_sum_s2 = upd_word_s2[WordW-1:0];
 
   // s3: the word written last cycle, for an update whose read met that write.
   always_ff @(posedge clk) begin
     if (upd_valid_s2) begin
-      upd_sum_s3 <= upd_sum_s2;
+      upd_word_s3 <= upd_word_s2;
     end
   end
 

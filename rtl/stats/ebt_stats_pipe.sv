@@ -8,7 +8,11 @@
 //           walks the function's queue range with clear updates (queue entry and function
 //           entry to zero) in cycles no source or read asks for, and at least every fourth
 //           cycle, then pulses scrub_done; a range of no queue (or beyond NumQ) clears the
-//           function entry only.
+//           function entry only, and only the walk's first clear names the function entry.
+//           Stale events (generation older than their function's) never leave the source
+//           buffers. An event of the walked function granted before the walk has cleared its
+//           row is a fresh update: it counts from zero and marks the row, so the walk's clear
+//           of that row keeps it (the walk clears only what the old incarnation wrote).
 // Latency:  event to RAM write 5 cycles on an idle pipeline (accumulator, FIFO, s0, s1, s2);
 //           register read grant to rd_rsp_valid 3 cycles.
 // Handshakes: events have no ready; rd_req_valid/rd_req_ready (hold until ready); rd_rsp_valid
@@ -27,6 +31,8 @@ module ebt_stats_pipe
 ) (
   input  logic                        clk,
   input  logic                        rst_n,
+  // current generation of every function (toggled at the start of its scrub)
+  input  logic           [  NumF-1:0] func_gen,
   // events (observed, no ready)
   input  logic                        ev_valid    [NumSrc],
   input  ebt_stats_key_t              ev_key      [NumSrc],
@@ -72,10 +78,12 @@ module ebt_stats_pipe
 
   for (genvar k = 0; k < NumSrc; k++) begin : g_src
     ebt_stats_src #(
-      .Cnts(Cnts)
+      .Cnts(Cnts),
+      .NumF(NumF)
     ) u_src (
       .clk      (clk),
       .rst_n    (rst_n),
+      .func_gen (func_gen),
       .ev_valid (ev_valid[k]),
       .ev_key   (ev_key[k]),
       .ev_inc   (ev_inc[k]),
@@ -107,6 +115,8 @@ module ebt_stats_pipe
   logic [ QID_W-1:0] sc_base;
   logic [   QID_W:0] sc_count;
   logic [   QID_W:0] sc_abs;
+  logic [   QID_W:0] sc_end;
+  logic              sc_fdone;  // the function entry has been cleared by this walk
   logic              sc_qen;
   logic              sc_last;
   logic              sc_go;
@@ -114,6 +124,7 @@ module ebt_stats_pipe
   logic [       1:0] sc_wait;  // cycles the walk has yielded to the sources
 
   assign sc_abs  = {1'b0, sc_base} + sc_idx;
+  assign sc_end  = {1'b0, sc_base} + sc_count;
   assign sc_qen  = (sc_idx < sc_count) && (sc_abs < (QID_W + 1)'(NumQ));
   assign sc_last = !sc_qen || ((sc_idx + 1'b1) >= sc_count);
   // The walk takes idle slots, and a slot of its own after yielding three: other
@@ -132,6 +143,7 @@ module ebt_stats_pipe
       sc_active  <= 1'b0;
       sc_idx     <= '0;
       sc_wait    <= '0;
+      sc_fdone   <= 1'b0;
       scrub_done <= 1'b0;
     end else begin
       scrub_done <= sc_go && sc_last;
@@ -143,8 +155,10 @@ module ebt_stats_pipe
       if (scrub_valid) begin
         sc_active <= 1'b1;
         sc_idx    <= '0;
+        sc_fdone  <= 1'b0;
       end else if (sc_go) begin
-        sc_idx <= sc_idx + 1'b1;
+        sc_idx   <= sc_idx + 1'b1;
+        sc_fdone <= 1'b1;
         if (sc_last) begin
           sc_active <= 1'b0;
         end
@@ -191,14 +205,21 @@ module ebt_stats_pipe
   // ---------------------------------------------------------------------------------------
   logic                       upd_valid_s0;
   logic                       upd_clr_s0;
+  logic                       upd_fclr_s0;  // the walk's clear also names the function entry
+  logic                       upd_fresh_q_s0;  // event ahead of the walk: queue row from zero
+  logic                       upd_fresh_f_s0;  // likewise for the function entry
   logic                       upd_rd_s0;
   ebt_stats_key_t             upd_key_s0;
   logic           [IncsW-1:0] upd_inc_s0;
   ebt_stats_key_t             arb_key;
   logic           [IncsW-1:0] arb_inc;
+  logic                       arb_rd;
+  logic                       arb_own;
+  logic                       arb_fresh_q;
+  logic                       arb_fresh_f;
 
   always_comb begin
-    arb_key = '{qen: 1'b1, qid: rd_req_qid, func: rd_req_func};
+    arb_key = '{qen: 1'b1, qid: rd_req_qid, func: rd_req_func, gen: 1'b0};
     arb_inc = '0;
     for (int k = 0; k < NumSrc; k++) begin
       if (arb_idx == ReqW'(k)) begin
@@ -208,21 +229,39 @@ module ebt_stats_pipe
     end
   end
 
+  // An event of the walked function is of the new generation (stale ones never reach the
+  // arbiter; the generation toggled before the walk started, and the observe register,
+  // accumulator and FIFO delay every event past the walk's start). If the walk has not yet
+  // cleared its row, the row's old value belongs to the old incarnation: the update counts
+  // from zero and marks the row fresh, and the walk's later clear keeps a fresh row.
+  assign arb_rd = (arb_idx == ReqW'(NumSrc));
+  assign arb_own = arb_valid && !arb_rd && sc_active && (arb_key.func == sc_func);
+  assign arb_fresh_f = arb_own && !sc_fdone;
+  assign arb_fresh_q = arb_own && arb_key.qen && ({1'b0, arb_key.qid} >= sc_abs) &&
+                       ({1'b0, arb_key.qid} < sc_end) &&
+                       ({1'b0, arb_key.qid} < (QID_W + 1)'(NumQ));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_valid_s0 <= 1'b0;
-      upd_clr_s0   <= 1'b0;
-      upd_rd_s0    <= 1'b0;
+      upd_valid_s0   <= 1'b0;
+      upd_clr_s0     <= 1'b0;
+      upd_fclr_s0    <= 1'b0;
+      upd_fresh_q_s0 <= 1'b0;
+      upd_fresh_f_s0 <= 1'b0;
+      upd_rd_s0      <= 1'b0;
     end else begin
-      upd_valid_s0 <= arb_valid || sc_go;
-      upd_clr_s0   <= sc_go;
-      upd_rd_s0    <= arb_valid && (arb_idx == ReqW'(NumSrc));
+      upd_valid_s0   <= arb_valid || sc_go;
+      upd_clr_s0     <= sc_go;
+      upd_fclr_s0    <= sc_go && !sc_fdone;
+      upd_fresh_q_s0 <= arb_fresh_q;
+      upd_fresh_f_s0 <= arb_fresh_f;
+      upd_rd_s0      <= arb_valid && arb_rd;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sc_go) begin
-      upd_key_s0 <= '{qen: sc_qen, qid: QID_W'(sc_abs[QID_W-1:0]), func: sc_func};
+      upd_key_s0 <= '{qen: sc_qen, qid: QID_W'(sc_abs[QID_W-1:0]), func: sc_func, gen: 1'b0};
       upd_inc_s0 <= '0;
     end else if (arb_valid) begin
       upd_key_s0 <= arb_key;
@@ -247,6 +286,7 @@ module ebt_stats_pipe
     .upd_idx_s0  (upd_key_s0.qid[QIdxW-1:0]),
     .upd_inc_s0  (q_inc_s0),
     .upd_clr_s0  (upd_clr_s0 && upd_key_s0.qen),
+    .upd_fresh_s0(upd_fresh_q_s0),
     .upd_sum_s2  (rd_rsp_q),
     .clr_busy    (q_busy)
   );
@@ -260,7 +300,8 @@ module ebt_stats_pipe
     .upd_valid_s0(upd_valid_s0),
     .upd_idx_s0  (upd_key_s0.func[FIdxW-1:0]),
     .upd_inc_s0  (upd_inc_s0),
-    .upd_clr_s0  (upd_clr_s0),
+    .upd_clr_s0  (upd_clr_s0 && upd_fclr_s0),
+    .upd_fresh_s0(upd_fresh_f_s0),
     .upd_sum_s2  (rd_rsp_f),
     .clr_busy    (f_busy)
   );
@@ -280,6 +321,6 @@ module ebt_stats_pipe
 
   // Upper key bits above a smaller configuration's entries are zero by the interface rule.
   logic unused_key;
-  assign unused_key = ^{upd_key_s0.qid, upd_key_s0.func};
+  assign unused_key = ^{upd_key_s0.qid, upd_key_s0.func, upd_key_s0.gen};
 
 endmodule

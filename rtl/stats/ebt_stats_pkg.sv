@@ -16,11 +16,14 @@ package ebt_stats_pkg;
   localparam int unsigned LOST_W = 32;  // events lost by a full source FIFO
 
   // Key of an event: the queue counters are updated only when qen is set; the function
-  // counters always.
+  // counters always. gen is the function's generation when the event was observed: the
+  // generation toggles at the start of the function's reset scrub, and an event whose gen no
+  // longer matches belongs to the old incarnation and is discarded.
   typedef struct packed {
     logic              qen;
     logic [QID_W-1:0]  qid;   // absolute queue
     logic [FUNC_W-1:0] func;
+    logic              gen;
   } ebt_stats_key_t;
 
   localparam int unsigned KEY_W = $bits(ebt_stats_key_t);

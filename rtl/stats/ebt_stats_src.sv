@@ -4,7 +4,10 @@
 //           While the FIFO is full (the counter RAM is busy with other sources), an event with
 //           the accumulator's key is added into it, so repeated events of one counter never
 //           need more room; an event with another key finds no room and is reported on
-//           src_lost (counted by the unit, never silently dropped).
+//           src_lost (counted by the unit, never silently dropped). An event whose generation
+//           differs from its function's (func_gen) is stale: in the accumulator it is
+//           overwritten or dropped, never pushed or merged into; at the FIFO head it is popped
+//           without asking the arbiter, so the slot goes to the next request.
 // Latency:  event to FIFO output 2 cycles when the FIFO is empty (accumulator, FIFO).
 // Handshakes: ev_valid has no ready (observed channel); out_valid/out_ready towards the
 //           pipeline arbiter. An accumulator absorbs at most one event per cycle and is pushed
@@ -14,11 +17,15 @@ module ebt_stats_src
 #(
   parameter  int unsigned Cnts  = 1,
   parameter  int unsigned Depth = SRC_FIFO_DEPTH,
+  parameter  int unsigned NumF  = 64,
   localparam int unsigned IncsW = Cnts * INC_W,
-  localparam int unsigned CntW  = $clog2(Depth + 1)
+  localparam int unsigned CntW  = $clog2(Depth + 1),
+  localparam int unsigned FIdxW = (NumF <= 2) ? 1 : $clog2(NumF)
 ) (
   input  logic                       clk,
   input  logic                       rst_n,
+  // current generation of every function
+  input  logic           [ NumF-1:0] func_gen,
   // event (observed, no ready)
   input  logic                       ev_valid,
   input  ebt_stats_key_t             ev_key,
@@ -37,6 +44,12 @@ module ebt_stats_src
   end
 
   logic                             acc_valid;
+  logic                             acc_stale;
+  logic                             acc_live;
+  logic                             head_valid;
+  logic                             head_stale;
+  logic                             head_pop;
+  ebt_stats_key_t                   head_key;
   ebt_stats_key_t                   acc_key;
   logic           [      IncsW-1:0] acc_inc;
   logic                             fifo_ready;
@@ -49,11 +62,15 @@ module ebt_stats_src
   logic           [       CntW-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign acc_push  = acc_valid && fifo_ready;
+  // A stale accumulator (its function's scrub started after it was loaded) is dropped: it
+  // is neither pushed nor merged into, so no old part reaches the new generation.
+  assign acc_stale = acc_valid && (acc_key.gen != func_gen[acc_key.func[FIdxW-1:0]]);
+  assign acc_live  = acc_valid && !acc_stale;
+  assign acc_push  = acc_live && fifo_ready;
   // The accumulator is kept (not pushed) only when the FIFO is full.
-  assign acc_merge = ev_valid && acc_valid && !fifo_ready && (ev_key == acc_key);
-  assign acc_load  = ev_valid && (!acc_valid || acc_push);
-  assign src_lost  = ev_valid && acc_valid && !fifo_ready && (ev_key != acc_key);
+  assign acc_merge = ev_valid && acc_live && !fifo_ready && (ev_key == acc_key);
+  assign acc_load  = ev_valid && (!acc_live || fifo_ready);
+  assign src_lost  = ev_valid && acc_live && !fifo_ready && (ev_key != acc_key);
 
   always_comb begin
     for (int c = 0; c < Cnts; c++) begin
@@ -66,7 +83,7 @@ module ebt_stats_src
       acc_valid <= 1'b0;
     end else if (acc_load) begin
       acc_valid <= 1'b1;
-    end else if (acc_push) begin
+    end else if (acc_push || acc_stale) begin
       acc_valid <= 1'b0;
     end
   end
@@ -87,16 +104,21 @@ module ebt_stats_src
   ) u_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
-    .in_valid  (acc_valid),
+    .in_valid  (acc_live),
     .in_ready  (fifo_ready),
     .in_data   ({acc_key, acc_inc}),
-    .out_valid (out_valid),
-    .out_ready (out_ready),
+    .out_valid (head_valid),
+    .out_ready (head_pop),
     .out_data  (fifo_out),
     .fifo_count(fifo_count)
   );
 
-  assign out_key = fifo_out[IncsW+:KEY_W];
-  assign out_inc = fifo_out[IncsW-1:0];
+  // A stale head is popped at once and never offered to the arbiter.
+  assign head_key   = fifo_out[IncsW+:KEY_W];
+  assign head_stale = head_valid && (head_key.gen != func_gen[head_key.func[FIdxW-1:0]]);
+  assign head_pop   = out_ready || head_stale;
+  assign out_valid  = head_valid && !head_stale;
+  assign out_key    = head_key;
+  assign out_inc    = fifo_out[IncsW-1:0];
 
 endmodule

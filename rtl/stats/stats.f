@@ -6,4 +6,5 @@ rtl/stats/ebt_stats_regs.sv
 rtl/stats/ebt_stats.sv
 rtl/stats/ebt_stats_chk.sv
 rtl/stats/ebt_stats_bank_chk.sv
+rtl/stats/ebt_stats_pipe_chk.sv
 rtl/stats/ebt_stats_bind.sv
