@@ -11,7 +11,9 @@
 //           sweep); overload with random keys (lost events counted: every counter at most the
 //           model, the shortfall summed over all functions equals STATS_LOST); function-level
 //           reset scrubs (exactly the function's counters and its queues' rows read zero,
-//           every other counter unchanged). A meta with flush or tso_bad is not a packet.
+//           every other counter unchanged), and scrubs under traffic and under a flood of the
+//           scrubbed function checked exactly (events up to the scrub request's cycle are
+//           discarded, later ones count). A meta with flush or tso_bad is not a packet.
 // Latency:  not measured. Handshakes: register bus as in the interface specification.
 // Configurations: CfgSel 0 Dual-100G Server, 1 Single-25G Compact.
 module tb_stats;
@@ -284,6 +286,24 @@ module tb_stats;
     m_ev[2] += 1;
   endtask
 
+  // Function-level reset scrub in the model: the function's counters and the rows of the
+  // queues in its ranges restart from zero. Called after the handshakes of the scrub
+  // request's cycle were counted: those events and every earlier one are the old
+  // incarnation's, discarded; events of later cycles count.
+  task automatic model_scrub(int unsigned f);
+    for (int k = 0; k < NumWin; k++) m_fn[f][k] = 0;
+    for (int q = 0; q < txq_cnt[f]; q++) for (int k = 0; k < 3; k++) m_txq[f*Region+q][k] = 0;
+    for (int q = 0; q < rxq_cnt[f]; q++) for (int k = 0; k < 4; k++) m_rxq[f*Region+q][k] = 0;
+  endtask
+
+  // The scrub request as the DUT sampled it at the last rising edge.
+  logic              scrub_seen = 1'b0;
+  logic [FUNC_W-1:0] scrub_seen_f = '0;
+  always @(posedge core_clk) begin
+    scrub_seen   <= fm_all_flr_scrub_valid;
+    scrub_seen_f <= fm_all_flr_scrub_func;
+  end
+
   task automatic count_drop(ebt_rxbuf_drop_t d);
     m_fn[int'(d.func)][5] += 1;
     if (d.cause != RXB_DROP_NO_DEST && d.cause != RXB_DROP_REPLICA) m_rxq[int'(d.qid)][2] += 1;
@@ -352,6 +372,8 @@ module tb_stats;
         rxbuf_stats_drop_valid[d] <= traffic_on && fire((d < NumPorts) ? pct_adm : pct_enq);
         rxbuf_stats_drop[d]       <= e;
       end
+      // After counting the handshakes of the scrub request's cycle.
+      if (scrub_seen) model_scrub(int'(scrub_seen_f));
     end
   end
 
@@ -596,8 +618,9 @@ module tb_stats;
     end
   endtask
 
-  // Function-level reset scrub of function f: the model clears the function's counters and
-  // the rows of the queues in its ranges; exactly one acknowledgement follows.
+  // Function-level reset scrub of function f (the model clears the function's counters and
+  // the rows of its queues from the request's cycle on); exactly one acknowledgement follows
+  // within the walk's bound of four cycles per row plus the pipeline.
   task automatic scrub(int unsigned f);
     int unsigned t0;
     int unsigned n_done;
@@ -608,15 +631,23 @@ module tb_stats;
     fm_all_flr_scrub_valid = 1'b0;
     t0                     = 0;
     n_done                 = 0;
-    while (t0 < 3 * NumRxq + 100) begin
+    while (t0 < 4 * NumRxq + 100) begin
       @(posedge core_clk);
       if (stats_fm_scrub_done) n_done++;
       t0++;
     end
     if (n_done != 1) $fatal(1, "scrub of function %0d: %0d acknowledgements", f, n_done);
-    for (int k = 0; k < NumWin; k++) m_fn[f][k] = 0;
-    for (int q = 0; q < txq_cnt[f]; q++) for (int k = 0; k < 3; k++) m_txq[f*Region+q][k] = 0;
-    for (int q = 0; q < rxq_cnt[f]; q++) for (int k = 0; k < 4; k++) m_rxq[f*Region+q][k] = 0;
+  endtask
+
+  // Hot key on function 0's last queue (RX; TX too when tx is set): the walk reaches that
+  // row last, so events of the new generation land on it before the walk clears it.
+  task automatic hot_scrubbed(bit tx);
+    if (tx) begin
+      hot_tf = 0;
+      hot_tq = Region - 1;
+    end
+    hot_rf = 0;
+    hot_rq = Region - 1;
   endtask
 
   // The walk under traffic must not take the slots of every source: record that sources were
@@ -624,7 +655,7 @@ module tb_stats;
   task automatic scrub_watch();
     int unsigned n;
     n = 0;
-    repeat (3 * NumRxq + 100) begin
+    repeat (4 * NumRxq + 100) begin
       @(posedge core_clk);
       if (u_dut.u_txp.sc_active && u_dut.u_txp.arb_valid) n++;
     end
@@ -712,9 +743,13 @@ module tb_stats;
     repeat (3000) @(posedge core_clk);
     drain();
     read_all(CMP_EXACT, 1'b0);
-    // A scrub under the random-traffic rates: the walk ends and no event of any function is
-    // lost meanwhile (the counts are cleared by the reset below).
+    // A scrub under the random-traffic rates, the RX hot key on the scrubbed function (the TX
+    // hot key elsewhere keeps other functions' TX events buffered): the walk ends, TX sources
+    // are served during it, no event is lost, and every counter is exact (the function's
+    // events buffered at the request discarded, later ones counted).
     set_rates((NumPorts > 1) ? 35 : 80, (NumPorts > 1) ? 35 : 80, 80, 50, 25, 30, 85, 30);
+    pick_hot();
+    hot_scrubbed(1'b0);
     traffic_on = 1'b1;
     repeat (200) @(posedge core_clk);
     fork
@@ -724,6 +759,26 @@ module tb_stats;
     drain();
     reg_rd(0, REG_STATS_LOST, d);
     if (d !== '0) $fatal(1, "%0d events lost during a scrub under traffic", d);
+    read_all(CMP_EXACT, 1'b0);
+    $display("scrub under traffic readout passed");
+    // A scrub under a flood of the scrubbed function: every source's accumulator and FIFO
+    // hold its events when the request comes, accumulators merge across it, and the walk
+    // yields three slots in four (sources are served during it); every counter is exact
+    // after the walk.
+    hot_scrubbed(1'b1);
+    traffic_on = 1'b1;
+    flood      = 1'b1;
+    repeat (200) @(posedge core_clk);
+    fork
+      scrub(0);
+      scrub_watch();
+    join
+    repeat (200) @(posedge core_clk);
+    drain();
+    reg_rd(0, REG_STATS_LOST, d);
+    if (d !== '0) $fatal(1, "%0d events lost during a scrub under a flood", d);
+    read_all(CMP_EXACT, 1'b0);
+    $display("scrub under a flood readout passed");
 
     // Reset under traffic: every counter reads zero after the sweep.
     traffic_on = 1'b1;

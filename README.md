@@ -214,10 +214,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    writes are held 10,000 cycles; afterwards two frames of function 2, which is not reset,
    are never delivered and the next frame is written to the first one's descriptor, so frames
    are lost. Not analysed; the Compact run passes. A release needs this settled.
-4. Counters of a function reset under traffic are not exact: the statistics scrub races the
-   function's counter events still in flight, so the end-of-test counter check prints those
-   counters instead of comparing them (the reset tests compare the counters read right after
-   done, which must be zero).
+4. Counters of a function reset under traffic: the statistics unit now discards every event
+   of the function buffered at its scrub request and counts the later ones exactly (unit
+   test `dv/unit/stats`, `stats_compact`), but the top-level end-of-test counter check still
+   prints those counters instead of comparing them and has not been run against this (the
+   reset tests compare the counters read right after done, which must be zero).
 5. Compact receive rate: 320-byte frames at 25 Gb/s into 256-byte buffers lose about half
    (perf_rx_c1_s1_frames_5000 fails: 2,472 of 5,000 dropped). Each frame is two payload
    writes (256 and 64 bytes), and the requirements' 4 writes outstanding, answered 200
