@@ -130,7 +130,9 @@ events generated after the scrub request, whatever was buffered in the unit:
 - This is exact because fm starts the scrub only after the function's drain: every event of
   the old incarnation was generated before the scrub request, and every event generated
   after it (drops of frames refused while the function stays in reset included) belongs to
-  the new one and counts normally.
+  the new one and counts normally. When fm's drain wait ends by its time-out (recorded in
+  ``FN_FLR``), an event of the old incarnation generated after the request counts in the new
+  one: the unit cannot tell it from a new event.
 - An event of the new generation can reach its row before the walk has cleared it. Each
   counter entry carries a fresh flag: an event of the walked function granted while its queue
   row is still ahead of the walk (or before the walk's first update, for the function entry)
@@ -344,21 +346,32 @@ before the walk does. The model drops every event of the function whose
 handshake is in the scrub request's cycle or earlier and counts the later ones. Metas with
 ``tso_bad`` (one in ten) are sent throughout and must not count.
 
-Seeds 1 to 4 pass in both configurations with the scrub and ``tso_bad`` steps (seeds 5 to 10
-passed before those steps were added). The last function loses its TX queues just before its scrub, so its TX function counters
-must be cleared without a queue row: a planted fault that clears the function entry only
+Seeds 1 to 4 pass in both configurations with the exact scrubs under traffic (seed 1 by
+``make build/unit/stats/result`` and ``build/unit/stats_compact/result``, seeds 2 to 4 with
+``+seed=N`` on the same binaries; seeds 5 to 10 passed before the scrub and ``tso_bad`` steps
+were added). The last function loses its TX queues just before its scrub, so its TX function
+counters must be cleared without a queue row: a planted fault that clears the function entry only
 with a queue row is caught. Nine planted faults were each caught by seed 1
 (Dual; the drop sum also on Compact): no s2 forwarding, no s3 forwarding, accumulator
 overwriting instead of adding, the carry into the high half dropped, the foreign-queue compare
 off by one, the lost count adding one instead of the number of lost events, a drop read
 summing only the first part, one shared high-half latch, and queue counters updated for
-drops without a queue. The regs unit tests (``dv/unit/regs``,
+drops without a queue. Three planted faults of the scrub, each on a copy, were run on Compact
+seed 1: the fresh flag never set (the walk wipes events of the new generation that reached
+their row first) is caught by the exact readout after the scrub under traffic; stale FIFO
+heads not dropped is caught by ``a_no_stale_applied``; a stale accumulator not dropped is not
+caught (the stale heads ahead of it are popped in the following cycles, so it is pushed and
+dropped at the head; it would only turn a new event of the same counter into a lost, counted
+one while the FIFO stays full of other functions' events, which no phase produces). The regs
+unit tests (``dv/unit/regs``,
 ``regs_compact``, ``regs_decerr``) expect 0x400-0x7FF at the stats target.
 
 Not done or not tested
 ----------------------
 
 - The PF cannot read another function's counters.
+- The discard of a stale accumulator while its FIFO stays full of other functions' events is
+  not exercised (planted fault not caught, above).
 - Not run: synthesis and timing of the s1 stage (RAM output, forwarding multiplexer, 32-bit
   add), the mapping of the 1R1W banks onto the kit's macros, coverage, formal, and the unit
   inside the top level (``ebt_nic`` does not instantiate it yet).
