@@ -372,6 +372,12 @@ Not done or not tested
 - The PF cannot read another function's counters.
 - The discard of a stale accumulator while its FIFO stays full of other functions' events is
   not exercised (planted fault not caught, above).
+- Dual-100G Server unit alone (``make synth-units SYN_CFG=dual SYN_UNITS=stats``, slow corner,
+  before placement, ideal clocks), with the scrub's generation and fresh-flag logic: worst
+  setup slack -217.7 ps after fanout buffering (-23.8 ps as synthesized). The 15 failing
+  endpoints are all the high halves of the two port RX drop counters (from the
+  ``port_stats_rx_drop`` inputs); every other endpoint, the scrub logic included, has more
+  than +290 ps. Not fixed here. Compact was not synthesized after the change.
 - Not run: synthesis and timing of the s1 stage (RAM output, forwarding multiplexer, 32-bit
   add), the mapping of the 1R1W banks onto the kit's macros, coverage, formal, and the unit
   inside the top level (``ebt_nic`` does not instantiate it yet).
