@@ -378,7 +378,8 @@ Not done or not tested
   endpoints are all the high halves of the two port RX drop counters (from the
   ``port_stats_rx_drop`` inputs); every other endpoint, the scrub logic included, has more
   than +290 ps. Not fixed here. Compact was not synthesized after the change.
-- Not run: synthesis and timing of the s1 stage (RAM output, forwarding multiplexer, 32-bit
-  add), the mapping of the 1R1W banks onto the kit's macros, coverage, formal, and the unit
-  inside the top level (``ebt_nic`` does not instantiate it yet).
+- Not run: the mapping of the 1R1W banks onto the kit's macros after placement, coverage,
+  formal. Inside the top level, only these top-level tests were run with the scrub change,
+  all on Single-25G Compact and all passing: flr, flr_rx, flr_timeout, flr_stall (seed 1),
+  flr_random (seeds 1, 2, 13, and seed 1 with ``+by_disable``); none on Dual-100G Server.
 - A counter wrapping at 2^64 is not reachable in simulation; the carry into bit 32 is tested.
