@@ -436,10 +436,13 @@ module ebt_stats
   logic [       4:0] lost_now;
   logic              lost_vec   [NumLostSrc];
 
-  // Carry select: the high half's increment is formed beside the low half's and picked by
-  // the low half's all-ones, so the carry chain is half the counter's width.
+  // The drop pulse is registered on entry (it then drives the counter's 64 enables from a
+  // flop), and the counter adds by carry select: the high half's increment is formed beside
+  // the low half's and picked by the low half's all-ones, so the carry chain is half the
+  // counter's width. A drop is counted one cycle after its pulse.
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     localparam int unsigned HalfW = CNT_W / 2;
+    logic             drop_s0;
     logic [HalfW-1:0] drops_lo;
     logic [HalfW-1:0] drops_hi;
     logic [CNT_W-1:0] drops_next;
@@ -450,9 +453,13 @@ module ebt_stats
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
+        drop_s0       <= 1'b0;
         port_drops[p] <= '0;
-      end else if (port_stats_rx_drop[p]) begin
-        port_drops[p] <= drops_next;
+      end else begin
+        drop_s0 <= port_stats_rx_drop[p];
+        if (drop_s0) begin
+          port_drops[p] <= drops_next;
+        end
       end
     end
   end
