@@ -554,8 +554,8 @@ rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671  earlier
 rxbuf     -638.9    -372.7     190,365 25,251     180    228,521  now     frame FIFO read
                                                                           pointer to enqueue
                                                                           engine
-rxdma     -666.6    -221.0     141,812 17,284      56     24,637  earlier function table input
-                                                                          to search start
+rxdma     -605.6    +73.9      153,691 18,628      56     26,219  now     search stage 2 to the
+                                                                          last-queue pointers
 cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  earlier register request to
                                                                           MSI vector RAM
 stats     +122.9    +46.8      179,378 28,943      77     44,899  earlier
@@ -575,10 +575,10 @@ from the function table and the context credit count through the DWRR decision a
 rxbuf went from -756.1 to -372.7 ps with the admission decision split over its round and
 the status input registered; the five worst endpoints are now in the enqueue engine (frame
 FIFO head, port arbitration, replica destination, queue lookup, interlock), not yet split.
-rxdma's row is the design before the function ranges were registered (the function table
-input through the arbiter's grant and the range multiplexers to the search start); with
-them the path no longer exists, and the unit was not timed again before this version was
-landed. txdma's and txoff's rows are their first figures; txoff's worst path runs through
+rxdma failed by 221.0 ps after buffering (-666.6 as synthesized; 141,812 cells) before
+each function's queue range and next search start were kept in registers: the path ran
+from the function table input through the arbiter's grant and the range multiplexers to the
+search start; with the registers it meets the period (the row). txdma's and txoff's rows are their first figures; txoff's worst path runs through
 the unit from an input to an output, which in the whole block ends at the source check
 table's read enable and has not been timed there.
 
