@@ -179,9 +179,9 @@ All in ``core_clk``; structs in ``ebt_rxbuf_pkg``.
   One per dequeue, in order, three cycles after it: length and completion fields of the
   frame, or ``empty`` when the queue had been flushed in between (no rows follow).
 
-``rxbuf_rxdma_row_valid``, ``rxbuf_rxdma_row`` (``ebt_rxbuf_row_t``), ``rxbuf_rxdma_row_data``
-(``4 * DataW`` bits), no ready; ``rxdma_rxbuf_row_credit`` (pulse)
-  The rows of each dequeued frame in frame order, frames in dequeue order: cell number, valid
+``rxbuf_rxdma_row_valid``, ``rxbuf_rxdma_row``, ``rxbuf_rxdma_row_data``, ``rxdma_rxbuf_row_credit``
+  Row (``ebt_rxbuf_row_t``) and row data (``4 * DataW`` bits), no ready; the credit is a
+  pulse. The rows of each dequeued frame in frame order, frames in dequeue order: cell number, valid
   beats (1 to 4, beat ``i`` in bits ``[i*DataW +: DataW]``), last, and ``free`` (zero for a
   replica of a shared frame: its cells stay until the last replica). rxbuf sends a row only
   with a credit; it starts with ``RowCredits`` (4) and rxdma returns one per row it takes

@@ -908,16 +908,6 @@ model against Python, tx_tso_rand        the model's frames (``+tx_model_capture
                                          sends (51 sent, 19 refused), Compact 937 frames and
                                          40 sends, every frame and send passes
 ======================================== ========================================================
-Register periphery, counters and error corner cases
----------------------------------------------------
-
-The C driver runs inside the simulation through DPI-C (``drv``); the counter check runs at
-the end of every test that reaches ``finish``. Seed 1, each run from a random initial state
-(``+verilator+rand+reset+2 +verilator+seed+1``), against the RTL of this branch:
-
-======================================== ========================================================
-run                                      result
-======================================== ========================================================
 
 Planted faults: in a copy of the model's Compact capture, a sequence number + 1, FIN on a
 middle segment, CWR on the third segment, an identification + 1 (each with its checksums
@@ -929,6 +919,16 @@ queues of 12 packets per function did not keep the Dual functions backlogged at 
 scheduler (shares followed packet counts, 42%, 35%, 22%) and failed; each function now has
 four queues of 24 packets on Dual.
 
+Register periphery, counters and error corner cases
+---------------------------------------------------
+
+The C driver runs inside the simulation through DPI-C (``drv``); the counter check runs at
+the end of every test that reaches ``finish``. Seed 1, each run from a random initial state
+(``+verilator+rand+reset+2 +verilator+seed+1``), against the RTL of this branch:
+
+======================================== ========================================================
+run                                      result
+======================================== ========================================================
 drv Dual, Compact                        pass: NUM_FUNC, setup, mailboxes both ways, 40 packets
                                          and the RX frames on the driver's queues; counters
 drv Dual ``+drv_flr=1``                  fails (known): the reset request through the driver
@@ -986,6 +986,14 @@ reads, which no top-level run reaches (the statistics unit test covers the carry
 32); the top level checks the per-function high-word latch by interleaving two functions'
 reads and exact values at rest. The counter check reads at the end of a test only, not
 during traffic.
+
+Function-level reset, admission, filter and doorbell tests (seed 1, random initial state,
+``dv/tests/run_test.sh``), on the design before the function-level reset sequence and
+segmentation were built:
+
+======================================== ========================================================
+run                                      result
+======================================== ========================================================
 rx_quota Dual, Compact                   pass: every RXB_FREE, RXB setting, drop and packet
                                          counter equals the admission model (95 values on Compact)
 rx_quota_edge Dual                       pass: 40 attempts per edge, 6 (quota) and 4 (pool)
