@@ -1091,6 +1091,14 @@ test list's runs take 2,707 s in sequence, 2,031 on Dual and 676 on Compact; fiv
 on Dual and 72 to 103 s on Compact (simulation alone, load average 14 to 18; the Python
 recheck of its 6,138 and 2,988 frames after it).
 
+This version's ``.ci/run`` (fresh clone, empty HOME, 8 cores, a lightly loaded host) took 17
+minutes 33 seconds: 131 passed, 0 failed, 2 known failures (port_core_reset,
+perf_rx_c1_s1_frames_5000). The Compact runs started as soon as their own build was done,
+the runs marked slow first; the longest runs were drv_steer Compact 215 s, tx_rate Dual 194,
+perf_rx Dual 172, tx_tso_wait Dual 159, tx_rate Compact 136 and tx_tso_wait Compact 126
+(the seconds files of ``build/top``); drv_steer Compact and both tx_tso_wait runs were
+marked slow after it.
+
 Formal proofs
 -------------
 

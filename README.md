@@ -182,28 +182,28 @@ core cycles and writes after 200; each line names the make target and the test t
 | target (requirements) | measured | by |
 |---|---|---|
 | TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 100.00%, port 1 100.00% (wire bytes per port clock); Compact 100.00% of 25 Gb/s | `make test`, perf_tx |
-| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,098 cycles (ready reads answered whole, in any order); 1,104 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
+| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,101 cycles (ready reads answered whole, in any order); 1,101 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
 | Large send: the rest at line rate (>= 98% of 100 Gb/s) | 100.10% over the 45 segments | `make test`, perf_tso |
-| Large sends preempted at segment boundaries: a 60-byte packet (64 on the wire) of another function behind one function's continuous 64 KB sends from two queues waits at most `tx_jobs_port` + 2 segment times (scheduler page: Dual 34, Compact 10) | longest 1,513 cycles = 24.59 segment times, mean 23.20, over 100 packets, the sends at 99.91% of the line; Compact longest 1,698 cycles = 6.90, mean 5.64, 99.79% | `make test`, tx_tso_wait |
+| Large sends preempted at segment boundaries: a 60-byte packet (64 on the wire) of another function behind one function's continuous 64 KB sends from two queues waits at most `tx_jobs_port` + 2 segment times (scheduler page: Dual 34, Compact 10) | longest 1,520 cycles = 24.71 segment times, mean 23.33, over 100 packets, the sends at 99.91% of the line; Compact longest 1,697 cycles = 6.90, mean 5.66, 99.78% | `make test`, tx_tso_wait |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 74) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 14,510 flood frames arrived | `make test`, rx_isolation |
-| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.28 / 28.58 / 57.14% for 1/7, 2/7, 4/7 (port 0); limited functions within 0.8% of TXS_RATE / TXS_PERIOD on both ports and both configurations | `make test`, tx_rate |
+| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.28 / 28.61 / 57.10% for 1/7, 2/7, 4/7 (port 0; Compact 14.16 / 28.52 / 57.32%); limited functions within 0.34% of TXS_RATE / TXS_PERIOD on both ports and both configurations | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: line rate from about 330-byte frames in whole buffers) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 5); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
 
-Every figure above was printed by its test (seed 1) in the `.ci/run` of this version, but
-tx_tso_wait's, printed by `dv/tests/run_test.sh tx_tso_wait 0 1` and `... 1 1` (the same
-lines of `dv/tests/tests.txt`), not yet in a `.ci/run`.
+Every figure above was printed by its test (seed 1) in the `.ci/run` of this version.
 
-Synthesis: Compact whole block (`make synth`, slow corner, before placement, ideal clocks):
-677,249 cells (112,745 flops), 55 RAM macros, 107,617 um2, worst setup slack +60.5 ps on the
-2.0 ns core clock, on an earlier version of the design. Every unit of Compact alone
-(`make synth-units SYN_CFG=compact`) meets 2.0 ns (worst +140 ps after fanout buffering,
-txsched; port meets 3.2 ns), and of Dual alone regs, fm, qm, dfetch, rxparse, rxdma, port,
-axi, rxclass, stats (+46.8 ps) and cmpl (+272.7 ps with its tag lookup stage, -158.2 ps
-before it) meet 2.0 ns after fanout buffering; rxbuf fails by 373 ps with its admission
-split over its two-cycle round (756 ps before; known issue 7);
-txsched, txdma and txoff of Dual have no figure yet (`doc/implementation.rst`, which names the design state of each run).
+Synthesis (slow corner, before placement, ideal clocks; the implementation page gives every
+figure with the design state it was measured on): Compact whole block (`make synth`, the
+previous version's design): 595,574 cells (95,279 flops), 82 RAM macros, 99,503 um2, worst
+setup slack -253.9 ps on the 2.0 ns core clock after fanout buffering, in the statistics
+unit's 64-bit port drop counter (since built by carry select from a registered pulse; not
+synthesized again). Every unit of Compact alone (`make synth-units SYN_CFG=compact`) meets
+2.0 ns (port meets 3.2 ns). Of Dual alone, regs, fm, qm, dfetch, txdma (+326.8 ps), txoff
+(+26.9 ps), rxparse, rxclass, rxdma (+73.9 ps), cmpl (+272.7 ps), axi and port meet 2.0 ns
+after fanout buffering; txsched fails by 221.1 ps (module-by-module mapping) and rxbuf by
+372.7 ps after two attempts each, and stats by 217.7 ps on the drop counter before its fix
+(known issue 7).
 Layout (`make pnr`, unit by unit): only regs of Compact was laid out, routed with 0 DRC
 violations and no unrouted net, setup +920.1 ps at the slow and hold +37.7 ps at the fast
 corner; its check failed on the reset input without delay of the SDC it was laid out with
@@ -219,21 +219,32 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    packets on one port, at equal weights (tx_tso_wait: the small packets' wait and the
    sends' wire rate); sends of more queues or functions at once, other weights and sizes,
    and large sends beside heavier plain traffic are checked for content (tx_tso_rand) but
-   have no rate or latency figure.
+   have no rate or latency figure. The small packet's wait (about 25 of the 34 segment
+   times the scheduler page allows on Dual) is set by the port's 32 job credits, each of
+   which a segment can hold until it has left on the port; an in-flight byte limit sized to
+   the bandwidth-delay product would shorten it. Not built.
 2. txdma paces its reads to R's one beat per cycle (4 beats ahead), which keeps a job's data
    from waiting behind the reads issued after it as long as the memory answers reads roughly
    in the order they become ready; a memory whose latency varies from read to read can still
    return a job's read after later ones, and the in-order drain then waits for it.
    Descriptor reads of dfetch are not paced.
-3. flr_stall fails on Dual (flr_stall_c0_s1): function 1 is reset while function 2's payload
-   writes are held 10,000 cycles; afterwards two frames of function 2, which is not reset,
-   are never delivered and the next frame is written to the first one's descriptor, so frames
-   are lost. Not analysed; the Compact run passes. A release needs this settled.
-4. Counters of a function reset under traffic: the statistics unit now discards every event
-   of the function buffered at its scrub request and counts the later ones exactly (unit
-   test `dv/unit/stats`, `stats_compact`), but the top-level end-of-test counter check still
-   prints those counters instead of comparing them and has not been run against this (the
-   reset tests compare the counters read right after done, which must be zero).
+3. Function-level reset: its length depends on other functions' traffic, because cmpl's
+   function scrub waits for every completion write issued before it, of any function (in one
+   flr_stall run on Dual, function 1's done came about 10,000 cycles after its drain while
+   function 2's writes were held). A payload write of the reset function that had already
+   started when its queue was scrubbed still goes out, to the function's own old buffer under
+   its own stream ID (the frame-start check is not repeated), and the drain waits for it.
+   One RX queue fed by both ports with small frames at line rate needs up to 7 maximum-frame
+   reservations per port of headroom in its function's quota (receive buffer page,
+   "Admission"), or frames are refused and counted; flr_stall on Dual failed for that reason
+   (a test fault, its quota now covers it).
+4. Counters of a function reset under traffic: the statistics unit discards every event of
+   the function buffered at its scrub request and counts the later ones exactly (unit tests
+   `dv/unit/stats`, `stats_compact`, with two scrubs under traffic and exact reads), but the
+   top-level end-of-test counter check still prints those counters instead of comparing them
+   (the reset tests compare the counters read right after done, which must be zero). If the
+   drain ends by its time-out, late events of the old incarnation still count. The discard of
+   a stale accumulator while its FIFO stays full of other functions' events is not exercised.
 5. Compact receive rate: 320-byte frames at 25 Gb/s into 256-byte buffers lose about half
    (perf_rx_c1_s1_frames_5000 fails: 2,472 of 5,000 dropped). Each frame is two payload
    writes (256 and 64 bytes), and the requirements' 4 writes outstanding, answered 200
@@ -242,39 +253,30 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    holds its slot n + 204 cycles, so line rate needs frames of about 330 bytes and more:
    320-byte frames lose 65 of 5,000, 336-byte frames none (receive DMA writer page, "Latency
    and throughput"; the architecture page states the same limit).
-6. Size: Compact synthesized whole to about 677,000 cells (113,000 flops) before the RAM
-   mapping's area rule and the receive parser's window changes; `make size` counts 103,016
-   flop bits now against 138,885 before (`doc/implementation.rst`, Size by unit), but the
-   whole block was not synthesized again and is still far over the 40,000 cells of a
-   whole-block layout, so `make pnr` lays Compact out unit by unit. Only regs was laid out
-   (implementation page, "Layout"), with the SDC before its reset input got a delay: not yet
-   a pass of `make pnr`; axi was started and had not finished, the other units were not run.
-   No gate-level test was run. dfetch keeps its
-   descriptor caches in 448 register-file tiles on Dual; by the kit's LEF sizes its
-   single-port macros are not denser than that register file (about 44 against 34 um2 per
-   Kbit, 51 against 58 with the placement halo) and have no write mask, so a single-port
-   cache would mainly cut the macro count, at the cost of a read-merge-write schedule; not
-   built. txsched keeps 10,240 bits of per-queue function and epoch tables in flops per port.
-7. Timing: Dual rxbuf alone failed the 2.0 ns clock by 756 ps after fanout buffering (from
-   port 0's status valid through both ports' admission into the pool use count in one
-   cycle). The admission is now split over its two-cycle round (compares registered in the
-   decide cycle, combined and charged in the apply cycle), releases and returns are
-   registered before the counts, and the status is registered in each port writer (receive
-   buffer page, "Admission" and "Latency and throughput"). With these, Dual rxbuf alone
-   (`make synth-units SYN_CFG=dual SYN_UNITS=rxbuf`) gives -638.9 ps as synthesized and
-   -372.7 ps after fanout buffering. No admission path is among the five worst endpoints
-   after buffering; all five run from a port writer's frame FIFO through the enqueue
-   engine's choice into the queue's non-empty lookup (-372.7 ps) and the shared-frame slot
-   counts (-318 to -347 ps); the enqueue engine is still to be split. Dual txsched alone
-   did not finish synthesis (still in cell mapping after 1 hour 55 minutes, with its timing
-   changes), and Dual txdma and txoff alone have no figure yet. The unit figures were taken
-   on several states of the design: units changed since
-   (RAM wrappers of 1,024 to 4,096 bits now in macros, whose read paths start about 218 ps
-   after the clock instead of about 50; rxparse, rxdma with its write slot freed by the
-   response in the same cycle, fm) are not timed again. The scheduler's timing changes
-   (three-step token refill, look-ahead word choice, full grantable bitmap, registered work
-   counts) are in; the tx_basic seed 2 stop seen with them was the host model cutting a
-   packet into an empty last buffer (a zero-length descriptor stops the queue), now fixed.
+6. Size and layout: Compact synthesized whole (`make synth`, the previous version's design)
+   to 595,574 cells (95,279 flops, 82 macros), far over the 40,000 cells of a whole-block
+   layout, so `make pnr` lays Compact out unit by unit. Only regs was laid out (routed, 0
+   DRC violations, setup and hold met at both corners), with the SDC before its reset input
+   got a delay, so its check failed on that and it is not yet a pass; axi stopped in
+   detailed route; the other units were not run. No gate-level test or netlist test was
+   run. dfetch keeps its descriptor caches in 448 register-file tiles on Dual; by the kit's
+   LEF sizes its single-port macros are not denser (about 44 against 34 um2 per Kbit, 51
+   against 58 with the placement halo) and have no write mask, so a single-port cache would
+   mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
+7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
+   fails by 221.1 ps after two attempts (per-queue tables moved into RAMs, claims one-hot):
+   the function table and the context credit count through the DWRR decision and 64-way
+   range and last-queue multiplexers into stage A; its flattened mapping does not finish,
+   so the figure is from a module-by-module mapping (`SYNTH_HIERARCHICAL=1`, implementation
+   page). Dual rxbuf fails by 372.7 ps after two changes (admission split over its round,
+   status input registered; 756.1 ps before): the enqueue engine (frame FIFO head, port
+   arbitration, replica destination, queue lookup, interlock) is still one cycle. Dual stats
+   failed by 217.7 ps and Compact whole by 253.9 ps on the 64-bit port drop counter; it now
+   adds by carry select from a registered drop pulse, not timed again. Dual txoff meets by
+   only 26.9 ps, on a path through the unit from an input to an output. Units timed on
+   earlier states (regs, qm, dfetch, rxclass, axi, port, cmpl, stats) are to be timed again;
+   RAM wrappers of 1,024 to 4,096 bits now sit in macros whose read paths start about 218 ps
+   after the clock.
 8. Admitted 64-byte traffic above 125 M frames/s per port back-pressures rxparse (one row
    write per port every 4 cycles); 64-byte line rate is 148.8 M frames/s, so admitted 64-byte
    floods can overflow the port FIFO (refused floods drop at full rate).
@@ -305,62 +307,62 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 16. A queue that once had a large send cached schedules every packet as a possible large
     send (one job in flight until its charge) until it has no packet cached, which ties its
     packet rate to txdma's charge latency.
-17. ebt_txdma_jobs.sv has about 620 lines of logic, just over the 600-line rule; its
-    descriptor collector and probe end stage are the part to split out next.
-18. Planted faults that the tests did not catch (probes on copies): dfetch marking a disabled
+17. Planted faults that the tests did not catch (probes on copies): dfetch marking a disabled
     queue's outstanding reads stale; txsched with the grant-time credit guard removed (the
     grantable mask holds it), without the count check at grant, with a one-cycle re-grant
-    hold, and an availability folded into the re-set after a grant dropped (the unit test
-    never sends one in that cycle); cmpl dropping an interrupt that meets the flush of its
-    queue's line in the same cycle, and either one of its two reset discard points removed
-    alone; txdma freeing a context twice in one cycle (the race did not occur). Not planted:
-    cmpl's combining lookup without its live-bit masking. rxdma's clearing of a queue's
-    selection eligibility on disable, stop or scrub has never been exercised by a run.
-19. Not yet tested at top level: a reset of the PF itself; a multi-buffer frame into a queue
+    hold, and without the table's forward to its availability port (no announcement comes in
+    the cycle after an enable's table write); cmpl dropping an interrupt that meets the flush
+    of its queue's line in the same cycle, and either one of its two reset discard points
+    removed alone; txdma freeing a context twice in one cycle (the race did not occur); stats
+    keeping a stale accumulator (see 4). Not planted: cmpl's combining lookup without its
+    live-bit masking. rxdma's clearing of a queue's selection eligibility on disable, stop
+    or scrub has never been exercised by a run.
+18. Not yet tested at top level: a reset of the PF itself; a multi-buffer frame into a queue
     after a descriptor-read error; seeds beyond 1 and 2 (beyond 6 for the reset tests; a
     sweep of 14 tests over seeds 2 to 5 found no design fault). An RSS key or table rewritten
     under traffic is read word by word, so a frame can see a partly new key (the classifier
-    page gives the safe sequence).
-20. rx_limit_change predicts admission within windows around each decision and trim (about
+    page gives the safe sequence; drv_steer changes them with no frames in flight).
+19. rx_limit_change predicts admission within windows around each decision and trim (about
     twice the specified latencies); frames inside a window are accepted either way and then
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
     block could make its exact predictions wrong. On Compact only 4 MSI responses can be
     withheld at once, so msi_err_count sees back-to-back errors only a few times a run.
-21. Coverage (`make coverage` not yet run whole; a merge of the 45 unit tests and the 40
+20. Coverage (`make coverage` not yet run whole; a merge of the 45 unit tests and the 40
     Compact top-level runs, no Dual top-level run): lines 99.0%, branches 98.5% in total,
     every unit at or above 90% (port lowest, 91.7% of lines). 69 of 87 test-plan cover bins
-    hit; of the 18 others, 15 need Dual (functions 16 and up, queues 8 and up, same-cycle
-    admission: Dual's runs, spread and rx_quota_edge among them, were not measured), and 3
-    cannot be hit: L3 none crossed with TCP and with UDP, and TX status 6 "flushed", which
-    the host interface page lists but the transmit offload page says is never produced
-    (one of the two pages must change). A Dual coverage build did not finish in 70 minutes on
-    the loaded host; runs that stop with `$fatal` write no coverage data, and the target fails
-    on any failed run, known failures included. Coverage, formal and mutation runs are not
-    yet in CI, and `make mutants` does not exist yet.
-22. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
+    were hit; of the 18 others, 15 need Dual (functions 16 and up, queues 8 and up,
+    same-cycle admission: Dual's runs, spread and rx_quota_edge among them, were not
+    measured), and 3 contradicted the specification (L3 none crossed with TCP and with UDP,
+    TX status 6): the L3/L4 cross is now a coverpoint of the seven possible pairs and status 6
+    is reserved, after that run. A Dual coverage build did not finish in 70 minutes on the
+    loaded host; runs that stop with `$fatal` write no coverage data, and the target fails on
+    any failed run, known failures included. The RTL's one cover property (qm's c_cq_stall)
+    was never hit. Coverage, formal and mutation runs are not yet in CI.
+21. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
-23. CI (`.ci/run`) takes about 24 minutes on 8 cores, over the 10-minute aim: the Dual
-    testbench build and the long runs (perf_rx on Dual, tx_rate, perf_tx) dominate.
-24. A frame dropped for want of a destination (filter miss with RX_MISS = 0) is counted as an
+22. CI (`.ci/run`) takes about 18 minutes on 8 cores, over the 10-minute aim: the Dual
+    testbench build and the long runs (perf_rx on Dual, tx_rate, perf_tx) dominate; the
+    Compact runs now start as soon as their own build is done and the slow runs first.
+23. A frame dropped for want of a destination (filter miss with RX_MISS = 0) is counted as an
     RX drop of function 0 (drv_steer reads 1 for its one such drop); the statistics page counts
     a NO_DEST drop for its drop event's function, but no page says which function a miss
     carries, and the counter model predicts none, so drv_steer prints that counter without
     comparing it. The driver's RSS call has no hash-type enables to set: the register map has
     only RSS_CTRL.enable. The filter has no duplicate status: an add of a key present updates
     it in place (the driver returns done with the same slot).
-25. A core reset alone under traffic (not specified: the integration page asserts the resets
+24. A core reset alone under traffic (not specified: the integration page asserts the resets
     together at power-up and defines a port reset alone) cuts the TX frame the MAC is
     receiving: the link reset empties the TX FIFO, that frame never gets its last beat and
     the MAC receives its start run together with a later frame, and `mac_tx_tuser` is never
     set to have it discarded (unit test port_core_reset fails; a known failure). With no TX
     frame at the MAC during the core reset, the RX side kept frame boundaries in a probe.
-26. Mutation testing (`make mutants`, verification page, "Mutation testing"): of the 30
+25. Mutation testing (`make mutants`, verification page, "Mutation testing"): of the 30
     planted faults 26 are caught by their tests, 2 are proved equivalent by eqy (M06, M19) and
     2 are waived, the most allowed: M01 (the scheduler's refill walk started by reset, visible
     only if a rate and burst are written within NumFunc + 2 cycles of reset) and M04 (a
     default of txoff's job record that is rewritten before use, equivalent but not provable
-    with eqy's paired state). The whole target took about 2.5 hours on the loaded host, the
-    baseline of 18 tests alone 50 minutes. The table's line numbers are those of the RTL it
-    was drawn on: an edit of a listed line or above it makes that row an error until the row
-    is updated.
+    with eqy's paired state). These verdicts come from two runs on the revision the lines
+    were drawn on (the whole table, then the four rows handled after it), not one run of the
+    final table; three rows' line numbers moved with later edits above them. The whole
+    target took about 2.5 hours on a loaded host.
