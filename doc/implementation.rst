@@ -558,7 +558,8 @@ rxdma     -605.6    +73.9      153,691 18,628      56     26,219  now     search
                                                                           last-queue pointers
 cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  earlier register request to
                                                                           MSI vector RAM
-stats     +122.9    +46.8      179,378 28,943      77     44,899  earlier
+stats     +158.6    +18.4       90,275 12,519     135     48,402  now     port drop counter, low
+                                                                          half to high half
 axi       +817.3    +817.3      39,964  6,376       0      5,330  earlier
 port      +553.9    +1,080.1    11,484  2,498      23      5,057  earlier
 ========= ========= ========== ======= ====== ======= =========== ======= ====================
@@ -583,7 +584,12 @@ the unit from an input to an output, which in the whole block ends at the source
 table's read enable and has not been timed there.
 
 Earlier states: regs, qm, dfetch, rxclass, axi and port before the function-level reset
-sequence and the large-send and receive-error changes; cmpl wl and stats as described below.
+sequence and the large-send and receive-error changes; cmpl wl as described below. stats
+(this version: the scrub's generation bits and fresh flags, the drop counter by carry select
+from a registered pulse) failed by 217.7 ps after buffering with the scrub change and the
+carry select alone, on the drop pulse input to the counters' enables; with the pulse
+registered it meets by 18.4 ps, on the carry select's path from the low half into the high
+half (+46.8 ps and 179,378 cells on an earlier state, before the RAM mapping's area rule).
 The cmpl row without its tag lookup stage (-311.9 / -158.2 ps) is in the text below.
 
 The first cmpl row and the stats row were measured with ``make synth-units SYN_CFG=dual

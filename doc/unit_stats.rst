@@ -377,9 +377,10 @@ Not done or not tested
   setup slack -217.7 ps after fanout buffering (-23.8 ps as synthesized). The 15 failing
   endpoints are all the high halves of the two port RX drop counters (from the
   ``port_stats_rx_drop`` inputs); every other endpoint, the scrub logic included, has more
-  than +290 ps. The port drop pulse is now registered on entry, so that input no longer
-  reaches the counters' enables; the unit was not synthesized again before this version was
-  landed. Compact was not synthesized after the change.
+  than +290 ps. With the port drop pulse registered on entry (this version) the unit meets
+  the period: +158.6 ps as synthesized, +18.4 ps after fanout buffering, on the drop
+  counter's path from the low half into the high half (same target). Compact was not
+  synthesized after the change.
 - Not run: the mapping of the 1R1W banks onto the kit's macros after placement, coverage,
   formal. Inside the top level, only these top-level tests were run with the scrub change,
   all on Single-25G Compact and all passing: flr, flr_rx, flr_timeout, flr_stall (seed 1),

@@ -200,10 +200,9 @@ setup slack -253.9 ps on the 2.0 ns core clock after fanout buffering, in the st
 unit's 64-bit port drop counter (since built by carry select from a registered pulse; not
 synthesized again). Every unit of Compact alone (`make synth-units SYN_CFG=compact`) meets
 2.0 ns (port meets 3.2 ns). Of Dual alone, regs, fm, qm, dfetch, txdma (+326.8 ps), txoff
-(+26.9 ps), rxparse, rxclass, rxdma (+73.9 ps), cmpl (+272.7 ps), axi and port meet 2.0 ns
-after fanout buffering; txsched fails by 221.1 ps (module-by-module mapping) and rxbuf by
-372.7 ps after two attempts each, and stats by 217.7 ps on the drop counter before its fix
-(known issue 7).
+(+26.9 ps), rxparse, rxclass, rxdma (+73.9 ps), cmpl (+272.7 ps), stats (+18.4 ps), axi
+and port meet 2.0 ns after fanout buffering; txsched fails by 221.1 ps (module-by-module
+mapping) and rxbuf by 372.7 ps, after two attempts each (known issue 7).
 Layout (`make pnr`, unit by unit): only regs of Compact was laid out, routed with 0 DRC
 violations and no unrouted net, setup +920.1 ps at the slow and hold +37.7 ps at the fast
 corner; its check failed on the reset input without delay of the SDC it was laid out with
@@ -270,10 +269,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    so the figure is from a module-by-module mapping (`SYNTH_HIERARCHICAL=1`, implementation
    page). Dual rxbuf fails by 372.7 ps after two changes (admission split over its round,
    status input registered; 756.1 ps before): the enqueue engine (frame FIFO head, port
-   arbitration, replica destination, queue lookup, interlock) is still one cycle. Dual stats
-   failed by 217.7 ps and Compact whole by 253.9 ps on the 64-bit port drop counter; it now
-   adds by carry select from a registered drop pulse, not timed again. Dual txoff meets by
-   only 26.9 ps, on a path through the unit from an input to an output. Units timed on
+   arbitration, replica destination, queue lookup, interlock) is still one cycle. Compact
+   whole failed by 253.9 ps on the 64-bit port drop counter; it now adds by carry select
+   from a registered drop pulse, with which Dual stats alone meets by 18.4 ps (217.7 ps short
+   before the register); the whole block was not synthesized again. Dual txoff and stats
+   meet by only 26.9 and 18.4 ps. Units timed on
    earlier states (regs, qm, dfetch, rxclass, axi, port, cmpl, stats) are to be timed again;
    RAM wrappers of 1,024 to 4,096 bits now sit in macros whose read paths start about 218 ps
    after the clock.
