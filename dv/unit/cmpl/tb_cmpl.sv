@@ -13,7 +13,8 @@
 //           scrubbed and restarted, other functions untouched), a reset that does not wait
 //           for another function's held writes, and concurrent scrubs of two functions (one
 //           waiting for its own bursts, one with the timeout flag); re-arms that fire at once
-//           swept around a completion that opens and flushes its queue's line.
+//           swept around a completion that opens and flushes its queue's line; a reset that
+//           meets a completion in the state pipeline, and one that meets a held request.
 // Latency:  testbench; a cycle watchdog ends a hung run with $fatal.
 // Handshakes: drives and checks every channel of ebt_cmpl.
 module tb_cmpl;
@@ -568,5 +569,6 @@ module tb_cmpl;
   endtask
 
   `include "tb_cmpl_steps.svh"
+  `include "tb_cmpl_flr_race.svh"
 
 endmodule

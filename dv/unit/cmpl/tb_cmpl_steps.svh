@@ -1046,6 +1046,8 @@ initial begin
   step_fire_flush();
   step_flr();
   step_flr_isol();
+  step_flr_race_w0();
+  step_flr_race_input();
   wait_quiet();
   check_msis("end");
   foreach (fn_vec_expect[k]) if (fn_vec_expect[k] != 0) fail("function event MSI missing");

@@ -8,9 +8,11 @@
 //           announced; job and context credits are never exceeded; continuations only inside
 //           a send, before the queue's next packet; large sends only as probes, probes only
 //           for large sends; small packets beside a queue's sends as closely spaced as on a
-//           queue without sends; DWRR byte shares with and without segments; a rate-limited function's rate; plain packets
-//           while every context is held; round robin at one grant per cycle; drain, stop,
-//           scrub, function disable and function-level reset during a send.
+//           queue without sends; DWRR byte shares with and without segments; a rate-limited
+//           function's rate; plain packets while every context is held; round robin at one
+//           grant per cycle; drain, stop, scrub, function disable and function-level reset
+//           during a send; announcements in their queue's grant cycles (no grant by the
+//           searches behind a grant) and right after its enable (counted for its function).
 // Latency:  n/a (testbench). Handshakes: drives and checks the DUT's channels.
 module tb_txsched;
   import ebt_pkg::*;
@@ -182,8 +184,15 @@ module tb_txsched;
   endfunction
 
   // ---------------------------------------------------------------- dfetch model
-  av_t av_q[$];
-  av_t av_head;
+  av_t             av_q        [   $];
+  av_t             av_head;
+  // A timed announcement (race scenarios): presented from cycle av_due, before av_q.
+  bit              av_timed_on;
+  av_t             av_timed;
+  longint unsigned av_due;
+  int unsigned     av_late;
+  longint unsigned ne_since    [NumQ];  // cycle since which the model counts a packet of it
+  longint unsigned last_av     [NumQ];  // cycle of the queue's last counted announcement
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
@@ -193,12 +202,22 @@ module tb_txsched;
         av_t a;
         a = av_head;
         if (q_here[a.q]) begin
+          if (q_cached[a.q] == 0) ne_since[a.q] = cycle;
+          last_av[a.q] = cycle;
           q_cached[a.q]++;
           q_pkts[a.q].push_back(a.pkt);
         end
         dfetch_txsched_avail_valid <= 1'b0;
       end
-      if ((!dfetch_txsched_avail_valid || dfetch_txsched_avail_ready) && av_q.size() != 0) begin
+      if ((!dfetch_txsched_avail_valid || dfetch_txsched_avail_ready) && av_timed_on &&
+          av_due != 0 && cycle >= av_due) begin
+        av_head     = av_timed;
+        av_timed_on = 0;
+        dfetch_txsched_avail_valid <= 1'b1;
+        dfetch_txsched_avail.qid   <= QID_W'(av_head.q);
+        dfetch_txsched_avail.tso   <= av_head.pkt.tso;
+      end else if ((!dfetch_txsched_avail_valid || dfetch_txsched_avail_ready) &&
+                   av_q.size() != 0) begin
         av_head = av_q.pop_front();
         dfetch_txsched_avail_valid <= 1'b1;
         dfetch_txsched_avail.qid   <= QID_W'(av_head.q);
@@ -595,6 +614,8 @@ module tb_txsched;
     #(2 * 4_000_000);
     $fatal(1, "watchdog: test did not finish");
   end
+
+  `include "tb_txsched_races.svh"
 
   // ---------------------------------------------------------------- test sequence
   initial begin
@@ -1245,6 +1266,10 @@ module tb_txsched;
       if (rr_errors != 0) $fatal(1, "%0d grants out of round-robin order", rr_errors);
       drain_all();
     end
+
+    // ------------------------------------------------------------ races (included file)
+    race_grant_announce();
+    race_enable_announce();
 
     if (n_acks != 1) $fatal(1, "drain acknowledgement missing");
     $display("jobs %0d, credits %0d", n_jobs, n_credits);
