@@ -296,6 +296,24 @@ and moderation written from the host programming model. Checked:
 - drain not acknowledged while completions are held, acknowledged after all their responses;
 - idle latency (10 cycles), sustained acceptance (1.000 per cycle Dual), 169 M/s with
   200-cycle responses on Dual.
+- reset race in flight (``dv/unit/cmpl/tb_cmpl_flr_race.svh``, as the next): 24 times a
+  completion of function 1 (its count 1, so it fires) is accepted on an idle block and
+  ``flr_active`` rises 0 to 2 cycles later, while the completion is in the state pipeline
+  (it reaches w0 about five cycles after it is taken, AXI ten): it has not reached AXI, so it
+  is never written and its interrupt never sent; then the queue and function scrubs, the
+  function's vectors programmed again and the queue enabled again, and its next two
+  completions written as usual. The step fails unless every time the completion was taken
+  with nothing of the queue on AXI;
+- reset race held: the write channel blocked, completions of function 0 (Dual: functions 0
+  and 4 to 19, RX queues) fill the lines, the burst queue and the skid FIFO until one of
+  them is no longer taken for 64 cycles; a completion request of function 1, alone on its
+  source, is not taken either (64 cycles); when ``flr_active`` of function 1 rises it must
+  be taken within 8 cycles with the pipeline still full ("taken and discarded at the input
+  arbiter"), and it is never written; once the channel opens, every completion of function 0
+  is written in ring order. Three times; the step fails unless all three requests were
+  taken at the reset. One request per episode: a second one on the same source waits behind
+  the other function's request, on which the input arbiter then stays (seen in a copy of
+  the step, listed with the README's known issues).
 
 Seeds 1 to 4 pass on both configurations with the re-arm rule and reset steps (seeds 5 to 8
 passed before those steps were added).
@@ -308,7 +326,19 @@ error report (an orphaned burst's error is reported), and the engine's withdrawa
 (the withdrawn MSI is written after the reset).
 Planted faults in the reset caught: vector words not zeroed by the scrub; no discard of the
 function's completions (both the input discard and the w0 drop removed). Either discard alone
-keeps the function's completions out of memory, so removing only one is not detected. Planted faults caught: MSI without waiting
+kept the function's completions out of memory in the steps before the two reset races, so
+removing only one was not detected. Each is now caught by one of the races (planted on
+copies, both configurations, seed 1): the input discard removed (``req_drop`` of
+``ebt_cmpl`` tied to 0) by "reset race held" (the request of the function in reset held back
+by the full pipeline in every episode); the w0 drop removed (``w0_flr_drop`` of
+``ebt_cmpl_wc`` tied to 0) by "reset race in flight" (the completion opens a line that the
+idle write path flushes before the line discard, registered a cycle later, reaches it: the
+entry is written). The design passes seeds 1 to 3 on both configurations with both races.
+Without the input discard the function's requests still never reach memory (w0 drops them
+once the pipeline moves); the difference the test sees is the hold-back. Removing either
+point changes only what happens to work that the other point also sees: a request taken
+before the reset and still in the pipeline passes only w0, a request presented while the
+reset is on passes the input arbiter first. Planted faults caught: MSI without waiting
 for responses, inverted phase, no forwarding in p1, and an interrupt dropped when one of the
 same vector is already waiting (caught only by the two-interrupt case above).
 

@@ -615,6 +615,23 @@ plain packet. Scenarios:
 * round robin and rate: one function with 256 queues (8 on Compact), every queue backlogged:
   every grant is the next queue of the range, and one grant per cycle (1.00 measured on
   both).
+* announcement at a grant (``dv/unit/txsched/tb_txsched_races.svh``, as the next two): one
+  function with several queues in one bitmap word (4 on Compact, 8 on Dual), each kept at one
+  to three cached packets by one announcement per cycle to a random queue, credits back at
+  once, the job port always ready: announcements often reach a queue in the cycles of its
+  own grant. "Queue search" says the two searches behind a grant cannot grant its queue
+  again, so two jobs of one queue are at least three cycles apart; every job is checked for
+  it. The run fails unless at least 200 announcements arrived 1 to 4 cycles before their
+  queue's job (the grant's cycles);
+* announcement at an enable: one queue enabled alternately by two functions (its range moved
+  while it is disabled, the other function left on with an empty range), its first packet
+  announced so that it is accepted in the first cycle the availability channel is ready
+  after the enable's configuration read cycle (every fourth time one to three cycles later).
+  By the page's latencies (a configuration applied two cycles after the push, an
+  availability applied the cycle after it is accepted) the packet counts for the function
+  the queue was just enabled with, which has no other work: it must be granted within 300
+  cycles. The run fails unless at least 30 of the 48 announcements were accepted in that
+  first cycle (the cycle after the channel's not-ready cycle that follows the push).
 
 Planted faults (each on a copy, Dual unless noted): a continuation taking a packet count
 ("granted more packets than cached"), ``seg_active`` not cleared by a configuration push (a
@@ -630,7 +647,7 @@ ignoring jobs in flight, a credit off by one and a visit granted without the def
 each fail the test. Two did not: dropping the count check at grant (the bitmap already
 implies a non-zero count; the check stays as a guard) and holding a granted queue's bit
 against availability events for one cycle instead of two (the test's availability events
-never arrive in the first cycle after a grant).
+never arrive in the first cycle after a grant). Both are settled now, see "Races" below.
 
 Top level with this scheduler (``dv/tests/run_test.sh``): tx_basic on Dual and Compact
 (seed 1) and perf_tx on Dual (seed 1: 99.96 % and 99.94 % of 100 Gb/s on the two ports, as
@@ -709,9 +726,9 @@ a configuration's read cycle fails (``a_d_port``); the grant's count-not-zero up
 the announcement of its queue in the same cycle passed every seed before the new scenario
 (Dual seeds 1-3 too) and fails with it (``a_count_shadow``); the re-set after a grant without
 the announcement of its cycle, which had not been caught before, now fails
-(``a_elig_kept``). Not caught: the table's forward to port S removed (no announcement comes
-in the cycle after an enable's table write in these tests; dfetch announces a queue only
-after fetching for it).
+(``a_elig_kept``). Not caught then: the table's forward to port S removed (no announcement
+came in the cycle after an enable's table write in these tests; dfetch announces a queue
+only after fetching for it); caught now, see "Races" below.
 
 Top level (``dv/tests/run_test.sh``, seed 1), on the design of this page before the one-hot
 claims (the count and table RAMs in): Compact tx_basic (153 frames rechecked), tx_tso,
@@ -751,6 +768,50 @@ cycles after the doorbell, 45 segments at 100.10 % of 100 Gb/s, as before), tx_r
 shares 0.1428, 0.2856, 0.5716; limited functions within 0.66 %), tx_tso_wait (longest wait
 1,531 cycles, 24.89 segment times, mean 23.35; 99.91 % of the line) and perf_tx (100.00 %
 and 100.01 % of 100 Gb/s) pass.
+
+Races. These faults had not been caught (each planted on a copy of the tree, the unit tests
+built and run there with the Makefile's rules; the one-cycle hold read both ways):
+
+* the grant-time credit guard and the count check at grant removed. This design has
+  neither: every grant condition is in the grantable bitmap that stage B searches, so the
+  faults are the design itself. Whether a race could need them (a credit taken, or the queue
+  disabled or stopped, in the grant's cycle): the bitmap is computed in the grant's cycle
+  from the credit count after the previous cycle's probe, a configuration of the queue in
+  that cycle cancels the grant, and the count only falls in stage C. No input sequence tells
+  the two apart: SymbiYosys proves on ``ebt_txsched_queue`` in the Compact configuration
+  (``dv/formal/txsched_guard``, PDR, unbounded, every input free, reset low in the first
+  cycle; ``make formal FORMAL_RUNS=txsched_guard:``, 3 assertions proved in about 15 s)
+  that at every grant a probe finds a context credit and a packet grant a non-zero count,
+  so a guard written with either condition never refuses a grant. The same run fails, as it
+  must, on copies with the credit term, or the count and eligibility terms, taken out of
+  the bitmap. An eqy comparison of the RTL with each guard written back was tried first and
+  did not close (its partitions cut at stage B's named nets and candidate registers, so a
+  partition saw the grant without the bitmap it came from). Dual was not proved (the same
+  logic per queue bit, 1,024 queues);
+* the availability's hold against a granted queue's bit kept for one of its two cycles.
+  Kept for the first cycle only (the second dropped): equivalent, since the re-set of the
+  second cycle already folds that cycle's availability into the bit; proved by the same
+  run (an availability counted in its queue's re-set cycle finds the re-set writing one).
+  Kept for the second cycle only (the first dropped):
+  an announcement in the grant's count-update cycle sets the bit a cycle early and the
+  search behind the grant grants the queue again; "announcement at a grant" catches it on
+  Compact seed 1 (1,552 jobs one or two cycles after their queue's previous one) and on Dual
+  seed 1 (1,061). It is a fault of the round-robin order, not of the rate: one grant per
+  cycle is kept;
+* the function and epoch table's forward to port S removed: an announcement accepted in the
+  table's write cycle (the first ready cycle after the enable's read cycle) reads the
+  queue's previous function. "announcement at an enable" catches it on Compact seed 1 and
+  Dual seed 1: the lsend checker's ``a_func_avail`` fires first; with the checkers
+  not bound (Compact), the test's own wait (the packet of the newly enabled function never
+  granted).
+
+The design passes seeds 1 to 3 of both unit tests with these scenarios (Compact seed 1: 15,910
+jobs in the announcement-at-a-grant scenario, 9,706 announcements 1 to 4 cycles before
+their queue's job, no job too soon; 36 of 48 enable announcements in the first ready cycle;
+Dual seed 1: 18,939 jobs, 9,438 such announcements). The
+scenarios time their stimulus from the unit's ports only. A hold of one cycle costs no
+grant rate (with either fault the round-robin scenario still measures one grant per cycle);
+the test checks the spacing of a queue's grants instead.
 
 Not tested at unit level: search misses
 from inconsistent queue ranges, token saturation limits, timing and area.

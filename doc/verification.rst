@@ -1868,6 +1868,65 @@ no.  fault                        where                     test, result
                                                             instead of loading it. The test
                                                             needs a source FIFO held full
                                                             across a function's scrub
+7    txsched without the          ``ebt_txsched_queue``,    equivalent: SymbiYosys
+     grant-time credit guard (a   stage B's grant: this     (``dv/formal/txsched_guard``, PDR,
+     probe granted without a      design has no such guard, the queue search of Compact, every
+     context credit)              the credit is checked     input free) proves that a probe
+                                  only in the grantable     finds a credit at every grant, so
+                                  bitmap                    the guard never refuses one; the
+                                                            proof fails with the credit term
+                                                            taken out of the bitmap; Dual not
+                                                            proved
+8    txsched without the count    ``ebt_txsched_queue``,    equivalent: the same run proves
+     check at grant               stage B's grant: the      that a packet grant always finds a
+                                  count is checked only in  non-zero count (fails with the
+                                  the bitmap                count and eligibility terms taken
+                                                            out of the bitmap); Dual not
+                                                            proved
+9    txsched holding a granted    ``ebt_txsched_queue``:    equivalent: the re-set in the
+     queue's bit against          ``r_hold`` without its    second cycle folds that cycle's
+     availabilities for the first second term               availability in; the same run
+     of its two cycles only                                 proves it writes one whenever such
+                                                            an availability is counted; Dual
+                                                            not proved
+10   txsched holding it for the   ``ebt_txsched_queue``:    ``txsched`` and
+     second cycle only (an        ``r_hold`` without its    ``txsched_compact``, new scenario
+     availability in the grant's  first term                "announcement at a grant"
+     count-update cycle sets the                            (scheduler page, "Verification",
+     bit at once)                                           "Races"): caught on both
+                                                            configurations, seed 1 (a queue's
+                                                            job one or two cycles after its
+                                                            previous one: 1,552 times on
+                                                            Compact, 1,061 on Dual); the
+                                                            design passes seeds 1 to 3 on both
+11   txsched without the function ``ebt_txsched_qtab``:     ``txsched`` and
+     and epoch table's forward to ``s_word`` without        ``txsched_compact``, new scenario
+     its availability port        ``s_fwd``                 "announcement at an enable":
+                                                            caught on both configurations,
+                                                            seed 1, by the lsend checker's
+                                                            ``a_func_avail``; with the
+                                                            checkers not bound (Compact), by
+                                                            the scenario itself (the packet
+                                                            counted for the queue's previous
+                                                            function is never granted); the
+                                                            design passes seeds 1 to 3 on both
+12   cmpl without its input       ``ebt_cmpl``:             ``cmpl`` and ``cmpl_compact``, new
+     discard of a function in     ``req_drop`` tied to 0    step "reset race held" (completion
+     reset                                                  engine page, "Verification"):
+                                                            caught on both configurations,
+                                                            seed 1 (the request of the
+                                                            function in reset held back by the
+                                                            full pipeline in each episode);
+                                                            the design passes seeds 1 to 3 on
+                                                            both
+13   cmpl without its w0 drop of  ``ebt_cmpl_wc``:          ``cmpl`` and ``cmpl_compact``, new
+     a function in reset          ``w0_flr_drop`` tied to 0 step "reset race in flight":
+                                                            caught on both configurations,
+                                                            seed 1 (the completion in flight
+                                                            at the reset written: the idle
+                                                            flush takes its line before the
+                                                            line discard); the design passes
+                                                            seeds 1 to 3 on both
 ==== ============================ ========================= ==================================
 
 Fault 1 had survived the disable case because a disable is acknowledged only once every read

@@ -349,7 +349,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     Dual is 2,048 cycles.
 12. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
     4 combining lines churn with more than two busy queues. A function in reset loses the
-    completions still open in its combining lines (completion engine page).
+    completions still open in its combining lines (completion engine page). The input arbiter
+    stays on a request that waits for room in the pipeline, so while another function's
+    request waits there, a second request of a function in reset on another source is held
+    back too (the completion engine page says the sources are never held back): seen in a
+    copy of the unit test's held-reset race with two such requests (the second not taken
+    in 40 cycles), not a test of the suite.
 13. regs: the four open requests are shared by reads and writes. fm: FN_ERR_COUNT is exact
     once waiting MSI write errors are added, which can take up to 4 x functions + 2 cycles;
     event MSIs are coalesced per function (the PF's end-of-reset MSIs coalesce when resets
@@ -357,17 +362,26 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     goes to vector 0 unless the PF writes FN_EVENT_VEC again.
 14. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
     ASAP7 mapping uses the kit's 1R1W register files for them.
-15. Planted faults that the tests did not catch (probes on copies): txsched with the
-    grant-time credit guard removed (the grantable mask holds it), without the count check
-    at grant, with a one-cycle re-grant hold, and without the table's forward to its
-    availability port; cmpl with either one of its two reset discard points removed alone;
-    stats keeping a stale accumulator while its FIFO stays full. Now caught (verification
-    page, "Faults the tests did not catch"): dfetch without the stale marking of a disabled
-    queue's reads, rxdma without the eligibility clear on disable, stop or scrub (by the
-    unit's bound checker), cmpl's interrupt meeting its line's flush, cmpl's lookup without
-    live-bit masking, txdma freeing a context twice in one cycle (the race is met on 9 of
-    10 seeds run, and the test does not require it). The rxdma and txdma cases time their
-    stimulus with hierarchical probes into the unit.
+15. Planted faults that the tests did not catch (probes on copies): stats keeping a stale
+    accumulator while its FIFO stays full. Proved equivalent instead (no input sequence
+    shows them; SymbiYosys on the Compact queue search, `dv/formal/txsched_guard`, not in
+    the default list of `make formal`; Dual not proved): txsched without the grant-time
+    credit guard and without the count check at grant (this design has neither: every grant
+    condition is in the grantable bitmap, and the proof shows both always hold at a grant),
+    and with the hold of a granted queue's bit against availabilities kept for the first of
+    its two cycles only (the re-set of the second cycle writes the same one). Now caught
+    (verification page, "Faults the tests did not catch"): dfetch without the stale marking
+    of a disabled queue's reads, rxdma without the eligibility clear on disable, stop or
+    scrub (by the unit's bound checker), cmpl's interrupt meeting its line's flush, cmpl's
+    lookup without live-bit masking, txdma freeing a context twice in one cycle (the race is
+    met on 9 of 10 seeds run, and the test does not require it), txsched with that hold kept
+    for the second cycle only (a queue granted again by the searches behind its grant) and
+    without the function table's forward to its availability port (an announcement in the
+    first cycle after its queue's enable counted for the previous function; the unit's
+    checker fires first), cmpl without its input discard (a request of a function in reset
+    held back by a full pipeline) and without its w0 drop (a completion in flight at the
+    reset written); the txsched and cmpl races are required by their tests. The rxdma and
+    txdma cases time their stimulus with hierarchical probes into the unit.
 16. Not yet tested at top level: seeds beyond the two of CI (`make regress`, seeds 1 to 10,
     was not run on this version); a core reset during a large send, two core resets in one
     run, a function-level reset during an RSS shadow refresh.
