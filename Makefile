@@ -152,7 +152,8 @@ elab:
 # holds at least one assertion; a failed, undecided or timed-out proof fails the target.
 FORMAL_RUNS := prio_enc:n5 prio_enc:n8 rr_arb:n5 rr_arb:n8 reg_slice: \
                fifo:flop3 fifo:flop4 fifo:ram4 fifo:ram5 fifo:ob1_4 fifo:ob1_5 \
-               bitmap_rr:w1 bitmap_rr:w2 bitmap_rr:w4 axi_outst: credit:rxdma credit:txsched
+               bitmap_rr:w1 bitmap_rr:w2 bitmap_rr:w4 axi_outst: credit:rxdma credit:txsched \
+               txsched_guard:
 FORMAL_TIME_LIMIT ?= 1200
 
 formal:
