@@ -57,7 +57,7 @@ ifeq ($(EBT_CFG),dual)
     fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 \
     fakeram7_64x21 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 else
-  EBT_MACROS ?= fakeram7_128x64 fakeram7_256x256 fakeram7_64x25 fakeram_32x46 \
+  EBT_MACROS ?= fakeram7_128x64 fakeram7_256x256 fakeram7_64x25 fakeram_32x46 fakeram_64x20 \
     fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 endif
 export ADDITIONAL_LEFS = $(foreach m,$(EBT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
