@@ -323,6 +323,10 @@ module tb_nic #(
   end
 
 
+  // The probes below reach into the top level's internal channels; the gate-level build
+  // (make gates, EBT_GATE_LEVEL) has a flat netlist without them, and a test that needs
+  // them stops there.
+`ifndef EBT_GATE_LEVEL
   // ---------------------------------------------------------------------------------------
   // Same-cycle admission detector: rxbuf takes a classification from both ports for one
   // function in one cycle (observed only, to record that the case happened).
@@ -359,6 +363,12 @@ module tb_nic #(
       ebt_tb_pkg::g_commit_fn.push_back(int'(u_dut.regs_rxclass_req.func));
     end
   end
+`else
+  always @(posedge core_clk) begin
+    if (ebt_tb_pkg::g_cls_tap_on)
+      $fatal(1, "tb_nic: the gate-level build has no classification-time probes");
+  end
+`endif
   // ---------------------------------------------------------------------------------------
   // Watchdog and test
   // ---------------------------------------------------------------------------------------
