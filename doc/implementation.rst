@@ -21,6 +21,7 @@ file                             content
                                  ``ebt_ram_1r1w_2c``
 ``syn/ram_asap7_models.f``       simulation models of the kit's macros
 ``dv/unit/ram_asap7/``           random test of the mapping (a unit test of ``make test``)
+``dv/gates/``                    gate-level checks of the Compact netlist (``make gates``)
 ``rtl/common/asap7/``            mapping package, the three wrappers, ``models/`` per macro
 ================================ ============================================================
 
@@ -769,24 +770,37 @@ port      +662.3    +1,100.0    15,011  2,797       3      2,887
 Compact, whole block
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth SYN_CFG=compact SYN_THREADS=2`` on the design of the previous version with the
-one-clock RAM wrapper already built on the two-clock one (the RAM mapping area rule and the
-receive parser's window change in; before the scheduler's RAMs, the transmit DMA split, the
-admission split and the other changes of this version):
+``make synth SYN_CFG=compact SYN_THREADS=2`` on this version's RTL (commit 7989e9e, whose
+flow settings add ``fakeram_64x20`` to the Compact macro list: the RAM mapping now puts two
+wrappers into that macro, and without it synthesis stopped on an unknown module), then
+``make synth-report SYN_CFG=compact`` on its netlist (the report of the first call was
+stopped for memory on the shared host and run again alone):
 
 =============================== =================================================================
-cells                           595,574 (95,279 flops, 82 macros), as synthesized
-area                            99,503 um2 (macros 19,207 um2)
-worst setup slack ``core_clk``  -32.5 ps as synthesized, -253.9 ps after fanout buffering (TNS
-                                -1,126.8 ps): the 64-bit port drop counter of the statistics unit
-                                incremented in one cycle
-worst setup slack ``port_clk0`` +2,031.3 ps as synthesized, +2,008.3 ps after buffering
+cells                           529,053 (94,969 flops: 6,166 with asynchronous reset, 88,803
+                                without; 90 macros), as synthesized
+macros                          9 fakeram7_128x64, 2 fakeram7_256x256, 4 fakeram7_64x25,
+                                5 fakeram_32x46, 2 fakeram_64x20, 24 fakeregfile_128x64,
+                                42 fakeregfile_32x46, 2 fakeregfile_64x64
+area                            94,120 um2 (macros 19,809 um2)
+worst setup slack ``core_clk``  +0.3 ps as synthesized (TNS 0), from the statistics unit's
+                                registered port drop pulse (``drop_s0``) to the top bit of its
+                                64-bit port drop counter ``port_drops``; -259.9 ps after
+                                fanout buffering (TNS -1,314.6 ps), from the counter's bit 0
+                                to its bits 59 to 63 (the increment's carry chain)
+worst setup slack ``port_clk0`` +2,022.7 ps as synthesized, +1,980.1 ps after buffering
+worst crossing path             +1,828.6 ps: ``u_tx_fifo`` read pointer into its synchronizer
+run time, memory                1 h 17 min for the flow's synthesis step (Yosys 1 h 12 min, of
+                                it 15 min in ABC, on a host with a load of about 40 on 8
+                                cores), peak 1.7 GB; the two reports 10 min, peak 2.6 GB
 =============================== =================================================================
 
-The drop counter's increment now forms its high half's increment beside the low half's and
-picks it by the low half's carry (carry select: half the chain); the whole block was not
-synthesized again with it. The flow's synthesis step took about 1 hour 45 minutes on a
-shared host.
+It replaces the run on the previous version's design (595,574 cells, 82 macros, -253.9 ps
+after buffering on the same counter, incremented then in one chain). The counter's carry
+select, built since, leaves the path failing by about as much: the whole block misses the
+2.0 ns core clock after fanout buffering, its five worst endpoints all in this counter (the
+report lists five paths; the TNS, -1,314.6 ps against -1,055.3 ps for these five, holds
+further violating endpoints that were not listed).
 
 The older runs: measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
 slow corner, ideal clocks and no wire load before placement). The first table is the run
@@ -1006,15 +1020,106 @@ regs's and port's own files are unchanged since their commit.
 Not laid out: qm, dfetch, txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl,
 stats. Compact is not yet through ``make pnr``.
 
+Gate-level checks
+-----------------
+
+The requirements ("Verification and sign-off") ask that the synthesized netlist of the
+layout configuration pass one top-level test and, started from X in Icarus, leave reset with
+every control output known. ``make gates`` (``syn/Makefile.inc``, ``dv/gates/run_gates.sh``;
+not part of CI) runs both on Single-25G Compact:
+
+- Top-level test: the testbench of ``dv/tb`` built by Verilator with the whole-block
+  netlist of ``make synth SYN_CFG=compact`` (``1_2_yosys.v`` in the synthesis results
+  folder) in place of the RTL of ``ebt_nic``: ``dv/gates/ebt_nic.sv`` has the RTL top
+  level's parameters and ports and instantiates the netlist, whose module the target copies
+  under the name ``ebt_nic_gl``; ``dv/gates/tb_gates.f`` lists only the packages the
+  testbench imports, the RAM macro models and the testbench. The RTL's checker binds cannot
+  attach to a flat netlist and are not read; the testbench's protocol checkers on the block's
+  ports stay. The testbench's probes of the top level's internal channels (used by
+  rss_commit only) are left out with ``EBT_GATE_LEVEL``, and a test that turns them on
+  stops. The test (``GATES_TEST``, default tx_basic, Compact, seed 1, random initial state
+  as in ``make test``) is checked against the reference model as the RTL run is, and the
+  frames captured on the TX port are rechecked with scapy. With ``GATES_UNITS`` the same
+  test runs on the RTL top level with the named units' netlists (``make synth
+  SYN_CFG=compact SYN_UNIT=<unit>``) in place of their RTL; the rest is RTL and no checker
+  bind is read (units without unpacked array ports only: see below).
+- Reset from X: ``dv/gates/tb_gates_x.sv`` in Icarus Verilog with the whole-block netlist.
+  No flop, latch or RAM word has an initial value; clocks run from the start (core 2.0 ns,
+  port 3.2 ns); both resets are asserted at 0.5 ns for 20 core cycles and released
+  together; every other input is idle and known (valids 0, readies 1, data 0). For 200 core
+  cycles after the release every output of the block (the 32 AXI4 and AXI4-Lite outputs at
+  each falling core clock edge, the 5 MAC TX outputs at each falling port clock edge;
+  valids, readies, last, IDs, addresses, lengths, sizes, bursts, cache, protection, user,
+  responses, strobes, keeps and data) must have every bit 0 or 1. The list is printed; an
+  unknown output, a compile error or a port width mismatch fails.
+
+Cell models: the kit's RVT standard-cell models (``platforms/asap7/verilog/stdcell`` under
+``FLOW_HOME``: AO, OA, INVBUF, SIMPLE and SEQ, TT, and ``empty.v``), read where the flow
+keeps them, and the project's RAM macro models (``syn/ram_asap7_models.f``; the kit's macro
+files state no behaviour the mapping can rely on, see RAM mapping).
+Verilator 5.052 compiles the kit's files as they are, the sequential cells' UDP tables
+included, and ignores their specify blocks; Icarus 13 compiles them with a warning for each
+edge-sensitive ``ifnone`` path of the SEQ file ("sorry: ... not supported"; the timing
+paths are not used). No wrapper or define was needed. The kit's flop models start unknown in
+Icarus; in Verilator every flop starts from a seeded random value.
+
+Results on this version's RTL (commit 7989e9e; the whole-block netlist of "Compact, whole
+block" above, and the port unit's netlist from ``make synth SYN_CFG=compact SYN_UNIT=port``
+on the same RTL: 15,395 cells, 2,946 flops, 3 ``fakeregfile_128x64`` macros, +1,112.1 ps on
+``core_clk`` and +2,187.3 ps on ``port_clk0`` after fanout buffering). The test ran through
+``dv/gates/run_gates.sh`` with the arguments of ``make gates GATES_CHECKS=test
+GATES_UNITS=port``, the X check through ``make gates GATES_CHECKS=xcheck`` (and twice
+through the script before), on the shared host at a load of 20 to 40 on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - check
+     - result
+     - time
+   * - tx_basic, Compact, seed 1, RTL top level with the port unit's netlist
+     - pass: 153 TX frames and 154 TX completions against the model, 0 errors, 73 counters
+       compared, 154 MSIs checked; the scapy recheck of the 153 captured frames passes
+     - build 49 min (three jobs), run 68 s (45 us simulated)
+   * - tx_basic, Compact, seed 1, whole-block netlist
+     - not run: the Verilator build of 529,053 cells did not fit the time and memory left
+       (see below)
+     - 
+   * - reset from X, whole-block netlist (Icarus 13)
+     - fail: all 11 handshake outputs (every valid and ready) are known from the first
+       sample after the release on, and so are the responses, sizes, bursts, cache and
+       protection fields, the TX last and user bits; 14 information outputs are unknown
+       while their valid is low, from the first sample on: ``m_axi_awid``, ``awaddr``, ``awlen``,
+       ``awuser``, ``wdata``, ``wstrb``, ``wlast``, ``arid``, ``araddr``, ``arlen``,
+       ``aruser``, ``s_axil_rdata`` (its low 8 bits), ``mac_tx_tdata`` and ``tkeep``
+     - compile 108 to 511 s (peak about 5 GB), run 141 to 255 s, over the three runs
+
+The unknown outputs were not traced to their registers; the coding standard resets control
+state and leaves datapath registers without reset, and the AXI protocol leaves these fields
+undefined while their valid is low. The requirement names every control output, and the AXI
+protocol counts IDs, lengths and addresses as control information; the check counts every
+output and fails. Resetting those registers, or limiting the check to the handshakes, is not
+done here.
+
+Whole-block netlist in Verilator, not run: a build of 20 copies of the register unit's
+netlist (94,000 cells, a scratch measurement in the build folder) generated 74 MB of C++ and
+took 16.5 min at ``-O0`` with two jobs (1.4 GB); the whole block is 5.6 times that, about
+1.5 to 2 hours and several GB on the shared host, more than was left. The port unit's joined
+build, mostly RTL, took 49 min with the default optimisation. Unit netlists flatten the
+RTL's unpacked array ports into vectors, which the RTL top level cannot connect, so
+``GATES_UNITS`` takes only units without such ports (port; every other unit has some);
+joining the others needs a shell per unit with the RTL's ports, not written.
+
 Not run
 -------
 
 - Size by unit: the top-level tests (``rx_basic``, ``rx_filter``, ``perf_rx`` and the
   others that pass frames through rxparse) on the receive parser's changed windows; the
   flow's synthesis of the Compact units other than fm and rxparse after the RAM mapping's
-  area rule, and of the whole Compact block; any Dual unit.
+  area rule; any Dual unit.
 - ``make pnr``: regs, fm, axi and port were laid out (Layout, above); no other unit. The gate-level
-  test of the netlist and its run from X in Icarus: not run.
+  test on the whole-block netlist: not run (Gate-level checks, above).
 - Hold at the fast corner: not reported before the clock tree; after the layout of regs only.
 - Dual-100G Server: elaborated with the mapping (slang, Verilator lint of the mapping files
   clean), not synthesized.

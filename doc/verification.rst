@@ -291,6 +291,24 @@ default 100,000 Dual, 200,000 Compact), ``+small_pkts=N`` and ``+idle_pkts=N``
 counters with the counter model (``ebt_cnt_check``): each function reads its own page only,
 64-bit counters low word then high, two functions' reads interleaved.
 
+Gate level (``make gates``, not part of CI; the implementation page, "Gate-level checks",
+gives the figures): the same testbench and tests run on synthesized Single-25G Compact
+netlists with the kit's cell models and the project's RAM macro models, either the
+whole-block netlist in place of the RTL of ``ebt_nic`` (``dv/gates/ebt_nic.sv``) or the RTL
+top level with named units' netlists in place of their RTL (``GATES_UNITS``). The RTL's
+checker binds are not read in either build (they cannot attach to a flat netlist); the
+testbench's port checkers stay, and its probes of the top level's internal channels are
+left out of the whole-block build (``EBT_GATE_LEVEL``; rss_commit needs them and stops
+there). The test, tx_basic on Compact seed 1, is checked against the model and rechecked
+with scapy as above. ``dv/gates/tb_gates_x.sv`` starts the whole-block netlist from X in
+Icarus, resets it with the clocks running and checks every output of the block for 200 core
+cycles after the release. On this version: tx_basic passes with the port unit's netlist in
+the RTL top level; the whole-block netlist was not simulated in Verilator (its build did
+not fit the time and memory of the shared host); from X, every valid and ready output is
+known from the release on, and 14 information outputs (AXI IDs, addresses, lengths, user,
+write data, strobes and last, the AXI4-Lite read data, the MAC TX data and keep) stay
+unknown while their valid is low, so the check fails.
+
 Tests
 -----
 

@@ -212,9 +212,9 @@ run_xcheck() {
   echo "run: $(( $(date +%s) - start )) s, exit $rc" >> "$out/x/times.txt"
   if [ $rc -ne 0 ] || ! grep -q '^GATES X CHECK PASSED' "$out/x/run.log"; then
     verdict xcheck "FAIL gates X check: $(grep -c '^UNKNOWN' "$out/x/run.log") of" \
-      "$(grep -c '^checked output' "$out/x/run.log") outputs unknown" \
-      "($(sed -n 's/^tb_gates_x: handshake outputs (valid, ready): //p' "$out/x/run.log")" \
-      "handshakes) or no verdict (exit $rc, see $out/x/run.log)"
+      "$(grep -c '^checked output' "$out/x/run.log") outputs unknown, handshake outputs" \
+      "$(sed -n 's/^tb_gates_x: handshake outputs (valid, ready): //p' "$out/x/run.log")," \
+      "or no verdict (exit $rc, see $out/x/run.log)"
     return 1
   fi
   verdict xcheck "PASS gates X check: $(grep -c '^checked output' "$out/x/run.log") outputs" \

@@ -190,6 +190,14 @@ ccache, GNU make, g++ and Python 3.
   and hold at the fast corner met, every port constrained); summary in
   `build/syn/pnr_compact.txt` (not part of CI; tens of minutes per unit,
   implementation page, "Layout").
+- `make gates [GATES_UNITS="port"]`: gate-level checks of Single-25G Compact on the ASAP7
+  cell models of the kit (`FLOW_HOME`) and the project's RAM macro models: tx_basic
+  (Compact, seed 1) on the whole-block netlist of `make synth SYN_CFG=compact` in place of
+  the RTL, or with `GATES_UNITS` on the RTL top level with those units' netlists (`make
+  synth SYN_CFG=compact SYN_UNIT=<unit>`), checked against the model and rechecked with
+  scapy; and the whole-block netlist started from X in Icarus, every output of the block
+  checked known for 200 cycles after reset (`dv/gates/`); results in `build/gates/gates.txt`
+  (not part of CI; a missing netlist fails; implementation page, "Gate-level checks").
 - `make formal`: SymbiYosys (PDR, complete proofs) on the priority encoder, round-robin
   arbiter, register slice, FIFO (flop and RAM versions), bitmap search, the AXI unit's
   outstanding counts, the receive DMA writer's frame credits and the scheduler's job credits
@@ -230,11 +238,11 @@ core cycles and writes after 200; each line names the make target and the test t
 Every figure above was printed by its test (seed 1) in the `.ci/run` of this version.
 
 Synthesis (slow corner, before placement, ideal clocks; the implementation page gives every
-figure with the design state it was measured on): Compact whole block (`make synth`, an
-earlier version's design): 595,574 cells (95,279 flops), 82 RAM macros, 99,503 um2, worst
-setup slack -253.9 ps on the 2.0 ns core clock after fanout buffering, in the statistics
-unit's 64-bit port drop counter (since built by carry select from a registered pulse; not
-synthesized again). Every unit of Compact alone (`make synth-units SYN_CFG=compact`, most on
+figure with the design state it was measured on): Compact whole block (`make synth`, this
+version's design): 529,053 cells (94,969 flops), 90 RAM macros, 94,120 um2, worst setup
+slack +0.3 ps as synthesized and -259.9 ps after fanout buffering on the 2.0 ns core clock,
+in the statistics unit's 64-bit port drop counter (its carry select leaves the path about as
+long as before). Every unit of Compact alone (`make synth-units SYN_CFG=compact`, most on
 earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 57,787 cells
 (152,217 before its streaming parser), +707.8 ps after buffering (`make synth
 SYN_CFG=compact SYN_UNIT=txoff`). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
@@ -303,14 +311,23 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    holds its slot n + 204 cycles, so line rate needs frames of about 330 bytes and more:
    320-byte frames lose 65 of 5,000, 336-byte frames none (receive DMA writer page, "Latency
    and throughput"; the architecture page states the same limit).
-6. Size and layout: Compact synthesized whole (`make synth`, an earlier version's design) to
-   595,574 cells, far over the 40,000 cells of a whole-block layout, so `make pnr` lays
+6. Size and layout: Compact synthesized whole (`make synth`, this version's design) to
+   529,053 cells, far over the 40,000 cells of a whole-block layout, so `make pnr` lays
    Compact out unit by unit. Units alone over the 60,000 cells a layout on this machine
    allows, on earlier states: dfetch 84,154, stats 77,117, cmpl 64,357; txoff is now 57,787
    (152,217 before its streaming parser). Layout of this version: regs, axi and port pass (every
    net routed, 0 DRC violations, setup at the slow and hold at the fast corner met); fm
    passed on the previous version's RTL and has changed since; the other units were not
-   laid out. No gate-level test or run from X of a netlist was made. dfetch keeps
+   laid out. Gate level (`make gates`): tx_basic (Compact, seed 1) passes on the RTL top
+   level with the port unit's netlist; it was not run on the whole-block netlist (a
+   Verilator build of 529,053 cells did not fit the shared host's time and memory), and
+   `make gates` joins a unit's netlist to the RTL top level only if the unit has no
+   unpacked array ports (the flat netlist makes them vectors): port alone; the others would
+   need a shell each, not written. The whole-block netlist's run from X in Icarus fails: every
+   valid and ready output is known after reset, but 14 information outputs (AXI IDs,
+   addresses, lengths, user, write data, strobes and last, AXI4-Lite read data, MAC TX
+   data and keep) stay unknown while their valid is low (datapath registers without
+   reset). dfetch keeps
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
    mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
@@ -323,7 +340,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    one queue still takes a list operation every 3 cycles (no forwarding). Dual stats meets
    by only 18.4 ps. Units changed since their figures (regs, qm, fm, cmpl, stats, rxclass, rxdma,
    txdma, port on Dual; every Compact unit but txoff and txsched) are to be timed again;
-   Dual was not synthesized whole, and Compact whole not again.
+   Dual was not synthesized whole. Compact whole (this version) fails by 259.9 ps after
+   buffering (+0.3 ps as synthesized) on the statistics unit's port drop counter, bit 0
+   into bits 59 to 63, after its carry select.
 8. 64-byte traffic: the receive front end writes one row per port every 4 cycles (about
    125 M of the 148.8 M frames/s of 64-byte line rate) and each frame of up to a cell takes
    a whole 256-byte cell. perf_rx64 on Dual loses 20,540 of 100,000 frames (8,954 in the
