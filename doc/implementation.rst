@@ -1082,6 +1082,11 @@ through the script before), on the shared host at a load of 20 to 40 on 8 cores:
      - pass: 153 TX frames and 154 TX completions against the model, 0 errors, 73 counters
        compared, 154 MSIs checked; the scapy recheck of the 153 captured frames passes
      - build 49 min (three jobs), run 68 s (45 us simulated)
+   * - rx_basic, Compact, seed 1, the same build (its binary run by hand with the plusargs
+       of ``make gates``)
+     - pass: 171 RX completions against the model, 0 errors, 73 counters compared, 122 MSIs
+       checked
+     - run 17 s (40 us simulated)
    * - tx_basic, Compact, seed 1, whole-block netlist
      - not run: the Verilator build of 529,053 cells did not fit the time and memory left
        (see below)

@@ -319,15 +319,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    net routed, 0 DRC violations, setup at the slow and hold at the fast corner met); fm
    passed on the previous version's RTL and has changed since; the other units were not
    laid out. Gate level (`make gates`): tx_basic (Compact, seed 1) passes on the RTL top
-   level with the port unit's netlist; it was not run on the whole-block netlist (a
-   Verilator build of 529,053 cells did not fit the shared host's time and memory), and
-   `make gates` joins a unit's netlist to the RTL top level only if the unit has no
-   unpacked array ports (the flat netlist makes them vectors): port alone; the others would
-   need a shell each, not written. The whole-block netlist's run from X in Icarus fails: every
-   valid and ready output is known after reset, but 14 information outputs (AXI IDs,
-   addresses, lengths, user, write data, strobes and last, AXI4-Lite read data, MAC TX
-   data and keep) stay unknown while their valid is low (datapath registers without
-   reset). dfetch keeps
+   level with the port unit's netlist (rx_basic too, on the same build); it was not run on
+   the whole-block netlist (a Verilator build of 529,053 cells did not fit the shared
+   host's time and memory), and `make gates` joins a unit's netlist to the RTL top level
+   only if the unit has no unpacked array ports (the flat netlist makes them vectors): port
+   alone; the others would need a shell each, not written. The whole-block netlist's run
+   from X in Icarus fails: every valid and ready output is known after reset, but 14
+   information outputs (AXI IDs, addresses, lengths, user, write data, strobes and last,
+   AXI4-Lite read data, MAC TX data and keep) are unknown while their valid is low (not
+   traced; datapath registers have no reset). dfetch keeps
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
    mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
