@@ -6,15 +6,18 @@
 //           queue holds and stray continuations. A descriptor fetcher model (some responses
 //           stale), an AXI memory model with random latency, out-of-order tags and beat
 //           interleaving, SLVERR on buffers in an error region, and disables, scrubs and
-//           error stops under traffic (some disables aimed at a send's last segment). Meta, bytes, lanes, charges, error reports and the
-//           context credits are compared with what the specification predicts from the
-//           generated packets. +perf: 1518-byte frames at 500-cycle memory without
-//           back-pressure against the line rate, then one 64 KB send at MSS 1460.
+//           error stops under traffic (some disables aimed at a send's last segment). Meta,
+//           bytes, lanes, charges, error reports and the context credits are compared with
+//           what the specification predicts from the generated packets. +perf: 1518-byte
+//           frames at 500-cycle memory without back-pressure against the line rate, then one
+//           64 KB send at MSS 1460. +seed=N seeds one random stream per process, so a run
+//           does not depend on the simulator's process order; +trace prints the handshakes.
 // Latency:  testbench.
 // Handshakes: drives and checks every txdma channel.
 module ebt_txdma_tb
   import ebt_pkg::*;
   import ebt_txdma_tb_pkg::*;
+  import ebt_txdma_tb_rng_pkg::*;
 #(
   parameter int unsigned CfgSel = 0,
   parameter bit          Perf   = 1'b0
@@ -125,6 +128,18 @@ module ebt_txdma_tb
   int unsigned bp_pct;  // percent of cycles a ready is held low
   longint unsigned cyc = 0;
 
+  // Random streams, one per process that draws (see the random stream package): the
+  // scheduler model of each port (with the packet generator it calls), the qm model, the
+  // dfetch model, the memory model, each port's txoff model and credit return, the error
+  // report acceptor.
+  txdma_rng rng_job[NumPorts];
+  txdma_rng rng_qcfg;
+  txdma_rng rng_dfetch;
+  txdma_rng rng_mem;
+  txdma_rng rng_sb[NumPorts];
+  txdma_rng rng_cred[NumPorts];
+  txdma_rng rng_qerr;
+
   // ---------------------------------------------------------------------------- state
   int unsigned q_epoch[NumPorts][QPerPort];
   bit q_stopped[NumPorts][QPerPort];  // error stop: no grants until enabled
@@ -228,8 +243,8 @@ module ebt_txdma_tb
   int unsigned         ar_func       [logic [63:0]];  // legal read start address -> function
   int unsigned         max_outst = 0;
 
-  function automatic int unsigned urand(int unsigned lo, int unsigned hi);
-    return lo + ($urandom % (hi - lo + 1));
+  function automatic int unsigned urand(txdma_rng r, int unsigned lo, int unsigned hi);
+    return r.range(lo, hi);
   endfunction
 
   task automatic fail(string msg);
@@ -238,78 +253,81 @@ module ebt_txdma_tb
   endtask
 
   // ---------------------------------------------------------------------------- packet gen
-  function automatic logic [63:0] rand_addr();
+  function automatic logic [63:0] rand_addr(txdma_rng r);
     logic [63:0] a;
-    a = {17'h0, 15'($urandom), 32'($urandom)};
-    if (urand(0, 3) == 0) begin
-      a[11:0] = 12'(4096 - urand(1, 64));  // just below a 4 KB boundary
-    end else if (urand(0, 3) == 0) begin
-      a[9:0] = 10'(1024 - urand(1, 64));  // just below a 1 KB boundary
+    // One draw per statement: the order of two calls within one expression is not defined.
+    a[63:32] = {17'h0, 15'(r.next())};
+    a[31:0]  = r.next();
+    if (urand(r, 0, 3) == 0) begin
+      a[11:0] = 12'(4096 - urand(r, 1, 64));  // just below a 4 KB boundary
+    end else if (urand(r, 0, 3) == 0) begin
+      a[9:0] = 10'(1024 - urand(r, 1, 64));  // just below a 1 KB boundary
     end
     return a;
   endfunction
 
   // Split total bytes into nb buffers (each at most 65535; zero-length ones now and then).
-  function automatic void split(txdma_pkt k, int unsigned total, int unsigned nb);
+  function automatic void split(txdma_rng r, txdma_pkt k, int unsigned total, int unsigned nb);
     int unsigned left = total;
     for (int i = 0; i < nb; i++) begin
       int unsigned l;
       if (i == nb - 1) begin
         l = left;
-      end else if (urand(0, 19) == 0) begin
+      end else if (urand(r, 0, 19) == 0) begin
         l = 0;
       end else begin
-        l = urand(0, (left < 3 * total / nb + 1) ? left : 3 * total / nb + 1);
+        l = urand(r, 0, (left < 3 * total / nb + 1) ? left : 3 * total / nb + 1);
         if (left - l > 65535 * (nb - 1 - i)) l = left - 65535 * (nb - 1 - i);
       end
       if (l > 65535) l = 65535;
-      k.addr.push_back(rand_addr());
+      k.addr.push_back(rand_addr(r));
       k.len.push_back(l);
       left -= l;
     end
   endfunction
 
   // The error region holds one buffer of non-zero length.
-  function automatic void pick_err(txdma_pkt k);
+  function automatic void pick_err(txdma_rng r, txdma_pkt k);
     int cand[$];
     foreach (k.len[i]) if (k.len[i] != 0) cand.push_back(i);
     if (cand.size() == 0) begin
       k.err = 0;
       return;
     end
-    k.err_buf         = cand[urand(0, cand.size()-1)];
+    k.err_buf         = cand[urand(r, 0, cand.size()-1)];
     k.addr[k.err_buf] = k.addr[k.err_buf] | ErrBase;
   endfunction
 
   function automatic txdma_pkt new_job(int unsigned p, int unsigned qi, bit want_tso, bit probe);
     txdma_pkt    k = new();
     int unsigned q = qi * NumPorts + p;
+    txdma_rng    r = rng_job[p];
     k.port      = p;
     k.qid       = q;
     k.func      = q % Cfg.num_func;
     k.epoch     = q_epoch[p][qi];
     k.probe     = probe;
     k.cont      = 0;
-    k.stale     = !perf && (urand(0, 99) < 4);
-    k.err       = !perf && !k.stale && (urand(0, 99) < 5);
-    k.flags     = 5'($urandom);
+    k.stale     = !perf && (urand(r, 0, 99) < 4);
+    k.err       = !perf && !k.stale && (urand(r, 0, 99) < 5);
+    k.flags     = 5'(r.next());
     k.flags[2]  = want_tso;
-    k.hdr_len   = 8'($urandom);
-    k.mss       = 16'($urandom);
-    k.tci       = 16'($urandom);
+    k.hdr_len   = 8'(r.next());
+    k.mss       = 16'(r.next());
+    k.tci       = 16'(r.next());
     k.first_idx = q_idx[p][qi];
     if (perf && want_tso) begin
       k.flags   = 5'b00100;
       k.hdr_len = 8'(PerfHdr);
       k.mss     = 16'(PerfMss);
-      k.addr.push_back({24'h0, 8'(p), 32'($urandom)} & ~64'h3f);
+      k.addr.push_back({24'h0, 8'(p), 32'(r.next())} & ~64'h3f);
       k.len.push_back(PerfHdr);
-      k.addr.push_back({24'h0, 8'(p), 32'($urandom)} & ~64'h3f);
+      k.addr.push_back({24'h0, 8'(p), 32'(r.next())} & ~64'h3f);
       k.len.push_back(PerfPayload / 2);
-      k.addr.push_back({24'h0, 8'(p), 32'($urandom)} & ~64'h3f);
+      k.addr.push_back({24'h0, 8'(p), 32'(r.next())} & ~64'h3f);
       k.len.push_back(PerfPayload / 2);
     end else if (perf) begin
-      k.addr.push_back({24'h0, 8'(p), 32'($urandom)} & ~64'h3f);
+      k.addr.push_back({24'h0, 8'(p), 32'(r.next())} & ~64'h3f);
       k.len.push_back(1518);
     end else if (want_tso) begin
       int unsigned v;
@@ -317,53 +335,53 @@ module ebt_txdma_tb
       int unsigned nb;
       int unsigned bad;
       v         = k.flags[3] ? 4 : 0;
-      k.hdr_len = 8'(urand(54, 130));
+      k.hdr_len = 8'(urand(r, 54, 130));
       case (urand(
-        0, 3
+        r, 0, 3
       ))
-        0: k.mss = 16'(urand(64, 200));
-        1: k.mss = 16'(urand(500, 1522 - 130 - 4) | 1);  // odd
-        default: k.mss = 16'(urand(64, 1522 - 130 - 4));
+        0: k.mss = 16'(urand(r, 64, 200));
+        1: k.mss = 16'(urand(r, 500, 1522 - 130 - 4) | 1);  // odd
+        default: k.mss = 16'(urand(r, 64, 1522 - 130 - 4));
       endcase
       case (urand(
-        0, 9
+        r, 0, 9
       ))
-        0, 1, 2: pay = urand(1, k.mss);
-        3: pay = urand(1, 16);
-        4: pay = urand(20000, 65536);
-        default: pay = urand(k.mss, 6 * k.mss);
+        0, 1, 2: pay = urand(r, 1, k.mss);
+        3: pay = urand(r, 1, 16);
+        4: pay = urand(r, 20000, 65536);
+        default: pay = urand(r, k.mss, 6 * k.mss);
       endcase
-      if (pay > 20 * k.mss && k.mss < 1000) k.mss = 16'(urand(1000, 1380));
-      bad = (urand(0, 99) < 10) ? urand(1, 5) : 0;
+      if (pay > 20 * k.mss && k.mss < 1000) k.mss = 16'(urand(r, 1000, 1380));
+      bad = (urand(r, 0, 99) < 10) ? urand(r, 1, 5) : 0;
       case (bad)
-        1: k.mss = 16'(urand(0, 63));
-        2: k.hdr_len = 8'(urand(14, 53));
-        3: k.mss = 16'(1522 - v - k.hdr_len + urand(1, 100));
+        1: k.mss = 16'(urand(r, 0, 63));
+        2: k.hdr_len = 8'(urand(r, 14, 53));
+        3: k.mss = 16'(1522 - v - k.hdr_len + urand(r, 1, 100));
         4: pay = 0;
-        5: pay = 262143 - k.hdr_len + urand(1, 40000);
+        5: pay = 262143 - k.hdr_len + urand(r, 1, 40000);
         default: ;
       endcase
-      nb = urand(1, 16);
+      nb = urand(r, 1, 16);
       if (k.hdr_len + pay > 65535 * nb) nb = 16;
-      split(k, k.hdr_len + pay, nb);
-      if (k.err) pick_err(k);
+      split(r, k, k.hdr_len + pay, nb);
+      if (k.err) pick_err(r, k);
     end else begin
       int unsigned nb;
-      nb = (urand(0, 3) == 0) ? urand(1, 16) : urand(1, 3);
+      nb = (urand(r, 0, 3) == 0) ? urand(r, 1, 16) : urand(r, 1, 3);
       for (int i = 0; i < nb; i++) begin
         int unsigned l;
         case (urand(
-          0, 5
+          r, 0, 5
         ))
-          0: l = (urand(0, 9) == 0) ? 0 : 1;  // zero length: no read, no bytes
-          1: l = urand(1, 8);
-          2: l = urand(900, 2100);
-          default: l = urand(1, 400);
+          0: l = (urand(r, 0, 9) == 0) ? 0 : 1;  // zero length: no read, no bytes
+          1: l = urand(r, 1, 8);
+          2: l = urand(r, 900, 2100);
+          default: l = urand(r, 1, 400);
         endcase
-        k.addr.push_back(rand_addr());
+        k.addr.push_back(rand_addr(r));
         k.len.push_back(l);
       end
-      if (k.err) pick_err(k);
+      if (k.err) pick_err(r, k);
     end
     if (!k.stale) begin
       q_idx[p][qi] = (q_idx[p][qi] + k.addr.size()) % 65536;
@@ -442,7 +460,15 @@ module ebt_txdma_tb
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     perf = Perf || $test$plusargs("perf");
-    void'($urandom(seed));
+    for (int p = 0; p < NumPorts; p++) begin
+      rng_job[p]  = new(seed, 2 * p);
+      rng_sb[p]   = new(seed, 2 * p + 1);
+      rng_cred[p] = new(seed, 16 + p);
+    end
+    rng_qcfg      = new(seed, 32);
+    rng_dfetch    = new(seed, 33);
+    rng_mem       = new(seed, 34);
+    rng_qerr      = new(seed, 35);
     jobs_per_port = perf ? 400 : 600;
     if ($value$plusargs("jobs=%d", jobs_per_port)) begin
     end
@@ -520,6 +546,26 @@ module ebt_txdma_tb
     end
   end
 
+  // +trace: the handshakes of every cycle, sampled at the falling edge (between the rising
+  // edges, so the trace takes no part in their order), to compare two builds cycle by cycle.
+  bit trace_on;
+  initial trace_on = $test$plusargs("trace");
+  always @(negedge core_clk) begin
+    if (trace_on && core_rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (job_valid[p]) begin
+          $display("T %0d job p%0d q%0d seq%0d probe%0d cont%0d rdy%0d ph%0d", cyc, p, job[p].qid,
+                   job[p].seq, job[p].probe, job[p].cont, job_ready[p], tso_phase);
+        end
+      end
+      if (dreq_valid) $display("T %0d dreq q%0d rdy%0d", cyc, dreq.qid, dreq_ready);
+      if (drsp_valid) $display("T %0d drsp idx%0d last%0d", cyc, drsp.idx, drsp.last);
+      if (ar_valid) begin
+        $display("T %0d ar %h len%0d tag%0d rdy%0d", cyc, ar.addr, ar.len, ar.tag, ar_ready);
+      end
+    end
+  end
+
   // Watchdog
   always @(posedge core_clk) begin
     cyc <= cyc + 1;
@@ -555,7 +601,7 @@ module ebt_txdma_tb
           job_valid[gp] <= 1'b0;
         end
         if ((cur_job[gp] == null) && (in_flight[gp] + cred_pend[gp] + 1 < Cfg.tx_jobs_port) && (perf || urand(
-            0, 99
+            rng_job[gp], 0, 99
           ) < 60)) begin
           int unsigned cand[$];
           int unsigned qi;
@@ -564,10 +610,12 @@ module ebt_txdma_tb
           cand.delete();
           for (int i = 0; i < QPerPort; i++) if (q_grantable(gp, i)) cand.push_back(i);
           if (cand.size() != 0) begin
-            qi = cand[urand(0, cand.size()-1)];
+            qi = cand[urand(rng_job[gp], 0, cand.size()-1)];
             if (q_seg_active[gp][qi]) begin
               if (!perf || longint'(cyc) >= cont_after[gp]) j = new_cont(gp, qi, q_send[gp][qi]);
-            end else if (!perf && gen_count[gp] < jobs_per_port && urand(0, 99) == 0) begin
+            end else if (!perf && gen_count[gp] < jobs_per_port && urand(
+                rng_job[gp], 0, 99
+              ) == 0) begin
               j = new_cont(gp, qi, null);
             end else if (perf && tso_phase && gp == 0 && perf_send == null) begin
               j         = new_job(gp, qi, 1'b1, 1'b1);
@@ -579,9 +627,9 @@ module ebt_txdma_tb
             end else if (gen_count[gp] < jobs_per_port && !tso_phase) begin
               bit tso;
               bit probe;
-              tso   = !perf && (urand(0, 99) < 30) && (credits[gp] > 0);
-              probe = tso || (!perf && urand(0, 99) < 25 && credits[gp] > 0);
-              if (!perf && !tso && !probe && urand(0, 99) == 0) tso = 1;
+              tso   = !perf && (urand(rng_job[gp], 0, 99) < 30) && (credits[gp] > 0);
+              probe = tso || (!perf && urand(rng_job[gp], 0, 99) < 25 && credits[gp] > 0);
+              if (!perf && !tso && !probe && urand(rng_job[gp], 0, 99) == 0) tso = 1;
               j = new_job(gp, qi, tso, probe);
               if (probe) credits[gp]--;
               gen_count[gp]++;
@@ -706,13 +754,13 @@ module ebt_txdma_tb
       qcfg.epoch <= EPOCH_W'(q_epoch[p][qi]);
       qcfg.port  <= PORT_W'(p);
       qcfg_gap = 8;
-    end else if (core_rst_n && !perf && qcfg_gap == 0 && urand(0, 999) < 3) begin
+    end else if (core_rst_n && !perf && qcfg_gap == 0 && urand(rng_qcfg, 0, 999) < 3) begin
       int unsigned p;
       int unsigned qi;
       int unsigned q;
       ebt_qop_e    op;
-      p  = urand(0, NumPorts - 1);
-      qi = urand(0, QPerPort - 1);
+      p  = urand(rng_qcfg, 0, NumPorts - 1);
+      qi = urand(rng_qcfg, 0, QPerPort - 1);
       for (int i = 0; i < QPerPort; i++) begin
         if (q_stopped[p][i] || q_disabled[p][i]) qi = i;
       end
@@ -731,7 +779,7 @@ module ebt_txdma_tb
         q_disabled[p][qi] = 0;
         q_held[p][qi]     = 0;
       end else begin
-        op                = (urand(0, 9) == 0) ? QOP_SCRUB : QOP_DISABLE;
+        op                = (urand(rng_qcfg, 0, 9) == 0) ? QOP_SCRUB : QOP_DISABLE;
         q_epoch[p][qi]    = (q_epoch[p][qi] + 1) % 16;
         q_disabled[p][qi] = 1;
         free_push(p, qi);
@@ -749,7 +797,7 @@ module ebt_txdma_tb
 
   // ---------------------------------------------------------------------------- dfetch
   always @(posedge core_clk) begin
-    dreq_ready <= perf || (urand(0, 99) >= bp_pct);
+    dreq_ready <= perf || (urand(rng_dfetch, 0, 99) >= bp_pct);
     drsp_valid <= 1'b0;
     if (core_rst_n) begin
       if (dreq_valid && dreq_ready) begin
@@ -770,7 +818,7 @@ module ebt_txdma_tb
       if (rsp_pkt == null && fetch_q.size() != 0) begin
         rsp_pkt  = fetch_q.pop_front();
         rsp_i    = 0;
-        rsp_wait = perf ? 2 : urand(1, 6);
+        rsp_wait = perf ? 2 : urand(rng_dfetch, 1, 6);
         if (!rsp_pkt.stale) add_starts(rsp_pkt);
       end
       if (rsp_pkt != null) begin
@@ -795,9 +843,9 @@ module ebt_txdma_tb
               r.desc.vlan_tci                                               = rsp_pkt.tci;
             end else begin
               // Offload fields of later descriptors must be ignored.
-              {r.desc.vlan_ins, r.desc.tso, r.desc.l4_csum, r.desc.ip_csum} = 4'($urandom);
-              r.desc.mss                                                    = 16'($urandom);
-              r.desc.hdr_len                                                = 8'($urandom);
+              {r.desc.vlan_ins, r.desc.tso, r.desc.l4_csum, r.desc.ip_csum} = 4'(rng_dfetch.next());
+              r.desc.mss = 16'(rng_dfetch.next());
+              r.desc.hdr_len = 8'(rng_dfetch.next());
             end
             r.idx  = 16'((rsp_pkt.first_idx + rsp_i) % 65536);
             r.last = r.desc.eop;
@@ -813,7 +861,7 @@ module ebt_txdma_tb
 
   // ---------------------------------------------------------------------------- memory
   always @(posedge core_clk) begin
-    ar_ready <= perf || (urand(0, 99) >= bp_pct);
+    ar_ready <= perf || (urand(rng_mem, 0, 99) >= bp_pct);
     r_valid  <= 1'b0;
     if (core_rst_n) begin
       if (ar_valid && ar_ready) begin
@@ -824,7 +872,7 @@ module ebt_txdma_tb
         rd.addr     = ar.addr;
         rd.beats    = int'(ar.len) + 1;
         rd.sent     = 0;
-        rd.ready_at = longint'(cyc) + longint'(urand(lat_min, lat_max));
+        rd.ready_at = longint'(cyc) + longint'(urand(rng_mem, lat_min, lat_max));
         rd.err      = (ar.addr & ErrBase) != 0;
         end_a       = (ar.addr & ~64'(KeepW - 1)) + 64'(rd.beats * KeepW) - 1;
         bytes       = int'(end_a - ar.addr) + 1;
@@ -850,11 +898,11 @@ module ebt_txdma_tb
         foreach (rd_q[i]) begin
           if (rd_q[i].ready_at <= longint'(cyc)) cand.push_back(i);
         end
-        if (cand.size() != 0 && (perf || urand(0, 99) < 85)) begin
+        if (cand.size() != 0 && (perf || urand(rng_mem, 0, 99) < 85)) begin
           int unsigned i;
           logic [63:0] ba;
           logic [DataW-1:0] d;
-          i  = perf ? cand[0] : cand[urand(0, cand.size()-1)];
+          i  = perf ? cand[0] : cand[urand(rng_mem, 0, cand.size()-1)];
           ba = (rd_q[i].addr & ~64'(KeepW - 1)) + 64'(rd_q[i].sent * KeepW);
           for (int b = 0; b < KeepW; b++) d[8*b+:8] = mem_byte(ba + 64'(b));
           // A read outstanding is its function's transmit work (reset drain).
@@ -1172,8 +1220,8 @@ module ebt_txdma_tb
     int unsigned lane0;
     bit          late_stale;
     always @(posedge core_clk) begin
-      meta_ready[gp] <= perf || (urand(0, 99) >= bp_pct);
-      d_ready[gp]    <= (perf || (urand(0, 99) >= bp_pct)) && !port_stalled(gp);
+      meta_ready[gp] <= perf || (urand(rng_sb[gp], 0, 99) >= bp_pct);
+      d_ready[gp]    <= (perf || (urand(rng_sb[gp], 0, 99) >= bp_pct)) && !port_stalled(gp);
       if (core_rst_n) begin
         if (meta_valid[gp] && !meta_seen[gp]) begin
           meta_seen[gp] = 1'b1;
@@ -1281,7 +1329,7 @@ module ebt_txdma_tb
 
   // ---------------------------------------------------------------------------- errors
   always @(posedge core_clk) begin
-    qerr_ready <= perf || (urand(0, 99) >= bp_pct);
+    qerr_ready <= perf || (urand(rng_qerr, 0, 99) >= bp_pct);
     if (core_rst_n && qerr_valid && qerr_ready) begin
       bit found;
       found = 0;
@@ -1306,7 +1354,7 @@ module ebt_txdma_tb
   for (genvar gp = 0; gp < NumPorts; gp++) begin : g_credit
     always @(posedge core_clk) begin
       credit[gp] <= 1'b0;
-      if (core_rst_n && cred_pend[gp] != 0 && (perf || urand(0, 99) < 70)) begin
+      if (core_rst_n && cred_pend[gp] != 0 && (perf || urand(rng_cred[gp], 0, 99) < 70)) begin
         credit[gp] <= 1'b1;
         cred_pend[gp]--;
       end
@@ -1330,8 +1378,10 @@ module ebt_txdma_tb
         if (1.0 / rate > PktCyc / 0.98) fail("transmit rate below 98% of line rate");
       end
       repeat (600) @(posedge core_clk);
-      tso_phase = 1;
-      all_done  = 0;
+      // Non-blocking: every process of this edge still sees the plain phase, and all of them
+      // see the large-send phase from the next edge on, whatever order they run in.
+      tso_phase <= 1'b1;
+      all_done = 0;
     end
     if (all_done && perf && tso_phase && perf_send == null) all_done = 0;
     if (all_done) begin
