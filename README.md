@@ -416,8 +416,14 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     GENEVE offload is specified only (its planned registers are not in the register map).
     RSS keys and tables take 512,000 bits of RAM on Dual with the shadow copies (204,800
     before).
-25. txdma_perf (unit test) fails when built with the coverage flags of `make test`: the
-    large send measures 30 cycles from its grant to its first payload AR against the
-    12-cycle budget of the transmit DMA page; the same test built without the coverage flags
-    passes. Not analysed (a simulation-order difference under instrumentation, in the test
-    or the design); the top-level large-send target holds (perf_tso).
+25. A large send's grant to its first payload AR takes 30 cycles against the 12-cycle budget
+    of the transmit DMA reader page (section Latency and throughput) when the job intake
+    takes a 1518-byte frame of port 1 one cycle before the send: the ports share the read
+    pipeline and its read pacing (`pace_owed` in `ebt_txdma_rd`), so while the frame's
+    reads (7 and 16 beats) are paced out the send's one-beat header read waits behind them.
+    That page says 10 to 12 cycles in this case. The unit test txdma_perf_s2 (txdma_perf on
+    seed 2, `make build/unit/txdma_perf_s2/result`) fails on it; run with `+seed=1` to
+    `+seed=10`, the txdma_perf binary measures 30 cycles on seeds 2, 4, 7, 8 and 9 and 10 on
+    the others; the suite's txdma_perf runs seed 1 and passes, built with the coverage flags
+    and without them alike. The top-level large-send target
+    still holds (perf_tso).
