@@ -17,6 +17,7 @@ file                        contents
 ``ebt_stats.sv``            top: event observation, pipelines, port counters, lost count
 ``ebt_stats_src.sv``        per-source accumulator and FIFO
 ``ebt_stats_bank.sv``       one counter RAM with read-modify-write, forwarding, reset sweep
+``ebt_stats_cnt.sv``        64-bit event counter in flops (port counters)
 ``ebt_stats_pipe.sv``       source buffers, arbiter, queue bank and function bank
 ``ebt_stats_regs.sv``       register target
 ``ebt_stats_chk.sv``,       concurrent assertions, bound by ``ebt_stats_bind.sv``
@@ -122,10 +123,14 @@ Function-level reset scrub
 On ``fm_all_flr_scrub_valid`` the unit registers the function, reads its TX and RX ranges
 from ``fm_all_func_cfg`` one cycle later and starts every counter pipeline at once: the TX
 pipelines walk the TX range, the RX pipelines (RX packets and every RX drop part) the RX
-range. A walk enters a clear update in every cycle that no source and no register read asks
-for the pipeline, and takes the slot anyway after yielding three, so other functions' events
-keep at least three slots in four (no event is lost at the traffic rates of the random
-phase) and the walk ends even under a flood. The update writes zero into the queue entry
+range. A walk enters a clear update in every cycle in which no source buffer holds an event
+at its head and no register read asks for the pipeline, and takes the slot anyway after
+yielding three, so other functions' events keep at least three slots in four (no event is
+lost at the traffic rates of the random phase) and the walk ends even under a flood. A head
+holding an event of the old generation counts as held (it is being popped, which takes no
+slot): the walk then advances at one row per four cycles while a source buffer is still
+discarding the old incarnation's events, which in a flood can be its whole 34 entries, and
+the live events behind them still find the walk running and get their three slots in four. The update writes zero into the queue entry
 instead of adding, and the walk's first update also into the function entry (they forward
 like any update, so a read after them sees zero). A range of no queue, or queues beyond the
 configuration's count, clears the function entry only. When every pipeline's walk has
@@ -181,8 +186,8 @@ Microarchitecture
 
 ::
 
-  event --> observe --> accumulator --> FIFO (8) --+
-  event --> observe --> accumulator --> FIFO (8) --+--> round robin --> s0 ---> s1 ---> s2
+  event --> observe --> accumulator --> FIFO (34) -+
+  event --> observe --> accumulator --> FIFO (34) -+--> round robin --> s0 ---> s1 ---> s2
   register read port ------------------------------+    (one a cycle)  read    fwd,    write
                                                                         RAM     add     RAM
                                       (queue bank and function bank side by side)
@@ -194,8 +199,15 @@ Observation
   counter of the pipeline (packets 1, bytes, errors 0/1).
 
 Source buffer (``ebt_stats_src``)
-  An accumulator register in front of an 8-entry flop FIFO. The accumulator is pushed into the
-  FIFO whenever the FIFO has room. While the FIFO is full (its pipeline is busy with other
+  An accumulator register in front of a FIFO of 34 entries: a two-entry head in flops
+  (``ebt_fifo``) and behind it an overflow FIFO of 32 entries in RAM (``ebt_fifo`` with
+  ``RamBased``: an ``ebt_ram_1r1w`` of 32 rows, the depth of the smallest register file of the
+  kit, and a one-entry output stage). An entry pushed while the overflow FIFO is empty and the
+  head has room goes straight into the head, so an event reaches the head of an idle buffer
+  one cycle after the accumulator, as through a flop FIFO; otherwise it goes into the overflow
+  FIFO, from which the head refills. The head holds only entries older than every entry of the
+  overflow FIFO, so the order of the source is kept. The accumulator is pushed into the FIFO
+  whenever the FIFO has room. While the FIFO is full (its pipeline is busy with other
   sources), an event with the accumulator's key is added into it, so any number of repeated
   events of one counter needs no more room; an event with another key is lost and counted in
   ``STATS_LOST``. The arbiter pops a FIFO at least once per round, so the accumulator absorbs
@@ -213,7 +225,10 @@ Pipeline (``ebt_stats_pipe``)
 Bank (``ebt_stats_bank``)
   An ``ebt_ram_1r1w`` of one entry per queue or function, each entry all the pipeline's
   counters side by side and the scrub's fresh flag (one RAM word), so one read-modify-write
-  updates them all. s0 reads
+  updates them all. The RAM has at least 32 rows (``BANK_MIN_ROWS``, the depth of the smallest
+  register file): a bank of fewer entries (Single-25G Compact: 8 queues, 4 functions) leaves
+  the rows above its entries unused, so that its counters live in a register file rather than
+  in flops with a read multiplexer per bit. s0 reads
   the RAM; s1 adds; s2 writes. Two updates of one entry close together are handled by
   forwarding: an update meets the one ahead of it in s2 (not yet written: its sum is taken
   instead of the RAM word) or in s3 (written in the cycle of the update's own read, which the
@@ -241,35 +256,61 @@ Pipelines
 
 Port counters and lost events
   Port RX drops and port no-destination drops are flop counters (an event per cycle at most
-  each), both with their event registered on entry and the carry-select add of the port
-  drops. ``STATS_LOST`` is a 32-bit flop counter of events lost by any source buffer (several
-  per cycle added at once).
+  each, ``ebt_stats_cnt``), both with their event registered on entry. A counter is four
+  16-bit segments, each with a registered flag "this segment is all ones": a segment steps
+  when the event comes and the flags of every segment below it are set, and its flag is
+  updated from a compare of the segment with all ones less one. No carry crosses a segment
+  boundary in the cycle of the event: the longest path is a 16-bit increment, or the AND of
+  three flags into the segment's 16 enables. The value read is always the exact count (the
+  flags are a function of the value, kept one cycle ahead). ``STATS_LOST`` is a 32-bit flop
+  counter of events lost by any source buffer (several per cycle added at once).
 
 Reset
   Counter RAMs have no reset: after reset each bank writes zero into every entry, one per
   cycle (1,024 cycles on Dual-100G Server, 8 on Single-25G Compact), while its arbiter grants
-  nothing. Events arriving meanwhile wait in the source buffers (up to 9 of different counters
+  nothing. Events arriving meanwhile wait in the source buffers (up to 35 of different counters
   per source, any number of one counter); more are lost and counted. Register reads of
   counters wait for the sweep.
 
 RAMs
 ----
 
-========================== ======================== ======================
+Counter banks, entries x word bits (RAM rows where they differ):
+
+========================== ======================== ================================
 pipeline                   Dual-100G Server          Single-25G Compact
-========================== ======================== ======================
-TX_PKT queue / function    1,024 x 129 / 64 x 129   8 x 129 / 4 x 129
-TX_ERR queue / function    1,024 x 65 / 64 x 65     8 x 65 / 4 x 65
-RX_PKT queue / function    1,024 x 193 / 64 x 193   8 x 193 / 4 x 193
-RX_DROP (each part)        1,024 x 65 / 64 x 65     8 x 65 / 4 x 65
+========================== ======================== ================================
+TX_PKT queue / function    1,024 x 129 / 64 x 129   8 x 129 / 4 x 129 (32 rows each)
+TX_ERR queue / function    1,024 x 65 / 64 x 65     8 x 65 / 4 x 65 (32 rows each)
+RX_PKT queue / function    1,024 x 193 / 64 x 193   8 x 193 / 4 x 193 (32 rows each)
+RX_DROP (each part)        1,024 x 65 / 64 x 65     8 x 65 / 4 x 65 (32 rows each)
 parts of RX_DROP           3                        2
-total                      633,216 bits             6,204 bits
-========================== ======================== ======================
+counter bits               633,216 bits             6,204 bits (24,832 bits of rows)
+========================== ======================== ================================
+
+Overflow FIFOs of the source buffers, 32 entries of the key (18 bits) and the increments
+(32 bits per counter), one ``ebt_ram_1r1w`` of 32 rows each (the head and output stage, three
+entries, in flops):
+
+========================== ======================== ================================
+pipeline (entry bits)      Dual-100G Server          Single-25G Compact
+========================== ======================== ================================
+TX_PKT (82)                2 sources                1 source
+TX_ERR (50)                2 sources                1 source
+RX_PKT (114)               1 source                 1 source
+RX_DROP (50)               5 sources (3 parts)      4 sources (2 parts)
+========================== ======================== ================================
 
 Every bank reads and writes in the same cycle, so each needs a true one-read one-write RAM.
-The ASAP7 kit's single-port macros cannot do that; the 1R1W wrapper's mapping (two banks or a
-register file) decides the area. The extra bit of every word is the scrub's fresh flag. 48-bit counters would save a quarter of the bits; they were
-not chosen because software expects 64-bit counters that never need an overflow check.
+The ASAP7 kit's single-port macros cannot do that; the 1R1W wrapper's mapping (register
+files) decides the area. The extra bit of every word is the scrub's fresh flag. On
+Single-25G Compact the banks and FIFOs are padded to the 32 rows of the smallest register
+file (``fakeregfile_32x46``): a bank of 8 or 4 entries in flops costs a flop, its enable
+multiplexer and a share of an 8:1 read multiplexer per bit (about as much area as the
+register-file tile with its halo, and five to six standard cells per bit), where the tile is
+one cell per 46 bits; the implementation page's size section gives the figures. 48-bit
+counters would save a quarter of the bits; they were not chosen because software expects
+64-bit counters that never need an overflow check.
 
 Register map
 ------------
@@ -315,8 +356,8 @@ offset     name                     meaning
 Latency and throughput
 ----------------------
 
-- Event handshake to counter RAM: 6 cycles on an idle pipeline (observe, accumulator, FIFO,
-  s0, s1, s2). A register read started after that sees the event.
+- Event handshake to counter RAM: 6 cycles on an idle pipeline (observe, accumulator, FIFO
+  head, s0, s1, s2). A register read started after that sees the event.
 - Register answer, handshake to answer: 2 cycles for flop registers, 7 for a counter on an
   idle pipeline, 5 more per further RX drop part (17 on Dual, 12 on Compact for RX drops).
   Measured by the unit test. One request is held at a time.

@@ -1,25 +1,22 @@
 // ebt_stats: packet, byte, drop and error counters per queue, per function and per port.
-// Function: observes the channels that carry each counted event (it never drives their
-//           ready) and counts, in 64-bit wrapping counters: per TX queue and function TX
-//           packets and bytes (txdma meta, one per packet or large-send segment; flush and
-//           refused large sends excluded) and TX errors (txoff completions
-//           with a status other than OK); per RX queue and function RX packets, bytes and
-//           errors (rxdma completions without no_buf) and RX drops (rxbuf drop events other
-//           than NO_DEST, rxdma drop events); per port RX FIFO drops and frames dropped for
-//           want of a destination (NO_DEST, counted for no function). Counter pipelines (ebt_stats_pipe) hold the queue and function counters in
-//           RAM: TX packets, TX errors, RX completions, and RX drops in NumPorts + 1 parts
-//           (admission per port, enqueue engine and flush) that a read sums; port counters
-//           and the lost-event count are flops. Register target "stats" (ebt_stats_regs).
-//           A function-level reset scrub clears the function's counters and those of every
-//           queue in its ranges (each pipeline walks its rows in idle slots, at least one row
-//           per four cycles), then pulses stats_fm_scrub_done. Its request toggles the
-//           function's generation: every event still buffered from before it is discarded.
+// Function: observes the channels of each counted event (never drives their ready) and
+//           counts in 64-bit wrapping counters: per TX queue and function TX packets and bytes
+//           (txdma meta; flush and refused large sends excluded) and TX errors (txoff
+//           completions not OK); per RX queue and function RX packets, bytes and errors (rxdma
+//           completions without no_buf) and RX drops (rxbuf drops other than NO_DEST, rxdma
+//           drops); per port RX FIFO drops and NO_DEST drops. Counter pipelines
+//           (ebt_stats_pipe) hold queue and function counters in RAM: TX packets, TX errors, RX
+//           completions, RX drops in NumPorts + 1 parts that a read sums; port counters and
+//           the lost-event count are flops. Register target "stats" (ebt_stats_regs). A
+//           function-level reset scrub clears the function's and its queues' counters (each
+//           pipeline walks its rows, at least one per four cycles), then pulses
+//           stats_fm_scrub_done; its request toggles the function's generation, so every event
+//           still buffered from before it is discarded.
 // Latency:  event to counter RAM 6 cycles on an idle pipeline (observe register, buffer,
 //           arbiter, read, add, write); register reads as in ebt_stats_regs.
-// Handshakes: events are sampled on valid && ready (or valid for no-ready channels and the
-//           port pulses); register bus as in the interface specification. Counting is
-//           suspended for the reset sweep of the counter RAMs (Cfg.num_rxq cycles after
-//           reset): events meanwhile wait in the source buffers.
+// Handshakes: events are sampled on valid && ready (valid for no-ready channels and port
+//           pulses); register bus as in the interface specification. Counting waits for the
+//           reset sweep of the counter RAMs (Cfg.num_rxq cycles); events wait in the buffers.
 module ebt_stats
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
@@ -481,57 +478,41 @@ module ebt_stats
   logic [       4:0] lost_now;
   logic              lost_vec   [NumLostSrc];
 
-  // The drop pulse is registered on entry (it then drives the counter's 64 enables from a
-  // flop), and the counter adds by carry select: the high half's increment is formed beside
-  // the low half's and picked by the low half's all-ones, so the carry chain is half the
-  // counter's width. A drop is counted one cycle after its pulse.
+  // Each event is registered on entry (it then drives the counter's enables from a flop) and
+  // counted one cycle after its pulse by a counter whose carries between 16-bit segments are
+  // registered flags (ebt_stats_cnt).
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    localparam int unsigned HalfW = CNT_W / 2;
-    logic             drop_s0;
-    logic [HalfW-1:0] drops_lo;
-    logic [HalfW-1:0] drops_hi;
-    logic [CNT_W-1:0] drops_next;
-
-    assign drops_lo   = port_drops[p][HalfW-1:0];
-    assign drops_hi   = port_drops[p][CNT_W-1:HalfW];
-    assign drops_next = {(&drops_lo) ? drops_hi + 1'b1 : drops_hi, drops_lo + 1'b1};
+    logic drop_s0;
+    logic nodest_s0;
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
-        drop_s0       <= 1'b0;
-        port_drops[p] <= '0;
+        drop_s0   <= 1'b0;
+        nodest_s0 <= 1'b0;
       end else begin
-        drop_s0 <= port_stats_rx_drop[p];
-        if (drop_s0) begin
-          port_drops[p] <= drops_next;
-        end
-      end
-    end
-  end
-
-  // Frames with no destination: the same counter structure, from the admission events.
-  for (genvar p = 0; p < NumPorts; p++) begin : g_nodest
-    localparam int unsigned HalfW = CNT_W / 2;
-    logic             nodest_s0;
-    logic [HalfW-1:0] cnt_lo;
-    logic [HalfW-1:0] cnt_hi;
-    logic [CNT_W-1:0] cnt_next;
-
-    assign cnt_lo   = port_nodest[p][HalfW-1:0];
-    assign cnt_hi   = port_nodest[p][CNT_W-1:HalfW];
-    assign cnt_next = {(&cnt_lo) ? cnt_hi + 1'b1 : cnt_hi, cnt_lo + 1'b1};
-
-    always_ff @(posedge core_clk or negedge core_rst_n) begin
-      if (!core_rst_n) begin
-        nodest_s0      <= 1'b0;
-        port_nodest[p] <= '0;
-      end else begin
+        drop_s0   <= port_stats_rx_drop[p];
         nodest_s0 <= nodest_in[p];
-        if (nodest_s0) begin
-          port_nodest[p] <= cnt_next;
-        end
       end
     end
+
+    ebt_stats_cnt #(
+      .Width(CNT_W)
+    ) u_drops (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .inc  (drop_s0),
+      .count(port_drops[p])
+    );
+
+    // Frames with no destination: the same counter, from the admission events.
+    ebt_stats_cnt #(
+      .Width(CNT_W)
+    ) u_nodest (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .inc  (nodest_s0),
+      .count(port_nodest[p])
+    );
   end
 
   always_comb begin

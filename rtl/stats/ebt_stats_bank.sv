@@ -20,7 +20,10 @@ module ebt_stats_bank
   localparam int unsigned IdxW    = (Entries <= 2) ? 1 : $clog2(Entries),
   localparam int unsigned IncsW   = Cnts * INC_W,
   localparam int unsigned WordW   = Cnts * CNT_W,
-  localparam int unsigned RamW    = WordW + 1
+  localparam int unsigned RamW    = WordW + 1,
+  // A bank of fewer entries than the smallest register file still takes its rows.
+  localparam int unsigned RamRows = (Entries < BANK_MIN_ROWS) ? BANK_MIN_ROWS : Entries,
+  localparam int unsigned RamIdxW = (RamRows <= 2) ? 1 : $clog2(RamRows)
 ) (
   input  logic             clk,
   input  logic             rst_n,
@@ -118,16 +121,17 @@ module ebt_stats_bank
   assign ram_wr_addr = clr_busy ? clr_idx : upd_idx_s2;
   assign ram_wr_data = clr_busy ? '0 : upd_word_s2;
 
+  // Rows at and above Entries are never addressed (the sweep clears only the entries).
   ebt_ram_1r1w #(
     .Width(RamW),
-    .Depth(Entries)
+    .Depth(RamRows)
   ) u_ram (
     .clk    (clk),
     .wr_en  (ram_wr_en),
-    .wr_addr(ram_wr_addr),
+    .wr_addr(RamIdxW'(ram_wr_addr)),
     .wr_data(ram_wr_data),
     .rd_en  (upd_valid_s0),
-    .rd_addr(upd_idx_s0),
+    .rd_addr(RamIdxW'(upd_idx_s0)),
     .rd_data(ram_rd_data)
   );
 

@@ -6,7 +6,7 @@
 //           function bank (entry = function) together. A register read returns both entries
 //           as they are after every update granted before it. A function-level reset scrub
 //           walks the function's queue range with clear updates (queue entry and function
-//           entry to zero) in cycles no source or read asks for, and at least every fourth
+//           entry to zero) in cycles no source head or read is held, and at least every fourth
 //           cycle, then pulses scrub_done; a range of no queue (or beyond NumQ) clears the
 //           function entry only, and only the walk's first clear names the function entry.
 //           Stale events (generation older than their function's) never leave the source
@@ -72,6 +72,7 @@ module ebt_stats_pipe
   // Source buffers
   // ---------------------------------------------------------------------------------------
   logic                       src_valid[NumSrc];
+  logic                       src_held [NumSrc];
   logic                       src_ready[NumSrc];
   ebt_stats_key_t             src_key  [NumSrc];
   logic           [IncsW-1:0] src_inc  [NumSrc];
@@ -88,6 +89,7 @@ module ebt_stats_pipe
       .ev_key   (ev_key[k]),
       .ev_inc   (ev_inc[k]),
       .out_valid(src_valid[k]),
+      .out_held (src_held[k]),
       .out_ready(src_ready[k]),
       .out_key  (src_key[k]),
       .out_inc  (src_inc[k]),
@@ -128,11 +130,13 @@ module ebt_stats_pipe
   assign sc_qen  = (sc_idx < sc_count) && (sc_abs < (QID_W + 1)'(NumQ));
   assign sc_last = !sc_qen || ((sc_idx + 1'b1) >= sc_count);
   // The walk takes idle slots, and a slot of its own after yielding three: other
-  // functions' events keep at least three slots in four, the walk is never starved.
+  // functions' events keep at least three slots in four, the walk is never starved. A stale
+  // head counts as held: while a buffer discards old events the walk keeps running at its
+  // slowest, so the live events behind them still share the slots with it.
   always_comb begin
     src_any = rd_req_valid;
     for (int k = 0; k < NumSrc; k++) begin
-      src_any = src_any || src_valid[k];
+      src_any = src_any || src_held[k];
     end
   end
 

@@ -12,7 +12,12 @@ package ebt_stats_pkg;
 
   localparam int unsigned CNT_W = 64;  // every counter, wraps
   localparam int unsigned INC_W = 32;  // one (accumulated) increment of a counter
-  localparam int unsigned SRC_FIFO_DEPTH = 8;  // events buffered per source
+  // Events buffered per source: a head in flops and an overflow FIFO in RAM. The overflow's
+  // depth and the fewest rows of a counter bank's RAM are those of the smallest register
+  // file, so that the overflow FIFOs and the banks map to register files, not to flops.
+  localparam int unsigned SRC_HEAD_DEPTH = 2;
+  localparam int unsigned SRC_FIFO_DEPTH = 32;
+  localparam int unsigned BANK_MIN_ROWS = 32;
   localparam int unsigned LOST_W = 32;  // events lost by a full source FIFO
 
   // Key of an event: the queue counters are updated only when qen is set; the function

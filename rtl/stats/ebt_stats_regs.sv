@@ -6,7 +6,8 @@
 //           through the counter pipeline that holds it (RX drops: through each partial drop
 //           pipeline in turn, summed), answers bits 31:0 and latches bits 63:32 for the
 //           function's next _HI read. Port drop and no-destination counters and STATS_LOST
-//           answer on the PF's page only. Writes other than STATS_QSEL and unused offsets answer zero.
+//           answer on the PF's page only. Writes other than STATS_QSEL and unused offsets
+//           answer zero.
 // Latency:  handshake to answer 2 cycles for flop registers, 7 for a counter on an idle
 //           pipeline (decode, arbitration, 3-cycle read, sum), 5 more per further RX drop part.
 // Handshakes: req_valid/req_ready (ready while no request is held); rsp_valid is a pulse
