@@ -524,15 +524,60 @@ Each Compact unit must lay out alone on a machine of 24 GB: at most 60,000 cells
 counts them with the project's synthesis settings. Flop bits from ``make size
 SIZE_CFGS=compact`` (per unit, before the flow's optimisation); cells, flops, macros, area
 and WNS after fanout buffering from ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=<unit>
-SYN_THREADS=2`` (the unit alone, as in "Units of Single-25G Compact alone" below). Before is
-the design of the previous version; after is this one.
+SYN_THREADS=2`` (the unit alone, as in "Units of Single-25G Compact alone" below). For
+txoff, before is the design of the previous version and after this one. For dfetch, cmpl and
+stats, before is the design at commit ``e62def8`` (measured on it, not taken from the older
+figures of the table further down) and after is this version; WNS is given as synthesized
+and after fanout buffering.
 
-========= ====== ========= ======== ======= ====== ========= ==========
-unit      state  flop bits cells    flops   macros area um2  WNS ps buf.
-========= ====== ========= ======== ======= ====== ========= ==========
-txoff     before 20,116    152,217  15,801  11     21,095    +282.3
-txoff     after  11,915    57,787   10,525  17     11,686    +707.8
-========= ====== ========= ======== ======= ====== ========= ==========
+========= ====== ======= ========= ======== ======= ====== ========= ========== ==========
+unit      state  commit  flop bits cells    flops   macros area um2  WNS ps     WNS ps
+                                                                     synth.     buffered
+========= ====== ======= ========= ======== ======= ====== ========= ========== ==========
+txoff     before         20,116    152,217  15,801  11     21,095               +282.3
+txoff     after          11,915    57,787   10,525  17     11,686               +707.8
+dfetch    before e62def8 3,953     24,210   3,846   8      4,604     +389.0     +210.6
+cmpl      before e62def8 10,228    54,006   10,649  7      8,250     +708.8     +594.4
+stats     before e62def8 14,127    85,912   15,251  0      11,941    +432.7     +346.6
+stats     after  651a205 5,905     40,383   5,939   38     9,307     +523.7     +443.3
+========= ====== ======= ========= ======== ======= ====== ========= ========== ==========
+
+Whole Compact block by ``make size SIZE_CFGS=compact``: 102,170 flop bits and 90 macros on
+``e62def8``, 93,948 and 128 on ``651a205`` (only stats changed).
+
+- dfetch and cmpl are under the 60,000 cells on ``e62def8`` (dfetch: the RAM mapping's area
+  rule put its caches and state into register files since the older 84,154; cmpl: 54,006,
+  59,611 after buffering), so they are not changed here. Their largest flop structures left
+  (``make size``): cmpl's burst queue (594 x 4) and skid FIFO (230 x 8), the combining banks
+  (128 x 4 each) and the timer RAM (33 x 16); dfetch's read request FIFO (79 x 8).
+- stats: the counter banks of Single-25G Compact (8 queues, 4 functions) were ``ebt_ram_1r1w``
+  instances of 8 or 4 entries, which the RAM mapping keeps in flops (a 32-row register file
+  tile is as large as their flops with its halo); each bank now has at least the 32 rows of
+  the smallest register file (rows above its entries unused), so its counters are in
+  ``fakeregfile_32x46`` tiles (28 macros). Each source buffer's 8-entry flop FIFO is now a
+  two-entry flop head with a 32-entry overflow FIFO in an ``ebt_ram_1r1w`` behind it (10
+  macros), which keeps the one-cycle path of an idle buffer (statistics unit page, "Source
+  buffer"). The port counters take their carries between 16-bit segments from registered
+  flags. Flops fall from 15,251 to 5,939 and cells by 53 % (46,472 after buffering); the area
+  falls by 22 %, of which the 38 tiles now take 3,866 um2, since the flops go with
+  their enable and read multiplexers. Worst path after buffering: an RX completion source's accumulator key compare through
+  the lost-event count into ``STATS_LOST`` (before: the
+  no-destination counter's carry from its low into its high half).
+- stats on Dual-100G Server, the same changes (``nice -n 10 make synth SYN_CFG=dual
+  SYN_UNIT=stats SYN_THREADS=2``; its banks were already register files): before, on the
+  version before the change, +158.6 ps as synthesized and +18.4 ps after buffering, 90,275
+  cells, 12,519 flops, 135 macros, 48,402 um2, worst path the port drop counter's carry
+  select from its low into its high half; after (``651a205``), +476.1 ps as synthesized and
+  +450.9 ps after buffering (TNS 0), 81,510 cells (94,932 buffered), 10,222 flops, 149
+  macros (14 more: the overflow FIFOs), 49,187.5 um2; worst path after buffering a TX error
+  queue bank's RAM output through the forwarding multiplexer and the 32-bit low add into its
+  s2 word, then the register target's function table path into the high-half latches
+  (+453.6 ps). The 100 ps margin is met by 350.9 ps; the port counters are no longer among
+  the five worst paths. Flop bits of the unit alone (the commands of ``make size`` with ``ebt_stats`` as top,
+  Dual parameters): 13,200 before, 10,292 after; the whole-block ``make size
+  SIZE_CFGS=dual`` was not run on this version (about 2.5 GB, with about 2 GB free on the
+  shared machine), so the Dual total of the table above (311,139, an earlier state) was not
+  measured again; by the unit's count it falls by 2,908 bits.
 
 - txoff: the parser and the window sums take the header fields from the beats as they stream
   (an offset compare per beat and field, a lane multiplexer per field) instead of reading
@@ -591,8 +636,8 @@ rxdma     -605.6    +73.9      153,691 18,628      56     26,219  now     search
                                                                           last-queue pointers
 cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  earlier register request to
                                                                           MSI vector RAM
-stats     +158.6    +18.4       90,275 12,519     135     48,402  now     port drop counter, low
-                                                                          half to high half
+stats     +476.1    +450.9      81,510 10,222     149     49,188  now     TX error bank RAM to
+                                                                          its s2 sum
 axi       +817.3    +817.3      39,964  6,376       0      5,330  earlier
 port      +553.9    +1,080.1    11,484  2,498      23      5,057  earlier
 ========= ========= ========== ======= ====== ======= =========== ======= ====================
@@ -661,11 +706,12 @@ transmit offload page, "Timing").
 
 Earlier states: regs, qm, dfetch, rxclass, axi and port before the function-level reset
 sequence and the large-send and receive-error changes; cmpl wl as described below. stats
-(this version: the scrub's generation bits and fresh flags, the drop counter by carry select
-from a registered pulse) failed by 217.7 ps after buffering with the scrub change and the
-carry select alone, on the drop pulse input to the counters' enables; with the pulse
-registered it meets by 18.4 ps, on the carry select's path from the low half into the high
-half (+46.8 ps and 179,378 cells on an earlier state, before the RAM mapping's area rule).
+(the row: this version, source FIFOs with register-file overflow and port counters with
+registered segment carries, see "Size of Single-25G Compact") failed by 217.7 ps after
+buffering with the scrub change and the carry select alone, on the drop pulse input to the
+counters' enables; with the pulse registered it met by 18.4 ps, on the carry select's path
+from the low half into the high half (+46.8 ps and 179,378 cells on an earlier state, before
+the RAM mapping's area rule).
 The cmpl row without its tag lookup stage (-311.9 / -158.2 ps) is in the text below.
 
 The first cmpl row and the stats row were measured with ``make synth-units SYN_CFG=dual

@@ -467,17 +467,22 @@ Not done or not tested
 - The PF cannot read another function's counters.
 - The discard of a stale accumulator while its FIFO stays full of other functions' events is
   not exercised (planted fault not caught, above).
-- Dual-100G Server unit alone (``make synth-units SYN_CFG=dual SYN_UNITS=stats``, slow corner,
-  before placement, ideal clocks), with the scrub's generation and fresh-flag logic: worst
-  setup slack -217.7 ps after fanout buffering (-23.8 ps as synthesized). The 15 failing
-  endpoints are all the high halves of the two port RX drop counters (from the
-  ``port_stats_rx_drop`` inputs); every other endpoint, the scrub logic included, has more
-  than +290 ps. With the port drop pulse registered on entry (this version) the unit meets
-  the period: +158.6 ps as synthesized, +18.4 ps after fanout buffering, on the drop
-  counter's path from the low half into the high half (same target). Compact was not
-  synthesized after the change.
+- Dual-100G Server unit alone (``make synth SYN_CFG=dual SYN_UNIT=stats``, slow corner,
+  before placement, ideal clocks): with the port drop pulse registered and the carry-select
+  counter, +158.6 ps as synthesized and +18.4 ps after fanout buffering, on the drop
+  counter's path from the low half into the high half; with the segmented port counters and
+  the register-file source FIFOs (this version), +476.1 ps as synthesized and +450.9 ps after
+  buffering, worst path a bank's RAM output through the s1 add. Single-25G Compact: +523.7 ps
+  and +443.3 ps, 40,383 cells (85,912 before), 38 register-file macros (implementation page,
+  "Size of Single-25G Compact").
+- The carries between the port counters' 16-bit segments are not reached by any test (the
+  unit test counts about 30,000 port drops, below 2^16), and no planted fault was run on
+  ``ebt_stats_cnt``.
 - Not run: the mapping of the 1R1W banks onto the kit's macros after placement, coverage,
-  formal. Inside the top level, only these top-level tests were run with the scrub change,
-  all on Single-25G Compact and all passing: flr, flr_rx, flr_timeout, flr_stall (seed 1),
-  flr_random (seeds 1, 2, 13, and seed 1 with ``+by_disable``); none on Dual-100G Server.
+  formal. Top-level tests run with the register-file banks and FIFOs, the stale-head yield of
+  the walk and the segmented port counters (``dv/tests/run_test.sh TEST CFG 1``), all
+  passing: on Single-25G Compact drv (also ``+drv_flr=1``), drv_steer, flr, flr_rx,
+  flr_random (seeds 1, 2, 13, and seed 1 with ``+by_disable``), flr_timeout, flr_stall,
+  flr_hold, flr_pair, flr_pf, rx_filter, rx_isolation, rx_quota, rx_nobuf, reset_traffic,
+  core_reset, rx_basic, tx_basic (seed 1 unless given); none on Dual-100G Server yet.
 - A counter wrapping at 2^64 is not reachable in simulation; the carry into bit 32 is tested.

@@ -239,7 +239,7 @@ earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 57,
 (152,217 before its streaming parser), +707.8 ps after buffering (`make synth
 SYN_CFG=compact SYN_UNIT=txoff`). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
 regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
-(+73.9 ps), cmpl (+272.7 ps), stats (+18.4 ps), axi, port and rxbuf (+87.6 ps, after its
+(+73.9 ps), cmpl (+272.7 ps), stats (+450.9 ps), axi, port and rxbuf (+87.6 ps, after its
 enqueue engine split) meet 2.0 ns after fanout buffering; txsched fails by 21.4 ps (its
 flattened mapping now finishes), after three attempts (known issue 7).
 Layout (`make pnr SYN_CFG=compact`, unit by unit; implementation page, "Layout results"):
@@ -305,10 +305,19 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    and throughput"; the architecture page states the same limit).
 6. Size and layout: Compact synthesized whole (`make synth`, an earlier version's design) to
    595,574 cells, far over the 40,000 cells of a whole-block layout, so `make pnr` lays
-   Compact out unit by unit. Units alone over the 60,000 cells a layout on this machine
-   allows, on earlier states: dfetch 84,154, stats 77,117, cmpl 64,357; txoff is now 57,787
-   (152,217 before its streaming parser). Layout of this version: regs, axi and port pass (every
-   net routed, 0 DRC violations, setup at the slow and hold at the fast corner met); fm
+   Compact out unit by unit. Measured alone on this version (`make synth SYN_CFG=compact
+   SYN_UNIT=<unit>`; implementation page, "Size of Single-25G Compact"): dfetch 24,210
+   cells, cmpl 54,006 (59,611 after fanout buffering, close to the limit; its burst queue,
+   skid FIFO and combining banks are still flops), stats 40,383 (85,912 before its
+   counter banks and source FIFOs went into register files; 38 register-file macros now,
+   each bank's 8 or 4 entries in a 32-row tile, so the unit has many small macros to place;
+   not laid out), txoff 57,787; the other units were not measured again on this version.
+   The stats port counters' carries between their 16-bit segments are not reached by any
+   test (the unit test counts about 30,000 port drops, under 2^16). Dual stats alone: flop
+   bits 13,200 to 10,292 (the commands of `make size` on the unit); `make size
+   SIZE_CFGS=dual` (the whole block) was not run on this version. Layout of this version:
+   regs, axi and port pass (every net routed, 0 DRC violations, setup at the slow and hold at
+   the fast corner met); fm
    passed on the previous version's RTL and has changed since; the other units were not
    laid out. No gate-level test or run from X of a netlist was made. dfetch keeps
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
@@ -321,8 +330,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    its enqueue engine was split over three stages (-372.7 ps before), 12.4 ps short of the
    100 ps margin, on the classification ready output to the parser (400 ps output delay);
    one queue still takes a list operation every 3 cycles (no forwarding). Dual stats meets
-   by only 18.4 ps. Units changed since their figures (regs, qm, fm, cmpl, stats, rxclass, rxdma,
-   txdma, port on Dual; every Compact unit but txoff and txsched) are to be timed again;
+   by +450.9 ps (+18.4 ps before its port counters took registered segment carries). Units
+   changed since their figures (regs, qm, fm, cmpl, rxclass, rxdma, txdma, port on Dual;
+   every Compact unit but txoff, txsched, dfetch, cmpl and stats) are to be timed again;
    Dual was not synthesized whole, and Compact whole not again.
 8. 64-byte traffic: the receive front end writes one row per port every 4 cycles (about
    125 M of the 148.8 M frames/s of 64-byte line rate) and each frame of up to a cell takes
