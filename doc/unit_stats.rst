@@ -130,7 +130,8 @@ lost at the traffic rates of the random phase) and the walk ends even under a fl
 holding an event of the old generation counts as held (it is being popped, which takes no
 slot): the walk then advances at one row per four cycles while a source buffer is still
 discarding the old incarnation's events, which in a flood can be its whole 34 entries, and
-the live events behind them still find the walk running and get their three slots in four. The update writes zero into the queue entry
+the live events behind them still find the walk running and get their three slots in four.
+The update writes zero into the queue entry
 instead of adding, and the walk's first update also into the function entry (they forward
 like any update, so a read after them sees zero). A range of no queue, or queues beyond the
 configuration's count, clears the function entry only. When every pipeline's walk has
@@ -484,5 +485,8 @@ Not done or not tested
   passing: on Single-25G Compact drv (also ``+drv_flr=1``), drv_steer, flr, flr_rx,
   flr_random (seeds 1, 2, 13, and seed 1 with ``+by_disable``), flr_timeout, flr_stall,
   flr_hold, flr_pair, flr_pf, rx_filter, rx_isolation, rx_quota, rx_nobuf, reset_traffic,
-  core_reset, rx_basic, tx_basic (seed 1 unless given); none on Dual-100G Server yet.
+  core_reset, rx_basic, tx_basic (seed 1 unless given); on Dual-100G Server (seed 1) drv
+  (also ``+drv_flr=1``), drv_steer, flr, flr_rx, flr_random, flr_timeout, flr_stall,
+  flr_hold, flr_pair, flr_pf, rx_filter, rx_nobuf, reset_traffic, rx_basic, tx_basic. The
+  stats unit tests pass on seeds 1 to 3 in both configurations.
 - A counter wrapping at 2^64 is not reachable in simulation; the carry into bit 32 is tested.
