@@ -574,10 +574,11 @@ Whole Compact block by ``make size SIZE_CFGS=compact``: 102,170 flop bits and 90
   s2 word, then the register target's function table path into the high-half latches
   (+453.6 ps). The 100 ps margin is met by 350.9 ps; the port counters are no longer among
   the five worst paths. Flop bits of the unit alone (the commands of ``make size`` with ``ebt_stats`` as top,
-  Dual parameters): 13,200 before, 10,292 after; the whole-block ``make size
-  SIZE_CFGS=dual`` was not run on this version (about 2.5 GB, with about 2 GB free on the
-  shared machine), so the Dual total of the table above (311,139, an earlier state) was not
-  measured again; by the unit's count it falls by 2,908 bits.
+  Dual parameters): 13,200 before, 10,292 after. ``make size SIZE_CFGS=dual`` on
+  ``651a205`` (the whole block): 289,485 flop bits and 1,356 macros in all, stats 10,290 bits
+  and 149 macros (the about 311,000 bits of the table above are of an earlier state; the
+  whole block was not measured on ``e62def8``, where by the unit's count it held 2,908 bits
+  more, about 292,400).
 
 - txoff: the parser and the window sums take the header fields from the beats as they stream
   (an offset compare per beat and field, a lane multiplexer per field) instead of reading

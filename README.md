@@ -314,8 +314,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    not laid out), txoff 57,787; the other units were not measured again on this version.
    The stats port counters' carries between their 16-bit segments are not reached by any
    test (the unit test counts about 30,000 port drops, under 2^16). Dual stats alone: flop
-   bits 13,200 to 10,292 (the commands of `make size` on the unit); `make size
-   SIZE_CFGS=dual` (the whole block) was not run on this version. Layout of this version:
+   bits 13,200 to 10,292 (the commands of `make size` on the unit); Dual whole block
+   (`make size SIZE_CFGS=dual`) 289,485 flop bits and 1,356 macros on this version. Layout of this version:
    regs, axi and port pass (every net routed, 0 DRC violations, setup at the slow and hold at
    the fast corner met); fm
    passed on the previous version's RTL and has changed since; the other units were not
