@@ -124,17 +124,21 @@ oversize flag, truncated to 1,536 bytes (the receive buffer's reservation of a m
 frame); the completion's length gives the bytes delivered, and neither L4 good nor L4 bad is
 set (the IPv4 header flags stay as checked).
 
-Tunnel offload fields (specification, not yet built)
-----------------------------------------------------
+Tunnel offload fields
+---------------------
 
 This section specifies the descriptor and completion fields of the tunnel offload (VXLAN and
-GENEVE: inner checksums, segmentation of tunneled large sends, inner hashing). None of it is
-built: the built block ignores the bits named here (they are reserved and written zero), and
-a tunneled frame is an ordinary UDP frame to it. The units' microarchitecture is in the
-sections "Tunnel offload (specification, not yet built)" of the pages of the transmit
-offload pipeline, the receive parser, the receive classifier and the checksum engine; the
-planned registers are listed in the classifier's section (they join the register map only
-when they are built).
+GENEVE: inner checksums, segmentation of tunneled large sends, inner hashing). Built: the TX
+descriptor's tunnel request for packets (the decode, the four checksum requests, the drop
+statuses, the source check on the outer header), with the tunnel header window equal to the
+plain header window (Dual 256 bytes, Compact 128: the larger window below is not yet built).
+Not yet built: segmentation of tunneled large sends (such a send is refused with status 5,
+nothing sent), the RX completion's tunnel layout (the receive side treats a tunneled frame
+as an ordinary UDP frame). The units' microarchitecture is in the sections "Tunnel offload"
+of the pages of the transmit offload pipeline and the checksum engine, and "Tunnel offload
+(specification, not yet built)" of the receive parser and classifier pages; the planned
+registers are listed in the classifier's section (they join the register map only when they
+are built).
 
 Protocols. VXLAN: IETF RFC 7348, "Virtual eXtensible Local Area Network (VXLAN)", section 5
 (VXLAN Frame Format): outer UDP, then an 8-byte header whose first byte holds the flags (the
@@ -152,12 +156,17 @@ IPv6 with up to four extension headers (hop-by-hop, routing, destination options
 fragment header or an IPv4 fragment is never a tunnel), UDP, then the VXLAN header, or the
 GENEVE header with Protocol Type 6558 and its options. Inner: Ethernet, at most one VLAN
 tag, IPv4 with options or IPv6 without extension headers, TCP or UDP. Every header up to the
-inner L4 header must lie in the tunnel header window of the configuration (transmit: Dual
-512 bytes, Compact 256; receive: the same), which is the limit on the GENEVE options: on
-Dual every option length (252 bytes) fits behind two outer tags with any IPv4 options both
-outside and inside and 40 bytes of TCP options; on Compact 60 bytes of options always fit
-(two outer tags, an inner tag, outer and inner IPv6 without extension headers, 40 bytes of
-TCP options), and more when the other headers are shorter.
+inner L4 header must lie in the tunnel header window of the configuration (specified:
+transmit Dual 512 bytes, Compact 256; receive the same), which is the limit on the GENEVE
+options: on Dual every option length (252 bytes) fits behind two outer tags with any IPv4
+options both outside and inside and 40 bytes of TCP options; on Compact 60 bytes of options
+always fit (two outer tags, an inner tag, outer and inner IPv6 without extension headers, 40
+bytes of TCP options), and more when the other headers are shorter. As built, transmit uses
+the plain header window for tunneled frames too (Dual 256 bytes, Compact 128): on Dual that
+holds VXLAN, or GENEVE with up to about 100 bytes of options, in most layouts; on Compact
+VXLAN over outer IPv4 with inner IPv4 and TCP (104 bytes) and a few bytes more, but not an
+inner IPv6 header with TCP (144 bytes). A tunneled packet whose headers reach past the
+window as built is dropped as MALFORMED when it asks for a checksum.
 
 TX descriptor: tunnel request
   A non-zero ``tun`` selects the tunnel layout of bytes 11 to 13 of the packet's first
@@ -193,14 +202,17 @@ TX descriptor: tunnel request
   inner requests are new. The outer UDP checksum, when ``l4cs`` is set, covers the outer
   pseudo-header and the whole UDP datagram (UDP header, tunnel header, options and the inner
   frame, with the inner checksums as inserted); a result of 0000 is sent as FFFF. With
-  ``l4cs`` clear over outer IPv4 the block writes zero into the outer UDP checksum field, the
-  value both tunnel specifications allow (a checksum left as software wrote it would be wrong
+  ``l4cs`` clear over outer IPv4, on a tunneled packet that asks for any checksum, the block
+  writes zero into the outer UDP checksum field, the value both tunnel specifications allow (a checksum left as software wrote it would be wrong
   after any inner insertion or segmentation). Over outer IPv6 a zero UDP checksum is not
   used: a tunneled packet over outer IPv6 that asks for an inner checksum or a large send
   without ``l4cs`` is dropped (MALFORMED, or TSO header inconsistent for a large send); one
   that asks for nothing inner is sent with the outer UDP checksum field as written.
 
-  A tunneled large send (``tso`` and ``tun``) implies ``ipcs`` on outer IPv4, ``iipcs`` on
+  Not yet built: a tunneled large send is refused with status 5 (TSO header inconsistent),
+  nothing sent (the transmit pipeline's first-segment check finds UDP, not TCP, after the
+  outer IP header). txdma checks the descriptor limits below as specified. As specified:
+  a tunneled large send (``tso`` and ``tun``) implies ``ipcs`` on outer IPv4, ``iipcs`` on
   inner IPv4 and ``il4cs``, whatever those bits say; ``l4cs`` is as requested (zero written
   per segment over IPv4 without it). Per segment the block rewrites: outer IPv4 total
   length, identification + k and header checksum (incremental update), or outer IPv6 payload
@@ -219,11 +231,12 @@ TX descriptor: tunnel request
   or IPv6 for ``il4cs``), or that reaches past the tunnel header window, is dropped with status 2
   (MALFORMED), as a plain packet is now; ``ipcs`` over outer IPv6 and ``iipcs`` over inner
   IPv6 are malformed too. The outer UDP destination port is not compared with the port's
-  tunnel ports: the descriptor says what follows the UDP header. ``tun`` with no request is
-  sent as it is. The source MAC and VLAN check applies to the outer header only (the inner
+  tunnel ports: the descriptor says what follows the UDP header. ``tun`` 1 or 2 with no
+  request is sent as it is; ``tun`` = 3 is MALFORMED with or without a request (a large send
+  with it is refused with status 5). The source MAC and VLAN check applies to the outer header only (the inner
   addresses are the overlay's and are not checked), with status 4 as built.
 
-RX completion: tunnel layout
+RX completion: tunnel layout (specification, not yet built)
   A frame that the receive parser recognises as VXLAN or GENEVE (outer headers as above,
   not a fragment, outer lengths consistent, UDP destination port equal to the port's
   VXLAN or GENEVE port, and a valid tunnel header) is completed in the tunnel layout when

@@ -239,9 +239,9 @@ Tunnel offload (specification, not yet built)
 ---------------------------------------------
 
 The tests, model parts and cover points that the VXLAN and GENEVE feature needs (host
-interface page, section "Tunnel offload fields (specification, not yet built)", and the
-sections of the same name on the pages of the transmit offload pipeline, receive parser,
-receive classifier and checksum engine). None of them exists yet: every name below is the
+interface page, section "Tunnel offload fields", and the sections "Tunnel offload" on the
+pages of the transmit offload pipeline, receive parser, receive classifier and checksum
+engine). None of them exists yet: every name below is the
 name to give it, and each test runs on both configurations unless noted. Expected values
 come from the reference model and, for transmitted frames, from the Python recheck, both
 written from those sections.

@@ -113,27 +113,31 @@ Run with seeds 1, 2, 3, 4 and 7: all pass. A planted fault (accumulator without 
 carry) is caught. Not tested: formal proof; the engine's timing is argued, not measured
 (synthesis is outside this unit's test).
 
-Tunnel offload (specification, not yet built)
----------------------------------------------
+Tunnel offload
+--------------
 
-The tunnel feature (host interface page, section "Tunnel offload fields (specification, not
-yet built)") adds no module and changes neither ``ebt_csum`` nor ``ebt_csum_incr``: it adds
-instances and fixes how the two checksum layers of a VXLAN or GENEVE frame are composed.
+The tunnel feature (host interface page, section "Tunnel offload fields") adds no module and
+changes neither ``ebt_csum`` nor ``ebt_csum_incr``: it adds instances and fixes how the two
+checksum layers of a VXLAN or GENEVE frame are composed. Built: the transmit offload's
+instances and composition for tunneled packets; not yet built: the second
+``ebt_csum_incr`` of tunneled large sends, and the receive parser's instances.
 
 Instances
   ========================== ==================================== ==========================
-  user                       as built                             with tunnels
+  user                       before the tunnel feature            with tunnels
   ========================== ==================================== ==========================
   transmit offload, per port 3 ``ebt_csum`` (IPv4 header, L4      5 (outer IPv4 header,
                              window, body), 1 ``ebt_csum_incr``   outer L4 window, inner
                                                                   IPv4 header, inner L4
-                                                                  window, body), 2
+                                                                  window, body; built), 2
                                                                   ``ebt_csum_incr`` (outer
                                                                   and inner IPv4 header of
-                                                                  a segment)
+                                                                  a segment; the second not
+                                                                  yet built)
   receive parser, per port   2 ``ebt_csum`` (IPv4 header, L4)     4 (outer IPv4 header,
                                                                   outer L4, inner IPv4
-                                                                  header, inner L4)
+                                                                  header, inner L4; not yet
+                                                                  built)
   ========================== ==================================== ==========================
 
   The lane count and latency per configuration stay (Dual 32 lanes, 6 cycles; Compact 8,
@@ -141,36 +145,37 @@ Instances
   by summing disjoint pieces and adding them in several combinations; that saving is not
   taken, so that each engine keeps one contiguous range with field exclusions, as built.
 
-Composing the layers on transmit
+Composing the layers on transmit (built)
   The outer UDP checksum covers the inner IPv4 header checksum and the inner L4 checksum as
-  they are sent. The outer window engine therefore masks out both inner checksum fields
-  when they are inserted, and the finalize stage adds the inserted values:
-  ``outer = ~(W_outer + F_outer + B + C_iip + C_il4)``, with ``W`` the window sum, ``F`` the
-  parser's fix-up sum (pseudo-header constants and a segment's rewritten fields), ``B`` the
-  body sum (shared: every body byte lies in both datagrams), ``C_iip`` and ``C_il4`` the
-  inner checksums as inserted (after the FFFF substitution of a UDP zero). One's-complement
-  addition is associative and commutative, so this equals the sum over the datagram as
-  sent. Zero: every sum here includes a non-zero pseudo-header part (the protocol
-  number, 6 or 17), so it never folds to 0000 and the other representation of zero never
-  appears; a result of 0000 after the complement (sum FFFF) is sent as FFFF in UDP, at both
-  layers.
+  they are sent. Whether an inner checksum is inserted is decided only at the window's last
+  beat, after the beats have passed the engines, so the outer window engine masks out both
+  inner checksum fields wherever the parse places them inside the outer datagram, and the
+  finalize stage adds each field as sent: ``outer = ~(W_outer + F_outer + B + C_iip +
+  C_il4)``, with ``W`` the window sum, ``F`` the parser's fix-up sum (pseudo-header
+  constants), ``B`` the body sum (shared: every body byte lies in both datagrams), ``C_iip``
+  and ``C_il4`` the inner checksum fields as sent: the inserted value (after the FFFF
+  substitution of a UDP zero), or the field as written where it was masked out and is not
+  inserted. One's-complement addition is associative and commutative, so this equals the
+  sum over the datagram as sent. Zero: every sum here includes a non-zero pseudo-header part
+  (the protocol number, 6 or 17), so it never folds to 0000 and the other representation of
+  zero never appears; a result of 0000 after the complement (sum FFFF) is sent as FFFF in
+  UDP, at both layers. The two additions after the inner results take two registered
+  ``ones_add16`` levels: a tunneled packet's header rows are written three cycles after the
+  join.
 
-  Per segment of a tunneled large send both IPv4 header checksums are updated incrementally
-  from the template's, each with ``HC' = ~(~HC + ~m + m')`` over the sum of its total length
-  and identification (the FPGA TCP/IP checksum paper, section on checksum incremental
-  update), in two ``ebt_csum_incr`` instances side by side (two cycles). The outer UDP sum
-  depends on the inner results, which adds one registered ``ones_add16`` level after them
-  (three cycles after the join for a segment, two for a packet).
+  Not yet built: per segment of a tunneled large send both IPv4 header checksums are updated
+  incrementally from the template's, each with ``HC' = ~(~HC + ~m + m')`` over the sum of its
+  total length and identification (the FPGA TCP/IP checksum paper, section on checksum
+  incremental update), in two ``ebt_csum_incr`` instances side by side (two cycles).
 
-Checking on receive
+Checking on receive (not yet built)
   Each layer is checked on its own range with its own engine: a sum equal to FFFF over the
   range with its checksum field and pseudo-header is good. No composition is needed: the
   outer L4 engine sums the bytes as received, the inner checksum fields included.
 
-Unit test to add (``dv/unit/csum``)
-  The composition rule against a full recomputation: 2,000 random VXLAN and GENEVE frames
-  (outer and inner IPv4 and IPv6) whose inner checksums are inserted first, the outer UDP
-  checksum then computed as ``~(W_outer + F + B + C_iip + C_il4)`` from the engine's
-  windowed sums, and compared with the software reference over the whole outer datagram;
-  inner UDP results of 0000 (sent FFFF) inside the outer sum; two incremental updates per
-  segment (outer and inner header) against full recomputation.
+Tests
+  The composition is tested in the transmit offload pipeline's unit test (``dv/unit/txoff``,
+  ``txoff_compact``: every frame of the tunnel phases compared with checksums recomputed
+  byte by byte over the whole datagrams). Not yet written: the checksum unit's own test of
+  the rule (2,000 random VXLAN and GENEVE frames against a software reference, inner UDP
+  results of 0000 inside the outer sum, two incremental updates per segment).

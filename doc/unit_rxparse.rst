@@ -216,7 +216,7 @@ Tunnel offload (specification, not yet built)
 The receive side of VXLAN and GENEVE: recognise the outer and inner headers while the frame
 streams, check the four checksums, and hand the inner tuple to the classifier. Formats,
 protocol references and the completion's tunnel layout are in the host interface page,
-section "Tunnel offload fields (specification, not yet built)"; the per-port UDP ports and
+section "Tunnel offload fields"; the per-port UDP ports and
 the per-function enables are planned registers of the classifier (its section of the same
 name). Nothing of it is in the RTL yet.
 

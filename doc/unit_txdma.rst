@@ -83,12 +83,23 @@ Large sends
 
 Contexts. ``ebt_txdma_ctx`` keeps ``Cfg.tso_ctx`` contexts per port (Dual 16, Compact 2):
 per context a valid and a live bit (flops, reset), the send's fields (queue, epoch, function,
-first index, descriptor count, checksum and VLAN flags, VLAN tag, MSS, header length) and its
+first index, descriptor count, checksum and VLAN flags, VLAN tag, raw offload bytes) and its
 cursor (payload bytes left, descriptor, offset in that descriptor's buffer) in flops, and the
 send's descriptors (address and length, 80 bits) in one ``ebt_ram_1r1w`` row each: 16 rows
 per context, 512 rows on Dual (40,960 bits), 32 on Compact. A free context is the lowest clear
 valid bit of the port (``ebt_prio_enc``); a continuation finds its context by comparing its
 queue and epoch with the port's live contexts (16 compares, no RAM search).
+
+Descriptor decode. The offload request is read from the packet's first descriptor in
+either layout of the host interface page: ``tun`` (byte 10 [6:5]) = 0 is the plain layout
+(``hdr_len`` = byte 11, ``mss`` = bytes 12-13); ``tun`` != 0 is the tunnel layout
+(``hdr_len`` = byte 11 x 2, ``mss`` = bytes 12-13 [13:0], ``iip_csum`` and ``il4_csum`` =
+byte 13 [6] and [7]). Contexts and the job queue keep the raw bytes and ``tun``
+(``txd_off_raw_t``); the functions ``txd_raw_hdr``, ``txd_raw_mss``, ``txd_raw_iip`` and
+``txd_raw_il4`` (``ebt_txdma_pkg``) decode them where the limits, the cut and the meta need
+them. The meta carries ``tun``, ``iip_csum``, ``il4_csum`` and the 9-bit ``hdr_len`` to
+txoff; ``tun`` = 3 is passed on (txoff drops the packet as malformed; a large send with it
+is refused here).
 
 Probe. A probe whose first descriptor has ``tso`` allocates a context at that first response
 (one is always free: the scheduler's context credits never exceed the free contexts) and
@@ -101,7 +112,10 @@ The end of the probe (stage ``fin``, after its last response) checks the limits 
 specification: ``mss`` at least ``TSO_MIN_MSS``, ``hdr_len`` at least ``TSO_MIN_HDR``,
 ``hdr_len + mss`` (+ 4 with ``vlan_ins``) at most ``Cfg.max_frame_bytes``, at least one
 payload byte, and a total length that fits the 18-bit field (``TSO_MAX_SEND`` is its largest
-value, so the check is the sum's overflow). Outcomes, with their charge:
+value, so the check is the sum's overflow); for a tunneled send (``tun`` != 0, below) also
+``tun`` 1 or 2, ``hdr_len`` at least ``TSO_MIN_HDR_TUN`` (104) and ``hdr_len`` (+ 4 with
+``vlan_ins``) within the transmit offload pipeline's tunnel window (``tx_win_bytes``: Dual
+256, Compact 128, as built). Outcomes, with their charge:
 
 * not a large send, or a stale response: as a packet, charge with ``hold`` and ``ctx_rel``;
 * outside the limits: one meta with ``tso_bad`` and no data (reads already made are
@@ -228,8 +242,9 @@ the completion that txoff asks for carries the old epoch and cmpl discards it). 
 case of a job whose payload reads were held past its function's reset time-out: its late
 data never leaves on the port.
 
-The job queue holds the meta without its segment position (126 bits x 32 entries on Dual,
-within the flop limit). The drain rebuilds it: ``lane`` = (``hdr_len`` + 4 with
+The job queue holds the meta without its segment position (128 bits x 32 entries on Dual,
+at the flop limit: the offload bytes 11 to 13 and ``tun`` are kept raw, 26 bits, and decoded
+at the drain). The drain rebuilds it: ``lane`` = (``hdr_len`` + 4 with
 ``vlan_ins``) mod the beat for a continuation, else 0; ``seg_idx`` and ``seg_off`` from a
 counter pair per context, zero on the first segment and advanced by one and by ``mss`` after
 every segment of the context (every segment but the last carries ``mss`` payload bytes). The

@@ -136,7 +136,10 @@ ext 1 .. 4  one IPv6 extension header per stage, from the beat holding its first
             fragment (44): 8 bytes, sets fragment. A fifth extension header is not walked:
             the L4 type is then unknown.
 L4 fields   TCP/UDP words at the L4 offset + 4 (UDP length, sequence number high word),
-            + 6 (low word) and + 12 (TCP data offset and flags), each from its beat.
+            + 6 (low word) and + 12 (TCP data offset and flags), each from its beat; they
+            travel in the beat's state to the decision.
+tunnel (3)  three stages: the tunnel header and the inner headers of a tunneled frame
+            (section "Tunnel offload"); a plain frame passes them with its state unchanged.
 decision    At the window's last beat: IPv4 (version 4, IHL >= 5, header inside the
             window, total length >= header length; fragment if MF or offset) or IPv6
             (version 6, 40 bytes inside the window); an extension header reaching past the
@@ -152,9 +155,10 @@ fix 1, 2    The sum of the values the window's L4 sum leaves out: the pseudo-hea
             for a segment over TCP, its sequence number words and flags (two adder levels).
 =========== ================================================================================
 
-A beat enters the fixed stage one cycle after it is routed and leaves the walk for the window
-sums six cycles after; the parse result is ready 11 cycles after the window's last beat is
-routed. One beat per cycle, no stall.
+A beat enters the fixed stage one cycle after it is routed and leaves for the window sums
+nine cycles after (after the three tunnel stages of section "Tunnel offload", which every
+frame passes); the parse result is ready 14 cycles after the window's last beat is routed.
+One beat per cycle, no stall.
 
 Offload decisions:
 
@@ -294,8 +298,17 @@ config       WNS ps    WNS ps    cells     flops  macros area um2  state
 Dual         +154.2    +26.9     195,076   23,666     16 48,176    previous version
 Dual         +410.0    +314.8    148,370   26,781     16 44,773    this version
 Compact      +333.8    +282.3    152,217   15,801     11 21,095    previous version
-Compact      +726.3    +707.8    57,787    10,525     17 11,686    this version
+Compact      +726.3    +707.8    57,787    10,525     17 11,686    before the tunnel offload
+Compact      +712.0    +669.6    76,888    13,784     17 14,365    with the tunnel offload
 ============ ========= ========= ========= ====== ====== ========= ==========================
+
+With the tunnel offload of packets (section "Tunnel offload") Compact txoff is 76,888 cells
+as synthesized (84,811 after buffering), over the 60,000 cells a layout on this machine
+allows (57,787 before): 3,259 more flops (the three beat stages, the parse state that
+carries the tunnel and inner fields through the later stages, the wider parse result and
+its FIFO), two 8-lane engines, and the inner masks and word multiplexers. Its worst path
+is unchanged in kind (the TX buffer's output record to the port's keep, +669.6 ps after
+buffering). Dual txoff with the tunnel offload was not synthesized.
 
 Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. The
 previous version's worst path (on both) ran from the ``txdma_txoff_keep`` input through the
@@ -403,140 +416,131 @@ entry, else ``untagged_ok`` must be set; a frame shorter than 14 bytes, or tagge
 than 16, fails. A failure is ``TXS_SRC_DENIED`` (after the malformed check for a packet,
 before the header check for a large send): nothing is sent.
 
-Tunnel offload (specification, not yet built)
----------------------------------------------
+Tunnel offload
+--------------
 
-This section is the microarchitecture to build for VXLAN and GENEVE transmit offload; the
-descriptor fields, statuses and protocol references are in the host interface page, section
-"Tunnel offload fields (specification, not yet built)". Nothing of it is in the RTL yet.
+VXLAN and GENEVE transmit offload of packets is built as described here; the descriptor
+fields, statuses and protocol references are in the host interface page, section "Tunnel
+offload fields". Two parts of the feature are not yet built (end of this section): the
+tunnel window larger than the plain window, and the segmentation of tunneled large sends.
 txoff reads no new register: the descriptor's ``tun`` says what follows the outer UDP header,
 so the ports' tunnel UDP ports (classifier page) are used only on receive.
 
 Meta
-  ``ebt_tx_meta_t`` gains ``tun`` (2 bits, ``ebt_tun_type_e``: 0 none, 1 VXLAN, 2 GENEVE),
-  ``iip_csum`` and ``il4_csum``; ``hdr_len`` widens to 9 bits (bytes: txdma decodes the
-  tunnel layout's ``hlen2`` x 2, and ``mss`` from 14 bits). ``ip_csum`` and ``l4_csum`` keep
-  their names and mean the outer checksums of a tunneled packet. txdma refuses a tunneled
-  large send (``tso_bad``) whose header is below 104 bytes or beyond the tunnel window, and
-  ``tun`` = 3 reaches txoff as a packet that the decision stage makes MALFORMED. The
-  continuation lane stays (``hdr_len`` + 4 with ``vlan_ins``) mod the beat's bytes.
+  ``ebt_tx_meta_t`` carries ``tun`` (2 bits: 0 none, 1 VXLAN, 2 GENEVE, 3 reserved),
+  ``iip_csum`` and ``il4_csum``; ``hdr_len`` is 9 bits (bytes: txdma decodes the tunnel
+  layout's ``hlen2`` x 2, and ``mss`` from 14 bits; transmit DMA reader page, "Descriptor
+  decode"). ``ip_csum`` and ``l4_csum`` keep their names and mean the outer checksums of a
+  tunneled packet. txdma refuses a tunneled large send (``tso_bad``) whose header is below
+  104 bytes or beyond the tunnel window as built, or whose ``tun`` is 3. The job record and
+  the window record of each frame carry ``tun`` and the two inner requests to the parser.
 
-Header window, ring and templates
-  A frame with ``tun`` != 0 has the tunnel window ``TunWinBytes``: Dual 512 bytes (8 beats,
-  two TX buffer rows), Compact 256 bytes (16 beats, four rows); a plain frame keeps
-  ``WinBytes`` (256 / 128), so its decisions and latency do not move. The window length is
-  known from the meta at the frame's first beat. The header ring doubles so that two whole
-  tunnel windows fit beside the frame being finalized: Dual 16 beats (four
-  ``ebt_ram_1r1w`` banks of 4 x 512 bits), Compact 64 beats (two banks of 32 x 128). The
-  template RAM holds one tunnel window per context: Dual 128 x 512 bits (16 contexts x 8
-  beats, 64 Kbit), Compact 32 x 128 bits. Continuation segments inject up to
-  ``hdr_len`` / beat bytes template beats (Dual at most 7) as built.
+Header window
+  A tunneled frame has the same header window as a plain one (Dual 256 bytes, Compact 128;
+  "Header window and ring"), so the ring, the template RAM, the rows written per frame and
+  the plain frames' decisions are unchanged. Every header field the tunnel offload reads or
+  writes must lie in that window; a tunneled packet that asks for a checksum and whose
+  headers reach past it is MALFORMED.
 
 Parse chain (outer and inner headers on the streaming beats)
   The existing stages parse the outer headers unchanged (fixed: outer Ethernet, tags, L3
-  words; ext 1 to 4: outer IPv6 extension headers; L4 fields). Three stages are added after
-  L4 fields, each with the same structure as the others: a field is taken from the beat
-  that holds it by a compare of its offset with the beat's index and a multiplexer of the
-  beat's 16-bit words, and the decoded state travels with the beat.
+  words; ext 1 to 4: outer IPv6 extension headers; L4 fields, whose three words now travel
+  in the beat's state to the decision). Three stages follow the L4 fields, each with the
+  same structure as the others: a field is taken from the beat that holds it by a compare
+  of its offset with the beat's index and a multiplexer of the beat's 16-bit words, and the
+  decoded state travels with the beat.
 
   =========== ================================================================================
-  stage       work (tunneled frames; a plain frame passes with its state unchanged)
+  stage       work (a frame whose meta has ``tun`` 1 or 2; any other frame passes with its
+              state unchanged)
   =========== ================================================================================
-  L4 fields   also the outer UDP length (L4 + 4) and the checksum field's position (L4 + 6);
-              the outer UDP destination port is not compared
-  tunnel      the tunnel header at T = outer L4 + 8: VXLAN flags byte (I flag, 08); GENEVE
-              version and Opt Len (T + 0), Protocol Type (T + 2, 6558). Inner Ethernet offset
-              E = T + 8 (VXLAN) or T + 8 + 4 x Opt Len (GENEVE): one 9-bit add
-  inner fixed words at E + 12 and E + 16 (one tag of 8100 or 88A8; inner L3 offset
+  tunnel      only when the outer walk ended at UDP: the tunnel header at T = outer L4 + 8:
+              the word at T (VXLAN flags byte; GENEVE version and Opt Len) and at T + 2
+              (GENEVE Protocol Type). Inner Ethernet offset E = T + 8 (VXLAN) or T + 8 + 4 x
+              Opt Len (GENEVE): one add. A flag in the state marks E valid from the beat
+              holding T on (cleared at the frame's first beat), so no inner field is taken
+              from a beat before E is known.
+  inner fixed the nine words at E + 12 to E + 28: one tag of 8100 or 88A8 (inner L3 offset
               I = E + 14 or E + 18) and the inner L3 words at both possible offsets, selected
               by the tag: IPv4 version, IHL, total length, identification, fragment,
-              protocol; IPv6 version, payload length, next header. Inner L4 offset
-              I + 4 IHL or I + 40 (no inner extension headers)
-  inner L4    inner TCP/UDP words at inner L4 + 4 (UDP length, sequence high), + 6 (low),
-              + 12 (TCP data offset and flags)
-  decision    as built for the outer headers, plus: the tunnel header as requested (outer
-              UDP, I flag, GENEVE version 0 and type 6558), E + 14 inside the outer UDP
-              datagram, the outer UDP length equal to the outer IP length minus the L4
-              offset; for each inner request the inner rules of a plain frame (IPv4
-              for ``iip_csum``; TCP or UDP over IPv4 or IPv6 for ``il4_csum``; the inner
-              datagram ending with the outer one, not a fragment); every field read or
-              written, and the minimum inner L4 header, inside the tunnel window; else
-              MALFORMED (a first segment: ``TXS_TSO_BAD``, below)
+              protocol, header checksum; IPv6 version, payload length, next header. Inner L4
+              offset I + 4 IHL or I + 40 (no inner extension headers).
+  inner L4    inner TCP/UDP words at inner L4 + 4 (UDP length), + 12 (TCP data offset) and
+              the checksum field (+ 16 TCP, + 6 UDP), registered with the beat into the
+              decision.
+  decision    as built for the outer headers, plus for a tunneled frame: the outer walk at
+              UDP with the outer rules of a plain UDP frame (not a fragment, UDP length equal
+              to the IP length minus the L4 offset), the tunnel header as requested (VXLAN I
+              flag; GENEVE version 0 and Protocol Type 6558), E + 14 inside the window and
+              the outer UDP datagram; for ``iip_csum`` an inner IPv4 header (IHL >= 5,
+              inside the window, total length >= header length); for ``il4_csum`` inner TCP
+              or UDP over IPv4 or IPv6 with the plain rules (minimum header inside the
+              window and the inner datagram, data offset >= 5, UDP length), not a fragment,
+              and the inner datagram ending with the outer one. The inner pseudo-header sum
+              of protocol and length, the positions of both inner checksum fields, and their
+              values as written.
   =========== ================================================================================
 
-  The chain is three stages longer for every frame: a beat leaves the walk for the window
-  sums nine cycles after it is routed (six as built), and the parse result is ready 14 cycles
-  after the window's last beat (11 as built). One beat per cycle, no stall. Offsets are at most
-  9 bits (Dual beat index 3 bits, Compact 4); the tunnel stage's add and each stage's offset
-  compares are as deep as those of the ext stages.
+  The chain is three stages longer for every frame: a beat leaves for the window sums nine
+  cycles after it is routed (six before the tunnel stages), and the parse result is ready
+  14 cycles after the window's last beat (11 before). One beat per cycle, no stall. The
+  window sums take the beats after the inner fixed stage, so every inner range is placed by
+  fields of earlier beats or of the same beat, as for the outer ranges.
 
-Two checksum layers
+Offload decisions of a tunneled frame (``tun`` != 0)
+  - A request is any of ``ip_csum``, ``l4_csum``, ``iip_csum``, ``il4_csum``. ``tun`` = 3 is
+    MALFORMED with or without a request; ``tun`` 1 or 2 without a request is sent as it is.
+  - With a request, the frame must parse as the requested tunnel (above), else MALFORMED.
+  - ``ip_csum``: outer IPv4 (else MALFORMED); ``l4_csum``: the outer UDP checksum over the
+    outer pseudo-header and the whole outer datagram, the inner checksums as inserted, 0000
+    sent as FFFF; without ``l4_csum`` over outer IPv4 the outer UDP checksum field is
+    written 0000; over outer IPv6 an inner request without ``l4_csum`` is MALFORMED, and
+    otherwise the field stays as written.
+  - ``iip_csum``: inner IPv4 (MALFORMED on inner IPv6 or without a valid inner header);
+    ``il4_csum``: inner TCP or UDP as above (0000 sent as FFFF for UDP), else MALFORMED.
+  - Lengths: with ``l4_csum`` or ``il4_csum`` the outer datagram must end inside the frame,
+    and a frame longer than the window must end exactly with it (its body is summed to the
+    frame end), else MALFORMED, as for a plain frame.
+
+Two checksum layers (``ebt_txoff_scan``, ``ebt_txoff_fin``)
   Four window engines (``ebt_csum``) take each window beat as it leaves the walk, each with
-  its own byte mask from the beat's state; every masked byte lies after the fields that
-  place it, as built. Plain frames use the first two only.
+  its own byte mask from the beat's state. Plain frames use the first two only (the inner
+  masks are empty).
 
   =================== =========================================================================
-  engine              bytes summed (checksum fields treated as zero are masked out)
+  engine              bytes summed
   =================== =========================================================================
   outer IPv4 header   as built (outer header, its checksum field excluded)
-  outer L4 window     [outer L4, window end) and the outer pseudo-header addresses; excluded:
-                      the outer UDP checksum field; the inner IPv4 header checksum when
-                      inserted; the inner L4 checksum when inserted; for a segment, the
-                      template's outer UDP length, inner total length, identification,
-                      sequence number and flags
+  outer L4 window     as built ([outer L4, outer datagram end) in the window, the outer
+                      pseudo-header addresses, the checksum field excluded), and for a
+                      tunneled frame both inner checksum fields excluded wherever the parse
+                      places them inside the outer datagram (whether they are inserted is
+                      decided only at the window's last beat)
   inner IPv4 header   [I, I + 4 IHL), its checksum field excluded
-  inner L4 window     [inner L4, window end) and the inner pseudo-header addresses, its
-                      checksum field excluded and, for a segment, the template's sequence
-                      number and flags
+  inner L4 window     [inner L4, inner datagram end) in the window and the inner
+                      pseudo-header addresses, its checksum field excluded
   =================== =========================================================================
 
   The body engine is not duplicated: every body byte lies in both datagrams (a tunneled
-  frame longer than its window must end with its inner and outer datagrams, else
-  MALFORMED), so the one body sum is added to both L4 layers. The fix stages add, besides
-  the built design's values: the outer pseudo-header protocol (17) and UDP length, and for a segment
-  the segment's outer UDP length (header and pseudo-header) and the segment's inner total
-  length, identification, sequence number and flags to the outer sum, the inner
-  pseudo-header to the inner sum. The finalize stage, in this order (the outer UDP
-  checksum covers the inner checksums as inserted):
+  frame longer than its window must end with its inner and outer datagrams), so the one
+  body sum is added to both L4 layers. The scan's result register adds the inner
+  pseudo-header sum (protocol and length) to the inner L4 sum, as it adds the outer one.
+  The finalize stage computes, from the join:
 
-  1. inner IPv4 header checksum: ``~sum`` of the inner engine (packet), or the incremental
-     update ``HC' = ~(~HC + ~m + m')`` of the template's (segment; m, m' the sums of the
-     template's and the segment's inner total length and identification), in a second
-     ``ebt_csum_incr``;
-  2. inner L4 checksum ``~(inner window + fix + body)``, 0000 sent as FFFF for UDP;
-  3. outer UDP checksum, when requested, ``~(outer window + fix + body + inner IPv4 checksum
-     + inner L4 checksum)`` (each inserted inner value added; a value not inserted is
-     already in the window sum), 0000 sent as FFFF; not requested over outer IPv4: 0000
-     written;
-  4. outer IPv4 header checksum: ``~sum`` (packet) or the first ``ebt_csum_incr`` (segment),
-     in parallel with step 1.
+  1. inner IPv4 header checksum ``~sum`` of the inner engine;
+  2. inner L4 checksum ``~(inner window + inner fix + body)``, 0000 sent as FFFF for UDP;
+  3. outer UDP checksum ``~(outer window + fix + body + F_iip + F_il4)``, 0000 sent as
+     FFFF, where each F is the inner field as sent: the inserted value, or the field as
+     written where the window sum left it out and it is not inserted (zero where it was not
+     left out); two registered ``ones_add16`` levels after the join;
+  4. outer IPv4 header checksum ``~sum``, as built.
 
-  Steps 1 and 4 take two cycles for a segment, step 3 one register after steps 1 and 2: a
-  tunneled segment's header rows are written three cycles after the join (two as built), a
-  tunneled packet's two. All ranges start on even frame bytes (every tunnel and option
-  length is a multiple of 4), so no byte swap is needed.
-
-Per-segment rewrites of a tunneled large send
-  From the template and the segment's ``seg_idx`` (k), ``seg_off`` and length L (after VLAN
-  insertion): outer IPv4 total length L - outer L3, identification + k, header checksum by
-  incremental update; or outer IPv6 payload length L - outer L3 - 40; outer UDP length
-  L - outer L4; outer UDP checksum (requested) or 0000 (IPv4, not requested); inner IPv4
-  total length L - I, identification + k, header checksum by incremental update; or inner
-  IPv6 payload length L - I - 40; inner TCP sequence number + ``seg_off``, flags (FIN and PSH
-  on the last segment only, CWR on the first only), checksum over the inner pseudo-header
-  with the segment's inner TCP length. The outer UDP source port, the tunnel header and the
-  options are copied from the template unchanged. Each word of a header row takes the one
-  field whose offset is its own: outer IP fields lie in bytes 16 to 33, outer UDP fields
-  from byte 38, inner fields from byte 66 (the shortest tunnel: 14 + 20 + 8 + 8 + 14 + 2),
-  so each word compares with at most the fields that can reach it; the field write stays
-  one registered stage.
-
-First-segment check (``TXS_TSO_BAD``)
-  The first segment of a tunneled send is parsed like a packet and must have: the requested
-  tunnel as in the decision stage, inner TCP over inner IPv4 or IPv6, neither layer a
-  fragment, the whole header inside the tunnel window, the inner TCP header ending at
-  ``hdr_len`` (+ 4 with ``vlan_ins``), and ``l4_csum`` over outer IPv6. Its later segments
-  are dropped silently, as built.
+  A tunneled packet's header rows are written three cycles after the join (a plain packet's
+  one on Dual, two on Compact). All ranges start on even frame bytes (every tunnel, option
+  and header length is a multiple of 2), so no byte swap is needed. Each word of a header
+  row takes the one field whose offset is its own: outer IP fields lie in bytes 16 to 33,
+  outer L4 fields from byte 38, the inner checksum fields from byte 74 (the shortest
+  tunnel: 14 + 20 + 8 + 8 + 14 bytes to the inner IPv4 header, + 10).
 
 Status, drops and the source check
   Precedence as in "Status and drops"; a failed tunnel parse is MALFORMED exactly where a
@@ -544,44 +548,43 @@ Status, drops and the source check
   which is the outer header: outer source MAC and outer VLAN. The inner Ethernet addresses
   and tag are not checked.
 
-Throughput and latency (targets of the tunnel feature, not yet measured)
-  - Tunneled 1,518-byte frames at >= 98% of 100 Gb/s on each port: a frame is 24 beats (one
-    per 2.6 cycles at line rate) and the pipeline takes one beat per cycle. Per frame the
-    finalize stage writes two header rows on Dual (one write slot each, so four cycles per
-    frame against 61.5 at line rate; Compact four rows, eight cycles, against 246); the
-    doubled ring holds the next frame's window while one is finalized, so the input never
-    waits for a commit.
-  - Tunneled 128-byte frames at line rate: two beats on Dual, one header row, two cycles in
-    the finalize stage against 5.9 at line rate; eight beats on Compact against 23.7.
-  - A tunneled 64 KB send at MSS 1,410: with a 104-byte header a segment is 1,514 bytes, 24
-    beats, as a plain 1,460 segment; the first beat leaves within 1,200 core cycles of the
-    doorbell by the architecture's budget if last beat to segment valid stays within 24
-    cycles: the built 15 on Dual plus at most four (the longer parse chain ends before the
-    body sum of a 24-beat segment; the finalize adds one cycle). Continuations cost their
-    template beats plus one input cycle (Dual, 104-byte header: one whole template beat and
-    the merged one, about 25 cycles per segment against 61.5 at line rate).
-  - Timing: the added stages repeat the ext stages' structure (offset compare, 32:1 word
-    multiplexer on Dual); the tunnel stage's 9-bit add and the finalize's extra
-    ``ones_add16`` levels each have their own register.
+Tunneled large sends (not yet built)
+  A large send with ``tun`` != 0 that passes txdma's limits reaches txoff as segments; its
+  first segment fails the large-send header check (the L4 header after the outer IP header
+  is UDP, not TCP, and the check requires ``tun`` = 0), so the send completes with
+  ``TXS_TSO_BAD`` and its later segments are dropped silently. Nothing is sent. The
+  segmentation specified below is not built.
 
-Resources to add
-  Dual: three 512-bit beat stages and their state (about 1,700 flops), two 32-lane
-  ``ebt_csum`` engines, one ``ebt_csum_incr``, 4,096 more bits of header ring and 32 Kbit
-  more template RAM; Compact: three 128-bit stages, two 8-lane engines, one update unit,
-  4,096 bits of ring and 2 Kbit of template.
-
-Unit test to add (``dv/unit/txoff``, ``txoff_compact``)
-  The reference ``txoff_ref_pkg`` gains the tunnel parse and both checksum layers computed
-  byte by byte from the host interface page; ``txoff_pkt_pkg`` builds VXLAN and GENEVE
-  packets. Directed: each tunnel type over outer IPv4 (IHL 5 and 15) and IPv6 (0 to 4
-  extension headers), inner IPv4 and IPv6, inner tag, TCP and UDP, every combination of
-  the four checksum requests, GENEVE options 0, 4, 60 and the window's largest; outer UDP
-  and inner UDP results of 0000 (FFFF); malformed: wrong tunnel type, I flag clear, GENEVE
-  version 1 or type 0800, inner headers past the window, inner IPv6 with an extension
-  header and ``il4_csum``, ``iip_csum`` on inner IPv6, outer IPv6 inner request without
-  ``l4_csum``, ``tun`` = 3. Large sends: MSS 64 and 1,410, short final segments of 1 to 3
-  bytes, odd payloads, with and without outer checksum, VLAN insertion, GENEVE options;
-  random tunneled traffic mixed with plain frames. Latency and throughput phases as above.
+Not yet built (specification)
+  - Tunnel window: ``TunWinBytes`` Dual 512 bytes (8 beats, two TX buffer rows), Compact
+    256 bytes (16 beats, four rows) for a frame with ``tun`` != 0, known from the meta at
+    the frame's first beat; the header ring doubled (Dual 16 beats, four banks of 4 x 512
+    bits; Compact 64 beats, two banks of 32 x 128) so that two whole tunnel windows fit
+    beside the frame being finalized; the template RAM one tunnel window per context (Dual
+    128 x 512 bits, Compact 32 x 128); frame offsets of 10 bits.
+  - Per-segment rewrites of a tunneled large send, from the template and the segment's
+    ``seg_idx`` (k), ``seg_off`` and length L (after VLAN insertion): outer IPv4 total length
+    L - outer L3, identification + k, header checksum by incremental update; or outer IPv6
+    payload length L - outer L3 - 40; outer UDP length L - outer L4; outer UDP checksum
+    (requested) or 0000 (IPv4, not requested); inner IPv4 total length L - I, identification
+    + k, header checksum by incremental update in a second ``ebt_csum_incr``; or inner IPv6
+    payload length L - I - 40; inner TCP sequence number + ``seg_off``, flags (FIN and PSH
+    on the last segment only, CWR on the first only), checksum over the inner pseudo-header
+    with the segment's inner TCP length. The outer UDP source port, the tunnel header and
+    the options are copied from the template unchanged. The outer window sum then also
+    leaves out the template's outer UDP length, inner total length, identification,
+    sequence number and flags, and the fix stages add the segment's.
+  - First-segment check: the requested tunnel as in the decision stage, inner TCP over
+    inner IPv4 or IPv6, neither layer a fragment, the whole header inside the tunnel window,
+    the inner TCP header ending at ``hdr_len`` (+ 4 with ``vlan_ins``), and ``l4_csum`` over
+    outer IPv6; else ``TXS_TSO_BAD``.
+  - Targets: a tunneled 64 KB send at MSS 1,410 (104-byte header, 1,514-byte segments, 24
+    beats as a plain 1,460 segment) with its first beat within 1,200 core cycles of the
+    doorbell if last beat to segment valid stays within 24 cycles (the built 15 on Dual,
+    plus three parse stages, plus the two finalize cycles), the rest at line rate;
+    continuations cost their template beats plus one input cycle.
+  - Resources still to add: 4,096 bits of header ring, the doubled template RAM (Dual 32
+    Kbit, Compact 2 Kbit) and one ``ebt_csum_incr``.
 
 Assertions (ebt_txoff_chk)
 --------------------------

@@ -142,9 +142,10 @@ package ebt_pkg;
 
   // ---------------------------------------------------------------------------------------
   // Tunnel offload (VXLAN, GENEVE): host formats of the host interface's section "Tunnel
-  // offload fields". Not yet used by any unit: the formats above stay in force until the
-  // feature is built. A TX descriptor with tun != TUN_NONE, and an RX completion with
-  // tun_type != TUN_NONE, take the tunnel layouts below.
+  // offload fields". A TX descriptor with tun != TUN_NONE takes the tunnel layout below
+  // (decoded by txdma into ebt_tx_meta_t); the RX completion's tunnel layout is not yet
+  // used by any unit. tun = 3 is reserved: txdma passes it on and txoff drops the packet
+  // as malformed.
   // ---------------------------------------------------------------------------------------
   typedef enum logic [1:0] {
     TUN_NONE   = 2'd0,
@@ -161,6 +162,13 @@ package ebt_pkg;
   localparam int unsigned VNI_W = 24;
   localparam int unsigned TUN_MSS_W = 14;
   localparam int unsigned TUN_HDR_LEN_W = 9;  // header bytes of a tunneled large send
+
+  // Header window of the transmit offload pipeline (transmit offload page, "Header window
+  // and ring"): one TX buffer row of four beats, at least 128 bytes (Dual 256, Compact 128).
+  // A tunneled frame uses the same window as built (the doubled tunnel window is not built).
+  function automatic int unsigned tx_win_bytes(int unsigned data_w);
+    return (data_w / 2 >= 128) ? data_w / 2 : 128;
+  endfunction
 
   // TX descriptor, tunnel layout (first descriptor, tun != TUN_NONE).
   typedef struct packed {
@@ -431,32 +439,37 @@ package ebt_pkg;
 
   // Packet header of a job (txdma -> txoff), one per job, before its first data beat.
   typedef struct packed {
-    logic [QID_W-1:0]      qid;
-    logic [FUNC_W-1:0]     func;
-    logic [EPOCH_W-1:0]    epoch;
-    logic [JOB_SEQ_W-1:0]  seq;
-    logic [RING_IDX_W-1:0] first_idx;   // ring index of the first descriptor
-    logic [DESC_CNT_W-1:0] desc_count;  // 1..16
-    logic [PKT_LEN_W-1:0]  len;         // packet bytes as read from host memory
-    logic                  ip_csum;
-    logic                  l4_csum;
-    logic                  tso;
-    logic                  vlan_ins;
-    logic [VLAN_TCI_W-1:0] vlan_tci;
-    logic [MSS_W-1:0]      mss;
-    logic [HDR_LEN_W-1:0]  hdr_len;
-    logic                  flush;       // job is stale (queue disabled): no data follows
+    logic [QID_W-1:0]         qid;
+    logic [FUNC_W-1:0]        func;
+    logic [EPOCH_W-1:0]       epoch;
+    logic [JOB_SEQ_W-1:0]     seq;
+    logic [RING_IDX_W-1:0]    first_idx;   // ring index of the first descriptor
+    logic [DESC_CNT_W-1:0]    desc_count;  // 1..16
+    logic [PKT_LEN_W-1:0]     len;         // packet bytes as read from host memory
+    logic                     ip_csum;
+    logic                     l4_csum;
+    logic                     tso;
+    logic                     vlan_ins;
+    logic [VLAN_TCI_W-1:0]    vlan_tci;
+    logic [MSS_W-1:0]         mss;
+    logic [TUN_HDR_LEN_W-1:0] hdr_len;     // bytes: plain layout hlen, tunnel layout hlen2 x 2
+    // Tunnel request (descriptor tunnel layout): ip_csum and l4_csum are then the outer
+    // IPv4 header and outer UDP checksums, iip_csum and il4_csum the inner ones.
+    logic [1:0]               tun;         // ebt_tun_type_e, or 3 (reserved: malformed)
+    logic                     iip_csum;    // inner IPv4 header checksum
+    logic                     il4_csum;    // inner TCP or UDP checksum
+    logic                     flush;       // job is stale (queue disabled): no data follows
     // Large send. len is the segment's bytes before VLAN insertion, header included; a
     // continuation segment (seg and not seg_first) carries only its payload on the data
     // channel, from byte lane `lane` of its first beat, and txoff prepends the template.
-    logic                  seg;         // job is one segment of a large send
-    logic                  seg_first;   // first segment: its data starts with the header
-    logic                  seg_last;    // last segment of the send
-    logic [TSO_CTX_W-1:0]  ctx;         // segmentation context of the port
-    logic [SEG_IDX_W-1:0]  seg_idx;     // k: IPv4 identification + k
-    logic [PKT_LEN_W-1:0]  seg_off;     // payload offset of the segment: sequence + seg_off
-    logic [LANE_W-1:0]     lane;        // lane of the first data byte (0 unless continuation)
-    logic                  tso_bad;     // large send refused by txdma: no data follows
+    logic                     seg;         // job is one segment of a large send
+    logic                     seg_first;   // first segment: its data starts with the header
+    logic                     seg_last;    // last segment of the send
+    logic [TSO_CTX_W-1:0]     ctx;         // segmentation context of the port
+    logic [SEG_IDX_W-1:0]     seg_idx;     // k: IPv4 identification + k
+    logic [PKT_LEN_W-1:0]     seg_off;     // payload offset of the segment: sequence + seg_off
+    logic [LANE_W-1:0]        lane;        // lane of the first data byte (0 unless continuation)
+    logic                     tso_bad;     // large send refused by txdma: no data follows
   } ebt_tx_meta_t;
 
   // Source address check entry of one function (sav -> txoff).

@@ -66,48 +66,53 @@ module ebt_txdma_col
 
   localparam int unsigned MaxFrame = Cfg.max_frame_bytes;
   localparam int unsigned VlanB = 4;  // bytes of an inserted VLAN tag
+  localparam int unsigned TunWin = tx_win_bytes(Cfg.data_w);  // txoff's tunnel window
 
   // ---------------------------------------------------------------------------- collector
   // Stage rsp_s0: the registered response, taken by the job at the pending queue's head.
-  logic                              rsp_s0_valid;
-  ebt_tx_desc_rsp_t                  rsp_s0;
-  logic                              col_first;  // next response is the first of its job
-  logic             [ PKT_LEN_W-1:0] col_len;
-  logic                              col_ov;  // the length sum overflowed the field
-  logic             [DESC_CNT_W-1:0] col_cnt;
-  logic             [DESC_CNT_W-1:0] col_nbufs;  // buffers pushed so far
+  logic                                 rsp_s0_valid;
+  ebt_tx_desc_rsp_t                     rsp_s0;
+  logic                                 col_first;  // next response is the first of its job
+  logic             [    PKT_LEN_W-1:0] col_len;
+  logic                                 col_ov;  // the length sum overflowed the field
+  logic             [   DESC_CNT_W-1:0] col_cnt;
+  logic             [   DESC_CNT_W-1:0] col_nbufs;  // buffers pushed so far
   // Only the offload fields of the first descriptor are used.
   /* verilator lint_off UNUSEDSIGNAL */
-  ebt_tx_desc_t                      col_desc0;
-  ebt_tx_desc_t                      col_d0;
+  ebt_tx_desc_t                         col_desc0;
+  ebt_tx_desc_t                         col_d0;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [RING_IDX_W-1:0] col_idx0;
-  logic             [RING_IDX_W-1:0] col_i0;
-  logic             [ PKT_LEN_W-1:0] col_len_next;
-  logic             [   PKT_LEN_W:0] col_len_sum;
-  logic                              col_ov_next;
-  logic             [DESC_CNT_W-1:0] col_cnt_next;
-  logic             [DESC_CNT_W-1:0] col_nbufs_next;
+  logic             [   RING_IDX_W-1:0] col_idx0;
+  logic             [   RING_IDX_W-1:0] col_i0;
+  logic             [    PKT_LEN_W-1:0] col_len_next;
+  logic             [      PKT_LEN_W:0] col_len_sum;
+  logic                                 col_ov_next;
+  logic             [   DESC_CNT_W-1:0] col_cnt_next;
+  logic             [   DESC_CNT_W-1:0] col_nbufs_next;
   // Large send of the job being collected
-  logic                              col_tso;  // the first descriptor has tso
-  logic                              col_ctx_on;  // a context is allocated to the job
-  logic             [      CtxW-1:0] col_ctx;
-  logic                              col_lim;  // mss and header length within the limits
-  logic             [ PKT_LEN_W-1:0] col_target;  // bytes of a full first segment
-  logic             [           3:0] col_cur_d;  // cursor after the first segment
-  logic             [ BUF_LEN_W-1:0] col_cur_off;
-  logic                              tso_now;
-  logic                              ctx_on_now;
-  logic             [      CtxW-1:0] ctx_now;
-  logic                              lim_now;
-  logic                              lim_first;
-  logic             [ PKT_LEN_W-1:0] target_now;
-  logic             [ PKT_LEN_W-1:0] sum_before;
-  logic                              below;
-  logic             [ PKT_LEN_W-1:0] room;
-  logic             [ BUF_LEN_W-1:0] piece;
-  logic                              push_ok;
-  logic                              crosses;
+  logic                                 col_tso;  // the first descriptor has tso
+  logic                                 col_ctx_on;  // a context is allocated to the job
+  logic             [         CtxW-1:0] col_ctx;
+  logic                                 col_lim;  // mss and header length within the limits
+  logic             [    PKT_LEN_W-1:0] col_target;  // bytes of a full first segment
+  logic             [              3:0] col_cur_d;  // cursor after the first segment
+  logic             [    BUF_LEN_W-1:0] col_cur_off;
+  logic                                 tso_now;
+  logic                                 ctx_on_now;
+  logic             [         CtxW-1:0] ctx_now;
+  logic                                 lim_now;
+  logic                                 lim_first;
+  logic             [    PKT_LEN_W-1:0] target_now;
+  logic             [    PKT_LEN_W-1:0] sum_before;
+  logic                                 below;
+  logic             [    PKT_LEN_W-1:0] room;
+  logic             [    BUF_LEN_W-1:0] piece;
+  logic                                 push_ok;
+  logic                                 crosses;
+  txd_off_raw_t                         rsp_raw;  // offload bytes of the response
+  logic             [TUN_HDR_LEN_W-1:0] rsp_hdr;  // header length in bytes, decoded
+  logic             [        MSS_W-1:0] rsp_mss;
+  logic                                 lim_tun;  // tunnel limits of a large send
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -137,16 +142,25 @@ module ebt_txdma_col
 
   // First segment of a large send: hdr_len + mss bytes from the packet's start, fewer when
   // the packet ends first. The first descriptor's limits decide whether any read is made.
-  assign lim_first = (rsp_s0.desc.mss >= MSS_W'(TSO_MIN_MSS)) &&
-                     (rsp_s0.desc.hdr_len >= HDR_LEN_W'(TSO_MIN_HDR)) &&
-                     ((PKT_LEN_W'(rsp_s0.desc.hdr_len) + PKT_LEN_W'(rsp_s0.desc.mss) +
+  // A tunneled send (host interface, "Tunnel offload fields"): a header of at least
+  // TSO_MIN_HDR_TUN bytes that fits txoff's tunnel window as sent, tun 1 or 2.
+  assign rsp_raw = txd_raw(rsp_s0.desc);
+  assign rsp_hdr = txd_raw_hdr(rsp_raw);
+  assign rsp_mss = txd_raw_mss(rsp_raw);
+  assign lim_tun = (rsp_raw.tun == 2'd0) ||
+                   ((rsp_raw.tun != 2'd3) &&
+                    (rsp_hdr >= TUN_HDR_LEN_W'(TSO_MIN_HDR_TUN)) &&
+                    ((PKT_LEN_W'(rsp_hdr) + (rsp_s0.desc.vlan_ins ? PKT_LEN_W'(VlanB) : '0))
+                     <= PKT_LEN_W'(TunWin)));
+  assign lim_first = (rsp_mss >= MSS_W'(TSO_MIN_MSS)) &&
+                     (rsp_hdr >= TUN_HDR_LEN_W'(TSO_MIN_HDR)) && lim_tun &&
+                     ((PKT_LEN_W'(rsp_hdr) + PKT_LEN_W'(rsp_mss) +
                        (rsp_s0.desc.vlan_ins ? PKT_LEN_W'(VlanB) : '0)) <= PKT_LEN_W'(MaxFrame));
   assign tso_now = col_first ? (rsp_s0.desc.tso && !rsp_s0.stale) : col_tso;
   assign ctx_on_now = col_first ? alloc_en : col_ctx_on;
   assign ctx_now = col_first ? alloc_idx : col_ctx;
   assign lim_now = col_first ? lim_first : col_lim;
-  assign target_now = col_first ? (PKT_LEN_W'(rsp_s0.desc.hdr_len) + PKT_LEN_W'(rsp_s0.desc.mss)) :
-                      col_target;
+  assign target_now = col_first ? (PKT_LEN_W'(rsp_hdr) + PKT_LEN_W'(rsp_mss)) : col_target;
   assign below = (sum_before < target_now);
   assign room = target_now - sum_before;
   assign crosses = tso_now && below && (PKT_LEN_W'(rsp_s0.desc.len) >= room);
@@ -176,8 +190,7 @@ module ebt_txdma_col
   assign alloc_fields.l4_csum = rsp_s0.desc.l4_csum;
   assign alloc_fields.vlan_ins = rsp_s0.desc.vlan_ins;
   assign alloc_fields.vlan_tci = rsp_s0.desc.vlan_tci;
-  assign alloc_fields.mss = rsp_s0.desc.mss;
-  assign alloc_fields.hdr_len = rsp_s0.desc.hdr_len;
+  assign alloc_fields.off_raw = rsp_raw;
 
   // Every descriptor of a send with a context is kept, zero-length ones included.
   assign row_wr_en = rsp_s0_valid && !rsp_s0.stale && ctx_on_now;
@@ -308,7 +321,7 @@ module ebt_txdma_col
     end
   end
   // TSO_MAX_SEND is the largest length the field holds: the overflow flag checks it.
-  assign fin_good     = fin_lim && !fin_ov && (fin_len > PKT_LEN_W'(fin_d0.hdr_len));
+  assign fin_good     = fin_lim && !fin_ov && (fin_len > PKT_LEN_W'(txd_raw_hdr(txd_raw(fin_d0))));
   assign fin_single   = (fin_len <= fin_target);
 
   assign fin_live     = fin_valid && fin_ctx_on && fin_good && !fin_kill && !fin_single;
@@ -339,8 +352,7 @@ module ebt_txdma_col
       fin_jq.meta.tso        = fin_d0.tso;
       fin_jq.meta.vlan_ins   = fin_d0.vlan_ins;
       fin_jq.meta.vlan_tci   = fin_d0.vlan_tci;
-      fin_jq.meta.mss        = fin_d0.mss;
-      fin_jq.meta.hdr_len    = fin_d0.hdr_len;
+      fin_jq.meta.off_raw    = txd_raw(fin_d0);
       fin_jq.nbufs           = fin_nbufs;
       fin_jq.has_data        = (fin_nbufs != '0);
       fin_chg.bytes          = fin_len;

@@ -101,25 +101,30 @@ module ebt_txdma_cut
   logic           [ BUF_LEN_W-1:0] eo_off;
   logic           [ BUF_LEN_W-1:0] eo_len;
 
-  assign ct_look = (ct_state == CT_IDLE) && cont_head && !fin_valid;
-  assign ct_ok = ct_hit && rd_live;
-  assign ct_diff = {1'b0, rd_cur.left} - (PKT_LEN_W + 1)'(rd_fields.mss);
-  assign ct_last = ct_diff[PKT_LEN_W] || (ct_diff == '0);
-  assign ct_pay = ct_last ? rd_cur.left : PKT_LEN_W'(rd_fields.mss);
-  assign ct_bytes = ct_last ? (PKT_LEN_W'(rd_fields.hdr_len) + rd_cur.left) :
-                    (PKT_LEN_W'(rd_fields.hdr_len) + PKT_LEN_W'(rd_fields.mss));
-  assign em_avail = row_rd_data.len - em_off;
-  assign em_end = (PKT_LEN_W'(row_rd_data.len) >= em_need);
-  assign em_piece = em_end ? BUF_LEN_W'(em_rem) : em_avail;
-  assign em_done = (ct_state == CT_EMIT) && em_end;
-  assign cont_pop = ((ct_state == CT_CUT) && !ct_ok) || em_done;
+  // The context keeps the descriptor's offload bytes; MSS and header length decoded here.
+  logic           [ PKT_LEN_W-1:0] ct_mss;
+  logic           [ PKT_LEN_W-1:0] ct_hdr;
+
+  assign ct_mss        = PKT_LEN_W'(txd_raw_mss(rd_fields.off_raw));
+  assign ct_hdr        = PKT_LEN_W'(txd_raw_hdr(rd_fields.off_raw));
+  assign ct_look       = (ct_state == CT_IDLE) && cont_head && !fin_valid;
+  assign ct_ok         = ct_hit && rd_live;
+  assign ct_diff       = {1'b0, rd_cur.left} - {1'b0, ct_mss};
+  assign ct_last       = ct_diff[PKT_LEN_W] || (ct_diff == '0);
+  assign ct_pay        = ct_last ? rd_cur.left : ct_mss;
+  assign ct_bytes      = ct_last ? (ct_hdr + rd_cur.left) : (ct_hdr + ct_mss);
+  assign em_avail      = row_rd_data.len - em_off;
+  assign em_end        = (PKT_LEN_W'(row_rd_data.len) >= em_need);
+  assign em_piece      = em_end ? BUF_LEN_W'(em_rem) : em_avail;
+  assign em_done       = (ct_state == CT_EMIT) && em_end;
+  assign cont_pop      = ((ct_state == CT_CUT) && !ct_ok) || em_done;
   assign ct_state_emit = (ct_state == CT_EMIT);
-  assign rd_port = (ct_state == CT_CUT) ? PortIdxW'(pend_head.port) : PortIdxW'(em_port);
-  assign rd_ctx = (ct_state == CT_CUT) ? ct_ctx : em_ctx;
-  assign cur_wr_port = PortIdxW'(em_port);
-  assign cur_wr_ctx = em_ctx;
-  assign chg_valid = (ct_state == CT_CUT);
-  assign chg = ct_chg;
+  assign rd_port       = (ct_state == CT_CUT) ? PortIdxW'(pend_head.port) : PortIdxW'(em_port);
+  assign rd_ctx        = (ct_state == CT_CUT) ? ct_ctx : em_ctx;
+  assign cur_wr_port   = PortIdxW'(em_port);
+  assign cur_wr_ctx    = em_ctx;
+  assign chg_valid     = (ct_state == CT_CUT);
+  assign chg           = ct_chg;
 
   always_comb begin
     ct_state_next = ct_state;
@@ -168,8 +173,7 @@ module ebt_txdma_cut
       ct_jq.meta.tso        = 1'b1;
       ct_jq.meta.vlan_ins   = rd_fields.vlan_ins;
       ct_jq.meta.vlan_tci   = rd_fields.vlan_tci;
-      ct_jq.meta.mss        = rd_fields.mss;
-      ct_jq.meta.hdr_len    = rd_fields.hdr_len;
+      ct_jq.meta.off_raw    = rd_fields.off_raw;
       ct_jq.meta.seg        = 1'b1;
       ct_jq.meta.seg_last   = ct_last;
       ct_jq.meta.ctx        = TSO_CTX_W'(ct_ctx);

@@ -129,8 +129,9 @@ module ebt_txdma_drain
   assign meta_valid = (dr_state == DR_META);
   assign job_cont = job.meta.seg && !job.meta.seg_first;
   assign job_ctx = job.meta.ctx;
-  assign job_lane  = job_cont ?
-                     LaneW'(job.meta.hdr_len + (job.meta.vlan_ins ? HDR_LEN_W'(VlanB) : '0)) : '0;
+  assign job_lane = job_cont ? LaneW'(txd_raw_hdr(
+    job.meta.off_raw
+  ) + (job.meta.vlan_ins ? TUN_HDR_LEN_W'(VlanB) : '0)) : '0;
   assign job_k = job_cont ? ctx_k[job_ctx[CtxW-1:0]] : '0;
   assign job_off = job_cont ? ctx_off[job_ctx[CtxW-1:0]] : '0;
 
@@ -153,8 +154,11 @@ module ebt_txdma_drain
     job_meta.tso        = job.meta.tso;
     job_meta.vlan_ins   = job.meta.vlan_ins;
     job_meta.vlan_tci   = job.meta.vlan_tci;
-    job_meta.mss        = job.meta.mss;
-    job_meta.hdr_len    = job.meta.hdr_len;
+    job_meta.mss        = txd_raw_mss(job.meta.off_raw);
+    job_meta.hdr_len    = txd_raw_hdr(job.meta.off_raw);
+    job_meta.tun        = job.meta.off_raw.tun;
+    job_meta.iip_csum   = txd_raw_iip(job.meta.off_raw);
+    job_meta.il4_csum   = txd_raw_il4(job.meta.off_raw);
     job_meta.flush      = job_flush;
     job_meta.seg        = job.meta.seg;
     job_meta.seg_first  = job.meta.seg_first;

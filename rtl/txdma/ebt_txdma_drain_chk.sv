@@ -45,7 +45,7 @@ module ebt_txdma_drain_chk
 
   assign keep_low = out_keep & (~out_keep + 1'b1);
   assign exp_lane  = (meta.seg && !meta.seg_first) ?
-                     LaneW'(meta.hdr_len + (meta.vlan_ins ? 8'd4 : 8'd0)) : '0;
+                     LaneW'(meta.hdr_len + (meta.vlan_ins ? 9'd4 : 9'd0)) : '0;
   assign meta_data = !meta.flush && !meta.tso_bad && (meta.len != '0);
 
   // Lanes of the metas whose data has not started, in job order.

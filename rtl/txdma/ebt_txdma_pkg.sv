@@ -37,6 +37,45 @@ package ebt_txdma_pkg;
     logic [BUF_LEN_W-1:0] len;   // 1..65535
   } txd_buf_t;
 
+  // Offload request of a packet's first descriptor, in either layout (host interface,
+  // sections "TX descriptor" and "Tunnel offload fields"): tun != 0 selects the tunnel
+  // layout of bytes 11 to 13 (header length in 2-byte units, a 14-bit MSS, the inner
+  // checksum requests in byte 13 [7:6]). Queues and contexts keep the raw bytes (26 bits,
+  // fewer than the decoded fields) and decode them where they are used.
+  typedef struct packed {
+    logic [1:0]  tun;   // byte 10 [6:5]
+    logic [7:0]  hlen;  // byte 11
+    logic [15:0] mss;   // bytes 12-13
+  } txd_off_raw_t;
+
+  // Each decoder reads only some bits of its argument.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic txd_off_raw_t txd_raw(ebt_tx_desc_t d);
+    txd_off_raw_t r;
+    r.tun  = d.rsvd[1:0];
+    r.hlen = d.hdr_len;
+    r.mss  = d.mss;
+    return r;
+  endfunction
+
+  // Header bytes of a large send: hlen, or hlen2 x 2 in the tunnel layout.
+  function automatic logic [TUN_HDR_LEN_W-1:0] txd_raw_hdr(txd_off_raw_t r);
+    return (r.tun == 2'd0) ? {1'b0, r.hlen} : {r.hlen, 1'b0};
+  endfunction
+
+  function automatic logic [MSS_W-1:0] txd_raw_mss(txd_off_raw_t r);
+    return (r.tun == 2'd0) ? r.mss : {2'b00, r.mss[TUN_MSS_W-1:0]};
+  endfunction
+
+  function automatic logic txd_raw_iip(txd_off_raw_t r);
+    return (r.tun != 2'd0) && r.mss[14];
+  endfunction
+
+  function automatic logic txd_raw_il4(txd_off_raw_t r);
+    return (r.tun != 2'd0) && r.mss[15];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Meta fields kept in a port's job queue: the meta without the segment position
   // (seg_idx, seg_off, lane), which the drain rebuilds from its per-context counters and
   // the header length, so that the queue stays within the flop rule.
@@ -53,8 +92,7 @@ package ebt_txdma_pkg;
     logic                  tso;
     logic                  vlan_ins;
     logic [VLAN_TCI_W-1:0] vlan_tci;
-    logic [MSS_W-1:0]      mss;
-    logic [HDR_LEN_W-1:0]  hdr_len;
+    txd_off_raw_t          off_raw;     // bytes 11 to 13 and tun, decoded by txd_raw_*
     logic                  flush;
     logic                  seg;
     logic                  seg_first;
@@ -80,8 +118,7 @@ package ebt_txdma_pkg;
     logic                  l4_csum;
     logic                  vlan_ins;
     logic [VLAN_TCI_W-1:0] vlan_tci;
-    logic [MSS_W-1:0]      mss;
-    logic [HDR_LEN_W-1:0]  hdr_len;
+    txd_off_raw_t          off_raw;
   } txd_ctx_t;
 
   // Cursor of a large send: payload bytes not yet cut, and where they start.

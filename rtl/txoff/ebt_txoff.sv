@@ -404,6 +404,9 @@ module ebt_txoff #(
     wb_win.win_bytes = TXOFF_OFS_W'(cur_len);
     wb_win.req_ip    = cur_job.ip_csum;
     wb_win.req_l4    = cur_job.l4_csum;
+    wb_win.tun       = cur_job.tun;
+    wb_win.req_iip   = cur_job.iip_csum;
+    wb_win.req_il4   = cur_job.il4_csum;
     wb_win.runt      = cur_job.runt;
     wb_win.seg       = cur_job.seg;
   end

@@ -1,9 +1,10 @@
 // ebt_txoff_chk: assertions of ebt_txoff.
 // Function: handshakes (valid and payload stable until ready, on every channel in and out),
 //           frames leave at one beat per cycle once started, every internal per-frame FIFO
-//           has room when pushed (frames in flight bound them), the two window checksum
-//           engines answer together with the frame's delayed parse result, a body row waits at most one write slot, frames in
-//           flight and ring occupancy stay within their bounds; large sends: template
+//           has room when pushed (frames in flight bound them), the four window checksum
+//           engines answer together with the frame's delayed parse result, inner checksums
+//           only in a frame parsed as a tunnel, a body row waits at most one write slot,
+//           frames in flight and ring occupancy stay within their bounds; large sends: template
 //           reads only of a live context, a continuation's lane right after its header,
 //           one completion per send, never more credits than jobs; source address check:
 //           the answer is there when a frame's first beat needs it, its FIFO has room.
@@ -44,6 +45,12 @@ module ebt_txoff_chk #(
   input logic                                 res_in_ready,
   input logic                                 ip_out_valid,
   input logic                                 l4_out_valid,
+  input logic                                 iip_out_valid,
+  input logic                                 il4_out_valid,
+  // window result to the finalize stage: tunnel and inner insertion flags
+  input logic                                 wres_valid,
+  input logic                                 wres_tun,
+  input logic                                 wres_inner,
   input logic                                 body_pend,
   input logic                                 body_wr_done,
   input logic                   [        3:0] frames,
@@ -129,6 +136,12 @@ module ebt_txoff_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) res_push |-> res_in_ready);
   a_engines_together :
   assert property (@(posedge clk) disable iff (!rst_n) ip_out_valid == l4_out_valid);
+  a_inner_engines_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ip_out_valid == iip_out_valid) && (ip_out_valid == il4_out_valid));
+  // An inner checksum or the outer zero is written only into a frame parsed as a tunnel.
+  a_inner_only_tunnel :
+  assert property (@(posedge clk) disable iff (!rst_n) wres_valid && wres_inner |-> wres_tun);
   a_body_row_written :
   assert property (@(posedge clk) disable iff (!rst_n) body_pend && !body_wr_done |=> body_wr_done);
   a_frames_bound :

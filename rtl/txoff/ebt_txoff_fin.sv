@@ -1,21 +1,20 @@
 // ebt_txoff_fin: finalize and commit stage of the transmit offload pipeline.
 // Function: joins, in frame order, the window sums, the frame end record and the body sum;
 //           decides the frame's status (read error, too long, malformed, source denied, large
-//           send refused, or sent; a segment of a forgotten or failed send is dropped
-//           silently); keeps each context's failed state; finishes the TCP/UDP checksum with
-//           the body sum (zero UDP result sent as FFFF) and the IPv4 header checksum (a
-//           segment's by incremental update of the template's, ebt_csum_incr). Holds the
-//           header windows in the header ring, HdrBanks ebt_ram_1r1w banks of beats written
-//           as the beats are routed; reads each header row from it (HdrBanks beats per read,
-//           the first at the join), writes the checksums and a segment's rewritten fields
-//           into the row at the beat and lane where each lies (one enable per field and
-//           word), and the row into the TX buffer row reserved for it; then hands the frame
-//           to the TX buffer reader and requests its completion (a large send: one, at its
-//           failure or its last segment), in order.
+//           send refused, sent; a segment of a forgotten or failed send is dropped silently);
+//           keeps each context's failed state; finishes the TCP/UDP checksum (zero UDP result
+//           sent as FFFF) and the IPv4 header checksum (a segment's by incremental update,
+//           ebt_csum_incr), and for a tunneled packet the inner IPv4 header, inner TCP/UDP
+//           and outer UDP checksums (the outer over the inner ones as sent, or zero). Holds
+//           the header ring (HdrBanks ebt_ram_1r1w banks of beats written as they are
+//           routed), reads each header row from it, writes every inserted or rewritten field
+//           at its beat and lane (one enable per field and word) and the row into its reserved
+//           TX buffer row; then hands the frame to the TX buffer reader and requests its
+//           completion (a large send: one, at its failure or its last segment), in order.
 // Latency:  1 cycle from the three records to the first header row write request on Dual
 //           (2 on Compact, two reads per row; 2 for a segment over IPv4: the incremental
-//           update); one row per granted write slot, the next row's reads from that slot on;
-//           commit in the cycle the last row is written.
+//           update; 3 for a tunneled packet: the outer UDP checksum); one row per granted
+//           write slot, the next row's reads from that slot on; commit with the last row.
 // Handshakes: wres/end/body valid-ready in; hold_wr valid-ready; rd valid-ready;
 //           cmpl valid-ready; drop_credit, ring_free and frame_done are pulses.
 module ebt_txoff_fin #(
@@ -106,7 +105,7 @@ module ebt_txoff_fin #(
   // The L4 checksum covers the datagram up to the IP length: it must lie inside the frame,
   // and a frame longer than the header window must end with the datagram (its body is
   // summed to the frame end).
-  assign join_bad_len = wres.prs.l4_en
+  assign join_bad_len = (wres.prs.l4_en || wres.prs.il4_en)
                      && ((wres.prs.ip_end > TXOFF_IPEND_W'(frm_end.len))
                          || ((frm_end.len > TXOFF_LEN_W'(WinBytes))
                              && (wres.prs.ip_end != TXOFF_IPEND_W'(frm_end.len))));
@@ -203,12 +202,40 @@ module ebt_txoff_fin #(
   logic                         c_seg;  // segment of a large send: rewritten fields
   logic           [        1:0] c_hc_age;  // cycles until the incremental update
   logic                         c_hc_wait;  // header row 0 waits for it
+  // Tunneled packet: inner sums (window and body), the outer UDP checksum in two adds.
+  logic           [       15:0] c_iip_sum;
+  logic           [       15:0] c_il4_sum;
+  logic           [       15:0] c_il4_csum;
+  logic           [       15:0] c_oadd_iip;  // inner IPv4 checksum field as sent
+  logic           [       15:0] c_oadd_il4;  // inner L4 checksum field as sent
+  logic           [       15:0] c_osum1;  // outer window and body + inner IPv4 field
+  logic           [       15:0] c_oadd2;
+  logic           [       15:0] c_osum2;  // + inner L4 field
+  logic           [       15:0] c_ocsum;
+  logic           [        1:0] c_tn_age;  // cycles until the outer UDP checksum
+  logic                         c_tn_wait;
   // Groups of the row read before its last (none where a row is one read).
   localparam int unsigned StageN = (RdPerRow > 1) ? RdPerRow - 1 : 1;
   logic [StageN-1:0][HdrBanks-1:0][DataW-1:0] c_stage;
 
   assign c_ip_csum  = ~c_ip_sum;
   assign c_l4_csum  = (c_prs.udp && (c_l4_sum == 16'hFFFF)) ? 16'hFFFF : ~c_l4_sum;
+
+  // Outer UDP checksum of a tunneled packet: the outer sum leaves both inner checksum
+  // fields out; each is added as sent (inserted, or as written where the window sum left
+  // it out). Two registered adds after the join; the header rows wait for them.
+  assign c_il4_csum = (c_prs.il4_udp && (c_il4_sum == 16'hFFFF)) ? 16'hFFFF : ~c_il4_sum;
+  assign c_oadd_iip = c_prs.iip_en ? ~c_iip_sum : (c_prs.iip_excl ? c_prs.iip_orig : 16'h0000);
+  assign c_oadd_il4 = c_prs.il4_en ? c_il4_csum : (c_prs.il4_excl ? c_prs.il4_orig : 16'h0000);
+  assign c_ocsum    = (c_osum2 == 16'hFFFF) ? 16'hFFFF : ~c_osum2;
+
+  always_ff @(posedge clk) begin
+    if (c_valid) begin
+      c_osum1 <= ebt_csum_pkg::ones_add16(c_l4_sum, c_oadd_iip);
+      c_oadd2 <= c_oadd_il4;
+      c_osum2 <= ebt_csum_pkg::ones_add16(c_osum1, c_oadd2);
+    end
+  end
 
   assign c_drop     = (c_status != TXS_OK) || c_silent;
   assign c_wr_fire  = hold_wr_valid && hold_wr_ready;
@@ -283,7 +310,11 @@ module ebt_txoff_fin #(
       c_grp       <= '0;
       c_rows_done <= 1'b0;
       c_hc_age    <= '0;
+      c_tn_age    <= '0;
     end else begin
+      // A tunneled packet's outer UDP checksum is final three cycles after the join.
+      if (join_fire) c_tn_age <= wres.prs.tun ? 2'd3 : 2'd0;
+      else if (c_tn_age != '0) c_tn_age <= c_tn_age - 1'b1;
       // The update of the frame joining now is final two cycles later (an earlier frame's
       // update may still be finishing: a dropped frame commits without waiting for it).
       if (join_fire) c_hc_age <= 2'd2;
@@ -307,15 +338,17 @@ module ebt_txoff_fin #(
 
   always_ff @(posedge clk) begin
     if (join_fire) begin
-      c_prs    <= wres.prs;
-      c_end    <= frm_end;
-      c_status <= join_status;
-      c_ip_sum <= wres.ip_sum;
-      c_l4_sum <= ebt_csum_pkg::ones_add16(wres.l4_sum, body_sum);
-      c_nrows  <= RowIdxW'((wres.prs.nw - 1'b1) >> 2);
-      c_silent <= join_silent;
-      c_cmpl   <= join_cmpl;
-      c_seg    <= join_job.seg.seg;
+      c_prs     <= wres.prs;
+      c_end     <= frm_end;
+      c_status  <= join_status;
+      c_ip_sum  <= wres.ip_sum;
+      c_l4_sum  <= ebt_csum_pkg::ones_add16(wres.l4_sum, body_sum);
+      c_iip_sum <= wres.iip_sum;
+      c_il4_sum <= ebt_csum_pkg::ones_add16(wres.il4_sum, body_sum);
+      c_nrows   <= RowIdxW'((wres.prs.nw - 1'b1) >> 2);
+      c_silent  <= join_silent;
+      c_cmpl    <= join_cmpl;
+      c_seg     <= join_job.seg.seg;
     end
   end
 
@@ -352,13 +385,15 @@ module ebt_txoff_fin #(
   // The incremental update is final two cycles after the join; row 0 holds the field.
   assign c_hc_wait = c_seg && c_prs.ip_en && (c_hc_age == 2'd2) && (c_row == '0);
 
-  assign hold_wr_valid = c_valid && !c_drop && !c_rows_done && !c_hc_wait
+  assign c_tn_wait = c_prs.tun && (c_tn_age > 2'd1);
+
+  assign hold_wr_valid = c_valid && !c_drop && !c_rows_done && !c_hc_wait && !c_tn_wait
                       && (c_grp == GrpW'(RdPerRow));
   assign hold_wr_addr = RowAddrW'(c_end.start_row) + RowAddrW'(c_row);
 
   // Fields written into the header rows, each at its frame offset (network-order words at
   // even offsets): an enable per field, and per word of the row the field's value.
-  localparam int unsigned NumFld = 7;
+  localparam int unsigned NumFld = 9;
   localparam int unsigned PosW = TXOFF_OFS_W + 1;
 
   logic [NumFld-1:0]           f_en;
@@ -369,7 +404,9 @@ module ebt_txoff_fin #(
   assign c_hc     = c_seg ? incr_hc : c_ip_csum;
   // 0: IPv4 total length or IPv6 payload length; 1: IPv4 identification; 2: IPv4 header
   // checksum (the IP fields lie in bytes 16 to 33); 3, 4: TCP sequence number; 5: TCP data
-  // offset and flags; 6: TCP/UDP checksum (the L4 fields lie from byte 38).
+  // offset and flags; 6: TCP/UDP checksum, or a tunnel's outer UDP checksum or zero (the L4
+  // fields lie from byte 38); 7: inner IPv4 header checksum; 8: inner TCP/UDP checksum (the
+  // inner fields lie from byte 74: Ethernet, IPv4, UDP, VXLAN, inner Ethernet, + 10).
   assign f_en[0]  = c_seg;
   assign f_pos[0] = {1'b0, c_prs.l3_ofs} + (c_prs.ipv6 ? PosW'(4) : PosW'(2));
   assign f_val[0] = c_prs.ip_len_new;
@@ -388,9 +425,15 @@ module ebt_txoff_fin #(
   assign f_en[5]  = c_seg;
   assign f_pos[5] = {1'b0, c_prs.l4_ofs} + PosW'(12);
   assign f_val[5] = {8'h00, c_prs.flags_new};
-  assign f_en[6]  = c_prs.l4_en;
+  assign f_en[6]  = c_prs.l4_en || c_prs.ozero;
   assign f_pos[6] = {1'b0, c_prs.l4_ofs} + (c_prs.udp ? PosW'(6) : PosW'(16));
-  assign f_val[6] = c_l4_csum;
+  assign f_val[6] = c_prs.ozero ? 16'h0000 : (c_prs.tun ? c_ocsum : c_l4_csum);
+  assign f_en[7]  = c_prs.iip_en;
+  assign f_pos[7] = {1'b0, c_prs.iip_pos};
+  assign f_val[7] = ~c_iip_sum;
+  assign f_en[8]  = c_prs.il4_en;
+  assign f_pos[8] = {1'b0, c_prs.il4_pos};
+  assign f_val[8] = c_il4_csum;
 
   // The row as read, then every word with the field that lies in it.
   logic [RowW-1:0] c_row_raw;
@@ -415,7 +458,8 @@ module ebt_txoff_fin #(
           int unsigned ofs;
           ofs = r * RowBytes + 2 * w;
           // A field is only looked for where it can lie.
-          if (((f < 3) && (ofs >= 16) && (ofs < 34)) || ((f >= 3) && (ofs >= 38))) begin
+          if (((f < 3) && (ofs >= 16) && (ofs < 34)) || ((f >= 3) && (f < 7) && (ofs >= 38))
+              || ((f >= 7) && (ofs >= 74))) begin
             if ((32'(c_row) == r) && f_en[f] && (f_pos[f] == PosW'(ofs))) hit[f] = 1'b1;
           end
         end
@@ -457,7 +501,8 @@ module ebt_txoff_fin #(
   assign drop_credit  = c_adv && c_drop;
 
   logic unused_fin;
-  assign unused_fin = ^{incr_valid, c_stage, rq_grp, rq_valid, c_end.job.ip_csum, c_end.job.l4_csum, c_end.job.vlan_ins,
+  assign unused_fin = ^{incr_valid, c_stage, rq_grp, rq_valid, c_end.job.ip_csum, c_end.job.l4_csum,
+                       c_end.job.tun, c_end.job.iip_csum, c_end.job.il4_csum, c_end.job.vlan_ins,
                        c_end.job.runt, c_end.job.tso_bad, c_end.job.sav_deny, c_end.job.silent,
                        c_end.job.seg.last, c_end.job.seg.idx, c_end.job.seg.off,
                        c_end.job.seg.hdr_end, c_end.job.seg.len};

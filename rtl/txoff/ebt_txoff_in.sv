@@ -206,6 +206,9 @@ module ebt_txoff_in #(
     meta_job.desc_count = txdma_txoff_meta.desc_count;
     meta_job.ip_csum = txdma_txoff_meta.ip_csum;
     meta_job.l4_csum = txdma_txoff_meta.l4_csum;
+    meta_job.tun = txdma_txoff_meta.tun;
+    meta_job.iip_csum = txdma_txoff_meta.iip_csum;
+    meta_job.il4_csum = txdma_txoff_meta.il4_csum;
     // A continuation's template already carries the inserted tag.
     meta_job.vlan_ins = txdma_txoff_meta.vlan_ins && !meta_cont;
     meta_job.tso_bad = txdma_txoff_meta.tso_bad;

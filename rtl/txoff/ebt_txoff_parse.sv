@@ -3,16 +3,17 @@
 //           through a chain of stages: Ethernet, up to two VLAN tags (8100/88A8) and the
 //           IPv4 or IPv6 header (fields at fixed offsets); one stage per IPv6 extension header
 //           (hop-by-hop, routing, destination options, fragment; four at most); the TCP or
-//           UDP fields. Each stage extracts its fields from the beat whose index its offset
-//           compare selects (a lane multiplexer per field) and passes the beat on with the
-//           frame's parse state, so a header found in a beat is decoded by the next stage
-//           from the same beat. At the window's last beat: the decision (which checksums
-//           apply, malformed, field positions, pseudo-header sum), then a segment's values
-//           (header check, rewritten length, identification, sequence number, flags) and the
-//           sum of the values the window sums leave out. The beats leave after the walk, with
-//           their state, for the window sums (ebt_txoff_scan).
-// Latency:  beat in to its beat out (to the sums) 6 cycles; window's last beat in to the
-//           parse result 11 cycles. One beat per cycle, any gap; no stall.
+//           UDP fields; for a tunnel request the VXLAN or GENEVE header, the inner Ethernet,
+//           tag and IPv4/IPv6 header, and the inner TCP/UDP fields. Each stage extracts its
+//           fields from the beat whose index its offset compare selects (a lane multiplexer
+//           per field) and passes the beat on with the frame's parse state, so a header found
+//           in a beat is decoded by the next stage from the same beat. At the window's last
+//           beat: the decision (which checksums apply, malformed, field positions,
+//           pseudo-header sums), then a segment's values and the sum of the values the window
+//           sums leave out. The beats leave after the inner headers, with their state, for
+//           the window sums (ebt_txoff_scan).
+// Latency:  beat in to its beat out (to the sums) 9 cycles; window's last beat in to the
+//           parse result 14 cycles. One beat per cycle, any gap; no stall.
 // Handshakes: wb_valid (no ready) in; sc_valid and prs_valid (no ready) out.
 module ebt_txoff_parse #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
@@ -44,8 +45,10 @@ module ebt_txoff_parse #(
   localparam int unsigned BeatBytes = DataW / 8;
   localparam int unsigned ByteIdxW = $clog2(BeatBytes);
   localparam int unsigned CurW = TXOFF_CUR_W;
-  localparam int unsigned NumStg = IPV6_EXT_MAX + 2;  // fixed fields, walk, L4 fields
+  // fixed fields, walk, L4 fields, tunnel header, inner fixed fields, inner L4 fields
+  localparam int unsigned NumStg = IPV6_EXT_MAX + 5;
   localparam int unsigned NumFix = 10;  // fixed words at offsets 12 to 30
+  localparam int unsigned NumInW = 9;  // inner words at E + 12 to E + 28
 
   // Network-order word at lane (word index) w of a beat.
   function automatic logic [15:0] lane_word(logic [DataW-1:0] data, logic [ByteIdxW-2:0] w);
@@ -68,15 +71,18 @@ module ebt_txoff_parse #(
 
   // ------------------------------------------------------------------------------------
   // Beat chain: register k holds the beat that stage k works on (k = 0: the fixed fields;
-  // 1 .. IPV6_EXT_MAX: the walk; IPV6_EXT_MAX + 1: the L4 fields).
+  // 1 .. IPV6_EXT_MAX: the walk; IPV6_EXT_MAX + 1: the L4 fields; + 2: the tunnel header;
+  // + 3: the inner fixed fields; + 4: the inner L4 fields).
   // ------------------------------------------------------------------------------------
-  logic                   bt_valid[NumStg+1];
-  logic       [DataW-1:0] bt_data [NumStg+1];
-  logic       [  NbW-1:0] bt_nb   [NumStg+1];
-  logic                   bt_wlast[NumStg+1];
-  txoff_win_t             bt_win  [NumStg+1];
-  txoff_pst_t             bt_st   [1:NumStg];  // state after the earlier stages
-  txoff_pst_t             stg_out [  NumStg];  // state after stage k for its beat
+  // Packed arrays: the chain is registers of fixed stages, never a memory (the flow would
+  // otherwise take the wide ones for RAMs).
+  logic       [  NumStg:0]            bt_valid;
+  logic       [  NumStg:0][DataW-1:0] bt_data;
+  logic       [  NumStg:0][  NbW-1:0] bt_nb;
+  logic       [  NumStg:0]            bt_wlast;
+  txoff_win_t [  NumStg:0]            bt_win;
+  txoff_pst_t [  NumStg:1]            bt_st;  // state after the earlier stages
+  txoff_pst_t [NumStg-1:0]            stg_out;  // state after stage k for its beat
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,7 +231,6 @@ module ebt_txoff_parse #(
 
   logic [15:0] l4w_acc[NumL4W];
   logic [15:0] l4w_w  [NumL4W];  // words as of this beat
-  logic [15:0] l4w_q  [NumL4W];  // with the beat in the decision register
 
   for (genvar i = 0; i < NumL4W; i++) begin : g_l4w
     localparam int unsigned Rel = (i == 0) ? 4 : ((i == 1) ? 6 : 12);
@@ -236,20 +241,166 @@ module ebt_txoff_parse #(
     assign l4w_w[i] = l4w_hit ? lane_word(bt_data[SL4], l4w_ofs[ByteIdxW-1:1]) : l4w_acc[i];
     always_ff @(posedge clk) begin
       if (bt_valid[SL4] && l4w_hit) l4w_acc[i] <= l4w_w[i];
-      if (bt_valid[SL4]) l4w_q[i] <= l4w_w[i];
     end
   end
 
-  assign stg_out[SL4] = bt_st[SL4];
+  always_comb begin
+    stg_out[SL4]       = bt_st[SL4];
+    stg_out[SL4].o_w4  = l4w_w[0];
+    stg_out[SL4].o_w6  = l4w_w[1];
+    stg_out[SL4].o_w12 = l4w_w[2];
+  end
 
-  // Beats leave for the window sums after the walk (before the L4 stage): the L4 bytes
+  // ------------------------------------------------------------------------------------
+  // Stage IPV6_EXT_MAX + 2: tunnel header at T = outer L4 + 8, for a frame whose request
+  // names VXLAN or GENEVE and whose outer walk ended at UDP. The words at T and T + 2; the
+  // inner Ethernet offset E = T + 8, + 4 x Opt Len for GENEVE. tn marks E valid for the
+  // frame from the beat holding T on (cleared at the frame's first beat).
+  // ------------------------------------------------------------------------------------
+  localparam int unsigned STN = IPV6_EXT_MAX + 2;
+
+  txoff_pst_t            tn_in;
+  logic                  tn_gate;
+  logic                  tn_first;
+  logic       [CurW-1:0] tn_t;
+  logic       [CurW-1:0] tn_t2;
+  logic                  tn_hit0;
+  logic                  tn_hit2;
+  logic       [    15:0] tn_w0;
+  logic       [    15:0] tn_w2;
+  logic       [    15:0] tn_acc0;
+  logic       [    15:0] tn_acc2;
+  logic                  tn_seen;  // word T seen in an earlier beat of this frame
+  logic                  tn_now;
+  logic                  tn_geneve;
+
+  assign tn_in = bt_st[STN];
+  assign tn_first = (bt_win[STN].nw == TXOFF_NW_W'(1));
+  assign tn_geneve = (bt_win[STN].tun == TXOFF_TUN_GENEVE);
+  assign tn_gate   = ((bt_win[STN].tun == TXOFF_TUN_VXLAN) || tn_geneve)
+                  && (tn_in.v4 || tn_in.v6) && (tn_in.nh == IP_PROTO_UDP);
+  assign tn_t = tn_in.cur + CurW'(32'd8);
+  assign tn_t2 = tn_in.cur + CurW'(32'd10);
+  assign tn_hit0 = tn_gate && ofs_hit(tn_t, bt_win[STN].nw);
+  assign tn_hit2 = tn_gate && ofs_hit(tn_t2, bt_win[STN].nw);
+  assign tn_w0 = tn_hit0 ? lane_word(bt_data[STN], tn_t[ByteIdxW-1:1]) : tn_acc0;
+  assign tn_w2 = tn_hit2 ? lane_word(bt_data[STN], tn_t2[ByteIdxW-1:1]) : tn_acc2;
+  assign tn_now = tn_hit0 || (tn_seen && !tn_first);
+
+  always_comb begin
+    stg_out[STN]       = tn_in;
+    stg_out[STN].tn    = tn_now;
+    stg_out[STN].tn_w0 = tn_w0;
+    stg_out[STN].tn_w2 = tn_w2;
+    stg_out[STN].e     = tn_t + CurW'(32'd8) + (tn_geneve ? CurW'({tn_w0[13:8], 2'b00}) : '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tn_seen <= 1'b0;
+    else if (bt_valid[STN]) tn_seen <= tn_now;
+  end
+
+  always_ff @(posedge clk) begin
+    if (bt_valid[STN] && tn_hit0) tn_acc0 <= tn_w0;
+    if (bt_valid[STN] && tn_hit2) tn_acc2 <= tn_w2;
+  end
+
+  // ------------------------------------------------------------------------------------
+  // Stage IPV6_EXT_MAX + 3: inner words at E + 12 to E + 28 (one tag of 8100 or 88A8, the
+  // inner L3 offset I = E + 14 or E + 18, the inner L3 words at both possible offsets), each
+  // from the beat that holds it; inner L4 offset I + 4 IHL or I + 40 (no inner extension
+  // headers). Every inner field lies after E, so it is read only once tn is set.
+  // ------------------------------------------------------------------------------------
+  localparam int unsigned SIN = IPV6_EXT_MAX + 3;
+
+  txoff_pst_t        in_in;
+  logic       [15:0] in_acc   [NumInW];
+  logic       [15:0] in_w     [NumInW];
+  logic              in_tag;
+  logic       [15:0] in_etype;
+  logic       [15:0] in_l3w   [     6];  // inner L3 words 0, 2, 4, 6, 8, 10
+  txoff_pst_t        in_st;
+
+  assign in_in = bt_st[SIN];
+
+  for (genvar k = 0; k < NumInW; k++) begin : g_inw
+    logic [CurW-1:0] in_ofs;
+    logic            in_hit;
+    assign in_ofs  = in_in.e + CurW'(12 + 2 * k);
+    assign in_hit  = in_in.tn && ofs_hit(in_ofs, bt_win[SIN].nw);
+    assign in_w[k] = in_hit ? lane_word(bt_data[SIN], in_ofs[ByteIdxW-1:1]) : in_acc[k];
+    always_ff @(posedge clk) begin
+      if (bt_valid[SIN] && in_hit) in_acc[k] <= in_w[k];
+    end
+  end
+
+  assign in_tag   = is_tpid(in_w[0]);
+  assign in_etype = in_tag ? in_w[2] : in_w[0];
+
+  for (genvar i = 0; i < 6; i++) begin : g_il3w
+    assign in_l3w[i] = in_tag ? in_w[3+i] : in_w[1+i];
+  end
+
+  always_comb begin
+    in_st = in_in;
+    in_st.il3 = in_in.e + (in_tag ? CurW'(32'd18) : CurW'(32'd14));
+    in_st.iv4 = in_in.tn && (in_etype == ETH_TYPE_IPV4) && (in_l3w[0][15:12] == 4'd4);
+    in_st.iv6 = in_in.tn && (in_etype == ETH_TYPE_IPV6) && (in_l3w[0][15:12] == 4'd6);
+    in_st.iihl = in_l3w[0][11:8];
+    in_st.ihdr_end = in_st.il3 + CurW'({in_l3w[0][11:8], 2'b00});
+    in_st.itl = in_l3w[1];
+    in_st.ifrag = in_st.iv4 && (in_l3w[3][13] || (in_l3w[3][12:0] != 13'd0));
+    in_st.inh = in_st.iv4 ? in_l3w[4][7:0] : in_l3w[3][15:8];
+    in_st.icur = in_st.iv4 ? in_st.ihdr_end : in_st.il3 + CurW'(32'd40);
+    in_st.iip_end  = in_st.iv4 ? TXOFF_IPEND_W'(in_st.il3) + TXOFF_IPEND_W'(in_l3w[1])
+                               : TXOFF_IPEND_W'(in_st.il3) + TXOFF_IPEND_W'(32'd40)
+                                 + TXOFF_IPEND_W'(in_l3w[2]);
+    in_st.icsum_w = in_l3w[5];
+  end
+
+  assign stg_out[SIN] = in_st;
+
+  // ------------------------------------------------------------------------------------
+  // Stage IPV6_EXT_MAX + 4: inner TCP/UDP words at the inner L4 offset + 4, + 12 and the
+  // checksum field (+ 16 TCP, + 6 UDP), registered with the beat into the decision.
+  // ------------------------------------------------------------------------------------
+  localparam int unsigned SIL4 = IPV6_EXT_MAX + 4;
+  localparam int unsigned NumIL4W = 3;
+
+  logic [15:0] il4w_acc[NumIL4W];
+  logic [15:0] il4w_w  [NumIL4W];
+  logic [15:0] il4w_q  [NumIL4W];
+
+  for (genvar i = 0; i < NumIL4W; i++) begin : g_il4w
+    logic [CurW-1:0] il4w_ofs;
+    logic            il4w_hit;
+    logic [CurW-1:0] il4w_rel;
+    if (i == 0) begin : g_r4
+      assign il4w_rel = CurW'(32'd4);
+    end else if (i == 1) begin : g_r12
+      assign il4w_rel = CurW'(32'd12);
+    end else begin : g_rcs
+      assign il4w_rel = (bt_st[SIL4].inh == IP_PROTO_TCP) ? CurW'(32'd16) : CurW'(32'd6);
+    end
+    assign il4w_ofs  = bt_st[SIL4].icur + il4w_rel;
+    assign il4w_hit  = bt_st[SIL4].tn && ofs_hit(il4w_ofs, bt_win[SIL4].nw);
+    assign il4w_w[i] = il4w_hit ? lane_word(bt_data[SIL4], il4w_ofs[ByteIdxW-1:1]) : il4w_acc[i];
+    always_ff @(posedge clk) begin
+      if (bt_valid[SIL4] && il4w_hit) il4w_acc[i] <= il4w_w[i];
+      if (bt_valid[SIL4]) il4w_q[i] <= il4w_w[i];
+    end
+  end
+
+  assign stg_out[SIL4] = bt_st[SIL4];
+
+  // Beats leave for the window sums before the inner L4 stage: the L4 bytes of both layers
   // start after every field that places them.
-  assign sc_valid     = bt_valid[SL4];
-  assign sc_data      = bt_data[SL4];
-  assign sc_nb        = bt_nb[SL4];
-  assign sc_wlast     = bt_wlast[SL4];
-  assign sc_win       = bt_win[SL4];
-  assign sc_st        = bt_st[SL4];
+  assign sc_valid      = bt_valid[SIL4];
+  assign sc_data       = bt_data[SIL4];
+  assign sc_nb         = bt_nb[SIL4];
+  assign sc_wlast      = bt_wlast[SIL4];
+  assign sc_win        = bt_win[SIL4];
+  assign sc_st         = bt_st[SIL4];
 
   // ------------------------------------------------------------------------------------
   // Decision, at the window's last beat (register NumStg)
@@ -282,9 +433,9 @@ module ebt_txoff_parse #(
   assign dc_valid = bt_valid[NumStg] && bt_wlast[NumStg];
   assign dc_win = bt_win[NumStg];
   assign dc_st = bt_st[NumStg];
-  assign dc_wu = l4w_q[0];
-  assign dc_wsl = l4w_q[1];
-  assign dc_wt = l4w_q[2];
+  assign dc_wu = dc_st.o_w4;
+  assign dc_wsl = dc_st.o_w6;
+  assign dc_wt = dc_st.o_w12;
   assign dc_win_bytes = TXOFF_IPEND_W'(dc_win.win_bytes);
   assign dc_eth_ok = (dc_win.win_bytes >= dc_st.l3);
   // A segment's total length is rewritten: the template's value is not checked.
@@ -311,6 +462,66 @@ module ebt_txoff_parse #(
                  && (!dc_udp || (TXOFF_IPEND_W'(dc_wu) == dc_l4_len));
   assign dc_ip_ok = dc_ipv4_ok;
 
+  // Tunnel request (transmit offload page, "Tunnel offload"): the outer walk ended at UDP
+  // with consistent lengths; the requested tunnel header (VXLAN I flag; GENEVE version 0,
+  // Protocol Type 6558); the inner Ethernet header inside the window and the outer
+  // datagram; the inner rules of a plain frame for each inner request, the inner datagram
+  // ending with the outer one; every field read or written inside the window.
+  logic                     dc_tun_req;  // tun != 0 with a checksum request
+  logic                     dc_tun3;
+  logic                     dc_tun_ok;
+  logic                     dc_tn_hdr;
+  logic                     dc_vx_ok;
+  logic                     dc_gn_ok;
+  logic [TXOFF_IPEND_W-1:0] dc_e14;
+  logic [TXOFF_IPEND_W-1:0] dc_il3;
+  logic                     dc_iv4_ok;
+  logic                     dc_iv6_ok;
+  logic                     dc_itcp;
+  logic                     dc_iudp;
+  logic [TXOFF_IPEND_W-1:0] dc_il4;
+  logic [TXOFF_IPEND_W-1:0] dc_il4_min;
+  logic [TXOFF_IPEND_W-1:0] dc_il4_len;
+  logic                     dc_il4_ok;
+  logic                     dc_il4_known;
+  logic [TXOFF_IPEND_W-1:0] dc_iip_pos;
+  logic [TXOFF_IPEND_W-1:0] dc_il4_pos;
+  // Inner L4 words of which only some bits are fields the parser needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [             15:0] dc_iwt;  // inner TCP data offset and flags
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dc_iwt = il4w_q[1];
+  assign dc_tun3 = (dc_win.tun == 2'd3);
+  assign dc_tun_req   = (dc_win.tun != 2'd0)
+                     && (dc_win.req_ip || dc_win.req_l4 || dc_win.req_iip || dc_win.req_il4);
+  assign dc_e14 = TXOFF_IPEND_W'(dc_st.e) + TXOFF_IPEND_W'(32'd14);
+  // VXLAN: the I flag; GENEVE: version 0 and Protocol Type Ethernet.
+  assign dc_vx_ok = (dc_st.tn_w0[15:8] & ebt_pkg::VXLAN_FLAG_I) != 8'h00;
+  assign dc_gn_ok = (dc_st.tn_w0[15:14] == 2'b00) && (dc_st.tn_w2 == ebt_pkg::GENEVE_PROTO_ETH);
+  assign dc_tn_hdr = (dc_win.tun == TXOFF_TUN_VXLAN) ? dc_vx_ok : dc_gn_ok;
+  assign dc_tun_ok    = dc_l4_ok && dc_udp && dc_st.tn && dc_tn_hdr
+                     && (dc_e14 <= dc_win_bytes) && (dc_e14 <= dc_st.ip_end);
+  assign dc_il3 = TXOFF_IPEND_W'(dc_st.il3);
+  assign dc_iv4_ok    = dc_tun_ok && dc_st.iv4 && (dc_st.iihl >= 4'd5)
+                     && (TXOFF_IPEND_W'(dc_st.ihdr_end) <= dc_win_bytes)
+                     && (dc_st.itl >= 16'({dc_st.iihl, 2'b00}));
+  assign dc_iv6_ok = dc_tun_ok && dc_st.iv6 && (dc_il3 + TXOFF_IPEND_W'(32'd40) <= dc_win_bytes);
+  assign dc_itcp = (dc_st.inh == IP_PROTO_TCP);
+  assign dc_iudp = (dc_st.inh == IP_PROTO_UDP);
+  assign dc_il4_known = (dc_iv4_ok || dc_iv6_ok) && (dc_itcp || dc_iudp);
+  assign dc_il4 = TXOFF_IPEND_W'(dc_st.icur);
+  assign dc_il4_min = dc_itcp ? TXOFF_IPEND_W'(32'd20) : TXOFF_IPEND_W'(32'd8);
+  assign dc_il4_len = dc_st.iip_end - dc_il4;
+  assign dc_il4_ok    = dc_il4_known && !dc_st.ifrag
+                     && (dc_il4 + dc_il4_min <= dc_win_bytes)
+                     && (dc_il4 + dc_il4_min <= dc_st.iip_end)
+                     && (dc_st.iip_end == dc_st.ip_end)
+                     && (!dc_itcp || (dc_iwt[15:12] >= 4'd5))
+                     && (!dc_iudp || (TXOFF_IPEND_W'(il4w_q[0]) == dc_il4_len));
+  assign dc_iip_pos = dc_il3 + TXOFF_IPEND_W'(32'd10);
+  assign dc_il4_pos = dc_il4 + (dc_itcp ? TXOFF_IPEND_W'(32'd16) : TXOFF_IPEND_W'(32'd6));
+
   always_comb begin
     dc_prs           = '0;
     dc_prs.base      = dc_win.base;
@@ -325,15 +536,45 @@ module ebt_txoff_parse #(
       dc_prs.l4_en     = dc_l4_ok;
       dc_prs.malformed = 1'b0;
     end
-    dc_prs.ipv6    = dc_ipv6_ok;
-    dc_prs.udp     = dc_udp;
+    dc_prs.ipv6 = dc_ipv6_ok;
+    dc_prs.udp = dc_udp;
     dc_prs.seg_tcp = dc_win.seg.seg && dc_tcp;
-    dc_prs.l3_ofs  = dc_st.l3;
-    dc_prs.l4_ofs  = dc_st.cur[TXOFF_OFS_W-1:0];
-    dc_prs.ip_end  = dc_st.ip_end;
+    dc_prs.l3_ofs = dc_st.l3;
+    dc_prs.l4_ofs = dc_st.cur[TXOFF_OFS_W-1:0];
+    dc_prs.ip_end = dc_st.ip_end;
     // Pseudo-header without the addresses: protocol (zero-extended) and L4 length, the
     // same sum for the IPv4 and the IPv6 form.
-    dc_prs.l4_fix  = ebt_csum_pkg::ones_add16({8'h00, dc_st.nh}, dc_l4_len[15:0]);
+    dc_prs.l4_fix = ebt_csum_pkg::ones_add16({8'h00, dc_st.nh}, dc_l4_len[15:0]);
+    // Tunneled packet: the four requests, independent; over outer IPv6 an inner request
+    // needs the outer UDP checksum; without it over outer IPv4 the field is written zero.
+    dc_prs.il4_fix = ebt_csum_pkg::ones_add16({8'h00, dc_st.inh}, dc_il4_len[15:0]);
+    dc_prs.iip_pos = TXOFF_OFS_W'(dc_iip_pos);
+    dc_prs.il4_pos = TXOFF_OFS_W'(dc_il4_pos);
+    dc_prs.il4_udp = dc_iudp;
+    dc_prs.iip_orig = dc_st.icsum_w;
+    dc_prs.il4_orig = il4w_q[2];
+    dc_prs.iip_excl = dc_st.tn && dc_st.iv4 && (dc_iip_pos + TXOFF_IPEND_W'(32'd2) <= dc_win_bytes)
+                   && (dc_iip_pos + TXOFF_IPEND_W'(32'd2) <= dc_st.ip_end);
+    dc_prs.il4_excl = dc_st.tn && (dc_st.iv4 || dc_st.iv6) && (dc_itcp || dc_iudp)
+                   && (dc_il4_pos + TXOFF_IPEND_W'(32'd2) <= dc_win_bytes)
+                   && (dc_il4_pos + TXOFF_IPEND_W'(32'd2) <= dc_st.ip_end);
+    if ((dc_win.tun != 2'd0) && !dc_win.seg.seg) begin
+      dc_prs.tun = dc_tun_req && dc_tun_ok;
+      dc_prs.ip_en = dc_win.req_ip && dc_tun_ok && dc_ip_ok;
+      dc_prs.l4_en = dc_win.req_l4 && dc_tun_ok;
+      dc_prs.ozero = dc_tun_req && dc_tun_ok && !dc_win.req_l4 && dc_ipv4_ok;
+      dc_prs.iip_en = dc_win.req_iip && dc_iv4_ok;
+      dc_prs.il4_en = dc_win.req_il4 && dc_il4_ok;
+      dc_prs.malformed = dc_win.runt || dc_tun3 || (dc_tun_req && !dc_tun_ok)
+                      || (dc_win.req_ip && !dc_ip_ok) || (dc_win.req_iip && !dc_iv4_ok)
+                      || (dc_win.req_il4 && !dc_il4_ok)
+                      || ((dc_win.req_iip || dc_win.req_il4) && dc_ipv6_ok && !dc_win.req_l4);
+    end
+    // A large send: tunneled segmentation is not built (the segment check refuses it).
+    if (dc_win.seg.seg) begin
+      dc_prs.iip_excl = 1'b0;
+      dc_prs.il4_excl = 1'b0;
+    end
   end
 
   // Raw fields for the segment stage.
@@ -363,7 +604,7 @@ module ebt_txoff_parse #(
       sr_seg <= dc_win.seg;
       sr_win_bytes <= dc_win.win_bytes;
       sr_raw.hdr_ok <= (dc_ipv4_ok || dc_ipv6_ok) && !dc_ext_bad && !dc_st.frag && dc_tcp
-                    && dc_l4_in_win;
+                    && dc_l4_in_win && (dc_win.tun == 2'd0);
       sr_raw.doff <= dc_wt[15:12];
       sr_raw.flags <= dc_wt[7:0];
       sr_raw.seq <= {dc_wu, dc_wsl};
@@ -449,6 +690,9 @@ module ebt_txoff_parse #(
 
   // The pseudo-header length is 16 bits; a longer datagram fails dc_l4_in_ip first.
   logic unused_parse;
-  assign unused_parse = ^{dc_l4_len[TXOFF_IPEND_W-1:16], bt_nb[NumStg], sr_seg.seg, sr_seg.ctx};
+  assign unused_parse = ^{dc_l4_len[TXOFF_IPEND_W-1:16], dc_il4_len[TXOFF_IPEND_W-1:16],
+                         dc_iip_pos[TXOFF_IPEND_W-1:TXOFF_OFS_W],
+                         dc_il4_pos[TXOFF_IPEND_W-1:TXOFF_OFS_W], bt_nb[NumStg], sr_seg.seg,
+                         sr_seg.ctx};
 
 endmodule

@@ -31,6 +31,8 @@ package ebt_txoff_pkg;
   localparam logic [7:0] IP_PROTO_FRAGMENT = 8'd44;
   localparam logic [7:0] IP_PROTO_DSTOPTS = 8'd60;
   localparam int unsigned IPV6_EXT_MAX = 4;  // extension headers walked
+  localparam logic [1:0] TXOFF_TUN_VXLAN = 2'd1;  // ebt_tun_type_e values as in the meta
+  localparam logic [1:0] TXOFF_TUN_GENEVE = 2'd2;
 
   // TCP flags rewritten per segment of a large send.
   localparam logic [7:0] TCP_FLAG_FIN = 8'h01;
@@ -58,6 +60,9 @@ package ebt_txoff_pkg;
     logic [DESC_CNT_W-1:0] desc_count;
     logic                  ip_csum;
     logic                  l4_csum;
+    logic [1:0]            tun;         // tunnel type of the request (ebt_tun_type_e, 3)
+    logic                  iip_csum;    // inner IPv4 header checksum requested
+    logic                  il4_csum;    // inner TCP/UDP checksum requested
     logic                  vlan_ins;
     logic                  runt;        // VLAN insertion into a packet under 14 bytes
     logic                  silent;      // drop without completion: segment of a forgotten send
@@ -73,6 +78,9 @@ package ebt_txoff_pkg;
     logic [TXOFF_OFS_W-1:0]  win_bytes;  // frame bytes inside the window
     logic                    req_ip;     // IPv4 header checksum requested
     logic                    req_l4;     // TCP/UDP checksum requested
+    logic [1:0]              tun;        // tunnel type of the request (0: plain frame)
+    logic                    req_iip;    // inner IPv4 header checksum requested
+    logic                    req_il4;    // inner TCP/UDP checksum requested
     logic                    runt;       // VLAN insertion into a packet under 14 bytes
     txoff_seg_t              seg;
   } txoff_win_t;
@@ -94,6 +102,27 @@ package ebt_txoff_pkg;
     logic [TXOFF_CUR_W-1:0]   cur;       // offset of the header nh describes
     logic [2:0]               nwalk;     // IPv6 extension headers walked
     logic [TXOFF_CUR_W-1:0]   ext_need;  // window bytes the walked extension headers need
+    // Outer L4 words at the L4 offset + 4, + 6, + 12 (UDP length; TCP sequence, flags).
+    logic [15:0]              o_w4;
+    logic [15:0]              o_w6;
+    logic [15:0]              o_w12;
+    // Tunnel (a frame whose request names a tunnel): the header at T = outer L4 + 8.
+    logic                     tn;        // tunnel header word seen in this frame (E valid)
+    logic [15:0]              tn_w0;     // T + 0: VXLAN flags; GENEVE version and Opt Len
+    logic [15:0]              tn_w2;     // T + 2: GENEVE Protocol Type
+    logic [TXOFF_CUR_W-1:0]   e;         // inner Ethernet offset
+    // Inner headers (valid with tn; fields of later beats hold older values).
+    logic                     iv4;       // inner EtherType IPv4 and version 4
+    logic                     iv6;       // inner EtherType IPv6 and version 6
+    logic [TXOFF_CUR_W-1:0]   il3;       // inner L3 offset I: E + 14 or E + 18
+    logic [3:0]               iihl;      // inner IPv4 header length in words
+    logic [TXOFF_CUR_W-1:0]   ihdr_end;  // I + 4 IHL
+    logic [15:0]              itl;       // inner IPv4 total length
+    logic                     ifrag;     // inner IPv4 fragment
+    logic [7:0]               inh;       // inner protocol (IPv6 next header)
+    logic [TXOFF_CUR_W-1:0]   icur;      // inner L4 offset
+    logic [TXOFF_IPEND_W-1:0] iip_end;   // end of the inner IP datagram
+    logic [15:0]              icsum_w;   // inner IPv4 header checksum field as written
   } txoff_pst_t;
 
   // Parse result of a frame (parse -> window sums -> finalize).
@@ -121,13 +150,30 @@ package ebt_txoff_pkg;
     logic [7:0]               flags_new;   // TCP flags: FIN, PSH last only, CWR first only
     logic [15:0]              ip_m_old;    // template's total length + identification
     logic [15:0]              ip_m_new;    // segment's total length + identification
+    // Tunneled packet: inner checksums, and the outer UDP checksum from both layers.
+    logic                     tun;         // tunnel request parsed: outer l4 sum as tunnel
+    logic                     ozero;       // write 0000 into the outer UDP checksum field
+    logic                     iip_en;      // insert the inner IPv4 header checksum
+    logic                     il4_en;      // insert the inner TCP/UDP checksum
+    logic                     il4_udp;     // inner L4 is UDP (zero result sent as FFFF)
+    logic [TXOFF_OFS_W-1:0]   iip_pos;     // inner IPv4 header checksum field
+    logic [TXOFF_OFS_W-1:0]   il4_pos;     // inner TCP/UDP checksum field
+    logic [15:0]              il4_fix;     // inner pseudo-header protocol and L4 length
+    // The outer window sum leaves the inner checksum fields out; the finalize stage adds
+    // the inserted value, or the field as written where these flags say it was left out.
+    logic                     iip_excl;
+    logic                     il4_excl;
+    logic [15:0]              iip_orig;
+    logic [15:0]              il4_orig;
   } txoff_prs_t;
 
   // Window checksum sums of a frame (window sums -> finalize).
   typedef struct packed {
     txoff_prs_t  prs;
-    logic [15:0] ip_sum;  // IPv4 header, checksum field excluded
-    logic [15:0] l4_sum;  // addresses and L4 bytes in the window, rewritten fields excluded
+    logic [15:0] ip_sum;   // IPv4 header, checksum field excluded
+    logic [15:0] l4_sum;   // addresses and L4 bytes in the window, rewritten fields excluded
+    logic [15:0] iip_sum;  // inner IPv4 header, checksum field excluded
+    logic [15:0] il4_sum;  // inner addresses and L4 bytes in the window, field excluded
   } txoff_wres_t;
 
   // End of a frame (capture -> finalize).

@@ -8,6 +8,10 @@
 //           mask selects lies after the fields that place it, so the state of its own beat
 //           decides it. Header offsets are all even, so the engines never need their swap
 //           input. The frame's parse result, delayed to the engines' answer, joins its sums.
+//           A tunneled frame also feeds two inner engines: the inner IPv4 header (its
+//           checksum field excluded) and the inner L4 part plus the inner pseudo-header
+//           addresses (its checksum field excluded); its outer L4 sum leaves both inner
+//           checksum fields out (the finalize stage adds them as inserted).
 // Latency:  window's last beat in to its sums csum_latency + 1 cycles (6 on Compact, 7 on
 //           Dual); the result goes to the finalize stage at once when its FIFO is empty.
 // Handshakes: sc_valid and prs_valid (no ready: fixed latencies); wres_valid/wres_ready out
@@ -62,6 +66,16 @@ module ebt_txoff_scan #(
   // ------------------------------------------------------------------------------------
   logic [BeatBytes-1:0] ip_mask;
   logic [BeatBytes-1:0] l4_mask;
+  logic [BeatBytes-1:0] iip_mask;
+  logic [BeatBytes-1:0] il4_mask;
+  logic [     PosW-1:0] m_iip_pos;  // inner IPv4 header checksum field
+  logic [     PosW-1:0] m_il4_pos;  // inner TCP/UDP checksum field
+  logic [     PosW-1:0] m_iaddr_lo;  // inner pseudo-header addresses
+  logic [     PosW-1:0] m_iaddr_hi;
+  logic                 m_itcp;
+  logic                 m_il4_known;  // inner IPv4/IPv6 with TCP or UDP
+  logic                 m_x_iip;  // the inner IPv4 checksum field lies in the outer datagram
+  logic                 m_x_il4;  // the inner L4 checksum field lies in the outer datagram
   logic [     PosW-1:0] m_l3;
   logic [     PosW-1:0] m_hdr_end;
   // Field positions compared by word (offsets are even).
@@ -77,17 +91,30 @@ module ebt_txoff_scan #(
   logic                 m_seg;  // segment over TCP: sequence number and flags excluded
   logic [     PosW-1:0] m_beat_ofs;
 
-  assign m_l3       = PosW'(sc_st.l3);
-  assign m_hdr_end  = PosW'(sc_st.hdr_end);
-  assign m_ip_pos   = m_l3 + PosW'(32'd10);
-  assign m_addr_lo  = m_l3 + (sc_st.v4 ? PosW'(32'd12) : PosW'(32'd8));
-  assign m_addr_hi  = m_l3 + (sc_st.v4 ? PosW'(32'd20) : PosW'(32'd40));
-  assign m_l4       = sc_st.cur;
-  assign m_tcp      = (sc_st.nh == IP_PROTO_TCP);
+  assign m_l3 = PosW'(sc_st.l3);
+  assign m_hdr_end = PosW'(sc_st.hdr_end);
+  assign m_ip_pos = m_l3 + PosW'(32'd10);
+  assign m_addr_lo = m_l3 + (sc_st.v4 ? PosW'(32'd12) : PosW'(32'd8));
+  assign m_addr_hi = m_l3 + (sc_st.v4 ? PosW'(32'd20) : PosW'(32'd40));
+  assign m_l4 = sc_st.cur;
+  assign m_tcp = (sc_st.nh == IP_PROTO_TCP);
   assign m_l4_known = m_tcp || (sc_st.nh == IP_PROTO_UDP);
-  assign m_l4_pos   = m_l4 + (m_tcp ? PosW'(32'd16) : PosW'(32'd6));
-  assign m_seg      = sc_win.seg.seg && m_tcp;
+  assign m_l4_pos = m_l4 + (m_tcp ? PosW'(32'd16) : PosW'(32'd6));
+  assign m_seg = sc_win.seg.seg && m_tcp;
   assign m_beat_ofs = PosW'(sc_win.nw - 1'b1) << $clog2(BeatBytes);
+  assign m_iip_pos = sc_st.il3 + PosW'(32'd10);
+  assign m_itcp = (sc_st.inh == IP_PROTO_TCP);
+  assign m_il4_known = sc_st.tn && (sc_st.iv4 || sc_st.iv6)
+                    && (m_itcp || (sc_st.inh == IP_PROTO_UDP));
+  assign m_il4_pos = sc_st.icur + (m_itcp ? PosW'(32'd16) : PosW'(32'd6));
+  assign m_iaddr_lo = sc_st.il3 + (sc_st.iv4 ? PosW'(32'd12) : PosW'(32'd8));
+  assign m_iaddr_hi = sc_st.il3 + (sc_st.iv4 ? PosW'(32'd20) : PosW'(32'd40));
+  assign m_x_iip     = sc_st.tn && sc_st.iv4
+                    && ({{(TXOFF_IPEND_W - PosW) {1'b0}}, m_iip_pos} + TXOFF_IPEND_W'(32'd2)
+                        <= sc_st.ip_end);
+  assign m_x_il4     = m_il4_known
+                    && ({{(TXOFF_IPEND_W - PosW) {1'b0}}, m_il4_pos} + TXOFF_IPEND_W'(32'd2)
+                        <= sc_st.ip_end);
 
   always_comb begin
     for (int unsigned j = 0; j < BeatBytes; j++) begin
@@ -100,6 +127,11 @@ module ebt_txoff_scan #(
       logic            l4_field;
       logic            seq;
       logic            flags;
+      logic            in_iip;
+      logic            iip_field;
+      logic            in_iaddr;
+      logic            in_il4;
+      logic            il4_field;
       pos = m_beat_ofs + PosW'(j);
       valid = (NbW'(j) < sc_nb);
       in_ip = sc_st.v4 && (pos >= m_l3) && (pos < m_hdr_end);
@@ -110,8 +142,17 @@ module ebt_txoff_scan #(
       l4_field = (pos[PosW-1:1] == m_l4_pos[PosW-1:1]);
       seq = m_seg && (pos >= m_l4 + PosW'(32'd4)) && (pos < m_l4 + PosW'(32'd8));
       flags = m_seg && (pos == m_l4 + PosW'(32'd13));
+      in_iip = sc_st.tn && sc_st.iv4 && (pos >= sc_st.il3) && (pos < sc_st.ihdr_end);
+      iip_field = (pos[PosW-1:1] == m_iip_pos[PosW-1:1]);
+      in_iaddr = m_il4_known && (pos >= m_iaddr_lo) && (pos < m_iaddr_hi);
+      in_il4     = m_il4_known && (pos >= sc_st.icur)
+                && ({{(TXOFF_IPEND_W - PosW) {1'b0}}, pos} < sc_st.iip_end);
+      il4_field = (pos[PosW-1:1] == m_il4_pos[PosW-1:1]);
       ip_mask[j] = valid && in_ip && !ip_field;
-      l4_mask[j] = valid && (in_addr || (in_l4 && !l4_field && !seq && !flags));
+      l4_mask[j] = valid && (in_addr || (in_l4 && !l4_field && !seq && !flags
+                                         && !(m_x_iip && iip_field) && !(m_x_il4 && il4_field)));
+      iip_mask[j] = valid && in_iip && !iip_field;
+      il4_mask[j] = valid && (in_iaddr || (in_il4 && !il4_field));
     end
   end
 
@@ -120,6 +161,10 @@ module ebt_txoff_scan #(
   // ------------------------------------------------------------------------------------
   logic [15:0] ip_out_sum;
   logic [15:0] l4_out_sum;
+  logic [15:0] iip_out_sum;
+  logic [15:0] il4_out_sum;
+  logic        iip_out_valid;
+  logic        il4_out_valid;
   logic        sc_first;
 
   assign sc_first = (sc_win.nw == TXOFF_NW_W'(1));
@@ -152,6 +197,36 @@ module ebt_txoff_scan #(
     .in_mask  (l4_mask),
     .out_valid(l4_out_valid),
     .out_sum  (l4_out_sum)
+  );
+
+  ebt_csum #(
+    .Lanes(Lanes)
+  ) u_csum_iip (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (sc_valid),
+    .in_start (sc_first),
+    .in_last  (sc_wlast),
+    .in_swap  (1'b0),
+    .in_data  (sc_data),
+    .in_mask  (iip_mask),
+    .out_valid(iip_out_valid),
+    .out_sum  (iip_out_sum)
+  );
+
+  ebt_csum #(
+    .Lanes(Lanes)
+  ) u_csum_il4 (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (sc_valid),
+    .in_start (sc_first),
+    .in_last  (sc_wlast),
+    .in_swap  (1'b0),
+    .in_data  (sc_data),
+    .in_mask  (il4_mask),
+    .out_valid(il4_out_valid),
+    .out_sum  (il4_out_sum)
   );
 
   // ------------------------------------------------------------------------------------
@@ -202,9 +277,11 @@ module ebt_txoff_scan #(
 
   always_ff @(posedge clk) begin
     if (ip_out_valid) begin
-      res_d.prs    <= al_prs;
-      res_d.ip_sum <= ip_out_sum;
-      res_d.l4_sum <= ebt_csum_pkg::ones_add16(l4_out_sum, al_prs.l4_fix);
+      res_d.prs     <= al_prs;
+      res_d.ip_sum  <= ip_out_sum;
+      res_d.l4_sum  <= ebt_csum_pkg::ones_add16(l4_out_sum, al_prs.l4_fix);
+      res_d.iip_sum <= iip_out_sum;
+      res_d.il4_sum <= ebt_csum_pkg::ones_add16(il4_out_sum, al_prs.il4_fix);
     end
   end
 
@@ -232,6 +309,6 @@ module ebt_txoff_scan #(
   // push; the checker asserts it, that the two engines answer together and that the
   // delayed parse result is there when they do.
   logic unused_scan;
-  assign unused_scan = ^{res_fifo_count, l4_out_valid, al_valid};
+  assign unused_scan = ^{res_fifo_count, l4_out_valid, al_valid, iip_out_valid, il4_out_valid};
 
 endmodule

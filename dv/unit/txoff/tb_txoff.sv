@@ -11,6 +11,7 @@ module tb_txoff #(
   import ebt_pkg::*;
   import txoff_ref_pkg::*;
   import txoff_pkt_pkg::*;
+  import txoff_tun_pkg::*;
 
   localparam ebt_cfg_pkg::ebt_cfg_t Cfg = ebt_cfg_pkg::cfg_of(ebt_cfg_pkg::ebt_cfg_sel_e'(CfgSel));
   localparam int unsigned DataW = Cfg.data_w;
@@ -266,6 +267,7 @@ module tb_txoff #(
   endtask
 
   `include "tb_txoff_tso.svh"
+  `include "tb_txoff_tun.svh"
 
   // ------------------------------------------------------------------------------------
   // Drivers
@@ -811,6 +813,24 @@ module tb_txoff #(
         $fatal(1, "segment latency %0d above the 24-cycle budget", seg_lat_max);
       end
     end
+
+    // Tunneled packets: directed at full rate and with back-pressure, then random ones
+    // mixed with plain packets under random back-pressure.
+    for (int pass = 0; pass < 2; pass++) begin
+      in_gap_pct     = pass ? 20 : 0;
+      port_ready_pct = pass ? 60 : 100;
+      cmpl_ready_pct = pass ? 70 : 100;
+      tun_directed();
+      drain();
+      $display("tunnels, directed%s: %0d jobs, %0d frames", pass ? " with back-pressure" : "",
+               n_jobs, n_frames);
+    end
+    in_gap_pct     = urange(0, 30);
+    port_ready_pct = urange(30, 100);
+    cmpl_ready_pct = urange(20, 100);
+    tun_random(300);
+    drain();
+    $display("tunnels, random: %0d jobs, %0d frames, %0d completions", n_jobs, n_frames, n_cmpls);
 
     if (n_credits != n_jobs) $fatal(1, "credits %0d, jobs %0d", n_credits, n_jobs);
     $display("%0d jobs, %0d frames checked, %0d completions checked", n_jobs, n_frames, n_cmpls);

@@ -5,4 +5,5 @@
 +incdir+dv/unit/txoff
 dv/unit/txoff/txoff_ref_pkg.sv
 dv/unit/txoff/txoff_pkt_pkg.sv
+dv/unit/txoff/txoff_tun_pkg.sv
 dv/unit/txoff/tb_txoff.sv

@@ -112,6 +112,17 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   SAV_*), a violation dropping the packet or the whole large send [tx_drops]. Every frame
   captured on the TX ports is rechecked with scapy (`dv/py/recheck_tx.py`), and the segments of
   each large send are regrouped and checked against the send's payload.
+- Tunnel transmit offload (VXLAN, GENEVE) of packets: the TX descriptor's tunnel layout
+  decoded by txdma (`tun`, inner checksum requests, header length in 2-byte units, 14-bit
+  MSS) and its large-send limits checked; txoff parses the outer headers, the VXLAN header
+  (I flag) or GENEVE header (version 0, Protocol Type 6558, options stepped over), the inner
+  Ethernet header with one tag, inner IPv4 or IPv6 and TCP or UDP while the beats stream,
+  and inserts, independently as requested, the outer IPv4 header, inner IPv4 header, inner
+  TCP/UDP and outer UDP checksums (the outer over the inner ones as inserted, UDP zero sent
+  as FFFF at both layers; zero written into the outer UDP checksum over outer IPv4 when it
+  is not requested); a tunnel request that does not parse is MALFORMED; the source check
+  reads the outer header [txoff unit test, tunnel phases]. Not built: the larger tunnel
+  header window and the segmentation of tunneled large sends (known issue 26).
 - Checksum engine: 32-lane (8 on Compact) pipelined one's-complement adder tree with byte
   masks, and the incremental update HC' = ~(~HC + ~m + m') (the FPGA TCP/IP checksum paper,
   section on checksum incremental update); the worked example 1200 with 4006 -> 3006 giving
@@ -160,7 +171,8 @@ Next release, in progress: the exact-match five-tuple steering table (`ebt_rxcla
 classifier page) is built and tested as a unit [rxclass_em, rxclass_em_compact] but not yet
 placed in the classifier's pipeline, and its registers are not built; VXLAN and GENEVE
 offload is specified (host interface, and the transmit offload, receive parser, classifier
-and checksum pages), not built.
+and checksum pages); its transmit side is built for packets (Features), the rest not
+(known issue 26).
 
 ## How to run
 
@@ -235,9 +247,9 @@ earlier version's design): 595,574 cells (95,279 flops), 82 RAM macros, 99,503 u
 setup slack -253.9 ps on the 2.0 ns core clock after fanout buffering, in the statistics
 unit's 64-bit port drop counter (since built by carry select from a registered pulse; not
 synthesized again). Every unit of Compact alone (`make synth-units SYN_CFG=compact`, most on
-earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 57,787 cells
-(152,217 before its streaming parser), +707.8 ps after buffering (`make synth
-SYN_CFG=compact SYN_UNIT=txoff`). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
+earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 76,888 cells
+with the tunnel offload (57,787 before it, 152,217 before its streaming parser), +669.6 ps
+after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
 regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
 (+73.9 ps), cmpl (+272.7 ps), stats (+18.4 ps), axi, port and rxbuf (+87.6 ps, after its
 enqueue engine split) meet 2.0 ns after fanout buffering; txsched fails by 21.4 ps (its
@@ -306,9 +318,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 6. Size and layout: Compact synthesized whole (`make synth`, an earlier version's design) to
    595,574 cells, far over the 40,000 cells of a whole-block layout, so `make pnr` lays
    Compact out unit by unit. Units alone over the 60,000 cells a layout on this machine
-   allows, on earlier states: dfetch 84,154, stats 77,117, cmpl 64,357; txoff is now 57,787
-   (152,217 before its streaming parser). Layout of this version: regs, axi and port pass (every
-   net routed, 0 DRC violations, setup at the slow and hold at the fast corner met); fm
+   allows, on earlier states: dfetch 84,154, stats 77,117, cmpl 64,357; txoff is now
+   76,888 with the tunnel offload (57,787 before it, 152,217 before its streaming parser).
+   Layout of this version: regs, axi and port pass (every net routed, 0 DRC violations,
+   setup at the slow and hold at the fast corner met); fm
    passed on the previous version's RTL and has changed since; the other units were not
    laid out. No gate-level test or run from X of a netlist was made. dfetch keeps
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
@@ -413,7 +426,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     classifier's pipeline, no register side, no top-level test); three of its planted faults
     (valid bits sampled a cycle late, a counter read of a slot not owned, valid OR'd with a
     CAM hit) were not caught and are believed invisible at its ports, not proved. VXLAN and
-    GENEVE offload is specified only (its planned registers are not in the register map).
+    GENEVE offload: see 26 (its planned registers are not in the register map).
     RSS keys and tables take 512,000 bits of RAM on Dual with the shadow copies (204,800
     before).
 25. txdma_perf (unit test) fails when built with the coverage flags of `make test`: the
@@ -421,3 +434,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     12-cycle budget of the transmit DMA page; the same test built without the coverage flags
     passes. Not analysed (a simulation-order difference under instrumentation, in the test
     or the design); the top-level large-send target holds (perf_tso).
+26. VXLAN and GENEVE transmit offload is built for packets only. Not built: the larger
+    tunnel header window (Dual 512, Compact 256 bytes): txoff uses the plain window (Dual
+    256, Compact 128), so on Compact a tunneled packet with an inner IPv6 header and TCP
+    (144 bytes of headers) or more than a few bytes of GENEVE options is MALFORMED when it
+    asks for a checksum; segmentation of tunneled large sends (refused with status 5,
+    nothing sent); the receive side (parser, classifier, completion layout, TUN_PORT
+    registers). Tested in the txoff unit test only (no top-level tunnel test, no scapy
+    recheck of tunneled frames, no model support yet); the throughput and large-send
+    targets with tunneled traffic are not measured. The parse chain is three stages longer
+    for every frame (plain frames included): last beat in to frame valid at the port rose
+    by three cycles (transmit offload page, "Latency"). Compact txoff with the tunnel logic
+    is 76,888 cells as synthesized (`nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txoff
+    SYN_THREADS=2`; 84,811 after buffering, +669.6 ps), over the 60,000-cell unit limit
+    (57,787 before); Dual txoff was not synthesized with it.
