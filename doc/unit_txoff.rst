@@ -272,10 +272,11 @@ Throughput
 Latency
 -------
 
-Last beat in to frame valid at the port, idle port (measured over the test's frame mix): Dual at
-most 19 cycles (budget 24; before this version 23), Compact 20 (before this version 28). Path
-for a frame ending in its last window beat on Dual: VLAN and route registers 2, parse stages to
-the window sums 6, checksum engine 6, result register 1, finalize join 0 (the row read issued),
+Last beat in to frame valid at the port, idle port (measured over the test's frame mix, unit
+test seed 1, built without coverage): Dual at most 21 cycles (budget 24; 19 before the three
+tunnel stages, 23 before the streaming parser), Compact 23 (20 before the tunnel stages; 24
+on seed 3). Path for a frame ending in its last window beat on Dual: VLAN and route
+registers 2, parse stages to the window sums 9, checksum engine 6, result register 1, finalize join 0 (the row read issued),
 row from the RAM output 1, header row write slot 0-1, reader read slot and RAM 1-2 (the first
 row goes to the port straight from the RAM output, a RAM-to-output path of a row multiplexer and
 the padding mask). A longer frame's header is final earlier; its body sum is final 6 cycles
@@ -658,10 +659,32 @@ stream is checked for continuity and ``keep``.
   beat or just after it; Dual fails above 24 cycles. A 64 KB send at MSS 1460: fails below
   the port's line rate or (Dual) with a segment above 24 cycles.
 - Throughput: 100 back-to-back 1,518-byte frames.
+- Tunnels (last phase; reference ``txoff_tun_pkg``, written from the host interface page
+  and section "Tunnel offload", builds VXLAN and GENEVE packets around ``txoff_pkt_pkg``'s
+  inner frames and computes the expected frame byte by byte: outer and inner parse, the
+  inner IPv4 header, inner L4, outer UDP and outer IPv4 checksums in that order, over the
+  whole datagrams): directed at full rate and again with 20% input gaps, port ready 60%,
+  completion ready 70%: each tunnel over outer IPv4 (IHL 5 and 15) and IPv6 (two extension
+  headers), two outer tags, inner IPv4 (with options) and IPv6, inner tag, TCP (with
+  options) and UDP, GENEVE options of 0 to 3 words and the window's largest, every
+  combination of the four checksum requests, VLAN insertion; inner UDP results of 0000
+  (FFFF); frames longer than the window; malformed: VXLAN without the I flag, GENEVE
+  version 1 or Protocol Type 0800, outer UDP length mismatch, outer IPv4 fragment, the
+  other tunnel type, ``tun`` = 3 (with and without a request), ``iip_csum`` on inner IPv6,
+  an inner request over outer IPv6 without ``l4_csum``; a tunneled large send of three
+  segments (refused, later segments silent). Then 300 random tunneled packets mixed with
+  plain ones under random back-pressure.
 
-Seeds 1 to 6 pass on Dual and 1 to 4 on Compact (this version: Dual latency at most 19
-cycles, Compact 20; throughput 2,400 beats in 2,401 cycles on Dual, 9,500 in 9,501 on
-Compact; the 64 KB send 24 cycles per segment on Dual, 95 on Compact). Planted faults
+With the tunnel offload, seeds 1 to 3 pass on both configurations (built without the
+coverage flags, compiled without optimisation, on a loaded machine; the build of ``make
+test`` with coverage was not run on this version): Dual latency at most 21 cycles, Compact
+23 and 24; throughput 2,400 beats in 2,401 cycles on Dual, 9,500 in 9,501 on Compact; the 64
+KB send 24 cycles per segment on Dual (latency at most 15), 95 on Compact (at most 23);
+seed 1: 6,465 jobs, 5,099 frames and 5,899 completions checked on Dual (509 tunneled frames
+sent), 6,114, 3,626 and 4,893 on Compact (435 tunneled frames sent; more tunneled packets
+are MALFORMED there, past the 128-byte window). No planted fault was tried on the tunnel
+logic. Before the tunnel offload: seeds 1 to 6 on Dual and 1 to 4 on Compact, Dual latency
+at most 19, Compact 20. Planted faults
 (planted on the previous version's parser, not again on this one; the logic they alter is
 unchanged), each caught on seed 1:
 the incremental update given the template's sum as the new value (wrong IPv4 header
