@@ -682,8 +682,10 @@ test`` with coverage was not run on this version): Dual latency at most 21 cycle
 KB send 24 cycles per segment on Dual (latency at most 15), 95 on Compact (at most 23);
 seed 1: 6,465 jobs, 5,099 frames and 5,899 completions checked on Dual (509 tunneled frames
 sent), 6,114, 3,626 and 4,893 on Compact (435 tunneled frames sent; more tunneled packets
-are MALFORMED there, past the 128-byte window). No planted fault was tried on the tunnel
-logic. Before the tunnel offload: seeds 1 to 6 on Dual and 1 to 4 on Compact, Dual latency
+are MALFORMED there, past the 128-byte window). One planted fault in the tunnel logic (on a
+copy): the outer UDP sum adding the inner IPv4 header checksum field as written instead of
+as inserted; caught on Compact, seed 1, in the first tunnel phase (the outer UDP checksum
+bytes of a frame differ). Before the tunnel offload: seeds 1 to 6 on Dual and 1 to 4 on Compact, Dual latency
 at most 19, Compact 20. Planted faults
 (planted on the previous version's parser, not again on this one; the logic they alter is
 unchanged), each caught on seed 1:
