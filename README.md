@@ -112,6 +112,17 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   SAV_*), a violation dropping the packet or the whole large send [tx_drops]. Every frame
   captured on the TX ports is rechecked with scapy (`dv/py/recheck_tx.py`), and the segments of
   each large send are regrouped and checked against the send's payload.
+- Tunnel transmit offload (VXLAN, GENEVE) of packets: the TX descriptor's tunnel layout
+  decoded by txdma (`tun`, inner checksum requests, header length in 2-byte units, 14-bit
+  MSS) and its large-send limits checked; txoff parses the outer headers, the VXLAN header
+  (I flag) or GENEVE header (version 0, Protocol Type 6558, options stepped over), the inner
+  Ethernet header with one tag, inner IPv4 or IPv6 and TCP or UDP while the beats stream,
+  and inserts, independently as requested, the outer IPv4 header, inner IPv4 header, inner
+  TCP/UDP and outer UDP checksums (the outer over the inner ones as inserted, UDP zero sent
+  as FFFF at both layers; zero written into the outer UDP checksum over outer IPv4 when it
+  is not requested); a tunnel request that does not parse is MALFORMED; the source check
+  reads the outer header [txoff unit test, tunnel phases]. Not built: the larger tunnel
+  header window and the segmentation of tunneled large sends (known issue 26).
 - Checksum engine: 32-lane (8 on Compact) pipelined one's-complement adder tree with byte
   masks, and the incremental update HC' = ~(~HC + ~m + m') (the FPGA TCP/IP checksum paper,
   section on checksum incremental update); the worked example 1200 with 4006 -> 3006 giving
@@ -160,7 +171,8 @@ Next release, in progress: the exact-match five-tuple steering table (`ebt_rxcla
 classifier page) is built and tested as a unit [rxclass_em, rxclass_em_compact] but not yet
 placed in the classifier's pipeline, and its registers are not built; VXLAN and GENEVE
 offload is specified (host interface, and the transmit offload, receive parser, classifier
-and checksum pages), not built.
+and checksum pages); its transmit side is built for packets (Features), the rest not
+(known issue 26).
 
 ## How to run
 
@@ -243,9 +255,9 @@ version's design): 529,053 cells (94,969 flops), 90 RAM macros, 94,120 um2, wors
 slack +0.3 ps as synthesized and -259.9 ps after fanout buffering on the 2.0 ns core clock,
 in the statistics unit's 64-bit port drop counter (its carry select leaves the path about as
 long as before). Every unit of Compact alone (`make synth-units SYN_CFG=compact`, most on
-earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 57,787 cells
-(152,217 before its streaming parser), +707.8 ps after buffering (`make synth
-SYN_CFG=compact SYN_UNIT=txoff`). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
+earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 76,888 cells
+with the tunnel offload (57,787 before it, 152,217 before its streaming parser), +669.6 ps
+after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
 regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
 (+73.9 ps), cmpl (+272.7 ps), stats (+450.9 ps), axi, port and rxbuf (+87.6 ps, after its
 enqueue engine split) meet 2.0 ns after fanout buffering; txsched fails by 21.4 ps (its
@@ -319,7 +331,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    close to the limit; its burst queue, skid FIFO and combining banks are still flops), stats
    40,383 (85,912 before its counter banks and source FIFOs went into register files; 38
    register-file macros now, each bank's 8 or 4 entries in a 32-row tile, so the unit has
-   many small macros to place; not laid out), txoff 57,787; the other units were not measured
+   many small macros to place; not laid out), txoff 76,888 with the tunnel offload (57,787 before it,
+   over the limit: known issue 26); the other units were not measured
    again on this version. The stats port counters' carries between their 16-bit segments are
    not reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
    stats alone: flop bits 13,200 to 10,292 (the commands of `make size` on the unit); Dual
@@ -457,7 +470,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     classifier's pipeline, no register side, no top-level test); three of its planted faults
     (valid bits sampled a cycle late, a counter read of a slot not owned, valid OR'd with a
     CAM hit) were not caught and are believed invisible at its ports, not proved. VXLAN and
-    GENEVE offload is specified only (its planned registers are not in the register map).
+    GENEVE offload: see 26 (its planned registers are not in the register map).
     RSS keys and tables take 512,000 bits of RAM on Dual with the shadow copies (204,800
     before).
 25. A large send's grant to its first payload AR takes 30 cycles against the 12-cycle budget
@@ -471,3 +484,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     the others; the suite's txdma_perf runs seed 1 and passes, built with the coverage flags
     and without them alike. The top-level large-send target
     still holds (perf_tso).
+26. VXLAN and GENEVE transmit offload is built for packets only. Not built: the larger
+    tunnel header window (Dual 512, Compact 256 bytes): txoff uses the plain window (Dual
+    256, Compact 128), so on Compact a tunneled packet with an inner IPv6 header and TCP
+    (144 bytes of headers) or more than a few bytes of GENEVE options is MALFORMED when it
+    asks for a checksum; segmentation of tunneled large sends (refused with status 5,
+    nothing sent); the receive side (parser, classifier, completion layout, TUN_PORT
+    registers). Tested in the txoff unit test only (no top-level tunnel test, no scapy
+    recheck of tunneled frames, no model support yet); the throughput and large-send
+    targets with tunneled traffic are not measured. The parse chain is three stages longer
+    for every frame (plain frames included): last beat in to frame valid at the port rose
+    by three cycles (transmit offload page, "Latency"). Compact txoff with the tunnel logic
+    is 76,888 cells as synthesized (`nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txoff
+    SYN_THREADS=2`; 84,811 after buffering, +669.6 ps), over the 60,000-cell unit limit
+    (57,787 before); Dual txoff was not synthesized with it.
