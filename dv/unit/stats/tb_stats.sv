@@ -2,21 +2,21 @@
 // Function: drives every event source of the unit (txdma meta and txoff completions per port,
 //           rxdma completions (some with no_buf, which are not packets), rxbuf drop events
 //           (NO_DEST only at admission: counted per port, for no function), rxdma drop
-//           events, port drop pulses) at high rates with random
-//           ready, with a hot key that makes several sources hit one counter in one cycle,
-//           and keeps a model of every counter written from the unit's specification. Phases:
-//           events during the reset sweep; random traffic with register reads in flight
-//           (monotonic, bounded by the model); a same-counter flood above the pipelines' rate
-//           (accumulation, forwarding, carry into bit 32); exact readout of every counter of
-//           every function and queue through the register target, foreign queues reading zero,
-//           per-function high-half latches; reset under traffic (counters read zero after the
-//           sweep); overload with random keys (lost events counted: every counter at most the
-//           model, the shortfall summed over all functions equals STATS_LOST); function-level
-//           reset scrubs (exactly the function's counters and its queues' rows read zero,
-//           every other counter unchanged), and scrubs under traffic and under a flood of the
-//           scrubbed function checked exactly (events up to the scrub request's cycle are
-//           discarded, later ones count). A meta with flush or tso_bad is not a packet.
-// Latency:  not measured. Handshakes: register bus as in the interface specification.
+//           events, port drop pulses) at high rates with random ready, with a hot key that
+//           makes several sources hit one counter in one cycle, and keeps a model of every
+//           counter written from the unit's specification. Phases: events during the reset
+//           sweep; random traffic with register reads in flight (monotonic, bounded by the
+//           model); a same-counter flood above the pipelines' rate (accumulation, forwarding,
+//           carry into bit 32); exact readout of every counter of every function and queue
+//           (foreign queues zero, per-function high-half latches); reset under traffic (zero
+//           after the sweep); overload with random keys (lost events counted: every counter at
+//           most the model, the shortfall summed over all functions equals STATS_LOST);
+//           function-level reset scrubs (exactly the function's counters and its queues' rows
+//           read zero, every other counter unchanged); scrubs under traffic, under a flood of
+//           the scrubbed function, and with its event in an accumulator whose FIFO stays full
+//           of other functions' events, checked exactly (events up to the scrub request's
+//           cycle discarded, later ones counted). A meta with flush or tso_bad is no packet.
+// Latency: not measured. Handshakes: register bus as in the interface specification.
 // Configurations: CfgSel 0 Dual-100G Server, 1 Single-25G Compact.
 module tb_stats;
   import ebt_pkg::*;
@@ -353,6 +353,13 @@ module tb_stats;
     m_ev[3] += 1;
   endtask
 
+  // Directed drive of the RX_DROP q pipeline's three sources (enqueue drops, flush drops,
+  // rxdma drops; index 0, 1, 2): while dir_on, source i is valid in every cycle dir_valid[i]
+  // is set, with the event dir_drop[i], and every other drop source is idle.
+  bit              dir_on = 1'b0;
+  bit              dir_valid     [3];
+  ebt_rxbuf_drop_t dir_drop      [3];
+
   // One process drives every event source at the falling edge and counts the handshakes the
   // DUT took at the rising edge before it (the values have not changed since).
   always @(negedge core_clk or negedge core_rst_n) begin
@@ -418,6 +425,10 @@ module tb_stats;
           if (rxbuf_stats_drop_valid[d]) count_drop(d, rxbuf_stats_drop[d]);
           new_drop(d, e);
           v = traffic_on && fire((d < NumPorts) ? pct_adm : pct_enq);
+          if (dir_on) begin
+            v = (d >= NumPorts) && dir_valid[d-NumPorts];
+            if (d >= NumPorts) e = dir_drop[d-NumPorts];
+          end
           if (d >= NumPorts) list_busy |= v;
           rxbuf_stats_drop_valid[d] <= v;
           rxbuf_stats_drop[d]       <= e;
@@ -429,8 +440,13 @@ module tb_stats;
           ebt_rxbuf_drop_t e;
           if (rxdma_stats_drop_valid) count_drop(NumDrop, rxdma_stats_drop);
           new_rxdma_drop(e);
-          rxdma_stats_drop_valid <= traffic_on && fire(pct_enq) && (flood || !list_busy);
-          rxdma_stats_drop       <= e;
+          if (dir_on) begin
+            rxdma_stats_drop_valid <= dir_valid[2];
+            rxdma_stats_drop       <= dir_drop[2];
+          end else begin
+            rxdma_stats_drop_valid <= traffic_on && fire(pct_enq) && (flood || !list_busy);
+            rxdma_stats_drop       <= e;
+          end
         end
       end
       // After counting the handshakes of the scrub request's cycle.
@@ -733,6 +749,72 @@ module tb_stats;
     if (n == 0) $fatal(1, "no event counted during the scrub walk");
   endtask
 
+  // A drop event of function f's RX queue q (absolute), cause QUEUE_OFF.
+  function automatic ebt_rxbuf_drop_t drop_of(int unsigned f, int unsigned q);
+    ebt_rxbuf_drop_t d;
+    d       = '0;
+    d.func  = FUNC_W'(f);
+    d.qid   = QID_W'(q);
+    d.cause = RXB_DROP_QUEUE_OFF;
+    return d;
+  endfunction
+
+  // A stale accumulator while its FIFO stays full (the unit page, sections "Function-level
+  // reset scrub" and "Source buffer"). The RX_DROP q pipeline's three sources are valid in
+  // every cycle, each with one key of another function (fa, fb), so their FIFOs fill (three
+  // events a cycle for one slot) and stay full; repeated events of one key merge in the
+  // accumulator and none is lost. Then the enqueue source switches to function 0's last RX
+  // queue: its first events may find the accumulator holding fa's and be lost (counted),
+  // until a pop pushes fa's accumulator and function 0's event takes its place; later ones
+  // merge. Function 0 is then scrubbed with its event in that accumulator and the FIFO still
+  // full of fa's events ahead of it. The enqueue source goes on with function 0's key
+  // through the scrub: the accumulator's old event is dropped and the first new event takes
+  // its place, so no event after the request is lost (STATS_LOST as read before the
+  // request) and function 0's counters are exactly the events after the request.
+  task automatic stale_acc_case();
+    int unsigned fa;
+    int unsigned fb;
+    logic [31:0] lost0;
+    logic [31:0] lost1;
+    fa = 0;
+    fb = 0;
+    for (int f = NumFunc - 1; f > 0; f--) begin
+      if (rxq_cnt[f] == 0) continue;
+      if (fa == 0) fa = f;
+      else if (fb == 0) fb = f;
+    end
+    if (fa == 0 || fb == 0 || rxq_cnt[0] == 0) $fatal(1, "stale accumulator case: no functions");
+    dir_drop[0] = drop_of(fa, fa * Region);
+    dir_drop[1] = drop_of(fb, fb * Region);
+    dir_drop[2] = drop_of(fb, fb * Region + rxq_cnt[fb] - 1);
+    foreach (dir_valid[i]) dir_valid[i] = 1'b1;
+    dir_on = 1'b1;
+    repeat (100) @(posedge core_clk);
+    dir_drop[0] = drop_of(0, Region - 1);
+    repeat (12) @(posedge core_clk);
+    reg_rd(0, REG_STATS_LOST, lost0);
+    scrub(0);
+    repeat (300) @(posedge core_clk);
+    @(negedge core_clk);
+    dir_on = 1'b0;
+    foreach (dir_valid[i]) dir_valid[i] = 1'b0;
+    drain();
+    reg_rd(0, REG_STATS_LOST, lost1);
+    $display("stale accumulator case: %0d events lost before the scrub request, %0d after it",
+             lost0, lost1 - lost0);
+    if (lost1 != lost0)
+      $fatal(
+        1,
+        "stale accumulator case: %0d events lost after the scrub request (STATS_LOST %0d, %0d %s",
+        lost1 - lost0,
+        lost1,
+        lost0,
+        "before the request)"
+      );
+    read_all(CMP_EXACT, 1'b0);
+    $display("stale accumulator case readout passed");
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------------------
@@ -850,6 +932,7 @@ module tb_stats;
     if (d !== '0) $fatal(1, "%0d events lost during a scrub under a flood", d);
     read_all(CMP_EXACT, 1'b0);
     $display("scrub under a flood readout passed");
+    stale_acc_case();
 
     // Reset under traffic: every counter reads zero after the sweep.
     traffic_on = 1'b1;
