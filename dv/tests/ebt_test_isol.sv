@@ -1,6 +1,8 @@
 // ebt_test_isol: common steps of the function-level reset and receive isolation tests:
 // the receive buffer's admission model, FLR request and completion (FN_FLR, FN_CTRL,
-// FN_STATUS) with their cycles measured (ebt_flr_meter), counter reads (STATS_* 64-bit
+// FN_STATUS) with their cycles measured (ebt_flr_meter) and, for every reset, the check
+// that no frame of the function's old incarnation ends on a TX wire after its done
+// (ebt_flr_tx_watch, a sink of every MAC TX monitor), counter reads (STATS_* 64-bit
 // pairs), receive-buffer register reads, filter commands with their status, and test frames
 // that carry a unique tag. A reset's counters follow the statistics page: at its done the
 // model drops every count of the function and of its queues (the events of the old
@@ -33,14 +35,18 @@ class ebt_test_isol extends ebt_test_base;
 
   ebt_rxb_model rxb;
   ebt_flr_meter meter;
-  int           n_checks     = 0;  // register values compared with the model
-  int           flr_poll_gap = 8;  // cycles between FN_STATUS polls (the poller gets the bus)
+  ebt_flr_tx_watch tx_watch;  // no old frame of a reset function on the wire after its done
+  int n_checks = 0;  // register values compared with the model
+  int flr_poll_gap = 8;  // cycles between FN_STATUS polls (the poller gets the bus)
 
   function new(ebt_env e, string n);
     super.new(e, n);
     rxb   = new(e.cfg);
     meter = new();
     env.axi.add_listener(meter);
+    // Ahead of the scoreboard, which takes each frame off its predictions.
+    tx_watch = new(env.sb, env.model, env.cfg);
+    for (int p = 0; p < int'(env.cfg.num_ports); p++) env.mac_tx[p].sinks.push_front(tx_watch);
     // These tests predict RX drops with their admission model and compare the drop counters
     // with it themselves (check_rx_drops); the end-of-test counter model does not see them.
     env.sb.cnt.drops_unknown = 1;
@@ -193,6 +199,7 @@ class ebt_test_isol extends ebt_test_base;
       env.host.reg_wr(0, R_FN_FLR, 32'h1 << FLR_REQ);
     end
     meter.start(f, env.model.fn[f].stream_id, env.axil.last_wr_cycle);
+    tx_watch.start(f);
   endtask
 
   // Counters of f after its reset ended: scrubbed (the model restarts them from zero and
@@ -260,6 +267,7 @@ class ebt_test_isol extends ebt_test_base;
         $fatal(1, "%s: FN_FLR of function %0d reads %08h after FN_STATUS done", name, fs[i], v);
       flr[i]               = v;
       meter.timeout[fs[i]] = v[FLR_TIMEOUT];
+      tx_watch.ended(fs[i], at[i], v[FLR_TIMEOUT]);
       flr_counters(fs[i], v[FLR_TIMEOUT]);
       $display("%s: reset of %s", name, meter.report(fs[i]));
     end

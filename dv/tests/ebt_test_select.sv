@@ -176,6 +176,16 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "flr_txbuf": begin
+      ebt_test_flr_txbuf t;
+      t = new(env);
+      return t;
+    end
+    "flr_rxq": begin
+      ebt_test_flr_rxq t;
+      t = new(env);
+      return t;
+    end
     "rx_quota": begin
       t_rx_quota = new(env);
       return t_rx_quota;
