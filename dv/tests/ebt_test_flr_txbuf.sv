@@ -2,14 +2,15 @@
 // buffers. Functions 1 and 2 each post full-size packets on one TX queue of port 0, more than the
 // port carries at the line rate while the memory answers reads fast, so the port's reorder and
 // transmit buffers fill with frames of both functions and the frames leave at the line rate.
-// Function 1's doorbell comes first; once two of its frames have left, the PF resets function 1.
-// Its done must come within the function manager page's reset length bound of its own work, timeout
-// bit clear, and no frame of function 1's old incarnation may end on the wire after done
-// (ebt_flr_tx_watch, as in every reset test): the drain waits for the frames already handed to
-// txoff (the transmit DMA reader page, section "Function-level reset"). At least one old frame of
-// function 1 must leave between the request and done, else the test did not meet the case and says
-// so. Function 2's packets are checked exactly; function 1's queue is set up again with a new ring
-// and new packets, which must arrive exactly.
+// Function 1's doorbell comes first; once two of its frames have left and none of its reads is in
+// flight, the PF resets function 1. Its done must come within the function manager page's reset
+// length bound of its own work, timeout bit clear, and no frame of function 1's old incarnation may
+// end on the wire after done (ebt_flr_tx_watch, as in every reset test): the drain waits for the
+// frames already handed to txoff (the transmit DMA reader page, section "Function-level reset").
+// After the time the port's buffers take to drain, at least one old frame of function 1 must have
+// left between the request and done, else the test did not meet the case and says so. Function 2's
+// packets are checked exactly; function 1's queue is set up again with a new ring and new packets,
+// which must arrive exactly.
 class ebt_test_flr_txbuf extends ebt_test_isol;
   function new(ebt_env e);
     super.new(e, "flr_txbuf");
@@ -51,11 +52,14 @@ class ebt_test_flr_txbuf extends ebt_test_isol;
     env.host.tx_doorbell(q1);
     env.host.tx_doorbell(q2);
     // Function 1's first jobs are ahead; once two of its frames have left, the buffers behind
-    // them are full (the reads outrun the line) and hold more of its frames.
+    // them are full (the reads outrun the line) and hold more of its frames. The request comes
+    // when none of its reads is in flight, so that its drain waits for its frames only.
     t = 0;
-    while (env.sb.tx_exp[q1.abs_q].size() > n1 - 2) begin
-      wait_cycles(10);
-      if (++t > 20000) $fatal(1, "%s: port 0 sent only %0d frames", name, env.mac_tx[0].n_frames);
+    while (env.sb.tx_exp[q1.abs_q].size() > n1 - 2 || env.axi.reads_of(
+      stream_of(1)
+    ) != 0) begin
+      wait_cycles(1);
+      if (++t > 200000) $fatal(1, "%s: port 0 sent only %0d frames", name, env.mac_tx[0].n_frames);
     end
     $display("%s: [%0d] reset of function 1 with %0d of its frames still expected, %0d of its %s",
              name, g_cycle, env.sb.tx_exp[q1.abs_q].size(), env.axi.reads_of(stream_of(1)),
@@ -66,6 +70,8 @@ class ebt_test_flr_txbuf extends ebt_test_isol;
     if (flr[FLR_TIMEOUT]) $fatal(1, "%s: FN_FLR.timeout set, the drain should finish", name);
     flr_check_bound(1);
     env.sb.tol_deadline[q1.abs_q] = longint'(at) + tx_watch.margin_of();
+    // The port's buffers drain meanwhile: an old frame still in them ends on the wire now.
+    wait_cycles(int'(bound_of(1)));
     $display("%s: %0d old frames of function 1 kept at the request, %0d left before done %s %0d",
              name, tx_watch.n_kept[1], tx_watch.n_before_done[1], "(margin after done, cycles:",
              tx_watch.margin_of());
