@@ -148,6 +148,16 @@ counters of a function reset under traffic       exact against the counter model
                                                  scrub (printed after a drain time-out)       flr_random
 FLR drain that never finishes                    FN_FLR.timeout within 65,536 + 4,096 cycles, flr_timeout
                                                  others keep running, late reads discarded
+FLR with the function's frames in the port's     no frame of the function's old incarnation   flr_txbuf
+transmit buffers behind another function's       ends on a TX wire after done plus the port's
+(port oversubscribed)                            margin; done within the bound, timeout
+                                                 clear; an old frame left before done
+no frame of a reset function's old               ebt_flr_tx_watch, a sink of every MAC TX     flr and every
+incarnation on a TX wire after its done          monitor, on every reset that ends without
+                                                 its time-out                                 flr_* test
+FLR with the function's RX frames in the         done within the bound after max(R, L),       flr_rxq (known
+receive DMA writer behind another function's     timeout clear; the other's frames exact      failure)
+writes held past the drain time-out              after the hold; counters exact
 traffic of a function of the upper range (40 on  frames, completions, RSS queue choice and    spread
 Dual) on queues far into its ranges (TX 100, RX  counters against the model
 90 on Dual); TX without TCP/UDP (IPv4 ICMP,

@@ -234,10 +234,11 @@ waiting for the frames ahead: selections dropped wherever they wait (a per-entry
 in the selection FIFO, the FIFO popping stale entries in any order or the head skipping
 them), stale frames consumed without a ring entry and with their rows dropped by rxbuf
 rather than streamed, and write slots that one function's held writes cannot take all of (a
-per-function share of ``rx_wr_outst``). None of this is built, and no test places a frame of
-the reset function behind another function's held writes in rxdma (``flr_hold`` holds
-another function's write responses during a reset, but checks only a reset that ends within
-its bound).
+per-function share of ``rx_wr_outst``). None of this is built. The top-level test
+``flr_rxq`` places frames of the reset function behind another function's writes held past
+the drain time-out and requires its done within the bound, timeout clear: on this design
+it fails (Compact seed 1: FN_FLR.timeout set 65,570 to 65,616 cycles after the request) and
+is listed as a known failure.
 
 Assumptions on the neighbours
 -----------------------------

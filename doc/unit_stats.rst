@@ -413,10 +413,18 @@ summing only the first part, one shared high-half latch, and queue counters upda
 drops without a queue. Three planted faults of the scrub, each on a copy, were run on Compact
 seed 1: the fresh flag never set (the walk wipes events of the new generation that reached
 their row first) is caught by the exact readout after the scrub under traffic; stale FIFO
-heads not dropped is caught by ``a_no_stale_applied``; a stale accumulator not dropped is not
-caught (the stale heads ahead of it are popped in the following cycles, so it is pushed and
-dropped at the head; it would only turn a new event of the same counter into a lost, counted
-one while the FIFO stays full of other functions' events, which no phase produces). The regs
+heads not dropped is caught by ``a_no_stale_applied``; a stale accumulator not dropped was
+not caught by those phases (the stale heads ahead of it are popped in the following cycles,
+so it is pushed and dropped at the head). The step "stale accumulator" (after the scrub
+under a flood) produces the case: the RX_DROP q pipeline's three sources (enqueue, flush
+and rxdma drops) are valid in every cycle with one key of another function each, so their
+FIFOs fill and stay full, the enqueue source then switches to function 0's last RX queue
+for 12 cycles, and function 0 is scrubbed with its event in that accumulator and other
+functions' events ahead of it in the FIFO, the enqueue source going on with function 0's
+key; no event after the request may be lost (``STATS_LOST`` as read before the request)
+and every counter is read exactly. With the stale accumulator not dropped (a copy) the new
+event finds it and is lost: caught on both configurations, seeds 1 to 3; the design passes
+seeds 1 to 3 on both (2 events lost before the request, none after). The regs
 unit tests (``dv/unit/regs``,
 ``regs_compact``, ``regs_decerr``) expect 0x400-0x7FF at the stats target.
 
@@ -424,8 +432,6 @@ Not done or not tested
 ----------------------
 
 - The PF cannot read another function's counters.
-- The discard of a stale accumulator while its FIFO stays full of other functions' events is
-  not exercised (planted fault not caught, above).
 - Dual-100G Server unit alone (``make synth-units SYN_CFG=dual SYN_UNITS=stats``, slow corner,
   before placement, ideal clocks), with the scrub's generation and fresh-flag logic: worst
   setup slack -217.7 ps after fanout buffering (-23.8 ps as synthesized). The 15 failing

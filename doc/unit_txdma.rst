@@ -511,9 +511,13 @@ read cut from a buffer that goes on not counted (caught by the check of the func
 level at an R beat), and every credit counted down, flushed jobs' included (caught by the
 checker's underflow assertion). A third, jobs sent to txoff not counted at all (the drain no
 longer waits for the function's frames in txoff), passes the unit test (which checks the
-level only at R beats and at the end) and the top-level flr, flr_rx, flr_random (seeds 1
-and 2), flr_stall and flr_hold on Compact: no test checks that a reset function's frames have
-left the port before its done.
+level only at R beats and at the end) and, on an earlier version, the top-level flr, flr_rx,
+flr_random (seeds 1 and 2), flr_stall and flr_hold on Compact. Every reset test now checks
+that no frame of the reset function's old incarnation ends on a TX wire after its done, and
+flr_txbuf resets a function whose frames wait in txoff with none of its reads in flight:
+with the fault planted on a copy (the sent job's count-up and the credit FIFO's busy bit
+tied to zero) it fails on Compact seeds 1 to 3 by that check (verification page, "Faults
+the tests did not catch").
 With the late-stale rule missing, ``flr_pair +payload`` on Compact failed: a frame of the
 timed-out function's held job left on the port after its reset, when its reads were answered.
 

@@ -507,6 +507,24 @@ flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR
                sends and receives on every port throughout; function 1's queues set up again
                with new rings, then the withheld reads are answered: nothing of them may reach
                the reused queues.
+flr_txbuf      functions 1 and 2 post 1,400-byte packets on port 0 (Dual 40 and 60, Compact 20
+               and 30), the reads answered in 100 to 300 cycles, so the reads outrun the line and
+               the port's reorder and transmit buffers fill with frames of both; after the
+               port's eighth frame the PF resets function 1: done within the bound of its own
+               work, timeout clear, at least one of its old frames leaving between the request
+               and done (else the case was not met), none ending on the wire after done plus
+               the port's margin (the check every reset test makes, below); function 1's queue
+               set up again with new packets, function 2 exact throughout, counters exact.
+flr_rxq        every write response of function 2 held for 65,536 + 8,000 cycles; functions 2
+               and 1 receive small frames on port 0 in turn (write slots plus 24 of each), so
+               frames of function 1 are selected and issued behind function 2's held writes;
+               once the writer has issued nothing for 1,000 cycles, with deliveries of both
+               due, the PF resets function 1: done within the bound of its own work after
+               max(R, L), timeout clear; the hold is lifted for later writes; function 1 set
+               up again with new frames, every frame of function 2 delivered exactly after the
+               hold, drop counters and every counter exact, RXB_FREE back to every cell. A
+               known failure on this design (receive DMA writer page, "Known limits:
+               function-level reset").
 rx_quota       three functions with different quotas and pool limits and no buffers: one takes
                its quota and the whole pool, the others still get their quota without a drop;
                RXB_FREE, per-function and per-queue drop and packet counters against the model
@@ -829,7 +847,21 @@ design that differs fails the named test and one of the two must change.
   which the test also checks. On Dual only this narrower B shows the fault of a reset
   waiting for another function's writes (flr_hold: about 9,700 cycles, B 4,332). Every
   function-level reset test checks it on every reset it measures (flr, flr_rx, flr_stall,
-  flr_timeout, flr_hold, flr_pair, flr_pf, flr_random).
+  flr_timeout, flr_hold, flr_pair, flr_pf, flr_random, flr_txbuf, flr_rxq).
+- Frames of a reset function after its done (function manager page, "Reset length bound":
+  the drain ends once the function's frames have left; transmit DMA reader page,
+  "Function-level reset": a job sent to txoff counts until its credit, which comes when
+  the frame's last beat leaves on the port): at every reset request the test keeps the TX
+  frames the model still expects or tolerates on the function's TX queues
+  (``ebt_flr_tx_watch``, a sink of every MAC TX monitor ahead of the scoreboard); none of
+  them may end on a TX wire later than the done bracket's upper cycle plus the port's
+  margin: its TX FIFO (16 entries, each a whole beat ending a frame) drained at the line
+  rate and its latency (9 port cycles, port page, "Latency"), in core cycles, with two to
+  three cycles of slack: 74 on Dual, 120 on Compact. A reset that ends by its time-out
+  sets no deadline. A frame equal to the head of a queue's prediction made after the
+  request is a new one.
+  Every reset of the tests built on ``ebt_test_isol`` gets the check (flr, flr_rx,
+  flr_stall, flr_timeout, flr_hold, flr_pair, flr_pf, flr_random, flr_txbuf, flr_rxq).
 - Counters of a reset function: at its done the counter model drops every count of the
   function and of its queues and predicts the new incarnation exactly, as the statistics
   page's scrub states (every event of the old incarnation was generated no later than the
@@ -1858,16 +1890,35 @@ no.  fault                        where                     test, result
                                                             seeds 1 to 5; Compact seed 2 does
                                                             not meet the race); the design
                                                             passes seeds 1 to 5 on both
-4    stats keeps a stale          ``ebt_stats_src``:        not done. Not equivalent: a stale
-     accumulator                  ``acc_stale`` (the        accumulator pushed into the FIFO
-                                  accumulator's generation  is still dropped at the FIFO's
-                                  differs from its          head (``head_stale``), but one
-                                  function's) dropped       kept while the FIFO is full makes
-                                                            the next event of another counter
-                                                            a lost event (``src_lost``)
-                                                            instead of loading it. The test
-                                                            needs a source FIFO held full
-                                                            across a function's scrub
+4    stats keeps a stale          ``ebt_stats_src``:        ``stats`` and ``stats_compact``,
+     accumulator                  ``acc_stale`` (the        new step "stale accumulator"
+                                  accumulator's generation  (statistics page, "Verification"):
+                                  differs from its          the RX_DROP q pipeline's three
+                                  function's) tied to       sources valid every cycle with one
+                                  ``1'b0``                  key each (FIFOs full), the enqueue
+                                                            source switched to function 0 and
+                                                            function 0 scrubbed with its event
+                                                            in that accumulator; caught on
+                                                            both configurations, seeds 1 to 3
+                                                            (Dual seed 1), by the check that no
+                                                            event after the request is lost
+                                                            (STATS_LOST 3, 2 before the
+                                                            request); the design passes seeds
+                                                            1 to 3 on both
+7    txdma's work count without   ``ebt_txdma_fbusy``: the  ``flr_txbuf`` (new) with the check
+     the jobs sent to txoff (the  sent job's count-up       of every reset test that no frame
+     drain no longer waits for    ``inc_v_s1[4+p]`` and     of the function's old incarnation
+     the function's frames in     the credit FIFO's         ends on a TX wire after done plus
+     txoff)                       ``busy`` bit both tied    the port's margin
+                                  to ``1'b0`` (two lines,   (``ebt_flr_tx_watch``): caught on
+                                  so the count neither      Compact seeds 1 to 3 (seed 1: done
+                                  rises at the meta nor     57 cycles after the last own read
+                                  falls at the credit)      response, an old 1,442-byte frame
+                                                            ending at cycle 2,221 against the
+                                                            deadline 2,059); the design passes
+                                                            seeds 1 to 3 (done 357 to 1,094
+                                                            cycles after it, 2 to 5 old frames
+                                                            leaving before done).
 ==== ============================ ========================= ==================================
 
 Fault 1 had survived the disable case because a disable is acknowledged only once every read
@@ -1875,3 +1926,15 @@ of the queue has returned, so late beats always land before the next enable's. A
 (sent by a function-level reset whose drain timed out) has no acknowledgement: the new case
 holds a scrubbed queue's reads in flight 700 to 800 cycles, enables the queue again at once
 and fills the new ring, so that the new enable's reads fill the same cache slots first.
+
+Fault 7 had survived because no reset test looked at the wire after done, and in the earlier
+tests a reset function's frames rarely waited in txoff behind others. flr_txbuf posts more
+than the line carries, rings function 1's doorbell first and resets it once two of its frames
+have left and none of its reads is in flight, so the drain has only its frames in txoff to
+wait for. On this version the same copy also fails the counter checks of flr_random
+(Compact seed 1), flr_hold and flr_pair (Compact seed 1: a TX error of the old incarnation
+counted in the new one) and passes flr and flr_random seed 2 (Compact). Fault 4 needs a
+source FIFO that stays full across the scrub: the step drives only the RX_DROP q pipeline's
+three sources, so each gets one slot in three, and switches one of them to the scrubbed
+function 12 cycles before the request, so that a pop has pushed its accumulator and loaded
+the scrubbed function's event while other functions' events still fill the FIFO ahead of it.

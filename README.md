@@ -274,7 +274,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    receive DMA pages): a frame of the reset function already handed to rxdma can wait for
    rxdma's in-order resources (selection FIFO and frame credits, retirement ring, write
    slots) while another function's held writes fill them, so its drain can run to the
-   time-out (not built, no test); a buffer of the reset function whose reads wait for
+   time-out (not built; flr_rxq, a known failure, places frames of the reset function
+   behind another function's writes held past the drain time-out: on this design its reset
+   ends by the time-out, FN_FLR.timeout set 65,570 to 65,616 cycles after the request on
+   Compact seeds 1 and 2, not yet run on Dual; the test stops there, so its checks after the hold
+   have not run on this design); a buffer of the reset function whose reads wait for
    reorder-ring space behind another function's held reads holds its drain (not tested). A
    payload write of the reset function that had already started when its queue was scrubbed
    still goes out, to the function's own old buffer under its own stream ID, and the drain
@@ -284,8 +288,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    reservations per port of headroom in its function's quota (receive buffer page,
    "Admission"). txsched's per-function transmit busy output is no longer used by fm (the
    drain takes txdma's per-function work count) and is waived in lint rather than removed.
-   A planted fault that stops counting the jobs sent to txoff in that work count was not
-   caught: no test checks that a reset function's frames have left the port before done.
+   Every reset test now checks that no frame of the reset function's old incarnation ends
+   on a TX wire after done plus the port's margin (74 cycles Dual, 120 Compact, from the
+   port page's FIFO depth and latency; a reset that ends by its time-out is not checked,
+   and done is taken from the polling read's return, up to about 50 cycles after the real
+   done, so a frame that is that much late is not seen); flr_txbuf catches the planted
+   fault that stops counting the jobs sent to txoff in that work count (Compact seeds 1 to
+   3; not yet run on Dual).
 4. Counters of a function reset under traffic are compared with the model at the end of
    every reset test (they restart from zero at done); after a drain time-out they are only
    printed, since late events of the old incarnation may still count.
@@ -293,8 +302,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    and is discarded (it is exercised only by flr_hold on Dual, 16 such drops; the stats unit
    test drives current-generation drops only); with one generation bit, a frame that waits
    in rxdma through two whole resets of its function would count in the newest incarnation
-   (no test reaches it). A stale accumulator kept while its source FIFO stays full (a lost
-   event of another counter) is not tested.
+   (no test reaches it). A stale accumulator kept while its source FIFO stays full is now
+   tested by the stats unit tests' "stale accumulator" step (a planted fault caught on both
+   configurations); the test sees the lost event through STATS_LOST read a few cycles
+   before the scrub request, so it relies on no event being lost between that read and the
+   request (the sources' keys do not change there).
 5. Compact receive rate: 320-byte frames at 25 Gb/s into 256-byte buffers lose about half
    (perf_rx_c1_s1_frames_5000 fails: 2,472 of 5,000 dropped). Each frame is two payload
    writes (256 and 64 bytes), and the requirements' 4 writes outstanding, answered 200
@@ -360,9 +372,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 15. Planted faults that the tests did not catch (probes on copies): txsched with the
     grant-time credit guard removed (the grantable mask holds it), without the count check
     at grant, with a one-cycle re-grant hold, and without the table's forward to its
-    availability port; cmpl with either one of its two reset discard points removed alone;
-    stats keeping a stale accumulator while its FIFO stays full. Now caught (verification
-    page, "Faults the tests did not catch"): dfetch without the stale marking of a disabled
+    availability port; cmpl with either one of its two reset discard points removed alone.
+    Now caught (verification page, "Faults the tests did not catch"): stats keeping a stale
+    accumulator while its FIFO stays full (stats unit tests, "stale accumulator" step),
+    txdma's work count without the jobs sent to txoff (flr_txbuf with the reset tests' TX
+    check), dfetch without the stale marking of a disabled
     queue's reads, rxdma without the eligibility clear on disable, stop or scrub (by the
     unit's bound checker), cmpl's interrupt meeting its line's flush, cmpl's lookup without
     live-bit masking, txdma freeing a context twice in one cycle (the race is met on 9 of
