@@ -1258,6 +1258,22 @@ relative queue equal to the function's count (``<=`` for ``<``). db_foreign (Dua
 fails at once: the window write through QSEL = count reached the next function's queue and
 read back DEAD0000 instead of zero.
 
+Reset tests' TX check, flr_txbuf and flr_rxq (this version, each run as
+``build/top/cfg<N>/sim +test=<test> +seed=<s>`` with the scapy recheck, as ``make test``
+runs it). Compact: flr_txbuf seeds 1 to 3 pass (function 1's done 357 to 1,094 cycles after
+its last own response, 2 to 5 of its old frames leaving between the request and done, none
+after); flr_rxq seeds 1 and 2 fail as listed (FN_FLR.timeout set, done 65,570 to 65,616
+cycles after the request, function 2's 4 writes still unanswered, function 1 with 23 to 26
+deliveries due and 42 to 49 cells in use at the request); with the TX check in place flr,
+flr_rx, flr_random (seeds 1, 2, 13, seed 1 ``+by_disable``, seed 3 ``+by_disable``, seed 2
+``+late``), flr_timeout, flr_stall (seeds 1 to 3), flr_hold, flr_pair (with and without
+``+payload``), flr_pf, rx_quota, rx_quota_edge, rx_limit_change, rx_filter, db_foreign and
+rx_isolation pass. Dual: none of these was run on this version (its testbench build did not end in time);
+the fault of row 7 was not planted on Dual. The stats unit tests with the stale-accumulator step pass
+seeds 1 to 3 on both configurations (``make build/unit/stats/result``,
+``build/unit/stats_compact/result``, then ``+seed=N``). Not run: the whole ``make test``,
+coverage and mutation runs.
+
 Seed sweep
 ----------
 
