@@ -63,7 +63,7 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   plus the function manager page's bound (45,000 cycles Dual, 4,000 Compact); the drain
   waits for the function's own transmit work only, and a job of a reset function queued
   behind another function's is flushed whole [flr, flr_rx, flr_random, flr_stall,
-  flr_timeout, flr_hold, flr_pair, flr_pf].
+  flr_timeout, flr_hold, flr_pair, flr_pf, flr_txbuf].
 - Software: a small C99 driver `sw/ebt_drv.c` over `sw/ebt_regs.h` (init, function and queue
   setup, TX post with checksum, VLAN and TSO offload requests, RX post and poll, interrupt
   vectors, mailboxes, function-level reset request, RSS key and table, MAC/VLAN filter
