@@ -19,6 +19,22 @@ the template but for the rewritten fields, IP length from the segment, IPv4 iden
 only, the inserted tag, and the reassembled payload equal to the send's. A send refused must
 show no frame; a send failed at segment k exactly its first k segments.
 
+Tunneled packets (VXLAN and GENEVE): the sends file also holds a "tun" record for every
+packet posted with a tunnel request (its first descriptor's 16 bytes, the packet as in host
+memory, the configuration's tunnel window and the SystemVerilog model's verdict). The
+captured frames of each record (found by the outer IP addresses and outer UDP ports, unique
+per record) are checked against dv/py/tun_ref.py, the transmit rules of the host interface
+page's section "Tunnel offload fields" in Python: its own verdict must agree with the model's
+(a dropped packet shows no frame); every layer of every frame is checked with scapy's
+checksum (outer IPv4 header, outer UDP over the outer pseudo-header and the whole datagram
+or zero when not requested over IPv4, inner IPv4 header, inner TCP/UDP over the inner
+pseudo-header), a layer not requested must be as software wrote it, and the frame must equal
+the one tun_ref builds byte for byte; for a tunneled large send each segment's outer and
+inner lengths, both identifications, sequence number, flags and checksums, the outer UDP
+source port unchanged, the tunnel header and options copied, and the reassembled inner
+payload equal to the send's. These frames are checked only this way (a layer not requested
+may carry the wrong checksum software wrote).
+
 Prints 'N passed, N failed' and exits non-zero on any failure or an empty capture.
 """
 import argparse
@@ -27,6 +43,8 @@ import sys
 from scapy.all import Ether, IP, IPv6, TCP, UDP, Dot1Q, Dot1AD, checksum, raw
 from scapy.layers.inet6 import in6_chksum
 from scapy.layers.inet import in4_chksum
+
+import tun_ref
 
 MIN_FRAME = 60
 
@@ -223,9 +241,128 @@ class Send:
         return errs
 
 
+def outer_key(frame):
+    """(outer IP addresses, first four L4 bytes) of an IPv4 or IPv6 frame, else None: the
+    key by which a tunneled packet's frames are found (the outer UDP ports are unique per
+    tunnel record, and the source port is never rewritten)."""
+    if len(frame) < 14:
+        return None
+    l3, etype = l3_offset(frame)
+    if etype == 0x0800 and len(frame) >= l3 + 20:
+        l4 = l3 + 4 * (frame[l3] & 0x0F)
+        return (frame[l3 + 12:l3 + 20], frame[l4:l4 + 4]) if len(frame) >= l4 + 4 else None
+    if etype == 0x86DD and len(frame) >= l3 + 40:
+        nh, off = frame[l3 + 6], l3 + 40
+        for _ in range(4):
+            if nh not in (0, 43, 44, 60) or len(frame) < off + 8:
+                break
+            nh, off = frame[off], off + (8 if nh == 44 else 8 * (frame[off + 1] + 1))
+        return (frame[l3 + 8:l3 + 40], frame[off:off + 4]) if len(frame) >= off + 4 else None
+    return None
+
+
+def layer_errors(fr, ds, win, segment):
+    """Every layer's checksum of a tunneled frame as captured, checked with scapy's
+    checksum: the requested ones (a large send: all but an outer UDP checksum not asked)
+    must verify, an outer UDP checksum not asked over IPv4 must be zero."""
+    errs = []
+    p = tun_ref.Parse(fr, ds.tun, win, segment=segment)
+    if p.err:
+        return [f"captured frame does not parse as the tunnel: {p.err}"]
+    ipcs = ds.ipcs or (ds.tso and not p.ov6)
+    iipcs = ds.iipcs or (ds.tso and not p.iv6)
+    il4cs = ds.il4cs or ds.tso
+    if ipcs and not tun_ref.ip_ok(fr, p.ol3):
+        errs.append("outer IPv4 header checksum wrong")
+    if iipcs and not tun_ref.ip_ok(fr, p.il3):
+        errs.append("inner IPv4 header checksum wrong")
+    if il4cs and p.in_err is None:
+        udp = not p.il4_tcp
+        if not tun_ref.l4_ok(fr, p.il3, p.iv6, p.il4, p.oend, udp):
+            errs.append(f"inner {'UDP' if udp else 'TCP'} checksum wrong")
+        if udp and tun_ref.g16(fr, p.il4 + 6) == 0:
+            errs.append("inner UDP checksum sent as 0000")
+    elif il4cs:
+        errs.append(f"inner L4 not checkable: {p.in_err}")
+    uc = tun_ref.g16(fr, p.ol4 + 6)
+    if ds.l4cs:
+        if not tun_ref.l4_ok(fr, p.ol3, p.ov6, p.ol4, p.oend, True):
+            errs.append("outer UDP checksum wrong")
+        if uc == 0:
+            errs.append("outer UDP checksum sent as 0000")
+    elif not p.ov6 and uc != 0 and ds.any_req():
+        errs.append(f"outer UDP checksum {uc:04x} not asked, not zero")
+    return errs
+
+
+def first_diff(a, b):
+    n = min(len(a), len(b))
+    for i in range(n):
+        if a[i] != b[i]:
+            return i
+    return n if len(a) != len(b) else -1
+
+
+class TunRecord:
+    """One tunneled packet of the sends file and the frames seen of it."""
+
+    def __init__(self, fields):
+        self.id, self.port, self.queue, self.win = (int(x) for x in fields[1:5])
+        self.model = fields[5]
+        self.desc = tun_ref.Desc(bytes.fromhex(fields[6]))
+        self.pkt = bytes.fromhex(fields[7])
+        self.frames = []
+        ds = self.desc
+        if ds.tso and ds.tun != 3:
+            self.status, self.why = tun_ref.tso_status(self.pkt, ds, self.win)
+            self.want = tun_ref.tso_segments(self.pkt, ds, self.win) if self.status == 0 else []
+        else:
+            self.status, self.why = tun_ref.packet_status(self.pkt, ds, self.win)
+            self.want = [tun_ref.packet_frame(self.pkt, ds, self.win)] if self.status == 0 else []
+        self.sent = (tun_ref.insert_vlan(self.pkt, ds.tci) if ds.vlan else self.pkt)
+        self.key = outer_key(self.sent)
+
+    def check(self):
+        errs = []
+        ds = self.desc
+        if (self.status == 0) != (self.model == "all"):
+            errs.append(f"Python verdict {self.status} ({self.why}) disagrees with the "
+                        f"model's '{self.model}'")
+        if len(self.frames) != len(self.want):
+            errs.append(f"{len(self.frames)} frames on the wire, expected {len(self.want)}")
+        tmpl = self.want[0] if self.want else b""
+        p = tun_ref.Parse(tmpl, ds.tun, self.win, segment=True) if self.want else None
+        for k, (fr, want) in enumerate(zip(self.frames, self.want)):
+            pre = f"frame {k}: " if len(self.want) > 1 else ""
+            errs += [pre + e for e in layer_errors(fr, ds, self.win, bool(ds.tso))]
+            if ds.tso and p is not None and p.err is None:
+                if fr[p.ol4:p.ol4 + 2] != tmpl[p.ol4:p.ol4 + 2]:
+                    errs.append(pre + "outer UDP source port changed")
+                t = p.il4
+                if len(fr) > t + 14:
+                    seq = int.from_bytes(fr[t + 4:t + 8], "big")
+                    if seq != int.from_bytes(want[t + 4:t + 8], "big"):
+                        errs.append(pre + f"inner sequence number {seq:08x}")
+                    if fr[t + 13] != want[t + 13]:
+                        errs.append(pre + f"inner TCP flags {fr[t + 13]:02x}, expected "
+                                    f"{want[t + 13]:02x}")
+            i = first_diff(fr, want)
+            if i >= 0:
+                errs.append(pre + f"differs from the expected frame from byte {i} "
+                            f"(lengths {len(fr)} and {len(want)})")
+        if ds.tso and self.status == 0 and len(self.frames) == len(self.want):
+            h = ds.hlen + (4 if ds.vlan else 0)
+            data = b"".join(fr[h:] for fr in self.frames)
+            if data != self.pkt[ds.hlen:]:
+                errs.append("reassembled inner payload differs from the send's")
+        return errs
+
+
 def read_sends(path):
-    """Sends of the sends file, by flow key, with later 'expect' lines applied."""
+    """Sends of the sends file, by flow key, with later 'expect' lines applied; tunnel
+    records by outer key."""
     sends, by_id = {}, {}
+    tuns = {}
     with open(path, encoding="ascii") as f:
         for line in f:
             fields = line.split()
@@ -239,11 +376,19 @@ def read_sends(path):
                 if s.key in sends:
                     sys.exit(f"sends file: sends {sends[s.key].id} and {s.id} share a flow")
                 sends[s.key] = s
+            elif fields[0] == "tun":
+                t = TunRecord(fields)
+                key = (t.key, t.port) if t.key is not None else ("id", t.id)
+                if t.key is None and t.status == 0:
+                    sys.exit(f"sends file: tunnel record {t.id} is sent but has no outer key")
+                if key in tuns:
+                    sys.exit(f"sends file: tunnel record {t.id} shares its outer key")
+                tuns[key] = t
             elif fields[0] == "expect":
                 by_id[int(fields[1])].expect = fields[2]
             else:
                 sys.exit(f"sends file: unknown line '{line.strip()}'")
-    return sends, by_id
+    return sends, by_id, tuns
 
 
 def main():
@@ -255,7 +400,7 @@ def main():
                     "read error the test planted after posting it shows every segment")
     ap.add_argument("-v", "--verbose", action="store_true")
     args = ap.parse_args()
-    sends, by_id = read_sends(args.sends) if args.sends else ({}, {})
+    sends, by_id, tuns = read_sends(args.sends) if args.sends else ({}, {}, {})
     if args.model:
         for s in by_id.values():
             if s.expect.startswith("prefix:"):
@@ -268,6 +413,16 @@ def main():
                 continue
             port, hx = line.split()
             frame = bytes.fromhex(hx)
+            ok = outer_key(frame)
+            if ok is not None and (ok, int(port)) in tuns:
+                tuns[(ok, int(port))].frames.append(frame)
+                continue
+            # A frame of a record without an outer key (dropped by rule) is found by content.
+            lone = [t for t in tuns.values() if t.key is None and t.port == int(port)
+                    and frame[:len(t.sent)] == t.sent]
+            if lone:
+                lone[0].frames.append(frame)
+                continue
             errs = check_frame(frame)
             h = headers(frame)
             if h is not None and (h[3], int(port)) in sends:
@@ -294,7 +449,21 @@ def main():
                     print(f"send {s.id}: {len(s.segs)} segments ok ({s.expect})")
         print(f"large sends: {s_ok} passed, {s_bad} failed")
         failed += s_bad
-    if failed or passed + len(by_id) == 0:
+    if tuns:
+        t_ok = t_bad = 0
+        for t in sorted(tuns.values(), key=lambda x: x.id):
+            errs = t.check()
+            if errs:
+                t_bad += 1
+                print(f"tunnel packet {t.id} (queue {t.queue}, {len(t.frames)} frames): "
+                      + "; ".join(errs[:6]))
+            else:
+                t_ok += 1
+                if args.verbose:
+                    print(f"tunnel packet {t.id}: {len(t.frames)} frames ok")
+        print(f"tunneled packets: {t_ok} passed, {t_bad} failed")
+        failed += t_bad
+    if failed or passed + len(by_id) + len(tuns) == 0:
         sys.exit(1)
 
 
