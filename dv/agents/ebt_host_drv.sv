@@ -400,7 +400,9 @@ class ebt_host_drv extends ebt_axi_listener;
     e.rel_q = qs.rel;
     sb.add_tx(e);
     if (cov != null) cov.sample_tx_req(d0, nbuf);
-    if (d0.tso && sends_fd != 0) begin
+    // A tunneled packet: its own record, which the recheck decodes from the descriptor.
+    if (e.tun != null) ebt_tun_hdr::record(sends_fd, e, qs.abs_q, cfg, d0, pkt);
+    if (d0.tso && e.tun == null && sends_fd != 0) begin
       last_send_id = n_sends++;
       $fwrite(sends_fd, "send %0d %0d %0d %0d %0d %0d %04h %s ", last_send_id, e.port, qs.abs_q,
               d0.mss, d0.hdr_len, d0.vlan_ins, d0.vlan_tci,

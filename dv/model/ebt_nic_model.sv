@@ -9,6 +9,9 @@
 //           RX completion fields (flags, L3/L4 types, VLAN, Toeplitz hash and hash type,
 //           length, buffer count), or its drop; an oversize frame is predicted
 //           cut to the receive buffer's reservation of a maximum frame (1,536 bytes).
+//           A TX packet whose first descriptor carries a tunnel type (VXLAN, GENEVE) is
+//           predicted by predict_tun (ebt_tun_hdr, ebt_tx_seg: both checksum layers and
+//           tunneled segmentation).
 class ebt_nic_model;
   ebt_tb_cfg cfg;
   ebt_fn_state fn[];
@@ -159,6 +162,7 @@ class ebt_nic_model;
                                     input ebt_pkg::ebt_tx_desc_t d0, int ndesc, int first_idx);
     ebt_tx_expect e = new();
     ebt_pkt_info  p;
+    if (ebt_tun_hdr::is_tun(128'(d0))) return predict_tun(f, abs_q, pkt, d0, ndesc, first_idx);
     e.abs_q      = abs_q;
     e.func       = f;
     e.port       = txq[abs_q].port;
@@ -196,6 +200,55 @@ class ebt_nic_model;
       if (d0.l4_csum)
         put_l4_csum(fr.data, p.l3_off + sh, p.l3_type == 2, p.l4_off + sh, p.l4_len,
                     p.l4_type == 2);
+      pad(fr.data);
+      e.frames.push_back(fr);
+    end
+    return e;
+  endfunction
+
+  // A tunneled packet (host interface page, "Tunnel offload fields"): a large send checked
+  // and cut by ebt_tx_seg (status TSO_BAD when refused, then the source check of the outer
+  // header); a packet: too long, malformed (ebt_tun_hdr), source denied on the outer
+  // source MAC and VLAN as for a plain packet, then the tag inserted and the four
+  // checksums as requested; with no checksum request the frame is sent as written.
+  local function ebt_tx_expect predict_tun(int f, int abs_q, const ref byte unsigned pkt[$],
+                                           input ebt_pkg::ebt_tx_desc_t d0, int ndesc,
+                                           int first_idx);
+    ebt_tx_expect e = new();
+    ebt_pkt_info  p;
+    ebt_tun_hdr   t;
+    int           win;
+    t            = ebt_tun_hdr::decode(128'(d0));
+    win          = ebt_tun_hdr::window(cfg);
+    e.abs_q      = abs_q;
+    e.func       = f;
+    e.port       = txq[abs_q].port;
+    e.desc_idx   = first_idx & 16'hFFFF;
+    e.desc_count = ndesc;
+    e.host_len   = pkt.size();
+    e.tso        = t.tso;
+    e.hdr_len    = t.hlen;
+    e.mss        = t.mss;
+    e.tun        = t;
+    p            = ebt_pkt_info::parse(pkt);
+    if (t.tso && t.tun != 3) begin
+      e.status = ebt_tx_seg::check_tun(pkt, t, cfg);
+      if (e.status == ebt_pkg::TXS_OK && !fn[f].sav.allowed(pkt, p, d0))
+        e.status = ebt_pkg::TXS_SRC_DENIED;
+      if (e.status == ebt_pkg::TXS_OK) ebt_tx_seg::segments_tun(e, pkt, t);
+      tx_cnt.account(abs_q, pkt.size(), 1, t.hlen, e.frames.size(), e.status);
+      return e;
+    end
+    begin
+      ebt_frame fr = new(e.port);
+      fr.data = pkt;
+      if (t.vlan_ins) insert_vlan(fr.data, t.tci);
+      e.status = t.packet_status(fr.data, win, int'(cfg.max_frame));
+      if (e.status == ebt_pkg::TXS_OK && !fn[f].sav.allowed(pkt, p, d0))
+        e.status = ebt_pkg::TXS_SRC_DENIED;
+      tx_cnt.account(abs_q, pkt.size(), 0, 0, 0, e.status);
+      if (e.status != ebt_pkg::TXS_OK) return e;
+      t.put_csums(fr.data);
       pad(fr.data);
       e.frames.push_back(fr);
     end

@@ -210,6 +210,8 @@ class ebt_scoreboard extends ebt_frame_sink;
       cov.sample_tx_status(e.status);
       cov.sample_spread(0, e.func, e.rel_q);
     end
+    if (e.tun != null && ebt_cov_tun::inst != null && int'(c.status) == e.status)
+      ebt_cov_tun::inst.sample(e);
   endfunction
 
   // RX completion with the bytes read back from the buffers it names.

@@ -471,13 +471,15 @@ def build_tun():
                               f"_{'udp' if iudp else 'tcp'}_t{otags}{itag}_g{4 * ow}_p{n}"
                               f"_r{r[0]}{r[1]}{r[2]}{r[3]}_v{vlan}_bad{lay or '-'}")
                         add(nm, d, ds)
-    # Each single request alone on VXLAN and GENEVE over IPv4 with inner IPv4 UDP, every
-    # layer corrupted; the outer UDP checksum zero when not requested.
+    # Every combination of the four requests (each alone, all, none) on VXLAN and GENEVE
+    # over IPv4 with inner IPv4 UDP and TCP, every layer corrupted; the outer UDP checksum
+    # zero when not requested.
     for tun in (1, 2):
-        for r in ((1, 0, 0, 0), (0, 1, 0, 0), (0, 0, 1, 0), (0, 0, 0, 1), (0, 0, 0, 0)):
-            d = tun_frame(rng, tun, 0, 0, 1, 1, 0, 2 if tun == 2 else 0, 99, next_port())
+        for r in reqs_all:
+            iudp = (r[0] + r[2]) % 2
+            d = tun_frame(rng, tun, 0, 0, iudp, 1, 0, 2 if tun == 2 else 0, 99, next_port())
             corrupt(d, tun_ref.Parse(bytes(d), tun, 512), "ouil")
-            add(f"tun_{names[tun]}_alone_r{r[0]}{r[1]}{r[2]}{r[3]}", d,
+            add(f"tun_{names[tun]}_req_r{r[0]}{r[1]}{r[2]}{r[3]}_{'udp' if iudp else 'tcp'}", d,
                 tun_ref.encode_desc(tun, *r))
     # No request with outer IPv6 and a tag inserted: sent as written.
     d = tun_frame(rng, 1, 1, 0, 0, 0, 0, 0, 40, next_port())

@@ -340,7 +340,7 @@ def tso_status(pkt, ds, win, max_frame=MAX_FRAME):
     """(status, reason) of a tunneled large send."""
     h, vl = ds.hlen, (4 if ds.vlan else 0)
     if ds.tun == 3:
-        return MALFORMED, "tunnel type 3 is reserved"
+        return packet_status(pkt, ds, win, max_frame)
     if ds.mss < MIN_MSS:
         return TSO_BAD, "MSS below 64"
     if h < MIN_HDR_TUN:

@@ -80,6 +80,7 @@ package ebt_tb_pkg;
   typedef class ebt_cov;
   typedef class ebt_nic_model;
   typedef class ebt_tx_seg;
+  typedef class ebt_tx_expect;
   typedef class ebt_scoreboard;
   typedef class ebt_order_mon;
   typedef class ebt_host_drv;
@@ -106,12 +107,14 @@ package ebt_tb_pkg;
   `include "ebt_fn_state.sv"
   `include "ebt_q_state.sv"
   `include "ebt_filt_entry.sv"
+  `include "ebt_tun_hdr.sv"
   `include "ebt_tx_expect.sv"
   `include "ebt_tx_count.sv"
   `include "ebt_txs_model.sv"
   `include "ebt_cnt_model.sv"
   `include "ebt_rx_expect.sv"
   `include "ebt_cov.sv"
+  `include "ebt_cov_tun.sv"
   `include "ebt_nic_model.sv"
   `include "ebt_tx_seg.sv"
   `include "ebt_pkt_build.sv"
@@ -186,5 +189,10 @@ package ebt_tb_pkg;
   `include "ebt_test_rss_commit.sv"
   `include "ebt_test_q_status.sv"
   `include "ebt_test_rx_nobuf.sv"
+  `include "ebt_tun_case.sv"
+  `include "ebt_tun_test.sv"
+  `include "ebt_test_tun_tx_csum.sv"
+  `include "ebt_test_tun_malformed.sv"
+  `include "ebt_test_tun_tso.sv"
   `include "ebt_test_select.sv"
 endpackage

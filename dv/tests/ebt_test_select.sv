@@ -231,6 +231,21 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "tun_tx_csum": begin
+      ebt_test_tun_tx_csum t;
+      t = new(env);
+      return t;
+    end
+    "tun_malformed": begin
+      ebt_test_tun_malformed t;
+      t = new(env);
+      return t;
+    end
+    "tun_tso": begin
+      ebt_test_tun_tso t;
+      t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction
