@@ -241,92 +241,123 @@ Tunnel offload (specification, not yet built)
 The tests, model parts and cover points that the VXLAN and GENEVE feature needs (host
 interface page, section "Tunnel offload fields (specification, not yet built)", and the
 sections of the same name on the pages of the transmit offload pipeline, receive parser,
-receive classifier and checksum engine). None of them exists yet: every name below is the
-name to give it, and each test runs on both configurations unless noted. Expected values
-come from the reference model and, for transmitted frames, from the Python recheck, both
-written from those sections.
+receive classifier and checksum engine). Expected values come from the reference model and,
+for transmitted frames, from the Python recheck, both written from those sections. The
+transmit side exists now: the model's tunnel parse, both checksum layers and tunneled
+segmentation, the transmit corpus, the recheck, the tests tun_tx_csum, tun_malformed and
+tun_tso on both configurations and their cover points. The transmit RTL is not built on this
+revision, so the three tests fail and stand in the known failures with that reason; the
+receive side and inner hashing (the rows marked planned) do not exist yet.
 
 Frame corpus and recheck (``dv/py``)
-  ``gen_corpus.py`` gains the tunneled frames ``tun_vxlan_*`` and ``tun_geneve_*``: outer
-  IPv4 (IHL 5 and 15) and IPv6 (0, 1 and 4 extension headers), 0 to 2 outer tags, inner
-  IPv4 and IPv6 with 0 or 1 inner tag, TCP and UDP, GENEVE options of 0, 4, 60, 112 and 252
-  bytes (the last only where the configuration's window holds it), odd payloads, inner and
-  outer UDP sums of FFFF; then each frame with exactly one layer corrupted (outer IPv4
-  header, outer UDP, inner IPv4 header, inner L4), outer UDP checksum zero over IPv4 and
-  IPv6, inner fragments, inner bad lengths, and near misses that must stay plain (wrong
-  port, I flag clear, GENEVE version 1, Protocol Type 0800, outer fragment). For every
-  frame it writes the completion fields of both layouts. ``recheck_tx.py`` recognises a
-  tunneled frame by the test's capture record (tunnel type and requests) and checks every
-  layer of every captured frame: outer IPv4 header checksum, outer UDP checksum over the
-  whole datagram (or zero when not requested over IPv4), inner IPv4 header checksum, inner
-  L4 checksum, and for each segment of a tunneled large send the lengths, both
+  Built for transmit: ``tun_ref.py`` holds the transmit rules in Python (descriptor decode,
+  the parse with the first rule broken, the status of a packet and of a large send, the
+  frame of a packet and every segment of a send, each checksum with scapy's Internet
+  checksum). ``gen_corpus.py`` writes, besides the receive corpus, the transmit corpus
+  ``dv/tests/cases/tun_tx_corpus.txt`` (139 cases, each with its first descriptor and the
+  status it must complete with on each configuration, computed by ``tun_ref.py``): VXLAN
+  and GENEVE over outer IPv4 (IHL 5 and 15) and IPv6 (0, 2 and 4 extension headers), 0 to 2
+  outer tags, inner IPv4 and IPv6 with 0 or 1 inner tag, TCP and UDP, GENEVE options of 0,
+  4, 60, 112 and 252 bytes (the largest past the Compact window), odd payloads, every
+  combination of the four checksum requests on each tunnel type, with the checksum fields
+  of chosen layers corrupted, a tag inserted, no request; inner and outer UDP results of
+  0000; the longest packet and one too long; malformed requests (VXLAN I flag clear,
+  GENEVE version 1 and Protocol Type 0800, the other tunnel type, tunnel type 3, headers
+  past the window, outer TCP, an outer fragment, three outer tags after insertion, outer
+  UDP and inner IP lengths that disagree, IPv4 checksums asked over IPv6, an inner IPv6
+  extension header with the inner L4 request, inner requests over outer IPv6 without the
+  outer UDP checksum); and large-send templates (64 KB at MSS 1,410, final segments of 1 to
+  3 bytes, odd MSS and lengths, outer checksum on and off, outer IPv6 with an extension
+  header, GENEVE options, VLAN insertion, inner IPv6, tags) with refused ones. The
+  testbench writes a record of every tunneled packet it posts to the sends file;
+  ``recheck_tx.py`` finds each record's frames on the capture by outer addresses and UDP
+  ports, requires its own verdict to agree with the model's, checks every layer of every
+  frame (outer IPv4 header checksum, outer UDP checksum over the whole datagram or zero when
+  not requested over IPv4, inner IPv4 header checksum, inner L4 checksum, 0000 never sent
+  for a computed UDP checksum), and compares each frame byte for byte with the one
+  ``tun_ref.py`` builds: for each segment of a large send its lengths, both
   identifications, sequence number, flags, the unchanged outer UDP source port, tunnel
-  header and options, and the reassembled inner payload.
+  header and options, and the reassembled inner payload. Planned: the tunneled frames of
+  the receive corpus (``tun_vxlan_*``, ``tun_geneve_*`` with the completion fields of both
+  layouts, near misses that must stay plain).
 
 Reference model (``dv/model``)
-  A tunnel header parser (``ebt_tun_hdr.sv``, one class) used by the TX and RX predictions;
-  both checksum layers in the model's checksum (``ebt_csum.sv``); tunneled segmentation in
-  ``ebt_tx_seg.sv`` (every segment built from scratch at both layers, so the incremental
-  updates are checked against full recomputation); the layer and type selection of the
-  hash and the inner hash types in ``ebt_toeplitz.sv`` and the RX prediction; the planned
-  registers (TUN_PORT, RSS_TYPES, RX_TUN_CTRL) in the function and port state.
+  Built for transmit: ``ebt_tun_hdr.sv`` (one class: the descriptor's tunnel layout, the
+  header parse of a frame as sent with the first rule broken, the status of a tunneled
+  packet and its four checksums in the finalize order), ``ebt_tx_seg.sv`` (the tunneled
+  large send's checks and every segment built from the template at both layers, every
+  checksum computed in full, so the incremental updates are checked against full
+  recomputation), the tunnel branch of the TX prediction in ``ebt_nic_model.sv``. Planned:
+  the receive prediction, the layer and type selection of the hash and the inner hash types
+  in ``ebt_toeplitz.sv``, the planned registers (TUN_PORT, RSS_TYPES, RX_TUN_CTRL) in the
+  function and port state.
 
 ======================================== ========================================== ================
-feature                                  check                                      test (planned)
+feature                                  check                                      test
 ======================================== ========================================== ================
 tunneled checksum offload: VXLAN and     frames equal the model; Python recheck of  tun_tx_csum
-GENEVE, outer IPv4/IPv6, inner           every layer; every combination of the four
-IPv4/IPv6, TCP/UDP, tags outside and     requests; UDP 0000 sent as FFFF at both
-inside, GENEVE options; each of the four layers; outer UDP zero when not requested
-requests on and off
-tunnel MALFORMED (status 2) and the      completion status, no frame; a foreign     tun_tx_drops
-source check on the outer header         inner MAC passes, a foreign outer MAC or
-                                         outer VLAN is denied (status 4)
+GENEVE, outer IPv4/IPv6, inner           every layer; every combination of the four (known failure:
+IPv4/IPv6, TCP/UDP, tags outside and     requests; UDP 0000 sent as FFFF at both    not built)
+inside, GENEVE options; each of the four layers; outer UDP zero when not
+requests on and off                      requested; model status equal to the
+                                         corpus'
+tunnel MALFORMED (status 2) and too      completion status, no frame, the queue     tun_malformed
+long (status 3)                          goes on; model status equal to the         (known failure:
+                                         corpus'                                    not built)
+the source check on the outer header     a foreign inner MAC passes, a foreign      not yet
+                                         outer MAC or outer VLAN is denied (status
+                                         4)
 tunneled large sends: 64 KB at MSS       model; Python recheck of every segment at  tun_tso
-1,410, short final segments of 1 to 3    every layer; outer UDP source port
-bytes, odd payloads and odd MSS, outer   unchanged; TSO_BAD (status 5) cases with
+1,410, short final segments of 1 to 3    every layer; outer UDP source port         (known failure:
+bytes, odd payloads and odd MSS, outer   unchanged; TSO_BAD (status 5) cases with   not built)
 checksum on and off, outer IPv6, GENEVE  nothing sent
 options, VLAN insertion
 random tunneled sends mixed with plain   as above, under back-pressure and read     tun_tso_rand
-packets and sends                        errors
+packets and sends                        errors                                     (planned)
 receive checks with each layer corrupted completion fields in both layouts (a       tun_rx_basic
-                                         multicast tunneled frame to two functions,
+                                         multicast tunneled frame to two functions, (planned)
                                          one with RX_TUN_CTRL set, one without),
                                          VNI, inner types, hash type; plain near
                                          misses
 TUN_PORT per port: reset values, other   recognition follows the register on each   tun_rx_ports
-ports, 0 disables, change between frames port; TUN_PORT[1] reads zero on Compact
+ports, 0 disables, change between frames port; TUN_PORT[1] reads zero on Compact    (planned)
 RSS_TYPES: every enable alone, inner on  queue, hash and hash type against the      tun_rss_types
-and off                                  model
+and off                                  model                                      (planned)
 inner RSS spreading over 64 queues on    tunneled frames of many inner flows        tun_rss
-Dual (8 on Compact)                      between two tunnel endpoints reach every
+Dual (8 on Compact)                      between two tunnel endpoints reach every   (planned)
                                          queue, each the model's; with inner off
                                          they follow the outer tuple
 function-level reset scrubs RSS_TYPES    reset values read back; the function's     tun_flr
-and RX_TUN_CTRL; TUN_PORT survives       tunneled frames complete in the plain
+and RX_TUN_CTRL; TUN_PORT survives       tunneled frames complete in the plain      (planned)
                                          layout after it
 tunneled 1,518-byte frames >= 98% of 100 measured, asserted                         perf_tun_tx
-Gb/s on both ports (Dual)
-tunneled 64 KB send at MSS 1,410: first  measured, asserted                         perf_tun_tso
-beat within 1,200 cycles of the
-doorbell, the rest at line rate (Dual)
+Gb/s on both ports (Dual)                                                           (planned)
+tunneled 64 KB send at MSS 1,410: first  measured, asserted on Dual, printed on     tun_tso
+beat within 1,200 cycles of the          Compact (as perf_tso measures)             (known failure:
+doorbell, the rest at line rate                                                     not built)
 tunneled 128-byte frames at line rate on drops counted, asserted                    perf_tun_rx
-both ports, no drop in 100,000, inner
+both ports, no drop in 100,000, inner                                               (planned)
 RSS over 64 queues (Dual)
 ======================================== ========================================== ================
 
 Cover points (``dv/model/ebt_cov_tun.sv``, sampled by the scoreboard)
-  - ``cg_tun_pkt``: direction x tunnel type (VXLAN, GENEVE) x outer L3 (IPv4, IPv6) x inner
-    L3 (IPv4, IPv6, none) x inner L4 (TCP, UDP, none); outer tags 0/1/2 and inner tag 0/1
-    (each crossed with the tunnel type); GENEVE option length (0, 4-60, 64-124, 128-252).
-  - ``cg_tun_rx_csum``: tunnel type crossed with the result of each layer, one cross per
-    layer: outer IPv4 header (good, bad, outer IPv6), outer UDP (good, bad, zero), inner
-    IPv4 header (good, bad, inner IPv6), inner L4 (good, bad, not checked); and the inner
-    fragment and inner bad length flags.
-  - ``cg_tun_tx_req``: tunnel type x the four checksum requests (16 combinations) x large
-    send; outer UDP result 0000 sent as FFFF and inner UDP result 0000 sent as FFFF.
-  - ``cg_tun_seg``: segment position (first, middle, last, only) x outer L3 x outer UDP
-    checksum requested; short final segment (1-3 bytes); odd segment length.
-  - ``cg_tun_hash``: hash type 0 to 14 reported x tunneled or plain x RSS_TYPES [8].
-  - ``cg_tun_status``: tunneled TX completion status (OK, malformed, source denied, TSO
-    header inconsistent) x tunnel type.
+  Built for transmit (created by the three tunnel tests only, so its bins enter the coverage
+  merge with their runs, which are left out while they are known failures); sampled when a
+  tunneled packet's completion matches the model's:
+
+  - ``cg_tun_pkt``: tunnel type (VXLAN, GENEVE) x outer L3 (IPv4, IPv6) x inner L3/L4 pair
+    (IPv4 or IPv6, TCP or UDP); outer tags 0/1/2 as sent and inner tag 0/1, each crossed
+    with the tunnel type; GENEVE option length (0, 4-60, 64-124, 128-252).
+  - ``cg_tun_tx_req``: tunnel type x the four checksum requests (16 combinations); tunnel
+    type x large send; outer UDP result 0000 sent as FFFF and inner UDP result 0000 sent as
+    FFFF.
+  - ``cg_tun_seg``: segment position (first, middle, last) x outer L3, and x outer UDP
+    checksum requested; final segment of 1, 2 and 3 bytes; odd segment length.
+  - ``cg_tun_status``: tunneled TX completion status (OK, malformed, too long, TSO header
+    inconsistent) x tunnel type; source denied when the source-check test exists.
+
+  Planned: direction and the receive side of ``cg_tun_pkt``, ``cg_tun_rx_csum`` (tunnel type
+  crossed with the result of each layer: outer IPv4 header good, bad, outer IPv6; outer UDP
+  good, bad, zero; inner IPv4 header good, bad, inner IPv6; inner L4 good, bad, not checked;
+  the inner fragment and inner bad length flags), ``cg_tun_hash`` (hash type 0 to 14
+  reported x tunneled or plain x RSS_TYPES [8]).

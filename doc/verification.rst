@@ -97,6 +97,7 @@ dv/sva/ebt_axis_chk.sv          MAC streams: payload stable until tready (TX), t
 dv/sva/ebt_order_mon.sv         ordering monitor by address (below)
 dv/py/gen_corpus.py             scapy frame corpus generator (fixed seed)
 dv/py/recheck_tx.py             scapy recheck of every captured TX frame
+dv/py/tun_ref.py                tunnel transmit rules in Python, for the tunnel corpus and recheck
 dv/py/cov_report.py             code coverage per unit and in total (lines, branches, exclusions)
                                 and the covergroup bins, from Verilator coverage databases
 dv/cov_exclusions.txt           code coverage exclusions, each with its reason
@@ -104,7 +105,8 @@ dv/formal/                      formal properties, harnesses and SymbiYosys runs
 ``dv/tests/*.sv``               one test per file; ``ebt_test_select.sv`` maps names to tests
 dv/tests/tests.txt              the list of runs (test, configuration, seed, plusargs) for CI
 dv/tests/run_test.sh            build once per configuration, run one test, recheck its capture
-dv/tests/cases/                 generated corpus ``rx_corpus.txt`` (committed with its generator)
+dv/tests/cases/                 generated corpora ``rx_corpus.txt`` and ``tun_tx_corpus.txt``
+                                (committed with their generator)
 =============================== ====================================================================
 
 Timing convention: every agent drives on the falling edge of its clock and samples 10 ps
@@ -735,6 +737,38 @@ version; every failure below is listed as a known failure):
 - Unchanged by the shared code: perf_rx (Dual, 0 drops and no FIFO drop in 100,000; Compact
   known failure, 2,472 of 5,000 dropped, all at admission; Compact 336-byte frames pass) and
   perf_tx (Dual 100.00% on both ports, Compact 100.00%) give the results they gave before.
+
+Tunnel transmit (VXLAN and GENEVE; the transmit RTL is not built on this revision): the
+model's tunnel branch (``ebt_tun_hdr``: the descriptor's tunnel layout, the parse of a frame as
+sent with the first rule it breaks, the status and the four checksums of a packet;
+``ebt_tx_seg``: a tunneled large send's checks and every segment built from the template at
+both layers with every checksum computed in full), the transmit corpus
+``dv/tests/cases/tun_tx_corpus.txt`` with the statuses ``dv/py/tun_ref.py`` computes for each
+configuration, the recheck of every tunneled frame at every layer against ``tun_ref.py``, the
+cover points ``ebt_cov_tun`` and the tests tun_tx_csum, tun_malformed and tun_tso on both
+configurations (test plan, "Tunnel offload") exist. The three tests are known failures ("tunnel transmit not built on this revision"). Run
+against this revision's RTL (the Makefile's Compact testbench, seed 1, with
+``+max_errors=100000`` so that every packet is posted and predicted, and
+``+tx_model_capture``), each fails on the missing feature: tun_tx_csum, the recheck finds 77
+of its 99 tunneled packets wrong (inner checksums not inserted, the outer UDP checksum not
+written zero or computed over the inner checksums as written); the other 22 are packets the
+plain offload leaves the same (no request, or inner checksums already right as written);
+tun_malformed, the 29 dropped cases leave as frames with completion status 0; tun_tso, the
+plain descriptor layout reads ``hlen2`` as the header length, so each send is refused with
+status 5 and the 64 KB send has no first beat within 20,000 cycles. The model's own frames
+pass the recheck on every case (99, 58 and 11 records, ``recheck_tx.py --model``): the
+SystemVerilog model and the Python rules agree. Not measured: the tunneled large-send
+latency and rate (no tunneled frame leaves). The Dual runs were not made on this writing.
+The model and the Python rules take these readings of the host interface page's section
+"Tunnel offload fields": tunnel type 3 is MALFORMED with or without a checksum request (the
+descriptor table; only the case with requests is tested); every request, the outer ones
+alone included, needs the tunnel header and the inner Ethernet header inside the outer
+datagram and the window; the inner IPv4 header checksum needs the inner datagram to end
+with the outer one, as the inner L4 checksum does; every window limit applies to the frame
+as sent (after VLAN insertion); a tunneled large send is refused (TSO_BAD) before its source
+check, its template's length fields are not read (the first segment is checked with its own
+lengths), and its header length plus 4 with VLAN insertion must lie in the window and, with
+the MSS, within the maximum frame.
 
 Readings of the specification
 -----------------------------

@@ -24,6 +24,7 @@ class ebt_test_tun_tso extends ebt_tun_test;
     real frac;
     int nseg;
     int i;
+    int pending;
     env.axi.set_fixed_latency(500, 200);
     env.axi.interleave = 0;
     for (int p = 0; p < int'(env.cfg.num_ports); p++)
@@ -43,16 +44,18 @@ class ebt_test_tun_tso extends ebt_tun_test;
       else if (env.mac_tx[0].n_frames > 0) first = longint'(g_cycle);
       else wait_cycles(1);
     end
-    if (first < 0) $fatal(1, "%s: no frame within 20,000 cycles of the doorbell", name);
-    lat = first - db;
-    while (env.mac_tx[0].n_frames < nseg && longint'(g_cycle) - db < 400000) wait_cycles(10);
+    // Without a frame the measurement fails at the end, after every other send has been
+    // posted and predicted.
+    lat = (first < 0) ? -1 : first - db;
+    while (first >= 0 && env.mac_tx[0].n_frames < nseg && longint'(g_cycle) - db < 400000)
+      wait_cycles(10);
     frac = env.mac_tx[0].line_fraction();
     $display("%s: first beat of the tunneled 64 KB send %0d core cycles after its doorbell %s",
              name, lat, "(target 1200)");
     nseg = env.mac_tx[0].n_frames;
     $display("%s: %0d segments at %0.2f%% of %0d Gb/s (target 98%%)", name, nseg, 100.0 * frac,
              env.cfg.line_gbps);
-    wait_done(400000);
+    wait_quiet(50000, pending);
     i = 0;
     foreach (cases[k]) begin
       if (cases[k].kind != "tso" || cases[k] == big) continue;
@@ -63,6 +66,7 @@ class ebt_test_tun_tso extends ebt_tun_test;
     env.host.tx_doorbell(q[1]);
     $display("%s: %0d more large sends posted", name, i);
     wait_done(2000000);
+    if (lat < 0) $fatal(1, "%s: no frame within 20,000 cycles of the doorbell", name);
     // The 1,200-cycle and line-rate targets are the requirements' figures for Dual.
     if (env.cfg.cfg_sel == 0 && lat > 1200)
       $fatal(1, "%s: first beat %0d cycles after the doorbell (> 1,200)", name, lat);

@@ -413,7 +413,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     classifier's pipeline, no register side, no top-level test); three of its planted faults
     (valid bits sampled a cycle late, a counter read of a slot not owned, valid OR'd with a
     CAM hit) were not caught and are believed invisible at its ports, not proved. VXLAN and
-    GENEVE offload is specified only (its planned registers are not in the register map).
+    GENEVE offload is specified only (its planned registers are not in the register map);
+    its transmit model and tests exist (see 26).
     RSS keys and tables take 512,000 bits of RAM on Dual with the shadow copies (204,800
     before).
 25. txdma_perf (unit test) fails when built with the coverage flags of `make test`: the
@@ -421,3 +422,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     12-cycle budget of the transmit DMA page; the same test built without the coverage flags
     passes. Not analysed (a simulation-order difference under instrumentation, in the test
     or the design); the top-level large-send target holds (perf_tso).
+26. VXLAN and GENEVE transmit: the reference model's tunnel branch, the tunnel transmit
+    corpus (`dv/tests/cases/tun_tx_corpus.txt`, from `dv/py/gen_corpus.py`), the Python
+    rules and recheck of every tunneled frame at every layer (`dv/py/tun_ref.py`,
+    `dv/py/recheck_tx.py`), the cover points (`dv/model/ebt_cov_tun.sv`) and the tests
+    tun_tx_csum, tun_malformed and tun_tso on both configurations exist; the transmit RTL
+    does not, so the six runs fail (known failures: the frames leave with the plain
+    offload only, the large sends are refused) and the tunnel targets (tunneled 1,518-byte
+    frames at 98% of 100 Gb/s; a tunneled 64 KB send at MSS 1,410 with its first beat within
+    1,200 cycles, the rest at line rate) are not measured. The model agrees with the Python
+    rules on every case of the corpus (the model's own frames rechecked). Not yet written:
+    the source check of tunneled packets, random tunneled traffic beside plain packets
+    (tun_tso_rand), the tunneled 1,518-byte throughput test, and the whole receive side and
+    inner hashing (test plan, "Tunnel offload").
