@@ -254,14 +254,14 @@ Frame corpus and recheck (``dv/py``)
   the parse with the first rule broken, the status of a packet and of a large send, the
   frame of a packet and every segment of a send, each checksum with scapy's Internet
   checksum). ``gen_corpus.py`` writes, besides the receive corpus, the transmit corpus
-  ``dv/tests/cases/tun_tx_corpus.txt`` (139 cases, each with its first descriptor and the
+  ``dv/tests/cases/tun_tx_corpus.txt`` (140 cases, each with its first descriptor and the
   status it must complete with on each configuration, computed by ``tun_ref.py``): VXLAN
   and GENEVE over outer IPv4 (IHL 5 and 15) and IPv6 (0, 2 and 4 extension headers), 0 to 2
   outer tags, inner IPv4 and IPv6 with 0 or 1 inner tag, TCP and UDP, GENEVE options of 0,
   4, 60, 112 and 252 bytes (the largest past the Compact window), odd payloads, every
   combination of the four checksum requests on each tunnel type, with the checksum fields
   of chosen layers corrupted, a tag inserted, no request; inner and outer UDP results of
-  0000; the longest packet and one too long; malformed requests (VXLAN I flag clear,
+  0000; the longest packet and one too long of each type; malformed requests (VXLAN I flag clear,
   GENEVE version 1 and Protocol Type 0800, the other tunnel type, tunnel type 3, headers
   past the window, outer TCP, an outer fragment, three outer tags after insertion, outer
   UDP and inner IP lengths that disagree, IPv4 checksums asked over IPv6, an inner IPv6

@@ -753,12 +753,12 @@ against this revision's RTL (the Makefile's Compact testbench, seed 1, with
 of its 99 tunneled packets wrong (inner checksums not inserted, the outer UDP checksum not
 written zero or computed over the inner checksums as written); the other 22 are packets the
 plain offload leaves the same (no request, or inner checksums already right as written);
-tun_malformed, the 29 dropped cases leave as frames with completion status 0; tun_tso, the
+tun_malformed, its dropped cases leave as frames with completion status 0; tun_tso, the
 plain descriptor layout reads ``hlen2`` as the header length, so each send is refused with
 status 5 and the 64 KB send has no first beat within 20,000 cycles. The model's own frames
-pass the recheck on every case (99, 58 and 11 records, ``recheck_tx.py --model``): the
+pass the recheck on every case (99, 60 and 11 records, ``recheck_tx.py --model``): the
 SystemVerilog model and the Python rules agree. Not measured: the tunneled large-send
-latency and rate (no tunneled frame leaves). The Dual runs were not made on this writing.
+latency and rate (no tunneled frame leaves). The Dual runs were not made at this writing.
 The model and the Python rules take these readings of the host interface page's section
 "Tunnel offload fields": tunnel type 3 is MALFORMED with or without a checksum request (the
 descriptor table; only the case with requests is tested); every request, the outer ones

@@ -499,6 +499,8 @@ def build_tun():
     add("tun_geneve_max_1522", d, tun_ref.encode_desc(2, 1, 1, 1, 1))
     d = tun_frame(rng, 1, 0, 0, 1, 0, 0, 0, 1500, next_port())
     add("tun_vxlan_too_long", d, tun_ref.encode_desc(1, 1, 1, 1, 1))
+    d = tun_frame(rng, 2, 1, 0, 0, 0, 0, 1, 1450, next_port())
+    add("tun_geneve_too_long", d, tun_ref.encode_desc(2, 0, 1, 1, 1))
     # GENEVE options at the window's edge: 252 bytes of options fit Dual, not Compact.
     for iv6 in (0, 1):
         d = tun_frame(rng, 2, 0, iv6, 0, 2, 1, 63, 21, next_port(), opts4=10)
