@@ -261,8 +261,8 @@ Frame corpus and recheck (``dv/py``)
   4, 60, 112 and 252 bytes (the largest past the Compact window), odd payloads, every
   combination of the four checksum requests on each tunnel type, with the checksum fields
   of chosen layers corrupted, a tag inserted, no request; inner and outer UDP results of
-  0000; the longest packet and one too long of each type; malformed requests (VXLAN I flag clear,
-  GENEVE version 1 and Protocol Type 0800, the other tunnel type, tunnel type 3, headers
+  0000; the longest packet and one too long of each type; malformed requests (VXLAN I flag
+  clear, GENEVE version 1 and Protocol Type 0800, the other tunnel type, tunnel type 3, headers
   past the window, outer TCP, an outer fragment, three outer tags after insertion, outer
   UDP and inner IP lengths that disagree, IPv4 checksums asked over IPv6, an inner IPv6
   extension header with the inner L4 request, inner requests over outer IPv6 without the
