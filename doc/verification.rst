@@ -758,7 +758,9 @@ plain descriptor layout reads ``hlen2`` as the header length, so each send is re
 status 5 and the 64 KB send has no first beat within 20,000 cycles. The model's own frames
 pass the recheck on every case (99, 60 and 11 records, ``recheck_tx.py --model``): the
 SystemVerilog model and the Python rules agree. Not measured: the tunneled large-send
-latency and rate (no tunneled frame leaves). The Dual runs were not made at this writing.
+latency and rate (no tunneled frame leaves). Dual (seed 1, stopped by ``+max_cycles`` once
+every packet was posted): the same failures (no tunneled send leaves: no first beat), and the
+model's frames pass the recheck on every case (111, 36 and 11 records).
 The model and the Python rules take these readings of the host interface page's section
 "Tunnel offload fields": tunnel type 3 is MALFORMED with or without a checksum request (the
 descriptor table; only the case with requests is tested); every request, the outer ones
