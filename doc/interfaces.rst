@@ -362,8 +362,8 @@ in section "Reset length bound").
    no completion), whatever it waited for. A job granted before step 1 and still in
    txsched's job FIFO is taken by txdma after step 2 and gets a stale answer from dfetch
    (or finds no context, for a continuation): it reads nothing. The drain therefore does
-   not wait for another function's held reads. ``txsched_fm_tx_busy`` (txsched's jobs in
-   flight) is not part of the drain. The AXI counts alone do not suffice: they are zero between two
+   not wait for another function's held reads. txsched's jobs in flight are not part of
+   the drain. The AXI counts alone do not suffice: they are zero between two
    jobs' reads while txdma still holds a buffer of the function, whose reads would then be
    issued after the drain.
 4. Function scrub: ``fm_all_flr_scrub_valid`` (pulse) with ``fm_all_flr_scrub_func``. cmpl

@@ -208,8 +208,8 @@ reset" of the transmit DMA reader's page). A job of ``f`` waiting in txdma's job
 a job of another function, its own reads answered, is not counted: the queue walk has
 changed its queue's epoch, so it is flushed whole at the head of the port's drain and sends
 nothing. The drain of ``f`` therefore waits for its own reads and frames only, never for
-another function's held reads. The scheduler's jobs in flight (``txsched_fm_tx_busy``) are
-not part of the condition.
+another function's held reads. The scheduler's jobs in flight are not part of the
+condition (txsched has no output to fm).
 
 fm's own scrub in its slot: FN_EVENT_VEC and FN_ERR_CAUSE of the function to zero, its
 FN_ERR_COUNT to zero (a count update of the same cycle loses), its pending event MSI and MSI

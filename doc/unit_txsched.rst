@@ -340,10 +340,8 @@ Choices where the specification leaves room:
   scheduled, from the cycle after the flag changes (the enable and reset flags are
   registered so that the decision starts from flops; a decision or search already in
   flight may still grant, as before, and fm's drain follows the queue scrub, long after).
-  ``txsched_fm_tx_busy[f]`` (one registered level per function) is high while a job of
-  function ``f`` in FLR, granted before the reset began, is in the port's in-flight list (its
-  function is kept beside its queue), so that fm's drain of ``f`` waits until txoff has
-  returned its credit; several functions may be in FLR at once. The ranges
+  txsched has no output to fm: fm's drain of a function takes its transmit work from txdma
+  (the transmit DMA reader's page, "Function-level reset"). The ranges
   are copied by a walk (one function per cycle, 64 cycles per round);
   the PF changes a function's range only while the function has no enabled queue.
 * A function's packet count follows the function each queue was enabled with (qcfg); the

@@ -202,13 +202,6 @@ module ebt_nic
   logic                          dfetch_qm_qack_valid;
   ebt_qack_t                     dfetch_qm_qack;
   logic                          txsched_qm_qack_valid       [NumPorts];
-  // A job of a function in reset in flight in a txsched (granted, credit not yet back): no
-  // longer part of fm's drain, which waits for the function's own work in txdma and txoff
-  // (txdma_fm_tx_busy) instead, so a job queued behind another function's held reads holds
-  // no drain.
-  /* verilator lint_off UNUSEDSIGNAL */
-  fn_bits_t                      txsched_fm_tx_busy          [NumPorts];
-  /* verilator lint_on UNUSEDSIGNAL */
   fn_bits_t                      txdma_fm_tx_busy;
   fn_bits_t                      rxclass_fm_scrub_busy;
   logic                          fm_all_flr_scrub_tmo;
@@ -587,8 +580,7 @@ module ebt_nic
       .txsched_txdma_job_ready   (txsched_txdma_job_ready[p]),
       .txsched_txdma_job         (txsched_txdma_job[p]),
       .txsched_qm_qack_valid     (txsched_qm_qack_valid[p]),
-      .txsched_qm_qack           (txsched_qm_qack[p]),
-      .txsched_fm_tx_busy        (txsched_fm_tx_busy[p])
+      .txsched_qm_qack           (txsched_qm_qack[p])
     );
 
     ebt_txoff #(

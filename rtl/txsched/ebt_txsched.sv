@@ -7,8 +7,7 @@
 //           needs one of Cfg.tx_jobs_port credits, and its queue is kept in an in-flight
 //           FIFO in seq order until txoff returns the credit. A QOP_DISABLE or QOP_STOP
 //           stops scheduling the queue at once; the DISABLE is acknowledged when no job of
-//           the queue is in flight; fm's reset drain sees whether a job of the function in
-//           reset is in flight. Registers TXS_* of the port (ebt_txsched_regs).
+//           the queue is in flight. Registers TXS_* of the port (ebt_txsched_regs).
 // Latency:  availability accepted to job valid: 9 cycles on an idle port (availability
 //           register 1, eligible and work-count change 1, work count 1, decision 1, range
 //           stage 1, stages A, B and C 3, job FIFO 1). The function table's enable and reset
@@ -24,39 +23,37 @@ module ebt_txsched
   parameter  int unsigned           Port    = 0,
   localparam int unsigned           NumFunc = Cfg.num_func
 ) (
-  input  logic                         core_clk,
-  input  logic                         core_rst_n,
+  input  logic           core_clk,
+  input  logic           core_rst_n,
   // Queue configuration pushes from qm (no ready)
-  input  logic                         qm_all_qcfg_valid,
-  input  ebt_qcfg_t                    qm_all_qcfg,
+  input  logic           qm_all_qcfg_valid,
+  input  ebt_qcfg_t      qm_all_qcfg,
   // Function table from fm
-  input  ebt_func_cfg_t                fm_all_func_cfg           [NumFunc],
+  input  ebt_func_cfg_t  fm_all_func_cfg           [NumFunc],
   // Packet availability from dfetch (this port)
-  input  logic                         dfetch_txsched_avail_valid,
-  output logic                         dfetch_txsched_avail_ready,
-  input  ebt_tx_avail_t                dfetch_txsched_avail,
+  input  logic           dfetch_txsched_avail_valid,
+  output logic           dfetch_txsched_avail_ready,
+  input  ebt_tx_avail_t  dfetch_txsched_avail,
   // Charges from txdma (no ready)
-  input  logic                         txdma_txsched_charge_valid,
-  input  ebt_tx_charge_t               txdma_txsched_charge,
+  input  logic           txdma_txsched_charge_valid,
+  input  ebt_tx_charge_t txdma_txsched_charge,
   // Segmentation context freed by txdma without a charge (pulse, one credit)
-  input  logic                         txdma_txsched_ctx_free,
+  input  logic           txdma_txsched_ctx_free,
   // Credit return from txoff (one pulse per job)
-  input  logic                         txoff_txsched_credit,
+  input  logic           txoff_txsched_credit,
   // Register target
-  input  logic                         regs_txsched_req_valid,
-  output logic                         regs_txsched_req_ready,
-  input  ebt_reg_req_t                 regs_txsched_req,
-  output logic                         txsched_regs_rsp_valid,
-  output ebt_reg_rsp_t                 txsched_regs_rsp,
+  input  logic           regs_txsched_req_valid,
+  output logic           regs_txsched_req_ready,
+  input  ebt_reg_req_t   regs_txsched_req,
+  output logic           txsched_regs_rsp_valid,
+  output ebt_reg_rsp_t   txsched_regs_rsp,
   // Jobs to txdma
-  output logic                         txsched_txdma_job_valid,
-  input  logic                         txsched_txdma_job_ready,
-  output ebt_tx_job_t                  txsched_txdma_job,
+  output logic           txsched_txdma_job_valid,
+  input  logic           txsched_txdma_job_ready,
+  output ebt_tx_job_t    txsched_txdma_job,
   // Drain acknowledgement to qm (no ready)
-  output logic                         txsched_qm_qack_valid,
-  output ebt_qack_t                    txsched_qm_qack,
-  // Function-level reset drain (fm): per function in reset, a job of it is in flight (level)
-  output logic           [NumFunc-1:0] txsched_fm_tx_busy
+  output logic           txsched_qm_qack_valid,
+  output ebt_qack_t      txsched_qm_qack
 );
 
   localparam int unsigned Jobs = Cfg.tx_jobs_port;
@@ -267,39 +264,8 @@ module ebt_txsched
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // function bits above the table width are zero
-  logic [FUNC_W-1:0] infl_func[Jobs];
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_ff @(posedge core_clk) begin
     if (gr_valid) infl_qid[infl_wr] <= gr_qid;
-    if (gr_valid) infl_func[infl_wr] <= gr_func;
-  end
-
-  // A job granted before its function's reset began stays in flight until txoff returns
-  // its credit (its frame has left on the port, or it was dropped); fm's drain waits for
-  // it. Several functions may be in reset at once: one flag per function, from a decode of
-  // every job's function (an AND-OR per function), registered.
-  logic [NumFunc-1:0] flr_busy;
-
-  always_comb begin
-    flr_busy = '0;
-    for (int j = 0; j < Jobs; j++) begin
-      if (infl_vld[j]) begin
-        flr_busy[infl_func[j][FIdxW-1:0]] = 1'b1;
-      end
-    end
-    for (int f = 0; f < NumFunc; f++) begin
-      flr_busy[f] = flr_busy[f] && fm_all_func_cfg[f].flr_active;
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      txsched_fm_tx_busy <= '0;
-    end else begin
-      txsched_fm_tx_busy <= flr_busy;
-    end
   end
 
   // ------------------------------------------------------------------ drain acknowledgement

@@ -30,27 +30,26 @@ module tb_txsched;
   logic core_rst_n = 1'b0;
   always #1 core_clk = !core_clk;
 
-  logic                              qm_all_qcfg_valid;
-  ebt_qcfg_t                         qm_all_qcfg;
-  ebt_func_cfg_t                     fm_all_func_cfg            [NumFunc];
-  logic                              dfetch_txsched_avail_valid;
-  logic                              dfetch_txsched_avail_ready;
-  ebt_tx_avail_t                     dfetch_txsched_avail;
-  logic                              txdma_txsched_charge_valid;
-  ebt_tx_charge_t                    txdma_txsched_charge;
-  logic                              txdma_txsched_ctx_free;
-  logic                              txoff_txsched_credit;
-  logic                              regs_txsched_req_valid;
-  logic                              regs_txsched_req_ready;
-  ebt_reg_req_t                      regs_txsched_req;
-  logic                              txsched_regs_rsp_valid;
-  ebt_reg_rsp_t                      txsched_regs_rsp;
-  logic                              txsched_txdma_job_valid;
-  logic                              txsched_txdma_job_ready;
-  ebt_tx_job_t                       txsched_txdma_job;
-  logic                              txsched_qm_qack_valid;
-  ebt_qack_t                         txsched_qm_qack;
-  logic           [Cfg.num_func-1:0] txsched_fm_tx_busy;
+  logic           qm_all_qcfg_valid;
+  ebt_qcfg_t      qm_all_qcfg;
+  ebt_func_cfg_t  fm_all_func_cfg            [NumFunc];
+  logic           dfetch_txsched_avail_valid;
+  logic           dfetch_txsched_avail_ready;
+  ebt_tx_avail_t  dfetch_txsched_avail;
+  logic           txdma_txsched_charge_valid;
+  ebt_tx_charge_t txdma_txsched_charge;
+  logic           txdma_txsched_ctx_free;
+  logic           txoff_txsched_credit;
+  logic           regs_txsched_req_valid;
+  logic           regs_txsched_req_ready;
+  ebt_reg_req_t   regs_txsched_req;
+  logic           txsched_regs_rsp_valid;
+  ebt_reg_rsp_t   txsched_regs_rsp;
+  logic           txsched_txdma_job_valid;
+  logic           txsched_txdma_job_ready;
+  ebt_tx_job_t    txsched_txdma_job;
+  logic           txsched_qm_qack_valid;
+  ebt_qack_t      txsched_qm_qack;
 
   ebt_txsched #(
     .Cfg (Cfg),
@@ -77,8 +76,7 @@ module tb_txsched;
     .txsched_txdma_job_ready   (txsched_txdma_job_ready),
     .txsched_txdma_job         (txsched_txdma_job),
     .txsched_qm_qack_valid     (txsched_qm_qack_valid),
-    .txsched_qm_qack           (txsched_qm_qack),
-    .txsched_fm_tx_busy        (txsched_fm_tx_busy)
+    .txsched_qm_qack           (txsched_qm_qack)
   );
 
   // ---------------------------------------------------------------- model state

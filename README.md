@@ -282,9 +282,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    with an error and counts one TX error of the new incarnation (printed, not compared). One
    RX queue fed by both ports with small frames at line rate needs up to 7 maximum-frame
    reservations per port of headroom in its function's quota (receive buffer page,
-   "Admission"). txsched's per-function transmit busy output is no longer used by fm (the
-   drain takes txdma's per-function work count) and is waived in lint rather than removed.
-   A planted fault that stops counting the jobs sent to txoff in that work count was not
+   "Admission"). A planted fault that stops counting the jobs sent to txoff in that work count was not
    caught: no test checks that a reset function's frames have left the port before done.
 4. Counters of a function reset under traffic are compared with the model at the end of
    every reset test (they restart from zero at done); after a drain time-out they are only
