@@ -39,12 +39,17 @@ Pipeline
         |
    R   range stage: range [txq_base, txq_base + txq_count) of the decided function (the
        registered copies of the range walk) and its start after last[f], 64:1
-       multiplexers and the start compare
+       multiplexers and the start compare; beside them the range's last queue (end - 1),
+       the queue before the start (last[f]) and whether each pass is empty, into the
+       search record
         |
    A   word choice over the grantable bitmap: first 32-bit word with a grantable queue in
-       [start, end), else in [base, start); edge words masked; a second candidate word
+       [start, end), else in [base, start); edge words masked; a second candidate word;
+       registered: each candidate's word and pass, and from the search record the four
+       edge words and their bit masks
         |
-   B   the chosen words read again, masked, priority encoder -> queue; grant:
+   B   the chosen words read again, masked by the edge masks of the edge words they are
+       (compares of registered words beside the read), priority encoder -> queue; grant:
        elig[q] = 0 for two cycles, last[f] = q, credit taken; continuation if
        seg_active[q], else probe if head_tso[q] (a context credit taken); hold[q] = 1 for
        a probe or continuation; count, next packet's flag, function and epoch of q read
@@ -201,9 +206,22 @@ the search starts after ``last[f]``, the function's last granted queue (the rang
 that is outside the range). Stage A computes, for the 32 words, "has an eligible queue in
 [start, end)" (whole words from the OR of each word; the start and end words
 masked) and the same for [base, start); the first word of the first pass, else of the
-second, is the candidate, with the bit range to search in it, and a second candidate word
-(the next in the same order). Stage B reads the candidate words from the bitmap again and
-takes the first set bit of the first non-empty one.
+second, is the candidate, and a second candidate word (the next in the same order). Stage B
+reads the candidate words from the bitmap again, masks each with the bit range of its pass
+in it, and takes the first set bit of the first non-empty one.
+
+The bit range is not derived from the word encoders' outputs. The range stage puts into the
+search record the range's last queue (``end - 1``), the queue before the start (``last[f]``;
+it is used only when the start is not clamped to the base) and two flags, range not empty
+and pass 2 not empty (start != base), so that stage A starts from flops with no add or
+compare. Stage A registers, beside each candidate's word and pass, the search's four edge
+words (start, end, base and the one before the start) and their bit masks (bits from the
+start, to the end, from the base, to the queue before the start), all decoded from the
+search record alone. Stage B compares each candidate word with the two edge words of its
+pass, beside the word read, and applies the mask of each edge that it is (both when the
+pass's first and last queue are in the same word); a word that is no edge is searched
+whole. The result is the same bit range as before, one cycle later in the computation and
+not in series with the encoders.
 
 The two searches behind a grant started from ``last[f]`` as it was before that grant. A
 granted queue's bit is therefore cleared at grant and set again two cycles later (if it
@@ -392,6 +410,12 @@ the top-level runs listed under Verification):
   saturating add in series;
 * stage A's second candidate word found beside the first (lowest candidate with another
   candidate below it, by a prefix OR) instead of a second search after clearing the first;
+* the candidates' bit ranges taken off stage A's word encoders ("Queue search"): the range
+  stage computes the range's last queue, the queue before the start and the passes'
+  emptiness, stage A registers the edge words and masks, and stage B compares the
+  candidate word with the edge words beside its word read (the Dual path from the search
+  record through the word choice and the encoders to the candidate bit range; about 150
+  flops more per instance);
 * every grant condition in the grantable bitmap, so stage B has no 1,024:1 read after its
   bit search (the earlier guards are assertions of the large-send checker); the found
   queue's large-send kind is read through its candidate word;

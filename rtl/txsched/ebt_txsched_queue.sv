@@ -6,13 +6,13 @@
 //           per-function work counts of ebt_txsched_lsend. A search for function f looks at
 //           [txq_base, txq_base + txq_count), starting after the function's last granted
 //           queue: stage A picks the first word with a grantable queue in [start, end), else
-//           in [base, start) (edge words masked), stage B reads the candidate words afresh
-//           and picks the first bit in range (a probe or a continuation by the queue's
-//           state); stage C updates the counts (a continuation takes no packet). A granted
-//           queue's bit is clear for two cycles after its grant, then set again if it still
-//           has packets, so the searches behind it never grant it twice; a grant needs a
-//           non-zero count (or a send in progress). The job leaves in stage C with the
-//           function and epoch read for the granted queue in stage B.
+//           in [base, start) (edge words masked), stage B reads the candidate words afresh,
+//           masks their edges by registered edge words and masks, and picks the first bit
+//           (a probe or a continuation by the queue's state); stage C updates the counts
+//           (a continuation takes no packet). A granted queue's bit is clear for two cycles
+//           after its grant, then set again if it still has packets, so the searches behind
+//           it never grant it twice; a grant needs a non-zero count (or a send in progress).
+//           The job leaves in stage C with the function and epoch read in stage B.
 // Latency:  decision registered into the range stage (the function's range and start), R
 //           into A, A into B, grant in B, job out in C: 4 cycles after the decision.
 //           Availability to eligible: 1 cycle.
@@ -300,13 +300,29 @@ module ebt_txsched_queue
     end
   end
 
+  logic [QID_W:0] sel_base;
+  logic [QID_W:0] sel_end;
+  logic [QID_W:0] sel_prev;
+  logic           sel_clamp;  // the start after the last queue is outside the range
+
+  // The range's last queue, the queue before the start and the passes' emptiness are
+  // computed here beside the start compare, so that stage A has no add or compare on its
+  // word choice. When the start is not clamped to the base, the queue before it is the
+  // function's last granted queue; when it is, pass 2 is empty and prev is not used.
   assign sel_start = (QID_W + 1)'(last_q[FIdxW'(s2_func)]) + 1'b1;
+  assign sel_base  = rg_base[FIdxW'(s2_func)];
+  assign sel_end   = rg_end[FIdxW'(s2_func)];
+  assign sel_prev  = (QID_W + 1)'(last_q[FIdxW'(s2_func)]);
+  assign sel_clamp = (sel_start < sel_base) || (sel_start >= sel_end);
 
   always_comb begin
-    sel_s.func  = s2_func;
-    sel_s.base  = rg_base[FIdxW'(s2_func)];
-    sel_s.qend  = rg_end[FIdxW'(s2_func)];
-    sel_s.start = (sel_start < sel_s.base || sel_start >= sel_s.qend) ? sel_s.base : sel_start;
+    sel_s.func     = s2_func;
+    sel_s.base     = sel_base;
+    sel_s.last     = sel_end - 1'b1;
+    sel_s.start    = sel_clamp ? sel_base : sel_start;
+    sel_s.prev     = sel_prev;
+    sel_s.nonempty = sel_end > sel_base;
+    sel_s.wrap     = !sel_clamp && (sel_start != sel_base);
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -384,8 +400,7 @@ module ebt_txsched_queue
   // ------------------------------------------------------------------ stage A: word choice
   logic [ NW-1:0] nz;
   logic           a_nonempty;
-  logic [QID_W:0] a_last;  // qend - 1
-  logic [QID_W:0] a_prev;  // start - 1
+  logic           a_wrap;
   logic [NWW-1:0] sw;
   logic [NWW-1:0] bw;
   logic [NWW-1:0] ew;
@@ -423,17 +438,16 @@ module ebt_txsched_queue
     end
   end
 
-  assign a_nonempty = a_valid && (a_s.qend > a_s.base);
-  assign a_last     = a_s.qend - 1'b1;
-  assign a_prev     = a_s.start - 1'b1;
+  assign a_nonempty = a_valid && a_s.nonempty;
+  assign a_wrap     = a_nonempty && a_s.wrap;
   assign sw         = NWW'(a_s.start >> WLg);
   assign bw         = NWW'(a_s.base >> WLg);
-  assign ew         = NWW'(a_last >> WLg);
-  assign pw         = NWW'(a_prev >> WLg);
+  assign ew         = NWW'(a_s.last >> WLg);
+  assign pw         = NWW'(a_s.prev >> WLg);
   assign sb         = WLg'(a_s.start);
   assign bb         = WLg'(a_s.base);
-  assign eb         = WLg'(a_last);
-  assign pb         = WLg'(a_prev);
+  assign eb         = WLg'(a_s.last);
+  assign pb         = WLg'(a_s.prev);
   assign word_s     = word_of(sw);
   assign word_b     = word_of(bw);
   assign word_e     = word_of(ew);
@@ -454,9 +468,9 @@ module ebt_txsched_queue
     end
     // Pass 2: [base, start), empty when the search starts at the base.
     for (int w = 0; w < NW; w++) begin
-      c2[w] = a_nonempty && (a_s.start != a_s.base) && (w > int'(bw)) && (w < int'(pw)) && nz[w];
+      c2[w] = a_wrap && (w > int'(bw)) && (w < int'(pw)) && nz[w];
     end
-    if (a_nonempty && a_s.start != a_s.base) begin
+    if (a_wrap) begin
       if (bw == pw) begin
         c2[bw] = |(word_b & ge_mask(bb) & le_mask(pb));
       end else begin
@@ -531,15 +545,26 @@ module ebt_txsched_queue
   );
 
   // ------------------------------------------------------------------ stage B
+  // The candidates' bit ranges are not computed from the word encoders' outputs: stage A
+  // registers each candidate's word and pass and, from the search record alone, the edge
+  // words and the edge words' bit masks; stage B compares its candidate word with the edge
+  // words of its pass beside the word read and applies the masks of the edges it is.
   logic           b_found[2];
   logic [NWW-1:0] b_word [2];
-  logic [WLg-1:0] b_lo   [2];
-  logic [WLg-1:0] b_hi   [2];
+  logic           b_pass2[2];
+  // Edge words of the search (start, end, base, the queue before the start) and their
+  // masks (bits from the start, to the end, from the base, to the queue before the start).
+  logic [NWW-1:0] b_sw;
+  logic [NWW-1:0] b_ew;
+  logic [NWW-1:0] b_bw;
+  logic [NWW-1:0] b_pw;
+  logic [ WW-1:0] b_ms;
+  logic [ WW-1:0] b_me;
+  logic [ WW-1:0] b_mb;
+  logic [ WW-1:0] b_mp;
   logic           a_found[2];
   logic [NWW-1:0] a_word [2];
   logic           a_pass2[2];
-  logic [WLg-1:0] a_lo   [2];
-  logic [WLg-1:0] a_hi   [2];
 
   always_comb begin
     a_found[0] = f1 || f2;
@@ -554,15 +579,6 @@ module ebt_txsched_queue
       a_word[1]  = w2x;
       a_pass2[1] = 1'b1;
     end
-    for (int k = 0; k < 2; k++) begin
-      if (!a_pass2[k]) begin
-        a_lo[k] = (a_word[k] == sw) ? sb : '0;
-        a_hi[k] = (a_word[k] == ew) ? eb : WLg'(WW - 1);
-      end else begin
-        a_lo[k] = (a_word[k] == bw) ? bb : '0;
-        a_hi[k] = (a_word[k] == pw) ? pb : WLg'(WW - 1);
-      end
-    end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -576,11 +592,18 @@ module ebt_txsched_queue
   always_ff @(posedge core_clk) begin
     if (a_valid) begin
       b_func <= a_s.func;
+      b_sw   <= sw;
+      b_ew   <= ew;
+      b_bw   <= bw;
+      b_pw   <= pw;
+      b_ms   <= ge_mask(sb);
+      b_me   <= le_mask(eb);
+      b_mb   <= ge_mask(bb);
+      b_mp   <= le_mask(pb);
       for (int k = 0; k < 2; k++) begin
         b_found[k] <= a_found[k];
         b_word[k]  <= a_word[k];
-        b_lo[k]    <= a_lo[k];
-        b_hi[k]    <= a_hi[k];
+        b_pass2[k] <= a_pass2[k];
       end
     end
   end
@@ -598,10 +621,25 @@ module ebt_txsched_queue
   for (genvar k = 0; k < 2; k++) begin : g_cand
     logic [WW-1:0] seg_word;
     logic [WW-1:0] tso_word;
+    // Bits at or above the pass's first queue and at or below its last, in its edge words.
+    logic [WW-1:0] lo_mask;
+    logic [WW-1:0] hi_mask;
 
-    assign b_bits[k] = b_found[k] ? (word_of(b_word[k]) & ge_mask(b_lo[k]) & le_mask(b_hi[k])) : '0;
-    assign seg_word = seg_map[int'(b_word[k])*WW+:WW];
-    assign tso_word = tso_map[int'(b_word[k])*WW+:WW];
+    // A word that is both edges of its pass (start and end, or base and the queue before
+    // the start) takes both masks, as the candidate flags of stage A did.
+    always_comb begin
+      if (!b_pass2[k]) begin
+        lo_mask = (b_word[k] == b_sw) ? b_ms : '1;
+        hi_mask = (b_word[k] == b_ew) ? b_me : '1;
+      end else begin
+        lo_mask = (b_word[k] == b_bw) ? b_mb : '1;
+        hi_mask = (b_word[k] == b_pw) ? b_mp : '1;
+      end
+    end
+
+    assign b_bits[k] = b_found[k] ? (word_of(b_word[k]) & lo_mask & hi_mask) : '0;
+    assign seg_word  = seg_map[int'(b_word[k])*WW+:WW];
+    assign tso_word  = tso_map[int'(b_word[k])*WW+:WW];
 
     ebt_txsched_ffs #(
       .N(WW)
