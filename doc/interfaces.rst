@@ -299,7 +299,8 @@ later than its ``RX_HDR_BEATS`` (Dual 3, Compact 10) data beat, whichever is fir
 Classification (rxclass -> rxbuf), per port: ``rxclass_rxbuf_cls_valid [NumPorts]``,
 ``_ready``, ``rxclass_rxbuf_cls`` (``ebt_rx_cls_t``), once per frame in frame order, at most
 ``RX_CLS_LAT`` (16) cycles after its header record. Sustained: one per cycle per port.
-rxbuf holds up to ``RX_HDR_BEATS + RX_CLS_LAT`` data beats per port until the frame's
+rxbuf drives ``_ready`` from a flop (the record enters a register slice with a skid entry),
+so the ready carries no path from rxbuf's admission back into rxclass. rxbuf holds up to ``RX_HDR_BEATS + RX_CLS_LAT`` data beats per port until the frame's
 classification arrives, then admits or drops the frame before writing any cell.
 
 Default queues (rxclass -> rxbuf): ``rxclass_rxbuf_defq [NumFunc]``, each function's

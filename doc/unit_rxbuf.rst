@@ -68,7 +68,12 @@ Port writer
   A frame longer than the reservation (R cells) is truncated to it and flagged oversize.
   The status enters through a register slice (``ebt_reg_slice``), so neither the status
   channel's ready nor the enqueue engine's choice depends combinationally on rxparse's
-  status valid.
+  status valid. The classification record enters through one too: ``rxclass_rxbuf_cls_ready``
+  is the slice's skid flop (ready while its second entry is free), not the writer's take
+  of the record, which depends on the admission responses of both ports (decision FIFO
+  room, the replication's last destination). The slice keeps one record per cycle and adds
+  one cycle from classification to decision; the staging FIFO's 32 beats still cover
+  ``RX_HDR_BEATS + RX_CLS_LAT`` (19 and 26) plus that cycle and the decision.
 
 Slot round
   One wide single-port RAM, a row per cell. Slot ``2p`` of the round writes port ``p``'s
@@ -297,7 +302,8 @@ Latency and throughput
 - Status (parse final) to head event on an idle block: 6 cycles when the frame's last row
   is written (the status is registered in the port writer, the enqueue engine's stages A
   and B take two, then the issue and the list pipeline's 3);
-  classification to decision 2 to 4 cycles; a row waits at most one round for its slot.
+  classification to decision 3 to 5 cycles (one in the classification register slice); a
+  row waits at most one round for its slot.
   Measured by the unit test (``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``, seed 1): last
   beat to head event 18 cycles with the status 12 cycles after the last beat, status to
   head event 6 (16 and 4 before the enqueue engine's split).

@@ -7,11 +7,13 @@
 //           discards a refused frame's beats. At frame end it returns the
 //           unused part of the frame's reservation and hands the frame, joined with its
 //           end-of-frame status, to the enqueue engine.
-// Latency:  classification to decision 2..4 cycles; a row is written in the port's next
-//           write slot (at most one round, 2 * NumPorts cycles, after its last beat); the
-//           status is registered (one cycle) before the frame is handed on.
-// Handshakes: rxparse data, status and rxclass records are valid/ready; the admission
-//           response, the cell grant and the write slot have no ready; fin is valid/ready.
+// Latency:  classification to decision 3..5 cycles (one in the input slice); a row is
+//           written in the port's next write slot (at most one round, 2 * NumPorts cycles,
+//           after its last beat); the status is registered (one cycle) before the frame is
+//           handed on.
+// Handshakes: rxparse data, status and rxclass records are valid/ready (the record's and
+//           the status's ready are flops of their register slices); the admission response,
+//           the cell grant and the write slot have no ready; fin is valid/ready.
 module ebt_rxbuf_wr
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
@@ -180,6 +182,27 @@ module ebt_rxbuf_wr
     .out_data (st)
   );
 
+  // ------------------------------------------------------------------ classification slice
+  // The classification record enters through a register slice, so cls_ready is a flop (the
+  // slice's free skid entry) and not a function of the admission responses of both ports,
+  // which the decision FIFO's room and the replication state depend on.
+  logic        cr_valid;  // record out of the slice
+  ebt_rx_cls_t cr;
+  logic        cls_take;
+
+  ebt_reg_slice #(
+    .Width($bits(ebt_rx_cls_t))
+  ) u_cls (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (cls_valid),
+    .in_ready (cls_ready),
+    .in_data  (cls),
+    .out_valid(cr_valid),
+    .out_ready(cls_take),
+    .out_data (cr)
+  );
+
   // ------------------------------------------------------------------ admission (runs ahead)
   // A unicast frame needs one decision; a replicated frame one per subscribed function,
   // lowest function first, the first admitted one taking the frame's physical reservation.
@@ -189,7 +212,6 @@ module ebt_rxbuf_wr
   logic dec_pop;
   dec_t dec_head;
   logic [1:0] dec_count;
-  logic cls_take;
   ebt_rx_cls_t a_cls;  // record being decided
   logic a_rep;  // it is replicated
   logic a_phys;  // a destination has been admitted
@@ -215,13 +237,12 @@ module ebt_rxbuf_wr
   assign rep_bit = NumFunc'(1) << rep_f;
   assign a_final = !a_rep || ((rep_left & ~rep_bit) == '0);
   assign dec_push = adm_busy && adm_rsp_valid && a_final;
-  assign cls_map = cls.func_map[NumFunc-1:0];
+  assign cls_map = cr.func_map[NumFunc-1:0];
 
   // A record is taken only when its decision is sure to find room in the decision FIFO;
   // a new record may be taken in the cycle the previous decision arrives.
-  assign cls_take = cls_valid && (adm_busy ? (dec_push && (dec_count == 2'd0)) :
+  assign cls_take = cr_valid && (adm_busy ? (dec_push && (dec_count == 2'd0)) :
                                              (dec_count != 2'd2));
-  assign cls_ready = cls_take;
   assign adm_req_valid = adm_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,13 +258,13 @@ module ebt_rxbuf_wr
   // A replicated record without subscribers is decided as a miss.
   always_ff @(posedge clk) begin
     if (cls_take) begin
-      a_cls      <= cls;
-      a_rep      <= cls.replicate && !cls.drop && (cls_map != '0);
+      a_cls      <= cr;
+      a_rep      <= cr.replicate && !cr.drop && (cls_map != '0);
       a_phys     <= 1'b0;
       rep_left   <= cls_map;
       rep_admit  <= '0;
       rep_bucket <= '0;
-      if (cls.replicate && (cls_map == '0)) begin
+      if (cr.replicate && (cls_map == '0)) begin
         a_cls.drop <= 1'b1;
       end
     end else if (adm_busy && adm_rsp_valid && a_rep) begin
