@@ -465,6 +465,8 @@ Dual, decision and range    +172.1 ps    -21.4 ps     stage A: search      218,3
 stage split, large-send                               record through the
 flag ring (flattened)                                 word choice to the
                                                       candidate bit range
+Compact, bit range off the  +505.6 ps    +401.5 ps    registered change    19,621  2,074
+word encoders                                         (``d_f``) to ``pt``
 =========================== ============ ============ ==================== ======= ======
 
 (h): ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``: the

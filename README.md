@@ -359,7 +359,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     grant-time credit guard removed (the grantable mask holds it), without the count check
     at grant, with a one-cycle re-grant hold, and without the table's forward to its
     availability port; cmpl with either one of its two reset discard points removed alone;
-    stats keeping a stale accumulator while its FIFO stays full. Now caught (verification
+    stats keeping a stale accumulator while its FIFO stays full; txsched's stage B without
+    the end-word mask of the candidate's bit range (the unit test, seed 1): the mask only
+    matters when the in-range queue that made the end word a candidate in stage A is
+    granted before stage B reads the word again, which the test does not reach. Now caught (verification
     page, "Faults the tests did not catch"): dfetch without the stale marking of a disabled
     queue's reads, rxdma without the eligibility clear on disable, stop or scrub (by the
     unit's bound checker), cmpl's interrupt meeting its line's flush, cmpl's lookup without
