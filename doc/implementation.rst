@@ -574,7 +574,7 @@ fm        +963.0    +874.6      60,351  8,482       1     11,022  now     MSI er
 qm        +586.7    +586.7      56,805  8,601      27     32,593  earlier
 dfetch    -11,484.0 +250.9      94,740 10,791     448    135,458  earlier state read to desc
                                                                           ready
-txsched   +172.1    -21.4      218,379 19,651      14     30,123  now     stage A: word choice
+txsched   +172.1    -21.4      218,379 19,651      14     30,123  earlier stage A: word choice
                                                                           to the bit range
 txdma     -281.5    +326.8     255,939 39,815      72     53,610  now     cutter state to
                                                                           context RAM address
@@ -582,7 +582,7 @@ txoff     +410.0    +314.8     148,370 26,781      16     44,773  now     keep i
                                                                           beat's byte count
 rxparse   +468.8    +519.7      66,112 14,079      25     12,043  now     L4 stage s4 to s5
 rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671  earlier
-rxbuf     -613.1    +87.6      202,514 25,915     180    229,914  now     port 1 writer's
+rxbuf     -613.1    +87.6      202,514 25,915     180    229,914  earlier port 1 writer's
                                                                           replication flops
                                                                           to the port 0
                                                                           classification
@@ -627,8 +627,21 @@ margin. The next step, not built: take the bit range off the encoder's output, b
 registering the chosen words' pass and the search's edge words and bits and computing the
 range in stage B beside its word read, or by deriving "the first candidate is the start
 (end) word" from the candidate flags beside the encoder (the first candidate of pass 1 is
-the start word exactly when the start word is a candidate). Compact meets with +514.9 ps
-after buffering (table below). rxbuf went from -756.1 to -372.7 ps with the admission
+the start word exactly when the start word is a candidate). This version takes the first
+way (scheduler page, "Queue search"): the range stage also computes the range's last queue,
+the queue before the start and whether each pass is empty; stage A registers, beside each
+candidate's word and pass, the search's four edge words and their bit masks, decoded from
+the search record alone; stage B compares the candidate word with its pass's edge words
+beside its word read and applies the masks (about 150 flops more per instance, the same
+grants). Its Dual run, ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txsched
+SYN_THREADS=2``, was started on this version and was still in the flow's cell mapping
+(abc) after 1 hour 45 minutes wall clock, with about 10 minutes of processor time (load
+average 30 to 47 on 8 cores), when it was stopped: the row above is of the design before the
+change (state "earlier") and its best figure is still -21.4 ps after buffering, on the path
+the change takes apart; the Dual figure of this version was not measured. Compact with it, ``nice -n 10 make synth SYN_CFG=compact
+SYN_UNIT=txsched SYN_THREADS=2``: +505.6 ps as synthesized, +401.5 ps after buffering (TNS
+0), 19,621 cells (21,094 buffered), 2,074 flops, no macro, area 2,468.1 um2, worst path the
+per-function work-count update as before (+514.9 ps on the design before this change). rxbuf went from -756.1 to -372.7 ps with the admission
 decision split over its round and the status input registered; the five worst endpoints were
 then in the enqueue engine (frame FIFO head, port arbitration, replica destination, queue
 lookup, interlock, in one cycle). This version splits the enqueue engine over three stages
@@ -648,7 +661,13 @@ for port 0, from port 1's writer's replication flops ``rep_left`` through the re
 both ports into ``rxclass_rxbuf_cls_ready[0]``, with the 400 ps output delay; +193.6 ps for
 port 1) and the admission's release stage into its registered fit compares (+219.4 ps).
 It meets the period; it is 12.4 ps short of the 100 ps margin, on the ready output path,
-which the split did not touch. rxdma failed by 221.0 ps after buffering (-666.6 as
+which the split did not touch. This version takes that ready from a flop: each port writer
+takes the classification record through a register slice (RX buffer page, "Port writer"),
+whose ready is its free skid entry, so the path from the admission responses of both ports
+through the writer's take of the record ends at the slice inside the unit. Its run,
+``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf SYN_THREADS=2``, was still in cell
+mapping after 55 minutes on the same loaded host when it was stopped; the row is of the
+design before the slice (state "earlier"), not measured on this version. rxdma failed by 221.0 ps after buffering (-666.6 as
 synthesized; 141,812 cells) before each function's queue range and next search start were
 kept in registers: the path ran from the function table input through the arbiter's grant
 and the range multiplexers to the search start; with the registers it meets the period (the
@@ -660,7 +679,10 @@ source check request output, which the extra-beat test now takes from one keep b
 transmit offload page, "Timing").
 
 Earlier states: regs, qm, dfetch, rxclass, axi and port before the function-level reset
-sequence and the large-send and receive-error changes; cmpl wl as described below. stats
+sequence and the large-send and receive-error changes; cmpl wl as described below; txsched
+before its candidate bit range was taken off stage A's word encoders (and before its
+per-function transmit busy output was removed), rxbuf before the classification register
+slice (both below). stats
 (this version: the scrub's generation bits and fresh flags, the drop counter by carry select
 from a registered pulse) failed by 217.7 ps after buffering with the scrub change and the
 carry select alone, on the drop pulse input to the counters' enables; with the pulse

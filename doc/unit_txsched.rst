@@ -469,6 +469,13 @@ Compact, bit range off the  +505.6 ps    +401.5 ps    registered change    19,62
 word encoders                                         (``d_f``) to ``pt``
 =========================== ============ ============ ==================== ======= ======
 
+The last row is ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txsched SYN_THREADS=2`` on
+the design of this page (21,094 cells after buffering, area 2,468.1 um2, no macro). The
+Dual run of the same design (``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txsched
+SYN_THREADS=2``) was stopped in the flow's cell mapping before it finished, on a host
+loaded far beyond its processors (implementation page, "Units of Dual-100G Server
+alone"): Dual is not timed on this design, and its last figure is the row above it.
+
 (h): ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``: the
 flow's cell mapping module by module with its single-pass mapping script (``abc_area``:
 choice computation, delay-driven mapping with area recovery, gate sizing against the

@@ -219,7 +219,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | Large sends preempted at segment boundaries: a 60-byte packet (64 on the wire) of another function behind one function's continuous 64 KB sends from two queues waits at most `tx_jobs_port` + 2 segment times (scheduler page: Dual 34, Compact 10) | longest 1,511 cycles = 24.56 segment times, mean 23.30, over 100 packets, the sends at 99.91% of the line; Compact longest 1,721 cycles = 6.99, mean 5.71, 99.80% | `make test`, tx_tso_wait |
 | A queue's 64-byte packets between its own 64 KB sends at the rate of a queue without large sends | ratio 1.128 (56.60% and 63.87% of the 64-byte line); Compact 1.001 (99.95% and 100.03%) | `make test`, tx_tso_mix |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames, 0 port FIFO drops | `make test`, perf_rx |
-| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 70 cycles (Compact 76) | `make test`, rx_latency |
+| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 70 cycles (Compact 77 with the RX buffer's classification register slice, 76 before it: `dv/tests/run_test.sh rx_latency 1 1`) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port; the run fails its added check of no port FIFO drop (145 to 147 on port 0, seeds 1 to 5; known issue 8); Compact 0 drops, 0 FIFO drops | `make test`, rx_isolation (Dual: known failure) |
 | Function-level reset: done within the function manager page's bound after the later of its request and its own last response (45,000 Dual, 4,000 Compact), beside another function's writes held 10,000 cycles | 58 cycles (Compact 73) | `make test`, flr_hold |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.26 / 28.55 / 57.19% for 1/7, 2/7, 4/7 (port 0; Compact 14.29 / 28.64 / 57.08%); limited functions within 0.58% of TXS_RATE / TXS_PERIOD | `make test`, tx_rate |
@@ -240,8 +240,9 @@ earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 57,
 SYN_CFG=compact SYN_UNIT=txoff`). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
 regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
 (+73.9 ps), cmpl (+272.7 ps), stats (+18.4 ps), axi, port and rxbuf (+87.6 ps, after its
-enqueue engine split) meet 2.0 ns after fanout buffering; txsched fails by 21.4 ps (its
-flattened mapping now finishes), after three attempts (known issue 7).
+enqueue engine split, before its classification register slice) meet 2.0 ns after fanout
+buffering; txsched failed by 21.4 ps after three attempts, before this version's fourth,
+whose Dual run did not finish (known issue 7).
 Layout (`make pnr SYN_CFG=compact`, unit by unit; implementation page, "Layout results"):
 regs, fm, axi and port pass (every net routed, 0 DRC violations, setup at the slow and hold
 at the fast corner met on both clocks); fm was laid out from the previous version's RTL and
@@ -312,16 +313,23 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
    mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
-   fails by 21.4 ps (+172.1 ps as synthesized) after three attempts (tables in RAMs; the
-   function table's flags registered and the decision split from the range stage): stage
-   A's word choice and priority encoder into the candidate bit range; its flattened mapping
-   now finishes (1 hour 27 minutes on the shared host). Dual rxbuf meets by +87.6 ps after
-   its enqueue engine was split over three stages (-372.7 ps before), 12.4 ps short of the
-   100 ps margin, on the classification ready output to the parser (400 ps output delay);
-   one queue still takes a list operation every 3 cycles (no forwarding). Dual stats meets
-   by only 18.4 ps. Units changed since their figures (regs, qm, fm, cmpl, stats, rxclass, rxdma,
-   txdma, port on Dual; every Compact unit but txoff and txsched) are to be timed again;
-   Dual was not synthesized whole, and Compact whole not again.
+   failed by 21.4 ps (+172.1 ps as synthesized), its best figure, after three attempts
+   (tables in RAMs; the function table's flags registered and the decision split from the
+   range stage), on stage A's word choice and priority encoders into the candidate bit
+   range. The fourth attempt (this version) takes that bit range off the encoders (the
+   range stage computes the last queue, the queue before the start and the passes'
+   emptiness; stage B masks by registered edge words and masks); Compact txsched gives
+   +401.5 ps with it, but its Dual run was still in cell mapping after 1 hour 45 minutes on
+   the loaded host and was stopped, so Dual txsched is not yet timed on this RTL. Dual rxbuf
+   met by +87.6 ps after its enqueue engine was split over three stages (-372.7 ps before),
+   12.4 ps short of the 100 ps margin, on the classification ready output to the parser
+   (400 ps output delay); this version takes that ready from a register slice's flop, and
+   its Dual run was stopped in cell mapping too (not yet timed). One queue still takes a
+   list operation every 3 cycles (no forwarding). Dual stats meets by only 18.4 ps. Units
+   changed since their figures (regs, qm, fm, cmpl, stats, rxclass, rxdma, txdma, port,
+   txsched and rxbuf on Dual; every Compact unit but txoff and txsched) are to be timed
+   again; regs, port, axi and qm on Dual were not timed again (no processor time left on
+   the shared host); Dual was not synthesized whole, and Compact whole not again.
 8. 64-byte traffic: the receive front end writes one row per port every 4 cycles (about
    125 M of the 148.8 M frames/s of 64-byte line rate) and each frame of up to a cell takes
    a whole 256-byte cell. perf_rx64 on Dual loses 20,540 of 100,000 frames (8,954 in the
