@@ -582,11 +582,9 @@ txoff     +410.0    +314.8     148,370 26,781      16     44,773  now     keep i
                                                                           beat's byte count
 rxparse   +468.8    +519.7      66,112 14,079      25     12,043  now     L4 stage s4 to s5
 rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671  earlier
-rxbuf     -613.1    +87.6      202,514 25,915     180    229,914  earlier port 1 writer's
-                                                                          replication flops
-                                                                          to the port 0
-                                                                          classification
-                                                                          ready output
+rxbuf     -613.1    +129.7     201,989 26,391     180    229,970  now     admission release
+                                                                          stage to its fit
+                                                                          compares
 rxdma     -605.6    +73.9      153,691 18,628      56     26,219  now     search stage 2 to the
                                                                           last-queue pointers
 cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  earlier register request to
@@ -635,8 +633,8 @@ the search record alone; stage B compares the candidate word with its pass's edg
 beside its word read and applies the masks (about 150 flops more per instance, the same
 grants). Its Dual run, ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txsched
 SYN_THREADS=2``, was started on this version and was still in the flow's cell mapping
-(abc) after 1 hour 45 minutes wall clock, with about 10 minutes of processor time (load
-average 30 to 47 on 8 cores), when it was stopped: the row above is of the design before the
+(abc) after 2 hours 18 minutes wall clock (abc itself had about 24 minutes of processor
+time in 1 hour 50 minutes; load average 14 to 47 on 8 cores), when it was stopped: the row above is of the design before the
 change (state "earlier") and its best figure is still -21.4 ps after buffering, on the path
 the change takes apart; the Dual figure of this version was not measured. Compact with it, ``nice -n 10 make synth SYN_CFG=compact
 SYN_UNIT=txsched SYN_THREADS=2``: +505.6 ps as synthesized, +401.5 ps after buffering (TNS
@@ -664,10 +662,15 @@ It meets the period; it is 12.4 ps short of the 100 ps margin, on the ready outp
 which the split did not touch. This version takes that ready from a flop: each port writer
 takes the classification record through a register slice (RX buffer page, "Port writer"),
 whose ready is its free skid entry, so the path from the admission responses of both ports
-through the writer's take of the record ends at the slice inside the unit. Its run,
-``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf SYN_THREADS=2``, was still in cell
-mapping after 55 minutes on the same loaded host when it was stopped; the row is of the
-design before the slice (state "earlier"), not measured on this version. rxdma failed by 221.0 ps after buffering (-666.6 as
+through the writer's take of the record ends at the slice inside the unit. The row is its
+run, ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf SYN_THREADS=2`` (commit with the
+slice): -613.1 ps as synthesized (TNS -310,374.7 ps, the same unbuffered cell RAM address
+path), +129.7 ps after buffering (TNS 0), 201,989 cells (232,785 buffered), 26,391 flops,
+180 macros, area 229,969.7 um2, 1 hour 44 minutes of synthesis on the loaded host. The
+ready outputs are gone from the five worst paths; they are the admission's release stage
+(``rel_func_s0``) and the port 0 writer's replication flops (``rep_left``) into the
+registered fit compares (``a_fit``, +129.7 to +224.97 ps) and a drop flag (+229.5 ps): it
+meets the period with the 100 ps margin. rxdma failed by 221.0 ps after buffering (-666.6 as
 synthesized; 141,812 cells) before each function's queue range and next search start were
 kept in registers: the path ran from the function table input through the arbiter's grant
 and the range multiplexers to the search start; with the registers it meets the period (the
@@ -681,8 +684,7 @@ transmit offload page, "Timing").
 Earlier states: regs, qm, dfetch, rxclass, axi and port before the function-level reset
 sequence and the large-send and receive-error changes; cmpl wl as described below; txsched
 before its candidate bit range was taken off stage A's word encoders (and before its
-per-function transmit busy output was removed), rxbuf before the classification register
-slice (both below). stats
+per-function transmit busy output was removed) (below). stats
 (this version: the scrub's generation bits and fresh flags, the drop counter by carry select
 from a registered pulse) failed by 217.7 ps after buffering with the scrub change and the
 carry select alone, on the drop pulse input to the counters' enables; with the pulse

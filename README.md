@@ -240,7 +240,7 @@ earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 57,
 SYN_CFG=compact SYN_UNIT=txoff`). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
 regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
 (+73.9 ps), cmpl (+272.7 ps), stats (+18.4 ps), axi, port and rxbuf (+87.6 ps, after its
-enqueue engine split, before its classification register slice) meet 2.0 ns after fanout
+classification register slice: +129.7 ps) meet 2.0 ns after fanout
 buffering; txsched failed by 21.4 ps after three attempts, before this version's fourth,
 whose Dual run did not finish (known issue 7).
 Layout (`make pnr SYN_CFG=compact`, unit by unit; implementation page, "Layout results"):
@@ -319,15 +319,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    range. The fourth attempt (this version) takes that bit range off the encoders (the
    range stage computes the last queue, the queue before the start and the passes'
    emptiness; stage B masks by registered edge words and masks); Compact txsched gives
-   +401.5 ps with it, but its Dual run was still in cell mapping after 1 hour 45 minutes on
+   +401.5 ps with it, but its Dual run was still in cell mapping after 2 hours 18 minutes on
    the loaded host and was stopped, so Dual txsched is not yet timed on this RTL. Dual rxbuf
    met by +87.6 ps after its enqueue engine was split over three stages (-372.7 ps before),
    12.4 ps short of the 100 ps margin, on the classification ready output to the parser
-   (400 ps output delay); this version takes that ready from a register slice's flop, and
-   its Dual run was stopped in cell mapping too (not yet timed). One queue still takes a
+   (400 ps output delay); this version takes that ready from a register slice's flop and
+   Dual rxbuf meets by +129.7 ps (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf
+   SYN_THREADS=2`; worst path the admission's release stage to its fit compares). One queue still takes a
    list operation every 3 cycles (no forwarding). Dual stats meets by only 18.4 ps. Units
    changed since their figures (regs, qm, fm, cmpl, stats, rxclass, rxdma, txdma, port,
-   txsched and rxbuf on Dual; every Compact unit but txoff and txsched) are to be timed
+   txsched on Dual; every Compact unit but txoff and txsched) are to be timed
    again; regs, port, axi and qm on Dual were not timed again (no processor time left on
    the shared host); Dual was not synthesized whole, and Compact whole not again.
 8. 64-byte traffic: the receive front end writes one row per port every 4 cycles (about
