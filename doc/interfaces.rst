@@ -299,7 +299,8 @@ later than its ``RX_HDR_BEATS`` (Dual 3, Compact 10) data beat, whichever is fir
 Classification (rxclass -> rxbuf), per port: ``rxclass_rxbuf_cls_valid [NumPorts]``,
 ``_ready``, ``rxclass_rxbuf_cls`` (``ebt_rx_cls_t``), once per frame in frame order, at most
 ``RX_CLS_LAT`` (16) cycles after its header record. Sustained: one per cycle per port.
-rxbuf holds up to ``RX_HDR_BEATS + RX_CLS_LAT`` data beats per port until the frame's
+rxbuf drives ``_ready`` from a flop (the record enters a register slice with a skid entry),
+so the ready carries no path from rxbuf's admission back into rxclass. rxbuf holds up to ``RX_HDR_BEATS + RX_CLS_LAT`` data beats per port until the frame's
 classification arrives, then admits or drops the frame before writing any cell.
 
 Default queues (rxclass -> rxbuf): ``rxclass_rxbuf_defq [NumFunc]``, each function's
@@ -362,8 +363,8 @@ in section "Reset length bound").
    no completion), whatever it waited for. A job granted before step 1 and still in
    txsched's job FIFO is taken by txdma after step 2 and gets a stale answer from dfetch
    (or finds no context, for a continuation): it reads nothing. The drain therefore does
-   not wait for another function's held reads. ``txsched_fm_tx_busy`` (txsched's jobs in
-   flight) is not part of the drain. The AXI counts alone do not suffice: they are zero between two
+   not wait for another function's held reads. txsched's jobs in flight are not part of
+   the drain. The AXI counts alone do not suffice: they are zero between two
    jobs' reads while txdma still holds a buffer of the function, whose reads would then be
    issued after the drain.
 4. Function scrub: ``fm_all_flr_scrub_valid`` (pulse) with ``fm_all_flr_scrub_func``. cmpl
