@@ -1491,8 +1491,18 @@ the 11 known failures of ``dv/known_failures.txt`` listed; ``make coverage`` lin
 (3,349 of 3,370), branches 98.7% (2,825 of 2,862), every unit at or above 90% (lowest:
 txsched branches 95.2%, qm lines 97.9%), every cover bin of the six covergroups hit,
 ``c_cq_stall`` hit 790 times; ``make formal`` 17 complete proofs; ``make mutants`` 26
-killed, 2 proved equivalent, 2 waived, no survivor, no error. A run limited to 2 cores was
-not made.
+killed, 2 proved equivalent, 2 waived, no survivor, no error.
+
+Two cores: the same ``.ci/run`` of that version, in a fresh clone with an empty HOME, limited
+to two cores (a CPU set of two of the host's eight cores; the other six ran other builds and
+a layout, the host's memory was full and up to 14 GB of swap were in use, so the run's own
+processes were partly swapped out) ended with exit 0 after 7,268 s for its make step (121
+minutes; 7,277 s wall): the same 197 passed, 0 failed, 11 known failures, the same coverage,
+17 proofs and mutant verdicts. That is over the two-hour limit after which a CI run is
+dropped, and far over the estimate above (80 minutes): the estimate's CPU figures were
+taken on an idle host. From the build folder's times: the Compact testbench was built after
+10 minutes, the Dual one after 35, the last top-level run ended after 67 minutes, the unit
+tests after 99, the mutants (begun after 100) after 121. Not yet reduced.
 
 Formal proofs
 -------------
@@ -2034,7 +2044,7 @@ no.  fault                        where                     test, result
                                                             flush takes its line before the
                                                             line discard); the design passes
                                                             seeds 1 to 3 on both
-14    txdma's work count without   ``ebt_txdma_fbusy``: the  ``flr_txbuf`` (new) with the check
+14   txdma's work count without   ``ebt_txdma_fbusy``: the  ``flr_txbuf`` (new) with the check
      the jobs sent to txoff (the  sent job's count-up       of every reset test that no frame
      drain no longer waits for    ``inc_v_s1[4+p]`` and     of the function's old incarnation
      the function's frames in     the credit FIFO's         ends on a TX wire after done plus

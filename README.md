@@ -466,10 +466,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 19. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
-20. CI (`.ci/run`) runs `make lint test elab coverage formal mutants`: 1,443 s (24 minutes)
-    on 8 cores in a fresh clone with an empty HOME; a run limited to 2 cores was not
-    measured (about 80 minutes estimated from the work's CPU time, under the two-hour
-    limit). `make regress` (seeds 1 to 10) was not run.
+20. CI time on 2 cores is over the limit: `.ci/run` of the previous version (the same
+    `make lint test elab coverage formal mutants`, 197 passed, 0 failed, every closure check
+    passing), in a fresh clone with an empty HOME, limited to two cores (a CPU set of two of
+    the host's eight, the other six running other builds, host memory full and up to 14 GB
+    of swap in use), took 7,268 s for its make step (121 minutes), over the two-hour limit
+    after which a CI run is dropped. About 67 minutes went to the top-level part (the two
+    testbench builds and the top-level runs), about 30 to the unit tests, about 21 to the
+    mutants. The estimate from the work's CPU time had been 80 minutes. Not yet reduced
+    (the testbench builds' compile flags and split, fewer unit-test builds through shared
+    testbenches, mutants sharing one build per unit are the candidates). The time on 8 cores
+    is in "Measured results". `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
