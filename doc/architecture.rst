@@ -155,7 +155,7 @@ changes on disable, error stop and function-level reset; all outstanding work ca
 work of a stale epoch is discarded, so late data never reaches a reused queue.
 
 Performance arithmetic (Dual-100G Server, 500 MHz core, memory reads 500 cycles, writes 200)
--------------------------------------------------------------------------------------------
+--------------------------------------------------------------------------------------------
 
 - A 100 Gb/s port moves 12.5 GB/s: one 64-byte beat per 2.56 core cycles at full payload.
 - TX 1518-byte frames on both ports: 16.3 M frames/s, 390 M read beats/s of the 500 M the read
