@@ -510,12 +510,21 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     still holds (perf_tso).
 26. VXLAN and GENEVE transmit offload is built for packets only. Not built: the larger
     tunnel header window (Dual 512, Compact 256 bytes): txoff uses the plain window (Dual
-    256, Compact 128), so on Compact a tunneled packet with an inner IPv6 header and TCP
-    (144 bytes of headers) or more than a few bytes of GENEVE options is MALFORMED when it
-    asks for a checksum; segmentation of tunneled large sends (refused with status 5,
-    nothing sent); the receive side (parser, classifier, completion layout, TUN_PORT
-    registers). Tested in the txoff unit test only (no top-level tunnel test, no scapy
-    recheck of tunneled frames, no model support yet); the throughput and large-send
+    256, Compact 128), so a tunneled packet whose headers reach past it (on Compact an inner
+    IPv6 header with TCP, 144 bytes, or more than a few bytes of GENEVE options or IPv4
+    options) is MALFORMED when it asks for a checksum; segmentation of tunneled large sends
+    (refused with status 5, nothing sent); the receive side (parser, classifier, completion
+    layout, TUN_PORT registers). The top-level tests fail on these parts only
+    (`dv/tests/run_test.sh T CFG 1`, seed 1): Compact tun_tx_csum, 37 of its 99 packets
+    (exactly those whose headers, as sent, pass 128 bytes) complete MALFORMED where the model
+    says OK, the first tun_vxlan_ov4_iv4_tcp_t01_g0_p900_r0111_v1_badoil (40 bytes of outer
+    IPv4 options, an inner tag and an inserted tag: inner TCP header at bytes 132 to 151);
+    Compact tun_malformed, 17 of its 30 sent packets for the same reason, the first the same
+    packet, and every dropped case completes with the corpus' status; tun_tso on both
+    configurations, its first send (the 64 KB VXLAN send) refused with status 5. With the
+    packets past the 128-byte window left out of the corpus (`+tun_corpus=`), Compact
+    tun_tx_csum (62 packets) and tun_malformed (30 dropped, 30 sent) pass, scapy recheck
+    included. DUAL_PLACEHOLDER The throughput and large-send
     targets with tunneled traffic are not measured. The parse chain is three stages longer
     for every frame (plain frames included): last beat in to frame valid at the port rose
     by three cycles (transmit offload page, "Latency"). Compact txoff with the tunnel logic
