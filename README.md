@@ -524,7 +524,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     configurations, its first send (the 64 KB VXLAN send) refused with status 5. With the
     packets past the 128-byte window left out of the corpus (`+tun_corpus=`), Compact
     tun_tx_csum (62 packets) and tun_malformed (30 dropped, 30 sent) pass, scapy recheck
-    included. DUAL_PLACEHOLDER The throughput and large-send
+    included. Dual tun_tx_csum: 12 of its 111 packets (exactly those whose headers pass 256
+    bytes, all with 112 to 252 bytes of GENEVE options) complete MALFORMED where the model
+    says OK, the first reported tun_geneve_ov4_iv6_udp_t11_g252_p64_r1101_v0_badoil (inner UDP
+    header at bytes 364 to 371); without them it passes (99 packets). Dual tun_malformed
+    passes (18 dropped, 18 sent, recheck included). The throughput and large-send
     targets with tunneled traffic are not measured. The parse chain is three stages longer
     for every frame (plain frames included): last beat in to frame valid at the port rose
     by three cycles (transmit offload page, "Latency"). Compact txoff with the tunnel logic
