@@ -255,9 +255,11 @@ receive classifier and checksum engine). Expected values come from the reference
 for transmitted frames, from the Python recheck, both written from those sections. The
 transmit side exists now: the model's tunnel parse, both checksum layers and tunneled
 segmentation, the transmit corpus, the recheck, the tests tun_tx_csum, tun_malformed and
-tun_tso on both configurations and their cover points. The transmit RTL is not built on this
-revision, so the three tests fail and stand in the known failures with that reason; the
-receive side and inner hashing (the rows marked planned) do not exist yet.
+tun_tso on both configurations and their cover points. The transmit RTL is built for
+packets within the plain header window; packets whose headers reach past it (the larger
+tunnel window is not built) and tunneled large sends (not built) make tun_tx_csum, tun_tso
+and, on Compact, tun_malformed fail; they stand in the known failures with those reasons.
+The receive side and inner hashing (the rows marked planned) do not exist yet.
 
 Frame corpus and recheck (``dv/py``)
   Built for transmit: ``tun_ref.py`` holds the transmit rules in Python (descriptor decode,

@@ -774,7 +774,7 @@ version; every failure below is listed as a known failure):
   known failure, 2,472 of 5,000 dropped, all at admission; Compact 336-byte frames pass) and
   perf_tx (Dual 100.00% on both ports, Compact 100.00%) give the results they gave before.
 
-Tunnel transmit (VXLAN and GENEVE; the transmit RTL is not built on this revision): the
+Tunnel transmit (VXLAN and GENEVE; the paragraph's runs were made before the transmit RTL was merged): the
 model's tunnel branch (``ebt_tun_hdr``: the descriptor's tunnel layout, the parse of a frame as
 sent with the first rule it breaks, the status and the four checksums of a packet;
 ``ebt_tx_seg``: a tunneled large send's checks and every segment built from the template at
@@ -782,8 +782,14 @@ both layers with every checksum computed in full), the transmit corpus
 ``dv/tests/cases/tun_tx_corpus.txt`` with the statuses ``dv/py/tun_ref.py`` computes for each
 configuration, the recheck of every tunneled frame at every layer against ``tun_ref.py``, the
 cover points ``ebt_cov_tun`` and the tests tun_tx_csum, tun_malformed and tun_tso on both
-configurations (test plan, "Tunnel offload") exist. The three tests are known failures ("tunnel transmit not built on this revision"). Run
-against this revision's RTL (the Makefile's Compact testbench, seed 1, with
+configurations (test plan, "Tunnel offload") exist. With the transmit RTL merged, every
+mismatch left on both configurations is a packet whose headers reach past the plain header
+window (the larger tunnel window is not built) or a tunneled large send (not built):
+tun_tx_csum and tun_tso fail on both configurations, tun_malformed on Compact (known
+failures, with the first failing packet of each); with a corpus that leaves out only the
+packets past the window (``+tun_corpus=``), tun_tx_csum and tun_malformed pass on both,
+recheck included. Run
+against the RTL before the transmit offload was merged (the Makefile's Compact testbench, seed 1, with
 ``+max_errors=100000`` so that every packet is posted and predicted, and
 ``+tx_model_capture``), each fails on the missing feature: tun_tx_csum, the recheck finds 77
 of its 99 tunneled packets wrong (inner checksums not inserted, the outer UDP checksum not

@@ -121,7 +121,8 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   TCP/UDP and outer UDP checksums (the outer over the inner ones as inserted, UDP zero sent
   as FFFF at both layers; zero written into the outer UDP checksum over outer IPv4 when it
   is not requested); a tunnel request that does not parse is MALFORMED; the source check
-  reads the outer header [txoff unit test, tunnel phases]. Not built: the larger tunnel
+  reads the outer header [txoff unit test, tunnel phases; tun_tx_csum, tun_malformed,
+  known failures on the packets past the plain window]. Not built: the larger tunnel
   header window and the segmentation of tunneled large sends (known issue 26).
 - Checksum engine: 32-lane (8 on Compact) pipelined one's-complement adder tree with byte
   masks, and the incremental update HC' = ~(~HC + ~m + m') (the FPGA TCP/IP checksum paper,
