@@ -277,19 +277,22 @@ write (enable, disable, stop) per queue is taken by qm meanwhile (each adds
 reset of one function alone on an idle block takes far less: about ``10 * (its queues) +
 4 * max(its TX queues, its RX queues) + wc_lines + 120`` cycles after ``max(R, L)``.
 
-Couplings the bound does not cover (the datapath keeps order across functions there):
+RX frames of ``f`` in the receive DMA writer are within ``P``: a frame is dequeued from the
+RX buffer only with the retirement-ring entries and write slots it can need reserved, so
+from then on it waits only for the frames dequeued before it and, at worst, for ``f``'s own
+write responses, never for another function's; a frame of ``f`` not yet dequeued stays in
+the RX buffer, whose scrub of the queue frees it (the receive DMA writer's page, section
+"Function-level reset"). After the later of the scrub of ``f``'s last queue and ``L``, the
+last row of ``f``'s frames there is released within ``T_rx`` cycles (400 Dual, 1,264
+Compact), which runs at the same time as the transmit drain and is shorter than ``P``.
 
-- a buffer of ``f`` whose reads are not yet issued when its port's reorder ring is full of
-  beats queued behind a job of another function whose payload reads are held: the buffer
-  is ``f``'s work until its reads are issued and answered, which waits for ring space, so
-  ``f``'s drain may end by its time-out. It needs ``f``'s jobs ahead of the held job, or
-  jobs of ``f`` and of others behind it, to fill the ring (512 beats per port); a job of
-  ``f`` behind the held job whose reads were all answered does not hold the drain (above);
-- a frame of ``f`` already handed to rxdma takes a tag of rxdma's in-order ring (also to be
-  consumed without writes after the queue scrub); while another function's held writes keep
-  that ring full, the frame keeps its RX buffer cells and ``rxbuf_fm_idle[f]`` stays low
-  (the receive DMA writer's page, section "Known limits: function-level reset", lists the
-  shared in-order resources there and what a fix needs).
+Coupling the bound does not cover (the datapath keeps order across functions there): a
+buffer of ``f`` whose reads are not yet issued when its port's reorder ring is full of
+beats queued behind a job of another function whose payload reads are held: the buffer is
+``f``'s work until its reads are issued and answered, which waits for ring space, so
+``f``'s drain may end by its time-out. It needs ``f``'s jobs ahead of the held job, or jobs
+of ``f`` and of others behind it, to fill the ring (512 beats per port); a job of ``f``
+behind the held job whose reads were all answered does not hold the drain (above).
 
 Drain time-out rule. The drain of ``f`` starts at qm's done of its walk (at most ``16 + Q``
 cycles after ``R``) and expires ``FLR_DRAIN_CYCLES`` (65,536) to ``FLR_DRAIN_CYCLES +

@@ -16,10 +16,13 @@ file                        contents
 ``ebt_rxdma.sv``            top: queue enable, stop and epoch state, drain acknowledgement
 ``ebt_rxdma_sel.sv``        per-queue state RAM, eligibility bitmap, two-level round robin
 ``ebt_rxdma_wr.sv``         issue, AW generation, tags, retirement, completion, error report
+``ebt_rxdma_resv.sv``       reservation of retirement-ring entries and write slots at issue
 ``ebt_rxdma_w.sv``          W channel: burst information, row buffer, strobes, row releases
 ``ebt_rxdma_chk.sv``        concurrent assertions, bound by ``ebt_rxdma_bind.sv``
 ``ebt_rxdma_epoch_chk.sv``  assertions on selections and frames against the queue epochs, bound by
                             ``ebt_rxdma_bind.sv``
+``ebt_rxdma_resv_chk.sv``   assertions on the reservations, the partial frame and the ring and slot
+                            counts, bound by ``ebt_rxdma_bind.sv``
 =========================== ======================================================================
 
 Microarchitecture
@@ -31,7 +34,8 @@ Queue state
   but keeps the epoch (see "Stops and descriptor-read errors" below).
   A RAM per queue (``ebt_rxdma_sel``): buffer size, owning function, cached descriptors not
   yet claimed, descriptor end (an availability marked ``last`` has arrived), head frame
-  present and the buffers it needs (``ceil(len / 2^buf_log2)``, 1 to 6). One event per
+  present, the buffers it needs (``ceil(len / 2^buf_log2)``, 1 to 6) and its piece bound
+  (section "Reservation" below). One event per
   cycle updates it in a read-modify-write pipeline with a one-deep bypass: selection
   (priority), queue enable (restarts the state), head event from rxbuf, descriptor
   availability from dfetch. After each event the queue is eligible when enabled, not
@@ -56,9 +60,9 @@ Selection
 
 Issue
   A selected frame takes a frame credit (at most 8 frames between dequeue and their last
-  row released) and room for its descriptors (a 32-entry descriptor FIFO), samples the
-  queue's epoch and enable, then asks rxbuf for the frame and dfetch for the frame's
-  descriptors (none when the queue was disabled meanwhile). The selection carries the
+  row released), room for its descriptors (a 32-entry descriptor FIFO) and its reservation
+  (below), samples the queue's epoch and enable, then asks rxbuf for the frame and dfetch
+  for the frame's descriptors (none when the queue was disabled meanwhile). The selection carries the
   queue's epoch from when it was made: one whose queue is enabled again with another epoch
   (disabled or scrubbed, then enabled, while the selection waited behind a held-up writer)
   is dropped before issue, without a request, and retires at once (in a cycle without
@@ -66,18 +70,55 @@ Issue
   with the old frame's buffer count and take descriptors of the frames behind it, writing a
   frame of one function into buffers of another.
 
+Reservation
+  A frame that rxbuf has handed over must never wait for a write response of an earlier
+  frame: the frames behind it in the row stream (of any function) would wait with it and
+  keep their RX buffer cells. Its issue therefore reserves, before the dequeue, the
+  retirement-ring entries and write slots it can need afterwards:
+
+  - Piece bound ``p``: the most AWs the frame can take. Each buffer takes one piece, and
+    one more if its part of the frame crosses a 4 KB line. A part starts 64-byte aligned and
+    a frame has at most 1,536 bytes, so a part crosses at most one line, and a part of at
+    most 64 bytes crosses none. With ``n = ceil(L / 2^b)`` buffers for a frame of ``L``
+    bytes, ``p = 2n - 1`` when the last buffer's part has at most 64 bytes
+    (``(L - 1) mod 2^b < 64``), otherwise ``p = 2n`` (1 to 12). It is computed at the head
+    event with the buffer count. A drop selection after a descriptor-read error has
+    ``p`` = its descriptor count.
+  - Ring entries: ``p`` entries, when ``RetDepth`` minus the entries allocated and not
+    retired minus those reserved leaves ``p``.
+  - Write slots, for a frame that may be written (its queue enabled at issue and not a
+    drop selection): ``p`` slots, when ``rx_wr_outst`` minus the writes loaded and not
+    answered minus the slots reserved leaves ``p``. When fewer but at least one slot is
+    free, the frame takes every free slot and is issued as the *partial frame*: no other
+    frame is issued until it has loaded its last AW (or been discarded), and its pieces past
+    its reserved slots each wait for a slot to free up. Every frame ahead of it loads from
+    its own reservation, and nothing else is reserved meanwhile, so a freed slot always goes
+    to the partial frame, and its own outstanding writes (at least one) free them: it waits
+    at worst for its own write responses. A frame of more pieces than ``rx_wr_outst``
+    (Compact) is always a partial frame. A frame that will be consumed without writes
+    reserves no write slot.
+
+  Each AW load takes one reserved slot (the partial frame's loads past its reservation a
+  free one) and one reserved ring entry; a frame consumed without writes takes one ring
+  entry; at the frame's last AW, or when it is consumed without writes, the rest of its
+  reservation returns. The slots loaded and reserved never exceed ``rx_wr_outst``, and
+  the ring entries allocated and reserved never exceed ``RetDepth``. A selection that waits
+  for its reservation, a credit or room holds nothing of its frame: the frame stays in
+  rxbuf's queue list until the dequeue, where a disable, stop or scrub of the queue flushes
+  it (section "Function-level reset").
+
 Payload writes
   A frame whose queue is still enabled with the sampled epoch writes its bytes into
   consecutive buffers: each AW covers the rest of the frame, of the buffer, or of the 4 KB
   page, whichever ends first (buffers are 64-byte aligned and at least 256 bytes, so every
   piece is whole beats; strobes cut the frame's last beat). Each AW takes the next entry of
   a retirement ring of ``max(rx_wr_outst, 16)`` entries (128 Dual, 16 Compact), allocated and
-  retired in order; the entry number is the AXI tag, so tags are unique among outstanding
-  writes. Separately, at most ``rx_wr_outst`` writes (128 Dual, 4 Compact) are between the
-  load of their AW register and their response: a response frees its write slot in its own
-  cycle (an AW may be loaded in the cycle the response arrives), not at the frame's
-  retirement, so a frame that waits in the ring for cmpl to take its completion holds no
-  write slot. W beats come from a row buffer (4 rows, credits to
+  retired in order, from the frame's reservation; the entry number is the AXI tag, so tags
+  are unique among outstanding writes. Separately, at most ``rx_wr_outst`` writes (128 Dual,
+  4 Compact) are between the load of their AW register and their response: a response
+  frees its write slot in its own cycle (the partial frame may load an AW in the cycle the
+  response arrives), not at the frame's retirement, so a frame that waits in the ring for
+  cmpl to take its completion holds no write slot. W beats come from a row buffer (4 rows, credits to
   rxbuf) and go out only for bursts whose AW has been accepted; each row is released to
   rxbuf when its last beat has left on W, with the row's ``free`` flag returned (a shared
   frame's cells are freed by rxbuf after its last replica). A frame whose queue was
@@ -201,43 +242,71 @@ Latency and throughput
   retirement (two cycles later) the first two were 2,495 and 108.
 - Per queue: a head frame's next head event comes 3 cycles after its dequeue and the queue is
   eligible 2 cycles later, so one queue alone sustains about one frame per 8 cycles.
+- Reservation (section "Reservation"): a frame's piece bound is held from its issue to its
+  last AW (about 10 cycles), then only the pieces written hold slots until their responses.
+  On Dual the 128 slots and ring entries leave room for the bound of every frame in flight.
+  On Compact a frame that finds fewer free slots than its bound is issued as the partial
+  frame and takes the rest as they free up, so the 4 slots stay in use; the next frame waits
+  for that frame's last AW.
 
-Known limits: function-level reset
-----------------------------------
+Function-level reset
+--------------------
 
-A reset of function ``f`` drains while another function ``g``'s payload writes are held by
-the memory. The drain of ``f`` waits for ``rxbuf_fm_idle[f]`` and ``axi_fm_wr_outst[f]``
-(the function manager's page, section "Reset length bound", couplings not covered). rxdma
-serves frames in selection order through four resources shared by all functions, and
-``g``'s held writes can hold each of them:
+A reset of function ``f`` scrubs its queues (``QOP_SCRUB``: new epoch, enable cleared) while
+the other functions' frames go on, and their payload writes may be held by the memory for
+any time. The function manager's drain of ``f`` waits for ``rxbuf_fm_idle[f]`` (no cell of
+``f`` in the RX buffer) and for ``f``'s own outstanding writes (``axi_fm_wr_outst[f]``).
+rxdma serves frames in selection order through resources shared by all functions (the
+selection FIFO, the frame credits, the row stream from rxbuf, the AW generator, the
+retirement ring, the write slots); none of them makes a frame of ``f`` keep its cells
+while it waits for another function's write responses:
 
-- the selection FIFO and the frame credits (8 frames between dequeue and their last row
-  released): a selection waits at the FIFO's head for a credit, and the selections behind
-  it, of any function, wait with it;
-- the retirement ring (16 entries on Compact, 128 on Dual) retires in order: behind ``g``'s
-  oldest unanswered write, the ring fills, and no later frame gets an entry, not even a
-  frame of ``f`` that its queue scrub has made stale (consumed without writes, but under an
-  entry marked done at once);
-- the write slots (4 on Compact): ``g``'s held writes keep them, so no AW of any function is
-  loaded, and a frame of ``f`` already issued cannot write;
-- the row stream from rxbuf (4 rows, in frame order): the rows of a frame ahead whose AW
-  waits for a slot stay in the row buffer, so the rows of ``f``'s frame behind it are not
-  read out, and its cells stay held.
+- A selection not yet issued holds no cell: its frame stays in rxbuf's queue list until
+  the dequeue, and the scrub flushes it there (counted by rxbuf). The selection may wait at
+  the FIFO's head, behind another function's selection that waits for its reservation;
+  when it reaches issue it is dropped (its queue enabled again with another epoch) or
+  issued without descriptors and consumed without writes (rxbuf hands it over empty), so it
+  never produces an AW or a W beat.
+- An issued frame has its ring entries and write slots reserved (section "Reservation").
+  From its dequeue to its last row released it waits only for the AXI AW and W handshakes,
+  for the frames issued before it (at most ``FrmCredits - 1``, each reserved as well) and,
+  for the partial frame only, for its own write responses. The frame credits, the row
+  stream and the AW generator are all taken in dequeue order, so they move at that pace. A
+  frame of ``f`` that starts at the AW generator after the scrub is consumed without writes
+  (stale epoch): its rows are released without W, its cells are freed and its function's
+  space returns with its last row. A frame of ``f`` already writing when the scrub comes
+  finishes its pieces, to ``f``'s own old buffers under its own stream ID, and the drain
+  waits for those responses (they are ``f``'s own outstanding writes).
+- Retirement stays in order. A frame of ``f`` written or consumed before the scrub may
+  retire long after it, behind another function's held writes; it then holds no cell and
+  no write slot, its completion is dropped (stale epoch), and its drop event carries the
+  old generation, which the statistics unit discards.
 
-A frame of ``f`` selected or issued before its queue scrub therefore keeps its RX buffer
-cells until ``g``'s writes are answered, and ``f``'s drain may end by its time-out. Dropping
-a selection of a reset function at the FIFO's head (without a request, a credit or a ring
-entry, counted, its frame left to rxbuf's scrub of the queue) removes only part of it: the
-head may be another function's selection waiting for a credit. A whole fix needs the
-selections and issued frames of a reset function to leave these in-order resources without
-waiting for the frames ahead: selections dropped wherever they wait (a per-entry stale mark
-in the selection FIFO, the FIFO popping stale entries in any order or the head skipping
-them), stale frames consumed without a ring entry and with their rows dropped by rxbuf
-rather than streamed, and write slots that one function's held writes cannot take all of (a
-per-function share of ``rx_wr_outst``). None of this is built, and no test places a frame of
-the reset function behind another function's held writes in rxdma (``flr_hold`` holds
-another function's write responses during a reset, but checks only a reset that ends within
-its bound).
+Bound. After the later of the scrub of ``f``'s last queue and ``f``'s last write response,
+every frame of ``f`` that rxdma holds has released its last row within
+``T_rx = FrmCredits x (beats + pieces x (1 + cmpl_beats)) + 16`` cycles: at most
+``FrmCredits`` frames are between dequeue and last row, each of at most ``beats`` W beats
+of a 1,536-byte frame (24 Dual, 96 Compact) and ``pieces`` AWs (at most 12), and the AXI
+unit's round robin between rxdma and cmpl puts at most one completion burst
+(``cmpl_beats``: a 64-byte line, 1 beat Dual, 4 Compact) before each of rxdma's bursts;
+16 cycles cover the issue, the frame start, the AW register and the AXI unit's slices.
+Dual: ``8 x (24 + 12 x 2) + 16 = 400``; Compact: ``8 x (96 + 12 x 5) + 16 = 1,264``. The
+function manager page, section "Reset length bound", takes this within its term ``P``.
+It assumes, as that bound does, that the AXI4 subordinate takes requests and W beats.
+
+Limits that remain:
+
+- Write slots and ring entries are shared by all functions without a per-function share:
+  one function's held writes can hold every write slot (and, with its frames retiring
+  behind them, the ring), and the other functions' frames then wait at issue, in the RX
+  buffer within their own quotas, until responses return. That is a coupling of
+  bandwidth, not of reset length; it is not built.
+- A disable's acknowledgement waits for the retirement of the frames selected before it,
+  which is in order, so also behind another function's held writes. A reset uses
+  ``QOP_SCRUB``, which needs no acknowledgement.
+- The piece bound reserves a second piece for every buffer part of more than 64 bytes,
+  although few buffers cross a 4 KB line; on Compact's 4 slots this can take a frame's
+  place: see "Latency and throughput".
 
 Assumptions on the neighbours
 -----------------------------
@@ -259,6 +328,15 @@ issue; a frame issued with its descriptors, whose queue's epoch has not changed 
 selection and that no write error stopped, is never consumed without its writes when rxbuf
 hands it over (not empty, not a drop after a descriptor-read error). A frame of a function
 that is not reset can therefore not be lost in the writer without a failing assertion.
+
+``ebt_rxdma_resv_chk`` keeps its own counts of the write slots loaded and reserved and of the
+ring entries allocated and reserved, from the issue, AW load, write response, ring
+allocation, retirement and release events, and asserts: they equal the design's counts and
+never exceed ``rx_wr_outst`` and ``RetDepth``; an AW is loaded from a reserved slot, except by
+the partial frame past its reservation, and then only with a slot free; every ring
+allocation takes a reserved entry; a frame never takes more pieces than its bound; at most
+one partial frame at a time, and no frame is issued while it has AWs to load; a selection
+dropped as stale asks rxbuf and dfetch for nothing.
 
 ``ebt_rxdma_chk`` asserts on the drop events: causes ``RXB_DROP_DESC_ERR`` and
 ``RXB_DROP_QUEUE_OFF`` only, length zero; a ``DESC_ERR`` event only in the cycle its
