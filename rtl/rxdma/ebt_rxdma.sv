@@ -187,6 +187,7 @@ module ebt_rxdma
   logic [FUNC_W-1:0] sel_func;
   logic [       3:0] sel_buf_log2;
   logic [       2:0] sel_bufs;
+  logic [       3:0] sel_pieces;
   logic              sel_drop;
   logic              flushed_valid;
   logic [ QIdxW-1:0] flushed_q;
@@ -221,6 +222,7 @@ module ebt_rxdma
     .sel_func     (sel_func),
     .sel_buf_log2 (sel_buf_log2),
     .sel_bufs     (sel_bufs),
+    .sel_pieces   (sel_pieces),
     .sel_drop     (sel_drop)
   );
 
@@ -247,6 +249,7 @@ module ebt_rxdma
     .sel_func      (sel_func),
     .sel_buf_log2  (sel_buf_log2),
     .sel_bufs      (sel_bufs),
+    .sel_pieces    (sel_pieces),
     .sel_drop      (sel_drop),
     .sel_room      (sel_room),
     .q_on          (q_on),

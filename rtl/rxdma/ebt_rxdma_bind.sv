@@ -36,3 +36,38 @@ bind ebt_rxdma ebt_rxdma_credit_chk #(
   .frm_done_empty(u_wr.frm_done_empty),
   .frm_inflight  (u_wr.frm_inflight)
 );
+
+bind ebt_rxdma ebt_rxdma_resv_chk #(
+  .Outst   (Cfg.rx_wr_outst),
+  .RetDepth(RetDepth)
+) u_resv_chk (
+  .clk        (core_clk),
+  .rst_n      (core_rst_n),
+  .iss_take   (u_wr.iss_take),
+  .sel_skip   (u_wr.sel_skip),
+  .take_pieces(u_wr.sel_head.pieces),
+  .take_slots (u_wr.resv_slots),
+  .take_part  (u_wr.resv_part),
+  .take_desc  (u_wr.iss_take && u_wr.q_on[u_wr.sel_head.q]),
+  .deq_fire   (rxdma_rxbuf_deq_valid && rxdma_rxbuf_deq_ready),
+  .desc_fire  (rxdma_dfetch_desc_req_valid && rxdma_dfetch_desc_req_ready),
+  .run        (2'(u_wr.ag_state) == 2'd1),
+  .disc       (2'(u_wr.ag_state) == 2'd2),
+  .buf_valid  (u_wr.buf_valid),
+  .cur_part   (u_wr.cur.part),
+  .cur_slots  (u_wr.cur_slots),
+  .cur_ring   (u_wr.cur_ring),
+  .aw_load    (u_wr.aw_load),
+  .tag_alloc  (u_wr.tag_alloc),
+  .tag_room   (u_wr.tag_room),
+  .wr_room    (u_wr.wr_room),
+  .rel_valid  (u_wr.resv_rel),
+  .rel_slots  (u_wr.rel_slots),
+  .rel_ring   (u_wr.rel_ring),
+  .b_valid    (axi_rxdma_b_valid),
+  .ring_used  (($clog2(RetDepth + 1))'(u_wr.ring_used)),
+  .wr_outst   (u_wr.wr_outst),
+  .wr_pend    (u_wr.wr_pend),
+  .ring_pend  (u_wr.ring_pend),
+  .part_busy  (u_wr.part_busy)
+);

@@ -59,6 +59,7 @@ module ebt_rxdma_sel
   output logic           [FUNC_W-1:0] sel_func,
   output logic           [       3:0] sel_buf_log2,
   output logic           [       2:0] sel_bufs,
+  output logic           [       3:0] sel_pieces,              // most AWs the frame can take
   output logic                        sel_drop                 // drop the frame (too few)
 );
 
@@ -83,10 +84,11 @@ module ebt_rxdma_sel
   typedef struct packed {
     logic [3:0]        buf_log2;
     logic [FUNC_W-1:0] func;
-    logic [4:0]        desc;       // cached descriptors not yet claimed
-    logic              desc_end;   // a read error ended the fetch: desc is all there will be
-    logic              head;       // a head frame is waiting
-    logic [2:0]        head_bufs;  // buffers the head frame needs
+    logic [4:0]        desc;         // cached descriptors not yet claimed
+    logic              desc_end;     // a read error ended the fetch: desc is all there will be
+    logic              head;         // a head frame is waiting
+    logic [2:0]        head_bufs;    // buffers the head frame needs
+    logic [3:0]        head_pieces;  // most AWs the head frame can take (its piece bound)
   } qstate_t;
 
   typedef struct packed {
@@ -260,6 +262,23 @@ module ebt_rxdma_sel
     return 3'(sum >> b);
   endfunction
 
+  // The most AWs a frame of len bytes in n buffers of 2^b bytes can take: one per buffer,
+  // and one more where the buffer's part may cross a 4 KB line. A part starts 64-byte
+  // aligned and a frame has at most 1,536 bytes, so a part crosses at most one line, and a
+  // part of at most 64 bytes none: only the last buffer's part can be that short.
+  function automatic logic [3:0] pieces_of(logic [FRM_LEN_W-1:0] len, logic [3:0] b, logic [2:0] n);
+    logic [FRM_LEN_W-1:0] len_m1;
+    logic [FRM_LEN_W-1:0] part_mask;
+    logic                 last_short;
+    len_m1     = len - 1'b1;
+    part_mask  = ((FRM_LEN_W'(1) << b) - 1'b1) & ~FRM_LEN_W'(63);
+    last_short = ((len_m1 & part_mask) == '0);
+    if (n == '0) begin
+      return 4'd1;
+    end
+    return {n, 1'b0} - 4'(last_short);
+  endfunction
+
   // A selected head frame with fewer cached descriptors than it needs (only after desc_end)
   // takes the rest of them and is dropped.
   logic s1_short;
@@ -274,8 +293,10 @@ module ebt_rxdma_sel
         st_new.func     = ev_s1.func;
       end
       EV_HEAD: begin
-        st_new.head      = 1'b1;
+        st_new.head = 1'b1;
         st_new.head_bufs = bufs_of(ev_s1.len, st_s1.buf_log2);
+        st_new.head_pieces =
+          pieces_of(ev_s1.len, st_s1.buf_log2, bufs_of(ev_s1.len, st_s1.buf_log2));
       end
       EV_AVAIL: begin
         st_new.desc     = st_s1.desc + ev_s1.count;
@@ -316,6 +337,7 @@ module ebt_rxdma_sel
       sel_func     <= st_s1.func;
       sel_buf_log2 <= st_s1.buf_log2;
       sel_bufs     <= s1_short ? st_s1.desc[2:0] : st_s1.head_bufs;
+      sel_pieces   <= s1_short ? {1'b0, st_s1.desc[2:0]} : st_s1.head_pieces;
       sel_drop     <= s1_short;
     end
   end

@@ -5,6 +5,8 @@
 //           split at buffer ends and 4 KB boundaries, each with its own tag (RetDepth tags in
 //           a ring, allocated and retired in order; at most Outst of them are AXI writes
 //           without their response, the slot freed at the response), and streams rows onto W,
+//           with ring entries and write slots reserved at issue (ebt_rxdma_resv) so that a
+//           frame taken from rxbuf never waits for an earlier frame's write response,
 //           releasing each row to rxbuf once its last beat has left on W. A frame whose
 //           queue was disabled or re-enabled since issue (epoch), stopped before issue, or
 //           stopped by a write error, or that rxbuf found flushed, is consumed without
@@ -45,6 +47,7 @@ module ebt_rxdma_wr
   input  logic             [ FUNC_W-1:0] sel_func,
   input  logic             [        3:0] sel_buf_log2,
   input  logic             [        2:0] sel_bufs,
+  input  logic             [        3:0] sel_pieces,
   input  logic                           sel_drop,
   output logic                           sel_room,
   // live queue state (ebt_rxdma): q_on enabled and not stopped (new work), q_live no
@@ -124,6 +127,7 @@ module ebt_rxdma_wr
     logic [FUNC_W-1:0]  func;
     logic [3:0]         buf_log2;
     logic [2:0]         bufs;
+    logic [3:0]         pieces;    // piece bound: ring entries (and write slots) to reserve
     logic               drop;
     logic [EPOCH_W-1:0] epoch;     // the queue's epoch when the frame was selected
   } sel_t;
@@ -136,6 +140,9 @@ module ebt_rxdma_wr
     logic               drop;
     logic [EPOCH_W-1:0] epoch;
     logic               desc_sent;
+    logic [3:0]         pieces;     // ring entries reserved
+    logic [3:0]         slots;      // write slots reserved
+    logic               part;       // the partial frame (fewer slots than pieces reserved)
   } meta_t;
 
   typedef struct packed {
@@ -179,7 +186,7 @@ module ebt_rxdma_wr
     .rst_n     (rst_n),
     .in_valid  (sel_valid),
     .in_ready  (sel_in_ready),
-    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs, sel_drop, q_epoch[sel_q]}),
+    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs, sel_pieces, sel_drop, q_epoch[sel_q]}),
     .out_valid (sel_head_valid),
     .out_ready (sel_pop),
     .out_data  (sel_head),
@@ -209,11 +216,15 @@ module ebt_rxdma_wr
   logic sel_stale;
   logic sel_skip;
   logic ret_now;
+  logic resv_ok;  // ring entries and write slots for the head selection (ebt_rxdma_resv)
+  logic [3:0] resv_slots;
+  logic resv_part;
   assign sel_stale = sel_head_valid && q_on[sel_head.q] && (q_epoch[sel_head.q] != sel_head.epoch);
   assign sel_skip = sel_stale && !ret_now;
   assign iss_take   = sel_head_valid && !sel_stale && (!iss_busy || iss_finish) &&
                       (frm_inflight < FrmCntW'(FrmCredits)) &&
-                      ((desc_resv + DescCntW'(sel_head.bufs)) <= DescCntW'(DescDepth));
+                      ((desc_resv + DescCntW'(sel_head.bufs)) <= DescCntW'(DescDepth)) &&
+                      resv_ok;
   assign sel_pop = iss_take || sel_skip;
 
   assign deq_valid = iss_busy && !iss_deq_done;
@@ -262,6 +273,9 @@ module ebt_rxdma_wr
       iss.drop      <= sel_head.drop;
       iss.epoch     <= q_epoch[sel_head.q];
       iss.desc_sent <= q_on[sel_head.q];
+      iss.pieces    <= sel_head.pieces;
+      iss.slots     <= resv_slots;
+      iss.part      <= resv_part;
     end
   end
 
@@ -339,6 +353,7 @@ module ebt_rxdma_wr
   logic                tag_room;
   logic [  OutstW-1:0] wr_outst;  // AXI writes loaded into the AW register, no response yet
   logic                wr_room;
+  logic [      TagW:0] ring_used;
   logic                tag_alloc;
   logic                tag_alloc_last;
   logic                tag_alloc_dummy;
@@ -349,7 +364,8 @@ module ebt_rxdma_wr
 
   assign alloc_tag = alloc_ptr[TagW-1:0];
   assign ret_tag   = ret_ptr[TagW-1:0];
-  assign tag_room  = ((alloc_ptr - ret_ptr) != (TagW + 1)'(RetDepth));
+  assign ring_used = alloc_ptr - ret_ptr;
+  assign tag_room  = (ring_used != (TagW + 1)'(RetDepth));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,16 +461,76 @@ module ebt_rxdma_wr
   assign disc_finish = (ag_state == AG_DISC) && (d_left == '0) && !aw_valid && tag_room &&
                        wi_room && (!d_rows || ci_in_ready);
 
-  // The write limit counts from the AW register load to the response; a response in this
-  // cycle frees its slot for a load in the same cycle (b_valid is a register output of the
-  // AXI unit). A frame that waits in the ring for its completion to be taken holds no slot.
-  assign wr_room = (wr_outst != OutstW'(Outst)) || b_valid;
+  // The write limit counts from the AW register load to the response. A frame's AWs load
+  // from the slots reserved at its issue; only the partial frame, past its reservation,
+  // waits for a free slot, which a response in this cycle may give (b_valid is a register
+  // output of the AXI unit). A frame that waits in the ring for its completion to be taken
+  // holds no slot.
+  logic [                   3:0] cur_slots;  // write slots of the frame's reservation not yet used
+  logic [                   3:0] cur_ring;  // ring entries of the frame's reservation not yet used
+  logic                          slot_use;
+  logic                          slot_load;
+  logic                          slot_free;
+  logic                          resv_rel;
+  logic [                   3:0] rel_slots;
+  logic [                   3:0] rel_ring;
+  /* verilator lint_off UNUSEDSIGNAL */  // counts for the checker
+  logic [            OutstW-1:0] wr_pend;
+  logic [$clog2(RetDepth+1)-1:0] ring_pend;
+  logic                          part_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wr_room   = (cur_slots != '0) || (cur.part && slot_free);
+  assign slot_use  = aw_load && (cur_slots != '0);
+  assign slot_load = aw_load && (cur_slots == '0);
+  // At a frame's last AW, or when it is consumed without writes (one ring entry), the rest
+  // of its reservation returns.
+  assign resv_rel  = (aw_load && chunk_frame_last) || disc_finish;
+  assign rel_slots = cur_slots - 4'(slot_use);
+  assign rel_ring  = cur_ring - 4'd1;
+
+  ebt_rxdma_resv #(
+    .Outst   (Outst),
+    .RetDepth(RetDepth)
+  ) u_resv (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .head_pieces(sel_head.pieces),
+    .head_wr    (q_on[sel_head.q] && !sel_head.drop),
+    .take_ok    (resv_ok),
+    .take_slots (resv_slots),
+    .take_part  (resv_part),
+    .take       (iss_take),
+    .ring_used  (($clog2(RetDepth + 1))'(ring_used)),
+    .slot_use   (slot_use),
+    .slot_load  (slot_load),
+    .slot_free  (slot_free),
+    .b_valid    (b_valid),
+    .ring_use   (tag_alloc),
+    .rel_valid  (resv_rel),
+    .rel_slots  (rel_slots),
+    .rel_ring   (rel_ring),
+    .rel_part   (cur.part),
+    .wr_outst   (wr_outst),
+    .wr_pend    (wr_pend),
+    .ring_pend  (ring_pend),
+    .part_busy  (part_busy)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_outst <= '0;
-    end else if (aw_load != b_valid) begin
-      wr_outst <= aw_load ? wr_outst + 1'b1 : wr_outst - 1'b1;
+      cur_slots <= '0;
+      cur_ring  <= '0;
+    end else if (ag_start) begin
+      cur_slots <= meta_head.slots;
+      cur_ring  <= meta_head.pieces;
+    end else begin
+      if (slot_use) begin
+        cur_slots <= cur_slots - 1'b1;
+      end
+      if (tag_alloc) begin
+        cur_ring <= cur_ring - 1'b1;
+      end
     end
   end
 

@@ -41,6 +41,7 @@ opt_clean
 ../../../rtl/common/ebt_reg_slice.sv
 rxdma: ../../../rtl/rxbuf/ebt_rxbuf_pkg.sv
 rxdma: ../../../rtl/rxdma/ebt_rxdma_w.sv
+rxdma: ../../../rtl/rxdma/ebt_rxdma_resv.sv
 rxdma: ../../../rtl/rxdma/ebt_rxdma_wr.sv
 txsched: ../../../rtl/txsched/ebt_txsched_pkg.sv
 txsched: ../../../rtl/txsched/ebt_txsched_qcnt.sv
@@ -63,6 +64,7 @@ ebt_ram_1r1w_2c.sv
 ebt_ram_1r1w.sv
 ebt_fifo.sv
 ebt_rxdma_w.sv
+ebt_rxdma_resv.sv
 ebt_rxdma_wr.sv
 ebt_credit_props.sv
 ebt_credit_fv_bind_rxdma.sv

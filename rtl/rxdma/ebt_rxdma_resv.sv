@@ -1,0 +1,114 @@
+// ebt_rxdma_resv: receive DMA writer's reservation of retirement-ring entries and write slots.
+// Function: counts the write slots loaded and not answered and those reserved by issued
+//           frames, and the ring entries reserved by issued frames (the entries allocated
+//           and not retired come from the ring pointers). A frame is issued only with its
+//           piece bound of ring entries free and, when it may be written, its piece bound of
+//           write slots free, or, with at least one slot free, as the one partial frame that
+//           takes every free slot; no frame is issued while the partial frame has AWs to
+//           load. Loads from a reservation, loads of the partial frame from a free slot,
+//           ring allocations, responses and the returns at a frame's end update the counts.
+// Latency:  issue decision combinational from registered counts; counts updated next cycle.
+// Handshakes: none (events are single-cycle pulses qualified by the writer).
+module ebt_rxdma_resv #(
+  parameter  int unsigned Outst    = 4,
+  parameter  int unsigned RetDepth = 16,
+  localparam int unsigned OutstW   = $clog2(Outst + 1),
+  localparam int unsigned RingW    = $clog2(RetDepth + 1),
+  localparam int unsigned PcsW     = 4
+) (
+  input  logic              clk,
+  input  logic              rst_n,
+  // head selection: its piece bound and whether it may be written
+  input  logic [  PcsW-1:0] head_pieces,
+  input  logic              head_wr,
+  output logic              take_ok,      // room for the head selection's reservation
+  output logic [  PcsW-1:0] take_slots,   // write slots it would reserve
+  output logic              take_part,    // it would be the partial frame
+  input  logic              take,         // the head selection is issued
+  // ring entries allocated and not retired (ebt_rxdma_wr's pointers)
+  input  logic [ RingW-1:0] ring_used,
+  // AW generator events
+  input  logic              slot_use,     // an AW loaded from a reserved slot
+  input  logic              slot_load,    // an AW of the partial frame loaded from a free slot
+  output logic              slot_free,    // a free slot for slot_load (a response may free it)
+  input  logic              b_valid,      // a write response frees a slot
+  input  logic              ring_use,     // a ring entry allocated from a reservation
+  input  logic              rel_valid,    // a frame's end: its reservation's rest returns
+  /* verilator lint_off UNUSEDSIGNAL */  // a reservation never exceeds Outst slots
+  input  logic [  PcsW-1:0] rel_slots,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [  PcsW-1:0] rel_ring,
+  input  logic              rel_part,     // the frame ending is the partial frame
+  // counts (checker)
+  output logic [OutstW-1:0] wr_outst,     // AXI writes loaded into the AW register, no response
+  output logic [OutstW-1:0] wr_pend,      // write slots reserved by issued frames
+  output logic [ RingW-1:0] ring_pend,    // ring entries reserved by issued frames
+  output logic              part_busy     // the partial frame has AWs to load
+);
+
+  if (Outst < 1 || RetDepth < 12 || RetDepth < Outst) begin : g_bad_resv
+    $error("ebt_rxdma_resv: the ring must hold the largest piece bound (12) and every slot");
+  end
+
+  logic [OutstW-1:0] wr_free;
+  logic [ RingW-1:0] ring_free;
+  logic              ring_ok;
+  logic              slot_ok;
+
+  // The counts never exceed their limits (the checker asserts it), so the differences are
+  // never negative.
+  assign wr_free   = OutstW'(Outst) - wr_outst - wr_pend;
+  assign ring_free = RingW'(RetDepth) - ring_used - ring_pend;
+  assign ring_ok   = (ring_free >= RingW'(head_pieces));
+
+  always_comb begin
+    slot_ok    = 1'b1;
+    take_slots = '0;
+    take_part  = 1'b0;
+    if (head_wr) begin
+      if (wr_free >= OutstW'(head_pieces)) begin
+        take_slots = head_pieces;
+      end else if (wr_free != '0) begin
+        take_slots = PcsW'(wr_free);
+        take_part  = 1'b1;
+      end else begin
+        slot_ok = 1'b0;
+      end
+    end
+  end
+
+  assign take_ok   = ring_ok && slot_ok && !part_busy;
+
+  // The partial frame's load past its reservation: a slot neither loaded nor reserved, or
+  // the one a response frees in this cycle (b_valid is a register output of the AXI unit).
+  assign slot_free = (wr_free != '0) || b_valid;
+
+  logic [OutstW-1:0] pend_add;
+  logic [OutstW-1:0] pend_sub;
+  logic [ RingW-1:0] ring_add;
+  logic [ RingW-1:0] ring_sub;
+
+  assign pend_add = take ? OutstW'(take_slots) : '0;
+  assign pend_sub = OutstW'(slot_use) + (rel_valid ? OutstW'(rel_slots) : '0);
+  assign ring_add = take ? RingW'(head_pieces) : '0;
+  assign ring_sub = RingW'(ring_use) + (rel_valid ? RingW'(rel_ring) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_outst  <= '0;
+      wr_pend   <= '0;
+      ring_pend <= '0;
+      part_busy <= 1'b0;
+    end else begin
+      wr_outst  <= wr_outst + OutstW'(slot_use) + OutstW'(slot_load) - OutstW'(b_valid);
+      wr_pend   <= wr_pend + pend_add - pend_sub;
+      ring_pend <= ring_pend + ring_add - ring_sub;
+      if (take && take_part) begin
+        part_busy <= 1'b1;
+      end else if (rel_valid && rel_part) begin
+        part_busy <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -270,12 +270,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    Descriptor reads of dfetch are not paced.
 3. Function-level reset: resets run concurrently, and a reset's length is its own function's
    outstanding work plus the function manager page's bound (flr_hold, flr_pair, flr_pf,
-   flr_random +late check it). Couplings left outside the bound (function manager and
-   receive DMA pages): a frame of the reset function already handed to rxdma can wait for
-   rxdma's in-order resources (selection FIFO and frame credits, retirement ring, write
-   slots) while another function's held writes fill them, so its drain can run to the
-   time-out (not built, no test); a buffer of the reset function whose reads wait for
-   reorder-ring space behind another function's held reads holds its drain (not tested). A
+   flr_random +late check it). rxdma reserves a frame's retirement-ring entries and write
+   slots before it takes the frame from the RX buffer, so a frame of the reset function
+   never waits there for another function's write responses and its cells are freed within
+   the bound's P term (receive DMA writer page, "Function-level reset"); no top-level test
+   yet places such a frame behind another function's held writes. Still shared without a
+   per-function share: one function's held writes can take every RX write slot, and the
+   other functions' frames then wait in the RX buffer (bandwidth, not reset length). Coupling
+   left outside the bound (function manager page): a buffer of the reset function whose reads
+   wait for reorder-ring space behind another function's held reads holds its drain (not
+   tested). A
    payload write of the reset function that had already started when its queue was scrubbed
    still goes out, to the function's own old buffer under its own stream ID, and the drain
    waits for it. After a reset that ends by its time-out, its late transmit job is dropped
