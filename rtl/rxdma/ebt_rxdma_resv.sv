@@ -14,7 +14,9 @@ module ebt_rxdma_resv #(
   parameter  int unsigned RetDepth = 16,
   localparam int unsigned OutstW   = $clog2(Outst + 1),
   localparam int unsigned RingW    = $clog2(RetDepth + 1),
-  localparam int unsigned PcsW     = 4
+  localparam int unsigned PcsW     = 4,
+  // compare width: a piece bound (up to 12) may exceed Outst (Compact: 4)
+  localparam int unsigned CmpW     = (OutstW > PcsW) ? OutstW : PcsW
 ) (
   input  logic              clk,
   input  logic              rst_n,
@@ -66,7 +68,7 @@ module ebt_rxdma_resv #(
     take_slots = '0;
     take_part  = 1'b0;
     if (head_wr) begin
-      if (wr_free >= OutstW'(head_pieces)) begin
+      if (CmpW'(wr_free) >= CmpW'(head_pieces)) begin
         take_slots = head_pieces;
       end else if (wr_free != '0) begin
         take_slots = PcsW'(wr_free);
