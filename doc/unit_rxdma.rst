@@ -88,15 +88,18 @@ Reservation
     retired minus those reserved leaves ``p``.
   - Write slots, for a frame that may be written (its queue enabled at issue and not a
     drop selection): ``p`` slots, when ``rx_wr_outst`` minus the writes loaded and not
-    answered minus the slots reserved leaves ``p``. When fewer but at least one slot is
-    free, the frame takes every free slot and is issued as the *partial frame*: no other
-    frame is issued until it has loaded its last AW (or been discarded), and its pieces past
-    its reserved slots each wait for a slot to free up. Every frame ahead of it loads from
-    its own reservation, and nothing else is reserved meanwhile, so a freed slot always goes
-    to the partial frame, and its own outstanding writes (at least one) free them: it waits
-    at worst for its own write responses. A frame of more pieces than ``rx_wr_outst``
-    (Compact) is always a partial frame. A frame that will be consumed without writes
-    reserves no write slot.
+    answered minus the slots reserved leaves ``p``. When fewer are free, the frame is
+    issued as the *partial frame* if at least one slot is free (it takes every free slot)
+    or if its own function has a payload write loaded and not answered (it takes none): no
+    other frame is issued until it has loaded its last AW (or been discarded), and its
+    pieces past its reserved slots each wait for a slot to free up. Every frame ahead of it
+    loads from its own reservation, and nothing else is reserved meanwhile, so a freed slot
+    always goes to the partial frame, and its own function's outstanding writes (at least
+    one, from the issue on) free them: it waits at worst for its own function's write
+    responses. rxdma counts its writes loaded and not answered per function (the function
+    of each tag kept from the load to the response). A frame of more pieces than
+    ``rx_wr_outst`` (Compact) is always a partial frame. A frame that will be consumed
+    without writes reserves no write slot.
 
   Each AW load takes one reserved slot (the partial frame's loads past its reservation a
   free one) and one reserved ring entry; a frame consumed without writes takes one ring
@@ -270,7 +273,7 @@ while it waits for another function's write responses:
 - An issued frame has its ring entries and write slots reserved (section "Reservation").
   From its dequeue to its last row released it waits only for the AXI AW and W handshakes,
   for the frames issued before it (at most ``FrmCredits - 1``, each reserved as well) and,
-  for the partial frame only, for its own write responses. The frame credits, the row
+  for the partial frame only, for its own function's write responses. The frame credits, the row
   stream and the AW generator are all taken in dequeue order, so they move at that pace. A
   frame of ``f`` that starts at the AW generator after the scrub is consumed without writes
   (stale epoch): its rows are released without W, its cells are freed and its function's
@@ -335,7 +338,8 @@ allocation, retirement and release events, and asserts: they equal the design's 
 never exceed ``rx_wr_outst`` and ``RetDepth``; an AW is loaded from a reserved slot, except by
 the partial frame past its reservation, and then only with a slot free; every ring
 allocation takes a reserved entry; a frame never takes more pieces than its bound; at most
-one partial frame at a time, and no frame is issued while it has AWs to load; a selection
+one partial frame at a time, issued without a free slot only when its function has a write
+outstanding, and no frame is issued while it has AWs to load; a selection
 dropped as stale asks rxbuf and dfetch for nothing.
 
 ``ebt_rxdma_chk`` asserts on the drop events: causes ``RXB_DROP_DESC_ERR`` and

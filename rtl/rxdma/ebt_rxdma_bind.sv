@@ -48,6 +48,7 @@ bind ebt_rxdma ebt_rxdma_resv_chk #(
   .take_pieces(u_wr.sel_head.pieces),
   .take_slots (u_wr.resv_slots),
   .take_part  (u_wr.resv_part),
+  .head_own   (u_wr.resv_own),
   .take_desc  (u_wr.iss_take && u_wr.q_on[u_wr.sel_head.q]),
   .deq_fire   (rxdma_rxbuf_deq_valid && rxdma_rxbuf_deq_ready),
   .desc_fire  (rxdma_dfetch_desc_req_valid && rxdma_dfetch_desc_req_ready),

@@ -5,7 +5,8 @@
 //           asserts that they equal the writer's and stay within rx_wr_outst and RetDepth;
 //           that a frame taken from rxbuf waits for no slot or ring entry (the partial frame
 //           past its slots excepted) and takes no more pieces than its bound; one partial
-//           frame at a time and no issue while it loads; one dequeue and at most one
+//           frame at a time, with no free slot only when its function has a write
+//           outstanding, and no issue while it loads; one dequeue and at most one
 //           descriptor request per issued frame, none for a selection dropped as stale.
 // Latency:  none (checker).
 // Handshakes: observes only.
@@ -23,6 +24,7 @@ module ebt_rxdma_resv_chk #(
   input logic [       3:0] take_pieces,
   input logic [       3:0] take_slots,
   input logic              take_part,
+  input logic              head_own,
   input logic              take_desc,    // the issued frame will ask for its descriptors
   input logic              deq_fire,
   input logic              desc_fire,
@@ -107,7 +109,8 @@ module ebt_rxdma_resv_chk #(
   a_no_take_part :
   assert property (iss_take |-> !part_busy);
   a_part_slots :
-  assert property (iss_take && take_part |-> (take_slots != '0) && (take_slots < take_pieces));
+  assert property (iss_take && take_part |-> (take_slots < take_pieces) &&
+                   ((take_slots != '0) || head_own));
 
   // every issued frame is asked of rxbuf once and gets at most one descriptor request; a
   // selection dropped as stale is not issued

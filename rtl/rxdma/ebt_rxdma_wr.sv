@@ -478,6 +478,7 @@ module ebt_rxdma_wr
   logic [            OutstW-1:0] wr_pend;
   logic [$clog2(RetDepth+1)-1:0] ring_pend;
   logic                          part_busy;
+  logic                          resv_own;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_room   = (cur_slots != '0) || (cur.part && slot_free);
@@ -491,12 +492,14 @@ module ebt_rxdma_wr
 
   ebt_rxdma_resv #(
     .Outst   (Outst),
-    .RetDepth(RetDepth)
+    .RetDepth(RetDepth),
+    .NumFunc (NumFunc)
   ) u_resv (
     .clk        (clk),
     .rst_n      (rst_n),
     .head_pieces(sel_head.pieces),
     .head_wr    (q_on[sel_head.q] && !sel_head.drop),
+    .head_func  (sel_head.func[FIdxW-1:0]),
     .take_ok    (resv_ok),
     .take_slots (resv_slots),
     .take_part  (resv_part),
@@ -504,8 +507,11 @@ module ebt_rxdma_wr
     .ring_used  (($clog2(RetDepth + 1))'(ring_used)),
     .slot_use   (slot_use),
     .slot_load  (slot_load),
+    .load_func  (cur.func[FIdxW-1:0]),
+    .load_tag   (alloc_tag),
     .slot_free  (slot_free),
     .b_valid    (b_valid),
+    .b_tag      (b.tag[TagW-1:0]),
     .ring_use   (tag_alloc),
     .rel_valid  (resv_rel),
     .rel_slots  (rel_slots),
@@ -514,7 +520,8 @@ module ebt_rxdma_wr
     .wr_outst   (wr_outst),
     .wr_pend    (wr_pend),
     .ring_pend  (ring_pend),
-    .part_busy  (part_busy)
+    .part_busy  (part_busy),
+    .head_own   (resv_own)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
