@@ -250,7 +250,11 @@ Latency and throughput
   On Dual the 128 slots and ring entries leave room for the bound of every frame in flight.
   On Compact a frame that finds fewer free slots than its bound is issued as the partial
   frame and takes the rest as they free up, so the 4 slots stay in use; the next frame waits
-  for that frame's last AW.
+  for that frame's last AW. Measured on Compact by ``perf_rx`` (5,000 frames, seed 1):
+  320-byte frames into 256-byte buffers 2,472 dropped, as before the reservation; 336-byte
+  frames into 512-byte buffers none. Without the partial frame's issue on its own
+  function's outstanding write (a free slot required), the second lost 61 frames and the
+  first 2,570: a frame waiting at issue reaches its AW about 10 cycles after the slot frees.
 
 Function-level reset
 --------------------
@@ -304,6 +308,13 @@ Limits that remain:
   behind them, the ring), and the other functions' frames then wait at issue, in the RX
   buffer within their own quotas, until responses return. That is a coupling of
   bandwidth, not of reset length; it is not built.
+- Dual's retirement ring has as many entries as write slots (128, the tag space), and a
+  frame reserves its piece bound of ring entries: with 127 entries taken, a frame whose bound
+  is 2 (more than 64 bytes in its last buffer) waits at issue, so the last write slot stays
+  unused until a response retires an entry. ``flr_stall`` on Dual, which waits for all 128
+  slots to hold another function's writes, fails for that (known failure). A ring entry per
+  frame rather than per write, with tags taken from a free list at the load and returned at
+  the response, would remove it; not built.
 - A disable's acknowledgement waits for the retirement of the frames selected before it,
   which is in order, so also behind another function's held writes. A reset uses
   ``QOP_SCRUB``, which needs no acknowledgement.
