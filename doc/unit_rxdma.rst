@@ -353,6 +353,22 @@ one partial frame at a time, issued without a free slot only when its function h
 outstanding, and no frame is issued while it has AWs to load; a selection
 dropped as stale asks rxbuf and dfetch for nothing.
 
+Runs with the reservation and its checker (``dv/tests/run_test.sh``, seed 1 unless named):
+on Compact ``flr_hold``, ``flr_pair`` (also ``+payload``), ``flr_pf``, ``flr_rx``,
+``flr_stall``, ``flr_random`` (seed 2, ``+by_disable``, seed 3 ``+by_disable``, seed 2
+``+late``), ``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency`` (76 cycles)
+and ``perf_rx`` with 336-byte frames pass, ``flr_random`` seeds 1 and 13 fail (known
+failures: a TX error counter), ``perf_rx`` with 320-byte frames and ``perf_rx64`` keep their
+earlier figures (2,472 and 74,015 dropped); ``dv/unit/rxbuf_compact`` passes. On Dual, with
+the reservation before the partial frame's issue on its own function's outstanding write
+(which needs every one of the 128 slots taken to act), ``flr_hold`` (58 cycles after the
+later of request and last response), ``flr_pair`` (also ``+payload``), ``flr_pf``,
+``flr_rx``, ``flr_random`` (also ``+by_disable``), ``rx_basic`` (seeds 1, 2), ``rx_quota``,
+``desc_err``, ``rx_latency`` (70 cycles) and ``perf_rx`` (0 drops in 100,000 128-byte
+frames) pass and ``flr_stall`` fails (known failure, see "Function-level reset"); not run
+on Dual: ``perf_rx64``, the Dual build of the last version. No test yet places a frame of
+a reset function behind another function's held writes in rxdma.
+
 ``ebt_rxdma_chk`` asserts on the drop events: causes ``RXB_DROP_DESC_ERR`` and
 ``RXB_DROP_QUEUE_OFF`` only, length zero; a ``DESC_ERR`` event only in the cycle its
 no-buffer completion (same queue and function) is loaded; a no-buffer completion with length
