@@ -367,7 +367,10 @@ later of request and last response), ``flr_pair`` (also ``+payload``), ``flr_pf`
 ``desc_err``, ``rx_latency`` (70 cycles) and ``perf_rx`` (0 drops in 100,000 128-byte
 frames) pass and ``flr_stall`` fails (known failure, see "Function-level reset"); not run
 on Dual: ``perf_rx64``, the Dual build of the last version. No test yet places a frame of
-a reset function behind another function's held writes in rxdma.
+a reset function behind another function's held writes in rxdma. A planted fault, applied
+to a copy, that reserves a frame's whole piece bound of write slots without checking the
+free slots fails ``a_pend_ref`` of ``ebt_rxdma_resv_chk`` in ``dv/unit/rxbuf_compact``
+(seed of its plusargs, cycle 7,595).
 
 ``ebt_rxdma_chk`` asserts on the drop events: causes ``RXB_DROP_DESC_ERR`` and
 ``RXB_DROP_QUEUE_OFF`` only, length zero; a ``DESC_ERR`` event only in the cycle its
