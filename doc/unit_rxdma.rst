@@ -359,7 +359,8 @@ on Compact ``flr_hold``, ``flr_pair`` (also ``+payload``), ``flr_pf``, ``flr_rx`
 ``+late``), ``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency`` (76 cycles)
 and ``perf_rx`` with 336-byte frames pass, ``flr_random`` seeds 1 and 13 fail (known
 failures: a TX error counter), ``perf_rx`` with 320-byte frames and ``perf_rx64`` keep their
-earlier figures (2,472 and 74,015 dropped); ``dv/unit/rxbuf_compact`` passes. On Dual, with
+earlier figures (2,472 and 74,015 dropped); ``dv/unit/rxbuf_compact`` and ``dv/unit/rxbuf``
+(Dual) pass. At the top level on Dual, with
 the reservation before the partial frame's issue on its own function's outstanding write
 (which needs every one of the 128 slots taken to act), ``flr_hold`` (58 cycles after the
 later of request and last response), ``flr_pair`` (also ``+payload``), ``flr_pf``,
