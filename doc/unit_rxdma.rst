@@ -115,8 +115,17 @@ Payload writes
   consecutive buffers: each AW covers the rest of the frame, of the buffer, or of the 4 KB
   page, whichever ends first (buffers are 64-byte aligned and at least 256 bytes, so every
   piece is whole beats; strobes cut the frame's last beat). Each AW takes the next entry of
-  a retirement ring of ``max(rx_wr_outst, 16)`` entries (128 Dual, 16 Compact), allocated and
-  retired in order, from the frame's reservation; the entry number is the AXI tag, so tags
+  a retirement ring of ``max(2 x rx_wr_outst, 16)`` entries (256 Dual, 16 Compact), allocated
+  and retired in order, from the frame's reservation. The ring holds at least
+  ``rx_wr_outst`` plus the largest piece bound (12), so with every write slot but one
+  loaded and no answered entry waiting behind them, a frame still finds its piece bound of
+  entries and the last slot is used. Where the ring fits the AXI tag (7 bits, 128 tags;
+  Compact), the entry number is the AXI tag. Where it does not (Dual), the AXI tag is taken
+  at the AW load from a bitmap of ``rx_wr_outst`` tags (the lowest free one, by a priority
+  encoder; the tag a response frees in the same cycle counts as free), the tag's ring entry
+  is kept in a table of one entry per tag, and the response marks that entry done and frees
+  the tag. A tag is busy exactly from its load to its response, and at most ``rx_wr_outst``
+  writes are in that state, so a load that has its write slot always finds a free tag; tags
   are unique among outstanding writes. Separately, at most ``rx_wr_outst`` writes (128 Dual,
   4 Compact) are between the load of their AW register and their response: a response
   frees its write slot in its own cycle (the partial frame may load an AW in the cycle the
@@ -247,7 +256,7 @@ Latency and throughput
   eligible 2 cycles later, so one queue alone sustains about one frame per 8 cycles.
 - Reservation (section "Reservation"): a frame's piece bound is held from its issue to its
   last AW (about 10 cycles), then only the pieces written hold slots until their responses.
-  On Dual the 128 slots and ring entries leave room for the bound of every frame in flight.
+  On Dual the 128 slots and 256 ring entries leave room for the bound of every frame in flight.
   On Compact a frame that finds fewer free slots than its bound is issued as the partial
   frame and takes the rest as they free up, so the 4 slots stay in use; the next frame waits
   for that frame's last AW. Measured on Compact by ``perf_rx`` (5,000 frames, seed 1):
@@ -308,13 +317,11 @@ Limits that remain:
   behind them, the ring), and the other functions' frames then wait at issue, in the RX
   buffer within their own quotas, until responses return. That is a coupling of
   bandwidth, not of reset length; it is not built.
-- Dual's retirement ring has as many entries as write slots (128, the tag space), and a
-  frame reserves its piece bound of ring entries: with 127 entries taken, a frame whose bound
-  is 2 (more than 64 bytes in its last buffer) waits at issue, so the last write slot stays
-  unused until a response retires an entry. ``flr_stall`` on Dual, which waits for all 128
-  slots to hold another function's writes, fails for that (known failure). A ring entry per
-  frame rather than per write, with tags taken from a free list at the load and returned at
-  the response, would remove it; not built.
+- The retirement ring (``2 x rx_wr_outst``, at least 16) is never the limit of the write
+  slots while its allocated entries are writes not yet answered. Entries whose writes are
+  answered but that wait to retire behind an earlier unanswered one still count against it:
+  one function's held write at the ring's oldest entry, with more than ``rx_wr_outst`` later
+  pieces answered behind it, makes the ring the limit (the bandwidth coupling above).
 - A disable's acknowledgement waits for the retirement of the frames selected before it,
   which is in order, so also behind another function's held writes. A reset uses
   ``QOP_SCRUB``, which needs no acknowledgement.

@@ -85,10 +85,11 @@ module ebt_rxdma
   localparam int unsigned NumQ = Cfg.num_rxq;
   localparam int unsigned QIdxW = ebt_cfg_pkg::idx_w(NumQ);
   localparam int unsigned FlyW = 10;  // frames between selection and retirement, counted
-  // Retirement ring of the writer: at least 16 entries, so that frames waiting for their
-  // completion to be taken (cmpl has its own write limit) never hold back payload writes
-  // when the payload write limit is small (Compact: 4).
-  localparam int unsigned RetDepth = (Cfg.rx_wr_outst < 16) ? 16 : Cfg.rx_wr_outst;
+  // Retirement ring of the writer: twice the write slots, so that a frame's piece bound of
+  // entries (up to 12) is free while every slot but one holds an unanswered write, and at
+  // least 16 entries, so that frames waiting for their completion to be taken (cmpl has its
+  // own write limit) never hold back payload writes when the write limit is small (Compact).
+  localparam int unsigned RetDepth = (2 * Cfg.rx_wr_outst < 16) ? 16 : 2 * Cfg.rx_wr_outst;
 
   if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
     $error("ebt_rxdma: inconsistent configuration");

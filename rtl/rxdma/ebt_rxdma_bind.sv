@@ -39,7 +39,8 @@ bind ebt_rxdma ebt_rxdma_credit_chk #(
 
 bind ebt_rxdma ebt_rxdma_resv_chk #(
   .Outst   (Cfg.rx_wr_outst),
-  .RetDepth(RetDepth)
+  .RetDepth(RetDepth),
+  .NumTags ((RetDepth > (1 << ebt_pkg::AXI_TAG_W)) ? Cfg.rx_wr_outst : RetDepth)
 ) u_resv_chk (
   .clk        (core_clk),
   .rst_n      (core_rst_n),
@@ -66,6 +67,8 @@ bind ebt_rxdma ebt_rxdma_resv_chk #(
   .rel_slots  (u_wr.rel_slots),
   .rel_ring   (u_wr.rel_ring),
   .b_valid    (axi_rxdma_b_valid),
+  .load_tag   (u_wr.load_id),
+  .b_tag      (u_wr.b_id),
   .ring_used  (($clog2(RetDepth + 1))'(u_wr.ring_used)),
   .wr_outst   (u_wr.wr_outst),
   .wr_pend    (u_wr.wr_pend),

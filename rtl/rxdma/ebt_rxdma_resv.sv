@@ -15,8 +15,10 @@ module ebt_rxdma_resv #(
   parameter  int unsigned Outst    = 4,
   parameter  int unsigned RetDepth = 16,
   parameter  int unsigned NumFunc  = 4,
+  // AXI tags of the writes
+  parameter  int unsigned NumTags  = 16,
   localparam int unsigned FIdxW    = (NumFunc <= 2) ? 1 : $clog2(NumFunc),
-  localparam int unsigned TagW     = $clog2(RetDepth),
+  localparam int unsigned TagW     = $clog2(NumTags),
   localparam int unsigned OutstW   = $clog2(Outst + 1),
   localparam int unsigned RingW    = $clog2(RetDepth + 1),
   localparam int unsigned PcsW     = 4,
@@ -58,13 +60,13 @@ module ebt_rxdma_resv #(
   output logic              head_own      // the head selection's function has a write out
 );
 
-  if (Outst < 1 || RetDepth < 12 || RetDepth < Outst) begin : g_bad_resv
+  if (Outst < 1 || RetDepth < 12 || RetDepth < Outst || NumTags < Outst) begin : g_bad_resv
     $error("ebt_rxdma_resv: the ring must hold the largest piece bound (12) and every slot");
   end
 
   logic [OutstW-1:0] wr_free;
-  logic [OutstW-1:0] fn_outst[ NumFunc];  // writes loaded and not answered, per function
-  logic [ FIdxW-1:0] tag_func[RetDepth];  // function of each tag's write
+  logic [OutstW-1:0] fn_outst[NumFunc];  // writes loaded and not answered, per function
+  logic [ FIdxW-1:0] tag_func[NumTags];  // function of each tag's write
 
   assign head_own = (fn_outst[head_func] != '0);
   logic [RingW-1:0] ring_free;

@@ -7,12 +7,15 @@
 //           past its slots excepted) and takes no more pieces than its bound; one partial
 //           frame at a time, with no free slot only when its function has a write
 //           outstanding, and no issue while it loads; one dequeue and at most one
-//           descriptor request per issued frame, none for a selection dropped as stale.
+//           descriptor request per issued frame, none for a selection dropped as stale;
+//           an AW's AXI tag is not busy (its own map of tags from load to response).
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_rxdma_resv_chk #(
   parameter  int unsigned Outst    = 4,
   parameter  int unsigned RetDepth = 16,
+  parameter  int unsigned NumTags  = 16,
+  localparam int unsigned TagW     = $clog2(NumTags),
   localparam int unsigned OutstW   = $clog2(Outst + 1),
   localparam int unsigned RingW    = $clog2(RetDepth + 1)
 ) (
@@ -43,6 +46,8 @@ module ebt_rxdma_resv_chk #(
   input logic [       3:0] rel_slots,
   input logic [       3:0] rel_ring,
   input logic              b_valid,
+  input logic [  TagW-1:0] load_tag,     // AXI tag of the AW loaded
+  input logic [  TagW-1:0] b_tag,        // AXI tag of the write response
   // counts
   input logic [ RingW-1:0] ring_used,
   input logic [OutstW-1:0] wr_outst,
@@ -56,6 +61,16 @@ module ebt_rxdma_resv_chk #(
   int ref_ring;
   int ref_deq;  // frames issued and not yet asked of rxbuf
   int ref_desc;  // frames issued and not yet given their descriptor request
+  logic [NumTags-1:0] ref_busy;  // AXI tags loaded and not answered
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_busy <= '0;
+    end else begin
+      ref_busy <= (ref_busy & ~(b_valid ? (NumTags'(1) << b_tag) : '0)) |
+                  (aw_load ? (NumTags'(1) << load_tag) : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,5 +135,12 @@ module ebt_rxdma_resv_chk #(
   assert property (ref_desc >= 0 && ref_desc <= 1);
   a_skip_no_take :
   assert property (sel_skip |-> !iss_take);
+
+  // AXI tags unique among outstanding writes: a response answers a busy tag, and a load
+  // takes a tag that is free or freed by the response of the same cycle
+  a_b_tag_busy :
+  assert property (b_valid |-> ref_busy[b_tag]);
+  a_load_tag_free :
+  assert property (aw_load |-> !ref_busy[load_tag] || (b_valid && (b_tag == load_tag)));
 
 endmodule

@@ -2,9 +2,9 @@
 // Function: for each selected frame it asks rxbuf for the frame and dfetch for the frame's
 //           descriptors (frame and descriptor credits are taken first); it then writes the
 //           payload into consecutive buffers of the queue's buffer size, one AW per piece
-//           split at buffer ends and 4 KB boundaries, each with its own tag (RetDepth tags in
-//           a ring, allocated and retired in order; at most Outst of them are AXI writes
-//           without their response, the slot freed at the response), and streams rows onto W,
+//           split at buffer ends and 4 KB boundaries, each with its own ring entry (RetDepth,
+//           in order; AXI tag = entry, or a free tag mapped to it where the ring is wider; at
+//           most Outst AXI writes without response, slot freed at it), streams rows onto W,
 //           with ring entries and write slots reserved at issue (ebt_rxdma_resv) so that a
 //           frame taken from rxbuf never waits for an earlier frame's write response,
 //           releasing each row to rxbuf once its last beat has left on W. A frame whose
@@ -106,7 +106,10 @@ module ebt_rxdma_wr
 );
 
   localparam int unsigned Outst = Cfg.rx_wr_outst;
-  localparam int unsigned TagW = $clog2(RetDepth);
+  localparam int unsigned TagW = $clog2(RetDepth);  // ring entry number
+  // AXI tags: the ring entry number where it fits the tag, else a tag from a bitmap of Outst
+  localparam bit IdMap = (TagW > AXI_TAG_W);
+  localparam int unsigned IdW = IdMap ? $clog2(Outst) : TagW;
   localparam int unsigned OutstW = $clog2(Outst + 1);
   localparam int unsigned BeatB = DataW / 8;
   localparam int unsigned BeatShift = $clog2(BeatB);
@@ -118,8 +121,8 @@ module ebt_rxdma_wr
   localparam int unsigned DescCntW = $clog2(DescDepth + 1);
 
   if (Outst < 1 || RetDepth < Outst || (RetDepth & (RetDepth - 1)) != 0 || RetDepth < 2 ||
-      TagW > AXI_TAG_W) begin : g_bad_outst
-    $error("ebt_rxdma_wr: RetDepth a power of two, at least rx_wr_outst, that fits the tag");
+      Outst > (1 << AXI_TAG_W) || (IdMap && (Outst & (Outst - 1)) != 0)) begin : g_bad_outst
+    $error("ebt_rxdma_wr: RetDepth a power of two, at least rx_wr_outst; tags for the slots");
   end
 
   typedef struct packed {
@@ -361,6 +364,9 @@ module ebt_rxdma_wr
   logic                ret_step;
   logic [    TagW-1:0] alloc_tag;
   logic [    TagW-1:0] ret_tag;
+  logic [     IdW-1:0] load_id;  // AXI tag of the AW loaded
+  logic [     IdW-1:0] b_id;  // AXI tag of the write response
+  logic [    TagW-1:0] b_tag;  // ring entry of the write response
 
   assign alloc_tag = alloc_ptr[TagW-1:0];
   assign ret_tag   = ret_ptr[TagW-1:0];
@@ -384,8 +390,8 @@ module ebt_rxdma_wr
         tag_dummy[alloc_tag] <= tag_alloc_dummy;
       end
       if (b_valid) begin
-        tag_done[b.tag[TagW-1:0]] <= 1'b1;
-        tag_err[b.tag[TagW-1:0]]  <= axi_resp_err(b.resp);
+        tag_done[b_tag] <= 1'b1;
+        tag_err[b_tag]  <= axi_resp_err(b.resp);
       end
       if (ret_step) begin
         ret_ptr <= ret_ptr + 1'b1;
@@ -493,7 +499,8 @@ module ebt_rxdma_wr
   ebt_rxdma_resv #(
     .Outst   (Outst),
     .RetDepth(RetDepth),
-    .NumFunc (NumFunc)
+    .NumFunc (NumFunc),
+    .NumTags (1 << IdW)
   ) u_resv (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -508,10 +515,10 @@ module ebt_rxdma_wr
     .slot_use   (slot_use),
     .slot_load  (slot_load),
     .load_func  (cur.func[FIdxW-1:0]),
-    .load_tag   (alloc_tag),
+    .load_tag   (load_id),
     .slot_free  (slot_free),
     .b_valid    (b_valid),
-    .b_tag      (b.tag[TagW-1:0]),
+    .b_tag      (b_id),
     .ring_use   (tag_alloc),
     .rel_valid  (resv_rel),
     .rel_slots  (rel_slots),
@@ -620,7 +627,7 @@ module ebt_rxdma_wr
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      aw.tag           <= AXI_TAG_W'(alloc_tag);
+      aw.tag           <= AXI_TAG_W'(load_id);
       aw.addr          <= buf_addr;
       aw.len           <= AXI_LEN_W'(chunk_beats - 1'b1);
       aw.func          <= cur.func;
@@ -629,6 +636,53 @@ module ebt_rxdma_wr
       aw_wi.frame_last <= chunk_frame_last;
       aw_wi.last_bytes <= chunk_last_bytes;
     end
+  end
+
+  // ------------------------------------------------------------------ AXI tags
+  assign b_id = b.tag[IdW-1:0];
+
+  if (IdMap) begin : g_id_map
+    // A tag is busy from its AW load to its response; the tag a response frees in this
+    // cycle may be loaded again at once (the partial frame's load on that response). At
+    // most Outst writes are loaded and unanswered, so a load always finds a free tag.
+    logic [Outst-1:0] id_busy;
+    logic [Outst-1:0] id_free;
+    logic [Outst-1:0] id_resp;
+    logic [ TagW-1:0] id_entry [Outst];  // ring entry of each busy tag
+    logic             id_found;
+
+    assign id_resp = b_valid ? (Outst'(1) << b_id) : '0;
+    assign id_free = ~id_busy | id_resp;
+    assign b_tag   = id_entry[b_id];
+
+    ebt_prio_enc #(
+      .N(Outst)
+    ) u_id_pick (
+      .req  (id_free),
+      .found(id_found),
+      .idx  (load_id)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        id_busy <= '0;
+      end else begin
+        id_busy <= (id_busy & ~id_resp) | (aw_load ? (Outst'(1) << load_id) : '0);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (aw_load) begin
+        id_entry[load_id] <= alloc_tag;
+      end
+    end
+
+    // A load without a free tag would reuse a busy one: it cannot happen (slots <= tags).
+    logic unused_found;
+    assign unused_found = id_found;
+  end else begin : g_id_ring
+    assign load_id = alloc_tag;
+    assign b_tag   = b_id;
   end
 
   // A discarded frame's tag is done at once; it is a dummy (no completion information) only
