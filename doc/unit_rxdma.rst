@@ -358,7 +358,10 @@ the partial frame past its reservation, and then only with a slot free; every ri
 allocation takes a reserved entry; a frame never takes more pieces than its bound; at most
 one partial frame at a time, issued without a free slot only when its function has a write
 outstanding, and no frame is issued while it has AWs to load; a selection
-dropped as stale asks rxbuf and dfetch for nothing.
+dropped as stale asks rxbuf and dfetch for nothing. From its own map of AXI tags loaded and
+not answered it asserts that a write response answers a busy tag and that an AW takes a tag
+that is free or freed by the response of the same cycle (tags unique among outstanding
+writes, whether they are the ring entries or taken from the tag bitmap).
 
 Runs with the reservation and its checker (``dv/tests/run_test.sh``, seed 1 unless named):
 on Compact ``flr_hold``, ``flr_pair`` (also ``+payload``), ``flr_pf``, ``flr_rx``,

@@ -276,16 +276,19 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    the bound's P term (receive DMA writer page, "Function-level reset"); no top-level test
    yet places such a frame behind another function's held writes. Still shared without a
    per-function share: one function's held writes can take every RX write slot, and the
-   other functions' frames then wait in the RX buffer (bandwidth, not reset length). On Dual
-   the retirement ring has only as many entries as write slots (128) and a frame reserves
-   its piece bound of entries, so with 127 writes open a frame of more than 64 bytes waits
-   and the 128th slot stays unused: flr_stall on Dual (seed 1; seeds 2 and 3 not run) fails
-   its setup, which waits for all 128 slots to hold another function's writes (known
-   failure; one ring entry per frame with tags from a free list would remove it).
-   flr_random on Compact, seeds 1 and 13, now fails its counter check: function 2 reads one
-   TX error that the model does not predict, after resets without a time-out; it appeared
-   when the RX write timing changed with this reservation (the partial frame issued on its
-   function's outstanding write) and is not analysed (known failures). Coupling
+   other functions' frames then wait in the RX buffer (bandwidth, not reset length). The
+   retirement ring has twice the write slots (256 on Dual), so a frame's piece bound of
+   entries is free while every slot but one holds an unanswered write (flr_stall on Dual,
+   seeds 1 to 3, passes); answered entries waiting to retire behind another function's held
+   write still count against the ring. flr_random on Compact, seeds 1 and 13, fails its
+   counter check (known failures): function 2 reads one TX error of its old incarnation.
+   The transmit drain lets it through: txoff returns a flush meta's job credit at once,
+   ahead of an earlier job still in its pipeline, while txdma's reset-drain count pops its
+   per-port record of jobs in credit order as if credits came back in job order (transmit
+   DMA reader page, section "Function-level reset"), so txdma_fm_tx_busy falls while that job,
+   scrubbed mid-data and dropped with a read-error status, is still in txoff; the statistics
+   scrub then runs and the job's error completion counts in the new generation. It shows
+   since the receive timing changed with the reservation; not fixed (transmit units). Coupling
    left outside the bound (function manager page): a buffer of the reset function whose reads
    wait for reorder-ring space behind another function's held reads holds its drain (not
    tested). A
