@@ -366,22 +366,31 @@ writes, whether they are the ring entries or taken from the tag bitmap).
 Runs with the reservation and its checker (``dv/tests/run_test.sh``, seed 1 unless named):
 on Compact ``flr_hold``, ``flr_pair`` (also ``+payload``), ``flr_pf``, ``flr_rx``,
 ``flr_stall``, ``flr_random`` (seed 2, ``+by_disable``, seed 3 ``+by_disable``, seed 2
-``+late``), ``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency`` (76 cycles)
-and ``perf_rx`` with 336-byte frames pass, ``flr_random`` seeds 1 and 13 fail (known
+``+late``), ``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency`` (76
+cycles) and ``perf_rx`` with 336-byte frames pass, ``flr_random`` seeds 1 and 13 fail (known
 failures: a TX error counter), ``perf_rx`` with 320-byte frames and ``perf_rx64`` keep their
 earlier figures (2,472 and 74,015 dropped); ``dv/unit/rxbuf_compact`` and ``dv/unit/rxbuf``
-(Dual) pass. At the top level on Dual, with
-the reservation before the partial frame's issue on its own function's outstanding write
-(which needs every one of the 128 slots taken to act), ``flr_hold`` (58 cycles after the
-later of request and last response), ``flr_pair`` (also ``+payload``), ``flr_pf``,
-``flr_rx``, ``flr_random`` (also ``+by_disable``), ``rx_basic`` (seeds 1, 2), ``rx_quota``,
-``desc_err``, ``rx_latency`` (70 cycles) and ``perf_rx`` (0 drops in 100,000 128-byte
-frames) pass and ``flr_stall`` fails (known failure, see "Function-level reset"); not run
-on Dual: ``perf_rx64``, the Dual build of the last version. No test yet places a frame of
-a reset function behind another function's held writes in rxdma. A planted fault, applied
-to a copy, that reserves a frame's whole piece bound of write slots without checking the
-free slots fails ``a_pend_ref`` of ``ebt_rxdma_resv_chk`` in ``dv/unit/rxbuf_compact``
-(seed of its plusargs, cycle 7,595).
+(Dual) pass. At the top level on Dual, with the reservation before the partial frame's issue
+on its own function's outstanding write (which needs every one of the 128 slots taken to
+act), ``flr_hold`` (58 cycles after the later of request and last response), ``flr_pair``
+(also ``+payload``), ``flr_pf``, ``flr_rx``, ``flr_random`` (also ``+by_disable``),
+``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency`` (70 cycles) and
+``perf_rx`` (0 drops in 100,000 128-byte frames) pass and ``flr_stall`` fails (the
+retirement ring then had 128 entries, as many as the write slots). With the ring of ``2 x
+rx_wr_outst`` entries and, on Dual, the AXI tags from the tag bitmap, on Dual: ``flr_stall``
+seeds 1 to 3 (its reset of function 1 with 128 writes of function 2 unanswered, done 78
+cycles after the request), ``flr_hold`` (58 cycles), ``flr_pair``, ``flr_pf``, ``flr_rx``,
+``flr_random``, ``rx_basic``, ``rx_quota``, ``desc_err``, ``rx_latency`` (70 cycles) and
+``perf_rx`` (0 drops in 100,000 128-byte frames, 82.24 M frames/s per port, the line rate)
+pass; on Compact, where the ring (16) and the tags are as before, ``flr_stall`` and
+``flr_random`` seed 2 pass and ``flr_random`` seeds 1 and 13 fail as before (known failures;
+the transmit drain lets an error completion of the function's old incarnation count after
+the statistics scrub, not an rxdma fault); ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``
+pass with the tag assertions. Not run on this version: ``perf_rx64`` and the other runs
+listed above. No test yet places a frame of a reset function behind another function's held
+writes in rxdma. A planted fault, applied to a copy, that reserves a frame's whole piece
+bound of write slots without checking the free slots fails ``a_pend_ref`` of
+``ebt_rxdma_resv_chk`` in ``dv/unit/rxbuf_compact`` (seed of its plusargs, cycle 7,595).
 
 ``ebt_rxdma_chk`` asserts on the drop events: causes ``RXB_DROP_DESC_ERR`` and
 ``RXB_DROP_QUEUE_OFF`` only, length zero; a ``DESC_ERR`` event only in the cycle its
