@@ -2,9 +2,11 @@
 // Function: for each selected frame it asks rxbuf for the frame and dfetch for the frame's
 //           descriptors (frame and descriptor credits are taken first); it then writes the
 //           payload into consecutive buffers of the queue's buffer size, one AW per piece
-//           split at buffer ends and 4 KB boundaries, each with its own tag (RetDepth tags in
-//           a ring, allocated and retired in order; at most Outst of them are AXI writes
-//           without their response, the slot freed at the response), and streams rows onto W,
+//           split at buffer ends and 4 KB boundaries, each with its own ring entry (RetDepth,
+//           in order; AXI tag = entry, or a free tag mapped to it where the ring is wider; at
+//           most Outst AXI writes without response, slot freed at it), streams rows onto W,
+//           with ring entries and write slots reserved at issue (ebt_rxdma_resv) so that a
+//           frame taken from rxbuf never waits for an earlier frame's write response,
 //           releasing each row to rxbuf once its last beat has left on W. A frame whose
 //           queue was disabled or re-enabled since issue (epoch), stopped before issue, or
 //           stopped by a write error, or that rxbuf found flushed, is consumed without
@@ -45,6 +47,7 @@ module ebt_rxdma_wr
   input  logic             [ FUNC_W-1:0] sel_func,
   input  logic             [        3:0] sel_buf_log2,
   input  logic             [        2:0] sel_bufs,
+  input  logic             [        3:0] sel_pieces,
   input  logic                           sel_drop,
   output logic                           sel_room,
   // live queue state (ebt_rxdma): q_on enabled and not stopped (new work), q_live no
@@ -103,7 +106,10 @@ module ebt_rxdma_wr
 );
 
   localparam int unsigned Outst = Cfg.rx_wr_outst;
-  localparam int unsigned TagW = $clog2(RetDepth);
+  localparam int unsigned TagW = $clog2(RetDepth);  // ring entry number
+  // AXI tags: the ring entry number where it fits the tag, else a tag from a bitmap of Outst
+  localparam bit IdMap = (TagW > AXI_TAG_W);
+  localparam int unsigned IdW = IdMap ? $clog2(Outst) : TagW;
   localparam int unsigned OutstW = $clog2(Outst + 1);
   localparam int unsigned BeatB = DataW / 8;
   localparam int unsigned BeatShift = $clog2(BeatB);
@@ -115,8 +121,8 @@ module ebt_rxdma_wr
   localparam int unsigned DescCntW = $clog2(DescDepth + 1);
 
   if (Outst < 1 || RetDepth < Outst || (RetDepth & (RetDepth - 1)) != 0 || RetDepth < 2 ||
-      TagW > AXI_TAG_W) begin : g_bad_outst
-    $error("ebt_rxdma_wr: RetDepth a power of two, at least rx_wr_outst, that fits the tag");
+      Outst > (1 << AXI_TAG_W) || (IdMap && (Outst & (Outst - 1)) != 0)) begin : g_bad_outst
+    $error("ebt_rxdma_wr: RetDepth a power of two, at least rx_wr_outst; tags for the slots");
   end
 
   typedef struct packed {
@@ -124,6 +130,7 @@ module ebt_rxdma_wr
     logic [FUNC_W-1:0]  func;
     logic [3:0]         buf_log2;
     logic [2:0]         bufs;
+    logic [3:0]         pieces;    // piece bound: ring entries (and write slots) to reserve
     logic               drop;
     logic [EPOCH_W-1:0] epoch;     // the queue's epoch when the frame was selected
   } sel_t;
@@ -136,6 +143,9 @@ module ebt_rxdma_wr
     logic               drop;
     logic [EPOCH_W-1:0] epoch;
     logic               desc_sent;
+    logic [3:0]         pieces;     // ring entries reserved
+    logic [3:0]         slots;      // write slots reserved
+    logic               part;       // the partial frame (fewer slots than pieces reserved)
   } meta_t;
 
   typedef struct packed {
@@ -179,7 +189,7 @@ module ebt_rxdma_wr
     .rst_n     (rst_n),
     .in_valid  (sel_valid),
     .in_ready  (sel_in_ready),
-    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs, sel_drop, q_epoch[sel_q]}),
+    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs, sel_pieces, sel_drop, q_epoch[sel_q]}),
     .out_valid (sel_head_valid),
     .out_ready (sel_pop),
     .out_data  (sel_head),
@@ -209,11 +219,15 @@ module ebt_rxdma_wr
   logic sel_stale;
   logic sel_skip;
   logic ret_now;
+  logic resv_ok;  // ring entries and write slots for the head selection (ebt_rxdma_resv)
+  logic [3:0] resv_slots;
+  logic resv_part;
   assign sel_stale = sel_head_valid && q_on[sel_head.q] && (q_epoch[sel_head.q] != sel_head.epoch);
   assign sel_skip = sel_stale && !ret_now;
   assign iss_take   = sel_head_valid && !sel_stale && (!iss_busy || iss_finish) &&
                       (frm_inflight < FrmCntW'(FrmCredits)) &&
-                      ((desc_resv + DescCntW'(sel_head.bufs)) <= DescCntW'(DescDepth));
+                      ((desc_resv + DescCntW'(sel_head.bufs)) <= DescCntW'(DescDepth)) &&
+                      resv_ok;
   assign sel_pop = iss_take || sel_skip;
 
   assign deq_valid = iss_busy && !iss_deq_done;
@@ -262,6 +276,9 @@ module ebt_rxdma_wr
       iss.drop      <= sel_head.drop;
       iss.epoch     <= q_epoch[sel_head.q];
       iss.desc_sent <= q_on[sel_head.q];
+      iss.pieces    <= sel_head.pieces;
+      iss.slots     <= resv_slots;
+      iss.part      <= resv_part;
     end
   end
 
@@ -339,6 +356,7 @@ module ebt_rxdma_wr
   logic                tag_room;
   logic [  OutstW-1:0] wr_outst;  // AXI writes loaded into the AW register, no response yet
   logic                wr_room;
+  logic [      TagW:0] ring_used;
   logic                tag_alloc;
   logic                tag_alloc_last;
   logic                tag_alloc_dummy;
@@ -346,10 +364,14 @@ module ebt_rxdma_wr
   logic                ret_step;
   logic [    TagW-1:0] alloc_tag;
   logic [    TagW-1:0] ret_tag;
+  logic [     IdW-1:0] load_id;  // AXI tag of the AW loaded
+  logic [     IdW-1:0] b_id;  // AXI tag of the write response
+  logic [    TagW-1:0] b_tag;  // ring entry of the write response
 
   assign alloc_tag = alloc_ptr[TagW-1:0];
   assign ret_tag   = ret_ptr[TagW-1:0];
-  assign tag_room  = ((alloc_ptr - ret_ptr) != (TagW + 1)'(RetDepth));
+  assign ring_used = alloc_ptr - ret_ptr;
+  assign tag_room  = (ring_used != (TagW + 1)'(RetDepth));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,8 +390,8 @@ module ebt_rxdma_wr
         tag_dummy[alloc_tag] <= tag_alloc_dummy;
       end
       if (b_valid) begin
-        tag_done[b.tag[TagW-1:0]] <= 1'b1;
-        tag_err[b.tag[TagW-1:0]]  <= axi_resp_err(b.resp);
+        tag_done[b_tag] <= 1'b1;
+        tag_err[b_tag]  <= axi_resp_err(b.resp);
       end
       if (ret_step) begin
         ret_ptr <= ret_ptr + 1'b1;
@@ -445,16 +467,84 @@ module ebt_rxdma_wr
   assign disc_finish = (ag_state == AG_DISC) && (d_left == '0) && !aw_valid && tag_room &&
                        wi_room && (!d_rows || ci_in_ready);
 
-  // The write limit counts from the AW register load to the response; a response in this
-  // cycle frees its slot for a load in the same cycle (b_valid is a register output of the
-  // AXI unit). A frame that waits in the ring for its completion to be taken holds no slot.
-  assign wr_room = (wr_outst != OutstW'(Outst)) || b_valid;
+  // The write limit counts from the AW register load to the response. A frame's AWs load
+  // from the slots reserved at its issue; only the partial frame, past its reservation,
+  // waits for a free slot, which a response in this cycle may give (b_valid is a register
+  // output of the AXI unit). A frame that waits in the ring for its completion to be taken
+  // holds no slot.
+  logic [                   3:0] cur_slots;  // write slots of the frame's reservation not yet used
+  logic [                   3:0] cur_ring;  // ring entries of the frame's reservation not yet used
+  logic                          slot_use;
+  logic                          slot_load;
+  logic                          slot_free;
+  logic                          resv_rel;
+  logic [                   3:0] rel_slots;
+  logic [                   3:0] rel_ring;
+  /* verilator lint_off UNUSEDSIGNAL */  // counts for the checker
+  logic [            OutstW-1:0] wr_pend;
+  logic [$clog2(RetDepth+1)-1:0] ring_pend;
+  logic                          part_busy;
+  logic                          resv_own;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wr_room   = (cur_slots != '0) || (cur.part && slot_free);
+  assign slot_use  = aw_load && (cur_slots != '0);
+  assign slot_load = aw_load && (cur_slots == '0);
+  // At a frame's last AW, or when it is consumed without writes (one ring entry), the rest
+  // of its reservation returns.
+  assign resv_rel  = (aw_load && chunk_frame_last) || disc_finish;
+  assign rel_slots = cur_slots - 4'(slot_use);
+  assign rel_ring  = cur_ring - 4'd1;
+
+  ebt_rxdma_resv #(
+    .Outst   (Outst),
+    .RetDepth(RetDepth),
+    .NumFunc (NumFunc),
+    .NumTags (1 << IdW)
+  ) u_resv (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .head_pieces(sel_head.pieces),
+    .head_wr    (q_on[sel_head.q] && !sel_head.drop),
+    .head_func  (sel_head.func[FIdxW-1:0]),
+    .take_ok    (resv_ok),
+    .take_slots (resv_slots),
+    .take_part  (resv_part),
+    .take       (iss_take),
+    .ring_used  (($clog2(RetDepth + 1))'(ring_used)),
+    .slot_use   (slot_use),
+    .slot_load  (slot_load),
+    .load_func  (cur.func[FIdxW-1:0]),
+    .load_tag   (load_id),
+    .slot_free  (slot_free),
+    .b_valid    (b_valid),
+    .b_tag      (b_id),
+    .ring_use   (tag_alloc),
+    .rel_valid  (resv_rel),
+    .rel_slots  (rel_slots),
+    .rel_ring   (rel_ring),
+    .rel_part   (cur.part),
+    .wr_outst   (wr_outst),
+    .wr_pend    (wr_pend),
+    .ring_pend  (ring_pend),
+    .part_busy  (part_busy),
+    .head_own   (resv_own)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_outst <= '0;
-    end else if (aw_load != b_valid) begin
-      wr_outst <= aw_load ? wr_outst + 1'b1 : wr_outst - 1'b1;
+      cur_slots <= '0;
+      cur_ring  <= '0;
+    end else if (ag_start) begin
+      cur_slots <= meta_head.slots;
+      cur_ring  <= meta_head.pieces;
+    end else begin
+      if (slot_use) begin
+        cur_slots <= cur_slots - 1'b1;
+      end
+      if (tag_alloc) begin
+        cur_ring <= cur_ring - 1'b1;
+      end
     end
   end
 
@@ -537,7 +627,7 @@ module ebt_rxdma_wr
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      aw.tag           <= AXI_TAG_W'(alloc_tag);
+      aw.tag           <= AXI_TAG_W'(load_id);
       aw.addr          <= buf_addr;
       aw.len           <= AXI_LEN_W'(chunk_beats - 1'b1);
       aw.func          <= cur.func;
@@ -546,6 +636,53 @@ module ebt_rxdma_wr
       aw_wi.frame_last <= chunk_frame_last;
       aw_wi.last_bytes <= chunk_last_bytes;
     end
+  end
+
+  // ------------------------------------------------------------------ AXI tags
+  assign b_id = b.tag[IdW-1:0];
+
+  if (IdMap) begin : g_id_map
+    // A tag is busy from its AW load to its response; the tag a response frees in this
+    // cycle may be loaded again at once (the partial frame's load on that response). At
+    // most Outst writes are loaded and unanswered, so a load always finds a free tag.
+    logic [Outst-1:0] id_busy;
+    logic [Outst-1:0] id_free;
+    logic [Outst-1:0] id_resp;
+    logic [ TagW-1:0] id_entry [Outst];  // ring entry of each busy tag
+    logic             id_found;
+
+    assign id_resp = b_valid ? (Outst'(1) << b_id) : '0;
+    assign id_free = ~id_busy | id_resp;
+    assign b_tag   = id_entry[b_id];
+
+    ebt_prio_enc #(
+      .N(Outst)
+    ) u_id_pick (
+      .req  (id_free),
+      .found(id_found),
+      .idx  (load_id)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        id_busy <= '0;
+      end else begin
+        id_busy <= (id_busy & ~id_resp) | (aw_load ? (Outst'(1) << load_id) : '0);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (aw_load) begin
+        id_entry[load_id] <= alloc_tag;
+      end
+    end
+
+    // A load without a free tag would reuse a busy one: it cannot happen (slots <= tags).
+    logic unused_found;
+    assign unused_found = id_found;
+  end else begin : g_id_ring
+    assign load_id = alloc_tag;
+    assign b_tag   = b_id;
   end
 
   // A discarded frame's tag is done at once; it is a dummy (no completion information) only

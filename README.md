@@ -292,16 +292,28 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    Descriptor reads of dfetch are not paced.
 3. Function-level reset: resets run concurrently, and a reset's length is its own function's
    outstanding work plus the function manager page's bound (flr_hold, flr_pair, flr_pf,
-   flr_random +late check it). Couplings left outside the bound (function manager and
-   receive DMA pages): a frame of the reset function already handed to rxdma can wait for
-   rxdma's in-order resources (selection FIFO and frame credits, retirement ring, write
-   slots) while another function's held writes fill them, so its drain can run to the
-   time-out (not built; flr_rxq, a known failure, places frames of the reset function
-   behind another function's writes held past the drain time-out: on this design its reset
-   ends by the time-out, FN_FLR.timeout set 65,570 to 65,616 cycles after the request on
-   Compact seeds 1 and 2, not yet run on Dual; the test stops there, so its checks after the hold
-   have not run on this design); a buffer of the reset function whose reads wait for
-   reorder-ring space behind another function's held reads holds its drain (not tested). A
+   flr_random +late check it). rxdma reserves a frame's retirement-ring entries and write
+   slots before it takes the frame from the RX buffer, so a frame of the reset function
+   never waits there for another function's write responses and its cells are freed within
+   the bound's P term (receive DMA writer page, "Function-level reset"); flr_rxq places such
+   frames behind another function's writes held past the drain time-out. Still shared without a
+   per-function share: one function's held writes can take every RX write slot, and the
+   other functions' frames then wait in the RX buffer (bandwidth, not reset length). The
+   retirement ring has twice the write slots (256 on Dual), so a frame's piece bound of
+   entries is free while every slot but one holds an unanswered write (flr_stall on Dual,
+   seeds 1 to 3, passes); answered entries waiting to retire behind another function's held
+   write still count against the ring. flr_random on Compact, seeds 1 and 13, fails its
+   counter check (known failures): function 2 reads one TX error of its old incarnation.
+   The transmit drain lets it through: txoff returns a flush meta's job credit at once,
+   ahead of an earlier job still in its pipeline, while txdma's reset-drain count pops its
+   per-port record of jobs in credit order as if credits came back in job order (transmit
+   DMA reader page, section "Function-level reset"), so txdma_fm_tx_busy falls while that job,
+   scrubbed mid-data and dropped with a read-error status, is still in txoff; the statistics
+   scrub then runs and the job's error completion counts in the new generation. It shows
+   since the receive timing changed with the reservation; not fixed (transmit units). Coupling
+   left outside the bound (function manager page): a buffer of the reset function whose reads
+   wait for reorder-ring space behind another function's held reads holds its drain (not
+   tested). A
    payload write of the reset function that had already started when its queue was scrubbed
    still goes out, to the function's own old buffer under its own stream ID, and the drain
    waits for it. After a reset that ends by its time-out, its late transmit job is dropped
