@@ -243,6 +243,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 70 cycles (Compact 77 with the RX buffer's classification register slice, 76 before it: `dv/tests/run_test.sh rx_latency 1 1`) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port; the run fails its added check of no port FIFO drop (145 to 147 on port 0, seeds 1 to 5; known issue 8); Compact 0 drops, 0 FIFO drops | `make test`, rx_isolation (Dual: known failure) |
 | Function-level reset: done within the function manager page's bound after the later of its request and its own last response (45,000 Dual, 4,000 Compact), beside another function's writes held 10,000 cycles | 58 cycles (Compact 73) | `make test`, flr_hold |
+| The same bound with the reset function's frames queued in the receive DMA writer behind another function's writes held past the drain time-out | 138 cycles after the request (Compact 153), timeout bit clear, the other function's writes still held | `make test`, flr_rxq |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.26 / 28.55 / 57.19% for 1/7, 2/7, 4/7 (port 0; Compact 14.29 / 28.64 / 57.08%); limited functions within 0.58% of TXS_RATE / TXS_PERIOD | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: line rate from about 330-byte frames in whole buffers) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 5); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
 | 64-byte frames at line rate on both ports, 64 queues, no drop in 100,000 (architecture: front ends sustain 64-byte line rate) | 79.46% of the line delivered, 20,540 lost (8,954 in the port FIFOs, 11,586 at admission); Compact 25.99%, 74,015 lost at admission (known issue 8) | `make test`, perf_rx64 (known failure) |
@@ -296,21 +297,26 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    slots before it takes the frame from the RX buffer, so a frame of the reset function
    never waits there for another function's write responses and its cells are freed within
    the bound's P term (receive DMA writer page, "Function-level reset"); flr_rxq places such
-   frames behind another function's writes held past the drain time-out. Still shared without a
-   per-function share: one function's held writes can take every RX write slot, and the
+   frames behind another function's writes held past the drain time-out (the reset's done
+   138 cycles after its request on Dual, 153 on Compact, with the other function's writes
+   still held; it failed by the drain time-out before the reservation). Still shared without
+   a per-function share: one function's held writes can take every RX write slot, and the
    other functions' frames then wait in the RX buffer (bandwidth, not reset length). The
    retirement ring has twice the write slots (256 on Dual), so a frame's piece bound of
    entries is free while every slot but one holds an unanswered write (flr_stall on Dual,
    seeds 1 to 3, passes); answered entries waiting to retire behind another function's held
-   write still count against the ring. flr_random on Compact, seeds 1 and 13, fails its
-   counter check (known failures): function 2 reads one TX error of its old incarnation.
-   The transmit drain lets it through: txoff returns a flush meta's job credit at once,
-   ahead of an earlier job still in its pipeline, while txdma's reset-drain count pops its
-   per-port record of jobs in credit order as if credits came back in job order (transmit
-   DMA reader page, section "Function-level reset"), so txdma_fm_tx_busy falls while that job,
-   scrubbed mid-data and dropped with a read-error status, is still in txoff; the statistics
-   scrub then runs and the job's error completion counts in the new generation. It shows
-   since the receive timing changed with the reservation; not fixed (transmit units). Coupling
+   write still count against the ring; rxdma's Dual synthesis with the tag bitmap did not
+   finish (not timed). The transmit drain has a fault that a reset test met on one
+   revision (flr_random on Compact, seeds 1 and 13, before the scheduler and RX buffer
+   changes of this version were joined with the reservation; they pass on this version):
+   txoff returns a flush meta's job credit at once, ahead of an earlier job still in its
+   pipeline (and a dropped job's credit at its finalize, possibly ahead of an earlier sent
+   frame still leaving), while txdma's reset-drain count pops its per-port record of jobs in
+   credit order as if credits came back in job order (transmit DMA reader page, section
+   "Function-level reset"), so txdma_fm_tx_busy can fall while a job of the function is
+   still in txoff; in that run a job scrubbed mid-data and dropped with a read-error status
+   counted its error in the new incarnation after the statistics scrub. Not fixed (credits
+   that name their function, or returned in job order, are needed). Coupling
    left outside the bound (function manager page): a buffer of the reset function whose reads
    wait for reorder-ring space behind another function's held reads holds its drain (not
    tested). A
