@@ -315,8 +315,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    credit order as if credits came back in job order (transmit DMA reader page, section
    "Function-level reset"), so txdma_fm_tx_busy can fall while a job of the function is
    still in txoff; in that run a job scrubbed mid-data and dropped with a read-error status
-   counted its error in the new incarnation after the statistics scrub. Not fixed (credits
-   that name their function, or returned in job order, are needed). Coupling
+   counted its error in the new incarnation after the statistics scrub. On this version
+   flr_random +late on Compact seed 2 fails its counter check the same way (function 2, 1
+   TX error where the model predicts 0, after a reset ended by its time-out and a second,
+   clean one; a known failure, not analysed on that seed; it passed on the previous
+   version). Not fixed (credits that name their function, or returned in job order, are
+   needed). Coupling
    left outside the bound (function manager page): a buffer of the reset function whose reads
    wait for reorder-ring space behind another function's held reads holds its drain (not
    tested). A
