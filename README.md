@@ -266,9 +266,9 @@ enqueue engine split; +129.7 ps with its classification register slice) meet 2.0
 fanout buffering; txsched failed by 21.4 ps after three attempts, before this version's
 fourth, whose Dual run did not finish (known issue 7).
 Layout (`make pnr SYN_CFG=compact`, unit by unit; implementation page, "Layout results"):
-regs, fm, axi and port pass (every net routed, 0 DRC violations, setup at the slow and hold
-at the fast corner met on both clocks; fm laid out again on this version's RTL); the other
-units were not laid out (known issue 6).
+regs, fm, qm, axi and port pass (every net routed, 0 DRC violations, setup at the slow and
+hold at the fast corner met on both clocks; fm and qm laid out on this version's RTL, qm
+with +74.2 ps of setup slack); the other units were not laid out (known issue 6).
 
 ## Known issues
 
@@ -371,9 +371,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    not reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
    stats alone: flop bits 13,200 to 10,292 (the commands of `make size` on the unit); Dual
    whole block (`make size SIZE_CFGS=dual`) 289,485 flop bits and 1,356 macros on this
-   version. Layout of this version: regs, fm, axi and port pass (every net routed, 0 DRC
-   violations, setup at the slow and hold at the fast corner met); qm was being laid out
-   when this version was closed (no result); the other units were not laid out. Gate level (`make gates`): tx_basic (Compact, seed 1) passes on the RTL top
+   version. Layout of this version: regs, fm, qm, axi and port pass (every net routed, 0 DRC
+   violations, setup at the slow and hold at the fast corner met); the other units were not
+   laid out. Gate level (`make gates`): tx_basic (Compact, seed 1) passes on the RTL top
    level with the port unit's netlist (rx_basic too, on the same build); it was not run on
    the whole-block netlist (a Verilator build of 529,053 cells did not fit the shared
    host's time and memory), and `make gates` joins a unit's netlist to the RTL top level
