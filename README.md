@@ -500,8 +500,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     testbench builds and the top-level runs), about 30 to the unit tests, about 21 to the
     mutants. The estimate from the work's CPU time had been 80 minutes. Not yet reduced
     (the testbench builds' compile flags and split, fewer unit-test builds through shared
-    testbenches, mutants sharing one build per unit are the candidates). The time on 8 cores
-    is in "Measured results". `make regress` (seeds 1 to 10) was not run.
+    testbenches, mutants sharing one build per unit are the candidates). On 8 cores the `.ci/run` of this version's last tested commit took 1,693 s (28
+    minutes) and failed only in `make coverage` (the tunnel covergroups' bins, since
+    excluded, see 18); not run again after the exclusion. `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
