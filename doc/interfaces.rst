@@ -153,7 +153,8 @@ Job (txsched -> txdma), per port: ``txsched_txdma_job_valid [NumPorts]``, ``_rea
 ``txsched_txdma_job`` (``ebt_tx_job_t``). One job is one packet or one segment of a large
 send. A grant needs a credit: each port starts with ``Cfg.tx_jobs_port`` credits, and txoff
 returns one per job when the job has left txoff (sent or dropped) on ``txoff_txsched_credit``
-(pulse, per port instance; txdma takes the same pulse as ``txoff_txdma_credit [NumPorts]`` for
+(pulse, at most one per cycle, in job order: a flushed job's credit, and a dropped job's,
+wait for the earlier jobs of the port; per port instance; txdma takes the same pulse as ``txoff_txdma_credit [NumPorts]`` for
 the reset drain, see "Function-level reset"). ``seq`` increments by one per job of the port. ``probe`` and
 ``cont`` are described under "Large sends" below; a job with neither is a plain packet.
 

@@ -315,9 +315,27 @@ Every event is registered once before the counts (the function decodes and the s
 then start from flops); the pending pop is registered twice, so that the last piece a cut
 pushes one cycle after its job's pop is counted before the job leaves the count, and no
 count touches zero between the hand-overs. Per port a FIFO of ``tx_jobs_port`` entries
-keeps ``{function, sent}`` of every job a drain takes, in job order; txoff's credits pop it
-(credits come back in job order, at least one cycle after the job's meta). The level is the
-count's OR, from flops: an event in cycle ``t`` shows at ``t + 2`` (``t + 3`` for a pop).
+keeps ``{function, sent}`` of every job a drain takes, in job order; txoff's credits pop it,
+one entry per credit. That is exact only because txoff returns its credits in job order,
+flushed jobs included, at least one cycle after the job's meta (transmit offload page,
+section "Completions and credits"): a flushed job's credit waits behind the earlier jobs
+still in txoff, and a dropped job's behind the earlier frames still leaving on the port, so
+the entry a credit pops is always that credit's own job, and a function's count never falls
+while a job of it that was sent to txoff has not left txoff (its frame sent, or its dropped
+frame released by the TX buffer reader). Credits that returned in the order the jobs finish
+(a flush at its meta, a drop at its finalize) would pop another job's entry: a function's
+count could then reach zero while its job was still in txoff, its drain end early, and that
+job's completion (a read error, say) count in the function's new incarnation after the
+statistics scrub. Credits naming their function would need a function per credit source in
+txoff (three per cycle) and as many more decoders per function here; the in-order return
+costs a one-bit FIFO per port in txoff and no change here. The level is the count's OR, from
+flops: an event in cycle ``t`` shows at ``t + 2`` (``t + 3`` for a pop).
+
+Checked by assertions: ``ebt_txdma_fbusy_chk`` (no count below zero or past its maximum, a
+credit only with a job recorded) and, at the top level, ``ebt_tx_drain_chk`` (verification
+page): it follows each port's jobs from txoff's meta to the finalize stage's drop or the
+port's last beat with its own record of their functions, and asserts that
+``txdma_fm_tx_busy[f]`` is high in every cycle in which a job of ``f`` is in txoff.
 Because a read stays counted here until its last beat, the hand-over to the axi unit's
 count needs no alignment: txdma's own count covers its reads in the axi unit's slice too.
 

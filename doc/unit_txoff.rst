@@ -233,9 +233,29 @@ One completion request per packet and one per large send, in job order, when the
 send's last segment, or the segment at which it failed) is committed to the TX buffer (all
 rows written) or dropped: ``rx`` 0, the job's ``qid``,
 ``func``, ``epoch``; entry ``ebt_tx_cmpl_t`` with phase 0, ``desc_idx`` = ``first_idx``,
-``desc_count`` and status. A four-entry FIFO drives ``txoff_cmpl_req``. One credit per job:
-at the flush meta, at the drop, or when the frame's last beat leaves on the port; a counter
-turns up to three per cycle into one pulse per cycle.
+``desc_count`` and status. A four-entry FIFO drives ``txoff_cmpl_req``.
+
+One credit per job on ``txoff_txsched_credit``, at most one pulse per cycle, returned in job
+order (the order of the metas, flush metas included); txdma's reset-drain count relies on
+that order (transmit DMA reader page, section "Function-level reset"). A job is done:
+
+- a flush meta: when its meta is taken;
+- any other job (a packet, a segment, a refused or silently dropped one): when the TX
+  buffer reader releases its frame record: the last beat of a sent frame leaves on the
+  port, or the reader takes a dropped frame's record (its rows freed). The reader takes
+  the records in job order, behind the frames still leaving before them.
+
+A job-order FIFO of ``Cfg.tx_jobs_port`` one-bit entries (flush or not) is written with each
+meta; jobs in txoff never exceed the scheduler's credits, so it never refuses a meta
+(asserted). A count (up to ``Cfg.tx_jobs_port``) holds the frames the reader has released
+and whose credit has not yet been returned. The FIFO's head returns its credit when it is a
+flush entry, or when it is another job and the count is not zero (the count then drops by
+one); a flush meta's credit therefore waits for every earlier job of the port, and a
+dropped job's for the earlier frames still leaving (at most the TX buffer's contents at line
+rate, the port term of the function manager page's reset length bound). The pulse comes
+from flops (FIFO head and count): a release or a flush meta in cycle ``t`` gives its credit
+at ``t + 1`` at the earliest, as before. Cost per port: ``Cfg.tx_jobs_port`` flops of the
+FIFO, its pointers and a count (6 bits on Dual, 4 on Compact).
 
 TX buffer (ebt_txoff_txbuf)
 ---------------------------
@@ -598,7 +618,9 @@ full on a push; the two window engines answer together, with the frame's delayed
 result; a pending body row written within one cycle; frames
 in flight at most 8. Large sends: template reads only for a continuation that found its
 context live at its meta; a continuation's lane equal to its header length (+ 4) modulo the
-beat; one completion per send; never more credits returned than jobs taken. Source check:
+beat; one completion per send; never more credits returned than jobs taken; the job-order
+FIFO never full on a meta and the released-frame count never past ``Cfg.tx_jobs_port``, and a
+credit of a job that is not a flush only with a released frame counted. Source check:
 the answer is there whenever a first beat that needs it waits at the route stage.
 
 Verification

@@ -95,6 +95,10 @@ dv/sva/ebt_axil_chk.sv          AXI4-Lite: B/R stable until ready, responses onl
 dv/sva/ebt_axis_chk.sv          MAC streams: payload stable until tready (TX), tkeep contiguous from
                                 lane 0 and full on non-last beats, tuser never on TX
 dv/sva/ebt_order_mon.sv         ordering monitor by address (below)
+dv/sva/ebt_tx_drain_chk.sv      transmit reset drain (bound to ebt_nic): per port its own record of
+                                the functions of the jobs in txoff (meta to the finalize stage's
+                                drop or the frame's last beat on the port); txdma_fm_tx_busy of a
+                                function is high while a job of it is there
 dv/py/gen_corpus.py             scapy frame corpus generator (fixed seed)
 dv/py/recheck_tx.py             scapy recheck of every captured TX frame
 dv/py/tun_ref.py                tunnel transmit rules in Python, for the tunnel corpus and recheck
