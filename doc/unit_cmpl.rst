@@ -35,6 +35,17 @@ expiry, a drain request, a CQDB, then completion requests (round robin among the
 RX). An operation enters only while the skid FIFO (8 entries) has room for every operation
 in p0-p3 and itself, so p0-p3 never stall.
 
+Completion requests. Each source's request is first decoded against ``flr_active`` of its
+own function (one function-table lookup per source, in parallel). A request of a function in
+reset is dead: it is taken (its ready high) in the cycle it is presented, whatever the
+pipeline's room, the other operations and the arbiter's choice, and discarded; dead requests
+of several sources are taken in the same cycle. Only live requests reach the round-robin
+arbiter, which grants one of them when it can enter (room, no higher operation); a live
+request that waits for room holds the arbiter's choice, but never a dead request of another
+source. The arbiter stays fair among the live requests (the priority moves past the winner
+only when its request is taken). A request whose function enters reset while it waits
+becomes dead and is taken in that cycle, and the arbiter moves on to the next live one.
+
 ====== ======================================================================================
 stage  work
 ====== ======================================================================================
@@ -169,9 +180,10 @@ While ``fm_all_func_cfg[f].flr_active`` is set, cmpl drops every piece of ``f``'
 that has not reached AXI, wherever it waits, so that nothing of ``f`` waits for another
 function's writes:
 
-- a completion request of ``f`` is taken and discarded at the input arbiter (``txoff`` and
-  ``rxdma`` are never held back); a completion or interrupt of ``f`` that reaches w0 is
-  dropped there;
+- a completion request of ``f`` is taken and discarded at the input, in the cycle it is
+  presented (section "Pipeline": a dead request goes past the arbiter, so ``txoff`` and
+  ``rxdma`` are never held back, even while another source's live request waits for room);
+  a completion or interrupt of ``f`` that reaches w0 is dropped there;
 - a combining line holding entries of ``f`` is discarded (one line per cycle, in parallel
   with the flush selection, without a burst, a tag or a sequence number), with the
   interrupt attached to it; a line's discard flag is registered from ``flr_active`` of its
@@ -311,9 +323,11 @@ and moderation written from the host programming model. Checked:
   be taken within 8 cycles with the pipeline still full ("taken and discarded at the input
   arbiter"), and it is never written; once the channel opens, every completion of function 0
   is written in ring order. Three times; the step fails unless all three requests were
-  taken at the reset. One request per episode: a second one on the same source waits behind
-  the other function's request, on which the input arbiter then stays (seen in a copy of
-  the step, listed with the README's known issues).
+  taken at the reset. One request per episode on the held source; a request of the
+  function in reset on a second source, while a live request of another function waits for
+  room, is taken at once since the dead requests go past the arbiter (not yet a step of
+  the test: before that change the arbiter stayed on the live request and held the second
+  one back, seen in a copy of the step).
 
 Seeds 1 to 4 pass on both configurations with the re-arm rule and reset steps (seeds 5 to 8
 passed before those steps were added).
@@ -329,7 +343,8 @@ function's completions (both the input discard and the w0 drop removed). Either 
 kept the function's completions out of memory in the steps before the two reset races, so
 removing only one was not detected. Each is now caught by one of the races (planted on
 copies, both configurations, seed 1): the input discard removed (``req_drop`` of
-``ebt_cmpl`` tied to 0) by "reset race held" (the request of the function in reset held back
+``ebt_cmpl`` tied to 0, as it was before the dead requests went past the arbiter; not run
+again on that change) by "reset race held" (the request of the function in reset held back
 by the full pipeline in every episode); the w0 drop removed (``w0_flr_drop`` of
 ``ebt_cmpl_wc`` tied to 0) by "reset race in flight" (the completion opens a line that the
 idle write path flushes before the line discard, registered a cycle later, reaches it: the
