@@ -11,6 +11,8 @@ dv/tb/ebt_tb_pkg.sv
 dv/sva/ebt_axi_mgr_chk.sv
 dv/sva/ebt_axil_chk.sv
 dv/sva/ebt_axis_chk.sv
+dv/sva/ebt_tx_drain_chk.sv
+dv/sva/ebt_tx_drain_bind.sv
 dv/tb/tb_nic.sv
 dv/tb/ebt_drv_dpi.cpp
 sw/ebt_drv.c

@@ -6,10 +6,10 @@
 //           into 64-byte lines (ebt_cmpl_wc), written through the AXI write client
 //           (ebt_cmpl_wr); interrupts are moderated per queue and sent as MSI writes only
 //           after the write responses of the completions they report (ebt_cmpl_msi).
-//           Function-level reset: completion requests of a function in reset are taken and
-//           discarded, its lines and waiting interrupts discarded, its interrupts dropped;
-//           its function scrub (ebt_cmpl_fscrub, many functions at once) clears its vectors
-//           and waits for its own outstanding bursts (counted per function) only.
+//           Function-level reset: completion requests of a function in reset are taken at
+//           once, past the arbiter, and discarded; its lines and waiting interrupts are
+//           discarded, its interrupts dropped; its function scrub (ebt_cmpl_fscrub, many
+//           functions at once) clears its vectors and waits for its own bursts only.
 // Latency:  completion request to AW on an idle block: 9 cycles.
 // Handshakes: as in the inter-unit interface specification. qm_all_qcfg has no ready: a
 //           push is held in a register and enters the pipeline with top priority.
@@ -162,11 +162,13 @@ module ebt_cmpl
   logic          [$clog2(NumReq)-1:0] req_idx;
   logic                               req_any;
   logic                               req_take;
-  // Only the request's function is read (for the reset discard); the queue state has it too.
+  // The function is read per source (for the reset discard); the queue state has it too.
   /* verilator lint_off UNUSEDSIGNAL */
   ebt_cmpl_req_t                      req_sel;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               req_drop;
+  // Per source: a request of a function in reset (dropped), or a live one.
+  logic          [        NumReq-1:0] req_drop;
+  logic          [        NumReq-1:0] req_live;
 
   // Every operation in p0..p3 may still reach the skid FIFO.
   assign room = !init_busy && ((4'(skid_count) + 4'(inflight)) < 4'(CM_SKID_DEPTH));
@@ -180,20 +182,29 @@ module ebt_cmpl
     req_in[NumPorts]    = rxdma_cmpl_req;
   end
 
+  // A request of a function in reset is taken and discarded in the cycle it is presented,
+  // past the arbiter, so it never waits behind another source's request that waits for
+  // room; only live requests are arbitrated.
+  always_comb begin
+    for (int i = 0; i < NumReq; i++) begin
+      req_drop[i] = req_valid[i] && flr_active[req_in[i].func[FW-1:0]];
+    end
+  end
+  assign req_live = req_valid & ~req_drop;
+
   ebt_rr_arb #(
     .N(NumReq)
   ) u_req_arb (
     .clk         (clk),
     .rst_n       (rst_n),
-    .req         (req_valid),
+    .req         (req_live),
     .grant_accept(req_take),
     .grant       (req_grant),
     .grant_idx   (req_idx),
     .grant_valid (req_any)
   );
 
-  assign req_sel  = req_in[req_idx];
-  assign req_drop = flr_active[req_sel.func[FW-1:0]];
+  assign req_sel = req_in[req_idx];
 
   always_comb begin
     cfg_take           = 1'b0;
@@ -230,9 +241,6 @@ module ebt_cmpl
       in_op.op           = CMO_ARM;
       in_op.key          = {qm_cmpl_cqdb.rx, QID_W'(qm_cmpl_cqdb.qid[QW-1:0])};
       in_op.cons         = qm_cmpl_cqdb.cons_idx;
-    end else if (req_any && req_drop) begin
-      // A completion of a function in reset is taken and discarded.
-      req_take = 1'b1;
     end else if (req_any && room) begin
       req_take    = 1'b1;
       in_valid    = 1'b1;
@@ -245,9 +253,9 @@ module ebt_cmpl
 
   assign qm_cmpl_drain_ready = drain_take;
   for (genvar p = 0; p < NumPorts; p++) begin : g_tx_ready
-    assign txoff_cmpl_req_ready[p] = req_take && req_grant[p];
+    assign txoff_cmpl_req_ready[p] = req_drop[p] || (req_take && req_grant[p]);
   end
-  assign rxdma_cmpl_req_ready = req_take && req_grant[NumPorts];
+  assign rxdma_cmpl_req_ready = req_drop[NumPorts] || (req_take && req_grant[NumPorts]);
 
   // -------------------------------------------------------------- units
   logic                            st_valid;

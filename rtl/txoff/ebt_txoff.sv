@@ -9,14 +9,14 @@
 //           (ebt_txoff_scan) and the body (ebt_csum), finishes checksums and segment fields
 //           (ebt_txoff_fin), writes the
 //           header rows into their reserved TX buffer rows and releases the whole frame to
-//           the port (ebt_txoff_txbuf). Flush metas return their credit; dropped frames and
-//           refused sends complete with a status; a failed send's later segments are dropped
-//           silently.
+//           the port (ebt_txoff_txbuf). Credits return in job order (ebt_txoff_credit);
+//           dropped frames and refused sends complete with a status; a failed send's later
+//           segments are dropped silently.
 // Latency:  last beat in to frame valid at the port at most 23 cycles on Dual (28 Compact),
 //           depending on the frame's window beats (measured by the unit test).
 // Handshakes: meta and data valid-ready in (a job's meta before its beats); port, cmpl req
 //           valid-ready out; txoff_sav_req (no ready) answered SAV_LAT cycles later;
-//           txoff_txsched_credit one pulse per job (sent, dropped or flushed).
+//           txoff_txsched_credit one pulse per job (sent, dropped or flushed), in job order.
 module ebt_txoff #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
   parameter  int unsigned           Port  = 0,
@@ -462,8 +462,8 @@ module ebt_txoff #(
   logic                         fin_cmpl_valid;
   logic                         fin_cmpl_ready;
   ebt_cmpl_req_t                fin_cmpl;
-  logic                         drop_credit;
   logic                         sent;
+  logic                         dropped;
 
   logic                         sc_valid;
   logic          [   DataW-1:0] sc_data;
@@ -548,8 +548,7 @@ module ebt_txoff #(
     .cmpl_ready   (fin_cmpl_ready),
     .cmpl         (fin_cmpl),
     .frame_done   (frame_done),
-    .ring_free_nw (ring_free_nw),
-    .drop_credit  (drop_credit)
+    .ring_free_nw (ring_free_nw)
   );
 
   ebt_txoff_txbuf #(
@@ -574,7 +573,8 @@ module ebt_txoff #(
     .port_data    (txoff_port_data),
     .port_keep    (txoff_port_keep),
     .port_last    (txoff_port_last),
-    .sent         (sent)
+    .sent         (sent),
+    .dropped      (dropped)
   );
 
   // ------------------------------------------------------------------------------------
@@ -596,22 +596,19 @@ module ebt_txoff #(
     .fifo_count(cmpl_fifo_count)
   );
 
-  // Up to three jobs finish in one cycle (a flush meta, a drop, a frame sent); the counter
-  // returns their credits one pulse per cycle.
-  logic [TXOFF_NW_W-1:0] credit_cnt;
-  logic                  flush_credit;
-
-  assign flush_credit         = meta_fire && meta_flush;
-  assign txoff_txsched_credit = (credit_cnt != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_cnt <= '0;
-    end else begin
-      credit_cnt <= credit_cnt + TXOFF_NW_W'(flush_credit) + TXOFF_NW_W'(drop_credit)
-                  + TXOFF_NW_W'(sent) - TXOFF_NW_W'(txoff_txsched_credit);
-    end
-  end
+  // Credits in job order: a flush at its meta, every other job when the TX buffer reader
+  // releases its frame (sent or dropped), behind the earlier jobs (txdma's drain record
+  // pops one entry per credit).
+  ebt_txoff_credit #(
+    .Cfg(Cfg)
+  ) u_credit (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .meta_fire (meta_fire),
+    .meta_flush(meta_flush),
+    .released  (sent || dropped),
+    .credit    (txoff_txsched_credit)
+  );
 
   // Never low on a push (frames in flight bound them); checked by ebt_txoff_chk.
   logic unused_top;

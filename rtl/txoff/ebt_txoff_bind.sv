@@ -1,4 +1,5 @@
-// ebt_txoff_bind: attaches ebt_txoff_chk to every ebt_txoff.
+// ebt_txoff_bind: attaches ebt_txoff_chk to every ebt_txoff, ebt_txoff_credit_chk to every
+//                 ebt_txoff_credit.
 // Function: bind only.
 // Latency:  none.
 // Handshakes: none.
@@ -65,3 +66,5 @@ bind ebt_txoff ebt_txoff_chk #(
   .sav_wait(fb_valid && sav_need),
   .sav_head_valid(sav_head_valid)
 );
+
+bind ebt_txoff_credit ebt_txoff_credit_chk #(.Cfg(Cfg)) u_credit_chk (.*);

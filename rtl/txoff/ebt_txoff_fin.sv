@@ -16,7 +16,7 @@
 //           update; 3 for a tunneled packet: the outer UDP checksum); one row per granted
 //           write slot, the next row's reads from that slot on; commit with the last row.
 // Handshakes: wres/end/body valid-ready in; hold_wr valid-ready; rd valid-ready;
-//           cmpl valid-ready; drop_credit, ring_free and frame_done are pulses.
+//           cmpl valid-ready; ring_free and frame_done are pulses.
 module ebt_txoff_fin #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg       = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           DataW     = Cfg.data_w,
@@ -57,8 +57,7 @@ module ebt_txoff_fin #(
   output ebt_pkg::ebt_cmpl_req_t cmpl,
   // frame retired from the header ring
   output logic frame_done,  // pulse
-  output logic [ebt_txoff_pkg::TXOFF_NW_W-1:0] ring_free_nw,  // ring beats freed with it
-  output logic drop_credit  // pulse: a dropped job's credit
+  output logic [ebt_txoff_pkg::TXOFF_NW_W-1:0] ring_free_nw  // ring beats freed with it
 );
 
   import ebt_pkg::*;
@@ -498,7 +497,6 @@ module ebt_txoff_fin #(
 
   assign frame_done   = c_adv;
   assign ring_free_nw = c_prs.nw;
-  assign drop_credit  = c_adv && c_drop;
 
   logic unused_fin;
   assign unused_fin = ^{incr_valid, c_stage, rq_grp, rq_valid, c_end.job.ip_csum, c_end.job.l4_csum,

@@ -13,7 +13,8 @@
 // Latency:  record in to first beat out: 1 or 2 cycles (read slot, RAM).
 // Handshakes: body_wr (valid, written pulse), hold_wr valid-ready, rd valid-ready,
 //           port valid-ready (valid stays high from first to last beat while ready is low
-//           only between beats it must hold); sent is a pulse per frame sent.
+//           only between beats it must hold); sent is a pulse per frame sent, dropped a
+//           pulse per dropped frame's record taken (both in frame order).
 module ebt_txoff_txbuf #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           DataW    = Cfg.data_w,
@@ -45,7 +46,8 @@ module ebt_txoff_txbuf #(
   output logic [DataW-1:0] port_data,
   output logic [DataW/8-1:0] port_keep,
   output logic port_last,
-  output logic sent  // pulse: last beat of a frame sent
+  output logic sent,  // pulse: last beat of a frame sent
+  output logic dropped  // pulse: a dropped frame's record taken, its rows freed
 );
 
   import ebt_pkg::*;
@@ -209,6 +211,7 @@ module ebt_txoff_txbuf #(
 
   assign info_drop_pop = info_valid && info.drop;
   assign info_ready = info_drop_pop || sent;
+  assign dropped = info_drop_pop;
 
   always_comb begin
     for (int unsigned j = 0; j < BeatBytes; j++) begin

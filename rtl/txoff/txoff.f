@@ -5,8 +5,10 @@ rtl/txoff/ebt_txoff_fin.sv
 rtl/txoff/ebt_txoff_txbuf.sv
 rtl/txoff/ebt_txoff_srccheck.sv
 rtl/txoff/ebt_txoff_in.sv
+rtl/txoff/ebt_txoff_credit.sv
 rtl/txoff/ebt_txoff.sv
 rtl/txoff/ebt_txoff_chk.sv
+rtl/txoff/ebt_txoff_credit_chk.sv
 rtl/txoff/ebt_txoff_bind.sv
 rtl/txoff/ebt_txoff_sav.sv
 rtl/txoff/ebt_txoff_sav_chk.sv

@@ -1,0 +1,11 @@
+// ebt_tx_drain_bind: attaches ebt_tx_drain_chk to ebt_nic (top-level testbench only).
+bind ebt_nic ebt_tx_drain_chk #(
+  .Cfg(Cfg)
+) u_tx_drain_chk (
+  .core_clk  (core_clk),
+  .core_rst_n(core_rst_n_sync),
+  .meta_valid(txdma_txoff_meta_valid),
+  .meta_ready(txdma_txoff_meta_ready),
+  .meta      (txdma_txoff_meta),
+  .tx_busy   (txdma_fm_tx_busy)
+);
