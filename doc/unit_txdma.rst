@@ -342,9 +342,28 @@ count needs no alignment: txdma's own count covers its reads in the axi unit's s
 Residual coupling (the function manager's page, section "Reset length bound"): a buffer of
 ``f`` not yet cut into reads waits for reorder space like any other; when the port's ring is
 full of beats queued behind a job of another function whose reads are held, that buffer,
-and with it ``f``'s drain, waits for those reads or ``f``'s time-out. Dropping such a buffer
-would need a segment record without ring beats and a packet error for a job already at the
-head; it is not built.
+and with it ``f``'s drain, waits for those reads or ``f``'s time-out. The buffer may be at
+``w0`` itself or in the buffer queue behind the other function's buffers, so dropping it
+where it waits is not enough. Planned, not built (it needs a new fm -> txdma level and is
+not in the RTL):
+
+* fm gives txdma a level per function, high from the end of ``f``'s queue walk (interface
+  page, "Function-level reset", step 2: every queue of ``f`` has a new epoch) until done;
+* ``ebt_txdma_fbusy`` keeps the buffers of a function (buffer queues and ``w0``, not yet cut)
+  in a count of their own, apart from its jobs and reads; ``txdma_fm_tx_busy[f]`` leaves out
+  the buffer count while the level is high, since such a buffer can no longer make a read
+  or a frame (next item);
+* ``w0`` takes a buffer of a function whose level is high without a read: it passes ``w1``
+  and ``w2`` as a segment record with no ring beats (one more bit in the record; no tag,
+  reorder space, pacing or AR), carrying its buffer end. The drain consumes such a record
+  without reading the ring and sets ``err`` on the job's last beat. Every job of ``f`` taken
+  by the drain after the walk is flushed (its epoch is old), so nothing of it is sent and no
+  error is reported; a job of ``f`` already taken with its old epoch ends with ``err`` and
+  txoff drops it whole, as for a job whose queue gets an epoch-changing push while it is
+  walked.
+
+``f``'s drain then waits only for its own reads, its jobs taken and its jobs in txoff; its
+buffers are dropped whenever they reach ``w0``, after the other function's reads return.
 
 Queue state
 -----------

@@ -306,24 +306,27 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    entries is free while every slot but one holds an unanswered write (flr_stall on Dual,
    seeds 1 to 3, passes); answered entries waiting to retire behind another function's held
    write still count against the ring; rxdma's Dual synthesis with the tag bitmap did not
-   finish (not timed). The transmit drain has a fault that a reset test met on one
-   revision (flr_random on Compact, seeds 1 and 13, before the scheduler and RX buffer
-   changes of this version were joined with the reservation; they pass on this version):
-   txoff returns a flush meta's job credit at once, ahead of an earlier job still in its
-   pipeline (and a dropped job's credit at its finalize, possibly ahead of an earlier sent
-   frame still leaving), while txdma's reset-drain count pops its per-port record of jobs in
-   credit order as if credits came back in job order (transmit DMA reader page, section
-   "Function-level reset"), so txdma_fm_tx_busy can fall while a job of the function is
-   still in txoff; in that run a job scrubbed mid-data and dropped with a read-error status
-   counted its error in the new incarnation after the statistics scrub. On this version
-   flr_random +late on Compact seed 2 fails its counter check the same way (function 2, 1
-   TX error where the model predicts 0, after a reset ended by its time-out and a second,
-   clean one; a known failure, not analysed on that seed; it passed on the previous
-   version). Not fixed (credits that name their function, or returned in job order, are
-   needed). Coupling
+   finish (not timed). The transmit drain's work count is exact whatever order jobs finish
+   in: txoff returns its job credits in job order, a flushed job's credit and a dropped
+   job's waiting for the earlier jobs of the port (transmit offload page, "Completions and
+   credits"), so txdma's per-port record of the jobs it sent pops each credit's own job and
+   txdma_fm_tx_busy no longer falls while a job of the function is still in txoff. Before,
+   a flush meta's credit came back at once and popped an earlier job's entry: flr_random
+   +late on Compact seed 2 failed its counter check (function 2, 1 TX error where the model
+   predicts 0: a flush meta of function 3 took the credit of function 2's job still in the
+   finalize stage, function 2's drain ended, and that job's read-error completion was
+   counted after the statistics scrub); it passes now. The top-level checker
+   ebt_tx_drain_chk (verification page) asserts the busy level on every top-level run; on
+   the tree without the in-order return it fires on that run, 6 cycles before the job's
+   finalize. Still possible, not tested: a completion request of such a job can wait in
+   txoff's four-entry completion FIFO behind another function's request after its credit
+   (the credit follows the frame, not its completion), and is counted after the scrub if
+   it waits there through the whole scrub. Coupling
    left outside the bound (function manager page): a buffer of the reset function whose reads
    wait for reorder-ring space behind another function's held reads holds its drain (not
-   tested). A
+   tested). Its removal is specified but not built (transmit DMA reader page,
+   "Function-level reset": a level from fm at the end of the function's queue walk, the
+   buffers then left out of the busy level and dropped without a read at the read walker). A
    payload write of the reset function that had already started when its queue was scrubbed
    still goes out, to the function's own old buffer under its own stream ID, and the drain
    waits for it. After a reset that ends by its time-out, its late transmit job is dropped
@@ -432,12 +435,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     Dual is 2,048 cycles.
 12. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
     4 combining lines churn with more than two busy queues. A function in reset loses the
-    completions still open in its combining lines (completion engine page). The input arbiter
-    stays on a request that waits for room in the pipeline, so while another function's
-    request waits there, a second request of a function in reset on another source is held
-    back too (the completion engine page says the sources are never held back): seen in a
-    copy of the unit test's held-reset race with two such requests (the second not taken
-    in 40 cycles), not a test of the suite.
+    completions still open in its combining lines (completion engine page). A request of a
+    function in reset is taken past the input arbiter in the cycle it is presented, while
+    another source's live request waits for room (completion engine page, "Pipeline");
+    before, the arbiter stayed on the live request and held the second back (seen in a copy
+    of the unit test's held-reset race with two such requests, the second not taken in 40
+    cycles). No test of the suite has that case yet: the held-reset race presents one
+    request of the function in reset at a time, on one source.
 13. regs: the four open requests are shared by reads and writes. fm: FN_ERR_COUNT is exact
     once waiting MSI write errors are added, which can take up to 4 x functions + 2 cycles;
     event MSIs are coalesced per function (the PF's end-of-reset MSIs coalesce when resets
