@@ -343,8 +343,9 @@ function's completions (both the input discard and the w0 drop removed). Either 
 kept the function's completions out of memory in the steps before the two reset races, so
 removing only one was not detected. Each is now caught by one of the races (planted on
 copies, both configurations, seed 1): the input discard removed (``req_drop`` of
-``ebt_cmpl`` tied to 0, as it was before the dead requests went past the arbiter; not run
-again on that change) by "reset race held" (the request of the function in reset held back
+``ebt_cmpl`` tied to 0; with the dead requests past the arbiter, the per-source
+``req_drop`` tied to 0, caught again on Compact seed 1: the reset race held met 0 of 3
+times) by "reset race held" (the request of the function in reset held back
 by the full pipeline in every episode); the w0 drop removed (``w0_flr_drop`` of
 ``ebt_cmpl_wc`` tied to 0) by "reset race in flight" (the completion opens a line that the
 idle write path flushes before the line discard, registered a cycle later, reaches it: the

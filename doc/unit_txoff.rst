@@ -635,7 +635,9 @@ full, so the incremental update is checked against an independent computation);
 ``txoff_pkt_pkg`` builds packets; the test answers the source check lookups from its own
 table ``SAV_LAT`` cycles later. Every frame on the port is compared byte for byte, every
 completion field is compared, the credit count must equal the job count, and the port
-stream is checked for continuity and ``keep``.
+stream is checked for continuity and ``keep``. Like the scheduler, the test keeps at most
+``Cfg.tx_jobs_port`` jobs in txoff (a meta is offered only while one more fits), which the
+job-order FIFO of the credits relies on.
 
 - Directed packets (full rate; with 20% input gaps, port ready 60%, completion ready 70%;
   and again after a reset with jobs in flight): TCP and UDP over IPv4 with IHL 5, 10, 15 and

@@ -275,6 +275,15 @@ module tb_txoff #(
   // Both drivers abandon their job when tb_reset is set (reset in the middle of traffic).
   bit tb_reset;
 
+  // The scheduler's job credits (interface page, "Transmit path"): at most
+  // Cfg.tx_jobs_port jobs of the port are in txoff. The count is read before this cycle's
+  // update, so a meta is offered only while one more job still fits.
+  int unsigned jobs_in_txoff;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) jobs_in_txoff <= 0;
+    else jobs_in_txoff <= jobs_in_txoff + 32'(meta_valid && meta_ready) - 32'(credit);
+  end
+
   initial begin
     meta_valid = 1'b0;
     meta       = '0;
@@ -287,7 +296,8 @@ module tb_txoff #(
         @(posedge clk);
         qcfg_valid <= 1'b0;
         void'(meta_q.pop_front());
-      end else if (!tb_reset && (meta_q.size() != 0) && ((rnd() % 100) >= in_gap_pct)) begin
+      end else if (!tb_reset && (meta_q.size() != 0) && ((rnd() % 100) >= in_gap_pct)
+                   && (jobs_in_txoff + 1 < Cfg.tx_jobs_port)) begin
         meta_valid <= 1'b1;
         meta       <= meta_q[0].m;
         do @(posedge clk); while (!meta_ready && !tb_reset);
