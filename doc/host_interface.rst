@@ -98,11 +98,15 @@ bytes       field        meaning
 12 [3:0]    hash_type    0 none, 1 IPv4, 2 IPv4 TCP, 3 IPv4 UDP, 4 IPv6, 5 IPv6 TCP, 6 IPv6 UDP,
                          7 mark: bytes 8-11 hold the 32-bit mark of the exact-match entry the
                          frame matched (action mark, or queue and mark; classifier page,
-                         "Exact-match five-tuple table"), not a hash
+                         "Exact-match five-tuple table"), not a hash. A frame that matched an
+                         entry with action queue reports the hash as RSS would
 13-14       flags        bit 0 IPv4 header checksum good, 1 bad, 2 L4 checksum good, 3 bad,
                          4 fragment, 5 runt, 6 FCS error, 7 bad length, 8 oversize,
                          9 DMA error, 10 VLAN tag present, 11 no buffer (frame dropped,
-                         see below)
+                         see below), 12 exact-match hit (the frame matched an entry of the
+                         function's exact-match table with action queue, mark, or queue
+                         and mark; classifier page, "Exact-match five-tuple table");
+                         bits 13-15 zero
 15 bit 7    phase
 =========== ============ ======================================================================
 
@@ -270,7 +274,9 @@ RX completion: tunnel layout (specification, not yet built)
                                bad; neither when not checked); bit 4 the inner packet is a
                                fragment; bit 7 an inner length is bad; the other bits as in
                                the plain layout (runt, FCS error, oversize, DMA error, VLAN
-                               tag present on the outer header, no buffer)
+                               tag present on the outer header, no buffer); the plain layout's
+                               bit 12 (exact-match hit) has no place here: a tunneled frame
+                               completed in this layout reports a mark only by hash_type 7
   [123:116]       vni [23:16]  VNI bits 23:16
   [125:124]       tun_type     1 VXLAN, 2 GENEVE
   [126]           -            reserved, zero
@@ -359,6 +365,23 @@ Queue setup sequence
 4. RX: write descriptors, then RXDB with the producer index. TX: write descriptors, then TXDB.
 5. Disable: write Q_CTRL.enable = 0, then poll Q_STATUS.drained.
 
+Exact-match steering
+--------------------
+
+A function steers single flows of its own with the exact-match table (classifier page,
+section "Exact-match five-tuple table"; registers EM_* on the register page): it writes the
+key (addresses, ports, L3 and L4 type), the action (queue, drop, mark, or queue and mark) and
+the mark into its operand registers, then EM_CMD with the operation, and reads EM_CMD until
+busy is low for the status (done, full, duplicate, not found, not owned) and the slot. A
+counter read of a slot returns the entry's hits in EM_COUNT; a query returns the action in
+EM_ACT and EM_MARK. The PF assigns each function a quota of entries (EM_QUOTA, FSEL; 0 after
+reset, the PF's own included) and may add, delete, query and read the counters of any
+function's entries by naming the owner in EM_CMD. Commands may run under traffic: each frame
+sees an entry wholly before or wholly after its command. A delivered frame that matched an
+entry has completion flag 12 set and, with a mark action, the mark in bytes 8-11 with
+hash_type 7. The driver calls are ``ebt_em_add``, ``ebt_em_del``, ``ebt_em_query`` and
+``ebt_em_count`` (``sw/ebt_drv.h``), and ``ebt_em_quota`` for the PF.
+
 Function-level reset
 --------------------
 
@@ -377,9 +400,12 @@ its reset state, disabled, with a new epoch; a disable in progress is abandoned)
 its outstanding AXI reads and writes and RX buffer frames to drain, and clears its
 completion-ring and moderation state, its 16 MSI vectors (address and data zero, masked, not
 pending), its counters and those of its queues, its RSS key and indirection table, its
-mailboxes both ways, its error cause and count and its event vector. Then done sets and the
+mailboxes both ways, its error cause and count and its event vector, and deletes its
+exact-match entries (every entry the function owns, whoever added it) and zeroes its
+exact-match operand registers and command status. Then done sets and the
 PF gets an event MSI on its event vector. Everything the PF assigned (queue ranges, stream
-ID, enable, RX discard, quotas, TX rates and weights, filter and source-check entries)
+ID, enable, RX discard, quotas, the exact-match quota, TX rates and weights, filter and
+source-check entries)
 survives; the function can set up and enable its queues again at once. Late responses to the
 function's old requests never reach a reused queue (epochs). Other functions run on
 throughout. A reset of the PF itself follows the same steps for the PF's own queues and

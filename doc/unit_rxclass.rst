@@ -4,7 +4,10 @@ Receive classifier (rxclass)
 ``ebt_rxclass`` (``rtl/rxclass``), one instance for all ports, classifies every received
 frame from its header record: MAC/VLAN filter lookup, replication map, Toeplitz hash and
 indirection table, and the absolute RX queue. It is also the register target of the RSS
-registers (function region 0x200-0x3FF) and of the filter registers (PF region 0x900-0x93F).
+registers (function region 0x200-0x3FF), of the exact-match table's registers (function
+region 0x240-0x27F, PF region 0x928-0x92F) and of the filter registers (PF region
+0x900-0x93F). Single-destination IP frames are looked up in the exact-match five-tuple table
+after the filter and before RSS (section "Exact-match five-tuple table").
 Each function's RSS key and indirection table are double-buffered: software writes a shadow
 copy and switches every later frame to it in one cycle with RSS_COMMIT (section "RSS key and
 table: shadow and active copies").
@@ -13,10 +16,11 @@ Files: ``ebt_rxclass.sv`` (top, wiring), ``ebt_rxclass_lookup.sv`` (lookup pipel
 port with its table copies), ``ebt_rxclass_filt.sv`` (filter valid bits, overflow CAM,
 add/delete command engine), ``ebt_rxclass_regs.sv`` (register target),
 ``ebt_rxclass_rss.sv`` (RSS register image, active-copy bits, shadow refresh and scrub),
-``ebt_rxclass_pkg.sv``
+``ebt_rxclass_em.sv`` and ``ebt_rxclass_em_regs.sv`` (exact-match table and its register
+side), ``ebt_rxclass_em_pkg.sv``, ``ebt_rxclass_pkg.sv``
 (entry layout, offsets, set hash, Toeplitz), ``ebt_rxclass_chk.sv``,
-``ebt_rxclass_lookup_chk.sv``, ``ebt_rxclass_rss_chk.sv`` and ``ebt_rxclass_bind.sv``
-(assertions). File list
+``ebt_rxclass_lookup_chk.sv``, ``ebt_rxclass_rss_chk.sv``, ``ebt_rxclass_em_chk.sv``,
+``ebt_rxclass_bind.sv`` and ``ebt_rxclass_em_bind.sv`` (assertions). File list
 ``rtl/rxclass/rxclass.f``; it needs the generated register map package
 ``rtl/pkg/ebt_regmap_pkg.sv`` before it (register offsets and the RX_MISS reset value).
 
@@ -86,18 +90,22 @@ p1     way compare; precedence (VLAN-specific ways, specific CAM hit, agnostic w
        CAM hit)
 p2     map AND enabled functions (enable and not ``flr_active``); priority encoder; decision;
        the function's active copy and RSS_CTRL.enable; key RAM read of the active copy (ten
-       32-bit RAMs, one per RSS_KEY word)
-p3     Toeplitz: four partial XORs of 72 input bits each
+       32-bit RAMs, one per RSS_KEY word); exact-match key registered
+p3     Toeplitz: four partial XORs of 72 input bits each; exact-match lookup (bucket row
+       read from the port's copy, CAM compare)
 p4     hash (XOR of the partials); indirection RAM read of the same copy (two entries per
-       word)
-p5     entry or default queue; range check against ``rxq_count``; absolute queue
+       word); exact-match way compare, hit and action registered
+p5     exact-match action; entry or default queue; range check against ``rxq_count``;
+       absolute queue; the mark
 p6     classification into the output FIFO (16 entries)
 =====  ==========================================================================================
 
 Decision: no hit: miss, counted in FILT_MISSES (both ports in one cycle counted), then with
 RX_MISS = 1 the PF's default queue (func 0) or with RX_MISS = 0 drop. A hit whose map has no
 enabled function: drop (not a miss). Unicast destination (I/G bit clear) and exactly one
-enabled function: that function; RSS when its RSS_CTRL.enable is set and the frame is IPv4 or
+enabled function: that function; an exact-match hit acts first (section "Exact-match
+five-tuple table": its queue, a drop, or the mark); else RSS when its RSS_CTRL.enable is set
+and the frame is IPv4 or
 IPv6, else its RX_DEFQ. Broadcast or multicast destination, or several enabled functions:
 ``replicate`` with the enabled map (rxbuf makes one replica per function on its default
 queue; ``func``, ``qid`` and the hash are zero).
@@ -222,6 +230,8 @@ H + 1      filter: set RAM copy, set valid bits, CAM entries and CAM valid bits,
            at the edge that ends the cycle (stage p0)
 H + 3      function enables (``enable``, ``flr_active``), the function's active-copy bit and
            RSS_CTRL.enable, and the key of that copy (p2)
+H + 4      exact-match table: the port's copy of the bucket row, the bucket's valid bits, CAM
+           entries and CAM valid bits, all sampled at the edge that ends the cycle (p3)
 H + 5      the indirection table of the copy taken in H + 3 (p4)
 H + 6      RX_DEFQ, RX_MISS, ``rxq_base`` and ``rxq_count`` (p5)
 =========  =================================================================================
@@ -238,6 +248,9 @@ later sees the new value, a read in ``A`` or earlier the old one. So:
 - RSS_CTRL: the new enable for ``H >= A - 2``, the old one for ``H <= A - 3``.
 - RX_DEFQ or RX_MISS: the new value for ``H >= A - 5``, the old for ``H <= A - 6``.
 - RSS_KEY and RSS_IND writes change no frame's classification (they write the shadow).
+- An exact-match command whose table write is made at the end of cycle ``W`` (section
+  "Exact-match five-tuple table") is seen by frames with ``H >= W - 3`` and not by frames with
+  ``H <= W - 4``; ``W`` is at least 16 cycles after the EM_CMD write's acceptance.
 
 Seen at the block's boundary (``ebt_nic``, instance ``u_rxclass``): the AXI4-Lite B of the
 commit comes after rxclass's answer, so every frame whose header record rxclass accepts
@@ -261,7 +274,8 @@ Consequences for software:
   never a mix, and RSS stays enabled throughout. The driver writes the whole key and table
   and then commits.
 - A filter change needs no such care: each frame sees the whole table before or after each
-  command.
+  command. Nor does an exact-match command: each frame sees an entry wholly before or wholly
+  after it.
 
 Exact-match five-tuple table
 ----------------------------
@@ -269,10 +283,12 @@ Exact-match five-tuple table
 The exact-match table steers a known flow of a function to a chosen queue whatever its
 hash, drops it, or marks its completions with a 32-bit value. It is looked up for every frame
 whose filter decision is a single destination function (unicast hit on one enabled function,
-the frames that RSS would steer), after the filter and before RSS; a miss falls through to
-RSS and RX_DEFQ as before. Module ``ebt_rxclass_em`` (table, lookup slots, command engine,
-hit counters, quotas, function-level reset walk), ``ebt_rxclass_em_pkg.sv`` (key, entry and
-command layout, bucket hash).
+the frames that RSS would steer) and whose L3 type is IPv4 or IPv6, after the filter and
+before RSS; a miss falls through to RSS and RX_DEFQ as before. Filter misses (the PF's default
+queue), replicated frames and frames without IP are not looked up. Module ``ebt_rxclass_em``
+(table copies, lookup ports, command engine, hit counters, entries held, function-level reset
+walk), ``ebt_rxclass_em_regs`` (operand RAM, command loader, EM_* registers, quotas),
+``ebt_rxclass_em_pkg.sv`` (key, entry and command layout, bucket hash).
 
 Key (``ebt_em_key_t``, 325 bits):
 
@@ -291,7 +307,9 @@ src_port   16     TCP or UDP source port, 0 when l4_type is 0
 dst_port   16     destination port, 0 when l4_type is 0
 ========== ====== ============================================================================
 
-The tunnel fields exist in every entry and in the bucket hash now, always zero, so that the
+The frame's key is taken from the same fields as the Toeplitz input (section "Lookup
+pipeline"): l4_type is TCP or UDP exactly when the frame would be hashed with its ports. The
+tunnel fields exist in every entry and in the bucket hash now, always zero, so that the
 tunnel feature, when it is built, fills them (and the addresses and ports with the inner
 ones) without a change of the entry layout, the RAM width or the registers. Until then every
 frame's key has them zero, so an entry added with them set matches no frame.
@@ -302,31 +320,63 @@ mark), queue (10 bits, function-relative), mark (32 bits).
 - queue: the frame goes to the entry's queue; an entry queue that is not below the function's
   queue count falls back to RX_DEFQ, and an out-of-range RX_DEFQ drops the frame (the range
   guard of RSS). ``rss_hash`` and ``hash_type`` are reported as RSS would report them.
-- drop: the classification is a drop of the function (``drop``, ``func`` set), counted by
-  rxbuf as every classifier drop; the entry's hit counter counts it too.
+- drop: the classification is a drop (``drop`` set, ``func`` the function), which rxbuf
+  counts as a port no-destination drop (statistics page, cause NO_DEST), not for the
+  function; the entry's hit counter counts it.
 - mark: the queue is chosen as without the entry (RSS or RX_DEFQ); the completion carries
-  the mark in place of the RSS hash, with hash type 7 (host interface page, RX completion).
+  the mark in ``rss_hash`` with ``hash_type`` 7 (host interface page, RX completion).
 - queue and mark: both.
+
+Every frame that matched an entry and is delivered (actions 0, 2, 3) has the completion flag
+``em_hit`` (flags bit 12) set; the classification record carries it as ``em_hit``.
+
+Place in the pipeline (per port; stages of section "Lookup pipeline"):
+
+=====  ==========================================================================================
+stage  exact-match work
+=====  ==========================================================================================
+p2     decision; the key (the single function and the five-tuple) registered at the end of p2
+       when the decision is a single destination and the L3 type is IPv4 or IPv6
+p3     lookup (cycle ``L = H + 4``): bucket hash of the key, the port's copy of the entry RAM
+       read, the CAM compared; the bucket's valid bits, the CAM entries and the CAM valid bits
+       sampled at the end of ``L``
+p4     way compare; hit, slot and action registered
+p5     action applied: queue, drop or mark, together with the RSS entry and RX_DEFQ
+=====  ==========================================================================================
+
+The lookup uses stages that already exist, so the classification latency is unchanged
+(8 cycles after acceptance, ``RX_CLS_LAT`` 16) and one header per cycle per port is still
+sustained, lookups included: every port has its own copy of the entry RAM and compares the
+CAM itself, as with the filter.
 
 Organization and memory (configuration package: ``em_hashed``, ``em_ways``, ``em_cam``):
 
 ================================= =============================== ===========================
 part                              Dual                            Compact
 ================================= =============================== ===========================
-entry RAM (``ebt_ram_1rw``), one  512 buckets x 4 ways = 2,048    16 x 4 = 64 entries,
-row a bucket of 4 entries of 369  entries, 512 x 1,476 bits       16 x 1,476 bits
-bits
+entry RAM, one row a bucket of 4  512 buckets x 4 ways = 2,048    16 x 4 = 64 entries
+entries of 369 bits (1,476 bits)  entries                         
+copies of the entry RAM: one      3 x 512 x 1,476 bits            2 x 16 x 1,476 bits
+``ebt_ram_1r1w`` per port (read
+by the port, written by the
+engine), one ``ebt_ram_1rw``
+(the engine's)
 valid bits (flops)                2,048                           64
 overflow CAM (flops)              8 entries                       4 entries
-hit counters (``ebt_ram_1r1w``,   2,056 x 32 bits                 68 x 32 bits
-32 bits each, wrapping)
+hit counters, per port: a         2 x 2 x 2,056 x 32 bits         2 x 68 x 32 bits
+``ebt_ram_1r1w`` (the port's
+read-modify-write) and its
+mirror (read by the engine)
+fresh bits, per port and slot     4,112                           68
+(flops)
 command operands per function     1,024 x 32 bits (16 words each) 64 x 32 bits
 (``ebt_ram_1rw``)
 ================================= =============================== ===========================
 
-Totals: Dual 755,712 + 65,792 + 32,768 RAM bits and about 5,100 flops (valid bits, CAM,
-quotas, counts); Compact 23,616 + 2,176 + 2,048 RAM bits. One entry RAM serves every port
-and the command engine by a fixed time-division round (below), so the table is stored once.
+Totals: Dual 2,267,136 + 263,168 + 32,768 RAM bits and about 10,000 flops (valid bits,
+fresh bits, CAM, quotas, counts, statuses); Compact 47,232 + 4,352 + 2,048 RAM bits. The
+per-port copies are the price of a lookup per cycle per port; every command write goes to
+every copy at the same edge.
 
 Bucket: an H3 hash of the whole key (every key bit XORs a fixed constant of the bucket
 index width into the index; the constants come from a 32-bit maximal-length LFSR stepped
@@ -334,88 +384,119 @@ once per key bit from a fixed seed, computed at elaboration). The function is pa
 hash, so one five-tuple of several functions spreads over several buckets. A key is held at
 most once, in its bucket or in the CAM.
 
-Lookup round (``EmRound`` cycles: Dual 3, Compact 2): in cycle ``t`` with ``t mod EmRound =
-p`` only port ``p`` may look up; the last cycle of the round is the command engine's. A port
-therefore looks up at most one frame every ``EmRound`` cycles: 167 M lookups/s per port on
-Dual against 84.5 M frames/s of 128-byte frames at 100 Gb/s (148.8 M of 64-byte frames), and
-250 M/s on Compact against 37.2 M of 64-byte frames at 25 Gb/s. A lookup in cycle ``L``
-(``em_lk_valid[p]``, key registered) reads the bucket row and samples the row's valid bits,
-the CAM entries and the CAM valid bits at the end of ``L``; compares the four ways in
-``L + 1``; gives hit, slot and action registered at the end of ``L + 1`` (readable in
-``L + 2``). The hit's counter is read in ``L + 2`` and written in ``L + 3``; a read of the
-counter written in the same cycle takes the written value (forwarding), so hits of both ports
-on one entry are all counted.
+Lookup: a lookup in cycle ``L`` reads the bucket row from the port's copy and samples the
+row's valid bits, the CAM entries and the CAM valid bits at the end of ``L``; it compares the
+four ways in ``L + 1`` and gives hit, slot and action registered at the end of ``L + 1``
+(used in ``L + 2``, stage p5). Slots: ``4 * bucket + way`` for the buckets, ``em_hashed +
+index`` for the CAM.
 
-Commands (the function's own page; the PF's page for any function): the operands
-(EM_KEY[0..10], EM_ACT, EM_MARK) are per function, held in the operand RAM, so functions
-prepare commands independently. EM_CMD write ``[30:28]`` op: 1 add, 2 delete, 3 query, 4
-counter read (other values start nothing); ``[25:20]`` the owning function (PF page only; on
-another page the page's function; the PF's operands are used either way); ``[11:0]`` slot
-(counter read). One command runs at a time; an EM_CMD write
-that arrives while one runs waits on the register bus; EM_CMD reads ``[31]`` busy (the
-function's command accepted and not finished), ``[18:16]`` status, ``[11:0]`` slot of the
-function's last command. Statuses:
+Hit counters: each port counts its own hits in its counter RAM: read in ``L + 2``, written
+with the value plus one in ``L + 3``; a read of the counter written in the same cycle takes
+the written value (forwarding), so a port's hits on one entry in consecutive cycles are all
+counted. Each write goes to the port's mirror RAM too. An add sets the new slot's fresh bit
+of every port at the edge that writes the entry; a port's read of a fresh slot counts from
+zero and clears the bit, and the engine reads a fresh slot as zero, so no clearing write is
+needed. The count of a slot is the sum of the ports' counts (wrapping at 2^32). A frame that
+could still hit the slot's previous entry has had its counter written before the slot can be
+reused (a delete or a walk is at least 13 cycles, the operand load, before the next add's
+write; a hit's counter is written at most 3 cycles after its lookup).
+
+Commands. Operands, per function, in the function region of its page (the operand RAM):
+EM_KEY_SRC[0..3], EM_KEY_DST[0..3], EM_KEY_PORT, EM_KEY_TYPE, EM_KEY_VNI, EM_ACT,
+EM_MARK (register page). An EM_CMD write starts a command with ``[30:28]`` op: 1 add, 2
+delete, 3 query, 4 counter read (other values start nothing and leave status and slot as
+they were); ``[25:20]`` the owning function, used on the PF's page only (on another page the
+owner is the page's function); ``[11:0]`` the slot of a counter read. The issuing page's
+operands are used (on the PF's page the PF's, whatever the owner) and its results written
+(EM_ACT and EM_MARK by a query, EM_COUNT by a counter read). EM_CMD reads ``[31]`` busy (the
+page's command accepted and not finished), ``[18:16]`` status, ``[11:0]`` slot of the page's
+last command.
+
+One command runs at a time in the block: an EM_CMD write that arrives while a command of any
+function runs, or while a walk is pending or runs, waits on the register bus (up to about
+2,100 cycles on Dual behind two walks, see below); so does an operand access while the
+operand RAM is in use by a command (its load and its results) or a scrub. Statuses:
 
 ====== ============ ==========================================================================
 status name         when
 ====== ============ ==========================================================================
-0      done         add placed (slot), delete removed, query found (EM_ACT, EM_MARK written
-                    with the entry's action), counter read (EM_COUNT written)
+0      done         add placed (slot), delete removed (slot), query found (slot; EM_ACT and
+                    EM_MARK written with the entry's action), counter read (EM_COUNT written)
 1      full         add: no free way in the bucket and no free CAM slot, or the owning
                     function holds its quota (EM_QUOTA) already
-2      duplicate    add of a key present (nothing changes)
-3      not found    delete or query of a key not present; counter read of an empty slot
-4      not owned    counter read of a slot whose entry belongs to another function (not for
-                    the PF); any command whose owning function is in its function-level reset
+2      duplicate    add of a key present (nothing changes; slot of the entry present)
+3      not found    delete or query of a key not present; counter read of an empty slot or
+                    of a slot past the table
+4      not owned    counter read by a function other than the PF of a slot whose entry belongs
+                    to another function; any command whose owning function is in its
+                    function-level reset
 ====== ============ ==========================================================================
 
-Engine steps: load the operands from the operand RAM (13 words, 13 cycles; register side,
-not built yet: the engine takes a whole command record ``ebt_em_cmd_t``), wait for the
-command cycle of the round, read the bucket row (and sample the valid bits), decide in the
-next cycle (way compare, CAM compare, first free way by priority encoder over the row's
-valid bits, else first free CAM slot, quota), and in the next command cycle write the row
-with the new entry replacing its way (the RAM has no write mask; no other command can change
-the row in between) together with its valid bit, or write the CAM entry with its valid bit,
-in one edge; a delete clears the valid bit alone (at the end of the decision cycle). The
-counter of a new entry is cleared in the first counter-write cycle free of port writes after
-the entry's write (Dual three cycles after it, Compact one); the first frame that can see the
-entry reads its counter in that cycle at the earliest, and a read in the clear's cycle takes
-the cleared value. The response (``cmd_done``) follows; busy falls then. The response of an
-add comes at most 10 cycles after the command is taken on Dual and 6 on Compact, of the
-other commands sooner, plus the 13-cycle operand load of the register side.
+Delete and query act on the owner's key only (the key's ``func`` is the owner), so a
+function can reach only its own entries; the PF reaches any function's by naming it.
 
-Atomicity under traffic: an entry is written whole at one edge (row and valid bit, or CAM
-slot and valid bit), and a lookup samples row, valid bits and CAM at one edge, so a frame
-sees an entry wholly before or wholly after a command: a lookup in cycle ``L`` sees every
-command write made at the end of ``L - 1`` or earlier and none made later.
+Command steps: the loader reads the 13 operand words of the issuing page (one per cycle,
+14 cycles) into a command record (``ebt_em_cmd_t``) and hands it to the engine; the engine
+reads the bucket row from its own copy (and samples the valid bits), decides in the next
+cycle (way compare, CAM compare, first free way by priority encoder over the row's valid
+bits, else first free CAM slot, quota), and in the next cycle writes the row with the new
+entry replacing its way (the RAM has no write mask; no other command can change the row in
+between) to every copy, together with its valid bit and the slot's fresh bits, or writes the
+CAM entry with its valid bit, in one edge; a delete clears the valid bit alone (at the end of
+the decision cycle). A counter read reads the slot's counter from every port's mirror in the
+cycle after the decision. The loader writes the results into the page's operand words
+(query: EM_ACT, EM_MARK; counter read: EM_COUNT), then busy falls. From the EM_CMD write's
+acceptance to busy low: at most 22 cycles when the engine is idle.
+
+Atomicity under traffic: an entry is written whole at one edge (every copy of the row and
+the valid bit, or the CAM slot and its valid bit), and a lookup samples row, valid bits and
+CAM at one edge, so a frame sees an entry wholly before or wholly after a command: a lookup
+in cycle ``L`` sees every command write made at the end of ``L - 1`` or earlier and none made
+later (section "Run-time changes": the frame of header ``H`` looks up in ``H + 4``).
+Software sees: a frame whose header record is accepted before the EM_CMD write is accepted
+sees the table before the command; a frame accepted after EM_CMD reads busy low sees it
+after.
 
 Quota: EM_QUOTA (PF region, FSEL): the most entries the function may hold (reset 0: a
-function holds none until the PF assigns it, the PF included). EM_USED (FSEL, read-only):
-entries held. Quotas may add up to more than the table; an add beyond the free space is
-full. A quota lowered below the entries held removes none; adds are refused until deletes
-bring the count below it.
+function holds none until the PF assigns it, the PF included). EM_USED (PF region, FSEL,
+read-only): entries held. Quotas may add up to more than the table; an add beyond the free
+space is full. A quota lowered below the entries held removes none; adds are refused until
+deletes bring the count below it. EM_QUOTA is the PF's assignment and survives a
+function-level reset.
 
-Function-level reset: when the function's ``flr_active`` rises its walk is queued; the walk
-runs in the command engine between commands: in each command cycle it reads one bucket row
-and, in the next cycle, clears the valid bits of the row's entries of the function; the
-function's CAM entries are cleared at its start and its EM_USED at its end. Dual: 512 rows in
-1,536 cycles, Compact 16 rows in 32. While the function is in reset its EM_CMD writes are
-answered and ignored, and its frames are removed from the maps as before, so none is looked
-up. The quota (the PF's assignment) survives; the function's operands and last status (register
-side, not built yet) are to be scrubbed with the walk.
+Function-level reset (the scrub of the exact-match state): when the function's ``flr_active``
+rises,
+
+- its entries: a walk is queued. A walk starts when the engine is idle and takes every
+  function whose walk is pending at its start: it clears their CAM entries in its first
+  cycle, then reads every bucket row of the engine's copy (one row in two cycles) and clears
+  the valid bits of the row's entries of those functions, and clears their EM_USED at its
+  end: Dual 512 rows in 1,024 cycles, Compact 16 rows in 32. A function whose reset starts
+  during a walk waits for the next one, so its entries are gone at most about
+  ``2 * 2 * Buckets + 30`` cycles after its ``flr_active`` rises (Dual 2,078, Compact 94).
+- its operands and results: its 16 operand words are written to zero (one per cycle, when no
+  command uses the operand RAM), and its EM_CMD status and slot are cleared.
+- while ``flr_active`` is high its EM_CMD and operand writes are answered and ignored, and its
+  frames are removed from the maps as before, so none is looked up. A command of another
+  function (or of the PF) naming it as owner answers not owned.
+
+``rxclass_fm_scrub_busy[f]`` is also high while the function's walk is pending or runs, or its
+operand words are not yet zero, so fm ends the reset only after the function's entries are
+deleted (function manager page, "Reset length bound"; both bounds above are below the RSS
+scrub's, which runs at the same time). After the block's reset every valid bit is zero, the
+operand RAM is written to zero by the same scrub for every function (Dual 1,024 cycles,
+Compact 64), and the fresh bits are zero.
 
 Counter read: EM_COUNT (function region, read-only) holds the hits of the slot named by the
-last counter read of the function: every frame that matched the entry since it was added,
-of both ports, wrapping at 2^32.
+page's last counter read: every frame of any port that matched the entry since it was added,
+drops included, wrapping at 2^32. A counter read under traffic returns a count between the
+counts at the EM_CMD write's acceptance and at busy low. The hit counters are not part of the
+statistics unit and are not scrubbed (a new entry's counter starts from zero).
 
-Built: ``ebt_rxclass_em`` (file list ``rtl/rxclass/rxclass_em.f``, with
-``ebt_rxclass_em_chk`` bound by ``ebt_rxclass_em_bind``), tested as its own unit. Not built
-yet: the register side (operand RAM, EM_* registers, EM_QUOTA and EM_USED in
-``ebt_rxclass_regs``) and the table's place in the ports' lookup pipelines (header acceptance
-aligned to the port's round cycle, the key registered in p3 so that the lookup is in the
-port's cycle, the result in p5 choosing queue, drop or mark); so ``ebt_nic`` does not
-instantiate it and its file list is not in ``rtl/ebt_nic.f``. The EM_* registers of this
-section are not in the register map until the register side is built.
+Assertions (``ebt_rxclass_em_chk``, bound by ``ebt_rxclass_em_bind``): a command is handed
+to the engine only while it is ready; one response per command; at most one way or CAM slot
+hits a lookup; a lookup's result comes two cycles after it; EM_USED never exceeds the table;
+a walk and a command never run together.
 
 Verification of the table: ``dv/unit/rxclass_em`` (Dual) and ``rxclass_em_compact``,
 testbench ``tb_rxclass_em``, with a model in the testbench written from this section: the
@@ -424,20 +505,16 @@ hit counters and the walk. Directed: every status (query and delete not found, a
 query with the action, counter read by the owner, by another function (not owned) and by the
 PF, an empty and an out-of-range slot), the same five-tuple for two functions, a quota of two,
 one bucket filled through the CAM to full, a CAM slot and a way freed and taken again. Then
-lookups on every port in 7 of 8 of their round cycles (pool of entries and misses) with every
-result (hit, slot, action) exact and every counter read exactly after the lookups drain; 1,500
-random commands of random functions under lookups (a lookup of the key that the command in
-flight changes may give the result before or after it, never the one before once one after
-has been seen; counter reads under traffic between the counts before and after the command);
-a function-level reset under traffic with entries of the function in the buckets and in the
+lookups on every port in 7 of 8 cycles (pool of entries and misses) with every result (hit,
+slot, action) exact and every counter read exactly after the lookups drain; 1,500 random
+commands of random functions under lookups (a lookup of the key that the command in flight
+changes may give the result before or after it, never the one before once one after has been
+seen; counter reads under traffic between the counts before and after the command); a
+function-level reset under traffic with entries of the function in the buckets and in the
 CAM: every such key queried not found afterwards, EM_USED zero, the other functions' counters
-exact. Seeds 1 to 4 pass on both configurations. Planted faults (each in a copy): placement
-from the last free way, counter forwarding removed (caught on Dual only: on Compact no two
-lookups meet in the counter RAM), quota compare ``<=`` and the walk leaving CAM entries are
-caught; sampling the row's valid bits one cycle after the row read is not (with row writes
-only in the command cycle no lookup can tell), nor is a counter read run for a not-owned slot
-(its status is still not owned). Not run: synthesis of the table, a reset of the block under
-traffic.
+exact. The classifier's own tests (``dv/unit/rxclass``, ``rxclass_compact``) run with the
+table empty; the register side and the table in the pipeline are tested at the top level
+(test plan).
 
 Tunnel offload (specification, not yet built)
 ---------------------------------------------
@@ -549,6 +626,14 @@ function's active copy, other bits zero. RSS_IND reads ``{entry 2w+1, entry 2w}`
 and [9:0]; Compact has words 0..7, higher words read zero and ignore writes. FILT_MAC_HI keeps bits
 [28:0]. FILT_MISSES wraps at 2^32.
 
+Exact-match registers (``ebt_rxclass_em_regs``): the operand words (EM_KEY_*, EM_ACT,
+EM_MARK) and EM_COUNT are words of the operand RAM: writes are answered one cycle after
+acceptance, reads two cycles after; they wait while the operand RAM is in use (a command's
+load or results, a scrub). EM_CMD, EM_QUOTA and EM_USED are flops (or the table's counts) and
+answer one cycle after acceptance; an EM_CMD write waits while a command or a walk is pending
+or runs. Every exact-match access of the PF region and of the function region goes through
+this register side; the rest of the register target is as above.
+
 Latency and throughput
 ----------------------
 
@@ -556,8 +641,9 @@ Classification 8 cycles after the header record is accepted (written at p6, read
 cycle), under ``RX_CLS_LAT`` (16). ``hdr_ready`` depends only on a registered count of frames
 in flight plus the output FIFO level (register accesses never take a pipeline slot): one
 header per cycle per port is sustained, both ports in the same cycle, as each has its own table
-copies. Measured: 500
-headers per port back to back, no stall, every classification within 16 cycles.
+copies (the exact-match table included: section "Exact-match five-tuple table"). Measured
+(``make build/unit/rxclass/result``): 500 headers per port back to back, no stall, every
+classification within 16 cycles, with the exact-match table in the pipeline and empty.
 
 Assertions
 ----------

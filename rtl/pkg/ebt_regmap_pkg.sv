@@ -365,6 +365,97 @@ package ebt_regmap_pkg;
   localparam int unsigned REG_RSS_COMMIT_BUSY_W = 1;
   localparam logic [0:0] REG_RSS_COMMIT_BUSY_RESET = 1'd0;
 
+  // EM_KEY_SRC: func region, RW
+  localparam logic [11:0] REG_EM_KEY_SRC = 12'h240;
+  localparam int unsigned REG_EM_KEY_SRC_COUNT = 4;
+  localparam int unsigned REG_EM_KEY_SRC_STRIDE = 4;
+  localparam logic [31:0] REG_EM_KEY_SRC_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_KEY_SRC_ADDR_LSB = 0;
+  localparam int unsigned REG_EM_KEY_SRC_ADDR_W = 32;
+  localparam logic [31:0] REG_EM_KEY_SRC_ADDR_RESET = 32'd0;
+
+  // EM_KEY_DST: func region, RW
+  localparam logic [11:0] REG_EM_KEY_DST = 12'h250;
+  localparam int unsigned REG_EM_KEY_DST_COUNT = 4;
+  localparam int unsigned REG_EM_KEY_DST_STRIDE = 4;
+  localparam logic [31:0] REG_EM_KEY_DST_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_KEY_DST_ADDR_LSB = 0;
+  localparam int unsigned REG_EM_KEY_DST_ADDR_W = 32;
+  localparam logic [31:0] REG_EM_KEY_DST_ADDR_RESET = 32'd0;
+
+  // EM_KEY_PORT: func region, RW
+  localparam logic [11:0] REG_EM_KEY_PORT = 12'h260;
+  localparam logic [31:0] REG_EM_KEY_PORT_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_KEY_PORT_SRC_PORT_LSB = 16;
+  localparam int unsigned REG_EM_KEY_PORT_SRC_PORT_W = 16;
+  localparam logic [15:0] REG_EM_KEY_PORT_SRC_PORT_RESET = 16'd0;
+  localparam int unsigned REG_EM_KEY_PORT_DST_PORT_LSB = 0;
+  localparam int unsigned REG_EM_KEY_PORT_DST_PORT_W = 16;
+  localparam logic [15:0] REG_EM_KEY_PORT_DST_PORT_RESET = 16'd0;
+
+  // EM_KEY_TYPE: func region, RW
+  localparam logic [11:0] REG_EM_KEY_TYPE = 12'h264;
+  localparam logic [31:0] REG_EM_KEY_TYPE_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_KEY_TYPE_TUNNEL_LSB = 8;
+  localparam int unsigned REG_EM_KEY_TYPE_TUNNEL_W = 1;
+  localparam logic [0:0] REG_EM_KEY_TYPE_TUNNEL_RESET = 1'd0;
+  localparam int unsigned REG_EM_KEY_TYPE_L4_TYPE_LSB = 4;
+  localparam int unsigned REG_EM_KEY_TYPE_L4_TYPE_W = 4;
+  localparam logic [3:0] REG_EM_KEY_TYPE_L4_TYPE_RESET = 4'd0;
+  localparam int unsigned REG_EM_KEY_TYPE_L3_TYPE_LSB = 0;
+  localparam int unsigned REG_EM_KEY_TYPE_L3_TYPE_W = 2;
+  localparam logic [1:0] REG_EM_KEY_TYPE_L3_TYPE_RESET = 2'd0;
+
+  // EM_KEY_VNI: func region, RW
+  localparam logic [11:0] REG_EM_KEY_VNI = 12'h268;
+  localparam logic [31:0] REG_EM_KEY_VNI_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_KEY_VNI_VNI_LSB = 0;
+  localparam int unsigned REG_EM_KEY_VNI_VNI_W = 24;
+  localparam logic [23:0] REG_EM_KEY_VNI_VNI_RESET = 24'd0;
+
+  // EM_ACT: func region, RW
+  localparam logic [11:0] REG_EM_ACT = 12'h26C;
+  localparam logic [31:0] REG_EM_ACT_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_ACT_QUEUE_LSB = 16;
+  localparam int unsigned REG_EM_ACT_QUEUE_W = 10;
+  localparam logic [9:0] REG_EM_ACT_QUEUE_RESET = 10'd0;
+  localparam int unsigned REG_EM_ACT_TYPE_LSB = 0;
+  localparam int unsigned REG_EM_ACT_TYPE_W = 2;
+  localparam logic [1:0] REG_EM_ACT_TYPE_RESET = 2'd0;
+
+  // EM_MARK: func region, RW
+  localparam logic [11:0] REG_EM_MARK = 12'h270;
+  localparam logic [31:0] REG_EM_MARK_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_MARK_MARK_LSB = 0;
+  localparam int unsigned REG_EM_MARK_MARK_W = 32;
+  localparam logic [31:0] REG_EM_MARK_MARK_RESET = 32'd0;
+
+  // EM_CMD: func region, RW
+  localparam logic [11:0] REG_EM_CMD = 12'h274;
+  localparam logic [31:0] REG_EM_CMD_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_CMD_BUSY_LSB = 31;
+  localparam int unsigned REG_EM_CMD_BUSY_W = 1;
+  localparam logic [0:0] REG_EM_CMD_BUSY_RESET = 1'd0;
+  localparam int unsigned REG_EM_CMD_OP_LSB = 28;
+  localparam int unsigned REG_EM_CMD_OP_W = 3;
+  localparam logic [2:0] REG_EM_CMD_OP_RESET = 3'd0;
+  localparam int unsigned REG_EM_CMD_OWNER_LSB = 20;
+  localparam int unsigned REG_EM_CMD_OWNER_W = 6;
+  localparam logic [5:0] REG_EM_CMD_OWNER_RESET = 6'd0;
+  localparam int unsigned REG_EM_CMD_STATUS_LSB = 16;
+  localparam int unsigned REG_EM_CMD_STATUS_W = 3;
+  localparam logic [2:0] REG_EM_CMD_STATUS_RESET = 3'd0;
+  localparam int unsigned REG_EM_CMD_SLOT_LSB = 0;
+  localparam int unsigned REG_EM_CMD_SLOT_W = 12;
+  localparam logic [11:0] REG_EM_CMD_SLOT_RESET = 12'd0;
+
+  // EM_COUNT: func region, RO
+  localparam logic [11:0] REG_EM_COUNT = 12'h278;
+  localparam logic [31:0] REG_EM_COUNT_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_COUNT_COUNT_LSB = 0;
+  localparam int unsigned REG_EM_COUNT_COUNT_W = 32;
+  localparam logic [31:0] REG_EM_COUNT_COUNT_RESET = 32'd0;
+
   // RSS_IND: func region, RW
   localparam logic [11:0] REG_RSS_IND = 12'h300;
   localparam int unsigned REG_RSS_IND_COUNT = 64;
@@ -859,6 +950,20 @@ package ebt_regmap_pkg;
   localparam int unsigned REG_FILT_MISSES_COUNT_LSB = 0;
   localparam int unsigned REG_FILT_MISSES_COUNT_W = 32;
   localparam logic [31:0] REG_FILT_MISSES_COUNT_RESET = 32'd0;
+
+  // EM_QUOTA: pf region, RW, FSEL
+  localparam logic [11:0] REG_EM_QUOTA = 12'h928;
+  localparam logic [31:0] REG_EM_QUOTA_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_QUOTA_QUOTA_LSB = 0;
+  localparam int unsigned REG_EM_QUOTA_QUOTA_W = 12;
+  localparam logic [11:0] REG_EM_QUOTA_QUOTA_RESET = 12'd0;
+
+  // EM_USED: pf region, RO, FSEL
+  localparam logic [11:0] REG_EM_USED = 12'h92C;
+  localparam logic [31:0] REG_EM_USED_RESET = 32'h00000000;
+  localparam int unsigned REG_EM_USED_USED_LSB = 0;
+  localparam int unsigned REG_EM_USED_USED_W = 12;
+  localparam logic [11:0] REG_EM_USED_USED_RESET = 12'd0;
 
   // RXB_QUOTA: pf region, RW, FSEL
   localparam logic [11:0] REG_RXB_QUOTA = 12'h940;
