@@ -370,11 +370,12 @@ mirror (read by the engine)
 fresh bits, per port and slot     4,112                           68
 (flops)
 command operands per function     1,024 x 32 bits (16 words each) 64 x 32 bits
-(``ebt_ram_1rw``)
+(``ebt_ram_1rw``), with a valid   and 896 valid flops             and 56 valid flops
+bit per word (flops)
 ================================= =============================== ===========================
 
-Totals: Dual 2,267,136 + 263,168 + 32,768 RAM bits and about 10,000 flops (valid bits,
-fresh bits, CAM, quotas, counts, statuses); Compact 47,232 + 4,352 + 2,048 RAM bits. The
+Totals: Dual 2,267,136 + 263,168 + 32,768 RAM bits and about 11,000 flops (valid bits,
+fresh bits, CAM, quotas, counts, statuses, word valid bits); Compact 47,232 + 4,352 + 2,048 RAM bits. The
 per-port copies are the price of a lookup per cycle per port; every command write goes to
 every copy at the same edge.
 
@@ -413,9 +414,11 @@ page's command accepted and not finished), ``[18:16]`` status, ``[11:0]`` slot o
 last command.
 
 One command runs at a time in the block: an EM_CMD write that arrives while a command of any
-function runs, or while a walk is pending or runs, waits on the register bus (up to about
-2,100 cycles on Dual behind two walks, see below); so does an operand access while the
-operand RAM is in use by a command (its load and its results) or a scrub. Statuses:
+function is in progress (from its EM_CMD write to its busy low) waits on the register bus; a
+command whose load ends while a walk is pending or runs waits in the engine until the walk
+has ended (its page reads busy meanwhile: up to about 2,100 cycles on Dual behind two walks,
+see below); an operand access waits while the loader uses the operand RAM (the 13-cycle
+load, the result write). Statuses:
 
 ====== ============ ==========================================================================
 status name         when
@@ -474,18 +477,19 @@ rises,
   end: Dual 512 rows in 1,024 cycles, Compact 16 rows in 32. A function whose reset starts
   during a walk waits for the next one, so its entries are gone at most about
   ``2 * 2 * Buckets + 30`` cycles after its ``flr_active`` rises (Dual 2,078, Compact 94).
-- its operands and results: its 16 operand words are written to zero (one per cycle, when no
-  command uses the operand RAM), and its EM_CMD status and slot are cleared.
+- its operands and results: every operand word has a valid bit (flops, 14 per function),
+  cleared by the block's reset and held clear while the function's ``flr_active`` is high;
+  a word whose bit is clear reads zero and is loaded as zero by a command, so the words read
+  zero from the first cycle of the reset without a walk of the RAM. Its EM_CMD busy, status
+  and slot are cleared.
 - while ``flr_active`` is high its EM_CMD and operand writes are answered and ignored, and its
   frames are removed from the maps as before, so none is looked up. A command of another
   function (or of the PF) naming it as owner answers not owned.
 
-``rxclass_fm_scrub_busy[f]`` is also high while the function's walk is pending or runs, or its
-operand words are not yet zero, so fm ends the reset only after the function's entries are
-deleted (function manager page, "Reset length bound"; both bounds above are below the RSS
-scrub's, which runs at the same time). After the block's reset every valid bit is zero, the
-operand RAM is written to zero by the same scrub for every function (Dual 1,024 cycles,
-Compact 64), and the fresh bits are zero.
+``rxclass_fm_scrub_busy[f]`` is also high while the function's walk is pending or runs, so fm
+ends the reset only after the function's entries are deleted (function manager page, "Reset
+length bound"; the bound above is below the RSS scrub's, which runs at the same time). After
+the block's reset every entry, word and fresh valid bit is zero, and no walk runs.
 
 Counter read: EM_COUNT (function region, read-only) holds the hits of the slot named by the
 page's last counter read: every frame of any port that matched the entry since it was added,
@@ -628,10 +632,9 @@ and [9:0]; Compact has words 0..7, higher words read zero and ignore writes. FIL
 
 Exact-match registers (``ebt_rxclass_em_regs``): the operand words (EM_KEY_*, EM_ACT,
 EM_MARK) and EM_COUNT are words of the operand RAM: writes are answered one cycle after
-acceptance, reads two cycles after; they wait while the operand RAM is in use (a command's
-load or results, a scrub). EM_CMD, EM_QUOTA and EM_USED are flops (or the table's counts) and
-answer one cycle after acceptance; an EM_CMD write waits while a command or a walk is pending
-or runs. Every exact-match access of the PF region and of the function region goes through
+acceptance, reads two cycles after; they wait while a command's load or result write uses
+the operand RAM. EM_CMD, EM_QUOTA and EM_USED are flops (or the table's counts) and answer
+one cycle after acceptance; an EM_CMD write waits while another command is in progress. Every exact-match access of the PF region and of the function region goes through
 this register side; the rest of the register target is as above.
 
 Latency and throughput

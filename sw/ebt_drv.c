@@ -425,6 +425,120 @@ int ebt_filt_del(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid
   return filt_cmd(dev, mac, match_vlan, vid, 0u, EBT_REG_FILT_CMD_DEL_MASK, slot);
 }
 
+/* ---- Exact-match table ------------------------------------------------------------- */
+
+/* Operand words of key k and action a on page pg (act NULL: the action words untouched). */
+static int em_operands(ebt_dev_t *dev, unsigned pg, const ebt_em_key_t *k,
+                       const ebt_em_act_t *a) {
+  unsigned i;
+  int r = EBT_OK;
+  if (k->l3_type < 1u || k->l3_type > 2u || k->l4_type > 2u) return EBT_E_ARG;
+  for (i = 0; i < 4u && r == EBT_OK; i++)
+    r = ebt_reg_wr(dev, pg, EBT_REG_EM_KEY_SRC(i), k->src_ip[i]);
+  for (i = 0; i < 4u && r == EBT_OK; i++)
+    r = ebt_reg_wr(dev, pg, EBT_REG_EM_KEY_DST(i), k->dst_ip[i]);
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, pg, EBT_REG_EM_KEY_PORT,
+                   EBT_FLD(k->src_port, EBT_REG_EM_KEY_PORT_SRC_PORT) |
+                       EBT_FLD(k->dst_port, EBT_REG_EM_KEY_PORT_DST_PORT));
+  if (r == EBT_OK)
+    r = ebt_reg_wr(dev, pg, EBT_REG_EM_KEY_TYPE,
+                   EBT_FLD(k->l3_type, EBT_REG_EM_KEY_TYPE_L3_TYPE) |
+                       EBT_FLD(k->l4_type, EBT_REG_EM_KEY_TYPE_L4_TYPE));
+  if (r == EBT_OK) r = ebt_reg_wr(dev, pg, EBT_REG_EM_KEY_VNI, 0u);
+  if (r == EBT_OK && a != NULL) {
+    if (a->type > 3u || a->queue > (EBT_REG_EM_ACT_QUEUE_MASK >> EBT_REG_EM_ACT_QUEUE_SHIFT))
+      return EBT_E_ARG;
+    r = ebt_reg_wr(dev, pg, EBT_REG_EM_ACT,
+                   EBT_FLD(a->type, EBT_REG_EM_ACT_TYPE) |
+                       EBT_FLD(a->queue, EBT_REG_EM_ACT_QUEUE));
+    if (r == EBT_OK) r = ebt_reg_wr(dev, pg, EBT_REG_EM_MARK, a->mark);
+  }
+  return r;
+}
+
+/* Starts operation op on page pg and waits for busy low; status to a return code. */
+static int em_cmd(ebt_dev_t *dev, unsigned pg, unsigned op, unsigned owner, unsigned slot_in,
+                  unsigned *slot) {
+  unsigned i;
+  uint32_t v = 0;
+  int r;
+  if (owner >= dev->num_func || slot_in > (EBT_REG_EM_CMD_SLOT_MASK >> EBT_REG_EM_CMD_SLOT_SHIFT))
+    return EBT_E_ARG;
+  r = ebt_reg_wr(dev, pg, EBT_REG_EM_CMD,
+                 EBT_FLD(op, EBT_REG_EM_CMD_OP) | EBT_FLD(owner, EBT_REG_EM_CMD_OWNER) |
+                     EBT_FLD(slot_in, EBT_REG_EM_CMD_SLOT));
+  if (r != EBT_OK) return r;
+  for (i = 0; i < EBT_POLL_LIMIT; i++) {
+    r = ebt_reg_rd(dev, pg, EBT_REG_EM_CMD, &v);
+    if (r != EBT_OK) return r;
+    if ((v & EBT_REG_EM_CMD_BUSY_MASK) == 0u) break;
+  }
+  if (i == EBT_POLL_LIMIT) return EBT_E_TIMEOUT;
+  if (slot != NULL) *slot = EBT_GET(v, EBT_REG_EM_CMD_SLOT);
+  switch (EBT_GET(v, EBT_REG_EM_CMD_STATUS)) {
+    case 0u: return EBT_OK;
+    case 1u: return EBT_E_FULL;
+    case 2u: return EBT_E_DUP;
+    case 3u: return EBT_E_NOENT;
+    case 4u: return EBT_E_NOTOWN;
+    default: return EBT_E_RESP;
+  }
+}
+
+int ebt_em_add(ebt_dev_t *dev, unsigned page, unsigned owner, const ebt_em_key_t *k,
+               const ebt_em_act_t *a, unsigned *slot) {
+  int r = em_operands(dev, page, k, a);
+  if (r == EBT_OK) r = em_cmd(dev, page, 1u, page == 0u ? owner : page, 0u, slot);
+  return r;
+}
+
+int ebt_em_del(ebt_dev_t *dev, unsigned page, unsigned owner, const ebt_em_key_t *k,
+               unsigned *slot) {
+  int r = em_operands(dev, page, k, NULL);
+  if (r == EBT_OK) r = em_cmd(dev, page, 2u, page == 0u ? owner : page, 0u, slot);
+  return r;
+}
+
+int ebt_em_query(ebt_dev_t *dev, unsigned page, unsigned owner, const ebt_em_key_t *k,
+                 ebt_em_act_t *a, unsigned *slot) {
+  uint32_t v = 0;
+  int r = em_operands(dev, page, k, NULL);
+  if (r == EBT_OK) r = em_cmd(dev, page, 3u, page == 0u ? owner : page, 0u, slot);
+  if (r == EBT_OK && a != NULL) {
+    r = ebt_reg_rd(dev, page, EBT_REG_EM_ACT, &v);
+    a->type  = EBT_GET(v, EBT_REG_EM_ACT_TYPE);
+    a->queue = EBT_GET(v, EBT_REG_EM_ACT_QUEUE);
+    if (r == EBT_OK) r = ebt_reg_rd(dev, page, EBT_REG_EM_MARK, &a->mark);
+  }
+  return r;
+}
+
+int ebt_em_count(ebt_dev_t *dev, unsigned page, unsigned slot, uint32_t *count) {
+  int r = em_cmd(dev, page, 4u, page, slot, NULL);
+  if (r == EBT_OK) r = ebt_reg_rd(dev, page, EBT_REG_EM_COUNT, count);
+  return r;
+}
+
+int ebt_em_quota(ebt_dev_t *dev, unsigned f, unsigned quota) {
+  int r;
+  if (f >= dev->num_func || quota > (EBT_REG_EM_QUOTA_QUOTA_MASK >> EBT_REG_EM_QUOTA_QUOTA_SHIFT))
+    return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK) r = ebt_reg_wr(dev, 0, EBT_REG_EM_QUOTA, EBT_FLD(quota, EBT_REG_EM_QUOTA_QUOTA));
+  return r;
+}
+
+int ebt_em_used(ebt_dev_t *dev, unsigned f, unsigned *used) {
+  uint32_t v = 0;
+  int r;
+  if (f >= dev->num_func) return EBT_E_ARG;
+  r = ebt_reg_wr(dev, 0, EBT_REG_FSEL, f);
+  if (r == EBT_OK) r = ebt_reg_rd(dev, 0, EBT_REG_EM_USED, &v);
+  if (r == EBT_OK) *used = EBT_GET(v, EBT_REG_EM_USED_USED);
+  return r;
+}
+
 /* ---- Transmit scheduler (PF) -------------------------------------------------------- */
 
 int ebt_txs_set(ebt_dev_t *dev, unsigned f, unsigned p, unsigned unlimited, uint32_t rate,

@@ -30,6 +30,8 @@ extern "C" {
 #define EBT_E_QERR (-6)    /* the queue reports an error (see ebt_q_status) */
 #define EBT_E_FULL (-7)    /* filter add: no free way in the set and no free CAM slot */
 #define EBT_E_NOENT (-8)   /* filter delete: no entry with that key */
+#define EBT_E_DUP (-9)     /* exact-match add: the key is present */
+#define EBT_E_NOTOWN (-10) /* exact-match: slot of another function, or owner in reset */
 
 #define EBT_NUM_VEC 16u
 #define EBT_MBOX_WORDS 16u
@@ -169,6 +171,45 @@ int ebt_filt_add(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid
                  uint64_t func_map, unsigned *slot);
 int ebt_filt_del(ebt_dev_t *dev, uint64_t mac, unsigned match_vlan, unsigned vid,
                  unsigned *slot);
+
+/* Exact-match five-tuple steering (classifier page, "Exact-match five-tuple table"). Calls
+ * are made on the page of function page (its own operand registers and EM_CMD); on the PF's
+ * page (page 0) owner names the function whose entry is meant, on any other page owner is
+ * ignored (the page's function owns the entry). Each call writes the operands, starts the
+ * command and polls EM_CMD until busy is low. Returns EBT_OK (with the slot), EBT_E_FULL
+ * (no room or the owner's quota reached), EBT_E_DUP (add of a key present; slot of that
+ * entry), EBT_E_NOENT (not found; counter read of an empty slot) or EBT_E_NOTOWN. */
+#define EBT_EM_QUEUE 0u      /* action: steer to queue */
+#define EBT_EM_DROP 1u       /* action: drop */
+#define EBT_EM_MARK 2u       /* action: mark the completion (hash_type 7) */
+#define EBT_EM_QUEUE_MARK 3u /* action: both */
+
+typedef struct ebt_em_key {
+  unsigned l3_type;   /* 1 IPv4, 2 IPv6 */
+  unsigned l4_type;   /* 1 TCP, 2 UDP, 0 other or a fragment (ports then zero) */
+  uint32_t src_ip[4]; /* address bits [32i+31:32i]; IPv4 in [0], the rest zero */
+  uint32_t dst_ip[4];
+  uint16_t src_port;
+  uint16_t dst_port;
+} ebt_em_key_t;
+
+typedef struct ebt_em_act {
+  unsigned type;  /* EBT_EM_* */
+  unsigned queue; /* function-relative RX queue */
+  uint32_t mark;
+} ebt_em_act_t;
+
+int ebt_em_add(ebt_dev_t *dev, unsigned page, unsigned owner, const ebt_em_key_t *k,
+               const ebt_em_act_t *a, unsigned *slot);
+int ebt_em_del(ebt_dev_t *dev, unsigned page, unsigned owner, const ebt_em_key_t *k,
+               unsigned *slot);
+int ebt_em_query(ebt_dev_t *dev, unsigned page, unsigned owner, const ebt_em_key_t *k,
+                 ebt_em_act_t *a, unsigned *slot);
+/* Hits of a slot since its entry was added (wrapping at 2^32). */
+int ebt_em_count(ebt_dev_t *dev, unsigned page, unsigned slot, uint32_t *count);
+/* PF: the most entries function f may hold, and the entries it holds. */
+int ebt_em_quota(ebt_dev_t *dev, unsigned f, unsigned quota);
+int ebt_em_used(ebt_dev_t *dev, unsigned f, unsigned *used);
 
 /* Transmit scheduler of function f on port p: with unlimited the token bucket is off, else
  * rate bytes are added per refill period, up to burst bytes (both below 2^24); weight is the

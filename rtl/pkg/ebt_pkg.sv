@@ -93,7 +93,8 @@ package ebt_pkg;
 
   // RX completion flags.
   typedef struct packed {
-    logic [3:0] rsvd;      // [15:12]
+    logic [2:0] rsvd;      // [15:13]
+    logic       em_hit;    // [12] matched an exact-match entry (queue, mark, queue and mark)
     logic       no_buf;    // [11] dropped, not written: fewer good buffers than the frame
                            //      needs before a descriptor-read error (rxdma only)
     logic       vlan;      // [10] frame carried a VLAN tag (vlan_tci valid)
@@ -516,8 +517,9 @@ package ebt_pkg;
     logic [63:0]           func_map;   // destination functions when replicate
     logic [FUNC_W-1:0]     func;       // destination function when not replicate
     logic [QID_W-1:0]      qid;        // absolute RX queue when not replicate
-    logic [RSS_HASH_W-1:0] rss_hash;
+    logic [RSS_HASH_W-1:0] rss_hash;   // or the exact-match mark (hash_type HASH_MARK)
     ebt_hash_type_e        hash_type;
+    logic                  em_hit;     // matched an exact-match entry, frame delivered
   } ebt_rx_cls_t;
 
   // Completion request (txoff -> cmpl, rxdma -> cmpl): the entry without its phase bit.

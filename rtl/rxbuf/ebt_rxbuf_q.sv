@@ -293,6 +293,7 @@ module ebt_rxbuf_q
     e_rec.flags          = e_st.flags;
     e_rec.flags.oversize = e_st.flags.oversize || e_trunc;
     e_rec.flags.dma_err  = 1'b0;
+    e_rec.flags.em_hit   = e_cls.em_hit;
     e_rec.l3_type        = e_st.l3_type;
     e_rec.l4_type        = e_st.l4_type;
     e_rec.vlan_tci       = e_st.vlan_tci;

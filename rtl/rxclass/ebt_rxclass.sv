@@ -4,7 +4,9 @@
 //           (ebt_rxclass_filt) owns the filter valid bits and the overflow CAM and writes
 //           every set RAM copy in the same cycle; the RSS register side (ebt_rxclass_rss:
 //           image, active-copy bits, refresh, scrub) writes every RSS copy in the same cycle.
-//           Both ports look up in the same cycle.
+//           The exact-match table (ebt_rxclass_em, a table copy per port) is looked up in p3
+//           by every single-destination IP frame and acts in p5; its register side is
+//           ebt_rxclass_em_regs. Both ports look up in the same cycle.
 // Latency:  classification 8 cycles after its header record (RX_CLS_LAT is 16).
 // Handshakes: per port hdr valid/ready in, cls valid/ready out, once per frame in order,
 //           one per cycle sustained; register bus request valid/ready, response without
@@ -14,6 +16,7 @@ module ebt_rxclass
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
   import ebt_rxclass_pkg::*;
+  import ebt_rxclass_em_pkg::*;
 #(
   parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
   localparam int unsigned NumPorts = Cfg.num_ports,
@@ -39,7 +42,8 @@ module ebt_rxclass
   output ebt_rx_cls_t                 rxclass_rxbuf_cls        [NumPorts],
   // default RX queue of every function (rxclass -> rxbuf), for replicas
   output logic          [  QID_W-1:0] rxclass_rxbuf_defq       [ NumFunc],
-  // function-level reset: RSS key and table walk of the function pending or running
+  // function-level reset: RSS key and table walk or exact-match walk of the function
+  // pending or running
   output logic          [NumFunc-1:0] rxclass_fm_scrub_busy
 );
 
@@ -109,6 +113,14 @@ module ebt_rxclass
   logic             [             11:0]           cmd_slot;
   logic             [     NumPorts-1:0]           miss_pulse;
   logic             [         Sets-1:0][Ways-1:0] set_valid;
+  logic                                           em_is;
+  logic                                           em_is_ram;
+  logic                                           em_ready;
+  logic                                           em_accept;
+  logic             [             31:0]           em_rd_data;
+  logic             [             31:0]           em_ram_rdata;
+  logic             [      NumFunc-1:0]           rss_scrub_busy;
+  logic             [      NumFunc-1:0]           em_walk_busy;
   ebt_filt_entry_t  [         CamN-1:0]           cam_entry;
   logic             [         CamN-1:0]           cam_valid;
   logic                                           set_wr_en;
@@ -148,7 +160,13 @@ module ebt_rxclass
     .cmd_busy              (cmd_busy),
     .cmd_status            (cmd_status),
     .cmd_slot              (cmd_slot),
-    .miss_pulse            (miss_pulse)
+    .miss_pulse            (miss_pulse),
+    .em_is                 (em_is),
+    .em_is_ram             (em_is_ram),
+    .em_ready              (em_ready),
+    .em_accept             (em_accept),
+    .em_rd_data            (em_rd_data),
+    .em_ram_rdata          (em_ram_rdata)
   );
 
   for (genvar f = 0; f < NumFunc; f++) begin : g_flr
@@ -174,7 +192,7 @@ module ebt_rxclass
     .commit_hold  (commit_hold),
     .rss_busy     (rss_busy),
     .rss_bank     (rss_bank),
-    .scrub_fn_busy(rxclass_fm_scrub_busy),
+    .scrub_fn_busy(rss_scrub_busy),
     .key_wr_en    (key_wr_en),
     .key_wr_all   (key_wr_all),
     .key_wr_bank  (key_wr_bank),
@@ -206,43 +224,117 @@ module ebt_rxclass
   );
 
   // ---------------------------------------------------------------------------------------
+  // Exact-match table and its registers
+  // ---------------------------------------------------------------------------------------
+  logic        [NumPorts-1:0]                em_lk_valid;
+  ebt_em_key_t [NumPorts-1:0]                em_lk_key;
+  logic        [NumPorts-1:0]                em_res_valid;
+  logic        [NumPorts-1:0]                em_res_hit;
+  logic        [NumPorts-1:0][EM_SLOT_W-1:0] em_res_slot;
+  ebt_em_act_t [NumPorts-1:0]                em_res_act;
+  logic                                      em_cmd_valid;
+  logic                                      em_cmd_ready;
+  ebt_em_cmd_t                               em_cmd;
+  logic                                      em_cmd_done;
+  ebt_em_rsp_t                               em_cmd_rsp;
+  logic        [ NumFunc-1:0][EM_USED_W-1:0] em_quota;
+  logic        [ NumFunc-1:0][EM_USED_W-1:0] em_used;
+
+  ebt_rxclass_em_regs #(
+    .Cfg(Cfg)
+  ) u_em_regs (
+    .clk         (core_clk),
+    .rst_n       (core_rst_n),
+    .req         (regs_rxclass_req),
+    .is_em       (em_is),
+    .is_em_ram   (em_is_ram),
+    .em_ready    (em_ready),
+    .em_accept   (em_accept),
+    .em_rd_data  (em_rd_data),
+    .em_ram_rdata(em_ram_rdata),
+    .cmd_valid   (em_cmd_valid),
+    .cmd_ready   (em_cmd_ready),
+    .cmd         (em_cmd),
+    .cmd_done    (em_cmd_done),
+    .cmd_rsp     (em_cmd_rsp),
+    .quota       (em_quota),
+    .used        (em_used),
+    .flr_active  (flr_active)
+  );
+
+  ebt_rxclass_em #(
+    .Cfg(Cfg)
+  ) u_em (
+    .clk       (core_clk),
+    .rst_n     (core_rst_n),
+    .lk_valid  (em_lk_valid),
+    .lk_key    (em_lk_key),
+    .res_valid (em_res_valid),
+    .res_hit   (em_res_hit),
+    .res_slot  (em_res_slot),
+    .res_act   (em_res_act),
+    .cmd_valid (em_cmd_valid),
+    .cmd_ready (em_cmd_ready),
+    .cmd       (em_cmd),
+    .cmd_done  (em_cmd_done),
+    .cmd_rsp   (em_cmd_rsp),
+    .quota     (em_quota),
+    .used      (em_used),
+    .flr_active(flr_active),
+    .walk_busy (em_walk_busy)
+  );
+
+  // fm ends a function's reset only when its RSS state and its exact-match entries are
+  // scrubbed (its exact-match operands read zero at once: ebt_rxclass_em_regs).
+  assign rxclass_fm_scrub_busy = rss_scrub_busy | em_walk_busy;
+
+  // The slot of a hit is counted inside the table; the classifier does not report it.
+  logic unused_em_slot;
+  assign unused_em_slot = ^em_res_slot;
+
+  // ---------------------------------------------------------------------------------------
   // Lookup pipelines, one per port
   // ---------------------------------------------------------------------------------------
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     ebt_rxclass_lookup #(
       .Cfg(Cfg)
     ) u_lookup (
-      .clk        (core_clk),
-      .rst_n      (core_rst_n),
-      .hdr_valid  (rxparse_rxclass_hdr_valid[p]),
-      .hdr_ready  (rxparse_rxclass_hdr_ready[p]),
-      .hdr        (rxparse_rxclass_hdr[p]),
-      .cls_valid  (rxclass_rxbuf_cls_valid[p]),
-      .cls_ready  (rxclass_rxbuf_cls_ready[p]),
-      .cls        (rxclass_rxbuf_cls[p]),
-      .set_valid  (set_valid),
-      .cam_entry  (cam_entry),
-      .cam_valid  (cam_valid),
-      .set_wr_en  (set_wr_en),
-      .set_wr_addr(set_wr_addr),
-      .set_wr_data(set_wr_data),
-      .key_wr_en  (key_wr_en),
-      .key_wr_all (key_wr_all),
-      .key_wr_bank(key_wr_bank),
-      .key_wr_word(key_wr_word),
-      .key_wr_func(key_wr_func),
-      .key_wr_data(key_wr_data),
-      .ind_wr_en  (ind_wr_en),
-      .ind_wr_addr(ind_wr_addr),
-      .ind_wr_data(ind_wr_data),
-      .func_rx_en (func_rx_en),
-      .rss_en     (rss_en),
-      .rss_bank   (rss_bank),
-      .defq       (defq),
-      .rxq_base   (rxq_base),
-      .rxq_count  (rxq_count),
-      .miss_to_pf (miss_to_pf),
-      .miss_pulse (miss_pulse[p])
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .hdr_valid   (rxparse_rxclass_hdr_valid[p]),
+      .hdr_ready   (rxparse_rxclass_hdr_ready[p]),
+      .hdr         (rxparse_rxclass_hdr[p]),
+      .cls_valid   (rxclass_rxbuf_cls_valid[p]),
+      .cls_ready   (rxclass_rxbuf_cls_ready[p]),
+      .cls         (rxclass_rxbuf_cls[p]),
+      .set_valid   (set_valid),
+      .cam_entry   (cam_entry),
+      .cam_valid   (cam_valid),
+      .set_wr_en   (set_wr_en),
+      .set_wr_addr (set_wr_addr),
+      .set_wr_data (set_wr_data),
+      .key_wr_en   (key_wr_en),
+      .key_wr_all  (key_wr_all),
+      .key_wr_bank (key_wr_bank),
+      .key_wr_word (key_wr_word),
+      .key_wr_func (key_wr_func),
+      .key_wr_data (key_wr_data),
+      .ind_wr_en   (ind_wr_en),
+      .ind_wr_addr (ind_wr_addr),
+      .ind_wr_data (ind_wr_data),
+      .func_rx_en  (func_rx_en),
+      .rss_en      (rss_en),
+      .rss_bank    (rss_bank),
+      .defq        (defq),
+      .rxq_base    (rxq_base),
+      .rxq_count   (rxq_count),
+      .miss_to_pf  (miss_to_pf),
+      .miss_pulse  (miss_pulse[p]),
+      .em_lk_valid (em_lk_valid[p]),
+      .em_lk_key   (em_lk_key[p]),
+      .em_res_valid(em_res_valid[p]),
+      .em_res_hit  (em_res_hit[p]),
+      .em_res_act  (em_res_act[p])
     );
   end
 

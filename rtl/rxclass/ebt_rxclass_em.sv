@@ -1,17 +1,20 @@
 // ebt_rxclass_em: exact-match five-tuple table: lookups of every port, hit counters, and the
 //           command engine (add, delete, query, counter read, quota, function-level reset
 //           walk).
-// Function: one entry RAM (a row per bucket of Ways entries) shared by a fixed round of
-//           Round = NumPorts + 1 cycles: cycle p of the round is port p's lookup, the last is
-//           the command engine's read or write. Valid bits and the overflow CAM are flops.
-//           A lookup samples row, valid bits and CAM at one edge; a command writes an entry
-//           and its valid bit at one edge. Hit counters in a 1r1w RAM, read two cycles
-//           after the lookup and written one cycle later, with forwarding.
+// Function: every port has its own copy of the entry RAM (a row per bucket of Ways entries,
+//           1r1w: read by the port, written by the engine); the engine has one more copy
+//           (1rw) for its reads. Valid bits and the overflow CAM are flops. A lookup
+//           samples row, valid bits and CAM at one edge; a command writes an entry to every
+//           copy with its valid bit at one edge. Hit counters per port in a 1r1w RAM (read
+//           two cycles after the lookup, written one later, with forwarding) and its mirror
+//           (read by the engine); a fresh bit per port and slot makes a new entry count from
+//           zero.
 // Latency:  lookup result registered at the end of the cycle after the lookup (lk in L,
-//           res valid in L + 2). A command takes about 2 to 4 rounds; the walk of a
-//           function-level reset Buckets rounds.
-// Handshakes: lk_valid[p] only when round_port[p] is high (asserted); cmd valid/ready
-//           (ready while idle with no walk pending), cmd_done pulse with the response.
+//           res valid in L + 2); one lookup per cycle per port. A command answers 4 or 5
+//           cycles after it is taken; a walk takes 2 * Buckets + 1 cycles.
+// Handshakes: lk_valid[p] any cycle; cmd valid/ready (ready while idle with no walk
+//           pending), cmd_done pulse with the response. walk_busy[f] from the cycle
+//           flr_active[f] rises until the walk that deletes its entries has ended.
 module ebt_rxclass_em
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
@@ -24,7 +27,6 @@ module ebt_rxclass_em
   input  logic                                      clk,
   input  logic                                      rst_n,
   // lookups, per port
-  output logic        [NumPorts-1:0]                round_port,  // this cycle is port p's
   input  logic        [NumPorts-1:0]                lk_valid,
   input  ebt_em_key_t [NumPorts-1:0]                lk_key,
   output logic        [NumPorts-1:0]                res_valid,   // lookup of two cycles ago
@@ -41,7 +43,8 @@ module ebt_rxclass_em
   input  logic        [ NumFunc-1:0][EM_USED_W-1:0] quota,
   output logic        [ NumFunc-1:0][EM_USED_W-1:0] used,
   // function-level reset
-  input  logic        [ NumFunc-1:0]                flr_active
+  input  logic        [ NumFunc-1:0]                flr_active,
+  output logic        [ NumFunc-1:0]                walk_busy
 );
 
   localparam int unsigned Ways = Cfg.em_ways;
@@ -51,14 +54,8 @@ module ebt_rxclass_em
   localparam int unsigned CamN = Cfg.em_cam;
   localparam int unsigned CamW = idx_w(CamN);
   localparam int unsigned Slots = Cfg.em_hashed + CamN;
-  localparam int unsigned Round = NumPorts + 1;
-  localparam int unsigned RoundW = idx_w(Round);
-  localparam logic [RoundW-1:0] CmdPhase = RoundW'(Round - 1);
-  // Counter RAM phases: port p reads in phase (p + 2) mod Round and writes one later; the
-  // engine reads in the phase no port reads and clears in the phase no port writes.
-  localparam logic [RoundW-1:0] CntRdPhase = RoundW'(1 % Round);
-  localparam logic [RoundW-1:0] CntWrPhase = RoundW'(2 % Round);
   localparam int unsigned FuncIdxW = idx_w(NumFunc);
+  localparam int unsigned CntAddrW = idx_w(Slots);
 
   if ((1 << WayW) != Ways || (1 << BucketW) != Buckets || Buckets < 2) begin : g_bad_geom
     $error("ebt_rxclass_em: ways and buckets must be powers of two");
@@ -66,27 +63,8 @@ module ebt_rxclass_em
   if (Slots > (1 << EM_SLOT_W) || BucketW > EM_HASH_MAX_W) begin : g_bad_size
     $error("ebt_rxclass_em: table too large for the slot field or the hash");
   end
-  if (NumFunc > (1 << EM_FUNC_W)) begin : g_bad_func
-    $error("ebt_rxclass_em: too many functions for the key's function field");
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Round
-  // ---------------------------------------------------------------------------------------
-  logic [RoundW-1:0] phase;
-  logic              cmd_phase;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase <= '0;
-    end else begin
-      phase <= (phase == CmdPhase) ? '0 : phase + 1'b1;
-    end
-  end
-
-  assign cmd_phase = (phase == CmdPhase);
-  for (genvar p = 0; p < NumPorts; p++) begin : g_round
-    assign round_port[p] = (phase == RoundW'(p));
+  if (NumFunc > (1 << EM_FUNC_W) || Slots >= (1 << EM_USED_W)) begin : g_bad_func
+    $error("ebt_rxclass_em: too many functions or slots for the key or the counts");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -95,47 +73,61 @@ module ebt_rxclass_em
   logic          [Buckets-1:0][Ways-1:0] way_valid;
   ebt_em_entry_t [   CamN-1:0]           cam_entry;
   logic          [   CamN-1:0]           cam_valid;
-  logic                                  ram_en;
-  logic                                  ram_we;
-  logic          [BucketW-1:0]           ram_addr;
-  ebt_em_entry_t [   Ways-1:0]           ram_wdata;
-  ebt_em_entry_t [   Ways-1:0]           ram_rdata;
+  logic                                  eng_ram_en;
+  logic                                  eng_ram_we;
+  logic          [BucketW-1:0]           eng_ram_addr;
+  ebt_em_entry_t [   Ways-1:0]           row_wdata;
+  ebt_em_entry_t [   Ways-1:0]           eng_rdata;
+  logic                                  eng_row_wr;
+  logic          [BucketW-1:0]           cmd_bucket;  // bucket of the command's key or slot
 
+  // The engine's copy; the ports' copies are below.
   ebt_ram_1rw #(
     .Width(Ways * EM_ENTRY_W),
     .Depth(Buckets)
   ) u_entry_ram (
     .clk      (clk),
-    .ram_en   (ram_en),
-    .ram_we   (ram_we),
-    .ram_addr (ram_addr),
-    .ram_wdata(ram_wdata),
-    .ram_rdata(ram_rdata)
+    .ram_en   (eng_ram_en),
+    .ram_we   (eng_ram_we),
+    .ram_addr (eng_ram_addr),
+    .ram_wdata(row_wdata),
+    .ram_rdata(eng_rdata)
   );
 
   // ---------------------------------------------------------------------------------------
-  // Lookups: L reads the row and samples valid bits and CAM; L + 1 compares and registers
+  // Lookups: L reads the port's row copy and samples valid bits and CAM; L + 1 compares
   // ---------------------------------------------------------------------------------------
-  logic [NumPorts-1:0]              lk_go;
-  logic [NumPorts-1:0][BucketW-1:0] lk_bucket;
-
   for (genvar p = 0; p < NumPorts; p++) begin : g_lk
-    logic                      l1_valid;
-    ebt_em_key_t               l1_key;
-    logic        [BucketW-1:0] l1_bucket;
-    logic        [   Ways-1:0] l1_wvalid;
-    logic                      l1_cam_hit;
-    logic        [   CamW-1:0] l1_cam_idx;
-    ebt_em_act_t               l1_cam_act;
-    logic        [   CamN-1:0] l0_cam_hit;
-    logic                      l0_cam_any;
-    logic        [   CamW-1:0] l0_cam_idx;
-    logic        [   Ways-1:0] l1_way_hit;
-    logic                      l1_way_any;
-    logic        [   WayW-1:0] l1_way_idx;
+    logic                        l1_valid;
+    ebt_em_key_t                 l1_key;
+    logic          [BucketW-1:0] l1_bucket;
+    logic          [   Ways-1:0] l1_wvalid;
+    logic                        l1_cam_hit;
+    logic          [   CamW-1:0] l1_cam_idx;
+    ebt_em_act_t                 l1_cam_act;
+    logic          [   CamN-1:0] l0_cam_hit;
+    logic                        l0_cam_any;
+    logic          [   CamW-1:0] l0_cam_idx;
+    logic          [BucketW-1:0] l0_bucket;
+    ebt_em_entry_t [   Ways-1:0] l1_rdata;
+    logic          [   Ways-1:0] l1_way_hit;
+    logic                        l1_way_any;
+    logic          [   WayW-1:0] l1_way_idx;
 
-    assign lk_go[p]     = lk_valid[p] && round_port[p];
-    assign lk_bucket[p] = BucketW'(em_bucket(lk_key[p]));
+    assign l0_bucket = BucketW'(em_bucket(lk_key[p]));
+
+    ebt_ram_1r1w #(
+      .Width(Ways * EM_ENTRY_W),
+      .Depth(Buckets)
+    ) u_port_ram (
+      .clk    (clk),
+      .wr_en  (eng_row_wr),
+      .wr_addr(cmd_bucket),
+      .wr_data(row_wdata),
+      .rd_en  (lk_valid[p]),
+      .rd_addr(l0_bucket),
+      .rd_data(l1_rdata)
+    );
 
     always_comb begin
       for (int unsigned e = 0; e < CamN; e++) begin
@@ -156,17 +148,18 @@ module ebt_rxclass_em
         l1_valid     <= 1'b0;
         res_valid[p] <= 1'b0;
       end else begin
-        l1_valid     <= lk_go[p];
+        l1_valid     <= lk_valid[p];
         res_valid[p] <= l1_valid;
       end
     end
 
-    // Everything the lookup uses is sampled at the edge that ends L.
+    // Everything the lookup uses is sampled at the edge that ends L (the RAM returns the
+    // row as it was before a write at that edge).
     always_ff @(posedge clk) begin
-      if (lk_go[p]) begin
+      if (lk_valid[p]) begin
         l1_key     <= lk_key[p];
-        l1_bucket  <= lk_bucket[p];
-        l1_wvalid  <= way_valid[lk_bucket[p]];
+        l1_bucket  <= l0_bucket;
+        l1_wvalid  <= way_valid[l0_bucket];
         l1_cam_hit <= l0_cam_any;
         l1_cam_idx <= l0_cam_idx;
         l1_cam_act <= cam_entry[l0_cam_idx].act;
@@ -175,7 +168,7 @@ module ebt_rxclass_em
 
     always_comb begin
       for (int unsigned w = 0; w < Ways; w++) begin
-        l1_way_hit[w] = l1_wvalid[w] && (ram_rdata[w].key == l1_key);
+        l1_way_hit[w] = l1_wvalid[w] && (l1_rdata[w].key == l1_key);
       end
     end
 
@@ -193,123 +186,145 @@ module ebt_rxclass_em
         res_hit[p] <= l1_way_any || l1_cam_hit;
         res_slot[p] <= l1_way_any ? EM_SLOT_W'({l1_bucket, l1_way_idx})
                                   : EM_SLOT_W'(Cfg.em_hashed + 32'(l1_cam_idx));
-        res_act[p] <= l1_way_any ? ram_rdata[l1_way_idx].act : l1_cam_act;
+        res_act[p] <= l1_way_any ? l1_rdata[l1_way_idx].act : l1_cam_act;
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Hit counters: port p's hit is read in L + 2 (phase p + 2) and written in L + 3
+  // Hit counters, per port: read in L + 2, written in L + 3; the mirror is the engine's
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned CntAddrW = idx_w(Slots);
+  logic                      eng_cnt_rd;  // engine counter read this cycle
+  logic                      fresh_set;  // an add's entry write this cycle
+  logic [CntAddrW-1:0]       fresh_addr;
+  logic [NumPorts-1:0][31:0] eng_cnt_val;  // counts of the slot read, per port
+  logic [EM_CNT_W-1:0]       eng_cnt_sum;
 
-  logic                cnt_rd_en;
-  logic [CntAddrW-1:0] cnt_rd_addr;
-  logic [EM_CNT_W-1:0] cnt_rd_ram;
-  logic [EM_CNT_W-1:0] cnt_rd_data;  // with forwarding
-  logic                cnt_wr_en;
-  logic [CntAddrW-1:0] cnt_wr_addr;
-  logic [EM_CNT_W-1:0] cnt_wr_data;
-  logic                cnt_fwd_q;
-  logic [EM_CNT_W-1:0] cnt_fwd_data_q;
-  logic                inc_q;  // the counter read last cycle is a port's hit
-  logic [CntAddrW-1:0] inc_addr_q;
-  logic                eng_cnt_rd;  // engine counter read this cycle
-  logic                eng_cnt_clr;  // engine counter clear this cycle
-  logic [CntAddrW-1:0] eng_cnt_addr;
-  logic                port_inc;
-  logic [CntAddrW-1:0] port_inc_addr;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_cnt
+    logic [CntAddrW-1:0] inc_addr;
+    logic                inc;  // a hit's counter read this cycle
+    logic                inc_q;  // its write this cycle
+    logic [CntAddrW-1:0] inc_addr_q;
+    logic [EM_CNT_W-1:0] cnt_rdata;
+    logic [EM_CNT_W-1:0] cnt_old;  // the value the hit increments
+    logic [EM_CNT_W-1:0] cnt_wdata;
+    logic                fwd_q;
+    logic [EM_CNT_W-1:0] fwd_data_q;
+    logic                fresh_q;  // the slot read was fresh
+    logic [   Slots-1:0] fresh;
+    logic [EM_CNT_W-1:0] mir_rdata;
+    logic                mir_fresh_q;
 
-  // At most one port has a result in a cycle (their lookups are in different cycles).
+    assign inc       = res_valid[p] && res_hit[p];
+    assign inc_addr  = CntAddrW'(res_slot[p]);
+    assign cnt_old   = fwd_q ? fwd_data_q : (fresh_q ? '0 : cnt_rdata);
+    assign cnt_wdata = cnt_old + 1'b1;
+
+    ebt_ram_1r1w #(
+      .Width(EM_CNT_W),
+      .Depth(Slots)
+    ) u_cnt_ram (
+      .clk    (clk),
+      .wr_en  (inc_q),
+      .wr_addr(inc_addr_q),
+      .wr_data(cnt_wdata),
+      .rd_en  (inc),
+      .rd_addr(inc_addr),
+      .rd_data(cnt_rdata)
+    );
+
+    ebt_ram_1r1w #(
+      .Width(EM_CNT_W),
+      .Depth(Slots)
+    ) u_mirror_ram (
+      .clk    (clk),
+      .wr_en  (inc_q),
+      .wr_addr(inc_addr_q),
+      .wr_data(cnt_wdata),
+      .rd_en  (eng_cnt_rd),
+      .rd_addr(CntAddrW'(cmd_rsp.slot)),
+      .rd_data(mir_rdata)
+    );
+
+    // A read of the counter written in the same cycle gets the written value; forwarding
+    // comes before the fresh bit, which the write clears.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inc_q       <= 1'b0;
+        fwd_q       <= 1'b0;
+        fresh_q     <= 1'b0;
+        mir_fresh_q <= 1'b0;
+        fresh       <= '0;
+      end else begin
+        inc_q       <= inc;
+        fwd_q       <= inc && inc_q && (inc_addr == inc_addr_q);
+        fresh_q     <= inc && fresh[inc_addr];
+        mir_fresh_q <= eng_cnt_rd && fresh[CntAddrW'(cmd_rsp.slot)];
+        if (inc_q) fresh[inc_addr_q] <= 1'b0;
+        if (fresh_set) fresh[fresh_addr] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (inc) begin
+        inc_addr_q <= inc_addr;
+      end
+      if (inc && inc_q) begin
+        fwd_data_q <= cnt_wdata;
+      end
+    end
+
+    assign eng_cnt_val[p] = mir_fresh_q ? '0 : mir_rdata;
+  end
+
   always_comb begin
-    port_inc      = 1'b0;
-    port_inc_addr = '0;
+    eng_cnt_sum = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (res_valid[p] && res_hit[p]) begin
-        port_inc      = 1'b1;
-        port_inc_addr = CntAddrW'(res_slot[p]);
-      end
+      eng_cnt_sum = eng_cnt_sum + eng_cnt_val[p];
     end
   end
-
-  assign cnt_rd_en   = port_inc || eng_cnt_rd;
-  assign cnt_rd_addr = port_inc ? port_inc_addr : eng_cnt_addr;
-  assign cnt_wr_en   = inc_q || eng_cnt_clr;
-  assign cnt_wr_addr = inc_q ? inc_addr_q : eng_cnt_addr;
-  assign cnt_wr_data = inc_q ? cnt_rd_data + 1'b1 : '0;
-
-  ebt_ram_1r1w #(
-    .Width(EM_CNT_W),
-    .Depth(Slots)
-  ) u_cnt_ram (
-    .clk    (clk),
-    .wr_en  (cnt_wr_en),
-    .wr_addr(cnt_wr_addr),
-    .wr_data(cnt_wr_data),
-    .rd_en  (cnt_rd_en),
-    .rd_addr(cnt_rd_addr),
-    .rd_data(cnt_rd_ram)
-  );
-
-  // A read of the counter written in the same cycle gets the written value.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inc_q     <= 1'b0;
-      cnt_fwd_q <= 1'b0;
-    end else begin
-      inc_q     <= port_inc;
-      cnt_fwd_q <= cnt_rd_en && cnt_wr_en && (cnt_rd_addr == cnt_wr_addr);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (port_inc) begin
-      inc_addr_q <= port_inc_addr;
-    end
-    if (cnt_rd_en && cnt_wr_en) begin
-      cnt_fwd_data_q <= cnt_wr_data;
-    end
-  end
-
-  assign cnt_rd_data = cnt_fwd_q ? cnt_fwd_data_q : cnt_rd_ram;
 
   // ---------------------------------------------------------------------------------------
   // Command engine
   // ---------------------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    ENG_IDLE     = 4'd0,
-    ENG_READ     = 4'd1,  // row read in the next command cycle
-    ENG_DECIDE   = 4'd2,  // row data here: compare, place, statuses
-    ENG_WRITE    = 4'd3,  // row or CAM write in the next command cycle
-    ENG_CLEAR    = 4'd4,  // new entry's counter cleared in the next free write phase
-    ENG_CNT_RD   = 4'd5,  // counter read in the next free read phase
-    ENG_CNT_DATA = 4'd6,  // counter data here
-    ENG_DONE     = 4'd7,  // response
-    ENG_WALK_RD  = 4'd8,  // walk: row read in the next command cycle
-    ENG_WALK_CLR = 4'd9   // walk: clear the function's ways of the row read
+  typedef enum logic [2:0] {
+    ENG_IDLE     = 3'd0,
+    ENG_READ     = 3'd1,  // row read from the engine's copy
+    ENG_DECIDE   = 3'd2,  // row data here: compare, place, statuses
+    ENG_WRITE    = 3'd3,  // row (every copy) or CAM write
+    ENG_CNT_RD   = 3'd4,  // counter read from every port's mirror
+    ENG_CNT_DATA = 3'd5,  // counter data here
+    ENG_DONE     = 3'd6,  // response
+    ENG_WALK     = 3'd7   // walk: row read, then clear of the walked functions' ways
   } eng_state_e;
 
   eng_state_e                 eng_q;
   ebt_em_cmd_t                cmd_q;
   ebt_em_rsp_t                rsp_q;
-  logic        [ BucketW-1:0] cmd_bucket;  // bucket of the command's key or slot
-  logic        [    WayW-1:0] cmd_way_q;  // way to write or read
+  logic        [    WayW-1:0] cmd_way_q;  // way to write
   logic        [    CamW-1:0] cmd_cam_q;  // CAM slot to write
   logic                       cmd_to_cam_q;
   logic        [    Ways-1:0] row_valid_q;  // valid bits of the row read
   logic        [ NumFunc-1:0] flr_q;
   logic        [ NumFunc-1:0] walk_pend;
-  logic                       walk_found;
-  logic        [FuncIdxW-1:0] walk_next;
-  logic        [FuncIdxW-1:0] walk_func_q;
+  logic        [ NumFunc-1:0] walk_set_q;  // functions of the running walk
+  logic                       walk_any;
+  logic                       walk_clr_q;  // walk: the row read last cycle is cleared now
   logic        [ BucketW-1:0] walk_row_q;
   logic                       walk_start;
+  logic                       walk_last;
   ebt_em_key_t                cmd_key;  // the key with the owning function
   logic        [FuncIdxW-1:0] cmd_fidx;
+  logic                       cmd_func_ok;
+  logic                       cmd_flr;  // the owner is in reset (or out of range)
 
-  assign cmd_ready  = (eng_q == ENG_IDLE) && !walk_found;
-  assign walk_start = (eng_q == ENG_IDLE) && walk_found;
-  assign cmd_fidx   = FuncIdxW'(cmd_q.func);
+  assign walk_any    = |walk_pend;
+  assign cmd_ready   = (eng_q == ENG_IDLE) && !walk_any;
+  assign walk_start  = (eng_q == ENG_IDLE) && walk_any;
+  assign cmd_fidx    = FuncIdxW'(cmd_q.func);
+  assign cmd_func_ok = (32'(cmd_q.func) < NumFunc);
+  assign cmd_flr     = !cmd_func_ok || flr_active[cmd_fidx];
+  assign walk_last   = walk_clr_q && (walk_row_q == BucketW'(Buckets - 1));
 
   always_comb begin
     cmd_key      = cmd_q.key;
@@ -320,14 +335,6 @@ module ebt_rxclass_em
   assign cmd_bucket = (cmd_q.op == EM_OP_COUNT) ? BucketW'(cmd_q.slot >> WayW) : BucketW'(em_bucket(
     cmd_key
   ));
-
-  ebt_prio_enc #(
-    .N(NumFunc)
-  ) u_walk_enc (
-    .req  (walk_pend),
-    .found(walk_found),
-    .idx  (walk_next)
-  );
 
   // Decisions of ENG_DECIDE.
   logic [     Ways-1:0] dec_way_hit;
@@ -349,7 +356,7 @@ module ebt_rxclass_em
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
-      dec_way_hit[w] = row_valid_q[w] && (ram_rdata[w].key == cmd_key);
+      dec_way_hit[w] = row_valid_q[w] && (eng_rdata[w].key == cmd_key);
     end
     for (int unsigned e = 0; e < CamN; e++) begin
       dec_cam_hit[e] = cam_valid[e] && (cam_entry[e].key == cmd_key);
@@ -392,7 +399,7 @@ module ebt_rxclass_em
   assign dec_slot_valid   = dec_slot_cam ? cam_valid[dec_slot_cam_idx]
                                          : row_valid_q[WayW'(cmd_q.slot)];
   assign dec_slot_owner   = dec_slot_cam ? cam_entry[dec_slot_cam_idx].key.func
-                                         : ram_rdata[WayW'(cmd_q.slot)].key.func;
+                                         : eng_rdata[WayW'(cmd_q.slot)].key.func;
 
   // Next state.
   eng_state_e eng_d;
@@ -400,13 +407,13 @@ module ebt_rxclass_em
     eng_d = eng_q;
     case (eng_q)
       ENG_IDLE: begin
-        if (walk_found) eng_d = ENG_WALK_RD;
+        if (walk_any) eng_d = ENG_WALK;
         else if (cmd_valid) eng_d = ENG_READ;
       end
-      ENG_READ:     if (cmd_phase) eng_d = ENG_DECIDE;
+      ENG_READ:     eng_d = ENG_DECIDE;
       ENG_DECIDE: begin
         eng_d = ENG_DONE;
-        if (flr_active[cmd_fidx]) begin
+        if (cmd_flr) begin
           eng_d = ENG_DONE;
         end else if (cmd_q.op == EM_OP_ADD) begin
           if (!(dec_way_any || dec_cam_any) && dec_quota_ok &&
@@ -419,15 +426,11 @@ module ebt_rxclass_em
           end
         end
       end
-      ENG_WRITE:    if (cmd_phase) eng_d = ENG_CLEAR;
-      ENG_CLEAR:    if (phase == CntWrPhase) eng_d = ENG_DONE;
-      ENG_CNT_RD:   if (phase == CntRdPhase) eng_d = ENG_CNT_DATA;
+      ENG_WRITE:    eng_d = ENG_DONE;
+      ENG_CNT_RD:   eng_d = ENG_CNT_DATA;
       ENG_CNT_DATA: eng_d = ENG_DONE;
       ENG_DONE:     eng_d = ENG_IDLE;
-      ENG_WALK_RD:  if (cmd_phase) eng_d = ENG_WALK_CLR;
-      ENG_WALK_CLR: begin
-        eng_d = (walk_row_q == BucketW'(Buckets - 1)) ? ENG_IDLE : ENG_WALK_RD;
-      end
+      ENG_WALK:     if (walk_last) eng_d = ENG_IDLE;
       default:      eng_d = ENG_IDLE;
     endcase
   end
@@ -440,15 +443,15 @@ module ebt_rxclass_em
     end
   end
 
-  // Command, placement and response registers.
+  // Command, placement and valid-bit registers.
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_ready) begin
       cmd_q <= cmd;
     end
-    if ((eng_q == ENG_READ) && cmd_phase) begin
+    if (eng_q == ENG_READ) begin
       row_valid_q <= way_valid[cmd_bucket];
     end
-    if ((eng_q == ENG_WALK_RD) && cmd_phase) begin
+    if ((eng_q == ENG_WALK) && !walk_clr_q) begin
       row_valid_q <= way_valid[walk_row_q];
     end
     if (eng_q == ENG_DECIDE) begin
@@ -461,11 +464,11 @@ module ebt_rxclass_em
   // Response of the command: status and slot decided in ENG_DECIDE, data later.
   always_ff @(posedge clk) begin
     if (eng_q == ENG_DECIDE) begin
-      rsp_q.act <= dec_way_any ? ram_rdata[dec_way_idx].act : cam_entry[dec_cam_idx].act;
+      rsp_q.act <= dec_way_any ? eng_rdata[dec_way_idx].act : cam_entry[dec_cam_idx].act;
       rsp_q.count <= '0;
       rsp_q.slot  <= dec_way_any ? EM_SLOT_W'({cmd_bucket, dec_way_idx})
                                  : EM_SLOT_W'(Cfg.em_hashed + 32'(dec_cam_idx));
-      if (flr_active[cmd_fidx]) begin
+      if (cmd_flr) begin
         rsp_q.status <= EM_ST_NOT_OWNED;
       end else begin
         case (cmd_q.op)
@@ -500,14 +503,14 @@ module ebt_rxclass_em
       end
     end
     if (eng_q == ENG_CNT_DATA) begin
-      rsp_q.count <= cnt_rd_data;
+      rsp_q.count <= eng_cnt_sum;
     end
   end
 
   assign cmd_done = (eng_q == ENG_DONE);
   assign cmd_rsp  = rsp_q;
 
-  // Engine access to the entry RAM (command cycles only) and to the counters.
+  // Engine access to its copy of the entry RAM; the row write goes to every copy.
   ebt_em_entry_t new_entry;
   always_comb begin
     new_entry.key = cmd_key;
@@ -515,70 +518,52 @@ module ebt_rxclass_em
   end
 
   logic eng_row_rd;
-  logic eng_row_wr;
-  assign eng_row_rd   = cmd_phase && ((eng_q == ENG_READ) || (eng_q == ENG_WALK_RD));
-  assign eng_row_wr   = cmd_phase && (eng_q == ENG_WRITE) && !cmd_to_cam_q;
-  assign eng_cnt_rd   = (eng_q == ENG_CNT_RD) && (phase == CntRdPhase);
-  assign eng_cnt_clr  = (eng_q == ENG_CLEAR) && (phase == CntWrPhase);
-  assign eng_cnt_addr = (eng_q == ENG_CNT_RD) ? CntAddrW'(cmd_q.slot) : CntAddrW'(rsp_q.slot);
+  assign eng_row_rd = (eng_q == ENG_READ) || ((eng_q == ENG_WALK) && !walk_clr_q);
+  assign eng_row_wr = (eng_q == ENG_WRITE) && !cmd_to_cam_q;
+  assign eng_cnt_rd = (eng_q == ENG_CNT_RD);
 
   // The row written keeps the other ways as read in ENG_DECIDE (no command changes the row
   // in between; the walk does not run during a command).
   ebt_em_entry_t [Ways-1:0] row_q;
   always_ff @(posedge clk) begin
     if (eng_q == ENG_DECIDE) begin
-      row_q <= ram_rdata;
+      row_q <= eng_rdata;
     end
   end
 
   always_comb begin
-    ram_en               = 1'b0;
-    ram_we               = 1'b0;
-    ram_addr             = '0;
-    ram_wdata            = row_q;
-    ram_wdata[cmd_way_q] = new_entry;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (lk_go[p]) begin
-        ram_en   = 1'b1;
-        ram_addr = lk_bucket[p];
-      end
-    end
-    if (eng_row_rd) begin
-      ram_en   = 1'b1;
-      ram_addr = (eng_q == ENG_WALK_RD) ? walk_row_q : cmd_bucket;
-    end
-    if (eng_row_wr) begin
-      ram_en   = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = cmd_bucket;
-    end
+    row_wdata            = row_q;
+    row_wdata[cmd_way_q] = new_entry;
   end
 
+  assign eng_ram_en   = eng_row_rd || eng_row_wr;
+  assign eng_ram_we   = eng_row_wr;
+  assign eng_ram_addr = (eng_q == ENG_WALK) ? walk_row_q : cmd_bucket;
+
   // ---------------------------------------------------------------------------------------
-  // Valid bits, CAM, entries held: written by the engine only
+  // Valid bits, CAM, fresh bits, entries held: written by the engine only
   // ---------------------------------------------------------------------------------------
-  logic add_way;  // the add's row write (and valid bit) this cycle
-  logic add_cam;
-  logic del_way;
-  logic del_cam;
-  logic walk_clr;
-  logic [Ways-1:0] walk_ways;  // ways of the row read that belong to the walked function
+  logic            add_way;  // the add's row write (and valid bit) this cycle
+  logic            add_cam;
+  logic            del_way;
+  logic            del_cam;
+  logic [Ways-1:0] walk_ways;  // ways of the row read that belong to the walked functions
   logic [CamN-1:0] walk_cams;
 
   assign add_way = eng_row_wr;
-  assign add_cam = cmd_phase && (eng_q == ENG_WRITE) && cmd_to_cam_q;
-  assign del_way  = (eng_q == ENG_DECIDE) && (cmd_q.op == EM_OP_DEL) && dec_way_any &&
-                    !flr_active[cmd_fidx];
-  assign del_cam  = (eng_q == ENG_DECIDE) && (cmd_q.op == EM_OP_DEL) && !dec_way_any &&
-                    dec_cam_any && !flr_active[cmd_fidx];
-  assign walk_clr = (eng_q == ENG_WALK_CLR);
+  assign add_cam = (eng_q == ENG_WRITE) && cmd_to_cam_q;
+  assign del_way = (eng_q == ENG_DECIDE) && (cmd_q.op == EM_OP_DEL) && dec_way_any && !cmd_flr;
+  assign del_cam    = (eng_q == ENG_DECIDE) && (cmd_q.op == EM_OP_DEL) && !dec_way_any &&
+                      dec_cam_any && !cmd_flr;
+  assign fresh_set = add_way || add_cam;
+  assign fresh_addr = CntAddrW'(rsp_q.slot);
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
-      walk_ways[w] = row_valid_q[w] && (ram_rdata[w].key.func == EM_FUNC_W'(walk_func_q));
+      walk_ways[w] = row_valid_q[w] && walk_set_q[FuncIdxW'(eng_rdata[w].key.func)];
     end
     for (int unsigned e = 0; e < CamN; e++) begin
-      walk_cams[e] = cam_valid[e] && (cam_entry[e].key.func == EM_FUNC_W'(walk_next));
+      walk_cams[e] = cam_valid[e] && walk_pend[FuncIdxW'(cam_entry[e].key.func)];
     end
   end
 
@@ -589,7 +574,7 @@ module ebt_rxclass_em
     end else begin
       if (add_way) way_valid[cmd_bucket][cmd_way_q] <= 1'b1;
       if (del_way) way_valid[cmd_bucket][dec_way_idx] <= 1'b0;
-      if (walk_clr) way_valid[walk_row_q] <= way_valid[walk_row_q] & ~walk_ways;
+      if (walk_clr_q) way_valid[walk_row_q] <= way_valid[walk_row_q] & ~walk_ways;
       if (add_cam) cam_valid[cmd_cam_q] <= 1'b1;
       if (del_cam) cam_valid[dec_cam_idx] <= 1'b0;
       if (walk_start) cam_valid <= cam_valid & ~walk_cams;
@@ -609,8 +594,7 @@ module ebt_rxclass_em
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         used[f] <= '0;
-      end else if (walk_clr && (walk_func_q == FuncIdxW'(unsigned'(f))) &&
-                   (walk_row_q == BucketW'(Buckets - 1))) begin
+      end else if (walk_last && walk_set_q[f]) begin
         used[f] <= '0;
       end else if ((add_way || add_cam) && sel) begin
         used[f] <= used[f] + 1'b1;
@@ -621,25 +605,30 @@ module ebt_rxclass_em
   end
 
   // ---------------------------------------------------------------------------------------
-  // Function-level reset walk
+  // Function-level reset walk: one pass for every function pending at its start
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flr_q       <= '0;
-      walk_pend   <= '0;
-      walk_row_q  <= '0;
-      walk_func_q <= '0;
+      flr_q      <= '0;
+      walk_pend  <= '0;
+      walk_set_q <= '0;
+      walk_row_q <= '0;
+      walk_clr_q <= 1'b0;
     end else begin
-      flr_q <= flr_active;
-      walk_pend <= (walk_pend & ~(walk_start ? (NumFunc'(1) << walk_next) : '0)) |
-                   (flr_active & ~flr_q);
+      flr_q     <= flr_active;
+      walk_pend <= (walk_start ? '0 : walk_pend) | (flr_active & ~flr_q);
       if (walk_start) begin
-        walk_func_q <= walk_next;
-        walk_row_q  <= '0;
-      end else if (walk_clr) begin
-        walk_row_q <= walk_row_q + 1'b1;
+        walk_set_q <= walk_pend;
+        walk_row_q <= '0;
+        walk_clr_q <= 1'b0;
+      end else if (eng_q == ENG_WALK) begin
+        walk_clr_q <= !walk_clr_q;
+        if (walk_clr_q) walk_row_q <= walk_row_q + 1'b1;
+        if (walk_last) walk_set_q <= '0;
       end
     end
   end
+
+  assign walk_busy = walk_pend | walk_set_q | (flr_active & ~flr_q);
 
 endmodule

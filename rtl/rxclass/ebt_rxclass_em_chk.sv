@@ -1,50 +1,47 @@
 // ebt_rxclass_em_chk: concurrent assertions of ebt_rxclass_em, bound to every instance.
-// Function: a port looks up only in its cycle of the round; at most one port result and one
-//           counter read and write source per cycle; a command is taken only while ready
-//           and answered by one done pulse; the round phases are one-hot.
+// Function: a lookup's result comes two cycles after it; a command is taken only while
+//           ready and answered by one done pulse; no command is answered while a walk runs;
+//           no function holds more entries than the table has.
 // Latency:  checker only.
-// Handshakes: observes the lookup, counter and command signals.
+// Handshakes: observes the lookup, command and walk signals.
 module ebt_rxclass_em_chk #(
-  parameter int unsigned NumPorts = 2
+  parameter int unsigned NumPorts = 2,
+  parameter int unsigned NumFunc  = 64,
+  parameter int unsigned Slots    = 2056,
+  parameter int unsigned UsedW    = 12
 ) (
-  input logic                clk,
-  input logic                rst_n,
-  input logic [NumPorts-1:0] round_port,
-  input logic [NumPorts-1:0] lk_valid,
-  input logic [NumPorts-1:0] res_valid,
-  input logic                port_inc,
-  input logic                eng_cnt_rd,
-  input logic                inc_q,
-  input logic                eng_cnt_clr,
-  input logic                cmd_valid,
-  input logic                cmd_ready,
-  input logic                cmd_done
+  input logic                           clk,
+  input logic                           rst_n,
+  input logic [NumPorts-1:0]            lk_valid,
+  input logic [NumPorts-1:0]            res_valid,
+  input logic                           cmd_valid,
+  input logic                           cmd_ready,
+  input logic                           cmd_done,
+  input logic [ NumFunc-1:0]            walk_set_q,
+  input logic [ NumFunc-1:0][UsedW-1:0] used
 );
 
   // Assertions sample the asynchronous reset as their disable condition, which is not a
   // synchronous use of the reset in the design.
   /* verilator lint_off SYNCASYNCNET */
 
-  a_round :
-  assert property (@(posedge clk) disable iff (!rst_n) (lk_valid & ~round_port) == '0);
-
-  a_round_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(round_port));
-
-  a_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(res_valid));
-
-  a_cnt_rd_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(port_inc && eng_cnt_rd));
-
-  a_cnt_wr_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(inc_q && eng_cnt_clr));
+  a_result_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 (res_valid == $past(lk_valid, 2)));
 
   a_cmd_taken_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_ready |=> !cmd_ready);
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_done |=> !cmd_done);
+
+  a_walk_no_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) !((walk_set_q != '0) && (cmd_done ||
+                                                                                cmd_ready)));
+
+  for (genvar f = 0; f < NumFunc; f++) begin : g_used
+    a_used_max :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(used[f]) <= Slots);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 

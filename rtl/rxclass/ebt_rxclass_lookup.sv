@@ -1,10 +1,11 @@
 // ebt_rxclass_lookup: classification pipeline of one port, with its copies of the tables.
 // Function: p0 set read, CAM compare and CAM hit select, p1 way compare and entry select,
 //           p2 enabled functions and decision, the function's active copy and RSS enable,
-//           key read of that copy, p3 Toeplitz partial XORs, p4 hash and indirection read of
-//           the same copy, p5 queue translation and range check, p6 result into the output
-//           FIFO. Writes from the command engine and the register side go to this copy at the
-//           same edge as to every other copy.
+//           key read of that copy, p3 Toeplitz partial XORs and the exact-match lookup of a
+//           single-destination IP frame (ebt_rxclass_em), p4 hash and indirection read of
+//           the same copy, p5 exact-match action, queue translation and range check, p6
+//           result into the output FIFO. Writes from the command engine and the register
+//           side go to this copy at the same edge as to every other copy.
 // Latency:  classification in the output FIFO 7 cycles after the header is accepted,
 //           visible one cycle later. One header per cycle sustained.
 // Handshakes: hdr valid/ready (ready from the registered count of frames in flight and in
@@ -13,6 +14,7 @@ module ebt_rxclass_lookup
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
   import ebt_rxclass_pkg::*;
+  import ebt_rxclass_em_pkg::*;
 #(
   parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
   localparam int unsigned NumFunc  = Cfg.num_func,
@@ -45,24 +47,30 @@ module ebt_rxclass_lookup
   input  ebt_filt_entry_t [         Ways-1:0]            set_wr_data,
   // RSS table writes (register side)
   input  logic                                           key_wr_en,
-  input  logic                                           key_wr_all,   // every key word
+  input  logic                                           key_wr_all,    // every key word
   input  logic                                           key_wr_bank,
   input  logic            [              3:0]            key_wr_word,
   input  logic            [     FuncIdxW-1:0]            key_wr_func,
   input  logic            [             31:0]            key_wr_data,
-  input  logic            [   RSS_COPIES-1:0]            ind_wr_en,    // per copy
+  input  logic            [   RSS_COPIES-1:0]            ind_wr_en,     // per copy
   input  logic            [     IndAddrW-1:0]            ind_wr_addr,
   input  logic            [2*RSS_IND_E_W-1:0]            ind_wr_data,
   // function settings
-  input  logic            [      NumFunc-1:0]            func_rx_en,   // enabled and not in reset
+  input  logic            [      NumFunc-1:0]            func_rx_en,    // enabled and not in reset
   input  logic            [      NumFunc-1:0]            rss_en,
-  input  logic            [      NumFunc-1:0]            rss_bank,     // active copy
-  input  logic            [      NumFunc-1:0][QID_W-1:0] defq,         // function-relative
+  input  logic            [      NumFunc-1:0]            rss_bank,      // active copy
+  input  logic            [      NumFunc-1:0][QID_W-1:0] defq,          // function-relative
   input  logic            [      NumFunc-1:0][QID_W-1:0] rxq_base,
   input  logic            [      NumFunc-1:0][  QID_W:0] rxq_count,
-  input  logic                                           miss_to_pf,   // RX_MISS
+  input  logic                                           miss_to_pf,    // RX_MISS
   // filter miss of a frame (one pulse per frame)
-  output logic                                           miss_pulse
+  output logic                                           miss_pulse,
+  // exact-match lookup (p3) and its result (p5)
+  output logic                                           em_lk_valid,
+  output ebt_em_key_t                                    em_lk_key,
+  input  logic                                           em_res_valid,
+  input  logic                                           em_res_hit,
+  input  ebt_em_act_t                                    em_res_act
 );
 
   localparam int unsigned OutDepth = 16;
@@ -407,6 +415,37 @@ module ebt_rxclass_lookup
 
   assign p3_key = p3_key_words;
 
+  // Exact-match key from the Toeplitz input: the addresses, and the ports exactly when the
+  // frame is hashed with them (TCP or UDP, not a fragment), which is the key's l4_type.
+  always_comb begin
+    em_lk_key      = '0;
+    em_lk_key.func = EM_FUNC_W'(p3_func);
+    case (p3_htype)
+      HASH_IPV4, HASH_IPV4_TCP, HASH_IPV4_UDP: begin
+        em_lk_key.l3_type  = 2'd1;
+        em_lk_key.src_ip   = IP_ADDR_W'(p3_rss_in[RSS_IN_W-1-:32]);
+        em_lk_key.dst_ip   = IP_ADDR_W'(p3_rss_in[RSS_IN_W-33-:32]);
+        em_lk_key.src_port = p3_rss_in[RSS_IN_W-65-:16];
+        em_lk_key.dst_port = p3_rss_in[RSS_IN_W-81-:16];
+      end
+      HASH_IPV6, HASH_IPV6_TCP, HASH_IPV6_UDP: begin
+        em_lk_key.l3_type  = 2'd2;
+        em_lk_key.src_ip   = p3_rss_in[RSS_IN_W-1-:IP_ADDR_W];
+        em_lk_key.dst_ip   = p3_rss_in[RSS_IN_W-IP_ADDR_W-1-:IP_ADDR_W];
+        em_lk_key.src_port = p3_rss_in[31:16];
+        em_lk_key.dst_port = p3_rss_in[15:0];
+      end
+      default: ;
+    endcase
+    if ((p3_htype == HASH_IPV4_TCP) || (p3_htype == HASH_IPV6_TCP)) begin
+      em_lk_key.l4_type = 4'(L4_TCP);
+    end else if ((p3_htype == HASH_IPV4_UDP) || (p3_htype == HASH_IPV6_UDP)) begin
+      em_lk_key.l4_type = 4'(L4_UDP);
+    end
+  end
+
+  assign em_lk_valid = p3_valid && (p3_dec == DEC_SINGLE) && (p3_htype != HASH_NONE);
+
   always_comb begin
     for (int unsigned g = 0; g < RSS_GROUPS; g++) begin
       p3_part[g] = toeplitz_part(p3_rss_in, p3_key, g * GroupBits, GroupBits);
@@ -532,20 +571,48 @@ module ebt_rxclass_lookup
   assign p5_count = rxq_count[p5_fidx];
   assign p5_entry_ok = ({1'b0, p5_entry} < p5_count);
   assign p5_defq_ok = ({1'b0, p5_defq} < p5_count);
-  assign p5_rel = (p5_rss && p5_entry_ok) ? p5_entry : p5_defq;
+  // Exact-match action of a single-destination frame (the lookup of two cycles ago).
+  logic p5_em;
+  logic p5_em_q;
+  logic p5_em_mark;
+  logic p5_em_drop;
+  logic p5_em_q_ok;
+  logic p5_q_ok;
+
+  assign p5_em = (p5_dec == DEC_SINGLE) && em_res_valid && em_res_hit;
+  assign p5_em_q    = p5_em && ((em_res_act.act_type == EM_ACT_QUEUE) ||
+                                (em_res_act.act_type == EM_ACT_QUEUE_MARK));
+  assign p5_em_mark = p5_em && ((em_res_act.act_type == EM_ACT_MARK) ||
+                                (em_res_act.act_type == EM_ACT_QUEUE_MARK));
+  assign p5_em_drop = p5_em && (em_res_act.act_type == EM_ACT_DROP);
+  assign p5_em_q_ok = ({1'b0, em_res_act.rel_queue} < p5_count);
+
+  // An entry's queue out of range falls back to RX_DEFQ, as an RSS entry does.
+  always_comb begin
+    if (p5_em_q) begin
+      p5_rel  = p5_em_q_ok ? em_res_act.rel_queue : p5_defq;
+      p5_q_ok = p5_em_q_ok || p5_defq_ok;
+    end else begin
+      p5_rel  = (p5_rss && p5_entry_ok) ? p5_entry : p5_defq;
+      p5_q_ok = (p5_rss && p5_entry_ok) || p5_defq_ok;
+    end
+  end
 
   always_comb begin
     p5_cls = '0;
     case (p5_dec)
       DEC_SINGLE, DEC_MISS: begin
-        p5_cls.drop = ((p5_dec == DEC_MISS) && !miss_to_pf) ||
-                      !((p5_rss && p5_entry_ok) || p5_defq_ok);
+        p5_cls.drop = ((p5_dec == DEC_MISS) && !miss_to_pf) || !p5_q_ok || p5_em_drop;
         p5_cls.func = p5_func;
-        p5_cls.qid = rxq_base[p5_fidx] + p5_rel;
-        if (p5_rss) begin
+        p5_cls.qid  = rxq_base[p5_fidx] + p5_rel;
+        if (p5_em_mark) begin
+          p5_cls.rss_hash  = em_res_act.mark;
+          p5_cls.hash_type = HASH_MARK;
+        end else if (p5_rss) begin
           p5_cls.rss_hash  = p5_hash;
           p5_cls.hash_type = p5_htype;
         end
+        p5_cls.em_hit = p5_em && !p5_em_drop;
       end
       DEC_REPLICATE: begin
         p5_cls.replicate = 1'b1;

@@ -4,7 +4,8 @@
 //           (FSEL), RX_MISS, the FILT_* operands, FILT_CMD (starts the command engine) and
 //           FILT_MISSES are flops. A function's RSS_KEY, RSS_IND and RSS_COMMIT writes are
 //           ignored while its flr_active is high, and its RSS enable is held at zero. The
-//           PF-written default queue survives the reset.
+//           PF-written default queue survives the reset. Exact-match registers are
+//           decoded, held and answered by ebt_rxclass_em_regs (em_* signals).
 // Latency:  one request at a time: flop registers and every write answer one cycle after
 //           acceptance, RSS table reads two cycles after (image read, answer). A FILT_CMD
 //           write waits while a command runs; a function's RSS table accesses wait while
@@ -57,15 +58,23 @@ module ebt_rxclass_regs
   input  ebt_filt_status_e                           cmd_status,
   input  logic             [        11:0]            cmd_slot,
   // filter misses of the ports this cycle
-  input  logic             [NumPorts-1:0]            miss_pulse
+  input  logic             [NumPorts-1:0]            miss_pulse,
+  // exact-match registers (ebt_rxclass_em_regs)
+  input  logic                                       em_is,
+  input  logic                                       em_is_ram,
+  input  logic                                       em_ready,
+  output logic                                       em_accept,
+  input  logic             [        31:0]            em_rd_data,
+  input  logic             [        31:0]            em_ram_rdata
 );
 
   localparam int unsigned KeyEnd = 32'(RSS_KEY_OFS) + 4 * RSS_KEY_WORDS;
   localparam int unsigned IndEnd = 32'(RSS_IND_OFS) + 4 * (Cfg.rss_table / 2);
 
-  typedef enum logic {
-    REG_IDLE    = 1'b0,
-    REG_WAIT_RD = 1'b1   // an RSS table read of the image answers next cycle
+  typedef enum logic [1:0] {
+    REG_IDLE    = 2'd0,
+    REG_WAIT_RD = 2'd1,  // an RSS table read of the image answers next cycle
+    REG_WAIT_EM = 2'd2   // an exact-match operand read answers next cycle
   } reg_state_e;
 
   reg_state_e                  state_q;
@@ -102,9 +111,11 @@ module ebt_rxclass_regs
   assign fn_hold = func_ok && rss_hold[fidx];
 
   assign regs_rxclass_req_ready = (state_q == REG_IDLE) && !(is_cmd_wr && cmd_busy) &&
+                                  !(em_is && !em_ready) &&
                                   !((is_key || is_ind || is_commit) && fn_hold) &&
                                   !(is_commit && commit_hold);
   assign req_accept = regs_rxclass_req_valid && regs_rxclass_req_ready;
+  assign em_accept = req_accept && em_is;
 
   // ---------------------------------------------------------------------------------------
   // RSS shadow access and commit. Writes of a function in reset are answered and ignored,
@@ -124,6 +135,8 @@ module ebt_rxclass_regs
       state_q <= REG_IDLE;
     end else if (tbl_rd_en) begin
       state_q <= REG_WAIT_RD;
+    end else if (em_accept && em_is_ram && !req.wr) begin
+      state_q <= REG_WAIT_EM;
     end else begin
       state_q <= REG_IDLE;
     end
@@ -210,7 +223,9 @@ module ebt_rxclass_regs
 
   always_comb begin
     rd_data = '0;
-    if (!req.pf) begin
+    if (em_is) begin
+      rd_data = em_rd_data;
+    end else if (!req.pf) begin
       if ((req.addr == RSS_CTRL_OFS) && func_ok) begin
         rd_data = {31'd0, rss_en[fidx]};
       end else if ((req.addr == RSS_COMMIT_OFS) && func_ok) begin
@@ -235,13 +250,17 @@ module ebt_rxclass_regs
     if (!rst_n) begin
       rxclass_regs_rsp_valid <= 1'b0;
     end else begin
-      rxclass_regs_rsp_valid <= (req_accept && !tbl_rd_en) || (state_q == REG_WAIT_RD);
+      rxclass_regs_rsp_valid <= (req_accept && !tbl_rd_en && !(em_is_ram && !req.wr)) ||
+                                (state_q == REG_WAIT_RD) || (state_q == REG_WAIT_EM);
     end
   end
 
   always_ff @(posedge clk) begin
     if (state_q == REG_WAIT_RD) begin
       rxclass_regs_rsp.rdata <= tbl_rdata;
+      rxclass_regs_rsp.err   <= 1'b0;
+    end else if (state_q == REG_WAIT_EM) begin
+      rxclass_regs_rsp.rdata <= em_ram_rdata;
       rxclass_regs_rsp.err   <= 1'b0;
     end else if (req_accept) begin
       rxclass_regs_rsp.rdata <= req.wr ? '0 : rd_data;

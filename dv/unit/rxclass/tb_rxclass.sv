@@ -10,7 +10,9 @@
 //           checked exactly against a staged model (each part of the state taken in the cycle
 //           the specification gives), with frames on both sides of every kind of change; RSS
 //           shadow writes and commits (two copies per function in the model, refresh timing,
-//           writes held during the refresh, writes of a function in reset ignored).
+//           writes held during the refresh, writes of a function in reset ignored); the
+//           exact-match table through its registers (every status, quota, query, counters,
+//           queue, drop, mark, queue and mark, function-level reset) with a table model.
 //           Expected classifications come from rxclass_model_pkg and that model.
 // Latency:  test only. Plusargs: +seed=N (default 1), +hdrs=N random headers per port.
 // Handshakes: drives the header channels and the register bus, consumes the outputs.
@@ -130,7 +132,60 @@ module tb_rxclass;
     int unsigned           hsh;
     ebt_hash_type_e        htype;
     int                    ind;
+    bit                    em_hit;  // exact-match entry found in H + 4
+    int                    em_t;  // its action type, queue and mark
+    int                    em_q;
+    int unsigned           em_mark;
   endclass
+
+  // ---------------------------------------------------------------------------------------
+  // Exact-match table model (classifier page, "Exact-match five-tuple table"): entries by
+  // key, updated when a command has finished (traffic is drained around each command).
+  // ---------------------------------------------------------------------------------------
+  typedef struct {
+    int          t;
+    int          q;
+    int unsigned mark;
+  } em_act_m_t;
+
+  em_act_m_t m_em[logic [324:0]];
+
+  // The key of a frame for function f: function, tunnel 0, VNI 0, L3 type, L4 type (TCP or
+  // UDP only when not a fragment), addresses (IPv4 in [31:0]), ports (zero without L4).
+  function automatic logic [324:0] em_key(ebt_rx_hdr_t h, int f);
+    logic [  5:0] kf;
+    logic [  1:0] l3;
+    logic [  3:0] l4;
+    logic [127:0] sa;
+    logic [127:0] da;
+    logic [ 15:0] sp;
+    logic [ 15:0] dp;
+    bit           l4ok;
+    kf   = 6'(f);
+    l3   = (h.l3_type == L3_IPV4) ? 2'd1 : 2'd2;
+    l4ok = !h.fragment && ((h.l4_type == L4_TCP) || (h.l4_type == L4_UDP));
+    l4   = l4ok ? 4'(h.l4_type) : 4'd0;
+    sa   = (h.l3_type == L3_IPV4) ? {96'h0, h.src_ip[31:0]} : h.src_ip;
+    da   = (h.l3_type == L3_IPV4) ? {96'h0, h.dst_ip[31:0]} : h.dst_ip;
+    sp   = l4ok ? h.src_port : 16'h0;
+    dp   = l4ok ? h.dst_port : 16'h0;
+    return {kf, 1'b0, 24'h0, l3, l4, sa, da, sp, dp};
+  endfunction
+
+  // Read cycle H+4: the exact-match table, for a single destination with IPv4 or IPv6.
+  function automatic void stage_em(frame_c fr);
+    logic [324:0] k;
+    fr.em_hit = 0;
+    if ((fr.dec == 2) && ((fr.h.l3_type == L3_IPV4) || (fr.h.l3_type == L3_IPV6))) begin
+      k = em_key(fr.h, fr.f);
+      if (m_em.exists(k)) begin
+        fr.em_hit  = 1;
+        fr.em_t    = m_em[k].t;
+        fr.em_q    = m_em[k].q;
+        fr.em_mark = m_em[k].mark;
+      end
+    end
+  endfunction
 
   // Indirection word last read by a frame of each function (to aim table rewrites at it).
   int last_ind_word[NumFunc];
@@ -218,9 +273,18 @@ module tb_rxclass;
         c.hash_type = fr.htype;
         if (fr.ind < fcfg[f].rxq_count) rel = fr.ind;
       end
-      c.func = f;
-      c.qid  = fcfg[f].rxq_base + rel;
-      c.drop = (rel >= fcfg[f].rxq_count);
+      // Exact match: its queue (out of range: RX_DEFQ), a drop, or the mark.
+      if (fr.em_hit && ((fr.em_t == 0) || (fr.em_t == 3))) begin
+        rel = (fr.em_q < fcfg[f].rxq_count) ? fr.em_q : m_defq[f];
+      end
+      if (fr.em_hit && ((fr.em_t == 2) || (fr.em_t == 3))) begin
+        c.rss_hash  = fr.em_mark;
+        c.hash_type = HASH_MARK;
+      end
+      c.func   = f;
+      c.qid    = fcfg[f].rxq_base + rel;
+      c.drop   = (rel >= fcfg[f].rxq_count) || (fr.em_hit && (fr.em_t == 1));
+      c.em_hit = fr.em_hit && (fr.em_t != 1);
     end else begin
       c.replicate = 1;
       c.func_map  = fr.map;
@@ -574,6 +638,7 @@ module tb_rxclass;
               if (last_cmt_t[fr.f] == cycle - 1) n_cmt_new++;
             end
           end
+          if (cycle == fr.t_acc + 4) stage_em(fr);
           if (cycle == fr.t_acc + 5) stage_ind(fr);
           if (cycle == fr.t_acc + 6) exp_q[p].push_back(stage_final(fr));
         end
@@ -779,6 +844,170 @@ module tb_rxclass;
     do m = {8'h02, 8'(n), $urandom} & ~48'h0100_0000_0000; while (set_of(m, SetW) != s);
     return m;
   endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Exact-match commands through the registers (page function page, owner on the PF page)
+  // ---------------------------------------------------------------------------------------
+  localparam int EmOfs = 'h240;  // EM_KEY_SRC[0]; EM_CMD at +0x34, EM_COUNT at +0x38
+  int unsigned n_em_status[5] = '{0, 0, 0, 0, 0};
+
+  task automatic em_cmd(int page, int op, int owner, ebt_rx_hdr_t h, int t, int q,
+                        int unsigned mark, int slot_in, int exp_status, output int slot);
+    logic        [324:0] k;
+    int unsigned         d;
+    int                  guard;
+    k = em_key(h, 0);
+    if (op != 4) begin
+      for (int i = 0; i < 4; i++) wr(0, page, EmOfs + 4 * i, k[160+32*i+:32]);
+      for (int i = 0; i < 4; i++) wr(0, page, EmOfs + 16 + 4 * i, k[32+32*i+:32]);
+      wr(0, page, EmOfs + 'h20, k[31:0]);
+      wr(0, page, EmOfs + 'h24, (32'(k[291:288]) << 4) | 32'(k[293:292]));
+      wr(0, page, EmOfs + 'h28, 0);
+      wr(0, page, EmOfs + 'h2C, (q << 16) | t);
+      wr(0, page, EmOfs + 'h30, mark);
+    end
+    wr(0, page, EmOfs + 'h34, (op << 28) | (owner << 20) | slot_in);
+    guard = 0;
+    do begin
+      rd(0, page, EmOfs + 'h34, d);
+      guard++;
+      if (guard > 200) $fatal(1, "EM_CMD stays busy");
+    end while (d[31]);
+    slot = int'(d[11:0]);
+    n_em_status[d[18:16]]++;
+    if (int'(d[18:16]) != exp_status) begin
+      fail($sformatf(
+           "EM_CMD op %0d page %0d owner %0d: status %0d, expected %0d",
+           op,
+           page,
+           owner,
+           d[18:16],
+           exp_status
+           ));
+    end
+  endtask
+
+  // Sends n frames of each header on every port, drains, and checks every classification.
+  task automatic em_send(ebt_rx_hdr_t hs[$], int n);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < n; i++) foreach (hs[j]) send_q[p].push_back(hs[j]);
+    end
+    drain();
+  endtask
+
+  task automatic em_phase();
+    ebt_rx_hdr_t h     [4];
+    ebt_rx_hdr_t hs    [$];
+    ebt_rx_hdr_t other;
+    int          sl    [4];
+    int          s;
+    int          fe;
+    int          fo;
+    int unsigned d;
+    int          n;
+    fe             = f_rss;
+    fo             = (f_rss + 1) % NumFunc;
+    h[0]           = mk_hdr(mac_a, 0, 0, 1, 1, 0);  // IPv4 TCP: queue
+    h[1]           = mk_hdr(mac_a, 0, 0, 2, 2, 0);  // IPv6 UDP: mark
+    h[2]           = mk_hdr(mac_a, 1, 7, 1, 1, 1);  // IPv4 fragment (no ports): drop
+    h[3]           = mk_hdr(mac_a, 0, 0, 2, 1, 0);  // IPv6 TCP: queue and mark
+    other          = h[0];
+    other.src_port = other.src_port + 16'd1;  // one key bit apart: a miss
+    foreach (h[i]) hs.push_back(h[i]);
+    hs.push_back(other);
+    set_rss(fe, 1);
+    // Before any entry: every frame as RSS says.
+    em_send(hs, 2);
+    // Quota of three: the fourth add is full until the quota grows.
+    wr(1, fe, 'h928, 3);
+    rd(1, fe, 'h928, d);
+    if (d != 3) fail($sformatf("EM_QUOTA reads %0d", d));
+    em_cmd(fe, 1, 0, h[0], 0, 1 % QPerF, 0, 0, 0, sl[0]);
+    m_em[em_key(h[0], fe)] = '{0, 1 % QPerF, 0};
+    em_cmd(0, 1, fe, h[1], 2, 0, 32'hCAFE_F00D, 0, 0, sl[1]);  // by the PF for fe
+    m_em[em_key(h[1], fe)] = '{2, 0, 32'hCAFE_F00D};
+    em_cmd(fe, 1, 0, h[2], 1, 0, 0, 0, 0, sl[2]);
+    m_em[em_key(h[2], fe)] = '{1, 0, 0};
+    em_cmd(fe, 1, 0, h[3], 3, 0, 32'h1234_5678, 0, 1, s);  // quota reached: full
+    wr(1, fe, 'h928, 4);
+    em_cmd(fe, 1, 0, h[3], 3, 0, 32'h1234_5678, 0, 0, sl[3]);
+    m_em[em_key(h[3], fe)] = '{3, 0, 32'h1234_5678};
+    em_cmd(fe, 1, 0, h[0], 1, 0, 0, 0, 2, s);  // duplicate: nothing changes
+    if (s != sl[0]) fail($sformatf("duplicate add reports slot %0d, entry at %0d", s, sl[0]));
+    rd(1, fe, 'h92C, d);
+    if (d != 4) fail($sformatf("EM_USED %0d, expected 4", d));
+    n = 3;
+    em_send(hs, n);
+    // Query by the owner and by the PF; another function's query of the same tuple is of its
+    // own key (not found).
+    em_cmd(fe, 3, 0, h[3], 0, 0, 0, 0, 0, s);
+    if (s != sl[3]) fail("query slot");
+    rd(0, fe, EmOfs + 'h2C, d);
+    if (d != 32'h3) fail($sformatf("EM_ACT after the query %h", d));
+    rd(0, fe, EmOfs + 'h30, d);
+    if (d != 32'h1234_5678) fail($sformatf("EM_MARK after the query %h", d));
+    em_cmd(0, 3, fe, h[1], 0, 0, 0, 0, 0, s);
+    rd(0, 0, EmOfs + 'h30, d);
+    if (d != 32'hCAFE_F00D) fail($sformatf("EM_MARK of the PF's query %h", d));
+    em_cmd(fo, 3, 0, h[1], 0, 0, 0, 0, 3, s);
+    // Hit counters: the owner and the PF read them; another function may not.
+    for (int i = 0; i < 4; i++) begin
+      em_cmd(fe, 4, 0, h[i], 0, 0, 0, sl[i], 0, s);
+      rd(0, fe, EmOfs + 'h38, d);
+      if (d != 32'(n * NumPorts)) begin
+        fail($sformatf("EM_COUNT of entry %0d: %0d, expected %0d", i, d, n * NumPorts));
+      end
+    end
+    em_cmd(0, 4, 0, h[0], 0, 0, 0, sl[0], 0, s);
+    rd(0, 0, EmOfs + 'h38, d);
+    if (d != 32'(n * NumPorts)) fail($sformatf("EM_COUNT read by the PF: %0d", d));
+    em_cmd(fo, 4, 0, h[0], 0, 0, 0, sl[0], 4, s);
+    em_cmd(fe, 4, 0, h[0], 0, 0, 0, 4095, 3, s);  // past the table
+    // Delete, then the frames of that flow fall through to RSS; a second delete is not found.
+    em_cmd(fe, 2, 0, h[0], 0, 0, 0, 0, 0, s);
+    m_em.delete(em_key(h[0], fe));
+    em_cmd(fe, 2, 0, h[0], 0, 0, 0, 0, 3, s);
+    em_cmd(fe, 4, 0, h[0], 0, 0, 0, sl[0], 3, s);  // empty slot
+    // Re-added with a queue out of range: RX_DEFQ; the new entry counts from zero.
+    em_cmd(fe, 1, 0, h[0], 0, QPerF + 1, 0, 0, 0, s);
+    m_em[em_key(h[0], fe)] = '{0, QPerF + 1, 0};
+    em_send(hs, 1);
+    em_cmd(fe, 4, 0, h[0], 0, 0, 0, s, 0, s);
+    rd(0, fe, EmOfs + 'h38, d);
+    if (d != 32'(NumPorts)) fail($sformatf("EM_COUNT of the re-added entry: %0d", d));
+    // Function-level reset: the entries are deleted by the walk, the operands read zero, the
+    // quota survives; commands of the function are ignored meanwhile.
+    @(negedge clk);
+    fcfg[fe].flr_active = 1'b1;
+    m_rss_en[fe]        = 0;
+    m_bank[fe]          = 0;
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < 40; i++) m_key[fe][b][i] = 0;
+      for (int i = 0; i < RssN; i++) m_ind[fe][b][i] = 0;
+    end
+    foreach (h[i]) if (m_em.exists(em_key(h[i], fe))) m_em.delete(em_key(h[i], fe));
+    @(negedge clk);
+    if (!scrub_busy[fe]) fail("scrub busy low at the start of the function's reset");
+    rd(0, fe, EmOfs + 'h30, d);
+    if (d != 0) fail("EM_MARK not zero during the function's reset");
+    n = 0;
+    while (scrub_busy[fe]) begin
+      @(negedge clk);
+      n++;
+      if (n > 4 * Cfg.em_hashed + 100000) $fatal(1, "function-level reset scrub does not end");
+    end
+    rd(1, fe, 'h92C, d);
+    if (d != 0) fail($sformatf("EM_USED %0d after the function-level reset", d));
+    rd(1, fe, 'h928, d);
+    if (d != 4) fail("EM_QUOTA did not survive the function-level reset");
+    rd(0, fe, EmOfs + 'h34, d);
+    if (d != 0) fail($sformatf("EM_CMD reads %h after the function-level reset", d));
+    @(negedge clk);
+    fcfg[fe].flr_active = 1'b0;
+    for (int i = 0; i < 4; i++) em_cmd(0, 3, fe, h[i], 0, 0, 0, 0, 3, s);
+    em_send(hs, 1);
+    foreach (n_em_status[i]) if (n_em_status[i] == 0) fail($sformatf("no EM status %0d", i));
+  endtask
 
   initial begin
     int unsigned d;
@@ -1248,6 +1477,10 @@ module tb_rxclass;
     end
     set_rss(f_rss, 0);
     kinds["function-level reset"] = 1;
+
+    // 8b. Exact-match table through its registers and in the pipeline.
+    em_phase();
+    kinds["exact match"] = 1;
 
     // 9. Run-time changes under traffic: filter adds and deletes (set spill into the CAM,
     //    full table, not found, updates in place), RSS key and indirection rewrites, RSS

@@ -3,7 +3,7 @@
 //           table"): the bucket hash computed bit by bit from its LFSR definition, placement
 //           (first free way, then first free CAM slot), statuses, quotas, hit counters and the
 //           function-level reset walk. Directed commands (every status, a bucket filled into
-//           the CAM, quota), lookups on every port in every round with exact results and
+//           the CAM, quota), lookups on every port in 7 of 8 cycles with exact results and
 //           counters, random commands under lookup traffic (a lookup of a key changed by the
 //           command in flight must give the result before or after it, and never the old one
 //           after the new), and a function-level reset under traffic.
@@ -28,7 +28,6 @@ module tb_rxclass_em;
   logic rst_n = 1'b0;
   always #1 clk = !clk;
 
-  logic        [NumPorts-1:0]                round_port;
   logic        [NumPorts-1:0]                lk_valid;
   ebt_em_key_t [NumPorts-1:0]                lk_key;
   logic        [NumPorts-1:0]                res_valid;
@@ -43,13 +42,13 @@ module tb_rxclass_em;
   logic        [ NumFunc-1:0][EM_USED_W-1:0] quota;
   logic        [ NumFunc-1:0][EM_USED_W-1:0] used;
   logic        [ NumFunc-1:0]                flr_active;
+  logic        [ NumFunc-1:0]                walk_busy;
 
   ebt_rxclass_em #(
     .Cfg(Cfg)
   ) dut (
     .clk       (clk),
     .rst_n     (rst_n),
-    .round_port(round_port),
     .lk_valid  (lk_valid),
     .lk_key    (lk_key),
     .res_valid (res_valid),
@@ -63,7 +62,8 @@ module tb_rxclass_em;
     .cmd_rsp   (cmd_rsp),
     .quota     (quota),
     .used      (used),
-    .flr_active(flr_active)
+    .flr_active(flr_active),
+    .walk_busy (walk_busy)
   );
 
   int errors = 0;
@@ -304,8 +304,8 @@ module tb_rxclass_em;
     always @(negedge clk) begin
       lk_valid[p] = 1'b0;
       if (rst_n && lk_on && !lk_pause && (pool.size() != 0)) begin
-        // The round phase of the next rising edge: round_port is registered state.
-        if (round_port[p] && ($urandom_range(7) != 0)) begin
+        // A lookup in 7 of 8 cycles on every port.
+        if ($urandom_range(7) != 0) begin
           ebt_em_key_t k;
           k = pool[$urandom_range(pool.size()-1)];
           if ($urandom_range(4) == 0) k.src_port = 16'($urandom);
@@ -317,7 +317,6 @@ module tb_rxclass_em;
 
     always @(posedge clk) begin
       if (rst_n && lk_valid[p]) begin
-        if (!round_port[p]) fail($sformatf("port %0d looked up outside its round cycle", p));
         begin
           lk_exp_t x;
           x = predict(lk_key[p]);
@@ -568,7 +567,10 @@ module tb_rxclass_em;
     for (int e = 0; e < CamN; e++) if (m_cv[e] && (m_ce[e].key.func == fa)) m_cv[e] = 0;
     m_used[fa] = 0;
     // Lookups are stopped while the walk runs (the model changes the function at once).
-    quiet(Buckets * (NumPorts + 1) + 20);
+    @(negedge clk);
+    if (!walk_busy[fa]) fail("walk_busy low right after the function's reset began");
+    quiet(2 * Buckets + 20);
+    if (walk_busy != '0) fail("walk_busy still high after the walk's bound");
     do_cmd(EM_OP_ADD, fa, 0, rand_key(fa), rand_act(), 0);  // not owned while in reset
     if (used[fa] != 0) fail("EM_USED of the reset function not zero");
     @(negedge clk);
