@@ -20,7 +20,8 @@ add/delete command engine), ``ebt_rxclass_regs.sv`` (register target),
 side), ``ebt_rxclass_em_pkg.sv``, ``ebt_rxclass_pkg.sv``
 (entry layout, offsets, set hash, Toeplitz), ``ebt_rxclass_chk.sv``,
 ``ebt_rxclass_lookup_chk.sv``, ``ebt_rxclass_rss_chk.sv``, ``ebt_rxclass_em_chk.sv``,
-``ebt_rxclass_bind.sv`` and ``ebt_rxclass_em_bind.sv`` (assertions). File list
+``ebt_rxclass_em_regs_chk.sv``, ``ebt_rxclass_bind.sv``, ``ebt_rxclass_em_bind.sv`` and
+``ebt_rxclass_em_regs_bind.sv`` (assertions). File list
 ``rtl/rxclass/rxclass.f``; it needs the generated register map package
 ``rtl/pkg/ebt_regmap_pkg.sv`` before it (register offsets and the RX_MISS reset value).
 
@@ -320,7 +321,8 @@ mark), queue (10 bits, function-relative), mark (32 bits).
 - queue: the frame goes to the entry's queue; an entry queue that is not below the function's
   queue count falls back to RX_DEFQ, and an out-of-range RX_DEFQ drops the frame (the range
   guard of RSS). ``rss_hash`` and ``hash_type`` are reported as RSS would report them.
-- drop: the classification is a drop (``drop`` set, ``func`` the function), which rxbuf
+- drop: the classification is a drop (``drop`` set, ``func`` the function; ``qid``,
+  ``rss_hash`` and ``hash_type`` as without the entry), which rxbuf
   counts as a port no-destination drop (statistics page, cause NO_DEST), not for the
   function; the entry's hit counter counts it.
 - mark: the queue is chosen as without the entry (RSS or RX_DEFQ); the completion carries
@@ -447,7 +449,10 @@ entry replacing its way (the RAM has no write mask; no other command can change 
 between) to every copy, together with its valid bit and the slot's fresh bits, or writes the
 CAM entry with its valid bit, in one edge; a delete clears the valid bit alone (at the end of
 the decision cycle). A counter read reads the slot's counter from every port's mirror in the
-cycle after the decision. The loader writes the results into the page's operand words
+cycle after the decision. The table's response (``ebt_em_rsp_t``) carries a count only for
+a counter read answered done (zero otherwise); its action is meaningful for a query answered
+done only.
+The loader writes the results into the page's operand words
 (query: EM_ACT, EM_MARK; counter read: EM_COUNT), then busy falls. From the EM_CMD write's
 acceptance to busy low: at most 22 cycles when the engine is idle.
 
@@ -497,10 +502,13 @@ drops included, wrapping at 2^32. A counter read under traffic returns a count b
 counts at the EM_CMD write's acceptance and at busy low. The hit counters are not part of the
 statistics unit and are not scrubbed (a new entry's counter starts from zero).
 
-Assertions (``ebt_rxclass_em_chk``, bound by ``ebt_rxclass_em_bind``): a command is handed
-to the engine only while it is ready; one response per command; at most one way or CAM slot
-hits a lookup; a lookup's result comes two cycles after it; EM_USED never exceeds the table;
-a walk and a command never run together.
+Assertions (``ebt_rxclass_em_chk``, bound by ``ebt_rxclass_em_bind``): a lookup's result
+comes two cycles after it; a command is taken only while the engine is ready and answered by
+one done pulse; no command is answered and none is taken while a walk runs; no function's
+EM_USED exceeds the table. ``ebt_rxclass_em_regs_chk`` (bound by
+``ebt_rxclass_em_regs_bind``): a command handed to the table stays valid and unchanged until
+it is taken; a response comes only for a command in progress; an exact-match register
+request is taken only while ready.
 
 Verification of the table: ``dv/unit/rxclass_em`` (Dual) and ``rxclass_em_compact``,
 testbench ``tb_rxclass_em``, with a model in the testbench written from this section: the
@@ -516,9 +524,26 @@ changes may give the result before or after it, never the one before once one af
 seen; counter reads under traffic between the counts before and after the command); a
 function-level reset under traffic with entries of the function in the buckets and in the
 CAM: every such key queried not found afterwards, EM_USED zero, the other functions' counters
-exact. The classifier's own tests (``dv/unit/rxclass``, ``rxclass_compact``) run with the
-table empty; the register side and the table in the pipeline are tested at the top level
-(test plan).
+exact; one key deleted and added again with another action 40 times while every port looks
+it up in 7 of 8 cycles (a lookup in the cycle of the add's write must not see the deleted
+entry's action); every response's count zero unless it is a counter read answered done.
+
+In the classifier's test (``dv/unit/rxclass``, ``rxclass_compact``, section "Verification")
+the staged model holds a table model (entries by key, written when a command has finished,
+with the traffic drained around each command) and takes it in ``H + 4``: through the
+registers, a quota of three then four, adds by the owner and by the PF for the owner (IPv4
+TCP with action queue, IPv6 UDP with mark, an IPv4 fragment with drop, IPv6 TCP with queue
+and mark), the fourth add full at the quota, a duplicate with the present entry's slot,
+EM_USED; frames of the four flows and of a flow one port apart (a miss) on every port, every
+classification exact (queue, drop, mark and hash type 7, ``em_hit``); queries by the owner
+and the PF with EM_ACT and EM_MARK, another function's query of the same tuple not found;
+counter reads by the owner and the PF exact, by another function not owned, past the table
+and of an empty slot not found; delete, delete not found, re-add with an out-of-range queue
+(RX_DEFQ) whose counter starts from zero; a function-level reset: operand words zero at
+once, ``rxclass_fm_scrub_busy`` high until the walk ends, EM_USED zero, EM_QUOTA kept,
+EM_CMD zero, every entry then not found and every frame as RSS says; every status reached.
+Not tested at this level: commands under traffic with exact boundary frames (the table's
+own test covers the ordering), the walk meeting a command in the engine.
 
 Tunnel offload (specification, not yet built)
 ---------------------------------------------
@@ -634,8 +659,10 @@ Exact-match registers (``ebt_rxclass_em_regs``): the operand words (EM_KEY_*, EM
 EM_MARK) and EM_COUNT are words of the operand RAM: writes are answered one cycle after
 acceptance, reads two cycles after; they wait while a command's load or result write uses
 the operand RAM. EM_CMD, EM_QUOTA and EM_USED are flops (or the table's counts) and answer
-one cycle after acceptance; an EM_CMD write waits while another command is in progress. Every exact-match access of the PF region and of the function region goes through
-this register side; the rest of the register target is as above.
+one cycle after acceptance; an EM_CMD write waits while another command is in progress. The
+operand words keep all 32 bits written (a read returns them); a command uses only the fields
+the register page lists. Every exact-match access of the PF region and of the function
+region goes through this register side; the rest of the register target is as above.
 
 Latency and throughput
 ----------------------

@@ -11,5 +11,7 @@ rtl/rxclass/ebt_rxclass_chk.sv
 rtl/rxclass/ebt_rxclass_lookup_chk.sv
 rtl/rxclass/ebt_rxclass_rss_chk.sv
 rtl/rxclass/ebt_rxclass_em_chk.sv
+rtl/rxclass/ebt_rxclass_em_regs_chk.sv
 rtl/rxclass/ebt_rxclass_bind.sv
 rtl/rxclass/ebt_rxclass_em_bind.sv
+rtl/rxclass/ebt_rxclass_em_regs_bind.sv

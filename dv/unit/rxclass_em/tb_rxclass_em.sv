@@ -243,6 +243,11 @@ module tb_rxclass_em;
     end
     last_rsp = cmd_rsp;
     cmd_busy = 0;
+    // A response carries a count only for a counter read that is done.
+    if (!((op == EM_OP_COUNT) && (cmd_rsp.status == EM_ST_DONE)) && (cmd_rsp.count !== '0)) begin
+      fail($sformatf(
+           "op %0d status %0d: response count %0d, expected 0", op, cmd_rsp.status, cmd_rsp.count));
+    end
     if (cmd_rsp.status !== e.status) begin
       fail($sformatf("op %0d func %0d: status %0d, expected %0d", op, f, cmd_rsp.status, e.status));
     end else begin
@@ -513,6 +518,44 @@ module tb_rxclass_em;
     $display("lookups %0d, hits %0d, racing a command and seen before it %0d", n_lk, n_hit, n_race);
     if ((n_status[1] == 0) || (n_status[2] == 0) || (n_status[3] == 0) || (n_status[4] == 0)) begin
       fail("not every status was reached");
+    end
+
+    // 3b. One key deleted and added again with another action, 40 times, while every port
+    //     looks it up in 7 of 8 cycles: a lookup in the cycle of the add's write must see
+    //     the bucket row and its valid bits from the same edge (never the deleted entry's
+    //     action with the new valid bit).
+    begin
+      ebt_em_key_t kr;
+      ebt_em_key_t pool_save[$];
+      pool_save = pool;
+      // A new key whose bucket has a free way, so the re-adds take the same way of the row.
+      for (int g = 0; g < 100000; g++) begin
+        bit free;
+        kr   = rand_key(1 % NumFunc);
+        free = 0;
+        for (int w = 0; w < Ways; w++) if (!m_wv[bucket_of(kr)][w]) free = 1;
+        if (free && (find(kr) < 0)) break;
+      end
+      m_quota[1%NumFunc] = Slots;
+      quota[1%NumFunc]   = EM_USED_W'(Slots);
+      pool               = {kr};
+      do_cmd(EM_OP_ADD, 1 % NumFunc, 0, kr, rand_act(), 0);
+      repeat (4) @(negedge clk);
+      seen_new = 0;
+      for (int i = 0; i < 40; i++) begin
+        ebt_em_act_t a;
+        // Each command's racing lookups are in before the next command starts.
+        do_cmd(EM_OP_DEL, 1 % NumFunc, 0, kr, '0, 0);
+        repeat (4) @(negedge clk);
+        seen_new = 0;
+        a        = rand_act();
+        a.mark   = a.mark ^ 32'(i + 1);
+        do_cmd(EM_OP_ADD, 1 % NumFunc, 0, kr, a, 0);
+        repeat (4) @(negedge clk);
+        seen_new = 0;
+      end
+      pool = pool_save;
+      pool.push_back(kr);
     end
 
     // 4. Function-level reset of fa under traffic: its entries go (in the buckets and in the

@@ -143,7 +143,16 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   (128, 16 on Compact), miss to the PF default queue or drop [rx_basic]. The RSS key and
   table are double-buffered per function: writes go to a shadow copy and RSS_COMMIT switches
   every later frame to it in one cycle, so a frame is classified wholly with the old or the
-  new key and table [rss_commit].
+  new key and table [rss_commit]. Next release, built: the exact-match five-tuple table
+  (2,048 entries in 512 four-way buckets plus an 8-entry overflow CAM on Dual, 64 + 4 on
+  Compact), looked up by every single-destination IPv4 or IPv6 frame after the filter and
+  before RSS without changing the classification latency or the one-header-per-cycle rate
+  (a table copy per port): queue, drop, mark (completion hash type 7) or queue and mark,
+  completion flag 12 on a hit, a hit counter per entry; add, delete, query and counter read
+  through EM_* registers by the owning function or the PF, per-function quotas, statuses
+  done, full, duplicate, not found, not owned; a function-level reset deletes the function's
+  entries [rxclass, rxclass_compact, rxclass_em, rxclass_em_compact; no top-level test yet,
+  known issue 24].
 - Receive buffer: one shared cell buffer in a single-port RAM with a fixed time-division round,
   admission at frame start against the function's guaranteed quota and the common pool, both
   ports accounted in the same cycle, per-queue frame lists, reference-counted replicas; the
@@ -169,8 +178,8 @@ Every feature of the first release is in RTL and wired into `ebt_nic`; what is s
 of its target or not yet run is in the known issues.
 
 Next release, in progress: the exact-match five-tuple steering table (`ebt_rxclass_em`,
-classifier page) is built and tested as a unit [rxclass_em, rxclass_em_compact] but not yet
-placed in the classifier's pipeline, and its registers are not built; VXLAN and GENEVE
+classifier page) is in the classifier's pipeline with its registers and driver calls, tested
+at the unit level (known issue 24); VXLAN and GENEVE
 offload is specified (host interface, and the transmit offload, receive parser, classifier
 and checksum pages); its transmit side is built for packets (Features), the rest not
 (known issue 26).
@@ -523,13 +532,29 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     equivalent but not provable with eqy's paired state). The drawn lines of M07 and M15
     were removed by redesigns of their units; those rows plant the same fault on the line
     that took over the logic.
-24. Next release: the exact-match table is built and unit-tested only (not in the
-    classifier's pipeline, no register side, no top-level test); three of its planted faults
-    (valid bits sampled a cycle late, a counter read of a slot not owned, valid OR'd with a
-    CAM hit) were not caught and are believed invisible at its ports, not proved. VXLAN and
-    GENEVE offload: see 26 (its planned registers are not in the register map).
-    RSS keys and tables take 512,000 bits of RAM on Dual with the shadow copies (204,800
-    before).
+24. Next release: the exact-match five-tuple table is in the classifier's pipeline on both
+    configurations, with its registers (EM_*), the completion mark and flag 12, the
+    function-level reset walk and the driver calls, but it is tested only at the unit level
+    (`make build/unit/rxclass/result`, `rxclass_compact`, `rxclass_em`,
+    `rxclass_em_compact`): no top-level test adds entries, and the reference model
+    (`dv/model`) has no exact-match table, so queue, drop and mark under traffic are not
+    checked end to end; the top-level tests run with the table empty. Not synthesized or
+    timed: the table costs 2,267,136 bits of entry RAM on Dual (a copy per port and the
+    engine's, for one lookup per cycle per port) plus 263,168 of counters; p3 now holds the
+    325-bit bucket hash before the entry RAM address and eight 325-bit CAM compares. A drop
+    action is counted as a port no-destination drop, not for the function (the statistics
+    page has no cause for it). While a command waits in the engine behind a function-level
+    reset walk (up to about 2,100 cycles on Dual), another EM_CMD write waits on the register
+    bus and holds it. The tunnel completion layout has no place for the hit flag. Of the
+    three planted faults left uncaught before, two are caught now in copies (a lookup taking
+    the live valid bits a cycle after the row read: the unit test's delete and re-add of one
+    key under lookups, `rxclass_em_compact`; a counter read run for a slot not owned: the
+    response's count must be zero); the third, read as the walk's CAM clear with valid OR'd
+    instead of AND'd, is caught by the existing test. The engine's own valid-bit sample a
+    cycle late is equivalent by construction (nothing writes the valid bits between its read
+    and decision cycles) and was not proved with eqy. VXLAN and GENEVE offload: see 26 (its
+    planned registers are not in the register map). RSS keys and tables take 512,000 bits of
+    RAM on Dual with the shadow copies (204,800 before).
 25. A large send's grant to its first payload AR takes 30 cycles against the 12-cycle budget
     of the transmit DMA reader page (section Latency and throughput) when the job intake
     takes a 1518-byte frame of port 1 one cycle before the send: the ports share the read
