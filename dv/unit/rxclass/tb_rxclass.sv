@@ -871,7 +871,8 @@ module tb_rxclass;
     do begin
       rd(0, page, EmOfs + 'h34, d);
       guard++;
-      if (guard > 200) $fatal(1, "EM_CMD stays busy");
+      // A command waits in the table behind a function-level reset walk (Dual 1,024 cycles).
+      if (guard > 2000) $fatal(1, "EM_CMD stays busy");
     end while (d[31]);
     slot = int'(d[11:0]);
     n_em_status[d[18:16]]++;

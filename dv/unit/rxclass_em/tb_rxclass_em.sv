@@ -226,17 +226,19 @@ module tb_rxclass_em;
     k.func = EM_FUNC_W'(f);
     @(negedge clk);
     while (!cmd_ready) @(negedge clk);
-    pre_hit   = (find(k) >= 0);
-    cnt_lo    = (op == EM_OP_COUNT && valid_at(slot)) ? m_cnt[slot] : 0;
-    cmd_valid = 1'b1;
-    cmd       = c;
-    cmd_key_q = k;
-    cmd_busy  = 1;
-    @(negedge clk);
-    cmd_valid   = 1'b0;
+    pre_hit     = (find(k) >= 0);
+    cnt_lo      = (op == EM_OP_COUNT && valid_at(slot)) ? m_cnt[slot] : 0;
+    // The model takes the command before any lookup can be issued while it is in flight, so
+    // every racing lookup is predicted from the state after the command.
     e           = model_cmd(c);
     cmd_changes = (pre_hit != (find(k) >= 0));
-    guard       = 0;
+    cmd_valid   = 1'b1;
+    cmd         = c;
+    cmd_key_q   = k;
+    cmd_busy    = 1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    guard     = 0;
     while (!cmd_done) begin
       @(negedge clk);
       if (++guard > 100) $fatal(1, "command does not finish");
