@@ -545,6 +545,18 @@ EM_CMD zero, every entry then not found and every frame as RSS says; every statu
 Not tested at this level: commands under traffic with exact boundary frames (the table's
 own test covers the ordering), the walk meeting a command in the engine.
 
+Run with the table in the pipeline: ``make build/unit/rxclass_em/result``,
+``rxclass_em_compact``, ``rxclass`` and ``rxclass_compact``, seed 1, pass (other seeds not
+run; Dual 29,705 lookups checked in the table's test). Planted faults, each in a copy of the
+tree, on Compact: a lookup taking the bucket's valid bits from the cycle after the row read
+(caught by the delete and re-add of one key: the deleted entry's action seen), a counter
+read run for a slot not owned (caught: the response's count must be zero), the walk's CAM
+clear with the valid bit OR'd instead of AND'd (caught: other functions' CAM entries lost).
+Sampling the engine's copy of the row's valid bits a cycle later than its row read is
+equivalent (no write of the valid bits can fall between the read and the decision); it was
+not proved with eqy. Not run: synthesis and timing of the table, a reset of the block under
+traffic, top-level tests with entries (test plan).
+
 Tunnel offload (specification, not yet built)
 ---------------------------------------------
 

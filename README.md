@@ -538,9 +538,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     (`make build/unit/rxclass/result`, `rxclass_compact`, `rxclass_em`,
     `rxclass_em_compact`): no top-level test adds entries, and the reference model
     (`dv/model`) has no exact-match table, so queue, drop and mark under traffic are not
-    checked end to end; the top-level tests run with the table empty. Not synthesized or
-    timed: the table costs 2,267,136 bits of entry RAM on Dual (a copy per port and the
-    engine's, for one lookup per cycle per port) plus 263,168 of counters; p3 now holds the
+    checked end to end; the top-level tests run with the table empty (seed 1 on both
+    configurations, `dv/tests/run_test.sh T CFG 1`: rx_basic, rss_commit, rx_filter,
+    rx_latency (70 and 77 cycles, unchanged), regs_access, drv, drv_steer and the flr tests
+    pass, flr_txbuf on Dual failing as listed; perf_rx on Dual, 100,000 frames, 0 drops).
+    Not synthesized or timed: the table costs 2,267,136 bits of entry RAM on Dual (a copy
+    per port and the engine's, for one lookup per cycle per port) plus 263,168 of
+    counters; p3 now holds the
     325-bit bucket hash before the entry RAM address and eight 325-bit CAM compares. A drop
     action is counted as a port no-destination drop, not for the function (the statistics
     page has no cause for it). While a command waits in the engine behind a function-level
