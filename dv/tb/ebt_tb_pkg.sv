@@ -177,6 +177,7 @@ package ebt_tb_pkg;
   `include "ebt_test_flr_pf.sv"
   `include "ebt_test_flr_txbuf.sv"
   `include "ebt_test_flr_rxq.sv"
+  `include "ebt_test_em_regs.sv"
   `include "ebt_test_rx_quota.sv"
   `include "ebt_test_rx_quota_edge.sv"
   `include "ebt_test_rx_filter.sv"

@@ -176,6 +176,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "em_regs": begin
+      ebt_test_em_regs t;
+      t = new(env);
+      return t;
+    end
     "flr_txbuf": begin
       ebt_test_flr_txbuf t;
       t = new(env);

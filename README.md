@@ -151,8 +151,8 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   completion flag 12 on a hit, a hit counter per entry; add, delete, query and counter read
   through EM_* registers by the owning function or the PF, per-function quotas, statuses
   done, full, duplicate, not found, not owned; a function-level reset deletes the function's
-  entries [rxclass, rxclass_compact, rxclass_em, rxclass_em_compact; no top-level test yet,
-  known issue 24].
+  entries [em_regs, rxclass, rxclass_compact, rxclass_em, rxclass_em_compact; no top-level
+  test with matching traffic yet, known issue 24].
 - Receive buffer: one shared cell buffer in a single-port RAM with a fixed time-division round,
   admission at frame start against the function's guaranteed quota and the common pool, both
   ports accounted in the same cycle, per-queue frame lists, reference-counted replicas; the
@@ -536,7 +536,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     configurations, with its registers (EM_*), the completion mark and flag 12, the
     function-level reset walk and the driver calls, but it is tested only at the unit level
     (`make build/unit/rxclass/result`, `rxclass_compact`, `rxclass_em`,
-    `rxclass_em_compact`): no top-level test adds entries, and the reference model
+    `rxclass_em_compact`) and by one register-level top-level test (em_regs: commands,
+    statuses, quota, SLVERR from another page, a function-level reset through the function
+    manager, no frames): no top-level test sends frames that match an entry, and the
+    reference model
     (`dv/model`) has no exact-match table, so queue, drop and mark under traffic are not
     checked end to end; the top-level tests run with the table empty (seed 1 on both
     configurations, `dv/tests/run_test.sh T CFG 1`: rx_basic, rss_commit, rx_filter,
