@@ -547,8 +547,9 @@ own test covers the ordering), the walk meeting a command in the engine.
 
 Run with the table in the pipeline: ``make build/unit/rxclass_em/result``,
 ``rxclass_em_compact``, ``rxclass`` and ``rxclass_compact``, seed 1, pass (other seeds not
-run; Dual 29,705 lookups checked in the table's test). Planted faults, each in a copy of the
-tree, on Compact: a lookup taking the bucket's valid bits from the cycle after the row read
+run; 14,092 lookups checked in the table's test on Dual, 29,705 on Compact); the top-level
+register test em_regs passes on both (``dv/tests/run_test.sh em_regs CFG 1``). Planted
+faults, each in a copy of the tree, on Compact: a lookup taking the bucket's valid bits from the cycle after the row read
 (caught by the delete and re-add of one key: the deleted entry's action seen), a counter
 read run for a slot not owned (caught: the response's count must be zero), the walk's CAM
 clear with the valid bit OR'd instead of AND'd (caught: other functions' CAM entries lost).
