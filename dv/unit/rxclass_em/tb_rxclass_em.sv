@@ -3,7 +3,7 @@
 //           table"): the bucket hash computed bit by bit from its LFSR definition, placement
 //           (first free way, then first free CAM slot), statuses, quotas, hit counters and the
 //           function-level reset walk. Directed commands (every status, a bucket filled into
-//           the CAM, quota), lookups on every port in every round with exact results and
+//           the CAM, quota), lookups on every port in 7 of 8 cycles with exact results and
 //           counters, random commands under lookup traffic (a lookup of a key changed by the
 //           command in flight must give the result before or after it, and never the old one
 //           after the new), and a function-level reset under traffic.
@@ -28,7 +28,6 @@ module tb_rxclass_em;
   logic rst_n = 1'b0;
   always #1 clk = !clk;
 
-  logic        [NumPorts-1:0]                round_port;
   logic        [NumPorts-1:0]                lk_valid;
   ebt_em_key_t [NumPorts-1:0]                lk_key;
   logic        [NumPorts-1:0]                res_valid;
@@ -43,13 +42,13 @@ module tb_rxclass_em;
   logic        [ NumFunc-1:0][EM_USED_W-1:0] quota;
   logic        [ NumFunc-1:0][EM_USED_W-1:0] used;
   logic        [ NumFunc-1:0]                flr_active;
+  logic        [ NumFunc-1:0]                walk_busy;
 
   ebt_rxclass_em #(
     .Cfg(Cfg)
   ) dut (
     .clk       (clk),
     .rst_n     (rst_n),
-    .round_port(round_port),
     .lk_valid  (lk_valid),
     .lk_key    (lk_key),
     .res_valid (res_valid),
@@ -63,7 +62,8 @@ module tb_rxclass_em;
     .cmd_rsp   (cmd_rsp),
     .quota     (quota),
     .used      (used),
-    .flr_active(flr_active)
+    .flr_active(flr_active),
+    .walk_busy (walk_busy)
   );
 
   int errors = 0;
@@ -226,23 +226,30 @@ module tb_rxclass_em;
     k.func = EM_FUNC_W'(f);
     @(negedge clk);
     while (!cmd_ready) @(negedge clk);
-    pre_hit   = (find(k) >= 0);
-    cnt_lo    = (op == EM_OP_COUNT && valid_at(slot)) ? m_cnt[slot] : 0;
-    cmd_valid = 1'b1;
-    cmd       = c;
-    cmd_key_q = k;
-    cmd_busy  = 1;
-    @(negedge clk);
-    cmd_valid   = 1'b0;
+    pre_hit     = (find(k) >= 0);
+    cnt_lo      = (op == EM_OP_COUNT && valid_at(slot)) ? m_cnt[slot] : 0;
+    // The model takes the command before any lookup can be issued while it is in flight, so
+    // every racing lookup is predicted from the state after the command.
     e           = model_cmd(c);
     cmd_changes = (pre_hit != (find(k) >= 0));
-    guard       = 0;
+    cmd_valid   = 1'b1;
+    cmd         = c;
+    cmd_key_q   = k;
+    cmd_busy    = 1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    guard     = 0;
     while (!cmd_done) begin
       @(negedge clk);
       if (++guard > 100) $fatal(1, "command does not finish");
     end
     last_rsp = cmd_rsp;
     cmd_busy = 0;
+    // A response carries a count only for a counter read that is done.
+    if (!((op == EM_OP_COUNT) && (cmd_rsp.status == EM_ST_DONE)) && (cmd_rsp.count !== '0)) begin
+      fail($sformatf(
+           "op %0d status %0d: response count %0d, expected 0", op, cmd_rsp.status, cmd_rsp.count));
+    end
     if (cmd_rsp.status !== e.status) begin
       fail($sformatf("op %0d func %0d: status %0d, expected %0d", op, f, cmd_rsp.status, e.status));
     end else begin
@@ -304,8 +311,8 @@ module tb_rxclass_em;
     always @(negedge clk) begin
       lk_valid[p] = 1'b0;
       if (rst_n && lk_on && !lk_pause && (pool.size() != 0)) begin
-        // The round phase of the next rising edge: round_port is registered state.
-        if (round_port[p] && ($urandom_range(7) != 0)) begin
+        // A lookup in 7 of 8 cycles on every port.
+        if ($urandom_range(7) != 0) begin
           ebt_em_key_t k;
           k = pool[$urandom_range(pool.size()-1)];
           if ($urandom_range(4) == 0) k.src_port = 16'($urandom);
@@ -317,7 +324,6 @@ module tb_rxclass_em;
 
     always @(posedge clk) begin
       if (rst_n && lk_valid[p]) begin
-        if (!round_port[p]) fail($sformatf("port %0d looked up outside its round cycle", p));
         begin
           lk_exp_t x;
           x = predict(lk_key[p]);
@@ -516,6 +522,44 @@ module tb_rxclass_em;
       fail("not every status was reached");
     end
 
+    // 3b. One key deleted and added again with another action, 40 times, while every port
+    //     looks it up in 7 of 8 cycles: a lookup in the cycle of the add's write must see
+    //     the bucket row and its valid bits from the same edge (never the deleted entry's
+    //     action with the new valid bit).
+    begin
+      ebt_em_key_t kr;
+      ebt_em_key_t pool_save[$];
+      pool_save = pool;
+      // A new key whose bucket has a free way, so the re-adds take the same way of the row.
+      for (int g = 0; g < 100000; g++) begin
+        bit free;
+        kr   = rand_key(1 % NumFunc);
+        free = 0;
+        for (int w = 0; w < Ways; w++) if (!m_wv[bucket_of(kr)][w]) free = 1;
+        if (free && (find(kr) < 0)) break;
+      end
+      m_quota[1%NumFunc] = Slots;
+      quota[1%NumFunc]   = EM_USED_W'(Slots);
+      pool               = {kr};
+      do_cmd(EM_OP_ADD, 1 % NumFunc, 0, kr, rand_act(), 0);
+      repeat (4) @(negedge clk);
+      seen_new = 0;
+      for (int i = 0; i < 40; i++) begin
+        ebt_em_act_t a;
+        // Each command's racing lookups are in before the next command starts.
+        do_cmd(EM_OP_DEL, 1 % NumFunc, 0, kr, '0, 0);
+        repeat (4) @(negedge clk);
+        seen_new = 0;
+        a        = rand_act();
+        a.mark   = a.mark ^ 32'(i + 1);
+        do_cmd(EM_OP_ADD, 1 % NumFunc, 0, kr, a, 0);
+        repeat (4) @(negedge clk);
+        seen_new = 0;
+      end
+      pool = pool_save;
+      pool.push_back(kr);
+    end
+
     // 4. Function-level reset of fa under traffic: its entries go (in the buckets and in the
     //    CAM), the others stay. First a CAM entry of fa: a key of fa in a full bucket.
     begin
@@ -568,7 +612,10 @@ module tb_rxclass_em;
     for (int e = 0; e < CamN; e++) if (m_cv[e] && (m_ce[e].key.func == fa)) m_cv[e] = 0;
     m_used[fa] = 0;
     // Lookups are stopped while the walk runs (the model changes the function at once).
-    quiet(Buckets * (NumPorts + 1) + 20);
+    @(negedge clk);
+    if (!walk_busy[fa]) fail("walk_busy low right after the function's reset began");
+    quiet(2 * Buckets + 20);
+    if (walk_busy != '0) fail("walk_busy still high after the walk's bound");
     do_cmd(EM_OP_ADD, fa, 0, rand_key(fa), rand_act(), 0);  // not owned while in reset
     if (used[fa] != 0) fail("EM_USED of the reset function not zero");
     @(negedge clk);
