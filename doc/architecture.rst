@@ -168,6 +168,16 @@ Performance arithmetic (Dual-100G Server, 500 MHz core, memory reads 500 cycles,
   frame), 169 Mpps in the core: one frame per 2.96 cycles through rxdma, two payload beats plus
   a quarter completion beat per frame with combining (2.25 W beats per frame, 380 M of 500 M).
   Little's law at 200 cycles of write latency: about 70 writes in flight; 128 are allowed.
+- RX front end at 64-byte line rate on both ports: 148.8 Mpps per port, one frame per 3.36
+  core cycles per port, admitted or refused. Every stage of each port's front end (port FIFO
+  read side, rxparse, rxclass, admission, the RX buffer's port writer and row write) takes
+  such a frame in at most 2 cycles, so the port FIFO drops frames only while the core clock
+  is stopped or the block is in reset; the per-stage costs and the cell RAM's schedule are in
+  :doc:`unit_rxbuf` (sections "Cell RAM schedule" and "Latency and throughput"). Admitted
+  64-byte frames on both ports take 0.595 of the cell RAM's cycles for their row writes,
+  leaving at least 0.405 (202 M rows/s) to the reads; each such frame still holds a whole
+  cell (256 bytes), and rxdma takes one frame per two cycles, so 64-byte frames are stored
+  at line rate but delivered at less (known limit, in the README's known issues).
 - RX latency budget, last beat to completion AW: FIFO 8, parse final 12, enqueue 8, select to
   payload AW 20, completion 12: 60 of the 150 allowed, plus the payload's write response.
 - Single-25G Compact keeps 8 reads and 4 writes outstanding. A write holds its slot for its

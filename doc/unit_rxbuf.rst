@@ -16,7 +16,7 @@ Files
 file                        contents
 =========================== ===============================================================
 ``ebt_rxbuf_pkg.sv``        rxbuf-rxdma channel structs, drop causes and drop event
-``ebt_rxbuf.sv``            top: slot round, free-cell list, cell RAM, next-cell RAM, wiring
+``ebt_rxbuf.sv``            top: cell RAM schedule, free-cell list, cell RAM, next-cell RAM, wiring
 ``ebt_rxbuf_wr.sv``         port writer (one per port): staging FIFO, decisions, row assembly
 ``ebt_rxbuf_adm.sv``        admission, space accounting, RXB_* registers
 ``ebt_rxbuf_esel.sv``       enqueue selection: port arbitration and destination stages
@@ -41,7 +41,8 @@ figure                          Dual-100G Server         Single-25G Compact
 =============================== ======================== ==========================
 cells (``rxbuf_bytes / cell``)  2,048 of 256 bytes       256 of 64 bytes
 cell RAM                        2,048 x 2,048 bits, 1RW  256 x 512 bits, 1RW
-slot round                      4 cycles: W0 R W1 R      2 cycles: W0 R
+cell RAM schedule               even W (ports alternate) even W, odd R
+                                odd R
 maximum frame reservation R     6 cells (1,536 bytes)    24 cells (1,536 bytes)
 staging FIFO per port           32 beats (RAM)           32 beats (RAM)
 shared-frame slots              32                       8
@@ -56,12 +57,18 @@ Microarchitecture
 Port writer
   The classification record is taken as soon as it arrives and sent to admission; up to two
   decisions wait in a small FIFO, so the decision of the next frame is made while the
-  current one is still being written. The frame's beats wait in the staging FIFO (data, last,
-  byte count of the beat) until their decision. An admitted frame's beats are assembled in
-  flops into rows of four beats; the first beat of each row takes a cell from the free list
-  (the ports alternate when both ask in one cycle), and a completed row waits in a second row
-  register for the port's write slot, where the row goes into the cell RAM and the link from
-  the frame's previous cell into the next-cell RAM. A refused frame's beats are dropped. At
+  current one is still being written. A new record is taken in the cycle a decision arrives
+  when the decision FIFO is empty or its head is taken in that cycle, so decisions follow
+  each other every two cycles (the admission's rate) even while the writer holds one. The
+  frame's beats wait in the staging FIFO (data, last, byte count of the beat) until their
+  decision. The writer takes the next frame's decision in the cycle of the current frame's
+  last beat, so the next frame's first beat is popped in the following cycle: a frame costs
+  the writer one cycle per beat, admitted or refused, with no cycle between frames. An
+  admitted frame's beats are assembled in flops into rows of four beats; the first beat of
+  each row takes a cell from the free list (the ports alternate when both ask in one cycle),
+  and a completed row waits in a second row register for its write grant (see "Cell RAM
+  schedule"), where the row goes into the cell RAM and the link from the frame's previous
+  cell into the next-cell RAM. A refused frame's beats are dropped. At
   frame end the writer returns the unused part of its physical reservation and queues the
   frame (first cell, cells, stored length, classification, bucket) until its status has
   arrived and its last row is in the RAM; the status of a refused frame is consumed in order.
@@ -75,13 +82,33 @@ Port writer
   one cycle from classification to decision; the staging FIFO's 32 beats still cover
   ``RX_HDR_BEATS + RX_CLS_LAT`` (19 and 26) plus that cycle and the decision.
 
-Slot round
-  One wide single-port RAM, a row per cell. Slot ``2p`` of the round writes port ``p``'s
-  row, the odd slots read one row for rxdma. Each port needs one row per four beats and gets
-  a slot every ``2 * NumPorts`` cycles (4 on Dual), so a port writes at one beat per cycle;
-  rxdma gets a row every two cycles, two beats per cycle, twice the W channel. The next-cell
-  RAM (1R1W) is written in the write slots and read by the read engine in the read slots and
-  by the walker in the other cycles, so it has no conflicts either.
+Cell RAM schedule
+  One wide single-port RAM, a row per cell, one access per cycle. Even cycles are write
+  cycles: the cycle's owner port (the cycles alternate between the ports on Dual: cycle
+  ``2p`` of a four-cycle count is port ``p``'s) writes its waiting row, or, when it has
+  none, the other port. Odd cycles are read cycles: the read engine reads a row for rxdma,
+  unless a port's writer is held, that is, its next row is complete while the previous one
+  still waits (``wr_hold``); that port then writes instead (the owner of the previous write
+  cycle first when both are held). An odd cycle in which the read engine has no row to read
+  (no frame or no row credit) also goes to a waiting row. The grant is a few gates from
+  flops (the row registers, the writer state, the staging FIFO's output and the read
+  engine's credit count and frame FIFO) and selects the RAM's address and data.
+  Rate: a port's rows are bounded by its decisions (one every two cycles, so at most one
+  row of a short frame every two cycles) and by its beats (a row per four beats), and over
+  any longer time by its line: 64-byte frames at line rate on both ports need 0.595 row writes per cycle (0.5 in
+  the write cycles, the rest in odd cycles in which a writer is held), and the reads keep
+  at least the other 0.405 (202 M rows/s); 128-byte frames at line rate need 0.338 writes
+  per cycle, which the write cycles carry, leaving the odd cycles to the reads apart from
+  the rare held writer. The reads wait only while the ports write more than half the
+  cycles, which the line sustains only with small frames above about 84% of line rate on
+  both ports. A row waits at most until the second write cycle after it closes (four
+  cycles; ``ebt_rxbuf_chk`` asserts it, and that no read and write share a cycle and reads
+  fall in odd cycles only). rxdma gets at most a row every two cycles, two beats per cycle,
+  twice the W channel. The next-cell RAM (1R1W) is written with each row (one write per
+  cycle) and read by the read engine in its read cycles and by the walker in the other
+  cycles, so it has no conflicts either. The read engine's next read of a frame follows
+  its previous one by two cycles at least (read cycles are odd), which is what the
+  next-cell RAM's read latency needs.
 
 Free-cell list
   Cells never used since reset are handed out by a counter, then cells come from a FIFO of
@@ -309,12 +336,50 @@ Latency and throughput
   head event 6 (16 and 4 before the enqueue engine's split).
 - Admission: one decision per port every two cycles (250 M/s per port, above the 148.8 Mpps
   of 64-byte frames), so a flooding function is dropped at frame start at line rate.
-- Storage: one row per port per round. Frames of up to four beats take one row, so 128-byte
-  frames at 100 Gb/s (84.5 Mpps per port) need 84.5 M of the 125 M row writes per port per
-  second. 64-byte frames at line rate that are admitted would need 148.8 M: admitted
-  64-byte traffic above 125 Mpps per port back-pressures rxparse (the port FIFO absorbs
-  bursts). This is a known limit.
-- Reads: one row every two cycles, one frame per two cycles for frames of one cell.
+- Storage: see "Cell RAM schedule". Frames of up to four beats take one row; 64-byte frames
+  at line rate on both ports, all admitted, need 297.6 M row writes per second of the 500 M
+  cycles, and every port can write up to a row every two cycles (one every cycle while the
+  other port writes none).
+- Reads: at most one row every two cycles (one frame per two cycles for frames of one
+  cell), in the odd cycles the writes leave.
+
+Front-end rate
+  The receive front end of each port (port FIFO, rxparse, rxclass, admission, the port
+  writer and the row writes) must take 64-byte frames at line rate on both ports at once:
+  148.8 M frames/s per port, one frame per 3.36 core cycles per port (84 wire bytes at 100
+  Gb/s, 500 MHz), whether they are admitted or refused, so that the port FIFO drops only
+  while the core clock is stopped or the block is in reset (:doc:`unit_port`). 128-byte
+  frames need one per 5.92 cycles. Per-frame cost of each stage on Dual for a frame of
+  ``b`` beats (64 bytes per beat; one beat for a 64-byte frame), in core cycles, before and
+  after the changes of this section (the earlier figures are how the 4-cycle limit arose):
+
+  ==================================== ============================= =========================
+  stage                                earlier design                this design
+  ==================================== ============================= =========================
+  port FIFO read side                  ``b``, none between frames    as before
+  rxparse                              ``b`` (one window per cycle)  as before
+  rxclass                              1 per header per port         as before
+  admission (request and decide/apply) 2 per destination; 4 when the 2 per destination
+                                       decision FIFO still held a
+                                       decision as the next came
+  port writer (staging FIFO pops)      ``b + 1`` (a cycle between    ``b``
+                                       frames to take the decision)
+  row write                            4 per row: one write slot per up to 1 per cycle for the
+                                       port per four-cycle round     block; at most one per
+                                       (125 M rows/s per port)       two cycles per port over
+                                                                     a frame's decisions
+  enqueue engine (admitted only)       1 per destination, both ports as before
+  refused frame, beyond its decision   ``b + 1`` writer cycles, no   ``b`` writer cycles, no
+                                       row, no enqueue               row, no enqueue
+  ==================================== ============================= =========================
+
+  The row write set the earlier rate: a one-row frame every 4 cycles per port, 125 M of the
+  148.8 M frames/s, so admitted 64-byte traffic backed up into the port FIFO, which then
+  dropped frames whole. With the schedule above every stage takes a 64-byte frame in at most
+  2 cycles per port (the admission's decision), under the 3.36 the line needs. A
+  replicated frame takes two admission cycles per subscribed function, so broadcast or
+  multicast 64-byte frames with two or more subscribers at line rate still exceed the
+  admission's rate (a known limit).
 
 Error handling
 --------------

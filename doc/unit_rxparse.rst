@@ -135,7 +135,11 @@ whose status is still being computed (``stat_inflight``). The header FIFO and re
 (16 each) cover the 8 windows in flight plus the RAM FIFO's output latency; the data FIFO (32
 beats) covers the wait of a frame's beats for its parse result (11 beats on Dual, about 20 on
 Compact). Measured: 400 back-to-back 64-byte frames take 400 cycles on Dual (one frame per
-cycle; the line delivers one per 5.9 cycles per port) and 1,600 on Compact (four beats each).
+cycle; the line delivers one per 3.36 cycles per port, one 128-byte frame per 5.9) and 1,600
+on Compact (four beats each). The parser takes a new frame's first beat in the cycle after
+the previous frame's last, so it adds no cycle between frames; the rate the whole receive
+front end must keep (64-byte line rate on both ports) and each stage's cost are in
+:doc:`unit_rxbuf`, "Latency and throughput".
 
 Latency
 -------
