@@ -150,8 +150,10 @@ Admission
   waits in stages A and B, at most three frames of all ports), so a function that must
   not be refused needs, beyond its stored cells, up to ``7 R`` per port that delivers to it
   (42 cells per port on Dual, 168 on Compact). The window fills with small frames at line
-  rate, and fastest when both ports deliver to one queue, whose list takes one operation
-  every three cycles (see "Queue lists"). Seen in a display-probed copy running flr_stall
+  rate, and fastest when both ports deliver to one queue that rxdma is also reading (an
+  enqueue waits for the queue's dequeues in the list pipeline, see "Queue lists"); the
+  figure that follows was seen when a single queue took one operation every three cycles
+  (before enqueues were forwarded). Seen in a display-probed copy running flr_stall
   (Dual, seed 1, 60- to 128-byte frames at line rate on both ports into one queue): 13
   frames of the function in the window at once, 194 cells charged against about 116 stored.
   A replicated frame is decided one subscribed function at a time (lowest first), each
@@ -185,9 +187,14 @@ Queue lists
   linked lists through a link RAM indexed by first cell (next frame and its length), with
   head and tail per queue in RAM and a non-empty bit per queue in flops. One list operation
   (enqueue, dequeue for rxdma, flush dequeue) enters a three-stage pipeline per cycle
-  (read head/tail; read link and record or write the link; write head/tail); an operation on
-  a queue still in the pipeline waits, so no forwarding is needed and a single queue takes
-  one operation every three cycles. A frame whose queue was disabled after admission, or an
+  (read head/tail; read link and record or write the link; write head/tail). An enqueue may
+  follow enqueues of its own queue in every cycle: their new head and tail are forwarded to
+  it in the second stage (see "Interlock and forwarding rule"), so one queue takes an
+  enqueue per cycle, which a flood of 64-byte frames from both ports into one queue needs
+  (0.6 per cycle at line rate). A dequeue or flush dequeue waits while any operation of
+  its queue is in the pipeline, and an enqueue waits while a dequeue of its queue is in it,
+  so a queue being read takes one operation every three cycles when enqueues and dequeues
+  alternate. A frame whose queue was disabled after admission, or an
   errored frame (IPv4 or L4 checksum bad, FCS error, runt, bad length, oversize) of a
   function with ``rx_discard``, is dropped by the enqueue engine (counted, cells walked back,
   reservation released).
@@ -231,14 +238,21 @@ Enqueue engine pipeline
   (four frames) absorbs the stalls of stage C.
 
   Interlock and forwarding rule: the issue stage compares the destination's queue with the
-  queues of the operations in list stages s1 and s2 (registered values) and waits while
-  either matches, as does a dequeue or a flush dequeue. An issued operation therefore
-  always reads a head and tail that no operation in flight is still to write, and the list
-  pipeline needs no forwarding of a new tail; the issue stage's registered queue number
-  keeps the compare off the selection path. ``ebt_rxbuf_q_chk`` asserts that at most one
-  list operation is issued per cycle and that it is one of the three kinds; that an issued
-  operation's queue is in neither s1 nor s2 (so the RAM's head and tail are current,
-  which is what forwarding would have had to guarantee); that no destination is lost or
+  queues of the dequeues and flush dequeues in list stages s1 and s2 (registered values)
+  and waits while either matches; a dequeue or a flush dequeue waits while any operation of
+  its queue is in s1 or s2. An enqueue also waits while rxdma's dequeue request names its
+  queue, so a stream of enqueues cannot keep a dequeue out. An enqueue behind enqueues of
+  its queue reads a head and tail that they have not yet written: in s1 it takes, instead
+  of the RAM's, the head and tail that the enqueue in s2 is writing (its new tail, the head
+  kept or set), or, failing that, those written in the previous cycle (a register of the
+  last enqueue's write and queue), and the queue counts as non-empty; the link from the old
+  tail is written with these. Dequeues are never forwarded, so their RAM read addresses are
+  as before; the forwarded values come from flops. The issue stage's registered queue
+  number keeps the compares off the selection path. ``ebt_rxbuf_q_chk`` asserts that at
+  most one list operation is issued per cycle and that it is one of the three kinds; that
+  an issued operation's queue is in neither s1 nor s2 unless the operation and those of
+  its queue there are all enqueues (so every other operation reads a current head and
+  tail); that no destination is lost or
   duplicated between the ports and the issue (a ledger of the destinations taken from the
   ports, one per unicast frame and one per admitted replica, minus those issued: never
   negative, at most the stages' capacity, zero whenever stages A and B are empty); and that
@@ -368,18 +382,50 @@ Front-end rate
                                        port per four-cycle round     block; at most one per
                                        (125 M rows/s per port)       two cycles per port over
                                                                      a frame's decisions
-  enqueue engine (admitted only)       1 per destination, both ports as before
+  enqueue engine (admitted only)       1 per destination, both ports 1 per destination, also
+                                       together; 3 on one queue      on one queue (3 when
+                                                                     enqueues and dequeues
+                                                                     of it alternate)
   refused frame, beyond its decision   ``b + 1`` writer cycles, no   ``b`` writer cycles, no
                                        row, no enqueue               row, no enqueue
   ==================================== ============================= =========================
 
   The row write set the earlier rate: a one-row frame every 4 cycles per port, 125 M of the
   148.8 M frames/s, so admitted 64-byte traffic backed up into the port FIFO, which then
-  dropped frames whole. With the schedule above every stage takes a 64-byte frame in at most
-  2 cycles per port (the admission's decision), under the 3.36 the line needs. A
+  dropped frames whole. Admitted frames of both ports into one queue were held to one per
+  three cycles by the list interlock (166.7 M/s for both ports together, against 223 M/s
+  in the isolation test's flood before the function's quota fills). With the schedule
+  above and enqueue forwarding every stage takes a 64-byte frame in at most 2 cycles per
+  port (the admission's decision), under the 3.36 the line needs. A
   replicated frame takes two admission cycles per subscribed function, so broadcast or
   multicast 64-byte frames with two or more subscribers at line rate still exceed the
   admission's rate (a known limit).
+
+Short frames in less than a cell (specified, not built)
+-------------------------------------------------------
+
+On Dual a frame of one beat holds a whole 256-byte cell, so 64-byte frames fill the
+buffer at a quarter of its bytes (2,048 frames) and are charged 4 beats each. Planned:
+cells of one beat (64 bytes; 8,192 cells on Dual) in four single-port banks of one beat
+per row (2,048 x 512 bits each, the same 4 Mbit), a cell numbered by bank and row. A
+row of the rxdma channel stays up to four beats: the cells of four consecutive beats of a
+frame lie in four different banks (beat ``k`` in bank ``b0 + k``, two-bit add, ``b0``
+chosen per frame from the banks' free counts), so a four-beat row is written (and read) in
+one cycle as now, at a row address of its own in each bank. Free cells come from one free
+list per bank. A short frame's write uses only its banks, so in one cycle the other
+port's short frame in other banks, or a read of other banks, proceeds beside it; the
+schedule of "Cell RAM schedule" becomes per bank (a row's banks are granted together).
+The next-cell link is kept per row (the next row's first cell; its other cells follow by
+bank), in a 1R1W RAM of 8,192 entries of 13 bits. Admission charges 64-byte cells: the
+reservation R is 24 cells on Dual and the trim at enqueue gives back all but the frame's
+own cells, so a 64-byte frame is charged one 64-byte cell and the buffer holds 8,192 of
+them; the quota and pool limits and RXB_USED count 64-byte cells (a register map change).
+Compact is unchanged: its cells are already 64 bytes, which a 64-byte frame fills. Cost
+on Dual: the free lists grow from 2,048 to 8,192 entries of 13 bits (four RAM FIFOs), the
+frame record and link RAMs indexed by first cell from 2,048 to 8,192 entries, and the cell
+RAM becomes four macros of 2,048 x 512 instead of one of 2,048 x 2,048. Not built: the
+rxdma row channel is unchanged by it, but its release of a row then names up to four
+cells, and the growth of the RAMs indexed by cell is to be weighed first.
 
 Error handling
 --------------

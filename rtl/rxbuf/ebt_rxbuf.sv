@@ -1,15 +1,16 @@
 // ebt_rxbuf: shared receive cell buffer with admission (one instance for every port).
 // Function: per port, a writer stages the frame's beats until its classification, asks
 //           admission, and stores admitted frames in cells of four beats; the cell RAM is one
-//           wide single-port RAM (a row is a cell) in a fixed round of 2 * NumPorts cycles:
-//           slot 2p writes port p's row, odd slots read a row for rxdma, so every port writes
-//           and rxdma reads at full rate without conflicts. Free cells come from a FIFO of
-//           cell numbers (cells never used are handed out first); each frame's cells are
-//           chained in a next-cell RAM. Stored frames are appended to per-queue lists, handed
-//           to rxdma on request, read row by row, and freed as rxdma releases each row; a
-//           replicated frame is stored once and freed after its last replica.
-// Latency:  status to queue event 4 cycles once the frame's last row is written; a row
-//           waits at most one round for its slot.
+//           wide single-port RAM (a row is a cell): even cycles write a waiting row (the
+//           cycle's owner port first), odd cycles read a row for rxdma unless a port's writer
+//           is held by a waiting row (or rxdma wants none), which then writes instead. Free
+//           cells come from a FIFO of cell numbers (cells never used are handed out first);
+//           each frame's cells are chained in a next-cell RAM. Stored frames are appended to
+//           per-queue lists, handed to rxdma on request, read row by row, and freed as rxdma
+//           releases each row; a replicated frame is stored once and freed after its last
+//           replica.
+// Latency:  status to queue event 6 cycles once the frame's last row is written; a row
+//           waits at most two cycles for its write (four when both ports' rows wait).
 // Handshakes: inputs and outputs as in the interface specification; the rxbuf-rxdma
 //           channels are specified in the rxbuf unit page.
 module ebt_rxbuf
@@ -97,16 +98,31 @@ module ebt_rxbuf
   if (FrmCredits < 2) begin : g_bad_credits
     $error("ebt_rxbuf: FrmCredits must be at least 2");
   end
+  if ((NumPorts < 1) || (NumPorts > 2)) begin : g_bad_ports
+    $error("ebt_rxbuf: one or two ports");
+  end
 
   logic clk;
   logic rst_n;
   assign clk   = core_clk;
   assign rst_n = core_rst_n;
 
-  // ------------------------------------------------------------------ slot round
+  // ------------------------------------------------------------------ cell RAM schedule
+  // Even cycles are write cycles: the owner port (slot 2p: port p) writes its waiting row,
+  // else the other port. Odd cycles are read cycles: the read engine reads a row, unless a
+  // port's writer is held by its waiting row (wr_hold), or the read engine wants no row;
+  // then that port writes, the port of the previous write cycle first. Writes are bounded
+  // by the line (a port's writer closes at most one row every two cycles), so the reads get
+  // every cycle the ports do not need.
   logic [SlotW-1:0] slot;
+  logic             odd_cycle;
+  logic             wr_want   [NumPorts];
+  logic             wr_hold   [NumPorts];
+  logic             wr_cand   [NumPorts];
+  logic             wr_gnt    [NumPorts];
+  logic             wr_any;
+  logic             rd_want;
   logic             rd_slot;
-  logic             wr_slot [NumPorts];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,10 +132,24 @@ module ebt_rxbuf
     end
   end
 
-  assign rd_slot = slot[0];
-  for (genvar p = 0; p < NumPorts; p++) begin : g_slot
-    assign wr_slot[p] = (slot == SlotW'(2 * p));
+  assign odd_cycle = slot[0];
+  for (genvar p = 0; p < NumPorts; p++) begin : g_cand
+    assign wr_cand[p] = odd_cycle ? (wr_hold[p] || (wr_want[p] && !rd_want)) : wr_want[p];
   end
+
+  if (NumPorts > 1) begin : g_gnt2
+    logic pri_port;  // port preferred in this cycle when both ask
+    assign pri_port  = slot[SlotW-1];
+    assign wr_gnt[0] = wr_cand[0] && (pri_port == 1'b0 || !wr_cand[1]);
+    assign wr_gnt[1] = wr_cand[1] && (pri_port == 1'b1 || !wr_cand[0]);
+    assign wr_any    = wr_cand[0] || wr_cand[1];
+  end else begin : g_gnt1
+    assign wr_gnt[0] = wr_cand[0];
+    assign wr_any    = wr_cand[0];
+  end
+
+  // The read engine reads only in an odd cycle that no write takes.
+  assign rd_slot = odd_cycle && !wr_any;
 
   // ------------------------------------------------------------------ port writers
   logic                      adm_req_valid [NumPorts];
@@ -200,7 +230,9 @@ module ebt_rxbuf
       .alloc_req        (alloc_req[p]),
       .alloc_gnt        (alloc_gnt[p]),
       .alloc_cell       (alloc_cell),
-      .wr_slot          (wr_slot[p]),
+      .wr_want          (wr_want[p]),
+      .wr_hold          (wr_hold[p]),
+      .wr_gnt           (wr_gnt[p]),
       .wr_en            (pw_en[p]),
       .wr_cell          (pw_cell[p]),
       .wr_data          (pw_data[p]),
@@ -456,6 +488,7 @@ module ebt_rxbuf
     .clk         (clk),
     .rst_n       (rst_n),
     .rd_slot     (rd_slot),
+    .rd_want     (rd_want),
     .frm_valid   (rd_valid),
     .frm_cell    (rd_cell),
     .frm_ncells  (rd_ncells),
@@ -480,7 +513,7 @@ module ebt_rxbuf
   );
 
   // ------------------------------------------------------------------ cell RAM, next-cell RAM
-  // Write slots carry the owning port's row and link; read slots the read engine's row.
+  // A write grant carries the granted port's row and link; otherwise the read engine's row.
   logic             cram_en;
   logic             cram_we;
   logic [CellW-1:0] cram_addr;
@@ -498,7 +531,7 @@ module ebt_rxbuf
     nram_waddr = pl_cell[0];
     nram_wdata = pl_next[0];
     for (int p = 0; p < NumPorts; p++) begin
-      if (wr_slot[p]) begin
+      if (wr_gnt[p]) begin
         cram_en    = pw_en[p];
         cram_we    = 1'b1;
         cram_addr  = pw_cell[p];

@@ -1,7 +1,8 @@
 // ebt_rxbuf_chk: concurrent assertions of the receive buffer, bound to ebt_rxbuf.
 // Function: valid/ready stability on every channel rxbuf drives and on the port channels it
 //           takes, free-list and accounting bounds, one cell grant per cycle, row writes
-//           only in the owning port's slot.
+//           only with the port's write grant, at most one cell RAM access per cycle, reads
+//           only in odd cycles, and a port's waiting row written within four cycles.
 // Latency:  none (checker).
 // Handshakes: none (observes only).
 module ebt_rxbuf_chk
@@ -34,7 +35,10 @@ module ebt_rxbuf_chk
   input logic           [CntW-1:0] free_cells,
   input logic           [CntW-1:0] uncommitted,
   input logic                      pw_en                     [NumPorts],
-  input logic                      wr_slot                   [NumPorts],
+  input logic                      wr_gnt                    [NumPorts],
+  input logic                      wr_want                   [NumPorts],
+  input logic                      cell_rd_en,
+  input logic                      odd_cycle,
   input logic                      cram_en,
   input logic                      cram_we
 );
@@ -95,14 +99,25 @@ module ebt_rxbuf_chk
     // a cell is granted only on request, and a row is written only in the port's slot
     a_gnt_req :
     assert property (alloc_gnt[p] |-> alloc_req[p]);
-    a_wr_slot :
-    assert property (pw_en[p] |-> wr_slot[p]);
+    a_wr_gnt :
+    assert property (pw_en[p] |-> wr_gnt[p]);
+    a_rd_not_wr :
+    assert property (!(cell_rd_en && wr_gnt[p]));
+    // Even cycles always serve a waiting row (the owner's, else the other port's), so a row
+    // waits at most until the second write cycle after it closes.
+    a_wr_wait :
+    assert property (wr_want[p] |-> ##[0:4] wr_gnt[p]);
   end
 
   if (NumPorts > 1) begin : g_two
     a_gnt_onehot :
     assert property (!(alloc_gnt[0] && alloc_gnt[1]));
+    a_wr_onehot :
+    assert property (!(wr_gnt[0] && wr_gnt[1]));
   end
+
+  a_rd_odd :
+  assert property (cell_rd_en |-> odd_cycle);
 
   // free list and accounting bounds
   a_free_room :

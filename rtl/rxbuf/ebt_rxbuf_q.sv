@@ -8,8 +8,10 @@
 //           replicated frame (the frame's shared slot counting them). Lists are singly
 //           linked through a link RAM indexed by reference, head and tail per queue in RAM.
 //           One list operation enters a three-stage pipeline per cycle (enqueue, dequeue
-//           for rxdma, flush dequeue); an operation on a queue still in the pipeline waits,
-//           so no forwarding is needed. A disabled, stopped or scrubbed queue is flushed:
+//           for rxdma, flush dequeue); an enqueue may follow enqueues of its queue in every
+//           cycle (their new head and tail are forwarded to it in s1), any other operation
+//           on a queue still in the pipeline waits. A disabled, stopped or scrubbed queue is
+//           flushed:
 //           its references are dropped (space released, counted, cells walked back when no
 //           other reference holds them) and a flushed event follows its last head event.
 // Latency:  frame taken from its port to issue 2 cycles, issue to head event 3; dequeue
@@ -199,13 +201,19 @@ module ebt_rxbuf_q
   function automatic logic busy_q(op_t a, op_t b, logic [QIdxW-1:0] q);
     return ((a.op != OP_NONE) && (a.q == q)) || ((b.op != OP_NONE) && (b.q == q));
   endfunction
+  // An enqueue waits only for dequeues of its queue in s1 and s2: enqueues ahead of it
+  // hand it their head and tail by forwarding.
+  function automatic logic busy_deq_q(op_t a, op_t b, logic [QIdxW-1:0] q);
+    return ((a.op != OP_NONE) && (a.op != OP_ENQ) && (a.q == q)) ||
+           ((b.op != OP_NONE) && (b.op != OP_ENQ) && (b.q == q));
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ------------------------------------------------------------------ enqueue engine
   // Stages A (port arbitration into a frame FIFO) and B (destination, registered) are in
   // ebt_rxbuf_esel; stage C, here, issues one destination per cycle from that register:
   // the queue's enable is read from the registered queue number, the interlock compares it
-  // with the operations in s1 and s2.
+  // with the dequeues in s1 and s2 (enqueues ahead of it are forwarded).
   localparam int unsigned RefsW = 7;
 
   logic                           e_valid;
@@ -322,10 +330,14 @@ module ebt_rxbuf_q
 
   assign fl_busy = busy_q(op_s1, op_s2, fl_q);
   assign deq_can = deq_valid && qev_room && !busy_q(op_s1, op_s2, deq.qid[QIdxW-1:0]);
-  assign e_walk = e_discard && !e_rep;
+  assign e_walk  = e_discard && !e_rep;
+  // A dequeue of rxdma waiting for its queue holds that queue's enqueues back, so that
+  // enqueues in every cycle cannot keep it out.
+  logic deq_wait_e;
+  assign deq_wait_e = deq_valid && (deq.qid[QIdxW-1:0] == e_q);
   assign e_go = !deq_can && e_valid &&
                 (e_discard ? (!e_walk || (walk_in_ready && !s2_walk)) :
-                             (qev_room && !busy_q(
+                             (qev_room && !deq_wait_e && !busy_deq_q(
     op_s1, op_s2, e_q
   )));
   assign enq_can = e_go && !e_discard;
@@ -405,13 +417,56 @@ module ebt_rxbuf_q
 
   assign s1_deq = ((op_s1.op == OP_DEQ) || (op_s1.op == OP_FDEQ)) && ne_s1;
 
+  // Forwarding to an enqueue in s1: an enqueue of the same queue in s2 is about to write
+  // head and tail (its new values are ht_wdata), or one wrote them in the previous cycle,
+  // after this enqueue read the RAM in s0 (registered as ht_last). Either left the queue
+  // non-empty. Dequeues are never forwarded: the interlock keeps them apart from every
+  // operation of their queue, so they read head and tail from the RAM.
+  logic             fwd_s2;
+  logic             fwd_last;
+  logic             ht_last_valid;  // the previous cycle wrote head and tail for an enqueue
+  logic [QIdxW-1:0] ht_last_q;
+  ht_t              ht_last;
+  ht_t              ht_s1;  // head and tail for the operation in s1
+  logic             ne_s1_f;  // its queue's non-empty bit
+
+  assign fwd_s2   = (op_s1.op == OP_ENQ) && (op_s2.op == OP_ENQ) && (op_s2.q == op_s1.q);
+  assign fwd_last = (op_s1.op == OP_ENQ) && ht_last_valid && (ht_last_q == op_s1.q);
+
+  always_comb begin
+    ht_s1   = ht_rdata;
+    ne_s1_f = ne_s1;
+    if (fwd_s2) begin
+      ht_s1   = ht_wdata;
+      ne_s1_f = 1'b1;
+    end else if (fwd_last) begin
+      ht_s1   = ht_last;
+      ne_s1_f = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ht_last_valid <= 1'b0;
+    end else begin
+      ht_last_valid <= (op_s2.op == OP_ENQ);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_s2.op == OP_ENQ) begin
+      ht_last_q <= op_s2.q;
+      ht_last   <= ht_wdata;
+    end
+  end
+
   ebt_ram_1r1w #(
     .Width($bits(link_t)),
     .Depth(NumCells + NumRep)
   ) u_link (
     .clk    (clk),
-    .wr_en  ((op_s1.op == OP_ENQ) && ne_s1),
-    .wr_addr(ht_rdata.tail),
+    .wr_en  ((op_s1.op == OP_ENQ) && ne_s1_f),
+    .wr_addr(ht_s1.tail),
     .wr_data({op_s1.node, op_s1.cell_idx, op_s1.len}),
     .rd_en  (s1_deq),
     .rd_addr(ht_rdata.head),
@@ -468,8 +523,8 @@ module ebt_rxbuf_q
 
   always_ff @(posedge clk) begin
     ne_s1 <= nonempty[op_s0.q];
-    ne_s2 <= ne_s1;
-    ht_s2 <= ht_rdata;
+    ne_s2 <= ne_s1_f;
+    ht_s2 <= ht_s1;
   end
 
   // ------------------------------------------------------------------ stage 2

@@ -1,7 +1,8 @@
 // ebt_rxbuf_q_chk: concurrent assertions of the receive buffer's list engine, bound to
 //                  ebt_rxbuf_q.
 // Function: one list operation per cycle; the same-queue interlock (an issued operation's
-//           queue is in neither later stage, so the head/tail read needs no forwarding);
+//           queue is in neither later stage, except an enqueue behind enqueues of its
+//           queue, which takes their head and tail by forwarding);
 //           no destination lost or duplicated between the ports and the list issue (a
 //           ledger of destinations taken minus destinations issued, zero whenever the
 //           selection stages are empty); no reference lost or duplicated in the lists (a
@@ -31,8 +32,10 @@ module ebt_rxbuf_q_chk #(
   input logic               fdeq_can,
   input logic               s0_valid,
   input logic [  QIdxW-1:0] s0_q,
+  input logic               s0_enq,                   // the issued operation is an enqueue
   input logic               s1_valid,
   input logic [  QIdxW-1:0] s1_q,
+  input logic               s1_enq,
   input logic               s2_valid,
   input logic [  QIdxW-1:0] s2_q,
   input logic               s2_enq,                   // a reference appended in s2
@@ -51,9 +54,10 @@ module ebt_rxbuf_q_chk #(
   assert property (s0_valid == (deq_can || enq_can || fdeq_can));
 
   // same-queue interlock: the issued operation reads head and tail that no operation in
-  // flight is still to write
+  // flight is still to write, or it is an enqueue behind enqueues only (forwarded)
   a_interlock :
-  assert property (s0_valid |-> !(s1_valid && (s1_q == s0_q)) && !(s2_valid && (s2_q == s0_q)));
+  assert property (s0_valid |-> !(s1_valid && (s1_q == s0_q) && !(s0_enq && s1_enq)) &&
+                               !(s2_valid && (s2_q == s0_q) && !(s0_enq && s2_enq)));
 
   // destination ledger
   logic [LedgerW-1:0] dst_in;

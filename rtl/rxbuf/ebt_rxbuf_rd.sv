@@ -2,10 +2,12 @@
 // Function: the read engine reads the cells of each dequeued frame in order, one row per
 //           read slot while rxdma has row credits, following the next-cell RAM read in the
 //           same slot, and hands each row with its cell number, valid beats and last flag to
-//           rxdma. The walker returns the cells of dropped stored frames to the free list,
-//           reading the next-cell RAM in the cycles that are not read slots; it pushes onto
-//           the free list only in cycles without a release from rxdma.
-// Latency:  row out one cycle after its read slot; a frame's rows are one read slot apart.
+//           rxdma; rd_want tells the cell RAM schedule that it has a row to read. The walker
+//           returns the cells of dropped stored frames to the free list, reading the
+//           next-cell RAM in the cycles that are not read slots; it pushes onto the free
+//           list only in cycles without a release from rxdma.
+// Latency:  row out one cycle after its read slot; read slots are odd cycles (at most one
+//           every two cycles), so a frame's next cell is known by its next read slot.
 // Handshakes: frames in have no ready (at most FrmCredits frames held); rows out have no
 //           ready (credits); walk requests are valid/ready.
 module ebt_rxbuf_rd
@@ -25,6 +27,7 @@ module ebt_rxbuf_rd
   input  logic                           clk,
   input  logic                           rst_n,
   input  logic                           rd_slot,       // this cycle is a read slot
+  output logic                           rd_want,       // a row would be read in one
   // frames to read (queue lists)
   input  logic                           frm_valid,
   input  logic           [    CellW-1:0] frm_cell,
@@ -110,7 +113,8 @@ module ebt_rxbuf_rd
   assign issue_cell   = r_active ? r_cell : q_cell;
   assign issue_last   = r_active ? (r_left == NcW'(1)) : (q_ncells == NcW'(1));
   assign issue_beats  = issue_last ? (r_active ? r_last_beats : q_last_beats) : 3'd4;
-  assign r_issue      = rd_slot && (credits != '0) && (r_active || q_valid);
+  assign rd_want      = (credits != '0) && (r_active || q_valid);
+  assign r_issue      = rd_slot && rd_want;
   assign q_pop        = r_issue && !r_active;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -6,14 +6,15 @@
 //           cell each) taken from the free-cell list, linking each cell to the next;
 //           discards a refused frame's beats. At frame end it returns the
 //           unused part of the frame's reservation and hands the frame, joined with its
-//           end-of-frame status, to the enqueue engine.
-// Latency:  classification to decision 3..5 cycles (one in the input slice); a row is
-//           written in the port's next write slot (at most one round, 2 * NumPorts cycles,
-//           after its last beat); the status is registered (one cycle) before the frame is
-//           handed on.
+//           end-of-frame status, to the enqueue engine. The next frame's decision is taken
+//           with the current frame's last beat, so a frame costs one cycle per beat.
+// Latency:  classification to decision 3..5 cycles (one in the input slice); a completed
+//           row waits in the row register until its write grant (wr_gnt); the writer asks
+//           for an odd cycle (wr_hold) when the next row completes while one still waits;
+//           the status is registered (one cycle) before the frame is handed on.
 // Handshakes: rxparse data, status and rxclass records are valid/ready (the record's and
 //           the status's ready are flops of their register slices); the admission response,
-//           the cell grant and the write slot have no ready; fin is valid/ready.
+//           the cell grant and the write grant have no ready; fin is valid/ready.
 module ebt_rxbuf_wr
   import ebt_pkg::*;
   import ebt_rxbuf_pkg::*;
@@ -63,8 +64,10 @@ module ebt_rxbuf_wr
   output logic                           alloc_req,
   input  logic                           alloc_gnt,
   input  logic           [    CellW-1:0] alloc_cell,
-  // row write in the port's slot (cell RAM and next-cell RAM)
-  input  logic                           wr_slot,
+  // row write when granted (cell RAM and next-cell RAM)
+  output logic                           wr_want,                     // a row waits
+  output logic                           wr_hold,                     // and holds the writer
+  input  logic                           wr_gnt,
   output logic                           wr_en,
   output logic           [    CellW-1:0] wr_cell,
   output logic           [     RowW-1:0] wr_data,
@@ -240,8 +243,10 @@ module ebt_rxbuf_wr
   assign cls_map = cr.func_map[NumFunc-1:0];
 
   // A record is taken only when its decision is sure to find room in the decision FIFO;
-  // a new record may be taken in the cycle the previous decision arrives.
-  assign cls_take = cr_valid && (adm_busy ? (dec_push && (dec_count == 2'd0)) :
+  // a new record may be taken in the cycle the previous decision arrives, when the FIFO is
+  // empty or the writer takes its head in that cycle (the FIFO then holds one entry after
+  // the push, and the next decision arrives two cycles later at the earliest).
+  assign cls_take = cr_valid && (adm_busy ? (dec_push && ((dec_count == 2'd0) || dec_pop)) :
                                              (dec_count != 2'd2));
   assign adm_req_valid = adm_busy;
 
@@ -359,7 +364,7 @@ module ebt_rxbuf_wr
   assign beat_store = (state == WR_STORE) && (beat_cnt < BeatCntW'(MaxBeats));
   assign row_start = beat_store && (row_idx == 2'd0);
   assign row_close = beat_store && ((row_idx == 2'd3) || stg_last);
-  assign wt_free = !wt_valid || wr_slot;
+  assign wt_free = !wt_valid || wr_gnt;
   // A granted cell is always used: the request carries every other pop condition.
   assign alloc_req  = (state == WR_STORE) && stg_valid && row_start && (!row_close || wt_free) &&
                       (!stg_last || fin_in_ready);
@@ -375,7 +380,9 @@ module ebt_rxbuf_wr
 
   assign stg_pop      = stg_valid && can_pop;
   assign frame_end    = stg_pop && stg_last;
-  assign dec_pop      = (state == WR_IDLE) && dec_valid;
+  // The next decision is taken in the cycle of the frame's last beat, so that the next
+  // frame's first beat can be popped in the following cycle.
+  assign dec_pop      = dec_valid && ((state == WR_IDLE) || frame_end);
   assign ncells_final = ncells + NcW'(row_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -444,17 +451,22 @@ module ebt_rxbuf_wr
       wt_valid <= 1'b0;
     end else if (stg_pop && row_close) begin
       wt_valid <= 1'b1;
-    end else if (wr_slot) begin
+    end else if (wr_gnt) begin
       wt_valid <= 1'b0;
     end
   end
+
+  // The writer is held when a row is ready to close while the previous one still waits:
+  // only then does it need a write grant in an odd (read) cycle.
+  assign wr_want = wt_valid;
+  assign wr_hold = wt_valid && (state == WR_STORE) && stg_valid && row_close;
 
   // A truncated frame ends after its last stored row closed: mark that row, or count the
   // frame as written when the row has already left.
   logic trunc_end;
   logic trunc_row_waiting;
   assign trunc_end         = frame_end && (state == WR_STORE) && !beat_store;
-  assign trunc_row_waiting = trunc_end && wt_valid && !wr_slot;
+  assign trunc_row_waiting = trunc_end && wt_valid && !wr_gnt;
 
   always_ff @(posedge clk) begin
     if (trunc_row_waiting) begin
@@ -470,7 +482,7 @@ module ebt_rxbuf_wr
     end
   end
 
-  assign wr_en      = wr_slot && wt_valid;
+  assign wr_en      = wr_gnt && wt_valid;
   assign wr_cell    = wt_cell;
   assign wr_data    = wt_data;
   assign link_en    = wr_en && wt_has_prev;
