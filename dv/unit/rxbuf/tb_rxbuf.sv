@@ -1599,6 +1599,10 @@ module tb_rxbuf #(
     for (int i = 0; i < 5; i++) begin
       send(mk(i % NP, qd, $urandom_range(60, 2 * CellB), FATE_POST));
       exp_drops[int'(RXB_DROP_QUEUE_OFF)]++;
+      // Compact's quota and pool hold fewer than the seven maximum-frame reservations per
+      // port that back-to-back frames may charge at once (the receive buffer page,
+      // "Admission"): one frame at a time there
+      if (CfgSel != 0) wait_idle(20000);
     end
     wait_idle(20000);
     n_qack       = 0;

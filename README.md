@@ -144,8 +144,10 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   table are double-buffered per function: writes go to a shadow copy and RSS_COMMIT switches
   every later frame to it in one cycle, so a frame is classified wholly with the old or the
   new key and table [rss_commit].
-- Receive buffer: one shared cell buffer in a single-port RAM with a fixed time-division round,
-  admission at frame start against the function's guaranteed quota and the common pool, both
+- Receive buffer: one shared cell buffer in a single-port RAM, row writes granted first
+  (even cycles, and odd cycles when a port's writer is held) and reads in the odd cycles
+  left, so that each port's front end takes 64-byte frames at line rate, admission at frame
+  start against the function's guaranteed quota and the common pool, both
   ports accounted in the same cycle, per-queue frame lists, reference-counted replicas; the
   limits may be written under traffic and each function's use is readable (RXB_USED,
   RXB_POOL_USED) [rx_isolation, perf_rx].
@@ -241,15 +243,20 @@ core cycles and writes after 200; each line names the make target and the test t
 | A queue's 64-byte packets between its own 64 KB sends at the rate of a queue without large sends | ratio 1.123 (56.81% and 63.81% of the 64-byte line); Compact 1.000 (99.95% and 99.99%) | `make test`, tx_tso_mix |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames, 0 port FIFO drops | `make test`, perf_rx |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 70 cycles (Compact 77 with the RX buffer's classification register slice, 76 before it) | `make test`, rx_latency |
-| Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port; the run fails its added check of no port FIFO drop (145 to 147 on port 0, seeds 1 to 5; known issue 8); Compact 0 drops, 0 FIFO drops | `make test`, rx_isolation (Dual: known failure) |
+| Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port, and 0 port FIFO drops on seeds 1 to 5 (145 to 147 on port 0 before the front-end changes of known issue 8); Compact 0 drops, 0 FIFO drops (7,200 flood frames, seed 1) | `dv/tests/run_test.sh rx_isolation 0 N` (N = 1 to 5) and `... rx_isolation 1 1` on this version; `make test` before |
 | Function-level reset: done within the function manager page's bound after the later of its request and its own last response (45,000 Dual, 4,000 Compact), beside another function's writes held 10,000 cycles | 58 cycles (Compact 73) | `make test`, flr_hold |
 | The same bound with the reset function's frames queued in the receive DMA writer behind another function's writes held past the drain time-out | 138 cycles after the request (Compact 153), timeout bit clear, the other function's writes still held | `make test`, flr_rxq |
 | TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.26 / 28.55 / 57.19% for 1/7, 2/7, 4/7 (port 0; Compact 14.29 / 28.64 / 57.08%); limited functions within 0.58% of TXS_RATE / TXS_PERIOD | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: line rate from about 330-byte frames in whole buffers) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 5); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
-| 64-byte frames at line rate on both ports, 64 queues, no drop in 100,000 (architecture: front ends sustain 64-byte line rate) | 79.63% of the line delivered, 20,376 lost (9,007 in the port FIFOs, the rest at admission); Compact 25.99%, 74,015 lost at admission (known issue 8) | `make test`, perf_rx64 (known failure) |
+| 64-byte frames at line rate on both ports, 64 queues, no drop in 100,000 (architecture: front ends sustain 64-byte line rate) | 77.72% of the line delivered (115.65 M of 148.81 M frames/s per port), 22,287 lost, all at admission, 0 in the port FIFOs (before: 79.63%, 9,007 in the port FIFOs); Compact 25.99%, 74,015 lost, all at admission, 0 in the port FIFO (unchanged) (known issue 8) | `dv/tests/run_test.sh perf_rx64 0 1` and `... perf_rx64 1 1` on this version (known failure) |
 | 64-byte packets at line rate on both ports from 64 queues over 16 functions | 19.50% of 100 Gb/s (port 0); Compact 19.31% of 25 Gb/s (known issue 8) | `make test`, perf_tx64 (known failure) |
 
-Every figure above was printed by its test (seed 1) in the `.ci/run` of this version.
+Every figure above was printed by its test (seed 1) in the `.ci/run` of the previous
+version, except the isolation and 64-byte receive rows, which were measured on this version
+with `dv/tests/run_test.sh` (the same testbench without the coverage flags); on this version
+perf_rx (Dual) again delivered 100.00% with 0 drops and rx_latency (Dual) gave 69 cycles
+and Compact 75 (`dv/tests/run_test.sh perf_rx 0 1`, `... rx_latency 0 1`, `... rx_latency 1
+1`); `.ci/run` was not run on it.
 
 Synthesis (slow corner, before placement, ideal clocks; the implementation page gives every
 figure with the design state it was measured on): Compact whole block (`make synth`, this
@@ -398,8 +405,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    12.4 ps short of the 100 ps margin, on the classification ready output to the parser
    (400 ps output delay); this version takes that ready from a register slice's flop and
    Dual rxbuf meets by +129.7 ps (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf
-   SYN_THREADS=2`; worst path the admission's release stage to its fit compares). One queue still takes a
-   list operation every 3 cycles (no forwarding). Dual stats meets by +450.9 ps (+18.4 ps
+   SYN_THREADS=2`; worst path the admission's release stage to its fit compares); that
+   figure is from before the cell RAM's write grants and the enqueue forwarding of known issue 8, whose new
+   paths (write grant into the RAM's address and data select, the writer's pop and the
+   next decision's take) have not been timed. A queue being read still takes a list
+   operation every 3 cycles when its enqueues and dequeues alternate (enqueues alone are
+   forwarded, one per cycle). Dual stats meets by +450.9 ps (+18.4 ps
    before its port counters took registered segment carries). Units changed since their
    figures (regs, qm, fm, cmpl, rxclass, rxdma, txdma, port, txsched on Dual; every Compact
    unit but txoff, txsched, dfetch, cmpl and stats) are to be timed again; regs, port, axi and qm on Dual were not timed again (no processor time left on
@@ -407,17 +418,31 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    statistics unit's segmented port counters) failed by 259.9 ps after buffering (+0.3 ps as
    synthesized) on the statistics unit's port drop counter, bit 0 into bits 59 to 63; not
    synthesized whole again since.
-8. 64-byte traffic: the receive front end writes one row per port every 4 cycles (about
-   125 M of the 148.8 M frames/s of 64-byte line rate) and each frame of up to a cell takes
-   a whole 256-byte cell. perf_rx64 on Dual loses 20,540 of 100,000 frames (8,954 in the
-   port FIFOs, 11,586 at admission; 79.46% of the line delivered), on Compact 74,015 of
-   100,000 (all at admission, 25.99% delivered); rx_isolation on Dual, with a second
-   line-rate flood on the other port, drops 145 to 147 frames in port 0's FIFO on seeds 1
-   to 5 (the victim function loses none, but the FIFO may take any function's frame). 64-byte
-   transmit reaches 19.62% of 100 Gb/s on Dual (perf_tx64) and 19.40% of 25 Gb/s on
-   Compact: one payload read per packet, and the requirements' 64 (8) reads outstanding at
-   the 500-cycle read latency carry about 29 M (7 M) packets/s per port; line rate would
-   need about 300 (40). Not yet redesigned (no attempt on either path yet).
+8. 64-byte traffic. Receive front end (first attempt): every stage of each port's front end
+   now takes a 64-byte frame in at most 2 core cycles, admitted or refused, against the
+   3.36 of line rate on both ports (receive buffer page, "Latency and throughput", with the
+   cost of each stage before and after). Before, the row write held a port to one row
+   every 4 cycles (125 M of 148.8 M frames/s) and one queue to one enqueue every 3 cycles
+   for both ports together; the cell RAM now grants a waiting row in any even cycle and in
+   an odd cycle when a writer is held, the writer takes the next decision at the frame's
+   last beat, and enqueues of one queue are forwarded. rx_isolation on Dual (a line-rate
+   flood on port 0, the victim's port at full line) shows no port FIFO drop on seeds 1 to 5
+   (`dv/tests/run_test.sh rx_isolation 0 N`; 145 to 147 before). perf_rx64 still fails, at
+   admission only, with no port FIFO drop: Dual 22,287 of 100,000 frames refused, 115.65 M
+   of 148.81 M frames/s per port delivered (77.72%; before 79.46%, 8,954 of its 20,540 losses
+   in the port FIFOs), `dv/tests/run_test.sh perf_rx64 0 1`; Compact 74,015 refused, 9.67 M of 37.20 M frames/s delivered (25.99%, unchanged), `... perf_rx64 1 1`. What holds it is
+   behind the front end: an admitted 64-byte frame costs one cell RAM write and one read
+   (0.595 + 0.595 of the RAM's cycles at line rate on both ports, above its one access per
+   cycle), rxdma takes a frame every two cycles (250 M/s), each frame holds a whole 256-byte
+   cell (2,048 in the buffer), and writes come first, so the buffer fills and admission
+   refuses the excess (on Compact the 4 writes outstanding, known issue 5). Smaller cells
+   for short frames are specified (receive buffer page, section "Short frames in less than
+   a cell") and not built. Replicated 64-byte frames with two or more subscribers exceed the
+   admission's rate (two cycles per destination). The new grant, pop and forwarding paths
+   are not timed (known issue 7). 64-byte transmit reaches 19.62% of 100 Gb/s on Dual
+   (perf_tx64) and 19.40% of 25 Gb/s on Compact: one payload read per packet, and the
+   requirements' 64 (8) reads outstanding at the 500-cycle read latency carry about 29 M
+   (7 M) packets/s per port; line rate would need about 300 (40). Not yet redesigned.
 9. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
    bytes (Compact) before TCP/UDP, otherwise the packet is MALFORMED; rxparse recognises
    TCP/UDP only when the first 8 L4 bytes are within the first 192 (Dual) or 160 (Compact)
