@@ -401,6 +401,19 @@ Front-end rate
   multicast 64-byte frames with two or more subscribers at line rate still exceed the
   admission's rate (a known limit).
 
+  Measured at the top level on Dual (``dv/tests/run_test.sh TEST 0 SEED``): rx_isolation,
+  a line-rate 64-byte flood on port 0 and the flood at the rest of the line beside
+  1518-byte frames on port 1, all to one queue without buffers, no port FIFO drop on seeds
+  1 to 5 (145 to 147 on port 0 with the earlier design); perf_rx64, 64-byte frames at line
+  rate on both ports over 64 queues, no port FIFO drop (8,954 with the earlier design),
+  but 22,287 of 100,000 frames refused at admission and 77.72% of the line delivered: an
+  admitted 64-byte frame costs one row write and one row read, 1.19 accesses per cycle at
+  line rate on both ports, and rxdma takes a frame every two cycles, so the buffer fills
+  and admission refuses the rest (a known limit; see also "Short frames in less than a
+  cell"). perf_rx (128-byte frames) still delivers 100% with no drop, and rx_latency's idle
+  64-byte latency is 69 cycles (Compact 75). The unit test's figures are unchanged: last
+  beat to head event 18 cycles, 3,000 128-byte frames at 167.4 Mpps on Dual.
+
 Short frames in less than a cell (specified, not built)
 -------------------------------------------------------
 
@@ -492,7 +505,9 @@ ports over 64 queues, 200-cycle write responses: 3,000 frames at 167 Mpps for 16
 drop); quota edge with both ports admitting one function in the same cycle (exactly one of two
 fits; both fit; pool edge); isolation (a queue without buffers fills its quota and is dropped
 while another function flows, then drains); drain of a queue holding frames (flushed, counted,
-acknowledged); errored-frame discard; filter miss; function-level reset (frames of a function
+acknowledged; on Compact its frames are sent one at a time, since its quota and pool hold
+fewer than the seven reservations that back-to-back frames of one port may charge at once);
+errored-frame discard; filter miss; function-level reset (frames of a function
 in reset refused, a scrubbed queue's stored frames dropped, ``rxbuf_fm_idle`` of the function
 low while it holds frames and high once the scrub has freed them, the free-cell count back
 to its value before, the function receiving again afterwards; idle of every function at the
