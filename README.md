@@ -326,7 +326,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    flr_random +late on Compact seed 2 fails its counter check the same way (function 2, 1
    TX error where the model predicts 0, after a reset ended by its time-out and a second,
    clean one; a known failure, not analysed on that seed; it passed on the previous
-   version). Not fixed (credits that name their function, or returned in job order, are
+   version), and so does flr_random +late on Dual seed 2 (1 TX error of function 2 after
+   clean resets) since the receive front-end changes of known issue 8 moved the run's
+   timing (`dv/tests/run_test.sh flr_random 0 2 +late`; the previous version passes the
+   same command; a known failure). Not fixed (credits that name their function, or returned in job order, are
    needed). Coupling
    left outside the bound (function manager page): a buffer of the reset function whose reads
    wait for reorder-ring space behind another function's held reads holds its drain (not
@@ -439,7 +442,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    for short frames are specified (receive buffer page, section "Short frames in less than
    a cell") and not built. Replicated 64-byte frames with two or more subscribers exceed the
    admission's rate (two cycles per destination). The new grant, pop and forwarding paths
-   are not timed (known issue 7). 64-byte transmit reaches 19.62% of 100 Gb/s on Dual
+   are not timed (known issue 7); the moved timing makes flr_random +late on Dual seed 2
+   meet the transmit drain fault of known issue 3 (a known failure). 64-byte transmit reaches 19.62% of 100 Gb/s on Dual
    (perf_tx64) and 19.40% of 25 Gb/s on Compact: one payload read per packet, and the
    requirements' 64 (8) reads outstanding at the 500-cycle read latency carry about 29 M
    (7 M) packets/s per port; line rate would need about 300 (40). Not yet redesigned.
