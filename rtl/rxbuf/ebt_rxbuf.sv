@@ -111,9 +111,9 @@ module ebt_rxbuf
   // Even cycles are write cycles: the owner port (slot 2p: port p) writes its waiting row,
   // else the other port. Odd cycles are read cycles: the read engine reads a row, unless a
   // port's writer is held by its waiting row (wr_hold), or the read engine wants no row;
-  // then that port writes, the port of the previous write cycle first. Writes are bounded
-  // by the line (a port's writer closes at most one row every two cycles), so the reads get
-  // every cycle the ports do not need.
+  // then that port writes, the port of the previous write cycle first. A port's rows are
+  // bounded by its decisions (one every two cycles) and its beats (a row per four), and
+  // over any longer time by its line, so the reads get every cycle the ports do not need.
   logic [SlotW-1:0] slot;
   logic             odd_cycle;
   logic             wr_want   [NumPorts];

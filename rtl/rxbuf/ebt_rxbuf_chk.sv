@@ -96,7 +96,7 @@ module ebt_rxbuf_chk
     assert property (cls_wait_q |-> cls_v && (cls_p == cls_prev));
     a_st_stable :
     assert property (st_wait_q |-> st_v && (st_p == st_prev));
-    // a cell is granted only on request, and a row is written only in the port's slot
+    // a cell is granted only on request, and a row is written only with the port's grant
     a_gnt_req :
     assert property (alloc_gnt[p] |-> alloc_req[p]);
     a_wr_gnt :

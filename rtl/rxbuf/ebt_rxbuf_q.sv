@@ -2,18 +2,16 @@
 // Function: the enqueue engine takes stored frames from the port writers (round robin) and
 //           forms one destination per cycle in ebt_rxbuf_esel (stages A and B); its issue
 //           stage (C) drops destinations whose queue is no longer enabled or that are
-//           errored for a function discarding errored frames, writes the frame record
-//           (indexed by the first cell) and appends a reference to the queue's list: the
-//           first cell for a unicast frame, one replica node per destination of a
-//           replicated frame (the frame's shared slot counting them). Lists are singly
-//           linked through a link RAM indexed by reference, head and tail per queue in RAM.
-//           One list operation enters a three-stage pipeline per cycle (enqueue, dequeue
-//           for rxdma, flush dequeue); an enqueue may follow enqueues of its queue in every
-//           cycle (their new head and tail are forwarded to it in s1), any other operation
-//           on a queue still in the pipeline waits. A disabled, stopped or scrubbed queue is
-//           flushed:
-//           its references are dropped (space released, counted, cells walked back when no
-//           other reference holds them) and a flushed event follows its last head event.
+//           errored under rx_discard, writes the frame record (by first cell) and appends
+//           a reference to the queue's list: the first cell of a unicast frame, a replica
+//           node per destination of a replicated one (its shared slot counting them). Lists
+//           are singly linked through a link RAM, head and tail per queue in RAM. One list
+//           operation (enqueue, dequeue for rxdma, flush dequeue) enters a three-stage
+//           pipeline per cycle; an enqueue may follow enqueues of its queue in every cycle
+//           (their head and tail forwarded to it in s1), any other operation waits while its
+//           queue is in the pipeline. A disabled, stopped or scrubbed queue is flushed (its
+//           references dropped, space released, cells walked back when no other reference
+//           holds them); a flushed event follows its last head event.
 // Latency:  frame taken from its port to issue 2 cycles, issue to head event 3; dequeue
 //           request to frame out 3 cycles.
 // Handshakes: fin and dequeue requests valid/ready; queue events valid/ready from a FIFO;
