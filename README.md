@@ -421,31 +421,33 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    statistics unit's segmented port counters) failed by 259.9 ps after buffering (+0.3 ps as
    synthesized) on the statistics unit's port drop counter, bit 0 into bits 59 to 63; not
    synthesized whole again since.
-8. 64-byte traffic. Receive front end (first attempt): every stage of each port's front end
-   now takes a 64-byte frame in at most 2 core cycles, admitted or refused, against the
-   3.36 of line rate on both ports (receive buffer page, "Latency and throughput", with the
-   cost of each stage before and after). Before, the row write held a port to one row
-   every 4 cycles (125 M of 148.8 M frames/s) and one queue to one enqueue every 3 cycles
-   for both ports together; the cell RAM now grants a waiting row in any even cycle and in
-   an odd cycle when a writer is held, the writer takes the next decision at the frame's
-   last beat, and enqueues of one queue are forwarded. rx_isolation on Dual (a line-rate
-   flood on port 0, the victim's port at full line) shows no port FIFO drop on seeds 1 to 5
-   (`dv/tests/run_test.sh rx_isolation 0 N`; 145 to 147 before). perf_rx64 still fails, at
-   admission only, with no port FIFO drop: Dual 22,287 of 100,000 frames refused, 115.65 M
-   of 148.81 M frames/s per port delivered (77.72%; before 79.46%, 8,954 of its 20,540 losses
-   in the port FIFOs), `dv/tests/run_test.sh perf_rx64 0 1`; Compact 74,015 refused, 9.67 M of 37.20 M frames/s delivered (25.99%, unchanged), `... perf_rx64 1 1`. What holds it is
-   behind the front end: an admitted 64-byte frame costs one cell RAM write and one read
-   (0.595 + 0.595 of the RAM's cycles at line rate on both ports, above its one access per
-   cycle), rxdma takes a frame every two cycles (250 M/s), each frame holds a whole 256-byte
-   cell (2,048 in the buffer), and writes come first, so the buffer fills and admission
-   refuses the excess (on Compact the 4 writes outstanding, known issue 5). Smaller cells
-   for short frames are specified (receive buffer page, section "Short frames in less than
-   a cell") and not built. Replicated 64-byte frames with two or more subscribers exceed the
-   admission's rate (two cycles per destination). The new grant, pop and forwarding paths
-   are not timed (known issue 7); the moved timing makes flr_random +late on Dual seed 2
-   meet the transmit drain fault of known issue 3 (a known failure). 64-byte transmit reaches 19.62% of 100 Gb/s on Dual
-   (perf_tx64) and 19.40% of 25 Gb/s on Compact: one payload read per packet, and the
-   requirements' 64 (8) reads outstanding at the 500-cycle read latency carry about 29 M
+8. 64-byte traffic. Receive front end (the first of two attempts): every stage of each port's
+   front end now takes a 64-byte frame in at most 2 core cycles, admitted or refused, against
+   the 3.36 of line rate on both ports (receive buffer page, "Latency and throughput", with each
+   stage's cost before and after). Before, the row write held a port to one row every 4 cycles
+   (125 M of 148.8 M frames/s) and one queue to one enqueue every 3 cycles for both ports
+   together; now the cell RAM grants a waiting row in any even cycle and in an odd cycle when a
+   writer is held, the writer takes the next decision at the frame's last beat, and enqueues of
+   one queue are forwarded. rx_isolation on Dual (a line-rate flood on port 0, the victim's port
+   at full line) shows no port FIFO drop on seeds 1 to 5 (`dv/tests/run_test.sh rx_isolation 0
+   N`; 145 to 147 before). perf_rx64 still fails, at admission only, with no port FIFO drop:
+   Dual 22,287 of 100,000 frames refused, 115.65 M of 148.81 M frames/s per port delivered
+   (77.72%; before 79.46%, with 8,954 of its 20,540 losses in the port FIFOs),
+   `dv/tests/run_test.sh perf_rx64 0 1`; Compact 74,015 refused, 9.67 M of 37.20 M frames/s
+   delivered (25.99%, unchanged), `... perf_rx64 1 1`. What holds it is behind the front end: an
+   admitted 64-byte frame costs one cell RAM write and one read (0.595 + 0.595 of the RAM's
+   cycles at line rate on both ports, above its one access per cycle), rxdma takes a frame every
+   two cycles (250 M/s), each frame holds a whole 256-byte cell (2,048 in the buffer), and
+   writes come first, so the buffer fills and admission refuses the excess (on Compact the 4
+   writes outstanding, known issue 5). Smaller cells for short frames, with admission charging
+   64-byte cells, are specified (receive buffer page, section "Short frames in less than a
+   cell") and not built: the rxdma channel's row release names one cell per row, and rxdma is
+   not changed here. Replicated 64-byte frames with two or more subscribers exceed the
+   admission's rate (two cycles per destination). The new grant, pop and forwarding paths are
+   not timed (known issue 7); the moved timing makes flr_random +late on Dual seed 2 meet the
+   transmit drain fault of known issue 3 (a known failure). 64-byte transmit reaches 19.62% of
+   100 Gb/s on Dual (perf_tx64) and 19.40% of 25 Gb/s on Compact: one payload read per packet,
+   and the requirements' 64 (8) reads outstanding at the 500-cycle read latency carry about 29 M
    (7 M) packets/s per port; line rate would need about 300 (40). Not yet redesigned.
 9. Header windows: txoff handles IPv6 extension headers of up to 168 bytes (Dual) or 40
    bytes (Compact) before TCP/UDP, otherwise the packet is MALFORMED; rxparse recognises
