@@ -411,7 +411,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    SYN_THREADS=2`; worst path the admission's release stage to its fit compares); that
    figure is from before the cell RAM's write grants and the enqueue forwarding of known issue 8, whose new
    paths (write grant into the RAM's address and data select, the writer's pop and the
-   next decision's take) have not been timed. A queue being read still takes a list
+   next decision's take) have not been timed: `nice -n 10 make synth SYN_CFG=dual
+   SYN_UNIT=rxbuf SYN_THREADS=2` on this version failed in the flow's ABC mapping (Yosys
+   reported a syntax error in ABC's output netlist after 25 minutes on the loaded host),
+   not repeated. A queue being read still takes a list
    operation every 3 cycles when its enqueues and dequeues alternate (enqueues alone are
    forwarded, one per cycle). Dual stats meets by +450.9 ps (+18.4 ps
    before its port counters took registered segment carries). Units changed since their
