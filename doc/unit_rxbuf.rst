@@ -16,7 +16,7 @@ Files
 file                        contents
 =========================== ===============================================================
 ``ebt_rxbuf_pkg.sv``        rxbuf-rxdma channel structs, drop causes and drop event
-``ebt_rxbuf.sv``            top: slot round, free-cell list, cell RAM, next-cell RAM, wiring
+``ebt_rxbuf.sv``            top: cell RAM schedule, free-cell list, cell RAM, next-cell RAM, wiring
 ``ebt_rxbuf_wr.sv``         port writer (one per port): staging FIFO, decisions, row assembly
 ``ebt_rxbuf_adm.sv``        admission, space accounting, RXB_* registers
 ``ebt_rxbuf_esel.sv``       enqueue selection: port arbitration and destination stages
@@ -41,7 +41,8 @@ figure                          Dual-100G Server         Single-25G Compact
 =============================== ======================== ==========================
 cells (``rxbuf_bytes / cell``)  2,048 of 256 bytes       256 of 64 bytes
 cell RAM                        2,048 x 2,048 bits, 1RW  256 x 512 bits, 1RW
-slot round                      4 cycles: W0 R W1 R      2 cycles: W0 R
+cell RAM schedule               even W (ports alternate) even W, odd R
+                                odd R
 maximum frame reservation R     6 cells (1,536 bytes)    24 cells (1,536 bytes)
 staging FIFO per port           32 beats (RAM)           32 beats (RAM)
 shared-frame slots              32                       8
@@ -56,12 +57,18 @@ Microarchitecture
 Port writer
   The classification record is taken as soon as it arrives and sent to admission; up to two
   decisions wait in a small FIFO, so the decision of the next frame is made while the
-  current one is still being written. The frame's beats wait in the staging FIFO (data, last,
-  byte count of the beat) until their decision. An admitted frame's beats are assembled in
-  flops into rows of four beats; the first beat of each row takes a cell from the free list
-  (the ports alternate when both ask in one cycle), and a completed row waits in a second row
-  register for the port's write slot, where the row goes into the cell RAM and the link from
-  the frame's previous cell into the next-cell RAM. A refused frame's beats are dropped. At
+  current one is still being written. A new record is taken in the cycle a decision arrives
+  when the decision FIFO is empty or its head is taken in that cycle, so decisions follow
+  each other every two cycles (the admission's rate) even while the writer holds one. The
+  frame's beats wait in the staging FIFO (data, last, byte count of the beat) until their
+  decision. The writer takes the next frame's decision in the cycle of the current frame's
+  last beat, so the next frame's first beat is popped in the following cycle: a frame costs
+  the writer one cycle per beat, admitted or refused, with no cycle between frames. An
+  admitted frame's beats are assembled in flops into rows of four beats; the first beat of
+  each row takes a cell from the free list (the ports alternate when both ask in one cycle),
+  and a completed row waits in a second row register for its write grant (see "Cell RAM
+  schedule"), where the row goes into the cell RAM and the link from the frame's previous
+  cell into the next-cell RAM. A refused frame's beats are dropped. At
   frame end the writer returns the unused part of its physical reservation and queues the
   frame (first cell, cells, stored length, classification, bucket) until its status has
   arrived and its last row is in the RAM; the status of a refused frame is consumed in order.
@@ -75,13 +82,33 @@ Port writer
   one cycle from classification to decision; the staging FIFO's 32 beats still cover
   ``RX_HDR_BEATS + RX_CLS_LAT`` (19 and 26) plus that cycle and the decision.
 
-Slot round
-  One wide single-port RAM, a row per cell. Slot ``2p`` of the round writes port ``p``'s
-  row, the odd slots read one row for rxdma. Each port needs one row per four beats and gets
-  a slot every ``2 * NumPorts`` cycles (4 on Dual), so a port writes at one beat per cycle;
-  rxdma gets a row every two cycles, two beats per cycle, twice the W channel. The next-cell
-  RAM (1R1W) is written in the write slots and read by the read engine in the read slots and
-  by the walker in the other cycles, so it has no conflicts either.
+Cell RAM schedule
+  One wide single-port RAM, a row per cell, one access per cycle. Even cycles are write
+  cycles: the cycle's owner port (the cycles alternate between the ports on Dual: cycle
+  ``2p`` of a four-cycle count is port ``p``'s) writes its waiting row, or, when it has
+  none, the other port. Odd cycles are read cycles: the read engine reads a row for rxdma,
+  unless a port's writer is held, that is, its next row is complete while the previous one
+  still waits (``wr_hold``); that port then writes instead (the owner of the previous write
+  cycle first when both are held). An odd cycle in which the read engine has no row to read
+  (no frame or no row credit) also goes to a waiting row. The grant is a few gates from
+  flops (the row registers, the writer state, the staging FIFO's output and the read
+  engine's credit count and frame FIFO) and selects the RAM's address and data.
+  Rate: a port's rows are bounded by its decisions (one every two cycles, so at most one
+  row of a short frame every two cycles) and by its beats (a row per four beats), and over
+  any longer time by its line: 64-byte frames at line rate on both ports need 0.595 row writes per cycle (0.5 in
+  the write cycles, the rest in odd cycles in which a writer is held), and the reads keep
+  at least the other 0.405 (202 M rows/s); 128-byte frames at line rate need 0.338 writes
+  per cycle, which the write cycles carry, leaving the odd cycles to the reads apart from
+  the rare held writer. The reads wait only while the ports write more than half the
+  cycles, which the line sustains only with small frames above about 84% of line rate on
+  both ports. A row waits at most until the second write cycle after it closes (four
+  cycles; ``ebt_rxbuf_chk`` asserts it, and that no read and write share a cycle and reads
+  fall in odd cycles only). rxdma gets at most a row every two cycles, two beats per cycle,
+  twice the W channel. The next-cell RAM (1R1W) is written with each row (one write per
+  cycle) and read by the read engine in its read cycles and by the walker in the other
+  cycles, so it has no conflicts either. The read engine's next read of a frame follows
+  its previous one by two cycles at least (read cycles are odd), which is what the
+  next-cell RAM's read latency needs.
 
 Free-cell list
   Cells never used since reset are handed out by a counter, then cells come from a FIFO of
@@ -123,8 +150,10 @@ Admission
   waits in stages A and B, at most three frames of all ports), so a function that must
   not be refused needs, beyond its stored cells, up to ``7 R`` per port that delivers to it
   (42 cells per port on Dual, 168 on Compact). The window fills with small frames at line
-  rate, and fastest when both ports deliver to one queue, whose list takes one operation
-  every three cycles (see "Queue lists"). Seen in a display-probed copy running flr_stall
+  rate, and fastest when both ports deliver to one queue that rxdma is also reading (an
+  enqueue waits for the queue's dequeues in the list pipeline, see "Queue lists"); the
+  figure that follows was seen when a single queue took one operation every three cycles
+  (before enqueues were forwarded). Seen in a display-probed copy running flr_stall
   (Dual, seed 1, 60- to 128-byte frames at line rate on both ports into one queue): 13
   frames of the function in the window at once, 194 cells charged against about 116 stored.
   A replicated frame is decided one subscribed function at a time (lowest first), each
@@ -158,9 +187,14 @@ Queue lists
   linked lists through a link RAM indexed by first cell (next frame and its length), with
   head and tail per queue in RAM and a non-empty bit per queue in flops. One list operation
   (enqueue, dequeue for rxdma, flush dequeue) enters a three-stage pipeline per cycle
-  (read head/tail; read link and record or write the link; write head/tail); an operation on
-  a queue still in the pipeline waits, so no forwarding is needed and a single queue takes
-  one operation every three cycles. A frame whose queue was disabled after admission, or an
+  (read head/tail; read link and record or write the link; write head/tail). An enqueue may
+  follow enqueues of its own queue in every cycle: their new head and tail are forwarded to
+  it in the second stage (see "Interlock and forwarding rule"), so one queue takes an
+  enqueue per cycle, which a flood of 64-byte frames from both ports into one queue needs
+  (0.6 per cycle at line rate). A dequeue or flush dequeue waits while any operation of
+  its queue is in the pipeline, and an enqueue waits while a dequeue of its queue is in it,
+  so a queue being read takes one operation every three cycles when enqueues and dequeues
+  alternate. A frame whose queue was disabled after admission, or an
   errored frame (IPv4 or L4 checksum bad, FCS error, runt, bad length, oversize) of a
   function with ``rx_discard``, is dropped by the enqueue engine (counted, cells walked back,
   reservation released).
@@ -204,14 +238,21 @@ Enqueue engine pipeline
   (four frames) absorbs the stalls of stage C.
 
   Interlock and forwarding rule: the issue stage compares the destination's queue with the
-  queues of the operations in list stages s1 and s2 (registered values) and waits while
-  either matches, as does a dequeue or a flush dequeue. An issued operation therefore
-  always reads a head and tail that no operation in flight is still to write, and the list
-  pipeline needs no forwarding of a new tail; the issue stage's registered queue number
-  keeps the compare off the selection path. ``ebt_rxbuf_q_chk`` asserts that at most one
-  list operation is issued per cycle and that it is one of the three kinds; that an issued
-  operation's queue is in neither s1 nor s2 (so the RAM's head and tail are current,
-  which is what forwarding would have had to guarantee); that no destination is lost or
+  queues of the dequeues and flush dequeues in list stages s1 and s2 (registered values)
+  and waits while either matches; a dequeue or a flush dequeue waits while any operation of
+  its queue is in s1 or s2. An enqueue also waits while rxdma's dequeue request names its
+  queue, so a stream of enqueues cannot keep a dequeue out. An enqueue behind enqueues of
+  its queue reads a head and tail that they have not yet written: in s1 it takes, instead
+  of the RAM's, the head and tail that the enqueue in s2 is writing (its new tail, the head
+  kept or set), or, failing that, those written in the previous cycle (a register of the
+  last enqueue's write and queue), and the queue counts as non-empty; the link from the old
+  tail is written with these. Dequeues are never forwarded, so their RAM read addresses are
+  as before; the forwarded values come from flops. The issue stage's registered queue
+  number keeps the compares off the selection path. ``ebt_rxbuf_q_chk`` asserts that at
+  most one list operation is issued per cycle and that it is one of the three kinds; that
+  an issued operation's queue is in neither s1 nor s2 unless the operation and those of
+  its queue there are all enqueues (so every other operation reads a current head and
+  tail); that no destination is lost or
   duplicated between the ports and the issue (a ledger of the destinations taken from the
   ports, one per unicast frame and one per admitted replica, minus those issued: never
   negative, at most the stages' capacity, zero whenever stages A and B are empty); and that
@@ -309,12 +350,95 @@ Latency and throughput
   head event 6 (16 and 4 before the enqueue engine's split).
 - Admission: one decision per port every two cycles (250 M/s per port, above the 148.8 Mpps
   of 64-byte frames), so a flooding function is dropped at frame start at line rate.
-- Storage: one row per port per round. Frames of up to four beats take one row, so 128-byte
-  frames at 100 Gb/s (84.5 Mpps per port) need 84.5 M of the 125 M row writes per port per
-  second. 64-byte frames at line rate that are admitted would need 148.8 M: admitted
-  64-byte traffic above 125 Mpps per port back-pressures rxparse (the port FIFO absorbs
-  bursts). This is a known limit.
-- Reads: one row every two cycles, one frame per two cycles for frames of one cell.
+- Storage: see "Cell RAM schedule". Frames of up to four beats take one row; 64-byte frames
+  at line rate on both ports, all admitted, need 297.6 M row writes per second of the 500 M
+  cycles, and every port can write up to a row every two cycles (one every cycle while the
+  other port writes none).
+- Reads: at most one row every two cycles (one frame per two cycles for frames of one
+  cell), in the odd cycles the writes leave.
+
+Front-end rate
+  The receive front end of each port (port FIFO, rxparse, rxclass, admission, the port
+  writer and the row writes) must take 64-byte frames at line rate on both ports at once:
+  148.8 M frames/s per port, one frame per 3.36 core cycles per port (84 wire bytes at 100
+  Gb/s, 500 MHz), whether they are admitted or refused, so that the port FIFO drops only
+  while the core clock is stopped or the block is in reset (:doc:`unit_port`). 128-byte
+  frames need one per 5.92 cycles. Per-frame cost of each stage on Dual for a frame of
+  ``b`` beats (64 bytes per beat; one beat for a 64-byte frame), in core cycles, before and
+  after the changes of this section (the earlier figures are how the 4-cycle limit arose):
+
+  ==================================== ============================= =========================
+  stage                                earlier design                this design
+  ==================================== ============================= =========================
+  port FIFO read side                  ``b``, none between frames    as before
+  rxparse                              ``b`` (one window per cycle)  as before
+  rxclass                              1 per header per port         as before
+  admission (request and decide/apply) 2 per destination; 4 when the 2 per destination
+                                       decision FIFO still held a
+                                       decision as the next came
+  port writer (staging FIFO pops)      ``b + 1`` (a cycle between    ``b``
+                                       frames to take the decision)
+  row write                            4 per row: one write slot per up to 1 per cycle for the
+                                       port per four-cycle round     block; at most one per
+                                       (125 M rows/s per port)       two cycles per port over
+                                                                     a frame's decisions
+  enqueue engine (admitted only)       1 per destination, both ports 1 per destination, also
+                                       together; 3 on one queue      on one queue (3 when
+                                                                     enqueues and dequeues
+                                                                     of it alternate)
+  refused frame, beyond its decision   ``b + 1`` writer cycles, no   ``b`` writer cycles, no
+                                       row, no enqueue               row, no enqueue
+  ==================================== ============================= =========================
+
+  The row write set the earlier rate: a one-row frame every 4 cycles per port, 125 M of the
+  148.8 M frames/s, so admitted 64-byte traffic backed up into the port FIFO, which then
+  dropped frames whole. Admitted frames of both ports into one queue were held to one per
+  three cycles by the list interlock (166.7 M/s for both ports together, against 223 M/s
+  in the isolation test's flood before the function's quota fills). With the schedule
+  above and enqueue forwarding every stage takes a 64-byte frame in at most 2 cycles per
+  port (the admission's decision), under the 3.36 the line needs. A
+  replicated frame takes two admission cycles per subscribed function, so broadcast or
+  multicast 64-byte frames with two or more subscribers at line rate still exceed the
+  admission's rate (a known limit).
+
+  Measured at the top level on Dual (``dv/tests/run_test.sh TEST 0 SEED``): rx_isolation,
+  a line-rate 64-byte flood on port 0 and the flood at the rest of the line beside
+  1518-byte frames on port 1, all to one queue without buffers, no port FIFO drop on seeds
+  1 to 5 (145 to 147 on port 0 with the earlier design); perf_rx64, 64-byte frames at line
+  rate on both ports over 64 queues, no port FIFO drop (8,954 with the earlier design),
+  but 22,287 of 100,000 frames refused at admission and 77.72% of the line delivered: an
+  admitted 64-byte frame costs one row write and one row read, 1.19 accesses per cycle at
+  line rate on both ports, and rxdma takes a frame every two cycles, so the buffer fills
+  and admission refuses the rest (a known limit; see also "Short frames in less than a
+  cell"). perf_rx (128-byte frames) still delivers 100% with no drop, and rx_latency's idle
+  64-byte latency is 69 cycles (Compact 75). The unit test's figures are unchanged: last
+  beat to head event 18 cycles, 3,000 128-byte frames at 167.4 Mpps on Dual.
+
+Short frames in less than a cell (specified, not built)
+-------------------------------------------------------
+
+On Dual a frame of one beat holds a whole 256-byte cell, so 64-byte frames fill the
+buffer at a quarter of its bytes (2,048 frames) and are charged 4 beats each. Planned:
+cells of one beat (64 bytes; 8,192 cells on Dual) in four single-port banks of one beat
+per row (2,048 x 512 bits each, the same 4 Mbit), a cell numbered by bank and row. A
+row of the rxdma channel stays up to four beats: the cells of four consecutive beats of a
+frame lie in four different banks (beat ``k`` in bank ``b0 + k``, two-bit add, ``b0``
+chosen per frame from the banks' free counts), so a four-beat row is written (and read) in
+one cycle as now, at a row address of its own in each bank. Free cells come from one free
+list per bank. A short frame's write uses only its banks, so in one cycle the other
+port's short frame in other banks, or a read of other banks, proceeds beside it; the
+schedule of "Cell RAM schedule" becomes per bank (a row's banks are granted together).
+The next-cell link is kept per row (the next row's first cell; its other cells follow by
+bank), in a 1R1W RAM of 8,192 entries of 13 bits. Admission charges 64-byte cells: the
+reservation R is 24 cells on Dual and the trim at enqueue gives back all but the frame's
+own cells, so a 64-byte frame is charged one 64-byte cell and the buffer holds 8,192 of
+them; the quota and pool limits and RXB_USED count 64-byte cells (a register map change).
+Compact is unchanged: its cells are already 64 bytes, which a 64-byte frame fills. Cost
+on Dual: the free lists grow from 2,048 to 8,192 entries of 13 bits (four RAM FIFOs), the
+frame record and link RAMs indexed by first cell from 2,048 to 8,192 entries, and the cell
+RAM becomes four macros of 2,048 x 512 instead of one of 2,048 x 2,048. Not built: the
+rxdma row channel is unchanged by it, but its release of a row then names up to four
+cells, and the growth of the RAMs indexed by cell is to be weighed first.
 
 Error handling
 --------------
@@ -381,7 +505,9 @@ ports over 64 queues, 200-cycle write responses: 3,000 frames at 167 Mpps for 16
 drop); quota edge with both ports admitting one function in the same cycle (exactly one of two
 fits; both fit; pool edge); isolation (a queue without buffers fills its quota and is dropped
 while another function flows, then drains); drain of a queue holding frames (flushed, counted,
-acknowledged); errored-frame discard; filter miss; function-level reset (frames of a function
+acknowledged; on Compact its frames are sent one at a time, since its quota and pool hold
+fewer than the seven reservations that back-to-back frames of one port may charge at once);
+errored-frame discard; filter miss; function-level reset (frames of a function
 in reset refused, a scrubbed queue's stored frames dropped, ``rxbuf_fm_idle`` of the function
 low while it holds frames and high once the scrub has freed them, the free-cell count back
 to its value before, the function receiving again afterwards; idle of every function at the
