@@ -26,7 +26,20 @@ VERIBLE_FLAGS := --indentation_spaces=2 --column_limit=100 --wrap_spaces=2 \
 SV_SOURCES    := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
-UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/result)
+# The unit tests the mutation table names come first, so that make -j can start the
+# mutants while the other unit tests and the top-level runs go on.
+MUT_UNITS := $(sort $(shell awk -F'\t' '!/^\#/ && NF == 9 && $$6 !~ /^eqy:/ && $$6 !~ / / \
+               { print $$6 }' dv/mutants/mutants.tsv))
+UNIT_RESULTS := $(foreach t,$(MUT_UNITS) $(filter-out $(MUT_UNITS),$(UNIT_TESTS)), \
+                  $(BUILD)/unit/$(t)/result)
+# Unit tests that are one build (the same top module, file list and build arguments; they
+# differ only in their plusargs, e.g. a second seed) share the Verilator build of the first
+# of them by name: "test:build" pairs.
+UNIT_BUILDS := $(shell for t in $(UNIT_TESTS); do \
+                 printf '%s %s\n' "$$t" "$$(cat dv/unit/$$t/top dv/unit/$$t/tb.f \
+                 dv/unit/$$t/args 2> /dev/null | cksum | tr ' ' _)"; done \
+                 | awk '!($$2 in b) { b[$$2] = $$1 } { printf "%s:%s ", $$1, b[$$2] }')
+unit_build = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(UNIT_BUILDS))),$(1))
 
 # Every simulation build (unit tests, top-level testbench, mutant copies) uses these flags:
 # assertions, and line, branch and covergroup coverage, so that each test run is also a
@@ -35,6 +48,10 @@ UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD)/unit/$(t)/result)
 # so unchanged sources (the Verilator runtime, a rebuild of an unchanged model) compile once.
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --coverage-line --coverage-user
+# The top-level testbenches compile their generated model code with TOP_OPT (Verilator's
+# OPT_FAST, whose default is -Os): at -O1 the Compact testbench builds in about half the CPU
+# time and its runs take about as long (verification page, "Continuous integration").
+TOP_OPT   ?= -O1
 export OBJCACHE       ?= $(shell command -v ccache > /dev/null 2>&1 && echo ccache)
 export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
@@ -89,16 +106,21 @@ test: test-top test-unit
 
 test-unit: $(UNIT_RESULTS)
 
+# The two precompiled headers of a unit-test build (about 90 MB each) are removed after the
+# link: a rebuild takes them from the compiler cache, and the build folder stays small.
 $(BUILD)/unit/%/sim: FORCE
 	@mkdir -p $(BUILD)/unit/$*
 	@nice -n 5 $(VERILATOR) $(SIM_FLAGS) -j $(JOBS) \
 	  $(WAIVERS) --top-module $$(cat dv/unit/$*/top) -f dv/unit/$*/tb.f \
 	  $$(cat dv/unit/$*/args 2>/dev/null) -Mdir $(BUILD)/unit/$*/obj -o ../sim \
 	  > $(BUILD)/unit/$*/build.log 2>&1 || { echo "build failed: $*"; rm -f $@; }
+	@rm -f $(BUILD)/unit/$*/obj/*.gch
 
-$(BUILD)/unit/%/result: $(BUILD)/unit/%/sim FORCE
+# A unit test runs on its own build or on the one it shares (UNIT_BUILDS).
+.SECONDEXPANSION:
+$(BUILD)/unit/%/result: $$(BUILD)/unit/$$(call unit_build,$$*)/sim FORCE
 	@rm -f $(BUILD)/unit/$*/coverage.dat
-	@dv/run_one.sh $* $(BUILD)/unit/$*/sim $(BUILD)/unit/$*/run.log $@ \
+	@dv/run_one.sh $* $(BUILD)/unit/$(call unit_build,$*)/sim $(BUILD)/unit/$*/run.log $@ \
 	  +verilator+coverage+file+$(BUILD)/unit/$*/coverage.dat \
 	  $$(cat dv/unit/$*/plusargs 2>/dev/null)
 
@@ -106,8 +128,8 @@ $(BUILD)/unit/%/result: $(BUILD)/unit/%/sim FORCE
 # by every top-level test (dv/run_top.sh); every flop and RAM starts from a random value.
 $(BUILD)/top/cfg%/sim: FORCE
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(SIM_FLAGS) -j $(JOBS) --x-assign unique --x-initial unique $(WAIVERS) \
-	  -GCfgSel=$* --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir $(@D)/obj \
+	@$(VERILATOR) $(SIM_FLAGS) -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(TOP_OPT)" \
+	  --x-assign unique --x-initial unique $(WAIVERS) -GCfgSel=$* --top-module tb_nic -f rtl/ebt_nic.f -f dv/tb/tb_nic.f -Mdir $(@D)/obj \
 	  -o ../sim > $(@D)/build.log 2>&1 \
 	  || { echo "build failed: top-level testbench, CfgSel=$* (see $(@D)/build.log)"; rm -f $@; }
 
@@ -206,8 +228,6 @@ coverage: test
 # unwaived survivor or more than two waivers (dv/mutants/run_mutants.sh). PYTHON needs
 # scapy for the top-level TX recheck.
 MUT_JOBS ?= 2
-MUT_UNITS := $(sort $(shell awk -F'\t' '!/^\#/ && NF == 9 && $$6 !~ /^eqy:/ && $$6 !~ / / \
-               { print $$6 }' dv/mutants/mutants.tsv))
 
 mutants: $(foreach t,$(MUT_UNITS),$(BUILD)/unit/$(t)/result)
 	@MUT_JOBS=$(MUT_JOBS) MUT_BASE=$(BUILD) PYTHON=$(PYTHON) dv/mutants/run_mutants.sh $(BUILD)
