@@ -1433,91 +1433,129 @@ Continuous integration
 
 ``.ci/run`` installs what is missing (Debian: make, g++, Python, ``ccache``, ``yosys-abc``;
 scapy into ``build/venv``; SymbiYosys as under "Formal proofs"), fails on a missing tool, and
-runs ``make -j<cores> lint test elab coverage formal mutants JOBS=2 MUT_JOBS=<cores/2>``.
-Where the time goes and what the targets share:
+runs ``make -j<cores> test-top mutants test-unit lint elab formal test coverage JOBS=2
+MUT_JOBS=<cores/2>``: the targets of the test command (``make lint test elab coverage formal
+mutants``), the longest first, so that make starts them first. What the targets share:
 
 - One Verilator build per configuration of the top-level testbench
   (``build/top/cfg0/sim``, ``build/top/cfg1/sim``), reused by every top-level run, each test
-  chosen by ``+test=``; one build per unit test. Every simulation build has the same flags
-  (``SIM_FLAGS``), coverage included, so the coverage build is the test build and ``make
-  coverage`` only merges (above). The mutants' copies build with the same rules and flags.
+  chosen by ``+test=``. One build per unit test, except where unit tests are the same build
+  (the same top module, file list and build arguments, differing only in their plusargs):
+  those run on the build of the first of them by name (``UNIT_BUILDS`` in the Makefile;
+  today txdma_perf_s2 on txdma_perf's build, so 47 builds for 48 unit tests). Every
+  simulation build has the same flags (``SIM_FLAGS``), coverage included, so the coverage
+  build is the test build and ``make coverage`` only merges (above). No CI build traces
+  waveforms. The mutants' copies build with the same rules and flags.
 - Compiler cache: the Verilator builds compile through ``ccache`` (``OBJCACHE``), the cache in
   ``build/ccache`` with the tree as its base directory, so the copies under
-  ``build/mutants`` share it. What it saves: the Verilator runtime (``verilated*.cpp``, 5 of
-  the 22 compilations of a unit-test build) compiles once for all 45 unit tests, both
-  testbenches and every mutant; an unchanged model rebuilt, in the tree or in an unmutated
-  copy, hits entirely (``txsched_compact``: 22 of 22 hits, 4 s against 33 s cold). A mutant's
-  own model does not hit: Verilator flattens the design into one root class, and a one-line
-  change rewrites the root header that every model file includes (measured on a
-  ``txsched_compact`` mutant copy: 5 of 22 hits, 22 s against 33 s).
-- Mutants (below) depend only on the unit tests the table names: those run first (in CI,
-  as part of ``make test``), their results are the baselines, and the rows start while the
-  top-level runs go on. Every row runs a unit test, in the smallest configuration that has
-  the line (the Compact form where the unit test has one): the two rxdma rows, M18 and M27,
-  which ran rx_basic on Compact, now run ``rxbuf_compact``, the unit test that holds rxdma
-  (both killed there, below), so no mutant builds a top-level testbench.
+  ``build/mutants`` share it. The Verilator runtime (``verilated*.cpp``, 5 of the about 20
+  compilations of a unit-test build) compiles once for all unit tests, both testbenches and
+  every mutant; an unchanged model rebuilt, in the tree or in an unmutated copy, hits
+  entirely. A mutant's copy recompiles only the generated files its line changes: of the 28
+  unit-test rows, 22 change 1 to 5 of the 12 to 39 generated C++ files of their unit test
+  and no header; 6 (M05, M09, M10, M15, M17, M23) also change the model's root header, which
+  every model file and the precompiled header include, so their whole model recompiles
+  (Verilator run alone on each row's copy and compared file by file with the unmutated
+  output). M01's copy of ``txsched_compact`` built after the unmutated build: 21 of 22
+  compilations from the cache, 5.7 CPU seconds against 44, 19 s wall against 121 s.
+- The mutants depend only on the unit tests the table names: those come first in the unit
+  tests' order, their results are the baselines, and the rows start while the other unit
+  tests and the top-level runs go on. Every row runs a unit test, in the smallest
+  configuration that has the line (the Compact form where the unit test has one); no mutant
+  builds a top-level testbench.
 - ``make formal`` runs its proofs one after another on one core, beside the tests.
+- The two precompiled headers of a unit-test build (about 90 MB each) are removed after its
+  link (a rebuild takes them from the cache): 48 unit tests would otherwise leave about 8 GB
+  in the build folder.
 
-Why the Dual coverage build did not finish before: Verilator groups the generated C++ of a
-model into as many files as it has build jobs (``--output-groups`` defaults to the job
-count), and the former coverage script built each top-level testbench with one job, so the
-Dual model was one C++ file of about 37 MB, compiled by one ``g++ -Os`` on a loaded host.
-Built with two jobs (two fast and two slow groups, 73 MB of C++ in 386 files before
-grouping), the Dual coverage build takes 423 s on this host (load average 10 to 16), against
-505 s for the same build without coverage right after it (load average 16 to 21): coverage
-adds nothing measurable to the build. It costs run time: Dual runs with and without
-coverage, side by side on the loaded host: rx_basic seed 1 7.0 s against 5.8 s, tx_basic
-seed 2 ``+pkts=300`` 12.2 against 11.2, msi 30.8 against 26.0, perf_tx 184 against 163, so
-9 to 21% more (flr_rx 16.2 against 13.4 s). A lower optimisation level does not pay for the
-unit tests either: ``txsched_compact`` built cold (no cache) with the default ``-Os`` in
-81 s and ran in 3.5 s, with ``-O1`` 94 s and 3.3 s, with ``-O0`` 69 s and 14.3 s; the
-default stays.
+Where the time goes, measured on this version on the shared 8-core host (other builds and
+layouts running, load average 20 to 45, memory nearly full). CPU seconds are user and system
+time (``/usr/bin/time``); load changes them less than wall time, but by tens of percent
+still (two side-by-side measurements of one build differed by that much).
 
-Time. ``.ci/run`` prints the time of its make step and the core count at its end; the whole
-run was not made on this host. What was measured on it, shared with other builds and a
-layout run (load average 15 to 30 on 8 cores), in CPU seconds (user and system, ``/usr/bin/time``), which load
-changes far less than wall time: unit-test builds cold (no cache) 23 (axi_compact), 67
-(cmpl_compact) and 80 s (txdma), their runs 0.2 to 2 s; the Compact testbench build 281 s
-(352 s wall, two jobs); Compact runs rx_basic 1.5 s, flr_random 4.7 s, tx_rate 67 s; the Dual
-testbench build 423 s wall with two jobs (its CPU not taken). From these and the earlier run
-times above, the CPU work of one CI run is about 8,700 core-seconds: about 1,900 the 45
-unit-test builds and runs (the runtime from the cache after the first), 830 the two testbench
-builds, 3,000 the 118 top-level runs (coverage included), 2,000 the mutants (30 unit-test
-builds and runs and the two eqy proofs, M06's about 7 minutes on two jobs; the rows took 28
-minutes of wall time, two at a time, on the loaded host), 360
-the proofs, 540 lint and elab, 60 the merge. Estimates, not measurements: on 8 cores about
-25 minutes (the CPU work spread over 8 cores is 18 minutes; the critical path is the Dual
-build and the longest Dual runs, perf_rx, tx_rate and tx_tso_wait, with the mutants and
-the proofs running beside them), within the half-hour aim; on 2 cores about 80 minutes (the
-CPU work over 2 cores is 73 minutes), under the two-hour limit by about 40 minutes.
+- Top-level testbench builds (two cores by ``taskset``, two jobs, no cache, the coverage
+  flags): Compact with Verilator's default ``-Os`` for the model code 339 CPU s (680 s
+  wall), with ``-O1`` 184 CPU s (366 s wall), side by side. The runs on the two builds took
+  about the same (one core each, CPU s, ``-O1`` against ``-Os``): rx_basic 1.8 and 1.8,
+  flr_random 4.4 and 3.4, tx_tso_rand 11.5 and 11.8, tx_rate 73 and 69 (one pair of builds
+  on the loaded host; the Dual runs were not compared). The testbenches are therefore built
+  with ``-O1`` (``TOP_OPT``). A Dual build was not timed alone this time:
+  its Verilator step alone ran over ten minutes at low priority on the loaded host and the
+  measurement was stopped so as not to build two Dual testbenches at once beside the
+  two-core run below. Earlier on this host: the Dual coverage build 423 s wall with two jobs.
+- Unit-test builds: ``txsched_compact`` cold, one compilation at a time on one core, 37 CPU s
+  at ``-Os``: 11 the Verilator runtime (once per CI run, then from the cache), 6 the two
+  precompiled headers, 20 the model; Verilator itself about 4 s. ``-O1`` took the same
+  within the spread (47.5 against 50.0 side by side), ``-O0`` a fifth less for the model
+  but runs several times slower (``txsched_compact`` 14.3 s against 3.5 s): the unit tests
+  keep ``-Os``.
+- The scapy recheck of a top-level run's TX capture, CPU s against the simulation's (Compact):
+  tx_basic 1.3 against 1.9, tx_tso_rand 2.3 against 14.3, perf_tx 3.3 against 50.
+- Lint and elab, CPU s: ``lint-verilator`` 30 (both configurations), ``lint-slang`` 1,
+  ``lint-format`` 4, ``elab`` 76.
+- Not changed, with the reason: ``--x-initial unique`` (with ``+verilator+rand+reset+2``) is
+  what starts every run from a random state; ``--x-assign unique`` costs nothing at run time
+  (the RTL assigns no X). Coverage costs 9 to 21% of the run time (below) and stays: the test
+  runs are the coverage runs. The top-level test list, the seeds and the unit tests are
+  unchanged.
 
-Last run: ``.ci/run`` in a fresh clone with an empty HOME on an 8-core host otherwise idle
-ended with exit 0 after 1,443 s for its make step: ``make test`` 197 passed, 0 failed, with
-the 11 known failures of ``dv/known_failures.txt`` listed; ``make coverage`` lines 99.4%
-(3,349 of 3,370), branches 98.7% (2,825 of 2,862), every unit at or above 90% (lowest:
-txsched branches 95.2%, qm lines 97.9%), every cover bin of the six covergroups hit,
-``c_cq_stall`` hit 790 times; ``make formal`` 17 complete proofs; ``make mutants`` 26
-killed, 2 proved equivalent, 2 waived, no survivor, no error.
+Coverage in the test builds: Verilator groups the generated C++ of a model into as many files
+as it has build jobs (``--output-groups`` defaults to the job count); with two jobs the Dual
+coverage build (two fast and two slow groups, 73 MB of C++ in 386 files before grouping)
+took 423 s on this host (load average 10 to 16), against 505 s for the same build without
+coverage right after it (load average 16 to 21): coverage adds nothing measurable to the
+build. It costs run time: Dual runs with and without coverage, side by side on the loaded
+host: rx_basic seed 1 7.0 s against 5.8 s, tx_basic seed 2 ``+pkts=300`` 12.2 against 11.2,
+msi 30.8 against 26.0, perf_tx 184 against 163, so 9 to 21% more (flr_rx 16.2 against
+13.4 s).
 
-This version: ``.ci/run`` in a fresh clone of its last tested commit with an empty HOME on the
-8-core host ended with exit 2 after 1,693 s: ``make test`` 204 passed, 0 failed, with the
-18 known failures listed; ``make coverage`` lines 99.4%, branches 98.8%, but 62 bins of the
-tunnel covergroups never hit (the tunnel tests that sample them are known failures, left out of
-the merge), so the target failed; their exclusion was added after the run, and
+Runs of ``.ci/run``. The previous version, in a fresh clone with an empty HOME on an 8-core
+host otherwise idle, ended with exit 0 after 1,443 s for its make step: ``make test`` 197
+passed, 0 failed, with the 11 known failures of ``dv/known_failures.txt`` listed; ``make
+coverage`` lines 99.4% (3,349 of 3,370), branches 98.7% (2,825 of 2,862), every unit at or
+above 90% (lowest: txsched branches 95.2%, qm lines 97.9%), every cover bin of the six
+covergroups hit, ``c_cq_stall`` hit 790 times; ``make formal`` 17 complete proofs; ``make
+mutants`` 26 killed, 2 proved equivalent, 2 waived, no survivor, no error.
+
+This version before the changes above, in a fresh clone of its last tested commit with an empty
+HOME on the 8-core host, ended with exit 2 after 1,693 s: ``make test`` 204 passed, 0 failed,
+with the 18 known failures listed; ``make coverage`` lines 99.4%, branches 98.8%, but 62 bins
+of the tunnel covergroups never hit (the tunnel tests that sample them are known failures, left
+out of the merge), so the target failed; their exclusion was added after the run, and
 ``dv/py/cov_report.py`` on that run's merged data with it passes; ``make formal`` 18 complete
 proofs; ``make mutants`` 26 killed, 2 proved equivalent, 2 waived, none survived. The run was
-not repeated after the exclusion. The figures above this paragraph are of the previous version.
+not repeated after the exclusion.
 
-Two cores: the same ``.ci/run`` of that version, in a fresh clone with an empty HOME, limited
-to two cores (a CPU set of two of the host's eight cores; the other six ran other builds and
-a layout, the host's memory was full and up to 14 GB of swap were in use, so the run's own
-processes were partly swapped out) ended with exit 0 after 7,268 s for its make step (121
-minutes; 7,277 s wall): the same 197 passed, 0 failed, 11 known failures, the same coverage,
-17 proofs and mutant verdicts. That is over the two-hour limit after which a CI run is
-dropped, and far over the estimate above (80 minutes): the estimate's CPU figures were
-taken on an idle host. From the build folder's times: the Compact testbench was built after
-10 minutes, the Dual one after 35, the last top-level run ended after 67 minutes, the unit
-tests after 99, the mutants (begun after 100) after 121. Not yet reduced.
+Two cores, the previous version: the same ``.ci/run``, in a fresh clone with an empty HOME,
+limited to two cores (a CPU set of two of the host's eight cores; the other six ran other
+builds and a layout, the host's memory was full and up to 14 GB of swap were in use, so the
+run's own processes were partly swapped out) ended with exit 0 after 7,268 s for its make step
+(121 minutes; 7,277 s wall): the same 197 passed, 0 failed, 11 known failures, the same
+coverage, 17 proofs and mutant verdicts. That is over the two-hour limit after which a CI run
+is dropped, and far over the 80 minutes estimated from CPU figures taken on an idle host. From
+the build folder's times: the Compact testbench was built after 10 minutes, the Dual one after
+35, the last top-level run ended after 67 minutes, the unit tests after 99, the mutants (begun
+after 100) after 121.
+
+Two cores, this version with the changes above: ``.ci/run`` in a fresh clone with an empty
+HOME, limited to two cores (a CPU set of two of the eight; the host's load average 17 to 45,
+its memory full with 4 to 16 GB of swap in use, other builds and layouts running), started at
+00:00 UTC. The run's processes got on average 0.9 of their two cores (the CPU time of the run's
+control group: 6,250 s in its first 116 minutes), so its wall time is set by the host's other
+load more than by its own work. From the build folder's times: the Compact testbench was built
+after 11 minutes, the Dual one after 20 (35 before), and the last of the 174 top-level runs
+(the previous version had 163) ended after 116 minutes, every failure among them a known
+failure; 15 of the 17 unit tests the mutants name were built by then (slowly: they build at a
+lower priority than the top-level runs, on cores the host's other work shared), and no unit
+test had run yet (make -j starts the builds of a goal's prerequisites before their runs). After
+117 minutes the host's disk was full (a few MB free) and the unit-test builds that followed
+failed (txsched_compact, axi and cmpl, each while compiling its precompiled headers of about 90
+MB), so this run gives no verdict and no two-core time: on this host it was over two hours
+again, with the top-level part alone near two hours. Not measured on a host whose two cores are
+the run's own: there the same work (6,250 CPU s for the two testbench builds, the 174 top-level
+runs and 15 unit-test builds) would take about 52 minutes of the two cores, with the rest of
+the unit tests, the mutants, lint, elab, the proofs and the merge still to come.
+
 
 Formal proofs
 -------------

@@ -179,8 +179,12 @@ and checksum pages); its transmit side is built for packets (Features), the rest
 
 The test command is `make lint test elab coverage formal mutants` (what `.ci/run` calls after
 installing scapy into `build/venv`, and ccache, ABC and SymbiYosys where the machine lacks
-them). It needs Verilator 5, slang, Verible, Yosys with `read_slang`, SymbiYosys, eqy,
-ccache, GNU make, g++ and Python 3.
+them; it gives the same targets longest first, `make -j<cores> test-top mutants test-unit
+lint elab formal test coverage`, so that make starts those first). It needs Verilator 5,
+slang, Verible, Yosys with `read_slang`, SymbiYosys, eqy, ccache, GNU make, g++ and
+Python 3. Every simulation build compiles through ccache where it is installed (the cache in
+`build/ccache`); the two top-level testbenches compile their model code with `TOP_OPT`
+(default `-O1`), the unit tests with Verilator's default (`-Os`).
 
 - `make lint`: Verilator `-Wall` and slang on both configurations of `ebt_nic` (waivers with
   reasons in `lint/verilator.vlt`), the Verible format check, and the register-map check (the
@@ -191,7 +195,8 @@ ccache, GNU make, g++ and Python 3.
   from a random initial state of every flop and RAM, one of them with a reset under traffic
   [reset_traffic]; the frames captured on the TX ports are rechecked with scapy. Every
   top-level test runs on at least two seeds. One Verilator build per configuration, with the
-  coverage flags, serves every run. The closing line counts passes and unexpected failures;
+  coverage flags, serves every run; unit tests that differ only in their plusargs share one
+  build. The closing line counts passes and unexpected failures;
   known failures (`dv/known_failures.txt`, listed below) are printed but do not fail the run.
 - `make regress`: every top-level test on seeds 1 to 10 (not part of CI).
 - `make elab`: slang's unassigned-variable check and Yosys (`syn/elab.ys`) on both
@@ -491,18 +496,29 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 19. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
-20. CI time on 2 cores is over the limit: `.ci/run` of the previous version (the same
-    `make lint test elab coverage formal mutants`, 197 passed, 0 failed, every closure check
-    passing), in a fresh clone with an empty HOME, limited to two cores (a CPU set of two of
-    the host's eight, the other six running other builds, host memory full and up to 14 GB
-    of swap in use), took 7,268 s for its make step (121 minutes), over the two-hour limit
-    after which a CI run is dropped. About 67 minutes went to the top-level part (the two
-    testbench builds and the top-level runs), about 30 to the unit tests, about 21 to the
-    mutants. The estimate from the work's CPU time had been 80 minutes. Not yet reduced
-    (the testbench builds' compile flags and split, fewer unit-test builds through shared
-    testbenches, mutants sharing one build per unit are the candidates). On 8 cores the `.ci/run` of this version's last tested commit took 1,693 s (28
-    minutes) and failed only in `make coverage` (the tunnel covergroups' bins, since
-    excluded, see 18); not run again after the exclusion. `make regress` (seeds 1 to 10) was not run.
+20. CI time on 2 cores: `.ci/run` of the previous version (197 passed, 0 failed, every
+    closure check passing), in a fresh clone with an empty HOME, limited to two cores (a CPU
+    set of two of the host's eight, the other six running other builds, host memory full
+    and up to 14 GB of swap in use), took 7,268 s for its make step (121 minutes), over the
+    two-hour limit after which a CI run is dropped: about 67 minutes in the top-level part,
+    30 in the unit tests, 21 in the mutants. This version cuts the work without dropping a
+    test (verification page, "Continuous integration"): the top-level testbenches compile
+    their model code at -O1 (the Compact build in about half the CPU time of -Os in one
+    pair of builds on the loaded host, its runs as fast; not compared on Dual), unit tests
+    that differ only in plusargs share one build (47 builds for 48), the unit tests the
+    mutants name are built first and `.ci/run` gives the longest targets first, and unit
+    builds drop their precompiled headers after the link (about 8 GB less build folder).
+    Measured: mutant copies recompile through the cache only the generated files their line
+    changes (22 of the 28 unit-test rows; 6 change the model's root header and recompile it
+    whole).
+    The `.ci/run` of this version limited to two cores (started 00:00 UTC, host load average 17
+    to 45, memory full, swap in use) got 0.9 of its two cores on average; its top-level part
+    (174 runs, all failures known) ended after 116 minutes, then the host's disk filled up and
+    the unit-test builds failed, so it gave no verdict and no two-core time: over two hours
+    again on this host, not measured on a host whose two cores are the run's own.
+    On 8 cores the `.ci/run` of this version before these changes took 1,693 s (28 minutes)
+    and failed only in `make coverage` (the tunnel covergroups' bins, since excluded, see
+    18); not run on 8 cores since. `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
