@@ -1459,8 +1459,8 @@ mutants``), the longest first, so that make starts them first. What the targets 
   output). M01's copy of ``txsched_compact`` built after the unmutated build: 21 of 22
   compilations from the cache, 5.7 CPU seconds against 44, 19 s wall against 121 s.
 - The mutants depend only on the unit tests the table names: those come first in the unit
-  tests' order, their results are the baselines, and the rows start while the other unit
-  tests and the top-level runs go on. Every row runs a unit test, in the smallest
+  tests' order (make builds them first), their results are the baselines, and the rows can
+  start while the other unit tests and the top-level runs go on. Every row runs a unit test, in the smallest
   configuration that has the line (the Compact form where the unit test has one); no mutant
   builds a top-level testbench.
 - ``make formal`` runs its proofs one after another on one core, beside the tests.
@@ -1479,10 +1479,10 @@ still (two side-by-side measurements of one build differed by that much).
   about the same (one core each, CPU s, ``-O1`` against ``-Os``): rx_basic 1.8 and 1.8,
   flr_random 4.4 and 3.4, tx_tso_rand 11.5 and 11.8, tx_rate 73 and 69 (one pair of builds
   on the loaded host; the Dual runs were not compared). The testbenches are therefore built
-  with ``-O1`` (``TOP_OPT``). A Dual build was not timed alone this time:
-  its Verilator step alone ran over ten minutes at low priority on the loaded host and the
-  measurement was stopped so as not to build two Dual testbenches at once beside the
-  two-core run below. Earlier on this host: the Dual coverage build 423 s wall with two jobs.
+  with ``-O1`` (``TOP_OPT``). A Dual build was not timed alone this time: its Verilator
+  step alone ran over ten minutes at low priority on the loaded host, and the measurement
+  was stopped so as not to build two Dual testbenches at once beside the two-core run
+  below. Earlier on this host: the Dual coverage build 423 s wall with two jobs.
 - Unit-test builds: ``txsched_compact`` cold, one compilation at a time on one core, 37 CPU s
   at ``-Os``: 11 the Verilator runtime (once per CI run, then from the cache), 6 the two
   precompiled headers, 20 the model; Verilator itself about 4 s. ``-O1`` took the same
