@@ -11,7 +11,8 @@ to 7 of the architecture's transmit path. Channels are those of :doc:`interfaces
 "Transmit path", "Large sends (TSO)", "Source address check" and "Queue configuration push");
 descriptor offload flags and completion status are in :doc:`host_interface`.
 
-Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff.sv`` (top: route stage, header ring
+Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff_rfifo.sv`` (the per-frame
+record FIFOs, each in one RAM), ``ebt_txoff.sv`` (top: route stage, header ring
 writes, template writes, body rows, body checksum, credits), ``ebt_txoff_in.sv`` (input stage:
 contexts, meta and beats, template RAM and injection, VLAN insertion, up to the stage register),
 ``ebt_txoff_parse.sv`` (parse on the streaming window beats), ``ebt_txoff_scan.sv`` (window sums
@@ -122,6 +123,18 @@ can find its own header in the same beat one cycle later. A stage keeps what it 
 the frame's later beats. Every decision is taken at the window's last beat, when every field
 inside the window has passed.
 
+Only what a later stage or the window sums read per beat travels with the beats: the beat's
+index, the frame's tunnel type and segment flag, and the parse state (offsets, types, the
+IPv6 walk, the inner offsets). What only the decision reads waits in three record queues,
+each an ``ebt_ram_1r1w`` of ``TXOFF_REC_DEPTH`` (32) rows, one row per frame, written as the
+frame's last window beat passes the stage that has the fields and read one cycle before that
+beat reaches the decision (the chain never stalls, so rows are read in the order written; at
+most ten frames lie between the two): the window record (job fields, window bytes, segment
+fields), written as the beat is routed; the IPv4 IHL, total length and identification, written
+at the fixed stage; the TCP/UDP words (UDP length, sequence number, data offset, flags),
+written at the L4 fields stage. The tunnel header and the inner IPv4 length checks are
+reduced to flags in the stage that reads them.
+
 =========== ================================================================================
 stage       work (beat in stage k is the beat routed k + 1 cycles before)
 =========== ================================================================================
@@ -150,7 +163,11 @@ decision    At the window's last beat: IPv4 (version 4, IHL >= 5, header inside 
 segment     Segment of a large send (values unused for a packet): the header check, the
             rewritten IPv4 total length or IPv6 payload length, identification + k,
             sequence number + ``seg_off``, flags, and the one's-complement sums of the
-            template's and of the segment's total length and identification.
+            template's and of the segment's total length and identification. From the
+            decision on, only these values and the fix sums travel down the stages; the
+            decision's record (checksum enables, malformed, offsets, datagram end, inner
+            positions and fields as written) goes at once into the decision FIFO of the
+            window sums.
 fix 1, 2    The sum of the values the window's L4 sum leaves out: the pseudo-header sum and,
             for a segment over TCP, its sequence number words and flags (two adder levels).
 =========== ================================================================================
@@ -187,8 +204,18 @@ decides it; bytes after the IP datagram's end or past the beat's bytes are exclu
 frame's parse result is delayed to the engines' answer (Dual one cycle, Compact none) and
 joins the sums in a register that also adds the parser's sum of the excluded values (the
 pseudo-header protocol + length, the segment's sequence number and flags) to the L4 sum: the
-window result is ready ``csum_latency`` + 1 cycles after the last window beat left the walk
-(Dual 7, Compact 6), in order, into an eight-entry FIFO (used directly when empty). A third
+window sums are ready ``csum_latency`` + 1 cycles after the last window beat left the walk
+(Dual 7, Compact 6), in order, into the sums FIFO (used directly when it holds nothing). The
+frame's decision waits in the decision FIFO from the decision on (five cycles or more before
+its sums); the finalize stage takes the two heads together as the frame's window result.
+Both FIFOs, and the frame end FIFO, are ``ebt_txoff_rfifo`` instances: an ``ebt_ram_1r1w``
+of ``TXOFF_REC_DEPTH`` (32) rows, the smallest register-file macro, of which the frames in
+flight use ``TXOFF_MAX_FRAMES`` (8), with the RAM's read data as the output word (it holds
+until the next read, so no word is kept in flops; the next word is read in the cycle the
+head pops); a word written into an empty FIFO is at its output two cycles later. Bytes are selected for the
+engines by comparing each range boundary with the beat once (its offset minus the beat's
+first frame byte) and that difference with each byte's lane, not by a magnitude compare per
+byte and boundary. A third
 engine sums the body beats (the whole beat up to the frame's last byte) as they stream; a
 frame without body gives it one empty beat, so every frame has one body sum, in order. All
 offsets are even, so no byte swap is needed. The finalize stage adds window and body L4 sums,
@@ -593,8 +620,8 @@ Assertions (ebt_txoff_chk)
 Valid and payload stable until ready on meta, data, port and completion channels; port
 frames continuous once started and full beats before the last; keep contiguous from lane 0
 on the beats of a job that inserts a tag (the input stage's extra-beat test reads one keep
-bit); the per-frame FIFOs (window results, body sums, frame ends, source check answers) never
-full on a push; the two window engines answer together, with the frame's delayed parse
+bit); the per-frame FIFOs (decisions, window sums, body sums, frame ends, source check
+answers) never full on a push; the two window engines answer together, with the frame's delayed parse
 result; a pending body row written within one cycle; frames
 in flight at most 8. Large sends: template reads only for a continuation that found its
 context live at its meta; a continuation's lane equal to its header length (+ 4) modulo the

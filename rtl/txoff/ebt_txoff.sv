@@ -86,6 +86,7 @@ module ebt_txoff #(
   localparam int unsigned TplBeats = WinBeats;  // a template is at most one header window
   localparam int unsigned TplBeatW = $clog2(TplBeats);
   localparam int unsigned TplAddrW = CtxIdxW + TplBeatW;
+  localparam int unsigned NwW = TXOFF_NW_W;
 
   if (Port >= Cfg.num_ports) begin : g_bad_port
     $error("ebt_txoff: Port beyond the configuration's ports");
@@ -428,10 +429,13 @@ module ebt_txoff #(
     end_d.rows      = end_rows;
   end
 
-  logic [$clog2(TXOFF_MAX_FRAMES + 1)-1:0] end_fifo_count;  // fill level, not needed
-  ebt_fifo #(
+  // A register-file RAM of TXOFF_REC_DEPTH rows, of which the frames in flight use
+  // TXOFF_MAX_FRAMES; an entry is visible two cycles after its push, before the frame's body
+  // sum (csum_latency after its last beat).
+  logic [$clog2(TXOFF_REC_DEPTH + 1)-1:0] end_fifo_count;  // fill level, not needed
+  ebt_txoff_rfifo #(
     .Width($bits(txoff_end_t)),
-    .Depth(TXOFF_MAX_FRAMES)
+    .Depth(TXOFF_REC_DEPTH)
   ) u_end_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -447,8 +451,10 @@ module ebt_txoff #(
   // ------------------------------------------------------------------------------------
   // Parse, window scan, finalize, TX buffer
   // ------------------------------------------------------------------------------------
+  logic                         dec_valid;
+  txoff_dec_t                   dec;
   logic                         prs_valid;
-  txoff_prs_t                   prs;
+  txoff_pfix_t                  prs;
   logic                         wres_valid;
   logic                         wres_ready;
   txoff_wres_t                  wres;
@@ -469,13 +475,17 @@ module ebt_txoff #(
   logic          [   DataW-1:0] sc_data;
   logic          [     NbW-1:0] sc_nb;
   logic                         sc_wlast;
-  txoff_win_t                   sc_win;
   txoff_pst_t                   sc_st;
   logic                         res_push;
   logic                         res_in_ready;
+  logic                         dec_push;
+  logic                         dec_in_ready;
   logic                         ip_out_valid;
   logic                         l4_out_valid;
   logic                         al_valid;
+
+  logic          [     NwW-1:0] sc_nw;
+  logic                         sc_seg;
 
   ebt_txoff_parse #(
     .Cfg(Cfg)
@@ -491,8 +501,11 @@ module ebt_txoff #(
     .sc_data  (sc_data),
     .sc_nb    (sc_nb),
     .sc_wlast (sc_wlast),
-    .sc_win   (sc_win),
+    .sc_nw    (sc_nw),
+    .sc_seg   (sc_seg),
     .sc_st    (sc_st),
+    .dec_valid(dec_valid),
+    .dec      (dec),
     .prs_valid(prs_valid),
     .prs      (prs)
   );
@@ -506,8 +519,11 @@ module ebt_txoff #(
     .sc_data     (sc_data),
     .sc_nb       (sc_nb),
     .sc_wlast    (sc_wlast),
-    .sc_win      (sc_win),
+    .sc_nw       (sc_nw),
+    .sc_seg      (sc_seg),
     .sc_st       (sc_st),
+    .dec_valid   (dec_valid),
+    .dec         (dec),
     .prs_valid   (prs_valid),
     .prs         (prs),
     .wres_valid  (wres_valid),
@@ -515,6 +531,8 @@ module ebt_txoff #(
     .wres        (wres),
     .res_push    (res_push),
     .res_in_ready(res_in_ready),
+    .dec_push    (dec_push),
+    .dec_in_ready(dec_in_ready),
     .ip_out_valid(ip_out_valid),
     .l4_out_valid(l4_out_valid),
     .al_valid    (al_valid)

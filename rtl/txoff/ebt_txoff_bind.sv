@@ -1,4 +1,5 @@
-// ebt_txoff_bind: attaches ebt_txoff_chk to every ebt_txoff.
+// ebt_txoff_bind: attaches ebt_txoff_chk to every ebt_txoff and the common FIFO checker to
+//           every ebt_txoff_rfifo.
 // Function: bind only.
 // Latency:  none.
 // Handshakes: none.
@@ -31,6 +32,8 @@ bind ebt_txoff ebt_txoff_chk #(
   .end_in_ready(end_in_ready),
   .res_push(res_push),
   .res_in_ready(res_in_ready),
+  .dec_push(dec_push),
+  .dec_in_ready(dec_in_ready),
   .ip_out_valid(ip_out_valid),
   .l4_out_valid(l4_out_valid),
   .iip_out_valid(u_scan.iip_out_valid),
@@ -65,3 +68,10 @@ bind ebt_txoff ebt_txoff_chk #(
   .sav_wait(fb_valid && sav_need),
   .sav_head_valid(sav_head_valid)
 );
+
+// The per-frame record FIFOs of txoff carry the common FIFO checker.
+bind ebt_txoff_rfifo ebt_fifo_chk #(
+  .Width   (Width),
+  .Depth   (Depth),
+  .RamBased(1'b1)
+) u_fifo_chk (.*);

@@ -43,6 +43,8 @@ module ebt_txoff_chk #(
   input logic                                 end_in_ready,
   input logic                                 res_push,
   input logic                                 res_in_ready,
+  input logic                                 dec_push,
+  input logic                                 dec_in_ready,
   input logic                                 ip_out_valid,
   input logic                                 l4_out_valid,
   input logic                                 iip_out_valid,
@@ -134,6 +136,8 @@ module ebt_txoff_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) end_push |-> end_in_ready);
   a_res_room :
   assert property (@(posedge clk) disable iff (!rst_n) res_push |-> res_in_ready);
+  a_dec_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> dec_in_ready);
   a_engines_together :
   assert property (@(posedge clk) disable iff (!rst_n) ip_out_valid == l4_out_valid);
   a_inner_engines_together :

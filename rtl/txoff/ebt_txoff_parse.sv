@@ -7,37 +7,42 @@
 //           tag and IPv4/IPv6 header, and the inner TCP/UDP fields. Each stage extracts its
 //           fields from the beat whose index its offset compare selects (a lane multiplexer
 //           per field) and passes the beat on with the frame's parse state, so a header found
-//           in a beat is decoded by the next stage from the same beat. At the window's last
-//           beat: the decision (which checksums apply, malformed, field positions,
-//           pseudo-header sums), then a segment's values and the sum of the values the window
-//           sums leave out. The beats leave after the inner headers, with their state, for
-//           the window sums (ebt_txoff_scan).
+//           in a beat is decoded by the next stage from the same beat; fields only the
+//           decision reads wait in record queues (ebt_ram_1r1w, a row per frame). At the
+//           window's last beat: the decision (checksums, malformed, field positions), out at
+//           once; then a segment's values and the fix sums the window sums leave out. The
+//           beats leave after the inner headers, with their state, for ebt_txoff_scan.
 // Latency:  beat in to its beat out (to the sums) 9 cycles; window's last beat in to the
-//           parse result 14 cycles. One beat per cycle, any gap; no stall.
-// Handshakes: wb_valid (no ready) in; sc_valid and prs_valid (no ready) out.
+//           decision 10, to the parse values 14 cycles. One beat per cycle, any gap.
+// Handshakes: wb_valid (no ready) in; sc_valid, dec_valid, prs_valid (no ready) out.
 module ebt_txoff_parse #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           DataW = Cfg.data_w,
-  localparam int unsigned           NbW   = $clog2(DataW / 8) + 1
+  localparam int unsigned           NbW   = $clog2(DataW / 8) + 1,
+  localparam int unsigned           NwW   = ebt_txoff_pkg::TXOFF_NW_W
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+  input  logic                                   clk,
+  input  logic                                   rst_n,
   // header window beats as routed
-  input  logic                                  wb_valid,
-  input  logic                      [DataW-1:0] wb_data,
-  input  logic                      [  NbW-1:0] wb_nb,      // bytes of the beat
-  input  logic                                  wb_wlast,   // last window beat of the frame
-  input  ebt_txoff_pkg::txoff_win_t             wb_win,     // window so far (nw: beats through it)
+  input  logic                                   wb_valid,
+  input  logic                       [DataW-1:0] wb_data,
+  input  logic                       [  NbW-1:0] wb_nb,      // bytes of the beat
+  input  logic                                   wb_wlast,   // last window beat of the frame
+  input  ebt_txoff_pkg::txoff_win_t              wb_win,     // window so far (nw: beats through it)
   // beats with their parse state after the walk (to the window sums)
-  output logic                                  sc_valid,
-  output logic                      [DataW-1:0] sc_data,
-  output logic                      [  NbW-1:0] sc_nb,
-  output logic                                  sc_wlast,
-  output ebt_txoff_pkg::txoff_win_t             sc_win,
-  output ebt_txoff_pkg::txoff_pst_t             sc_st,
-  // parse result
-  output logic                                  prs_valid,
-  output ebt_txoff_pkg::txoff_prs_t             prs
+  output logic                                   sc_valid,
+  output logic                       [DataW-1:0] sc_data,
+  output logic                       [  NbW-1:0] sc_nb,
+  output logic                                   sc_wlast,
+  output logic                       [  NwW-1:0] sc_nw,      // frame beat + 1
+  output logic                                   sc_seg,     // frame is a segment of a large send
+  output ebt_txoff_pkg::txoff_pst_t              sc_st,
+  // decision, at the window's last beat
+  output logic                                   dec_valid,
+  output ebt_txoff_pkg::txoff_dec_t              dec,
+  // the values computed after the decision (segment values, fix sums)
+  output logic                                   prs_valid,
+  output ebt_txoff_pkg::txoff_pfix_t             prs
 );
 
   import ebt_txoff_pkg::*;
@@ -76,13 +81,19 @@ module ebt_txoff_parse #(
   // ------------------------------------------------------------------------------------
   // Packed arrays: the chain is registers of fixed stages, never a memory (the flow would
   // otherwise take the wide ones for RAMs).
-  logic       [  NumStg:0]            bt_valid;
-  logic       [  NumStg:0][DataW-1:0] bt_data;
-  logic       [  NumStg:0][  NbW-1:0] bt_nb;
-  logic       [  NumStg:0]            bt_wlast;
-  txoff_win_t [  NumStg:0]            bt_win;
-  txoff_pst_t [  NumStg:1]            bt_st;  // state after the earlier stages
-  txoff_pst_t [NumStg-1:0]            stg_out;  // state after stage k for its beat
+  logic       [       NumStg:0]                 bt_valid;
+  logic       [       NumStg:0][     DataW-1:0] bt_data;
+  logic       [       NumStg:0][       NbW-1:0] bt_nb;
+  logic       [       NumStg:0]                 bt_wlast;
+  // Of the window record only the beat index, the tunnel type and the segment flag travel
+  // with each beat (and the segment length to stage 0); the decision takes the whole record
+  // of the window's last beat from the window record queue below.
+  logic       [       NumStg:0][TXOFF_NW_W-1:0] bt_nw;
+  logic       [       NumStg:0][           1:0] bt_tun;
+  logic       [       NumStg:0]                 bt_sseg;
+  logic       [TXOFF_LEN_W-1:0]                 bt_slen;  // stage 0: segment bytes as sent
+  txoff_pst_t [       NumStg:1]                 bt_st;  // state after the earlier stages
+  txoff_pst_t [     NumStg-1:0]                 stg_out;  // state after stage k for its beat
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,14 +109,19 @@ module ebt_txoff_parse #(
       bt_data[0]  <= wb_data;
       bt_nb[0]    <= wb_nb;
       bt_wlast[0] <= wb_wlast;
-      bt_win[0]   <= wb_win;
+      bt_nw[0]    <= wb_win.nw;
+      bt_tun[0]   <= wb_win.tun;
+      bt_sseg[0]  <= wb_win.seg.seg;
+      bt_slen     <= wb_win.seg.len;
     end
     for (int unsigned k = 1; k <= NumStg; k++) begin
       if (bt_valid[k-1]) begin
         bt_data[k]  <= bt_data[k-1];
         bt_nb[k]    <= bt_nb[k-1];
         bt_wlast[k] <= bt_wlast[k-1];
-        bt_win[k]   <= bt_win[k-1];
+        bt_nw[k]    <= bt_nw[k-1];
+        bt_tun[k]   <= bt_tun[k-1];
+        bt_sseg[k]  <= bt_sseg[k-1];
         bt_st[k]    <= stg_out[k-1];
       end
     end
@@ -127,7 +143,7 @@ module ebt_txoff_parse #(
   for (genvar k = 0; k < NumFix; k++) begin : g_fix
     localparam int unsigned Ofs = 12 + 2 * k;
     logic fx_hit;
-    assign fx_hit = (bt_win[0].nw == TXOFF_NW_W'(Ofs / BeatBytes + 1));
+    assign fx_hit = (bt_nw[0] == TXOFF_NW_W'(Ofs / BeatBytes + 1));
     assign fx_w[k] = fx_hit ? lane_word(
       bt_data[0], (ByteIdxW - 1)'((Ofs % BeatBytes) / 2)
     ) : fx_acc[k];
@@ -151,10 +167,7 @@ module ebt_txoff_parse #(
     fx_st.l3 = TXOFF_OFS_W'(14) + TXOFF_OFS_W'({fx_tags, 2'b00});
     fx_st.v4 = (fx_etype == ETH_TYPE_IPV4) && (fx_l3w[0][15:12] == 4'd4);
     fx_st.v6 = (fx_etype == ETH_TYPE_IPV6) && (fx_l3w[0][15:12] == 4'd6);
-    fx_st.ihl = fx_l3w[0][11:8];
     fx_st.hdr_end = fx_st.l3 + {3'b000, fx_l3w[0][11:8], 2'b00};
-    fx_st.tl = fx_l3w[1];
-    fx_st.id = fx_l3w[2];
     fx_st.frag = fx_st.v4 && (fx_l3w[3][13] || (fx_l3w[3][12:0] != 13'd0));
     fx_st.nh = fx_st.v4 ? fx_l3w[4][7:0] : fx_l3w[3][15:8];
     fx_st.cur = fx_st.v4 ? CurW'(fx_st.hdr_end) : CurW'(fx_st.l3) + CurW'(32'd40);
@@ -162,7 +175,7 @@ module ebt_txoff_parse #(
                              : TXOFF_IPEND_W'(fx_st.l3) + TXOFF_IPEND_W'(32'd40)
                                + TXOFF_IPEND_W'(fx_l3w[2]);
     // A segment's datagram ends with the segment (its length field is rewritten to match).
-    if (bt_win[0].seg.seg) fx_st.ip_end = TXOFF_IPEND_W'(bt_win[0].seg.len);
+    if (bt_sseg[0]) fx_st.ip_end = TXOFF_IPEND_W'(bt_slen);
   end
 
   assign stg_out[0] = fx_st;
@@ -185,12 +198,12 @@ module ebt_txoff_parse #(
     logic              ext_first;
 
     assign ext_in = bt_st[1+e];
-    assign ext_first = (bt_win[1+e].nw == TXOFF_NW_W'(1));
+    assign ext_first = (bt_nw[1+e] == TXOFF_NW_W'(1));
     assign ext_w = lane_word(bt_data[1+e], ext_in.cur[ByteIdxW-1:1]);
     assign ext_fire = ext_in.v6 && is_ext(
       ext_in.nh
     ) && (ext_in.nwalk == 3'(e)) && ofs_hit(
-      ext_in.cur, bt_win[1+e].nw
+      ext_in.cur, bt_nw[1+e]
     );
     assign ext_size = (ext_in.nh == IP_PROTO_FRAGMENT) ? 12'd8 : {1'b0, ext_w[7:0], 3'b000} + 12'd8;
 
@@ -237,19 +250,15 @@ module ebt_txoff_parse #(
     logic [CurW-1:0] l4w_ofs;
     logic            l4w_hit;
     assign l4w_ofs  = bt_st[SL4].cur + CurW'(Rel);
-    assign l4w_hit  = ofs_hit(l4w_ofs, bt_win[SL4].nw);
+    assign l4w_hit  = ofs_hit(l4w_ofs, bt_nw[SL4]);
     assign l4w_w[i] = l4w_hit ? lane_word(bt_data[SL4], l4w_ofs[ByteIdxW-1:1]) : l4w_acc[i];
     always_ff @(posedge clk) begin
       if (bt_valid[SL4] && l4w_hit) l4w_acc[i] <= l4w_w[i];
     end
   end
 
-  always_comb begin
-    stg_out[SL4]       = bt_st[SL4];
-    stg_out[SL4].o_w4  = l4w_w[0];
-    stg_out[SL4].o_w6  = l4w_w[1];
-    stg_out[SL4].o_w12 = l4w_w[2];
-  end
+  // The words go to the decision through the L4 record queue.
+  assign stg_out[SL4] = bt_st[SL4];
 
   // ------------------------------------------------------------------------------------
   // Stage IPV6_EXT_MAX + 2: tunnel header at T = outer L4 + 8, for a frame whose request
@@ -275,14 +284,14 @@ module ebt_txoff_parse #(
   logic                  tn_geneve;
 
   assign tn_in = bt_st[STN];
-  assign tn_first = (bt_win[STN].nw == TXOFF_NW_W'(1));
-  assign tn_geneve = (bt_win[STN].tun == TXOFF_TUN_GENEVE);
-  assign tn_gate   = ((bt_win[STN].tun == TXOFF_TUN_VXLAN) || tn_geneve)
+  assign tn_first = (bt_nw[STN] == TXOFF_NW_W'(1));
+  assign tn_geneve = (bt_tun[STN] == TXOFF_TUN_GENEVE);
+  assign tn_gate   = ((bt_tun[STN] == TXOFF_TUN_VXLAN) || tn_geneve)
                   && (tn_in.v4 || tn_in.v6) && (tn_in.nh == IP_PROTO_UDP);
   assign tn_t = tn_in.cur + CurW'(32'd8);
   assign tn_t2 = tn_in.cur + CurW'(32'd10);
-  assign tn_hit0 = tn_gate && ofs_hit(tn_t, bt_win[STN].nw);
-  assign tn_hit2 = tn_gate && ofs_hit(tn_t2, bt_win[STN].nw);
+  assign tn_hit0 = tn_gate && ofs_hit(tn_t, bt_nw[STN]);
+  assign tn_hit2 = tn_gate && ofs_hit(tn_t2, bt_nw[STN]);
   assign tn_w0 = tn_hit0 ? lane_word(bt_data[STN], tn_t[ByteIdxW-1:1]) : tn_acc0;
   assign tn_w2 = tn_hit2 ? lane_word(bt_data[STN], tn_t2[ByteIdxW-1:1]) : tn_acc2;
   assign tn_now = tn_hit0 || (tn_seen && !tn_first);
@@ -290,8 +299,9 @@ module ebt_txoff_parse #(
   always_comb begin
     stg_out[STN]       = tn_in;
     stg_out[STN].tn    = tn_now;
-    stg_out[STN].tn_w0 = tn_w0;
-    stg_out[STN].tn_w2 = tn_w2;
+    // VXLAN: the I flag; GENEVE: version 0 and Protocol Type Ethernet.
+    stg_out[STN].tn_vx = (tn_w0[15:8] & ebt_pkg::VXLAN_FLAG_I) != 8'h00;
+    stg_out[STN].tn_gn = (tn_w0[15:14] == 2'b00) && (tn_w2 == ebt_pkg::GENEVE_PROTO_ETH);
     stg_out[STN].e     = tn_t + CurW'(32'd8) + (tn_geneve ? CurW'({tn_w0[13:8], 2'b00}) : '0);
   end
 
@@ -327,7 +337,7 @@ module ebt_txoff_parse #(
     logic [CurW-1:0] in_ofs;
     logic            in_hit;
     assign in_ofs  = in_in.e + CurW'(12 + 2 * k);
-    assign in_hit  = in_in.tn && ofs_hit(in_ofs, bt_win[SIN].nw);
+    assign in_hit  = in_in.tn && ofs_hit(in_ofs, bt_nw[SIN]);
     assign in_w[k] = in_hit ? lane_word(bt_data[SIN], in_ofs[ByteIdxW-1:1]) : in_acc[k];
     always_ff @(posedge clk) begin
       if (bt_valid[SIN] && in_hit) in_acc[k] <= in_w[k];
@@ -346,9 +356,8 @@ module ebt_txoff_parse #(
     in_st.il3 = in_in.e + (in_tag ? CurW'(32'd18) : CurW'(32'd14));
     in_st.iv4 = in_in.tn && (in_etype == ETH_TYPE_IPV4) && (in_l3w[0][15:12] == 4'd4);
     in_st.iv6 = in_in.tn && (in_etype == ETH_TYPE_IPV6) && (in_l3w[0][15:12] == 4'd6);
-    in_st.iihl = in_l3w[0][11:8];
     in_st.ihdr_end = in_st.il3 + CurW'({in_l3w[0][11:8], 2'b00});
-    in_st.itl = in_l3w[1];
+    in_st.ihdr_ok = (in_l3w[0][11:8] >= 4'd5) && (in_l3w[1] >= 16'({in_l3w[0][11:8], 2'b00}));
     in_st.ifrag = in_st.iv4 && (in_l3w[3][13] || (in_l3w[3][12:0] != 13'd0));
     in_st.inh = in_st.iv4 ? in_l3w[4][7:0] : in_l3w[3][15:8];
     in_st.icur = in_st.iv4 ? in_st.ihdr_end : in_st.il3 + CurW'(32'd40);
@@ -383,7 +392,7 @@ module ebt_txoff_parse #(
       assign il4w_rel = (bt_st[SIL4].inh == IP_PROTO_TCP) ? CurW'(32'd16) : CurW'(32'd6);
     end
     assign il4w_ofs  = bt_st[SIL4].icur + il4w_rel;
-    assign il4w_hit  = bt_st[SIL4].tn && ofs_hit(il4w_ofs, bt_win[SIL4].nw);
+    assign il4w_hit  = bt_st[SIL4].tn && ofs_hit(il4w_ofs, bt_nw[SIL4]);
     assign il4w_w[i] = il4w_hit ? lane_word(bt_data[SIL4], il4w_ofs[ByteIdxW-1:1]) : il4w_acc[i];
     always_ff @(posedge clk) begin
       if (bt_valid[SIL4] && il4w_hit) il4w_acc[i] <= il4w_w[i];
@@ -399,8 +408,116 @@ module ebt_txoff_parse #(
   assign sc_data       = bt_data[SIL4];
   assign sc_nb         = bt_nb[SIL4];
   assign sc_wlast      = bt_wlast[SIL4];
-  assign sc_win        = bt_win[SIL4];
+  assign sc_nw         = bt_nw[SIL4];
+  assign sc_seg        = bt_sseg[SIL4];
   assign sc_st         = bt_st[SIL4];
+
+  // ------------------------------------------------------------------------------------
+  // Window record queue: the record of each frame's window, as of its last window beat, in
+  // a register-file RAM (ebt_ram_1r1w), written as that beat enters and read one cycle
+  // before it reaches the decision (the chain never stalls, so frames leave in order;
+  // at most NumStg + 1 are between the two).
+  // ------------------------------------------------------------------------------------
+  localparam int unsigned WqAddrW = $clog2(TXOFF_REC_DEPTH);
+
+  logic       [WqAddrW-1:0] wq_wr;
+  logic       [WqAddrW-1:0] wq_rd;
+  logic                     wq_rd_en;
+  txoff_win_t               wq_rd_data;
+
+  if (NumStg + 1 >= TXOFF_REC_DEPTH) begin : g_bad_wq
+    $error("ebt_txoff_parse: window record queue shallower than the beat chain");
+  end
+
+  assign wq_rd_en = bt_valid[NumStg-1] && bt_wlast[NumStg-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_wr <= '0;
+      wq_rd <= '0;
+    end else begin
+      if (wb_valid && wb_wlast) wq_wr <= wq_wr + 1'b1;
+      if (wq_rd_en) wq_rd <= wq_rd + 1'b1;
+    end
+  end
+
+  // IPv4 words of stage 0 and TCP/UDP words of the L4 stage, as of the window's last beat:
+  // two more queues, written as that beat passes the stage and read with the window record.
+  typedef struct packed {
+    logic [3:0]  ihl;  // IPv4 header length in words
+    logic [15:0] tl;   // IPv4 total length
+    logic [15:0] id;   // IPv4 identification
+  } l3q_t;
+
+  typedef struct packed {
+    logic [15:0] w4;     // UDP length; TCP sequence number high word
+    logic [15:0] w6;     // TCP sequence number low word
+    logic [3:0]  doff;   // TCP data offset
+    logic [7:0]  flags;  // TCP flags
+  } l4q_t;
+
+  logic [WqAddrW-1:0] l3q_wr;
+  logic [WqAddrW-1:0] l4q_wr;
+  logic               l3q_wr_en;
+  logic               l4q_wr_en;
+  l3q_t               l3q_wr_data;
+  l4q_t               l4q_wr_data;
+  l3q_t               l3q_rd_data;
+  l4q_t               l4q_rd_data;
+
+  assign l3q_wr_en   = bt_valid[0] && bt_wlast[0];
+  assign l4q_wr_en   = bt_valid[SL4] && bt_wlast[SL4];
+  assign l3q_wr_data = '{ihl: fx_l3w[0][11:8], tl: fx_l3w[1], id: fx_l3w[2]};
+  assign l4q_wr_data = '{w4: l4w_w[0], w6: l4w_w[1], doff: l4w_w[2][15:12], flags: l4w_w[2][7:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l3q_wr <= '0;
+      l4q_wr <= '0;
+    end else begin
+      if (l3q_wr_en) l3q_wr <= l3q_wr + 1'b1;
+      if (l4q_wr_en) l4q_wr <= l4q_wr + 1'b1;
+    end
+  end
+
+  ebt_ram_1r1w #(
+    .Width($bits(l3q_t)),
+    .Depth(TXOFF_REC_DEPTH)
+  ) u_l3_q (
+    .clk    (clk),
+    .wr_en  (l3q_wr_en),
+    .wr_addr(l3q_wr),
+    .wr_data(l3q_wr_data),
+    .rd_en  (wq_rd_en),
+    .rd_addr(wq_rd),
+    .rd_data(l3q_rd_data)
+  );
+
+  ebt_ram_1r1w #(
+    .Width($bits(l4q_t)),
+    .Depth(TXOFF_REC_DEPTH)
+  ) u_l4_q (
+    .clk    (clk),
+    .wr_en  (l4q_wr_en),
+    .wr_addr(l4q_wr),
+    .wr_data(l4q_wr_data),
+    .rd_en  (wq_rd_en),
+    .rd_addr(wq_rd),
+    .rd_data(l4q_rd_data)
+  );
+
+  ebt_ram_1r1w #(
+    .Width($bits(txoff_win_t)),
+    .Depth(TXOFF_REC_DEPTH)
+  ) u_win_q (
+    .clk    (clk),
+    .wr_en  (wb_valid && wb_wlast),
+    .wr_addr(wq_wr),
+    .wr_data(wb_win),
+    .rd_en  (wq_rd_en),
+    .rd_addr(wq_rd),
+    .rd_data(wq_rd_data)
+  );
 
   // ------------------------------------------------------------------------------------
   // Decision, at the window's last beat (register NumStg)
@@ -427,21 +544,24 @@ module ebt_txoff_parse #(
   logic                           dc_l4_in_ip;
   logic                           dc_l4_ok;
   logic                           dc_ip_ok;
+  // The decision's record; the later stages' fields of the type are not set here.
+  /* verilator lint_off UNUSEDSIGNAL */
   txoff_prs_t                     dc_prs;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [TXOFF_IPEND_W-1:0] dc_win_bytes;
 
   assign dc_valid = bt_valid[NumStg] && bt_wlast[NumStg];
-  assign dc_win = bt_win[NumStg];
+  assign dc_win = wq_rd_data;
   assign dc_st = bt_st[NumStg];
-  assign dc_wu = dc_st.o_w4;
-  assign dc_wsl = dc_st.o_w6;
-  assign dc_wt = dc_st.o_w12;
+  assign dc_wu = l4q_rd_data.w4;
+  assign dc_wsl = l4q_rd_data.w6;
+  assign dc_wt = {l4q_rd_data.doff, 4'h0, l4q_rd_data.flags};
   assign dc_win_bytes = TXOFF_IPEND_W'(dc_win.win_bytes);
   assign dc_eth_ok = (dc_win.win_bytes >= dc_st.l3);
   // A segment's total length is rewritten: the template's value is not checked.
-  assign dc_ipv4_ok = dc_eth_ok && dc_st.v4 && (dc_st.ihl >= 4'd5)
+  assign dc_ipv4_ok = dc_eth_ok && dc_st.v4 && (l3q_rd_data.ihl >= 4'd5)
                    && (dc_st.hdr_end <= dc_win.win_bytes)
-                   && (dc_win.seg.seg || (dc_st.tl >= 16'({dc_st.ihl, 2'b00})));
+                   && (dc_win.seg.seg || (l3q_rd_data.tl >= 16'({l3q_rd_data.ihl, 2'b00})));
   assign dc_ipv6_ok = dc_eth_ok && dc_st.v6
                    && (TXOFF_IPEND_W'(dc_st.l3) + TXOFF_IPEND_W'(32'd40) <= dc_win_bytes);
   // An extension header reaching past the window stops the walk: one still to walk (its
@@ -497,15 +617,14 @@ module ebt_txoff_parse #(
                      && (dc_win.req_ip || dc_win.req_l4 || dc_win.req_iip || dc_win.req_il4);
   assign dc_e14 = TXOFF_IPEND_W'(dc_st.e) + TXOFF_IPEND_W'(32'd14);
   // VXLAN: the I flag; GENEVE: version 0 and Protocol Type Ethernet.
-  assign dc_vx_ok = (dc_st.tn_w0[15:8] & ebt_pkg::VXLAN_FLAG_I) != 8'h00;
-  assign dc_gn_ok = (dc_st.tn_w0[15:14] == 2'b00) && (dc_st.tn_w2 == ebt_pkg::GENEVE_PROTO_ETH);
+  assign dc_vx_ok = dc_st.tn_vx;
+  assign dc_gn_ok = dc_st.tn_gn;
   assign dc_tn_hdr = (dc_win.tun == TXOFF_TUN_VXLAN) ? dc_vx_ok : dc_gn_ok;
   assign dc_tun_ok    = dc_l4_ok && dc_udp && dc_st.tn && dc_tn_hdr
                      && (dc_e14 <= dc_win_bytes) && (dc_e14 <= dc_st.ip_end);
   assign dc_il3 = TXOFF_IPEND_W'(dc_st.il3);
-  assign dc_iv4_ok    = dc_tun_ok && dc_st.iv4 && (dc_st.iihl >= 4'd5)
-                     && (TXOFF_IPEND_W'(dc_st.ihdr_end) <= dc_win_bytes)
-                     && (dc_st.itl >= 16'({dc_st.iihl, 2'b00}));
+  assign dc_iv4_ok    = dc_tun_ok && dc_st.iv4 && dc_st.ihdr_ok
+                     && (TXOFF_IPEND_W'(dc_st.ihdr_end) <= dc_win_bytes);
   assign dc_iv6_ok = dc_tun_ok && dc_st.iv6 && (dc_il3 + TXOFF_IPEND_W'(32'd40) <= dc_win_bytes);
   assign dc_itcp = (dc_st.inh == IP_PROTO_TCP);
   assign dc_iudp = (dc_st.inh == IP_PROTO_UDP);
@@ -577,7 +696,10 @@ module ebt_txoff_parse #(
     end
   end
 
-  // Raw fields for the segment stage.
+  assign dec_valid = dc_valid;
+  assign dec       = prs_dec(dc_prs);
+
+  // Raw fields for the segment stage, and the decision's fields it reads.
   typedef struct packed {
     logic        hdr_ok;  // TCP over IPv4/IPv6, no fragment, minimum header in the window
     logic [3:0]  doff;
@@ -587,8 +709,17 @@ module ebt_txoff_parse #(
     logic [15:0] id;
   } seg_raw_t;
 
+  typedef struct packed {
+    logic [TXOFF_OFS_W-1:0] l3_ofs;
+    logic [TXOFF_OFS_W-1:0] l4_ofs;
+    logic                   ipv6;
+    logic                   seg_tcp;
+    logic [15:0]            l4_fix;
+    logic [15:0]            il4_fix;
+  } seg_dec_t;
+
   logic                         sr_valid;
-  txoff_prs_t                   sr_prs;
+  seg_dec_t                     sr_dec;
   txoff_seg_t                   sr_seg;
   seg_raw_t                     sr_raw;
   logic       [TXOFF_OFS_W-1:0] sr_win_bytes;
@@ -600,7 +731,12 @@ module ebt_txoff_parse #(
 
   always_ff @(posedge clk) begin
     if (dc_valid) begin
-      sr_prs <= dc_prs;
+      sr_dec.l3_ofs <= dc_prs.l3_ofs;
+      sr_dec.l4_ofs <= dc_prs.l4_ofs;
+      sr_dec.ipv6 <= dc_prs.ipv6;
+      sr_dec.seg_tcp <= dc_prs.seg_tcp;
+      sr_dec.l4_fix <= dc_prs.l4_fix;
+      sr_dec.il4_fix <= dc_prs.il4_fix;
       sr_seg <= dc_win.seg;
       sr_win_bytes <= dc_win.win_bytes;
       sr_raw.hdr_ok <= (dc_ipv4_ok || dc_ipv6_ok) && !dc_ext_bad && !dc_st.frag && dc_tcp
@@ -608,29 +744,30 @@ module ebt_txoff_parse #(
       sr_raw.doff <= dc_wt[15:12];
       sr_raw.flags <= dc_wt[7:0];
       sr_raw.seq <= {dc_wu, dc_wsl};
-      sr_raw.tl <= dc_st.tl;
-      sr_raw.id <= dc_st.id;
+      sr_raw.tl <= l3q_rd_data.tl;
+      sr_raw.id <= l3q_rd_data.id;
     end
   end
 
   // ------------------------------------------------------------------------------------
   // Values of a segment of a large send (unused for a packet)
   // ------------------------------------------------------------------------------------
-  txoff_prs_t        sg_d;
-  logic       [ 9:0] sg_tcp_end;  // end of the TCP header
-  logic       [15:0] sg_ip_len;
-  logic       [15:0] sg_ip_id;
-  logic       [ 7:0] sg_clr;  // flags this segment clears
+  txoff_pfix_t        sg_d;
+  logic        [ 9:0] sg_tcp_end;  // end of the TCP header
+  logic        [15:0] sg_ip_len;
+  logic        [15:0] sg_ip_id;
+  logic        [ 7:0] sg_clr;  // flags this segment clears
 
-  assign sg_tcp_end = {1'b0, sr_prs.l4_ofs} + {4'b0000, sr_raw.doff, 2'b00};
-  assign sg_ip_len  = sr_prs.ipv6 ? sr_seg.len - 16'(sr_prs.l3_ofs) - 16'd40
-                                  : sr_seg.len - 16'(sr_prs.l3_ofs);
+  assign sg_tcp_end = {1'b0, sr_dec.l4_ofs} + {4'b0000, sr_raw.doff, 2'b00};
+  assign sg_ip_len  = sr_dec.ipv6 ? sr_seg.len - 16'(sr_dec.l3_ofs) - 16'd40
+                                  : sr_seg.len - 16'(sr_dec.l3_ofs);
   assign sg_ip_id = sr_raw.id + sr_seg.idx;
   assign sg_clr     = (sr_seg.last ? 8'h00 : (TCP_FLAG_FIN | TCP_FLAG_PSH))
                     | (sr_seg.first ? 8'h00 : TCP_FLAG_CWR);
 
   always_comb begin
-    sg_d = sr_prs;
+    sg_d.l4_fix = sr_dec.l4_fix;
+    sg_d.il4_fix = sr_dec.il4_fix;
     sg_d.tso_bad    = !sr_raw.hdr_ok || (sr_raw.doff < 4'd5)
                    || (sg_tcp_end != {1'b0, sr_seg.hdr_end})
                    || (sr_seg.hdr_end > sr_win_bytes);
@@ -642,8 +779,9 @@ module ebt_txoff_parse #(
     sg_d.ip_m_new = ebt_csum_pkg::ones_add16(sg_ip_len, sg_ip_id);
   end
 
-  logic       sg_valid;
-  txoff_prs_t sg_prs;
+  logic        sg_valid;
+  logic        sg_seg_tcp;
+  txoff_pfix_t sg_prs;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sg_valid <= 1'b0;
@@ -651,16 +789,19 @@ module ebt_txoff_parse #(
   end
 
   always_ff @(posedge clk) begin
-    if (sr_valid) sg_prs <= sg_d;
+    if (sr_valid) begin
+      sg_prs     <= sg_d;
+      sg_seg_tcp <= sr_dec.seg_tcp;
+    end
   end
 
   // ------------------------------------------------------------------------------------
   // Sum of the values the window sums leave out, in two adder levels: the pseudo-header
   // sum and, for a segment over TCP, its sequence number words and flags.
   // ------------------------------------------------------------------------------------
-  logic              fa_valid;
-  txoff_prs_t        fa_prs;
-  logic       [15:0] fa_seq;  // sequence number words, summed
+  logic               fa_valid;
+  txoff_pfix_t        fa_prs;
+  logic        [15:0] fa_seq;  // sequence number words, summed
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -675,7 +816,7 @@ module ebt_txoff_parse #(
   always_ff @(posedge clk) begin
     if (sg_valid) begin
       fa_prs <= sg_prs;
-      if (sg_prs.seg_tcp) begin
+      if (sg_seg_tcp) begin
         fa_prs.l4_fix <= ebt_csum_pkg::ones_add16(sg_prs.l4_fix, {8'h00, sg_prs.flags_new});
         fa_seq        <= ebt_csum_pkg::ones_add16(sg_prs.seq_new[31:16], sg_prs.seq_new[15:0]);
       end else begin
@@ -693,6 +834,7 @@ module ebt_txoff_parse #(
   assign unused_parse = ^{dc_l4_len[TXOFF_IPEND_W-1:16], dc_il4_len[TXOFF_IPEND_W-1:16],
                          dc_iip_pos[TXOFF_IPEND_W-1:TXOFF_OFS_W],
                          dc_il4_pos[TXOFF_IPEND_W-1:TXOFF_OFS_W], bt_nb[NumStg], sr_seg.seg,
-                         sr_seg.ctx};
+                         sr_seg.ctx, bt_nw[NumStg], bt_tun[NumStg:STN+1],
+                         bt_sseg[NumStg:SIL4+1]};
 
 endmodule

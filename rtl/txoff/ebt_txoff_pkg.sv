@@ -18,6 +18,9 @@ package ebt_txoff_pkg;
   localparam int unsigned TXOFF_ROW_W = 10;  // TX buffer row pointer with wrap bit
   localparam int unsigned TXOFF_NROW_W = 6;  // rows of one frame, up to 32
   localparam int unsigned TXOFF_CUR_W = 13;  // header offsets before the window check
+  // Entries of the per-frame record FIFOs kept in RAM (ebt_fifo RamBased): the rows of the
+  // smallest register-file macro; at most TXOFF_MAX_FRAMES of them are ever used.
+  localparam int unsigned TXOFF_REC_DEPTH = 32;
 
   // EtherTypes and IP protocol numbers.
   localparam logic [15:0] ETH_TYPE_VLAN = 16'h8100;  // 802.1Q customer tag
@@ -87,37 +90,31 @@ package ebt_txoff_pkg;
 
   // Parse state of a frame, carried with each window beat through the parse stages: the
   // fields extracted from this beat and the earlier ones (a field of a later beat holds
-  // an older value until its beat passes).
+  // an older value until its beat passes). Fields that only the decision reads travel in
+  // the parser's record queues instead (IPv4 IHL, total length, identification; the TCP
+  // and UDP words).
   typedef struct packed {
     logic                     v4;        // EtherType IPv4 and version 4 (window not checked)
     logic                     v6;        // EtherType IPv6 and version 6 (window not checked)
     logic [TXOFF_OFS_W-1:0]   l3;        // L3 offset: 14, 18 or 22
-    logic [3:0]               ihl;       // IPv4 header length in words
-    logic [TXOFF_OFS_W-1:0]   hdr_end;   // end of the IPv4 header: l3 + 4 ihl
-    logic [15:0]              tl;        // IPv4 total length
-    logic [15:0]              id;        // IPv4 identification
+    logic [TXOFF_OFS_W-1:0]   hdr_end;   // end of the IPv4 header: l3 + 4 IHL
     logic                     frag;      // IPv4 fragment or IPv6 fragment header
     logic [TXOFF_IPEND_W-1:0] ip_end;    // end of the IP datagram
     logic [7:0]               nh;        // next header (IPv4 protocol)
     logic [TXOFF_CUR_W-1:0]   cur;       // offset of the header nh describes
     logic [2:0]               nwalk;     // IPv6 extension headers walked
     logic [TXOFF_CUR_W-1:0]   ext_need;  // window bytes the walked extension headers need
-    // Outer L4 words at the L4 offset + 4, + 6, + 12 (UDP length; TCP sequence, flags).
-    logic [15:0]              o_w4;
-    logic [15:0]              o_w6;
-    logic [15:0]              o_w12;
     // Tunnel (a frame whose request names a tunnel): the header at T = outer L4 + 8.
     logic                     tn;        // tunnel header word seen in this frame (E valid)
-    logic [15:0]              tn_w0;     // T + 0: VXLAN flags; GENEVE version and Opt Len
-    logic [15:0]              tn_w2;     // T + 2: GENEVE Protocol Type
+    logic                     tn_vx;     // T + 0: VXLAN flags with the I flag
+    logic                     tn_gn;     // T + 0, T + 2: GENEVE version 0, Protocol Type 6558
     logic [TXOFF_CUR_W-1:0]   e;         // inner Ethernet offset
     // Inner headers (valid with tn; fields of later beats hold older values).
     logic                     iv4;       // inner EtherType IPv4 and version 4
     logic                     iv6;       // inner EtherType IPv6 and version 6
     logic [TXOFF_CUR_W-1:0]   il3;       // inner L3 offset I: E + 14 or E + 18
-    logic [3:0]               iihl;      // inner IPv4 header length in words
+    logic                     ihdr_ok;   // inner IHL >= 5, total length >= 4 IHL
     logic [TXOFF_CUR_W-1:0]   ihdr_end;  // I + 4 IHL
-    logic [15:0]              itl;       // inner IPv4 total length
     logic                     ifrag;     // inner IPv4 fragment
     logic [7:0]               inh;       // inner protocol (IPv6 next header)
     logic [TXOFF_CUR_W-1:0]   icur;      // inner L4 offset
@@ -167,14 +164,140 @@ package ebt_txoff_pkg;
     logic [15:0]              il4_orig;
   } txoff_prs_t;
 
-  // Window checksum sums of a frame (window sums -> finalize).
+  // Decision of a frame (parse -> window sums -> finalize): the fields of txoff_prs_t known
+  // at the window's last beat, as the decision stage takes them. It waits in a FIFO from the
+  // decision to the finalize stage.
+  typedef struct packed {
+    logic [TXOFF_RING_W-1:0]  base;
+    logic [TXOFF_NW_W-1:0]    nw;
+    logic                     malformed;
+    logic                     ip_en;
+    logic                     l4_en;
+    logic                     udp;
+    logic [TXOFF_OFS_W-1:0]   l3_ofs;
+    logic [TXOFF_OFS_W-1:0]   l4_ofs;
+    logic [TXOFF_IPEND_W-1:0] ip_end;
+    logic                     ipv6;
+    logic                     tun;
+    logic                     ozero;
+    logic                     iip_en;
+    logic                     il4_en;
+    logic                     il4_udp;
+    logic [TXOFF_OFS_W-1:0]   iip_pos;
+    logic [TXOFF_OFS_W-1:0]   il4_pos;
+    logic                     iip_excl;
+    logic                     il4_excl;
+    logic [15:0]              iip_orig;
+    logic [15:0]              il4_orig;
+  } txoff_dec_t;
+
+  // Values of a frame that the parser computes after its decision (segment stage and fix
+  // stages): they travel to the engines' answer, where the fixes join the sums.
+  typedef struct packed {
+    logic [15:0] l4_fix;      // as txoff_prs_t (added to the L4 sum at the answer)
+    logic [15:0] il4_fix;     // as txoff_prs_t (added to the inner L4 sum at the answer)
+    logic        tso_bad;
+    logic [15:0] ip_len_new;
+    logic [15:0] ip_id_new;
+    logic [31:0] seq_new;
+    logic [7:0]  flags_new;
+    logic [15:0] ip_m_old;
+    logic [15:0] ip_m_new;
+  } txoff_pfix_t;
+
+  // Window sums of a frame with the segment stage's values (window sums -> finalize), in
+  // their own FIFO beside the decision's.
+  typedef struct packed {
+    logic        tso_bad;     // as txoff_prs_t
+    logic [15:0] ip_len_new;
+    logic [15:0] ip_id_new;
+    logic [31:0] seq_new;
+    logic [7:0]  flags_new;
+    logic [15:0] ip_m_old;
+    logic [15:0] ip_m_new;
+    logic [15:0] ip_sum;      // IPv4 header, checksum field excluded
+    logic [15:0] l4_sum;      // addresses and L4 bytes in the window, rewritten fields excluded
+    logic [15:0] iip_sum;     // inner IPv4 header, checksum field excluded
+    logic [15:0] il4_sum;     // inner addresses and L4 bytes in the window, field excluded
+  } txoff_wsum_t;
+
+  // Window result of a frame as the finalize stage takes it: decision and sums joined.
   typedef struct packed {
     txoff_prs_t  prs;
-    logic [15:0] ip_sum;   // IPv4 header, checksum field excluded
-    logic [15:0] l4_sum;   // addresses and L4 bytes in the window, rewritten fields excluded
-    logic [15:0] iip_sum;  // inner IPv4 header, checksum field excluded
-    logic [15:0] il4_sum;  // inner addresses and L4 bytes in the window, field excluded
+    logic [15:0] ip_sum;
+    logic [15:0] l4_sum;
+    logic [15:0] iip_sum;
+    logic [15:0] il4_sum;
   } txoff_wres_t;
+
+  // The decision's fields of a parse result (the later stages' fields are not read).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic txoff_dec_t prs_dec(txoff_prs_t p);
+    /* verilator lint_on UNUSEDSIGNAL */
+    txoff_dec_t d;
+    d.base      = p.base;
+    d.nw        = p.nw;
+    d.malformed = p.malformed;
+    d.ip_en     = p.ip_en;
+    d.l4_en     = p.l4_en;
+    d.udp       = p.udp;
+    d.l3_ofs    = p.l3_ofs;
+    d.l4_ofs    = p.l4_ofs;
+    d.ip_end    = p.ip_end;
+    d.ipv6      = p.ipv6;
+    d.tun       = p.tun;
+    d.ozero     = p.ozero;
+    d.iip_en    = p.iip_en;
+    d.il4_en    = p.il4_en;
+    d.il4_udp   = p.il4_udp;
+    d.iip_pos   = p.iip_pos;
+    d.il4_pos   = p.il4_pos;
+    d.iip_excl  = p.iip_excl;
+    d.il4_excl  = p.il4_excl;
+    d.iip_orig  = p.iip_orig;
+    d.il4_orig  = p.il4_orig;
+    return d;
+  endfunction
+
+  // The window result of a frame from its decision and its sums (the fix sums are already
+  // in the L4 sums; seg_tcp, l4_fix and il4_fix are not used after the sums).
+  function automatic txoff_wres_t wres_join(txoff_dec_t d, txoff_wsum_t s);
+    txoff_wres_t r;
+    r                = '0;
+    r.prs.base       = d.base;
+    r.prs.nw         = d.nw;
+    r.prs.malformed  = d.malformed;
+    r.prs.ip_en      = d.ip_en;
+    r.prs.l4_en      = d.l4_en;
+    r.prs.udp        = d.udp;
+    r.prs.l3_ofs     = d.l3_ofs;
+    r.prs.l4_ofs     = d.l4_ofs;
+    r.prs.ip_end     = d.ip_end;
+    r.prs.ipv6       = d.ipv6;
+    r.prs.tun        = d.tun;
+    r.prs.ozero      = d.ozero;
+    r.prs.iip_en     = d.iip_en;
+    r.prs.il4_en     = d.il4_en;
+    r.prs.il4_udp    = d.il4_udp;
+    r.prs.iip_pos    = d.iip_pos;
+    r.prs.il4_pos    = d.il4_pos;
+    r.prs.iip_excl   = d.iip_excl;
+    r.prs.il4_excl   = d.il4_excl;
+    r.prs.iip_orig   = d.iip_orig;
+    r.prs.il4_orig   = d.il4_orig;
+    r.prs.tso_bad    = s.tso_bad;
+    r.prs.ip_len_new = s.ip_len_new;
+    r.prs.ip_id_new  = s.ip_id_new;
+    r.prs.seq_new    = s.seq_new;
+    r.prs.flags_new  = s.flags_new;
+    r.prs.ip_m_old   = s.ip_m_old;
+    r.prs.ip_m_new   = s.ip_m_new;
+    r.ip_sum         = s.ip_sum;
+    r.l4_sum         = s.l4_sum;
+    r.iip_sum        = s.iip_sum;
+    r.il4_sum        = s.il4_sum;
+    return r;
+  endfunction
 
   // End of a frame (capture -> finalize).
   typedef struct packed {

@@ -7,19 +7,21 @@
 //           l4_fix adds the pseudo-header sum and the segment's values instead). Every byte a
 //           mask selects lies after the fields that place it, so the state of its own beat
 //           decides it. Header offsets are all even, so the engines never need their swap
-//           input. The frame's parse result, delayed to the engines' answer, joins its sums.
-//           A tunneled frame also feeds two inner engines: the inner IPv4 header (its
-//           checksum field excluded) and the inner L4 part plus the inner pseudo-header
-//           addresses (its checksum field excluded); its outer L4 sum leaves both inner
+//           input. The parse values, delayed to the engines' answer, join the sums into the
+//           sums FIFO; the decision waits in its own FIFO (both ebt_txoff_rfifo); the heads
+//           together are the window result. A tunneled frame also feeds two inner engines:
+//           the inner IPv4 header and the inner L4 part plus the inner pseudo-header
+//           addresses (their checksum fields excluded); its outer L4 sum leaves both inner
 //           checksum fields out (the finalize stage adds them as inserted).
 // Latency:  window's last beat in to its sums csum_latency + 1 cycles (6 on Compact, 7 on
-//           Dual); the result goes to the finalize stage at once when its FIFO is empty.
-// Handshakes: sc_valid and prs_valid (no ready: fixed latencies); wres_valid/wres_ready out
-//           (the FIFO holds TXOFF_MAX_FRAMES, the frames in flight).
+//           Dual); the sums go to the finalize stage at once when their FIFO is empty.
+// Handshakes: sc_valid, dec_valid, prs_valid (no ready: fixed latencies); wres_valid and
+//           wres_ready out (each FIFO holds at most TXOFF_MAX_FRAMES, the frames in flight).
 module ebt_txoff_scan #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           DataW = Cfg.data_w,
-  localparam int unsigned           NbW   = $clog2(DataW / 8) + 1
+  localparam int unsigned           NbW   = $clog2(DataW / 8) + 1,
+  localparam int unsigned           NwW   = ebt_txoff_pkg::TXOFF_NW_W
 ) (
   input  logic                                   clk,
   input  logic                                   rst_n,
@@ -28,14 +30,18 @@ module ebt_txoff_scan #(
   input  logic                       [DataW-1:0] sc_data,
   input  logic                       [  NbW-1:0] sc_nb,
   input  logic                                   sc_wlast,
-  // The window record of which the masks read some fields.
+  input  logic                       [  NwW-1:0] sc_nw,         // frame beat + 1
+  input  logic                                   sc_seg,        // frame is a segment
+  // The parse state of which the masks read some fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  ebt_txoff_pkg::txoff_win_t              sc_win,
   input  ebt_txoff_pkg::txoff_pst_t              sc_st,
   /* verilator lint_on UNUSEDSIGNAL */
-  // parse results, csum_latency - 5 cycles ahead of the frame's sums
+  // decisions (the window's last beat, 5 cycles before its parse values)
+  input  logic                                   dec_valid,
+  input  ebt_txoff_pkg::txoff_dec_t              dec,
+  // parse values, csum_latency - 5 cycles ahead of the frame's sums
   input  logic                                   prs_valid,
-  input  ebt_txoff_pkg::txoff_prs_t              prs,
+  input  ebt_txoff_pkg::txoff_pfix_t             prs,
   // window sums
   output logic                                   wres_valid,
   input  logic                                   wres_ready,
@@ -43,6 +49,8 @@ module ebt_txoff_scan #(
   // for the checker: the result FIFO on a push, the engines' answers
   output logic                                   res_push,
   output logic                                   res_in_ready,
+  output logic                                   dec_push,
+  output logic                                   dec_in_ready,
   output logic                                   ip_out_valid,
   output logic                                   l4_out_valid,
   output logic                                   al_valid
@@ -53,7 +61,6 @@ module ebt_txoff_scan #(
   localparam int unsigned BeatBytes = DataW / 8;
   localparam int unsigned Lanes = DataW / 16;
   localparam int unsigned PosW = TXOFF_CUR_W;
-  localparam int unsigned WresW = $bits(txoff_wres_t);
   localparam int unsigned CsumLat = ebt_csum_pkg::csum_latency(Lanes);
   localparam int unsigned AlignD = CsumLat - 5;  // parse result 11 cycles, sums 6 + CsumLat
 
@@ -100,8 +107,8 @@ module ebt_txoff_scan #(
   assign m_tcp = (sc_st.nh == IP_PROTO_TCP);
   assign m_l4_known = m_tcp || (sc_st.nh == IP_PROTO_UDP);
   assign m_l4_pos = m_l4 + (m_tcp ? PosW'(32'd16) : PosW'(32'd6));
-  assign m_seg = sc_win.seg.seg && m_tcp;
-  assign m_beat_ofs = PosW'(sc_win.nw - 1'b1) << $clog2(BeatBytes);
+  assign m_seg = sc_seg && m_tcp;
+  assign m_beat_ofs = PosW'(sc_nw - 1'b1) << $clog2(BeatBytes);
   assign m_iip_pos = sc_st.il3 + PosW'(32'd10);
   assign m_itcp = (sc_st.inh == IP_PROTO_TCP);
   assign m_il4_known = sc_st.tn && (sc_st.iv4 || sc_st.iv6)
@@ -116,45 +123,104 @@ module ebt_txoff_scan #(
                     && ({{(TXOFF_IPEND_W - PosW) {1'b0}}, m_il4_pos} + TXOFF_IPEND_W'(32'd2)
                         <= sc_st.ip_end);
 
+  // Each range boundary x is compared with the beat once: r = x - (first frame byte of the
+  // beat), then byte j of the beat lies at or after x when r <= j, in the word of x when
+  // r >> 1 equals j >> 1 (every beat starts on an even byte), and at x when r equals j.
+  // One subtraction per boundary and compares with constants per byte, instead of a
+  // magnitude compare per byte and boundary.
+  typedef logic signed [TXOFF_IPEND_W+1:0] rel_t;
+
+  function automatic rel_t rel_of(logic [TXOFF_IPEND_W-1:0] x, logic [PosW-1:0] beat_ofs);
+    return rel_t'({2'b00, x}) - rel_t'({{(TXOFF_IPEND_W - PosW + 2) {1'b0}}, beat_ofs});
+  endfunction
+
+  function automatic logic [BeatBytes-1:0] at_or_after(rel_t r);
+    logic [BeatBytes-1:0] m;
+    for (int unsigned j = 0; j < BeatBytes; j++) m[j] = (r <= rel_t'(j));
+    return m;
+  endfunction
+
+  function automatic logic [BeatBytes-1:0] in_word_of(rel_t r);
+    logic [BeatBytes-1:0] m;
+    for (int unsigned j = 0; j < BeatBytes; j++) m[j] = ((r >>> 1) == rel_t'(j / 2));
+    return m;
+  endfunction
+
+  function automatic logic [BeatBytes-1:0] at_byte(rel_t r);
+    logic [BeatBytes-1:0] m;
+    for (int unsigned j = 0; j < BeatBytes; j++) m[j] = (r == rel_t'(j));
+    return m;
+  endfunction
+
+  function automatic logic [TXOFF_IPEND_W-1:0] ext(logic [PosW-1:0] x);
+    return {{(TXOFF_IPEND_W - PosW) {1'b0}}, x};
+  endfunction
+
+  logic [BeatBytes-1:0] b_valid;
+  logic [BeatBytes-1:0] b_in_ip;
+  logic [BeatBytes-1:0] b_ip_field;
+  logic [BeatBytes-1:0] b_in_addr;
+  logic [BeatBytes-1:0] b_in_l4;
+  logic [BeatBytes-1:0] b_l4_field;
+  logic [BeatBytes-1:0] b_seq;
+  logic [BeatBytes-1:0] b_flags;
+  logic [BeatBytes-1:0] b_in_iip;
+  logic [BeatBytes-1:0] b_iip_field;
+  logic [BeatBytes-1:0] b_in_iaddr;
+  logic [BeatBytes-1:0] b_in_il4;
+  logic [BeatBytes-1:0] b_il4_field;
+
   always_comb begin
-    for (int unsigned j = 0; j < BeatBytes; j++) begin
-      logic [PosW-1:0] pos;
-      logic            valid;
-      logic            in_ip;
-      logic            in_addr;
-      logic            in_l4;
-      logic            ip_field;
-      logic            l4_field;
-      logic            seq;
-      logic            flags;
-      logic            in_iip;
-      logic            iip_field;
-      logic            in_iaddr;
-      logic            in_il4;
-      logic            il4_field;
-      pos = m_beat_ofs + PosW'(j);
-      valid = (NbW'(j) < sc_nb);
-      in_ip = sc_st.v4 && (pos >= m_l3) && (pos < m_hdr_end);
-      ip_field = (pos[PosW-1:1] == m_ip_pos[PosW-1:1]);
-      in_addr = (sc_st.v4 || sc_st.v6) && (pos >= m_addr_lo) && (pos < m_addr_hi);
-      in_l4      = m_l4_known && (pos >= m_l4)
-                && ({{(TXOFF_IPEND_W - PosW) {1'b0}}, pos} < sc_st.ip_end);
-      l4_field = (pos[PosW-1:1] == m_l4_pos[PosW-1:1]);
-      seq = m_seg && (pos >= m_l4 + PosW'(32'd4)) && (pos < m_l4 + PosW'(32'd8));
-      flags = m_seg && (pos == m_l4 + PosW'(32'd13));
-      in_iip = sc_st.tn && sc_st.iv4 && (pos >= sc_st.il3) && (pos < sc_st.ihdr_end);
-      iip_field = (pos[PosW-1:1] == m_iip_pos[PosW-1:1]);
-      in_iaddr = m_il4_known && (pos >= m_iaddr_lo) && (pos < m_iaddr_hi);
-      in_il4     = m_il4_known && (pos >= sc_st.icur)
-                && ({{(TXOFF_IPEND_W - PosW) {1'b0}}, pos} < sc_st.iip_end);
-      il4_field = (pos[PosW-1:1] == m_il4_pos[PosW-1:1]);
-      ip_mask[j] = valid && in_ip && !ip_field;
-      l4_mask[j] = valid && (in_addr || (in_l4 && !l4_field && !seq && !flags
-                                         && !(m_x_iip && iip_field) && !(m_x_il4 && il4_field)));
-      iip_mask[j] = valid && in_iip && !iip_field;
-      il4_mask[j] = valid && (in_iaddr || (in_il4 && !il4_field));
-    end
+    for (int unsigned j = 0; j < BeatBytes; j++) b_valid[j] = (NbW'(j) < sc_nb);
   end
+
+  assign b_in_ip = {BeatBytes{sc_st.v4}} & at_or_after(
+    rel_of(ext(m_l3), m_beat_ofs)
+  ) & ~at_or_after(
+    rel_of(ext(m_hdr_end), m_beat_ofs)
+  );
+  assign b_ip_field = in_word_of(rel_of(ext(m_ip_pos), m_beat_ofs));
+  assign b_in_addr = {BeatBytes{sc_st.v4 || sc_st.v6}} & at_or_after(
+    rel_of(ext(m_addr_lo), m_beat_ofs)
+  ) & ~at_or_after(
+    rel_of(ext(m_addr_hi), m_beat_ofs)
+  );
+  assign b_in_l4 = {BeatBytes{m_l4_known}} & at_or_after(
+    rel_of(ext(m_l4), m_beat_ofs)
+  ) & ~at_or_after(
+    rel_of(sc_st.ip_end, m_beat_ofs)
+  );
+  assign b_l4_field = in_word_of(rel_of(ext(m_l4_pos), m_beat_ofs));
+  assign b_seq = {BeatBytes{m_seg}} & at_or_after(
+    rel_of(ext(m_l4 + PosW'(32'd4)), m_beat_ofs)
+  ) & ~at_or_after(
+    rel_of(ext(m_l4 + PosW'(32'd8)), m_beat_ofs)
+  );
+  assign b_flags = {BeatBytes{m_seg}} & at_byte(rel_of(ext(m_l4 + PosW'(32'd13)), m_beat_ofs));
+  assign b_in_iip = {BeatBytes{sc_st.tn && sc_st.iv4}} & at_or_after(
+    rel_of(ext(sc_st.il3), m_beat_ofs)
+  ) & ~at_or_after(
+    rel_of(ext(sc_st.ihdr_end), m_beat_ofs)
+  );
+  assign b_iip_field = in_word_of(rel_of(ext(m_iip_pos), m_beat_ofs));
+  assign b_in_iaddr = {BeatBytes{m_il4_known}} & at_or_after(
+    rel_of(ext(m_iaddr_lo), m_beat_ofs)
+  ) & ~at_or_after(
+    rel_of(ext(m_iaddr_hi), m_beat_ofs)
+  );
+  assign b_in_il4 = {BeatBytes{m_il4_known}} & at_or_after(
+    rel_of(ext(sc_st.icur), m_beat_ofs)
+  ) & ~at_or_after(
+    rel_of(sc_st.iip_end, m_beat_ofs)
+  );
+  assign b_il4_field = in_word_of(rel_of(ext(m_il4_pos), m_beat_ofs));
+
+  assign ip_mask = b_valid & b_in_ip & ~b_ip_field;
+  assign l4_mask = b_valid & (b_in_addr | (b_in_l4 & ~b_l4_field & ~b_seq & ~b_flags
+                                           & ~({BeatBytes{m_x_iip}} & b_iip_field)
+                                           & ~({BeatBytes{m_x_il4}} & b_il4_field)));
+  assign iip_mask = b_valid & b_in_iip & ~b_iip_field;
+  assign il4_mask = b_valid & (b_in_iaddr | (b_in_il4 & ~b_il4_field));
 
   // ------------------------------------------------------------------------------------
   // Checksum engines
@@ -167,7 +233,7 @@ module ebt_txoff_scan #(
   logic        il4_out_valid;
   logic        sc_first;
 
-  assign sc_first = (sc_win.nw == TXOFF_NW_W'(1));
+  assign sc_first = (sc_nw == TXOFF_NW_W'(1));
 
   ebt_csum #(
     .Lanes(Lanes)
@@ -230,16 +296,18 @@ module ebt_txoff_scan #(
   );
 
   // ------------------------------------------------------------------------------------
-  // Parse result delayed to the engines' answer, then the result FIFO
+  // Parse values delayed to the engines' answer; the sums with them into the sums FIFO;
+  // the decision in its own FIFO from the decision on. Both FIFOs are register-file RAMs
+  // of TXOFF_REC_DEPTH rows of which the frames in flight use TXOFF_MAX_FRAMES.
   // ------------------------------------------------------------------------------------
-  txoff_prs_t al_prs;
+  txoff_pfix_t al_prs;
 
   if (AlignD == 0) begin : g_al0
     assign al_valid = prs_valid;
     assign al_prs   = prs;
   end else begin : g_al
-    logic       dl_valid[AlignD];
-    txoff_prs_t dl_prs  [AlignD];
+    logic        dl_valid[AlignD];
+    txoff_pfix_t dl_prs  [AlignD];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -261,14 +329,22 @@ module ebt_txoff_scan #(
     assign al_prs   = dl_prs[AlignD-1];
   end
 
-  // The sums with the parse result, registered: the L4 sum with the values it left out.
-  logic                                           rs_valid;
-  txoff_wres_t                                    res_d;
-  logic        [$clog2(TXOFF_MAX_FRAMES + 1)-1:0] res_fifo_count;  // fill level, not needed
-  // A result that finds the FIFO empty goes straight to the finalize stage if it is taken.
-  logic                                           res_f_valid;
-  txoff_wres_t                                    res_f;
-  logic                                           res_bypass;
+  // The sums with the parse values, registered: the L4 sums with the values they left out.
+  localparam int unsigned CntW = $clog2(TXOFF_REC_DEPTH + 1);
+
+  logic                   rs_valid;
+  txoff_wsum_t            res_d;
+  logic        [CntW-1:0] res_fifo_count;
+  logic                   res_empty;  // nothing held: a result may go straight through
+  logic                   res_f_valid;
+  txoff_wsum_t            res_f;
+  logic                   res_bypass;
+  logic                   sum_valid;
+  txoff_wsum_t            sum;
+  logic                   dec_f_valid;
+  txoff_dec_t             dec_f;
+  logic                   wres_pop;
+  logic        [CntW-1:0] dec_fifo_count;  // fill level, not needed
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rs_valid <= 1'b0;
@@ -277,22 +353,35 @@ module ebt_txoff_scan #(
 
   always_ff @(posedge clk) begin
     if (ip_out_valid) begin
-      res_d.prs     <= al_prs;
-      res_d.ip_sum  <= ip_out_sum;
-      res_d.l4_sum  <= ebt_csum_pkg::ones_add16(l4_out_sum, al_prs.l4_fix);
-      res_d.iip_sum <= iip_out_sum;
-      res_d.il4_sum <= ebt_csum_pkg::ones_add16(il4_out_sum, al_prs.il4_fix);
+      res_d.tso_bad    <= al_prs.tso_bad;
+      res_d.ip_len_new <= al_prs.ip_len_new;
+      res_d.ip_id_new  <= al_prs.ip_id_new;
+      res_d.seq_new    <= al_prs.seq_new;
+      res_d.flags_new  <= al_prs.flags_new;
+      res_d.ip_m_old   <= al_prs.ip_m_old;
+      res_d.ip_m_new   <= al_prs.ip_m_new;
+      res_d.ip_sum     <= ip_out_sum;
+      res_d.l4_sum     <= ebt_csum_pkg::ones_add16(l4_out_sum, al_prs.l4_fix);
+      res_d.iip_sum    <= iip_out_sum;
+      res_d.il4_sum    <= ebt_csum_pkg::ones_add16(il4_out_sum, al_prs.il4_fix);
     end
   end
 
-  assign wres_valid = res_f_valid || rs_valid;
-  assign wres       = res_f_valid ? res_f : res_d;
-  assign res_bypass = rs_valid && !res_f_valid && wres_ready;
+  // A result that finds the sums FIFO empty goes straight to the finalize stage if it is
+  // taken (an entry written into the RAM is visible two cycles later, so the test is the
+  // fill level, not the output's valid).
+  assign res_empty  = (res_fifo_count == '0);
+  assign sum_valid  = res_f_valid || (rs_valid && res_empty);
+  assign sum        = res_f_valid ? res_f : res_d;
+  assign wres_valid = sum_valid && dec_f_valid;
+  assign wres_pop   = wres_valid && wres_ready;
+  assign res_bypass = rs_valid && res_empty && wres_pop;
   assign res_push   = rs_valid && !res_bypass;
+  assign wres       = wres_join(dec_f, sum);
 
-  ebt_fifo #(
-    .Width(WresW),
-    .Depth(TXOFF_MAX_FRAMES)
+  ebt_txoff_rfifo #(
+    .Width($bits(txoff_wsum_t)),
+    .Depth(TXOFF_REC_DEPTH)
   ) u_res_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -300,15 +389,34 @@ module ebt_txoff_scan #(
     .in_ready  (res_in_ready),
     .in_data   (res_d),
     .out_valid (res_f_valid),
-    .out_ready (wres_ready && res_f_valid),
+    .out_ready (wres_pop && res_f_valid),
     .out_data  (res_f),
     .fifo_count(res_fifo_count)
   );
 
-  // The FIFO holds at most the frames in flight (TXOFF_MAX_FRAMES), so it is never full on a
-  // push; the checker asserts it, that the two engines answer together and that the
-  // delayed parse result is there when they do.
+  // The decision is pushed five cycles or more before its sums, so it is at the FIFO's
+  // output when they arrive.
+  assign dec_push = dec_valid;
+
+  ebt_txoff_rfifo #(
+    .Width($bits(txoff_dec_t)),
+    .Depth(TXOFF_REC_DEPTH)
+  ) u_dec_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (dec_push),
+    .in_ready  (dec_in_ready),
+    .in_data   (dec),
+    .out_valid (dec_f_valid),
+    .out_ready (wres_pop),
+    .out_data  (dec_f),
+    .fifo_count(dec_fifo_count)
+  );
+
+  // The FIFOs hold at most the frames in flight (TXOFF_MAX_FRAMES), so they are never full
+  // on a push; the checker asserts it, that the engines answer together and that the
+  // delayed parse values are there when they do.
   logic unused_scan;
-  assign unused_scan = ^{res_fifo_count, l4_out_valid, al_valid, iip_out_valid, il4_out_valid};
+  assign unused_scan = ^{dec_fifo_count, l4_out_valid, al_valid, iip_out_valid, il4_out_valid};
 
 endmodule

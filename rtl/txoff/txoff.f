@@ -1,4 +1,5 @@
 rtl/txoff/ebt_txoff_pkg.sv
+rtl/txoff/ebt_txoff_rfifo.sv
 rtl/txoff/ebt_txoff_parse.sv
 rtl/txoff/ebt_txoff_scan.sv
 rtl/txoff/ebt_txoff_fin.sv
