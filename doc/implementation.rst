@@ -526,7 +526,10 @@ counts them with the project's synthesis settings. Flop bits from ``make size
 SIZE_CFGS=compact`` (per unit, before the flow's optimisation); cells, flops, macros, area
 and WNS after fanout buffering from ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=<unit>
 SYN_THREADS=2`` (the unit alone, as in "Units of Single-25G Compact alone" below). For
-txoff, before is the design of the previous version and after this one. For dfetch, cmpl and
+txoff, before is the design before the streaming parser, after the design with it, tunnel
+the same with the tunnel offload of packets (commit ``2fd726a``), and now this version
+(per-frame records in register-file RAMs; flop bits not measured with ``make size`` on it,
+flops as the flow counts them); WNS of txoff before and after is after buffering only. For dfetch, cmpl and
 stats, before is the design at commit ``e62def8`` (measured on it, not taken from the older
 figures of the table further down) and after is this version; WNS is given as synthesized
 and after fanout buffering.
@@ -537,6 +540,8 @@ unit      state  commit  flop bits cells    flops   macros area um2  WNS ps     
 ========= ====== ======= ========= ======== ======= ====== ========= ========== ==========
 txoff     before         20,116    152,217  15,801  11     21,095               +282.3
 txoff     after          11,915    57,787   10,525  17     11,686               +707.8
+txoff     tunnel 2fd726a           76,888   13,784  17     14,365    +712.0     +669.6
+txoff     now                      58,238   9,259   32     12,778    +745.7     +681.1
 dfetch    before e62def8 3,953     24,210   3,846   8      4,604     +389.0     +210.6
 cmpl      before e62def8 10,228    54,006   10,649  7      8,250     +708.8     +594.4
 stats     before e62def8 14,127    85,912   15,251  0      11,941    +432.7     +346.6
@@ -592,6 +597,16 @@ Whole Compact block by ``make size SIZE_CFGS=compact``: 102,170 flop bits and 90
   structures (``make size``): the window result FIFO (205 x 8), the frame end FIFO
   (146 x 8), the parser's beat chain (seven beats with their state and window record), the
   TX buffer reader's two-row output buffer and the source check answers (250 x 4).
+- txoff with the tunnel offload of packets (commit ``2fd726a``): 76,888 cells, over the
+  limit. This version keeps the decision, window sums and frame end records in per-frame
+  FIFOs of ``ebt_txoff_rfifo`` (each an ``ebt_ram_1r1w`` of 32 rows, one register-file tile per
+  46 bits, the read data as the output word), sends the parser's decision into its FIFO at the
+  window's last beat (only the segment values and fix sums travel down the later stages), and
+  keeps what only the decision reads (the window record, the IPv4 IHL, length and
+  identification, the TCP/UDP words) in three record queues instead of every stage's
+  registers: 58,238 cells, 9,259 flops, 32 macros (15 more), 12,778 um2 (transmit offload
+  page, "Size", with the steps and where the cells were). The source check answers
+  (250 x 4) and the completion FIFO remain the largest flop FIFOs.
 
 Units of Dual-100G Server alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -328,15 +328,56 @@ Dual         +410.0    +314.8    148,370   26,781     16 44,773    this version
 Compact      +333.8    +282.3    152,217   15,801     11 21,095    previous version
 Compact      +726.3    +707.8    57,787    10,525     17 11,686    before the tunnel offload
 Compact      +712.0    +669.6    76,888    13,784     17 14,365    with the tunnel offload
+Compact      +745.7    +681.1    58,238    9,259      32 12,778    records in RAM (this)
 ============ ========= ========= ========= ====== ====== ========= ==========================
 
-With the tunnel offload of packets (section "Tunnel offload") Compact txoff is 76,888 cells
-as synthesized (84,811 after buffering), over the 60,000 cells a layout on this machine
-allows (57,787 before): 3,259 more flops (the three beat stages, the parse state that
-carries the tunnel and inner fields through the later stages, the wider parse result and
-its FIFO), two 8-lane engines, and the inner masks and word multiplexers. Its worst path
-is unchanged in kind (the TX buffer's output record to the port's keep, +669.6 ps after
-buffering). Dual txoff with the tunnel offload was not synthesized.
+Size
+----
+
+Each Compact unit must lay out alone on the project's machine: at most 60,000 cells as
+synthesized (implementation page, "Size of Single-25G Compact"). With the tunnel offload of
+packets (section "Tunnel offload") Compact txoff was 76,888 cells as synthesized (84,811
+after buffering; 57,787 before the tunnel offload): 3,259 more flops (the three beat stages,
+the parse state that carries the tunnel and inner fields through the later stages, the wider
+parse result and its FIFO), two 8-lane engines, and the inner masks and word multiplexers.
+Where the cells were, from the same synthesis with the hierarchy kept (``nice -n 10 make
+synth SYN_CFG=compact SYN_UNIT=txoff SYN_THREADS=2 SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0"``; 88,864 cells in all, since nothing is optimized across the
+kept boundaries): the parser 24,486 (5,037 flops: the beat chain with the whole window record
+and parse state per stage, and four registered copies of the parse result), the window
+result FIFO 12,140 (eight entries of 310 bits in flops), the TX buffer 7,965, the finalize
+stage 7,402, the frame end FIFO 5,990 (eight of 146 bits), the source check answers 5,223,
+the route stage 4,477, the window sums' masks and result register 4,106, five 8-lane
+engines of 1,727 each, the completion FIFO 3,137 and the input stage 2,382.
+
+The per-frame records therefore left the flops for register-file macros, and the parser's
+registers were narrowed (sections "Parse" and "Checksums"): the decision goes into its own
+FIFO at the window's last beat, and only the segment values and fix sums travel down the
+later stages; the decision, window sums and frame end FIFOs are ``ebt_txoff_rfifo`` instances
+(a RAM each, the read data as the output word); the window record, the IPv4 words and the
+TCP/UDP words that only the decision reads wait in three record queues instead of riding with
+every beat; the tunnel header and the inner IPv4 length checks are reduced to flags where they
+are read; the window masks compare each range boundary with the beat once. Cells as
+synthesized after each step (the unit alone, as above): 64,537 (decision and sums FIFOs and
+the frame end FIFO as ``ebt_fifo`` in RAM, parse values narrowed), 61,902 (window record
+queue), 59,987 (IPv4 and TCP/UDP word queues, flags, masks), 58,238 (``ebt_txoff_rfifo``, no
+output word in flops). The source check answers (an answer must be usable in the cycle it
+arrives) and the completion FIFO stay in flops. The stages of the parse chain are unchanged:
+the inner header stages read offsets that only the outer walk gives, so one set of stages
+used for both would need every beat to pass it twice (half the beat rate); each stage exists
+once and extracts its fields from the beat by offset compare. The engines stay five: the
+four window sums and the body sum take the same beats in the same cycles. On Compact the
+outer and inner IPv4 headers never share a 16-byte beat (they are 30 bytes or more apart),
+so one engine with a second result point inside the frame could sum both; that is not built.
+
+After fanout buffering: 65,496 cells and +681.1 ps (84,811 and +669.6 ps before); the worst
+path is now in the segment stage (the decision's L3 offset through a segment's rewritten
+length into its one's-complement sum with the identification), then the inner header
+stage's offset compare from the beat index into the state register; the TX buffer's
+output record to the port, the worst before, is at +759.6 ps as synthesized. Area as
+synthesized fell from 14,365 to 12,778 um2, the macros rising from 17 (3,494 um2) to
+32 (4,730 um2; the 15 new register-file tiles each hold one record FIFO or queue). Dual
+txoff has the same structure.
 
 Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. The
 previous version's worst path (on both) ran from the ``txdma_txoff_keep`` input through the

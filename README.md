@@ -257,9 +257,10 @@ version's design): 529,053 cells (94,969 flops), 90 RAM macros, 94,120 um2, wors
 slack +0.3 ps as synthesized and -259.9 ps after fanout buffering on the 2.0 ns core clock,
 in the statistics unit's 64-bit port drop counter (its carry select leaves the path about as
 long as before). Every unit of Compact alone (`make synth-units SYN_CFG=compact`, most on
-earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 76,888 cells
-with the tunnel offload (57,787 before it, 152,217 before its streaming parser), +669.6 ps
-after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
+earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 58,238 cells
+with the tunnel offload (76,888 before its per-frame records went into register-file RAMs,
+57,787 before the tunnel offload, 152,217 before its streaming parser), +745.7 ps as
+synthesized, +681.1 ps after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
 regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
 (+73.9 ps), cmpl (+272.7 ps), stats (+450.9 ps), axi, port and rxbuf (+87.6 ps after its
 enqueue engine split; +129.7 ps with its classification register slice) meet 2.0 ns after
@@ -365,8 +366,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    close to the limit; its burst queue, skid FIFO and combining banks are still flops), stats
    40,383 (85,912 before its counter banks and source FIFOs went into register files; 38
    register-file macros now, each bank's 8 or 4 entries in a 32-row tile, so the unit has
-   many small macros to place; not laid out), txoff 76,888 with the tunnel offload (57,787 before it,
-   over the limit: known issue 26); the other units were not measured
+   many small macros to place; not laid out), txoff 58,238 with the tunnel offload (76,888
+   before its per-frame records went into register-file RAMs, 57,787 before the tunnel
+   offload; 32 macros; known issue 26); the other units were not measured
    again on this version. The stats port counters' carries between their 16-bit segments are
    not reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
    stats alone: flop bits 13,200 to 10,292 (the commands of `make size` on the unit); Dual
@@ -565,6 +567,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     targets with tunneled traffic are not measured. The parse chain is three stages longer
     for every frame (plain frames included): last beat in to frame valid at the port rose
     by three cycles (transmit offload page, "Latency"). Compact txoff with the tunnel logic
-    is 76,888 cells as synthesized (`nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txoff
-    SYN_THREADS=2`; 84,811 after buffering, +669.6 ps), over the 60,000-cell unit limit
-    (57,787 before); Dual txoff was not synthesized with it.
+    is 58,238 cells as synthesized (`nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txoff
+    SYN_THREADS=2`; +745.7 ps, 65,496 cells and +681.1 ps after buffering; 9,259 flops, 32
+    macros, 12,778 um2), under the 60,000-cell unit limit by 1,762 cells: the decision, window
+    sums and frame end records are FIFOs in register-file RAMs and the fields only the
+    decision reads wait in record queues (transmit offload page, "Size"; it was 76,888 cells,
+    84,811 after buffering, before that change, and 57,787 before the tunnel offload). The
+    larger tunnel window is not built, and its cells within that margin were not estimated.
+    Compact txoff was not laid out. DUALSYN
