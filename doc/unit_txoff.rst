@@ -667,7 +667,10 @@ result; a pending body row written within one cycle; frames
 in flight at most 8. Large sends: template reads only for a continuation that found its
 context live at its meta; a continuation's lane equal to its header length (+ 4) modulo the
 beat; one completion per send; never more credits returned than jobs taken. Source check:
-the answer is there whenever a first beat that needs it waits at the route stage.
+the answer is there whenever a first beat that needs it waits at the route stage. Each
+``ebt_txoff_rfifo`` carries the common FIFO checker (``ebt_fifo_chk``, bound in
+``ebt_txoff_bind``): output stable while stalled, fill level within its depth and tracking
+pushes and pops, not ready when full, not valid when empty.
 
 Verification
 ------------
@@ -742,6 +745,16 @@ stream is checked for continuity and ``keep``.
   an inner request over outer IPv6 without ``l4_csum``; a tunneled large send of three
   segments (refused, later segments silent). Then 300 random tunneled packets mixed with
   plain ones under random back-pressure.
+
+With the per-frame records in RAM (section "Size"), seed 1 with the coverage flags (``make
+build/unit/txoff_compact/result``): Compact passes, 5,478 jobs, 3,214 frames and 4,731
+completions checked (the test's random draws follow the cycles, so the counts differ from
+the ones below), latency at most 23 cycles, throughput 9,500 beats in 9,501 cycles, the 64 KB
+send 95 cycles per segment (latency at most 23); Dual (``make build/unit/txoff/result``)
+passes, 5,452 jobs, 4,427 frames and 5,667 completions checked, latency at most 21 cycles,
+throughput 2,400 beats in 2,401 cycles, the 64 KB send 24 cycles per segment (latency at
+most 15). Latency and throughput are those of the design before. Other seeds were not run on
+this version.
 
 With the tunnel offload, seeds 1 to 3 pass on both configurations (built without the
 coverage flags, compiled without optimisation, on a loaded machine; the build of ``make
