@@ -377,7 +377,8 @@ stage's offset compare from the beat index into the state register; the TX buffe
 output record to the port, the worst before, is at +759.6 ps as synthesized. Area as
 synthesized fell from 14,365 to 12,778 um2, the macros rising from 17 (3,494 um2) to
 32 (4,730 um2; the 15 new register-file tiles each hold one record FIFO or queue). Dual
-txoff has the same structure.
+txoff has the same structure; it was not synthesized with the tunnel offload (a run on this
+version was stopped unfinished for want of processor time on the shared machine).
 
 Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. The
 previous version's worst path (on both) ran from the ``txdma_txoff_keep`` input through the

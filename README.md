@@ -574,4 +574,6 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     decision reads wait in record queues (transmit offload page, "Size"; it was 76,888 cells,
     84,811 after buffering, before that change, and 57,787 before the tunnel offload). The
     larger tunnel window is not built, and its cells within that margin were not estimated.
-    Compact txoff was not laid out; Dual txoff was not synthesized with the tunnel offload.
+    Compact txoff was not laid out; Dual txoff was not synthesized with the tunnel offload
+    (a run on this version was stopped unfinished for want of processor time on the shared
+    machine).
