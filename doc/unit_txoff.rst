@@ -331,6 +331,22 @@ Compact      +712.0    +669.6    76,888    13,784     17 14,365    with the tunn
 Compact      +745.7    +681.1    58,238    9,259      32 12,778    records in RAM (this)
 ============ ========= ========= ========= ====== ====== ========= ==========================
 
+Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. The
+previous version's worst path (on both) ran from the ``txdma_txoff_keep`` input through the
+beat's byte count (a sum of the 64 keep bits on Dual), the test for the extra beat of an
+inserted tag and the meta ready into the source-check request ``txoff_sav_req_valid`` (an
+output, charged 800 ps of input and output delay); the extra-beat test now reads keep bit
+``BeatBytes`` - 4 (a job that inserts a tag is a packet or a first segment, whose keep is
+contiguous from lane 0: asserted), so that path no longer holds the sum. This version's
+worst path is from the same keep input through the byte count into the stage register's
+byte count ``fb_nb`` (Dual +314.8 ps, Compact +707.8 ps after buffering); on Dual the next
+ends are the ``txoff_sav_req_valid`` output from the route stage's beat index (+423.8 ps as
+synthesized) and the byte count's other bits. Cells after buffering: Dual 164,556, Compact
+64,064. Dual has more flops than before (the parser's beat chain of seven 512-bit beats,
+where the ring's 4,096 bits stay in flops as four small banks) but fewer cells: the 256:1
+word multiplexers are gone. The parser's decision stage (the L4 length, the pseudo-header sum)
+and the finalize stage's field writes are not among the five worst paths.
+
 Size
 ----
 
@@ -379,22 +395,6 @@ synthesized fell from 14,365 to 12,778 um2, the macros rising from 17 (3,494 um2
 32 (4,730 um2; the 15 new register-file tiles each hold one record FIFO or queue). Dual
 txoff has the same structure; it was not synthesized with the tunnel offload (a run on this
 version was stopped unfinished for want of processor time on the shared machine).
-
-Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. The
-previous version's worst path (on both) ran from the ``txdma_txoff_keep`` input through the
-beat's byte count (a sum of the 64 keep bits on Dual), the test for the extra beat of an
-inserted tag and the meta ready into the source-check request ``txoff_sav_req_valid`` (an
-output, charged 800 ps of input and output delay); the extra-beat test now reads keep bit
-``BeatBytes`` - 4 (a job that inserts a tag is a packet or a first segment, whose keep is
-contiguous from lane 0: asserted), so that path no longer holds the sum. This version's
-worst path is from the same keep input through the byte count into the stage register's
-byte count ``fb_nb`` (Dual +314.8 ps, Compact +707.8 ps after buffering); on Dual the next
-ends are the ``txoff_sav_req_valid`` output from the route stage's beat index (+423.8 ps as
-synthesized) and the byte count's other bits. Cells after buffering: Dual 164,556, Compact
-64,064. Dual has more flops than before (the parser's beat chain of seven 512-bit beats,
-where the ring's 4,096 bits stay in flops as four small banks) but fewer cells: the 256:1
-word multiplexers are gone. The parser's decision stage (the L4 length, the pseudo-header sum)
-and the finalize stage's field writes are not among the five worst paths.
 
 Large sends (segmentation)
 --------------------------
