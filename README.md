@@ -574,6 +574,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     decision reads wait in record queues (transmit offload page, "Size"; it was 76,888 cells,
     84,811 after buffering, before that change, and 57,787 before the tunnel offload). The
     larger tunnel window is not built, and its cells within that margin were not estimated.
+    Run on this version (`dv/tests/run_test.sh T CFG 1`, seed 1, scapy recheck included):
+    tx_basic, csum_example, tx_tso and tx_tso_rand pass on both configurations, tun_malformed
+    passes on Dual, perf_tx on Dual passes (99.87% and 99.89% of 100 Gb/s); Compact
+    tun_tx_csum (with `+max_errors=500`) again has exactly 37 of its 99 completions MALFORMED
+    where the model says OK and tun_malformed exactly 17 of its 30 sent packets, Dual
+    tun_tx_csum exactly 12 of its 111 (the known failures, their counts unchanged); the
+    txoff unit tests pass on both configurations (latency and throughput unchanged).
     Compact txoff was not laid out; Dual txoff was not synthesized with the tunnel offload
     (a run on this version was stopped unfinished for want of processor time on the shared
     machine).
