@@ -581,6 +581,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     where the model says OK and tun_malformed exactly 17 of its 30 sent packets, Dual
     tun_tx_csum exactly 12 of its 111 (the known failures, their counts unchanged); the
     txoff unit tests pass on both configurations (latency and throughput unchanged).
-    Compact txoff was not laid out; Dual txoff was not synthesized with the tunnel offload
-    (a run on this version was stopped unfinished for want of processor time on the shared
-    machine).
+    Compact txoff was not laid out. Dual txoff with the tunnel offload, on this version
+    (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2`): 167,011 cells, 27,745
+    flops, 31 macros, 48,371 um2, +410.8 ps as synthesized (148,370 cells before the tunnel
+    offload); +312.5 ps and 185,887 cells after fanout buffering.
