@@ -12,7 +12,8 @@ to 7 of the architecture's transmit path. Channels are those of :doc:`interfaces
 descriptor offload flags and completion status are in :doc:`host_interface`.
 
 Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff_rfifo.sv`` (the per-frame
-record FIFOs, each in one RAM), ``ebt_txoff.sv`` (top: route stage, header ring
+record FIFOs, each in one RAM), ``ebt_txoff_recq.sv`` (the parser's record queues),
+``ebt_txoff.sv`` (top: route stage, header ring
 writes, template writes, body rows, body checksum, credits), ``ebt_txoff_in.sv`` (input stage:
 contexts, meta and beats, template RAM and injection, VLAN insertion, up to the stage register),
 ``ebt_txoff_parse.sv`` (parse on the streaming window beats), ``ebt_txoff_scan.sv`` (window sums
@@ -125,10 +126,10 @@ inside the window has passed.
 
 Only what a later stage or the window sums read per beat travels with the beats: the beat's
 index, the frame's tunnel type and segment flag, and the parse state (offsets, types, the
-IPv6 walk, the inner offsets). What only the decision reads waits in three record queues,
-each an ``ebt_ram_1r1w`` of ``TXOFF_REC_DEPTH`` (32) rows, one row per frame, written as the
-frame's last window beat passes the stage that has the fields and read one cycle before that
-beat reaches the decision (the chain never stalls, so rows are read in the order written; at
+IPv6 walk, the inner offsets). What only the decision reads waits in three record queues
+(``ebt_txoff_recq``), each an ``ebt_ram_1r1w`` of ``TXOFF_REC_DEPTH`` (32) rows, one row per
+frame, written as the frame's last window beat passes the stage that has the fields and read
+one cycle before that beat reaches the decision (the chain never stalls, so rows are read in the order written; at
 most ten frames lie between the two): the window record (job fields, window bytes, segment
 fields), written as the beat is routed; the IPv4 IHL, total length and identification, written
 at the fixed stage; the TCP/UDP words (UDP length, sequence number, data offset, flags),
@@ -324,7 +325,8 @@ config       WNS ps    WNS ps    cells     flops  macros area um2  state
              synth.    buffered
 ============ ========= ========= ========= ====== ====== ========= ==========================
 Dual         +154.2    +26.9     195,076   23,666     16 48,176    previous version
-Dual         +410.0    +314.8    148,370   26,781     16 44,773    this version
+Dual         +410.0    +314.8    148,370   26,781     16 44,773    before the tunnel offload
+Dual         +410.8    +312.5    167,011   27,745     31 48,371    records in RAM (this)
 Compact      +333.8    +282.3    152,217   15,801     11 21,095    previous version
 Compact      +726.3    +707.8    57,787    10,525     17 11,686    before the tunnel offload
 Compact      +712.0    +669.6    76,888    13,784     17 14,365    with the tunnel offload
@@ -393,8 +395,10 @@ stage's offset compare from the beat index into the state register; the TX buffe
 output record to the port, the worst before, is at +759.6 ps as synthesized. Area as
 synthesized fell from 14,365 to 12,778 um2, the macros rising from 17 (3,494 um2) to
 32 (4,730 um2; the 15 new register-file tiles each hold one record FIFO or queue). Dual
-txoff has the same structure; it was not synthesized with the tunnel offload (a run on this
-version was stopped unfinished for want of processor time on the shared machine).
+txoff has the same structure: 167,011 cells, 27,745 flops, 31 macros, 48,371 um2 and
++410.8 ps as synthesized (``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff
+SYN_THREADS=2``; 148,370 cells before the tunnel offload), worst path the keep input into the
+stage register's byte count as before; +312.5 ps after fanout buffering.
 
 Large sends (segmentation)
 --------------------------

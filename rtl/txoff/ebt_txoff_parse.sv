@@ -413,110 +413,32 @@ module ebt_txoff_parse #(
   assign sc_st         = bt_st[SIL4];
 
   // ------------------------------------------------------------------------------------
-  // Window record queue: the record of each frame's window, as of its last window beat, in
-  // a register-file RAM (ebt_ram_1r1w), written as that beat enters and read one cycle
-  // before it reaches the decision (the chain never stalls, so frames leave in order;
-  // at most NumStg + 1 are between the two).
+  // Record queues (ebt_txoff_recq): what only the decision reads, a row per frame as of
+  // its last window beat: the window record as the beat enters, the IPv4 words of stage 0,
+  // the TCP/UDP words of the L4 stage; read one cycle before the beat reaches the decision.
   // ------------------------------------------------------------------------------------
-  localparam int unsigned WqAddrW = $clog2(TXOFF_REC_DEPTH);
-
-  logic       [WqAddrW-1:0] wq_wr;
-  logic       [WqAddrW-1:0] wq_rd;
-  logic                     wq_rd_en;
-  txoff_win_t               wq_rd_data;
-
-  if (NumStg + 1 >= TXOFF_REC_DEPTH) begin : g_bad_wq
-    $error("ebt_txoff_parse: window record queue shallower than the beat chain");
-  end
+  logic       wq_rd_en;
+  txoff_win_t wq_rd_data;
+  txoff_l3q_t l3q_rd_data;
+  txoff_l4q_t l4q_rd_data;
 
   assign wq_rd_en = bt_valid[NumStg-1] && bt_wlast[NumStg-1];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wq_wr <= '0;
-      wq_rd <= '0;
-    end else begin
-      if (wb_valid && wb_wlast) wq_wr <= wq_wr + 1'b1;
-      if (wq_rd_en) wq_rd <= wq_rd + 1'b1;
-    end
-  end
-
-  // IPv4 words of stage 0 and TCP/UDP words of the L4 stage, as of the window's last beat:
-  // two more queues, written as that beat passes the stage and read with the window record.
-  typedef struct packed {
-    logic [3:0]  ihl;  // IPv4 header length in words
-    logic [15:0] tl;   // IPv4 total length
-    logic [15:0] id;   // IPv4 identification
-  } l3q_t;
-
-  typedef struct packed {
-    logic [15:0] w4;     // UDP length; TCP sequence number high word
-    logic [15:0] w6;     // TCP sequence number low word
-    logic [3:0]  doff;   // TCP data offset
-    logic [7:0]  flags;  // TCP flags
-  } l4q_t;
-
-  logic [WqAddrW-1:0] l3q_wr;
-  logic [WqAddrW-1:0] l4q_wr;
-  logic               l3q_wr_en;
-  logic               l4q_wr_en;
-  l3q_t               l3q_wr_data;
-  l4q_t               l4q_wr_data;
-  l3q_t               l3q_rd_data;
-  l4q_t               l4q_rd_data;
-
-  assign l3q_wr_en   = bt_valid[0] && bt_wlast[0];
-  assign l4q_wr_en   = bt_valid[SL4] && bt_wlast[SL4];
-  assign l3q_wr_data = '{ihl: fx_l3w[0][11:8], tl: fx_l3w[1], id: fx_l3w[2]};
-  assign l4q_wr_data = '{w4: l4w_w[0], w6: l4w_w[1], doff: l4w_w[2][15:12], flags: l4w_w[2][7:0]};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l3q_wr <= '0;
-      l4q_wr <= '0;
-    end else begin
-      if (l3q_wr_en) l3q_wr <= l3q_wr + 1'b1;
-      if (l4q_wr_en) l4q_wr <= l4q_wr + 1'b1;
-    end
-  end
-
-  ebt_ram_1r1w #(
-    .Width($bits(l3q_t)),
-    .Depth(TXOFF_REC_DEPTH)
-  ) u_l3_q (
-    .clk    (clk),
-    .wr_en  (l3q_wr_en),
-    .wr_addr(l3q_wr),
-    .wr_data(l3q_wr_data),
-    .rd_en  (wq_rd_en),
-    .rd_addr(wq_rd),
-    .rd_data(l3q_rd_data)
-  );
-
-  ebt_ram_1r1w #(
-    .Width($bits(l4q_t)),
-    .Depth(TXOFF_REC_DEPTH)
-  ) u_l4_q (
-    .clk    (clk),
-    .wr_en  (l4q_wr_en),
-    .wr_addr(l4q_wr),
-    .wr_data(l4q_wr_data),
-    .rd_en  (wq_rd_en),
-    .rd_addr(wq_rd),
-    .rd_data(l4q_rd_data)
-  );
-
-  ebt_ram_1r1w #(
-    .Width($bits(txoff_win_t)),
-    .Depth(TXOFF_REC_DEPTH)
-  ) u_win_q (
-    .clk    (clk),
-    .wr_en  (wb_valid && wb_wlast),
-    .wr_addr(wq_wr),
-    .wr_data(wb_win),
-    .rd_en  (wq_rd_en),
-    .rd_addr(wq_rd),
-    .rd_data(wq_rd_data)
+  ebt_txoff_recq #(
+    .Stages(NumStg)
+  ) u_recq (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .win_wr_en  (wb_valid && wb_wlast),
+    .win_wr_data(wb_win),
+    .l3_wr_en   (bt_valid[0] && bt_wlast[0]),
+    .l3_wr_data ('{ihl: fx_l3w[0][11:8], tl: fx_l3w[1], id: fx_l3w[2]}),
+    .l4_wr_en   (bt_valid[SL4] && bt_wlast[SL4]),
+    .l4_wr_data ('{w4: l4w_w[0], w6: l4w_w[1], doff: l4w_w[2][15:12], flags: l4w_w[2][7:0]}),
+    .rd_en      (wq_rd_en),
+    .win_rd_data(wq_rd_data),
+    .l3_rd_data (l3q_rd_data),
+    .l4_rd_data (l4q_rd_data)
   );
 
   // ------------------------------------------------------------------------------------

@@ -164,6 +164,22 @@ package ebt_txoff_pkg;
     logic [15:0]              il4_orig;
   } txoff_prs_t;
 
+  // Fields of a frame's window that only the parser's decision reads, in its record queues
+  // (ebt_txoff_recq): the IPv4 words of the fixed stage and the TCP/UDP words of the L4
+  // stage, as of the window's last beat.
+  typedef struct packed {
+    logic [3:0]  ihl;  // IPv4 header length in words
+    logic [15:0] tl;   // IPv4 total length
+    logic [15:0] id;   // IPv4 identification
+  } txoff_l3q_t;
+
+  typedef struct packed {
+    logic [15:0] w4;     // UDP length; TCP sequence number high word
+    logic [15:0] w6;     // TCP sequence number low word
+    logic [3:0]  doff;   // TCP data offset
+    logic [7:0]  flags;  // TCP flags
+  } txoff_l4q_t;
+
   // Decision of a frame (parse -> window sums -> finalize): the fields of txoff_prs_t known
   // at the window's last beat, as the decision stage takes them. It waits in a FIFO from the
   // decision to the finalize stage.
