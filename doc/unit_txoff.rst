@@ -11,7 +11,9 @@ to 7 of the architecture's transmit path. Channels are those of :doc:`interfaces
 "Transmit path", "Large sends (TSO)", "Source address check" and "Queue configuration push");
 descriptor offload flags and completion status are in :doc:`host_interface`.
 
-Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff.sv`` (top: route stage, header ring
+Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff_rfifo.sv`` (the per-frame
+record FIFOs, each in one RAM), ``ebt_txoff_recq.sv`` (the parser's record queues),
+``ebt_txoff.sv`` (top: route stage, header ring
 writes, template writes, body rows, body checksum, credits), ``ebt_txoff_in.sv`` (input stage:
 contexts, meta and beats, template RAM and injection, VLAN insertion, up to the stage register),
 ``ebt_txoff_parse.sv`` (parse on the streaming window beats), ``ebt_txoff_scan.sv`` (window sums
@@ -122,6 +124,18 @@ can find its own header in the same beat one cycle later. A stage keeps what it 
 the frame's later beats. Every decision is taken at the window's last beat, when every field
 inside the window has passed.
 
+Only what a later stage or the window sums read per beat travels with the beats: the beat's
+index, the frame's tunnel type and segment flag, and the parse state (offsets, types, the
+IPv6 walk, the inner offsets). What only the decision reads waits in three record queues
+(``ebt_txoff_recq``), each an ``ebt_ram_1r1w`` of ``TXOFF_REC_DEPTH`` (32) rows, one row per
+frame, written as the frame's last window beat passes the stage that has the fields and read
+one cycle before that beat reaches the decision (the chain never stalls, so rows are read in the order written; at
+most ten frames lie between the two): the window record (job fields, window bytes, segment
+fields), written as the beat is routed; the IPv4 IHL, total length and identification, written
+at the fixed stage; the TCP/UDP words (UDP length, sequence number, data offset, flags),
+written at the L4 fields stage. The tunnel header and the inner IPv4 length checks are
+reduced to flags in the stage that reads them.
+
 =========== ================================================================================
 stage       work (beat in stage k is the beat routed k + 1 cycles before)
 =========== ================================================================================
@@ -150,7 +164,11 @@ decision    At the window's last beat: IPv4 (version 4, IHL >= 5, header inside 
 segment     Segment of a large send (values unused for a packet): the header check, the
             rewritten IPv4 total length or IPv6 payload length, identification + k,
             sequence number + ``seg_off``, flags, and the one's-complement sums of the
-            template's and of the segment's total length and identification.
+            template's and of the segment's total length and identification. From the
+            decision on, only these values and the fix sums travel down the stages; the
+            decision's record (checksum enables, malformed, offsets, datagram end, inner
+            positions and fields as written) goes at once into the decision FIFO of the
+            window sums.
 fix 1, 2    The sum of the values the window's L4 sum leaves out: the pseudo-header sum and,
             for a segment over TCP, its sequence number words and flags (two adder levels).
 =========== ================================================================================
@@ -187,8 +205,18 @@ decides it; bytes after the IP datagram's end or past the beat's bytes are exclu
 frame's parse result is delayed to the engines' answer (Dual one cycle, Compact none) and
 joins the sums in a register that also adds the parser's sum of the excluded values (the
 pseudo-header protocol + length, the segment's sequence number and flags) to the L4 sum: the
-window result is ready ``csum_latency`` + 1 cycles after the last window beat left the walk
-(Dual 7, Compact 6), in order, into an eight-entry FIFO (used directly when empty). A third
+window sums are ready ``csum_latency`` + 1 cycles after the last window beat left the walk
+(Dual 7, Compact 6), in order, into the sums FIFO (used directly when it holds nothing). The
+frame's decision waits in the decision FIFO from the decision on (five cycles or more before
+its sums); the finalize stage takes the two heads together as the frame's window result.
+Both FIFOs, and the frame end FIFO, are ``ebt_txoff_rfifo`` instances: an ``ebt_ram_1r1w``
+of ``TXOFF_REC_DEPTH`` (32) rows, the smallest register-file macro, of which the frames in
+flight use ``TXOFF_MAX_FRAMES`` (8), with the RAM's read data as the output word (it holds
+until the next read, so no word is kept in flops; the next word is read in the cycle the
+head pops); a word written into an empty FIFO is at its output two cycles later. Bytes are selected for the
+engines by comparing each range boundary with the beat once (its offset minus the beat's
+first frame byte) and that difference with each byte's lane, not by a magnitude compare per
+byte and boundary. A third
 engine sums the body beats (the whole beat up to the frame's last byte) as they stream; a
 frame without body gives it one empty beat, so every frame has one body sum, in order. All
 offsets are even, so no byte swap is needed. The finalize stage adds window and body L4 sums,
@@ -317,19 +345,13 @@ config       WNS ps    WNS ps    cells     flops  macros area um2  state
              synth.    buffered
 ============ ========= ========= ========= ====== ====== ========= ==========================
 Dual         +154.2    +26.9     195,076   23,666     16 48,176    previous version
-Dual         +410.0    +314.8    148,370   26,781     16 44,773    this version
+Dual         +410.0    +314.8    148,370   26,781     16 44,773    before the tunnel offload
+Dual         +410.8    +312.5    167,011   27,745     31 48,371    records in RAM (this)
 Compact      +333.8    +282.3    152,217   15,801     11 21,095    previous version
 Compact      +726.3    +707.8    57,787    10,525     17 11,686    before the tunnel offload
 Compact      +712.0    +669.6    76,888    13,784     17 14,365    with the tunnel offload
+Compact      +745.7    +681.1    58,238    9,259      32 12,778    records in RAM (this)
 ============ ========= ========= ========= ====== ====== ========= ==========================
-
-With the tunnel offload of packets (section "Tunnel offload") Compact txoff is 76,888 cells
-as synthesized (84,811 after buffering), over the 60,000 cells a layout on this machine
-allows (57,787 before): 3,259 more flops (the three beat stages, the parse state that
-carries the tunnel and inner fields through the later stages, the wider parse result and
-its FIFO), two 8-lane engines, and the inner masks and word multiplexers. Its worst path
-is unchanged in kind (the TX buffer's output record to the port's keep, +669.6 ps after
-buffering). Dual txoff with the tunnel offload was not synthesized.
 
 Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. The
 previous version's worst path (on both) ran from the ``txdma_txoff_keep`` input through the
@@ -346,6 +368,57 @@ synthesized) and the byte count's other bits. Cells after buffering: Dual 164,55
 where the ring's 4,096 bits stay in flops as four small banks) but fewer cells: the 256:1
 word multiplexers are gone. The parser's decision stage (the L4 length, the pseudo-header sum)
 and the finalize stage's field writes are not among the five worst paths.
+
+Size
+----
+
+Each Compact unit must lay out alone on the project's machine: at most 60,000 cells as
+synthesized (implementation page, "Size of Single-25G Compact"). With the tunnel offload of
+packets (section "Tunnel offload") Compact txoff was 76,888 cells as synthesized (84,811
+after buffering; 57,787 before the tunnel offload): 3,259 more flops (the three beat stages,
+the parse state that carries the tunnel and inner fields through the later stages, the wider
+parse result and its FIFO), two 8-lane engines, and the inner masks and word multiplexers.
+Where the cells were, from the same synthesis with the hierarchy kept (``nice -n 10 make
+synth SYN_CFG=compact SYN_UNIT=txoff SYN_THREADS=2 SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=0"``; 88,864 cells in all, since nothing is optimized across the
+kept boundaries): the parser 24,486 (5,037 flops: the beat chain with the whole window record
+and parse state per stage, and four registered copies of the parse result), the window
+result FIFO 12,140 (eight entries of 310 bits in flops), the TX buffer 7,965, the finalize
+stage 7,402, the frame end FIFO 5,990 (eight of 146 bits), the source check answers 5,223,
+the route stage 4,477, the window sums' masks and result register 4,106, five 8-lane
+engines of 1,727 each, the completion FIFO 3,137 and the input stage 2,382.
+
+The per-frame records therefore left the flops for register-file macros, and the parser's
+registers were narrowed (sections "Parse" and "Checksums"): the decision goes into its own
+FIFO at the window's last beat, and only the segment values and fix sums travel down the
+later stages; the decision, window sums and frame end FIFOs are ``ebt_txoff_rfifo`` instances
+(a RAM each, the read data as the output word); the window record, the IPv4 words and the
+TCP/UDP words that only the decision reads wait in three record queues instead of riding with
+every beat; the tunnel header and the inner IPv4 length checks are reduced to flags where they
+are read; the window masks compare each range boundary with the beat once. Cells as
+synthesized after each step (the unit alone, as above): 64,537 (decision and sums FIFOs and
+the frame end FIFO as ``ebt_fifo`` in RAM, parse values narrowed), 61,902 (window record
+queue), 59,987 (IPv4 and TCP/UDP word queues, flags, masks), 58,238 (``ebt_txoff_rfifo``, no
+output word in flops). The source check answers (an answer must be usable in the cycle it
+arrives) and the completion FIFO stay in flops. The stages of the parse chain are unchanged:
+the inner header stages read offsets that only the outer walk gives, so one set of stages
+used for both would need every beat to pass it twice (half the beat rate); each stage exists
+once and extracts its fields from the beat by offset compare. The engines stay five: the
+four window sums and the body sum take the same beats in the same cycles. On Compact the
+outer and inner IPv4 headers never share a 16-byte beat (they are 30 bytes or more apart),
+so one engine with a second result point inside the frame could sum both; that is not built.
+
+After fanout buffering: 65,496 cells and +681.1 ps (84,811 and +669.6 ps before); the worst
+path is now in the segment stage (the decision's L3 offset through a segment's rewritten
+length into its one's-complement sum with the identification), then the inner header
+stage's offset compare from the beat index into the state register; the TX buffer's
+output record to the port, the worst before, is at +759.6 ps as synthesized. Area as
+synthesized fell from 14,365 to 12,778 um2, the macros rising from 17 (3,494 um2) to
+32 (4,730 um2; the 15 new register-file tiles each hold one record FIFO or queue). Dual
+txoff has the same structure: 167,011 cells, 27,745 flops, 31 macros, 48,371 um2 and
++410.8 ps as synthesized (``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff
+SYN_THREADS=2``; 148,370 cells before the tunnel offload), worst path the keep input into the
+stage register's byte count as before; +312.5 ps after fanout buffering.
 
 Large sends (segmentation)
 --------------------------
@@ -613,15 +686,18 @@ Assertions (ebt_txoff_chk)
 Valid and payload stable until ready on meta, data, port and completion channels; port
 frames continuous once started and full beats before the last; keep contiguous from lane 0
 on the beats of a job that inserts a tag (the input stage's extra-beat test reads one keep
-bit); the per-frame FIFOs (window results, body sums, frame ends, source check answers) never
-full on a push; the two window engines answer together, with the frame's delayed parse
+bit); the per-frame FIFOs (decisions, window sums, body sums, frame ends, source check
+answers) never full on a push; the two window engines answer together, with the frame's delayed parse
 result; a pending body row written within one cycle; frames
 in flight at most 8. Large sends: template reads only for a continuation that found its
 context live at its meta; a continuation's lane equal to its header length (+ 4) modulo the
 beat; one completion per send; never more credits returned than jobs taken; the job-order
 FIFO never full on a meta and the released-frame count never past ``Cfg.tx_jobs_port``, and a
 credit of a job that is not a flush only with a released frame counted. Source check:
-the answer is there whenever a first beat that needs it waits at the route stage.
+the answer is there whenever a first beat that needs it waits at the route stage. Each
+``ebt_txoff_rfifo`` carries the common FIFO checker (``ebt_fifo_chk``, bound in
+``ebt_txoff_bind``): output stable while stalled, fill level within its depth and tracking
+pushes and pops, not ready when full, not valid when empty.
 
 Verification
 ------------
@@ -698,6 +774,16 @@ job-order FIFO of the credits relies on.
   an inner request over outer IPv6 without ``l4_csum``; a tunneled large send of three
   segments (refused, later segments silent). Then 300 random tunneled packets mixed with
   plain ones under random back-pressure.
+
+With the per-frame records in RAM (section "Size"), seed 1 with the coverage flags (``make
+build/unit/txoff_compact/result``): Compact passes, 5,478 jobs, 3,214 frames and 4,731
+completions checked (the test's random draws follow the cycles, so the counts differ from
+the ones below), latency at most 23 cycles, throughput 9,500 beats in 9,501 cycles, the 64 KB
+send 95 cycles per segment (latency at most 23); Dual (``make build/unit/txoff/result``)
+passes, 5,452 jobs, 4,427 frames and 5,667 completions checked, latency at most 21 cycles,
+throughput 2,400 beats in 2,401 cycles, the 64 KB send 24 cycles per segment (latency at
+most 15). Latency and throughput are those of the design before. Other seeds were not run on
+this version.
 
 With the tunnel offload, seeds 1 to 3 pass on both configurations (built without the
 coverage flags, compiled without optimisation, on a loaded machine; the build of ``make
