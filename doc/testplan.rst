@@ -152,6 +152,11 @@ FLR with the function's frames in the port's     no frame of the function's old 
 transmit buffers behind another function's       ends on a TX wire after done plus the port's
 (port oversubscribed)                            margin; done within the bound, timeout
                                                  clear; an old frame left before done
+FLR while the port's transmit credits come back  no frame of the old incarnation on the wire  flr_txorder
+out of job order (jobs of the function flushed   after done plus the margin; done within the
+at txoff's intake and a dropped job behind its   bound, timeout clear; the function's
+earlier jobs in txoff and on the wire, another   counters after each reset equal the model's
+function's traffic on the same port)             count of the new incarnation
 no frame of a reset function's old               ebt_flr_tx_watch, a sink of every MAC TX     flr and every
 incarnation on a TX wire after its done          monitor, on every reset that ends without
                                                  its time-out                                 flr_* test

@@ -535,6 +535,20 @@ flr_txbuf      functions 1 and 2 post 1,400-byte packets on port 0 (Dual 40 and 
                and done (else the case was not met), none ending on the wire after done plus
                the port's margin (the check every reset test makes, below); function 1's queue
                set up again with new packets, function 2 exact throughout, counters exact.
+flr_txorder    transmit credits out of job order at a reset: functions 1 and 2 send 1,400-byte
+               packets on port 0 (reads answered in 100 to 300 cycles), function 2
+               throughout, function 1 in episodes (+episodes=N, default 12) on two queues,
+               the second ending with a packet whose second buffer answers DECERR (a dropped
+               job; its queue stops). In episode k the PF resets function 1 k steps (Dual 30,
+               Compact 120 cycles, about a frame's line time, plus up to one step at random)
+               after that read error was answered, so that its jobs not yet in txoff are
+               flushed at txoff's intake behind its own and function 2's earlier jobs in
+               txoff and on the wire: done within the bound, timeout clear, no old frame on
+               the wire after done plus the port's margin; then its queues are set up again,
+               five new packets checked exactly, and its function and queue counters must
+               equal the model's count of the new incarnation (an old job's event counted
+               after the statistics scrub shows there); function 2 exact, every counter
+               exact at the end.
 flr_rxq        every write response of function 2 held for 65,536 + 8,000 cycles; functions 2
                and 1 receive small frames on port 0 in turn (write slots plus 24 of each), so
                frames of function 1 are selected and issued behind function 2's held writes;
@@ -1933,6 +1947,46 @@ rows now plant the same fault on the line that took over the logic, both killed
 were drawn on (about 2 h 30 min and 30 minutes), agree with these but for M19, whose proof
 that revision could still read.
 
+Release faults and their tests
+------------------------------
+
+Faults of the release found by reading the specification against the tests, each with the
+test written from the specification to make its race happen. A test that fails on this
+version stays in the suite as a known failure (``dv/known_failures.txt``, README known
+issues) until the fix lands.
+
+=============================== ====================================== =====================
+fault                           test                                   result on this version
+=============================== ====================================== =====================
+transmit drain credit order:    ``flr_txorder`` (both configurations,  fails (known failure):
+txoff returns a flushed job's   ``dv/tests/tests.txt``): resets of     Compact seeds 1 to 3,
+credit at its meta and a        function 1 swept after one of its      an old frame on the
+dropped job's at its drop,      packets answered DECERR, with its      wire after done plus
+ahead of earlier jobs of the    later jobs flushed at txoff's intake   the margin (seed 1,
+port, while txdma's reset-      behind its own and function 2's        episode 0: 98 cycles
+drain count pops its job        earlier jobs on port 0; no old frame   late); Dual seed 1,
+record in credit order          after done, and function 1's counters  episode 6: the dropped
+(transmit offload page,         after each reset equal to the model's  job's TX error counted
+"Completions and credits";      count of the new incarnation           in the new incarnation
+transmit DMA reader page,
+"Function-level reset")
+cmpl's input arbiter stays on   ``cmpl_flr_two`` and                   fails (known failure)
+a live request that waits for   ``cmpl_flr_two_compact`` (the cmpl     on both, seed 1: the
+pipeline room and holds back a  unit testbench with ``+flr_race_two``: second request not
+request of a function in reset  the held-reset race with two requests  taken within 8 cycles
+on another source (completion   of function 1 on a TX source while     in any of the 3
+engine page, "Function-level    function 0's RX request waits; each    episodes; the first is
+reset": the sources are never   must be taken within 8 cycles)         taken
+held back)
+txsched's stage B without the   ``txsched``, ``txsched_compact``,      the design passes;
+end-word mask                   scenario "end word re-read"            caught on a copy (row
+                                                                       15 below)
+flr_txbuf did not reach its     ``flr_txbuf``: the request timed by    see row 14 below
+case on Dual (the reset         the function's completions (its
+flushed its frames before they  frames committed to the TX buffer)
+reached the port's buffers)
+=============================== ====================================== =====================
+
 Faults the tests did not catch
 ------------------------------
 
@@ -2073,6 +2127,23 @@ no.  fault                        where                     test, result
                                                             seeds 1 to 3 (done 357 to 1,094
                                                             cycles after it, 2 to 5 old frames
                                                             leaving before done).
+15   txsched's stage B without    ``ebt_txsched_queue``,    ``txsched`` and
+     the end-word mask of the     stage B: ``hi_mask`` of   ``txsched_compact``, new scenario
+     candidate's bit range (a     pass 1 always ``'1``      "end word re-read" (scheduler
+     queue past the range end in                            page, "Queue search"): function 1's
+     the same word granted for                              range ends in the middle of a word,
+     the function)                                          function 2 (off) has the next
+                                                            queues of that word with packets;
+                                                            after a grant of function 1's first
+                                                            queue, its last queue gets three
+                                                            packets while it is off and it is
+                                                            put on, so the search right behind
+                                                            the grant of the last queue finds
+                                                            its bit clear at stage B's re-read;
+                                                            24 times. Caught on Compact seeds 1
+                                                            to 3 (a job of function 2's queue
+                                                            in the first time); the design
+                                                            passes seeds 1 to 3 on Compact
 ==== ============================ ========================= ==================================
 
 Fault 1 had survived the disable case because a disable is acknowledged only once every read

@@ -176,6 +176,7 @@ package ebt_tb_pkg;
   `include "ebt_test_flr_pair.sv"
   `include "ebt_test_flr_pf.sv"
   `include "ebt_test_flr_txbuf.sv"
+  `include "ebt_test_flr_txorder.sv"
   `include "ebt_test_flr_rxq.sv"
   `include "ebt_test_rx_quota.sv"
   `include "ebt_test_rx_quota_edge.sv"

@@ -181,6 +181,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "flr_txorder": begin
+      ebt_test_flr_txorder t;
+      t = new(env);
+      return t;
+    end
     "flr_rxq": begin
       ebt_test_flr_rxq t;
       t = new(env);

@@ -89,13 +89,30 @@ endtask
 // flr_active of fr rises, it must be taken within 8 cycles although the pipeline is still
 // full, and never written. Once the channel opens, function 0's completions are all written.
 task automatic step_flr_race_input();
+  flr_race_held(1, "reset race held");
+endtask
+
+// Two requests at the reset: as the step above, with two completion requests of function fr
+// queued on its source (a TX port) behind each other, while function 0's request (RX) waits
+// for room in the full pipeline. The first request of fr taken at the reset leaves the
+// input arbiter free to turn to function 0's waiting request; the sources are never held
+// back, so the second request of fr, arriving on its source while that live request still
+// waits, must be taken within 8 cycles of the first as well, and neither is ever written.
+task automatic step_flr_race_two();
+  flr_race_held(2, "reset race, two requests");
+endtask
+
+// The held reset race with nreq requests of the function in reset on one source: each must
+// be taken within 8 cycles of the reset or of the previous one.
+task automatic flr_race_held(int nreq, string sname);
   int fr;
   int qt;
   int gq[$];
   int episodes;
-  fr       = 1;
-  episodes = 3;
-  qt       = -1;
+  fr        = 1;
+  episodes  = 3;
+  qt        = -1;
+  n_race_in = 0;
   foreach (qs[i]) if (!qs[i].rx && qs[i].func == fr && qs[i].en && qt < 0) qt = i;
   // Function 0 and, on Dual, functions 4 to 19 (not reset by the earlier steps): RX queues
   // with 64-entry rings and no interrupt by count.
@@ -104,14 +121,14 @@ task automatic step_flr_race_input();
         (qs[i].func >= 4 && qs[i].func < 20)))
       gq.push_back(i);
   if (qt < 0 || gq.size() == 0) begin
-    fail("reset race held: no queues for the step");
+    fail($sformatf("%s: no queues for the step", sname));
     return;
   end
   aw_ready_pct  = 100;
   w_ready_pct   = 100;
   src_valid_pct = 100;
   wait_quiet();
-  check_msis("before the held reset race");
+  check_msis($sformatf("before %s", sname));
   foreach (gq[j]) begin
     qs[gq[j]].log2 = 6;
     reenable(gq[j], 200, 0);
@@ -121,6 +138,7 @@ task automatic step_flr_race_input();
     int          w0;
     int          n;
     bit          stuck;
+    int          taken;
     creq_t       d;
     w0           = qs[qt].written;
     aw_ready_pct = 0;
@@ -137,47 +155,55 @@ task automatic step_flr_race_input();
       end
     end
     if (!stuck) begin
-      fail("reset race held: the pipeline never filled with the write channel blocked");
+      fail($sformatf("%s: the pipeline never filled with the write channel blocked", sname));
       aw_ready_pct = 100;
       return;
     end
-    // The function's request: the model expects nothing of it.
-    d.qi        = -1;
-    d.req.rx    = qs[qt].rx;
-    d.req.qid   = 10'(qs[qt].qid);
-    d.req.func  = 6'(fr);
-    d.req.epoch = qs[qt].epoch;
-    d.req.entry = {1'b0, 127'(64'hF1F0_0000 + e)};
-    a0          = n_accepted;
-    srcq[qs[qt].src].push_back(d);
+    // The function's requests: the model expects nothing of them.
+    a0 = n_accepted;
+    for (int r = 0; r < nreq; r++) begin
+      d.qi        = -1;
+      d.req.rx    = qs[qt].rx;
+      d.req.qid   = 10'(qs[qt].qid);
+      d.req.func  = 6'(fr);
+      d.req.epoch = qs[qt].epoch;
+      d.req.entry = {1'b0, 127'(64'hF1F0_0000 + 16 * e + r)};
+      srcq[qs[qt].src].push_back(d);
+    end
     repeat (64) @(posedge clk);
     #0.1;
     if (n_accepted != a0) begin
-      fail("reset race held: a request was taken while the pipeline was full");
+      fail($sformatf("%s: a request was taken while the pipeline was full", sname));
       aw_ready_pct = 100;
       return;
     end
     set_flr(fr, 1'b1);
-    for (int c = 0; c < 8 && n_accepted == a0; c++) begin
-      @(posedge clk);
-      #0.1;
+    taken = 0;
+    for (int r = 0; r < nreq && taken == r; r++) begin
+      for (int c = 0; c < 8 && n_accepted <= a0 + r; c++) begin
+        @(posedge clk);
+        #0.1;
+      end
+      if (n_accepted > a0 + r) taken++;
     end
-    if (n_accepted == a0)
+    if (taken != nreq)
       fail($sformatf(
-           "reset race held, episode %0d: the request of the function in reset was %s",
+           "%s, episode %0d: request %0d of %0d of the function in reset was %s",
+           sname,
            e,
-           "held back by the full pipeline"
+           taken + 1,
+           nreq,
+           "held back by the full pipeline (not taken within 8 cycles)"
            ));
     else n_race_in++;
     aw_ready_pct = 100;
     wait_quiet();
-    if (qs[qt].written != w0) fail("reset race held: the discarded completion was written");
+    if (qs[qt].written != w0) fail($sformatf("%s: a discarded completion was written", sname));
     race_flr_end(fr, qt);
     send_n(qt, 2);
   end
-  check_msis("reset race held");
-  $display("reset race held: %0d requests waiting on a full pipeline taken at the reset",
-           n_race_in);
-  if (n_race_in != episodes)
-    fail($sformatf("reset race held met %0d of %0d times", n_race_in, episodes));
+  check_msis(sname);
+  $display("%s: %0d of %0d episodes with every request waiting on a full pipeline taken %s", sname,
+           n_race_in, episodes, "at the reset");
+  if (n_race_in != episodes) fail($sformatf("%s met %0d of %0d times", sname, n_race_in, episodes));
 endtask

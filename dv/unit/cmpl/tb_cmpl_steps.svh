@@ -1030,24 +1030,29 @@ initial begin
   rst_n = 1'b1;
   repeat (2 * NumQ + 20) @(posedge clk);
   setup_queues();
-  step_traffic();
-  step_w_first();
-  step_combine();
-  step_rearm();
-  step_refire();
-  step_timer();
-  step_mask();
-  step_fn_events();
-  step_errors();
-  step_drain();
-  step_latency();
-  step_throughput();
-  step_rearm_rule();
-  step_fire_flush();
-  step_flr();
-  step_flr_isol();
-  step_flr_race_w0();
-  step_flr_race_input();
+  // +flr_race_two: the two-request reset race alone (its own unit test).
+  if ($test$plusargs("flr_race_two")) begin
+    step_flr_race_two();
+  end else begin
+    step_traffic();
+    step_w_first();
+    step_combine();
+    step_rearm();
+    step_refire();
+    step_timer();
+    step_mask();
+    step_fn_events();
+    step_errors();
+    step_drain();
+    step_latency();
+    step_throughput();
+    step_rearm_rule();
+    step_fire_flush();
+    step_flr();
+    step_flr_isol();
+    step_flr_race_w0();
+    step_flr_race_input();
+  end
   wait_quiet();
   check_msis("end");
   foreach (fn_vec_expect[k]) if (fn_vec_expect[k] != 0) fail("function event MSI missing");

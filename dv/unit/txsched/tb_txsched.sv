@@ -1268,6 +1268,7 @@ module tb_txsched;
     // ------------------------------------------------------------ races (included file)
     race_grant_announce();
     race_enable_announce();
+    race_end_word();
 
     if (n_acks != 1) $fatal(1, "drain acknowledgement missing");
     $display("jobs %0d, credits %0d", n_jobs, n_credits);

@@ -216,3 +216,110 @@ task automatic race_enable_announce();
   if (en_hits < 30) $fatal(1, "only %0d announcements in the first cycle after an enable", en_hits);
   drain_all();
 endtask
+
+// ---------------------------------------------------------------- end word re-read
+// "Queue search": stage B reads the candidate words again and masks each with the bit range
+// of its pass in it, so a queue beyond the function's range end, in the same word, is never
+// granted for it. Function f has three queues whose range ends in the middle of a word, and
+// function g (not on: disabled in the function table) has the next queues of that word,
+// enabled and holding packets (its grantable bits are set, but g is never decided). Each
+// time, one packet of f's first queue is granted (last[f] is that queue, so the next pass
+// runs from the second queue to the range end), f is taken off, its last queue is given
+// three packets, and f is put on again: the decisions of three consecutive cycles go to f,
+// the first grants the last queue, and the search right behind it, whose stage A saw that
+// queue's bit in the end word, finds the bit clear when stage B reads the word again. Only
+// the end-word mask then keeps it off g's queue behind the range end. Every job of g's queues
+// fails the step; f's three packets must all be granted, f's last queue never twice within
+// three cycles (its bit is clear for two cycles after a grant).
+task automatic race_end_word();
+  int unsigned     f;
+  int unsigned     g;
+  int unsigned     base;
+  int unsigned     iters;
+  int unsigned     gq0;
+  int unsigned     met;
+  longint unsigned t0;
+  all_queues_off();
+  f     = 1;
+  g     = 2;
+  base  = (NumQ >= 64) ? 96 : 0;  // a word's first queue
+  iters = 24;
+  met   = 0;
+  setup_func(f, base, 3);
+  setup_func(g, base + 3, 3);
+  fm_all_func_cfg[g].enable = 1'b0;
+  for (int j = 0; j < 6; j++) begin
+    q_tso_pct[base+j] = 0;
+    enable_q(base + j, (j < 3) ? f : g, Port);
+  end
+  wait_qcfg();
+  f_min[f]      = 64;
+  f_max[f]      = 64;
+  f_min[g]      = 64;
+  f_max[g]      = 64;
+  line_mode     = 1;
+  charge_lat    = 4;
+  job_ready_pct = 100;
+  // g's queues hold packets from now on: they are grantable, g is never decided.
+  for (int j = 3; j < 6; j++) fill(base + j, 2);
+  while (av_q.size() != 0) @(posedge core_clk);
+  repeat (20) @(posedge core_clk);
+  gq0 = q_grants[base+3] + q_grants[base+4] + q_grants[base+5];
+  for (int k = 0; k < int'(iters); k++) begin
+    int unsigned     g0;
+    longint unsigned tj [$];
+    // last[f] = f's first queue.
+    g0 = q_grants[base];
+    fill(base, 1);
+    t0 = cycle;
+    while (q_grants[base] == g0 && cycle < t0 + 300) @(posedge core_clk);
+    if (q_grants[base] == g0) $fatal(1, "end word: f's first queue never granted");
+    repeat (20) @(posedge core_clk);
+    // f off while its last queue gets three packets, then on again.
+    fm_all_func_cfg[f].enable = 1'b0;
+    repeat (3 * NumFunc + 20) @(posedge core_clk);
+    g0 = q_grants[base+2];
+    fill(base + 2, 3);
+    while (av_q.size() != 0) @(posedge core_clk);
+    repeat (20) @(posedge core_clk);
+    if (q_grants[base+2] != g0) $fatal(1, "end word: a function that is off was granted");
+    fm_all_func_cfg[f].enable = 1'b1;
+    t0                        = cycle;
+    while (q_grants[base+2] != g0 + 3 && cycle < t0 + 400) begin
+      @(posedge core_clk);
+      #0.1;
+      if (txsched_txdma_job_valid && txsched_txdma_job_ready &&
+          32'(txsched_txdma_job.qid) == base + 2)
+        tj.push_back(cycle);
+      if (q_grants[base+3] + q_grants[base+4] + q_grants[base+5] != gq0)
+        $fatal(
+          1,
+          "end word, time %0d: a queue of function %0d (off), past the end of %s %0d",
+          k,
+          g,
+          "the range of function",
+          f
+        );
+    end
+    if (q_grants[base+2] != g0 + 3)
+      $fatal(1, "end word, time %0d: %0d of f's 3 packets granted", k, q_grants[base+2] - g0);
+    // The first grant and the next one of the last queue: the searches behind the first
+    // missed (its bit clear), so the next comes at least three cycles later.
+    if (tj.size() >= 2 && tj[1] - tj[0] >= RegrantMin) met++;
+    repeat (40) @(posedge core_clk);
+    if (q_grants[base+3] + q_grants[base+4] + q_grants[base+5] != gq0)
+      $fatal(1, "end word, time %0d: a queue of function %0d (off) granted", k, g);
+  end
+  $display("end word re-read: %0d times, %0d with the last queue's grants 3 or more cycles %s",
+           iters, met, "apart; no job of the queues past the range end");
+  if (met != iters)
+    $fatal(
+      1,
+      "end word: the last queue granted again within %0d cycles (%0d of %0d times)",
+      RegrantMin,
+      iters - met,
+      iters
+    );
+  // g's packets stay cached until its queues are disabled.
+  all_queues_off();
+endtask

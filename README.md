@@ -315,7 +315,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    credit order as if credits came back in job order (transmit DMA reader page, section
    "Function-level reset"), so txdma_fm_tx_busy can fall while a job of the function is
    still in txoff; in that run a job scrubbed mid-data and dropped with a read-error status
-   counted its error in the new incarnation after the statistics scrub. On this version
+   counted its error in the new incarnation after the statistics scrub. flr_txorder makes
+   that race happen on purpose (a reset of function 1 a swept time after one of its packets
+   was answered with DECERR, its later jobs flushed at txoff's intake behind its own and
+   function 2's earlier jobs on port 0) and fails on this version, a known failure on both
+   configurations: Compact seed 1, episode 0, an old 1,442-byte frame of the reset function
+   ends on the wire 98 cycles after done plus the port's margin (seeds 2 and 3 fail the same
+   way); Dual seed 1, episode 6, the dropped job's TX error counts in the new incarnation. On this version
    flr_random +late on Compact seed 2 fails its counter check the same way (function 2, 1
    TX error where the model predicts 0, after a reset ended by its time-out and a second,
    clean one; a known failure, not analysed on that seed; it passed on the previous
@@ -435,9 +441,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     completions still open in its combining lines (completion engine page). The input arbiter
     stays on a request that waits for room in the pipeline, so while another function's
     request waits there, a second request of a function in reset on another source is held
-    back too (the completion engine page says the sources are never held back): seen in a
-    copy of the unit test's held-reset race with two such requests (the second not taken
-    in 40 cycles), not a test of the suite.
+    back too (the completion engine page says the sources are never held back): the unit
+    tests cmpl_flr_two and cmpl_flr_two_compact (the held-reset race with two requests of
+    the function in reset, `+flr_race_two`) fail on it, the second request not taken within
+    8 cycles in each of the 3 episodes (known failures).
 13. regs: the four open requests are shared by reads and writes. fm: FN_ERR_COUNT is exact
     once waiting MSI write errors are added, which can take up to 4 x functions + 2 cycles;
     event MSIs are coalesced per function (the PF's end-of-reset MSIs coalesce when resets
@@ -445,18 +452,18 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     goes to vector 0 unless the PF writes FN_EVENT_VEC again.
 14. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
     ASAP7 mapping uses the kit's 1R1W register files for them.
-15. Planted faults (probes on copies): none of those listed before is left uncaught; a new
-    one is: txsched's stage B without the end-word mask of the candidate's bit range passes
-    the unit test (seed 1): the mask only matters when the in-range queue that made the end
-    word a candidate in stage A is granted before stage B reads the word again, which the
-    test does not reach. Proved
+15. Planted faults (probes on copies): none of those listed is left uncaught. Proved
     equivalent instead (no input sequence shows them; SymbiYosys on the Compact queue search,
     `dv/formal/txsched_guard`, in `make formal`; Dual not proved): txsched without the
     grant-time credit guard and without the count check at grant (this design has neither:
     every grant condition is in the grantable bitmap, and the proof shows both always hold at
     a grant), and with the hold of a granted queue's bit against availabilities kept for the
     first of its two cycles only (the re-set of the second cycle writes the same one). Now
-    caught (verification page, "Faults the tests did not catch"): stats keeping a stale
+    caught (verification page, "Faults the tests did not catch"): txsched's stage B without
+    the end-word mask of the candidate's bit range (the txsched unit tests' "end word
+    re-read" scenario grants the in-range queue that made the end word a candidate in stage
+    A before stage B reads the word again; a queue of a function that is off, past the range
+    end, is then granted), stats keeping a stale
     accumulator while its FIFO stays full (stats unit tests, "stale accumulator" step),
     txdma's work count without the jobs sent to txoff (flr_txbuf with the reset tests' TX
     check; Compact only, not planted on Dual), dfetch without the stale marking of a
