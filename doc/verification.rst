@@ -529,8 +529,12 @@ flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR
                the reused queues.
 flr_txbuf      functions 1 and 2 post 1,400-byte packets on port 0 (Dual 40 and 60, Compact 20
                and 30), the reads answered in 100 to 300 cycles, so the reads outrun the line and
-               the port's reorder and transmit buffers fill with frames of both; after the
-               port's eighth frame the PF resets function 1: done within the bound of its own
+               the port's transmit buffer fills with frames of both; with none of function
+               1's reads in flight and frames of it waiting in the TX buffer (Dual: every
+               packet of function 1 completed, as txoff asks for the completion when the
+               frame is committed to the TX buffer, with frames of it still to leave;
+               Compact: two of its frames left, the buffer full behind them) the PF resets
+               function 1: done within the bound of its own
                work, timeout clear, at least one of its old frames leaving between the request
                and done (else the case was not met), none ending on the wire after done plus
                the port's margin (the check every reset test makes, below); function 1's queue

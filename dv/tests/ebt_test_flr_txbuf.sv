@@ -1,16 +1,20 @@
 // ebt_test_flr_txbuf: function-level reset while the function's frames wait in the port's transmit
-// buffers. Functions 1 and 2 each post full-size packets on one TX queue of port 0, more than the
-// port carries at the line rate while the memory answers reads fast, so the port's reorder and
-// transmit buffers fill with frames of both functions and the frames leave at the line rate.
-// Function 1's doorbell comes first; once two of its frames have left and none of its reads is in
-// flight, the PF resets function 1. Its done must come within the function manager page's reset
-// length bound of its own work, timeout bit clear, and no frame of function 1's old incarnation may
-// end on the wire after done (ebt_flr_tx_watch, as in every reset test): the drain waits for the
-// frames already handed to txoff (the transmit DMA reader page, section "Function-level reset").
-// After the time the port's buffers take to drain, at least one old frame of function 1 must have
-// left between the request and done, else the test did not meet the case and says so. Function 2's
-// packets are checked exactly; function 1's queue is set up again with a new ring and new packets,
-// which must arrive exactly.
+// buffer. Functions 1 and 2 each post full-size packets on one TX queue of port 0, more than the
+// port carries at the line rate while the memory answers reads fast, so the port's transmit
+// buffer fills with frames of both and the frames leave at the line rate. Function 1's doorbell
+// comes first. The request comes when frames of function 1 wait in the TX buffer and none of
+// its reads is in flight: on Dual once every packet of function 1 has completed (txoff asks for
+// a packet's completion when its frame is committed to the TX buffer, transmit offload page,
+// "Completions and credits", so a frame completed and not yet on the wire waits there, and
+// none of its jobs is left to read or flush), on Compact once two of its frames have left (its
+// buffer, about five frames, is full behind them). The PF resets function 1. Its done must come
+// within the function manager page's reset length bound of its own work, timeout bit clear, and
+// no frame of function 1's old incarnation may end on the wire after done (ebt_flr_tx_watch, as
+// in every reset test): the drain waits for the frames already handed to txoff (the transmit DMA
+// reader page, section "Function-level reset"). After the time the port's buffers take to drain,
+// at least one old frame of function 1 must have left between the request and done, else the
+// test did not meet the case and says so. Function 2's packets are checked exactly; function 1's
+// queue is set up again with a new ring and new packets, which must arrive exactly.
 class ebt_test_flr_txbuf extends ebt_test_isol;
   function new(ebt_env e);
     super.new(e, "flr_txbuf");
@@ -20,6 +24,13 @@ class ebt_test_flr_txbuf extends ebt_test_isol;
     for (int k = 0; k < n; k++)
       tx_one(q, len, (32'(f) << 24) | 32'(base + k), 2, $sformatf("f%0d_%0d", f, base + k));
   endtask
+
+  // The request's condition (above) not yet met.
+  function bit before_request(ebt_q_state q1, int n1);
+    if (env.axi.reads_of(stream_of(1)) != 0) return 1;
+    if (env.cfg.cfg_sel == 0) return env.sb.txc_exp[q1.abs_q].size() != 0;
+    return env.sb.tx_exp[q1.abs_q].size() > n1 - 2;
+  endfunction
 
   virtual task run();
     ebt_q_state q1;
@@ -51,16 +62,25 @@ class ebt_test_flr_txbuf extends ebt_test_isol;
     post(q2, n2, 1400, 2, 0);
     env.host.tx_doorbell(q1);
     env.host.tx_doorbell(q2);
-    // Function 1's first jobs are ahead; once two of its frames have left, the buffers behind
-    // them are full (the reads outrun the line) and hold more of its frames. The request comes
-    // when none of its reads is in flight, so that its drain waits for its frames only.
+    // Function 1's frames wait in the TX buffer behind function 2's, none of its reads in
+    // flight. Dual: every completion of function 1 in (its jobs are then all in the TX buffer
+    // or gone, none is left to read or to flush; with the earlier condition below the reset
+    // flushed its jobs before they reached the buffer). Compact: two of its frames left (the
+    // buffer holds about five frames, full behind them).
     t = 0;
-    while (env.sb.tx_exp[q1.abs_q].size() > n1 - 2 || env.axi.reads_of(
-      stream_of(1)
-    ) != 0) begin
+    while (before_request(
+      q1, n1
+    )) begin
       wait_cycles(1);
       if (++t > 200000) $fatal(1, "%s: port 0 sent only %0d frames", name, env.mac_tx[0].n_frames);
     end
+    if (env.sb.tx_exp[q1.abs_q].size() == 0)
+      $fatal(
+        1,
+        "%s: no frame of function 1 is still to leave at the request: %s",
+        name,
+        "none waits in the TX buffer, the case was not met"
+      );
     $display("%s: [%0d] reset of function 1 with %0d of its frames still expected, %0d of its %s",
              name, g_cycle, env.sb.tx_exp[q1.abs_q].size(), env.axi.reads_of(stream_of(1)),
              "reads in flight");
