@@ -552,7 +552,9 @@ flr_txorder    transmit credits out of job order at a reset: functions 1 and 2 s
                five new packets checked exactly, and its function and queue counters must
                equal the model's count of the new incarnation (an old job's event counted
                after the statistics scrub shows there); function 2 exact, every counter
-               exact at the end.
+               exact at the end. Function 1's events use vector 15 (FN_EVENT_VEC written
+               again after each reset), so that the ordering monitor's count of its queue
+               vector's MSIs sees queue interrupts only.
 flr_rxq        every write response of function 2 held for 65,536 + 8,000 cycles; functions 2
                and 1 receive small frames on port 0 in turn (write slots plus 24 of each), so
                frames of function 1 are selected and issued behind function 2's held writes;
@@ -1375,6 +1377,19 @@ of the 24 posted, so round 16 places the error on a descriptor that is never pos
 queue rightly shows no error. The test now refuses a ``+rounds`` outside 1 to 16.
 No RTL fault was found by the extra seeds.
 
+Reset tests on seeds 1 to 10, Compact (the ``flr*`` lines of ``dv/tests/tests.txt`` for
+Compact, each with its plusargs, 140 runs, two at a time, Python recheck of every TX
+capture; this version with flr_txorder, before the flr_txbuf change for Dual): 126 pass.
+Failing: flr_txorder on all ten seeds (the transmit drain credit order, a known failure:
+an old frame after done plus the margin on eight seeds, the dropped job's TX error in the
+new incarnation on seeds 7 and 8); flr_random ``+late`` seed 2 (the known failure, two
+counters); flr_pair ``+payload`` seeds 6, 7 and 10: function 2's reset timed out
+(FN_FLR 0000000a, done 65,597 to 65,639 cycles after its request on seed 6) while function
+1's payload reads are withheld. Not analysed; the coupling left outside the bound by the
+function manager page (a buffer of the reset function waiting for reorder-ring space behind
+another function's held reads) would show this way. Not listed as known failures (those
+seeds are not in the test list).
+
 Coverage of the extra seeds (Compact): against the union of the test list's runs, seeds 2
 and 3 of the 14 tests hit no RTL line or branch and no cover bin that the fixed seeds miss.
 The only differences are points hit in every test of one seed and none of another, from the
@@ -1971,9 +1986,16 @@ port, while txdma's reset-      behind its own and function 2's        episode 0
 drain count pops its job        earlier jobs on port 0; no old frame   late); Dual seed 1,
 record in credit order          after done, and function 1's counters  episode 6: the dropped
 (transmit offload page,         after each reset equal to the model's  job's TX error counted
-"Completions and credits";      count of the new incarnation           in the new incarnation
-transmit DMA reader page,
-"Function-level reset")
+"Completions and credits";      count of the new incarnation           in the new incarnation.
+transmit DMA reader page,                                              On a copy of this tree
+"Function-level reset")                                                with the RTL of the
+                                                                       job-order credit fix:
+                                                                       passes, Compact seeds
+                                                                       1 to 3 (12 resets
+                                                                       each, 60 new packets
+                                                                       and 144 counters of
+                                                                       function 1 checked on
+                                                                       seed 1)
 cmpl's input arbiter stays on   ``cmpl_flr_two`` and                   fails (known failure)
 a live request that waits for   ``cmpl_flr_two_compact`` (the cmpl     on both, seed 1: the
 pipeline room and holds back a  unit testbench with ``+flr_race_two``: second request not
@@ -2145,9 +2167,14 @@ no.  fault                        where                     test, result
                                                             the grant of the last queue finds
                                                             its bit clear at stage B's re-read;
                                                             24 times. Caught on Compact seeds 1
-                                                            to 3 (a job of function 2's queue
-                                                            in the first time); the design
-                                                            passes seeds 1 to 3 on Compact
+                                                            to 3 and Dual seed 1 (a job of
+                                                            function 2's queue the first time);
+                                                            the design passes seeds 1 to 3 on
+                                                            Compact and seed 1 on Dual (the
+                                                            Dual run made before the step's
+                                                            check of the last queue's grant
+                                                            spacing was made fatal; it printed
+                                                            24 of 24)
 ==== ============================ ========================= ==================================
 
 Fault 1 had survived the disable case because a disable is acknowledged only once every read

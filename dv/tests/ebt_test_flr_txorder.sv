@@ -50,8 +50,13 @@ class ebt_test_flr_txorder extends ebt_test_isol;
     end
   endtask
 
+  // Function 1's queues use vector 0 and its function events (the read error's) vector 15,
+  // so that the ordering monitor's count of a queue vector's MSIs sees queue interrupts only
+  // (the reset scrubs FN_EVENT_VEC: written again with every setup).
   task setup_a();
     env.host.msi_setup(FnA, 0);
+    env.host.msi_setup(FnA, 15);
+    env.host.reg_wr(FnA, R_FN_EVENT_VEC, 32'd15);
     env.host.q_setup(FnA, 0, 0, 8, 8, 0, 0, 1, 0, qa0);
     env.host.q_setup(FnA, 1, 0, 8, 8, 0, 0, 1, 0, qa1);
   endtask

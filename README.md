@@ -329,7 +329,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    needed). Coupling
    left outside the bound (function manager page): a buffer of the reset function whose reads
    wait for reorder-ring space behind another function's held reads holds its drain (not
-   tested). A
+   tested as such; flr_pair +payload on Compact seeds 6, 7 and 10, outside the test list,
+   fails with function 2's reset ended by its drain time-out while function 1's payload
+   reads are withheld, which this coupling would explain; not analysed). A
    payload write of the reset function that had already started when its queue was scrubbed
    still goes out, to the function's own old buffer under its own stream ID, and the drain
    waits for it. After a reset that ends by its time-out, its late transmit job is dropped
