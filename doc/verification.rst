@@ -1986,11 +1986,13 @@ port, while txdma's reset-      behind its own and function 2's        episode 0
 drain count pops its job        earlier jobs on port 0; no old frame   late); Dual seed 1,
 record in credit order          after done, and function 1's counters  episode 6: the dropped
 (transmit offload page,         after each reset equal to the model's  job's TX error counted
-"Completions and credits";      count of the new incarnation           in the new incarnation.
-transmit DMA reader page,                                              On a copy of this tree
-"Function-level reset")                                                with the RTL of the
-                                                                       job-order credit fix:
-                                                                       passes, Compact seeds
+"Completions and credits";      count of the new incarnation           in the new incarnation
+transmit DMA reader page,                                              (run before the test's
+"Function-level reset")                                                events moved to vector
+                                                                       15). On a copy of this
+                                                                       tree with the RTL of
+                                                                       the job-order credit
+                                                                       fix: passes, Compact seeds
                                                                        1 to 3 (12 resets
                                                                        each, 60 new packets
                                                                        and 144 counters of
