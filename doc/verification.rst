@@ -1349,7 +1349,8 @@ flr_rx, flr_random (seeds 1, 2, 13, seed 1 ``+by_disable``, seed 3 ``+by_disable
 ``+late``), flr_timeout, flr_stall (seeds 1 to 3), flr_hold, flr_pair (with and without
 ``+payload``), flr_pf, rx_quota, rx_quota_edge, rx_limit_change, rx_filter, db_foreign and
 rx_isolation pass. Dual: none of these was run on this version (its testbench build did not end in time);
-the fault of row 14 was not planted on Dual. The stats unit tests with the stale-accumulator step pass
+later flr_txbuf with its Dual request condition passes Dual seeds 1 to 3, and the fault of row 14
+planted on Dual is not caught (row 14). The stats unit tests with the stale-accumulator step pass
 seeds 1 to 3 on both configurations (``make build/unit/stats/result``,
 ``build/unit/stats_compact/result``, then ``+seed=N``). Not run: the whole ``make test``,
 coverage and mutation runs.
@@ -2154,7 +2155,18 @@ no.  fault                        where                     test, result
                                                             deadline 2,059); the design passes
                                                             seeds 1 to 3 (done 357 to 1,094
                                                             cycles after it, 2 to 5 old frames
-                                                            leaving before done).
+                                                            leaving before done). Dual, with
+                                                            the request after every completion
+                                                            of function 1 (the case is met:
+                                                            seeds 1 to 3 pass, 2 old frames
+                                                            leaving before done): not caught on
+                                                            seed 1; done comes at the same
+                                                            time as without the fault, 57
+                                                            cycles after function 1's last
+                                                            completion-write response (145
+                                                            cycles after the request), by
+                                                            which time its 2 frames in the TX
+                                                            buffer have left.
 15   txsched's stage B without    ``ebt_txsched_queue``,    ``txsched`` and
      the end-word mask of the     stage B: ``hi_mask`` of   ``txsched_compact``, new scenario
      candidate's bit range (a     pass 1 always ``'1``      "end word re-read" (scheduler

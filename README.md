@@ -343,8 +343,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    port page's FIFO depth and latency; a reset that ends by its time-out is not checked,
    and done is taken from the polling read's return, up to about 50 cycles after the real
    done, so a frame that is that much late is not seen); flr_txbuf catches the planted
-   fault that stops counting the jobs sent to txoff in that work count (Compact seeds 1 to
-   3; not yet run on Dual).
+   fault that stops counting the jobs sent to txoff in that work count on Compact (seeds 1
+   to 3, planted on a copy). On Dual flr_txbuf now reaches its case (the request waits for
+   every completion of the reset function; seeds 1 to 3 pass, two old frames leaving
+   between the request and done) but does not catch that fault (Dual seed 1, planted on a
+   copy: the same done, 57 cycles after the function's last completion-write response,
+   145 cycles after the request, which outlasts its two frames in the TX buffer: the drain
+   waits for those writes anyway).
 4. Counters of a function reset under traffic are compared with the model at the end of
    every reset test (they restart from zero at done); after a drain time-out they are only
    printed, since late events of the old incarnation may still count.
