@@ -2005,8 +2005,12 @@ pipeline room and holds back a  unit testbench with ``+flr_race_two``: second re
 request of a function in reset  the held-reset race with two requests  taken within 8 cycles
 on another source (completion   of function 1 on a TX source while     in any of the 3
 engine page, "Function-level    function 0's RX request waits; each    episodes; the first is
-reset": the sources are never   must be taken within 8 cycles)         taken
-held back)
+reset": the sources are never   must be taken within 8 cycles)         taken. On a copy with
+held back)                                                             the RTL of the fix
+                                                                       (dead requests past
+                                                                       the arbiter): passes,
+                                                                       Compact seed 1, 3 of
+                                                                       3 episodes
 txsched's stage B without the   ``txsched``, ``txsched_compact``,      the design passes;
 end-word mask                   scenario "end word re-read"            caught on a copy (row
                                                                        15 below)
