@@ -2170,7 +2170,11 @@ no.  fault                        where                     test, result
                                                             completion-write response (145
                                                             cycles after the request), by
                                                             which time its 2 frames in the TX
-                                                            buffer have left.
+                                                            buffer have left. A copy of the test
+                                                            that also waits for those writes
+                                                            (and 34 packets of function 2) does
+                                                            not meet the case on Dual seed 1;
+                                                            not committed.
 15   txsched's stage B without    ``ebt_txsched_queue``,    ``txsched`` and
      the end-word mask of the     stage B: ``hi_mask`` of   ``txsched_compact``, new scenario
      candidate's bit range (a     pass 1 always ``'1``      "end word re-read" (scheduler

@@ -349,7 +349,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    between the request and done) but does not catch that fault (Dual seed 1, planted on a
    copy: the same done, 57 cycles after the function's last completion-write response,
    145 cycles after the request, which outlasts its two frames in the TX buffer: the drain
-   waits for those writes anyway).
+   waits for those writes anyway). A copy that also waited for those write responses
+   before the request, with function 2 posting 34 packets, no longer met the case (every
+   frame of function 1 had left). Not yet solved: a shorter write latency for this test is
+   the next candidate (not tried).
 4. Counters of a function reset under traffic are compared with the model at the end of
    every reset test (they restart from zero at done); after a drain time-out they are only
    printed, since late events of the old incarnation may still count.
