@@ -552,9 +552,11 @@ flr_txorder    transmit credits out of job order at a reset: functions 1 and 2 s
                five new packets checked exactly, and its function and queue counters must
                equal the model's count of the new incarnation (an old job's event counted
                after the statistics scrub shows there); function 2 exact, every counter
-               exact at the end. Function 1's events use vector 15 (FN_EVENT_VEC written
-               again after each reset), so that the ordering monitor's count of its queue
-               vector's MSIs sees queue interrupts only.
+               exact at the end; the run fails unless in some episode an old frame of
+               function 1 left between the request and done (its jobs were in txoff or on
+               the wire: the case met). Function 1's events use vector 15 (FN_EVENT_VEC
+               written again after each reset), so that the ordering monitor's count of its
+               queue vector's MSIs sees queue interrupts only.
 flr_rxq        every write response of function 2 held for 65,536 + 8,000 cycles; functions 2
                and 1 receive small frames on port 0 in turn (write slots plus 24 of each), so
                frames of function 1 are selected and issued behind function 2's held writes;
@@ -1998,7 +2000,11 @@ transmit DMA reader page,                                              (run befo
                                                                        each, 60 new packets
                                                                        and 144 counters of
                                                                        function 1 checked on
-                                                                       seed 1)
+                                                                       seed 1; with the case
+                                                                       check, seed 1: old
+                                                                       frames leaving before
+                                                                       done in 12 of 12
+                                                                       episodes)
 cmpl's input arbiter stays on   ``cmpl_flr_two`` and                   fails (known failure)
 a live request that waits for   ``cmpl_flr_two_compact`` (the cmpl     on both, seed 1: the
 pipeline room and holds back a  unit testbench with ``+flr_race_two``: second request not

@@ -16,7 +16,8 @@
 // the queues are set up again, new packets are sent and checked exactly, and function 1's
 // function and queue counters must equal the model's count of the new incarnation (an event
 // of an old job counted after the statistics scrub shows there). Function 2's packets and
-// every counter are checked at the end. +episodes=N (default 12).
+// every counter are checked at the end; the run fails unless in some episode an old frame of
+// function 1 left between the request and done. +episodes=N (default 12).
 class ebt_test_flr_txorder extends ebt_test_isol;
   localparam int FnA = 1;  // the function reset
   localparam int FnB = 2;  // the other function on the port
@@ -28,6 +29,7 @@ class ebt_test_flr_txorder extends ebt_test_isol;
   int n_b = 0;  // function 2's packets posted
   int n_new = 0;  // function 1's new-incarnation packets checked
   int n_cnt = 0;  // function 1's counters compared after its resets
+  int n_met = 0;  // episodes with an old frame of function 1 leaving between request and done
 
   function new(ebt_env e);
     super.new(e, "flr_txorder");
@@ -177,6 +179,7 @@ class ebt_test_flr_txorder extends ebt_test_isol;
       wait_cycles(int'(bound_of(FnA)));
       $display("%s: episode %0d: %0d old frames kept at the request, %0d left before done", name,
                e, tx_watch.n_kept[FnA], tx_watch.n_before_done[FnA]);
+      if (tx_watch.n_before_done[FnA] != 0) n_met++;
       // The new incarnation: the same queues with new rings, packets checked exactly, and
       // the counters hold its events only.
       setup_a();
@@ -197,6 +200,16 @@ class ebt_test_flr_txorder extends ebt_test_isol;
              name, episodes, n_err, n_b, FnB, "sent");
     $display("%s: %0d new packets of function %0d checked, %0d of its counters compared; %s %0d",
              name, n_new, FnA, n_cnt, "old frames tolerated", env.sb.n_tolerated);
+    // The case: jobs of function 1 in txoff or on the wire at the request, in some episode.
+    $display("%s: %0d of %0d episodes with old frames leaving between the request and done", name,
+             n_met, episodes);
+    if (n_met == 0)
+      $fatal(
+        1,
+        "%s: no old frame of function 1 left between a request and its done: %s",
+        name,
+        "none was in txoff or on the wire, the case was not met"
+      );
     finish();
   endtask
 endclass
