@@ -533,12 +533,34 @@ flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR
                the reused queues.
 flr_txbuf      functions 1 and 2 post 1,400-byte packets on port 0 (Dual 40 and 60, Compact 20
                and 30), the reads answered in 100 to 300 cycles, so the reads outrun the line and
-               the port's reorder and transmit buffers fill with frames of both; after the
-               port's eighth frame the PF resets function 1: done within the bound of its own
+               the port's transmit buffer fills with frames of both; with none of function
+               1's reads in flight and frames of it waiting in the TX buffer (Dual: every
+               packet of function 1 completed, as txoff asks for the completion when the
+               frame is committed to the TX buffer, with frames of it still to leave;
+               Compact: two of its frames left, the buffer full behind them) the PF resets
+               function 1: done within the bound of its own
                work, timeout clear, at least one of its old frames leaving between the request
                and done (else the case was not met), none ending on the wire after done plus
                the port's margin (the check every reset test makes, below); function 1's queue
                set up again with new packets, function 2 exact throughout, counters exact.
+flr_txorder    transmit credits out of job order at a reset: functions 1 and 2 send 1,400-byte
+               packets on port 0 (reads answered in 100 to 300 cycles), function 2
+               throughout, function 1 in episodes (+episodes=N, default 12) on two queues,
+               the second ending with a packet whose second buffer answers DECERR (a dropped
+               job; its queue stops). In episode k the PF resets function 1 k steps (Dual 30,
+               Compact 120 cycles, about a frame's line time, plus up to one step at random)
+               after that read error was answered, so that its jobs not yet in txoff are
+               flushed at txoff's intake behind its own and function 2's earlier jobs in
+               txoff and on the wire: done within the bound, timeout clear, no old frame on
+               the wire after done plus the port's margin; then its queues are set up again,
+               five new packets checked exactly, and its function and queue counters must
+               equal the model's count of the new incarnation (an old job's event counted
+               after the statistics scrub shows there); function 2 exact, every counter
+               exact at the end; the run fails unless in some episode an old frame of
+               function 1 left between the request and done (its jobs were in txoff or on
+               the wire: the case met). Function 1's events use vector 15 (FN_EVENT_VEC
+               written again after each reset), so that the ordering monitor's count of its
+               queue vector's MSIs sees queue interrupts only.
 flr_rxq        every write response of function 2 held for 65,536 + 8,000 cycles; functions 2
                and 1 receive small frames on port 0 in turn (write slots plus 24 of each), so
                frames of function 1 are selected and issued behind function 2's held writes;
@@ -1333,7 +1355,8 @@ flr_rx, flr_random (seeds 1, 2, 13, seed 1 ``+by_disable``, seed 3 ``+by_disable
 ``+late``), flr_timeout, flr_stall (seeds 1 to 3), flr_hold, flr_pair (with and without
 ``+payload``), flr_pf, rx_quota, rx_quota_edge, rx_limit_change, rx_filter, db_foreign and
 rx_isolation pass. Dual: none of these was run on this version (its testbench build did not end in time);
-the fault of row 14 was not planted on Dual. The stats unit tests with the stale-accumulator step pass
+later flr_txbuf with its Dual request condition passes Dual seeds 1 to 3, and the fault of row 14
+planted on Dual is not caught (row 14). The stats unit tests with the stale-accumulator step pass
 seeds 1 to 3 on both configurations (``make build/unit/stats/result``,
 ``build/unit/stats_compact/result``, then ``+seed=N``). Not run: the whole ``make test``,
 coverage and mutation runs.
@@ -1360,6 +1383,19 @@ error each time) and desc_err ``+rounds=40``, a test limit: round p fails descri
 of the 24 posted, so round 16 places the error on a descriptor that is never posted and the
 queue rightly shows no error. The test now refuses a ``+rounds`` outside 1 to 16.
 No RTL fault was found by the extra seeds.
+
+Reset tests on seeds 1 to 10, Compact (the ``flr*`` lines of ``dv/tests/tests.txt`` for
+Compact, each with its plusargs, 140 runs, two at a time, Python recheck of every TX
+capture; this version with flr_txorder, before the flr_txbuf change for Dual): 126 pass.
+Failing: flr_txorder on all ten seeds (the transmit drain credit order, a known failure:
+an old frame after done plus the margin on eight seeds, the dropped job's TX error in the
+new incarnation on seeds 7 and 8); flr_random ``+late`` seed 2 (the known failure, two
+counters); flr_pair ``+payload`` seeds 6, 7 and 10: function 2's reset timed out
+(FN_FLR 0000000a, done 65,597 to 65,639 cycles after its request on seed 6) while function
+1's payload reads are withheld. Not analysed; the coupling left outside the bound by the
+function manager page (a buffer of the reset function waiting for reorder-ring space behind
+another function's held reads) would show this way. Not listed as known failures (those
+seeds are not in the test list).
 
 Coverage of the extra seeds (Compact): against the union of the test list's runs, seeds 2
 and 3 of the 14 tests hit no RTL line or branch and no cover bin that the fixed seeds miss.
@@ -1975,6 +2011,63 @@ rows now plant the same fault on the line that took over the logic, both killed
 were drawn on (about 2 h 30 min and 30 minutes), agree with these but for M19, whose proof
 that revision could still read.
 
+Release faults and their tests
+------------------------------
+
+Faults of the release found by reading the specification against the tests, each with the
+test written from the specification to make its race happen. A test that fails on this
+version stays in the suite as a known failure (``dv/known_failures.txt``, README known
+issues) until the fix lands.
+
+=============================== ====================================== =====================
+fault                           test                                   result on this version
+=============================== ====================================== =====================
+transmit drain credit order:    ``flr_txorder`` (both configurations,  fails (known failure):
+txoff returns a flushed job's   ``dv/tests/tests.txt``): resets of     Compact seeds 1 to 3,
+credit at its meta and a        function 1 swept after one of its      an old frame on the
+dropped job's at its drop,      packets answered DECERR, with its      wire after done plus
+ahead of earlier jobs of the    later jobs flushed at txoff's intake   the margin (seed 1,
+port, while txdma's reset-      behind its own and function 2's        episode 0: 98 cycles
+drain count pops its job        earlier jobs on port 0; no old frame   late); Dual seed 1,
+record in credit order          after done, and function 1's counters  episode 6: the dropped
+(transmit offload page,         after each reset equal to the model's  job's TX error counted
+"Completions and credits";      count of the new incarnation           in the new incarnation
+transmit DMA reader page,                                              (run before the test's
+"Function-level reset")                                                events moved to vector
+                                                                       15). On a copy of this
+                                                                       tree with the RTL of
+                                                                       the job-order credit
+                                                                       fix: passes, Compact seeds
+                                                                       1 to 3 (12 resets
+                                                                       each, 60 new packets
+                                                                       and 144 counters of
+                                                                       function 1 checked on
+                                                                       seed 1; with the case
+                                                                       check, seed 1: old
+                                                                       frames leaving before
+                                                                       done in 12 of 12
+                                                                       episodes)
+cmpl's input arbiter stays on   ``cmpl_flr_two`` and                   fails (known failure)
+a live request that waits for   ``cmpl_flr_two_compact`` (the cmpl     on both, seed 1: the
+pipeline room and holds back a  unit testbench with ``+flr_race_two``: second request not
+request of a function in reset  the held-reset race with two requests  taken within 8 cycles
+on another source (completion   of function 1 on a TX source while     in any of the 3
+engine page, "Function-level    function 0's RX request waits; each    episodes; the first is
+reset": the sources are never   must be taken within 8 cycles)         taken. On a copy with
+held back)                                                             the RTL of the fix
+                                                                       (dead requests past
+                                                                       the arbiter): passes,
+                                                                       Compact seed 1, 3 of
+                                                                       3 episodes
+txsched's stage B without the   ``txsched``, ``txsched_compact``,      the design passes;
+end-word mask                   scenario "end word re-read"            caught on a copy (row
+                                                                       15 below)
+flr_txbuf did not reach its     ``flr_txbuf``: the request timed by    see row 14 below
+case on Dual (the reset         the function's completions (its
+flushed its frames before they  frames committed to the TX buffer)
+reached the port's buffers)
+=============================== ====================================== =====================
+
 Faults the tests did not catch
 ------------------------------
 
@@ -2114,7 +2207,44 @@ no.  fault                        where                     test, result
                                                             deadline 2,059); the design passes
                                                             seeds 1 to 3 (done 357 to 1,094
                                                             cycles after it, 2 to 5 old frames
-                                                            leaving before done).
+                                                            leaving before done). Dual, with
+                                                            the request after every completion
+                                                            of function 1 (the case is met:
+                                                            seeds 1 to 3 pass, 2 old frames
+                                                            leaving before done): not caught on
+                                                            seed 1; done comes at the same
+                                                            time as without the fault, 57
+                                                            cycles after function 1's last
+                                                            completion-write response (145
+                                                            cycles after the request), by
+                                                            which time its 2 frames in the TX
+                                                            buffer have left. A copy of the test
+                                                            that also waits for those writes
+                                                            (and 34 packets of function 2) does
+                                                            not meet the case on Dual seed 1;
+                                                            not committed.
+15   txsched's stage B without    ``ebt_txsched_queue``,    ``txsched`` and
+     the end-word mask of the     stage B: ``hi_mask`` of   ``txsched_compact``, new scenario
+     candidate's bit range (a     pass 1 always ``'1``      "end word re-read" (scheduler
+     queue past the range end in                            page, "Queue search"): function 1's
+     the same word granted for                              range ends in the middle of a word,
+     the function)                                          function 2 (off) has the next
+                                                            queues of that word with packets;
+                                                            after a grant of function 1's first
+                                                            queue, its last queue gets three
+                                                            packets while it is off and it is
+                                                            put on, so the search right behind
+                                                            the grant of the last queue finds
+                                                            its bit clear at stage B's re-read;
+                                                            24 times. Caught on Compact seeds 1
+                                                            to 3 and Dual seed 1 (a job of
+                                                            function 2's queue the first time);
+                                                            the design passes seeds 1 to 3 on
+                                                            Compact and seed 1 on Dual (the
+                                                            Dual run made before the step's
+                                                            check of the last queue's grant
+                                                            spacing was made fatal; it printed
+                                                            24 of 24)
 ==== ============================ ========================= ==================================
 
 Fault 1 had survived the disable case because a disable is acknowledged only once every read

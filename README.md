@@ -340,13 +340,20 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    counted after the statistics scrub); it passes now. The top-level checker
    ebt_tx_drain_chk (verification page) asserts the busy level on every top-level run; on
    the tree without the in-order return it fires on that run, 6 cycles before the job's
-   finalize. Still possible, not tested: a completion request of such a job can wait in
+   finalize. flr_txorder (both configurations) makes that race happen on purpose (a reset
+   of function 1 a swept time after one of its packets was answered with DECERR, its later
+   jobs flushed at txoff's intake behind its own and function 2's earlier jobs on port 0);
+   before the in-order return it failed (Compact seed 1: an old 1,442-byte frame of the reset
+   function ended on the wire 98 cycles after done plus the port's margin; Dual seed 1: the
+   dropped job's TX error counted in the new incarnation). Still possible, not tested: a completion request of such a job can wait in
    txoff's four-entry completion FIFO behind another function's request after its credit
    (the credit follows the frame, not its completion), and is counted after the scrub if
    it waits there through the whole scrub. Coupling
    left outside the bound (function manager page): a buffer of the reset function whose reads
    wait for reorder-ring space behind another function's held reads holds its drain (not
-   tested). Its removal is specified but not built (transmit DMA reader page,
+   tested as such; flr_pair +payload on Compact seeds 6, 7 and 10, outside the test list,
+   fails with function 2's reset ended by its drain time-out while function 1's payload
+   reads are withheld, which this coupling would explain; not analysed). Its removal is specified but not built (transmit DMA reader page,
    "Function-level reset": a level from fm at the end of the function's queue walk, the
    buffers then left out of the busy level and dropped without a read at the read walker). A
    payload write of the reset function that had already started when its queue was scrubbed
@@ -360,8 +367,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    port page's FIFO depth and latency; a reset that ends by its time-out is not checked,
    and done is taken from the polling read's return, up to about 50 cycles after the real
    done, so a frame that is that much late is not seen); flr_txbuf catches the planted
-   fault that stops counting the jobs sent to txoff in that work count (Compact seeds 1 to
-   3; not yet run on Dual).
+   fault that stops counting the jobs sent to txoff in that work count on Compact (seeds 1
+   to 3, planted on a copy). On Dual flr_txbuf now reaches its case (the request waits for
+   every completion of the reset function; seeds 1 to 3 pass, two old frames leaving
+   between the request and done) but does not catch that fault (Dual seed 1, planted on a
+   copy: the same done, 57 cycles after the function's last completion-write response,
+   145 cycles after the request, which outlasts its two frames in the TX buffer: the drain
+   waits for those writes anyway). A copy that also waited for those write responses
+   before the request, with function 2 posting 34 packets, no longer met the case (every
+   frame of function 1 had left). Not yet solved: a shorter write latency for this test is
+   the next candidate (not tried).
 4. Counters of a function reset under traffic are compared with the model at the end of
    every reset test (they restart from zero at done); after a drain time-out they are only
    printed, since late events of the old incarnation may still count.
@@ -487,8 +502,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     another source's live request waits for room (completion engine page, "Pipeline");
     before, the arbiter stayed on the live request and held the second back (seen in a copy
     of the unit test's held-reset race with two such requests, the second not taken in 40
-    cycles). No test of the suite has that case yet: the held-reset race presents one
-    request of the function in reset at a time, on one source.
+    cycles). The unit tests cmpl_flr_two and cmpl_flr_two_compact (the held-reset race with two
+    requests of the function in reset, `+flr_race_two`) check it: each request taken within
+    8 cycles; before the change the second was held back in each of the 3 episodes.
 13. regs: the four open requests are shared by reads and writes. fm: FN_ERR_COUNT is exact
     once waiting MSI write errors are added, which can take up to 4 x functions + 2 cycles;
     event MSIs are coalesced per function (the PF's end-of-reset MSIs coalesce when resets
@@ -496,18 +512,18 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     goes to vector 0 unless the PF writes FN_EVENT_VEC again.
 14. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
     ASAP7 mapping uses the kit's 1R1W register files for them.
-15. Planted faults (probes on copies): none of those listed before is left uncaught; a new
-    one is: txsched's stage B without the end-word mask of the candidate's bit range passes
-    the unit test (seed 1): the mask only matters when the in-range queue that made the end
-    word a candidate in stage A is granted before stage B reads the word again, which the
-    test does not reach. Proved
+15. Planted faults (probes on copies): none of those listed is left uncaught. Proved
     equivalent instead (no input sequence shows them; SymbiYosys on the Compact queue search,
     `dv/formal/txsched_guard`, in `make formal`; Dual not proved): txsched without the
     grant-time credit guard and without the count check at grant (this design has neither:
     every grant condition is in the grantable bitmap, and the proof shows both always hold at
     a grant), and with the hold of a granted queue's bit against availabilities kept for the
     first of its two cycles only (the re-set of the second cycle writes the same one). Now
-    caught (verification page, "Faults the tests did not catch"): stats keeping a stale
+    caught (verification page, "Faults the tests did not catch"): txsched's stage B without
+    the end-word mask of the candidate's bit range (the txsched unit tests' "end word
+    re-read" scenario grants the in-range queue that made the end word a candidate in stage
+    A before stage B reads the word again; a queue of a function that is off, past the range
+    end, is then granted), stats keeping a stale
     accumulator while its FIFO stays full (stats unit tests, "stale accumulator" step),
     txdma's work count without the jobs sent to txoff (flr_txbuf with the reset tests' TX
     check; Compact only, not planted on Dual), dfetch without the stale marking of a
