@@ -107,6 +107,33 @@ Core reset alone
   TX frames in the block (TX buffer, FIFO) and RX frames not yet written to host memory are
   lost; no completion is written for them.
 
+Outputs after reset
+~~~~~~~~~~~~~~~~~~~
+
+Every output of the block is 0 or 1 in every bit once the reset of its clock domain has
+been asserted (at power-up: ``core_rst_n`` and ``port_rst_n`` together, as above), whatever
+state the flops and RAMs started in, and after the release while the inputs are known:
+
+* Valids and readies (``m_axi_awvalid``, ``wvalid``, ``arvalid``, ``bready``, ``rready``,
+  ``s_axil_awready``, ``wready``, ``bvalid``, ``arready``, ``rvalid``, ``mac_tx_tvalid``)
+  and ``mac_tx_tlast``, ``mac_tx_tuser``, ``s_axil_bresp``, ``s_axil_rresp`` come from
+  registers with a reset value (control state). ``m_axi_bready`` and ``m_axi_rready`` are
+  0 in reset and 1 from the first cycle after it.
+* The information fields of each channel are zero while the channel's valid is low: AW
+  (``m_axi_awid``, ``awaddr``, ``awlen``, ``awuser``), W (``m_axi_wdata``, ``wstrb``,
+  ``wlast``), AR (``m_axi_arid``, ``araddr``, ``arlen``, ``aruser``), AXI4-Lite R
+  (``s_axil_rdata``) and MAC TX (``mac_tx_tdata``, ``mac_tx_tkeep``). The registers that
+  hold them are datapath registers without a reset; each field leaves the block through an
+  AND with its valid, which is a register with a reset (on AXI4-Lite R, the valid is decoded
+  from reset registers), so the output path adds one gate after the register. While valid
+  is high the fields are the registers' values, held unchanged until the handshake.
+* ``m_axi_awsize``, ``awburst``, ``awcache``, ``awprot`` and their AR counterparts are
+  constants.
+
+The integrator may therefore sample any output, not only the handshakes, from reset on
+(for example in an X-checking simulation or a protocol monitor that checks every field).
+The check is the gate-level reset from X of the implementation page ("Gate-level checks").
+
 File lists
 ----------
 

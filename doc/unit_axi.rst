@@ -59,6 +59,13 @@ Microarchitecture
   before AW; the subordinate may hold WREADY low until it has the AW).
 - R and B: registered once; RREADY and BREADY are flops that go high the cycle after reset
   and stay high, because every client accepts every beat (no ready on the client side).
+- Reset: the arbiters, the slices' valid and skid flags, the order FIFO, the R and B valid
+  flags and the outstanding counts are reset; the slices' data registers and the R and B
+  input registers are datapath registers without a reset. The manager port's AR, AW and W
+  fields (ID, address, length, AxUSER; data, strobes, WLAST) are the slice's output register
+  while its valid is high and zero while it is low (an AND with the slice's valid flop
+  between the register and the port), so every manager-port output is known from reset
+  (:doc:`integration`, "Outputs after reset").
 - Outstanding counts (``ebt_axi_outst``): a 256-entry flop table (256 x log2(functions)
   bits) records the function of each AXI ID at the manager-port handshake; the count of that
   function increments; on RLAST (reads) or B (writes) the function is looked up and its count

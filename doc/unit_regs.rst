@@ -55,6 +55,12 @@ Microarchitecture
    free on the B or R handshake, so B and R return in issue order per channel, and the
    answers of all open requests always have room.
 
+Reset: the ring's control state (heads, tails, allocation and pending bits, responses) is
+reset; the read data words are datapath registers without a reset. ``s_axil_rdata`` is the
+head slot's word while ``s_axil_rvalid`` is high and zero while it is low (an AND after the
+slot multiplexer), so every AXI4-Lite output is known from reset (:doc:`integration`,
+"Outputs after reset").
+
 Latency and throughput
 ----------------------
 

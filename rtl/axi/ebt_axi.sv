@@ -5,7 +5,7 @@
 //           out whole in AW grant order (an order FIFO of granted write clients). R is routed
 //           by RID[7] and B by BID[7]; clients take every beat, so RREADY and BREADY are high
 //           out of reset. Per-function outstanding read and write counts for function-level
-//           reset (ebt_axi_outst).
+//           reset (ebt_axi_outst). AR, AW and W fields are zero while their valid is low.
 // Latency:  client AR/AW to the manager port: 1 cycle (register slice). W: 1 cycle. R and B:
 //           1 cycle (input registers) to the client.
 // Handshakes: valid/ready on client AR, AW, W and on the manager port; R and B to the
@@ -183,14 +183,16 @@ module ebt_axi
     .out_data (ar_out)
   );
 
-  assign m_axi_arid    = ar_out.id;
-  assign m_axi_araddr  = ar_out.addr;
-  assign m_axi_arlen   = ar_out.len;
+  // The slice's data register has no reset: its fields are driven out while the slice's
+  // valid (a reset flop) is high and are zero while it is low, so they are known from reset.
+  assign m_axi_arid    = m_axi_arvalid ? ar_out.id : '0;
+  assign m_axi_araddr  = m_axi_arvalid ? ar_out.addr : '0;
+  assign m_axi_arlen   = m_axi_arvalid ? ar_out.len : '0;
   assign m_axi_arsize  = AxSize;
   assign m_axi_arburst = AXI_BURST_INCR;
   assign m_axi_arcache = AxCache;
   assign m_axi_arprot  = 3'b000;
-  assign m_axi_aruser  = ar_out.user;
+  assign m_axi_aruser  = m_axi_arvalid ? ar_out.user : '0;
 
   // ---------------------------------------------------------------------------------------
   // Write address: round robin, register slice, order FIFO of granted clients
@@ -254,14 +256,15 @@ module ebt_axi
     .out_data (aw_out)
   );
 
-  assign m_axi_awid    = aw_out.id;
-  assign m_axi_awaddr  = aw_out.addr;
-  assign m_axi_awlen   = aw_out.len;
+  // Zero while the valid is low, as on AR.
+  assign m_axi_awid    = m_axi_awvalid ? aw_out.id : '0;
+  assign m_axi_awaddr  = m_axi_awvalid ? aw_out.addr : '0;
+  assign m_axi_awlen   = m_axi_awvalid ? aw_out.len : '0;
   assign m_axi_awsize  = AxSize;
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awcache = AxCache;
   assign m_axi_awprot  = 3'b000;
-  assign m_axi_awuser  = aw_out.user;
+  assign m_axi_awuser  = m_axi_awvalid ? aw_out.user : '0;
 
   /* verilator lint_off UNUSEDSIGNAL */  // fill level: only the checker reads it
   logic [$clog2(WrOrderDepth+1)-1:0] ord_count;
@@ -290,6 +293,7 @@ module ebt_axi
   logic              w_slice_ready;
   logic [WBeatW-1:0] w_in;
   logic [WBeatW-1:0] w_out;
+  logic [WBeatW-1:0] w_port;  // w_out, zero while m_axi_wvalid is low
 
   always_comb begin
     if (ord_client == AXI_WR_CLIENT_CMPL) begin
@@ -318,9 +322,11 @@ module ebt_axi
     .out_data (w_out)
   );
 
-  assign m_axi_wdata = w_out[WBeatW-1-:DataW];
-  assign m_axi_wstrb = w_out[StrbW:1];
-  assign m_axi_wlast = w_out[0];
+  // Zero while the valid is low, as on AR.
+  assign w_port      = m_axi_wvalid ? w_out : '0;
+  assign m_axi_wdata = w_port[WBeatW-1-:DataW];
+  assign m_axi_wstrb = w_port[StrbW:1];
+  assign m_axi_wlast = w_port[0];
 
   // ---------------------------------------------------------------------------------------
   // Read data and write responses: registered once, routed by ID bit 7

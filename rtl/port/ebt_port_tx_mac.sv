@@ -6,6 +6,7 @@
 //           no longer read and one closing beat (data zero, keep lane 0, last and tuser set)
 //           ends the frame, so that the MAC discards it; it stays owed after the link reset
 //           ends, and the FIFO waits until it is loaded. tuser is set on no other beat.
+//           tdata and tkeep are zero while tvalid is low.
 // Latency:  one port cycle (the output register), no bubble.
 // Handshakes: fifo valid/ready in, MAC TX valid/ready out.
 module ebt_port_tx_mac #(
@@ -78,14 +79,21 @@ module ebt_port_tx_mac #(
   end
 
   // Data and keep: datapath, load enable, no reset.
+  logic [DataW-1:0] tx_data_q;
+  logic [KeepW-1:0] tx_keep_q;
+
   always_ff @(posedge port_clk) begin
     if (tx_load_close) begin
-      mac_tx_tdata <= '0;
-      mac_tx_tkeep <= KeepW'(1);
+      tx_data_q <= '0;
+      tx_keep_q <= KeepW'(1);
     end else if (tx_load_fifo) begin
-      mac_tx_tdata <= fifo_data[DataW+KeepW-1:KeepW];
-      mac_tx_tkeep <= fifo_data[KeepW-1:0];
+      tx_data_q <= fifo_data[DataW+KeepW-1:KeepW];
+      tx_keep_q <= fifo_data[KeepW-1:0];
     end
   end
+
+  // Driven out while tvalid (a reset flop) is high, zero while it is low: known from reset.
+  assign mac_tx_tdata = mac_tx_tvalid ? tx_data_q : '0;
+  assign mac_tx_tkeep = mac_tx_tvalid ? tx_keep_q : '0;
 
 endmodule

@@ -12,6 +12,7 @@
 //           each has a slot in the write or the read order ring, allocated in issue order, so
 //           B and R return in issue order per channel. Register bus valid/ready requests, no-
 //           ready responses in request order per target (a per-target FIFO of slot numbers).
+//           s_axil_rdata is zero while s_axil_rvalid is low.
 module ebt_regs
   import ebt_pkg::*;
   import ebt_regs_pkg::*;
@@ -426,7 +427,8 @@ module ebt_regs
   assign s_axil_bresp  = wr_resp[wr_head];
   assign s_axil_rvalid = rd_alloc[rd_head] && !rd_pend[rd_head];
   assign s_axil_rresp  = rd_resp[rd_head];
-  assign s_axil_rdata  = rd_data[rd_head];
+  // The data words have no reset: zero while rvalid (from reset flops) is low.
+  assign s_axil_rdata  = s_axil_rvalid ? rd_data[rd_head] : '0;
   assign b_fire        = s_axil_bvalid && s_axil_bready;
   assign r_fire        = s_axil_rvalid && s_axil_rready;
 
