@@ -16,9 +16,9 @@
   gen_unit_gates.py shell RTL NETLIST UNIT OUT
       A shell module ebt_<unit> with the RTL module's header (parameters and ports, copied
       from RTL) around the netlist, renamed ebt_<unit>_gl: each port with unpacked dimensions
-      is packed into, or unpacked from, the netlist's flat vector (element [0] or [0][0] in
-      the lowest bits, the next element above it, the last index varying fastest, as the
-      synthesis front end flattens them); other ports connect directly.
+      is packed into, or unpacked from, the netlist's flat vector as the synthesis front end
+      flattens it, like a packed array: element [0] (or [0][0]) in the highest bits, the last
+      index varying fastest; other ports connect directly.
 
 The netlist's ports are read from its module header declarations ("input [h:l] name;").
 """
@@ -238,13 +238,13 @@ def shell(rtl, netlist, unit, out):
             elem = f"{name}[i]"
             body.append(f"  for (genvar i = 0; i < $size({name}, 1); i++) begin : g_{name}")
             body.append(f"    localparam int unsigned EW = $bits({name}[0]);")
-            pos = "i * EW"
+            pos = f"($size({name}, 1) - 1 - i) * EW"
         elif dims == 2:
             elem = f"{name}[i][j]"
             body.append(f"  for (genvar i = 0; i < $size({name}, 1); i++) begin : g_{name}")
             body.append(f"    for (genvar j = 0; j < $size({name}, 2); j++) begin : g_j")
             body.append(f"      localparam int unsigned EW = $bits({name}[0][0]);")
-            pos = f"(i * $size({name}, 2) + j) * EW"
+            pos = f"($size({name}, 1) * $size({name}, 2) - 1 - i * $size({name}, 2) - j) * EW"
         else:
             sys.exit(f"gen_unit_gates.py: {name} has {dims} unpacked dimensions")
         ind = "    " if dims == 1 else "      "
