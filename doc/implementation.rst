@@ -841,11 +841,47 @@ port      +662.3    +1,100.0    15,011  2,797       3      2,887
 Compact, whole block
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth SYN_CFG=compact SYN_THREADS=2`` on this version's RTL (commit 7989e9e, whose
-flow settings add ``fakeram_64x20`` to the Compact macro list: the RAM mapping now puts two
-wrappers into that macro, and without it synthesis stopped on an unknown module), then
-``make synth-report SYN_CFG=compact`` on its netlist (the report of the first call was
-stopped for memory on the shared host and run again alone):
+``nice -n 10 make synth SYN_CFG=compact SYN_THREADS=2`` on this version's RTL (commit
+f087532: the AR, AW and W fields, the AXI4-Lite read data and the MAC TX data and keep held
+at zero while their valid is low; everything else as the run below it), one run of the
+target, synthesis and both reports:
+
+=============================== =================================================================
+cells                           505,937 as synthesized (89,710 flops: 6,335 with asynchronous
+                                reset, 83,375 without; 128 macros); 558,254 after fanout
+                                buffering (52,317 buffers)
+macros                          9 fakeram7_128x64, 2 fakeram7_256x256, 4 fakeram7_64x25,
+                                5 fakeram_32x46, 2 fakeram_64x20, 24 fakeregfile_128x64,
+                                75 fakeregfile_32x46, 7 fakeregfile_64x64
+area                            94,755 um2 as synthesized, 99,241 um2 after buffering (macros
+                                23,676 um2)
+worst setup slack ``core_clk``  +308.9 ps as synthesized (TNS 0), in the descriptor fetcher's
+                                engine (``u_dfetch.u_engine.qry_qx`` to ``is_n_s2``); +162.5 ps
+                                after fanout buffering (TNS 0), from the statistics unit's TX
+                                port source accumulator key (``u_stats.u_txp``, ``acc_key``) to
+                                ``u_stats.lost_count[31]``; the next ones +182.1 (the same
+                                counter's bit 30), +195.6 (the dfetch path) and +201.0 ps
+                                (txsched's token count, ``u_txsched.u_func.tokens``)
+worst setup slack ``port_clk0`` +1,908.2 ps as synthesized, +1,875.2 ps after buffering
+worst crossing path             +1,832.3 ps after buffering: ``u_tx_fifo`` read pointer into
+                                its synchronizer
+run time, memory                1 h 40 min for the target (Yosys 1 h 20 min, of it about
+                                45 min in ABC, peak 1.7 GB; the flow's synth step 1.7 min;
+                                the two reports about 19 min), on the shared host at a load
+                                of 30 to 40 on 8 cores
+=============================== =================================================================
+
+The whole block meets the 2.0 ns core clock before placement, also after fanout buffering
+(the run below failed by 259.9 ps there, on the statistics unit's port drop counter, since
+split into segments). These are figures before placement (ideal clocks, no wires): the
++162.5 ps path is not a layout result, and the whole block is not laid out (it is past the
+40,000-cell limit, see Layout). This netlist is the one of the gate-level checks below.
+
+The run before (commit 7989e9e, whose flow settings add ``fakeram_64x20`` to the Compact
+macro list: the RAM mapping now puts two wrappers into that macro, and without it synthesis
+stopped on an unknown module), then ``make synth-report SYN_CFG=compact`` on its netlist
+(the report of the first call was stopped for memory on the shared host and run again
+alone):
 
 =============================== =================================================================
 cells                           529,053 (94,969 flops: 6,166 with asynchronous reset, 88,803
@@ -866,12 +902,11 @@ run time, memory                1 h 17 min for the flow's synthesis step (Yosys 
                                 cores), peak 1.7 GB; the two reports 10 min, peak 2.6 GB
 =============================== =================================================================
 
-It replaces the run on the previous version's design (595,574 cells, 82 macros, -253.9 ps
+That run replaced the one on the design before it (595,574 cells, 82 macros, -253.9 ps
 after buffering on the same counter, incremented then in one chain). The counter's carry
-select, built since, leaves the path failing by about as much: the whole block misses the
-2.0 ns core clock after fanout buffering, its five worst endpoints all in this counter (the
-report lists five paths; the TNS, -1,314.6 ps against -1,055.3 ps for these five, holds
-further violating endpoints that were not listed).
+select left the path failing by about as much: that design missed the 2.0 ns core clock
+after fanout buffering, its five worst endpoints all in this counter (the TNS, -1,314.6 ps
+against -1,055.3 ps for those five, held further violating endpoints that were not listed).
 
 The older runs: measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
 slow corner, ideal clocks and no wire load before placement). The first table is the run
@@ -1088,9 +1123,12 @@ fm and qm were laid out on this version's RTL (rows above; 126 and 135 minutes o
 one after the other, on a host with a load of 15 to 50 on 8 cores and its memory full, the
 detailed route most of it; qm's setup slack at the slow corner, +74.2 ps, is the thinnest of
 the units laid out).
-State of the RTL since: the own files of regs, port, axi, fm and qm are unchanged since their
-commits (the shared packages gained types and constants they do not use; the register map
-package lost the exact-match registers after regs's commit).
+State of the RTL since: the own files of fm and qm are unchanged since their commits (the
+shared packages gained types and constants they do not use; the register map package lost
+the exact-match registers after regs's commit); those of regs, port and axi are unchanged
+up to commit f087532, which holds their output fields at zero while their valid is low (an
+AND gate per output bit, Gate-level checks below), so these three are to be laid out again
+on that commit or later.
 
 Not laid out: dfetch, txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl,
 stats. Compact is not yet through ``make pnr``.
@@ -1212,6 +1250,13 @@ keep no reset, and no RAM content is reset.
 Results on the RTL with the fields held at zero (commit f087532; the gate-level scripts of
 commit 3018e24):
 
+- Reset from X, whole-block netlist (the run of "Compact, whole block" above, 505,937
+  cells; ``make gates GATES_CHECKS=xcheck``, Icarus 13): pass. All 37 outputs of the block,
+  the 11 valid and ready outputs and the 26 others (IDs, addresses, lengths, user fields,
+  write data, strobes, WLAST, AXI4-Lite responses and read data, MAC TX data, keep, last and
+  user), are known in every bit at every sample (7,062 samples) from the first one after
+  the release over 200 core cycles. Compile 277 s, run 258 s, on the shared host at a load
+  of about 35 with its memory full.
 - Units alone (``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=<unit> SYN_THREADS=2``, then
   ``make gates GATES_CHECKS=xcheck GATES_UNITS="axi regs port fm"``): pass. axi (11,743
   cells, 1,968 flops; +901.2 ps as synthesized, +872.0 ps after buffering): its 34 checked
@@ -1237,6 +1282,10 @@ commit 3018e24):
   build of this run, with the shells' element order
   reversed, stopped in the test's queue setup (a queue never enabled), which is how the
   order was found.
+- tx_basic on the whole-block netlist: not run on this version either (see below). The
+  top-level test ran only with the named unit netlists joined under the RTL top level, the
+  rest of the block RTL; that the whole synthesized netlist passes a top-level test is not
+  yet shown.
 
 Whole-block netlist in Verilator, not run: a build of 20 copies of the register unit's
 netlist (94,000 cells, a scratch measurement in the build folder) generated 74 MB of C++ and

@@ -304,12 +304,12 @@ left out of the whole-block build (``EBT_GATE_LEVEL``; rss_commit needs them and
 there). The test, tx_basic on Compact seed 1, is checked against the model and rechecked
 with scapy as above. ``dv/gates/tb_gates_x.sv`` starts the whole-block netlist from X in
 Icarus, resets it with the clocks running and checks every output of the block for 200 core
-cycles after the release. On this version: tx_basic passes with the port unit's netlist in
-the RTL top level; the whole-block netlist was not simulated in Verilator (its build did
-not fit the time and memory of the shared host); from X, every valid and ready output is
-known from the release on, and 14 information outputs (AXI IDs, addresses, lengths, user,
-write data, strobes and last, the AXI4-Lite read data, the MAC TX data and keep) stay
-unknown while their valid is low, so the check fails.
+cycles after the release; with ``GATES_UNITS`` it starts each named unit's netlist alone
+from X instead. On this version: tx_basic and rx_basic pass with the netlists of axi, regs,
+port and fm in the RTL top level (each in a generated shell with the RTL's ports); the
+whole-block netlist was not simulated in Verilator (its build does not fit the time and
+memory of the shared host); from X, every output of the whole-block netlist is known from
+the release on.
 
 Tests
 -----

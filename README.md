@@ -254,11 +254,12 @@ core cycles and writes after 200; each line names the make target and the test t
 Every figure above was printed by its test (seed 1) in the `.ci/run` of this version.
 
 Synthesis (slow corner, before placement, ideal clocks; the implementation page gives every
-figure with the design state it was measured on): Compact whole block (`make synth`, this
-version's design): 529,053 cells (94,969 flops), 90 RAM macros, 94,120 um2, worst setup
-slack +0.3 ps as synthesized and -259.9 ps after fanout buffering on the 2.0 ns core clock,
-in the statistics unit's 64-bit port drop counter (its carry select leaves the path about as
-long as before). Every unit of Compact alone (`make synth-units SYN_CFG=compact`, most on
+figure with the design state it was measured on): Compact whole block (`nice -n 10 make
+synth SYN_CFG=compact SYN_THREADS=2`, this version's design): 505,937 cells (89,710 flops),
+128 RAM macros, 94,755 um2, worst setup slack on the 2.0 ns core clock +308.9 ps as
+synthesized (in the descriptor fetcher's engine) and +162.5 ps after fanout buffering (558,254
+cells; the statistics unit's TX port source accumulator to its lost count); it failed by
+259.9 ps after buffering before the statistics unit's port counters were segmented. Every unit of Compact alone (`make synth-units SYN_CFG=compact`, most on
 earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 76,888 cells
 with the tunnel offload (57,787 before it, 152,217 before its streaming parser), +669.6 ps
 after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
@@ -359,8 +360,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    holds its slot n + 204 cycles, so line rate needs frames of about 330 bytes and more:
    320-byte frames lose 65 of 5,000, 336-byte frames none (receive DMA writer page, "Latency
    and throughput"; the architecture page states the same limit).
-6. Size and layout: Compact synthesized whole (`make synth`, this version's design before the
-   statistics unit's banks moved into register files) to 529,053 cells, far over the 40,000
+6. Size and layout: Compact synthesized whole (`make synth`, this version's design, commit
+   f087532) to 505,937 cells (558,254 after fanout buffering), far over the 40,000
    cells of a whole-block layout, so `make pnr` lays Compact out unit by unit. Measured alone
    on this version (`make synth SYN_CFG=compact SYN_UNIT=<unit>`; implementation page, "Size
    of Single-25G Compact"): dfetch 24,210 cells, cmpl 54,006 (59,611 after fanout buffering,
@@ -373,18 +374,22 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    not reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
    stats alone: flop bits 13,200 to 10,292 (the commands of `make size` on the unit); Dual
    whole block (`make size SIZE_CFGS=dual`) 289,485 flop bits and 1,356 macros on this
-   version. Layout of this version: regs, fm, qm, axi and port pass (every net routed, 0 DRC
-   violations, setup at the slow and hold at the fast corner met); the other units were not
-   laid out. Gate level (`make gates`): tx_basic (Compact, seed 1) passes on the RTL top
-   level with the port unit's netlist (rx_basic too, on the same build); it was not run on
-   the whole-block netlist (a Verilator build of 529,053 cells did not fit the shared
-   host's time and memory), and `make gates` joins a unit's netlist to the RTL top level
-   only if the unit has no unpacked array ports (the flat netlist makes them vectors): port
-   alone; the others would need a shell each, not written. The whole-block netlist's run
-   from X in Icarus fails: every valid and ready output is known after reset, but 14
-   information outputs (AXI IDs, addresses, lengths, user, write data, strobes and last,
-   AXI4-Lite read data, MAC TX data and keep) are unknown while their valid is low (not
-   traced; datapath registers have no reset). dfetch keeps
+   version. Layout: fm and qm pass on this version's RTL, regs, axi and port passed on their
+   earlier commits (every net routed, 0 DRC violations, setup at the slow and hold at the
+   fast corner met) and are to be laid out again on commit f087532, which changed their
+   output stages (the fields below); the other units were not laid out. Gate level (`make
+   gates`, Compact, on commit f087532): the whole-block netlist started from X in Icarus
+   passes, all 37 outputs known from the first sample after the release over 200 cycles
+   (before that commit 14 information outputs, the AXI IDs, addresses, lengths, user, write
+   data, strobes and last, the AXI4-Lite read data and the MAC TX data and keep, were
+   unknown while their valid was low: they came straight from datapath registers without
+   reset, and are now zero while their valid is low); each of the axi, regs, port, fm,
+   txsched and qm netlists alone from X passes too. tx_basic and rx_basic (seed 1) pass on
+   the RTL top level with the netlists of axi, regs, port and fm, each in a shell generated
+   from its netlist's port list (`dv/gates/gen_unit_gates.py`); the other nine units stay
+   RTL there, and the top-level test was not run on the whole-block netlist (a Verilator
+   build of about 500,000 cells is estimated at 1.5 to 2 hours and several GB on the shared
+   host), so a whole synthesized netlist passing a top-level test is not yet shown. dfetch keeps
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
    mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
@@ -405,10 +410,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    before its port counters took registered segment carries). Units changed since their
    figures (regs, qm, fm, cmpl, rxclass, rxdma, txdma, port, txsched on Dual; every Compact
    unit but txoff, txsched, dfetch, cmpl and stats) are to be timed again; regs, port, axi and qm on Dual were not timed again (no processor time left on
-   the shared host); Dual was not synthesized whole. Compact whole (this version before the
-   statistics unit's segmented port counters) failed by 259.9 ps after buffering (+0.3 ps as
-   synthesized) on the statistics unit's port drop counter, bit 0 into bits 59 to 63; not
-   synthesized whole again since.
+   the shared host); Dual was not synthesized whole. Compact whole meets the core clock on
+   this version: +162.5 ps after buffering (+308.9 ps as synthesized; implementation page,
+   "Compact, whole block"); before the statistics unit's segmented port counters it failed
+   by 259.9 ps on the port drop counter.
 8. 64-byte traffic: the receive front end writes one row per port every 4 cycles (about
    125 M of the 148.8 M frames/s of 64-byte line rate) and each frame of up to a cell takes
    a whole 256-byte cell. perf_rx64 on Dual loses 20,540 of 100,000 frames (8,954 in the
