@@ -1266,7 +1266,9 @@ commit 3018e24):
   request outputs to the targets unknown (their valids known and low); port (15,529 cells,
   2,946 flops, 3 macros; core +662.3 / +1,128.2 ps, port clock +2,150.7 / +2,150.0 ps): 7
   checked known, the 4 receive data outputs to rxparse unknown; fm (4,832 cells, 815 flops,
-  1 macro; +1,092.9 / +1,097.1 ps): 6 checked known. Seconds per unit. The same testbenches
+  1 macro; +1,092.9 / +1,097.1 ps): 6 checked known; txsched (19,621 cells, 2,074 flops;
+  +505.6 / +401.5 ps; ``GATES_UNITS="txsched qm"``): 5 checked known; qm (26,223 cells,
+  4,396 flops, 10 macros; +626.1 / +564.8 ps): 12 checked known. Seconds per unit. The same testbenches
   on Yosys generic netlists (``synth -flatten``, Yosys's own cell models) of the previous
   commit's axi, regs and port fail on exactly the 14 outputs above (11 on axi,
   ``s_axil_rdata`` on regs, ``mac_tx_tdata`` and ``tkeep`` on port), so the check tells the
