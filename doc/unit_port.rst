@@ -112,7 +112,7 @@ state are reset by the port reset; its data and keep register has a load enable 
 reset. ``mac_tx_tdata`` and ``mac_tx_tkeep`` are that register while ``mac_tx_tvalid`` is high
 and zero while it is low (an AND with the ``tvalid`` flop), so every MAC TX output is known
 from the port reset on (:doc:`integration`, "Outputs after reset"). An offered beat is held
-unchanged until ``tready`` as before: the register only loads when the output is free.
+unchanged until ``tready``: the register only loads when the output is free.
 
 Integration rule: after a port reset, the MAC starts its first frame no earlier than four port
 cycles after ``port_rst_n`` rises (the adapters leave reset two cycles after it); a MAC reset
