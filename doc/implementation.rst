@@ -1284,6 +1284,13 @@ commit 3018e24):
   build of this run, with the shells' element order
   reversed, stopped in the test's queue setup (a queue never enabled), which is how the
   order was found.
+- tx_basic, Compact, seed 1, with the netlists of axi, regs, port, fm, txsched and qm
+  (``make gates GATES_CHECKS=test GATES_UNITS="axi regs port fm txsched qm" GATES_OPT=-O0``;
+  build 1,586 s): fail. The test stopped in its setup at 4.7 us: an AXI4-Lite write of
+  ``Q_CTRL`` of function 1 (address ``0x1034``, answered by qm) timed out in the register
+  driver. Not analysed. qm is the first unit joined whose netlist holds ``fakeram_32x46``
+  and ``fakeregfile_32x46`` macros (5 each), so the macro models as well as the qm netlist
+  are in question; txsched has no macro. The two units were not run apart.
 - tx_basic on the whole-block netlist: not run on this version either (see below). The
   top-level test ran only with the named unit netlists joined under the RTL top level, the
   rest of the block RTL; that the whole synthesized netlist passes a top-level test is not

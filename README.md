@@ -387,7 +387,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    txsched and qm netlists alone from X passes too. tx_basic and rx_basic (seed 1) pass on
    the RTL top level with the netlists of axi, regs, port and fm, each in a shell generated
    from its netlist's port list (`dv/gates/gen_unit_gates.py`); the other nine units stay
-   RTL there, and the top-level test was not run on the whole-block netlist (a Verilator
+   RTL there. With txsched and qm joined as well, tx_basic stops in its setup: an AXI4-Lite
+   write of function 1's Q_CTRL (answered by qm) times out (not analysed; qm is the first
+   joined netlist with fakeram_32x46 and fakeregfile_32x46 macros, so their models are in
+   question too). The top-level test was not run on the whole-block netlist (a Verilator
    build of about 500,000 cells is estimated at 1.5 to 2 hours and several GB on the shared
    host), so a whole synthesized netlist passing a top-level test is not yet shown. dfetch keeps
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
