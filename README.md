@@ -377,7 +377,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    version. Layout: fm and qm pass on this version's RTL, regs, axi and port passed on their
    earlier commits (every net routed, 0 DRC violations, setup at the slow and hold at the
    fast corner met) and are to be laid out again on commit f087532, which changed their
-   output stages (the fields below); the other units were not laid out. Gate level (`make
+   output stages (fields held at zero while their valid is low); the other units were not laid out. Gate level (`make
    gates`, Compact, on commit f087532): the whole-block netlist started from X in Icarus
    passes, all 37 outputs known from the first sample after the release over 200 cycles
    (before that commit 14 information outputs, the AXI IDs, addresses, lengths, user, write
@@ -386,7 +386,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    reset, and are now zero while their valid is low); each of the axi, regs, port, fm,
    txsched and qm netlists alone from X passes too. tx_basic and rx_basic (seed 1) pass on
    the RTL top level with the netlists of axi, regs, port and fm, each in a shell generated
-   from its netlist's port list (`dv/gates/gen_unit_gates.py`); the other nine units stay
+   from its netlist's port list (`dv/gates/gen_unit_gates.py`); the other eleven units stay
    RTL there. With txsched and qm joined as well, tx_basic stops in its setup: an AXI4-Lite
    write of function 1's Q_CTRL (answered by qm) times out (not analysed; qm is the first
    joined netlist with fakeram_32x46 and fakeregfile_32x46 macros, so their models are in
