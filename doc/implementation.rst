@@ -1290,7 +1290,11 @@ commit 3018e24):
   ``Q_CTRL`` of function 1 (address ``0x1034``, answered by qm) timed out in the register
   driver. Not analysed. qm is the first unit joined whose netlist holds ``fakeram_32x46``
   and ``fakeregfile_32x46`` macros (5 each), so the macro models as well as the qm netlist
-  are in question; txsched has no macro. The two units were not run apart.
+  are in question; txsched has no macro. With axi, regs, port, fm and txsched (qm RTL;
+  build 486 s, three jobs): no verdict. The run had written the first TX frames of its
+  capture within a minute, was still running after 31 minutes (the four-unit run took
+  520 s) and was stopped there; its log, buffered, holds nothing. Not a pass; whether the
+  txsched netlist is slow or the test hung there is not known.
 - tx_basic on the whole-block netlist: not run on this version either (see below). The
   top-level test ran only with the named unit netlists joined under the RTL top level, the
   rest of the block RTL; that the whole synthesized netlist passes a top-level test is not

@@ -390,7 +390,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    RTL there. With txsched and qm joined as well, tx_basic stops in its setup: an AXI4-Lite
    write of function 1's Q_CTRL (answered by qm) times out (not analysed; qm is the first
    joined netlist with fakeram_32x46 and fakeregfile_32x46 macros, so their models are in
-   question too). The top-level test was not run on the whole-block netlist (a Verilator
+   question too); with txsched alone joined to the four, the run was stopped after 31
+   minutes without a verdict. The top-level test was not run on the whole-block netlist (a Verilator
    build of about 500,000 cells is estimated at 1.5 to 2 hours and several GB on the shared
    host), so a whole synthesized netlist passing a top-level test is not yet shown. dfetch keeps
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
