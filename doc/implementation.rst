@@ -856,11 +856,47 @@ port      +662.3    +1,100.0    15,011  2,797       3      2,887
 Compact, whole block
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth SYN_CFG=compact SYN_THREADS=2`` on this version's RTL (commit 7989e9e, whose
-flow settings add ``fakeram_64x20`` to the Compact macro list: the RAM mapping now puts two
-wrappers into that macro, and without it synthesis stopped on an unknown module), then
-``make synth-report SYN_CFG=compact`` on its netlist (the report of the first call was
-stopped for memory on the shared host and run again alone):
+``nice -n 10 make synth SYN_CFG=compact SYN_THREADS=2`` on this version's RTL (commit
+f087532: the AR, AW and W fields, the AXI4-Lite read data and the MAC TX data and keep held
+at zero while their valid is low; everything else as the run below it), one run of the
+target, synthesis and both reports:
+
+=============================== =================================================================
+cells                           505,937 as synthesized (89,710 flops: 6,335 with asynchronous
+                                reset, 83,375 without; 128 macros); 558,254 after fanout
+                                buffering (52,317 buffers)
+macros                          9 fakeram7_128x64, 2 fakeram7_256x256, 4 fakeram7_64x25,
+                                5 fakeram_32x46, 2 fakeram_64x20, 24 fakeregfile_128x64,
+                                75 fakeregfile_32x46, 7 fakeregfile_64x64
+area                            94,755 um2 as synthesized, 99,241 um2 after buffering (macros
+                                23,676 um2)
+worst setup slack ``core_clk``  +308.9 ps as synthesized (TNS 0), in the descriptor fetcher's
+                                engine (``u_dfetch.u_engine.qry_qx`` to ``is_n_s2``); +162.5 ps
+                                after fanout buffering (TNS 0), from the statistics unit's TX
+                                port source accumulator key (``u_stats.u_txp``, ``acc_key``) to
+                                ``u_stats.lost_count[31]``; the next ones +182.1 (the same
+                                counter's bit 30), +195.6 (the dfetch path) and +201.0 ps
+                                (txsched's token count, ``u_txsched.u_func.tokens``)
+worst setup slack ``port_clk0`` +1,908.2 ps as synthesized, +1,875.2 ps after buffering
+worst crossing path             +1,832.3 ps after buffering: ``u_tx_fifo`` read pointer into
+                                its synchronizer
+run time, memory                1 h 40 min for the target (Yosys 1 h 20 min, of it about
+                                45 min in ABC, peak 1.7 GB; the flow's synth step 1.7 min;
+                                the two reports about 19 min), on the shared host at a load
+                                of 30 to 40 on 8 cores
+=============================== =================================================================
+
+The whole block meets the 2.0 ns core clock before placement, also after fanout buffering
+(the run below failed by 259.9 ps there, on the statistics unit's port drop counter, since
+split into segments). These are figures before placement (ideal clocks, no wires): the
++162.5 ps path is not a layout result, and the whole block is not laid out (it is past the
+40,000-cell limit, see Layout). This netlist is the one of the gate-level checks below.
+
+The run before (commit 7989e9e, whose flow settings add ``fakeram_64x20`` to the Compact
+macro list: the RAM mapping now puts two wrappers into that macro, and without it synthesis
+stopped on an unknown module), then ``make synth-report SYN_CFG=compact`` on its netlist
+(the report of the first call was stopped for memory on the shared host and run again
+alone):
 
 =============================== =================================================================
 cells                           529,053 (94,969 flops: 6,166 with asynchronous reset, 88,803
@@ -881,12 +917,11 @@ run time, memory                1 h 17 min for the flow's synthesis step (Yosys 
                                 cores), peak 1.7 GB; the two reports 10 min, peak 2.6 GB
 =============================== =================================================================
 
-It replaces the run on the previous version's design (595,574 cells, 82 macros, -253.9 ps
+That run replaced the one on the design before it (595,574 cells, 82 macros, -253.9 ps
 after buffering on the same counter, incremented then in one chain). The counter's carry
-select, built since, leaves the path failing by about as much: the whole block misses the
-2.0 ns core clock after fanout buffering, its five worst endpoints all in this counter (the
-report lists five paths; the TNS, -1,314.6 ps against -1,055.3 ps for these five, holds
-further violating endpoints that were not listed).
+select left the path failing by about as much: that design missed the 2.0 ns core clock
+after fanout buffering, its five worst endpoints all in this counter (the TNS, -1,314.6 ps
+against -1,055.3 ps for those five, held further violating endpoints that were not listed).
 
 The older runs: measured on Single-25G Compact with ``make synth`` (flow synthesis step, OpenSTA 3.1 at the
 slow corner, ideal clocks and no wire load before placement). The first table is the run
@@ -1103,9 +1138,12 @@ fm and qm were laid out on this version's RTL (rows above; 126 and 135 minutes o
 one after the other, on a host with a load of 15 to 50 on 8 cores and its memory full, the
 detailed route most of it; qm's setup slack at the slow corner, +74.2 ps, is the thinnest of
 the units laid out).
-State of the RTL since: the own files of regs, port, axi, fm and qm are unchanged since their
-commits (the shared packages gained types and constants they do not use; the register map
-package lost the exact-match registers after regs's commit).
+State of the RTL since: the own files of fm and qm are unchanged since their commits (the
+shared packages gained types and constants they do not use; the register map package lost
+the exact-match registers after regs's commit); those of regs, port and axi are unchanged
+up to commit f087532, which holds their output fields at zero while their valid is low (an
+AND gate per output bit, Gate-level checks below), so these three are to be laid out again
+on that commit or later.
 
 Not laid out: dfetch, txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl,
 stats. Compact is not yet through ``make pnr``.
@@ -1132,7 +1170,16 @@ not part of CI) runs both on Single-25G Compact:
   frames captured on the TX port are rechecked with scapy. With ``GATES_UNITS`` the same
   test runs on the RTL top level with the named units' netlists (``make synth
   SYN_CFG=compact SYN_UNIT=<unit>``) in place of their RTL; the rest is RTL and no checker
-  bind is read (units without unpacked array ports only: see below).
+  bind is read. The flat netlist turns the RTL's unpacked array ports into vectors, so each
+  unit netlist (its module renamed ``ebt_<unit>_gl``) sits in a shell ``ebt_<unit>``
+  generated by ``dv/gates/gen_unit_gates.py shell`` from the RTL module's header (copied:
+  parameters and ports) and the netlist's port list: each array port is packed into, or
+  unpacked from, the netlist's vector as the slang front end flattens it, like a packed
+  array: element ``[0]`` (``[0][0]``) in the highest bits, the last index varying fastest
+  (seen on a small module with two-dimensional arrays of structs, and on the axi unit's
+  netlist in Icarus: with function ``k``'s stream ID set to ``1000 + k`` in its slot, an AR
+  of function 1 left with AxUSER ``1001`` only in this order); a width that differs stops
+  the build.
 - Reset from X: ``dv/gates/tb_gates_x.sv`` in Icarus Verilog with the whole-block netlist.
   No flop, latch or RAM word has an initial value; clocks run from the start (core 2.0 ns,
   port 3.2 ns); both resets are asserted at 0.5 ns for 20 core cycles and released
@@ -1142,6 +1189,18 @@ not part of CI) runs both on Single-25G Compact:
   valids, readies, last, IDs, addresses, lengths, sizes, bursts, cache, protection, user,
   responses, strobes, keeps and data) must have every bit 0 or 1. The list is printed; an
   unknown output, a compile error or a port width mismatch fails.
+- Reset from X of unit netlists: with ``GATES_UNITS``, ``make gates GATES_CHECKS=xcheck``
+  starts each named unit's netlist (``make synth SYN_CFG=compact SYN_UNIT=<unit>``) alone
+  from X in Icarus instead of the whole block. ``dv/gates/gen_unit_gates.py xtb`` writes its
+  testbench from the netlist's port list (in the build folder): the clocks and resets as in
+  the whole-block check; the unit's inputs that are block inputs driven as the whole-block
+  check drives them (valids 0, readies 1, the rest 0); of its inputs from other units, valids
+  0 and readies 1, every other bit left X (as an unreset datapath register of the driving
+  unit would be). For 200 core cycles after the release the block outputs among the unit's
+  outputs (``m_axi_*``, ``s_axil_*``, ``mac_tx_*``) and the unit's valid and ready outputs
+  must be known; its other outputs (data to other units) are listed as known or unknown,
+  for information. It takes seconds per unit, so a change can be checked before the
+  whole-block synthesis.
 
 Cell models: the kit's RVT standard-cell models (``platforms/asap7/verilog/stdcell`` under
 ``FLOW_HOME``: AO, OA, INVBUF, SIMPLE and SEQ, TT, and ``empty.v``), read where the flow
@@ -1153,8 +1212,8 @@ edge-sensitive ``ifnone`` path of the SEQ file ("sorry: ... not supported"; the 
 paths are not used). No wrapper or define was needed. The kit's flop models start unknown in
 Icarus; in Verilator every flop starts from a seeded random value.
 
-Results on this version's RTL (commit 7989e9e; the whole-block netlist of "Compact, whole
-block" above, and the port unit's netlist from ``make synth SYN_CFG=compact SYN_UNIT=port``
+Results on the RTL before the information outputs were held at zero (commit 7989e9e; the
+whole-block netlist of that commit's "Compact, whole block" run, and the port unit's netlist from ``make synth SYN_CFG=compact SYN_UNIT=port``
 on the same RTL: 15,395 cells, 2,946 flops, 3 ``fakeregfile_128x64`` macros, +1,112.1 ps on
 ``core_clk`` and +2,187.3 ps on ``port_clk0`` after fanout buffering). The test ran through
 ``dv/gates/run_gates.sh`` with the arguments of ``make gates GATES_CHECKS=test
@@ -1190,21 +1249,80 @@ through the script before), on the shared host at a load of 20 to 40 on 8 cores:
        ``aruser``, ``s_axil_rdata`` (its low 8 bits), ``mac_tx_tdata`` and ``tkeep``
      - compile 108 to 511 s (peak about 5 GB), run 141 to 255 s, over the three runs
 
-The unknown outputs were not traced to their registers; the coding standard resets control
-state and leaves datapath registers without reset, and the AXI protocol leaves these fields
-undefined while their valid is low. The requirement names every control output, and the AXI
-protocol counts IDs, lengths and addresses as control information; the check counts every
-output and fails. Resetting those registers, or limiting the check to the handshakes, is not
-done here.
+Traced since: each of the 14 is driven, with no logic between, by a datapath register
+without a reset: the output registers of the AXI unit's AR, AW and W register slices (ID,
+address, length, AxUSER; data, strobes, WLAST), the register unit's read-ring data words
+through the head multiplexer (``s_axil_rdata``; the low 8 bits in the whole block, all 32 in
+the unit's netlist alone with its targets' answers X), and the port unit's MAC TX data and
+keep register. No other unit drives a block output. The coding standard resets control state
+and leaves datapath registers without reset, and the AXI protocol leaves these fields
+undefined while their valid is low, but the requirement counts every output. Each field now
+leaves the block through an AND with its valid, a reset flop (integration page, "Outputs
+after reset"), at the cost of one AND gate per bit (AND2x2, 0.087 um2, the same area as
+giving those flops an asynchronous reset, DFFASRHQNx1 against DFFHQNx1); the data registers
+keep no reset, and no RAM content is reset.
+
+Results on the RTL with the fields held at zero (commit f087532; the gate-level scripts of
+commit 3018e24):
+
+- Reset from X, whole-block netlist (the run of "Compact, whole block" above, 505,937
+  cells; ``make gates GATES_CHECKS=xcheck``, Icarus 13): pass. All 37 outputs of the block,
+  the 11 valid and ready outputs and the 26 others (IDs, addresses, lengths, user fields,
+  write data, strobes, WLAST, AXI4-Lite responses and read data, MAC TX data, keep, last and
+  user), are known in every bit at every sample (7,062 samples) from the first one after
+  the release over 200 core cycles. Compile 277 s, run 258 s, on the shared host at a load
+  of about 35 with its memory full.
+- Units alone (``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=<unit> SYN_THREADS=2``, then
+  ``make gates GATES_CHECKS=xcheck GATES_UNITS="axi regs port fm"``): pass. axi (11,743
+  cells, 1,968 flops; +901.2 ps as synthesized, +872.0 ps after buffering): its 34 checked
+  outputs known from the first sample after the release, the 6 listed outputs to the
+  clients (R data and information, B information) unknown, as expected of unloaded input
+  registers; regs (4,509 cells, 512 flops; +1,091.2 / +1,028.0 ps): 16 checked known, its 8
+  request outputs to the targets unknown (their valids known and low); port (15,529 cells,
+  2,946 flops, 3 macros; core +662.3 / +1,128.2 ps, port clock +2,150.7 / +2,150.0 ps): 7
+  checked known, the 4 receive data outputs to rxparse unknown; fm (4,832 cells, 815 flops,
+  1 macro; +1,092.9 / +1,097.1 ps): 6 checked known; txsched (19,621 cells, 2,074 flops;
+  +505.6 / +401.5 ps; ``GATES_UNITS="txsched qm"``): 5 checked known; qm (26,223 cells,
+  4,396 flops, 10 macros; +626.1 / +564.8 ps): 12 checked known. Seconds per unit. The same testbenches
+  on Yosys generic netlists (``synth -flatten``, Yosys's own cell models) of the previous
+  commit's axi, regs and port fail on exactly the 14 outputs above (11 on axi,
+  ``s_axil_rdata`` on regs, ``mac_tx_tdata`` and ``tkeep`` on port), so the check tells the
+  two apart.
+- tx_basic, Compact, seed 1, on the RTL top level with the netlists of axi, regs, port and fm
+  in their shells (``make gates GATES_CHECKS=test GATES_UNITS="axi regs port fm"
+  GATES_OPT=-O0``): pass, 153 TX frames and 154 TX completions against the model, 0 errors,
+  73 counters compared, 154 MSIs checked; the scapy recheck of the 153 captured frames
+  passes. Build 628 s (two jobs, ``-O0``), run 520 s (45 us simulated), at a host load of
+  about 40 on 8 cores. rx_basic (Compact, seed 1) on the same build (its binary run by hand
+  from the top of the tree with the plusargs of ``make gates``): pass, 171 RX completions
+  against the model, 0 errors, 73 counters compared, 126 MSIs checked; run 762 s. The first
+  build of this run, with the shells' element order
+  reversed, stopped in the test's queue setup (a queue never enabled), which is how the
+  order was found.
+- tx_basic, Compact, seed 1, with the netlists of axi, regs, port, fm, txsched and qm
+  (``make gates GATES_CHECKS=test GATES_UNITS="axi regs port fm txsched qm" GATES_OPT=-O0``;
+  build 1,586 s): fail. The test stopped in its setup at 4.7 us: an AXI4-Lite write of
+  ``Q_CTRL`` of function 1 (address ``0x1034``, answered by qm) timed out in the register
+  driver. Not analysed. qm is the first unit joined whose netlist holds ``fakeram_32x46``
+  and ``fakeregfile_32x46`` macros (5 each), so the macro models as well as the qm netlist
+  are in question; txsched has no macro. With axi, regs, port, fm and txsched (qm RTL;
+  build 486 s, three jobs): no verdict. The run had written the first TX frames of its
+  capture within a minute, was still running after 31 minutes (the four-unit run took
+  520 s) and was stopped there; its log, buffered, holds nothing. Not a pass; whether the
+  txsched netlist is slow or the test hung there is not known.
+- tx_basic on the whole-block netlist: not run on this version either (see below). The
+  top-level test ran only with the named unit netlists joined under the RTL top level, the
+  rest of the block RTL; that the whole synthesized netlist passes a top-level test is not
+  yet shown.
 
 Whole-block netlist in Verilator, not run: a build of 20 copies of the register unit's
 netlist (94,000 cells, a scratch measurement in the build folder) generated 74 MB of C++ and
 took 16.5 min at ``-O0`` with two jobs (1.4 GB); the whole block is 5.6 times that, about
 1.5 to 2 hours and several GB on the shared host, more than was left. The port unit's joined
 build, mostly RTL, took 49 min with the default optimisation. Unit netlists flatten the
-RTL's unpacked array ports into vectors, which the RTL top level cannot connect, so
-``GATES_UNITS`` takes only units without such ports (port; every other unit has some);
-joining the others needs a shell per unit with the RTL's ports, not written.
+RTL's unpacked array ports into vectors, which the RTL top level cannot connect; the
+generated shells (above) join any unit; those joined and run so far are listed in the
+results.
 
 Not run
 -------
