@@ -18,6 +18,7 @@ configuration register, credits, job FIFO, jobs in flight, drain acknowledgement
 ``ebt_txsched_qcnt.sv`` (cached packet counts per queue in RAMs),
 ``ebt_txsched_qtab.sv`` (function and epoch per queue in RAMs),
 ``ebt_txsched_ffs.sv`` (two-level lowest-set-bit finder built from ``ebt_prio_enc``),
+``ebt_txsched_dec.sv`` (two-level one-hot decoder of a queue number, for the bitmap writes),
 ``ebt_txsched_chk.sv``, ``ebt_txsched_lsend_chk.sv``, ``ebt_txsched_qcnt_chk.sv``,
 ``ebt_txsched_qtab_chk.sv`` and ``ebt_txsched_bind.sv`` (assertions).
 
@@ -427,6 +428,18 @@ the top-level runs listed under Verification):
   stage A), so the next selection's candidates start from flops instead of four function
   compares per function (the Dual path from stage A's valid bit through the DWRR decision
   to stage A's range and round-robin start);
+* every per-queue bitmap (enabled, eligible, count not zero, ``head_tso``, ``seg_active``,
+  ``hold``) and every per-function array (tokens, deficits, deficit + quantum flags, work
+  counts ``pk`` and ``pt``, range copies, last queue) written entry by entry: each event's
+  queue is decoded once into a one-hot vector (``ebt_txsched_dec``, two levels of at most 32
+  outputs) and each entry takes the first matching event in the order of the old indexed
+  writes (later writes first), so an entry has one multiplexer between its events and an
+  enable instead of an indexed write (a decode, a merge and a hold multiplexer per bit) per
+  event; the availability's and the configuration's work-count changes, which never share a
+  cycle, are one registered source (three instead of four), and the deficit + quantum
+  refreshes of the entries written last cycle take the written deficits from registers
+  instead of 64:1 reads (the quanta are still read in the refresh cycle). The same grants
+  and counts in every cycle; see "Size of the flattened netlist" below;
 * the function table's enable and reset flags registered (``func_on``), and the decision
   and the range stage split (D and R in "Pipeline"): the decision's candidates are all
   flops (registered flags, work counts, one-hot claims, token and deficit flags, the credit
@@ -546,6 +559,43 @@ Its worst paths are the per-function work-count update: a registered change's fu
 compared with every function, the sum of up to four changes and the write of ``pk`` and
 ``pt`` (about 1.4 ns as synthesized, 1.6 ns after buffering). Dual with the changes did not
 finish (below).
+
+Size of the flattened netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Dual unit is the slowest of all units in the flow's flattened cell mapping (its abc
+script maps the whole unit as one network), and its size is set by multiplexers. Measured
+with Yosys's generic synthesis of ``ebt_txsched`` (Dual, the RAM wrappers of the ASAP7
+mapping as in ``syn/config.mk``, the read options of the flow's slang front end, ``synth
+-flatten -noabc``, before cell mapping; counts by the source line of each cell), on the
+design before the entry-by-entry writes and with them:
+
+============================ ============ ============
+count                        before       with them
+============================ ============ ============
+cells                        189,866      151,264
+2:1 multiplexers             113,532      74,320
+flops                        19,584       19,627
+multiplexers, function       33,884       20,748
+multiplexers, large sends    44,514       23,910
+multiplexers, queue search   11,829       9,139
+multiplexers, count RAMs     5,198        3,150
+============================ ============ ============
+
+Before, an indexed write ``a[i] <= v`` of an array of flops became a decode, a bit merge
+and a hold multiplexer per bit and per writing event (the work counts' four sources alone
+took 22,920 multiplexers with their reads, the token and deficit writes 13,312, the six
+bitmaps' writes about 19,000). With the writes entry by entry the hold multiplexer becomes
+the flop's enable and an entry has one multiplexer per event after the first (flops: the
+two registered deficits of the flag refreshes added, the work counts' fourth change
+register removed, 43 more in all). What remains by structure (with them): the ten word reads
+of the 1,024-bit bitmaps (stage A four of the grantable bitmap, stage B two each of the
+grantable, ``seg_active`` and ``head_tso`` bitmaps: 10,230), the function module's 64:1
+reads of tokens, deficits, rates, bursts and quanta (about 16,000), the single-bit reads of
+the per-queue bitmaps at the events' queues (13 reads, 13,300), the work counts (reads
+2,835 each of ``pk`` and ``pt``, writes 3,840) and the register target's reads (4,095).
+Not done: the TXS settings in a RAM read by the refill walk, and the events' bitmap reads
+as one registered word per event.
 
 Per-queue tables in RAM
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -264,8 +264,12 @@ module ebt_txsched
     end
   end
 
+  // Written entry by entry: the drain check compares every entry, so the entries are
+  // registers with an enable each, not a memory with a read port per compare.
   always_ff @(posedge core_clk) begin
-    if (gr_valid) infl_qid[infl_wr] <= gr_qid;
+    for (int j = 0; j < Jobs; j++) begin
+      if (gr_valid && infl_wr == JIdxW'(j)) infl_qid[j] <= gr_qid;
+    end
   end
 
   // ------------------------------------------------------------------ drain acknowledgement

@@ -204,14 +204,21 @@ module ebt_txsched_func
   assign t_rf_new  = sat_add_sub(tokens[rf_f], rf_add, (tchg && chg_f == rf_f) ? chg_b : '0);
   assign t_chg_new = sat_sub(tokens[chg_f], chg_b);
 
+  // Written entry by entry (the index compared per function) so that each token bit has one
+  // multiplexer between its two sources and an enable, not an indexed write per source.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int f = 0; f < NumFunc; f++) begin
         tokens[f] <= '0;
       end
     end else begin
-      if (tchg) tokens[chg_f] <= t_chg_new;
-      if (rf_v) tokens[rf_f] <= t_rf_new;
+      for (int f = 0; f < NumFunc; f++) begin
+        if (rf_v && rf_f == FIdxW'(f)) begin
+          tokens[f] <= t_rf_new;
+        end else if (tchg && chg_f == FIdxW'(f)) begin
+          tokens[f] <= t_chg_new;
+        end
+      end
     end
   end
 
@@ -306,32 +313,66 @@ module ebt_txsched_func
   assign d_chg_new = sat_sub(deficit[chg_f], chg_b);
 
   // Entries written last cycle get their deficit + quantum flag recomputed; the refill
-  // walk refreshes one function per cycle (quantum register writes).
-  logic             pq_v0;
-  logic [FIdxW-1:0] pq_f0;
-  logic             pq_v1;
-  logic [FIdxW-1:0] pq_f1;
+  // walk refreshes one function per cycle (quantum register writes). The deficits written
+  // last cycle are kept in registers (pq_d0, pq_d1: the value each entry holds now, the
+  // visit's write winning over the charge's on the same function), so the refreshes read
+  // no deficit through a 64:1 multiplexer; the quanta are read now, as the walk's is.
+  logic                  pq_v0;
+  logic [     FIdxW-1:0] pq_f0;
+  logic [TS_BYTES_W-1:0] pq_d0;
+  logic                  pq_v1;
+  logic [     FIdxW-1:0] pq_f1;
+  logic [TS_BYTES_W-1:0] pq_d1;
+  logic                  pq_p0;  // deficit + quantum > 0 of pq_f0
+  logic                  pq_p1;  // ... of pq_f1
+  logic                  pq_pw;  // ... of the walked function
 
+  always_ff @(posedge core_clk) begin
+    if (vis_v) pq_d0 <= d_vis_new;
+    if (chg_v) pq_d1 <= (vis_v && vis_f == chg_f) ? d_vis_new : d_chg_new;
+  end
+
+  assign pq_p0 = positive(sat_add(pq_d0, TS_BYTES_W'(cfg_weight[pq_f0])));
+  assign pq_p1 = positive(sat_add(pq_d1, TS_BYTES_W'(cfg_weight[pq_f1])));
+  assign pq_pw = positive(sat_add(deficit[wf], TS_BYTES_W'(cfg_weight[wf])));
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pq_v0 <= 1'b0;
+      pq_v1 <= 1'b0;
+      pq_f0 <= '0;
+      pq_f1 <= '0;
+    end else begin
+      pq_v0 <= vis_v;
+      pq_f0 <= vis_f;
+      pq_v1 <= chg_v;
+      pq_f1 <= chg_f;
+    end
+  end
+
+  // Deficits and flags written entry by entry, later sources first (they win): one
+  // multiplexer per bit between the sources and an enable.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int f = 0; f < NumFunc; f++) begin
         deficit[f] <= '0;
       end
       pos_q <= '1;
-      pq_v0 <= 1'b0;
-      pq_v1 <= 1'b0;
-      pq_f0 <= '0;
-      pq_f1 <= '0;
     end else begin
-      if (chg_v) deficit[chg_f] <= d_chg_new;
-      if (vis_v) deficit[vis_f] <= d_vis_new;
-      pq_v0     <= vis_v;
-      pq_f0     <= vis_f;
-      pq_v1     <= chg_v;
-      pq_f1     <= chg_f;
-      pos_q[wf] <= positive(sat_add(deficit[wf], TS_BYTES_W'(cfg_weight[wf])));
-      if (pq_v0) pos_q[pq_f0] <= positive(sat_add(deficit[pq_f0], TS_BYTES_W'(cfg_weight[pq_f0])));
-      if (pq_v1) pos_q[pq_f1] <= positive(sat_add(deficit[pq_f1], TS_BYTES_W'(cfg_weight[pq_f1])));
+      for (int f = 0; f < NumFunc; f++) begin
+        if (vis_v && vis_f == FIdxW'(f)) begin
+          deficit[f] <= d_vis_new;
+        end else if (chg_v && chg_f == FIdxW'(f)) begin
+          deficit[f] <= d_chg_new;
+        end
+        if (pq_v1 && pq_f1 == FIdxW'(f)) begin
+          pos_q[f] <= pq_p1;
+        end else if (pq_v0 && pq_f0 == FIdxW'(f)) begin
+          pos_q[f] <= pq_p0;
+        end else if (wf == FIdxW'(f)) begin
+          pos_q[f] <= pq_pw;
+        end
+      end
     end
   end
 

@@ -166,22 +166,82 @@ module ebt_txsched_lsend
   // queue in the same cycle (the grant's rule covers it); an availability that finds its
   // queue empty makes its packet the head. The queue's eligibility bit is clear in the two
   // cycles after its grant, so no search reads head_tso before stage C has written it.
+  // The flags are written bit by bit from one-hot decodes of the events' queues (the
+  // first matching event in the order below wins): one multiplexer per flag bit between its
+  // events and an enable, instead of an indexed write per event.
+  logic [NumQ-1:0] oh_ah;  // availability that makes its packet the head
+  logic [NumQ-1:0] oh_gc;  // packet grant's count update
+  logic [NumQ-1:0] oh_uh;  // charge ending a hold
+  logic [NumQ-1:0] oh_gh;  // probe or continuation granted
+  logic [NumQ-1:0] oh_cf;  // configuration
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_ah (
+    .en (a_head),
+    .idx(qa),
+    .oh (oh_ah)
+  );
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_gc (
+    .en (gc_pkt),
+    .idx(gc_q),
+    .oh (oh_gc)
+  );
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_uh (
+    .en (unhold),
+    .idx(h_q),
+    .oh (oh_uh)
+  );
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_gh (
+    .en (g_ok && (g_probe || g_cont)),
+    .idx(qg),
+    .oh (oh_gh)
+  );
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_cf (
+    .en (cfg_en),
+    .idx(qcq),
+    .oh (oh_cf)
+  );
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       head_tso <= '0;
       seg_act  <= '0;
       hold     <= '0;
     end else begin
-      if (a_head) head_tso[qa] <= a_tso;
-      if (gc_pkt) head_tso[gc_q] <= gc_next;
-      if (unhold) begin
-        hold[h_q]    <= 1'b0;
-        seg_act[h_q] <= h_live && h_more;
-      end
-      if (g_ok && (g_probe || g_cont)) hold[qg] <= 1'b1;
-      if (cfg_en) begin
-        head_tso[qcq] <= 1'b0;
-        seg_act[qcq]  <= 1'b0;
+      for (int q = 0; q < NumQ; q++) begin
+        // Configuration, then the grant's update, then the availability.
+        if (oh_cf[q]) begin
+          head_tso[q] <= 1'b0;
+        end else if (oh_gc[q]) begin
+          head_tso[q] <= gc_next;
+        end else if (oh_ah[q]) begin
+          head_tso[q] <= a_tso;
+        end
+        // A probe or continuation granted, then the charge ending the hold.
+        if (oh_gh[q]) begin
+          hold[q] <= 1'b1;
+        end else if (oh_uh[q]) begin
+          hold[q] <= 1'b0;
+        end
+        // Configuration, then the charge ending the hold.
+        if (oh_cf[q]) begin
+          seg_act[q] <= 1'b0;
+        end else if (oh_uh[q]) begin
+          seg_act[q] <= h_live && h_more;
+        end
       end
     end
   end
@@ -215,11 +275,13 @@ module ebt_txsched_lsend
   // pt; else its cached packets in pk. Each event adds the change of its queue's share.
   typedef logic signed [DW-1:0] delta_t;
 
-  localparam int unsigned NumSrc = 4;
-  localparam int unsigned SrcA = 0;  // availability
+  // The availability and the configuration never share a cycle (the availability is not
+  // ready in the configuration's read cycle) and both take their function from the table's
+  // port S read, so they share one source: three registered changes per cycle, not four.
+  localparam int unsigned NumSrc = 3;
+  localparam int unsigned SrcS = 0;  // availability or configuration (port S)
   localparam int unsigned SrcC = 1;  // grant count update (stage C)
   localparam int unsigned SrcH = 2;  // charge ending a hold
-  localparam int unsigned SrcG = 3;  // configuration
 
   logic   [NumSrc-1:0] src_v;
   logic   [ FIdxW-1:0] src_f  [NumSrc];
@@ -230,29 +292,62 @@ module ebt_txsched_lsend
     return delta_t'({1'b0, c});
   endfunction
 
-  logic a_kind;  // the availability's packet counts in pt (its queue's head is a large send)
+  logic   a_kind;  // the availability's packet counts in pt (its queue's head is a large send)
+  logic   av_v;  // the availability changes its function's work
+  logic   cf_v;  // the configuration does
+  delta_t cf_dpk;
+  delta_t cf_dpt;
 
   // A counted availability's queue is not held, so a grant of it in the same cycle is plain;
   // after that grant the head is the one the grant moved to.
   assign a_kind = (gc_pkt && gc_q == qa) ? gc_next : (a_head ? a_tso : head_tso[qa]);
 
+  // Configuration: the queue's share leaves; with a grant update of the queue dropped in
+  // this cycle the share is the one before that grant.
+  always_comb begin
+    cf_v   = cfg_en && q_en[qcq];
+    cf_dpk = '0;
+    cf_dpt = '0;
+    if (gc_valid && gc_q == qcq) begin
+      if (gc_cont) begin
+        cf_dpk = -delta_t'(1);
+      end else if (gc_probe) begin
+        cf_dpt = -dcnt(cnt_c);
+      end else begin
+        cf_dpk = -dcnt(cnt_c);
+      end
+    end else if (hold[qcq]) begin
+      cf_v = 1'b0;
+    end else if (seg_act[qcq]) begin
+      cf_dpk = -delta_t'(1);
+    end else if (head_tso[qcq]) begin
+      cf_dpt = -dcnt(cnt_c);
+    end else begin
+      cf_dpk = -dcnt(cnt_c);
+    end
+  end
+
+  // Availability of a queue that is neither held nor mid-send.
+  assign av_v = a_ok && !hold[qa] && !seg_act[qa];
+
   always_comb begin
     src_v       = '0;
-    // The availability and the configuration never share a cycle: one table read serves both.
-    src_f[SrcA] = fs;
+    src_f[SrcS] = fs;
     src_f[SrcC] = fg;
     src_f[SrcH] = h_func;
-    src_f[SrcG] = fs;
     for (int s = 0; s < NumSrc; s++) begin
       src_dpk[s] = '0;
       src_dpt[s] = '0;
     end
-    // Availability of a queue that is neither held nor mid-send.
-    src_v[SrcA] = a_ok && !hold[qa] && !seg_act[qa];
-    if (a_kind) begin
-      src_dpt[SrcA] = delta_t'(1);
+    // Port S: the configuration's change, else the availability's.
+    src_v[SrcS] = av_v || cf_v;
+    if (cfg_en) begin
+      src_dpk[SrcS] = cf_dpk;
+      src_dpt[SrcS] = cf_dpt;
+    end else if (a_kind) begin
+      src_dpt[SrcS] = delta_t'(1);
     end else begin
-      src_dpk[SrcA] = delta_t'(1);
+      src_dpk[SrcS] = delta_t'(1);
     end
     // Grant: a plain packet leaves its count (the rest move to pt when the next head is a
     // large send), a probe parks the queue, a continuation leaves the mid-send unit.
@@ -273,26 +368,6 @@ module ebt_txsched_lsend
       src_dpt[SrcH] = dcnt(h_cnt);
     end else begin
       src_dpk[SrcH] = dcnt(h_cnt);
-    end
-    // Configuration: the queue's share leaves; with a grant update of the queue dropped in
-    // this cycle the share is the one before that grant.
-    src_v[SrcG] = cfg_en && q_en[qcq];
-    if (gc_valid && gc_q == qcq) begin
-      if (gc_cont) begin
-        src_dpk[SrcG] = -delta_t'(1);
-      end else if (gc_probe) begin
-        src_dpt[SrcG] = -dcnt(cnt_c);
-      end else begin
-        src_dpk[SrcG] = -dcnt(cnt_c);
-      end
-    end else if (hold[qcq]) begin
-      src_v[SrcG] = 1'b0;
-    end else if (seg_act[qcq]) begin
-      src_dpk[SrcG] = -delta_t'(1);
-    end else if (head_tso[qcq]) begin
-      src_dpt[SrcG] = -dcnt(cnt_c);
-    end else begin
-      src_dpk[SrcG] = -dcnt(cnt_c);
     end
   end
 
@@ -341,6 +416,19 @@ module ebt_txsched_lsend
     return TS_PK_W'(r);
   endfunction
 
+  // Each source's new count includes every change of its function, so sources of the same
+  // function write the same value. The counts are written entry by entry (one multiplexer per
+  // bit between the sources and an enable), not by an indexed write per source.
+  logic [TS_PK_W-1:0] pk_new[NumSrc];
+  logic [TS_PK_W-1:0] pt_new[NumSrc];
+
+  always_comb begin
+    for (int s = 0; s < NumSrc; s++) begin
+      pk_new[s] = upd(d_f[s], pk[d_f[s]], 1'b0);
+      pt_new[s] = upd(d_f[s], pt[d_f[s]], 1'b1);
+    end
+  end
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int f = 0; f < NumFunc; f++) begin
@@ -348,10 +436,12 @@ module ebt_txsched_lsend
         pt[f] <= '0;
       end
     end else begin
-      for (int s = 0; s < NumSrc; s++) begin
-        if (d_v[s]) begin
-          pk[d_f[s]] <= upd(d_f[s], pk[d_f[s]], 1'b0);
-          pt[d_f[s]] <= upd(d_f[s], pt[d_f[s]], 1'b1);
+      for (int f = 0; f < NumFunc; f++) begin
+        for (int s = 0; s < NumSrc; s++) begin
+          if (d_v[s] && d_f[s] == FIdxW'(f)) begin
+            pk[f] <= pk_new[s];
+            pt[f] <= pt_new[s];
+          end
         end
       end
     end

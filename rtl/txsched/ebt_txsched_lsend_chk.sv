@@ -76,7 +76,7 @@ module ebt_txsched_lsend_chk
   input logic [ NumFunc-1:0] b_oh,
   input logic [ NumFunc-1:0] gc_oh,
   input logic [ NumFunc-1:0] r_oh,
-  input logic [         3:0] d_v,
+  input logic [         2:0] d_v,
   input logic [ TS_PK_W-1:0] pk        [NumFunc],
   input logic [ TS_PK_W-1:0] pt        [NumFunc],
   input logic [ NumFunc-1:0] pk_ok

@@ -227,13 +227,40 @@ module ebt_txsched_qcnt #(
 
   assign g_after = g_cnt - 1'b1 + Width'(s_inc && q1[PS] == q1[PG]);
 
+  // Written bit by bit from one-hot decodes of the two entries (first match wins:
+  // configuration, grant, availability).
+  logic [Depth-1:0] oh_s;
+  logic [Depth-1:0] oh_g;
+
+  ebt_txsched_dec #(
+    .N(Depth)
+  ) u_dec_s (
+    .en (s_inc || s_clr),
+    .idx(q1[PS]),
+    .oh (oh_s)
+  );
+
+  ebt_txsched_dec #(
+    .N(Depth)
+  ) u_dec_g (
+    .en (g_dec),
+    .idx(q1[PG]),
+    .oh (oh_g)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nz <= '0;
     end else begin
-      if (s_inc) nz[q1[PS]] <= 1'b1;
-      if (g_dec) nz[q1[PG]] <= (g_after != '0);
-      if (s_clr) nz[q1[PS]] <= 1'b0;
+      for (int q = 0; q < Depth; q++) begin
+        if (oh_s[q] && s_clr) begin
+          nz[q] <= 1'b0;
+        end else if (oh_g[q]) begin
+          nz[q] <= (g_after != '0);
+        end else if (oh_s[q]) begin
+          nz[q] <= 1'b1;
+        end
+      end
     end
   end
 

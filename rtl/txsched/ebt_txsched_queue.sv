@@ -223,6 +223,48 @@ module ebt_txsched_queue
   // started from the function's previous round-robin position and must not find it.
   assign r_hold = (r1_valid && r1_q == qa) || (r2_valid && qr == qa);
 
+  // The bitmaps are written bit by bit from one-hot decodes of the events' queues: one
+  // multiplexer per bit between its events and an enable, not an indexed write per event.
+  logic [NumQ-1:0] oh_rs;  // re-set two cycles after a grant
+  logic [NumQ-1:0] oh_av;  // availability outside its queue's two cycles after a grant
+  logic [NumQ-1:0] oh_gr;  // grant clear
+  logic [NumQ-1:0] oh_cf;  // configuration
+  logic            rs_bit;  // the re-set's value
+
+  assign rs_bit = q_en[qr] && (cnt_nz[qr] || (a_ok && qa == qr));
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_rs (
+    .en (r2_valid),
+    .idx(qr),
+    .oh (oh_rs)
+  );
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_av (
+    .en (a_ok && !r_hold),
+    .idx(qa),
+    .oh (oh_av)
+  );
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_gr (
+    .en (g_ok),
+    .idx(qg),
+    .oh (oh_gr)
+  );
+
+  ebt_txsched_dec #(
+    .N(NumQ)
+  ) u_dec_cf (
+    .en (cfg_en),
+    .idx(qcq),
+    .oh (oh_cf)
+  );
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       q_en     <= '0;
@@ -236,13 +278,18 @@ module ebt_txsched_queue
       r2_valid <= r1_valid;
       if (g_ok) r1_q <= qg;
       if (r1_valid) qr <= r1_q;
-      // Later statements win: re-set, availability, grant clear, configuration.
-      if (r2_valid) elig[qr] <= q_en[qr] && (cnt_nz[qr] || (a_ok && qa == qr));
-      if (a_ok && !r_hold) elig[qa] <= 1'b1;
-      if (g_ok) elig[qg] <= 1'b0;
-      if (cfg_en) begin
-        elig[qcq] <= 1'b0;
-        q_en[qcq] <= cfg_on;
+      // First match wins: configuration, grant clear, availability, re-set.
+      for (int q = 0; q < NumQ; q++) begin
+        if (oh_cf[q]) begin
+          elig[q] <= 1'b0;
+        end else if (oh_gr[q]) begin
+          elig[q] <= 1'b0;
+        end else if (oh_av[q]) begin
+          elig[q] <= 1'b1;
+        end else if (oh_rs[q]) begin
+          elig[q] <= rs_bit;
+        end
+        if (oh_cf[q]) q_en[q] <= cfg_on;
       end
     end
   end
@@ -286,6 +333,7 @@ module ebt_txsched_queue
 
   assign rg_sum = {1'b0, fm_all_func_cfg[rg_walk].txq_base} + fm_all_func_cfg[rg_walk].txq_count;
 
+  // Written entry by entry (an enable per function, no indexed write).
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       rg_walk <= '0;
@@ -294,9 +342,13 @@ module ebt_txsched_queue
         rg_end[f]  <= '0;
       end
     end else begin
-      rg_walk          <= (rg_walk == FIdxW'(NumFunc - 1)) ? '0 : rg_walk + 1'b1;
-      rg_base[rg_walk] <= {1'b0, fm_all_func_cfg[rg_walk].txq_base};
-      rg_end[rg_walk]  <= (rg_sum > (QID_W + 1)'(NumQ)) ? (QID_W + 1)'(NumQ) : rg_sum;
+      rg_walk <= (rg_walk == FIdxW'(NumFunc - 1)) ? '0 : rg_walk + 1'b1;
+      for (int f = 0; f < NumFunc; f++) begin
+        if (rg_walk == FIdxW'(f)) begin
+          rg_base[f] <= {1'b0, fm_all_func_cfg[rg_walk].txq_base};
+          rg_end[f]  <= (rg_sum > (QID_W + 1)'(NumQ)) ? (QID_W + 1)'(NumQ) : rg_sum;
+        end
+      end
     end
   end
 
@@ -678,8 +730,10 @@ module ebt_txsched_queue
       for (int f = 0; f < NumFunc; f++) begin
         last_q[f] <= '0;
       end
-    end else if (g_ok) begin
-      last_q[FIdxW'(b_func)] <= qg;
+    end else begin
+      for (int f = 0; f < NumFunc; f++) begin
+        if (g_ok && FIdxW'(b_func) == FIdxW'(f)) last_q[f] <= qg;
+      end
     end
   end
 

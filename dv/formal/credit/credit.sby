@@ -47,6 +47,7 @@ txsched: ../../../rtl/txsched/ebt_txsched_pkg.sv
 txsched: ../../../rtl/txsched/ebt_txsched_qcnt.sv
 txsched: ../../../rtl/txsched/ebt_txsched_qtab.sv
 txsched: ../../../rtl/txsched/ebt_txsched_ffs.sv
+txsched: ../../../rtl/txsched/ebt_txsched_dec.sv
 txsched: ../../../rtl/txsched/ebt_txsched_regs.sv
 txsched: ../../../rtl/txsched/ebt_txsched_func.sv
 txsched: ../../../rtl/txsched/ebt_txsched_lsend.sv
@@ -85,6 +86,7 @@ ebt_txsched_pkg.sv
 ebt_txsched_qcnt.sv
 ebt_txsched_qtab.sv
 ebt_txsched_ffs.sv
+ebt_txsched_dec.sv
 ebt_txsched_regs.sv
 ebt_txsched_func.sv
 ebt_txsched_lsend.sv

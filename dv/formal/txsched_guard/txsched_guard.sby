@@ -35,6 +35,7 @@ setundef -anyseq
 ../../../rtl/txsched/ebt_txsched_qcnt.sv
 ../../../rtl/txsched/ebt_txsched_qtab.sv
 ../../../rtl/txsched/ebt_txsched_ffs.sv
+../../../rtl/txsched/ebt_txsched_dec.sv
 ../../../rtl/txsched/ebt_txsched_lsend.sv
 ../../../rtl/txsched/ebt_txsched_queue.sv
 ebt_txsched_queue_c1.sv
@@ -52,6 +53,7 @@ ebt_txsched_pkg.sv
 ebt_txsched_qcnt.sv
 ebt_txsched_qtab.sv
 ebt_txsched_ffs.sv
+ebt_txsched_dec.sv
 ebt_txsched_lsend.sv
 ebt_txsched_queue.sv
 ebt_txsched_queue_c1.sv
