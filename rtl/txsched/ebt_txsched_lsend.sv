@@ -159,16 +159,16 @@ module ebt_txsched_lsend
   assign seg_map   = seg_act;
   assign tso_map   = head_tso;
 
-  // Later statements win. A configuration and an availability never share a cycle; a
-  // grant needs a queue without hold and a hold charge needs one with it, so those two never
-  // meet on one queue either. The head moves on at a packet grant's count update (stage C):
+  // The first matching event below wins. A configuration and an availability never share a
+  // cycle; a grant needs a queue without hold and a hold charge needs one with it, so those
+  // two never meet on one queue either. The head moves on at a packet grant's count update (stage C):
   // the next cached packet's flag, or with none left the flag of an availability of the
   // queue in the same cycle (the grant's rule covers it); an availability that finds its
   // queue empty makes its packet the head. The queue's eligibility bit is clear in the two
   // cycles after its grant, so no search reads head_tso before stage C has written it.
-  // The flags are written bit by bit from one-hot decodes of the events' queues (the
-  // first matching event in the order below wins): one multiplexer per flag bit between its
-  // events and an enable, instead of an indexed write per event.
+  // The flags are written bit by bit from one-hot decodes of the events' queues: one
+  // multiplexer per flag bit between its events and an enable, instead of an indexed write
+  // per event.
   logic [NumQ-1:0] oh_ah;  // availability that makes its packet the head
   logic [NumQ-1:0] oh_gc;  // packet grant's count update
   logic [NumQ-1:0] oh_uh;  // charge ending a hold

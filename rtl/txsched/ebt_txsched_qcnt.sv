@@ -221,8 +221,8 @@ module ebt_txsched_qcnt #(
   end
 
   // ------------------------------------------------------------------ count not zero
-  // Later statements win: availability, grant (with an availability of its queue in the same
-  // cycle folded in), configuration.
+  // Configuration first, then the grant (with an availability of its queue in the same cycle
+  // folded in), then the availability.
   logic [Width-1:0] g_after;
 
   assign g_after = g_cnt - 1'b1 + Width'(s_inc && q1[PS] == q1[PG]);
