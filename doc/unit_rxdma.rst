@@ -15,7 +15,14 @@ file                        contents
 =========================== ======================================================================
 ``ebt_rxdma.sv``            top: queue enable, stop and epoch state, drain acknowledgement
 ``ebt_rxdma_sel.sv``        per-queue state RAM, eligibility bitmap, two-level round robin
-``ebt_rxdma_wr.sv``         issue, AW generation, tags, retirement, completion, error report
+``ebt_rxdma_wr.sv``         writer: AW generation (bursts, AW register), descriptor, frame and
+                            record FIFOs, reservation accounting (``ebt_rxdma_resv``), W
+                            channel (``ebt_rxdma_w``), completion information; declares the
+                            records its parts exchange and passes them as type parameters
+``ebt_rxdma_wr_iss.sv``     frame issue: selection FIFO, frame credits and descriptor room, the
+                            take against the reservation, rxbuf and dfetch requests
+``ebt_rxdma_wr_ret.sv``     retirement ring, AXI tag map, completion information FIFO,
+                            retirement, completion requests, drop events, error report
 ``ebt_rxdma_resv.sv``       reservation of retirement-ring entries and write slots at issue
 ``ebt_rxdma_w.sv``          W channel: burst information, row buffer, strobes, row releases
 ``ebt_rxdma_chk.sv``        concurrent assertions, bound by ``ebt_rxdma_bind.sv``

@@ -1,24 +1,18 @@
 // ebt_rxdma_wr: receive DMA writer: issue, payload writes, retirement, completions.
-// Function: for each selected frame it asks rxbuf for the frame and dfetch for the frame's
-//           descriptors (frame and descriptor credits are taken first); it then writes the
-//           payload into consecutive buffers of the queue's buffer size, one AW per piece
-//           split at buffer ends and 4 KB boundaries, each with its own ring entry (RetDepth,
-//           in order; AXI tag = entry, or a free tag mapped to it where the ring is wider; at
-//           most Outst AXI writes without response, slot freed at it), streams rows onto W,
-//           with ring entries and write slots reserved at issue (ebt_rxdma_resv) so that a
-//           frame taken from rxbuf never waits for an earlier frame's write response,
-//           releasing each row to rxbuf once its last beat has left on W. A frame whose
-//           queue was disabled or re-enabled since issue (epoch), stopped before issue, or
-//           stopped by a write error, or that rxbuf found flushed, is consumed without
-//           writes under a tag that is done at once, so that retirement stays in selection
-//           order. A frame retires when every tag up to its last has its write response;
-//           only then is its completion requested (unless its epoch is stale or a write
-//           error stopped its queue earlier). A write error stops the queue: the frame's
-//           completion carries dma_err and the error is reported once. A selection whose
-//           queue was enabled again since it was made is dropped before issue. Every frame
-//           taken from rxbuf (not empty) that gets no ordinary completion gives one drop
-//           event at its retirement; the head frame dropped after a descriptor-read error
-//           also gets a completion with no_buf.
+// Function: frame issue (ebt_rxdma_wr_iss): each selected frame is asked of rxbuf and its
+//           descriptors of dfetch, with a frame credit, descriptor room, ring entries and
+//           write slots (ebt_rxdma_resv) taken first. Here: the payload is written into
+//           consecutive buffers of the queue's buffer size, one AW per piece split at buffer
+//           ends and 4 KB boundaries, each with its own ring entry (AXI tag = entry, or a
+//           free tag mapped to it where the ring is wider; at most Outst writes without
+//           response), and rows stream onto W (ebt_rxdma_w), each released to rxbuf once its
+//           last beat has left. A frame whose queue was disabled or re-enabled since issue
+//           (epoch), stopped before issue or by a write error, or that rxbuf found flushed,
+//           is consumed without writes under an entry that is done at once, so retirement
+//           stays in selection order. Retirement (ebt_rxdma_wr_ret): a frame retires when
+//           every entry up to its last has its response, and only then is its completion
+//           requested; a write error stops the queue and is reported once; frames without an
+//           ordinary completion give a drop event.
 // Latency:  selection to frame and descriptor requests 1 cycle; frame in to first AW 2 cycles
 //           after the first descriptor; last write response to completion request 1 cycle.
 // Handshakes: as in the interface specification; frames, rows and descriptor responses
@@ -114,7 +108,6 @@ module ebt_rxdma_wr
   localparam int unsigned BeatB = DataW / 8;
   localparam int unsigned BeatShift = $clog2(BeatB);
   localparam int unsigned DescDepth = 32;
-  localparam int unsigned SelDepth = 8;
   localparam int unsigned WiDepth = 16;
   localparam int unsigned BufW = 15;  // buffer bytes, up to 16 KB
   localparam int unsigned FrmCntW = $clog2(FrmCredits + 1);
@@ -170,117 +163,67 @@ module ebt_rxdma_wr
     ebt_rx_cmpl_t       entry;
   } cinfo_t;
 
-  // ------------------------------------------------------------------ selection FIFO
-  sel_t sel_head;
-  logic sel_head_valid;
-  logic sel_pop;
-  logic [$clog2(SelDepth+1)-1:0] sel_count;
-  logic sel_in_ready;
-
-  // At most three searches are in flight between the room check and the push.
-  assign sel_room = (sel_count <= ($clog2(SelDepth + 1))'(SelDepth - 4));
-
-  ebt_fifo #(
-    .Width   ($bits(sel_t)),
-    .Depth   (SelDepth),
-    .RamBased(1'b0)
-  ) u_sel (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (sel_valid),
-    .in_ready  (sel_in_ready),
-    .in_data   ({sel_q, sel_func, sel_buf_log2, sel_bufs, sel_pieces, sel_drop, q_epoch[sel_q]}),
-    .out_valid (sel_head_valid),
-    .out_ready (sel_pop),
-    .out_data  (sel_head),
-    .fifo_count(sel_count)
-  );
-
   // ------------------------------------------------------------------ issue
-  logic  [ FrmCntW-1:0] frm_inflight;  // frames asked of rxbuf and not yet done on W
-  logic  [DescCntW-1:0] desc_resv;  // descriptors asked for and not yet used
-  logic                 iss_busy;
-  meta_t                iss;
-  logic                 iss_deq_done;
-  logic                 iss_desc_done;
-  logic                 iss_finish;
-  logic                 iss_take;
-  logic                 frm_done_rel;  // a frame's last row was released
-  logic                 frm_done_empty;  // an empty frame was consumed
-  logic                 desc_pop;
-  logic                 meta_in_ready;
+  // The reservation reads the head's queue, function, pieces and drop; the issue the rest.
+  /* verilator lint_off UNUSEDSIGNAL */
+  sel_t                sel_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                sel_pop;
+  logic                sel_skip;
+  logic                iss_take;
+  logic  [FrmCntW-1:0] frm_inflight;  // frames asked of rxbuf and not yet done on W
+  meta_t               iss;
+  logic                iss_finish;
+  logic                frm_done_rel;  // a frame's last row was released
+  logic                frm_done_empty;  // an empty frame was consumed
+  logic                desc_pop;
+  logic                meta_in_ready;
+  logic                ret_now;
+  logic                resv_ok;  // ring entries and write slots for the head selection
+  logic  [        3:0] resv_slots;
+  logic                resv_part;
 
-  assign iss_finish = iss_busy && (iss_deq_done || deq_ready) &&
-                      (!iss.desc_sent || iss_desc_done || desc_req_ready) && meta_in_ready;
-  // A selection made before its queue was disabled (or scrubbed) and enabled again belongs
-  // to a frame that is gone: issued, it would dequeue the new head frame of the queue with
-  // the old frame's buffer count and take another frame's descriptors. It is dropped
-  // without a request and retires at once, in a cycle without another retirement.
-  logic sel_stale;
-  logic sel_skip;
-  logic ret_now;
-  logic resv_ok;  // ring entries and write slots for the head selection (ebt_rxdma_resv)
-  logic [3:0] resv_slots;
-  logic resv_part;
-  assign sel_stale = sel_head_valid && q_on[sel_head.q] && (q_epoch[sel_head.q] != sel_head.epoch);
-  assign sel_skip = sel_stale && !ret_now;
-  assign iss_take   = sel_head_valid && !sel_stale && (!iss_busy || iss_finish) &&
-                      (frm_inflight < FrmCntW'(FrmCredits)) &&
-                      ((desc_resv + DescCntW'(sel_head.bufs)) <= DescCntW'(DescDepth)) &&
-                      resv_ok;
-  assign sel_pop = iss_take || sel_skip;
-
-  assign deq_valid = iss_busy && !iss_deq_done;
-  assign deq.qid = QID_W'(iss.q);
-  assign desc_req_valid = iss_busy && iss.desc_sent && !iss_desc_done;
-  assign desc_req.qid = QID_W'(iss.q);
-  assign desc_req.count = DESC_CNT_W'(iss.bufs);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iss_busy      <= 1'b0;
-      iss_deq_done  <= 1'b0;
-      iss_desc_done <= 1'b0;
-      frm_inflight  <= '0;
-      desc_resv     <= '0;
-    end else begin
-      if (iss_take) begin
-        iss_busy      <= 1'b1;
-        iss_deq_done  <= 1'b0;
-        iss_desc_done <= 1'b0;
-      end else begin
-        if (iss_finish) begin
-          iss_busy <= 1'b0;
-        end
-        if (deq_valid && deq_ready) begin
-          iss_deq_done <= 1'b1;
-        end
-        if (desc_req_valid && desc_req_ready) begin
-          iss_desc_done <= 1'b1;
-        end
-      end
-      frm_inflight <= frm_inflight + FrmCntW'(iss_take) - FrmCntW'(frm_done_rel) -
-                      FrmCntW'(frm_done_empty);
-      desc_resv    <= desc_resv + ((iss_take && q_on[sel_head.q]) ?
-                                   DescCntW'(sel_head.bufs) : '0) - DescCntW'(desc_pop);
-    end
-  end
-
-  // The epoch and the enable are sampled when the frame is taken for issue.
-  always_ff @(posedge clk) begin
-    if (iss_take) begin
-      iss.q         <= sel_head.q;
-      iss.func      <= sel_head.func;
-      iss.buf_log2  <= sel_head.buf_log2;
-      iss.bufs      <= sel_head.bufs;
-      iss.drop      <= sel_head.drop;
-      iss.epoch     <= q_epoch[sel_head.q];
-      iss.desc_sent <= q_on[sel_head.q];
-      iss.pieces    <= sel_head.pieces;
-      iss.slots     <= resv_slots;
-      iss.part      <= resv_part;
-    end
-  end
+  ebt_rxdma_wr_iss #(
+    .Cfg       (Cfg),
+    .FrmCredits(FrmCredits),
+    .DescDepth (DescDepth),
+    .sel_t     (sel_t),
+    .meta_t    (meta_t)
+  ) u_iss (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sel_valid     (sel_valid),
+    .sel_q         (sel_q),
+    .sel_func      (sel_func),
+    .sel_buf_log2  (sel_buf_log2),
+    .sel_bufs      (sel_bufs),
+    .sel_pieces    (sel_pieces),
+    .sel_drop      (sel_drop),
+    .sel_room      (sel_room),
+    .q_on          (q_on),
+    .q_epoch       (q_epoch),
+    .sel_head      (sel_head),
+    .sel_pop       (sel_pop),
+    .sel_skip      (sel_skip),
+    .iss_take      (iss_take),
+    .resv_ok       (resv_ok),
+    .resv_slots    (resv_slots),
+    .resv_part     (resv_part),
+    .ret_now       (ret_now),
+    .frm_done_rel  (frm_done_rel),
+    .frm_done_empty(frm_done_empty),
+    .desc_pop      (desc_pop),
+    .frm_inflight  (frm_inflight),
+    .deq_valid     (deq_valid),
+    .deq_ready     (deq_ready),
+    .deq           (deq),
+    .desc_req_valid(desc_req_valid),
+    .desc_req_ready(desc_req_ready),
+    .desc_req      (desc_req),
+    .iss_finish    (iss_finish),
+    .iss           (iss),
+    .meta_in_ready (meta_in_ready)
+  );
 
   // ------------------------------------------------------------------ frame, meta, descriptors
   meta_t                         meta_head;
@@ -347,57 +290,17 @@ module ebt_rxdma_wr
   );
 
   // ------------------------------------------------------------------ tags
-  logic [RetDepth-1:0] tag_done;
-  logic [RetDepth-1:0] tag_err;
-  logic [RetDepth-1:0] tag_last;
-  logic [RetDepth-1:0] tag_dummy;
-  logic [      TagW:0] alloc_ptr;
-  logic [      TagW:0] ret_ptr;
-  logic                tag_room;
-  logic [  OutstW-1:0] wr_outst;  // AXI writes loaded into the AW register, no response yet
-  logic                wr_room;
-  logic [      TagW:0] ring_used;
-  logic                tag_alloc;
-  logic                tag_alloc_last;
-  logic                tag_alloc_dummy;
-  logic                tag_alloc_done;
-  logic                ret_step;
-  logic [    TagW-1:0] alloc_tag;
-  logic [    TagW-1:0] ret_tag;
-  logic [     IdW-1:0] load_id;  // AXI tag of the AW loaded
-  logic [     IdW-1:0] b_id;  // AXI tag of the write response
-  logic [    TagW-1:0] b_tag;  // ring entry of the write response
+  logic              tag_room;
+  logic [OutstW-1:0] wr_outst;  // AXI writes loaded into the AW register, no response yet
+  logic              wr_room;
+  logic [    TagW:0] ring_used;
+  logic              tag_alloc;
+  logic              tag_alloc_last;
+  logic              tag_alloc_dummy;
+  logic              tag_alloc_done;
+  logic [   IdW-1:0] load_id;  // AXI tag of the AW loaded
+  logic [   IdW-1:0] b_id;  // AXI tag of the write response
 
-  assign alloc_tag = alloc_ptr[TagW-1:0];
-  assign ret_tag   = ret_ptr[TagW-1:0];
-  assign ring_used = alloc_ptr - ret_ptr;
-  assign tag_room  = (ring_used != (TagW + 1)'(RetDepth));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_ptr <= '0;
-      ret_ptr   <= '0;
-      tag_done  <= '0;
-      tag_err   <= '0;
-      tag_last  <= '0;
-      tag_dummy <= '0;
-    end else begin
-      if (tag_alloc) begin
-        alloc_ptr            <= alloc_ptr + 1'b1;
-        tag_done[alloc_tag]  <= tag_alloc_done;
-        tag_err[alloc_tag]   <= 1'b0;
-        tag_last[alloc_tag]  <= tag_alloc_last;
-        tag_dummy[alloc_tag] <= tag_alloc_dummy;
-      end
-      if (b_valid) begin
-        tag_done[b_tag] <= 1'b1;
-        tag_err[b_tag]  <= axi_resp_err(b.resp);
-      end
-      if (ret_step) begin
-        ret_ptr <= ret_ptr + 1'b1;
-      end
-    end
-  end
 
   // ------------------------------------------------------------------ AW generation
   typedef enum logic [1:0] {
@@ -639,51 +542,8 @@ module ebt_rxdma_wr
   end
 
   // ------------------------------------------------------------------ AXI tags
-  assign b_id = b.tag[IdW-1:0];
-
-  if (IdMap) begin : g_id_map
-    // A tag is busy from its AW load to its response; the tag a response frees in this
-    // cycle may be loaded again at once (the partial frame's load on that response). At
-    // most Outst writes are loaded and unanswered, so a load always finds a free tag.
-    logic [Outst-1:0] id_busy;
-    logic [Outst-1:0] id_free;
-    logic [Outst-1:0] id_resp;
-    logic [ TagW-1:0] id_entry [Outst];  // ring entry of each busy tag
-    logic             id_found;
-
-    assign id_resp = b_valid ? (Outst'(1) << b_id) : '0;
-    assign id_free = ~id_busy | id_resp;
-    assign b_tag   = id_entry[b_id];
-
-    ebt_prio_enc #(
-      .N(Outst)
-    ) u_id_pick (
-      .req  (id_free),
-      .found(id_found),
-      .idx  (load_id)
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        id_busy <= '0;
-      end else begin
-        id_busy <= (id_busy & ~id_resp) | (aw_load ? (Outst'(1) << load_id) : '0);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (aw_load) begin
-        id_entry[load_id] <= alloc_tag;
-      end
-    end
-
-    // A load without a free tag would reuse a busy one: it cannot happen (slots <= tags).
-    logic unused_found;
-    assign unused_found = id_found;
-  end else begin : g_id_ring
-    assign load_id = alloc_tag;
-    assign b_tag   = b_id;
-  end
+  // Mapped to ring entries in ebt_rxdma_wr_ret.
+  assign b_id            = b.tag[IdW-1:0];
 
   // A discarded frame's tag is done at once; it is a dummy (no completion information) only
   // for a frame rxbuf found empty, which rxbuf's flush has counted.
@@ -733,28 +593,7 @@ module ebt_rxdma_wr
     end
   end
 
-  cinfo_t ci_head;
-  logic ci_valid;
-  logic ci_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // fill level not needed: tags bound it
-  logic [$clog2(RetDepth+1)-1:0] ci_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  ebt_fifo #(
-    .Width   ($bits(cinfo_t)),
-    .Depth   (RetDepth),
-    .RamBased(($bits(cinfo_t) * RetDepth) > 4096)
-  ) u_ci (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (ci_push),
-    .in_ready  (ci_in_ready),
-    .in_data   (ci_in),
-    .out_valid (ci_valid),
-    .out_ready (ci_pop),
-    .out_data  (ci_head),
-    .fifo_count(ci_count)
-  );
 
   // ------------------------------------------------------------------ W
   ebt_rxdma_w #(
@@ -784,117 +623,49 @@ module ebt_rxdma_wr
     .frame_done      (frm_done_rel)
   );
 
+
   // ------------------------------------------------------------------ retirement
-  logic             frame_err;  // errors of the retiring frame's earlier tags
-  logic             ret_ok;
-  logic             ret_frame;
-  logic             ret_err;
-  logic             ret_discard;
-  logic             qerr_in_ready;
-  logic             cmpl_free;
-  logic [QIdxW-1:0] ci_q;
-
-  assign ci_q = ci_head.q;
-  assign cmpl_free = !cmpl_valid || cmpl_ready;
-  assign ret_ok = (alloc_ptr != ret_ptr) && tag_done[ret_tag];
-  assign ret_frame = tag_last[ret_tag];
-  assign ret_err = frame_err || tag_err[ret_tag];
-  assign ret_discard = (q_epoch[ci_q] != ci_head.epoch) || !q_live[ci_q];
-  assign ret_step    = ret_ok && (!ret_frame || tag_dummy[ret_tag] ||
-                                  (ci_valid && cmpl_free && qerr_in_ready));
-  assign ci_pop = ret_step && ret_frame && !tag_dummy[ret_tag];
-  assign ret_now = ret_step && ret_frame;
-  assign retire_valid = ret_now || sel_skip;
-  assign stop_valid = ci_pop && ret_err && !ret_discard;
-  assign stop_q = ci_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_err <= 1'b0;
-    end else if (ret_step) begin
-      frame_err <= ret_frame ? 1'b0 : ret_err;
-    end
-  end
-
-  // A retiring frame gets its completion (a written frame, or the no-buffer one), a drop
-  // event (consumed without writes, or its completion dropped), or, for the no-buffer
-  // frame, both.
-  logic ret_cmpl;
-  logic ret_drop;
-  assign ret_cmpl = ci_pop && !ret_discard && (!ci_head.drop || ci_head.entry.flags.no_buf);
-  assign ret_drop = ci_pop && (ret_discard || ci_head.drop);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmpl_valid <= 1'b0;
-      drop_valid <= 1'b0;
-    end else begin
-      if (ret_cmpl) begin
-        cmpl_valid <= 1'b1;
-      end else if (cmpl_ready) begin
-        cmpl_valid <= 1'b0;
-      end
-      drop_valid <= ret_drop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ret_drop) begin
-      drop.func <= ci_head.func;
-      drop.qid <= QID_W'(ci_q);
-      drop.cause <= (ci_head.drop && ci_head.entry.flags.no_buf && !ret_discard) ?
-                    RXB_DROP_DESC_ERR : RXB_DROP_QUEUE_OFF;
-      drop.len <= '0;
-      drop_gen <= ci_head.gen;
-    end
-  end
-
-  ebt_rx_cmpl_t ret_entry;
-  always_comb begin
-    ret_entry               = ci_head.entry;
-    ret_entry.flags.dma_err = ret_err;
-  end
-
-  always_ff @(posedge clk) begin
-    if (ret_cmpl) begin
-      cmpl.rx    <= 1'b1;
-      cmpl.qid   <= QID_W'(ci_q);
-      cmpl.func  <= ci_head.func;
-      cmpl.epoch <= ci_head.epoch;
-      cmpl.entry <= ret_entry;
-    end
-  end
-
-  ebt_qerr_t qerr_in;
-  assign qerr_in = '{
-      rx: 1'b1,
-      qid: QID_W'(ci_q),
-      cause: QERR_PAY_WR,
-      idx: ci_head.entry.desc_idx
-    };
-
-  /* verilator lint_off UNUSEDSIGNAL */  // fill level not needed
-  logic [1:0] qerr_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ebt_fifo #(
-    .Width   ($bits(ebt_qerr_t)),
-    .Depth   (2),
-    .RamBased(1'b0)
-  ) u_qerr (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (stop_valid),
-    .in_ready  (qerr_in_ready),
-    .in_data   (qerr_in),
-    .out_valid (qerr_valid),
-    .out_ready (qerr_ready),
-    .out_data  (qerr),
-    .fifo_count(qerr_count)
+  ebt_rxdma_wr_ret #(
+    .Cfg     (Cfg),
+    .RetDepth(RetDepth),
+    .cinfo_t (cinfo_t)
+  ) u_ret (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .q_live         (q_live),
+    .q_epoch        (q_epoch),
+    .tag_alloc      (tag_alloc),
+    .tag_alloc_last (tag_alloc_last),
+    .tag_alloc_done (tag_alloc_done),
+    .tag_alloc_dummy(tag_alloc_dummy),
+    .tag_room       (tag_room),
+    .ring_used      (ring_used),
+    .b_valid        (b_valid),
+    .b_id           (b_id),
+    .aw_load        (aw_load),
+    .load_id        (load_id),
+    .b_err          (axi_resp_err(b.resp)),
+    .ci_push        (ci_push),
+    .ci_in          (ci_in),
+    .ci_in_ready    (ci_in_ready),
+    .cmpl_valid     (cmpl_valid),
+    .cmpl_ready     (cmpl_ready),
+    .cmpl           (cmpl),
+    .qerr_valid     (qerr_valid),
+    .qerr_ready     (qerr_ready),
+    .qerr           (qerr),
+    .drop_valid     (drop_valid),
+    .drop           (drop),
+    .drop_gen       (drop_gen),
+    .stop_valid     (stop_valid),
+    .stop_q         (stop_q),
+    .ret_now        (ret_now)
   );
+
+  assign retire_valid = ret_now || sel_skip;
 
   // Room in these FIFOs is guaranteed by the credits and checks above.
   logic unused_ready;
-  assign unused_ready = sel_in_ready ^ frmq_in_ready ^ desc_in_ready;
+  assign unused_ready = frmq_in_ready ^ desc_in_ready;
 
 endmodule

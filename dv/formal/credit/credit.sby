@@ -42,6 +42,8 @@ opt_clean
 rxdma: ../../../rtl/rxbuf/ebt_rxbuf_pkg.sv
 rxdma: ../../../rtl/rxdma/ebt_rxdma_w.sv
 rxdma: ../../../rtl/rxdma/ebt_rxdma_resv.sv
+rxdma: ../../../rtl/rxdma/ebt_rxdma_wr_iss.sv
+rxdma: ../../../rtl/rxdma/ebt_rxdma_wr_ret.sv
 rxdma: ../../../rtl/rxdma/ebt_rxdma_wr.sv
 txsched: ../../../rtl/txsched/ebt_txsched_pkg.sv
 txsched: ../../../rtl/txsched/ebt_txsched_qcnt.sv
@@ -66,6 +68,8 @@ ebt_ram_1r1w.sv
 ebt_fifo.sv
 ebt_rxdma_w.sv
 ebt_rxdma_resv.sv
+ebt_rxdma_wr_iss.sv
+ebt_rxdma_wr_ret.sv
 ebt_rxdma_wr.sv
 ebt_credit_props.sv
 ebt_credit_fv_bind_rxdma.sv
