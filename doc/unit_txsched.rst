@@ -480,14 +480,23 @@ flag ring (flattened)                                 word choice to the
                                                       candidate bit range
 Compact, bit range off the  +505.6 ps    +401.5 ps    registered change    19,621  2,074
 word encoders                                         (``d_f``) to ``pt``
+Compact, entry-by-entry     +678.8 ps    +569.6 ps    visited function     18,338  2,121
+writes                                                (``vis_f``) through
+                                                      the deficit read and
+                                                      the quantum add to
+                                                      ``deficit`` and
+                                                      ``pq_d1``
 =========================== ============ ============ ==================== ======= ======
 
-The last row is ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txsched SYN_THREADS=2`` on
-the design of this page (21,094 cells after buffering, area 2,468.1 um2, no macro). The
-Dual run of the same design (``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txsched
-SYN_THREADS=2``) was stopped in the flow's cell mapping before it finished, on a host
-loaded far beyond its processors (implementation page, "Units of Dual-100G Server
-alone"): Dual is not timed on this design, and its last figure is the row above it.
+The row before the last is ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txsched
+SYN_THREADS=2`` on the design before the entry-by-entry writes (21,094 cells after
+buffering, area 2,468.1 um2, no macro); the Dual run of that design (``nice -n 10 make synth
+SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=2``) was stopped in the flow's cell mapping before
+it finished, on a host loaded far beyond its processors (implementation page, "Units of
+Dual-100G Server alone"). The last row is the same command on the design of this page
+(19,712 cells after buffering, area 2,331.1 um2 as synthesized, no macro; in the netlist the
+visited-function register and the current function are one flop, both loaded with the
+visit). The Dual run of this design is in the implementation page's Dual table.
 
 (h): ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``: the
 flow's cell mapping module by module with its single-pass mapping script (``abc_area``:
