@@ -576,8 +576,9 @@ The Dual unit is the slowest of all units in the flow's flattened cell mapping (
 script maps the whole unit as one network), and its size is set by multiplexers. Measured
 with Yosys's generic synthesis of ``ebt_txsched`` (Dual, the RAM wrappers of the ASAP7
 mapping as in ``syn/config.mk``, the read options of the flow's slang front end, ``synth
--flatten -noabc``, before cell mapping; counts by the source line of each cell), on the
-design before the entry-by-entry writes and with them:
+-flatten -noabc``, before cell mapping; multiplexers counted by the source file of each
+cell, the bitmaps' word reads carry none), on the design before the entry-by-entry writes
+and with them:
 
 ============================ ============ ============
 count                        before       with them
@@ -589,6 +590,7 @@ multiplexers, function       33,884       20,748
 multiplexers, large sends    44,514       23,910
 multiplexers, queue search   11,829       9,139
 multiplexers, count RAMs     5,198        3,150
+multiplexers, word reads     10,564       10,564
 ============================ ============ ============
 
 Before, an indexed write ``a[i] <= v`` of an array of flops became a decode, a bit merge
@@ -600,7 +602,7 @@ two registered deficits of the flag refreshes added, the work counts' fourth cha
 register removed, 43 more in all). What remains by structure (with them): the ten word reads
 of the 1,024-bit bitmaps (stage A four of the grantable bitmap, stage B two each of the
 grantable, ``seg_active`` and ``head_tso`` bitmaps: 10,230), the function module's 64:1
-reads of tokens, deficits, rates, bursts and quanta (about 16,000), the single-bit reads of
+reads of tokens, deficits, rates, bursts and quanta (about 17,000), the single-bit reads of
 the per-queue bitmaps at the events' queues (13 reads, 13,300), the work counts (reads
 2,835 each of ``pk`` and ``pt``, writes 3,840) and the register target's reads (4,095).
 Not done: the TXS settings in a RAM read by the refill walk, and the events' bitmap reads
