@@ -621,8 +621,10 @@ fm        +963.0    +874.6      60,351  8,482       1     11,022  now     MSI er
 qm        +586.7    +586.7      56,805  8,601      27     32,593  earlier
 dfetch    -11,484.0 +250.9      94,740 10,791     448    135,458  earlier state read to desc
                                                                           ready
-txsched   +172.1    -21.4      218,379 19,651      14     30,123  earlier stage A: word choice
-                                                                          to the bit range
+txsched   +300.7    +168.2     214,523 19,639      14     29,339  now     charge's function
+                                                                          through the deficit
+                                                                          read and subtract to
+                                                                          the deficits
 txdma     -281.5    +326.8     255,939 39,815      72     53,610  now     cutter state to
                                                                           context RAM address
 txoff     +410.0    +314.8     148,370 26,781      16     44,773  now     keep input to the
@@ -632,7 +634,7 @@ rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671  earlier
 rxbuf     -613.1    +129.7     201,989 26,391     180    229,970  now     admission release
                                                                           stage to its fit
                                                                           compares
-rxdma     -605.6    +73.9      153,691 18,628      56     26,219  now     search stage 2 to the
+rxdma     -605.6    +73.9      153,691 18,628      56     26,219  earlier search stage 2 to the
                                                                           last-queue pointers
 cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  earlier register request to
                                                                           MSI vector RAM
@@ -643,18 +645,18 @@ port      +553.9    +1,080.1    11,484  2,498      23      5,057  earlier
 ========= ========= ========== ======= ====== ======= =========== ======= ====================
 
 Every row: ``make synth-units SYN_CFG=dual SYN_UNITS=<unit>`` (txsched: ``make synth
-SYN_CFG=dual SYN_UNIT=txsched``, below). Before this version txsched was the exception: its
+SYN_CFG=dual SYN_UNIT=txsched``, below). Before its earlier versions txsched was the exception: its
 flattened mapping did not finish in two hours (six read ports over three 1,024-entry flop
-tables, 172,000 multiplexers), and even with those tables in RAMs (this version) the figure
-comes from ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``
+tables, 172,000 multiplexers), and even with those tables in RAMs the figure
+came from ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``
 (module-by-module mapping, the same clock and port delays), whose netlist the target's own
 report cannot read (cells, flops and area from the flow's ``synth_stat.txt``); its two fix
 attempts took it from -384.6 to -221.1 ps after buffering, and the remaining path ran from
 the function table and the context credit count through the DWRR decision and the 64-way
-range and last-queue multiplexers into stage A (scheduler page, "Timing and size"). This
-version of txsched registers the function table's flags and splits the decision from the
+range and last-queue multiplexers into stage A (scheduler page, "Timing and size"). The
+third attempt registers the function table's flags and splits the decision from the
 range stage (that path is now two cycles) and adds the large-send flag ring (4 more
-``fakeregfile_128x64`` macros, 14 in all). The row is its flattened run with the flow's own
+``fakeregfile_128x64`` macros, 14 in all). Its flattened run with the flow's own
 mapping, ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=2`` (the design
 before: -195.7 / -221.1 ps, 236,965 cells, 19,600 flops, 10 macros, 30,500 um2, from the
 module-by-module mapping): it finished, the unit's first flattened Dual figure: +172.1 ps as
@@ -672,21 +674,54 @@ margin. The next step, not built: take the bit range off the encoder's output, b
 registering the chosen words' pass and the search's edge words and bits and computing the
 range in stage B beside its word read, or by deriving "the first candidate is the start
 (end) word" from the candidate flags beside the encoder (the first candidate of pass 1 is
-the start word exactly when the start word is a candidate). This version takes the first
-way (scheduler page, "Queue search"): the range stage also computes the range's last queue,
+the start word exactly when the start word is a candidate). The fourth attempt takes the
+first way (scheduler page, "Queue search"): the range stage also computes the range's last queue,
 the queue before the start and whether each pass is empty; stage A registers, beside each
 candidate's word and pass, the search's four edge words and their bit masks, decoded from
 the search record alone; stage B compares the candidate word with its pass's edge words
 beside its word read and applies the masks (about 150 flops more per instance, the same
 grants). Its Dual run, ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txsched
-SYN_THREADS=2``, was started on this version and was still in the flow's cell mapping
+SYN_THREADS=2``, was started on that version and was still in the flow's cell mapping
 (abc) after 2 hours 18 minutes wall clock (abc itself had about 24 minutes of processor
-time in 1 hour 50 minutes; load average 14 to 47 on 8 cores), when it was stopped: the row above is of the design before the
-change (state "earlier") and its best figure is still -21.4 ps after buffering, on the path
-the change takes apart; the Dual figure of this version was not measured. Compact with it, ``nice -n 10 make synth SYN_CFG=compact
+time in 1 hour 50 minutes; load average 14 to 47 on 8 cores), when it was stopped: its best figure was then still -21.4 ps after buffering, on the path
+the change takes apart; the Dual figure of that version was not measured. Compact with it, ``nice -n 10 make synth SYN_CFG=compact
 SYN_UNIT=txsched SYN_THREADS=2``: +505.6 ps as synthesized, +401.5 ps after buffering (TNS
 0), 19,621 cells (21,094 buffered), 2,074 flops, no macro, area 2,468.1 um2, worst path the
-per-function work-count update as before (+514.9 ps on the design before this change). rxbuf went from -756.1 to -372.7 ps with the admission
+per-function work-count update as before (+514.9 ps on the design before this change).
+
+This version of txsched (the fifth attempt) reduces the multiplexers of the flattened Dual
+netlist, which the flow's cell mapping takes as one network (scheduler page, "Size of the
+flattened netlist"): every per-queue bitmap and per-function array is written entry by entry
+from one-hot decodes of the events' queues and functions, the availability's and the
+configuration's work-count changes share one source, and the deficit flag refreshes take
+the written deficits from registers. Yosys's generic synthesis of the Dual unit before cell
+mapping goes from 189,866 cells (113,532 2:1 multiplexers, 19,584 flops) to 151,264 cells
+(74,320 multiplexers, 19,627 flops); grants, counts and latency are unchanged (unit tests
+txsched and txsched_compact, top-level tx_basic, tx_tso_mix, tx_tso_wait, tx_rate and
+perf_tx on both configurations). Compact, ``nice -n 10 make synth SYN_CFG=compact
+SYN_UNIT=txsched SYN_THREADS=2``: +678.8 ps as synthesized, +569.6 ps after buffering (TNS
+0), 18,338 cells (19,712 buffered), 2,121 flops, no macro, area 2,331.1 um2, in 6 minutes;
+worst path after buffering the visited function's register through the deficit read and
+the quantum add into the deficits and the refresh register ``pq_d1``. Dual, ``nice -n 10
+make synth SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=2`` (commit c8ad92b; the row): it
+finished, +300.7 ps as synthesized (TNS 0), +168.2 ps after buffering (TNS 0), 214,523 cells
+(230,561 buffered), 19,639 flops, 14 ``fakeregfile_128x64`` macros, area 29,338.9 um2
+(macros 3,852.6 um2), in 1 hour 43 minutes wall clock: the slang front end 1.5 minutes,
+Yosys's synthesis 1 hour 35 minutes (10.8 minutes to the cell mapping, abc from there, 30
+minutes of processor time in all, a Yosys peak of 0.7 GB), the report and the fanout
+buffering 6 minutes, on the shared host at a load of 16 to 42 on 8 cores. Dual txsched meets
+2.0 ns with the 100 ps margin. The five worst paths after buffering (+168.2 to +168.3 ps)
+and as synthesized (+300.7 ps) run from the registered charge's function (``chg_f``, in the
+netlist one flop with the large-send unit's ``h_func``, both loaded with the charge) through
+its buffered fanout, the 64:1 read of the charged function's deficit and the saturating
+subtract into the deficits; stages A and B are not among them.
+
+rxdma's writer (``ebt_rxdma_wr``, 757 lines of logic) is split into its frame issue
+(``ebt_rxdma_wr_iss``, 138), the AW generation with the W channel (``ebt_rxdma_wr``, 567)
+and its retirement with the AXI tag map (``ebt_rxdma_wr_ret``, 238), with no change of
+behaviour (receive DMA writer page, "Files"); its row is of the design before the split and
+before the reservation of ring entries and write slots with its tag bitmap (state
+"earlier"): rxdma is not synthesized on Dual on this version. rxbuf went from -756.1 to -372.7 ps with the admission
 decision split over its round and the status input registered; the five worst endpoints were
 then in the enqueue engine (frame FIFO head, port arbitration, replica destination, queue
 lookup, interlock, in one cycle). This version splits the enqueue engine over three stages
@@ -729,9 +764,8 @@ source check request output, which the extra-beat test now takes from one keep b
 transmit offload page, "Timing").
 
 Earlier states: regs, qm, dfetch, rxclass, axi and port before the function-level reset
-sequence and the large-send and receive-error changes; cmpl wl as described below; txsched
-before its candidate bit range was taken off stage A's word encoders (and before its
-per-function transmit busy output was removed) (below). stats
+sequence and the large-send and receive-error changes; cmpl wl as described below; rxdma
+before the reservation's tag bitmap and the writer's split (below). stats
 (the row: this version, source FIFOs with register-file overflow and port counters with
 registered segment carries, see "Size of Single-25G Compact") failed by 217.7 ps after
 buffering with the scrub change and the carry select alone, on the drop pulse input to the
@@ -781,10 +815,10 @@ fanout buffering (TNS 0), 64,943 cells (71,135 buffered), 12,787 flops, 4 macros
 RAM's chip enable), not in the combining stage.
 
 rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design`` without
-``-pre_placement``); the pre-placement figure was not finished. Not yet synthesized alone on
-Dual: txsched (``make synth SYN_CFG=dual SYN_UNIT=txsched``: the run of the design before its
-timing changes was still in cell mapping after 80 minutes, the run with them was still in
-cell mapping after 1 hour 55 minutes, when it was reported), txdma, txoff. The
+``-pre_placement``); the pre-placement figure was not finished. Earlier Dual runs of txsched
+(``make synth SYN_CFG=dual SYN_UNIT=txsched``) that did not finish: the design before its
+timing changes (still in cell mapping after 80 minutes) and with them (after 1 hour 55
+minutes), before the tables moved into RAMs. The
 transmit scheduler alone on Compact gave +280.5 ps (15,360 cells, 1,253 flops) before its
 timing changes and the figures of the table above with them.
 

@@ -486,6 +486,11 @@ writes                                                (``vis_f``) through
                                                       the quantum add to
                                                       ``deficit`` and
                                                       ``pq_d1``
+Dual, entry-by-entry writes +300.7 ps    +168.2 ps    charge's function    214,523 19,639
+(flattened)                                           (``chg_f``) through
+                                                      the deficit read and
+                                                      subtract to
+                                                      ``deficit``
 =========================== ============ ============ ==================== ======= ======
 
 The row before the last is ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txsched
@@ -496,7 +501,14 @@ it finished, on a host loaded far beyond its processors (implementation page, "U
 Dual-100G Server alone"). The last row is the same command on the design of this page
 (19,712 cells after buffering, area 2,331.1 um2 as synthesized, no macro; in the netlist the
 visited-function register and the current function are one flop, both loaded with the
-visit). The Dual run of this design is in the implementation page's Dual table.
+visit). The Dual row is ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txsched
+SYN_THREADS=2`` on the design of this page, the flow's flattened mapping (230,561 cells after
+buffering, 14 ``fakeregfile_128x64`` macros, area 29,338.9 um2, 1 hour 43 minutes of wall
+clock on the shared host, 30 minutes of processor time in Yosys): Dual txsched meets the
+2.0 ns clock with 168.2 ps after fanout buffering, past the 100 ps margin; its worst paths
+are the token-bucket and DWRR charge update (the charge's 64:1 deficit read and the
+saturating subtract), no longer the queue search (implementation page, "Units of Dual-100G
+Server alone").
 
 (h): ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``: the
 flow's cell mapping module by module with its single-pass mapping script (``abc_area``:

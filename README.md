@@ -263,8 +263,8 @@ after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). O
 regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
 (+73.9 ps), cmpl (+272.7 ps), stats (+450.9 ps), axi, port and rxbuf (+87.6 ps after its
 enqueue engine split; +129.7 ps with its classification register slice) meet 2.0 ns after
-fanout buffering; txsched failed by 21.4 ps after three attempts, before this version's
-fourth, whose Dual run did not finish (known issue 7).
+fanout buffering, and so does txsched on this version (+168.2 ps, after four attempts
+that missed or did not finish; known issue 7).
 Layout (`make pnr SYN_CFG=compact`, unit by unit; implementation page, "Layout results"):
 regs, fm, qm, axi and port pass (every net routed, 0 DRC violations, setup at the slow and
 hold at the fast corner met on both clocks; fm and qm laid out on this version's RTL, qm
@@ -386,14 +386,28 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
    mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
-   failed by 21.4 ps (+172.1 ps as synthesized), its best figure, after three attempts
-   (tables in RAMs; the function table's flags registered and the decision split from the
-   range stage), on stage A's word choice and priority encoders into the candidate bit
-   range. The fourth attempt (this version) takes that bit range off the encoders (the
+   meets by +168.2 ps on this version (below); before, it failed by 21.4 ps (+172.1 ps as
+   synthesized) after three attempts (tables in RAMs; the function table's flags registered
+   and the decision split from the range stage), on stage A's word choice and priority
+   encoders into the candidate bit range. The fourth attempt (the previous version) takes that bit range off the encoders (the
    range stage computes the last queue, the queue before the start and the passes'
-   emptiness; stage B masks by registered edge words and masks); Compact txsched gives
+   emptiness; stage B masks by registered edge words and masks); Compact txsched gave
    +401.5 ps with it, but its Dual run was still in cell mapping after 2 hours 18 minutes on
-   the loaded host and was stopped, so Dual txsched is not yet timed on this RTL. Dual rxbuf
+   the loaded host and was stopped. The fifth (this version) cuts the flattened Dual
+   netlist's multiplexers, which the flow maps as one network, from 113,532 to 74,320
+   (cells 189,866 to 151,264 in Yosys's generic synthesis before cell mapping; scheduler
+   page, "Size of the flattened netlist") by writing every per-queue bitmap and
+   per-function array entry by entry from one-hot decodes, with the same grants; Compact
+   txsched meets by +569.6 ps after buffering (+678.8 ps as synthesized; `nice -n 10 make
+   synth SYN_CFG=compact SYN_UNIT=txsched SYN_THREADS=2`). Its Dual run (`nice -n 10 make
+   synth SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=2`, the flow's flattened mapping)
+   finished in 1 hour 43 minutes on the loaded host: +300.7 ps as synthesized, +168.2 ps
+   after buffering, 214,523 cells, 19,639 flops, 14 macros, so Dual txsched meets 2.0 ns with
+   the 100 ps margin; worst path the charge's function through the 64:1 deficit read and
+   the saturating subtract into the deficits. rxdma's
+   writer is split into three modules under 600 lines of logic each (no behaviour change);
+   rxdma has not been synthesized on Dual since the reservation's tag bitmap (+73.9 ps
+   after buffering on an earlier state), not on this version either. Dual rxbuf
    met by +87.6 ps after its enqueue engine was split over three stages (-372.7 ps before),
    12.4 ps short of the 100 ps margin, on the classification ready output to the parser
    (400 ps output delay); this version takes that ready from a register slice's flop and
@@ -401,7 +415,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    SYN_THREADS=2`; worst path the admission's release stage to its fit compares). One queue still takes a
    list operation every 3 cycles (no forwarding). Dual stats meets by +450.9 ps (+18.4 ps
    before its port counters took registered segment carries). Units changed since their
-   figures (regs, qm, fm, cmpl, rxclass, rxdma, txdma, port, txsched on Dual; every Compact
+   figures (regs, qm, fm, cmpl, rxclass, rxdma, txdma, port on Dual; every Compact
    unit but txoff, txsched, dfetch, cmpl and stats) are to be timed again; regs, port, axi and qm on Dual were not timed again (no processor time left on
    the shared host); Dual was not synthesized whole. Compact whole (this version before the
    statistics unit's segmented port counters) failed by 259.9 ps after buffering (+0.3 ps as
