@@ -721,7 +721,9 @@ rxdma's writer (``ebt_rxdma_wr``, 757 lines of logic) is split into its frame is
 and its retirement with the AXI tag map (``ebt_rxdma_wr_ret``, 238), with no change of
 behaviour (receive DMA writer page, "Files"); its row is of the design before the split and
 before the reservation of ring entries and write slots with its tag bitmap (state
-"earlier"): rxdma is not synthesized on Dual on this version. rxbuf went from -756.1 to -372.7 ps with the admission
+"earlier"). Its Dual run on this version (``nice -n 10 make synth SYN_CFG=dual
+SYN_UNIT=rxdma SYN_THREADS=2``) was started after txsched's had ended and was in the flow's
+cell mapping (abc) 25 minutes later, when these figures were written: not measured. rxbuf went from -756.1 to -372.7 ps with the admission
 decision split over its round and the status input registered; the five worst endpoints were
 then in the enqueue engine (frame FIFO head, port arbitration, replica destination, queue
 lookup, interlock, in one cycle). This version splits the enqueue engine over three stages

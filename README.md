@@ -406,8 +406,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    the 100 ps margin; worst path the charge's function through the 64:1 deficit read and
    the saturating subtract into the deficits. rxdma's
    writer is split into three modules under 600 lines of logic each (no behaviour change);
-   rxdma has not been synthesized on Dual since the reservation's tag bitmap (+73.9 ps
-   after buffering on an earlier state), not on this version either. Dual rxbuf
+   rxdma has not been timed on Dual since the reservation's tag bitmap (+73.9 ps after
+   buffering on an earlier state): its Dual run on this version (`nice -n 10 make synth
+   SYN_CFG=dual SYN_UNIT=rxdma SYN_THREADS=2`) was started after txsched's and was still in
+   the flow's cell mapping when these figures were written. Dual rxbuf
    met by +87.6 ps after its enqueue engine was split over three stages (-372.7 ps before),
    12.4 ps short of the 100 ps margin, on the classification ready output to the parser
    (400 ps output delay); this version takes that ready from a register slice's flop and
