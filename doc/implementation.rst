@@ -634,8 +634,10 @@ rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671  earlier
 rxbuf     -613.1    +129.7     201,989 26,391     180    229,970  now     admission release
                                                                           stage to its fit
                                                                           compares
-rxdma     -605.6    +73.9      153,691 18,628      56     26,219  earlier search stage 2 to the
-                                                                          last-queue pointers
+rxdma     -848.5    +55.0      174,199 21,752      59     29,695  now     search stage 2
+                                                                          (``s2_v_start``) to
+                                                                          the last-queue
+                                                                          pointers
 cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  earlier register request to
                                                                           MSI vector RAM
 stats     +476.1    +450.9      81,510 10,222     149     49,188  now     TX error bank RAM to
@@ -719,11 +721,15 @@ subtract into the deficits; stages A and B are not among them.
 rxdma's writer (``ebt_rxdma_wr``, 757 lines of logic) is split into its frame issue
 (``ebt_rxdma_wr_iss``, 138), the AW generation with the W channel (``ebt_rxdma_wr``, 567)
 and its retirement with the AXI tag map (``ebt_rxdma_wr_ret``, 238), with no change of
-behaviour (receive DMA writer page, "Files"); its row is of the design before the split and
-before the reservation of ring entries and write slots with its tag bitmap (state
-"earlier"). Its Dual run on this version (``nice -n 10 make synth SYN_CFG=dual
-SYN_UNIT=rxdma SYN_THREADS=2``) was started after txsched's had ended and was in the flow's
-cell mapping (abc) 25 minutes later, when these figures were written: not measured. rxbuf went from -756.1 to -372.7 ps with the admission
+behaviour (receive DMA writer page, "Files"). The row is its Dual run on this version
+(``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxdma SYN_THREADS=2``, after txsched's, 35
+minutes with 31 minutes of Yosys and a peak of 1.0 GB; the design before, without the
+reservation's tag bitmap: -605.6 / +73.9 ps, 153,691 cells): -848.5 ps as synthesized (TNS
+-22,757.3 ps; the W channel's information FIFO read pointer into the row FIFO's count, an
+unbuffered fanout), +55.0 ps after buffering (TNS 0), 174,199 cells (189,547 buffered),
+21,752 flops, 59 macros, area 29,694.8 um2. It meets the period but is 45 ps short of the
+100 ps margin, on the selection's search stage 2 (``ebt_rxdma_sel``, from ``s2_v_start`` to
+the last-queue pointers and ``dr_left``), not in the writer; not fixed in this version. rxbuf went from -756.1 to -372.7 ps with the admission
 decision split over its round and the status input registered; the five worst endpoints were
 then in the enqueue engine (frame FIFO head, port arbitration, replica destination, queue
 lookup, interlock, in one cycle). This version splits the enqueue engine over three stages
@@ -766,8 +772,7 @@ source check request output, which the extra-beat test now takes from one keep b
 transmit offload page, "Timing").
 
 Earlier states: regs, qm, dfetch, rxclass, axi and port before the function-level reset
-sequence and the large-send and receive-error changes; cmpl wl as described below; rxdma
-before the reservation's tag bitmap and the writer's split (below). stats
+sequence and the large-send and receive-error changes; cmpl wl as described below. stats
 (the row: this version, source FIFOs with register-file overflow and port counters with
 registered segment carries, see "Size of Single-25G Compact") failed by 217.7 ps after
 buffering with the scrub change and the carry select alone, on the drop pulse input to the

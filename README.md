@@ -261,7 +261,7 @@ earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 76,
 with the tunnel offload (57,787 before it, 152,217 before its streaming parser), +669.6 ps
 after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
 regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
-(+73.9 ps), cmpl (+272.7 ps), stats (+450.9 ps), axi, port and rxbuf (+87.6 ps after its
+(+55.0 ps on this version, short of the 100 ps margin), cmpl (+272.7 ps), stats (+450.9 ps), axi, port and rxbuf (+87.6 ps after its
 enqueue engine split; +129.7 ps with its classification register slice) meet 2.0 ns after
 fanout buffering, and so does txsched on this version (+168.2 ps, after four attempts
 that missed or did not finish; known issue 7).
@@ -406,10 +406,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    the 100 ps margin; worst path the charge's function through the 64:1 deficit read and
    the saturating subtract into the deficits. rxdma's
    writer is split into three modules under 600 lines of logic each (no behaviour change);
-   rxdma has not been timed on Dual since the reservation's tag bitmap (+73.9 ps after
-   buffering on an earlier state): its Dual run on this version (`nice -n 10 make synth
-   SYN_CFG=dual SYN_UNIT=rxdma SYN_THREADS=2`) was started after txsched's and was still in
-   the flow's cell mapping when these figures were written. Dual rxbuf
+   Dual rxdma on this version (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxdma
+   SYN_THREADS=2`, with the reservation's tag bitmap) meets by only +55.0 ps after buffering
+   (-848.5 ps as synthesized, an unbuffered fanout), 45 ps short of the 100 ps margin, on
+   the selection's search stage 2 (`s2_v_start` to the last-queue pointers in
+   `ebt_rxdma_sel`); +73.9 ps before the tag bitmap. Not fixed. Dual rxbuf
    met by +87.6 ps after its enqueue engine was split over three stages (-372.7 ps before),
    12.4 ps short of the 100 ps margin, on the classification ready output to the parser
    (400 ps output delay); this version takes that ready from a register slice's flop and
