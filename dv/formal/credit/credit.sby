@@ -42,11 +42,14 @@ opt_clean
 rxdma: ../../../rtl/rxbuf/ebt_rxbuf_pkg.sv
 rxdma: ../../../rtl/rxdma/ebt_rxdma_w.sv
 rxdma: ../../../rtl/rxdma/ebt_rxdma_resv.sv
+rxdma: ../../../rtl/rxdma/ebt_rxdma_wr_iss.sv
+rxdma: ../../../rtl/rxdma/ebt_rxdma_wr_ret.sv
 rxdma: ../../../rtl/rxdma/ebt_rxdma_wr.sv
 txsched: ../../../rtl/txsched/ebt_txsched_pkg.sv
 txsched: ../../../rtl/txsched/ebt_txsched_qcnt.sv
 txsched: ../../../rtl/txsched/ebt_txsched_qtab.sv
 txsched: ../../../rtl/txsched/ebt_txsched_ffs.sv
+txsched: ../../../rtl/txsched/ebt_txsched_dec.sv
 txsched: ../../../rtl/txsched/ebt_txsched_regs.sv
 txsched: ../../../rtl/txsched/ebt_txsched_func.sv
 txsched: ../../../rtl/txsched/ebt_txsched_lsend.sv
@@ -65,6 +68,8 @@ ebt_ram_1r1w.sv
 ebt_fifo.sv
 ebt_rxdma_w.sv
 ebt_rxdma_resv.sv
+ebt_rxdma_wr_iss.sv
+ebt_rxdma_wr_ret.sv
 ebt_rxdma_wr.sv
 ebt_credit_props.sv
 ebt_credit_fv_bind_rxdma.sv
@@ -85,6 +90,7 @@ ebt_txsched_pkg.sv
 ebt_txsched_qcnt.sv
 ebt_txsched_qtab.sv
 ebt_txsched_ffs.sv
+ebt_txsched_dec.sv
 ebt_txsched_regs.sv
 ebt_txsched_func.sv
 ebt_txsched_lsend.sv
