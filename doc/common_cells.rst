@@ -51,6 +51,16 @@ Port lists (parameters first)
   Assertions: no push when full is accepted, no pop when empty, count bounds, payload stable
   while ``out_valid && !out_ready``.
 
+``ebt_fifo_ram #(Width, Depth)`` synchronous FIFO wholly in one ``ebt_ram_1r1w``
+  The same ports as ``ebt_fifo``. The RAM's read data is the output word (it holds until the
+  next read), so no entry is kept in flops: the head is read when the output is empty or
+  pops, the next word in the cycle the head pops (a combinational path from ``out_ready`` to
+  the RAM's read enable). One push and one pop per cycle; an entry written in cycle ``t`` is
+  at the output in ``t + 2`` when the FIFO was empty. ``Depth`` a power of two, at least 2.
+  For wide records where the two-entry output stage of ``ebt_fifo`` with ``RamBased`` would
+  cost more flops than the record is worth (the transmit offload's per-frame records).
+  Carries ``ebt_fifo_chk`` with ``RamBased``.
+
 ``ebt_async_fifo #(Width, DepthLog2, PacketMode=0, MaxFrameBeats=0)``
   Write side: ``wr_clk``, ``wr_rst_n``, ``wr_valid``, ``wr_ready``, ``wr_data``, ``wr_last``,
   ``wr_drop_pulse`` (a frame was dropped). Read side: ``rd_clk``, ``rd_rst_n``, ``rd_valid``,

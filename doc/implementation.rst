@@ -599,7 +599,7 @@ Whole Compact block by ``make size SIZE_CFGS=compact``: 102,170 flop bits and 90
   TX buffer reader's two-row output buffer and the source check answers (250 x 4).
 - txoff with the tunnel offload of packets (commit ``2fd726a``): 76,888 cells, over the
   limit. This version keeps the decision, window sums and frame end records in per-frame
-  FIFOs of ``ebt_txoff_rfifo`` (each an ``ebt_ram_1r1w`` of 32 rows, one register-file tile per
+  FIFOs of ``ebt_fifo_ram`` (each an ``ebt_ram_1r1w`` of 32 rows, one register-file tile per
   46 bits, the read data as the output word), sends the parser's decision into its FIFO at the
   window's last beat (only the segment values and fix sums travel down the later stages), and
   keeps what only the decision reads (the window record, the IPv4 IHL, length and

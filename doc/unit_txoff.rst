@@ -11,7 +11,7 @@ to 7 of the architecture's transmit path. Channels are those of :doc:`interfaces
 "Transmit path", "Large sends (TSO)", "Source address check" and "Queue configuration push");
 descriptor offload flags and completion status are in :doc:`host_interface`.
 
-Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_txoff_rfifo.sv`` (the per-frame
+Files: ``ebt_txoff_pkg.sv`` (per-frame records), ``ebt_fifo_ram.sv`` (the per-frame
 record FIFOs, each in one RAM), ``ebt_txoff_recq.sv`` (the parser's record queues),
 ``ebt_txoff.sv`` (top: route stage, header ring
 writes, template writes, body rows, body checksum, credits), ``ebt_txoff_in.sv`` (input stage:
@@ -209,7 +209,7 @@ window sums are ready ``csum_latency`` + 1 cycles after the last window beat lef
 (Dual 7, Compact 6), in order, into the sums FIFO (used directly when it holds nothing). The
 frame's decision waits in the decision FIFO from the decision on (five cycles or more before
 its sums); the finalize stage takes the two heads together as the frame's window result.
-Both FIFOs, and the frame end FIFO, are ``ebt_txoff_rfifo`` instances: an ``ebt_ram_1r1w``
+Both FIFOs, and the frame end FIFO, are ``ebt_fifo_ram`` instances: an ``ebt_ram_1r1w``
 of ``TXOFF_REC_DEPTH`` (32) rows, the smallest register-file macro, of which the frames in
 flight use ``TXOFF_MAX_FRAMES`` (8), with the RAM's read data as the output word (it holds
 until the next read, so no word is kept in flops; the next word is read in the cycle the
@@ -391,14 +391,14 @@ engines of 1,727 each, the completion FIFO 3,137 and the input stage 2,382.
 The per-frame records therefore left the flops for register-file macros, and the parser's
 registers were narrowed (sections "Parse" and "Checksums"): the decision goes into its own
 FIFO at the window's last beat, and only the segment values and fix sums travel down the
-later stages; the decision, window sums and frame end FIFOs are ``ebt_txoff_rfifo`` instances
+later stages; the decision, window sums and frame end FIFOs are ``ebt_fifo_ram`` instances
 (a RAM each, the read data as the output word); the window record, the IPv4 words and the
 TCP/UDP words that only the decision reads wait in three record queues instead of riding with
 every beat; the tunnel header and the inner IPv4 length checks are reduced to flags where they
 are read; the window masks compare each range boundary with the beat once. Cells as
 synthesized after each step (the unit alone, as above): 64,537 (decision and sums FIFOs and
 the frame end FIFO as ``ebt_fifo`` in RAM, parse values narrowed), 61,902 (window record
-queue), 59,987 (IPv4 and TCP/UDP word queues, flags, masks), 58,238 (``ebt_txoff_rfifo``, no
+queue), 59,987 (IPv4 and TCP/UDP word queues, flags, masks), 58,238 (``ebt_fifo_ram``, no
 output word in flops). The source check answers (an answer must be usable in the cycle it
 arrives) and the completion FIFO stay in flops. The stages of the parse chain are unchanged:
 the inner header stages read offsets that only the outer walk gives, so one set of stages
@@ -695,7 +695,7 @@ beat; one completion per send; never more credits returned than jobs taken; the 
 FIFO never full on a meta and the released-frame count never past ``Cfg.tx_jobs_port``, and a
 credit of a job that is not a flush only with a released frame counted. Source check:
 the answer is there whenever a first beat that needs it waits at the route stage. Each
-``ebt_txoff_rfifo`` carries the common FIFO checker (``ebt_fifo_chk``, bound in
+``ebt_fifo_ram`` carries the common FIFO checker (``ebt_fifo_chk``, bound in
 ``ebt_txoff_bind``): output stable while stalled, fill level within its depth and tracking
 pushes and pops, not ready when full, not valid when empty.
 

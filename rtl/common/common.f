@@ -9,6 +9,7 @@ rtl/common/ebt_prio_enc.sv
 rtl/common/ebt_rr_arb.sv
 rtl/common/ebt_reg_slice.sv
 rtl/common/ebt_fifo.sv
+rtl/common/ebt_fifo_ram.sv
 rtl/common/ebt_async_fifo.sv
 rtl/common/ebt_cam.sv
 rtl/common/ebt_bitmap_rr.sv

@@ -8,6 +8,12 @@ bind ebt_fifo ebt_fifo_chk #(
   .RamBased(RamBased)
 ) u_fifo_chk (.*);
 
+bind ebt_fifo_ram ebt_fifo_chk #(
+  .Width   (Width),
+  .Depth   (Depth),
+  .RamBased(1'b1)
+) u_fifo_chk (.*);
+
 bind ebt_reg_slice ebt_reg_slice_chk #(.Width(Width)) u_reg_slice_chk (.*);
 
 bind ebt_rr_arb ebt_rr_arb_chk #(.N(N)) u_rr_arb_chk (.*);

@@ -433,7 +433,7 @@ module ebt_txoff #(
   // TXOFF_MAX_FRAMES; an entry is visible two cycles after its push, before the frame's body
   // sum (csum_latency after its last beat).
   logic [$clog2(TXOFF_REC_DEPTH + 1)-1:0] end_fifo_count;  // fill level, not needed
-  ebt_txoff_rfifo #(
+  ebt_fifo_ram #(
     .Width($bits(txoff_end_t)),
     .Depth(TXOFF_REC_DEPTH)
   ) u_end_fifo (

@@ -1,5 +1,5 @@
 // ebt_txoff_bind: attaches ebt_txoff_chk to every ebt_txoff, ebt_txoff_credit_chk to every
-//                 ebt_txoff_credit and the common FIFO checker to every ebt_txoff_rfifo.
+//                 ebt_txoff_credit.
 // Function: bind only.
 // Latency:  none.
 // Handshakes: none.
@@ -71,9 +71,3 @@ bind ebt_txoff ebt_txoff_chk #(
 
 bind ebt_txoff_credit ebt_txoff_credit_chk #(.Cfg(Cfg)) u_credit_chk (.*);
 
-// The per-frame record FIFOs of txoff carry the common FIFO checker.
-bind ebt_txoff_rfifo ebt_fifo_chk #(
-  .Width   (Width),
-  .Depth   (Depth),
-  .RamBased(1'b1)
-) u_fifo_chk (.*);

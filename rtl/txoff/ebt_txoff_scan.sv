@@ -8,7 +8,7 @@
 //           mask selects lies after the fields that place it, so the state of its own beat
 //           decides it. Header offsets are all even, so the engines never need their swap
 //           input. The parse values, delayed to the engines' answer, join the sums into the
-//           sums FIFO; the decision waits in its own FIFO (both ebt_txoff_rfifo); the heads
+//           sums FIFO; the decision waits in its own FIFO (both ebt_fifo_ram); the heads
 //           together are the window result. A tunneled frame also feeds two inner engines:
 //           the inner IPv4 header and the inner L4 part plus the inner pseudo-header
 //           addresses (their checksum fields excluded); its outer L4 sum leaves both inner
@@ -379,7 +379,7 @@ module ebt_txoff_scan #(
   assign res_push   = rs_valid && !res_bypass;
   assign wres       = wres_join(dec_f, sum);
 
-  ebt_txoff_rfifo #(
+  ebt_fifo_ram #(
     .Width($bits(txoff_wsum_t)),
     .Depth(TXOFF_REC_DEPTH)
   ) u_res_fifo (
@@ -398,7 +398,7 @@ module ebt_txoff_scan #(
   // output when they arrive.
   assign dec_push = dec_valid;
 
-  ebt_txoff_rfifo #(
+  ebt_fifo_ram #(
     .Width($bits(txoff_dec_t)),
     .Depth(TXOFF_REC_DEPTH)
   ) u_dec_fifo (

@@ -1,5 +1,4 @@
 rtl/txoff/ebt_txoff_pkg.sv
-rtl/txoff/ebt_txoff_rfifo.sv
 rtl/txoff/ebt_txoff_recq.sv
 rtl/txoff/ebt_txoff_parse.sv
 rtl/txoff/ebt_txoff_scan.sv

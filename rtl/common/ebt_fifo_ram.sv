@@ -1,4 +1,4 @@
-// ebt_txoff_rfifo: per-frame record FIFO of the transmit offload pipeline, in one RAM.
+// ebt_fifo_ram: synchronous FIFO kept wholly in one RAM, without an output register.
 // Function: first word fall-through FIFO of Depth entries of Width bits in an ebt_ram_1r1w;
 //           the RAM's read data is the output word (it holds until the next read), so no
 //           word is kept in flops: the head is read from the RAM when the output is empty or
@@ -7,7 +7,7 @@
 // Latency:  an entry written in cycle t is at the output in t+2 when the FIFO was empty.
 // Handshakes: in_valid/in_ready and out_valid/out_ready; one push and one pop per cycle
 //           sustained. fifo_count counts every entry held, the output word included.
-module ebt_txoff_rfifo #(
+module ebt_fifo_ram #(
   parameter  int unsigned Width = 32,
   parameter  int unsigned Depth = 32,
   localparam int unsigned CntW  = $clog2(Depth + 1)
@@ -29,7 +29,7 @@ module ebt_txoff_rfifo #(
   localparam int unsigned PtrW = $clog2(Depth);
 
   if ((Depth < 2) || ((1 << PtrW) != Depth)) begin : g_bad_depth
-    $error("ebt_txoff_rfifo: Depth must be a power of two, at least 2");
+    $error("ebt_fifo_ram: Depth must be a power of two, at least 2");
   end
 
   logic            fifo_push;
