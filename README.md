@@ -508,8 +508,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    cell") and not built: the rxdma channel's row release names one cell per row, and rxdma is
    not changed here. Replicated 64-byte frames with two or more subscribers exceed the
    admission's rate (two cycles per destination). The new grant, pop and forwarding paths are
-   not timed (known issue 7); the moved timing makes flr_random +late on Dual seed 2 meet the
-   transmit drain fault of known issue 3 (a known failure). 64-byte transmit reaches 19.62% of
+   not timed (known issue 7); the moved timing made flr_random +late on Dual seed 2 meet the
+   transmit drain fault of known issue 3 before its fix (it passes with the fix). 64-byte transmit reaches 19.62% of
    100 Gb/s on Dual (perf_tx64) and 19.40% of 25 Gb/s on Compact: one payload read per packet,
    and the requirements' 64 (8) reads outstanding at the 500-cycle read latency carry about 29 M
    (7 M) packets/s per port; line rate would need about 300 (40). Not yet redesigned.
