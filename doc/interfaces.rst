@@ -355,7 +355,8 @@ in section "Reset length bound").
    and FN_FLR.timeout is set. Late responses are absorbed by the epoch checks.
    ``txdma_fm_tx_busy[f]`` is high while the function has transmit work of its own that can
    still make a payload read or a frame: a job of it taken by txdma and waiting for its
-   descriptors or its cut, a buffer of it not yet cut into reads, a payload read of it cut
+   descriptors or its cut, a buffer of it not yet cut into reads (only until the end of
+   step 2, below), a payload read of it cut
    and not yet answered, or a job of it sent to txoff without ``flush`` whose credit txoff
    has not yet returned (its frame has left on the port or was dropped). A job of the
    function waiting in txdma's job queue behind another function's job, its reads all
@@ -364,7 +365,13 @@ in section "Reset length bound").
    no completion), whatever it waited for. A job granted before step 1 and still in
    txsched's job FIFO is taken by txdma after step 2 and gets a stale answer from dfetch
    (or finds no context, for a continuation): it reads nothing. The drain therefore does
-   not wait for another function's held reads. txsched's jobs in flight are not part of
+   not wait for another function's held reads. ``fm_txdma_flr_walked[f]`` (fm -> txdma, a
+   level per function from flops) is high from the end of step 2 (``qm_fm_flr_done`` of
+   the function's walk) until done: txdma drops a buffer of the function that is not yet
+   cut into reads without a read (a segment record without ring beats, which ends its job
+   with ``err``) and leaves such buffers out of ``txdma_fm_tx_busy[f]``, so a buffer waiting
+   behind another function's buffer for reorder space does not hold the drain either.
+   txsched's jobs in flight are not part of
    the drain. The AXI counts alone do not suffice: they are zero between two
    jobs' reads while txdma still holds a buffer of the function, whose reads would then be
    issued after the drain.

@@ -24,7 +24,9 @@ Ports
   ``qm_fm_flr_done`` (pulse) with qm; ``axi_fm_rd_outst [NumFunc]``,
   ``axi_fm_wr_outst [NumFunc]`` (9-bit counts, ``AXI_ID_W + 1``, from the axi unit) and
   ``rxbuf_fm_idle [NumFunc]`` (rxbuf); ``txdma_fm_tx_busy [NumFunc]`` (transmit work of
-  the function in txdma or txoff, see below); ``fm_all_flr_scrub_valid``
+  the function in txdma or txoff, see below); ``fm_txdma_flr_walked [NumFunc]`` to txdma
+  (a flop per function, high from the end of the function's queue walk to its done);
+  ``fm_all_flr_scrub_valid``
   (pulse), ``fm_all_flr_scrub_func``, ``fm_all_flr_scrub_tmo`` to cmpl and stats, answered
   by the pulses ``stats_fm_scrub_done`` (in request order, one walk at a time) and
   ``cmpl_fm_scrub_done`` with ``cmpl_fm_scrub_done_func`` (any order);
@@ -163,7 +165,8 @@ QPEND     a round-robin arbiter over the waiting functions (registered grant) of
           function at a time on ``fm_qm_flr_valid`` once the broadcast table shows its
           ``flr_active``; qm takes one walk at a time
 QWALK     qm walks ``f``'s queues; ``qm_fm_flr_done`` ends the walk of the function fm
-          handed over last (qm answers in order, one walk at a time)
+          handed over last (qm answers in order, one walk at a time); it sets
+          ``fm_txdma_flr_walked[f]``, which falls at done
 DRAIN     the drain start stamps the shared time base; the drain ends when
           ``axi_fm_rd_outst[f]`` and ``axi_fm_wr_outst[f]`` are zero, ``rxbuf_fm_idle[f]``
           is set and ``txdma_fm_tx_busy[f]`` is clear (every function's condition is
@@ -207,9 +210,12 @@ a job sent to txoff (not flushed) whose credit has not come back (section "Funct
 reset" of the transmit DMA reader's page). A job of ``f`` waiting in txdma's job queue behind
 a job of another function, its own reads answered, is not counted: the queue walk has
 changed its queue's epoch, so it is flushed whole at the head of the port's drain and sends
-nothing. The drain of ``f`` therefore waits for its own reads and frames only, never for
-another function's held reads. The scheduler's jobs in flight are not part of the
-condition (txsched has no output to fm).
+nothing. A buffer of ``f`` not yet cut into reads is left out while
+``fm_txdma_flr_walked[f]`` is high: txdma then drops it without a read wherever it waits
+(behind another function's buffer whose reads wait for a full reorder ring, say). The drain
+of ``f`` therefore waits for its own reads and frames only, never for another function's
+held reads. The scheduler's jobs in flight are not part of the condition (txsched has no
+output to fm).
 
 fm's own scrub in its slot: FN_EVENT_VEC and FN_ERR_CAUSE of the function to zero, its
 FN_ERR_COUNT to zero (a count update of the same cycle loses), its pending event MSI and MSI
@@ -286,13 +292,13 @@ the RX buffer, whose scrub of the queue frees it (the receive DMA writer's page,
 last row of ``f``'s frames there is released within ``T_rx`` cycles (400 Dual, 1,264
 Compact), which runs at the same time as the transmit drain and is shorter than ``P``.
 
-Coupling the bound does not cover (the datapath keeps order across functions there): a
-buffer of ``f`` whose reads are not yet issued when its port's reorder ring is full of
-beats queued behind a job of another function whose payload reads are held: the buffer is
-``f``'s work until its reads are issued and answered, which waits for ring space, so
-``f``'s drain may end by its time-out. It needs ``f``'s jobs ahead of the held job, or jobs
-of ``f`` and of others behind it, to fill the ring (512 beats per port); a job of ``f``
-behind the held job whose reads were all answered does not hold the drain (above).
+A buffer of ``f`` whose reads are not yet issued when its port's reorder ring is full of
+beats queued behind a job of another function whose payload reads are held is not ``f``'s
+work once ``f``'s queue walk has ended: txdma leaves it out of ``txdma_fm_tx_busy[f]`` and
+drops it without a read when it reaches the read walker (the transmit DMA reader page,
+section "Function-level reset", paragraph "Reset walk level"), so it does not lengthen the
+drain. The top-level test flr_ring checks it: on Dual with the ring full of another
+function's withheld reads, on Compact with every read tag held by them.
 
 Drain time-out rule. The drain of ``f`` starts at qm's done of its walk (at most ``16 + Q``
 cycles after ``R``) and expires ``FLR_DRAIN_CYCLES`` (65,536) to ``FLR_DRAIN_CYCLES +

@@ -289,7 +289,8 @@ see :doc:`interfaces`, section "Function-level reset", step 3) to fall. It is hi
 
 * a job of ``f`` taken from its port's scheduler and still in the pending queue (waiting for
   its descriptor responses, or a continuation waiting for its cut);
-* a buffer of ``f`` in a buffer queue or in a read cursor (``w0``), not yet cut into reads;
+* a buffer of ``f`` in a buffer queue or in a read cursor (``w0``), not yet cut into reads,
+  until ``f``'s queue walk has ended (``fm_txdma_flr_walked[f]``, below);
 * a read of ``f`` cut from its buffer (``w1``, ``w2``, the AR register, the axi unit's slice,
   outstanding on the port) until its last R beat has returned;
 * a job of ``f`` that the drain took without ``flush`` (its meta went or goes to txoff, a
@@ -306,12 +307,13 @@ drain waits only for its own reads and its own frames, not for the order of the 
 ring. A job still in the scheduler's job FIFO at the walk is taken later and gets a stale
 descriptor answer (or finds no context, for a continuation): it makes no read.
 
-``ebt_txdma_fbusy`` keeps one count per function (9 bits on Dual, 7 on Compact): +1 for a
-job taken, a buffer pushed (descriptor response or cut piece), a read cut from a buffer that
-goes on (the buffer and its read are then both counted), a job taken by a drain without
-``flush``; -1 for a pending job's pop, a read's last beat (``r_s0``), a credit of a job that
-was taken without ``flush``. A buffer whose last read is cut becomes that read (no change).
-Every event is registered once before the counts (the function decodes and the small adds
+``ebt_txdma_fbusy`` keeps two counts per function (9 bits each on Dual, 7 on Compact). The
+work count: +1 for a job taken, a read cut from a buffer (every read), a job taken by a
+drain without ``flush``; -1 for a pending job's pop, a read's last beat (``r_s0``), a credit
+of a job that was taken without ``flush``. The buffer count: +1 for a buffer pushed
+(descriptor response or cut piece); -1 when the buffer leaves ``w0`` (its last read cut, or
+its rest dropped, below). A buffer whose last read is cut thus hands over to that read in
+one event, both counts registered alike. Every event is registered once before the counts (the function decodes and the small adds
 then start from flops); the pending pop is registered twice, so that the last piece a cut
 pushes one cycle after its job's pop is counted before the job leaves the count, and no
 count touches zero between the hand-overs. Per port a FIFO of ``tx_jobs_port`` entries
@@ -329,7 +331,9 @@ job's completion (a read error, say) count in the function's new incarnation aft
 statistics scrub. Credits naming their function would need a function per credit source in
 txoff (three per cycle) and as many more decoders per function here; the in-order return
 costs a one-bit FIFO per port in txoff and no change here. The level is the count's OR, from
-flops: an event in cycle ``t`` shows at ``t + 2`` (``t + 3`` for a pop).
+flops: an event in cycle ``t`` shows at ``t + 2`` (``t + 3`` for a pop). The level is
+``work != 0 || (buffers != 0 && !walked)``, with ``walked`` the level from fm registered
+twice (below).
 
 Checked by assertions: ``ebt_txdma_fbusy_chk`` (no count below zero or past its maximum, a
 credit only with a job recorded) and, at the top level, ``ebt_tx_drain_chk`` (verification
@@ -339,31 +343,45 @@ port's last beat with its own record of their functions, and asserts that
 Because a read stays counted here until its last beat, the hand-over to the axi unit's
 count needs no alignment: txdma's own count covers its reads in the axi unit's slice too.
 
-Residual coupling (the function manager's page, section "Reset length bound"): a buffer of
-``f`` not yet cut into reads waits for reorder space like any other; when the port's ring is
-full of beats queued behind a job of another function whose reads are held, that buffer,
-and with it ``f``'s drain, waits for those reads or ``f``'s time-out. The buffer may be at
-``w0`` itself or in the buffer queue behind the other function's buffers, so dropping it
-where it waits is not enough. Planned, not built (it needs a new fm -> txdma level and is
-not in the RTL):
+Reset walk level (the function manager's page, section "Reset length bound"): without it a
+buffer of ``f`` not yet cut into reads would wait for reorder space like any other; when the
+port's ring is full of beats queued behind a job of another function whose reads are held,
+that buffer, and with it ``f``'s drain, would wait for those reads or ``f``'s time-out. The
+buffer may be at ``w0`` itself or in the buffer queue behind the other function's buffers,
+so dropping it where it waits is not enough. Therefore:
 
-* fm gives txdma a level per function, high from the end of ``f``'s queue walk (interface
-  page, "Function-level reset", step 2: every queue of ``f`` has a new epoch) until done;
-* ``ebt_txdma_fbusy`` keeps the buffers of a function (buffer queues and ``w0``, not yet cut)
-  in a count of their own, apart from its jobs and reads; ``txdma_fm_tx_busy[f]`` leaves out
-  the buffer count while the level is high, since such a buffer can no longer make a read
-  or a frame (next item);
-* ``w0`` takes a buffer of a function whose level is high without a read: it passes ``w1``
-  and ``w2`` as a segment record with no ring beats (one more bit in the record; no tag,
-  reorder space, pacing or AR), carrying its buffer end. The drain consumes such a record
-  without reading the ring and sets ``err`` on the job's last beat. Every job of ``f`` taken
-  by the drain after the walk is flushed (its epoch is old), so nothing of it is sent and no
-  error is reported; a job of ``f`` already taken with its old epoch ends with ``err`` and
+* fm gives txdma ``fm_txdma_flr_walked[f]`` (a level per function, from flops), high from
+  the end of ``f``'s queue walk (interface page, "Function-level reset", step 2: every queue
+  of ``f`` has a new epoch) until done;
+* ``ebt_txdma_fbusy`` keeps the buffers of a function (buffer queues and ``w0``, not yet
+  cut) in a count of their own, apart from its jobs and reads (above);
+  ``txdma_fm_tx_busy[f]`` leaves out the buffer count while the level is high, since such a
+  buffer can no longer make a read or a frame (next item). It uses the level registered
+  twice, so that a read cut from a buffer in the cycle before ``w0`` saw the level is in the
+  work count when the buffer count is left out: the busy level never drops between the
+  hand-over;
+* ``w0`` takes a buffer (or the rest of one) of a function whose level is high without a
+  read: it passes ``w1`` and ``w2`` as a segment record with ``no_beats`` set (one more bit
+  in ``txd_seg_t``; no tag, reorder space, pacing or AR, only a slot in the port's segment
+  queue), with its buffer end. The port's eligibility at ``w0`` then does not ask for
+  reorder space (Dual; Compact has no such check). The drain consumes such a record without
+  reading the ring and without freeing a position; the job's ``err`` is set. Every job of
+  ``f`` taken by the drain after the walk is flushed (its epoch is old), so nothing of it is
+  sent and no error is reported; a job of ``f`` already taken with its old epoch whose last
+  record is such a record gets a last beat of one byte (content unused) with ``err``, and
   txoff drops it whole, as for a job whose queue gets an epoch-changing push while it is
-  walked.
+  walked. A job with a dropped buffer is never reported as a payload error.
 
 ``f``'s drain then waits only for its own reads, its jobs taken and its jobs in txoff; its
-buffers are dropped whenever they reach ``w0``, after the other function's reads return.
+buffers are dropped whenever they reach ``w0`` while the level is high (after the other
+function's reads return). A buffer of ``f`` that reaches ``w0`` only after ``f``'s done (the
+level low again) is read as before; its job is flushed at the drain (old epoch), so nothing
+of it is sent, but its reads go out with ``f``'s stream ID after the reset has ended (a
+known weakness, README known issues). The top-level test flr_ring (Dual) fills port 0's ring
+with the withheld payload reads of one function, queues another function's packets behind
+them and resets the second one: its done comes within the bound, its timeout bit clear,
+while the reads are still withheld. Compact is not tested that way: its 8 read tags run out
+before its ring fills, and a read waiting for a tag at ``w2`` holds the shared stages.
 
 Queue state
 -----------
