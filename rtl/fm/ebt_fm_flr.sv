@@ -9,7 +9,8 @@
 //           function per cycle), the function scrub slot (round robin; stats and fm's own
 //           walk, one function at a time), cmpl's answer for it (any order) and rxclass'
 //           walk, then done (one function per cycle): FN_FLR.done, the timeout flag, the
-//           PF's event MSI.
+//           PF's event MSI. flr_walked is high from the end of a function's queue walk to
+//           its done (txdma drops that function's buffers not yet read).
 // Latency:  request to flr_active: 1 cycle; drain expiry FLR_DRAIN_CYCLES to
 //           FLR_DRAIN_CYCLES + NumFunc + 3 cycles after the drain start.
 // Handshakes: fm_qm_flr valid/ready (valid only for a function the table shows in reset);
@@ -55,6 +56,7 @@ module ebt_fm_flr
   output logic [ NumFunc-1:0] flr_busy,
   output logic [ NumFunc-1:0] flr_done,
   output logic [ NumFunc-1:0] flr_timeout,
+  output logic [ NumFunc-1:0] flr_walked,
   // end of a reset: event MSI to the PF
   output logic                flr_end_valid,
   output logic [FuncIdxW-1:0] flr_end_func
@@ -322,6 +324,7 @@ module ebt_fm_flr
       tmo         <= '0;
       flr_done    <= '0;
       flr_timeout <= '0;
+      flr_walked  <= '0;
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
         // Start: a request of an idle function (one in reset absorbs it).
@@ -337,7 +340,8 @@ module ebt_fm_flr
           qpend[f] <= 1'b0;
         end
         if (q_end && (q_func == FuncIdxW'(f))) begin
-          drn[f] <= 1'b1;
+          drn[f]        <= 1'b1;
+          flr_walked[f] <= 1'b1;
         end
         // Drain end: condition met, or expired (the timeout flag).
         if (drn[f] && drain_ok[f]) begin
@@ -363,6 +367,7 @@ module ebt_fm_flr
           cmpl_ok[f]     <= 1'b0;
           flr_done[f]    <= 1'b1;
           flr_timeout[f] <= tmo[f];
+          flr_walked[f]  <= 1'b0;
         end
       end
     end

@@ -203,6 +203,7 @@ module ebt_nic
   ebt_qack_t                     dfetch_qm_qack;
   logic                          txsched_qm_qack_valid       [NumPorts];
   fn_bits_t                      txdma_fm_tx_busy;
+  fn_bits_t                      fm_txdma_flr_walked;
   fn_bits_t                      rxclass_fm_scrub_busy;
   logic                          fm_all_flr_scrub_tmo;
   logic             [FUNC_W-1:0] cmpl_fm_scrub_done_func;
@@ -446,6 +447,7 @@ module ebt_nic
     .axi_fm_wr_outst        (axi_fm_wr_outst),
     .rxbuf_fm_idle          (rxbuf_fm_idle),
     .txdma_fm_tx_busy       (txdma_fm_tx_busy),
+    .fm_txdma_flr_walked    (fm_txdma_flr_walked),
     .rxclass_fm_scrub_busy  (rxclass_fm_scrub_busy),
     .fm_all_flr_scrub_valid (fm_all_flr_scrub_valid),
     .fm_all_flr_scrub_func  (fm_all_flr_scrub_func),
@@ -730,6 +732,7 @@ module ebt_nic
     .txdma_qm_qerr_ready        (txdma_qm_qerr_ready),
     .txdma_qm_qerr              (txdma_qm_qerr),
     .txoff_txdma_credit         (txoff_txsched_credit),
+    .fm_txdma_flr_walked        (fm_txdma_flr_walked),
     .txdma_fm_tx_busy           (txdma_fm_tx_busy)
   );
 

@@ -8,7 +8,8 @@
 //           realigned to lane 0 (a continuation segment to its lane). Keeps the epoch and
 //           stop state of every TX queue to flush stale jobs, and reports a payload read
 //           error once per queue and epoch. Counts each function's transmit work for fm's
-//           reset drain (ebt_txdma_fbusy).
+//           reset drain (ebt_txdma_fbusy); drops, without a read, the buffers of a function
+//           whose reset walk has ended (fm_txdma_flr_walked).
 // Latency:  job grant to descriptor request 1 cycle; last descriptor to charge 3 cycles;
 //           first descriptor response to its first AR valid 6 cycles.
 // Handshakes: valid/ready on jobs, descriptor requests, AR, meta, data and qerr; descriptor
@@ -72,6 +73,8 @@ module ebt_txdma
   output ebt_qerr_t                      txdma_qm_qerr,
   // Credit returned by txoff, one pulse per job in job order, per port
   input  logic                           txoff_txdma_credit         [NumPorts],
+  // Function-level reset drain (fm): per function, its reset walk has ended (level)
+  input  logic             [NumFunc-1:0] fm_txdma_flr_walked,
   // Function-level reset drain (fm): per function, work of it in txdma or txoff (level)
   output logic             [NumFunc-1:0] txdma_fm_tx_busy
 );
@@ -187,13 +190,13 @@ module ebt_txdma
   end
 
   // ---------------------------------------------------------------------------- jobs
-  logic                   jq_valid      [NumPorts];
-  txd_job_t               jq_head       [NumPorts];
-  logic                   job_pop       [NumPorts];
-  logic                   buf_valid     [NumPorts];
-  logic                   buf_ready     [NumPorts];
-  txd_buf_t               buf_head      [NumPorts];
-  logic     [SegCntW-1:0] seg_count     [NumPorts];
+  logic                   jq_valid          [NumPorts];
+  txd_job_t               jq_head           [NumPorts];
+  logic                   job_pop           [NumPorts];
+  logic                   buf_valid         [NumPorts];
+  logic                   buf_ready         [NumPorts];
+  txd_buf_t               buf_head          [NumPorts];
+  logic     [SegCntW-1:0] seg_count         [NumPorts];
   // Per-function work events (ebt_txdma_fbusy)
   logic                   fb_take_valid;
   logic     [ FUNC_W-1:0] fb_take_func;
@@ -203,13 +206,15 @@ module ebt_txdma
   logic     [ FUNC_W-1:0] fb_rsp_func;
   logic                   fb_eo_valid;
   logic     [ FUNC_W-1:0] fb_eo_func;
-  logic                   fb_cut_valid;
-  logic     [ FUNC_W-1:0] fb_cut_func;
+  logic                   fb_read_valid;
+  logic     [ FUNC_W-1:0] fb_read_func;
+  logic                   fb_buf_done_valid;
+  logic     [ FUNC_W-1:0] fb_buf_done_func;
   logic                   fb_done_valid;
   logic     [ FUNC_W-1:0] fb_done_func;
-  logic                   fb_sent_valid [NumPorts];
-  logic                   fb_sent_busy  [NumPorts];
-  logic     [ FUNC_W-1:0] fb_sent_func  [NumPorts];
+  logic                   fb_sent_valid     [NumPorts];
+  logic                   fb_sent_busy      [NumPorts];
+  logic     [ FUNC_W-1:0] fb_sent_func      [NumPorts];
 
   ebt_txdma_jobs #(
     .Cfg(Cfg)
@@ -349,55 +354,61 @@ module ebt_txdma
   ebt_txdma_rd #(
     .Cfg(Cfg)
   ) u_rd (
-    .core_clk          (core_clk),
-    .core_rst_n        (core_rst_n),
-    .buf_valid         (buf_valid),
-    .buf_ready         (buf_ready),
-    .buf_data          (buf_head),
-    .seg_count         (seg_count),
-    .txdma_axi_ar_valid(txdma_axi_ar_valid),
-    .txdma_axi_ar_ready(txdma_axi_ar_ready),
-    .txdma_axi_ar      (txdma_axi_ar),
-    .axi_txdma_r_valid (axi_txdma_r_valid),
-    .axi_txdma_r_data  (axi_txdma_r_data),
-    .axi_txdma_r       (axi_txdma_r),
-    .seg_valid         (seg_push),
-    .seg_ready         (seg_in_ready),
-    .seg_data          (seg_in),
-    .rob_wr_en         (rob_wr_en),
-    .rob_wr_addr       (rob_wr_addr),
-    .rob_wr_data       (rob_wr_data),
-    .rob_wr_err        (rob_wr_err),
-    .rob_free_beat     (rob_free_beat),
-    .fb_cut_valid      (fb_cut_valid),
-    .fb_cut_func       (fb_cut_func),
-    .fb_done_valid     (fb_done_valid),
-    .fb_done_func      (fb_done_func)
+    .core_clk           (core_clk),
+    .core_rst_n         (core_rst_n),
+    .buf_valid          (buf_valid),
+    .buf_ready          (buf_ready),
+    .buf_data           (buf_head),
+    .seg_count          (seg_count),
+    .fm_txdma_flr_walked(fm_txdma_flr_walked),
+    .txdma_axi_ar_valid (txdma_axi_ar_valid),
+    .txdma_axi_ar_ready (txdma_axi_ar_ready),
+    .txdma_axi_ar       (txdma_axi_ar),
+    .axi_txdma_r_valid  (axi_txdma_r_valid),
+    .axi_txdma_r_data   (axi_txdma_r_data),
+    .axi_txdma_r        (axi_txdma_r),
+    .seg_valid          (seg_push),
+    .seg_ready          (seg_in_ready),
+    .seg_data           (seg_in),
+    .rob_wr_en          (rob_wr_en),
+    .rob_wr_addr        (rob_wr_addr),
+    .rob_wr_data        (rob_wr_data),
+    .rob_wr_err         (rob_wr_err),
+    .rob_free_beat      (rob_free_beat),
+    .fb_read_valid      (fb_read_valid),
+    .fb_read_func       (fb_read_func),
+    .fb_buf_done_valid  (fb_buf_done_valid),
+    .fb_buf_done_func   (fb_buf_done_func),
+    .fb_done_valid      (fb_done_valid),
+    .fb_done_func       (fb_done_func)
   );
 
   // ---------------------------------------------------------------------------- reset drain
   ebt_txdma_fbusy #(
     .Cfg(Cfg)
   ) u_fbusy (
-    .core_clk          (core_clk),
-    .core_rst_n        (core_rst_n),
-    .take_valid        (fb_take_valid),
-    .take_func         (fb_take_func),
-    .pop_valid         (fb_pop_valid),
-    .pop_func          (fb_pop_func),
-    .rsp_valid         (fb_rsp_valid),
-    .rsp_func          (fb_rsp_func),
-    .eo_valid          (fb_eo_valid),
-    .eo_func           (fb_eo_func),
-    .cut_valid         (fb_cut_valid),
-    .cut_func          (fb_cut_func),
-    .done_valid        (fb_done_valid),
-    .done_func         (fb_done_func),
-    .sent_valid        (fb_sent_valid),
-    .sent_busy         (fb_sent_busy),
-    .sent_func         (fb_sent_func),
-    .txoff_txdma_credit(txoff_txdma_credit),
-    .txdma_fm_tx_busy  (txdma_fm_tx_busy)
+    .core_clk           (core_clk),
+    .core_rst_n         (core_rst_n),
+    .take_valid         (fb_take_valid),
+    .take_func          (fb_take_func),
+    .pop_valid          (fb_pop_valid),
+    .pop_func           (fb_pop_func),
+    .rsp_valid          (fb_rsp_valid),
+    .rsp_func           (fb_rsp_func),
+    .eo_valid           (fb_eo_valid),
+    .eo_func            (fb_eo_func),
+    .read_valid         (fb_read_valid),
+    .read_func          (fb_read_func),
+    .buf_done_valid     (fb_buf_done_valid),
+    .buf_done_func      (fb_buf_done_func),
+    .done_valid         (fb_done_valid),
+    .done_func          (fb_done_func),
+    .sent_valid         (fb_sent_valid),
+    .sent_busy          (fb_sent_busy),
+    .sent_func          (fb_sent_func),
+    .txoff_txdma_credit (txoff_txdma_credit),
+    .fm_txdma_flr_walked(fm_txdma_flr_walked),
+    .txdma_fm_tx_busy   (txdma_fm_tx_busy)
   );
 
   // ---------------------------------------------------------------------------- qerr out

@@ -9,6 +9,9 @@
 //           released without output. A payload error on any beat of a packet or segment is
 //           reported once per queue (QERR_PAY_RD, first descriptor) with the last beat. A job
 //           whose queue is disabled or scrubbed after its meta was decided ends with err.
+//           A record without ring beats (no_beats: a buffer of a function whose reset walk
+//           has ended) is consumed without reading the ring and ends its job with err; a job
+//           sent to txoff whose last record it is gets a one-byte last beat with err.
 // Latency:  job to meta valid 1 cycle; arrived beat to ring read 1 cycle; ring read to the
 //           output 5 cycles (RAM, two rotation stages, packer, output slice).
 // Handshakes: job, seg, meta, err and the data output are valid/ready; rob_wr_* has no
@@ -89,6 +92,7 @@ module ebt_txdma_drain
   logic cur_err;  // error seen on an earlier beat of the packet
   logic cur_first;  // no beat of the job walked yet
   logic cur_stale;  // the job's queue was disabled or scrubbed after its meta was decided
+  logic cur_drop;  // a buffer of the job was dropped (its function's reset walk has ended)
   logic [LaneW-1:0] cur_lane;  // lane of the job's first byte
   logic [LaneW-1:0] cur_fill;  // packet bytes of the current output beat so far
   logic [TXD_BEATS_W-1:0] beat_k;  // beat of the current read
@@ -219,6 +223,8 @@ module ebt_txdma_drain
 
   // ---------------------------------------------------------------------------- beat walk
   logic                     seg_last_beat;
+  logic                     ring_beat;  // the record's beat is in the ring
+  logic                     beat_out;  // the beat goes to the byte packer
   logic                     pkt_last;
   logic      [TXD_NB_W-1:0] beat_n;
   logic      [   LaneW-1:0] beat_lo;
@@ -230,20 +236,26 @@ module ebt_txdma_drain
   txd_beat_t                pk_beat;
   logic      [   DataW-1:0] rob_rd_data;
 
-  assign seg_last_beat = (beat_k == (seg.beats - 1'b1));
+  assign ring_beat = !seg.no_beats;
+  assign seg_last_beat = seg.no_beats || (beat_k == (seg.beats - 1'b1));
   assign pkt_last = seg_last_beat && seg.buf_end && (cur_bufs == DESC_CNT_W'(1));
-  assign beat_n = (beat_k == '0) ? seg.first_n : (seg_last_beat ? seg.last_n : TXD_NB_W'(KeepW));
-  assign beat_lo = (beat_k == '0) ? seg.lane[LaneW-1:0] : '0;
-  assign beat_err = cur_err || rob_err[rd_ptr];
+  // A record without beats has nothing to send but, as the last of a job sent to txoff, the
+  // job's end: one byte (its content unused, the frame is dropped for err).
+  assign beat_out = !cur_discard && (ring_beat || pkt_last);
+  assign beat_n = seg.no_beats ? TXD_NB_W'(1) :
+                  (beat_k == '0) ? seg.first_n : (seg_last_beat ? seg.last_n : TXD_NB_W'(KeepW));
+  assign beat_lo = ((beat_k == '0) && ring_beat) ? seg.lane[LaneW-1:0] : '0;
+  assign beat_err = cur_err || seg.no_beats || rob_err[rd_ptr];
   // A job whose queue's epoch changed after its meta left (its reads were late, for example
   // held past its function's reset time-out) ends with err, so txoff drops it whole; the
-  // queue is not reported (it is disabled or scrubbed already).
-  assign beat_report = pkt_last && beat_err && !cur_discard && !cur_stale;
-  assign beat_go       = (dr_state == DR_DATA) && seg_valid && rob_vld[rd_ptr] &&
-                         (cur_discard || pipe_ready) && (!beat_report || err_ready);
+  // queue is not reported (it is disabled or scrubbed already), nor is a job whose buffer
+  // was dropped for its function's reset.
+  assign beat_report = pkt_last && beat_err && !cur_discard && !cur_stale && !cur_drop && ring_beat;
+  assign beat_go       = (dr_state == DR_DATA) && seg_valid && (!ring_beat || rob_vld[rd_ptr]) &&
+                         (!beat_out || pipe_ready) && (!beat_report || err_ready);
   assign seg_ready = beat_go && seg_last_beat;
-  assign rob_free_beat = beat_go;
-  assign pk_valid = beat_go && !cur_discard;
+  assign rob_free_beat = beat_go && ring_beat;
+  assign pk_valid = beat_go && beat_out;
 
   assign pk_beat.rot = TXD_LANE_W'(cur_fill - beat_lo);
   assign pk_beat.fill = TXD_LANE_W'(cur_fill);
@@ -277,6 +289,7 @@ module ebt_txdma_drain
       cur_err   <= 1'b0;
       cur_fill  <= '0;
       cur_first <= 1'b0;
+      cur_drop  <= 1'b0;
     end else begin
       dr_state <= dr_state_next;
       if (meta_valid && meta_ready) begin
@@ -284,6 +297,13 @@ module ebt_txdma_drain
         cur_err   <= 1'b0;
         cur_fill  <= cur_lane;
         cur_first <= 1'b1;
+        cur_drop  <= 1'b0;
+      end else if (beat_go && !ring_beat) begin
+        // A dropped buffer: no ring position, no output (but a job's last beat).
+        cur_err  <= 1'b1;
+        cur_drop <= 1'b1;
+        beat_k   <= '0;
+        cur_bufs <= cur_bufs - 1'b1;
       end else if (beat_go) begin
         rd_ptr    <= rd_ptr + 1'b1;
         cur_err   <= beat_err;
@@ -309,7 +329,7 @@ module ebt_txdma_drain
       for (int i = 0; i < RobBeats; i++) begin
         if (rob_wr_en && (rob_wr_addr == RobAddrW'(i))) begin
           rob_vld[i] <= 1'b1;
-        end else if (beat_go && (rd_ptr == RobAddrW'(i))) begin
+        end else if (rob_free_beat && (rd_ptr == RobAddrW'(i))) begin
           rob_vld[i] <= 1'b0;
         end
       end

@@ -3,7 +3,9 @@
 //           (with the VLAN tag) modulo the beat, every other meta's lane zero; keep is one
 //           contiguous run, full on every beat but the first of a continuation and the
 //           last; a job's first data beat starts exactly at its meta's lane (keep clear
-//           below it); err only with last; a buffer end belongs to the job being walked.
+//           below it); err only with last; a buffer end belongs to the job being walked. A
+//           record without ring beats (a dropped buffer) is a buffer end, frees no ring
+//           position, is never reported, and its job's last beat carries err.
 // Latency:  checker only.
 // Handshakes: observes the drain's channels.
 module ebt_txdma_drain_chk
@@ -31,9 +33,13 @@ module ebt_txdma_drain_chk
   input logic                          seg_last_beat,
   input logic                          seg_valid,
   /* verilator lint_off UNUSEDSIGNAL */
-  input txd_seg_t                      seg,            // the checker needs the buffer end only
+  input txd_seg_t                      seg,            // buffer end and no_beats only
+  input txd_beat_t                     pk_beat,        // last and err only
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic         [DESC_CNT_W-1:0] cur_bufs
+  input logic         [DESC_CNT_W-1:0] cur_bufs,
+  input logic                          cur_drop,
+  input logic                          rob_free_beat,
+  input logic                          pk_valid
 );
 
   localparam int unsigned LaneW = $clog2(KeepW);
@@ -134,6 +140,22 @@ module ebt_txdma_drain_chk
   a_seg_in_pkt :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     (beat_go && seg_last_beat && seg_valid && seg.buf_end) |-> (cur_bufs != '0));
+
+  a_nobeat_buf_end :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (seg_valid && seg.no_beats) |-> seg.buf_end);
+  a_nobeat_no_ring :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (beat_go && seg_valid && seg.no_beats) |-> (seg_last_beat && !rob_free_beat));
+  a_nobeat_no_report :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    err_valid |-> !(cur_drop || (seg_valid && seg.no_beats)));
+  a_nobeat_last_err :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (pk_valid && pk_beat.last && (cur_drop || (seg_valid && seg.no_beats))) |-> pk_beat.err);
+  a_nobeat_out_last :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (pk_valid && seg_valid && seg.no_beats) |-> pk_beat.last);
 
   logic unused_data;
   assign unused_data = ^out_data;

@@ -6,7 +6,9 @@
 //           function and sent bit of every job the drain took, popped by the credit, which
 //           comes back in job order). A job waiting in a job queue whose reads have all been
 //           answered is not counted: once its function's queues are scrubbed it is flushed
-//           at the head of its port's drain, and sends nothing.
+//           at the head of its port's drain, and sends nothing. Buffers are counted apart
+//           and left out of the level while the function's reset walk has ended
+//           (fm_txdma_flr_walked): such a buffer makes no read when it reaches w0.
 // Latency:  events registered once, count one cycle later: an event in cycle t shows in
 //           txdma_fm_tx_busy at t + 2. A pending job's pop is registered twice, so that the
 //           buffer a continuation's cut pushes one cycle after its pop is counted first.
@@ -31,17 +33,22 @@ module ebt_txdma_fbusy
   input  logic [ FUNC_W-1:0] rsp_func,
   input  logic               eo_valid,
   input  logic [ FUNC_W-1:0] eo_func,
-  // Read walker: a read cut from a buffer that continues; a read's last beat returned
-  input  logic               cut_valid,
-  input  logic [ FUNC_W-1:0] cut_func,
+  // Read walker: a read cut from a buffer; a buffer leaves w0 (its last read cut, or its
+  // rest dropped); a read's last beat returned
+  input  logic               read_valid,
+  input  logic [ FUNC_W-1:0] read_func,
+  input  logic               buf_done_valid,
+  input  logic [ FUNC_W-1:0] buf_done_func,
   input  logic               done_valid,
   input  logic [ FUNC_W-1:0] done_func,
   // Drains: a job taken (sent: not flushed), per port
-  input  logic               sent_valid        [NumPorts],
-  input  logic               sent_busy         [NumPorts],
-  input  logic [ FUNC_W-1:0] sent_func         [NumPorts],
+  input  logic               sent_valid         [NumPorts],
+  input  logic               sent_busy          [NumPorts],
+  input  logic [ FUNC_W-1:0] sent_func          [NumPorts],
   // Credit returned by txoff, one per job in job order, per port
-  input  logic               txoff_txdma_credit[NumPorts],
+  input  logic               txoff_txdma_credit [NumPorts],
+  // From fm: per function, its reset walk has ended (level)
+  input  logic [NumFunc-1:0] fm_txdma_flr_walked,
   // To fm: per function, work of it is in txdma or in txoff (level)
   output logic [NumFunc-1:0] txdma_fm_tx_busy
 );
@@ -52,8 +59,9 @@ module ebt_txdma_fbusy
   // in txoff; the checker asserts it.
   localparam int unsigned MaxWork = 8 + NumPorts * (64 + Jobs) + Cfg.tx_rd_outst;
   localparam int unsigned CntW = $clog2(MaxWork + 1);
-  localparam int unsigned NumInc = 4 + NumPorts;
+  localparam int unsigned NumInc = 2 + NumPorts;
   localparam int unsigned NumDec = 2 + NumPorts;
+  localparam int unsigned NumBufInc = 2;
 
   typedef struct packed {
     logic             busy;
@@ -90,28 +98,36 @@ module ebt_txdma_fbusy
 
   // ---------------------------------------------------------------------------- events
   // Registered once (the decodes and adds then start from flops); the pending pop twice.
-  logic [NumInc-1:0] inc_v_s1;
-  logic [ FIdxW-1:0] inc_f_s1 [NumInc];
-  logic [NumDec-1:0] dec_v_s1;
-  logic [ FIdxW-1:0] dec_f_s1 [NumDec];
-  logic              pop_v_s0;
-  logic [ FIdxW-1:0] pop_f_s0;
+  logic [   NumInc-1:0] inc_v_s1;
+  logic [    FIdxW-1:0] inc_f_s1  [   NumInc];
+  logic [   NumDec-1:0] dec_v_s1;
+  logic [    FIdxW-1:0] dec_f_s1  [   NumDec];
+  logic                 pop_v_s0;
+  logic [    FIdxW-1:0] pop_f_s0;
+  // Buffer events: pushed from a response, pushed from a cut; leaves w0.
+  logic [NumBufInc-1:0] binc_v_s1;
+  logic [    FIdxW-1:0] binc_f_s1 [NumBufInc];
+  logic                 bdec_v_s1;
+  logic [    FIdxW-1:0] bdec_f_s1;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      inc_v_s1 <= '0;
-      dec_v_s1 <= '0;
-      pop_v_s0 <= 1'b0;
+      inc_v_s1  <= '0;
+      dec_v_s1  <= '0;
+      pop_v_s0  <= 1'b0;
+      binc_v_s1 <= '0;
+      bdec_v_s1 <= 1'b0;
     end else begin
-      pop_v_s0    <= pop_valid;
-      inc_v_s1[0] <= take_valid;
-      inc_v_s1[1] <= rsp_valid;
-      inc_v_s1[2] <= eo_valid;
-      inc_v_s1[3] <= cut_valid;
-      dec_v_s1[0] <= pop_v_s0;
-      dec_v_s1[1] <= done_valid;
+      pop_v_s0     <= pop_valid;
+      inc_v_s1[0]  <= take_valid;
+      inc_v_s1[1]  <= read_valid;
+      dec_v_s1[0]  <= pop_v_s0;
+      dec_v_s1[1]  <= done_valid;
+      binc_v_s1[0] <= rsp_valid;
+      binc_v_s1[1] <= eo_valid;
+      bdec_v_s1    <= buf_done_valid;
       for (int p = 0; p < NumPorts; p++) begin
-        inc_v_s1[4+p] <= sent_valid[p] && sent_busy[p];
+        inc_v_s1[2+p] <= sent_valid[p] && sent_busy[p];
         dec_v_s1[2+p] <= txoff_txdma_credit[p] && sent_out_valid[p] && sent_head[p].busy;
       end
     end
@@ -120,13 +136,14 @@ module ebt_txdma_fbusy
   always_ff @(posedge core_clk) begin
     if (pop_valid) pop_f_s0 <= pop_func[FIdxW-1:0];
     if (take_valid) inc_f_s1[0] <= take_func[FIdxW-1:0];
-    if (rsp_valid) inc_f_s1[1] <= rsp_func[FIdxW-1:0];
-    if (eo_valid) inc_f_s1[2] <= eo_func[FIdxW-1:0];
-    if (cut_valid) inc_f_s1[3] <= cut_func[FIdxW-1:0];
+    if (read_valid) inc_f_s1[1] <= read_func[FIdxW-1:0];
+    if (rsp_valid) binc_f_s1[0] <= rsp_func[FIdxW-1:0];
+    if (eo_valid) binc_f_s1[1] <= eo_func[FIdxW-1:0];
+    if (buf_done_valid) bdec_f_s1 <= buf_done_func[FIdxW-1:0];
     if (pop_v_s0) dec_f_s1[0] <= pop_f_s0;
     if (done_valid) dec_f_s1[1] <= done_func[FIdxW-1:0];
     for (int p = 0; p < NumPorts; p++) begin
-      if (sent_valid[p]) inc_f_s1[4+p] <= sent_func[p][FIdxW-1:0];
+      if (sent_valid[p]) inc_f_s1[2+p] <= sent_func[p][FIdxW-1:0];
       if (txoff_txdma_credit[p]) dec_f_s1[2+p] <= sent_head[p].func;
     end
   end
@@ -135,6 +152,9 @@ module ebt_txdma_fbusy
   logic [CntW-1:0] work_cnt[NumFunc];
   logic [     3:0] work_inc[NumFunc];
   logic [     3:0] work_dec[NumFunc];
+  logic [CntW-1:0] buf_cnt [NumFunc];
+  logic [     1:0] buf_inc [NumFunc];
+  logic            buf_dec [NumFunc];
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
@@ -146,6 +166,9 @@ module ebt_txdma_fbusy
       for (int i = 0; i < NumDec; i++) begin
         work_dec[f] = work_dec[f] + 4'(dec_v_s1[i] && (dec_f_s1[i] == FIdxW'(f)));
       end
+      buf_inc[f] = 2'(binc_v_s1[0] && (binc_f_s1[0] == FIdxW'(f))) +
+                   2'(binc_v_s1[1] && (binc_f_s1[1] == FIdxW'(f)));
+      buf_dec[f] = bdec_v_s1 && (bdec_f_s1 == FIdxW'(f));
     end
   end
 
@@ -153,17 +176,36 @@ module ebt_txdma_fbusy
     if (!core_rst_n) begin
       for (int f = 0; f < NumFunc; f++) begin
         work_cnt[f] <= '0;
+        buf_cnt[f]  <= '0;
       end
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
         work_cnt[f] <= work_cnt[f] + CntW'(work_inc[f]) - CntW'(work_dec[f]);
+        buf_cnt[f]  <= buf_cnt[f] + CntW'(buf_inc[f]) - CntW'(buf_dec[f]);
       end
+    end
+  end
+
+  // A buffer of a function whose reset walk has ended is dropped at w0: it can no longer
+  // make a read or a frame, so it does not hold the function's drain. The level is used
+  // here two cycles after w0 sees it, when the read of a buffer cut just before w0 saw it
+  // is in the work count: the function's level never drops between the hand-over.
+  logic [NumFunc-1:0] walked_s1;
+  logic [NumFunc-1:0] walked_s2;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      walked_s1 <= '0;
+      walked_s2 <= '0;
+    end else begin
+      walked_s1 <= fm_txdma_flr_walked;
+      walked_s2 <= walked_s1 & fm_txdma_flr_walked;
     end
   end
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
-      txdma_fm_tx_busy[f] = (work_cnt[f] != '0);
+      txdma_fm_tx_busy[f] = (work_cnt[f] != '0) || ((buf_cnt[f] != '0) && !walked_s2[f]);
     end
   end
 
@@ -171,7 +213,8 @@ module ebt_txdma_fbusy
   // the checker module.
   logic unused_fbusy;
   always_comb begin
-    unused_fbusy = ^take_func ^ ^pop_func ^ ^rsp_func ^ ^eo_func ^ ^cut_func ^ ^done_func;
+    unused_fbusy = ^take_func ^ ^pop_func ^ ^rsp_func ^ ^eo_func ^ ^read_func ^ ^done_func ^
+                   ^buf_done_func;
     for (int p = 0; p < NumPorts; p++) begin
       unused_fbusy = unused_fbusy ^ sent_in_ready[p] ^ (^sent_func[p]);
     end

@@ -1,7 +1,7 @@
 // ebt_txdma_fbusy_chk: concurrent assertions of ebt_txdma_fbusy.
-// Function: no function's work count goes below zero or past its maximum; a port's sent
-//           FIFO never refuses a job the drain takes, and txoff never returns a credit for
-//           which no job was taken.
+// Function: no function's work or buffer count goes below zero or past its maximum; a
+//           port's sent FIFO never refuses a job the drain takes, and txoff never returns a
+//           credit for which no job was taken.
 // Latency:  checker only.
 // Handshakes: observes the events and the FIFOs.
 module ebt_txdma_fbusy_chk
@@ -19,6 +19,9 @@ module ebt_txdma_fbusy_chk
   input logic [CntW-1:0] work_cnt          [ NumFunc],
   input logic [     3:0] work_inc          [ NumFunc],
   input logic [     3:0] work_dec          [ NumFunc],
+  input logic [CntW-1:0] buf_cnt           [ NumFunc],
+  input logic [     1:0] buf_inc           [ NumFunc],
+  input logic            buf_dec           [ NumFunc],
   input logic            sent_valid        [NumPorts],
   input logic            sent_in_ready     [NumPorts],
   input logic            sent_out_valid    [NumPorts],
@@ -41,6 +44,12 @@ module ebt_txdma_fbusy_chk
     a_work_no_overflow :
     assert property (@(posedge core_clk) disable iff (!chk_on)
       (32'(work_cnt[f]) + 32'(work_inc[f]) - 32'(work_dec[f])) <= MaxWork);
+    a_buf_no_underflow :
+    assert property (@(posedge core_clk) disable iff (!chk_on)
+      (32'(buf_cnt[f]) + 32'(buf_inc[f])) >= 32'(buf_dec[f]));
+    a_buf_no_overflow :
+    assert property (@(posedge core_clk) disable iff (!chk_on)
+      (32'(buf_cnt[f]) + 32'(buf_inc[f]) - 32'(buf_dec[f])) <= MaxWork);
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port

@@ -20,13 +20,16 @@ package ebt_txdma_pkg;
     return (rd_outst > 16) ? rd_outst : 16;
   endfunction
 
-  // One payload read as the drain of its port consumes it (issue order per port).
+  // One payload read as the drain of its port consumes it (issue order per port). A record
+  // with no_beats set stands for a buffer of a function whose reset walk has ended: no read,
+  // no ring beats (lane, beats and byte counts unused); the drain ends the job with err.
   typedef struct packed {
-    logic [TXD_LANE_W-1:0]  lane;     // byte lane of the read's first byte in its first beat
-    logic [TXD_BEATS_W-1:0] beats;    // beats of the read, 1..64
-    logic [TXD_NB_W-1:0]    first_n;  // packet bytes in the first beat
-    logic [TXD_NB_W-1:0]    last_n;   // packet bytes in the last beat (when beats > 1)
-    logic                   buf_end;  // last read of its buffer
+    logic                   no_beats;  // no read: the rest of the buffer is dropped
+    logic [TXD_LANE_W-1:0]  lane;      // byte lane of the read's first byte in its first beat
+    logic [TXD_BEATS_W-1:0] beats;     // beats of the read, 1..64
+    logic [TXD_NB_W-1:0]    first_n;   // packet bytes in the first beat
+    logic [TXD_NB_W-1:0]    last_n;    // packet bytes in the last beat (when beats > 1)
+    logic                   buf_end;   // last read of its buffer
   } txd_seg_t;
 
   // One buffer waiting for the read walker.

@@ -4,7 +4,10 @@
 //           the read's beats in its port's reorder ring at issue (in order), and records
 //           tag -> {port, ring position} in a flop table. Returning beats (any tag order,
 //           interleaved) are written at their reserved position one per cycle.
-//           Reads are paced to the R channel's one beat per cycle.
+//           Reads are paced to the R channel's one beat per cycle. A buffer at w0 of a
+//           function whose reset walk has ended (fm_txdma_flr_walked) makes no read: the rest
+//           of it passes as one segment record with no_beats set (no tag, reorder space,
+//           pacing or AR), which the drain consumes without reading the ring.
 // Latency:  buffer at the input to AR valid: 3 cycles (chunk, beats, issue); R beat to
 //           reorder-buffer write: 2 cycles.
 // Handshakes: buf valid/ready; AR valid/ready (registered, held until accepted); R has no
@@ -16,6 +19,7 @@ module ebt_txdma_rd
 #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           NumPorts = Cfg.num_ports,
+  localparam int unsigned           NumFunc  = Cfg.num_func,
   localparam int unsigned           DataW    = Cfg.data_w,
   localparam int unsigned           BeatB    = DataW / 8,
   localparam int unsigned           RobBeats = Cfg.txrob_bytes / BeatB,
@@ -26,10 +30,12 @@ module ebt_txdma_rd
   input  logic                          core_clk,
   input  logic                          core_rst_n,
   // Buffers from the descriptor collector, per port
-  input  logic                          buf_valid         [NumPorts],
-  output logic                          buf_ready         [NumPorts],
-  input  txd_buf_t                      buf_data          [NumPorts],
-  input  logic           [ SegCntW-1:0] seg_count         [NumPorts],
+  input  logic                          buf_valid          [NumPorts],
+  output logic                          buf_ready          [NumPorts],
+  input  txd_buf_t                      buf_data           [NumPorts],
+  input  logic           [ SegCntW-1:0] seg_count          [NumPorts],
+  // Per function: its reset walk has ended, its buffers make no more reads (level)
+  input  logic           [ NumFunc-1:0] fm_txdma_flr_walked,
   // AXI read address to the axi unit
   output logic                          txdma_axi_ar_valid,
   input  logic                          txdma_axi_ar_ready,
@@ -39,20 +45,22 @@ module ebt_txdma_rd
   input  logic           [   DataW-1:0] axi_txdma_r_data,
   input  ebt_axi_rinfo_t                axi_txdma_r,
   // Segment records to each port's drain, in issue order
-  output logic                          seg_valid         [NumPorts],
-  input  logic                          seg_ready         [NumPorts],
+  output logic                          seg_valid          [NumPorts],
+  input  logic                          seg_ready          [NumPorts],
   output txd_seg_t                      seg_data,
   // Reorder-buffer writes (address, data and error shared by the ports)
-  output logic                          rob_wr_en         [NumPorts],
+  output logic                          rob_wr_en          [NumPorts],
   output logic           [RobAddrW-1:0] rob_wr_addr,
   output logic           [   DataW-1:0] rob_wr_data,
   output logic                          rob_wr_err,
   // Reorder-buffer beats released by each port's drain
-  input  logic                          rob_free_beat     [NumPorts],
-  // Per-function work events for the reset drain: a read cut from a buffer that goes on
-  // (the buffer and the read are both counted); a read's last beat returned
-  output logic                          fb_cut_valid,
-  output logic           [  FUNC_W-1:0] fb_cut_func,
+  input  logic                          rob_free_beat      [NumPorts],
+  // Per-function work events for the reset drain: a read cut from a buffer; a buffer's
+  // last read cut or its rest dropped (the buffer leaves w0); a read's last beat returned
+  output logic                          fb_read_valid,
+  output logic           [  FUNC_W-1:0] fb_read_func,
+  output logic                          fb_buf_done_valid,
+  output logic           [  FUNC_W-1:0] fb_buf_done_func,
   output logic                          fb_done_valid,
   output logic           [  FUNC_W-1:0] fb_done_func
 );
@@ -65,6 +73,7 @@ module ebt_txdma_rd
   localparam int unsigned PortIdxW = ebt_cfg_pkg::idx_w(NumPorts);
   localparam int unsigned MaxReadBeats = TXD_READ_BYTES / BeatB;
   localparam int unsigned PaceW = $clog2(TXD_PACE_SLACK + MaxReadBeats + 1);
+  localparam int unsigned FIdxW = ebt_cfg_pkg::idx_w(NumFunc);
 
   if (NumTags < 2 || NumTags > (1 << AXI_TAG_W)) begin : g_bad_tags
     $error("ebt_txdma_rd: tx_rd_outst must be 2..128");
@@ -81,53 +90,60 @@ module ebt_txdma_rd
   // robin), each up to the next 1 KB boundary. A port is eligible only while its reorder
   // space and segment queue can take every read in w1 and w2 plus this one, so a port whose
   // drain is stalled never blocks the other port's reads in the shared stages.
-  logic                       w0_valid     [NumPorts];
-  logic     [     FUNC_W-1:0] w0_func      [NumPorts];
-  logic     [     ADDR_W-1:0] w0_addr      [NumPorts];
-  logic     [  BUF_LEN_W-1:0] w0_rem       [NumPorts];
-  logic     [   NumPorts-1:0] w0_elig;
-  logic     [   NumPorts-1:0] w0_grant;
-  logic     [   PortIdxW-1:0] w0_sel;
-  logic                       w0_sel_valid;
-  logic                       w0_take;
-  logic     [     FUNC_W-1:0] w0s_func;
-  logic     [     ADDR_W-1:0] w0s_addr;
-  logic     [  BUF_LEN_W-1:0] w0s_rem;
-  logic     [        PageW:0] w0_to_bound;
-  logic                       w0_done;
-  logic     [TXD_CHUNK_W-1:0] w0_chunk;
+  logic w0_valid[NumPorts];
+  logic [NumPorts-1:0] w0_drop;  // the port's buffer makes no read (reset walk ended)
+  logic [FUNC_W-1:0] w0_func[NumPorts];
+  logic [ADDR_W-1:0] w0_addr[NumPorts];
+  logic [BUF_LEN_W-1:0] w0_rem[NumPorts];
+  logic [NumPorts-1:0] w0_elig;
+  logic [NumPorts-1:0] w0_grant;
+  logic [PortIdxW-1:0] w0_sel;
+  logic w0_sel_valid;
+  logic w0_take;
+  logic [FUNC_W-1:0] w0s_func;
+  logic [ADDR_W-1:0] w0s_addr;
+  logic [BUF_LEN_W-1:0] w0s_rem;
+  logic [PageW:0] w0_to_bound;
+  logic w0_done;
+  logic w0s_drop;
+  logic [TXD_CHUNK_W-1:0] w0_chunk;
   // Stage w1: one read, its beats and the bytes of its first and last beat.
-  logic                       w1_valid;
-  logic     [     PORT_W-1:0] w1_port;
-  logic     [     FUNC_W-1:0] w1_func;
-  logic     [     ADDR_W-1:0] w1_addr;
-  logic     [TXD_CHUNK_W-1:0] w1_chunk;
-  logic                       w1_buf_end;
-  logic                       w1_adv;
-  logic     [      LaneW-1:0] w1_lane;
-  logic     [  TXD_CHUNK_W:0] w1_span;
-  logic     [      LaneW-1:0] w1_end_lane;
-  logic     [TXD_BEATS_W-1:0] w1_beats;
-  logic     [   TXD_NB_W-1:0] w1_head_room;
-  logic     [   TXD_NB_W-1:0] w1_first_n;
-  logic     [   TXD_NB_W-1:0] w1_last_n;
+  logic w1_valid;
+  logic [PORT_W-1:0] w1_port;
+  logic [FUNC_W-1:0] w1_func;
+  logic [ADDR_W-1:0] w1_addr;
+  logic [TXD_CHUNK_W-1:0] w1_chunk;
+  logic w1_buf_end;
+  logic w1_drop;
+  logic w1_adv;
+  logic [LaneW-1:0] w1_lane;
+  logic [TXD_CHUNK_W:0] w1_span;
+  logic [LaneW-1:0] w1_end_lane;
+  logic [TXD_BEATS_W-1:0] w1_beats;
+  logic [TXD_NB_W-1:0] w1_head_room;
+  logic [TXD_NB_W-1:0] w1_first_n;
+  logic [TXD_NB_W-1:0] w1_last_n;
   // Stage w2: issue when a tag, reorder space, a segment slot and the AR register are free.
-  logic                       w2_valid;
-  logic     [     PORT_W-1:0] w2_port;
-  logic     [     FUNC_W-1:0] w2_func;
-  logic     [     ADDR_W-1:0] w2_addr;
-  txd_seg_t                   w2_seg;
-  logic                       w2_fire;
-  logic                       w2_rob_ok;
-  logic                       w2_ar_free;
-  logic                       w2_issue_ok;
+  logic w2_valid;
+  logic [PORT_W-1:0] w2_port;
+  logic [FUNC_W-1:0] w2_func;
+  logic [ADDR_W-1:0] w2_addr;
+  txd_seg_t w2_seg;
+  logic w2_fire;
+  logic w2_read;  // w2_fire of a read (not a dropped buffer)
+  logic w2_rob_ok;
+  logic w2_ar_free;
+  logic w2_issue_ok;
   // Reorder space per port
-  logic     [      FreeW-1:0] rob_free     [NumPorts];
-  logic     [   RobAddrW-1:0] rob_alloc_ptr[NumPorts];
+  logic [FreeW-1:0] rob_free[NumPorts];
+  logic [RobAddrW-1:0] rob_alloc_ptr[NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_elig
+    assign w0_drop[p] = fm_txdma_flr_walked[w0_func[p][FIdxW-1:0]];
     if (NumPorts > 1) begin : g_room
-      assign w0_elig[p] = w0_valid[p] && (rob_free[p] >= FreeW'(3 * MaxReadBeats)) &&
+      // A dropped buffer needs a segment slot but no reorder space.
+      assign w0_elig[p] = w0_valid[p] &&
+                          (w0_drop[p] || (rob_free[p] >= FreeW'(3 * MaxReadBeats))) &&
                           (32'(seg_count[p]) + 3 <= SegDepth);
     end else begin : g_one
       // One port: nothing to isolate, the segment count is not needed.
@@ -155,15 +171,18 @@ module ebt_txdma_rd
     assign w0_sel_valid = w0_elig[0];
   end
 
-  assign w0s_func     = w0_func[w0_sel];
-  assign w0s_addr     = w0_addr[w0_sel];
-  assign w0s_rem      = w0_rem[w0_sel];
-  assign w0_to_bound  = (PageW + 1)'(TXD_READ_BYTES) - {1'b0, w0s_addr[PageW-1:0]};
-  assign w0_done      = ({{(BUF_LEN_W - PageW - 1) {1'b0}}, w0_to_bound} >= w0s_rem);
-  assign w0_chunk     = w0_done ? w0s_rem[TXD_CHUNK_W-1:0] : w0_to_bound;
-  assign w0_take      = w0_sel_valid && (!w1_valid || w1_adv);
-  assign fb_cut_valid = w0_take && !w0_done;
-  assign fb_cut_func  = w0s_func;
+  assign w0s_func = w0_func[w0_sel];
+  assign w0s_addr = w0_addr[w0_sel];
+  assign w0s_rem = w0_rem[w0_sel];
+  assign w0s_drop = w0_drop[w0_sel];
+  assign w0_to_bound = (PageW + 1)'(TXD_READ_BYTES) - {1'b0, w0s_addr[PageW-1:0]};
+  assign w0_done = w0s_drop || ({{(BUF_LEN_W - PageW - 1) {1'b0}}, w0_to_bound} >= w0s_rem);
+  assign w0_chunk = (w0_done && !w0s_drop) ? w0s_rem[TXD_CHUNK_W-1:0] : w0_to_bound;
+  assign w0_take = w0_sel_valid && (!w1_valid || w1_adv);
+  assign fb_read_valid = w0_take && !w0s_drop;
+  assign fb_read_func = w0s_func;
+  assign fb_buf_done_valid = w0_take && w0_done;
+  assign fb_buf_done_func = w0s_func;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_w0
     logic w0_adv;
@@ -206,6 +225,7 @@ module ebt_txdma_rd
       w1_addr    <= w0s_addr;
       w1_chunk   <= w0_chunk;
       w1_buf_end <= w0_done;
+      w1_drop    <= w0s_drop;
     end
   end
 
@@ -230,14 +250,15 @@ module ebt_txdma_rd
 
   always_ff @(posedge core_clk) begin
     if (w1_adv) begin
-      w2_port        <= w1_port;
-      w2_func        <= w1_func;
-      w2_addr        <= w1_addr;
-      w2_seg.lane    <= TXD_LANE_W'(w1_lane);
-      w2_seg.beats   <= w1_beats;
-      w2_seg.first_n <= w1_first_n;
-      w2_seg.last_n  <= w1_last_n;
-      w2_seg.buf_end <= w1_buf_end;
+      w2_port         <= w1_port;
+      w2_func         <= w1_func;
+      w2_addr         <= w1_addr;
+      w2_seg.lane     <= TXD_LANE_W'(w1_lane);
+      w2_seg.beats    <= w1_beats;
+      w2_seg.first_n  <= w1_first_n;
+      w2_seg.last_n   <= w1_last_n;
+      w2_seg.buf_end  <= w1_buf_end;
+      w2_seg.no_beats <= w1_drop;
     end
   end
 
@@ -274,22 +295,25 @@ module ebt_txdma_rd
     if (!core_rst_n) begin
       pace_owed <= '0;
     end else begin
-      pace_owed <= pace_owed - PaceW'(pace_owed != '0) + (w2_fire ? PaceW'(w2_seg.beats) : '0);
+      pace_owed <= pace_owed - PaceW'(pace_owed != '0) + (w2_read ? PaceW'(w2_seg.beats) : '0);
     end
   end
 
   // ---------------------------------------------------------------------------- reorder space
-  assign w2_rob_ok   = (rob_free[w2_port] >= FreeW'(w2_seg.beats));
-  assign w2_ar_free  = !txdma_axi_ar_valid || txdma_axi_ar_ready;
+  assign w2_rob_ok = (rob_free[w2_port] >= FreeW'(w2_seg.beats));
+  assign w2_ar_free = !txdma_axi_ar_valid || txdma_axi_ar_ready;
   // The AR register is free and the pacing allows a read.
   assign w2_issue_ok = w2_ar_free && pace_ok;
-  assign w2_fire     = w2_valid && tag_found && w2_rob_ok && seg_ready[w2_port] && w2_issue_ok;
-  assign seg_data    = w2_seg;
+  // A dropped buffer's record needs only its segment slot.
+  assign w2_fire     = w2_valid && seg_ready[w2_port] &&
+                       (w2_seg.no_beats || (tag_found && w2_rob_ok && w2_issue_ok));
+  assign w2_read = w2_fire && !w2_seg.no_beats;
+  assign seg_data = w2_seg;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     logic [FreeW-1:0] rob_take;
     assign seg_valid[p] = w2_fire && (w2_port == PORT_W'(p));
-    assign rob_take     = seg_valid[p] ? FreeW'(w2_seg.beats) : '0;
+    assign rob_take     = (seg_valid[p] && w2_read) ? FreeW'(w2_seg.beats) : '0;
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -297,7 +321,7 @@ module ebt_txdma_rd
         rob_alloc_ptr[p] <= '0;
       end else begin
         rob_free[p] <= rob_free[p] - rob_take + FreeW'(rob_free_beat[p]);
-        if (seg_valid[p]) begin
+        if (seg_valid[p] && w2_read) begin
           rob_alloc_ptr[p] <= rob_alloc_ptr[p] + RobAddrW'(w2_seg.beats);
         end
       end
@@ -309,12 +333,12 @@ module ebt_txdma_rd
     if (!core_rst_n) begin
       txdma_axi_ar_valid <= 1'b0;
     end else if (w2_ar_free) begin
-      txdma_axi_ar_valid <= w2_fire;
+      txdma_axi_ar_valid <= w2_read;
     end
   end
 
   always_ff @(posedge core_clk) begin
-    if (w2_fire) begin
+    if (w2_read) begin
       txdma_axi_ar.tag  <= AXI_TAG_W'(tag_free_idx);
       txdma_axi_ar.addr <= w2_addr;
       txdma_axi_ar.len  <= AXI_LEN_W'(w2_seg.beats - 1'b1);
@@ -367,7 +391,7 @@ module ebt_txdma_rd
   // is issued only while free and returns only while busy, so the two never collide.
   always_ff @(posedge core_clk) begin
     for (int t = 0; t < NumTags; t++) begin
-      if (w2_fire && (tag_free_idx == TagIdxW'(t))) begin
+      if (w2_read && (tag_free_idx == TagIdxW'(t))) begin
         tag_port[t] <= w2_port;
         tag_pos[t]  <= rob_alloc_ptr[w2_port];
         tag_func[t] <= w2_func;
@@ -382,7 +406,7 @@ module ebt_txdma_rd
       tag_busy <= '0;
     end else begin
       for (int t = 0; t < NumTags; t++) begin
-        if (w2_fire && (tag_free_idx == TagIdxW'(t))) begin
+        if (w2_read && (tag_free_idx == TagIdxW'(t))) begin
           tag_busy[t] <= 1'b1;
         end else if (r_s0_valid && r_s0_last && (r_s0_tag == TagIdxW'(t))) begin
           tag_busy[t] <= 1'b0;

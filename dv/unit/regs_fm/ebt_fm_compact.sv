@@ -37,6 +37,7 @@ module ebt_fm_compact
   input  logic          [ OutstW-1:0] axi_fm_wr_outst        [NumFunc],
   input  logic                        rxbuf_fm_idle          [NumFunc],
   input  logic          [NumFunc-1:0] txdma_fm_tx_busy,
+  output logic          [NumFunc-1:0] fm_txdma_flr_walked,
   input  logic          [NumFunc-1:0] rxclass_fm_scrub_busy,
   output logic                        fm_all_flr_scrub_valid,
   output logic          [ FUNC_W-1:0] fm_all_flr_scrub_func,

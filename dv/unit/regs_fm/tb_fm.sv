@@ -83,6 +83,7 @@ module tb_fm;
     .axi_fm_wr_outst        (outst),
     .rxbuf_fm_idle          (rx_idle),
     .txdma_fm_tx_busy       (tx_busy),
+    .fm_txdma_flr_walked    (),
     .rxclass_fm_scrub_busy  ('0),
     .fm_all_flr_scrub_valid (scrub_valid),
     .fm_all_flr_scrub_func  (scrub_func),

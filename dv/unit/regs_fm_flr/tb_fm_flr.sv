@@ -112,6 +112,7 @@ module tb_fm_flr;
     .axi_fm_wr_outst        (wr_outst),
     .rxbuf_fm_idle          (rx_idle),
     .txdma_fm_tx_busy       (tx_busy_any),
+    .fm_txdma_flr_walked    (),
     .rxclass_fm_scrub_busy  (rxc_busy),
     .fm_all_flr_scrub_valid (scrub_valid),
     .fm_all_flr_scrub_func  (scrub_func),

@@ -116,6 +116,7 @@ module ebt_txdma_tb
     .txdma_qm_qerr_ready        (qerr_ready),
     .txdma_qm_qerr              (qerr),
     .txoff_txdma_credit         (credit),
+    .fm_txdma_flr_walked        ('0),
     .txdma_fm_tx_busy           (fm_busy)
   );
 
