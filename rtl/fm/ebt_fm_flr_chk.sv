@@ -6,7 +6,8 @@
 //           transmit job in flight, or expired (its timeout flag); the scrub pulse only for
 //           a drained function and only with the slot free; no scrub request lost: every
 //           pulse gets exactly one cmpl answer for its function, and done comes only with
-//           the slot's acknowledgements and cmpl's answer in.
+//           the slot's acknowledgements and cmpl's answer in. flr_walked (to txdma) only
+//           while in reset and past qm's walk, and set in every drain.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_fm_flr_chk
@@ -36,6 +37,7 @@ module ebt_fm_flr_chk
   input logic [  OutstW-1:0] axi_fm_wr_outst        [NumFunc],
   input logic [ NumFunc-1:0] rxbuf_fm_idle,
   input logic [ NumFunc-1:0] tx_busy,
+  input logic [ NumFunc-1:0] flr_walked,
   input logic                fm_all_flr_scrub_valid,
   input logic [  FUNC_W-1:0] fm_all_flr_scrub_func,
   input logic                cmpl_fm_scrub_done,
@@ -55,6 +57,13 @@ module ebt_fm_flr_chk
       chk_on <= 1'b1;
     end
   end
+
+  a_walked_in_reset :
+  assert property (@(posedge core_clk) disable iff (!chk_on) (flr_walked & ~act) == '0);
+  a_walked_not_waiting :
+  assert property (@(posedge core_clk) disable iff (!chk_on) (flr_walked & qpend) == '0);
+  a_walked_in_drain :
+  assert property (@(posedge core_clk) disable iff (!chk_on) (drn & ~flr_walked) == '0);
 
   // Reference of the drain condition, taken one cycle before the drain's end.
   logic [NumFunc-1:0] ref_drained;
