@@ -174,6 +174,7 @@ package ebt_tb_pkg;
   `include "ebt_test_flr_random.sv"
   `include "ebt_test_flr_hold.sv"
   `include "ebt_test_flr_pair.sv"
+  `include "ebt_test_flr_ring.sv"
   `include "ebt_test_flr_pf.sv"
   `include "ebt_test_flr_txbuf.sv"
   `include "ebt_test_flr_rxq.sv"

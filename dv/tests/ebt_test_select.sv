@@ -171,6 +171,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "flr_ring": begin
+      ebt_test_flr_ring t;
+      t = new(env);
+      return t;
+    end
     "flr_pf": begin
       ebt_test_flr_pf t;
       t = new(env);
