@@ -321,12 +321,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    finalize. Still possible, not tested: a completion request of such a job can wait in
    txoff's four-entry completion FIFO behind another function's request after its credit
    (the credit follows the frame, not its completion), and is counted after the scrub if
-   it waits there through the whole scrub. Coupling
-   left outside the bound (function manager page): a buffer of the reset function whose reads
-   wait for reorder-ring space behind another function's held reads holds its drain (not
-   tested). Its removal is specified but not built (transmit DMA reader page,
-   "Function-level reset": a level from fm at the end of the function's queue walk, the
-   buffers then left out of the busy level and dropped without a read at the read walker). A
+   it waits there through the whole scrub. A buffer of the reset function whose reads wait for
+   reorder-ring space behind another function's held reads no longer holds its drain: fm's level
+   fm_txdma_flr_walked (end of the queue walk to done) leaves the function's buffers out of
+   txdma_fm_tx_busy, and the read walker drops them without a read (transmit DMA reader page,
+   "Function-level reset", "Reset walk level"). flr_ring checks it (`dv/tests/run_test.sh
+   flr_ring 0 1` and `1 1`): on Dual 488 beats of the other function's withheld reads fill port
+   0's ring, on Compact 8 withheld reads hold every read tag, and the reset function's done
+   comes 78 cycles after its request on both, timeout bit clear, the reads still withheld; every
+   frame is checked after their release. Still open: a buffer of the function that reaches the
+   read walker only after its done is read as before (its job is flushed, nothing is sent), so
+   reads of the old incarnation go out after done. A
    payload write of the reset function that had already started when its queue was scrubbed
    still goes out, to the function's own old buffer under its own stream ID, and the drain
    waits for it. After a reset that ends by its time-out, its late transmit job is dropped
