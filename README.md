@@ -329,7 +329,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    flr_ring 0 1` and `1 1`): on Dual 488 beats of the other function's withheld reads fill port
    0's ring, on Compact 8 withheld reads hold every read tag, and the reset function's done
    comes 78 cycles after its request on both, timeout bit clear, the reads still withheld; every
-   frame is checked after their release. Still open: a buffer of the function that reaches the
+   frame is checked after their release. On a copy of the tree without the level it
+   fails on both by the reset's drain time-out (done 65,600 cycles after the request on
+   Dual, 65,570 on Compact, timeout bit set). Still open: a buffer of the function that reaches the
    read walker only after its done is read as before (its job is flushed, nothing is sent), so
    reads of the old incarnation go out after done. A
    payload write of the reset function that had already started when its queue was scrubbed
