@@ -11,13 +11,16 @@
 //           cut to the receive buffer's reservation of a maximum frame (1,536 bytes).
 //           A TX packet whose first descriptor carries a tunnel type (VXLAN, GENEVE) is
 //           predicted by predict_tun (ebt_tun_hdr, ebt_tx_seg: both checksum layers and
-//           tunneled segmentation).
+//           tunneled segmentation). A single-destination IPv4 or IPv6 frame is looked up in
+//           the exact-match table (em, ebt_em_entry) after the filter and before RSS: queue,
+//           drop, mark (hash type 7) or queue and mark, completion flag 12, hit counts.
 class ebt_nic_model;
   ebt_tb_cfg cfg;
   ebt_fn_state fn[];
   ebt_q_state txq[int];
   ebt_q_state rxq[int];
   ebt_filt_entry filt[$];
+  ebt_em_entry em[$];  // exact-match entries the block answered done for
   bit rx_miss_pf = 1;
   longint unsigned n_rx_drop_pred = 0;
   ebt_tx_count tx_cnt;
@@ -69,6 +72,7 @@ class ebt_nic_model;
     txq.delete();
     rxq.delete();
     filt.delete();
+    em.delete();
     rx_miss_pf = 1;
   endfunction
 
@@ -105,6 +109,38 @@ class ebt_nic_model;
     int i;
     i = filt_find(mac, match_vlan, vid);
     if (i >= 0) filt.delete(i);
+  endfunction
+
+  // Index in em of the entry with k's key, or -1.
+  function int em_find(ebt_em_entry k);
+    foreach (em[i]) if (em[i].same_key(k)) return i;
+    return -1;
+  endfunction
+
+  // An exact-match add the block answered done: a new entry whose count starts from zero.
+  function void em_add(ebt_em_entry e);
+    if (em_find(e) >= 0) $fatal(1, "model: exact-match add of a key already held");
+    e.hits = 0;
+    em.push_back(e);
+  endfunction
+
+  // An exact-match delete the block answered done; a function-level reset deletes every
+  // entry of its function (em_flr).
+  function void em_del(ebt_em_entry k);
+    int i;
+    i = em_find(k);
+    if (i >= 0) em.delete(i);
+  endfunction
+
+  function void em_flr(int f);
+    for (int i = em.size() - 1; i >= 0; i--) if (em[i].func == f) em.delete(i);
+  endfunction
+
+  function int em_used(int f);
+    int n;
+    n = 0;
+    foreach (em[i]) if (em[i].func == f) n++;
+    return n;
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -332,6 +368,56 @@ class ebt_nic_model;
     return x;
   endfunction
 
+  // The queue and hash RSS (or RX_DEFQ) gives function f's frame, function-relative.
+  local function void rss_choice(int f, ebt_pkt_info p, output int rel_q, output bit [31:0] h,
+                                 output int ht);
+    byte unsigned in[$];
+    rel_q = fn[f].def_rxq;
+    h     = 0;
+    ht    = ebt_pkg::HASH_NONE;
+    if (!fn[f].rss_en) return;
+    rss_input(p, in, ht);
+    if (ht == ebt_pkg::HASH_NONE) return;
+    h     = ebt_toeplitz::hash(fn[f].rss_key, in);
+    rel_q = fn[f].rss_ind[h&32'(cfg.rss_table-1)];
+  endfunction
+
+  // A frame of function f that matched entry e (classifier page, "Exact-match five-tuple
+  // table"): drop (a port no-destination drop), or delivered with flag 12 to the entry's
+  // queue (action queue, queue and mark; an entry queue not below the function's queue count
+  // falls back to RX_DEFQ) or the queue RSS gives (mark), the mark in rss_hash with hash type
+  // 7 for mark and queue and mark, the hash as RSS reports it for queue.
+  local function void em_predict(ebt_frame fr, int f, ebt_pkt_info p, bit [15:0] flags,
+                                 ebt_em_entry e, ref ebt_rx_expect out[$]);
+    int rel_q;
+    bit [31:0] h;
+    int ht;
+    ebt_rx_expect x;
+    if (e.act == ebt_em_entry::ACT_DROP) begin
+      n_rx_drop_pred++;
+      if (cnt != null) cnt.nodest(fr.port);
+      return;
+    end
+    rss_choice(f, p, rel_q, h, ht);
+    if (e.act == ebt_em_entry::ACT_QUEUE || e.act == ebt_em_entry::ACT_QUEUE_MARK)
+      rel_q = (e.queue < fn[f].rxq_count) ? e.queue : fn[f].def_rxq;
+    if (rel_q >= fn[f].rxq_count) begin
+      // An out-of-range RX_DEFQ drops the frame.
+      n_rx_drop_pred++;
+      if (cnt != null) cnt.nodest(fr.port);
+      return;
+    end
+    x = new_rx(fr, f, rel_q, p, flags | 16'h1000);
+    if (e.act == ebt_em_entry::ACT_QUEUE) begin
+      x.rss_hash  = h;
+      x.hash_type = ht;
+    end else begin
+      x.rss_hash  = e.mark;
+      x.hash_type = ebt_pkg::HASH_MARK;
+    end
+    out.push_back(x);
+  endfunction
+
   function void predict_rx(ebt_frame fr, ref ebt_rx_expect out[$]);
     ebt_pkt_info p;
     bit [15:0] flags;
@@ -380,7 +466,22 @@ class ebt_nic_model;
       return;
     end
     for (int f = 0; f < int'(cfg.num_func); f++) begin
+      ebt_em_entry hit_e;
       if (!map[f] || !fn[f].enable) continue;
+      // Exact-match lookup of the single destination's IPv4 or IPv6 frame.
+      hit_e = null;
+      if (p.l3_type == 1 || p.l3_type == 2) begin
+        int i;
+        i = em_find(ebt_em_entry::key_of(p, f));
+        if (i >= 0) begin
+          hit_e = em[i];
+          hit_e.hits++;
+        end
+      end
+      if (hit_e != null) begin
+        em_predict(fr, f, p, flags, hit_e, out);
+        continue;
+      end
       if (fn[f].rss_en) begin
         byte unsigned in[$];
         int ht;

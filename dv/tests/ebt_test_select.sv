@@ -181,6 +181,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "em_steer": begin
+      ebt_test_em_steer t;
+      t = new(env);
+      return t;
+    end
     "flr_txbuf": begin
       ebt_test_flr_txbuf t;
       t = new(env);
