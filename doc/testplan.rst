@@ -71,6 +71,19 @@ filter add and delete under traffic, placement   every FILT_CMD slot against the
 replication to one, three and all functions,     replicas against the model; the refused      rx_filter
 one function without space                       function's drop counters
 RSS Toeplitz hash, indirection table, hash type  hash, type and queue compared                rx_basic, perf_rx
+exact-match registers: add, delete, query,       statuses done, full, duplicate, not found,   em_regs, em_steer
+counter read, quota, owner and PF, FLR delete    not owned; slots; EM_ACT, EM_MARK, EM_USED;
+                                                 EM_COUNT exact; FLR: entries gone, operands
+                                                 zero, quota kept
+exact-match steering (IPv4/IPv6 TCP/UDP, every   queue, bytes, flag 12, hash or mark with     em_steer
+port): queue, drop, mark, queue and mark; queue  hash type 7 against the model; drops as port
+out of range to RX_DEFQ; fragments (L4 type 0);  no-destination drops; hit counters exact;
+one tuple for two functions; a miss to RSS       misses as RSS says
+exact-match commands under traffic (delete and   frames before the EM_CMD write and after     em_steer
+add of one key on every port)                    busy low exact, frames in between either
+                                                 result, whole; counter within bounds
+exact-match table meeting a function-level       not yet at the top level (unit test)         not yet
+reset under traffic
 multi-buffer frames, buffer count, desc index    read back and compared                       rx_basic
 RX completion after payload write responses      ordering monitor                             rx_basic, perf_rx
 RX 128-byte line rate, no drop in 100,000        drops counted, asserted                      perf_rx

@@ -126,7 +126,11 @@ Reference model
   broadcast/multicast replication to each subscribed function's default queue, filter misses
   to the PF's default queue or dropped, the Toeplitz hash with the function's key and
   indirection table (hash types per :doc:`host_interface`), buffer count for the queue's
-  buffer size. The one's-complement arithmetic follows the TCP/IP core thesis (section 4.9);
+  buffer size; a single-destination IPv4 or IPv6 frame looked up in the exact-match table
+  after the filter and before RSS (:doc:`unit_rxclass`, "Exact-match five-tuple table": the
+  key with L4 type 0 and ports 0 for fragments, queue with the fall-back to RX_DEFQ, drop as
+  a port no-destination drop, mark in the hash field with hash type 7, flag 12, a hit count
+  per entry). The one's-complement arithmetic follows the TCP/IP core thesis (section 4.9);
   the incremental update is equation (4) of the FPGA TCP/IP checksum paper. A received frame
   longer than the maximum frame (1,522 bytes) is predicted as :doc:`host_interface` (RX
   completion) states: its first 1,536 bytes delivered, length 1,536, the oversize flag, no L4
@@ -640,6 +644,45 @@ made to ring a queue's doorbell before it waits for ring space (core_reset Dual 
 waited for completions of packets never rung). Not run: a core reset during a large send, a
 core reset repeated within one run, a function-level reset during a commit's shadow
 refresh.
+
+Exact-match steering (:doc:`unit_rxclass`, "Exact-match five-tuple table"; :doc:`host_interface`,
+"Exact-match steering"):
+
+============== ================================================================================
+test           what it drives and checks
+============== ================================================================================
+em_regs        the EM_* registers alone, no frames: the PF's quota of two for function 1
+               (SLVERR from another page), adds done, duplicate with the present slot, full at
+               the quota; a query with EM_ACT and EM_MARK; another function's query of the same
+               tuple not found; EM_USED; counter reads by the owner (zero), by another
+               function (not owned), by the PF; a function-level reset of function 1: EM_USED
+               zero, the PF's query naming it not found, its operand words and EM_CMD zero,
+               EM_QUOTA kept.
+em_steer       function 1 (RSS over 8 queues, 4 on Compact) and function 2 (2 queues, no RSS);
+               entries through the registers: IPv4 TCP to a queue, IPv6 UDP with a mark, IPv4
+               UDP dropped, IPv6 TCP queue and mark (added by the PF for function 1), an IPv4
+               fragment key (L4 type 0, ports 0; first and later fragments hit, an
+               unfragmented frame of the same addresses misses), a queue out of the function's
+               range (RX_DEFQ), the IPv4 TCP tuple again for function 2 (queue and mark);
+               function 1's seventh add full at its quota of six, function 2's second full at
+               one, a duplicate with the present slot, a query by the PF naming the owner.
+               Frames of every flow and of four misses on every port, each predicted by the
+               model (queue, bytes, flag 12, hash or mark with hash type 7; drops in the
+               port no-destination counter); every counter read exact (by the owner, the
+               PF; another function's read not owned); EM_USED. Deletes (then not found),
+               a delete by the PF, a re-add with a mark counting from zero. Last, the IPv4
+               TCP key deleted and added again with other queues and marks (16 commands, 12
+               on Compact) under traffic on every port: each frame predicted from its header
+               record's cycle H (the testbench's classifier tap): H before the EM_CMD write's
+               acceptance, the table before the command, H after the read that shows busy
+               low, the table after it, both exact (:doc:`unit_rxclass`, "Atomicity under
+               traffic"); a frame in between whose two results differ may have either (its
+               queue and bytes checked, exactly one of the two delivered), and the key's
+               counter is read within the bounds those frames allow. The run fails without
+               such a frame.
+============== ================================================================================
+
+What em_steer was run on is in the README's known issues (exact-match table).
 
 Receive-buffer use and limits under traffic, MSI write errors:
 

@@ -14,7 +14,7 @@
 // and re-adds with other actions: a deleted key falls through to RSS, a re-added one counts
 // from zero. Last, a key deleted and added again under traffic on every port: each frame is
 // predicted once its header record's cycle H is known; a frame with H before the EM_CMD
-// write's acceptance must see the table before the command, one with H after the read that
+// write is issued must see the table before the command, one with H after the read that
 // shows busy low the table after it, exactly; a frame in between may have either result
 // (both alternatives allowed, exactly one must arrive), and its counter counts within bounds.
 class ebt_test_em_steer extends ebt_test_isol;
@@ -67,6 +67,7 @@ class ebt_test_em_steer extends ebt_test_isol;
   int mh_n[$];  // ... how many
   longint unsigned rt_cmpl0;  // RX completions before the run-time phase
   int n_exact_rt = 0;
+  bit trace = 0;  // +em_trace: every run-time frame's header cycle and command window
 
   function new(ebt_env e);
     super.new(e, "em_steer");
@@ -168,14 +169,16 @@ class ebt_test_em_steer extends ebt_test_isol;
     env.host.reg_wr(pg, R_EM_MARK, e.mark);
   endtask
 
-  // EM_CMD on page pg (owner used on the PF's page); polls busy; checks the status. a: the
-  // write's acceptance cycle; b: the cycle the read showing busy low returned.
+  // EM_CMD on page pg (owner used on the PF's page); polls busy; checks the status. a: a
+  // cycle before the write's acceptance; b: the cycle the read showing busy low returned.
   task cmd(int pg, int op, int owner, int slot_in, int exp_status, output int slot,
            output longint unsigned a, output longint unsigned b);
     bit [31:0] v;
     int t;
+    // a is taken before the write is issued: the register driver's last write cycle may be
+    // a later access of the poller, and an earlier a only widens the window.
+    a = g_cycle;
     env.host.reg_wr(pg, R_EM_CMD, (32'(op) << 28) | (32'(owner) << 20) | 32'(slot_in));
-    a = env.axil.last_wr_cycle;
     t = 0;
     do begin
       env.host.reg_rd(pg, R_EM_CMD, v);
@@ -298,6 +301,16 @@ class ebt_test_em_steer extends ebt_test_isol;
     end
   endfunction
 
+  // Delivery x allowed, not required.
+  function void tolerate(ebt_rx_expect x);
+    ebt_rx_expect tl[$];
+    int q;
+    q = x.abs_q;
+    if (env.sb.rx_tolerated.exists(q)) tl = env.sb.rx_tolerated[q];
+    tl.push_back(x);
+    env.sb.rx_tolerated[q] = tl;
+  endfunction
+
   // Predict frame f with header cycle h: exactly before or after the command in flight, or,
   // inside its window with results that differ, both alternatives allowed.
   function void rt_predict(ebt_frame f, longint unsigned h);
@@ -309,6 +322,18 @@ class ebt_test_em_steer extends ebt_test_isol;
       rt_apply(1);
       rt_busy = 0;
     end
+    if (trace)
+      $display(
+        "[%0d] %s: '%s' port %0d H %0d, command %s (a %0d, b %0d)",
+        g_cycle,
+        name,
+        f.name,
+        f.port,
+        h,
+        rt_busy ? (rt_add ? "add" : "delete") : "none",
+        rt_a,
+        rt_b
+      );
     if (!rt_busy || h < rt_a) begin
       env.model.predict_rx(f, xo);
       foreach (xo[i]) env.sb.add_rx(xo[i]);
@@ -331,10 +356,8 @@ class ebt_test_em_steer extends ebt_test_isol;
     foreach (hn[i]) maybe_add(hn[i], 1);
     if (xo.size() != 1 || xn.size() != 1)
       $fatal(1, "%s: test error, frame '%s' in a window is dropped in one result", name, f.name);
-    if (!env.sb.rx_tolerated.exists(xo[0].abs_q)) env.sb.rx_tolerated[xo[0].abs_q] = {};
-    if (!env.sb.rx_tolerated.exists(xn[0].abs_q)) env.sb.rx_tolerated[xn[0].abs_q] = {};
-    env.sb.rx_tolerated[xo[0].abs_q].push_back(xo[0]);
-    env.sb.rx_tolerated[xn[0].abs_q].push_back(xn[0]);
+    tolerate(xo[0]);
+    tolerate(xn[0]);
     amb_o.push_back(xo[0]);
     amb_n.push_back(xn[0]);
   endfunction
@@ -394,6 +417,18 @@ class ebt_test_em_steer extends ebt_test_isol;
     cmd(1, add ? OP_ADD : OP_DEL, 1, 0, ST_DONE, slot, a, b);
     rt_a = a;
     rt_b = b;
+    if (trace)
+      $display(
+        "[%0d] %s: %s queue %0d type %0d: issued %0d, busy low seen %0d, slot %0d",
+        g_cycle,
+        name,
+        add ? "add" : "delete",
+        e.queue,
+        e.act,
+        a,
+        b,
+        slot
+      );
     while (rt_busy) wait_cycles(1);
   endtask
 
@@ -434,6 +469,7 @@ class ebt_test_em_steer extends ebt_test_isol;
     bit [31:0] v;
     bit [127:0] sa;
     bit [127:0] da;
+    trace             = $test$plusargs("em_trace");
     nq1               = (env.cfg.num_ports > 1) ? 8 : 4;
     env.host.poll_gap = 16;
     // Functions 0 (PF), 1 (RSS over nq1 queues), 2 (two queues, RX_DEFQ 0).
