@@ -59,7 +59,7 @@ class ebt_test_em_steer extends ebt_test_isol;
   ebt_em_entry rt_e;  // the command in flight: its entry
   bit rt_add;  // add (1) or delete (0)
   bit rt_busy = 0;  // written, not yet applied to the model
-  longint unsigned rt_a;  // EM_CMD write accepted
+  longint unsigned rt_a;  // a cycle before the EM_CMD write is issued
   longint unsigned rt_b;  // the read showing busy low returned (0: not yet)
   ebt_rx_expect amb_o[$];  // alternatives of the frames in a command's window
   ebt_rx_expect amb_n[$];
@@ -411,11 +411,11 @@ class ebt_test_em_steer extends ebt_test_isol;
     operands(1, e);
     rt_e    = e;
     rt_add  = add;
-    rt_a    = 64'hFFFF_FFFF_FFFF_FFFF;
+    // The window opens before the EM_CMD write is issued (cmd takes its own a later).
+    rt_a    = g_cycle;
     rt_b    = 0;
     rt_busy = 1;
     cmd(1, add ? OP_ADD : OP_DEL, 1, 0, ST_DONE, slot, a, b);
-    rt_a = a;
     rt_b = b;
     if (trace)
       $display(
