@@ -671,7 +671,7 @@ em_steer       function 1 (RSS over 8 queues, 4 on Compact) and function 2 (2 qu
                port no-destination counter); every counter read exact (by the owner, the
                PF; another function's read not owned); EM_USED. Deletes (then not found),
                a delete by the PF, a re-add with a mark counting from zero. Last, the IPv4
-               TCP key deleted and added again with other queues and marks (16 commands, 12
+               TCP key deleted and added again with other queues and marks (16 commands, 40
                on Compact) under traffic on every port: each frame predicted from its header
                record's cycle H (the testbench's classifier tap): H before the EM_CMD write's
                acceptance, the table before the command, H after the read that shows busy
@@ -682,7 +682,17 @@ em_steer       function 1 (RSS over 8 queues, 4 on Compact) and function 2 (2 qu
                such a frame.
 ============== ================================================================================
 
-What em_steer was run on is in the README's known issues (exact-match table).
+Run (``dv/tests/run_test.sh em_steer CFGSEL SEED``, random initial state): Dual seeds 1 and 2
+and Compact seeds 1 and 2 pass. Dual: 88 frames in the static phases (every entry's count
+exact), then 793 and 710 frames under 16 commands, 1 and 4 of them in a command's window with
+two different results; Compact: 33 frames, then 317 and 311 frames under 40 commands, 6 and
+11 in a window; the counter check 108 (Dual) and 83 (Compact) counters against the model,
+none wrong. The Dual runs were built before the Compact command count went from 12 to 40 (the
+Dual run is the same). A run of the test with its window opened only once the command had
+returned failed on Compact seed 1 (a frame whose header was accepted 21 cycles after the
+EM_CMD write was issued, predicted with the table before the add, was delivered with the
+added entry's queue), so the run-time check does fail on a wrong boundary. em_regs: see the
+classifier page, section "Exact-match five-tuple table".
 
 Receive-buffer use and limits under traffic, MSI write errors:
 

@@ -606,7 +606,7 @@ class ebt_test_em_steer extends ebt_test_isol;
         rt_traffic(pa, '{f_q4, f_q4, f_m6, m_port});
       join_none
     end
-    nrt = (env.cfg.num_ports > 1) ? 16 : 12;
+    nrt = (env.cfg.num_ports > 1) ? 16 : 40;
     pq  = pq_q4;
     for (int k = 0; k < nrt; k++) begin
       wait_cycles(int'(env.rng.range(100, 400)));

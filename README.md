@@ -151,8 +151,8 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   completion flag 12 on a hit, a hit counter per entry; add, delete, query and counter read
   through EM_* registers by the owning function or the PF, per-function quotas, statuses
   done, full, duplicate, not found, not owned; a function-level reset deletes the function's
-  entries [em_regs, rxclass, rxclass_compact, rxclass_em, rxclass_em_compact; no top-level
-  test with matching traffic yet, known issue 24].
+  entries [em_regs, em_steer, rxclass, rxclass_compact, rxclass_em, rxclass_em_compact;
+  known issue 24].
 - Receive buffer: one shared cell buffer in a single-port RAM with a fixed time-division round,
   admission at frame start against the function's guaranteed quota and the common pool, both
   ports accounted in the same cycle, per-queue frame lists, reference-counted replicas; the
@@ -179,7 +179,8 @@ of its target or not yet run is in the known issues.
 
 Next release, in progress: the exact-match five-tuple steering table (`ebt_rxclass_em`,
 classifier page) is in the classifier's pipeline with its registers and driver calls, tested
-at the unit level (known issue 24); VXLAN and GENEVE
+at the unit level and at the top level by em_regs and em_steer (known issue 24); VXLAN and
+GENEVE
 offload is specified (host interface, and the transmit offload, receive parser, classifier
 and checksum pages); its transmit side is built for packets (Features), the rest not
 (known issue 26).
@@ -534,34 +535,45 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     that took over the logic.
 24. Next release: the exact-match five-tuple table is in the classifier's pipeline on both
     configurations, with its registers (EM_*), the completion mark and flag 12, the
-    function-level reset walk and the driver calls, but it is tested only at the unit level
-    (`make build/unit/rxclass/result`, `rxclass_compact`, `rxclass_em`,
-    `rxclass_em_compact`) and by one register-level top-level test (em_regs: commands,
-    statuses, quota, SLVERR from another page, a function-level reset through the function
-    manager, no frames): no top-level test sends frames that match an entry, and the
-    reference model
-    (`dv/model`) has no exact-match table, so queue, drop and mark under traffic are not
-    checked end to end; the top-level tests run with the table empty (seed 1 on both
-    configurations, `dv/tests/run_test.sh T CFG 1`: rx_basic, rss_commit, rx_filter,
-    rx_latency (70 and 77 cycles, unchanged), regs_access, drv, drv_steer and the flr tests
-    pass, flr_txbuf on Dual failing as listed; perf_rx on Dual, 100,000 frames, 0 drops).
-    Not synthesized or timed: the table costs 2,267,136 bits of entry RAM on Dual (a copy
-    per port and the engine's, for one lookup per cycle per port) plus 263,168 of
-    counters; p3 now holds the
-    325-bit bucket hash before the entry RAM address and eight 325-bit CAM compares. A drop
-    action is counted as a port no-destination drop, not for the function (the statistics
-    page has no cause for it). While a command waits in the engine behind a function-level
-    reset walk (up to about 2,100 cycles on Dual), another EM_CMD write waits on the register
-    bus and holds it. The tunnel completion layout has no place for the hit flag. Of the
-    three planted faults left uncaught before, two are caught now in copies (a lookup taking
-    the live valid bits a cycle after the row read: the unit test's delete and re-add of one
-    key under lookups, `rxclass_em_compact`; a counter read run for a slot not owned: the
-    response's count must be zero); the third, read as the walk's CAM clear with valid OR'd
-    instead of AND'd, is caught by the existing test. The engine's own valid-bit sample a
-    cycle late is equivalent by construction (nothing writes the valid bits between its read
-    and decision cycles) and was not proved with eqy. VXLAN and GENEVE offload: see 26 (its
-    planned registers are not in the register map). RSS keys and tables take 512,000 bits of
-    RAM on Dual with the shadow copies (204,800 before).
+    function-level reset walk and the driver calls. It is tested at the unit level (`make
+    build/unit/rxclass/result`, `rxclass_compact`, `rxclass_em`, `rxclass_em_compact`), by one
+    register-level top-level test (em_regs: commands, statuses, quota, SLVERR from another page,
+    a function-level reset through the function manager, no frames) and by one with traffic,
+    em_steer (`dv/tests/run_test.sh em_steer CFG SEED`), against the reference model's
+    exact-match table (`dv/model`): queue, drop, mark, queue and mark, a queue out of range to
+    RX_DEFQ, IPv4 fragments (L4 type 0), one tuple for two functions, quotas full, the PF adding
+    and querying for a function, counter reads exact, deletes and re-adds, and one key deleted
+    and added again under traffic on every port (frames before the EM_CMD write is issued and
+    after busy low is read exact, frames in between either result, the counter within bounds).
+    em_steer results: seed 1 and 2 on both configurations pass (Dual: 88 frames in the static
+    phases, every entry's count exact; under traffic 793 and 710 frames with 16 commands, 1 and
+    4 of them in a command's window with two results; Compact: 33 frames, then 317 and 311
+    frames with 40 commands, 6 and 11 in a window; counters 108 and 83 compared with the model,
+    none wrong); the Dual runs were built before the Compact command count was raised from 12 to
+    40, which does not change the Dual run. Not tested at the top level: a function-level reset
+    with entries under traffic (em_regs resets without frames; the unit test has it), IPv6
+    fragments, an out-of-range RX_DEFQ behind a queue entry, the walk meeting a command; a frame
+    inside a command's window has its queue and bytes checked, not its completion fields (the
+    scoreboard's allowed deliveries compare the data only). The other top-level tests run with
+    the table empty (seed 1 on both configurations, `dv/tests/run_test.sh T CFG 1`: rx_basic,
+    rss_commit, rx_filter, rx_latency (70 and 77 cycles, unchanged), regs_access, drv, drv_steer
+    and the flr tests pass, flr_txbuf on Dual failing as listed; perf_rx on Dual, 100,000
+    frames, 0 drops). Not synthesized or timed: the table costs 2,267,136 bits of entry RAM on
+    Dual (a copy per port and the engine's, for one lookup per cycle per port) plus 263,168 of
+    counters; p3 now holds the 325-bit bucket hash before the entry RAM address and eight
+    325-bit CAM compares. A drop action is counted as a port no-destination drop, not for the
+    function (the statistics page has no cause for it). While a command waits in the engine
+    behind a function-level reset walk (up to about 2,100 cycles on Dual), another EM_CMD write
+    waits on the register bus and holds it. The tunnel completion layout has no place for the
+    hit flag. Of the three planted faults left uncaught before, two are caught now in copies (a
+    lookup taking the live valid bits a cycle after the row read: the unit test's delete and
+    re-add of one key under lookups, `rxclass_em_compact`; a counter read run for a slot not
+    owned: the response's count must be zero); the third, read as the walk's CAM clear with
+    valid OR'd instead of AND'd, is caught by the existing test. The engine's own valid-bit
+    sample a cycle late is equivalent by construction (nothing writes the valid bits between its
+    read and decision cycles) and was not proved with eqy. VXLAN and GENEVE offload: see 26 (its
+    planned registers are not in the register map). RSS keys and tables take 512,000 bits of RAM
+    on Dual with the shadow copies (204,800 before).
 25. A large send's grant to its first payload AR takes 30 cycles against the 12-cycle budget
     of the transmit DMA reader page (section Latency and throughput) when the job intake
     takes a 1518-byte frame of port 1 one cycle before the send: the ports share the read
