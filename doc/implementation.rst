@@ -1158,17 +1158,18 @@ SYN_THREADS=2``, the target as it is now, flow to ``finish`` and ``syn/pnr_check
 machine shared with other builds, load 9 to 30 on 8 cores). Each row names the commit its RTL
 was taken from; WNS in ps, areas in um2, run time in minutes of wall clock:
 
-==== ======= ====== ====== ======== ======== ====== ======== ======= === ======== ===
-unit commit  cells  macros cell um2 die um2  util % setup WC hold BC DRC unrouted min
-==== ======= ====== ====== ======== ======== ====== ======== ======= === ======== ===
-regs a339f8f 5,019  0      617.0    1,840.8  37.0   +845.2   +38.1   0   0        14
-fm   e62def8 5,613  1      1,084.3  3,142.7  37.4   +1,033.5 +24.3   0   0        126
-qm   e62def8 26,534 10     4,563.6  13,075.0 36.3   +74.2    +37.5   0   0        135
-axi  cc59adf 12,002 0      1,633.3  4,639.5  37.5   +903.3   +45.5   0   0        59
-port a339f8f 15,784 3      3,091.3  8,889.3  36.4   +691.0   +14.6   0   0        45
-==== ======= ====== ====== ======== ======== ====== ======== ======= === ======== ===
+====== ======= ====== ====== ======== ======== ====== ======== ======= === ======== ===
+unit   commit  cells  macros cell um2 die um2  util % setup WC hold BC DRC unrouted min
+====== ======= ====== ====== ======== ======== ====== ======== ======= === ======== ===
+regs   a339f8f 5,019  0      617.0    1,840.8  37.0   +845.2   +38.1   0   0        14
+fm     e62def8 5,613  1      1,084.3  3,142.7  37.4   +1,033.5 +24.3   0   0        126
+qm     e62def8 26,534 10     4,563.6  13,075.0 36.3   +74.2    +37.5   0   0        135
+axi    cc59adf 12,002 0      1,633.3  4,639.5  37.5   +903.3   +45.5   0   0        59
+port   a339f8f 15,784 3      3,091.3  8,889.3  36.4   +691.0   +14.6   0   0        45
+dfetch 2fd726a 24,581 8      4,833.0  13,908.0 36.0   +133.8   +10.6   0   0        204
+====== ======= ====== ====== ======== ======== ====== ======== ======= === ======== ===
 
-All five pass the check (every net routed, no router DRC violation, setup at the slow and
+All six pass the check (every net routed, no router DRC violation, setup at the slow and
 hold at the fast corner met on ``core_clk``, every port with a delay); port also meets its
 3.2 ns port clock: setup +1,971.3 ps at the slow corner, hold +24.2 ps at the fast corner. The regs figures above
 this table are of the earlier layout with the SDC before the reset input delay. fm's first run
@@ -1179,14 +1180,19 @@ fm and qm were laid out on this version's RTL (rows above; 126 and 135 minutes o
 one after the other, on a host with a load of 15 to 50 on 8 cores and its memory full, the
 detailed route most of it; qm's setup slack at the slow corner, +74.2 ps, is the thinnest of
 the units laid out).
-State of the RTL since: the own files of fm and qm are unchanged since their commits (the
-shared packages gained types and constants they do not use; the register map package lost
-the exact-match registers after regs's commit); those of regs, port and axi are unchanged
-up to commit f087532, which holds their output fields at zero while their valid is low (an
-AND gate per output bit, Gate-level checks below), so these three are to be laid out again
-on that commit or later.
+dfetch was laid out on ``2fd726a`` (204 minutes of wall clock on a host with a load of 20 to
+45 on 8 cores, memory full and swap in use; the detailed route took most of it, its peak
+about 8 GB); its setup slack at the slow corner, +133.8 ps, and hold slack at the fast corner,
++10.6 ps, are met with the least hold margin of the units laid out.
+State of the RTL since: the own files of qm and dfetch are unchanged since their commits (the
+shared packages gained types and constants they do not use, and the common cells a RAM-only
+FIFO they do not instantiate); fm gained one flop per function and an output (the level at
+the end of a reset's queue walk, function manager page) after its commit, and is to be laid
+out again; those of regs, port and axi are unchanged up to commit f087532, which holds their
+output fields at zero while their valid is low (an AND gate per output bit, Gate-level checks
+below), so these three are to be laid out again on that commit or later.
 
-Not laid out: dfetch, txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl,
+Not laid out: txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl,
 stats. Compact is not yet through ``make pnr``.
 
 Gate-level checks
