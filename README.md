@@ -293,9 +293,11 @@ enqueue engine split; +129.7 ps with its classification register slice) meet 2.0
 fanout buffering, and so does txsched on this version (+168.2 ps, after four attempts
 that missed or did not finish; known issue 7).
 Layout (`make pnr SYN_CFG=compact`, unit by unit; implementation page, "Layout results"):
-regs, fm, qm, axi and port pass (every net routed, 0 DRC violations, setup at the slow and
-hold at the fast corner met on both clocks; fm and qm laid out on this version's RTL, qm
-with +74.2 ps of setup slack); the other units were not laid out (known issue 6).
+regs, fm, qm, axi, port and dfetch pass (every net routed, 0 DRC violations, setup at the
+slow and hold at the fast corner met on both clocks; dfetch laid out on this version's RTL
+with +133.8 ps of setup and +10.6 ps of hold slack, qm with +74.2 ps of setup slack);
+regs, axi, port and fm changed after their layouts and are to be laid out again; the other
+units were not laid out (known issue 6).
 
 ## Known issues
 
@@ -425,8 +427,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    not reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
    stats alone: flop bits 13,200 to 10,292 (the commands of `make size` on the unit); Dual
    whole block (`make size SIZE_CFGS=dual`) 289,485 flop bits and 1,356 macros on this
-   version. Layout: fm and qm pass on this version's RTL, regs, axi and port passed on their
-   earlier commits (every net routed, 0 DRC violations, setup at the slow and hold at the
+   version. Layout: dfetch passes on this version's RTL (commit 2fd726a, its files unchanged
+   since; 204 minutes), qm on its commit (its files unchanged since), fm on its commit
+   (changed since by one flop per function and an output: to be laid out again), regs, axi
+   and port passed on their earlier commits (every net routed, 0 DRC violations, setup at the slow and hold at the
    fast corner met) and are to be laid out again on commit f087532, which changed their
    output stages (fields held at zero while their valid is low); the other units were not laid out. Gate level (`make
    gates`, Compact, on commit f087532): the whole-block netlist started from X in Icarus
