@@ -18,6 +18,8 @@
 // shows busy low the table after it, exactly; a frame in between may have either result
 // (both alternatives allowed, exactly one must arrive), and its counter counts within bounds.
 class ebt_test_em_steer extends ebt_test_isol;
+  localparam int MinWindowFrames = 2;  // frames in a command's window the run must meet
+  localparam int MaxRtCmds = 400;  // run-time commands at most (even: the last is a re-add)
   localparam int R_EM_KEY_SRC = 'h240;
   localparam int R_EM_KEY_DST = 'h250;
   localparam int R_EM_KEY_PORT = 'h260;
@@ -606,9 +608,15 @@ class ebt_test_em_steer extends ebt_test_isol;
         rt_traffic(pa, '{f_q4, f_q4, f_m6, m_port});
       join_none
     end
+    // At least the configuration's command count, and more (up to MaxRtCmds) until
+    // MinWindowFrames frames have fallen in a command's window, so that the window case is
+    // met on every seed; always ending on a re-add (odd k), which the checks below expect.
     nrt = (env.cfg.num_ports > 1) ? 16 : 40;
     pq  = pq_q4;
-    for (int k = 0; k < nrt; k++) begin
+    for (
+      int k = 0; k < nrt || k % 2 == 1 || (amb_o.size() < MinWindowFrames && k < MaxRtCmds); k++
+    ) begin
+      if (k >= nrt) nrt = k + 1;
       wait_cycles(int'(env.rng.range(100, 400)));
       if (k % 2 == 0) rt_cmd(e_q4, 0);
       else begin
