@@ -299,6 +299,32 @@ with +133.8 ps of setup and +10.6 ps of hold slack, qm with +74.2 ps of setup sl
 regs, axi, port and fm changed after their layouts and are to be laid out again; the other
 units were not laid out (known issue 6).
 
+## Release 1.0
+
+Not tagged. What the release requires and where it stands on this version:
+
+- First-release features: every one is built, wired into `ebt_nic` and passes its top-level
+  tests on both configurations; the requirements' performance targets are met on Dual in
+  `make test`. Still failing, listed in `dv/known_failures.txt`: Compact 320-byte receive
+  into 256-byte buffers (known issue 5), the 64-byte receive and transmit rates (known
+  issue 8; no port FIFO drop any more, the refusals are at admission), the transmit DMA
+  reader's large-send latency budget on one seed of its unit test (known issue 25), and the
+  next release's tunnel tests (known issue 26). None is data corruption or a hang.
+- Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
+  known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
+  to be under the two-hour limit (known issue 20); `make regress` was not run.
+- Layout (`make pnr SYN_CFG=compact`): qm and dfetch pass on their current RTL; regs, axi,
+  port and fm passed on earlier commits and changed since (to be laid out again); txsched,
+  txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl and stats are not laid out (known
+  issue 6).
+- Gate level (`make gates`): the whole Compact netlist from X in Icarus passes (commit
+  f087532); the top-level test passes with four unit netlists (axi, regs, port, fm) in the
+  RTL top level, not yet on the whole netlist (known issue 6).
+- Timing: Compact meets the core clock whole (+162.5 ps after buffering, commit f087532);
+  on Dual, rxdma meets by +55.0 ps, under the 100 ps margin, rxbuf was not timed after its
+  front-end change, several units' figures are of earlier states, and the block was not
+  synthesized whole (known issue 7).
+
 ## Known issues
 
 Each line: what, and why. The failing test cases are listed in `dv/known_failures.txt`, which
