@@ -708,13 +708,14 @@ em_steer       function 1 (RSS over 8 queues, 4 on Compact) and function 2 (2 qu
                such a frame.
 ============== ================================================================================
 
-Run (``dv/tests/run_test.sh em_steer CFGSEL SEED``, random initial state): Dual seeds 1 and 2
-and Compact seeds 1 and 2 pass. Dual: 88 frames in the static phases (every entry's count
-exact), then 793 and 710 frames under 16 commands, 1 and 4 of them in a command's window with
-two different results; Compact: 33 frames, then 317 and 311 frames under 40 commands, 6 and
-11 in a window; the counter check 108 (Dual) and 83 (Compact) counters against the model,
-none wrong. The Dual runs were built before the Compact command count went from 12 to 40 (the
-Dual run is the same). A run of the test with its window opened only once the command had
+Run (``dv/tests/run_test.sh em_steer CFGSEL SEED``, random initial state): the run-time phase
+gives at least 16 commands (Dual) or 40 (Compact) and goes on, ending on a re-add, until two
+frames have fallen in a command's window (at most 400 commands). Dual seeds 1 and 2 and
+Compact seeds 1 and 2 pass: Dual 88 frames in the static phases (every entry's count exact),
+then 4,213 and 3,024 frames under 94 and 66 commands, 2 in a command's window with two
+different results each; Compact 33 frames, then 350 and 314 frames under 40 commands, 13 and
+11 in a window; counters compared with the model, none wrong. With exactly 16 commands, Dual
+seeds 1 and 2 met no frame in a window in ``.ci/run`` and the test failed its own case check. A run of the test with its window opened only once the command had
 returned failed on Compact seed 1 (a frame whose header was accepted 21 cycles after the
 EM_CMD write was issued, predicted with the table before the add, was delivered with the
 added entry's queue), so the run-time check does fail on a wrong boundary. em_regs: see the

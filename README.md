@@ -682,12 +682,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     and querying for a function, counter reads exact, deletes and re-adds, and one key deleted
     and added again under traffic on every port (frames before the EM_CMD write is issued and
     after busy low is read exact, frames in between either result, the counter within bounds).
-    em_steer results: seed 1 and 2 on both configurations pass (Dual: 88 frames in the static
-    phases, every entry's count exact; under traffic 793 and 710 frames with 16 commands, 1 and
-    4 of them in a command's window with two results; Compact: 33 frames, then 317 and 311
-    frames with 40 commands, 6 and 11 in a window; counters 108 and 83 compared with the model,
-    none wrong); the Dual runs were built before the Compact command count was raised from 12 to
-    40, which does not change the Dual run. Not tested at the top level: a function-level reset
+    em_steer results: the run-time phase gives at least 16 commands (Dual) or 40 (Compact)
+    and goes on, ending on a re-add, until two frames have fallen in a command's window (at
+    most 400); the first form, with exactly 16 commands on Dual, met no such frame on Dual
+    seeds 1 and 2 in `.ci/run` and failed its own case check. With the change, seeds 1 and 2
+    on both configurations pass (`dv/tests/run_test.sh em_steer CFG SEED`; Dual: 4,213 and
+    3,024 frames under 94 and 66 commands, 2 in a window each; Compact: 350 and 314 frames
+    under 40 commands, 13 and 11 in a window; counters compared with the model, none wrong).
+    Frames fall in a window rarely on Dual (about one in 40 commands), so the window case
+    is met there only a few times a run. Not tested at the top level: a function-level reset
     with entries under traffic (em_regs resets without frames; the unit test has it), IPv6
     fragments, an out-of-range RX_DEFQ behind a queue entry, the walk meeting a command; a frame
     inside a command's window has its queue and bytes checked, not its completion fields (the
