@@ -1161,7 +1161,7 @@ was taken from; WNS in ps, areas in um2, run time in minutes of wall clock:
 ====== ======= ====== ====== ======== ======== ====== ======== ======= === ======== ===
 unit   commit  cells  macros cell um2 die um2  util % setup WC hold BC DRC unrouted min
 ====== ======= ====== ====== ======== ======== ====== ======== ======= === ======== ===
-regs   a339f8f 5,019  0      617.0    1,840.8  37.0   +845.2   +38.1   0   0        14
+regs   560653f 4,805  0      594.0    1,782.1  37.0   +772.8   +37.1   0   0        44
 fm     e62def8 5,613  1      1,084.3  3,142.7  37.4   +1,033.5 +24.3   0   0        126
 qm     e62def8 26,534 10     4,563.6  13,075.0 36.3   +74.2    +37.5   0   0        135
 axi    cc59adf 12,002 0      1,633.3  4,639.5  37.5   +903.3   +45.5   0   0        59
@@ -1184,13 +1184,18 @@ dfetch was laid out on ``2fd726a`` (204 minutes of wall clock on a host with a l
 45 on 8 cores, memory full and swap in use; the detailed route took most of it, its peak
 about 8 GB); its setup slack at the slow corner, +133.8 ps, and hold slack at the fast corner,
 +10.6 ps, are met with the least hold margin of the units laid out.
-State of the RTL since: the own files of qm and dfetch are unchanged since their commits (the
+regs was laid out again on ``560653f`` (its output fields held at zero while their valid is
+low; 44 minutes on the loaded host, the detailed route needing six iterations to clear its
+last 4 violations); its earlier layout on ``a339f8f`` gave 5,019 cells, +845.2 ps and
++38.1 ps. State of the RTL since: the own files of regs, qm and dfetch are unchanged since
+their commits (the
 shared packages gained types and constants they do not use, and the common cells a RAM-only
 FIFO they do not instantiate); fm gained one flop per function and an output (the level at
 the end of a reset's queue walk, function manager page) after its commit, and is to be laid
-out again; those of regs, port and axi are unchanged up to commit f087532, which holds their
+out again; those of port and axi are unchanged up to commit f087532, which holds their
 output fields at zero while their valid is low (an AND gate per output bit, Gate-level checks
-below), so these three are to be laid out again on that commit or later.
+below), so these two are to be laid out again on that commit or later (port's layout on
+``560653f`` was started and had not ended when this page was written).
 
 Not laid out: txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl,
 stats. Compact is not yet through ``make pnr``.

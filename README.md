@@ -296,8 +296,9 @@ Layout (`make pnr SYN_CFG=compact`, unit by unit; implementation page, "Layout r
 regs, fm, qm, axi, port and dfetch pass (every net routed, 0 DRC violations, setup at the
 slow and hold at the fast corner met on both clocks; dfetch laid out on this version's RTL
 with +133.8 ps of setup and +10.6 ps of hold slack, qm with +74.2 ps of setup slack);
-regs, axi, port and fm changed after their layouts and are to be laid out again; the other
-units were not laid out (known issue 6).
+regs laid out again on this version's RTL (+772.8 ps setup, +37.1 ps hold); axi, port and
+fm changed after their layouts and are to be laid out again; the other units were not laid
+out (known issue 6).
 
 ## Release 1.0
 
@@ -313,7 +314,7 @@ Not tagged. What the release requires and where it stands on this version:
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
   known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
   to be under the two-hour limit (known issue 20); `make regress` was not run.
-- Layout (`make pnr SYN_CFG=compact`): qm and dfetch pass on their current RTL; regs, axi,
+- Layout (`make pnr SYN_CFG=compact`): regs, qm and dfetch pass on their current RTL; axi,
   port and fm passed on earlier commits and changed since (to be laid out again); txsched,
   txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl and stats are not laid out (known
   issue 6).
@@ -455,8 +456,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    whole block (`make size SIZE_CFGS=dual`) 289,485 flop bits and 1,356 macros on this
    version. Layout: dfetch passes on this version's RTL (commit 2fd726a, its files unchanged
    since; 204 minutes), qm on its commit (its files unchanged since), fm on its commit
-   (changed since by one flop per function and an output: to be laid out again), regs, axi
-   and port passed on their earlier commits (every net routed, 0 DRC violations, setup at the slow and hold at the
+   (changed since by one flop per function and an output: to be laid out again), regs on
+   this version's RTL (commit 560653f, 44 minutes), axi and port passed on their earlier
+   commits (every net routed, 0 DRC violations, setup at the slow and hold at the
    fast corner met) and are to be laid out again on commit f087532, which changed their
    output stages (fields held at zero while their valid is low); the other units were not laid out. Gate level (`make
    gates`, Compact, on commit f087532): the whole-block netlist started from X in Icarus
