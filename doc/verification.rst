@@ -1650,6 +1650,24 @@ the run's own: there the same work (6,250 CPU s for the two testbench builds, th
 runs and 15 unit-test builds) would take about 52 minutes of the two cores, with the rest of
 the unit tests, the mutants, lint, elab, the proofs and the merge still to come.
 
+A second two-core run, of commit 1780560 (the changes above, before this version's last
+merges), in a fresh clone with an empty HOME on a CPU set of cores 6 and 7, started at 02:03
+UTC beside two 8-core ``.ci/run``\ s and a layout (load average 11 to 28, memory up to full,
+a few GB of swap): its top-level part (177 runs, every failure a listed known failure but
+flr_txbuf on Dual, whose case was made reachable after that commit) had ended by 76 minutes;
+at 120 minutes none of its 47 unit-test builds had finished, and it was stopped there. Again
+over the limit on this host; not measured on two cores of the run's own.
+
+This version (commit 9d47e68), ``.ci/run`` in a fresh clone with an empty HOME on the 8-core
+host, beside that two-core run and a layout: exit 0 after 2,468 s (41 minutes): ``make test``
+226 passed, 0 failed, 11 known failures; ``make coverage`` lines 99.4%, branches 98.8%
+(lowest: txsched branches 95.0%), every test-plan cover bin hit but the excluded tunnel
+covergroups, ``c_cq_stall`` hit 790 times; ``make formal`` 18 complete proofs; ``make
+mutants`` 26 killed, 2 proved equivalent, 2 waived, none survived. The run before it, of
+commit 560653f, ended with exit 2 after 2,524 s: em_steer on Dual seeds 1 and 2 met no frame in
+a command's window within its 16 run-time commands and stopped on its own case check (the
+test now gives commands until two frames have met a window); coverage did not run.
+
 
 Formal proofs
 -------------

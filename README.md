@@ -259,21 +259,17 @@ core cycles and writes after 200; each line names the make target and the test t
 | Large sends preempted at segment boundaries: a 60-byte packet (64 on the wire) of another function behind one function's continuous 64 KB sends from two queues waits at most `tx_jobs_port` + 2 segment times (scheduler page: Dual 34, Compact 10) | longest 1,517 cycles = 24.66 segment times, mean 23.34, over 100 packets, the sends at 99.91% of the line; Compact longest 1,963 cycles = 7.98, mean 5.57, 99.78% | `make test`, tx_tso_wait |
 | A queue's 64-byte packets between its own 64 KB sends at the rate of a queue without large sends | ratio 1.123 (56.81% and 63.81% of the 64-byte line); Compact 1.000 (99.95% and 99.99%) | `make test`, tx_tso_mix |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames, 0 port FIFO drops | `make test`, perf_rx |
-| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 70 cycles (Compact 77 with the RX buffer's classification register slice, 76 before it) | `make test`, rx_latency |
-| Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port, and 0 port FIFO drops on seeds 1 to 5 (145 to 147 on port 0 before the front-end changes of known issue 8); Compact 0 drops, 0 FIFO drops (7,200 flood frames, seed 1) | `dv/tests/run_test.sh rx_isolation 0 N` (N = 1 to 5) and `... rx_isolation 1 1` on this version; `make test` before |
-| Function-level reset: done within the function manager page's bound after the later of its request and its own last response (45,000 Dual, 4,000 Compact), beside another function's writes held 10,000 cycles | 58 cycles (Compact 73) | `make test`, flr_hold |
-| The same bound with the reset function's frames queued in the receive DMA writer behind another function's writes held past the drain time-out | 138 cycles after the request (Compact 153), timeout bit clear, the other function's writes still held | `make test`, flr_rxq |
-| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.26 / 28.55 / 57.19% for 1/7, 2/7, 4/7 (port 0; Compact 14.29 / 28.64 / 57.08%); limited functions within 0.58% of TXS_RATE / TXS_PERIOD | `make test`, tx_rate |
+| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 75) | `make test`, rx_latency |
+| Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port, and 0 port FIFO drops on seeds 1 to 5 (145 to 147 on port 0 before the front-end changes of known issue 8); Compact 0 drops, 0 FIFO drops (7,200 flood frames, seed 1) | `make test`, rx_isolation (Dual seeds 1 to 5) |
+| Function-level reset: done within the function manager page's bound after the later of its request and its own last response (45,000 Dual, 4,000 Compact), beside another function's writes held 10,000 cycles | 118 cycles (Compact 74) | `make test`, flr_hold |
+| The same bound with the reset function's frames queued in the receive DMA writer behind another function's writes held past the drain time-out | 1,038 cycles after the request (the exact-match table's reset walk, 1,024 cycles on Dual, is most of it; 138 before the table was wired in); Compact 153; timeout bit clear, the other function's writes still held | `make test`, flr_rxq |
+| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.30 / 28.58 / 57.12% for 1/7, 2/7, 4/7 (port 0; Compact 14.29 / 28.64 / 57.08%); limited functions within 0.58% of TXS_RATE / TXS_PERIOD | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: line rate from about 330-byte frames in whole buffers) | 320-byte frames into 256-byte buffers (two writes each): 2,472 of 5,000 dropped (known issue 5); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
-| 64-byte frames at line rate on both ports, 64 queues, no drop in 100,000 (architecture: front ends sustain 64-byte line rate) | 77.72% of the line delivered (115.65 M of 148.81 M frames/s per port), 22,287 lost, all at admission, 0 in the port FIFOs (before: 79.63%, 9,007 in the port FIFOs); Compact 25.99%, 74,015 lost, all at admission, 0 in the port FIFO (unchanged) (known issue 8) | `dv/tests/run_test.sh perf_rx64 0 1` and `... perf_rx64 1 1` on this version (known failure) |
+| 64-byte frames at line rate on both ports, 64 queues, no drop in 100,000 (architecture: front ends sustain 64-byte line rate) | 77.72% of the line delivered (115.65 M of 148.81 M frames/s per port), 22,287 lost, all at admission, 0 in the port FIFOs (before: 79.63%, 9,007 in the port FIFOs); Compact 25.99%, 74,015 lost, all at admission, 0 in the port FIFO (unchanged) (known issue 8) | `make test`, perf_rx64 (known failure) |
 | 64-byte packets at line rate on both ports from 64 queues over 16 functions | 19.50% of 100 Gb/s (port 0); Compact 19.31% of 25 Gb/s (known issue 8) | `make test`, perf_tx64 (known failure) |
 
-Every figure above was printed by its test (seed 1) in the `.ci/run` of the previous
-version, except the isolation and 64-byte receive rows, which were measured on this version
-with `dv/tests/run_test.sh` (the same testbench without the coverage flags); on this version
-perf_rx (Dual) again delivered 100.00% with 0 drops and rx_latency (Dual) gave 69 cycles
-and Compact 75 (`dv/tests/run_test.sh perf_rx 0 1`, `... rx_latency 0 1`, `... rx_latency 1
-1`); `.ci/run` was not run on it.
+Every figure above was printed by its test (seed 1 unless noted) in the `.ci/run` of this
+version (commit 9d47e68).
 
 Synthesis (slow corner, before placement, ideal clocks; the implementation page gives every
 figure with the design state it was measured on): Compact whole block (`nice -n 10 make
@@ -617,14 +613,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
     block could make its exact predictions wrong. On Compact only 4 MSI responses can be
     withheld at once, so msi_err_count sees back-to-back errors only a few times a run.
-18. Coverage (`make coverage`, in CI): the test runs are the coverage runs (197 passing unit
+18. Coverage (`make coverage`, in CI): the test runs are the coverage runs (226 passing unit
     and top-level runs of both configurations; the 11 known failures left out of the merge
-    by name). In the `.ci/run` of this version: lines 99.4%, branches 98.7% in total, every
-    unit at or above 95.2% of branches (txsched lowest), 348 points excluded with their
-    reasons, every test-plan cover bin hit (Dual-only bins on Dual runs), qm's cover
-    property hit 790 times. The txdma_perf run is among those left out (see 25). The tunnel covergroups (cg_tun_*) are excluded from the cover-bin check
-    (dv/cov_exclusions.txt): their tests are known failures on this version and left out of
-    the merge, so their bins are counted again once those tests pass.
+    by name, txdma_perf_s2 among them, see 25). In the `.ci/run` of this version (commit
+    9d47e68): lines 99.4%, branches 98.8% in total, every unit at or above 95.0% of branches
+    (txsched lowest), 360 points excluded with their reasons, 52 points never hit (listed by
+    the run in build/cov/missed.txt), every test-plan cover bin hit (Dual-only bins on Dual
+    runs) but those of the tunnel covergroups, qm's cover property hit 790 times. The tunnel
+    covergroups (cg_tun_*) are excluded from the cover-bin check (dv/cov_exclusions.txt):
+    their tests are known failures on this version and left out of the merge, so their bins
+    are counted again once those tests pass.
 
 19. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
@@ -649,9 +647,18 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     (174 runs, all failures known) ended after 116 minutes, then the host's disk filled up and
     the unit-test builds failed, so it gave no verdict and no two-core time: over two hours
     again on this host, not measured on a host whose two cores are the run's own.
-    On 8 cores the `.ci/run` of this version before these changes took 1,693 s (28 minutes)
-    and failed only in `make coverage` (the tunnel covergroups' bins, since excluded, see
-    18); not run on 8 cores since. `make regress` (seeds 1 to 10) was not run.
+    A second two-core run, of commit 1780560 (these changes, before this version's last
+    merges), in a fresh clone with an empty HOME on cores 6 and 7, from 02:03 UTC beside
+    two 8-core `.ci/run`s and a layout on the same host (load average 11 to 28): after 76
+    minutes its top-level part had ended (177 runs, every failure but flr_txbuf on Dual a
+    listed known failure; flr_txbuf's Dual case was made reachable after that commit), and
+    at 120 minutes none of its 47 unit-test builds had finished; it was stopped there, so
+    the two-core time is again over the limit on this host and not measured on two cores of
+    the run's own. On 8 cores the `.ci/run` of this version (commit 9d47e68) passed in
+    2,468 s (41 minutes: 226 passed, 0 failed, 11 known failures; coverage, 18 proofs and
+    the mutants passing) with that two-core run and a layout on the same host; the run
+    before it, of commit 560653f, took 2,524 s and failed on em_steer (Dual seeds 1 and 2,
+    since changed). `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
@@ -665,7 +672,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     simulated. On RX, frames that start while the port side is still in reset are accepted
     or dropped whole.
 23. Mutation testing (`make mutants`, in CI; verification page, "Mutation testing"): in the
-    `.ci/run` of this version 26 of the 30 planted faults are killed, M06 and M19 proved
+    `.ci/run` of this version (commit 9d47e68) 26 of the 30 planted faults are killed, M06 and M19 proved
     equivalent by eqy, M01 and M04 waived, the most allowed (M01: the scheduler's refill
     walk started by reset, visible only if a rate and burst are written within NumFunc + 2
     cycles of reset; M04: a default of txoff's job record that is rewritten before use,
