@@ -1195,7 +1195,7 @@ the end of a reset's queue walk, function manager page) after its commit, and is
 out again; those of port and axi are unchanged up to commit f087532, which holds their
 output fields at zero while their valid is low (an AND gate per output bit, Gate-level checks
 below), so these two are to be laid out again on that commit or later (port's layout on
-``560653f`` was started and had not ended when this page was written).
+``560653f`` was started and stopped unfinished in its detailed route, for want of time).
 
 Not laid out: txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl,
 stats. Compact is not yet through ``make pnr``.
