@@ -277,30 +277,17 @@ Every figure above was printed by its test (seed 1 unless noted): the three rece
 66b764e), the others in the `.ci/run` of commit 9d47e68, whose design this version changed in
 cmpl, txdma, txoff, rxparse and port; those figures were not compared again.
 
-Synthesis (slow corner, before placement, ideal clocks; the implementation page gives every
-figure with the design state it was measured on): Compact whole block (`nice -n 10 make
-synth SYN_CFG=compact SYN_THREADS=2`, the design at commit f087532, before this version's
-transmit offload and receive buffer changes): 505,937 cells (89,710 flops),
-128 RAM macros, 94,755 um2, worst setup slack on the 2.0 ns core clock +308.9 ps as
-synthesized (in the descriptor fetcher's engine) and +162.5 ps after fanout buffering (558,254
-cells; the statistics unit's TX port source accumulator to its lost count); it failed by
-259.9 ps after buffering before the statistics unit's port counters were segmented. Every unit of Compact alone (`make synth-units SYN_CFG=compact`, most on
-earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 58,238 cells
-with the tunnel offload (76,888 before its per-frame records went into register-file RAMs,
-57,787 before the tunnel offload, 152,217 before its streaming parser), +745.7 ps as
-synthesized, +681.1 ps after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
-regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
-(+55.0 ps on this version, short of the 100 ps margin), cmpl (+272.7 ps), stats (+450.9 ps), axi, port and rxbuf (+87.6 ps after its
-enqueue engine split; +129.7 ps with its classification register slice) meet 2.0 ns after
-fanout buffering, and so does txsched on this version (+168.2 ps, after four attempts
-that missed or did not finish; known issue 7).
-Layout (`make pnr SYN_CFG=compact`, unit by unit; implementation page, "Layout results"):
-regs, fm, qm, axi, port and dfetch pass (every net routed, 0 DRC violations, setup at the
-slow and hold at the fast corner met on both clocks; dfetch laid out on this version's RTL
-with +133.8 ps of setup and +10.6 ps of hold slack, qm with +74.2 ps of setup slack);
-regs laid out again on this version's RTL (+772.8 ps setup, +37.1 ps hold); axi, port and
-fm changed after their layouts and are to be laid out again; the other units were not laid
-out (known issue 6).
+Synthesis and layout (implementation page, "Results": each figure with its commit and whether
+the unit's RTL changed since; synthesis at the slow corner, before placement): the Compact whole
+block (`make synth SYN_CFG=compact`, commit f087532) is 505,937 cells with 128 RAM macros and
+meets the 2.0 ns core clock, +308.9 ps as synthesized and +162.5 ps after fanout buffering.
+Every Compact unit alone (`make synth SYN_CFG=compact SYN_UNIT=<unit>`) meets 2.0 ns and is
+under 60,000 cells (port also meets 3.2 ns), and every Dual unit alone (`make synth
+SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the least
+(+55.0 ps); each unit figure is of an earlier state of its unit. Layout (`make pnr
+SYN_CFG=compact`, unit by unit): port passes with the current constraints on its current RTL;
+regs, fm, qm, dfetch and axi passed with the earlier constraints; the other nine units are not
+laid out (known issue 6).
 
 ## Release 1.0
 
@@ -316,27 +303,22 @@ Not tagged. What the release requires and where it stands on this version:
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
   known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
   to be under the two-hour limit (known issue 20); `make regress` was not run.
-- Layout (`make pnr SYN_CFG=compact`): port passes on its current RTL with the current
-  constraints (commit 6fa2000: setup +637.7 ps on the core clock and +1,632.9 ps on the port
-  clock, hold +12.4 and +28.4 ps, 0 DRC violations; implementation page, "Layout results").
-  Every other layout was made with the earlier constraints (every reset input of a unit a
-  false path, crossings bounded by 3,200 ps toward the port clock), so it is no sign-off with
-  the current `syn/ebt_nic.sdc`: regs, qm and dfetch passed on their current RTL, axi and fm
-  on earlier commits and changed since; txsched, txdma, txoff, rxparse, rxclass, rxbuf,
-  rxdma, cmpl and stats are not laid out (known issue 6). Every unit but port is to be laid
-  out again with the current constraints.
-- Gate level (`make gates`): the whole Compact netlist from X in Icarus passes (commit
-  f087532, not checked again on this version's RTL); the port netlist of its layout on this
-  version passes alone from X (`make gates GATES_CHECKS=xcheck GATES_UNITS=port`); the
-  top-level test passes with four unit netlists (axi, regs, port, fm) in the RTL top level
-  on earlier commits, not yet on the whole netlist (known issue 6).
-- Timing: Compact meets the core clock whole (+162.5 ps after buffering, commit f087532);
-  on Dual, rxdma meets by +55.0 ps, under the 100 ps margin, rxbuf was not timed after its
-  front-end change, several units' figures are of earlier states, and the block was not
-  synthesized whole (known issue 7). This version changed cmpl (128 writes outstanding on
-  Dual, the vector clear, the drain and reset rules), txdma and txoff (the end of a failed
-  large send, flushed jobs), txoff's and rxparse's IPv6 parsing, and port's reset
-  crossings; none of them was synthesized or timed again.
+- Layout (`make pnr SYN_CFG=compact`): port passes with the current constraints on its current
+  RTL (commit 6fa2000: setup +637.7 ps on the core clock and +1,632.9 ps on the port clock,
+  hold +12.4 and +28.4 ps, 0 DRC violations). regs, qm and dfetch passed with the earlier
+  constraints (every reset input of a unit a false path, crossings toward the port clock
+  bounded by 3,200 ps) and their own RTL is unchanged since; fm and axi passed with the earlier
+  constraints and changed since; txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl
+  and stats are not laid out. Compact has not passed `make pnr` (known issue 6).
+- Gate level (`make gates`): the whole Compact netlist of commit f087532 passes the reset from
+  X in Icarus; the axi, regs, port, fm, txsched and qm netlists of that commit and port's of
+  commit 6fa2000 pass alone from X; tx_basic and rx_basic pass on the RTL top level with the
+  axi, regs, port and fm netlists, tx_basic fails with the txsched and qm netlists joined as
+  well (not analysed); the top-level test on the whole netlist was not run (known issue 6).
+- Timing: before placement Compact meets the core clock whole (+162.5 ps after buffering,
+  commit f087532) and unit by unit; on Dual every unit alone meets it after buffering, rxdma by
+  +55.0 ps; the Dual block was not synthesized whole (known issue 7). No synthesis figure is of
+  this version's RTL of its unit.
 
 ## Known issues
 
