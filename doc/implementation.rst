@@ -183,17 +183,17 @@ width, depth and LEF size. For a wrapper of ``Width`` x ``Depth``:
 - one macro kind is chosen at elaboration, the one whose tile (columns x banks) has the
   smallest footprint with the 2 um halo on every side: ``ebt_ram_1rw`` from the 15 single-port
   macros, ``ebt_ram_1r1w`` and ``ebt_ram_1r1w_2c`` from the 3 register files;
-- the array is that tile when it has more than 4,096 bits (``FlopMaxBits``, the flow's
-  limit), or when it has at least 1,024 bits (``MacroMinBits``) and the tile's footprint is at
-  most two thirds of the area of the same bits in flops; otherwise it stays in flops (the
-  behavioural body). A bit of a flop array is taken as 0.70 um2 (``FlopBitNm2``), measured on
-  ``ebt_fm`` of Single-25G Compact synthesized alone, whose 4,096-bit mailbox RAM took 2,942
-  um2 of standard cells more in flops (22,670 cells, 4,782 flops, 3,500 um2) than in one
-  ``fakeram7_128x64`` (4,171 cells, 654 flops, 902 um2 of which 344 um2 the macro): 0.72 um2
-  per bit for the flop, its enable multiplexer and its share of the read multiplexer. The
-  margin of a third keeps in flops the arrays whose tile saves little: a macro output arrives
-  218 ps after the clock (a flop's about 50 ps) and each macro is one more block to place.
-  Arrays under 1,024 bits stay next to their logic;
+- the array is that tile when it has more than 4,096 bits (``FlopMaxBits``, the flow's limit), or
+  when it has at least 1,024 bits (``MacroMinBits``) and the tile's footprint is at most two
+  thirds of the area of the same bits in flops; otherwise it stays in flops (the behavioural
+  body). A bit of a flop array is taken as 0.70 um2 (``FlopBitNm2``), measured on ``ebt_fm`` of
+  Single-25G Compact (``make synth SYN_CFG=compact SYN_UNIT=fm`` on commits 254f09d and 0041450),
+  whose 4,096-bit mailbox RAM took 2,942 um2 of standard cells more in flops (22,670 cells, 4,782
+  flops, 3,500 um2) than in one ``fakeram7_128x64`` (4,171 cells, 654 flops, 902 um2 of which 344
+  um2 the macro): 0.72 um2 per bit for the flop, its enable multiplexer and its share of the read
+  multiplexer. The margin of a third keeps in flops the arrays whose tile saves little: a macro
+  output arrives 218 ps after the clock (a flop's about 50 ps) and each macro is one more block to
+  place. Arrays under 1,024 bits stay next to their logic;
 - width is covered by concatenation (unused top bits written 0, read bits dropped), depth by
   banks on the upper address bits, only the addressed bank enabled; read data is selected by
   the bank index registered with the read, which holds with the data until the next read.
@@ -324,10 +324,9 @@ Layout
   of ``syn/config.mk`` and ``syn/ebt_nic.sdc`` (the unit is the top, with the configuration's
   parameter set; the port unit once, as port 0), in ``$(BUILD)/syn/compact_<unit>``, log
   ``$(BUILD)/syn/pnr_compact_<unit>.log``.
-- Per unit the flow runs to ``finish`` (synthesis, floorplan, macro placement, placement, clock
-  tree, global and detailed route, fill, final report with OpenRCX extraction), then
-  ``syn/pnr_check.tcl`` through the flow's own ``run`` target (OpenROAD with the flow's
-  environment, log ``7_pnr_check.log`` in the unit's log folder).
+- Per unit the flow runs to ``finish`` (synthesis to the final report with OpenRCX
+  extraction), then ``syn/pnr_check.tcl`` through the flow's own ``run`` target (OpenROAD in the
+  flow's environment, log ``7_pnr_check.log`` in the unit's log folder).
 - The check reads ``6_final.odb``, ``6_final.sdc`` and the extracted ``6_final.spef`` with the
   Liberty files of both corners and propagated clocks, and fails the unit unless:
 
@@ -615,9 +614,9 @@ since). Netlist commit, check (target), result:
   ``fakeram_32x46`` and ``fakeregfile_32x46`` macros, so their models are in question as well as
   the netlist. With axi, regs, port, fm and txsched: no verdict, stopped after 31 minutes with
   an empty log (the four-unit run took 520 s).
-- Whole block, tx_basic (``make gates GATES_CHECKS=test``): not run. A Verilator build of about
-  500,000 cells is estimated at 1.5 to 2 hours and several GB at ``-O0`` (20 copies of the regs
-  netlist, 94,000 cells, took 16.5 min and 1.4 GB with two jobs).
+- Whole block, tx_basic (``make gates GATES_CHECKS=test``): not run; its Verilator build is
+  estimated at 1.5 to 2 hours and several GB (20 copies of the regs netlist, 94,000 cells, took
+  16.5 min and 1.4 GB at ``-O0`` with two jobs).
 
 Run records
 -----------
@@ -629,7 +628,8 @@ What was run and what was not; the figures are in Results, each with its commit.
 - ``make synth SYN_CFG=compact`` (whole block): on commit f087532 only; not on this version.
 - ``make synth SYN_CFG=dual`` (whole block): not run. Dual-100G Server is synthesized unit by
   unit only.
-- ``make size``: Compact on commit 4417462 (this version), Dual on commit 651a205.
+- ``make size``: Compact on commit 4417462 (this version), Dual on commit 651a205; a Dual run on
+  this version was stopped unfinished, the shared host's free memory under 4 GB.
 - ``make pnr SYN_CFG=compact``: regs, fm, qm, dfetch and axi with the earlier constraints, port
   with the current ones, one unit per run; txsched, txdma, txoff, rxparse, rxclass, rxbuf,
   rxdma, cmpl and stats not laid out. The target has not been run over every unit, so Compact

@@ -279,8 +279,8 @@ cmpl, txdma, txoff, rxparse and port; those figures were not compared again.
 
 Synthesis and layout (implementation page, "Results": each figure with its commit and whether
 the unit's RTL changed since; synthesis at the slow corner, before placement): the Compact whole
-block (`make synth SYN_CFG=compact`, commit f087532) is 505,937 cells with 128 RAM macros and
-meets the 2.0 ns core clock, +308.9 ps as synthesized and +162.5 ps after fanout buffering.
+block (`make synth SYN_CFG=compact`, commit f087532): 505,937 cells with 128 RAM macros,
+meeting the 2.0 ns core clock by +308.9 ps as synthesized and +162.5 ps after fanout buffering.
 Every Compact unit alone (`make synth SYN_CFG=compact SYN_UNIT=<unit>`) meets 2.0 ns and is
 under 60,000 cells (port also meets 3.2 ns), and every Dual unit alone (`make synth
 SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the least
