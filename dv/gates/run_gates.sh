@@ -2,7 +2,7 @@
 # Gate-level checks of the synthesized Single-25G Compact netlist (make gates).
 # Usage: dv/gates/run_gates.sh BUILD NETLIST [test|xcheck|all]
 #   test    the top-level testbench (Verilator) with the netlist in place of the RTL of
-#           ebt_nic (dv/gates/ebt_nic.sv, built with EBT_GATE_LEVEL; no RTL checker binds);
+#           ebt_nic (dv/gates/ebt_nic.sv, built with EBT_GATE_LEVEL and EBT_NO_BINDS: no bind);
 #           or, with GATES_UNITS naming units (e.g. "regs axi"), the RTL top level with those
 #           units' netlists of make synth SYN_CFG=compact SYN_UNIT=<unit> in place of their
 #           RTL, each inside a shell with the RTL's ports (dv/gates/gen_unit_gates.py shell;
@@ -132,13 +132,14 @@ run_test() {
     dir=$out/tb_units
     what_ran="the RTL top level with the netlists of ${GATES_UNITS}"
     opt=${GATES_OPT:-}
-    dut=(-f "$rtl_list" -f syn/ram_asap7_models.f "${unit_files[@]}" -f dv/tb/tb_nic.f)
+    dut=(-DEBT_NO_BINDS -f "$rtl_list" -f syn/ram_asap7_models.f "${unit_files[@]}"
+      -f dv/tb/tb_nic.f)
   else
     prepare_netlist || { verdict test FAIL gates test: "$why"; return 1; }
     dir=$out/tb
     what_ran="the whole-block netlist"
     opt=${GATES_OPT:--O0}
-    dut=(-DEBT_GATE_LEVEL -f dv/gates/tb_gates.f "$out/ebt_nic_gl.v")
+    dut=(-DEBT_GATE_LEVEL -DEBT_NO_BINDS -f dv/gates/tb_gates.f "$out/ebt_nic_gl.v")
   fi
   mkdir -p "$dir"
   rm -f "$dir/sim"
