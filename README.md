@@ -310,9 +310,12 @@ Not tagged. What the release requires and where it stands on this version:
   tests on both configurations; the requirements' performance targets are met on Dual in
   `make test`. Still failing, listed in `dv/known_failures.txt`: Compact 320-byte receive
   into 256-byte buffers (known issue 5), the 64-byte receive and transmit rates (known
-  issue 8; no port FIFO drop any more, the refusals are at admission), the transmit DMA
-  reader's large-send latency budget on one seed of its unit test (known issue 25), and the
-  next release's tunnel tests (known issue 26). None is data corruption or a hang.
+  issue 8; the refusals are at admission, none in the port FIFOs), the transmit DMA
+  reader's large-send latency budget on one seed of its unit test (known issue 25), the
+  next release's tunnel tests (known issue 26), and flr_cmpl_late on Compact seed 3, a
+  payload read of a reset function's old buffer after its done (known issue 3: nothing of it
+  is sent or written, but an IOMMU that unmaps the function at done faults the read). None
+  is data corruption or a hang.
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
   known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
   to be under the two-hour limit (known issue 20); `make regress` was not run.
@@ -351,7 +354,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    (tx_tso_rand) but have no rate or latency figure. The small packet's wait (about 25 of
    the 34 segment times the scheduler page allows on Dual) is set by the port's 32 job
    credits, each of which a segment can hold until it has left on the port; an in-flight
-   byte limit sized to the bandwidth-delay product would shorten it. Not built. In
+   byte limit sized to the bandwidth-delay product would shorten it (not built). In
    tx_tso_mix on Dual the reference queue itself reaches only about 57% of the 64-byte line
    rate (see 8), so its ratio check (at least 95% of the reference) is weaker there.
 2. txdma paces its reads to R's one beat per cycle (4 beats ahead), which keeps a job's data
@@ -359,213 +362,126 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    in the order they become ready; a memory whose latency varies from read to read can still
    return a job's read after later ones, and the in-order drain then waits for it.
    Descriptor reads of dfetch are not paced.
-3. Function-level reset: resets run concurrently, and a reset's length is its own function's
-   outstanding work plus the function manager page's bound (flr_hold, flr_pair, flr_pf,
-   flr_random +late check it). rxdma reserves a frame's retirement-ring entries and write
-   slots before it takes the frame from the RX buffer, so a frame of the reset function
-   never waits there for another function's write responses and its cells are freed within
-   the bound's P term (receive DMA writer page, "Function-level reset"); flr_rxq places such
-   frames behind another function's writes held past the drain time-out (the reset's done
-   138 cycles after its request on Dual, 153 on Compact, with the other function's writes
-   still held; it failed by the drain time-out before the reservation). Still shared without
-   a per-function share: one function's held writes can take every RX write slot, and the
-   other functions' frames then wait in the RX buffer (bandwidth, not reset length). The
-   retirement ring has twice the write slots (256 on Dual), so a frame's piece bound of
-   entries is free while every slot but one holds an unanswered write (flr_stall on Dual,
-   seeds 1 to 3, passes); answered entries waiting to retire behind another function's held
-   write still count against the ring; rxdma's Dual synthesis with the tag bitmap did not
-   finish (not timed). The transmit drain's work count is exact whatever order jobs finish
-   in: txoff returns its job credits in job order, a flushed job's credit and a dropped
-   job's waiting for the earlier jobs of the port (transmit offload page, "Completions and
-   credits"), so txdma's per-port record of the jobs it sent pops each credit's own job and
-   txdma_fm_tx_busy no longer falls while a job of the function is still in txoff. Before,
-   a flush meta's credit came back at once and popped an earlier job's entry: flr_random
-   +late on Compact seed 2 failed its counter check (function 2, 1 TX error where the model
-   predicts 0: a flush meta of function 3 took the credit of function 2's job still in the
-   finalize stage, function 2's drain ended, and that job's read-error completion was
-   counted after the statistics scrub); it passes now. The top-level checker
-   ebt_tx_drain_chk (verification page) asserts the busy level on every top-level run; on
-   the tree without the in-order return it fires on that run, 6 cycles before the job's
-   finalize. flr_txorder (both configurations) makes that race happen on purpose (a reset
-   of function 1 a swept time after one of its packets was answered with DECERR, its later
-   jobs flushed at txoff's intake behind its own and function 2's earlier jobs on port 0);
-   before the in-order return it failed (Compact seed 1: an old 1,442-byte frame of the reset
-   function ended on the wire 98 cycles after done plus the port's margin; Dual seed 1: the
-   dropped job's TX error counted in the new incarnation). Still possible, not tested: a completion request of such a job can wait in
-   txoff's four-entry completion FIFO behind another function's request after its credit
-   (the credit follows the frame, not its completion), and is counted after the scrub if
-   it waits there through the whole scrub. A buffer of the reset function whose reads wait for
-   reorder-ring space behind another function's held reads no longer holds its drain: fm's level
-   fm_txdma_flr_walked (end of the queue walk to done) leaves the function's buffers out of
-   txdma_fm_tx_busy, and the read walker drops them without a read (transmit DMA reader page,
-   "Function-level reset", "Reset walk level"). flr_ring checks it (`dv/tests/run_test.sh
-   flr_ring 0 1` and `1 1`): on Dual 488 beats of the other function's withheld reads fill port
-   0's ring, on Compact 8 withheld reads hold every read tag, and the reset function's done
-   comes 78 cycles after its request on both, timeout bit clear, the reads still withheld; every
-   frame is checked after their release. On a copy of the tree without the level it
-   fails on both by the reset's drain time-out (done 65,600 cycles after the request on
-   Dual, 65,570 on Compact, timeout bit set). Still open: a buffer of the function that reaches the
-   read walker only after its done is read as before (its job is flushed, nothing is sent), so
-   reads of the old incarnation go out after done. flr_pair +payload on Compact seeds 6, 7 and
-   10 (outside the test list) failed before this change with function 2's reset ended by its
-   drain time-out while function 1's payload reads were withheld, which this coupling would
-   explain; not run again since. A
-   payload write of the reset function that had already started when its queue was scrubbed
-   still goes out, to the function's own old buffer under its own stream ID, and the drain
-   waits for it. After a reset that ends by its time-out, its late transmit job is dropped
-   with an error and counts one TX error of the new incarnation (printed, not compared). One
-   RX queue fed by both ports with small frames at line rate needs up to 7 maximum-frame
-   reservations per port of headroom in its function's quota (receive buffer page,
-   "Admission"). Every reset test now checks that no frame of the reset function's old incarnation ends
-   on a TX wire after done plus the port's margin (74 cycles Dual, 120 Compact, from the
-   port page's FIFO depth and latency; a reset that ends by its time-out is not checked,
-   and done is taken from the polling read's return, up to about 50 cycles after the real
-   done, so a frame that is that much late is not seen); flr_txbuf catches the planted
-   fault that stops counting the jobs sent to txoff in that work count on Compact (seeds 1
-   to 3, planted on a copy). On Dual flr_txbuf now reaches its case (the request waits for
-   every completion of the reset function; seeds 1 to 3 pass, two old frames leaving
-   between the request and done) but does not catch that fault (Dual seed 1, planted on a
-   copy: the same done, 57 cycles after the function's last completion-write response,
-   145 cycles after the request, which outlasts its two frames in the TX buffer: the drain
-   waits for those writes anyway). A copy that also waited for those write responses
-   before the request, with function 2 posting 34 packets, no longer met the case (every
-   frame of function 1 had left). Not yet solved: a shorter write latency for this test is
-   the next candidate (not tried).
+3. Function-level reset. A buffer of the reset function that reaches txdma's read walker
+   only after the reset's done is read (its job is flushed, nothing is sent), so reads of
+   the old incarnation go out under its stream ID after done (transmit DMA reader page,
+   "Function-level reset"): flr_cmpl_late_c1_s3 fails on it, a read 49 cycles after done
+   (no completion or MSI write of the old incarnation after done). A payload write of the
+   reset function that had already started when its queue was scrubbed still goes out, to
+   the function's own old buffer under its own stream ID, and the drain waits for it. Not
+   tested: a completion request of a flushed or dropped job can wait in txoff's four-entry
+   completion FIFO behind another function's request after its credit (the credit follows
+   the frame, not its completion), and is counted after the scrub if it waits there through
+   the whole scrub. After a reset that ends by its time-out, its late transmit job is dropped
+   with an error and counts one TX error of the new incarnation (printed, not compared). The
+   RX write slots have no per-function share: one function's held writes can take every
+   slot, and the other functions' frames then wait in the RX buffer (bandwidth, not reset
+   length); answered entries waiting to retire behind another function's held write count
+   against the retirement ring (twice the write slots, 256 on Dual). One RX queue fed by
+   both ports with small frames at line rate needs up to 7 maximum-frame reservations per
+   port of headroom in its function's quota (receive buffer page, "Admission"). The reset
+   tests' TX check (no frame of the old incarnation ends on a TX wire after done plus the
+   port's margin, 74 cycles Dual, 120 Compact) skips a reset that ends by its time-out, and
+   takes done from the polling read's return, up to about 50 cycles after the real done. On
+   Dual flr_txbuf reaches its case (seeds 1 to 3 pass) but does not catch the planted fault
+   that leaves the jobs sent to txoff out of txdma's work count (Dual seed 1, on a copy: the
+   drain waits for the function's completion-write responses, which outlast its frames in
+   the TX buffer); a shorter write latency for this test is not tried. flr_pair +payload on
+   Compact seeds 6, 7 and 10 (outside the test list) is not run on this version.
 4. Counters of a function reset under traffic are compared with the model at the end of
    every reset test (they restart from zero at done); after a drain time-out they are only
-   printed, since late events of the old incarnation may still count.
-   rxdma's drop of a frame taken before its function's scrub carries the old generation
-   and is discarded (it is exercised only by flr_hold on Dual, 16 such drops; the stats unit
-   test drives current-generation drops only); with one generation bit, a frame that waits
-   in rxdma through two whole resets of its function would count in the newest incarnation
-   (no test reaches it). A stale accumulator kept while its source FIFO stays full is now
-   tested by the stats unit tests' "stale accumulator" step (a planted fault caught on both
-   configurations); the test sees the lost event through STATS_LOST read a few cycles
-   before the scrub request, so it relies on no event being lost between that read and the
-   request (the sources' keys do not change there).
+   printed, since late events of the old incarnation may still count. rxdma's drop of a
+   frame taken before its function's scrub carries the old generation and is discarded; only
+   flr_hold on Dual exercises it (16 such drops; the stats unit test drives
+   current-generation drops only). With one generation bit, a frame that waits in rxdma
+   through two whole resets of its function would count in the newest incarnation (no test
+   reaches it). The stats unit tests' "stale accumulator" step sees the lost event through
+   STATS_LOST read a few cycles before the scrub request, so it relies on no event being lost
+   between that read and the request.
 5. Compact receive rate: 320-byte frames at 25 Gb/s into 256-byte buffers lose about half
-   (perf_rx_c1_s1_frames_5000 fails: 2,460 of 5,000 dropped with moderation count 32 and timer 8 ticks). Each frame is two payload
-   writes (256 and 64 bytes), and the requirements' 4 writes outstanding, answered 200
-   cycles after their last beat, carry two frames per about 222 cycles (4.5 M of the 9.08 M
-   frames/s of line rate). With one write per frame (512-byte buffers) a write of n beats
-   holds its slot n + 204 cycles, so line rate needs frames of about 330 bytes and more:
-   320-byte frames lose 65 of 5,000, 336-byte frames none (receive DMA writer page, "Latency
-   and throughput"; the architecture page states the same limit).
-6. Size and layout: Compact synthesized whole (`make synth`, this version's design, commit
-   f087532) to 505,937 cells (558,254 after fanout buffering), far over the 40,000
-   cells of a whole-block layout, so `make pnr` lays Compact out unit by unit. Measured alone
-   on this version (`make synth SYN_CFG=compact SYN_UNIT=<unit>`; implementation page, "Size
-   of Single-25G Compact"): dfetch 24,210 cells, cmpl 54,006 (59,611 after fanout buffering,
-   close to the limit; its burst queue, skid FIFO and combining banks are still flops), stats
-   40,383 (85,912 before its counter banks and source FIFOs went into register files; 38
-   register-file macros now, each bank's 8 or 4 entries in a 32-row tile, so the unit has
-   many small macros to place; not laid out), txoff 58,238 with the tunnel offload (76,888
-   before its per-frame records went into register-file RAMs, 57,787 before the tunnel
-   offload; 32 macros; known issue 26); the other units were not measured
-   again on this version. The stats port counters' carries between their 16-bit segments are
-   not reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
-   stats alone: flop bits 13,200 to 10,292 (the commands of `make size` on the unit); Dual
-   whole block (`make size SIZE_CFGS=dual`) 289,485 flop bits and 1,356 macros on this
-   version. Layout: dfetch passes on this version's RTL (commit 2fd726a, its files unchanged
-   since; 204 minutes), qm on its commit (its files unchanged since), fm on its commit
-   (changed since by one flop per function and an output: to be laid out again), regs on
-   this version's RTL (commit 560653f, 44 minutes), axi passed on an earlier
-   commit and is to be laid out again (commit f087532 changed its output stage), port passes
-   on its current RTL with the current constraints (commit 6fa2000), and every layout but
-   port's was made with the earlier constraints; the other units were not laid out. Gate level (`make
-   gates`, Compact, on commit f087532): the whole-block netlist started from X in Icarus
-   passes, all 37 outputs known from the first sample after the release over 200 cycles
-   (before that commit 14 information outputs, the AXI IDs, addresses, lengths, user, write
-   data, strobes and last, the AXI4-Lite read data and the MAC TX data and keep, were
-   unknown while their valid was low: they came straight from datapath registers without
-   reset, and are now zero while their valid is low); each of the axi, regs, port, fm,
-   txsched and qm netlists alone from X passes too. tx_basic and rx_basic (seed 1) pass on
-   the RTL top level with the netlists of axi, regs, port and fm, each in a shell generated
-   from its netlist's port list (`dv/gates/gen_unit_gates.py`); the other eleven units stay
-   RTL there. With txsched and qm joined as well, tx_basic stops in its setup: an AXI4-Lite
-   write of function 1's Q_CTRL (answered by qm) times out (not analysed; qm is the first
-   joined netlist with fakeram_32x46 and fakeregfile_32x46 macros, so their models are in
-   question too); with txsched alone joined to the four, the run was stopped after 31
-   minutes without a verdict. The top-level test was not run on the whole-block netlist (a Verilator
-   build of about 500,000 cells is estimated at 1.5 to 2 hours and several GB on the shared
-   host), so a whole synthesized netlist passing a top-level test is not yet shown. dfetch keeps
-   its descriptor caches in 448 register-file tiles on Dual; a single-port cache would
-   mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
+   (perf_rx_c1_s1_frames_5000 fails: 2,460 of 5,000 dropped, all at admission, with
+   moderation count 32 and timer 8 ticks). Each frame is two payload writes (256 and 64
+   bytes), and the requirements' 4 writes outstanding, answered 200 cycles after their last
+   beat, carry two frames per about 222 cycles (4.5 M of the 9.08 M frames/s of line rate).
+   With one write per frame (512-byte buffers) a write of n beats holds its slot n + 204
+   cycles, so line rate needs frames of about 330 bytes and more: 320-byte frames lose 65 of
+   5,000, 336-byte frames none (receive DMA writer page, "Latency and throughput"; the
+   architecture page states the same limit).
+6. Size and layout: Compact synthesized whole (`make synth SYN_CFG=compact`, commit f087532)
+   is 505,937 cells (558,254 after fanout buffering), far over the 40,000 cells of a
+   whole-block layout, so `make pnr` lays Compact out unit by unit. Units alone (`make synth
+   SYN_CFG=compact SYN_UNIT=<unit>`; implementation page, "Size of Single-25G Compact"):
+   dfetch 24,210 cells; cmpl 54,006 (59,611 after fanout buffering, close to the 60,000-cell
+   unit limit; its burst queue, skid FIFO and combining banks are flops); stats 40,383 (38
+   register-file macros, each bank's 8 or 4 entries in a 32-row tile, so the unit has many
+   small macros to place); txoff 58,238 with the tunnel offload (32 macros; known issue 26).
+   cmpl and txoff were measured before their last RTL changes and not again; the other units
+   were not measured on this version. The stats port counters' carries between their 16-bit
+   segments are not reached by any test (the unit test counts about 30,000 port drops, under
+   2^16). Dual stats alone has 10,292 flop bits, the Dual block (`make size SIZE_CFGS=dual`)
+   289,485 flop bits and 1,356 macros. Layout (`make pnr SYN_CFG=compact`): port passes on
+   its current RTL with the current constraints (commit 6fa2000); dfetch (commit 2fd726a),
+   qm and regs (commit 560653f) passed on their current RTL and fm and axi on earlier
+   commits, all with the earlier constraints; the other units are not laid out. Gate level
+   (`make gates`, Compact, commit f087532): the whole-block netlist started from X in Icarus
+   passes (all 37 outputs known from the first sample after the release, over 200 cycles),
+   and so does each of the axi, regs, port, fm, txsched and qm netlists alone; the port
+   netlist of its layout on this version passes alone from X (`make gates
+   GATES_CHECKS=xcheck GATES_UNITS=port`). tx_basic and rx_basic (seed 1) pass on the RTL
+   top level with the netlists of axi, regs, port and fm, each in a shell generated from its
+   netlist's port list (`dv/gates/gen_unit_gates.py`), the other eleven units in RTL. With
+   txsched and qm joined as well, tx_basic stops in its setup: an AXI4-Lite write of
+   function 1's Q_CTRL (answered by qm) times out (not analysed; qm is the first joined
+   netlist with fakeram_32x46 and fakeregfile_32x46 macros, so their models are in question
+   too); with txsched alone joined to the four, the run was stopped after 31 minutes without
+   a verdict. The top-level test was not run on the whole-block netlist (a Verilator build
+   of about 500,000 cells is estimated at 1.5 to 2 hours and several GB on the shared host).
+   dfetch keeps its descriptor caches in 448 register-file tiles on Dual; a single-port cache
+   would mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
-   meets by +168.2 ps on this version (below); before, it failed by 21.4 ps (+172.1 ps as
-   synthesized) after three attempts (tables in RAMs; the function table's flags registered
-   and the decision split from the range stage), on stage A's word choice and priority
-   encoders into the candidate bit range. The fourth attempt (the previous version) takes that bit range off the encoders (the
-   range stage computes the last queue, the queue before the start and the passes'
-   emptiness; stage B masks by registered edge words and masks); Compact txsched gave
-   +401.5 ps with it, but its Dual run was still in cell mapping after 2 hours 18 minutes on
-   the loaded host and was stopped. The fifth (this version) cuts the flattened Dual
-   netlist's multiplexers, which the flow maps as one network, from 113,532 to 74,320
-   (cells 189,866 to 151,264 in Yosys's generic synthesis before cell mapping; scheduler
-   page, "Size of the flattened netlist") by writing every per-queue bitmap and
-   per-function array entry by entry from one-hot decodes, with the same grants; Compact
-   txsched meets by +569.6 ps after buffering (+678.8 ps as synthesized; `nice -n 10 make
-   synth SYN_CFG=compact SYN_UNIT=txsched SYN_THREADS=2`). Its Dual run (`nice -n 10 make
-   synth SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=2`, the flow's flattened mapping)
-   finished in 1 hour 43 minutes on the loaded host: +300.7 ps as synthesized, +168.2 ps
-   after buffering, 214,523 cells, 19,639 flops, 14 macros, so Dual txsched meets 2.0 ns with
-   the 100 ps margin; worst path the charge's function through the 64:1 deficit read and
-   the saturating subtract into the deficits. rxdma's
-   writer is split into three modules under 600 lines of logic each (no behaviour change);
-   Dual rxdma on this version (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxdma
-   SYN_THREADS=2`, with the reservation's tag bitmap) meets by only +55.0 ps after buffering
-   (-848.5 ps as synthesized, an unbuffered fanout), 45 ps short of the 100 ps margin, on
-   the selection's search stage 2 (`s2_v_start` to the last-queue pointers in
-   `ebt_rxdma_sel`); +73.9 ps before the tag bitmap. Not fixed. Dual rxbuf
-   met by +87.6 ps after its enqueue engine was split over three stages (-372.7 ps before),
-   12.4 ps short of the 100 ps margin, on the classification ready output to the parser
-   (400 ps output delay); this version takes that ready from a register slice's flop and
-   Dual rxbuf meets by +129.7 ps (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf
-   SYN_THREADS=2`; worst path the admission's release stage to its fit compares); that
-   figure is from before the cell RAM's write grants and the enqueue forwarding of known issue 8, whose new
-   paths (write grant into the RAM's address and data select, the writer's pop and the
-   next decision's take) have not been timed: `nice -n 10 make synth SYN_CFG=dual
-   SYN_UNIT=rxbuf SYN_THREADS=2` on this version failed in the flow's ABC mapping (Yosys
-   reported a syntax error in ABC's output netlist after 25 minutes on the loaded host),
-   not repeated. A queue being read still takes a list
-   operation every 3 cycles when its enqueues and dequeues alternate (enqueues alone are
-   forwarded, one per cycle). Dual stats meets by +450.9 ps (+18.4 ps
-   before its port counters took registered segment carries). Units changed since their
-   figures (regs, qm, fm, cmpl, rxclass, rxdma, txdma, port on Dual; every Compact
-   unit but txoff, txsched, dfetch, cmpl and stats) are to be timed again; regs, port, axi and qm on Dual were not timed again (no processor time left on
-   the shared host); Dual was not synthesized whole. Compact whole meets the core clock on
-   commit f087532 (before this version's transmit offload and receive buffer changes):
-   +162.5 ps after buffering (+308.9 ps as synthesized; implementation page,
-   "Compact, whole block"); before the statistics unit's segmented port counters it failed
-   by 259.9 ps on the port drop counter.
-8. 64-byte traffic. Receive front end (the first of two attempts): every stage of each port's
-   front end now takes a 64-byte frame in at most 2 core cycles, admitted or refused, against
-   the 3.36 of line rate on both ports (receive buffer page, "Latency and throughput", with each
-   stage's cost before and after). Before, the row write held a port to one row every 4 cycles
-   (125 M of 148.8 M frames/s) and one queue to one enqueue every 3 cycles for both ports
-   together; now the cell RAM grants a waiting row in any even cycle and in an odd cycle when a
-   writer is held, the writer takes the next decision at the frame's last beat, and enqueues of
-   one queue are forwarded. rx_isolation on Dual (a line-rate flood on port 0, the victim's port
-   at full line) shows no port FIFO drop on seeds 1 to 5 (`dv/tests/run_test.sh rx_isolation 0
-   N`; 145 to 147 before). perf_rx64 still fails, at admission only, with no port FIFO drop:
-   with 16 functions of 4 queues and moderation count 32 and timer 8 ticks, Dual 22,544 of
-   100,000 frames refused, 115.27 M of 148.81 M frames/s per port delivered (77.46%),
-   `dv/tests/run_test.sh perf_rx64 0 1`; Compact (one function of 4 queues) 73,951 refused,
-   9.69 M of 37.20 M frames/s delivered (26.05%), `... perf_rx64 1 1`. What holds it is behind the front end: an
-   admitted 64-byte frame costs one cell RAM write and one read (0.595 + 0.595 of the RAM's
-   cycles at line rate on both ports, above its one access per cycle), rxdma takes a frame every
-   two cycles (250 M/s), each frame holds a whole 256-byte cell (2,048 in the buffer), and
-   writes come first, so the buffer fills and admission refuses the excess (on Compact the 4
-   writes outstanding, known issue 5). Smaller cells for short frames, with admission charging
+   meets by +168.2 ps (+300.7 ps as synthesized; `nice -n 10 make synth SYN_CFG=dual
+   SYN_UNIT=txsched SYN_THREADS=2`, the flow's flattened mapping, 1 hour 43 minutes on the
+   loaded host; 214,523 cells, 19,639 flops, 14 macros; worst path the charge's function
+   through the 64:1 deficit read and the saturating subtract into the deficits); Compact
+   txsched +569.6 ps (+678.8 ps as synthesized). Dual rxdma (`nice -n 10 make synth
+   SYN_CFG=dual SYN_UNIT=rxdma SYN_THREADS=2`) meets by only +55.0 ps (-848.5 ps as
+   synthesized, an unbuffered fanout), 45 ps short of the 100 ps margin, on the selection's
+   search stage 2 (`s2_v_start` to the last-queue pointers in `ebt_rxdma_sel`); not fixed.
+   Dual rxbuf met by +129.7 ps (worst path the admission's release stage to its fit
+   compares) before the cell RAM's write grants and the enqueue forwarding of known issue 8;
+   their paths (write grant into the RAM's address and data select, the writer's pop and the
+   next decision's take) are not timed: `nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf
+   SYN_THREADS=2` on this version failed in the flow's ABC mapping (Yosys reported a syntax
+   error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
+   stats meets by +450.9 ps. Units changed since their figures are to be timed again: on
+   Dual regs, qm, fm, cmpl, rxclass, rxdma, txdma, txoff, rxparse and port; on Compact every
+   unit but txsched, dfetch and stats. Dual was not synthesized whole. Compact whole meets
+   the core clock on commit f087532 (before this version's changes to txoff, rxbuf, cmpl,
+   txdma, rxparse and port): +162.5 ps after buffering (+308.9 ps as synthesized;
+   implementation page, "Compact, whole block").
+8. 64-byte traffic. Receive: perf_rx64 fails, at admission only, with no port FIFO drop:
+   with 16 functions of 4 queues and moderation count 32 and timer 8 ticks, Dual refuses
+   22,544 of 100,000 frames and delivers 115.27 M of 148.81 M frames/s per port (77.46%;
+   `dv/tests/run_test.sh perf_rx64 0 1`); Compact (one function of 4 queues) refuses 73,951
+   and delivers 9.69 M of 37.20 M frames/s (26.05%; `... perf_rx64 1 1`). Every stage of a
+   port's front end takes a 64-byte frame in at most 2 core cycles against the 3.36 of line
+   rate on both ports (receive buffer page, "Latency and throughput"), and rx_isolation on
+   Dual (a line-rate flood on port 0, the victim's port at full line) shows no port FIFO drop
+   on seeds 1 to 5; what holds the rate is behind the front end: an admitted 64-byte frame
+   costs one cell RAM write and one read (0.595 + 0.595 of the RAM's cycles at line rate on
+   both ports, above its one access per cycle), rxdma takes a frame every two cycles
+   (250 M/s), each frame holds a whole 256-byte cell (2,048 in the buffer), and writes come
+   first, so the buffer fills and admission refuses the excess (on Compact the 4 writes
+   outstanding, known issue 5). Smaller cells for short frames, with admission charging
    64-byte cells, are specified (receive buffer page, section "Short frames in less than a
-   cell") and not built: the rxdma channel's row release names one cell per row, and rxdma is
-   not changed here. Replicated 64-byte frames with two or more subscribers exceed the
-   admission's rate (two cycles per destination). The new grant, pop and forwarding paths are
-   not timed (known issue 7); the moved timing made flr_random +late on Dual seed 2 meet the
-   transmit drain fault of known issue 3 before its fix (it passes with the fix). 64-byte transmit reaches 19.62% of
-   100 Gb/s on Dual (perf_tx64) and 19.40% of 25 Gb/s on Compact: one payload read per packet,
-   and the requirements' 64 (8) reads outstanding at the 500-cycle read latency carry about 29 M
-   (7 M) packets/s per port; line rate would need about 300 (40). Not yet redesigned.
+   cell") and not built: the rxdma channel's row release names one cell per row. Replicated
+   64-byte frames with two or more subscribers exceed the admission's rate (two cycles per
+   destination). A queue being read takes a list operation every 3 cycles when its enqueues
+   and dequeues alternate (enqueues alone are forwarded, one per cycle). The front end's
+   grant, pop and forwarding paths are not timed (known issue 7). Transmit: perf_tx64 fails,
+   19.62% of 100 Gb/s on Dual and 19.40% of 25 Gb/s on Compact: one payload read per packet,
+   and the requirements' 64 (8) reads outstanding at the 500-cycle read latency carry about
+   29 M (7 M) packets/s per port; line rate would need about 300 (40). Not redesigned.
 9. Header windows: txoff inserts an L4 checksum only when the L4 checksum field and the
    minimum L4 header (TCP 20 bytes, UDP 8) lie within the first 256 (Compact 128) bytes of
    the frame, and walks at most four IPv6 extension headers; otherwise a packet asking for it
@@ -591,10 +507,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     the state pipeline and the combining stage are dropped there, also after done (completion
     engine page, "Function-level reset"). A drain closes its queue in the state pipeline, so
     a completion of the queue still waiting at cmpl's input when the drain is taken is
-    discarded and never written. After every reset cmpl clears its vector RAM in 1,024 cycles
-    (64 on Compact); a register access to cmpl's page in that time waits, and the register
-    port's later answers wait behind it. The two interrupt wait FIFOs (8 entries each) are not
-    measured under moderation count 1 over many queues.
+    discarded and never written (no test makes one wait there). After every reset cmpl clears
+    its vector RAM in 1,024 cycles (64 on Compact); a register access to cmpl's page in that
+    time waits, and the register port's later answers wait behind it. A queue configuration
+    push that arrives while cmpl is still clearing its state RAMs after reset (2 x `num_txq`
+    cycles) can be overwritten by the next one (no test pushes that early). The two interrupt
+    wait FIFOs (8 entries each) are not measured under moderation count 1 over many queues.
 13. regs: the four open requests are shared by reads and writes. fm: FN_ERR_COUNT is exact
     once waiting MSI write errors are added, which can take up to 4 x functions + 2 cycles;
     event MSIs are coalesced per function (the PF's end-of-reset MSIs coalesce when resets
@@ -602,32 +520,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     goes to vector 0 unless the PF writes FN_EVENT_VEC again.
 14. txdma's reorder rings and several state RAMs need a true read and write each cycle; the
     ASAP7 mapping uses the kit's 1R1W register files for them.
-15. Planted faults (probes on copies): none of those listed is left uncaught. Proved
-    equivalent instead (no input sequence shows them; SymbiYosys on the Compact queue search,
-    `dv/formal/txsched_guard`, in `make formal`; Dual not proved): txsched without the
-    grant-time credit guard and without the count check at grant (this design has neither:
-    every grant condition is in the grantable bitmap, and the proof shows both always hold at
-    a grant), and with the hold of a granted queue's bit against availabilities kept for the
-    first of its two cycles only (the re-set of the second cycle writes the same one). Now
-    caught (verification page, "Faults the tests did not catch"): txsched's stage B without
-    the end-word mask of the candidate's bit range (the txsched unit tests' "end word
-    re-read" scenario grants the in-range queue that made the end word a candidate in stage
-    A before stage B reads the word again; a queue of a function that is off, past the range
-    end, is then granted), stats keeping a stale
-    accumulator while its FIFO stays full (stats unit tests, "stale accumulator" step),
-    txdma's work count without the jobs sent to txoff (flr_txbuf with the reset tests' TX
-    check; Compact only, not planted on Dual), dfetch without the stale marking of a
-    disabled queue's reads, rxdma without the eligibility clear on disable, stop or scrub
-    (by the unit's bound checker), cmpl's interrupt meeting its line's flush, cmpl's lookup
-    without live-bit masking, txdma freeing a context twice in one cycle (the race is met on
-    9 of 10 seeds run, and the test does not require it), txsched with that hold kept for
-    the second cycle only (a queue granted again by the searches behind its grant) and
-    without the function table's forward to its availability port (an announcement in the
-    first cycle after its queue's enable counted for the previous function; the unit's
-    checker fires first), cmpl without its input discard (a request of a function in reset
-    held back by a full pipeline) and without its w0 drop (a completion in flight at the
-    reset written); the txsched and cmpl races are required by their tests. The rxdma and
-    txdma cases time their stimulus with hierarchical probes into the unit.
+15. Planted faults: three txsched faults that no input sequence shows (no grant-time credit
+    guard, no count check at grant, and the hold of a granted queue's bit against
+    availabilities kept for the first of its two cycles only) are proved equivalent by
+    SymbiYosys on the Compact queue search only (`dv/formal/txsched_guard`, in `make
+    formal`); Dual is not proved. txdma freeing a context twice in one cycle is caught only
+    when its race is met (9 of 10 seeds run; the test does not require it), txdma's work count
+    without the jobs sent to txoff only on Compact (known issue 3), and the rxdma and txdma
+    cases time their stimulus with hierarchical probes into the unit (verification page,
+    "Faults the tests did not catch").
 16. Not yet tested at top level: seeds beyond the two of CI (`make regress`, seeds 1 to 10,
     was not run on this version); a core reset during a large send, two core resets in one
     run, a function-level reset during an RSS shadow refresh.
@@ -636,53 +537,26 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
     block could make its exact predictions wrong. On Compact only 4 MSI responses can be
     withheld at once, so msi_err_count sees back-to-back errors only a few times a run.
-18. Coverage (`make coverage`, in CI): the test runs are the coverage runs (255 passing unit
-    and top-level runs of both configurations; the 12 known failures left out of the merge
-    by name, txdma_perf_s2 among them, see 25). In the `.ci/run` of this version (commit
-    66b764e): lines 99.4%, branches 98.8% in total, every unit at or above 95.0% of branches
-    (txsched lowest), 400 points excluded with their reasons, the points never hit listed by
-    the run in build/cov/missed.txt, every test-plan cover bin hit (Dual-only bins on Dual
-    runs) but those of the tunnel covergroups. The tunnel
-    covergroups (cg_tun_*) are excluded from the cover-bin check (dv/cov_exclusions.txt):
-    their tests are known failures on this version and left out of the merge, so their bins
-    are counted again once those tests pass.
-
+18. Coverage (`make coverage`, in CI; the `.ci/run` of commit 66b764e): the 255 passing unit
+    and top-level runs of both configurations merged, the 12 known failures left out by name:
+    lines 99.4%, branches 98.8% in total, every unit at or above 95.0% of branches (txsched
+    lowest), 400 points excluded with their reasons, the points never hit listed by the run
+    in build/cov/missed.txt, every test-plan cover bin hit (Dual-only bins on Dual runs) but
+    those of the tunnel covergroups (cg_tun_*), which are excluded from the cover-bin check
+    (dv/cov_exclusions.txt) while their tests are known failures (known issue 26).
 19. The bitmap search (`ebt_bitmap_rr`) is not strictly round robin: formally, a requester that
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
-20. CI time on 2 cores: `.ci/run` of the previous version (197 passed, 0 failed, every
-    closure check passing), in a fresh clone with an empty HOME, limited to two cores (a CPU
-    set of two of the host's eight, the other six running other builds, host memory full
-    and up to 14 GB of swap in use), took 7,268 s for its make step (121 minutes), over the
-    two-hour limit after which a CI run is dropped: about 67 minutes in the top-level part,
-    30 in the unit tests, 21 in the mutants. This version cuts the work without dropping a
-    test (verification page, "Continuous integration"): the top-level testbenches compile
-    their model code at -O1 (the Compact build in about half the CPU time of -Os in one
-    pair of builds on the loaded host, its runs as fast; not compared on Dual), unit tests
-    that differ only in plusargs share one build (47 builds for 48), the unit tests the
-    mutants name are built first and `.ci/run` gives the longest targets first, and unit
-    builds drop their precompiled headers after the link (about 8 GB less build folder).
-    Measured: mutant copies recompile through the cache only the generated files their line
-    changes (22 of the 28 unit-test rows; 6 change the model's root header and recompile it
-    whole).
-    The `.ci/run` of this version limited to two cores (started 00:00 UTC, host load average 17
-    to 45, memory full, swap in use) got 0.9 of its two cores on average; its top-level part
-    (174 runs, all failures known) ended after 116 minutes, then the host's disk filled up and
-    the unit-test builds failed, so it gave no verdict and no two-core time: over two hours
-    again on this host, not measured on a host whose two cores are the run's own.
-    A second two-core run, of commit 1780560 (these changes, before this version's last
-    merges), in a fresh clone with an empty HOME on cores 6 and 7, from 02:03 UTC beside
-    two 8-core `.ci/run`s and a layout on the same host (load average 11 to 28): after 76
-    minutes its top-level part had ended (177 runs, every failure but flr_txbuf on Dual a
-    listed known failure; flr_txbuf's Dual case was made reachable after that commit), and
-    at 120 minutes none of its 47 unit-test builds had finished; it was stopped there, so
-    the two-core time is again over the limit on this host and not measured on two cores of
-    the run's own. On 8 cores the `.ci/run` of this version (commit 66b764e) passed in
-    1,979 s (33 minutes: 255 passed, 0 failed, 12 known failures; coverage, 18 proofs and
-    the mutants passing) beside a layout at the lowest priority; the run before it, of
-    commit 074db68, failed on tx_tso_rand on Dual (seed 1: a large send with a payload read
-    error in a middle segment never completed, mended in txdma's drain), and the two-core
-    time was not measured on this version. `make regress` (seeds 1 to 10) was not run.
+20. CI time on two cores is not shown to be under the two-hour limit. On the shared host (the
+    other six cores running other builds, memory full, swap in use) a two-core `.ci/run` of an
+    earlier version, in a fresh clone with an empty HOME, took 7,268 s for its make step (about
+    67 minutes in the top-level part, 30 in the unit tests, 21 in the mutants), and two later
+    two-core runs gave no verdict (one stopped by a full disk after 116 minutes, one stopped at
+    120 minutes with its top-level part ended after 76 and none of its 47 unit-test builds
+    finished); no run was made on a host whose two cores are the run's own. On 8 cores the
+    `.ci/run` of this version (commit 66b764e) passed in 1,979 s (255 passed, 0 failed, 12
+    known failures; coverage, 18 proofs and the mutants passing) beside a layout at the
+    lowest priority. `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
@@ -694,68 +568,46 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     ordering (port page, "Resets"). On RX, frames that start while the port side is still in
     reset are dropped whole.
 23. Mutation testing (`make mutants`, in CI; verification page, "Mutation testing"): in the
-    `.ci/run` of this version (commit 66b764e) 26 of the 30 planted faults are killed, M06 and M19 proved
+    `.ci/run` of commit 66b764e 26 of the 30 planted faults are killed, M06 and M19 proved
     equivalent by eqy, M01 and M04 waived, the most allowed (M01: the scheduler's refill
     walk started by reset, visible only if a rate and burst are written within NumFunc + 2
     cycles of reset; M04: a default of txoff's job record that is rewritten before use,
-    equivalent but not provable with eqy's paired state). The drawn lines of M07 and M15
-    were removed by redesigns of their units; those rows plant the same fault on the line
-    that took over the logic.
+    equivalent but not provable with eqy's paired state). M07 and M15 plant their fault on
+    the line that holds the logic of their drawn line, which their unit's redesign removed.
 24. Next release: the exact-match five-tuple table is in the classifier's pipeline on both
     configurations, with its registers (EM_*), the completion mark and flag 12, the
     function-level reset walk and the driver calls. It is tested at the unit level (`make
-    build/unit/rxclass/result`, `rxclass_compact`, `rxclass_em`, `rxclass_em_compact`), by one
-    register-level top-level test (em_regs: commands, statuses, quota, SLVERR from another page,
-    a function-level reset through the function manager, no frames) and by one with traffic,
-    em_steer (`dv/tests/run_test.sh em_steer CFG SEED`), against the reference model's
-    exact-match table (`dv/model`): queue, drop, mark, queue and mark, a queue out of range to
-    RX_DEFQ, IPv4 fragments (L4 type 0), one tuple for two functions, quotas full, the PF adding
-    and querying for a function, counter reads exact, deletes and re-adds, and one key deleted
-    and added again under traffic on every port (frames before the EM_CMD write is issued and
-    after busy low is read exact, frames in between either result, the counter within bounds).
-    em_steer results: the run-time phase gives at least 16 commands (Dual) or 40 (Compact)
-    and goes on, ending on a re-add, until two frames have fallen in a command's window (at
-    most 400); the first form, with exactly 16 commands on Dual, met no such frame on Dual
-    seeds 1 and 2 in `.ci/run` and failed its own case check. With the change, seeds 1 and 2
-    on both configurations pass (`dv/tests/run_test.sh em_steer CFG SEED`; Dual: 4,213 and
-    3,024 frames under 94 and 66 commands, 2 in a window each; Compact: 350 and 314 frames
-    under 40 commands, 13 and 11 in a window; counters compared with the model, none wrong).
-    Frames fall in a window rarely on Dual (about one in 40 commands), so the window case
-    is met there only a few times a run. Not tested at the top level: a function-level reset
-    with entries under traffic (em_regs resets without frames; the unit test has it), IPv6
-    fragments, an out-of-range RX_DEFQ behind a queue entry, the walk meeting a command; a frame
-    inside a command's window has its queue and bytes checked, not its completion fields (the
-    scoreboard's allowed deliveries compare the data only). The other top-level tests run with
-    the table empty (seed 1 on both configurations, `dv/tests/run_test.sh T CFG 1`: rx_basic,
-    rss_commit, rx_filter, rx_latency (70 and 77 cycles, unchanged), regs_access, drv, drv_steer
-    and the flr tests pass, flr_txbuf on Dual failing as listed; perf_rx on Dual, 100,000
-    frames, 0 drops). Not synthesized or timed: the table costs 2,267,136 bits of entry RAM on
-    Dual (a copy per port and the engine's, for one lookup per cycle per port) plus 263,168 of
-    counters; p3 now holds the 325-bit bucket hash before the entry RAM address and eight
-    325-bit CAM compares. A drop action is counted as a port no-destination drop, not for the
-    function (the statistics page has no cause for it). While a command waits in the engine
-    behind a function-level reset walk (up to about 2,100 cycles on Dual), another EM_CMD write
-    waits on the register bus and holds it. The tunnel completion layout has no place for the
-    hit flag. Of the three planted faults left uncaught before, two are caught now in copies (a
-    lookup taking the live valid bits a cycle after the row read: the unit test's delete and
-    re-add of one key under lookups, `rxclass_em_compact`; a counter read run for a slot not
-    owned: the response's count must be zero); the third, read as the walk's CAM clear with
-    valid OR'd instead of AND'd, is caught by the existing test. The engine's own valid-bit
-    sample a cycle late is equivalent by construction (nothing writes the valid bits between its
-    read and decision cycles) and was not proved with eqy. VXLAN and GENEVE offload: see 26 (its
-    planned registers are not in the register map). RSS keys and tables take 512,000 bits of RAM
-    on Dual with the shadow copies (204,800 before).
+    build/unit/rxclass/result`, `rxclass_compact`, `rxclass_em`, `rxclass_em_compact`) and at
+    the top level by em_regs (commands, statuses, quota, SLVERR from another page, a
+    function-level reset through the function manager, no frames) and em_steer (with
+    traffic, against the reference model's table; `dv/tests/run_test.sh em_steer CFG SEED`,
+    seeds 1 and 2 pass on both configurations: Dual 4,213 and 3,024 frames under 94 and 66
+    commands, Compact 350 and 314 frames under 40). Frames fall in a command's window rarely
+    on Dual (about one in 40 commands; em_steer goes on until two have, at most 400
+    commands). Not tested at the top level: a function-level reset with entries under
+    traffic (em_regs resets without frames; the unit test has it), IPv6 fragments, an
+    out-of-range RX_DEFQ behind a queue entry, the walk meeting a command; a frame inside a
+    command's window has its queue and bytes checked, not its completion fields. Not
+    synthesized or timed: the table costs 2,267,136 bits of entry RAM on Dual (a copy per
+    port and the engine's, for one lookup per cycle per port) plus 263,168 of counters; p3
+    holds the 325-bit bucket hash before the entry RAM address and eight 325-bit CAM
+    compares. A drop action is counted as a port no-destination drop, not for the function
+    (the statistics page has no cause for it). While a command waits in the engine behind a
+    function-level reset walk (up to about 2,100 cycles on Dual), another EM_CMD write waits
+    on the register bus and holds it. The tunnel completion layout has no place for the hit
+    flag. The engine's own valid-bit sample a cycle late is equivalent by construction
+    (nothing writes the valid bits between its read and decision cycles), not proved with
+    eqy. RSS keys and tables take 512,000 bits of RAM on Dual with the shadow copies. VXLAN
+    and GENEVE offload: see 26 (its planned registers are not in the register map).
 25. A large send's grant to its first payload AR takes 30 cycles against the 12-cycle budget
-    of the transmit DMA reader page (section Latency and throughput) when the job intake
-    takes a 1518-byte frame of port 1 one cycle before the send: the ports share the read
-    pipeline and its read pacing (`pace_owed` in `ebt_txdma_rd`), so while the frame's
-    reads (7 and 16 beats) are paced out the send's one-beat header read waits behind them.
-    That page says 10 to 12 cycles in this case. The unit test txdma_perf_s2 (txdma_perf on
-    seed 2, `make build/unit/txdma_perf_s2/result`) fails on it; run with `+seed=1` to
+    of the transmit DMA reader page ("Latency and throughput") when the job intake takes a
+    1518-byte frame of port 1 one cycle before the send: the ports share the read pipeline
+    and its read pacing (`pace_owed` in `ebt_txdma_rd`), so the send's one-beat header read
+    waits behind the frame's reads (7 and 16 beats). The unit test txdma_perf_s2 (txdma_perf
+    on seed 2, `make build/unit/txdma_perf_s2/result`) fails on it; run with `+seed=1` to
     `+seed=10`, the txdma_perf binary measures 30 cycles on seeds 2, 4, 7, 8 and 9 and 10 on
-    the others; the suite's txdma_perf runs seed 1 and passes, built with the coverage flags
-    and without them alike. The top-level large-send target
-    still holds (perf_tso).
+    the others; the suite's txdma_perf (seed 1) passes. The top-level large-send target holds
+    (perf_tso).
 26. VXLAN and GENEVE transmit offload is built for packets only. Not built: the larger
     tunnel header window (Dual 512, Compact 256 bytes): txoff uses the plain window (Dual
     256, Compact 128), so a tunneled packet whose headers reach past it (on Compact an inner
@@ -763,53 +615,37 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     options) is MALFORMED when it asks for a checksum; segmentation of tunneled large sends
     (refused with status 5, nothing sent); the receive side (parser, classifier, completion
     layout, TUN_PORT registers). The top-level tests fail on these parts only
-    (`dv/tests/run_test.sh T CFG 1`, seed 1): Compact tun_tx_csum, 37 of its 99 packets
-    (exactly those whose headers, as sent, pass 128 bytes) complete MALFORMED where the model
-    says OK, the first tun_vxlan_ov4_iv4_tcp_t01_g0_p900_r0111_v1_badoil (40 bytes of outer
-    IPv4 options, an inner tag and an inserted tag: inner TCP header at bytes 132 to 151);
-    Compact tun_malformed, 17 of its 30 sent packets for the same reason, the first the same
-    packet, and every dropped case completes with the corpus' status; tun_tso on both
-    configurations, its first send (the 64 KB VXLAN send) refused with status 5. With the
-    packets past the 128-byte window left out of the corpus (`+tun_corpus=`), Compact
-    tun_tx_csum (62 packets) and tun_malformed (30 dropped, 30 sent) pass, scapy recheck
-    included. Dual tun_tx_csum: 12 of its 111 packets (exactly those whose headers pass 256
-    bytes, all with 112 to 252 bytes of GENEVE options) complete MALFORMED where the model
-    says OK, the first reported tun_geneve_ov4_iv6_udp_t11_g252_p64_r1101_v0_badoil (inner UDP
-    header at bytes 364 to 371); without them it passes (99 packets). Dual tun_malformed
-    passes (18 dropped, 18 sent, recheck included). The throughput and large-send
-    targets with tunneled traffic are not measured. The parse chain is three stages longer
-    for every frame (plain frames included): last beat in to frame valid at the port rose
-    by three cycles (transmit offload page, "Latency"). Compact txoff with the tunnel logic
-    is 58,238 cells as synthesized (`nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txoff
-    SYN_THREADS=2`; +745.7 ps, 65,496 cells and +681.1 ps after buffering; 9,259 flops, 32
-    macros, 12,778 um2), under the 60,000-cell unit limit by 1,762 cells: the decision, window
-    sums and frame end records are FIFOs in register-file RAMs and the fields only the
-    decision reads wait in record queues (transmit offload page, "Size"; it was 76,888 cells,
-    84,811 after buffering, before that change, and 57,787 before the tunnel offload). The
-    larger tunnel window is not built, and its cells within that margin were not estimated.
-    Run on this version (`dv/tests/run_test.sh T CFG 1`, seed 1, scapy recheck included):
-    tx_basic, csum_example, tx_tso and tx_tso_rand pass on both configurations, tun_malformed
-    passes on Dual, perf_tx on Dual passes (99.87% and 99.89% of 100 Gb/s); Compact
-    tun_tx_csum (with `+max_errors=500`) again has exactly 37 of its 99 completions MALFORMED
-    where the model says OK and tun_malformed exactly 17 of its 30 sent packets, Dual
-    tun_tx_csum exactly 12 of its 111 (the known failures, their counts unchanged); the
-    txoff unit tests pass on both configurations (latency and throughput unchanged).
-    Compact txoff was not laid out. Dual txoff with the tunnel offload, on this version
-    (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2`): 167,011 cells, 27,745
-    flops, 31 macros, 48,371 um2, +410.8 ps as synthesized (148,370 cells before the tunnel
-    offload); +312.5 ps and 185,887 cells after fanout buffering.
-27. Checks with gaps, found while writing this version's tests: tx_disable_caught reads the
-    completion ring 3,000 cycles after drained, so a completion written later to an old
-    round's ring would go unseen; port_reset_async accepts a received frame cut by the port's
-    closing beat (its bytes so far and one zero byte) without checking its FCS-error flag;
-    tx_ipv6_rthdr prints ordering-monitor warnings (an MSI with no completion written since
-    the previous MSI of its vector), not analysed.
+    (`dv/tests/run_test.sh T CFG 1`): Compact tun_tx_csum, 37 of its 99 packets (exactly
+    those whose headers, as sent, pass 128 bytes) complete MALFORMED where the model says OK,
+    the first tun_vxlan_ov4_iv4_tcp_t01_g0_p900_r0111_v1_badoil (inner TCP header at bytes
+    132 to 151); Compact tun_malformed, 17 of its 30 sent packets for the same reason (every
+    dropped case completes with the corpus' status); Dual tun_tx_csum, 12 of its 111 packets
+    (exactly those whose headers pass 256 bytes, all with 112 to 252 bytes of GENEVE options),
+    the first tun_geneve_ov4_iv6_udp_t11_g252_p64_r1101_v0_badoil (inner UDP header at bytes
+    364 to 371); tun_tso on both configurations, its first send (the 64 KB VXLAN send)
+    refused with status 5. With the packets past the window left out of the corpus
+    (`+tun_corpus=`), Compact tun_tx_csum (62 packets) and tun_malformed (30 dropped, 30 sent)
+    pass, scapy recheck included; Dual tun_tx_csum passes without its 12 (99 packets), and
+    Dual tun_malformed passes. The throughput and large-send targets with tunneled traffic are
+    not measured. The parse chain's three tunnel stages add three cycles to every frame's
+    last beat in to frame valid at the port (transmit offload page, "Latency"). Size, before
+    this version's txoff changes: Compact txoff 58,238 cells as synthesized (`nice -n 10 make
+    synth SYN_CFG=compact SYN_UNIT=txoff SYN_THREADS=2`; +745.7 ps, 65,496 cells and +681.1 ps
+    after buffering; 9,259 flops, 32 macros, 12,778 um2), 1,762 under the 60,000-cell unit
+    limit, with the decision, window sums and frame end records as FIFOs in register-file
+    RAMs (transmit offload page, "Size"); the larger window's cells were not estimated; Dual
+    txoff (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2`) 167,011 cells,
+    27,745 flops, 31 macros, 48,371 um2, +410.8 ps as synthesized, +312.5 ps and 185,887
+    cells after fanout buffering. Compact txoff was not laid out.
+27. Checks with gaps: tx_disable_caught reads the completion ring 3,000 cycles after drained,
+    so a completion written later to an old round's ring would go unseen; port_reset_async
+    accepts a received frame cut by the port's closing beat (its bytes so far and one zero
+    byte) without checking its FCS-error flag; tx_ipv6_rthdr prints ordering-monitor warnings
+    (an MSI with no completion written since the previous MSI of its vector), not analysed.
 28. A large send that ends early (its first segment refused by txoff's header or source
     check, or a payload read error in a segment before its last) ends with an end-of-send
     job that reads nothing; the statistics unit counts that job as one TX packet of 0 bytes
-    (transmit DMA reader page, "Large sends", "Failed sends"). If another error stops the
-    same queue between the cut of a failed send's end and txoff's taking of its meta, the
-    send ends without a completion (the queue is stopped in its error state; interface page,
-    large sends). A queue configuration push that arrives while
-    cmpl is still clearing its state RAMs after reset (2 x `num_txq` cycles) can be
-    overwritten by the next one (no test pushes that early).
+    (transmit DMA reader page, "Large sends"). If another error stops the same queue between
+    the cut of a failed send's end and txoff's taking of its meta, the send ends without a
+    completion (the queue is stopped in its error state; inter-unit interfaces page, "Large
+    sends (TSO)").
