@@ -375,7 +375,10 @@ Queue setup sequence
 3. Function: write Q_CTRL.enable = 1; Q_STATUS.enabled reads one when the configuration has
    reached every unit.
 4. RX: write descriptors, then RXDB with the producer index. TX: write descriptors, then TXDB.
-5. Disable: write Q_CTRL.enable = 0, then poll Q_STATUS.drained.
+5. Disable: write Q_CTRL.enable = 0, then poll Q_STATUS.drained. Once drained reads one, no
+   completion and no MSI of the queue follows until it is enabled again (its moderation
+   count and timer are cleared). A TX packet caught by the disable is either sent, with
+   status 0, or flushed without a completion.
 
 Exact-match steering
 --------------------

@@ -122,6 +122,11 @@ Core reset alone
   The port-domain logic, which runs on through a core reset, sees that reset synchronously
   to ``port_clk``: its assertion and its release each take effect at a ``port_clk`` edge.
 
+After power-up and after a core reset alone, the completion engine clears its MSI vector
+words (``num_func`` x 16 cycles from the release: 1,024 on Dual-100G Server, 64 on
+Single-25G Compact); a register access to offsets 0x100-0x1FF in that time is answered after
+it, and the register port's later answers wait behind it (:doc:`unit_cmpl`, "Interrupts").
+
 Outputs after reset
 ~~~~~~~~~~~~~~~~~~~
 

@@ -217,7 +217,7 @@ txsched rules, per queue ``q`` of the port:
   a *continuation* (``cont`` set, no packet count taken). It is cleared by a charge without
   ``seg_more`` and by ``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB`` of ``q``.
 - After a probe or continuation grant, ``q`` is not granted again until the job's charge
-  (``hold``) arrives. Plain packet grants keep today's rate.
+  (``hold``) arrives. Plain packet grants keep their rate.
 - With no context credit, queues whose next grant would be a probe are skipped; every other
   queue is scheduled as usual, so ordinary packets still flow when all contexts are busy.
 - Credits return on ``ctx_rel`` of a charge and on ``txdma_txsched_ctx_free[p]`` (pulse).

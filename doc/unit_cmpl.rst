@@ -141,15 +141,13 @@ whatever the entries per line; the payload and completion beats of 128-byte fram
 per frame without combining) then need about one W beat per cycle, and when the write channel
 is busy the lines fill. A completion that finds no free line forces the lowest line not
 already leaving out and waits, but forces none while another line is already leaving (full,
-closed, forced, evicted or discarded): it takes that line's place. Without that rule each
-stalled cycle forced one more line out, so once the write path saturated every later
-completion found no line either and lines left one entry at a time for good. Measured
-(``dv/unit/cmpl``, "write rate" step: 20,000 completions of 64 queues in random order at
-0.338 per cycle, 200-cycle responses, no interrupts firing and no payload writes): 0.336
-accepted, 1 waiting at the end. This step passes with 32 outstanding writes as well (0.338):
-without interrupt fires and payload beats on the write channel the lines fill while the
-slots are held; the saturated state needs fires forcing lines out, which the unit test does
-not yet produce. Compact has 4 outstanding writes: 4 x 4 / 200 cycles, about 40 M completions/s with full
+closed, forced, evicted or discarded): it takes that line's place. A stalled completion thus
+forces one line out, not one per stalled cycle, and a saturated write path does not leave
+every line with one entry. Measured (``dv/unit/cmpl``, "write rate" step: 20,000 completions
+of 64 queues in random order at 0.338 per cycle, 200-cycle responses, no interrupts firing
+and no payload writes): 0.336 accepted, 1 waiting at the end. The step does not reach a
+saturated write path (that needs interrupt fires forcing lines out and payload beats on the
+write channel): with 32 outstanding writes it gives 0.338 as well. Compact has 4 outstanding writes: 4 x 4 / 200 cycles, about 40 M completions/s with full
 lines and 10 M with single entries, the limit the architecture states for Compact; its unit
 test measures 0.72 per cycle with 2-cycle responses. Compact's 4 lines combine well for up to
 two busy queues; with more, lines are forced out early to make room.
@@ -360,13 +358,14 @@ and moderation written from the host programming model. Checked:
   count already waiting (fires at once) is issued from 12 cycles before to 12 cycles after a
   completion of the queue, which opens a line that the idle write path flushes in the next
   cycle; every fire must send its interrupt (within 300 cycles) after the responses of the
-  completions it reports. With the flush of the hit line no longer masked for an interrupt
-  at w0 (in a copy, ``w0_attach`` from the unmasked hit), interrupts are lost at offset -10
-  on Dual and 0 on Compact, seeds 1 to 3; the design passes seeds 1 to 3 on both;
+  completions it reports. On a copy with ``w0_attach`` taken from the unmasked hit (the
+  flush of the hit line not masked for an interrupt at w0), interrupts are lost at offset
+  -10 on Dual and 0 on Compact, seeds 1 to 3; the design passes seeds 1 to 3 on both;
 - function-level reset of function 1: with ``flr_active`` its completion requests are taken
   and never written, its queue interrupt and function event not sent while other queues'
   completions are written; a ``QOP_SCRUB`` of its queue; the scrub pulse acknowledged once;
-  all 16 vectors read address and data zero, mask set, pending clear (one was pending before);
+  all 16 vectors read address and data zero, mask set, pending clear (one of them pending at
+  the reset);
   another function's vector unchanged; old-epoch work of the scrubbed queue discarded and the
   queue restarting at its next enable (interrupts by count and by re-arm);
 - reset isolation: function 3's write responses held while function 2 resets, with an
@@ -407,10 +406,8 @@ and moderation written from the host programming model. Checked:
   arbiter"), and it is never written; once the channel opens, every completion of function 0
   is written in ring order. Three times; the step fails unless all three requests were
   taken at the reset. One request per episode on the held source; a request of the
-  function in reset on a second source, while a live request of another function waits for
-  room, is taken at once since the dead requests go past the arbiter (not yet a step of
-  the test: before that change the arbiter stayed on the live request and held the second
-  one back, seen in a copy of the step).
+  function in reset on a second source while a live request of another function waits for
+  room (taken at once, as dead requests go past the arbiter) is not a step of the test.
 
 - drain closes its queue (``tb_cmpl_drain.svh``): with count 4 and timer 3 ticks and one
   completion written (the timer running), a disable and drain of an RX queue, of a TX queue
@@ -449,8 +446,7 @@ and moderation written from the host programming model. Checked:
 ``+step=drain_close``, ``drain_past``, ``flr_race_skid``, ``vec_core_reset`` or ``cfg_push``
 runs one of these steps alone after the setup.
 
-Seeds 1 to 4 pass on both configurations with the re-arm rule and reset steps (seeds 5 to 8
-passed before those steps were added).
+Seeds 1 to 4 pass on both configurations.
 Planted faults in the per-function reset caught by seed 1 on Compact (applied to copies):
 the line discard removed (the scrub is not answered within its bound, the vectors not
 cleared), the wait FIFOs' dead flags never set (the discarded interrupt makes the vector
@@ -459,14 +455,11 @@ bursts instead of its own (both bound checks fail), and the orphan flag ignored 
 error report (an orphaned burst's error is reported), and the engine's withdrawal removed
 (the withdrawn MSI is written after the reset).
 Planted faults in the reset caught: vector words not zeroed by the scrub; no discard of the
-function's completions (both the input discard and the w0 drop removed). Either discard alone
-kept the function's completions out of memory in the steps before the two reset races, so
-removing only one was not detected. Each is now caught by one of the races (planted on
-copies, both configurations, seed 1): the input discard removed (``req_drop`` of
-``ebt_cmpl`` tied to 0; with the dead requests past the arbiter, the per-source
-``req_drop`` tied to 0, caught again on Compact seed 1: the reset race held met 0 of 3
-times) by "reset race held" (the request of the function in reset held back
-by the full pipeline in every episode); the w0 drop removed (``w0_flr_drop`` of
+function's completions (both the input discard and the w0 drop removed). Each discard alone
+is caught by one of the races (planted on copies, both configurations, seed 1): the input
+discard removed (the per-source ``req_drop`` of ``ebt_cmpl`` tied to 0; on Compact the reset
+race held met 0 of 3 times) by "reset race held" (the request of the function in reset held
+back by the full pipeline in every episode); the w0 drop removed (``w0_flr_drop`` of
 ``ebt_cmpl_wc`` tied to 0) by "reset race in flight" (the completion opens a line that the
 idle write path flushes before the line discard, registered a cycle later, reaches it: the
 entry is written). The design passes seeds 1 to 3 on both configurations with both races.
@@ -483,8 +476,7 @@ Not done or not tested
 
 - The drain request has priority over completion requests at the input, so a completion of
   the drained queue still waiting at cmpl's input (in txoff's completion FIFO, say) when the
-  drain is taken enters after it and is discarded (no entry, no interrupt), where it was
-  written after the acknowledgement before the drain closed the queue. Whether such a
+  drain is taken enters after it and is discarded (no entry, no interrupt). Whether such a
   completion can still be waiting once qm asks for the drain depends on the sources (the
   drain set's acknowledgements); no test makes one wait.
 - After a reset the register bus waits up to ``num_func`` x 16 cycles for the vector clear
@@ -503,15 +495,14 @@ Not done or not tested
   by the test.
 - The state RAM is read and written every cycle: if the synthesis mapping of a large
   ``ebt_ram_1r1w`` uses single-port banks, its conflict rule must allow that.
-- Timing: the tag compare is at wl, ahead of w0 (see Write combining). Before that change
-  ``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gave -311.9 ps as synthesized and -158.2 ps after
-  fanout buffering, the worst path from the skid FIFO's read pointer through the tag compare
-  and hit line to the bank RAMs' write address. With the lookup stage, Compact
-  (``make synth SYN_CFG=compact SYN_UNIT=cmpl``) gives +714.7 ps as synthesized and +629.2 ps
-  buffered, worst path in the MSI engine; Dual gives +106.4 ps as synthesized (TNS 0),
-  and +272.7 ps after fanout buffering (TNS 0), worst path the register request input to
-  the MSI vector RAM's chip enable. w0 still holds
-  the priority encoder, the line address compare and the metadata update of the hit line.
+- Timing: the tag compare is at wl, ahead of w0 (see Write combining); w0 holds the
+  priority encoder, the line address compare and the metadata update of the hit line.
+  Measured on an earlier version of the unit with the lookup stage (the current RTL, with
+  128 outstanding writes on Dual, the vector clear walk, the drain's closing of its queue
+  and the dead flags behind p1, was not synthesized): Compact (``make synth SYN_CFG=compact
+  SYN_UNIT=cmpl``) +714.7 ps as synthesized and +629.2 ps buffered, worst path in the MSI
+  engine; Dual +106.4 ps as synthesized and +272.7 ps after fanout buffering (TNS 0 both),
+  worst path the register request input to the MSI vector RAM's chip enable.
 - The lookup's hazard rule is checked by an assertion (the corrected hit vector against a
   direct compare at w0); a planted fault with the forwarding removed is caught by it. No
   coverage run, no formal proof.

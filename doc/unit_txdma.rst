@@ -304,8 +304,8 @@ already disabled or stopped, or nothing of it is sent).
 In a large send, a payload error in a segment that does not end the send (meta
 ``seg_last`` clear) is not reported there: the drain marks the send failed (``fail_*`` to the
 contexts, section "Failed sends") and keeps a pending report per context, which the send's
-last job makes (the end of the failed send at its take, a last segment cut earlier with its
-last beat); then the hold bit flushes the queue's later jobs and qm's ``QOP_STOP`` follows.
+last job makes (the end of a failed send once txoff has taken its meta, a last segment cut
+earlier with its last beat); then the hold bit flushes the queue's later jobs and qm's ``QOP_STOP`` follows.
 A report made at the failing segment would let qm's stop free the context before the send's
 end, and the send would end without its completion, or complete while the reads of the
 segments cut after the failing one were still outstanding. Per context the drain keeps the
@@ -397,12 +397,12 @@ so dropping it where it waits is not enough. Therefore:
   in ``txd_seg_t``; no tag, reorder space, pacing or AR, only a slot in the port's segment
   queue), with its buffer end. The port's eligibility at ``w0`` then does not ask for
   reorder space (Dual; Compact has no such check). The drain consumes such a record without
-  reading the ring and without freeing a position; the job's ``err`` is set. Every job of
+  reading the ring and without freeing a position; the job ends with ``flush``. Every job of
   ``f`` taken by the drain after the walk is flushed (its epoch is old), so nothing of it is
   sent and no error is reported; a job of ``f`` already taken with its old epoch whose last
-  record is such a record gets a last beat of one byte (content unused) with ``err``, and
-  txoff drops it whole, as for a job whose queue gets an epoch-changing push while it is
-  walked. A job with a dropped buffer is never reported as a payload error.
+  record is such a record gets a last beat of one byte (content unused) with ``flush``
+  (never ``err``), and txoff drops it whole with no completion, as for a job whose queue
+  gets an epoch-changing push while it is walked. A job with a dropped buffer is never reported as a payload error.
 
 ``f``'s drain then waits only for its own reads, its jobs taken and its jobs in txoff; its
 buffers are dropped whenever they reach ``w0`` while the level is high (after the other
@@ -452,27 +452,28 @@ Latency and throughput
   outstanding, up to the 64 tags. With port 1 sending 1518-byte frames at the same time
   (Dual): 46.2 cycles per segment on port 0 and 48.4 per frame on port 1 (both ports share
   the read pipeline and the R channel, one beat per cycle); the send's grant to first AR is
-  then 10 to 12 cycles (budget 12), as its first read may wait its turn behind port 1's
-  reads. Compact: 167.1 cycles per segment.
+  then 10 cycles on seeds 1, 3, 5, 6 and 10 of ``txdma_perf`` and 30 on seeds 2, 4, 7, 8 and
+  9, over the budget of 12: when the job intake takes a 1518-byte frame of port 1 one cycle
+  before the send, the send's one-beat header read waits in the shared read pacing behind
+  that frame's reads (7 and 16 beats; README known issues). Compact: 167.1 cycles per
+  segment.
 * Large send at the top level (Dual, memory answering after 500 cycles, MAC at line rate):
   with the read pacing the first beat leaves 1,097 cycles after the doorbell when the memory
   answers whole bursts of ready reads in any order (perf_tso) and 1,109 when it interleaves
   the beats of all ready reads (tx_tso); the 45 segments leave at 100.1% of line rate
-  (perf_tso). Without it txdma issued the reads of the first 20 or so segments (as many as
-  the port's 512 reorder beats hold) within a few hundred cycles; they became ready together
-  500 cycles later and the memory served them in random order, so the in-order drain waited
-  for each segment's oldest read: the first segment's beats were spread over the others'
-  (first beat 1,442 cycles with interleaved beats), and with whole bursts the segments after
-  the first waited for reads served late: 93.3% of line rate over the send, about 200 cycles
-  of line time lost.
+  (perf_tso). Unpaced, the reads of the first 20 or so segments (as many as the port's 512
+  reorder beats hold) would be issued within a few hundred cycles, become ready together and
+  be served in any order, and the in-order drain would wait for each segment's oldest read
+  (section "Reads", read pacing).
 * Small packets: about 4 to 5 cycles per one-beat packet per port; the specification sets no
   small-packet transmit target.
 
 Timing (500 MHz)
 ----------------
 
-Measured with ``make synth-units SYN_CFG=dual SYN_UNITS=txdma`` and ``SYN_CFG=compact``: the
-unit alone with the configuration's parameters, slow corner, ideal clocks, 20% of the 2.0 ns
+Measured on an earlier version of the unit (before its failed-send ends, flushed last beats
+and deferred error reports; the current RTL was not synthesized) with ``make synth-units
+SYN_CFG=dual SYN_UNITS=txdma`` and ``SYN_CFG=compact``: the unit alone with the configuration's parameters, slow corner, ideal clocks, 20% of the 2.0 ns
 period as input and output delay on every port; WNS as synthesized (OpenSTA, high-fanout nets
 unbuffered) and after fanout buffering (``repair_design -pre_placement``, fanout 16, wire
 load models, no placement), the second being the one that says whether the logic depth fits.
@@ -487,8 +488,8 @@ Dual         -281.5    +326.8    255,939 (281,761)  39,815     72 53,610 (56,078
 Compact      +780.0    +653.8    45,802 (50,015)     8,139     10 8,692 (9,024)
 ============ ========= ========= ================== ====== ====== ==================
 
-Both meet the 2.0 ns core clock after buffering; no path has negative slack there, so no
-logic was changed for timing. Since buffering alone removes every failing path of Dual, its
+Both meet the 2.0 ns core clock after buffering; no path has negative slack there. Since
+buffering alone removes every failing path of Dual, its
 negative figure as synthesized comes from unbuffered high-fanout nets. Worst paths:
 
 * Dual, after buffering: the cutter's state register through the selects of the cutting
@@ -505,11 +506,9 @@ negative figure as synthesized comes from unbuffered high-fanout nets. Worst pat
   buffer queue. As synthesized: a drain's read pointer through the beat decision into its own
   increment.
 
-The design before the collector moved into its own module (the same logic) gave on Dual
--231.3 ps as synthesized and +145.5 ps after buffering, with the same two worst paths,
-253,508 cells (278,899 after buffering), 39,815 flops, 72 macros, 53,355 um2 (55,759). The
-two netlists of the same logic differ by 2,431 cells and by 181 ps of worst slack after
-buffering: a single run's figure is no more precise than that.
+The same logic with the collector inside another module gave on Dual -231.3 ps as
+synthesized and +145.5 ps after buffering, with the same two worst paths, and 2,431 cells
+fewer: a single run's figure is no more precise than about 180 ps of worst slack.
 
 Other deep paths expected from the structure, timed only within the figures above: the drain's
 beat decision (segment-queue head, arrived bit of the read position through a 512-way select,
@@ -607,8 +606,9 @@ stops taking data for 6,000 cycles and port 1 must complete at least 100 jobs me
 completes about 220). ``dv/unit/txdma_perf`` and ``txdma_compact_perf``: the throughput and
 grant-to-AR measurements above for 1518-byte frames, then one 64 KB send at MSS 1460 on port
 0 while port 1 sends 40 more frames (Dual), each checked against 98 % of line rate and 12
-cycles. Seeds 1 to 4 pass on both configurations
-(1 to 24 on Dual); the suite runs seed 1.
+cycles. ``txdma`` and ``txdma_compact`` pass seeds 1 to 4 (1 to 24 on Dual); ``txdma_perf``
+fails its 12-cycle check on seeds 2, 4, 7, 8 and 9 (above; ``txdma_perf_s2`` is a listed
+known failure); the suite runs seed 1 of each and seed 2 of ``txdma_perf``.
 
 Faults planted by hand to check the test (each caught on seeds 1 to 3): the lane without the
 VLAN tag, the cursor not advanced after a segment, no keep clearing below the lane, the emit
@@ -616,7 +616,7 @@ end test off by the offset, the segment offset counter advanced by the header le
 probe end ignoring a changed epoch (caught by the drop rule on seeds 2 and 3). A context
 freed both by its last cut and by a queue operation in the same cycle (the cut's precedence
 over the operation's ``txdma_txsched_ctx_free`` removed) did not occur with the random
-disables alone; the scheduler model now also aims a disable at the continuation of each
+disables alone; the scheduler model also aims a disable at the continuation of each
 send's last segment on port 0, issued 0 to 23 cycles after its grant (cycling), and the
 run prints how many queue operations met their context's last cut (seed 1: 3 on Dual, 1 on
 Compact; seeds 1 to 5: 3 to 4 on Dual, 0 to 2 on Compact). With the precedence removed, the
@@ -627,17 +627,13 @@ met a last cut, passes); the design passes seeds 1 to 5 on both, and the perf ru
 Faults planted in the reset drain's work count (copies, ``dv/unit/txdma_compact``, seed 1): a
 read cut from a buffer that goes on not counted (caught by the check of the function's busy
 level at an R beat), and every credit counted down, flushed jobs' included (caught by the
-checker's underflow assertion). A third, jobs sent to txoff not counted at all (the drain no
-longer waits for the function's frames in txoff), passes the unit test (which checks the
-level only at R beats and at the end) and, on an earlier version, the top-level flr, flr_rx,
-flr_random (seeds 1 and 2), flr_stall and flr_hold on Compact. Every reset test now checks
-that no frame of the reset function's old incarnation ends on a TX wire after its done, and
+checker's underflow assertion). A third, jobs sent to txoff not counted at all (the drain then
+does not wait for the function's frames in txoff), passes the unit test (which checks the
+level only at R beats and at the end). Every reset test checks that no frame of the reset function's old incarnation ends on a TX wire after its done, and
 flr_txbuf resets a function whose frames wait in txoff with none of its reads in flight:
 with the fault planted on a copy (the sent job's count-up and the credit FIFO's busy bit
 tied to zero) it fails on Compact seeds 1 to 3 by that check (verification page, "Faults
 the tests did not catch").
-With the late-stale rule missing, ``flr_pair +payload`` on Compact failed: a frame of the
-timed-out function's held job left on the port after its reset, when its reads were answered.
 
 Not tested here: interaction with the real dfetch, txsched, axi and txoff (top-level tests),
 reset in the middle of traffic, and a ring mapping to single-port banks.
