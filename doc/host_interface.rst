@@ -378,7 +378,7 @@ Queue setup sequence
 5. Disable: write Q_CTRL.enable = 0, then poll Q_STATUS.drained. Once drained reads one, no
    completion and no MSI of the queue follows until it is enabled again (its moderation
    count and timer are cleared). A TX packet caught by the disable is either sent, with
-   status 0, or flushed without a completion.
+   status 0 unless one of its own reads fails, or flushed without a completion.
 
 Exact-match steering
 --------------------
