@@ -232,8 +232,8 @@ which has no IPv4 header to sum on an IPv6 frame) and the final destination, whe
 has found one, on the L4 engine as the state of its own beats says. At the engines' answer
 the result register adds the header's destination to the L4 sum only when no final
 destination was found (a three-input one's-complement add: a carry-save level before the
-register's end-around add). No second pass over the frame, no search, no new stage: the
-latency figures are unchanged.
+register's end-around add). No second pass over the frame, no search, no stage of its own,
+so no added latency.
 
 Checksums
 ---------
@@ -336,7 +336,7 @@ one); a flush meta's credit therefore waits for every earlier job of the port, a
 dropped job's for the earlier frames still leaving (at most the TX buffer's contents at line
 rate, the port term of the function manager page's reset length bound). The pulse comes
 from flops (FIFO head and count): a release or a flush meta in cycle ``t`` gives its credit
-at ``t + 1`` at the earliest, as before. Cost per port: ``Cfg.tx_jobs_port`` flops of the
+at ``t + 1`` at the earliest. Cost per port: ``Cfg.tx_jobs_port`` flops of the
 FIFO, its pointers and a count (6 bits on Dual, 4 on Compact).
 
 TX buffer (ebt_txoff_txbuf)
@@ -375,104 +375,69 @@ Latency
 -------
 
 Last beat in to frame valid at the port, idle port (measured over the test's frame mix, unit
-test seed 1, built without coverage): Dual at most 21 cycles (budget 24; 19 before the three
-tunnel stages, 23 before the streaming parser), Compact 23 (20 before the tunnel stages; 24
-on seed 3). Path for a frame ending in its last window beat on Dual: VLAN and route
-registers 2, parse stages to the window sums 9, checksum engine 6, result register 1, finalize join 0 (the row read issued),
-row from the RAM output 1, header row write slot 0-1, reader read slot and RAM 1-2 (the first
-row goes to the port straight from the RAM output, a RAM-to-output path of a row multiplexer and
-the padding mask). A longer frame's header is final earlier; its body sum is final 6 cycles
-after its last beat.
+test seed 1, built without coverage, on an earlier version of the unit with the tunnel
+stages): Dual at most 21 cycles, Compact 23 (24 on seed 3); the unit test fails any frame or
+segment above 24 cycles on every run. Path for a frame ending in its last window beat on
+Dual: VLAN and route registers 2, parse stages to the window sums 9, checksum engine 6,
+result register 1, finalize join 0 (the row read issued), row from the RAM output 1, header
+row write slot 0-1, reader read slot and RAM 1-2 (the first row goes to the port straight
+from the RAM output, a RAM-to-output path of a row multiplexer and the padding mask). A
+longer frame's header is final earlier; its body sum is final 6 cycles after its last beat.
 
 Timing (500 MHz)
 ----------------
 
-Measured with ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2`` and
-``SYN_CFG=compact``: the unit alone (one port) with the configuration's parameters, slow
-corner, ideal clocks, 20% of the 2.0 ns period as input and output delay on every port; WNS
-as synthesized (OpenSTA, high-fanout nets unbuffered) and after fanout buffering
-(``repair_design -pre_placement``, fanout 16, wire load models, no placement), the second
-being the one that says whether the logic depth fits. Cells and area as synthesized.
+Measured on an earlier version of the unit, with the tunnel offload of packets and the
+per-frame records in RAM but before its failed-send completions, flushed last beats and
+Routing header destinations (the current RTL was not synthesized), with ``nice -n 10 make
+synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2`` and ``SYN_CFG=compact``: the unit alone
+(one port) with the configuration's parameters, slow corner, ideal clocks, 20% of the 2.0 ns
+period as input and output delay on every port; WNS as synthesized (OpenSTA, high-fanout
+nets unbuffered) and after fanout buffering (``repair_design -pre_placement``, fanout 16,
+wire load models, no placement), the second being the one that says whether the logic depth
+fits. Cells, flops, macros and area as synthesized (cells after buffering in brackets).
 
-============ ========= ========= ========= ====== ====== ========= ==========================
-config       WNS ps    WNS ps    cells     flops  macros area um2  state
+============ ========= ========= ================= ====== ====== =========
+config       WNS ps    WNS ps    cells             flops  macros area um2
              synth.    buffered
-============ ========= ========= ========= ====== ====== ========= ==========================
-Dual         +154.2    +26.9     195,076   23,666     16 48,176    previous version
-Dual         +410.0    +314.8    148,370   26,781     16 44,773    before the tunnel offload
-Dual         +410.8    +312.5    167,011   27,745     31 48,371    records in RAM (this)
-Compact      +333.8    +282.3    152,217   15,801     11 21,095    previous version
-Compact      +726.3    +707.8    57,787    10,525     17 11,686    before the tunnel offload
-Compact      +712.0    +669.6    76,888    13,784     17 14,365    with the tunnel offload
-Compact      +745.7    +681.1    58,238    9,259      32 12,778    records in RAM (this)
-============ ========= ========= ========= ====== ====== ========= ==========================
+============ ========= ========= ================= ====== ====== =========
+Dual         +410.8    +312.5    167,011 (185,887) 27,745     31 48,371
+Compact      +745.7    +681.1    58,238 (65,496)    9,259     32 12,778
+============ ========= ========= ================= ====== ====== =========
 
-Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. The
-previous version's worst path (on both) ran from the ``txdma_txoff_keep`` input through the
-beat's byte count (a sum of the 64 keep bits on Dual), the test for the extra beat of an
-inserted tag and the meta ready into the source-check request ``txoff_sav_req_valid`` (an
-output, charged 800 ps of input and output delay); the extra-beat test now reads keep bit
-``BeatBytes`` - 4 (a job that inserts a tag is a packet or a first segment, whose keep is
-contiguous from lane 0: asserted), so that path no longer holds the sum. This version's
-worst path is from the same keep input through the byte count into the stage register's
-byte count ``fb_nb`` (Dual +314.8 ps, Compact +707.8 ps after buffering); on Dual the next
-ends are the ``txoff_sav_req_valid`` output from the route stage's beat index (+423.8 ps as
-synthesized) and the byte count's other bits. Cells after buffering: Dual 164,556, Compact
-64,064. Dual has more flops than before (the parser's beat chain of seven 512-bit beats,
-where the ring's 4,096 bits stay in flops as four small banks) but fewer cells: the 256:1
-word multiplexers are gone. The parser's decision stage (the L4 length, the pseudo-header sum)
+Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. On
+Dual the worst path runs from the ``txdma_txoff_keep`` input through the beat's byte count (a
+sum of the 64 keep bits) into the stage register's byte count ``fb_nb``; the extra-beat test
+of an inserted tag reads keep bit ``BeatBytes`` - 4 (a job that inserts a tag is a packet or
+a first segment, whose keep is contiguous from lane 0: asserted), so that sum does not reach
+the source-check request ``txoff_sav_req_valid``. On Compact the worst path after buffering is
+in the segment stage (the decision's L3 offset through a segment's rewritten length into its
+one's-complement sum with the identification), then the inner header stage's offset compare
+from the beat index into the state register; the TX buffer's output record to the port is at
++759.6 ps as synthesized. The parser's decision stage (the L4 length, the pseudo-header sum)
 and the finalize stage's field writes are not among the five worst paths.
 
 Size
 ----
 
 Each Compact unit must lay out alone on the project's machine: at most 60,000 cells as
-synthesized (implementation page, "Size of Single-25G Compact"). With the tunnel offload of
-packets (section "Tunnel offload") Compact txoff was 76,888 cells as synthesized (84,811
-after buffering; 57,787 before the tunnel offload): 3,259 more flops (the three beat stages,
-the parse state that carries the tunnel and inner fields through the later stages, the wider
-parse result and its FIFO), two 8-lane engines, and the inner masks and word multiplexers.
-Where the cells were, from the same synthesis with the hierarchy kept (``nice -n 10 make
-synth SYN_CFG=compact SYN_UNIT=txoff SYN_THREADS=2 SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1
-SYNTH_MINIMUM_KEEP_SIZE=0"``; 88,864 cells in all, since nothing is optimized across the
-kept boundaries): the parser 24,486 (5,037 flops: the beat chain with the whole window record
-and parse state per stage, and four registered copies of the parse result), the window
-result FIFO 12,140 (eight entries of 310 bits in flops), the TX buffer 7,965, the finalize
-stage 7,402, the frame end FIFO 5,990 (eight of 146 bits), the source check answers 5,223,
-the route stage 4,477, the window sums' masks and result register 4,106, five 8-lane
-engines of 1,727 each, the completion FIFO 3,137 and the input stage 2,382.
+synthesized (implementation page, "Size of Single-25G Compact"); Compact txoff is 58,238
+(above). The per-frame records are in register-file macros: the decision, window sums and
+frame end FIFOs are ``ebt_fifo_ram`` instances (a RAM each, the read data as the output
+word), and the window record, the IPv4 words and the TCP/UDP words that only the decision
+reads wait in three record queues (sections "Parse" and "Checksums"); only the segment values
+and fix sums travel down the later stages with the beats; the tunnel header and the inner
+IPv4 length checks are reduced to flags where they are read; the window masks compare each
+range boundary with the beat once. The 32 macros take 4,730 um2. The source check answers
+(an answer must be usable in the cycle it arrives) and the completion FIFO stay in flops.
 
-The per-frame records therefore left the flops for register-file macros, and the parser's
-registers were narrowed (sections "Parse" and "Checksums"): the decision goes into its own
-FIFO at the window's last beat, and only the segment values and fix sums travel down the
-later stages; the decision, window sums and frame end FIFOs are ``ebt_fifo_ram`` instances
-(a RAM each, the read data as the output word); the window record, the IPv4 words and the
-TCP/UDP words that only the decision reads wait in three record queues instead of riding with
-every beat; the tunnel header and the inner IPv4 length checks are reduced to flags where they
-are read; the window masks compare each range boundary with the beat once. Cells as
-synthesized after each step (the unit alone, as above): 64,537 (decision and sums FIFOs and
-the frame end FIFO as ``ebt_fifo`` in RAM, parse values narrowed), 61,902 (window record
-queue), 59,987 (IPv4 and TCP/UDP word queues, flags, masks), 58,238 (``ebt_fifo_ram``, no
-output word in flops). The source check answers (an answer must be usable in the cycle it
-arrives) and the completion FIFO stay in flops. The stages of the parse chain are unchanged:
-the inner header stages read offsets that only the outer walk gives, so one set of stages
-used for both would need every beat to pass it twice (half the beat rate); each stage exists
-once and extracts its fields from the beat by offset compare. The engines stay five: the
-four window sums and the body sum take the same beats in the same cycles. On Compact the
-outer and inner IPv4 headers never share a 16-byte beat (they are 30 bytes or more apart),
-so one engine with a second result point inside the frame could sum both; that is not built.
-
-After fanout buffering: 65,496 cells and +681.1 ps (84,811 and +669.6 ps before); the worst
-path is now in the segment stage (the decision's L3 offset through a segment's rewritten
-length into its one's-complement sum with the identification), then the inner header
-stage's offset compare from the beat index into the state register; the TX buffer's
-output record to the port, the worst before, is at +759.6 ps as synthesized. Area as
-synthesized fell from 14,365 to 12,778 um2, the macros rising from 17 (3,494 um2) to
-32 (4,730 um2; the 15 new register-file tiles each hold one record FIFO or queue). Dual
-txoff has the same structure: 167,011 cells, 27,745 flops, 31 macros, 48,371 um2 and
-+410.8 ps as synthesized (``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff
-SYN_THREADS=2``; 148,370 cells before the tunnel offload), worst path the keep input into the
-stage register's byte count as before; +312.5 ps after fanout buffering.
+Each stage of the parse chain exists once and extracts its fields from the beat by offset
+compare: the inner header stages read offsets that only the outer walk gives, so one set of
+stages used for both layers would need every beat to pass it twice (half the beat rate). The
+engines are five: the four window sums and the body sum take the same beats in the same
+cycles. On Compact the outer and inner IPv4 headers never share a 16-byte beat (they are 30
+bytes or more apart), so one engine with a second result point inside the frame could sum
+both; that is not built.
 
 Large sends (segmentation)
 --------------------------
@@ -594,13 +559,13 @@ Meta
 Header window
   A tunneled frame has the same header window as a plain one (Dual 256 bytes, Compact 128;
   "Header window and ring"), so the ring, the template RAM, the rows written per frame and
-  the plain frames' decisions are unchanged. Every header field the tunnel offload reads or
+  the plain frames' decisions are the same for both. Every header field the tunnel offload reads or
   writes must lie in that window; a tunneled packet that asks for a checksum and whose
   headers reach past it is MALFORMED.
 
 Parse chain (outer and inner headers on the streaming beats)
-  The existing stages parse the outer headers unchanged (fixed: outer Ethernet, tags, L3
-  words; ext 1 to 4: outer IPv6 extension headers; L4 fields, whose three words now travel
+  The plain frame's stages parse the outer headers (fixed: outer Ethernet, tags, L3
+  words; ext 1 to 4: outer IPv6 extension headers; L4 fields, whose three words travel
   in the beat's state to the decision). Three stages follow the L4 fields, each with the
   same structure as the others: a field is taken from the beat that holds it by a compare
   of its offset with the beat's index and a multiplexer of the beat's 16-bit words, and the
@@ -637,9 +602,9 @@ Parse chain (outer and inner headers on the streaming beats)
               values as written.
   =========== ================================================================================
 
-  The chain is three stages longer for every frame: a beat leaves for the window sums nine
-  cycles after it is routed (six before the tunnel stages), and the parse result is ready
-  14 cycles after the window's last beat (11 before). One beat per cycle, no stall. The
+  The chain has three stages for the tunnel and inner headers, for every frame: a beat
+  leaves for the window sums nine cycles after it is routed, and the parse result is ready
+  14 cycles after the window's last beat. One beat per cycle, no stall. The
   window sums take the beats after the inner fixed stage, so every inner range is placed by
   fields of earlier beats or of the same beat, as for the outer ranges.
 
@@ -700,7 +665,7 @@ Two checksum layers (``ebt_txoff_scan``, ``ebt_txoff_fin``)
 
 Status, drops and the source check
   Precedence as in "Status and drops"; a failed tunnel parse is MALFORMED exactly where a
-  plain frame's is. The source address check is unchanged and reads the frame's first beat,
+  plain frame's is. The source address check is a plain frame's and reads the frame's first beat,
   which is the outer header: outer source MAC and outer VLAN. The inner Ethernet addresses
   and tag are not checked.
 
@@ -852,32 +817,17 @@ job-order FIFO of the credits relies on.
   segments (refused, later segments silent). Then 300 random tunneled packets mixed with
   plain ones under random back-pressure.
 
-With the per-frame records in RAM (section "Size"), seed 1 with the coverage flags (``make
-build/unit/txoff_compact/result``): Compact passes, 5,478 jobs, 3,214 frames and 4,731
-completions checked (the test's random draws follow the cycles, so the counts differ from
-the ones below), latency at most 23 cycles, throughput 9,500 beats in 9,501 cycles, the 64 KB
-send 95 cycles per segment (latency at most 23); Dual (``make build/unit/txoff/result``)
-passes, 5,452 jobs, 4,427 frames and 5,667 completions checked, latency at most 21 cycles,
-throughput 2,400 beats in 2,401 cycles, the 64 KB send 24 cycles per segment (latency at
-most 15). Latency and throughput are those of the design before. Other seeds were not run on
-this version.
-
-With the tunnel offload, seeds 1 to 3 pass on both configurations (built without the
-coverage flags, compiled without optimisation, on a loaded machine; the build of ``make
-test`` with coverage was not run on this version): Dual latency at most 21 cycles, Compact
-23 and 24; throughput 2,400 beats in 2,401 cycles on Dual, 9,500 in 9,501 on Compact; the 64
-KB send 24 cycles per segment on Dual (latency at most 15), 95 on Compact (at most 23);
-seed 1: 6,465 jobs, 5,099 frames and 5,899 completions checked on Dual (509 tunneled frames
-sent), 6,114, 3,626 and 4,893 on Compact (435 tunneled frames sent; more tunneled packets
-are MALFORMED there, past the 128-byte window). One planted fault in the tunnel logic (on a
-copy): the outer UDP sum adding the inner IPv4 header checksum field as written instead of
-as inserted; caught on Compact, seed 1, in the first tunnel phase (the outer UDP checksum
-bytes of a frame differ). Before the tunnel offload: seeds 1 to 6 on Dual and 1 to 4 on Compact, Dual latency
-at most 19, Compact 20. Planted faults
-(planted on the previous version's parser, not again on this one; the logic they alter is
-unchanged), each caught on seed 1:
-the incremental update given the template's sum as the new value (wrong IPv4 header
+The suite runs seed 1 of both (``make build/unit/txoff/result``, ``txoff_compact``, with the
+coverage flags); both pass in the ``.ci/run`` of commit 66b764e. Figures of an earlier
+version of the unit with the tunnel offload, seeds 1 to 3 on both configurations (built
+without the coverage flags): Dual latency at most 21 cycles, Compact 23 and 24; throughput
+2,400 beats in 2,401 cycles on Dual, 9,500 in 9,501 on Compact; the 64 KB send 24 cycles per
+segment on Dual (latency at most 15), 95 on Compact (at most 23). Planted faults (on copies),
+each caught on seed 1: the outer UDP sum adding the inner IPv4 header checksum field as
+written instead of as inserted (Compact, in the first tunnel phase: the outer UDP checksum
+bytes of a frame differ); on earlier versions of the unit (not planted again on the current
+RTL), the incremental update given the template's sum as the new value (wrong IPv4 header
 checksum), FIN and PSH kept on every segment, later segments of a failed send not dropped,
 an untagged frame passing a check without ``untagged_ok``. Not tested here: a real txdma in
 front (the test's driver follows the interface), frames over 3,000 bytes that are not large
-sends, random initial state for the new test, and coverage; timing is in "Timing" above.
+sends, and a random initial state; timing is in "Timing" above.
