@@ -65,7 +65,7 @@ Drop count crossing
 Each drop steps an 8-bit Gray-coded counter in the port domain (at most one step per port
 cycle); it crosses through ``ebt_sync``, the core side converts it to binary and emits one
 ``port_stats_rx_drop`` pulse per cycle while its own count lags, so every dropped frame gives
-exactly one core pulse, 3 to 4 core cycles later. ``ebt_pulse_sync`` was not used: it needs
+exactly one core pulse, 3 to 4 core cycles later. ``ebt_pulse_sync`` is not used: it needs
 four destination cycles between pulses, and one-beat frames can be dropped on consecutive
 port cycles. The 8-bit count covers a backlog of 255 drops; frames arrive at no more than
 149 M/s per port and the core emits 500 M pulses/s.
@@ -224,21 +224,17 @@ inside) and every other TX frame whole and in order, and the checker's hold asse
 the MAC TX stream runs through the core reset. Seeds 1 to 6 pass on port, port_fast,
 port_compact, port_compact_fast, port_reset, port_reset_mid and port_core_reset (with the
 output register and closing beat; ``make build/unit/<name>/result``, then ``+seed=N`` on
-the same binaries). The suite runs seed 1. Before the closing beat
-port_core_reset failed at seeds 1 to 3: the link reset emptied the TX FIFO while the MAC
-was inside a frame, and the MAC received that frame's start run together with a later
-frame (1,931 bytes at seed 1).
+the same binaries). The suite runs seed 1.
 
 Every port test also checks the reset edges running logic sees: the reset of the FIFOs' core
 sides, the core adapters and the drop count's core side may change only at a ``core_clk`` edge
 while ``core_rst_n`` is high, and the port-side ones only at a ``port_clk`` edge while
 ``port_rst_n`` is high; in port_reset and port_reset_mid ``port_rst_n`` changes 333 ps after a
 core edge (the port's own asynchronous reset), and the check must have seen the core side's
-reset change (port_core_reset: the port side's). With the link reset as the AND of both
-resets through ``ebt_rst_sync`` in each domain (the design before the reader-first link
-resets), port_reset fails at the port reset's assertion (the core side's reset falls between
-core edges) and port_core_reset at the core reset's (the port side's falls between port
-edges), seed 1.
+reset change (port_core_reset: the port side's). On a copy whose link reset is the AND of
+both resets through ``ebt_rst_sync`` in each domain, port_reset fails at the port reset's
+assertion (the core side's reset falls between core edges) and port_core_reset at the core
+reset's (the port side's falls between port edges), seed 1.
 
 Not tested here: back-to-back one-beat drops at the counter's backlog limit; two link resets
 closer together than the return of the previous release.

@@ -223,12 +223,16 @@ one's-complement sum, parse rules written from this page and the interface speci
 
 Seeds 1 to 4 pass on both configurations. Five hand-made one-line faults were each caught:
 L4 checksum compare, second VLAN tag ignored, extension header length unit, runt bound, and
-the L4 range end one byte long (caught only once the padding bytes were made non-zero, which
-the builder now does at random and in four directed frames).
+the L4 range end one byte long (caught through the padding bytes, which the builder makes
+non-zero at random and in four directed frames).
 
-Not tested: reset in the middle of traffic, frames longer than 16383 bytes. Not synthesized
-or timed yet: the deepest stages are expected to be the extension header walk (two steps of
-a 17-way multiplexer and an add per stage) and the per-lane range compares of c1.
+Not tested: reset in the middle of traffic, frames longer than 16383 bytes. Timing: the unit
+alone meets the 2.0 ns core clock after fanout buffering on both configurations on an
+earlier version (implementation page, "Units of Dual-100G Server alone" and "Units of
+Single-25G Compact alone": Dual +519.7 ps, worst path the L4 stage s4 to s5); the current
+RTL, with the zero UDP field over IPv6 and the routing-header flag, was not synthesized. The
+deepest stages are the extension header walk (two steps of a 17-way multiplexer and an add
+per stage) and the per-lane range compares of c1.
 
 Oversize frames
 ---------------
@@ -341,7 +345,7 @@ Checksums: two layers, four engines
 
 Header record and interface changes
   ``ebt_rx_hdr_t`` gains ``tun_type``, ``vni``, inner L3 and L4 types, inner fragment,
-  inner addresses and ports (about 330 bits). The record of every frame is now pushed to
+  inner addresses and ports (about 330 bits). The record of every frame is pushed to
   rxclass at the exit of i3: a plain frame's with its first released beat, a tunneled
   frame's with the beat that completes its inner L4 ports (or its last beat, or the last
   beat of the tunnel window), so records stay in frame order with one push point. The
