@@ -75,7 +75,9 @@ rxdma, cmpl. Each stores the fields it needs (section "State ownership" of :doc:
   acknowledgements are in, qm asks cmpl to drain the queue's completions on
   ``qm_cmpl_drain_valid``, ``_ready``, ``qm_cmpl_drain`` (``ebt_qack_t``); cmpl acknowledges on
   ``cmpl_qm_qack`` once every completion it holds for the queue is written and answered
-  (their interrupts included). Then Q_STATUS.drained is set.
+  (their interrupts included). The drain request closes the queue in cmpl: a completion, a
+  re-arm or a timer expiry of the queue that reaches cmpl after it is discarded and fires
+  nothing, until the next ``QOP_ENABLE``. Then Q_STATUS.drained is set.
 - ``QOP_STOP``: the queue entered error state (qm decided it from an error report); like a
   disable it carries a new epoch and units stop new work; no acknowledgement.
 - ``QOP_SCRUB``: function-level reset; clear every per-queue field; carries a new epoch.
@@ -85,7 +87,8 @@ epoch of its queue when the work was created. Work whose epoch differs from the 
 current epoch in the unit that holds it is discarded silently (no completion); its queue has
 been disabled, stopped or scrubbed, and its rings restart on the next enable. cmpl keeps the
 epoch of the last ``QOP_ENABLE`` (not of the disable) so that in-flight work of a queue being
-drained still completes; a completion of an older epoch than that is discarded.
+drained still completes up to cmpl's drain request; a completion of an older epoch than that
+is discarded.
 
 Drain acknowledgement ``<unit>_qm_qack_valid``, ``<unit>_qm_qack`` (``ebt_qack_t``), *no ready*,
 once per ``QOP_DISABLE`` (cmpl: once per drain request). ``qm`` handles one disable at a time.
@@ -359,7 +362,8 @@ in section "Reset length bound").
    in DB_DROPPED) the function's doorbells and queue register writes, txsched schedules none
    of its queues (a large send stops at its next segment boundary), rxclass and rxbuf refuse
    its frames at frame start (counted as drops of the function), cmpl discards its completion
-   and MSI requests (a completion already issued on AXI finishes), and fm sends it no event.
+   and MSI requests, and its work already in cmpl short of AXI, which stays discarded after
+   done (a completion already issued on AXI finishes), and fm sends it no event.
 2. Queue scrub: ``fm_qm_flr_valid``, ``_ready``, ``fm_qm_flr_func``. qm scrubs every TX and RX
    queue of the function's ranges: the context returns to its reset state with the epoch
    advanced (disabled), a disable in progress is abandoned, and a ``QOP_SCRUB`` push goes to
@@ -390,7 +394,7 @@ in section "Reset length bound").
    level per function from flops) is high from the end of step 2 (``qm_fm_flr_done`` of
    the function's walk) until done: txdma drops a buffer of the function that is not yet
    cut into reads without a read (a segment record without ring beats, which ends its job
-   with ``err``) and leaves such buffers out of ``txdma_fm_tx_busy[f]``, so a buffer waiting
+   with ``flush``) and leaves such buffers out of ``txdma_fm_tx_busy[f]``, so a buffer waiting
    behind another function's buffer for reorder space does not hold the drain either.
    txsched's jobs in flight are not part of
    the drain. The AXI counts alone do not suffice: they are zero between two
