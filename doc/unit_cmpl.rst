@@ -46,9 +46,12 @@ queue's state word and timer entry at p0 and p1 and ends at p1: it takes no skid
 and is not counted, so the held push enters in the cycle after it arrived whatever the
 state of the write path (once the RAMs are cleared after reset), even while w0 is stalled by
 other functions' late write responses; the next push, ``QCFG_GAP`` cycles later, never finds
-the register full. The other pushes change nothing in cmpl and are taken from the register
-without an operation. ``ebt_cmpl_chk`` asserts that a held push is taken in that cycle and
-never overwritten; ``ebt_cmpl_sub_chk`` that a configuration operation never leaves p1.
+the register full. While the RAMs are being cleared (2 x ``num_txq`` cycles after reset) a
+push waits in the register, and a second push in that time overwrites it (no test pushes
+that early). The other pushes change nothing in cmpl and are taken from the register
+without an operation. ``ebt_cmpl_chk`` asserts that a held push is taken in that cycle once
+the clear has ended and that no push arrives while one is held; ``ebt_cmpl_sub_chk`` that a
+configuration operation never leaves p1.
 
 Completion requests. Each source's request is first decoded against ``flr_active`` of its
 own function (one function-table lookup per source, in parallel). A request of a function in
