@@ -259,7 +259,8 @@ an epoch-changing push (``QOP_ENABLE``, ``QOP_DISABLE`` or ``QOP_SCRUB``, at the
 decided with the old epoch, is walked to its end as usual but its last beat carries
 ``flush`` (never ``err``): txoff drops it whole with no completion, as the host interface
 says of a job flushed by a queue disable or function-level reset (cmpl keeps the queue's
-enable epoch through a disable, so a completion asked for it would be written), and it is not
+enable epoch through a disable until its drain, so a completion asked for it would be
+written), and it is not
 reported. This is also the case of a job whose payload reads were held past its function's
 reset time-out: its late data never leaves on the port. Only a read answered with an error
 makes ``err``.
@@ -305,7 +306,8 @@ In a large send, a payload error in a segment that does not end the send (meta
 ``seg_last`` clear) is not reported there: the drain marks the send failed (``fail_*`` to the
 contexts, section "Failed sends") and keeps a pending report per context, which the send's
 last job makes (the end of a failed send once txoff has taken its meta, a last segment cut
-earlier with its last beat); then the hold bit flushes the queue's later jobs and qm's ``QOP_STOP`` follows.
+earlier with its last beat); then the hold bit flushes the queue's later jobs and qm's
+``QOP_STOP`` follows.
 A report made at the failing segment would let qm's stop free the context before the send's
 end, and the send would end without its completion, or complete while the reads of the
 segments cut after the failing one were still outstanding. Per context the drain keeps the
