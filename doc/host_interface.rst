@@ -59,7 +59,11 @@ the Ethernet destination MAC (no FCS). Without TSO a packet, after VLAN insertio
 1522 bytes, the block's maximum frame without FCS; a longer one is dropped with status TOO_LONG.
 Frames shorter than 60 bytes are padded with zeros.
 Offload flags on a packet whose headers do not parse as the requested protocol drop it with
-status MALFORMED. The UDP checksum result zero is sent as FFFF.
+status MALFORMED. The UDP checksum result zero is sent as FFFF. Over IPv6 with a Routing
+header whose Segments Left is not zero, the TCP or UDP checksum covers the final destination:
+the address of a type 2 header or Segment List[0] of a type 4 header; another Routing type
+there, or a second such header, makes an L4 checksum request MALFORMED (a large send's first
+segment fails its header check, status 5; transmit offload page, "Routing headers").
 
 Large-send limits (``tso`` set): ``hlen`` at least 54, ``mss`` at least 64, ``hlen + mss``
 (+ 4 with ``vlan``) at most 1,522, at least one payload byte, the send (header included) at
@@ -122,7 +126,10 @@ bytes       field        meaning
 
 An L4 checksum is checked for TCP and UDP over IPv4 and IPv6 frames that are not fragments;
 otherwise neither good nor bad is set. A UDP checksum of zero over IPv4 means "not computed"
-and is reported as not checked.
+and is reported as not checked; over IPv6 that value is not allowed and is reported bad. An
+IPv6 frame with a Routing header whose Segments Left is not zero has not reached its final
+destination, whose address its checksum covers: neither good nor bad is set (receive parser
+page, "Choices and limits").
 
 A completion with flag 11 (no buffer) reports a frame that was dropped, not delivered: the
 queue stopped at a descriptor-read error (below) with fewer good buffers before the failing
