@@ -421,7 +421,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    2^16). Dual stats alone has 10,292 flop bits, the Dual block (`make size SIZE_CFGS=dual`)
    289,485 flop bits and 1,356 macros. Layout (`make pnr SYN_CFG=compact`): port passes on
    its current RTL with the current constraints (commit 6fa2000); dfetch (commit 2fd726a),
-   qm and regs (commit 560653f) passed on their current RTL and fm and axi on earlier
+   regs (commit 560653f) and qm passed on their current RTL and fm and axi on earlier
    commits, all with the earlier constraints; the other units are not laid out. Gate level
    (`make gates`, Compact, commit f087532): the whole-block netlist started from X in Icarus
    passes (all 37 outputs known from the first sample after the release, over 200 cycles),
