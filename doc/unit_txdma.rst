@@ -444,15 +444,16 @@ Latency and throughput
   line time allows.
 * Outstanding reads: 64 on Dual (about 33 needed at 500-cycle latency), 8 on Compact.
   Measured (unit test, 1518-byte frames on both ports, memory answering after 500 cycles, no
-  back-pressure, reads paced): 47.7 and 48.0 core cycles per frame on ports 0 and 1 on Dual
-  (line rate needs 61.5 including preamble and gap), 167.2 on Compact (25 Gb/s needs 246).
+  back-pressure, reads paced): 47.9 and 48.0 core cycles per frame on ports 0 and 1 on Dual
+  (line rate needs 61.5 including preamble and gap; ``make build/unit/txdma_perf/result``,
+  seed 1), 167.2 on Compact (25 Gb/s needs 246).
 * Large send (unit test, one send of 64 KB of payload at MSS 1460 behind a 54-byte header in
   three buffers, memory answering after 500 cycles, the scheduler model granting the next
   continuation 4 cycles after each charge): 26.2 cycles per 1514-byte segment on Dual (line
   rate needs 61.5 for a 1538-byte line frame), 165.6 on Compact (246 needed); 45 segments.
   The reads of the following segments are issued while the earlier segments' data is
   outstanding, up to the 64 tags. With port 1 sending 1518-byte frames at the same time
-  (Dual): 46.2 cycles per segment on port 0 and 48.4 per frame on port 1 (both ports share
+  (Dual): 46.3 cycles per segment on port 0 and 47.7 per frame on port 1 (both ports share
   the read pipeline and the R channel, one beat per cycle); the send's grant to first AR is
   then 10 cycles on seeds 1, 3, 5, 6 and 10 of ``txdma_perf`` and 30 on seeds 2, 4, 7, 8 and
   9, over the budget of 12: when the job intake takes a 1518-byte frame of port 1 one cycle
