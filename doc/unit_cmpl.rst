@@ -150,9 +150,10 @@ every line with one entry. Measured (``dv/unit/cmpl``, "write rate" step: 20,000
 of 64 queues in random order at 0.338 per cycle, 200-cycle responses, no interrupts firing
 and no payload writes): 0.336 accepted, 1 waiting at the end. The step does not reach a
 saturated write path (that needs interrupt fires forcing lines out and payload beats on the
-write channel): with 32 outstanding writes it gives 0.338 as well. Compact has 4 outstanding writes: 4 x 4 / 200 cycles, about 40 M completions/s with full
-lines and 10 M with single entries, the limit the architecture states for Compact; its unit
-test measures 0.72 per cycle with 2-cycle responses. Compact's 4 lines combine well for up to
+write channel): with 32 outstanding writes it gives 0.338 as well. Compact has 4 outstanding
+writes: 4 x 4 / 200 cycles, about 40 M completions/s with full lines and 10 M with single
+entries, the limit the architecture states for Compact; its unit test measures 0.805 per
+cycle with 2-cycle responses (``make build/unit/cmpl_compact/result``, seeds 1 to 4). Compact's 4 lines combine well for up to
 two busy queues; with more, lines are forced out early to make room.
 
 Writes, tags, responses

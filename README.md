@@ -501,7 +501,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     arming check, and a re-arm of an already armed queue counts as an arming.
 11. qm: more than 16 queued disables stall Q_CTRL writes; the moderation timer resolution on
     Dual is 2,048 cycles.
-12. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
+12. cmpl on Compact accepts 0.805 completions per cycle with 2-cycle write responses (4 writes
+    outstanding; `make build/unit/cmpl_compact/result`, seeds 1 to 4), and its
     4 combining lines churn with more than two busy queues. A function in reset loses the
     completions still open in its combining lines, and its completions and interrupts between
     the state pipeline and the combining stage are dropped there, also after done (completion
