@@ -147,8 +147,9 @@ already leaving out and waits, but forces none while another line is already lea
 closed, forced, evicted or discarded): it takes that line's place. A stalled completion thus
 forces one line out, not one per stalled cycle, and a saturated write path does not leave
 every line with one entry. Measured (``dv/unit/cmpl``, "write rate" step: 20,000 completions
-of 64 queues in random order at 0.338 per cycle, 200-cycle responses, no interrupts firing
-and no payload writes): 0.336 accepted, 1 waiting at the end. The step does not reach a
+of 64 queues in random order offered at 0.335 to 0.339 per cycle, 200-cycle responses, no
+interrupts firing and no payload writes; ``make build/unit/cmpl/result``, seeds 1 to 4):
+accepted at the offered rate, 1 waiting at the end. The step does not reach a
 saturated write path (that needs interrupt fires forcing lines out and payload beats on the
 write channel): with 32 outstanding writes it gives 0.338 as well. Compact has 4 outstanding
 writes: 4 x 4 / 200 cycles, about 40 M completions/s with full lines and 10 M with single
