@@ -369,10 +369,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    (no completion or MSI write of the old incarnation after done). A payload write of the
    reset function that had already started when its queue was scrubbed still goes out, to
    the function's own old buffer under its own stream ID, and the drain waits for it. Not
-   tested: a completion request of a flushed or dropped job can wait in txoff's four-entry
-   completion FIFO behind another function's request after its credit (the credit follows
-   the frame, not its completion), and is counted after the scrub if it waits there through
-   the whole scrub. After a reset that ends by its time-out, its late transmit job is dropped
+   tested: a completion request of a job of the reset function (a dropped job's error
+   completion, say) can wait in txoff's four-entry completion FIFO behind another function's
+   request after its credit (the credit follows the frame, not its completion), and is
+   counted after the scrub if it waits there through the whole scrub. After a reset that ends by its time-out, its late transmit job is dropped
    with an error and counts one TX error of the new incarnation (printed, not compared). The
    RX write slots have no per-function share: one function's held writes can take every
    slot, and the other functions' frames then wait in the RX buffer (bandwidth, not reset
