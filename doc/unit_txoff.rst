@@ -374,10 +374,11 @@ Throughput
 Latency
 -------
 
-Last beat in to frame valid at the port, idle port (measured over the test's frame mix, unit
-test seed 1, built without coverage, on an earlier version of the unit with the tunnel
-stages): Dual at most 21 cycles, Compact 23 (24 on seed 3); the unit test fails any frame or
-segment above 24 cycles on every run. Path for a frame ending in its last window beat on
+Last beat in to frame valid at the port, idle port (measured over the test's frame mix): on
+the current RTL Compact at most 24 cycles (``make build/unit/txoff_compact/result``, seed 1);
+on an earlier version of the unit with the tunnel stages (seed 1, built without coverage)
+Dual at most 21 cycles, Compact 23. The unit test fails any frame or segment above 24
+cycles on every run. Path for a frame ending in its last window beat on
 Dual: VLAN and route registers 2, parse stages to the window sums 9, checksum engine 6,
 result register 1, finalize join 0 (the row read issued), row from the RAM output 1, header
 row write slot 0-1, reader read slot and RAM 1-2 (the first row goes to the port straight
@@ -818,7 +819,10 @@ job-order FIFO of the credits relies on.
   plain ones under random back-pressure.
 
 The suite runs seed 1 of both (``make build/unit/txoff/result``, ``txoff_compact``, with the
-coverage flags); both pass in the ``.ci/run`` of commit 66b764e. Figures of an earlier
+coverage flags); both pass in the ``.ci/run`` of commit 66b764e. On the current RTL Compact
+seed 1 checks 7,502 jobs, 4,741 frames and 5,400 completions: latency at most 24 cycles,
+throughput 9,500 beats in 9,501 cycles, the 64 KB send 95 cycles per segment (latency at
+most 22). Figures of an earlier
 version of the unit with the tunnel offload, seeds 1 to 3 on both configurations (built
 without the coverage flags): Dual latency at most 21 cycles, Compact 23 and 24; throughput
 2,400 beats in 2,401 cycles on Dual, 9,500 in 9,501 on Compact; the 64 KB send 24 cycles per
