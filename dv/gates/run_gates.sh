@@ -17,7 +17,11 @@
 #           inputs from other units valid 0, ready 1, the rest X; the block outputs and the
 #           unit's valid and ready outputs checked known after the reset release).
 # Cell models: the kit's ASAP7 RVT standard-cell models and empty.v, read where the flow
-# keeps them (FLOW_HOME), and the project's RAM macro models (syn/ram_asap7_models.f).
+# keeps them (FLOW_HOME), and the project's RAM macro models (syn/ram_asap7_models.f). The
+# Verilator build (test) reads, in place of the kit's sequential cell file, models of those
+# cells written from the kit's SEQ Liberty by dv/gates/gen_seq_models.py (Verilator races on
+# the kit's UDP flop models), once they have matched the kit's models in Icarus; Icarus
+# (xcheck) reads the kit's file.
 # Each check writes one line, PASS or FAIL with the reason, to BUILD/gates/<check>_result.txt
 # and exits non-zero on FAIL; a missing netlist, model, tool or result line is a FAIL.
 # GATES_JOBS (default 2) sets the Verilator build's parallel jobs; the C++ of the whole
@@ -122,11 +126,57 @@ prepare_units() {
   return 0
 }
 
+# The flop and latch models of the Verilator build (in vl_models: the kit's combinational
+# cell models, and models of its sequential cells written from the kit's SEQ Liberty by
+# dv/gates/gen_seq_models.py, since Verilator simulates the kit's UDP flop models with a race),
+# after the generated models have matched the kit's own models in Icarus; fails, the reason in
+# why.
+prepare_vl_models() {
+  local lib dir=$out/seq_models m kit_seq=""
+  why=""
+  vl_models=()
+  for m in "${models[@]}"; do
+    case $m in *_SEQ_*) kit_seq=$m ;; *) vl_models+=("$m") ;; esac
+  done
+  lib=$(ls "${FLOW_HOME:-}"/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib \
+    2> /dev/null | head -1)
+  if [ -z "$lib" ]; then
+    why="no SEQ RVT TT Liberty under ${FLOW_HOME:-}/platforms/asap7/lib/NLDM (FLOW_HOME)"
+    return 1
+  fi
+  command -v iverilog > /dev/null && command -v vvp > /dev/null \
+    || { why="iverilog or vvp not found (the sequential models are checked in Icarus)"; \
+    return 1; }
+  mkdir -p "$dir"
+  rm -f "$dir/seq_models.v" "$dir/cmp.vvp"
+  if ! python3 dv/gates/gen_seq_models.py models "$lib" "$dir/seq_models.v" > "$dir/gen.log" \
+    2>&1 || ! python3 dv/gates/gen_seq_models.py models "$lib" "$dir/seq_cmp.v" _ebt \
+    >> "$dir/gen.log" 2>&1 || ! python3 dv/gates/gen_seq_models.py tb "$lib" "$dir/tb_cmp.v" \
+    _ebt >> "$dir/gen.log" 2>&1; then
+    why="sequential cell models not generated (see $dir/gen.log)"
+    return 1
+  fi
+  nice -n 10 iverilog -g2012 -o "$dir/cmp.vvp" -s tb_seq_models "$kit_seq" \
+    "$dir/seq_cmp.v" "$dir/tb_cmp.v" > "$dir/cmp_build.log" 2>&1
+  if [ ! -s "$dir/cmp.vvp" ]; then
+    why="Icarus compile of the sequential model comparison failed (see $dir/cmp_build.log)"
+    return 1
+  fi
+  nice -n 10 vvp -n "$dir/cmp.vvp" > "$dir/cmp.log" 2>&1
+  if ! grep -q '^SEQ MODELS PASSED' "$dir/cmp.log"; then
+    why="the sequential cell models differ from the kit's in Icarus (see $dir/cmp.log)"
+    return 1
+  fi
+  vl_models+=("$dir/seq_models.v")
+  return 0
+}
+
 run_test() {
   local sim rc python start dir what_ran opt
   prepare_models || { verdict test FAIL gates test: "$why"; return 1; }
   command -v verilator > /dev/null || { verdict test "FAIL gates test: verilator not found"; \
     return 1; }
+  prepare_vl_models || { verdict test FAIL gates test: "$why"; return 1; }
   if [ -n "${GATES_UNITS:-}" ]; then
     prepare_units || { verdict test FAIL gates test: "$why"; return 1; }
     dir=$out/tb_units
@@ -146,7 +196,7 @@ run_test() {
   nice -n 10 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --timescale 1ns/1ps -j "${GATES_JOBS:-2}" \
     ${opt:+-MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=$opt OPT_GLOBAL=$opt"} \
-    -GCfgSel=1 --top-module tb_nic "${models[@]}" "${dut[@]}" -Mdir "$dir/obj" -o ../sim \
+    -GCfgSel=1 --top-module tb_nic "${vl_models[@]}" "${dut[@]}" -Mdir "$dir/obj" -o ../sim \
     > "$dir/build.log" 2>&1
   rc=$?
   echo "build: $(( $(date +%s) - start )) s, exit $rc" > "$dir/times.txt"
