@@ -19,6 +19,15 @@
       outputs after every change wherever the kit's output is known. It prints one line per
       cell (changes, samples compared, mismatches) and SEQ MODELS PASSED or FAILED.
 
+  gen_seq_models.py chain LIBERTY OUT
+      A testbench (module tb_seq_chain, for Verilator and Icarus) with, per modelled flop
+      cell, three instances in a chain, each output to the next D through the kit's BUFx2 or
+      INVx1 (whichever keeps the value), the other inputs tied so that the cell loads D
+      (clear and preset inactive, scan enable off): random data at the first D, each stage's
+      value compared after every active clock edge with a shift register one stage a cycle.
+      Read with the cell models under test and the kit's INVBUF models; it prints one line
+      per cell and SEQ CHAIN PASSED or FAILED.
+
 Why: Verilator 5.052 simulates the kit's edge-sensitive UDP tables with a race: a flop whose
 D is driven, through gates only, by another flop of the asynchronous set/reset kind
 (DFFASRHQNx1) can take that flop's new value at the same clock edge.
@@ -267,11 +276,120 @@ def write_tb(lib, out, suffix):
         f.write("\n".join(lines) + "\n")
 
 
+def py_eval(text, env):
+    """The Liberty function's value (0 or 1) for the pin values in env."""
+    e = expr(text, list(env))
+    e = e.replace("!", " not ").replace("&", " and ").replace("|", " or ").replace("^", " != ")
+    return int(bool(eval(e, {}, dict(env))))
+
+
+def chain_cell(cell, body):
+    """(clock pin, active edge, tied inputs, output, keeps value, asynchronous inputs) or
+    None."""
+    m = model(cell, body, "")
+    if not m or m[4] != "ff":
+        return None
+    _, inputs, outputs, a, _ = m
+    ck = a["clocked_on"].replace("!", "").strip()
+    if ck not in inputs or "D" not in inputs or len(outputs) != 1:
+        return None
+    edge = "negedge" if a["clocked_on"].strip().startswith("!") else "posedge"
+    state = [i for i in body if i[0] == "group" and i[1] == "ff"][0][2].split(",")[0].strip()
+    func = [attrs(b) for k, n, _, b in body if k == "group" and n == "pin"
+            and attrs(b).get("direction") == "output"][0]["function"]
+    others = [p for p in inputs if p not in (ck, "D")]
+    for bits in range(1 << len(others)):
+        tie = {p: (bits >> j) & 1 for j, p in enumerate(others)}
+        ok = True
+        outs = []
+        for d in (0, 1):
+            env = dict(tie, D=d, **{ck: 0})
+            if any(py_eval(a[x], env) for x in ("clear", "preset") if x in a):
+                ok = False
+            ns = py_eval(a["next_state"], dict(env, **{state: 0}))
+            outs.append(py_eval(func, {state: ns}))
+        if ok and outs in ([0, 1], [1, 0]):
+            asyn = [p for p in others
+                    if any(re.search(r"\b" + p + r"\b", a.get(x, "")) for x in ("clear", "preset"))]
+            return ck, edge, tie, outputs[0], outs == [0, 1], asyn
+    return None
+
+
+def write_chain(lib, out):
+    lines = header(lib, "chain") + [
+        "module tb_seq_chain;",
+        "  reg clk = 1'b0;",
+        "  reg d = 1'b0;",
+        "  integer errors = 0;",
+        "  integer edges = 0;",
+        "  always #1 clk = ~clk;",
+    ]
+    tail = []
+    n = 0
+    for i, (cell, body) in enumerate(cells(lib)):
+        c = chain_cell(cell, body)
+        if not c:
+            continue
+        ck, edge, tie, o, keeps, asyn = c
+        n += 1
+        lines += [f"  wire [3:0] c{i}_v;", f"  wire [2:0] c{i}_o;", f"  reg [3:1] c{i}_exp;",
+                  f"  integer c{i}_bad = 0;", f"  integer c{i}_cmp = 0;",
+                  f"  assign c{i}_v[0] = d;"]
+        # Tied inputs come from registers, not constants, as in a netlist (a constant lets
+        # the simulator fold the asynchronous path away); the first asynchronous input is
+        # pulsed once at the start.
+        lines += [f"  reg c{i}_t_{p} = 1'b{v};" for p, v in tie.items()]
+        if asyn:
+            p = asyn[0]
+            lines.append(f"  initial begin #2.5 c{i}_t_{p} = 1'b{1 - tie[p]}; "
+                         f"#2 c{i}_t_{p} = 1'b{tie[p]}; end")
+        for k in range(3):
+            conns = [f".{ck}(clk)", f".D(c{i}_v[{k}])", f".{o}(c{i}_o[{k}])"]
+            conns += [f".{p}(c{i}_t_{p})" for p in tie]
+            lines.append(f"  {cell} u{i}_{k} ({', '.join(conns)});")
+            gate = "BUFx2_ASAP7_75t_R" if keeps else "INVx1_ASAP7_75t_R"
+            lines.append(f"  {gate} u{i}_g{k} (.A(c{i}_o[{k}]), .Y(c{i}_v[{k + 1}]));")
+        lines.append(f"  always @({edge} clk) c{i}_exp <= {{c{i}_exp[2:1], c{i}_v[0]}};")
+        lines.append(f"  always @({edge} clk) begin")
+        lines.append("    #0.25;")
+        lines.append("    if (edges > 4) begin")
+        lines.append(f"      c{i}_cmp = c{i}_cmp + 1;")
+        lines.append(f"      if (c{i}_v[3:1] !== c{i}_exp) c{i}_bad = c{i}_bad + 1;")
+        lines.append("    end")
+        lines.append("  end")
+        tail.append(f"    $display(\"{cell}: %0d edges compared, %0d mismatches\", c{i}_cmp, "
+                    f"c{i}_bad);")
+        tail.append(f"    if (c{i}_bad != 0 || c{i}_cmp < 100) errors = errors + 1;")
+    if n == 0:
+        sys.exit(f"gen_seq_models.py: no flop cell to chain from {lib}")
+    lines += [
+        "  always @(posedge clk) edges <= edges + 1;",
+        "  initial begin",
+        "    repeat (200) begin",
+        "      #0.5 d = $random;",
+        "      #1.5;",
+        "    end",
+        "    #2;",
+    ]
+    lines += tail
+    lines += [
+        "    if (errors == 0) $display(\"SEQ CHAIN PASSED\");",
+        "    else $display(\"SEQ CHAIN FAILED\");",
+        "    $finish;",
+        "  end",
+        "endmodule",
+    ]
+    with open(out, "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
 def main(argv):
     if len(argv) in (4, 5) and argv[1] == "models":
         write_models(argv[2], argv[3], argv[4] if len(argv) == 5 else "")
     elif len(argv) == 5 and argv[1] == "tb":
         write_tb(argv[2], argv[3], argv[4])
+    elif len(argv) == 4 and argv[1] == "chain":
+        write_chain(argv[2], argv[3])
     else:
         sys.exit(__doc__)
 

@@ -20,8 +20,8 @@
 # keeps them (FLOW_HOME), and the project's RAM macro models (syn/ram_asap7_models.f). The
 # Verilator build (test) reads, in place of the kit's sequential cell file, models of those
 # cells written from the kit's SEQ Liberty by dv/gates/gen_seq_models.py (Verilator races on
-# the kit's UDP flop models), once they have matched the kit's models in Icarus; Icarus
-# (xcheck) reads the kit's file.
+# the kit's UDP flop models), once they have matched the kit's models in Icarus and shifted
+# correctly in chains in Verilator; Icarus (xcheck) reads the kit's file.
 # Each check writes one line, PASS or FAIL with the reason, to BUILD/gates/<check>_result.txt
 # and exits non-zero on FAIL; a missing netlist, model, tool or result line is a FAIL.
 # GATES_JOBS (default 2) sets the Verilator build's parallel jobs; the C++ of the whole
@@ -126,11 +126,11 @@ prepare_units() {
   return 0
 }
 
-# The flop and latch models of the Verilator build (in vl_models: the kit's combinational
-# cell models, and models of its sequential cells written from the kit's SEQ Liberty by
+# The cell models of the Verilator build (in vl_models: the kit's combinational cell models,
+# and models of its sequential cells written from the kit's SEQ Liberty by
 # dv/gates/gen_seq_models.py, since Verilator simulates the kit's UDP flop models with a race),
-# after the generated models have matched the kit's own models in Icarus; fails, the reason in
-# why.
+# after the generated models have matched the kit's own models in Icarus and each generated
+# flop, three in a chain, has shifted one stage a cycle in Verilator; fails, the reason in why.
 prepare_vl_models() {
   local lib dir=$out/seq_models m kit_seq=""
   why=""
@@ -168,6 +168,25 @@ prepare_vl_models() {
     return 1
   fi
   vl_models+=("$dir/seq_models.v")
+  # The generated flops in chains, in Verilator with the build's cell models.
+  rm -f "$dir/chain_sim"
+  if ! python3 dv/gates/gen_seq_models.py chain "$lib" "$dir/tb_chain.v" >> "$dir/gen.log" \
+    2>&1; then
+    why="flop chain testbench not generated (see $dir/gen.log)"
+    return 1
+  fi
+  nice -n 10 verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+    --top-module tb_seq_chain "${vl_models[@]}" "$dir/tb_chain.v" -Mdir "$dir/chain_obj" \
+    -o ../chain_sim > "$dir/chain_build.log" 2>&1
+  if [ ! -x "$dir/chain_sim" ]; then
+    why="Verilator build of the flop chain test failed (see $dir/chain_build.log)"
+    return 1
+  fi
+  "$dir/chain_sim" > "$dir/chain.log" 2>&1
+  if ! grep -q '^SEQ CHAIN PASSED' "$dir/chain.log"; then
+    why="the generated flops do not shift one stage a cycle in Verilator (see $dir/chain.log)"
+    return 1
+  fi
   return 0
 }
 
