@@ -1299,18 +1299,46 @@ The port unit's netlist of its layout on ``6fa2000`` (its reset crossings throug
 synchronizers) alone from X (``make gates GATES_CHECKS=xcheck GATES_UNITS=port``, Icarus on the
 kit's cell models): pass, its 7 checked outputs known from the first sample after the reset
 release over 2,037 samples; the four listed information outputs toward rxparse (data, keep,
-last, err) unknown while their valid is low, as the check allows. The other unit netlists and
-the whole-block netlist were not checked again on this version.
+last, err) unknown while their valid is low, as the check allows. The synthesized netlists
+of axi, regs, port, fm, txsched and qm on this version: see the results on the RTL of
+commit 4417462 below; the whole-block netlist was not checked again on this version.
 
 Cell models: the kit's RVT standard-cell models (``platforms/asap7/verilog/stdcell`` under
-``FLOW_HOME``: AO, OA, INVBUF, SIMPLE and SEQ, TT, and ``empty.v``), read where the flow
-keeps them, and the project's RAM macro models (``syn/ram_asap7_models.f``; the kit's macro
-files state no behaviour the mapping can rely on, see RAM mapping).
-Verilator 5.052 compiles the kit's files as they are, the sequential cells' UDP tables
-included, and ignores their specify blocks; Icarus 13 compiles them with a warning for each
-edge-sensitive ``ifnone`` path of the SEQ file ("sorry: ... not supported"; the timing
-paths are not used). No wrapper or define was needed. The kit's flop models start unknown in
-Icarus; in Verilator every flop starts from a seeded random value.
+``FLOW_HOME``: AO, OA, INVBUF, SIMPLE and SEQ, TT, and ``empty.v``), read where the flow keeps
+them, and the project's RAM macro models (``syn/ram_asap7_models.f``; the kit's macro files
+state no behaviour the mapping can rely on, see RAM mapping). Icarus 13 compiles the kit's
+files with a warning for each edge-sensitive ``ifnone`` path of the SEQ file ("sorry: ... not
+supported"; the timing paths are not used), and the X checks read them as they are. Verilator
+5.052 compiles them too, ignoring their specify blocks, but simulates the SEQ file's
+edge-sensitive UDP tables with a race: a flop of the asynchronous set and reset kind
+(``DFFASRHQNx1``, every flop with a reset in the unit netlists below) whose D input is driven,
+through gates only, by another such flop takes that flop's new value at the same clock edge.
+Three of them in a chain with inverters between, their reset a live signal, one pulse on the
+first D: in Verilator the first two rise at the same edge and the third never rises (with the
+reset tied to a constant, Verilator folds the asynchronous path away and they shift); in
+Icarus the pulse moves one stage a cycle; two ``DFFHQx4`` in a chain shift correctly in both.
+In the qm netlist the context pipeline's c1 and c2 valid flops rose at the same edge as c0's,
+while the operation registers (plain flops) moved a stage a cycle. The Verilator build
+therefore reads, in place of the kit's SEQ file, models of the sequential cells written by
+``dv/gates/gen_seq_models.py`` from the kit's SEQ RVT TT Liberty: per flop or latch cell, its
+pins, its output pin functions and its ff group (``clocked_on``, ``next_state``, ``clear``,
+``preset``, ``clear_preset_var1``) or latch group (``data_in``, ``enable``), as a process with
+non-blocking assignments; clear and preset act on their edges, so a release of one while the
+other is held is not modelled (in the six unit netlists below one of the two is tied high on
+every such flop). Before each build ``dv/gates/run_gates.sh`` compares them with the kit's own
+models in Icarus (``gen_seq_models.py tb``): each of the 23 modelled cells (the flops, the
+scan flops and the latches; not the clock gates, which the flow does not use) and its model
+are driven with the same 3,000 random input changes, one input at a time and never clear and
+preset together, and the outputs must agree at every sample where the kit's output is known
+(2,977 to 3,000 samples per cell); a mismatch, or a cell sampled fewer than 1,000 times, fails
+the test. Then ``gen_seq_models.py chain`` puts each of the 17 generated flop cells three in a
+chain (output to the next D through the kit's ``BUFx2`` or ``INVx1``, clear, preset and scan
+enable tied inactive from registers, the reset pulsed once) and compares every stage with a
+shift register after each active edge over 200 cycles of random data, in Verilator with the
+build's cell models; a mismatch fails the test. On the kit's SEQ file the same testbench fails
+in Verilator (``DFFASRHQNx1``: 24 of 197 edges wrong) and passes in Icarus. A netlist cell the
+models do not cover fails the build. The kit's flop models start unknown in Icarus; in
+Verilator every flop starts from a seeded random value.
 
 Results on the RTL before the information outputs were held at zero (commit 7989e9e; the
 whole-block netlist of that commit's "Compact, whole block" run, and the port unit's netlist from ``make synth SYN_CFG=compact SYN_UNIT=port``
@@ -1318,7 +1346,9 @@ on the same RTL: 15,395 cells, 2,946 flops, 3 ``fakeregfile_128x64`` macros, +1,
 ``core_clk`` and +2,187.3 ps on ``port_clk0`` after fanout buffering). The test ran through
 ``dv/gates/run_gates.sh`` with the arguments of ``make gates GATES_CHECKS=test
 GATES_UNITS=port``, the X check through ``make gates GATES_CHECKS=xcheck`` (and twice
-through the script before), on the shared host at a load of 20 to 40 on 8 cores:
+through the script before), on the shared host at a load of 20 to 40 on 8 cores. The
+top-level test rows ran on the kit's SEQ file in Verilator, with the race described under
+Cell models, and were not run again with the generated models:
 
 .. list-table::
    :header-rows: 1
@@ -1388,32 +1418,60 @@ commit 3018e24):
   commit's axi, regs and port fail on exactly the 14 outputs above (11 on axi,
   ``s_axil_rdata`` on regs, ``mac_tx_tdata`` and ``tkeep`` on port), so the check tells the
   two apart.
-- tx_basic, Compact, seed 1, on the RTL top level with the netlists of axi, regs, port and fm
-  in their shells (``make gates GATES_CHECKS=test GATES_UNITS="axi regs port fm"
-  GATES_OPT=-O0``): pass, 153 TX frames and 154 TX completions against the model, 0 errors,
-  73 counters compared, 154 MSIs checked; the scapy recheck of the 153 captured frames
-  passes. Build 628 s (two jobs, ``-O0``), run 520 s (45 us simulated), at a host load of
-  about 40 on 8 cores. rx_basic (Compact, seed 1) on the same build (its binary run by hand
-  from the top of the tree with the plusargs of ``make gates``): pass, 171 RX completions
-  against the model, 0 errors, 73 counters compared, 126 MSIs checked; run 762 s. The first
-  build of this run, with the shells' element order
-  reversed, stopped in the test's queue setup (a queue never enabled), which is how the
-  order was found.
-- tx_basic, Compact, seed 1, with the netlists of axi, regs, port, fm, txsched and qm
-  (``make gates GATES_CHECKS=test GATES_UNITS="axi regs port fm txsched qm" GATES_OPT=-O0``;
-  build 1,586 s): fail. The test stopped in its setup at 4.7 us: an AXI4-Lite write of
-  ``Q_CTRL`` of function 1 (address ``0x1034``, answered by qm) timed out in the register
-  driver. Not analysed. qm is the first unit joined whose netlist holds ``fakeram_32x46``
-  and ``fakeregfile_32x46`` macros (5 each), so the macro models as well as the qm netlist
-  are in question; txsched has no macro. With axi, regs, port, fm and txsched (qm RTL;
-  build 486 s, three jobs): no verdict. The run had written the first TX frames of its
-  capture within a minute, was still running after 31 minutes (the four-unit run took
-  520 s) and was stopped there; its log, buffered, holds nothing. Not a pass; whether the
-  txsched netlist is slow or the test hung there is not known.
-- tx_basic on the whole-block netlist: not run on this version either (see below). The
-  top-level test ran only with the named unit netlists joined under the RTL top level, the
-  rest of the block RTL; that the whole synthesized netlist passes a top-level test is not
-  yet shown.
+- tx_basic on the whole-block netlist: not run (see below).
+
+Results on the RTL of commit 4417462 with the gate-level scripts of commit e7e065c (the
+generated sequential models; the last six-unit run with those of commit 7c5ad78, which add
+the chain check), on the shared host at a load of 16 to 21 on 8 cores:
+
+- Unit netlists (``make synth SYN_CFG=compact SYN_UNIT=<unit> SYN_THREADS=1``; cells,
+  flops, macros; worst setup slack on ``core_clk`` as synthesized and after fanout
+  buffering): axi 11,743 cells, 1,968 flops, +901.2 / +872.0 ps; regs 4,509, 512,
+  +1,091.2 / +1,028.0 ps; port 15,733, 2,956, 3 ``fakeregfile_128x64``, +775.2 /
+  +1,100.9 ps (``port_clk0`` +1,402.7 / +1,660.4 ps); fm 4,861, 819, 1 ``fakeram7_128x64``,
+  +1,089.9 / +1,093.3 ps; txsched 18,338, 2,121, +678.8 / +569.6 ps; qm 26,223, 4,396,
+  5 ``fakeram_32x46`` and 5 ``fakeregfile_32x46``, +626.1 / +564.8 ps. Every flop with a
+  reset is a ``DFFASRHQNx1``, every other a ``DFFHQx4``; no latch.
+- Sequential models against the kit's (``gen_seq_models.py tb``, Icarus 13, run by each
+  test below): pass, 23 cells, 0 mismatches, 2,977 to 3,000 samples compared per cell. The
+  flop chains in Verilator (``gen_seq_models.py chain``, run by the last six-unit test
+  below): pass, 17 flop cells, 0 mismatches, 197 edges compared per cell.
+- tx_basic, Compact, seed 1, with the qm netlist (``make gates GATES_CHECKS=test
+  GATES_UNITS=qm GATES_OPT=-O0 GATES_JOBS=2``): pass, 153 TX frames and 154 TX completions
+  against the model, 0 errors, 73 counters compared, 153 MSIs checked (121 against the armings
+  of their queues); the scapy recheck of the 153 captured frames passes. Build 313 s, run 22 s
+  (45 us simulated). Every count and both of the ordering monitor's warnings are those of the
+  RTL top level under the same Verilator options and tracing (run 22 s). The same test on the
+  kit's SEQ file (the scripts of commit 4417462): fail, the test stopped in its setup at 4.7
+  us, an AXI4-Lite write of function 1's ``Q_CTRL`` (``0x1034``) timing out in the register
+  driver; the race under Cell models, traced in the qm netlist (its context pipeline's pending
+  push count went below zero, so no operation that may push was accepted). rx_basic (Compact,
+  seed 1) on the same build (its binary run by hand from the top of the tree with the plusargs
+  of ``make gates``): pass, 171 RX completions against the model, 0 errors, 73 counters
+  compared, 120 MSIs checked (76 against armings); run 24 s (42 us simulated).
+- tx_basic with the netlists of qm and txsched (``GATES_UNITS="qm txsched"``): pass, the
+  same counts as with qm alone, scapy recheck of 153 frames passes; build 397 s, run 20 s.
+  rx_basic on the same build: pass, the same counts; run 28 s. The txsched netlist is not
+  slow: 45 us simulated in 20 s of wall clock (the RTL top level: 22 s). The txsched netlist
+  alone on the kit's SEQ file (a scratch build with the options of ``make gates``, build
+  324 s): no verdict, its TX capture stopped growing within the first seconds and the run,
+  busy in the simulator's evaluation loop, was stopped at 900 s; not traced further.
+- tx_basic with the netlists of axi, regs, port, fm, txsched and qm (``make gates
+  GATES_CHECKS=test GATES_UNITS="axi regs port fm txsched qm" GATES_OPT=-O0
+  GATES_JOBS=2``): pass, the same counts, scapy recheck of 153 frames passes; build 556 s
+  (1.7 GB allocated by Verilator), run 28 s (45 us simulated); again on commit 7c5ad78:
+  pass, build 483 s, run 49 s. rx_basic on each build: pass, the same counts; run 33 s and
+  45 s (42 us simulated). Both logs, but for the simulator's report lines, are line for
+  line those of the RTL top level under the same Verilator options and tracing. The other
+  nine units (dfetch, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl, stats) stay RTL
+  there.
+- The six unit netlists alone from X (``make gates GATES_CHECKS=xcheck GATES_UNITS="axi
+  regs port fm txsched qm"``, Icarus on the kit's cell models): pass; axi 34 checked
+  outputs known (6 of its 8 listed outputs unknown), regs 16 (8 of 8), port 7 (4 of 5),
+  fm 6 (2 of 7), txsched 5 (3 of 3), qm 12 (6 of 7); 2 to 12 s per unit.
+- Not run on this version: the top-level test on the whole-block netlist, on the netlists
+  of the other nine units, and any test but tx_basic and rx_basic; the whole-block netlist
+  from X.
 
 Whole-block netlist in Verilator, not run: a build of 20 copies of the register unit's
 netlist (94,000 cells, a scratch measurement in the build folder) generated 74 MB of C++ and
