@@ -306,7 +306,9 @@ counters with the counter model (``ebt_cnt_check``): each function reads its own
 
 Gate level (``make gates``, not part of CI; the implementation page, "Gate-level checks",
 gives the figures): the same testbench and tests run on synthesized Single-25G Compact
-netlists with the kit's cell models and the project's RAM macro models, either the
+netlists with the kit's cell models (in Verilator, its sequential cells as models generated
+from its Liberty and checked against the kit's own in Icarus, since Verilator simulates the
+kit's UDP flop models with a race) and the project's RAM macro models, either the
 whole-block netlist in place of the RTL of ``ebt_nic`` (``dv/gates/ebt_nic.sv``) or the RTL
 top level with named units' netlists in place of their RTL (``GATES_UNITS``). The RTL's
 checker binds are not read in either build (they cannot attach to a flat netlist); the
@@ -317,10 +319,10 @@ with scapy as above. ``dv/gates/tb_gates_x.sv`` starts the whole-block netlist f
 Icarus, resets it with the clocks running and checks every output of the block for 200 core
 cycles after the release; with ``GATES_UNITS`` it starts each named unit's netlist alone
 from X instead. On this version: tx_basic and rx_basic pass with the netlists of axi, regs,
-port and fm in the RTL top level (each in a generated shell with the RTL's ports); the
-whole-block netlist was not simulated in Verilator (its build does not fit the time and
-memory of the shared host); from X, every output of the whole-block netlist is known from
-the release on.
+port, fm, txsched and qm in the RTL top level (each in a generated shell with the RTL's
+ports), and each of those netlists passes alone from X; the whole-block netlist was not
+simulated in Verilator (its build does not fit the time and memory of the shared host); from
+X, every output of the whole-block netlist of commit f087532 is known from the release on.
 
 Tests
 -----
