@@ -22,8 +22,9 @@
   gen_seq_models.py chain LIBERTY OUT
       A testbench (module tb_seq_chain, for Verilator and Icarus) with, per modelled flop
       cell, three instances in a chain, each output to the next D through the kit's BUFx2 or
-      INVx1 (whichever keeps the value), the other inputs tied so that the cell loads D
-      (clear and preset inactive, scan enable off): random data at the first D, each stage's
+      INVx1 (whichever keeps the value), the other inputs tied from registers so that the
+      cell loads D (clear and preset inactive, scan enable off; the first asynchronous input
+      pulsed once at the start): random data at the first D, each stage's
       value compared after every active clock edge with a shift register one stage a cycle.
       Read with the cell models under test and the kit's INVBUF models; it prints one line
       per cell and SEQ CHAIN PASSED or FAILED.
