@@ -392,10 +392,27 @@ those outputs.
 
 Cell models: the kit's RVT standard-cell models (``platforms/asap7/verilog/stdcell`` under
 ``FLOW_HOME``: AO, OA, INVBUF, SIMPLE, SEQ and ``empty.v``) where the flow keeps them, and the
-project's RAM macro models (``syn/ram_asap7_models.f``). Verilator 5.052 compiles the kit's
-files as they are (UDP tables included, specify blocks ignored); Icarus 13 warns for each
-edge-sensitive ``ifnone`` path of the SEQ file (timing paths are not used). The kit's flop
-models start unknown in Icarus; in Verilator every flop starts from a seeded random value.
+project's RAM macro models (``syn/ram_asap7_models.f``). Icarus 13 reads the kit's files as they
+are (it warns for each edge-sensitive ``ifnone`` path of the SEQ file; timing paths are not
+used), and the X checks use them. Verilator 5.052 simulates the SEQ file's edge-sensitive UDP
+tables with a race: a flop with asynchronous set and reset (``DFFASRHQNx1``, every flop with a
+reset in these netlists) whose D input another such flop drives through gates only takes that
+flop's new value at the same clock edge (three in a chain with a live reset: the first two rise
+together and the third never rises; Icarus shifts them one stage a cycle). The Verilator build
+therefore reads, in place of the kit's SEQ file, models of the sequential cells that
+``dv/gates/gen_seq_models.py`` writes from the kit's SEQ RVT TT Liberty (per flop or latch cell
+its pins, output functions and ff or latch group, as a process with non-blocking assignments;
+clear and preset act on their edges, so the release of one while the other is held is not
+modelled: in the netlists checked one of the two is tied inactive on every such flop). A netlist
+cell the models do not cover fails the build. Before each build ``run_gates.sh`` checks them:
+``gen_seq_models.py tb`` drives each of the 23 modelled cells (flops, scan flops, latches; not
+the clock gates, which the flow does not use) and the kit's model with the same 3,000 random
+input changes in Icarus and fails on any mismatch where the kit's output is known, or on a cell
+sampled fewer than 1,000 times; ``gen_seq_models.py chain`` puts each of the 17 generated flop
+cells three in a chain in Verilator and compares every stage with a shift register over 200
+cycles (on the kit's SEQ file the same bench fails in Verilator, ``DFFASRHQNx1`` 24 of 197 edges
+wrong, and passes in Icarus). The kit's flop models start unknown in Icarus; in Verilator every
+flop starts from a seeded random value.
 
 Results
 -------
@@ -586,37 +603,33 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Netlists of ``make synth SYN_CFG=compact`` (whole block) or ``make synth SYN_CFG=compact
-SYN_UNIT=<unit>``, checked with the gate-level scripts of commit 3018e24 (``dv/gates`` unchanged
-since). Netlist commit, check (target), result:
+SYN_UNIT=<unit>``. Netlist commit, check (target), result:
 
-- f087532, reset from X of the whole block (``make gates GATES_CHECKS=xcheck``): pass; all 37
-  outputs, the 11 valid and ready outputs and the 26 others, known in every bit at every sample
-  (7,062) from the first one after the release over 200 core cycles; compile 277 s, run 258 s.
-- f087532, reset from X of units alone (``make gates GATES_CHECKS=xcheck`` with
-  ``GATES_UNITS="axi regs port fm"``, then ``"txsched qm"``): pass; checked outputs known: axi
-  34 (its 6 listed outputs to its clients unknown), regs 16 (its 8 request outputs to the
-  targets unknown, their valids known and low), port 7 (the 4 receive data outputs to rxparse
-  unknown), fm 6, txsched 5, qm 12. RTL since: fm, txsched and port changed.
+- f087532, reset from X of units alone (``make gates GATES_CHECKS=xcheck GATES_UNITS=...``):
+  pass for axi, regs, port, fm, txsched and qm. RTL since: fm, txsched and port changed (their
+  netlists of 4417462 pass, below).
 - 6fa2000, reset from X of port alone, the netlist of its layout (``make gates
   GATES_CHECKS=xcheck GATES_UNITS=port``): pass; 7 checked outputs known from the first sample
   after the release over 2,037 samples, the 4 outputs to rxparse unknown while their valid is
   low. RTL since: unchanged.
-- f087532, tx_basic, Compact, seed 1, with the axi, regs, port and fm netlists (``make gates
-  GATES_CHECKS=test GATES_UNITS="axi regs port fm" GATES_OPT=-O0``): pass; 153 TX frames and 154
-  TX completions against the model, 0 errors, 73 counters compared, 154 MSIs checked, the scapy
-  recheck of the 153 frames passes; build 628 s, run 520 s. rx_basic, seed 1, on the same build
-  (its binary run with the plusargs of ``make gates``): pass; 171 RX completions, 0 errors, 73
-  counters compared, 126 MSIs checked; run 762 s.
-- f087532, tx_basic, seed 1, with the axi, regs, port, fm, txsched and qm netlists
-  (``GATES_UNITS="axi regs port fm txsched qm"``): fail; the test stopped in its setup at 4.7
-  us, an AXI4-Lite write of function 1's ``Q_CTRL`` (address ``0x1034``, answered by qm) timed
-  out in the register driver. Not analysed: qm is the first joined netlist with
-  ``fakeram_32x46`` and ``fakeregfile_32x46`` macros, so their models are in question as well as
-  the netlist. With axi, regs, port, fm and txsched: no verdict, stopped after 31 minutes with
-  an empty log (the four-unit run took 520 s).
-- Whole block, tx_basic (``make gates GATES_CHECKS=test``): not run; its Verilator build is
-  estimated at 1.5 to 2 hours and several GB (20 copies of the regs netlist, 94,000 cells, took
-  16.5 min and 1.4 GB at ``-O0`` with two jobs).
+- 4417462, unit netlists of axi (11,743 cells, 1,968 flops), regs (4,509, 512), port (15,733,
+  2,956, 3 macros), fm (4,861, 819, 1 macro), txsched (18,338, 2,121) and qm (26,223, 4,396,
+  10 macros), every flop with a reset a ``DFFASRHQNx1``, every other a ``DFFHQx4``, no latch:
+  reset from X of each alone (``make gates GATES_CHECKS=xcheck GATES_UNITS="axi regs port fm
+  txsched qm"``): pass. Sequential models against the kit's (run by each test below): 23 cells,
+  0 mismatches, 2,977 to 3,000 samples per cell; flop chains in Verilator: 17 cells, 0
+  mismatches.
+- 4417462, tx_basic, Compact, seed 1, on the RTL top level with the netlists of axi, regs,
+  port, fm, txsched and qm (``make gates GATES_CHECKS=test GATES_UNITS="axi regs port fm
+  txsched qm" GATES_OPT=-O0 GATES_JOBS=2``): pass; 153 TX frames and 154 TX completions
+  against the model, 0 errors, 73 counters compared, 153 MSIs checked, the scapy recheck of the
+  153 frames passes, the log line for line that of the RTL top level under the same Verilator
+  options (but for the simulator's report lines); build 483 s, run 49 s (45 us simulated).
+  rx_basic, seed 1, on the same build (its binary run with the plusargs of ``make gates``):
+  pass; 171 RX completions, 0 errors, 120 MSIs checked; run 45 s. The same tx_basic with qm
+  alone, and with qm and txsched: pass. With the kit's SEQ file instead of the generated
+  models, tx_basic with the qm netlist stops in its setup at 4.7 us (an AXI4-Lite write of
+  ``Q_CTRL`` times out: the race above, traced to qm's context pipeline valid flops).
 
 Run records
 -----------
