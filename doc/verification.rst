@@ -930,7 +930,7 @@ the MSS, within the maximum frame.
 Buffer reads after a large send's completion, packets caught by a queue disable, the UDP
 checksum field zero over IPv6, and the pseudo-header behind an IPv6 Routing header:
 
-
+================= ================================================================================
 test              what it drives and checks
 ================= ================================================================================
 tso_fail_reads    payload reads answered after 300 cycles, other reads after 20; function 1, TX
@@ -975,7 +975,7 @@ checksum over the IPv6 header's destination. The model's frames of tx_ipv6_rthdr
 (``+tx_model_capture``, 29 frames with the large-send segments) pass the scapy recheck, which
 fails the block's frame. On this version's RTL all four pass on both configurations, seeds 1 and
 2 (``.ci/run``).
-=======
+
 Vector reset values, queue drains under interrupts, and a reset behind a stalled completion
 engine:
 
