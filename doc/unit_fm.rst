@@ -8,7 +8,8 @@ function-level reset (FLR) as the interface specification defines it (section
 
 Files: ``ebt_fm.sv`` (register target, function table), ``ebt_fm_err.sv`` (error events, event
 MSIs), ``ebt_fm_mbox.sv`` (mailboxes), ``ebt_fm_flr.sv`` (FLR sequencer), ``ebt_fm_chk.sv``,
-``ebt_fm_flr_chk.sv``, ``ebt_fm_err_chk.sv`` and ``ebt_fm_bind.sv`` (assertions).
+``ebt_fm_flr_chk.sv``, ``ebt_fm_err_chk.sv``, ``ebt_fm_mbox_chk.sv`` and ``ebt_fm_bind.sv``
+(assertions).
 
 Ports
 -----
@@ -49,8 +50,9 @@ Registers
 
 Register request pipeline: the request is registered (s0), every register is read and
 written in s0, and the answer is registered (s1): every answer comes two cycles after the
-request, always in order. ``regs_fm_req_ready`` is high except during the 32 cycles of a
-mailbox scrub walk (below). Byte strobes are treated as all ones. ``err`` is never set
+request, always in order. ``regs_fm_req_ready`` is high except during a mailbox walk
+(below): the clear walk after reset, functions x 32 cycles from the release (2,048 on Dual,
+128 on Compact), and the 32 cycles of a function scrub's walk. Byte strobes are treated as all ones. ``err`` is never set
 (unlisted offsets of fm's ranges read zero).
 
 - FN_STATUS: [3] mailbox in valid, [2] error (any FN_ERR_CAUSE bit set), [1] FLR done, [0]
@@ -118,13 +120,26 @@ and makes an event MSI pending at the receiver (the PF, function 0, for up; the 
 down). While a direction is valid its words are read-only (writes are dropped), so the
 receiver reads the message as sent. The receiver acknowledges (MBOX_CTRL[9],
 MBOX_PF_CTRL[9]), which clears the valid bit; the sender polls busy. A send while busy is
-ignored. MBOX_PF_PEND_LO/HI show which functions have a message for the PF. Mailbox words are
-undefined after reset until written (the RAM has no reset); the valid bits are reset.
+ignored. MBOX_PF_PEND_LO/HI show which functions have a message for the PF. Every mailbox
+word reads its reset value 0 after a reset until written, and the valid bits are reset.
 
-A function scrub clears both valid bits of the function and writes zero into its 32 words,
-one per cycle, starting the cycle after the scrub pulse; ``regs_fm_req_ready`` is low for
-those 32 cycles so that no request needs the RAM (a request taken in the pulse's cycle has
-read it already). The walk ends with fm's own acknowledgement of the function scrub.
+The RAM has no reset, so a walk writes zero into its words, one per cycle, with
+``regs_fm_req_ready`` low meanwhile so that no request needs the RAM:
+
+- After reset (power-up or core reset alone) the clear walk starts at the first cycle after
+  the release and writes every word of every function in address order: functions x 32
+  cycles (2,048 on Dual, 128 on Compact). Register requests wait for its end, and so does
+  every later access queued behind them (integration page, "Register port after a reset").
+  No function-level reset can start during it (its request is a register write to fm), and
+  it is not acknowledged.
+- A function scrub clears both valid bits of the function and writes zero into its 32 words,
+  starting the cycle after the scrub pulse (a request taken in the pulse's cycle has read the
+  RAM already). The walk ends with fm's own acknowledgement of the function scrub.
+
+Both walks share one counter (function and word): the clear walk costs one flop and the
+reset of the function field. ``ebt_fm_mbox_chk`` asserts the clear walk's length and order,
+that no request, scrub pulse or acknowledgement comes during it, and that a word read returns
+zero unless a register write reached it since reset or its function's last scrub.
 
 The PF side of the mailboxes is laid out as follows (the specification gave only the range
 0x980-0x9FF); the control and summary registers use free offsets of fm's 0x840-0x87F range:
@@ -313,8 +328,8 @@ NumFunc + 3``. The timeout bits of other functions are never changed by it: each
 records only its own flag, and every other function's done comes within its own bound.
 A reset that timed out leaves late responses to the epoch checks of the units.
 
-Assertions (``ebt_fm_chk``, ``ebt_fm_flr_chk``)
------------------------------------------------
+Assertions (``ebt_fm_chk``, ``ebt_fm_flr_chk``, ``ebt_fm_mbox_chk``)
+--------------------------------------------------------------------
 
 Event MSI request stable until taken; every register request taken answered exactly two
 cycles later and no answer without a request; qm's error report held until taken. FLR, per
@@ -325,7 +340,8 @@ idle, no transmit work of it in txdma or txoff, two cycles before); no scrub req
 scrub pulse gets exactly one answer of cmpl naming its function, no answer comes without a
 request, and done comes only after it; the queue scrub request holds until taken and is
 made only for a function the table shows in reset; the scrub pulse only for a function that
-waited for the slot, with the slot free; the slot's acknowledgements only while it runs.
+waited for the slot, with the slot free; the slot's acknowledgements only while it runs. Mailbox
+RAM: the clear walk after reset and its rules (section "Mailboxes (``ebt_fm_mbox``)" above).
 
 Verification
 ------------
@@ -339,7 +355,8 @@ or more; in bursts of up to 48 consecutive cycles of one function with a quarter
 reports of other functions in between; one report every cycle of four functions (0, the
 last, one random, any); with random MSI ready; then every function's FN_STATUS, FN_ERR_CAUSE
 (W1C) and FN_ERR_COUNT, which must equal the number of errors of the function. A model typed from the
-register map predicts every read (mailbox words once written), the function table after every
+register map predicts every read (every mailbox word from reset on, its reset value 0 until
+written), the function table after every
 access, the number of change pulses, and requires an event MSI with the function's vector
 after every function's last event (queue error or mailbox send to it) and none for a function
 without events. FN_CTRL and FN_FLR are only read there (no

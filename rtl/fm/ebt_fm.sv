@@ -10,8 +10,9 @@
 // Latency:  register request to response: 2 cycles (the mailbox RAM is read in the cycle
 //           the request arrives); a table write shows on fm_all_func_cfg 1 cycle after the
 //           request is registered.
-// Handshakes: register bus: ready but during a mailbox scrub walk (32 cycles), one request
-//           per cycle, answers in order (no ready); FLR channels: see ebt_fm_flr.
+// Handshakes: register bus: ready but during a mailbox walk (NumFunc x 32 cycles from the
+//           reset's release, 32 after a function scrub), one request per cycle, answers in
+//           order (no ready); FLR channels: see ebt_fm_flr.
 module ebt_fm
   import ebt_pkg::*;
   import ebt_regmap_pkg::*;
@@ -78,7 +79,7 @@ module ebt_fm
 
   logic                        mbox_scrub_busy;
 
-  // The mailbox RAM is walked by a function scrub: requests wait meanwhile.
+  // The mailbox RAM is walked after reset and by a function scrub: requests wait meanwhile.
   assign regs_fm_req_ready = !mbox_scrub_busy;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin

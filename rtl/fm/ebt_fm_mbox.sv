@@ -5,13 +5,13 @@
 //           direction's valid bit (sender's busy, receiver's incoming valid) and makes an
 //           event MSI pending for the receiver (the PF for up, the function for down); the
 //           receiver's acknowledge clears it. While a direction is valid its words are
-//           read-only, so the receiver reads the message as sent. Word contents are
-//           undefined after reset until written. A function scrub (function-level reset)
-//           clears both valid bits of its function and writes zero into its 32 words, one
-//           per cycle, while ebt_fm holds register requests back (scrub_busy).
+//           read-only, so the receiver reads the message as sent. A walk writes zero into
+//           the words, one per cycle, while ebt_fm holds register requests back (scrub_busy):
+//           after reset every word (NumFunc x 32 cycles), after a function scrub pulse
+//           (function-level reset) the function's 32, whose valid bits the pulse clears.
 // Latency:  the RAM is read in the cycle a request arrives, so its data is there in the
 //           request stage s0 of ebt_fm; control and word reads answer with ebt_fm's others.
-//           Scrub pulse to scrub_done: 33 cycles.
+//           Scrub pulse to scrub_done: 33 cycles; the walk after reset: NumFunc x 32 cycles.
 // Handshakes: none of its own: follows ebt_fm's request stream (one request per cycle).
 module ebt_fm_mbox
   import ebt_pkg::*;
@@ -154,33 +154,47 @@ module ebt_fm_mbox
   assign in_we    = regs_fm_req.wr && (in_fn_out || in_pf_out) && !dir_busy;
   assign ram_addr = {in_func, in_dir, regs_fm_req.addr[WordW+1:2]};
 
-  // Scrub walk: {direction, word} counts 0..31 for the scrubbed function. It starts the
-  // cycle after the pulse; a request taken in the pulse's cycle has read the RAM already.
-  logic [WordW:0] scrub_idx;
+  // Walk: {direction, word} counts 0..31 for function scrub_fq. A scrub's walk starts the
+  // cycle after the pulse (a request taken in the pulse's cycle has read the RAM already)
+  // and covers the scrubbed function. The clear walk after reset (init_run) starts at
+  // function 0 and goes on through every function; no request and no scrub pulse can come
+  // meanwhile (ebt_fm holds the requests, and a function-level reset starts by one).
+  logic [     WordW:0] scrub_idx;
   logic [FuncIdxW-1:0] scrub_fq;
+  logic                init_run;
+  logic                walk_fn_end;
+  logic                walk_end;
+
+  assign walk_fn_end = scrub_busy && (scrub_idx == '1);
+  assign walk_end    = walk_fn_end && (!init_run || (scrub_fq == FuncIdxW'(NumFunc - 1)));
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      scrub_busy <= 1'b0;
+      scrub_busy <= 1'b1;
+      init_run   <= 1'b1;
       scrub_idx  <= '0;
-      scrub_done <= 1'b0;
-    end else begin
-      scrub_done <= scrub_busy && (scrub_idx == '1);
-      if (scrub_valid) begin
-        scrub_busy <= 1'b1;
-        scrub_idx  <= '0;
-      end else if (scrub_busy) begin
-        scrub_idx <= scrub_idx + 1'b1;
-        if (scrub_idx == '1) begin
-          scrub_busy <= 1'b0;
-        end
+      scrub_fq   <= '0;
+    end else if (scrub_valid) begin
+      scrub_busy <= 1'b1;
+      scrub_idx  <= '0;
+      scrub_fq   <= scrub_func;
+    end else if (scrub_busy) begin
+      scrub_idx <= scrub_idx + 1'b1;
+      if (walk_end) begin
+        scrub_busy <= 1'b0;
+        init_run   <= 1'b0;
+      end else if (walk_fn_end) begin
+        scrub_fq <= scrub_fq + 1'b1;
       end
     end
   end
 
-  always_ff @(posedge core_clk) begin
-    if (scrub_valid) begin
-      scrub_fq <= scrub_func;
+  // Only a scrub's walk is answered; the clear walk after reset is not.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      scrub_done <= 1'b0;
+    end else begin
+      scrub_done <= walk_fn_end && !init_run;
     end
   end
 

@@ -5,4 +5,5 @@ rtl/fm/ebt_fm.sv
 rtl/fm/ebt_fm_chk.sv
 rtl/fm/ebt_fm_flr_chk.sv
 rtl/fm/ebt_fm_err_chk.sv
+rtl/fm/ebt_fm_mbox_chk.sv
 rtl/fm/ebt_fm_bind.sv

@@ -9,7 +9,7 @@
 //           A model typed from the register-map specification predicts every read, the
 //           function table after every access, the change pulses, error counts and causes,
 //           W1C, both mailboxes of every function (words, send, busy, incoming valid,
-//           acknowledge, the PF's pending summary; words are compared once written), and that
+//           acknowledge, the PF's pending summary; every word from reset on, at 0), and that
 //           every function with an event (queue error, mailbox send to it) gets an event MSI
 //           on its FN_EVENT_VEC after its last event (none for MSI write errors alone).
 //           FN_CTRL and FN_FLR are only read here (no reset is requested: FLR status bits
@@ -122,7 +122,7 @@ module tb_fm;
   } fn_t;
 
   fn_t m[NumFunc];
-  // Mailboxes: up = function to PF, down = PF to function; words known once written.
+  // Mailboxes: up = function to PF, down = PF to function; words known from reset on.
   bit up_valid[NumFunc];
   bit down_valid[NumFunc];
   logic [31:0] up_word[NumFunc][16];
@@ -448,9 +448,12 @@ module tb_fm;
       last_evt_t[f] = -1;
       up_valid[f]   = 1'b0;
       down_valid[f] = 1'b0;
+      // Register map: every mailbox word resets to 0.
       for (int w = 0; w < 16; w++) begin
-        up_known[f][w]   = 1'b0;
-        down_known[f][w] = 1'b0;
+        up_word[f][w]    = '0;
+        down_word[f][w]  = '0;
+        up_known[f][w]   = 1'b1;
+        down_known[f][w] = 1'b1;
       end
       last_msi_t[f] = -1;
     end
