@@ -91,7 +91,8 @@ Core reset alone
   ``core_clk`` and every ``port_clk`` run, every ``port_rst_n`` stays high, and the MACs are
   not reset: they keep sending on RX and keep taking beats on TX. Every core-domain unit
   returns to its power-up state (queues disabled, counters zero, the function table and
-  every register at its reset value): software sets the block up again, as after power-up.
+  every register at its reset value; the register port answers once the units' clear walks
+  have ended, below): software sets the block up again, as after power-up.
   On each port's MAC streams:
 
   * TX. A frame of which the MAC has been offered at least one beat, and not its last, when
@@ -121,6 +122,53 @@ Core reset alone
 
   The port-domain logic, which runs on through a core reset, sees that reset synchronously
   to ``port_clk``: its assertion and its release each take effect at a ``port_clk`` edge.
+
+Register port after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Registers whose storage is a RAM (which has no reset) return to their reset value by a
+clear walk after the release of ``core_rst_n`` (power-up, or core reset alone): the unit
+writes the reset value into one RAM word per cycle from the first cycle after the release
+and holds back, meanwhile, the register requests that need the RAM. The AXI4-Lite port keeps
+taking accesses (up to four open) but answers them in order, so every access behind a held
+one waits for it as well. The walks, in core cycles from the release:
+
+======== ===================================== ======================== ======= =======
+unit     registers held back                   walk                     Dual    Compact
+======== ===================================== ======================== ======= =======
+rxclass  RSS_KEY, RSS_IND, RSS_COMMIT of       functions in turn,       4,160   44
+         function ``f``: until ``f``'s own     ``words + 1`` each
+         walk has ended (``(f + 1)`` x         (``words`` = max(RSS
+         ``(words + 1)``)                      table / 2, 10))
+fm       every fm register (0x040-0x0FF,       functions x 32           2,048   128
+         0x840-0x87F, 0x980-0x9FF)
+qm       every qm register (0x000-0x03F)       2 x queues each way      2,048   16
+stats    counter reads                         queues each way          1,024   8
+cmpl     MSI_ADDR_LO/HI, MSI_DATA, MSI_CTRL    functions x 16           1,024   64
+======== ===================================== ======================== ======= =======
+
+Other registers are flops with their reset value, or RAM words behind a valid bit per word
+or entry that resets (the source address check table, the exact-match operands, entries and
+hit counts, the MAC/VLAN filter entries), and need no walk. An access presented at the
+release (as below) is therefore answered within 4,192 core cycles on Dual-100G Server (the last
+function's RSS walk, plus the register path) and within 160 on Single-25G Compact (fm's
+walk, plus the register path); accesses behind it are answered in order after it. An RSS
+access of a function already cleared, taken while a later function's walk runs, pauses that
+walk for one cycle. A host bridge's completion time-out must allow for this wait, or
+software waits that long after the release before its first access.
+
+The port takes an access whose ``s_axil_arvalid`` (or ``awvalid``, ``wvalid``) is first
+sampled at the third rising edge of ``core_clk`` after the rise of ``core_rst_n``, or later.
+Its readies are high while the reset synchronizer still holds the block in reset (the first
+two edges), so an access sampled at the first or second edge completes its address
+handshake and is never answered, although the AXI protocol lets a manager start at the
+first edge after the release (README, known issues; seen for a read, the write channels'
+register slices are the same).
+
+The top-level test ``mbox_reset`` reads RSS_KEY[0] of the last function and then FN_STATUS
+from the third edge after each release and checks both answers against the bound above
+(figures: verification page, "Tests"); with ``+first_lag=0`` it presents the read one edge
+earlier, and that run fails on the lost access.
 
 Outputs after reset
 ~~~~~~~~~~~~~~~~~~~

@@ -488,8 +488,9 @@ Not done or not tested
   completion can still be waiting once qm asks for the drain depends on the sources (the
   drain set's acknowledgements); no test makes one wait.
 - After a reset the register bus waits up to ``num_func`` x 16 cycles for the vector clear
-  walk (1,024 on Dual) on its first access to cmpl's page; no other target waits, except
-  behind that access (answers are in order).
+  walk (1,024 on Dual) on its first access to cmpl's page, and every access behind it too
+  (answers are in order). Other units' walks are longer; the port's bound is the
+  integration page's ("Register port after a reset").
 - Only ``cmpl_vec_reset_compact`` starts from a random initial state; the other cmpl unit
   tests start from zero state and cleared RAMs.
 
