@@ -207,6 +207,12 @@ MSI vector words (MSI_ADDR_LO, MSI_ADDR_HI,      vectors 0-15 of page 0 and of t
 MSI_DATA) at their reset value 0 after the       function's page read 0, mask 1, pending 0,
 power-up reset and after a core reset alone      from a random initial state; written and
                                                  read back before the core reset
+mailbox words (MBOX_OUT, MBOX_IN, MBOX_PF_OUT,   words 0-15 both ways of the first and the    mbox_reset
+MBOX_PF_IN) and controls at their reset value 0  last function read 0 through every view,
+after the power-up reset and after a core reset  from a random initial state; written, read
+alone; the register port's first answers within  back and sent before the core reset; the
+the integration page's bound                     answer times of RSS_KEY[0] of the last
+                                                 function and FN_STATUS from the release
 no MSI of a disabled queue after drained         MSI cycles against the read that showed      mod_drain
 (moderation timer running at the disable),       drained; 24 disables per queue kind, leads
 TX and RX                                        of 10 to 240 cycles before the timer's fire

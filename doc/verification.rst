@@ -976,8 +976,8 @@ checksum over the IPv6 header's destination. The model's frames of tx_ipv6_rthdr
 fails the block's frame. On this version's RTL all four pass on both configurations, seeds 1 and
 2 (``.ci/run``).
 
-Vector reset values, queue drains under interrupts, and a reset behind a stalled completion
-engine:
+Vector and mailbox reset values, queue drains under interrupts, and a reset behind a stalled
+completion engine:
 
 ============== ================================================================================
 test           what it drives and checks
@@ -1010,6 +1010,14 @@ flr_cmpl_late  Compact, functions 1 to 3 (ebt_fn_traffic); each of 14 tries hold
                write to an old completion ring or MSI address of function 2, no request of its
                stream ID before its new setup, none outside its memory. Function 2 then runs
                again with new rings and a new vector, checked exactly.
+mbox_reset     Mailbox words 0 to 15 both ways of function 0 and of the last function, through
+               every view (MBOX_OUT and MBOX_IN on the function's page, MBOX_PF_OUT and
+               MBOX_PF_IN with FSEL at the function), and MBOX_CTRL and MBOX_PF_CTRL read 0
+               after the power-up reset; all written, read back through both views and sent
+               both ways, then a core reset alone, and the same reads again. Right after each
+               release RSS_KEY[0] of the last function (read 0) and then FN_STATUS are read;
+               each answer must come within :doc:`integration`, "Register port after a reset"
+               (4,192 cycles on Dual, 160 on Compact). Dual and Compact.
 ============== ================================================================================
 
 On the RTL before the mends they test (Compact testbench of the Makefile, random initial state)
@@ -1030,6 +1038,17 @@ msi_vec_reset, mod_drain and drain_busy pass on every listed line, flr_cmpl_late
 and fails on seed 3 (a known failure): no completion or MSI write of the old incarnation after
 done, but a read of function 2's old incarnation 49 cycles after its done, the transmit read
 walker's gap of README known issue 3.
+
+mbox_reset on the RTL before the mailbox clear walk (Compact, seeds 1 and 2, the Makefile's
+testbench, random initial state): all 128 mailbox words of the two functions read nonzero
+after the power-up reset (MBOX_OUT[0] of function 0 reads ad2a8d76 on seed 1, 44f324bd on
+seed 2), and all 128 again after the core reset alone; the controls read 0. On this
+version's RTL it passes on both configurations, seeds 1 and 2 (the Makefile's testbenches,
+runs as ``dv/run_top.sh`` makes them, one at a time): RSS_KEY[0] of the last function is
+answered 50 cycles after each release on Compact and 4,166 on Dual, FN_STATUS after it 134
+and 4,173 (bounds 160 and 4,192). With ``+first_lag=0`` the read after the core reset alone
+is never answered (the driver's time-out, 8,000 cycles, on Compact seed 1 and Dual seed 1):
+README known issue 29; the Compact line is in the known failures.
 
 Readings of the specification
 -----------------------------

@@ -10,7 +10,9 @@ class ebt_axil_drv;
   virtual ebt_axil_if vif;
   ebt_rng rng;
   int unsigned max_delay = 3;
-  int unsigned timeout = 2000;
+  // An access may wait up to the integration page's bound after a reset (4,192 cycles on
+  // Dual: the longest clear walk), so the time-out lies above it.
+  int unsigned timeout = 8000;
   bit busy = 0;
   longint unsigned n_wr = 0;
   longint unsigned n_rd = 0;

@@ -210,6 +210,7 @@ package ebt_tb_pkg;
   `include "ebt_edge_log.sv"
   `include "ebt_test_port_reset_async.sv"
   `include "ebt_test_msi_vec_reset.sv"
+  `include "ebt_test_mbox_reset.sv"
   `include "ebt_test_mod_drain.sv"
   `include "ebt_test_drain_busy.sv"
   `include "ebt_flr_late_watch.sv"

@@ -306,6 +306,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "mbox_reset": begin
+      ebt_test_mbox_reset t;
+      t = new(env);
+      return t;
+    end
     "mod_drain": begin
       ebt_test_mod_drain t;
       t = new(env);
