@@ -285,8 +285,10 @@ module tb_fm;
     exp_rdata.push_back(model_access(wr, f, ofs, d));
     exp_mask.push_back(wr ? '1 : cmp_mask);
     exp_what.push_back($sformatf("%s function %0d offset %h", wr ? "write" : "read", f, ofs));
-    @(negedge core_clk);
+    // req_ready is a register: its value at a falling edge is the one the next rising edge
+    // samples.
     while (!req_ready) @(negedge core_clk);
+    @(negedge core_clk);
     req_valid = 1'b0;
   endtask
 

@@ -407,6 +407,9 @@ module tb_fm_flr;
         break;
       end
     end
+    // FN_FLR can show done a cycle or two before the end is recorded (the function table's
+    // flr_active, seen through act_m): wait for the record.
+    while (act_m[f]) @(negedge core_clk);
   endtask
 
   // Checks after the reset of f: the scrubbed state, the surviving table.
@@ -546,7 +549,14 @@ module tb_fm_flr;
     end
     wait_done(stuck);
     if (t_end[stuck] - t_qdone[stuck] < longint'(FLR_DRAIN_CYCLES) && t_qdone[stuck] >= 0)
-      fail("stuck function ended before its time limit");
+      fail($sformatf(
+           "stuck function %0d ended early: request %0d, qm done %0d, drained %0d, done %0d",
+           stuck,
+           t_req[stuck],
+           t_qdone[stuck],
+           t_drained[stuck],
+           t_end[stuck]
+           ));
     check_after(stuck, 1'b1, tb0[stuck]);
     repeat (400) @(negedge core_clk);
     // End-of-reset MSIs to the PF coalesce: at least one, at most one per reset, the last
