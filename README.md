@@ -53,7 +53,9 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   `doc/registers.rst` [regs_access].
 - Function table written by the PF (queue ranges, stream ID, enable), function error status
   and count (every queue error and MSI write error counted, one MSI write error per cycle
-  sustained), event MSIs, 64-byte mailboxes each way [mbox, drv]. Function-level reset: requests from the
+  sustained), event MSIs, 64-byte mailboxes each way, every word 0 after each reset until
+  written (a clear walk of 2,048 cycles on Dual, 128 on Compact, during which fm's registers
+  wait) [mbox, drv, mbox_reset]. Function-level reset: requests from the
   PF or the function itself queued, the function quiesced, its queues scrubbed through the
   queue manager, its AXI transactions and RX buffer cells drained (bounded by 65,536 cycles,
   a timeout bit otherwise), its vectors, counters, mailboxes and RSS state scrubbed, done and
