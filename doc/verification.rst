@@ -1039,10 +1039,11 @@ and fails on seed 3 (a known failure): no completion or MSI write of the old inc
 done, but a read of function 2's old incarnation 49 cycles after its done, the transmit read
 walker's gap of README known issue 3.
 
-mbox_reset on the RTL before the mailbox clear walk (Compact, seeds 1 and 2, the Makefile's
-testbench, random initial state): all 128 mailbox words of the two functions read nonzero
-after the power-up reset (MBOX_OUT[0] of function 0 reads ad2a8d76 on seed 1, 44f324bd on
-seed 2), and all 128 again after the core reset alone; the controls read 0. On this
+mbox_reset on the RTL before the mailbox clear walk (Dual and Compact, seeds 1 and 2 each,
+the Makefile's testbenches, random initial state): in each run all 128 mailbox words of the
+two functions read nonzero after the power-up reset (MBOX_OUT[0] of function 0 reads
+ad2a8d76 on seed 1, 44f324bd on seed 2), and all 128 again after the core reset alone; the
+controls read 0. On this
 version's RTL it passes on both configurations, seeds 1 and 2 (the Makefile's testbenches,
 runs as ``dv/run_top.sh`` makes them, one at a time): RSS_KEY[0] of the last function is
 answered 50 cycles after each release on Compact and 4,166 on Dual, FN_STATUS after it 134
