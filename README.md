@@ -53,7 +53,9 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   `doc/registers.rst` [regs_access].
 - Function table written by the PF (queue ranges, stream ID, enable), function error status
   and count (every queue error and MSI write error counted, one MSI write error per cycle
-  sustained), event MSIs, 64-byte mailboxes each way [mbox, drv]. Function-level reset: requests from the
+  sustained), event MSIs, 64-byte mailboxes each way, every word 0 after each reset until
+  written (a clear walk of 2,048 cycles on Dual, 128 on Compact, during which fm's registers
+  wait) [mbox, drv, mbox_reset]. Function-level reset: requests from the
   PF or the function itself queued, the function quiesced, its queues scrubbed through the
   queue manager, its AXI transactions and RX buffer cells drained (bounded by 65,536 cycles,
   a timeout bit otherwise), its vectors, counters, mailboxes and RSS state scrubbed, done and
@@ -630,3 +632,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     the cut of a failed send's end and txoff's taking of its meta, the send ends without a
     completion (the queue is stopped in its error state; inter-unit interfaces page, "Large
     sends (TSO)").
+29. The AXI4-Lite port's readies (`s_axil_awready`, `wready`, `arready`) are high while the
+    reset synchronizer still holds the block in reset after `core_rst_n` rises, so an access
+    sampled at the first or second `core_clk` edge after the release completes its handshake
+    and is never answered; the AXI protocol allows a manager to start there. Accesses from
+    the third edge on are served (integration page, "Register port after a reset").
+    mbox_reset with `+first_lag=0` fails on it (a read lost after a core reset alone); the
+    write channels have the same register slices but no test presents a write that early.
+    Not mended: the register unit would hold its readies low until its reset is released.
