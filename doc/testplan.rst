@@ -114,6 +114,8 @@ interrupt moderation count and timer, re-arm     MSI count and order; count, tim
                                                  every case of the re-arm rule, step by step
 MSIs never more than armings (enable, CQDB       ordering monitor, every MSI of a queue       all
 with the arm bit): a firing disarms              vector that is not an event vector
+each firing backed by its own arming and a       ordering monitor (firing rule), every MSI    all
+completion the arming leaves to report           of a queue vector, function events counted
 MSI vector data, mask, pending                   MSI data checked; address/data read back;    tx_basic (data), msi
                                                  masked vector: pending, one MSI on unmask
 MSI after the completion's write response        ordering monitor                             tx_basic, rx_basic

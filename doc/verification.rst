@@ -197,15 +197,26 @@ Ordering monitor
   (its AW valid) before the write response of every payload write to the lines of the
   buffers it names. (2) No MSI of a queue vector before the write response of a completion of
   a queue using it, and never more MSIs of a vector than completion entries of its queues
-  answered before them; an MSI without a completion written since the previous MSI of the
-  vector, unless the moderation timer can have expired, is printed as a warning (a re-arm
-  with completions still waiting sends one legitimately; ``+msi_strict=1`` makes it an
-  error). Arming rule: never more MSIs of a queue vector than armings of its queues accepted
-  on the AXI4-Lite port before the MSI's AW (a queue enable, or a CQDB with the arm bit),
-  since a firing disarms the queue and only those arm it again; the monitor follows QSEL and
-  Q_IRQ for each queue's vector, and leaves out the vectors that function events may use (a
-  vector ever written to the function's FN_EVENT_VEC, and vector 0 from reset and after a
-  function-level reset until FN_EVENT_VEC is written). (3) AxUSER of every
+  answered before them. Arming rule: never more MSIs of a queue vector than armings of its
+  queues accepted on the AXI4-Lite port before the MSI's AW (a queue enable, or a CQDB with
+  the arm bit), since a firing disarms the queue and only those arm it again; the monitor
+  follows QSEL and Q_IRQ for each queue's vector, and leaves out the vectors that function
+  events may use (a vector ever written to the function's FN_EVENT_VEC, and vector 0 from
+  reset and after a function-level reset until FN_EVENT_VEC is written). Firing rule (host
+  programming model, "Interrupts": each firing needs an arming of its own, reports at least
+  one completion the arming leaves to report, and its MSI follows that completion's write
+  response): never more MSIs of a queue vector than the armings of its queues that are
+  backed, plus the function events cmpl took on that vector. An enable is backed by a
+  write response of its queue's completion after it; a CQDB with the arm bit and consumer
+  index ``c`` by a write response of its queue's completion of index ``c`` or later (modulo
+  2^16; the monitor numbers a ring's entries from its slots in ring order). The rule asks
+  nothing of the times between MSIs: write responses return out of order, and an MSI waits
+  until every burst issued before its completion has its response, so two firings' MSIs
+  may leave back to back after both responses, and the MSIs of two queues sharing a vector
+  in either order. Function events are counted by a tap on fm's event channel to cmpl in
+  the testbench top; the gate-level build has no tap and leaves the event vectors out of
+  this rule. ``+trace_msi`` prints every arming, completion entry (its AW and its write
+  response, with its index), and MSI with the counts of the rule. (3) AxUSER of every
   request equals the stream ID of the function whose memory it addresses (each function has
   its own 256 MB window above 4 GB). (4) No request crosses 4 KB.
 
@@ -289,7 +300,7 @@ initial state seeded by SEED). Regenerate the corpus with ``build/venv/bin/pytho
 dv/py/gen_corpus.py`` (deterministic: the committed file is reproduced byte for byte).
 
 Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, default
-3,000,000 core cycles), ``+tx_capture=FILE``, ``+msi_strict=0``, ``+trace_reg``,
+3,000,000 core cycles), ``+tx_capture=FILE``, ``+trace_msi``, ``+trace_reg``,
 ``+trace_axi``, ``+tx_sends=FILE``, ``+tx_model_capture=FILE``; per test ``+pkts=N``
 (tx_basic), ``+corpus=FILE`` and ``+reps=N`` (rx_basic), ``+frames=N`` and ``+warm=N``
 (perf_tx, perf_tx64, perf_rx, perf_rx64), ``+pkts=N`` (reset_traffic, second burst),
@@ -1082,9 +1093,8 @@ design that differs fails the named test and one of the two must change.
   MSI goes when it expires or when w reaches the count, whichever is first; w = 0 waits
   armed, count and timer starting from the next completion. "The count is reached" is read
   as w (waiting completions, old and new) reaching max(mod_count, 1). The ordering monitor
-  reports an MSI of a vector with no completion written since the vector's previous MSI
-  unless at least ``mod_timer - 1`` ticks (256 cycles each) have passed since that MSI; msi
-  checks a timer firing between ``mod_timer - 1`` ticks and ``mod_timer + 10`` ticks plus a
+  checks every MSI of a queue vector against the firing rule (section "Ordering monitor");
+  msi checks a timer firing between ``mod_timer - 1`` ticks and ``mod_timer + 10`` ticks plus a
   scan sweep after its start (the completion engine's stated resolution).
 - Counters (statistics unit page): a TX packet counts one packet of its bytes in host
   memory and a TX error when its completion status is not OK, whatever the status (too long,
@@ -1333,8 +1343,8 @@ flr                          fails: depends on a large send; with ``+flr_plain``
 After the first integration the MSI moderation check was found to be wrong for a queue that is
 re-armed while an MSI still waits for an older completion's response (two firings, two MSIs,
 both after their completions' responses): the monitor now applies a count rule (the n-th MSI
-of a vector needs n answered completion entries of its queues) and keeps the stricter reading
-as a warning (``+msi_strict=1`` makes it fatal). The descriptor-error case (tx_error) passes
+of a vector needs n answered completion entries of its queues); the firing rule of section
+"Ordering monitor" is its check of each firing now. The descriptor-error case (tx_error) passes
 since the descriptor fetcher holds the error report until the descriptors before the failing
 index are used and an error stop ends only new work. ``make test`` runs the list in
 ``dv/tests/tests.txt``; its current results are in the README, and the failing runs are listed
@@ -1599,9 +1609,7 @@ cover bins the test list misses on Compact (TX completion status 6 "flushed", TX
 without L4, functions 16 and up and queues 8 and up, which Compact does not have) need new
 test cases, not seeds. No seed was added to the test list.
 
-MSI arming rule. Most runs print warnings of an MSI with no completion written since the
-vector's previous MSI (about 12 a run, 1,600 in the sweep), which a re-arm with completions
-waiting produces legitimately, so that check cannot fail by default. A trace of rx_basic
+MSI arming rule. A trace of rx_basic
 (Compact, seed 2) showed each such MSI following a CQDB with the arm bit, with one MSI per
 arming of the queue (48 MSIs for 49 armings, and likewise on every vector). The ordering
 monitor now also checks that rule (above). With it, every line of the test list on Compact

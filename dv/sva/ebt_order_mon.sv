@@ -6,11 +6,14 @@
 //              completion of a queue using that vector, and never more MSIs of a vector than
 //              completion entries of its queues answered before them (every firing reports
 //              at least one completion of its own: count, timer or re-arm with completions
-//              waiting); +msi_strict=1 adds the stricter reading "a new completion since the
-//              previous MSI", which a re-arm with waiting completions legitimately breaks;
-//              and never more MSIs of a queue vector than armings of its queues before them
-//              (a firing disarms the queue; only an enable or a CQDB with the arm bit arms
-//              it), for every vector that is not its function's event vector;
+//              waiting); never more MSIs of a queue vector than armings of its queues before
+//              them (a firing disarms the queue; only an enable or a CQDB with the arm bit
+//              arms it), for every vector that is not its function's event vector; firing
+//              rule: never more MSIs of a queue vector than armings of its queues each backed
+//              by an answered completion that the arming leaves to report (index at or past
+//              the CQDB's consumer index; for an enable, any of the new ring), plus the
+//              function events taken on that vector (event vectors are checked only where
+//              the testbench top taps the events);
 //          (3) AxUSER of every request equals the stream ID of the function whose memory it
 //              addresses; (4) no request crosses a 4 KB boundary.
 // Records the AW-valid cycle of every completion entry for latency measurements.
@@ -26,13 +29,28 @@ class ebt_order_mon extends ebt_axi_listener;
   longint cq_aw[bit [63:0]];  // completion entry -> AW valid cycle
   longint cq_pay_wait[bit [63:0]];  // completion entry -> payload write-response wait
   longint cq_b[int][$];  // {func, vector} -> completion B cycles
-  longint last_msi[int];
   longint unsigned n_cq_checked = 0;
   longint unsigned n_msi_checked = 0;
   longint unsigned n_req = 0;
-  longint unsigned n_msi_no_new = 0;
   int n_msi[int];  // {func, vector} -> MSIs seen
-  bit msi_strict = 0;  // +msi_strict=1: an MSI without a new completion since the last fails
+  bit trace = 0;  // +trace_msi: print armings, completion entries, responses and MSIs
+  // Firing rule (host programming model, "Interrupts", re-arm rule). An arming is backed
+  // once a completion it leaves to report has its write response.
+  typedef struct {
+    int     vk;    // {func, vector} of the queue at the arming
+    bit     en;    // queue enable: the ring restarts at index 0
+    int     cons;  // CQDB consumer index (mod 2^16)
+    longint cyc;   // accepted on the AXI4-Lite port
+  } arm_t;
+  arm_t arm_wait[int][$];  // {func, rx, queue} -> armings not yet backed
+  int arm_ok[int];  // {func, vector} -> backed armings
+  int n_msi_fired[int];  // {func, vector} -> MSIs checked by the firing rule
+  bit q_on[int];  // {func, rx, queue} -> enabled by a Q_CTRL write, not disabled since
+  int cq_top[int];  // {func, rx, queue} -> index after the highest completion entry written
+  int cq_idx[bit [63:0]];  // completion entry address -> index of its last write (mod 2^16)
+  int ans_max[int];  // {func, rx, queue} -> highest completion index answered (mod 2^16)
+  longint ans_last[int];  // {func, rx, queue} -> B cycle of its last answered entry
+  longint unsigned n_fire_checked = 0;
   // Arming rule, from the register writes as the AXI4-Lite driver has them accepted.
   int qsel_of[int];  // function -> {rx, relative queue} of its QSEL
   int qvec_of[int];  // {function, rx, relative queue} -> vector of its Q_IRQ
@@ -47,7 +65,7 @@ class ebt_order_mon extends ebt_axi_listener;
     int v;
     mem        = m;
     beat_bytes = bb;
-    if ($value$plusargs("msi_strict=%d", v)) msi_strict = v[0];
+    trace      = $test$plusargs("trace_msi");
   endfunction
 
   // Reset hook: rings, vectors, stream IDs and writes of before a reset are forgotten (the
@@ -62,8 +80,16 @@ class ebt_order_mon extends ebt_axi_listener;
     cq_aw.delete();
     cq_pay_wait.delete();
     cq_b.delete();
-    last_msi.delete();
     n_msi.delete();
+    arm_wait.delete();
+    arm_ok.delete();
+    n_msi_fired.delete();
+    q_on.delete();
+    cq_top.delete();
+    cq_idx.delete();
+    ans_max.delete();
+    ans_last.delete();
+    ebt_tb_pkg::g_fn_ev.delete();
     qsel_of.delete();
     qvec_of.delete();
     arms.delete();
@@ -86,10 +112,19 @@ class ebt_order_mon extends ebt_axi_listener;
     case (off)
       R_QSEL: qsel_of[f] = (int'(d[16]) << 10) | int'(d[9:0]);
       R_Q_IRQ: qvec_of[(f<<11)|q] = int'(d[3:0]);
-      R_Q_CTRL: if (d[0] && qvec_of.exists((f << 11) | q)) count_arm(f, qvec_of[(f<<11)|q]);
+      R_Q_CTRL: begin
+        if (d[0] && qvec_of.exists((f << 11) | q)) begin
+          count_arm(f, qvec_of[(f<<11)|q]);
+          add_arm((f << 11) | q, 1, 0);
+        end
+        if (!d[0]) q_on[(f<<11)|q] = 0;
+      end
       R_CQDB: begin
         q = (int'(d[30]) << 10) | int'(d[25:16]);
-        if (d[31] && qvec_of.exists((f << 11) | q)) count_arm(f, qvec_of[(f<<11)|q]);
+        if (d[31] && qvec_of.exists((f << 11) | q)) begin
+          count_arm(f, qvec_of[(f<<11)|q]);
+          add_arm((f << 11) | q, 0, int'(d[15:0]));
+        end
       end
       R_FN_EVENT_VEC: begin
         ev_vec[(f<<4)|int'(d[3:0])] = 1;
@@ -106,11 +141,112 @@ class ebt_order_mon extends ebt_axi_listener;
     arms[(f<<4)|v] = arms.exists((f << 4) | v) ? arms[(f<<4)|v] + 1 : 1;
   endfunction
 
+  // A vector that function events may use: written to FN_EVENT_VEC, or vector 0 while
+  // FN_EVENT_VEC holds its reset value.
+  local function bit ev_possible(int k);
+    return ev_vec.exists(k) || ((k & 15) == 0 && !(ev_set.exists(k >> 4) && ev_set[k>>4]));
+  endfunction
+
+  // Firing rule: an arming of queue qk (an enable, or a CQDB with the arm bit and consumer
+  // index cons), backed at once if a completion it leaves to report is already answered.
+  local function void add_arm(int qk, bit en, int cons);
+    arm_t a;
+    a.vk   = ((qk >> 11) << 4) | qvec_of[qk];
+    a.en   = en;
+    a.cons = cons;
+    a.cyc  = longint'(g_cycle);
+    if (en && !(q_on.exists(qk) && q_on[qk])) begin
+      // A new ring: its indices restart at 0.
+      q_on[qk]   = 1;
+      cq_top[qk] = 0;
+      ans_max.delete(qk);
+      ans_last.delete(qk);
+    end
+    if (trace)
+      $display(
+        "[%0d] order_mon: arming of queue %0d/%0d of function %0d, vector %0d, %s %0d",
+        g_cycle,
+        (qk >> 10) & 1,
+        qk & 1023,
+        qk >> 11,
+        a.vk & 15,
+        en ? "enable" : "CQDB cons",
+        cons
+      );
+    if (backed(qk, a)) arm_ok[a.vk] = arm_ok.exists(a.vk) ? arm_ok[a.vk] + 1 : 1;
+    else arm_wait[qk].push_back(a);
+  endfunction
+
+  local function bit backed(int qk, arm_t a);
+    if (!ans_last.exists(qk)) return 0;
+    if (a.en) return ans_last[qk] > a.cyc;
+    return ((ans_max[qk] - a.cons) & 'hFFFF) < 'h8000;
+  endfunction
+
+  // Write response of the completion entry of queue qk with index idx, at cycle c.
+  local function void cq_answered(int qk, int idx, longint c);
+    arm_t left[$];
+    if (!ans_max.exists(qk) || ((idx - ans_max[qk]) & 'hFFFF) < 'h8000) ans_max[qk] = idx;
+    ans_last[qk] = c;
+    if (trace)
+      $display(
+        "[%0d] order_mon: B of completion %0d of queue %0d/%0d of function %0d",
+        c,
+        idx,
+        (qk >> 10) & 1,
+        qk & 1023,
+        qk >> 11
+      );
+    if (!arm_wait.exists(qk)) return;
+    foreach (arm_wait[qk][i]) begin
+      if (backed(qk, arm_wait[qk][i]))
+        arm_ok[arm_wait[qk][i].vk] = arm_ok.exists(
+          arm_wait[qk][i].vk
+        ) ? arm_ok[arm_wait[qk][i].vk] + 1 : 1;
+      else left.push_back(arm_wait[qk][i]);
+    end
+    arm_wait[qk] = left;
+  endfunction
+
+  // Firing rule for an MSI of {func, vector} k seen at AW valid cycle c.
+  local function void check_fired(int k, longint c);
+    int b;
+    int e;
+    if (ev_possible(k) && !ebt_tb_pkg::g_fn_ev_tap) return;
+    n_fire_checked++;
+    n_msi_fired[k] = n_msi_fired.exists(k) ? n_msi_fired[k] + 1 : 1;
+    b              = arm_ok.exists(k) ? arm_ok[k] : 0;
+    e              = ebt_tb_pkg::g_fn_ev.exists(k) ? ebt_tb_pkg::g_fn_ev[k] : 0;
+    if (trace)
+      $display(
+        "[%0d] order_mon: MSI %0d of function %0d vector %0d: %0d backed armings, %0d %s",
+        c,
+        n_msi_fired[k],
+        k >> 4,
+        k & 15,
+        b,
+        e,
+        "function events"
+      );
+    if (n_msi_fired[k] > b + e)
+      $fatal(
+        1,
+        "order_mon: MSI %0d of function %0d vector %0d (AW valid at %0d) but only %0d %s %0d %s",
+        n_msi_fired[k],
+        k >> 4,
+        k & 15,
+        c,
+        b,
+        "armings of its queues backed by an answered completion not covered by the arming, and",
+        e,
+        "function events on the vector, before it (host programming model, re-arm rule)"
+      );
+  endfunction
+
   // Arming rule for an MSI of {func, vector} k seen at AW valid cycle c.
   local function void check_armed(int k, longint c);
     int a;
-    if (ev_vec.exists(k)) return;
-    if ((k & 15) == 0 && !(ev_set.exists(k >> 4) && ev_set[k>>4])) return;
+    if (ev_possible(k)) return;
     n_arm_checked++;
     n_msi_armed[k] = n_msi_armed.exists(k) ? n_msi_armed[k] + 1 : 1;
     a              = arms.exists(k) ? arms[k] : 0;
@@ -181,20 +317,13 @@ class ebt_order_mon extends ebt_axi_listener;
     check_req(t, "write");
     if (msi_vec.exists(t.addr)) begin
       int k;
-      bit ok;
       k = msi_vec[t.addr];
       n_msi_checked++;
       if (queue_vec.exists(k)) begin
         bit any;
-        ok  = 0;
         any = 0;
         check_armed(k, t.valid_cycle);
-        if (cq_b.exists(k))
-          foreach (cq_b[k][i]) begin
-            if (cq_b[k][i] <= t.valid_cycle) any = 1;
-            if (cq_b[k][i] <= t.valid_cycle && (!last_msi.exists(k) || cq_b[k][i] >= last_msi[k]))
-              ok = 1;
-          end
+        if (cq_b.exists(k)) foreach (cq_b[k][i]) if (cq_b[k][i] <= t.valid_cycle) any = 1;
         // Count rule: the n-th MSI of a vector needs n answered completion entries.
         begin
           int answered;
@@ -222,34 +351,7 @@ class ebt_order_mon extends ebt_axi_listener;
             t.valid_cycle,
             "the write response of any completion it could report"
           );
-        // Without a new completion the MSI can only come from the moderation timer, which
-        // starts at a re-arm (after the previous MSI) and runs mod_timer ticks of 256 cycles,
-        // less one tick for the timer scan's resolution.
-        if (!ok && last_msi.exists(k) && vec_timer[k] > 0) begin
-          if (t.valid_cycle - last_msi[k] >= longint'(vec_timer[k] - 1) * 256) ok = 1;
-        end
-        if (!ok) begin
-          n_msi_no_new++;
-          if (msi_strict)
-            $fatal(
-              1,
-              "%s %0d vector %0d (AW valid at %0d) with no completion written since %s",
-              "order_mon: MSI of function",
-              k >> 4,
-              k & 15,
-              t.valid_cycle,
-              "its previous MSI, before the moderation timer (+msi_strict=0 warns)"
-            );
-          else
-            $display(
-              "order_mon: warning: MSI of function %0d vector %0d at %0d %s",
-              k >> 4,
-              k & 15,
-              t.valid_cycle,
-              "with no completion written since the previous MSI"
-            );
-        end
-        last_msi[k] = t.valid_cycle;
+        check_fired(k, t.valid_cycle);
       end
     end
   endfunction
@@ -281,9 +383,43 @@ class ebt_order_mon extends ebt_axi_listener;
         if (t.wstrb[b][16*e+:16] != 16'hFFFF) continue;
         ent                = t.wdata[b][128*e+:128];
         cq_aw[a+64'(16*e)] = t.valid_cycle;
+        cq_index(qs, a + 64'(16 * e), t.valid_cycle);
         if (qs.rx) check_rx_cmpl(t, qs, ent, a + 64'(16 * e));
       end
     end
+  endfunction
+
+  local function int qkey(ebt_q_state qs);
+    return (qs.func << 11) | (int'(qs.rx) << 10) | qs.rel;
+  endfunction
+
+  // Index of a completion entry written at address a: of the indices that fall on its slot,
+  // the one nearest to the queue's highest so far (entries are written in ring order, at
+  // most one ring ahead of the consumer).
+  local function void cq_index(ebt_q_state qs, bit [63:0] a, longint c);
+    int qk;
+    int ring;
+    int slot;
+    int top;
+    int d;
+    int idx;
+    qk   = qkey(qs);
+    ring = 1 << qs.cq_log2;
+    slot = int'((a - qs.cq_base) >> 4);
+    top  = cq_top.exists(qk) ? cq_top[qk] : 0;
+    d    = (slot - top) & (ring - 1);
+    idx  = (d < (ring + 1) / 2) ? top + d : top + d - ring;
+    if (idx + 1 > top) cq_top[qk] = idx + 1;
+    cq_idx[a] = idx & 'hFFFF;
+    if (trace)
+      $display(
+        "[%0d] order_mon: AW of completion %0d of queue %0d/%0d of function %0d",
+        c,
+        idx & 'hFFFF,
+        qs.rx,
+        qs.rel,
+        qs.func
+      );
   endfunction
 
   local function void check_rx_cmpl(ebt_axi_txn t, ebt_q_state qs, bit [127:0] ent, bit [63:0] ea);
@@ -337,7 +473,12 @@ class ebt_order_mon extends ebt_axi_listener;
     // One answered entry per completion written in full by the burst.
     if (qs != null)
       for (int b = 0; b < t.wstrb.size(); b++)
-      for (int e = 0; e < int'(beat_bytes) / 16; e++)
-      if (t.wstrb[b][16*e+:16] == 16'hFFFF) cq_b[(qs.func<<4)|qs.vector].push_back(t.resp_cycle);
+      for (int e = 0; e < int'(beat_bytes) / 16; e++) begin
+        bit [63:0] a;
+        if (t.wstrb[b][16*e+:16] != 16'hFFFF) continue;
+        a = t.beat_addr(b, beat_bytes) + 64'(16 * e);
+        cq_b[(qs.func<<4)|qs.vector].push_back(t.resp_cycle);
+        if (cq_idx.exists(a)) cq_answered(qkey(qs), cq_idx[a], t.resp_cycle);
+      end
   endfunction
 endclass

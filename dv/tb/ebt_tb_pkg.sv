@@ -17,6 +17,10 @@ package ebt_tb_pkg;
   longint unsigned g_hdr_cyc[2][$];
   longint unsigned g_commit_cyc[$];
   int g_commit_fn[$];
+  // Function-event tap: set by the testbench top where it sees fm's function events to cmpl
+  // (not in the gate-level build); g_fn_ev counts the events taken per {function, vector}.
+  bit g_fn_ev_tap = 0;
+  int g_fn_ev[int];
 
   // Register offsets of the register map (function region, then PF-reserved region).
   localparam int R_TXDB = 'h000;

@@ -344,6 +344,18 @@ module tb_nic #(
     end
   end
   // ---------------------------------------------------------------------------------------
+  // Function-event tap: every function event cmpl takes from fm (queue error, reset done,
+  // mailbox), for the ordering monitor's firing rule on event vectors.
+  // ---------------------------------------------------------------------------------------
+  initial ebt_tb_pkg::g_fn_ev_tap = 1;
+  always @(posedge core_clk) begin
+    if (core_rst_n && u_dut.fm_cmpl_fn_msi_valid && u_dut.fm_cmpl_fn_msi_ready) begin
+      int k;
+      k = (int'(u_dut.fm_cmpl_fn_msi.func) << 4) | int'(u_dut.fm_cmpl_fn_msi.vector);
+      ebt_tb_pkg::g_fn_ev[k] = ebt_tb_pkg::g_fn_ev.exists(k) ? ebt_tb_pkg::g_fn_ev[k] + 1 : 1;
+    end
+  end
+  // ---------------------------------------------------------------------------------------
   // Classification-time taps: header records accepted by rxclass (per port) and RSS_COMMIT
   // writes accepted by rxclass, in core cycles (ebt_tb_pkg::g_cycle of the accepting edge).
   // ---------------------------------------------------------------------------------------

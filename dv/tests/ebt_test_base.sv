@@ -187,7 +187,8 @@ class ebt_test_base;
     $display("%s: %0d AXI reads, %0d writes, %0d error responses injected; %0d completions %s",
              name, env.axi.n_rd, env.axi.n_wr, env.axi.n_err_resp, env.omon.n_cq_checked,
              "checked for ordering");
-    $display("%s: %0d MSIs checked, %0d of them against the armings of their queues", name,
-             env.omon.n_msi_checked, env.omon.n_arm_checked);
+    $display("%s: %0d MSIs checked, %0d of them against the armings of their queues, %0d %s", name,
+             env.omon.n_msi_checked, env.omon.n_arm_checked, env.omon.n_fire_checked,
+             "against the firing rule");
   endtask
 endclass

@@ -582,7 +582,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     armed (enables and re-arming completion-ring doorbells before the MSI) and each MSI after
     an answered completion; vectors that function events may use (vector 0 from reset, any
     vector written to FN_EVENT_VEC) are left out, so tests whose queues use vector 0 get no
-    arming check, and a re-arm of an already armed queue counts as an arming.
+    arming check (the firing rule, which counts the function events, covers them), and a
+    re-arm of an already armed queue counts as an arming.
 11. qm: more than 16 queued disables stall Q_CTRL writes; the moderation timer resolution on
     Dual is 2,048 cycles.
 12. cmpl on Compact accepts about 0.72 completions per cycle (4 writes outstanding), and its
@@ -802,8 +803,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     completion ring 3,000 cycles after drained, so a completion written later to an old
     round's ring would go unseen; port_reset_async accepts a received frame cut by the port's
     closing beat (its bytes so far and one zero byte) without checking its FCS-error flag;
-    tx_ipv6_rthdr prints ordering-monitor warnings (an MSI with no completion written since
-    the previous MSI of its vector), not analysed.
+    the ordering monitor's firing rule takes every CQDB with the arm bit as an arming, also
+    one to an armed queue or one the block drops, so it misses an MSI whose only backing is
+    such a CQDB, and the gate-level build has no function-event tap, so there the rule leaves
+    out the vectors function events may use.
 28. A large send that ends early (its first segment refused by txoff's header or source
     check, or a payload read error in a segment before its last) ends with an end-of-send
     job that reads nothing; the statistics unit counts that job as one TX packet of 0 bytes
