@@ -1625,6 +1625,33 @@ stops at the arming rule (the sixth MSI of function 1's vector 2 after five armi
 at its own count (two MSIs of a disarmed vector); tx_basic (seed 1) still passes, its queues
 using vector 0, which the rule leaves out as a possible event vector.
 
+MSI firing rule. Before it, the ordering monitor printed a warning for an MSI of a vector
+with no completion answered since the vector's previous MSI: tx_ipv6_rthdr on Compact
+three (seed 1, function 1 vector 0, ``mod_count`` 1, no timer: MSIs with AW valid at 1,438,
+1,935 and 2,037) and four (seed 2), tx_tso_rand on Compact six (seed 1). In each case, from
+``+trace_msi``, the MSI is the second of two sent 2 or 3 cycles apart after the write
+responses of two firings' completions, each firing with its own arming and its own
+completion: the responses came back out of order (seed 1: completions 5 and 6 of the queue
+answered at 1,365 and 1,428, MSIs at 1,435 and 1,438), or an MSI waited for an earlier MSI's
+response (seed 2: completions 2 and 3 answered at 888 and 955, MSIs at 1,023 and 1,026),
+or, in tx_tso_rand, both queues of a function fired on their shared vector 0. The host
+programming model ("Interrupts") allows this: an MSI follows the write response of the
+last completion it reports, and the completion engine's page ("Interrupts") sends a
+waiting interrupt once every burst up to its own, MSIs included, has its response. With
+the firing rule in place of the warning, every line of the test list on Compact was run on
+the testbench built by ``dv/tests/run_test.sh`` (the simulation alone, no Python recheck):
+83 pass and the seven known failures of Compact fail as listed (flr_cmpl_late seed 3,
+perf_rx with 320-byte frames, perf_rx64, perf_tx64, tun_tx_csum, tun_malformed, tun_tso).
+Dual was not built or run. Planted fault, on a copy outside the project: a CQDB with the
+arm bit to a disarmed queue fires at once also with ``w = 0``. With the monitor's count
+rule switched off in that copy, the firing rule stops tx_ipv6_rthdr (MSI 4 of function 1
+vector 0, three backed armings), tx_tso_rand, tx_basic and rx_basic (seed 1, Compact);
+with the count rule on, the count rule stops them first at the same MSIs. rss_commit,
+rx_limit_change and flr_rxq (seed 1, Compact) pass with the fault although it sends more
+MSIs (413, 58 and 15 checked, against 154, 15 and 9 without it): their receive queues fire
+at a count of 4 or by their timer, and the poller's CQDBs to the still armed queue back the
+extra MSIs under both rules (README known issue 27).
+
 Run times (seconds, one run at a time of two, load average 20 to 55; a build with two
 Verilator jobs): Dual build 1,447, Compact build 347, the Compact coverage build 967. The
 test list's runs take 2,707 s in sequence, 2,031 on Dual and 676 on Compact; five runs take
