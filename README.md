@@ -805,8 +805,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     closing beat (its bytes so far and one zero byte) without checking its FCS-error flag;
     the ordering monitor's firing rule takes every CQDB with the arm bit as an arming, also
     one to an armed queue or one the block drops, so it misses an MSI whose only backing is
-    such a CQDB, and the gate-level build has no function-event tap, so there the rule leaves
-    out the vectors function events may use.
+    such a CQDB (a queue that fires at a count above 1 while the poller re-arms after every
+    sweep: a planted extra firing went unseen in rss_commit, rx_limit_change and flr_rxq;
+    top-level verification page, "MSI firing rule"), and the gate-level build has no
+    function-event tap, so there the rule leaves out the vectors function events may use.
 28. A large send that ends early (its first segment refused by txoff's header or source
     check, or a payload read error in a segment before its last) ends with an end-of-send
     job that reads nothing; the statistics unit counts that job as one TX packet of 0 bytes
