@@ -23,7 +23,6 @@ class ebt_order_mon extends ebt_axi_listener;
   bit [15:0] stream_id[int];
   int msi_vec[bit [63:0]];  // MSI address -> {func, vector}
   bit queue_vec[int];  // {func, vector} used by a queue
-  int vec_timer[int];  // {func, vector} -> smallest moderation timer (ticks) of its queues
   ebt_q_state cq_q[$];  // queues with their completion rings
   ebt_axi_txn line_owner[bit [57:0]];  // 64-byte line -> last payload write
   longint cq_aw[bit [63:0]];  // completion entry -> AW valid cycle
@@ -62,7 +61,6 @@ class ebt_order_mon extends ebt_axi_listener;
   longint unsigned n_arm_checked = 0;
 
   function new(ebt_mem m, int unsigned bb);
-    int v;
     mem        = m;
     beat_bytes = bb;
     trace      = $test$plusargs("trace_msi");
@@ -74,7 +72,6 @@ class ebt_order_mon extends ebt_axi_listener;
     stream_id.delete();
     msi_vec.delete();
     queue_vec.delete();
-    vec_timer.delete();
     cq_q.delete();
     line_owner.delete();
     cq_aw.delete();
@@ -268,7 +265,6 @@ class ebt_order_mon extends ebt_axi_listener;
     cq_q.push_back(qs);
     k            = (qs.func << 4) | qs.vector;
     queue_vec[k] = 1;
-    if (!vec_timer.exists(k) || qs.mod_timer < vec_timer[k]) vec_timer[k] = qs.mod_timer;
   endfunction
 
   function longint pay_wait(bit [63:0] a);
