@@ -1634,15 +1634,22 @@ responses of two firings' completions, each firing with its own arming and its o
 completion: the responses came back out of order (seed 1: completions 5 and 6 of the queue
 answered at 1,365 and 1,428, MSIs at 1,435 and 1,438), or an MSI waited for an earlier MSI's
 response (seed 2: completions 2 and 3 answered at 888 and 955, MSIs at 1,023 and 1,026),
-or, in tx_tso_rand, both queues of a function fired on their shared vector 0. The host
-programming model ("Interrupts") allows this: an MSI follows the write response of the
-last completion it reports, and the completion engine's page ("Interrupts") sends a
-waiting interrupt once every burst up to its own, MSIs included, has its response. With
-the firing rule in place of the warning, every line of the test list on Compact was run on
-the testbench built by ``dv/tests/run_test.sh`` (the simulation alone, no Python recheck):
+or, in tx_tso_rand, both queues of a function fired on their shared vector 0. On Dual
+(seed 1) the replay of that warning on the ``+trace_msi`` output gives 4 in tx_ipv6_rthdr
+(4 on seed 2) and 17 in tx_tso_rand, of the same kinds, and one more: function 2's queue
+1 re-armed with a stale consumer index (CQDB consumer index 2 at cycle 7,443, its
+completion 2 answered at 7,124 and not covered), which fires at once (MSI at 7,536, 377
+cycles after the previous one). The host programming model ("Interrupts") allows all of
+these: an MSI follows the write response of the last completion it reports, a re-arm with
+``w >= max(mod_count, 1)`` sends one at once, and the completion engine's page
+("Interrupts") sends a waiting interrupt once every burst up to its own, MSIs included,
+has its response. With the firing rule in place of the warning, every line of the test list
+on Compact was run on the testbench built by ``dv/tests/run_test.sh`` (the simulation
+alone, no Python recheck):
 83 pass and the seven known failures of Compact fail as listed (flr_cmpl_late seed 3,
 perf_rx with 320-byte frames, perf_rx64, perf_tx64, tun_tx_csum, tun_malformed, tun_tso).
-Dual was not built or run. Planted fault, on a copy outside the project: a CQDB with the
+On Dual only tx_ipv6_rthdr (seeds 1 and 2) and tx_tso_rand (seed 1) were run with the
+firing rule, and pass. Planted fault, on a copy outside the project: a CQDB with the
 arm bit to a disarmed queue fires at once also with ``w = 0``. With the monitor's count
 rule switched off in that copy, the firing rule stops tx_ipv6_rthdr (MSI 4 of function 1
 vector 0, three backed armings), tx_tso_rand, tx_basic and rx_basic (seed 1, Compact);
