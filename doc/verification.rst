@@ -197,15 +197,26 @@ Ordering monitor
   (its AW valid) before the write response of every payload write to the lines of the
   buffers it names. (2) No MSI of a queue vector before the write response of a completion of
   a queue using it, and never more MSIs of a vector than completion entries of its queues
-  answered before them; an MSI without a completion written since the previous MSI of the
-  vector, unless the moderation timer can have expired, is printed as a warning (a re-arm
-  with completions still waiting sends one legitimately; ``+msi_strict=1`` makes it an
-  error). Arming rule: never more MSIs of a queue vector than armings of its queues accepted
-  on the AXI4-Lite port before the MSI's AW (a queue enable, or a CQDB with the arm bit),
-  since a firing disarms the queue and only those arm it again; the monitor follows QSEL and
-  Q_IRQ for each queue's vector, and leaves out the vectors that function events may use (a
-  vector ever written to the function's FN_EVENT_VEC, and vector 0 from reset and after a
-  function-level reset until FN_EVENT_VEC is written). (3) AxUSER of every
+  answered before them. Arming rule: never more MSIs of a queue vector than armings of its
+  queues accepted on the AXI4-Lite port before the MSI's AW (a queue enable, or a CQDB with
+  the arm bit), since a firing disarms the queue and only those arm it again; the monitor
+  follows QSEL and Q_IRQ for each queue's vector, and leaves out the vectors that function
+  events may use (a vector ever written to the function's FN_EVENT_VEC, and vector 0 from
+  reset and after a function-level reset until FN_EVENT_VEC is written). Firing rule (host
+  programming model, "Interrupts": each firing needs an arming of its own, reports at least
+  one completion the arming leaves to report, and its MSI follows that completion's write
+  response): never more MSIs of a queue vector than the armings of its queues that are
+  backed, plus the function events cmpl took on that vector. An enable is backed by a
+  write response of its queue's completion after it; a CQDB with the arm bit and consumer
+  index ``c`` by a write response of its queue's completion of index ``c`` or later (modulo
+  2^16; the monitor numbers a ring's entries from its slots in ring order). The rule asks
+  nothing of the times between MSIs: write responses return out of order, and an MSI waits
+  until every burst issued before its completion has its response, so two firings' MSIs
+  may leave back to back after both responses, and the MSIs of two queues sharing a vector
+  in either order. Function events are counted by a tap on fm's event channel to cmpl in
+  the testbench top; the gate-level build has no tap and leaves the event vectors out of
+  this rule. ``+trace_msi`` prints every arming, completion entry (its AW and its write
+  response, with its index), and MSI with the counts of the rule. (3) AxUSER of every
   request equals the stream ID of the function whose memory it addresses (each function has
   its own 256 MB window above 4 GB). (4) No request crosses 4 KB.
 
@@ -289,7 +300,7 @@ initial state seeded by SEED). Regenerate the corpus with ``build/venv/bin/pytho
 dv/py/gen_corpus.py`` (deterministic: the committed file is reproduced byte for byte).
 
 Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, default
-3,000,000 core cycles), ``+tx_capture=FILE``, ``+msi_strict=0``, ``+trace_reg``,
+3,000,000 core cycles), ``+tx_capture=FILE``, ``+trace_msi``, ``+trace_reg``,
 ``+trace_axi``, ``+tx_sends=FILE``, ``+tx_model_capture=FILE``; per test ``+pkts=N``
 (tx_basic), ``+corpus=FILE`` and ``+reps=N`` (rx_basic), ``+frames=N`` and ``+warm=N``
 (perf_tx, perf_tx64, perf_rx, perf_rx64), ``+pkts=N`` (reset_traffic, second burst),
@@ -1104,9 +1115,8 @@ design that differs fails the named test and one of the two must change.
   MSI goes when it expires or when w reaches the count, whichever is first; w = 0 waits
   armed, count and timer starting from the next completion. "The count is reached" is read
   as w (waiting completions, old and new) reaching max(mod_count, 1). The ordering monitor
-  reports an MSI of a vector with no completion written since the vector's previous MSI
-  unless at least ``mod_timer - 1`` ticks (256 cycles each) have passed since that MSI; msi
-  checks a timer firing between ``mod_timer - 1`` ticks and ``mod_timer + 10`` ticks plus a
+  checks every MSI of a queue vector against the firing rule (section "Ordering monitor");
+  msi checks a timer firing between ``mod_timer - 1`` ticks and ``mod_timer + 10`` ticks plus a
   scan sweep after its start (the completion engine's stated resolution).
 - Counters (statistics unit page): a TX packet counts one packet of its bytes in host
   memory and a TX error when its completion status is not OK, whatever the status (too long,
@@ -1355,8 +1365,8 @@ flr                          fails: depends on a large send; with ``+flr_plain``
 After the first integration the MSI moderation check was found to be wrong for a queue that is
 re-armed while an MSI still waits for an older completion's response (two firings, two MSIs,
 both after their completions' responses): the monitor now applies a count rule (the n-th MSI
-of a vector needs n answered completion entries of its queues) and keeps the stricter reading
-as a warning (``+msi_strict=1`` makes it fatal). The descriptor-error case (tx_error) passes
+of a vector needs n answered completion entries of its queues); the firing rule of section
+"Ordering monitor" is its check of each firing now. The descriptor-error case (tx_error) passes
 since the descriptor fetcher holds the error report until the descriptors before the failing
 index are used and an error stop ends only new work. ``make test`` runs the list in
 ``dv/tests/tests.txt``; its current results are in the README, and the failing runs are listed
@@ -1621,9 +1631,7 @@ cover bins the test list misses on Compact (TX completion status 6 "flushed", TX
 without L4, functions 16 and up and queues 8 and up, which Compact does not have) need new
 test cases, not seeds. No seed was added to the test list.
 
-MSI arming rule. Most runs print warnings of an MSI with no completion written since the
-vector's previous MSI (about 12 a run, 1,600 in the sweep), which a re-arm with completions
-waiting produces legitimately, so that check cannot fail by default. A trace of rx_basic
+MSI arming rule. A trace of rx_basic
 (Compact, seed 2) showed each such MSI following a CQDB with the arm bit, with one MSI per
 arming of the queue (48 MSIs for 49 armings, and likewise on every vector). The ordering
 monitor now also checks that rule (above). With it, every line of the test list on Compact
@@ -1638,6 +1646,40 @@ the completion engine's firing leaving the queue armed. On Compact, rx_basic (se
 stops at the arming rule (the sixth MSI of function 1's vector 2 after five armings) and msi
 at its own count (two MSIs of a disarmed vector); tx_basic (seed 1) still passes, its queues
 using vector 0, which the rule leaves out as a possible event vector.
+
+MSI firing rule. Before it, the ordering monitor printed a warning for an MSI of a vector
+with no completion answered since the vector's previous MSI: tx_ipv6_rthdr on Compact
+three (seed 1, function 1 vector 0, ``mod_count`` 1, no timer: MSIs with AW valid at 1,438,
+1,935 and 2,037) and four (seed 2), tx_tso_rand on Compact six (seed 1). In each case, from
+``+trace_msi``, the MSI is the second of two sent 2 or 3 cycles apart after the write
+responses of two firings' completions, each firing with its own arming and its own
+completion: the responses came back out of order (seed 1: completions 5 and 6 of the queue
+answered at 1,365 and 1,428, MSIs at 1,435 and 1,438), or an MSI waited for an earlier MSI's
+response (seed 2: completions 2 and 3 answered at 888 and 955, MSIs at 1,023 and 1,026),
+or, in tx_tso_rand, both queues of a function fired on their shared vector 0. On Dual
+(seed 1) the replay of that warning on the ``+trace_msi`` output gives 4 in tx_ipv6_rthdr
+(4 on seed 2) and 17 in tx_tso_rand, of the same kinds, and one more: function 2's queue
+1 re-armed with a stale consumer index (CQDB consumer index 2 at cycle 7,443, its
+completion 2 answered at 7,124 and not covered), which fires at once (MSI at 7,536, 377
+cycles after the previous one). The host programming model ("Interrupts") allows all of
+these: an MSI follows the write response of the last completion it reports, a re-arm with
+``w >= max(mod_count, 1)`` sends one at once, and the completion engine's page
+("Interrupts") sends a waiting interrupt once every burst up to its own, MSIs included,
+has its response. With the firing rule in place of the warning, every line of the test list
+on Compact was run on the testbench built by ``dv/tests/run_test.sh`` (the simulation
+alone, no Python recheck):
+83 pass and the seven known failures of Compact fail as listed (flr_cmpl_late seed 3,
+perf_rx with 320-byte frames, perf_rx64, perf_tx64, tun_tx_csum, tun_malformed, tun_tso).
+On Dual only tx_ipv6_rthdr (seeds 1 and 2) and tx_tso_rand (seed 1) were run with the
+firing rule, and pass. Planted fault, on a copy outside the project: a CQDB with the
+arm bit to a disarmed queue fires at once also with ``w = 0``. With the monitor's count
+rule switched off in that copy, the firing rule stops tx_ipv6_rthdr (MSI 4 of function 1
+vector 0, three backed armings), tx_tso_rand, tx_basic and rx_basic (seed 1, Compact);
+with the count rule on, the count rule stops them first at the same MSIs. rss_commit,
+rx_limit_change and flr_rxq (seed 1, Compact) pass with the fault although it sends more
+MSIs (413, 58 and 15 checked, against 154, 15 and 9 without it): their receive queues fire
+at a count of 4 or by their timer, and the poller's CQDBs to the still armed queue back the
+extra MSIs under both rules (README known issue 27).
 
 Run times (seconds, one run at a time of two, load average 20 to 55; a build with two
 Verilator jobs): Dual build 1,447, Compact build 347, the Compact coverage build 967. The
