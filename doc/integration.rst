@@ -157,18 +157,16 @@ access of a function already cleared, taken while a later function's walk runs, 
 walk for one cycle. A host bridge's completion time-out must allow for this wait, or
 software waits that long after the release before its first access.
 
-The port takes an access whose ``s_axil_arvalid`` (or ``awvalid``, ``wvalid``) is first
-sampled at the third rising edge of ``core_clk`` after the rise of ``core_rst_n``, or later.
-Its readies are high while the reset synchronizer still holds the block in reset (the first
-two edges), so an access sampled at the first or second edge completes its address
-handshake and is never answered, although the AXI protocol lets a manager start at the
-first edge after the release (README, known issues; seen for a read, the write channels'
-register slices are the same).
+The AXI4-Lite readies (``s_axil_awready``, ``wready``, ``arready``) are low while the
+block is held in reset and rise at the first ``core_clk`` edge after the reset synchronizer's
+release, that is after the third rising edge that follows the rise of ``core_rst_n``. An
+access presented earlier, as the AXI protocol allows from the first edge after the release,
+waits with its valid high and is taken at the fourth edge (:doc:`unit_regs`).
 
 The top-level test ``mbox_reset`` reads RSS_KEY[0] of the last function and then FN_STATUS
 from the third edge after each release and checks both answers against the bound above
 (figures: verification page, "Tests"); with ``+first_lag=0`` it presents the read one edge
-earlier, and that run fails on the lost access.
+earlier, at the second edge, where the port must hold it.
 
 Outputs after reset
 ~~~~~~~~~~~~~~~~~~~

@@ -59,7 +59,12 @@ Reset: the ring's control state (heads, tails, allocation and pending bits, resp
 reset; the read data words are datapath registers without a reset. ``s_axil_rdata`` is the
 head slot's word while ``s_axil_rvalid`` is high and zero while it is low (an AND after the
 slot multiplexer), so every AXI4-Lite output is known from reset (:doc:`integration`,
-"Outputs after reset").
+"Outputs after reset"). The slices are empty in reset and would show their readies high; a
+flop (``run_q``) that is low in reset and high from the first edge after the release holds
+``s_axil_awready``, ``wready`` and ``arready`` low and keeps the slices' inputs closed until
+then, so an access a manager presents while the unit's reset (which comes through the top
+level's reset synchronizer) is still held waits and is taken later (:doc:`integration`,
+"Register port after a reset"); the checker asserts the readies low until then.
 
 Latency and throughput
 ----------------------

@@ -1060,9 +1060,11 @@ controls read 0. On this
 version's RTL it passes on both configurations, seeds 1 and 2 (the Makefile's testbenches,
 runs as ``dv/run_top.sh`` makes them, one at a time): RSS_KEY[0] of the last function is
 answered 50 cycles after each release on Compact and 4,166 on Dual, FN_STATUS after it 134
-and 4,173 (bounds 160 and 4,192). With ``+first_lag=0`` the read after the core reset alone
-is never answered (the driver's time-out, 8,000 cycles, on Compact seed 1 and Dual seed 1):
-README known issue 29; the Compact line is in the known failures.
+and 4,173 (bounds 160 and 4,192). With ``+first_lag=0`` (the read presented at the second edge after
+the release, while the block is still in reset) it passes on Compact seed 1 (``dv/tests/run_test.sh
+mbox_reset 1 1 +first_lag=0``); on the RTL before the register unit held its readies low in
+reset that read was never answered (the driver's time-out, 8,000 cycles, Compact and Dual
+seed 1).
 
 Readings of the specification
 -----------------------------

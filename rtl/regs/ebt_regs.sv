@@ -12,7 +12,8 @@
 //           each has a slot in the write or the read order ring, allocated in issue order, so
 //           B and R return in issue order per channel. Register bus valid/ready requests, no-
 //           ready responses in request order per target (a per-target FIFO of slot numbers).
-//           s_axil_rdata is zero while s_axil_rvalid is low.
+//           s_axil_rdata is zero while s_axil_rvalid is low. The readies are low in reset and
+//           rise at the first edge after the release.
 module ebt_regs
   import ebt_pkg::*;
   import ebt_regs_pkg::*;
@@ -118,6 +119,15 @@ module ebt_regs
   // ---------------------------------------------------------------------------------------
   // AXI4-Lite input slices
   // ---------------------------------------------------------------------------------------
+  // The slices' readies are high in reset (they are empty), while a manager may start an
+  // access at the first edge after the block's reset input rises, which reaches this unit
+  // only through the top level's reset synchronizer. run_q, low in reset and high from the
+  // first edge after this unit's reset is released, holds the readies low and keeps the
+  // slices from taking anything until then.
+  logic                run_q;
+  logic                aw_in_ready;
+  logic                w_in_ready;
+  logic                ar_in_ready;
   logic                aw_valid_s0;
   logic                aw_take_s0;
   logic [RegAddrW-1:0] aw_addr_s0;
@@ -132,8 +142,8 @@ module ebt_regs
   ) u_aw_slice (
     .clk      (core_clk),
     .rst_n    (core_rst_n),
-    .in_valid (s_axil_awvalid),
-    .in_ready (s_axil_awready),
+    .in_valid (s_axil_awvalid && run_q),
+    .in_ready (aw_in_ready),
     .in_data  (s_axil_awaddr),
     .out_valid(aw_valid_s0),
     .out_ready(aw_take_s0),
@@ -145,8 +155,8 @@ module ebt_regs
   ) u_w_slice (
     .clk      (core_clk),
     .rst_n    (core_rst_n),
-    .in_valid (s_axil_wvalid),
-    .in_ready (s_axil_wready),
+    .in_valid (s_axil_wvalid && run_q),
+    .in_ready (w_in_ready),
     .in_data  ({s_axil_wstrb, s_axil_wdata}),
     .out_valid(w_valid_s0),
     .out_ready(aw_take_s0),
@@ -158,13 +168,25 @@ module ebt_regs
   ) u_ar_slice (
     .clk      (core_clk),
     .rst_n    (core_rst_n),
-    .in_valid (s_axil_arvalid),
-    .in_ready (s_axil_arready),
+    .in_valid (s_axil_arvalid && run_q),
+    .in_ready (ar_in_ready),
     .in_data  (s_axil_araddr),
     .out_valid(ar_valid_s0),
     .out_ready(ar_take_s0),
     .out_data (ar_addr_s0)
   );
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      run_q <= 1'b0;
+    end else if (!run_q) begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign s_axil_awready = aw_in_ready && run_q;
+  assign s_axil_wready  = w_in_ready && run_q;
+  assign s_axil_arready = ar_in_ready && run_q;
 
   // ---------------------------------------------------------------------------------------
   // Read/write merge: alternate when both wait

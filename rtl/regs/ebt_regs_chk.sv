@@ -1,5 +1,6 @@
 // ebt_regs_chk: concurrent assertions of ebt_regs, bound to every instance.
-// Function: AXI4-Lite B and R hold until accepted; register-bus requests hold until accepted;
+// Function: AXI4-Lite readies low until the first edge after reset; B and R hold until
+//           accepted; register-bus requests hold until accepted;
 //           at most RegOutst requests open; a slot FIFO is never pushed when full and a
 //           target never answers without an open request.
 // Latency:  none (checker).
@@ -15,6 +16,9 @@ module ebt_regs_chk
 ) (
   input logic                    core_clk,
   input logic                    core_rst_n,
+  input logic                    s_axil_awready,
+  input logic                    s_axil_wready,
+  input logic                    s_axil_arready,
   input logic                    s_axil_bvalid,
   input logic                    s_axil_bready,
   input logic         [     1:0] s_axil_bresp,
@@ -41,6 +45,10 @@ module ebt_regs_chk
     end
   end
 
+  // A manager may present an access while this unit is still in reset: nothing is taken then.
+  a_ready_after_reset :
+  assert property (@(posedge core_clk)
+    !chk_on |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
   a_b_stable :
   assert property (@(posedge core_clk) disable iff (!chk_on)
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(

@@ -638,11 +638,3 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     the cut of a failed send's end and txoff's taking of its meta, the send ends without a
     completion (the queue is stopped in its error state; inter-unit interfaces page, "Large
     sends (TSO)").
-29. The AXI4-Lite port's readies (`s_axil_awready`, `wready`, `arready`) are high while the
-    reset synchronizer still holds the block in reset after `core_rst_n` rises, so an access
-    sampled at the first or second `core_clk` edge after the release completes its handshake
-    and is never answered; the AXI protocol allows a manager to start there. Accesses from
-    the third edge on are served (integration page, "Register port after a reset").
-    mbox_reset with `+first_lag=0` fails on it (a read lost after a core reset alone); the
-    write channels have the same register slices but no test presents a write that early.
-    Not mended: the register unit would hold its readies low until its reset is released.
