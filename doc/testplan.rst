@@ -198,6 +198,11 @@ by a payload read error in a middle segment
 TX packets caught by a queue disable: sent       completion ring read after drained; frames   tx_disable_caught
 whole with status 0, or flushed without a        against the model; no status 1 without an
 completion                                       error response; FN_ERR_COUNT unchanged
+a large send's payload read error in a middle    Q_STATUS after drained (error, cause 2,      tso_err_disable
+segment reported when its queue is disabled      first descriptor), FN_ERR_COUNT + 1,
+before the send's end                            FN_ERR_CAUSE bit 2; segments before the
+                                                 failing one on the wire, none after; no
+                                                 completion, or one with status 1
 RX UDP over IPv6 with checksum field 0000 is     flags vs model vs scapy corpus, on a frame   rx_udp6_zero
 L4 bad; over IPv4 not checked                    whose sum is FFFF with the field zero
 TX TCP/UDP checksum over IPv6 with a type 2      model, Python recheck (in6_chksum over the   tx_ipv6_rthdr

@@ -309,8 +309,18 @@ last beat); then the hold bit flushes the queue's later jobs and qm's ``QOP_STOP
 A report made at the failing segment would let qm's stop free the context before the send's
 end, and the send would end without its completion, or complete while the reads of the
 segments cut after the failing one were still outstanding. Per context the drain keeps the
-first segment's ``seq`` (the send's name in the failure report) and the pending bit, cleared
-by the next first or last segment of the context.
+first segment's ``seq`` (the send's name in the failure report), the pending bit (cleared by
+the next first or last segment of the context) and the failed send's queue and first
+descriptor. A disable or scrub of that queue before the send's last job is taken (it flushes
+the send's later jobs, and a continuation cut after it finds no context, so the send's end
+may never come) makes the pending report due at once: the drain pushes it from the
+context's copy before any other report and takes no job until it is pushed. qm records it
+on the draining queue (cause, index and fm's count; :doc:`unit_qm`, section "Enable, disable,
+drain, error") and ignores it on a scrubbed one. A queue's drain ends only with cmpl's
+acknowledgement, which qm asks for after txsched's and dfetch's, so the report, pushed a few
+cycles after the operation, reaches qm before the queue reads drained. The send's last job
+reports even when a disable or scrub catches it during its walk (its frame then ends with
+``flush``): the error was seen before the operation.
 
 Function-level reset
 --------------------
@@ -548,8 +558,10 @@ beat but the last, full on every beat but a job's first and last; a job's first 
 exactly at its meta's lane (clear below it, set at it), later beats at lane 0; ``err`` and
 ``flush`` only with ``last``, never both; a dropped buffer's job ends with ``flush``; the end
 of a failed send is a last continuation without data; a payload error deferred to a send's
-end is not reported where it is seen; an error report always has room; a buffer end belongs
-to the job being walked. The common cells' checkers cover the FIFOs, slices and arbiters.
+end is not reported where it is seen; outside a beat walk only the end's report (after its
+meta) or a report made due by a disable or scrub is pushed; an error report always has
+room; a buffer end belongs to the job being walked. The common cells' checkers cover the
+FIFOs, slices and arbiters.
 
 Tests
 -----
@@ -591,8 +603,11 @@ packet whose queue got an enable, disable or scrub from two cycles before its de
 allowed to end with ``flush`` and without its error report (the rule above); the test does
 not require it to, since it cannot tell when the drain read the packet's last beat (top
 level: ``flr_pair +payload``); any other job must end with ``err`` exactly when one of its
-reads was answered with an error, and never with ``flush``. Failed sends: a txoff model
-reports a quarter of the first segments that do not end their send as failed, 0 to 40 cycles
+reads was answered with an error, and never with ``flush``. A failed send whose error is
+still pending at a disable or scrub of its queue may report it then (the test cannot tell
+whether the drain had walked the failing segment; top level: ``tso_err_disable``). Failed
+sends: a txoff model reports a quarter of the first segments that do not end their send as
+failed, 0 to 40 cycles
 after their last beat, and one report in ten names a job number that is not the send's. A
 send may end (a zero charge with ``ctx_rel``, then a meta with ``seg_end`` and no data) only
 after a segment of it touching the error buffer was cut or a report of it was made, and must

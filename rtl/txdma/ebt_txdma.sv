@@ -334,6 +334,7 @@ module ebt_txdma
       .lk_epoch     (lk_epoch[p]),
       .lk_hold      (lk_hold[p]),
       .qop_valid    (qcfg_s0_valid && (qcfg_s0_op != QOP_STOP)),
+      .qop_end      (qcfg_s0_op != QOP_ENABLE),
       .qop_qid      (qcfg_s0_qid),
       .err_valid    (qe_push[p]),
       .err_ready    (qe_in_ready[p]),

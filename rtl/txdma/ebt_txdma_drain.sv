@@ -8,9 +8,9 @@
 //           a continuation segment starts at its lane. A flushed or refused job's beats are
 //           released without output before its meta is sent. A payload error on any beat of
 //           a packet is reported once per queue (QERR_PAY_RD, first descriptor) with the last
-//           beat; in a segment that does not end its send it marks the send failed (fail_*,
-//           so that its next cut ends it) and is reported with the send's last job. A job
-//           whose queue is disabled or scrubbed after its meta was decided ends with flush.
+//           beat; in a segment that does not end its send it marks the send failed (fail_*)
+//           and is reported with the send's last job, or at the queue's disable or scrub if
+//           that comes first. A job whose queue is disabled or scrubbed later ends in flush.
 //           A record without ring beats (no_beats: a buffer of a function whose reset walk
 //           has ended) is consumed without reading the ring and ends its job with flush; a
 //           job sent to txoff whose last record it is gets a one-byte last beat with flush.
@@ -40,6 +40,7 @@ module ebt_txdma_drain
   input  logic                            lk_hold,
   // Epoch-changing queue operation (not a stop) at the caller's registered push stage
   input  logic                            qop_valid,
+  input  logic                            qop_end,        // a disable or scrub (not an enable)
   input  logic             [   QID_W-1:0] qop_qid,
   // Payload error report of a queue
   output logic                            err_valid,
@@ -112,9 +113,21 @@ module ebt_txdma_drain
   logic cur_rep_due;  // the report of a send's end without data, due after its meta
   logic rep_due_set;
   // Per context: the job number of the send's first segment, and a payload error of the
-  // send not yet reported (a segment that does not end the send defers its report).
+  // send not yet reported (a segment that does not end the send defers its report), with
+  // the failed send's queue and first descriptor; a pending report due at once (its queue
+  // was disabled or scrubbed before the send's end).
   logic [JOB_SEQ_W-1:0] dr_seq[NumCtx];
   logic [NumCtx-1:0] dr_fail;
+  logic [QID_W-1:0] dr_qid[NumCtx];
+  logic [RING_IDX_W-1:0] dr_idx[NumCtx];
+  logic [NumCtx-1:0] dr_due;
+  logic [NumCtx-1:0] dr_clr;  // the job taken starts or ends the context's send
+  logic [NumCtx-1:0] dr_qop;  // an operation of the queue of the context's pending report
+  logic [NumCtx-1:0] dr_due_set;
+  logic dr_due_any;
+  logic [CtxW-1:0] dr_due_ctx;
+  logic qrep_push;  // a pending report made due by its queue's operation
+  logic fail_qop;  // a failure seen in the cycle of its queue's operation
 
   // Ring state in flops: arrived beats and the error of each beat.
   logic [RobBeats-1:0] rob_vld;
@@ -141,7 +154,7 @@ module ebt_txdma_drain
   assign job_skip = (job_flush || job.meta.tso_bad) && job.has_data;
   assign job_rep = !job_flush && job.meta.seg && !job.meta.seg_first && job.meta.seg_last &&
                    dr_fail[job.meta.ctx[CtxW-1:0]];
-  assign job_ready = (dr_state == DR_JOB) && !cur_rep_due;
+  assign job_ready = (dr_state == DR_JOB) && !cur_rep_due && !dr_due_any;
   assign job_take = job_valid && job_ready;
   // A job that is not flushed goes to txoff and is its function's work until txoff returns
   // its credit; a flushed one (a job of a scrubbed queue, whatever it waited behind) sends
@@ -242,12 +255,33 @@ module ebt_txdma_drain
 
   // First job number of each context's send (the send's name in a failure report), and its
   // payload error waiting for the send's last job. A first segment starts a send's state, a
-  // last segment ends it; a send ended by a queue operation leaves it to the next send.
+  // last segment ends it. A disable or scrub of the send's queue before its end (it flushes
+  // the send's later jobs) makes the pending report due at once: qm records it on a draining
+  // queue and ignores it on a scrubbed one. A queue's drain ends only after cmpl's
+  // acknowledgement, which follows the acknowledgements of txsched and dfetch, so the
+  // report, made within a few cycles, reaches qm first. An enable (possible straight from
+  // an error stop, which left the report pending) drops it: the queue's new epoch starts.
   always_ff @(posedge core_clk) begin
     for (int c = 0; c < NumCtx; c++) begin
       if (job_take && job.meta.seg && job.meta.seg_first && (job.meta.ctx == TSO_CTX_W'(c))) begin
         dr_seq[c] <= job.meta.seq;
       end
+      if (fail_valid && (meta.ctx == TSO_CTX_W'(c))) begin
+        dr_qid[c] <= cur_qid;
+        dr_idx[c] <= cur_first_idx;
+      end
+    end
+  end
+
+  assign fail_qop = qop_valid && (qop_qid == cur_qid);
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      dr_clr[c] = job_take && job.meta.seg && (job.meta.seg_first || job.meta.seg_last) &&
+                  (job.meta.ctx == TSO_CTX_W'(c));
+      dr_qop[c] = qop_valid && dr_fail[c] && (dr_qid[c] == qop_qid) && !dr_clr[c];
+      dr_due_set[c] = qop_end && (dr_qop[c] ||
+                                  (fail_valid && fail_qop && (meta.ctx == TSO_CTX_W'(c))));
     end
   end
 
@@ -256,13 +290,35 @@ module ebt_txdma_drain
       dr_fail <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (job_take && job.meta.seg && (job.meta.seg_first || job.meta.seg_last) &&
-            (job.meta.ctx == TSO_CTX_W'(c))) begin
+        if (dr_clr[c] || dr_qop[c]) begin
           dr_fail[c] <= 1'b0;
-        end else if (fail_valid && (meta.ctx == TSO_CTX_W'(c))) begin
+        end else if (fail_valid && !fail_qop && (meta.ctx == TSO_CTX_W'(c))) begin
           dr_fail[c] <= 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dr_due <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (dr_due_set[c]) begin
+          dr_due[c] <= 1'b1;
+        end else if (qrep_push && (dr_due_ctx == CtxW'(c))) begin
+          dr_due[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign dr_due_any = |dr_due;
+
+  always_comb begin
+    dr_due_ctx = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (dr_due[c]) dr_due_ctx = CtxW'(c);
     end
   end
 
@@ -277,6 +333,7 @@ module ebt_txdma_drain
   logic                     beat_report;
   logic                     beat_flush;  // the job ends without completion
   logic                     beat_defer;  // a payload error here is reported with the send's end
+  logic                     beat_end;  // the job's last beat, sent
   logic                     beat_ok;  // the job's last beat, sent and reportable
   logic                     beat_go;
   logic                     pipe_ready;
@@ -299,17 +356,20 @@ module ebt_txdma_drain
   // without a completion, as a job flushed by the disable or reset; the queue is not
   // reported (it is disabled or scrubbed already), nor is a job whose buffer was dropped
   // for its function's reset. A segment that does not end its send defers its report to
-  // the send's last job (meta seg_last), which comes after every read of the send.
+  // the send's last job (meta seg_last), which comes after every read of the send, and
+  // which makes it even when caught by a disable or scrub (the error was seen before).
   assign beat_flush = cur_stale || cur_drop || seg.no_beats;
   assign beat_defer = meta.seg && !meta.seg_last;
-  assign beat_ok = pkt_last && !cur_discard && !cur_stale && !cur_drop && ring_beat;
-  assign beat_report = beat_ok && ((beat_err && !beat_defer) || cur_rep);
+  assign beat_end = pkt_last && !cur_discard && !cur_drop && ring_beat;
+  assign beat_ok = beat_end && !cur_stale;
+  assign beat_report = (beat_ok && beat_err && !beat_defer) || (beat_end && cur_rep);
   assign fail_valid = beat_go && beat_ok && beat_err && beat_defer;
   assign fail.ctx = meta.ctx;
   assign fail.seq = dr_seq[meta.ctx[CtxW-1:0]];
   assign beat_go       = ((dr_state == DR_DATA) || (dr_state == DR_SKIP)) && seg_valid &&
                          (!ring_beat || rob_vld[rd_ptr]) &&
-                         (!beat_out || pipe_ready) && (!beat_report || err_ready);
+                         (!beat_out || pipe_ready) &&
+                         (!beat_report || (err_ready && !dr_due_any));
   assign seg_ready = beat_go && seg_last_beat;
   assign rob_free_beat = beat_go && ring_beat;
   assign pk_valid = beat_go && beat_out;
@@ -324,12 +384,14 @@ module ebt_txdma_drain
 
   // The end of a failed send without data reports the send's error once txoff has taken
   // its meta: qm's QOP_STOP, which makes txoff forget the queue's context, then finds the
-  // send's end already in txoff, so the end still completes the send.
-  assign err_valid = (cur_rep_due && err_ready) || (beat_go && beat_report);
+  // send's end already in txoff, so the end still completes the send. Reports made due by
+  // a queue operation go before the beat walk's.
+  assign qrep_push = dr_due_any && err_ready && !cur_rep_due;
+  assign err_valid = (cur_rep_due && err_ready) || qrep_push || (beat_go && beat_report);
   assign err_data.rx = 1'b0;
-  assign err_data.qid = cur_qid;
+  assign err_data.qid = qrep_push ? dr_qid[dr_due_ctx] : cur_qid;
   assign err_data.cause = QERR_PAY_RD;
-  assign err_data.idx = cur_first_idx;
+  assign err_data.idx = qrep_push ? dr_idx[dr_due_ctx] : cur_first_idx;
 
   assign rep_due_set = (dr_state == DR_META) && meta_ready && cur_rep && !cur_has_data;
 

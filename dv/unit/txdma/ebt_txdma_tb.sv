@@ -723,7 +723,19 @@ module ebt_txdma_tb
       n_race_hit++;
   end
 
-  task automatic free_push(int unsigned p, int unsigned qi);
+  // A disable or scrub (end_op) of a queue whose send has a payload error waiting for the
+  // send's last job: the error may be reported now (transmit DMA reader page, "Errors": the
+  // report is due at the operation once the failing segment was walked; not when the
+  // operation caught that segment's walk, where its frame ends with flush).
+  task automatic free_push(int unsigned p, int unsigned qi, bit end_op);
+    if (end_op && q_send[p][qi] != null && q_send[p][qi].rep_pending) begin
+      ebt_qerr_t e;
+      e.rx    = 1'b0;
+      e.qid   = QID_W'(qi * NumPorts + p);
+      e.cause = QERR_PAY_RD;
+      e.idx   = RING_IDX_W'(q_send[p][qi].first_idx);
+      opt_qerr.push_back(e);
+    end
     q_seg_active[p][qi] = 0;
     q_free_time[p][qi]  = longint'(cyc);
     if (q_send[p][qi] != null && q_send[p][qi].alive) begin
@@ -748,7 +760,7 @@ module ebt_txdma_tb
       q_epoch[p][qi]      = (q_epoch[p][qi] + 1) % 16;
       q_chg_time[p][qi]   = longint'(cyc);
       q_stopped[p][qi]    = 1;
-      free_push(p, qi);
+      free_push(p, qi, 1'b0);
       qcfg_valid <= 1'b1;
       qcfg       <= '0;
       qcfg.op    <= QOP_STOP;
@@ -769,7 +781,7 @@ module ebt_txdma_tb
       q_epoch[p][qi]      = (q_epoch[p][qi] + 1) % 16;
       q_disabled[p][qi]   = 1;
       q_ep_time[p][qi]    = longint'(cyc);
-      free_push(p, qi);
+      free_push(p, qi, 1'b1);
       qcfg_valid <= 1'b1;
       qcfg       <= '0;
       qcfg.op    <= QOP_DISABLE;
@@ -805,7 +817,7 @@ module ebt_txdma_tb
         op                = (urand(rng_qcfg, 0, 9) == 0) ? QOP_SCRUB : QOP_DISABLE;
         q_epoch[p][qi]    = (q_epoch[p][qi] + 1) % 16;
         q_disabled[p][qi] = 1;
-        free_push(p, qi);
+        free_push(p, qi, 1'b1);
       end
       q_ep_time[p][qi] = longint'(cyc);
       qcfg_valid <= 1'b1;
