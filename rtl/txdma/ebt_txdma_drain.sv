@@ -16,8 +16,8 @@
 //           job sent to txoff whose last record it is gets a one-byte last beat with flush.
 // Latency:  job to meta 1 cycle (a discarded job's: after its reads); arrived beat to ring
 //           read 1 cycle; ring read to output 5 cycles (RAM, two rotations, packer, slice).
-// Handshakes: job, seg, meta, err and the data output are valid/ready; rob_wr_* has no
-//           ready (its position was reserved at issue); rob_free_beat pulses per beat.
+// Handshakes: job, seg, meta and the data output are valid/ready; err is a push (room);
+//           rob_wr_* has no ready (reserved at issue); rob_free_beat pulses per beat.
 module ebt_txdma_drain
   import ebt_pkg::*;
   import ebt_txdma_pkg::*;
@@ -42,9 +42,9 @@ module ebt_txdma_drain
   input  logic                            qop_valid,
   input  logic                            qop_end,        // a disable or scrub (not an enable)
   input  logic             [   QID_W-1:0] qop_qid,
-  // Payload error report of a queue
-  output logic                            err_valid,
-  input  logic                            err_ready,
+  // Payload error report of a queue: a push into a FIFO (err_room: the FIFO is not full)
+  output logic                            err_push,
+  input  logic                            err_room,
   output ebt_qerr_t                       err_data,
   // Reads of the port in issue order
   input  logic                            seg_valid,
@@ -369,7 +369,7 @@ module ebt_txdma_drain
   assign beat_go       = ((dr_state == DR_DATA) || (dr_state == DR_SKIP)) && seg_valid &&
                          (!ring_beat || rob_vld[rd_ptr]) &&
                          (!beat_out || pipe_ready) &&
-                         (!beat_report || (err_ready && !dr_due_any));
+                         (!beat_report || (err_room && !dr_due_any));
   assign seg_ready = beat_go && seg_last_beat;
   assign rob_free_beat = beat_go && ring_beat;
   assign pk_valid = beat_go && beat_out;
@@ -386,8 +386,8 @@ module ebt_txdma_drain
   // its meta: qm's QOP_STOP, which makes txoff forget the queue's context, then finds the
   // send's end already in txoff, so the end still completes the send. Reports made due by
   // a queue operation go before the beat walk's.
-  assign qrep_push = dr_due_any && err_ready && !cur_rep_due;
-  assign err_valid = (cur_rep_due && err_ready) || qrep_push || (beat_go && beat_report);
+  assign qrep_push = dr_due_any && err_room && !cur_rep_due;
+  assign err_push = (cur_rep_due && err_room) || qrep_push || (beat_go && beat_report);
   assign err_data.rx = 1'b0;
   assign err_data.qid = qrep_push ? dr_qid[dr_due_ctx] : cur_qid;
   assign err_data.cause = QERR_PAY_RD;
@@ -400,7 +400,7 @@ module ebt_txdma_drain
       cur_rep_due <= 1'b0;
     end else if (rep_due_set) begin
       cur_rep_due <= 1'b1;
-    end else if (err_ready) begin
+    end else if (err_room) begin
       cur_rep_due <= 1'b0;
     end
   end

@@ -9,7 +9,7 @@
 //           flush. The end of a failed large send is a last continuation without data; a
 //           payload error deferred to a send's end is not reported where it is seen; the end
 //           without data reports it only after txoff has taken the end's meta, a disable or
-//           scrub of its queue before the end at once.
+//           scrub of its queue before the end at once. Every report is a push with room.
 // Latency:  checker only.
 // Handshakes: observes the drain's channels.
 module ebt_txdma_drain_chk
@@ -33,8 +33,8 @@ module ebt_txdma_drain_chk
   input logic                          out_err,
   input logic                          out_flush,
   input logic                          fail_valid,
-  input logic                          err_valid,
-  input logic                          err_ready,
+  input logic                          err_push,
+  input logic                          err_room,
   input logic                          qrep_push,
   input logic                          beat_go,
   input logic                          seg_last_beat,
@@ -135,15 +135,15 @@ module ebt_txdma_drain_chk
      !meta.tso_bad));
   a_fail_not_reported :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    fail_valid |-> !(err_valid && !qrep_push));
-  a_err_ready :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) err_valid |-> err_ready);
+    fail_valid |-> !(err_push && !qrep_push));
+  a_err_room :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) err_push |-> err_room);
   // Outside a beat walk only the end of a failed send reports, and only after txoff has
   // taken its meta (qm's stop, which makes txoff forget the context, follows the report),
   // or a failed send's pending report made due by its queue's disable or scrub.
   a_end_rep_due :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    (err_valid && !beat_go) |-> (cur_rep_due || qrep_push));
+    (err_push && !beat_go) |-> (cur_rep_due || qrep_push));
   a_qrep_one :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) qrep_push |-> !cur_rep_due);
   a_end_rep_after_meta :
@@ -182,7 +182,7 @@ module ebt_txdma_drain_chk
     (beat_go && seg_valid && seg.no_beats) |-> (seg_last_beat && !rob_free_beat));
   a_nobeat_no_report :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    (err_valid && !cur_rep_due && !qrep_push) |-> !(cur_drop || (seg_valid && seg.no_beats)));
+    (err_push && !cur_rep_due && !qrep_push) |-> !(cur_drop || (seg_valid && seg.no_beats)));
   a_nobeat_last_flush :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     (pk_valid && pk_beat.last && (cur_drop || (seg_valid && seg.no_beats))) |->
