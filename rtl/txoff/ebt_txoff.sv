@@ -1,19 +1,18 @@
 // ebt_txoff: transmit offload pipeline of one Ethernet port.
-// Function: takes a job's meta and beats from txdma; inserts the VLAN tag after the source
-//           MAC (vlan_ins); builds a continuation segment of a large send from its context's
-//           header template (ebt_ram_1r1w) and its payload beats; streams each frame's
-//           header window beats into the parser and into the header ring (RAM banks of the
-//           finalize stage) and writes the rest into the TX buffer as it streams; checks the
-//           source MAC and VLAN against the function's allowed set (lookup at the meta);
-//           parses the window beats as they pass (ebt_txoff_parse), sums them
-//           (ebt_txoff_scan) and the body (ebt_csum), finishes checksums and segment fields
-//           (ebt_txoff_fin), writes the
-//           header rows into their reserved TX buffer rows and releases the whole frame to
-//           the port (ebt_txoff_txbuf). Credits return in job order (ebt_txoff_credit);
-//           dropped frames and refused sends complete with a status; a failed send's later
-//           segments are dropped silently, its first segment's failure is reported to txdma
-//           (txoff_txdma_fail) and it completes at its last job; a job that txdma flushed
-//           after its meta (txdma_txoff_flush) is dropped without completion.
+// Function: takes a job's meta and beats from txdma; inserts the VLAN tag after the source MAC
+//           (vlan_ins); builds a continuation segment of a large send from its context's header
+//           template (ebt_ram_1r1w) and its payload beats; streams each frame's header window beats
+//           into the parser and into the header ring (RAM banks of the finalize stage) and writes
+//           the rest into the TX buffer as it streams; checks the source MAC and VLAN against the
+//           function's allowed set (lookup at the meta); parses the window beats as they pass
+//           (ebt_txoff_parse), sums them (ebt_txoff_scan) and the body (ebt_csum), finishes
+//           checksums and segment fields (ebt_txoff_fin), writes the header rows into their
+//           reserved TX buffer rows and releases the whole frame to the port (ebt_txoff_txbuf).
+//           Credits return in job order (ebt_txoff_credit); dropped frames and refused sends
+//           complete with a status; a failed send's later segments are dropped silently, its first
+//           segment's failure is reported to txdma (txoff_txdma_fail) and it completes at its last
+//           job; a job flushed by txdma after its meta (txdma_txoff_flush) is dropped without
+//           completion.
 // Latency:  last beat in to frame valid at the port at most 23 cycles on Dual (28 Compact),
 //           depending on the frame's window beats (measured by the unit test).
 // Handshakes: meta and data valid-ready in (a job's meta before its beats); port, cmpl req

@@ -1,19 +1,17 @@
 // ebt_txoff_fin: finalize and commit stage of the transmit offload pipeline.
-// Function: joins, in frame order, the window sums, the frame end record and the body sum;
-//           decides the frame's status (read error, too long, malformed, source denied, large
-//           send refused, sent; a job that txdma flushed after its meta and a segment of a
-//           forgotten or failed send are dropped silently); keeps each context's failed
-//           state and status, and reports a first segment's failure (fail_*) so that txdma
-//           ends the send; finishes the TCP/UDP checksum (zero UDP result
-//           sent as FFFF) and the IPv4 header checksum (a segment's by incremental update,
-//           ebt_csum_incr), and for a tunneled packet the inner IPv4 header, inner TCP/UDP
-//           and outer UDP checksums (the outer over the inner ones as sent, or zero). Holds
-//           the header ring (HdrBanks ebt_ram_1r1w banks of beats written as they are
-//           routed), reads each header row from it, writes every inserted or rewritten field
-//           at its beat and lane (one enable per field and word) and the row into its reserved
-//           TX buffer row; then hands the frame to the TX buffer reader and requests its
-//           completion (a large send: one, at its last job, meta seg_last, with the status of
-//           the segment that failed, if any), in order.
+// Function: joins, in frame order, the window sums, the frame end record and the body sum; decides
+//           the frame's status (read error, too long, malformed, source denied, large send refused,
+//           sent; a job that txdma flushed after its meta and a segment of a forgotten or failed
+//           send are dropped silently); keeps each context's failed state and status, and reports a
+//           first segment's failure (fail_*) so that txdma ends the send; finishes the TCP/UDP
+//           checksum (zero UDP result sent as FFFF) and the IPv4 header checksum (a segment's by
+//           incremental update, ebt_csum_incr), and for a tunneled packet the inner IPv4 header,
+//           inner TCP/UDP and outer UDP checksums (the outer over the inner ones as sent, or zero).
+//           Holds the header ring (HdrBanks ebt_ram_1r1w banks of beats written as they are
+//           routed), reads each header row from it, writes every inserted or rewritten field at its
+//           beat and lane (one enable per field and word) and the row into its reserved TX buffer
+//           row; then hands the frame to the TX buffer reader and requests its completion in order
+//           (a large send: one, at its last job, with its failed segment's status, if any).
 // Latency:  1 cycle from the three records to the first header row write request on Dual
 //           (2 on Compact, two reads per row; 2 for a segment over IPv4: the incremental
 //           update; 3 for a tunneled packet: the outer UDP checksum); one row per granted
