@@ -16,7 +16,8 @@ record FIFOs, each in one RAM), ``ebt_txoff_recq.sv`` (the parser's record queue
 ``ebt_txoff.sv`` (top: route stage, header ring
 writes, template writes, body rows, body checksum, credits), ``ebt_txoff_in.sv`` (input stage:
 contexts, meta and beats, template RAM and injection, VLAN insertion, up to the stage register),
-``ebt_txoff_parse.sv`` (parse on the streaming window beats), ``ebt_txoff_scan.sv`` (window sums
+``ebt_txoff_parse.sv`` (parse on the streaming window beats), ``ebt_txoff_parse_ext.sv`` (one
+IPv6 extension-header stage of the parse, one instance per stage), ``ebt_txoff_scan.sv`` (window sums
 on the same beats), ``ebt_txoff_fin.sv`` (finalize: the header ring's RAM banks, header rows,
 status, completion), ``ebt_txoff_txbuf.sv``, ``ebt_txoff_srccheck.sv`` (source address check:
 lookup, answers, compare), ``ebt_txoff_chk.sv`` and ``ebt_txoff_bind.sv`` (assertions).

@@ -1,18 +1,18 @@
 // ebt_txoff_parse: header parser of the transmit offload pipeline, on the streaming beats.
-// Function: parses each frame's header window as its beats stream past, one beat per cycle
-//           through a chain of stages: Ethernet, up to two VLAN tags (8100/88A8) and the
-//           IPv4 or IPv6 header (fields at fixed offsets); one stage per IPv6 extension header
-//           (hop-by-hop, routing, destination options, fragment; four at most; a routing
-//           header with segments left places the pseudo-header's final destination); the TCP or
-//           UDP fields; for a tunnel request the VXLAN or GENEVE header, the inner Ethernet,
-//           tag and IPv4/IPv6 header, and the inner TCP/UDP fields. Each stage extracts its
-//           fields from the beat whose index its offset compare selects (a lane multiplexer
-//           per field) and passes the beat on with the frame's parse state, so a header found
-//           in a beat is decoded by the next stage from the same beat; fields only the
-//           decision reads wait in record queues (ebt_ram_1r1w, a row per frame). At the
-//           window's last beat: the decision (checksums, malformed, field positions), out at
-//           once; then a segment's values and the fix sums the window sums leave out. The
-//           beats leave after the inner headers, with their state, for ebt_txoff_scan.
+// Function: parses each frame's header window as its beats stream past, one beat per cycle through
+//           a chain of stages: Ethernet, up to two VLAN tags (8100/88A8) and the IPv4 or IPv6
+//           header (fields at fixed offsets); one stage per IPv6 extension header
+//           (ebt_txoff_parse_ext: hop-by-hop, routing, destination options, fragment; four at most;
+//           a routing header with segments left places the pseudo-header's final destination); the
+//           TCP or UDP fields; for a tunnel request the VXLAN or GENEVE header, the inner Ethernet,
+//           tag and IPv4/IPv6 header, and the inner TCP/UDP fields. Each stage extracts its fields
+//           from the beat whose index its offset compare selects (a lane multiplexer per field) and
+//           passes the beat on with the frame's parse state, so a header found in a beat is decoded
+//           by the next stage from the same beat; fields only the decision reads wait in record
+//           queues (ebt_ram_1r1w, a row per frame). At the window's last beat: the decision
+//           (checksums, malformed, field positions), out at once; then a segment's values and the
+//           fix sums the window sums leave out. The beats leave after the inner headers, with their
+//           state, for ebt_txoff_scan.
 // Latency:  beat in to its beat out (to the sums) 9 cycles; window's last beat in to the
 //           decision 10, to the parse values 14 cycles. One beat per cycle, any gap.
 // Handshakes: wb_valid (no ready) in; sc_valid, dec_valid, prs_valid (no ready) out.
@@ -68,11 +68,6 @@ module ebt_txoff_parse #(
 
   function automatic logic is_tpid(logic [15:0] t);
     return (t == ETH_TYPE_VLAN) || (t == ETH_TYPE_QINQ);
-  endfunction
-
-  function automatic logic is_ext(logic [7:0] nh);
-    return (nh == IP_PROTO_HOPOPT) || (nh == IP_PROTO_ROUTING) || (nh == IP_PROTO_DSTOPTS)
-        || (nh == IP_PROTO_FRAGMENT);
   endfunction
 
   // ------------------------------------------------------------------------------------
@@ -186,85 +181,18 @@ module ebt_txoff_parse #(
   // word (next header, length); later beats of the frame keep the decoded walk.
   // ------------------------------------------------------------------------------------
   for (genvar e = 0; e < IPV6_EXT_MAX; e++) begin : g_ext
-    txoff_pst_t            ext_in;
-    txoff_pst_t            ext_d;  // the walk after this header
-    // The walk this stage decoded for the frame (its walk fields are used).
-    /* verilator lint_off UNUSEDSIGNAL */
-    txoff_pst_t            ext_acc;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic                  ext_done;  // ext_acc belongs to the frame of this beat
-    logic                  ext_fire;
-    logic       [    15:0] ext_w;
-    logic       [    11:0] ext_size;
-    logic                  ext_first;
-    // Routing header: its bytes 2-3 (routing type, segments left) at cur + 2, in the beat of
-    // its first word or, when that word ends the beat, in the next one.
-    logic       [CurW-1:0] ext_p2;
-    logic                  ext_rh_hit;  // this beat holds them
-    logic       [    15:0] ext_w2;
-    logic       [     7:0] ext_hel;  // Hdr Ext Len as of this beat
-    logic       [     7:0] ext_hel_acc;
-    logic                  ext_rh_left;  // a routing header with segments left != 0
-    logic                  ext_rh_ok;  // of type 2 (one address) or 4 (Segment List[0] at + 8)
-
-    assign ext_in = bt_st[1+e];
-    assign ext_first = (bt_nw[1+e] == TXOFF_NW_W'(1));
-    assign ext_w = lane_word(bt_data[1+e], ext_in.cur[ByteIdxW-1:1]);
-    assign ext_fire = ext_in.v6 && is_ext(
-      ext_in.nh
-    ) && (ext_in.nwalk == 3'(e)) && ofs_hit(
-      ext_in.cur, bt_nw[1+e]
+    ebt_txoff_parse_ext #(
+      .Cfg  (Cfg),
+      .Stage(e)
+    ) u_ext (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(bt_valid[1+e]),
+      .in_data (bt_data[1+e]),
+      .in_nw   (bt_nw[1+e]),
+      .in_st   (bt_st[1+e]),
+      .out_st  (stg_out[1+e])
     );
-    assign ext_size = (ext_in.nh == IP_PROTO_FRAGMENT) ? 12'd8 : {1'b0, ext_w[7:0], 3'b000} + 12'd8;
-    // The header's offset and next header stay the frame's from its first word's beat on.
-    assign ext_p2 = ext_in.cur + CurW'(32'd2);
-    assign ext_rh_hit = ext_in.v6 && (ext_in.nh == IP_PROTO_ROUTING)
-                     && (ext_in.nwalk == 3'(e)) && ofs_hit(
-      ext_p2, bt_nw[1+e]
-    );
-    assign ext_w2 = lane_word(bt_data[1+e], ext_p2[ByteIdxW-1:1]);
-    assign ext_hel = ext_fire ? ext_w[7:0] : ext_hel_acc;
-    assign ext_rh_left = ext_rh_hit && (ext_w2[7:0] != 8'd0);
-    assign ext_rh_ok = ((ext_w2[15:8] == RH_TYPE_MIP6) && (ext_hel == 8'd2))
-                    || ((ext_w2[15:8] == RH_TYPE_SRH) && (ext_hel >= 8'd2));
-
-    always_comb begin
-      ext_d          = ext_in;
-      ext_d.nh       = ext_w[15:8];
-      ext_d.cur      = ext_in.cur + CurW'(ext_size);
-      ext_d.frag     = ext_in.frag || (ext_in.nh == IP_PROTO_FRAGMENT);
-      ext_d.nwalk    = 3'(e + 1);
-      ext_d.ext_need = ext_in.cur + CurW'(32'd8);
-      stg_out[1+e]   = ext_in;
-      if (ext_fire) begin
-        stg_out[1+e] = ext_d;
-      end else if (ext_done && !ext_first) begin
-        stg_out[1+e].nh       = ext_acc.nh;
-        stg_out[1+e].cur      = ext_acc.cur;
-        stg_out[1+e].frag     = ext_acc.frag;
-        stg_out[1+e].nwalk    = ext_acc.nwalk;
-        stg_out[1+e].ext_need = ext_acc.ext_need;
-        stg_out[1+e].rh_fin   = ext_acc.rh_fin;
-        stg_out[1+e].rh_bad   = ext_acc.rh_bad;
-        stg_out[1+e].rh_dst   = ext_acc.rh_dst;
-      end
-      // Earlier routing headers were decided by this beat (their bytes 2-3 come first).
-      if (ext_rh_left) begin
-        stg_out[1+e].rh_fin = ext_rh_ok && !ext_in.rh_fin && !ext_in.rh_bad;
-        stg_out[1+e].rh_bad = !ext_rh_ok || ext_in.rh_fin || ext_in.rh_bad;
-        stg_out[1+e].rh_dst = ext_in.cur + CurW'(32'd8);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) ext_done <= 1'b0;
-      else if (bt_valid[1+e]) ext_done <= ext_fire || (ext_done && !ext_first);
-    end
-
-    always_ff @(posedge clk) begin
-      if (bt_valid[1+e] && (ext_fire || ext_rh_hit)) ext_acc <= stg_out[1+e];
-      if (bt_valid[1+e] && ext_fire) ext_hel_acc <= ext_w[7:0];
-    end
   end
 
   // ------------------------------------------------------------------------------------

@@ -259,6 +259,12 @@ package ebt_txoff_pkg;
     logic [15:0] il4_sum;
   } txoff_wres_t;
 
+  // An IPv6 extension header that the parser walks.
+  function automatic logic is_ext(logic [7:0] nh);
+    return (nh == IP_PROTO_HOPOPT) || (nh == IP_PROTO_ROUTING) || (nh == IP_PROTO_DSTOPTS)
+        || (nh == IP_PROTO_FRAGMENT);
+  endfunction
+
   // The decision's fields of a parse result (the later stages' fields are not read).
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic txoff_dec_t prs_dec(txoff_prs_t p);

@@ -1,5 +1,6 @@
 rtl/txoff/ebt_txoff_pkg.sv
 rtl/txoff/ebt_txoff_recq.sv
+rtl/txoff/ebt_txoff_parse_ext.sv
 rtl/txoff/ebt_txoff_parse.sv
 rtl/txoff/ebt_txoff_scan.sv
 rtl/txoff/ebt_txoff_fin.sv
