@@ -166,9 +166,9 @@ module ebt_txoff_parse #(
     fx_st.hdr_end = fx_st.l3 + {3'b000, fx_l3w[0][11:8], 2'b00};
     fx_st.frag = fx_st.v4 && (fx_l3w[3][13] || (fx_l3w[3][12:0] != 13'd0));
     fx_st.nh = fx_st.v4 ? fx_l3w[4][7:0] : fx_l3w[3][15:8];
-    fx_st.cur = fx_st.v4 ? CurW'(fx_st.hdr_end) : CurW'(fx_st.l3) + CurW'(32'd40);
+    fx_st.cur = fx_st.v4 ? CurW'(fx_st.hdr_end) : CurW'(fx_st.l3) + CurW'(IPV6_HDR_BYTES);
     fx_st.ip_end  = fx_st.v4 ? TXOFF_IPEND_W'(fx_st.l3) + TXOFF_IPEND_W'(fx_l3w[1])
-                             : TXOFF_IPEND_W'(fx_st.l3) + TXOFF_IPEND_W'(32'd40)
+                             : TXOFF_IPEND_W'(fx_st.l3) + TXOFF_IPEND_W'(IPV6_HDR_BYTES)
                                + TXOFF_IPEND_W'(fx_l3w[2]);
     // A segment's datagram ends with the segment (its length field is rewritten to match).
     if (bt_sseg[0]) fx_st.ip_end = TXOFF_IPEND_W'(bt_slen);
@@ -319,9 +319,9 @@ module ebt_txoff_parse #(
     in_st.ihdr_ok = (in_l3w[0][11:8] >= 4'd5) && (in_l3w[1] >= 16'({in_l3w[0][11:8], 2'b00}));
     in_st.ifrag = in_st.iv4 && (in_l3w[3][13] || (in_l3w[3][12:0] != 13'd0));
     in_st.inh = in_st.iv4 ? in_l3w[4][7:0] : in_l3w[3][15:8];
-    in_st.icur = in_st.iv4 ? in_st.ihdr_end : in_st.il3 + CurW'(32'd40);
+    in_st.icur = in_st.iv4 ? in_st.ihdr_end : in_st.il3 + CurW'(IPV6_HDR_BYTES);
     in_st.iip_end  = in_st.iv4 ? TXOFF_IPEND_W'(in_st.il3) + TXOFF_IPEND_W'(in_l3w[1])
-                               : TXOFF_IPEND_W'(in_st.il3) + TXOFF_IPEND_W'(32'd40)
+                               : TXOFF_IPEND_W'(in_st.il3) + TXOFF_IPEND_W'(IPV6_HDR_BYTES)
                                  + TXOFF_IPEND_W'(in_l3w[2]);
     in_st.icsum_w = in_l3w[5];
   end
@@ -444,7 +444,7 @@ module ebt_txoff_parse #(
                    && (dc_st.hdr_end <= dc_win.win_bytes)
                    && (dc_win.seg.seg || (l3q_rd_data.tl >= 16'({l3q_rd_data.ihl, 2'b00})));
   assign dc_ipv6_ok = dc_eth_ok && dc_st.v6
-                   && (TXOFF_IPEND_W'(dc_st.l3) + TXOFF_IPEND_W'(32'd40) <= dc_win_bytes);
+                   && (TXOFF_IPEND_W'(dc_st.l3) + TXOFF_IPEND_W'(IPV6_HDR_BYTES) <= dc_win_bytes);
   // An extension header reaching past the window stops the walk: one still to walk (its
   // first word is past the window) or one walked that does not fit.
   assign dc_ext_bad = dc_ipv6_ok && ((is_ext(
@@ -508,7 +508,8 @@ module ebt_txoff_parse #(
   assign dc_il3 = TXOFF_IPEND_W'(dc_st.il3);
   assign dc_iv4_ok    = dc_tun_ok && dc_st.iv4 && dc_st.ihdr_ok
                      && (TXOFF_IPEND_W'(dc_st.ihdr_end) <= dc_win_bytes);
-  assign dc_iv6_ok = dc_tun_ok && dc_st.iv6 && (dc_il3 + TXOFF_IPEND_W'(32'd40) <= dc_win_bytes);
+  assign dc_iv6_ok = dc_tun_ok && dc_st.iv6
+                  && (dc_il3 + TXOFF_IPEND_W'(IPV6_HDR_BYTES) <= dc_win_bytes);
   assign dc_itcp = (dc_st.inh == IP_PROTO_TCP);
   assign dc_iudp = (dc_st.inh == IP_PROTO_UDP);
   assign dc_il4_known = (dc_iv4_ok || dc_iv6_ok) && (dc_itcp || dc_iudp);

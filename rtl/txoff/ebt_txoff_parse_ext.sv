@@ -78,7 +78,7 @@ module ebt_txoff_parse_ext #(
   );
   assign ext_size = (ext_in.nh == IP_PROTO_FRAGMENT) ? 12'd8 : {1'b0, ext_w[7:0], 3'b000} + 12'd8;
   // The header's offset and next header stay the frame's from its first word's beat on.
-  assign ext_p2 = ext_in.cur + CurW'(32'd2);
+  assign ext_p2 = ext_in.cur + CurW'(RH_TYPE_OFS);
   assign ext_rh_hit = ext_in.v6 && (ext_in.nh == IP_PROTO_ROUTING)
                    && (ext_in.nwalk == 3'(Stage)) && ofs_hit(
     ext_p2, in_nw
@@ -86,7 +86,7 @@ module ebt_txoff_parse_ext #(
   assign ext_w2 = lane_word(in_data, ext_p2[ByteIdxW-1:1]);
   assign ext_hel = ext_fire ? ext_w[7:0] : ext_hel_acc;
   assign ext_rh_left = ext_rh_hit && (ext_w2[7:0] != 8'd0);
-  assign ext_rh_ok = ((ext_w2[15:8] == RH_TYPE_MIP6) && (ext_hel == 8'd2))
+  assign ext_rh_ok = ((ext_w2[15:8] == RH_TYPE_MIP6) && (ext_hel == RH_MIP6_HEL))
                   || ((ext_w2[15:8] == RH_TYPE_SRH) && (ext_hel >= 8'd2));
 
   always_comb begin
@@ -113,7 +113,7 @@ module ebt_txoff_parse_ext #(
     if (ext_rh_left) begin
       out_st.rh_fin = ext_rh_ok && !ext_in.rh_fin && !ext_in.rh_bad;
       out_st.rh_bad = !ext_rh_ok || ext_in.rh_fin || ext_in.rh_bad;
-      out_st.rh_dst = ext_in.cur + CurW'(32'd8);
+      out_st.rh_dst = ext_in.cur + CurW'(RH_ADDR_OFS);
     end
   end
 

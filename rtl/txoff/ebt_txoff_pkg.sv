@@ -34,6 +34,12 @@ package ebt_txoff_pkg;
   localparam logic [7:0] IP_PROTO_FRAGMENT = 8'd44;
   localparam logic [7:0] IP_PROTO_DSTOPTS = 8'd60;
   localparam int unsigned IPV6_EXT_MAX = 4;  // extension headers walked
+  localparam int unsigned IPV6_HDR_BYTES = 40;  // the fixed IPv6 header
+  localparam int unsigned IPV6_DST_OFS = 24;  // destination address in the IPv6 header
+  localparam int unsigned IPV6_ADDR_BYTES = 16;  // an IPv6 address
+  localparam int unsigned RH_TYPE_OFS = 2;  // routing type, then segments left, in a routing header
+  localparam int unsigned RH_ADDR_OFS = 8;  // a routing header's first address (type 2 and 4)
+  localparam logic [7:0] RH_MIP6_HEL = 8'd2;  // Hdr Ext Len of a type 2 header: one address
   // Routing types whose final destination the L4 offload takes (at routing header + 8).
   localparam logic [7:0] RH_TYPE_MIP6 = 8'd2;  // Mobile IPv6 type 2: its one address
   localparam logic [7:0] RH_TYPE_SRH = 8'd4;  // Segment Routing Header: Segment List[0]

@@ -108,10 +108,10 @@ module ebt_txoff_scan #(
   // IPv6: the source only; the header's destination goes to the IPv4 header engine (idle on
   // IPv6) and a routing header's final destination to the L4 engine, and the result register
   // adds the header's destination to the L4 sum only when no final destination was found.
-  assign m_addr_hi = m_l3 + (sc_st.v4 ? PosW'(32'd20) : PosW'(32'd24));
-  assign m_dst_lo = m_l3 + PosW'(32'd24);
-  assign m_dst_hi = m_l3 + PosW'(32'd40);
-  assign m_fin_hi = sc_st.rh_dst + PosW'(32'd16);
+  assign m_addr_hi = m_l3 + (sc_st.v4 ? PosW'(32'd20) : PosW'(IPV6_DST_OFS));
+  assign m_dst_lo = m_l3 + PosW'(IPV6_DST_OFS);
+  assign m_dst_hi = m_l3 + PosW'(IPV6_HDR_BYTES);
+  assign m_fin_hi = sc_st.rh_dst + PosW'(IPV6_ADDR_BYTES);
   assign m_l4 = sc_st.cur;
   assign m_tcp = (sc_st.nh == IP_PROTO_TCP);
   assign m_l4_known = m_tcp || (sc_st.nh == IP_PROTO_UDP);
@@ -124,7 +124,7 @@ module ebt_txoff_scan #(
                     && (m_itcp || (sc_st.inh == IP_PROTO_UDP));
   assign m_il4_pos = sc_st.icur + (m_itcp ? PosW'(32'd16) : PosW'(32'd6));
   assign m_iaddr_lo = sc_st.il3 + (sc_st.iv4 ? PosW'(32'd12) : PosW'(32'd8));
-  assign m_iaddr_hi = sc_st.il3 + (sc_st.iv4 ? PosW'(32'd20) : PosW'(32'd40));
+  assign m_iaddr_hi = sc_st.il3 + (sc_st.iv4 ? PosW'(32'd20) : PosW'(IPV6_HDR_BYTES));
   assign m_x_iip     = sc_st.tn && sc_st.iv4
                     && ({{(TXOFF_IPEND_W - PosW) {1'b0}}, m_iip_pos} + TXOFF_IPEND_W'(32'd2)
                         <= sc_st.ip_end);
