@@ -27,7 +27,8 @@ ebt_cmpl_pkg         state, operations, interrupt records, vector word
 ebt_cmpl_chk,        concurrent assertions (AW/W/qerr handshakes, strobes, held push, credited
 ebt_cmpl_sub_chk,    FIFOs, outstanding bound, per-function counts and scrubs, skid FIFO tags,
 ebt_cmpl_fn_chk,     vector clear walk and reset values, no interrupt after a drain, the
-ebt_cmpl_wc_chk,     drain's end), bound in ``ebt_cmpl_bind``
+ebt_cmpl_wc_chk,     drain's end, w0 evicts a line only while no line is leaving), bound in
+                     ``ebt_cmpl_bind``
 ebt_cmpl_fscrub_chk,
 ebt_cmpl_msi_chk,
 ebt_cmpl_drain_chk

@@ -122,5 +122,7 @@ bind ebt_cmpl_wc ebt_cmpl_wc_chk #(
   .skid_head_func(skid_head.func[FW-1:0]),
   .sk_func       (sk_func),
   .sk_wr         (sk_wr),
-  .sk_rd         (sk_rd)
+  .sk_rd         (sk_rd),
+  .w0_evict      (w0_evict),
+  .line_leaving  (line_leaving)
 );

@@ -3,7 +3,8 @@
 //           the line opened by the previous operation) equals a direct compare of the w0
 //           key with every live tag; it is one-hot or zero; the w0 register is loaded only
 //           when it is empty or popping; the function tags beside the skid FIFO follow it
-//           (fill level and the head's function).
+//           (fill level and the head's function); w0 evicts a line only while no line is
+//           leaving.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_cmpl_wc_chk
@@ -28,7 +29,9 @@ module ebt_cmpl_wc_chk
   input logic [      FW-1:0] skid_head_func,
   input logic [      FW-1:0] sk_func       [CM_SKID_DEPTH],
   input logic [  SkPtrW-1:0] sk_wr,
-  input logic [  SkPtrW-1:0] sk_rd
+  input logic [  SkPtrW-1:0] sk_rd,
+  input logic                w0_evict,
+  input logic                line_leaving
 );
 
   // The tags' fill level: pushes minus pops, modulo the depth, full when the FIFO is.
@@ -57,4 +60,6 @@ module ebt_cmpl_wc_chk
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> $onehot0(hit_vec));
   a_w0_load :
   assert property (@(posedge clk) disable iff (!rst_n) skid_pop |-> !head_valid || head_pop);
+  a_evict_one :
+  assert property (@(posedge clk) disable iff (!rst_n) w0_evict |-> !line_leaving);
 endmodule
