@@ -77,9 +77,12 @@ Port lists (parameters first)
   counts entries taken by the reader (not entries prefetched), so capacity (exactly
   ``2^DepthLog2``), full, empty and the packet-mode drop decision are the same for both
   storages. Latency from the write edge to ``rd_valid``: 3 to 4 read cycles with flops, 5 to 6
-  with the RAM. Assertions: no push when full, stalled write and read payload stable; with the
-  RAM, a RAM read only of a crossed entry, output stage at most two entries, ``rd_valid`` exactly
-  when it holds one. In packet
+  with the RAM. Assertions: no push when full; in stream mode a stalled write stays offered
+  with its payload held, except while the write side or the write source is in reset (the
+  checker's ``src_rst_n``, the source's own reset, tied high where the source has none of its
+  own: ``ebt_port`` binds it with the core reset for the TX FIFO and the port reset for the RX
+  FIFO); stalled read payload stable; with the RAM, a RAM read only of a crossed entry, output
+  stage at most two entries, ``rd_valid`` exactly when it holds one. In packet
   mode the write side never stalls (``wr_ready`` is high); a frame whose first beat finds less
   than ``MaxFrameBeats`` free entries is dropped whole (no beat of it is written) and
   ``wr_drop_pulse`` is high for one write clock. A frame longer than the room it found is cut:

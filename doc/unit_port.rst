@@ -191,7 +191,11 @@ payload (data, keep, last, tuser) held until tready outside a port reset, so acr
 reset too; ``err`` only with ``last``; ``mac_tx_tuser`` only with ``tlast``, ``tkeep`` lane 0
 and ``tdata`` zero, and only when the adapter owed a closing beat in the cycle it was loaded;
 the FIFO is not read while a closing beat is owed; a closing beat is owed only inside a frame.
-The common cell's own checker covers the FIFOs.
+Link reset order, for the TX and the RX FIFO: a writer side falls only while its reader side
+is in reset, and a reader side is released only after its writer side was seen in reset since
+the reader's fall. ``ebt_port_bind`` binds the common cell's checker to both FIFOs with each
+write source's own reset (TX: the core reset of txoff; RX: the port reset of the MAC adapter),
+so a stalled TX write must stay offered, payload held, outside those resets.
 
 Tests
 -----

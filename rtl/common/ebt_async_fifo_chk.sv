@@ -1,8 +1,8 @@
 // ebt_async_fifo_chk: concurrent assertions for ebt_async_fifo, bound to every instance.
-// Function: write side: no write accepted while full, payload of a stalled write holds
-//           while it is still offered (the source may be reset in its own domain before the
-//           FIFO's write side is, which withdraws the offer; the source's checker asserts
-//           that it holds its offer outside its reset);
+// Function: write side: no write accepted while full; a stalled write stays offered with
+//           its payload held, except while the FIFO's write side or the write source is in
+//           reset (src_rst_n: the source's own reset, which may come before the write
+//           side's and withdraws the offer; tied high where the source has no other reset);
 //           read side: read payload stable while stalled; with RAM storage, a RAM read only
 //           of an entry whose pointer crossed, output stage within its two entries, and
 //           rd_valid exactly when the output stage holds an entry.
@@ -16,6 +16,7 @@ module ebt_async_fifo_chk #(
 ) (
   input logic             wr_clk,
   input logic             wr_rst_n,
+  input logic             src_rst_n,
   input logic             wr_valid,
   input logic             wr_ready,
   input logic [Width-1:0] wr_data,
@@ -37,8 +38,8 @@ module ebt_async_fifo_chk #(
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_full |-> !wr_push);
   if (!PacketMode) begin : g_stream
     a_wr_stable :
-    assert property (@(posedge wr_clk) disable iff (!wr_rst_n) (wr_valid && !wr_ready) |=>
-      !wr_valid || ($stable(
+    assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !src_rst_n)
+      (wr_valid && !wr_ready) |=> (wr_valid && $stable(
       wr_data
     ) && $stable(
       wr_last
@@ -64,6 +65,6 @@ module ebt_async_fifo_chk #(
 
   // The write payload is checked in stream mode only.
   logic unused_chk;
-  assign unused_chk = ^{DepthLog2, MaxFrameBeats, wr_valid, wr_ready, wr_data, wr_last};
+  assign unused_chk = ^{DepthLog2, MaxFrameBeats, src_rst_n, wr_valid, wr_ready, wr_data, wr_last};
 
 endmodule

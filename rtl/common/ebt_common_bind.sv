@@ -1,5 +1,7 @@
 // ebt_common_bind: binds the common cells' checker modules to every instance.
-// Function: assertion attachment only; not part of synthesis file lists.
+// Function: assertion attachment only; not part of synthesis file lists. ebt_async_fifo's
+//           checker is bound where each instance's write source reset is known (the port's
+//           bind, and the unit test's).
 // Latency:  none.
 // Handshakes: none.
 bind ebt_fifo ebt_fifo_chk #(
@@ -22,13 +24,6 @@ bind ebt_bitmap_rr ebt_bitmap_rr_chk #(
   .N   (N),
   .Ways(Ways)
 ) u_bitmap_rr_chk (.*);
-
-bind ebt_async_fifo ebt_async_fifo_chk #(
-  .Width        (Width),
-  .DepthLog2    (DepthLog2),
-  .PacketMode   (PacketMode),
-  .MaxFrameBeats(MaxFrameBeats)
-) u_async_fifo_chk (.*);
 
 bind ebt_cam ebt_cam_chk #(
   .Entries(Entries),

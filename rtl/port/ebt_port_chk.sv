@@ -3,7 +3,9 @@
 //           and payload held until tready (port_clk, outside a port reset, so across a core
 //           reset too); err only with last; tuser (abort) only on a closing beat (with last,
 //           keep lane 0, data zero) loaded while one was owed; the TX FIFO is not read while a
-//           closing beat is owed; a closing beat is owed only inside a frame.
+//           closing beat is owed; a closing beat is owed only inside a frame. Link reset
+//           order, both FIFOs: the writer side falls only while the reader side is in reset,
+//           and the reader side is released only after the writer side was seen in reset.
 // Latency:  checker only.
 // Handshakes: observes the unit's streams and the port-side TX adapter's closing state.
 module ebt_port_chk #(
@@ -13,8 +15,12 @@ module ebt_port_chk #(
 ) (
   input logic             core_clk,
   input logic             port_clk,
+  input logic             core_rst_sync_n,
   input logic             core_link_rst_n,
   input logic             port_rst_sync_n,
+  input logic             port_link_rst_n,
+  input logic             tx_wr_rst_n,
+  input logic             rx_wr_rst_n,
   input logic             port_rxparse_valid,
   input logic             port_rxparse_ready,
   input logic [DataW-1:0] port_rxparse_data,
@@ -69,5 +75,45 @@ module ebt_port_chk #(
     tx_close_now |-> !(tx_rd_valid && tx_rd_ready));
   a_tx_close_mid :
   assert property (@(posedge port_clk) disable iff (!port_rst_sync_n) tx_close_now |-> tx_mid);
+
+  // Link reset order. The writer side is the reader side's level synchronized into the
+  // writer's domain: it falls only while the reader side is still in reset. The reader side
+  // is released only once the writer side was seen in reset since the reader's fall (a
+  // sticky flag in the reader's domain, cleared while the reader runs).
+  logic tx_wr_seen;  // TX writer (core domain) seen in reset while the TX reader is in it
+  logic rx_wr_seen;  // RX writer (port domain) seen in reset while the RX reader is in it
+
+  always_ff @(posedge port_clk or negedge port_rst_sync_n) begin
+    if (!port_rst_sync_n) begin
+      tx_wr_seen <= 1'b0;
+    end else if (port_link_rst_n) begin
+      tx_wr_seen <= 1'b0;
+    end else if (!tx_wr_rst_n) begin
+      tx_wr_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_sync_n) begin
+    if (!core_rst_sync_n) begin
+      rx_wr_seen <= 1'b0;
+    end else if (core_link_rst_n) begin
+      rx_wr_seen <= 1'b0;
+    end else if (!rx_wr_rst_n) begin
+      rx_wr_seen <= 1'b1;
+    end
+  end
+
+  a_tx_wr_fall :
+  assert property (@(posedge core_clk) $fell(tx_wr_rst_n) |-> !port_link_rst_n);
+  a_rx_wr_fall :
+  assert property (@(posedge port_clk) $fell(rx_wr_rst_n) |-> !core_link_rst_n);
+  a_tx_rd_release :
+  assert property (@(posedge port_clk) disable iff (!port_rst_sync_n) $rose(
+    port_link_rst_n
+  ) |-> tx_wr_seen);
+  a_rx_rd_release :
+  assert property (@(posedge core_clk) disable iff (!core_rst_sync_n) $rose(
+    core_link_rst_n
+  ) |-> rx_wr_seen);
 
 endmodule
