@@ -171,11 +171,20 @@ module ebt_cmpl
   logic          [        NumReq-1:0] req_drop;
   logic          [        NumReq-1:0] req_live;
 
-  // The drain's queue key: the request ({rx, qid}, the key's layout) with the queue bits
-  // above the configuration's queue count cleared. Formed as a mask: Verilator 5.052 drops
-  // the RX bit of the equivalent concatenation when it is written into the operation's
-  // field (the field crosses a 32-bit word of the operation).
+  // The drain's queue key: the request ({rx, qid}, laid out as the key, checked below) with
+  // the queue bits above the configuration's queue count cleared. It is formed as a mask of
+  // the whole request, not as the {rx, qid} concatenation of the other operations' keys: the
+  // simulator was seen to drop the RX bit of that concatenation when it is written into the
+  // operation's key field, which crosses a 32-bit word of the operation.
   localparam logic [CM_KEY_W-1:0] DrainKeyMask = {1'b1, QID_W'((1 << QW) - 1)};
+  localparam int unsigned DrainReqW = $bits(ebt_qack_t);
+  localparam ebt_qack_t DrainRxProbe = '{rx: 1'b1, qid: '0};
+  localparam logic [CM_KEY_W-1:0] DrainRxBits = CM_KEY_W'(DrainRxProbe);
+
+  if ((DrainReqW != CM_KEY_W) || (DrainRxBits != {1'b1, QID_W'(0)})) begin : g_bad_drain_key
+    $error("ebt_cmpl: the drain request's layout is not the queue key's ({rx, qid})");
+  end
+
   logic [CM_KEY_W-1:0] drain_key;
   assign drain_key = qm_cmpl_drain & DrainKeyMask;
 
@@ -243,8 +252,6 @@ module ebt_cmpl
       drain_take = 1'b1;
       in_valid   = 1'b1;
       in_op.op   = CMO_DRAIN;
-      // The key's RX bit is written on its own: the simulator used here drops it from the
-      // concatenation of this field (the operation word's 32-bit boundary falls inside it).
       in_op.key  = drain_key;
     end else if (qm_cmpl_cqdb_valid && !qm_cmpl_cqdb.arm) begin
       qm_cmpl_cqdb_ready = 1'b1;
