@@ -928,7 +928,8 @@ lengths), and its header length plus 4 with VLAN insertion must lie in the windo
 the MSS, within the maximum frame.
 
 Buffer reads after a large send's completion, packets caught by a queue disable, the UDP
-checksum field zero over IPv6, and the pseudo-header behind an IPv6 Routing header:
+checksum field zero over IPv6, the pseudo-header behind an IPv6 Routing header, and a large
+send's payload error caught by a queue disable:
 
 
 test              what it drives and checks
@@ -964,6 +965,16 @@ tx_ipv6_rthdr     function 1, one TX queue: IPv6 TCP and UDP packets with a type
                   (5,001 bytes at MSS 1,000 and, with hop-by-hop and VLAN insertion, at MSS 777).
                   Every frame against the model (pseudo-header over the Routing header's
                   address, RFC 8200 section 8.1) and rechecked with scapy.
+tso_err_disable   payload reads answered after 300 cycles, other reads after 20; function 1, TX
+                  queue 0, function events on vector 15: a plain packet of 2 buffers, then a good
+                  TCP/IPv4 large send in 4 buffers (Compact MSS 536, 20 segments; Dual MSS 100,
+                  150 segments) whose payload read of a middle segment answers DECERR once;
+                  Q_CTRL written 0 100 cycles after that response, Q_STATUS polled until drained.
+                  Q_STATUS must show the error with cause 2 and the send's first descriptor as
+                  index, FN_ERR_COUNT one more and FN_ERR_CAUSE bit 2 (queue manager page: an
+                  error report on a draining queue is recorded); the plain packet's completion
+                  with status 0, then none of the send or one with status 1; the send's
+                  segments before the failing one on the wire, none after it (scapy recheck).
 ================= ================================================================================
 
 On the RTL before the mends they test (Compact, seeds 1 and 2, the Makefile's testbench, random
@@ -975,6 +986,13 @@ checksum over the IPv6 header's destination. The model's frames of tx_ipv6_rthdr
 (``+tx_model_capture``, 29 frames with the large-send segments) pass the scapy recheck, which
 fails the block's frame. On this version's RTL all four pass on both configurations, seeds 1 and
 2 (``.ci/run``).
+
+tso_err_disable, on the RTL before the drain reported a failed send's pending error at its
+queue's disable (Compact, seeds 1 and 2, the Makefile's testbench, random initial state):
+Q_STATUS 00000002 after drained (no error, cause or index), FN_ERR_COUNT unchanged, FN_ERR_CAUSE
+zero; the plain packet's completion with status 0 and none of the send. On this version's RTL
+it passes on Compact seeds 1 and 2 (Q_STATUS 00022006, FN_ERR_COUNT 0 to 1, FN_ERR_CAUSE bit 2;
+the scapy recheck passes). It was not run on Dual.
 =======
 Vector reset values, queue drains under interrupts, and a reset behind a stalled completion
 engine:

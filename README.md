@@ -94,7 +94,8 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   4 KB, 64 outstanding (8 on Compact), a reorder buffer per port reserved at issue, realignment
   of unaligned buffers, reads paced to the one beat per cycle that R returns, so that a job's
   data is not spread over the reads issued after it, payload errors stop that queue only
-  [tx_basic, tx_error]; for a large
+  and are reported to its function, a large send's deferred one also when its queue is
+  disabled before the send's end [tx_basic, tx_error, tso_err_disable]; for a large
   send a segmentation context holds the send's descriptors and cursor, the header is read
   once and each segment reads only its payload, realigned behind the header; the large-send
   limits (MSS, header length, segment size, send size) are checked first [tx_tso_rand].
