@@ -664,11 +664,16 @@ txsched   +300.7    +168.2     214,523 19,639      14     29,339  now     charge
                                                                           through the deficit
                                                                           read and subtract to
                                                                           the deficits
-txdma     -281.5    +326.8     255,939 39,815      72     53,610  now     cutter state to
+txdma     -281.5    +326.8     255,939 39,815      72     53,610  earlier cutter state to
                                                                           context RAM address
-txoff     +410.0    +314.8     148,370 26,781      16     44,773  now     keep input to the
-                                                                          beat's byte count
-rxparse   +468.8    +519.7      66,112 14,079      25     12,043  now     L4 stage s4 to s5
+txoff     +375.3    +343.3     177,831 28,262      31     49,554  now     keep input through
+                                                                          the beat's byte count
+                                                                          and its adds to
+                                                                          ``fb_nb``
+rxparse   +513.9    +570.8      68,938 14,356      25     12,357  now     L4 stage s4 to s5:
+                                                                          two extension header
+                                                                          steps (``s4_ext`` to
+                                                                          ``s5_ext``)
 rxclass   -2,177.6  +204.1     260,893 33,048      98     56,671  earlier
 rxbuf     -613.1    +129.7     201,989 26,391     180    229,970  now     admission release
                                                                           stage to its fit
@@ -677,13 +682,50 @@ rxdma     -848.5    +55.0      174,199 21,752      59     29,695  now     search
                                                                           (``s2_v_start``) to
                                                                           the last-queue
                                                                           pointers
-cmpl wl   +106.4    +272.7     122,688 19,885      68     36,115  earlier register request to
-                                                                          MSI vector RAM
+cmpl      -477.7    +192.8     161,953 24,448      68     41,051  now     state RAM's read
+                                                                          bank through its
+                                                                          read multiplexer
+                                                                          and the update to
+                                                                          its write data
 stats     +476.1    +450.9      81,510 10,222     149     49,188  now     TX error bank RAM to
                                                                           its s2 sum
 axi       +817.3    +817.3      39,964  6,376       0      5,330  earlier
-port      +553.9    +1,080.1    11,484  2,498      23      5,057  earlier
+port      +534.4    +1,113.6    14,689  3,089      23      5,509  now     ready input from the
+                                                                          parser to the RX
+                                                                          FIFO's read enable
 ========= ========= ========== ======= ====== ======= =========== ======= ====================
+
+The cmpl, rxparse, port and txoff rows are this version's RTL of those units (commit
+4417462), each by ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=<unit> SYN_THREADS=1`` on
+the shared host (load average 14 to 21 on 8 cores); all four meet 2.0 ns with the 100 ps
+margin after buffering, TNS 0 as synthesized (cmpl aside) and after buffering.
+
+- cmpl, 44 minutes (Yosys 38.6 minutes, 29 of them in abc, a peak of 0.8 GB): -477.7 ps as
+  synthesized (TNS -7,643.8 ps), +192.8 ps after buffering; 161,953 cells (180,464
+  buffered), 24,448 flops, 68 macros, area 41,051.1 um2 (macros 19,171.4 um2). Both
+  figures are on one path: the state RAM wrapper's registered read bank (``rd_bank_q``)
+  through the read multiplexer of its 16 banks and the p1 state update into the write
+  data of all 16 banks; as synthesized the select and the last two gates are unbuffered
+  nets of 17 and 16 loads (80 fF each), after buffering 1.3 ns of the path is the select's
+  buffer tree.
+- rxparse, 8 minutes (a peak of 0.5 GB): +513.9 ps as synthesized (the ready input from the
+  RX buffer into the data FIFO's count), +570.8 ps after buffering; 68,938 cells (77,053
+  buffered), 14,356 flops, 25 macros, area 12,356.7 um2.
+- port, 1.5 minutes: ``core_clk`` +534.4 ps as synthesized (the TX FIFO's binary write
+  pointer into itself), +1,113.6 ps after buffering (the parser's ready input, 400 ps input
+  delay, to the RX FIFO's read enable); ``port_clk0`` +1,434.9 and +1,838.3 ps; the worst
+  core/port crossing (2,000 ps maximum delay) +1,434.9 ps as synthesized (into the RX
+  writer's reset synchronizer) and +1,826.1 ps after buffering (a Gray write pointer into
+  its synchronizer); 14,689 cells (15,825 buffered), 3,089 flops, 23 macros, area 5,508.9
+  um2.
+- txoff, 22 minutes (Yosys 17.7 minutes, 9.5 of them in abc, a peak of 1.4 GB): +375.3 ps
+  as synthesized, +343.3 ps after buffering, both from the keep input (400 ps input delay)
+  through the beat's byte count (``in_nb``) and the adds of the tag insert and the template
+  merge into the registered byte count ``fb_nb`` of ``ebt_txoff_in``; the next after
+  buffering (+411.4 ps) is the streaming parser's stage state (``bt_st``) into the source
+  check state (``sc_st``);
+  177,831 cells (198,332 buffered), 28,262 flops, 31 macros, area 49,553.7 um2 (macros
+  25,085.9 um2).
 
 Every row: ``make synth-units SYN_CFG=dual SYN_UNITS=<unit>`` (txsched: ``make synth
 SYN_CFG=dual SYN_UNIT=txsched``, below). Before its earlier versions txsched was the exception: its
@@ -803,31 +845,34 @@ meets the period with the 100 ps margin. rxdma failed by 221.0 ps after bufferin
 synthesized; 141,812 cells) before each function's queue range and next search start were
 kept in registers: the path ran from the function table input through the arbiter's grant
 and the range multiplexers to the search start; with the registers it meets the period (the
-row). txdma's row is its first
-figure. txoff's row is of the streaming parser (``nice -n 10 make synth SYN_CFG=dual
-SYN_UNIT=txoff SYN_THREADS=2``); before it, +154.2 / +26.9 ps, 195,076 cells, 23,666 flops,
-worst path from the keep input through the beat's byte count and the extra-beat test to the
-source check request output, which the extra-beat test now takes from one keep bit (the
-transmit offload page, "Timing").
+row). txdma's row is its first figure. txoff with the streaming parser, before this
+version's changes (``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2``):
++410.0 / +314.8 ps, 148,370 cells, 26,781 flops, 16 macros; before the streaming parser,
++154.2 / +26.9 ps, 195,076 cells, 23,666 flops, worst path from the keep input through the
+beat's byte count and the extra-beat test to the source check request output, which the
+extra-beat test now takes from one keep bit (the transmit offload page, "Timing").
 
-Earlier states: regs, qm, dfetch, rxclass, axi and port before the function-level reset
-sequence and the large-send and receive-error changes; cmpl wl as described below. stats
+Earlier states: regs, qm, dfetch, rxclass and axi before the function-level reset sequence
+and the large-send and receive-error changes; txdma before this version's end of a failed
+large send (its later segments are no longer read) and flush of a job whose queue was
+disabled while its beats were read. stats
 (the row: this version, source FIFOs with register-file overflow and port counters with
 registered segment carries, see "Size of Single-25G Compact") failed by 217.7 ps after
 buffering with the scrub change and the carry select alone, on the drop pulse input to the
 counters' enables; with the pulse registered it met by 18.4 ps, on the carry select's path
 from the low half into the high half (+46.8 ps and 179,378 cells on an earlier state, before
 the RAM mapping's area rule).
-The cmpl row without its tag lookup stage (-311.9 / -158.2 ps) is in the text below.
+cmpl without its tag lookup stage gave -311.9 ps as synthesized and -158.2 ps after
+buffering; its figures with that stage before this version's changes are in the text below.
 
-The first cmpl row and the stats row were measured with ``make synth-units SYN_CFG=dual
-SYN_UNITS="cmpl stats rxbuf txdma txoff txsched"`` on the design before the RAM mapping's
-area rule, the receive parser's window change, the scheduler's timing changes, the receive
-DMA writer's write slots, the function error counts and the RX buffer use registers; txdma
-and txoff of that run had not finished when these figures were taken. The rxbuf row (same
-run) fails by 756 ps after buffering: from the parser's status valid of port 0 (an input,
-20% of the period) through the admission decision of both ports (port 1 decided against
-the counts plus port 0's charge, quota and pool compares per destination) into the
+Those first cmpl figures and the first stats figures were measured with ``make synth-units
+SYN_CFG=dual SYN_UNITS="cmpl stats rxbuf txdma txoff txsched"`` on the design before the RAM
+mapping's area rule, the receive parser's window change, the scheduler's timing changes, the
+receive DMA writer's write slots, the function error counts and the RX buffer use registers;
+txdma and txoff of that run had not finished when these figures were taken. The rxbuf row
+(same run) fails by 756 ps after buffering: from the parser's status valid of port 0 (an
+input, 20% of the period) through the admission decision of both ports (port 1 decided
+against the counts plus port 0's charge, quota and pool compares per destination) into the
 function's pool use count, about 60 cells in one cycle. The decision has to be split over
 its two-cycle round (decide, then apply the charges, as the RX buffer page specifies) with
 the compares registered; not yet done, and the use counts have since been widened to 16
@@ -848,17 +893,19 @@ txsched   +650.5    +514.9      20,550  2,083       0      2,586  work-count cha
                                                                   (``d_f``) to ``pt``
 ========= ========= ========== ======= ====== ======= =========== =========================
 
-The first cmpl row is the design before the combining stage's tag lookup moved one stage ahead of w0
-(the skid FIFO's read pointer, its read multiplexer, the key compared with all 64 line tags,
-the hit line and the bank RAMs' write address in one cycle). With the lookup stage,
-``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gives +106.4 ps as synthesized (TNS 0), 122,688
-cells, 19,885 flops, 68 macros, area 36,115 um2; the worst path is now the state pipeline's
-reset-clear flag to the state RAM's write address (an unbuffered fanout); after fanout buffering +272.7 ps (TNS 0), the worst path from
-the register request input to the MSI vector RAM's chip enable (row ``cmpl wl``). On Compact, ``make synth SYN_CFG=compact
-SYN_UNIT=cmpl`` with the lookup stage gives +714.7 ps as synthesized and +629.2 ps after
-fanout buffering (TNS 0), 64,943 cells (71,135 buffered), 12,787 flops, 4 macros, area
-9,545 um2; its worst path is in the MSI engine (the wait FIFO's read pointer to the vector
-RAM's chip enable), not in the combining stage.
+The first cmpl figures are of the design before the combining stage's tag lookup moved one
+stage ahead of w0 (the skid FIFO's read pointer, its read multiplexer, the key compared with
+all 64 line tags, the hit line and the bank RAMs' write address in one cycle). With the
+lookup stage and before this version's 128 outstanding writes, vector clear walk, drain end
+and reset flags (the row is this version), ``make synth SYN_CFG=dual SYN_UNIT=cmpl`` gave
++106.4 ps as synthesized (TNS 0), 122,688 cells, 19,885 flops, 68 macros, area 36,115 um2,
+the worst path the state pipeline's reset-clear flag to the state RAM's write address (an
+unbuffered fanout); after fanout buffering +272.7 ps (TNS 0), the worst path from the
+register request input to the MSI vector RAM's chip enable. On Compact, ``make synth
+SYN_CFG=compact SYN_UNIT=cmpl`` with the lookup stage gives +714.7 ps as synthesized and
++629.2 ps after fanout buffering (TNS 0), 64,943 cells (71,135 buffered), 12,787 flops, 4
+macros, area 9,545 um2; its worst path is in the MSI engine (the wait FIFO's read pointer to
+the vector RAM's chip enable), not in the combining stage.
 
 rxdma after buffering: +37.4 ps with the earlier buffering step (``repair_design`` without
 ``-pre_placement``); the pre-placement figure was not finished. Earlier Dual runs of txsched

@@ -333,10 +333,12 @@ Not tagged. What the release requires and where it stands on this version:
 - Timing: Compact meets the core clock whole (+162.5 ps after buffering, commit f087532);
   on Dual, rxdma meets by +55.0 ps, under the 100 ps margin, rxbuf was not timed after its
   front-end change, several units' figures are of earlier states, and the block was not
-  synthesized whole (known issue 7). This version changed cmpl (128 writes outstanding on
-  Dual, the vector clear, the drain and reset rules), txdma and txoff (the end of a failed
-  large send, flushed jobs), txoff's and rxparse's IPv6 parsing, and port's reset
-  crossings; none of them was synthesized or timed again.
+  synthesized whole (known issue 7). Of the units this version changed, cmpl (128 writes
+  outstanding on Dual, the vector clear, the drain and reset rules), rxparse (IPv6
+  parsing), port (reset crossings) and txoff (the end of a failed large send, flushed jobs,
+  IPv6 parsing) meet the Dual core clock with the 100 ps margin after buffering: +192.8,
+  +570.8, +1,113.6 and +343.3 ps (`make synth SYN_CFG=dual SYN_UNIT=<unit>`, commit
+  4417462); txdma (the end of a failed large send, flushed jobs) was not synthesized again.
 
 ## Known issues
 
@@ -531,9 +533,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    operation every 3 cycles when its enqueues and dequeues alternate (enqueues alone are
    forwarded, one per cycle). Dual stats meets by +450.9 ps (+18.4 ps
    before its port counters took registered segment carries). Units changed since their
-   figures (regs, qm, fm, cmpl, rxclass, rxdma, txdma, port on Dual; every Compact
-   unit but txoff, txsched, dfetch, cmpl and stats) are to be timed again; regs, port, axi and qm on Dual were not timed again (no processor time left on
-   the shared host); Dual was not synthesized whole. Compact whole meets the core clock on
+   figures (regs, qm, fm, rxclass, rxdma, txdma on Dual; every Compact unit but txoff,
+   txsched, dfetch, cmpl and stats) are to be timed again; regs, axi and qm on Dual were not
+   timed again (no processor time left on the shared host); cmpl, rxparse, port and txoff
+   on Dual were timed on this version and meet 2.0 ns with the 100 ps margin (+192.8,
+   +570.8, +1,113.6 and +343.3 ps after buffering; implementation page, "Units of
+   Dual-100G Server alone"); Dual was not synthesized whole. Compact whole meets the core
+   clock on
    commit f087532 (before this version's transmit offload and receive buffer changes):
    +162.5 ps after buffering (+308.9 ps as synthesized; implementation page,
    "Compact, whole block"); before the statistics unit's segmented port counters it failed
