@@ -664,8 +664,10 @@ txsched   +300.7    +168.2     214,523 19,639      14     29,339  now     charge
                                                                           through the deficit
                                                                           read and subtract to
                                                                           the deficits
-txdma     -281.5    +326.8     255,939 39,815      72     53,610  earlier cutter state to
-                                                                          context RAM address
+txdma     -552.9    +271.9     275,856 43,002      72     56,447  now     reset-walked input
+                                                                          through the read's
+                                                                          drop and buffer take
+                                                                          to ``w0_addr``
 txoff     +375.3    +343.3     177,831 28,262      31     49,554  now     keep input through
                                                                           the beat's byte count
                                                                           and its adds to
@@ -695,10 +697,10 @@ port      +534.4    +1,113.6    14,689  3,089      23      5,509  now     ready 
                                                                           FIFO's read enable
 ========= ========= ========== ======= ====== ======= =========== ======= ====================
 
-The cmpl, rxparse, port and txoff rows are this version's RTL of those units (commit
+The cmpl, rxparse, port, txoff and txdma rows are this version's RTL of those units (commit
 4417462), each by ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=<unit> SYN_THREADS=1`` on
-the shared host (load average 14 to 21 on 8 cores); all four meet 2.0 ns with the 100 ps
-margin after buffering, TNS 0 as synthesized (cmpl aside) and after buffering.
+the shared host (load average 14 to 21 on 8 cores); all five meet 2.0 ns with the 100 ps
+margin after buffering (TNS 0), cmpl and txdma only after it.
 
 - cmpl, 44 minutes (Yosys 38.6 minutes, 29 of them in abc, a peak of 0.8 GB): -477.7 ps as
   synthesized (TNS -7,643.8 ps), +192.8 ps after buffering; 161,953 cells (180,464
@@ -726,6 +728,14 @@ margin after buffering, TNS 0 as synthesized (cmpl aside) and after buffering.
   check state (``sc_st``);
   177,831 cells (198,332 buffered), 28,262 flops, 31 macros, area 49,553.7 um2 (macros
   25,085.9 um2).
+- txdma, 27 minutes (Yosys 22.5 minutes, 16 of them in abc, a peak of 1.2 GB): -552.9 ps
+  as synthesized (TNS -462,142.4 ps; port 1's drain read pointer into the reader's
+  reorder-buffer free bitmap ``rob_free``), +271.9 ps after buffering (the reset-walked
+  flags input, 400 ps input delay, selected by the read's function, through the read's
+  drop and the buffer take into the read address ``w0_addr`` of ``ebt_txdma_rd``);
+  275,856 cells (303,071 buffered), 43,002 flops, 72 macros, area 56,447.0 um2 (macros
+  19,813.5 um2). Before this version's changes: -281.5 / +326.8 ps, 255,939 cells, 39,815
+  flops, worst path after buffering the cutter state to the context RAM address.
 
 Every row: ``make synth-units SYN_CFG=dual SYN_UNITS=<unit>`` (txsched: ``make synth
 SYN_CFG=dual SYN_UNIT=txsched``, below). Before its earlier versions txsched was the exception: its
@@ -845,7 +855,7 @@ meets the period with the 100 ps margin. rxdma failed by 221.0 ps after bufferin
 synthesized; 141,812 cells) before each function's queue range and next search start were
 kept in registers: the path ran from the function table input through the arbiter's grant
 and the range multiplexers to the search start; with the registers it meets the period (the
-row). txdma's row is its first figure. txoff with the streaming parser, before this
+row). txoff with the streaming parser, before this
 version's changes (``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2``):
 +410.0 / +314.8 ps, 148,370 cells, 26,781 flops, 16 macros; before the streaming parser,
 +154.2 / +26.9 ps, 195,076 cells, 23,666 flops, worst path from the keep input through the
@@ -853,9 +863,7 @@ beat's byte count and the extra-beat test to the source check request output, wh
 extra-beat test now takes from one keep bit (the transmit offload page, "Timing").
 
 Earlier states: regs, qm, dfetch, rxclass and axi before the function-level reset sequence
-and the large-send and receive-error changes; txdma before this version's end of a failed
-large send (its later segments are no longer read) and flush of a job whose queue was
-disabled while its beats were read. stats
+and the large-send and receive-error changes. stats
 (the row: this version, source FIFOs with register-file overflow and port counters with
 registered segment carries, see "Size of Single-25G Compact") failed by 217.7 ps after
 buffering with the scrub change and the carry select alone, on the drop pulse input to the

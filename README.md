@@ -289,8 +289,9 @@ earlier states) meets 2.0 ns (port meets 3.2 ns); Compact txoff alone is now 58,
 with the tunnel offload (76,888 before its per-frame records went into register-file RAMs,
 57,787 before the tunnel offload, 152,217 before its streaming parser), +745.7 ps as
 synthesized, +681.1 ps after buffering (`make synth SYN_CFG=compact SYN_UNIT=txoff`; known issue 26). Of Dual alone (`make synth SYN_CFG=dual SYN_UNIT=<unit>`),
-regs, fm, qm, dfetch, txdma (+326.8 ps), txoff (+314.8 ps), rxparse, rxclass, rxdma
-(+55.0 ps on this version, short of the 100 ps margin), cmpl (+272.7 ps), stats (+450.9 ps), axi, port and rxbuf (+87.6 ps after its
+regs, fm, qm, dfetch, txdma (+271.9 ps), txoff (+343.3 ps), rxparse (+570.8 ps), rxclass,
+rxdma (+55.0 ps on this version, short of the 100 ps margin), cmpl (+192.8 ps), stats
+(+450.9 ps), axi, port (+1,113.6 ps) and rxbuf (+87.6 ps after its
 enqueue engine split; +129.7 ps with its classification register slice) meet 2.0 ns after
 fanout buffering, and so does txsched on this version (+168.2 ps, after four attempts
 that missed or did not finish; known issue 7).
@@ -333,12 +334,12 @@ Not tagged. What the release requires and where it stands on this version:
 - Timing: Compact meets the core clock whole (+162.5 ps after buffering, commit f087532);
   on Dual, rxdma meets by +55.0 ps, under the 100 ps margin, rxbuf was not timed after its
   front-end change, several units' figures are of earlier states, and the block was not
-  synthesized whole (known issue 7). Of the units this version changed, cmpl (128 writes
+  synthesized whole (known issue 7). The units this version changed, cmpl (128 writes
   outstanding on Dual, the vector clear, the drain and reset rules), rxparse (IPv6
-  parsing), port (reset crossings) and txoff (the end of a failed large send, flushed jobs,
-  IPv6 parsing) meet the Dual core clock with the 100 ps margin after buffering: +192.8,
-  +570.8, +1,113.6 and +343.3 ps (`make synth SYN_CFG=dual SYN_UNIT=<unit>`, commit
-  4417462); txdma (the end of a failed large send, flushed jobs) was not synthesized again.
+  parsing), port (reset crossings), txoff and txdma (the end of a failed large send, flushed
+  jobs; txoff's IPv6 parsing), meet the Dual core clock with the 100 ps margin after
+  buffering: +192.8, +570.8, +1,113.6, +343.3 and +271.9 ps (`make synth SYN_CFG=dual
+  SYN_UNIT=<unit>`, commit 4417462).
 
 ## Known issues
 
@@ -533,11 +534,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    operation every 3 cycles when its enqueues and dequeues alternate (enqueues alone are
    forwarded, one per cycle). Dual stats meets by +450.9 ps (+18.4 ps
    before its port counters took registered segment carries). Units changed since their
-   figures (regs, qm, fm, rxclass, rxdma, txdma on Dual; every Compact unit but txoff,
+   figures (regs, qm, fm, rxclass, rxdma on Dual; every Compact unit but txoff,
    txsched, dfetch, cmpl and stats) are to be timed again; regs, axi and qm on Dual were not
-   timed again (no processor time left on the shared host); cmpl, rxparse, port and txoff
-   on Dual were timed on this version and meet 2.0 ns with the 100 ps margin (+192.8,
-   +570.8, +1,113.6 and +343.3 ps after buffering; implementation page, "Units of
+   timed again (no processor time left on the shared host); cmpl, rxparse, port, txoff and
+   txdma on Dual were timed on this version and meet 2.0 ns with the 100 ps margin (+192.8,
+   +570.8, +1,113.6, +343.3 and +271.9 ps after buffering; implementation page, "Units of
    Dual-100G Server alone"); Dual was not synthesized whole. Compact whole meets the core
    clock on
    commit f087532 (before this version's transmit offload and receive buffer changes):
