@@ -303,7 +303,7 @@ Size of Single-25G Compact
 
 The requirements ("Verification and sign-off") take the smallest shipped configuration through
 the stock flow whole or, past 40,000 cells, unit by unit from one configuration and SDC. The
-whole Compact block synthesized to 505,937 cells on commit f087532 ("Compact, whole block"), so
+whole Compact block synthesized to 530,472 cells on commit 4417462 ("Compact, whole block"), so
 it is laid out unit by unit. Each Compact unit must then lay out alone on the project's machine of
 24 GB: at most 60,000 cells as synthesized by ``make synth SYN_CFG=compact SYN_UNIT=<unit>``.
 
@@ -505,59 +505,66 @@ fm       3f1f32b su     +963.0    +874.6   60,351  8,482  1      11,022  changed
 qm       db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
 dfetch   db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
 txsched  c8ad92b synth  +300.7    +168.2   214,523 19,639 14     29,339  comments
-txdma    3f1f32b su     -281.5    +326.8   255,939 39,815 72     53,610  changed
-txoff    9e4b883 synth  +410.0    +314.8   148,370 26,781 16     44,773  changed
-rxparse  3f1f32b su     +468.8    +519.7   66,112  14,079 25     12,043  changed
+txdma    4417462 synth  -552.9    +271.9   275,856 43,002 72     56,447  changed
+txoff    4417462 synth  +375.3    +343.3   177,831 28,262 31     49,554  changed
+rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
 rxclass  db37cc4 su     -2,177.6  +204.1   260,893 33,048 98     56,671  changed
 rxbuf    379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
 rxdma    86cb7ac synth  -848.5    +55.0    174,199 21,752 59     29,695  shared
-cmpl     86c4419 synth  +106.4    +272.7   122,688 19,885 68     36,115  changed
+cmpl     4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
 stats    651a205 synth  +476.1    +450.9   81,510  10,222 149    49,188  shared
 axi      db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
-port     db37cc4 su     +553.9    +1,080.1 11,484  2,498  23     5,057   changed
+port     4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   checkers
 ======== ======= ====== ========= ======== ======= ====== ====== ======= ========
+
+"comments": cmpl's folder gained an elaboration check and comment edits after 4417462; its
+Compact netlist before and after is the same file (``make synth SYN_CFG=compact SYN_UNIT=cmpl``,
+equal checksums). "checkers": port's folder changed in its bound checker only. The five rows
+of commit 4417462 (``make synth SYN_CFG=dual SYN_UNIT=<unit> SYN_THREADS=1``) are the units
+the repairs changed; txdma and txoff changed again after it (a failed send's error reported
+at its queue's disable; txoff's parser split and named offsets) and were not synthesized
+again; port also meets ``port_clk0`` (+1,434.9 ps
+as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
 Worst paths after buffering, where recorded: regs the register read multiplexer; fm the MSI
 error arbiter to the error event register; dfetch a state read to the descriptor ready; txsched
 the registered charge's function (``chg_f``) through the 64:1 read of its deficit and the
-saturating subtract into the deficits; txdma the cutter state to the context RAM address; txoff
-the keep input to the beat's byte count; rxparse the L4 stage s4 to s5; rxbuf the admission's
+saturating subtract into the deficits; txdma the ``fm_txdma_flr_walked`` input, selected by the read's function, through the drop
+and buffer take into the read walker's ``w0_addr``; txoff the keep input through the beat's
+byte count and the tag-insert and template-merge adds into ``ebt_txoff_in.fb_nb``; rxparse the
+L4 extension stage ``s4_ext`` to ``s5_ext``; port the parser's ready input to the RX FIFO's
+register-file read enable; rxbuf the admission's
 release stage (``rel_func_s0``) and the port 0 writer's replication flops (``rep_left``) into
 the registered fit compares (``a_fit``); rxdma the selection's search stage 2 (``s2_v_start``)
-to the last-queue pointers and ``dr_left``; cmpl the register request input to the MSI vector
-RAM's chip enable; stats a TX error bank's RAM output through the forwarding multiplexer and the
+to the last-queue pointers and ``dr_left``; cmpl the state RAM's registered read bank through the 16-bank read
+multiplexer and the p1 state update into the RAM's write data (1.3 ns of it the select's buffer
+tree); stats a TX error bank's RAM output through the forwarding multiplexer and the
 32-bit low add into its s2 word. A negative figure as synthesized is an unbuffered fanout (such
 as rxbuf's frame FIFO read pointer driving the cell RAM's address).
 
 Compact, whole block
 ~~~~~~~~~~~~~~~~~~~~
 
-``nice -n 10 make synth SYN_CFG=compact SYN_THREADS=2`` on commit f087532. RTL since: changed
-(fm, txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl, port and the top level; on
-this version ``make size`` counts 213 macros where this netlist has 128).
+``make synth SYN_CFG=compact SYN_THREADS=2`` on commit 4417462 (Yosys 45 min, peak 2.2 GB,
+on the shared host). RTL since: changed in regs (readies held in reset), fm (mailbox clear),
+txdma and txoff (see "Units of Dual-100G Server alone"), which are laid out on the later commit
+(Layout results).
 
 =============================== =================================================================
-cells                           505,937 as synthesized (89,710 flops: 6,335 with asynchronous
-                                reset, 83,375 without; 128 macros); 558,254 after fanout
-                                buffering (52,317 buffers)
+cells                           530,472 as synthesized (91,116 flops, 213 macros); 588,923
+                                after fanout buffering
 macros                          9 fakeram7_128x64, 2 fakeram7_256x256, 4 fakeram7_64x25,
-                                5 fakeram_32x46, 2 fakeram_64x20, 24 fakeregfile_128x64,
-                                75 fakeregfile_32x46, 7 fakeregfile_64x64
-area                            94,755 um2 as synthesized, 99,241 um2 after buffering (macros
-                                23,676 um2)
-worst setup slack ``core_clk``  +308.9 ps as synthesized (TNS 0), in the descriptor fetcher's
-                                engine (``u_dfetch.u_engine.qry_qx`` to ``is_n_s2``); +162.5 ps
-                                after buffering (TNS 0), from the statistics unit's TX port
-                                source accumulator key (``u_stats.u_txp``, ``acc_key``) to
-                                ``u_stats.lost_count[31]``; next +182.1 (bit 30 of the same
-                                count), +195.6 (the dfetch path) and +201.0 ps (txsched's token
-                                count, ``u_txsched.u_func.tokens``)
-worst setup slack ``port_clk0`` +1,908.2 ps as synthesized, +1,875.2 ps after buffering
-worst crossing path             +1,832.3 ps after buffering: ``u_tx_fifo`` read pointer into
-                                its synchronizer
-run time, memory                1 h 40 min (Yosys 1 h 20 min, of it about 45 min in ABC, peak
-                                1.7 GB; the two reports about 19 min), host load 30 to 40 on 8
-                                cores
+                                38 fakeram_32x46, 4 fakeram_64x20, 26 fakeregfile_128x64,
+                                123 fakeregfile_32x46, 7 fakeregfile_64x64
+area                            104,303.7 um2 as synthesized, 109,395.6 um2 after buffering
+                                (macros 30,329.1 um2)
+worst setup slack ``core_clk``  -1,145.0 ps as synthesized, an unbuffered fanout (the
+                                exact-match engine's state ``u_rxclass.u_em.eng_q`` to its
+                                ``way_valid`` flops); +253.7 ps after buffering (TNS 0), from
+                                the receive DMA writer's selection set (``u_rxdma.u_sel.set_q``)
+                                to its eligible count ``elig_cnt``
+worst setup slack ``port_clk0`` +1,404.8 ps as synthesized, +1,660.7 ps after buffering
+worst crossing path             +1,660.7 ps after buffering (into the MAC TX last flop)
 =============================== =================================================================
 
 These are figures before placement (ideal clocks, no wires); the whole block is not laid out.
@@ -605,6 +612,9 @@ Gate-level results
 Netlists of ``make synth SYN_CFG=compact`` (whole block) or ``make synth SYN_CFG=compact
 SYN_UNIT=<unit>``. Netlist commit, check (target), result:
 
+- 4417462, reset from X of the whole block (``make gates GATES_CHECKS=xcheck``, the netlist of
+  "Compact, whole block"): pass; all 37 outputs known in every bit at every sample from the
+  first one after the release over 200 core cycles; compile 142 s, run 150 s.
 - f087532, reset from X of units alone (``make gates GATES_CHECKS=xcheck GATES_UNITS=...``):
   pass for axi, regs, port, fm, txsched and qm. RTL since: fm, txsched and port changed (their
   netlists of 4417462 pass, below).
@@ -638,7 +648,7 @@ What was run and what was not; the figures are in Results, each with its commit.
 
 - ``make synth SYN_CFG=compact SYN_UNIT=<unit>`` and ``SYN_CFG=dual``: every unit, each on the
   commit of its row; no row is of this version's RTL of its unit ("RTL since").
-- ``make synth SYN_CFG=compact`` (whole block): on commit f087532 only; not on this version.
+- ``make synth SYN_CFG=compact`` (whole block): on commit 4417462.
 - ``make synth SYN_CFG=dual`` (whole block): not run. Dual-100G Server is synthesized unit by
   unit only.
 - ``make size``: Compact on commit 4417462 (this version), Dual on commit 651a205; a Dual run on

@@ -323,10 +323,11 @@ Not tagged. What the release requires and where it stands on this version:
   X in Icarus; the axi, regs, port, fm, txsched and qm netlists of this version pass alone from
   X, and tx_basic and rx_basic pass on the RTL top level with those six netlists; the
   top-level test on the whole netlist was not run (known issue 6).
-- Timing: before placement Compact meets the core clock whole (+162.5 ps after buffering,
-  commit f087532) and unit by unit; on Dual every unit alone meets it after buffering, rxdma by
-  +55.0 ps; the Dual block was not synthesized whole (known issue 7). No synthesis figure is of
-  this version's RTL of its unit.
+- Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
+  commit 4417462) and unit by unit; on Dual every unit alone meets it after buffering, rxdma by
+  +55.0 ps; cmpl, rxparse, port, txoff and txdma on Dual on commit 4417462: +192.8, +570.8,
+  +1,113.6, +343.3 and +271.9 ps (txoff and txdma changed again after it); the Dual block was
+  not synthesized whole (known issue 7).
 
 ## Known issues
 
@@ -436,12 +437,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    next decision's take) are not timed: `nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf
    SYN_THREADS=2` on this version failed in the flow's ABC mapping (Yosys reported a syntax
    error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
-   stats meets by +450.9 ps. Units changed since their figures are to be timed again: on
-   Dual regs, qm, fm, cmpl, rxclass, rxdma, txdma, txoff, rxparse and port; on Compact every
-   unit but txsched, dfetch and stats. Dual was not synthesized whole. Compact whole meets
-   the core clock on commit f087532 (before this version's changes to txoff, rxbuf, cmpl,
-   txdma, rxparse and port): +162.5 ps after buffering (+308.9 ps as synthesized;
-   implementation page, "Compact, whole block").
+   stats meets by +450.9 ps. On commit 4417462 (`make synth SYN_CFG=dual SYN_UNIT=<unit>
+   SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
+   +1,838.3 ps), txoff +343.3 ps and txdma +271.9 ps (txoff and txdma changed again after
+   that commit and were not timed again). Units changed since their figures are to be timed
+   again: on Dual regs, qm, fm, rxclass, rxdma, txdma and txoff; on Compact the units alone
+   are timed by their layouts (implementation page, "Layout results"). Dual was not
+   synthesized whole. Compact whole (`make synth SYN_CFG=compact`, commit 4417462) meets the
+   core clock by +253.7 ps after buffering (530,472 cells; -1,145.0 ps as synthesized, the
+   unbuffered fanout of the exact-match engine's state in rxclass; implementation page,
+   "Compact, whole block").
 8. 64-byte traffic. Receive: perf_rx64 fails, at admission only, with no port FIFO drop:
    with 16 functions of 4 queues and moderation count 32 and timer 8 ticks, Dual refuses
    22,544 of 100,000 frames and delivers 115.27 M of 148.81 M frames/s per port (77.46%;
