@@ -218,23 +218,30 @@ compiler's data sheet must confirm this before tape-out, or the wrappers need an
 register.
 
 ``make test-ram-asap7`` (``dv/unit/ram_asap7``, a unit test of ``make test``) runs random
-checkers against reference models written from the wrapper specification (read latency 1,
-output held until the next read, a write leaves the output unchanged, the old word on a
-same-address 1R1W read), 4,000 cycles each: single-port 512x128, 512x256, 94x64, 207x16,
-32x128, 500x4 and 40x300 (three banks); 1R1W 128x128, 207x32, 134x32, 146x32, 410x16, 31x288,
-112x256, 128x512, 128x16, 64x64, 80x32, 160x16, 127x16, 8x256, 103x16 and 192x8; two-clock
-147x128, 579x64, 578x16, 146x16 (flops), 40x300 and 8x4, each with the write clock faster and
-then slower than the read clock. Planted faults were caught (bank select not registered; bank
-index registered on the write clock; macro read clock on the write clock). The shapes added to
-Compact since those were chosen are not among them: rxclass's exact-match and RSS key RAMs
-(1476x16 in both kinds, 32x68, 32x40, 32x64, the last two in ``fakeram_64x20``), the statistics
-banks and overflow FIFOs and txoff's per-frame record FIFOs.
+checkers against reference models written from the wrapper specification (read latency 1, output
+held until the next read, a write leaves the output unchanged, the old word on a same-address
+1R1W read), 4,000 cycles each; each checker's result line names the shape's mapping (flops, or
+macro and tile). There is one checker for each of the 38 shapes of the table below, on the
+table's macro and tile: single-port 512x256, 512x128, 32x128, 94x64, 207x16, 1476x16, 32x40 and
+32x64; 1R1W 128x512, 112x256, 31x288, 8x256, 128x128, 32x68, 64x64, 50x32, 1476x16, 410x16,
+146x32, 104x16, 207x32, 160x16, 127x16, 134x32, 80x32, 128x16, the record FIFOs of txoff
+(162x32, 36x32, 44x32, 93x32, 108x32, 169x32), the statistics counter banks (193x32, 129x32,
+65x32) and overflow FIFOs (114x32, 82x32); two-clock 147x128. Besides these: single-port 500x4
+(flops) and 40x300 (five banks); 1R1W 103x16 (the last of three columns partly used) and 192x8
+(flops); two-clock 579x64 and 578x16 (the port FIFOs of Dual-100G Server), 146x16, 40x300 (three
+banks) and 8x4 (flops). Each two-clock shape runs with the write clock faster and then slower
+than the read clock. Planted faults, each in a copy of a wrapper, were caught: bank select not
+registered; bank index registered on the write clock; macro read clock on the write clock; the
+write data of the 33rd column taken from the first column (a five-bit column index), in the
+single-port wrapper and, separately, in the two-clock wrapper that ``ebt_ram_1r1w`` is built on:
+each was caught by the 1476x16 checker of that kind only, every other checker of the run
+reporting no mismatch.
 
 RAM shapes of Single-25G Compact
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every wrapper instance that maps to macros, from the netlist of ``make size SIZE_CFGS=compact``
-on commit 4417462 (instance names without ``ebt_nic.``; type ``2c`` is ``ebt_ram_1r1w_2c``; a
+on commit f55df17 (instance names without ``ebt_nic.``; type ``2c`` is ``ebt_ram_1r1w_2c``; a
 tile is columns x banks):
 
 ================================================ ==== ========== ================== ======== ===

@@ -5,7 +5,8 @@
 //           specification: the word held at the read edge, one read cycle later, held until
 //           the next read. The two clocks never rise at the same instant, so the word at a
 //           read edge is defined. Words never written are not compared.
-// Latency:  done rises after Cycles read cycles; errors counts the mismatches.
+// Latency:  done rises after Cycles read cycles; errors counts the mismatches. The result line
+//           names the shape's mapping (flops, or the macro and its columns x banks).
 // Handshakes: none.
 module tb_ram_1r1w_2c_chk #(
   parameter  int unsigned Width  = 32,
@@ -52,6 +53,21 @@ module tb_ram_1r1w_2c_chk #(
   logic        [AddrW-1:0] last_wr_addr;
   realtime                 last_wr_time                                                   [Depth];
   realtime                 last_rd_time;
+
+  // Mapping of this shape, printed with the result: flops, or the macro and its tile
+  // (columns x banks).
+  function automatic string mapping();
+    ebt_asap7_ram_pkg::ebt_asap7_macro_e m;
+    ebt_asap7_ram_pkg::ebt_asap7_macro_t info;
+    int unsigned                         cols;
+    int unsigned                         banks;
+    if (ebt_asap7_ram_pkg::rf_flops(Width, Depth)) return "flops";
+    m     = ebt_asap7_ram_pkg::best_rf(Width, Depth);
+    info  = ebt_asap7_ram_pkg::macro_info(m);
+    cols  = ebt_asap7_ram_pkg::ceil_div(Width, info.width);
+    banks = ebt_asap7_ram_pkg::ceil_div(Depth, info.depth);
+    return $sformatf("%s %0dx%0d", m.name(), cols, banks);
+  endfunction
 
   function automatic logic [Width-1:0] rand_word();
     logic [Width-1:0] w;
@@ -140,8 +156,8 @@ module tb_ram_1r1w_2c_chk #(
       cycle++;
       if (cycle >= Cycles) begin
         done = 1'b1;
-        $display("1r1w_2c %0dx%0d: %0d read cycles, %0d checked, %0d of a fresh word", Width,
-                 Depth, cycle, reads_checked, fresh_reads);
+        $display("1r1w_2c %0dx%0d (%s): %0d read cycles, %0d checked, %0d of a fresh word", Width,
+                 Depth, mapping(), cycle, reads_checked, fresh_reads);
         rd_en = 1'b0;
         if ((reads_checked < Cycles / 8) || (fresh_reads == 0)) begin
           errors++;

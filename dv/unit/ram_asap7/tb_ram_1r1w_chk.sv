@@ -4,7 +4,8 @@
 //           cycle against a model written from the wrapper specification: the word one cycle
 //           after a read, the old word when read and written together, held until the next
 //           read. Words never written are not compared.
-// Latency:  done rises after Cycles cycles; errors counts the mismatches.
+// Latency:  done rises after Cycles cycles; errors counts the mismatches. The result line
+//           names the shape's mapping (flops, or the macro and its columns x banks).
 // Handshakes: none.
 module tb_ram_1r1w_chk #(
   parameter  int unsigned Width  = 32,
@@ -45,6 +46,21 @@ module tb_ram_1r1w_chk #(
   int unsigned             cycle;
   int unsigned             reads_checked;
   int unsigned             same_addr;
+
+  // Mapping of this shape, printed with the result: flops, or the macro and its tile
+  // (columns x banks).
+  function automatic string mapping();
+    ebt_asap7_ram_pkg::ebt_asap7_macro_e m;
+    ebt_asap7_ram_pkg::ebt_asap7_macro_t info;
+    int unsigned                         cols;
+    int unsigned                         banks;
+    if (ebt_asap7_ram_pkg::rf_flops(Width, Depth)) return "flops";
+    m     = ebt_asap7_ram_pkg::best_rf(Width, Depth);
+    info  = ebt_asap7_ram_pkg::macro_info(m);
+    cols  = ebt_asap7_ram_pkg::ceil_div(Width, info.width);
+    banks = ebt_asap7_ram_pkg::ceil_div(Depth, info.depth);
+    return $sformatf("%s %0dx%0d", m.name(), cols, banks);
+  endfunction
 
   function automatic logic [Width-1:0] rand_word();
     logic [Width-1:0] w;
@@ -110,8 +126,8 @@ module tb_ram_1r1w_chk #(
       cycle++;
       if (cycle >= Cycles) begin
         done = 1'b1;
-        $display("1r1w %0dx%0d: %0d cycles, %0d checked, %0d same-address", Width, Depth, cycle,
-                 reads_checked, same_addr);
+        $display("1r1w %0dx%0d (%s): %0d cycles, %0d checked, %0d same-address", Width, Depth,
+                 mapping(), cycle, reads_checked, same_addr);
         wr_en = 1'b0;
         rd_en = 1'b0;
         if ((reads_checked < Cycles / 8) || (same_addr == 0)) begin

@@ -3,7 +3,8 @@
 //           cycles and checks ram_rdata every cycle against a model written from the wrapper
 //           specification: the word at the address one cycle after a read, held until the next
 //           read, unchanged by writes. Words never written are not compared.
-// Latency:  done rises after Cycles cycles; errors counts the mismatches.
+// Latency:  done rises after Cycles cycles; errors counts the mismatches. The result line
+//           names the shape's mapping (flops, or the macro and its columns x banks).
 // Handshakes: none.
 module tb_ram_1rw_chk #(
   parameter  int unsigned Width  = 32,
@@ -41,6 +42,21 @@ module tb_ram_1rw_chk #(
   bit                      exp_known;
   int unsigned             cycle;
   int unsigned             reads_checked;
+
+  // Mapping of this shape, printed with the result: flops, or the macro and its tile
+  // (columns x banks).
+  function automatic string mapping();
+    ebt_asap7_ram_pkg::ebt_asap7_macro_e m;
+    ebt_asap7_ram_pkg::ebt_asap7_macro_t info;
+    int unsigned                         cols;
+    int unsigned                         banks;
+    if (ebt_asap7_ram_pkg::sp_flops(Width, Depth)) return "flops";
+    m     = ebt_asap7_ram_pkg::best_sp(Width, Depth);
+    info  = ebt_asap7_ram_pkg::macro_info(m);
+    cols  = ebt_asap7_ram_pkg::ceil_div(Width, info.width);
+    banks = ebt_asap7_ram_pkg::ceil_div(Depth, info.depth);
+    return $sformatf("%s %0dx%0d", m.name(), cols, banks);
+  endfunction
 
   function automatic logic [Width-1:0] rand_word();
     logic [Width-1:0] w;
@@ -103,7 +119,8 @@ module tb_ram_1rw_chk #(
       cycle++;
       if (cycle >= Cycles) begin
         done = 1'b1;
-        $display("1rw %0dx%0d: %0d cycles, %0d checked", Width, Depth, cycle, reads_checked);
+        $display("1rw %0dx%0d (%s): %0d cycles, %0d checked", Width, Depth, mapping(), cycle,
+                 reads_checked);
         ram_en = 1'b0;
         if (reads_checked < Cycles / 8) begin
           errors++;

@@ -1,9 +1,11 @@
 // tb_ram_asap7: test of the ASAP7 RAM mapping (syn/ram_asap7.f with the macro models).
-// Function: one random checker per RAM shape of the Single-25G Compact configuration that
-//           maps to macros, some flop shapes (small, or kept in flops by the area rule) and
-//           a non-power-of-two depth over three banks; the two-clock 1R1W wrapper at the
-//           port FIFO shapes of both configurations and some more, with the write clock
-//           faster and then slower than the read clock; each against its own model.
+// Function: one random checker per Width x Depth of every ebt_ram_1rw, ebt_ram_1r1w and
+//           ebt_ram_1r1w_2c instance of the Single-25G Compact configuration that maps to
+//           macros (8 single-port, 29 1R1W, 1 two-clock shape), plus some flop shapes (small,
+//           or kept in flops by the area rule), a partly used column, non-power-of-two depths
+//           over several banks and the port FIFO shapes of Dual-100G Server. Each two-clock
+//           shape runs twice, with the write clock faster and then slower than the read
+//           clock. Each checker runs Cycles cycles against its own reference model.
 // Latency:  prints TEST PASSED when every checker is done without error; $fatal otherwise
 //           or when the cycle watchdog expires. Seed: +seed=N (default 1).
 // Handshakes: none.
@@ -11,29 +13,46 @@ module tb_ram_asap7;
 
   localparam int unsigned Cycles = 4000;
   localparam int unsigned Watchdog = 12 * Cycles;
-  localparam int unsigned NumSp = 7;
-  localparam int unsigned NumRf = 16;
-  // Width, depth of the single-port shapes.
-  localparam int unsigned SpW[NumSp] = '{512, 512, 94, 207, 32, 500, 40};
-  localparam int unsigned SpD[NumSp] = '{128, 256, 64, 16, 128, 4, 300};
-  // Width, depth of the 1R1W shapes.
+  localparam int unsigned NumSp = 10;
+  localparam int unsigned NumRf = 31;
+  // Width, depth of the single-port shapes: TX buffer, RX cell buffer, MSI vectors, queue
+  // context SRAM, mailbox, a flop shape, five banks of a non-power-of-two depth, then the
+  // exact-match entries, the RSS key image and the exact-match operation words of rxclass.
+  localparam int unsigned SpW[NumSp] = '{512, 512, 94, 207, 32, 500, 40, 1476, 32, 32};
+  localparam int unsigned SpD[NumSp] = '{128, 256, 64, 16, 128, 4, 300, 16, 40, 64};
+  // Width, depth of the 1R1W shapes (the unit whose RAM has the shape, in the width list).
   localparam int unsigned RfW[NumRf] = '{
-    128,
-    207,
-    134,
-    146,
-    410,
-    31,
-    112,
-    128,
-    16,
-    64,
-    80,
-    160,
-    127,
-    8,
-    103,
-    192
+    128,  // dfetch TX descriptor cache
+    207,  // qm context cache lines
+    134,  // rxbuf write staging
+    146,  // rxparse data FIFO
+    410,  // rxparse header FIFO
+    31,  // rxbuf queue links
+    112,  // rxbuf queue records
+    128,  // txdma reorder buffer
+    128,  // txoff header templates and final-stage banks
+    64,  // dfetch RX descriptor caches
+    80,  // txdma job contexts
+    160,  // dfetch engine state
+    127,  // cmpl queue state
+    8,  // rxbuf free list and cell links
+    103,  // three columns, the last one partly used
+    192,  // a flop shape
+    104,  // rxparse result FIFO
+    1476,  // rxclass exact-match entries, port copy
+    32,  // rxclass exact-match hit counters and their mirror
+    162,  // txoff end-of-frame FIFO
+    36,  // txoff IPv4 record queue
+    44,  // txoff TCP/UDP record queue
+    93,  // txoff window record queue
+    108,  // txoff decision FIFO
+    169,  // txoff scan result FIFO
+    193,  // stats RX completion counter banks
+    129,  // stats TX packet counter banks
+    65,  // stats TX error and RX drop counter banks
+    114,  // stats RX completion overflow FIFO
+    82,  // stats TX packet overflow FIFO
+    50  // stats TX error and RX drop overflow FIFOs
   };
   localparam int unsigned RfD[NumRf] = '{
     128,
@@ -51,10 +70,26 @@ module tb_ram_asap7;
     16,
     256,
     16,
-    8
+    8,
+    16,
+    16,
+    68,
+    32,
+    32,
+    32,
+    32,
+    32,
+    32,
+    32,
+    32,
+    32,
+    32,
+    32,
+    32
   };
-  // Width, depth of the two-clock 1R1W shapes: the port FIFO shapes (Compact RX, Dual RX, Dual
-  // TX, Compact TX), three banks of a non-power-of-two depth, a small flop shape.
+  // Width, depth of the two-clock 1R1W shapes: the port RX FIFO of Compact, the port RX and TX
+  // FIFOs of Dual, a shallow four-column tile, three banks of a non-power-of-two depth, a
+  // small flop shape.
   localparam int unsigned Num2c = 6;
   localparam int unsigned TcW[Num2c] = '{147, 579, 578, 146, 40, 8};
   localparam int unsigned TcD[Num2c] = '{128, 64, 16, 16, 300, 4};
