@@ -218,6 +218,11 @@ FLR while the completion engine's combining      no write to an old completion r
 stage is stalled by other functions' writes,     MSI address, no request of its stream ID
 the function's completions inside the engine     before its new setup (ebt_flr_late_watch);
                                                  the new incarnation exact
+queue disable while the completion engine has    rings read after drained: each packet on     drain_order
+no room (another function's completion writes    the wire has its completion, each one
+held): TX packets sent, an RX frame written,     without sent nothing; the frame has its
+their completions waiting at the engine's input  completion (bytes as the model) or one
+                                                 counted drop; RX packets counted = written
 Compact configuration                            same tests with ``-GCfgSel=1``               tx_basic, rx_basic, csum_example
 ================================================ ============================================ ==================
 

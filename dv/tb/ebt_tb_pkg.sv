@@ -212,6 +212,7 @@ package ebt_tb_pkg;
   `include "ebt_test_msi_vec_reset.sv"
   `include "ebt_test_mod_drain.sv"
   `include "ebt_test_drain_busy.sv"
+  `include "ebt_test_drain_order.sv"
   `include "ebt_flr_late_watch.sv"
   `include "ebt_test_flr_cmpl_late.sv"
   `include "ebt_test_select.sv"

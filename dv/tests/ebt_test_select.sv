@@ -316,6 +316,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "drain_order": begin
+      ebt_test_drain_order t;
+      t = new(env);
+      return t;
+    end
     "flr_cmpl_late": begin
       ebt_test_flr_cmpl_late t;
       t = new(env);
