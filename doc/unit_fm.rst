@@ -275,7 +275,8 @@ Single-25G Compact 256      2,865   240     136     3,517   4,000
 
 A test checks ``D - max(R, L) <= 45,000`` on Dual and ``<= 4,000`` on Compact. The bound is
 the worst case with every function in reset at once, with disjoint queue ranges that cover
-every queue; ``B`` does not depend on any other function's outstanding transactions. It
+every queue; ``B`` does not depend on any other function's outstanding transactions while
+cmpl has room (see the transmit jobs' completion requests below). It
 assumes that the AXI4 subordinate takes requests and W beats (responses may be held as long
 as the test likes), that the MAC takes frames at line rate, that at most one queue control
 write (enable, disable, stop) per queue is taken by qm meanwhile (each adds
@@ -299,6 +300,14 @@ drops it without a read when it reaches the read walker (the transmit DMA reader
 section "Function-level reset", paragraph "Reset walk level"), so it does not lengthen the
 drain. The top-level test flr_ring checks it: on Dual with the ring full of another
 function's withheld reads, on Compact with every read tag held by them.
+
+A transmit job of ``f`` returns its credit only once cmpl has taken its completion request
+(transmit offload page, "Completions and credits"); a request of ``f`` at the head of its
+port's completion FIFO is taken at once (dead), but one behind another function's live
+request waits with it for room in cmpl, and so does a frame of ``f`` whose commit finds that
+four-entry FIFO full. Another function's held completion writes can take cmpl's room away
+for as long as they are held, so ``B`` assumes that cmpl has room within ``P``; no test
+measures a reset with such a request of ``f`` behind another function's.
 
 Drain time-out rule. The drain of ``f`` starts at qm's done of its walk (at most ``16 + Q``
 cycles after ``R``) and expires ``FLR_DRAIN_CYCLES`` (65,536) to ``FLR_DRAIN_CYCLES +

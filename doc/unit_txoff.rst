@@ -323,21 +323,40 @@ that order (transmit DMA reader page, section "Function-level reset"). A job is 
 
 - a flush meta: when its meta is taken;
 - any other job (a packet, a segment, a refused or silently dropped one): when the TX
-  buffer reader releases its frame record: the last beat of a sent frame leaves on the
-  port, or the reader takes a dropped frame's record (its rows freed). The reader takes
-  the records in job order, behind the frames still leaving before them.
+  buffer reader has released its frame record (the last beat of a sent frame leaves on the
+  port, or the reader takes a dropped frame's record, its rows freed) and, if the job has a
+  completion request, cmpl has taken that request from the FIFO (``txoff_cmpl_req_valid``
+  and ``_ready``; a request of a function in reset is taken at once and discarded). The
+  reader takes the records in job order, behind the frames still leaving before them.
+
+The credit is what every acknowledgement of the job's queue waits for: txsched's drain of a
+disabled queue (and so qm's drain request to cmpl, completion engine page, "Drain") and
+txdma's reset-drain work count (``txdma_fm_tx_busy``). Since a job's credit follows cmpl's
+acceptance of its completion, the completion is in cmpl's state pipeline ahead of the
+queue's drain operation, and a function's reset drain never ends while a completion of the
+function still waits in the FIFO behind another function's request: it is taken, and
+discarded as a dead request, while the reset is active. While cmpl has no room, credits of
+completing jobs wait; cmpl's room depends only on its own write path, never on txoff's
+credits, so they always come back.
 
 A job-order FIFO of ``Cfg.tx_jobs_port`` one-bit entries (flush or not) is written with each
 meta; jobs in txoff never exceed the scheduler's credits, so it never refuses a meta
-(asserted). A count (up to ``Cfg.tx_jobs_port``) holds the frames the reader has released
-and whose credit has not yet been returned. The FIFO's head returns its credit when it is a
-flush entry, or when it is another job and the count is not zero (the count then drops by
-one); a flush meta's credit therefore waits for every earlier job of the port, and a
-dropped job's for the earlier frames still leaving (at most the TX buffer's contents at line
-rate, the port term of the function manager page's reset length bound). The pulse comes
-from flops (FIFO head and count): a release or a flush meta in cycle ``t`` gives its credit
-at ``t + 1`` at the earliest, as before. Cost per port: ``Cfg.tx_jobs_port`` flops of the
-FIFO, its pointers and a count (6 bits on Dual, 4 on Compact).
+(asserted). A commit-order FIFO of as many one-bit entries (the frame has a completion
+request) is written when the finalize stage commits a frame; a count (up to
+``Cfg.tx_jobs_port``) holds the frames the reader has released, another the completion
+requests cmpl has taken, whose credit has not yet been returned. The job-order FIFO's head
+returns its credit when it is a flush entry, or when it is another job, the release count
+is not zero and either the commit-order FIFO's head says the frame has no completion
+request or the taken count is not zero (the counts and the commit-order FIFO then drop by
+one). Frames commit (and push their completion requests), are released and have their
+requests taken in job order, so the oldest unit of each count belongs to the head job. A
+flush meta's credit therefore waits for every earlier job of the port, and a dropped job's
+for the earlier frames still leaving (at most the TX buffer's contents at line rate, the
+port term of the function manager page's reset length bound) and the earlier completion
+requests still waiting for cmpl. The pulse comes from flops (FIFO heads and counts): a
+release, a take or a flush meta in cycle ``t`` gives its credit at ``t + 1`` at the
+earliest. Cost per port: 2 x ``Cfg.tx_jobs_port`` flops of the two FIFOs, their pointers
+and two counts (6 bits each on Dual, 4 on Compact).
 
 TX buffer (ebt_txoff_txbuf)
 ---------------------------
@@ -755,8 +774,11 @@ result; a pending body row written within one cycle; frames
 in flight at most 8. Large sends: template reads only for a continuation that found its
 context live at its meta; a continuation's lane equal to its header length (+ 4) modulo the
 beat; one completion per send; never more credits returned than jobs taken; the job-order
-FIFO never full on a meta and the released-frame count never past ``Cfg.tx_jobs_port``, and a
-credit of a job that is not a flush only with a released frame counted. Source check:
+FIFO never full on a meta, the commit-order FIFO never full on a commit, the released-frame
+count never past the committed jobs, the taken count plus the requests still in the FIFO
+equal to the committed jobs with a request and not yet credited, a take only of a request
+pushed, and a credit of a job that is not a flush only with a released frame counted and,
+for a job with a completion request, a taken request counted (``ebt_txoff_credit_chk``). Source check:
 the answer is there whenever a first beat that needs it waits at the route stage. Send
 ends: a large send's completion only at its last job; the end of a failed send
 (``seg_end``) completes it with a failure status; a failure report only at the commit of a

@@ -7,9 +7,9 @@
 //           source MAC and VLAN against the function's allowed set (lookup at the meta);
 //           parses the window beats as they pass (ebt_txoff_parse), sums them
 //           (ebt_txoff_scan) and the body (ebt_csum), finishes checksums and segment fields
-//           (ebt_txoff_fin), writes the
-//           header rows into their reserved TX buffer rows and releases the whole frame to
-//           the port (ebt_txoff_txbuf). Credits return in job order (ebt_txoff_credit);
+//           (ebt_txoff_fin), writes the header rows into their reserved TX buffer rows and
+//           releases the whole frame to the port (ebt_txoff_txbuf). Credits return in job
+//           order, after the frame's release and cmpl's take of its completion (ebt_txoff_credit);
 //           dropped frames and refused sends complete with a status; a failed send's later
 //           segments are dropped silently, its first segment's failure is reported to txdma
 //           (txoff_txdma_fail) and it completes at its last job; a job that txdma flushed
@@ -626,18 +626,23 @@ module ebt_txoff #(
     .fifo_count(cmpl_fifo_count)
   );
 
-  // Credits in job order: a flush at its meta, every other job when the TX buffer reader
-  // releases its frame (sent or dropped), behind the earlier jobs (txdma's drain record
-  // pops one entry per credit).
+  // Credits in job order: a flush at its meta, every other job once the TX buffer reader
+  // has released its frame (sent or dropped) and cmpl has taken its completion request (if
+  // it has one), behind the earlier jobs (txdma's drain record pops one entry per credit).
+  // A disable's acknowledgement and a reset's work count follow the credits, so they never
+  // run ahead of a completion still waiting here for room in cmpl.
   ebt_txoff_credit #(
     .Cfg(Cfg)
   ) u_credit (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .meta_fire (meta_fire),
-    .meta_flush(meta_flush),
-    .released  (sent || dropped),
-    .credit    (txoff_txsched_credit)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .meta_fire     (meta_fire),
+    .meta_flush    (meta_flush),
+    .committed     (frame_done),
+    .committed_cmpl(fin_cmpl_valid && fin_cmpl_ready),
+    .released      (sent || dropped),
+    .cmpl_taken    (txoff_cmpl_req_valid && txoff_cmpl_req_ready),
+    .credit        (txoff_txsched_credit)
   );
 
   // Never low on a push (frames in flight bound them); checked by ebt_txoff_chk.
