@@ -223,7 +223,16 @@ Stops and descriptor-read errors
 Drain
   On ``QOP_DISABLE`` of an RX queue rxdma snapshots the frames granted and not yet retired
   and acknowledges on ``rxdma_qm_qack`` when those have retired and rxbuf's flushed event for
-  the queue has arrived. ``QOP_STOP`` and ``QOP_SCRUB`` clear the enable without an
+  the queue has arrived. For this count (and the count of frames in flight it is taken from)
+  a frame with a completion request retires when cmpl takes the request from the one-entry
+  output register (``rxdma_cmpl_req_valid`` and ``_ready``), not when the register is
+  loaded; a frame without one (a drop, a dummy entry) retires when it leaves the ring, which
+  it does only while the output register is empty, so retirements are counted in ring order
+  and at most one per cycle (a selection dropped before issue retires in a cycle without
+  another). The acknowledgement, and the drain operation qm then sends to cmpl, therefore
+  come after every completion of the frames counted has entered cmpl's state pipeline:
+  while cmpl has no room (its write path full), the acknowledgement waits with it, and
+  cmpl's room never depends on rxdma. ``QOP_STOP`` and ``QOP_SCRUB`` clear the enable without an
   acknowledgement (a stop keeps the epoch, see above); ``QOP_ENABLE`` restarts the queue's
   state (no descriptors, no head, no descriptor end).
 

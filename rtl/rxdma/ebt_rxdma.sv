@@ -3,7 +3,8 @@
 //           pushes, selects frames whose queue caches enough descriptors (ebt_rxdma_sel),
 //           writes them to host buffers and requests their completions after their write
 //           responses (ebt_rxdma_wr), and acknowledges a queue disable once rxbuf has
-//           flushed the queue and every frame selected before the disable has retired.
+//           flushed the queue and every frame selected before the disable has retired (its
+//           completion taken by cmpl, or none made).
 //           Every frame taken from rxbuf that gets no ordinary completion is reported to
 //           the statistics unit as a drop of its function and queue.
 // Latency:  selection to payload AW about 10 cycles when the descriptors answer at once.
@@ -299,7 +300,9 @@ module ebt_rxdma
 
   // ------------------------------------------------------------------ drain
   // Frames granted and not yet retired, counted; a disable snapshots the count (with this
-  // cycle's grant) and waits for that many retirements and for rxbuf's flushed event.
+  // cycle's grant) and waits for that many retirements and for rxbuf's flushed event. A frame
+  // with a completion retires when cmpl takes the completion, so the acknowledgement, and
+  // the drain qm then sends to cmpl, come after every such completion is in cmpl's pipeline.
   logic [ FlyW-1:0] in_flight;
   logic [ FlyW-1:0] in_flight_next;
   logic             dr_active;

@@ -1,9 +1,10 @@
 // ebt_rxdma_chk: concurrent assertions of the receive DMA writer, bound to ebt_rxdma.
 // Function: valid/ready stability on every channel rxdma drives (AW, W, completion, error,
 //           dequeue, descriptor request), AW within one 4 KB page, outstanding-frame count
-//           bounds, a dropped selection with at least one descriptor, the drain
-//           acknowledgement only while a drain is pending; drop events with an rxdma cause
-//           only, a no-buffer completion as specified and always with its DESC_ERR drop.
+//           bounds, a frame retired when cmpl takes its completion, a dropped selection with
+//           at least one descriptor, the drain acknowledgement only while a drain is
+//           pending; drop events with an rxdma cause only, a no-buffer completion as
+//           specified and always with its DESC_ERR drop.
 // Latency:  none (checker).
 // Handshakes: none (observes only).
 module ebt_rxdma_chk
@@ -130,9 +131,13 @@ module ebt_rxdma_chk
   a_qerr_cause :
   assert property (rxdma_qm_qerr_valid |-> (rxdma_qm_qerr.cause == QERR_PAY_WR));
 
-  // frames in flight never go below zero; acknowledgements only for a pending drain
+  // frames in flight never go below zero; a frame with a completion counts as retired when
+  // cmpl takes the completion (so a disable's count never ends ahead of it); acknowledgements
+  // only for a pending drain
   a_fly :
   assert property (retire_valid && !grant_valid |-> (in_flight != '0));
+  a_retire_at_take :
+  assert property (rxdma_cmpl_req_valid && rxdma_cmpl_req_ready |-> retire_valid);
   a_qack :
   assert property (rxdma_qm_qack_valid |-> dr_active);
 

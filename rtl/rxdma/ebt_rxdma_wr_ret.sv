@@ -8,7 +8,9 @@
 //           queue: the frame's completion carries dma_err and the error is reported once.
 //           Every frame taken from rxbuf that gets no ordinary completion gives one drop
 //           event; the head frame dropped after a descriptor-read error also gets a
-//           completion with no_buf. Part of ebt_rxdma_wr, which declares cinfo_t.
+//           completion with no_buf. A frame counts as retired (ret_now) when cmpl takes its
+//           completion request, or when it leaves without one, in ring order. Part of
+//           ebt_rxdma_wr, which declares cinfo_t.
 // Latency:  last write response to completion request 1 cycle.
 // Handshakes: completion requests and error reports valid/ready; write responses and drop
 //           events have no ready (entries are reserved; drops one cycle each).
@@ -60,7 +62,7 @@ module ebt_rxdma_wr_ret
   output logic                          drop_valid,
   output ebt_rxbuf_drop_t               drop,
   output logic                          drop_gen,
-  // queue stopped by a write error, frame retired
+  // queue stopped by a write error; frame retired (its completion taken by cmpl, or none)
   output logic                          stop_valid,
   output logic            [  QIdxW-1:0] stop_q,
   output logic                          ret_now
@@ -195,16 +197,28 @@ module ebt_rxdma_wr_ret
   logic             cmpl_free;
   logic [QIdxW-1:0] ci_q;
 
+  // A frame counts as retired (ret_now, for the disable's and the in-flight counts) when
+  // cmpl takes its completion request, or, for a frame without one, when it leaves the ring;
+  // the latter waits for an empty output register, so retirements stay in ring order (a
+  // disable's count never ends while a frame's completion still waits for cmpl) and come
+  // at most one per cycle.
+  logic             cmpl_take;
+  logic             head_cmpl;  // the head frame gets a completion request
+  logic             quiet_ok;  // a frame without a completion request may retire
+
   assign ci_q = ci_head.q;
   assign cmpl_free = !cmpl_valid || cmpl_ready;
+  assign cmpl_take = cmpl_valid && cmpl_ready;
   assign ret_ok = (alloc_ptr != ret_ptr) && tag_done[ret_tag];
   assign ret_frame = tag_last[ret_tag];
   assign ret_err = frame_err || tag_err[ret_tag];
   assign ret_discard = (q_epoch[ci_q] != ci_head.epoch) || !q_live[ci_q];
-  assign ret_step    = ret_ok && (!ret_frame || tag_dummy[ret_tag] ||
-                                  (ci_valid && cmpl_free && qerr_in_ready));
+  assign head_cmpl = !ret_discard && (!ci_head.drop || ci_head.entry.flags.no_buf);
+  assign quiet_ok = !cmpl_valid;
+  assign ret_step = ret_ok && (!ret_frame || (tag_dummy[ret_tag] ? quiet_ok :
+                               (ci_valid && qerr_in_ready && (head_cmpl ? cmpl_free : quiet_ok))));
   assign ci_pop = ret_step && ret_frame && !tag_dummy[ret_tag];
-  assign ret_now = ret_step && ret_frame;
+  assign ret_now = cmpl_take || (ret_step && ret_frame && !(ci_pop && head_cmpl));
   assign stop_valid = ci_pop && ret_err && !ret_discard;
   assign stop_q = ci_q;
 
@@ -221,7 +235,7 @@ module ebt_rxdma_wr_ret
   // frame, both.
   logic ret_cmpl;
   logic ret_drop;
-  assign ret_cmpl = ci_pop && !ret_discard && (!ci_head.drop || ci_head.entry.flags.no_buf);
+  assign ret_cmpl = ci_pop && head_cmpl;
   assign ret_drop = ci_pop && (ret_discard || ci_head.drop);
 
   always_ff @(posedge clk or negedge rst_n) begin
