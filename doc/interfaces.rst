@@ -71,7 +71,10 @@ rxdma, cmpl. Each stores the fields it needs (section "State ownership" of :doc:
 - ``QOP_DISABLE``: stop accepting new work; the push carries the new epoch (old + 1). Each
   unit in the queue's drain set acknowledges on ``<unit>_qm_qack`` when it holds no work of the
   queue. TX drain set: dfetch and the txsched instance of the queue's port (its ack means
-  every job granted for the queue has left txoff); RX drain set: dfetch and rxdma. When those
+  every job granted for the queue has left txoff, its completion request taken by cmpl);
+  RX drain set: dfetch and rxdma (its ack means every frame selected before the disable has
+  retired, its completion request taken by cmpl). A completion of the queue therefore
+  enters cmpl before the drain request, whatever cmpl's room. When those
   acknowledgements are in, qm asks cmpl to drain the queue's completions on
   ``qm_cmpl_drain_valid``, ``_ready``, ``qm_cmpl_drain`` (``ebt_qack_t``); cmpl acknowledges on
   ``cmpl_qm_qack`` once every completion it holds for the queue is written and answered
@@ -152,7 +155,8 @@ Transmit path
 Job (txsched -> txdma), per port: ``txsched_txdma_job_valid [NumPorts]``, ``_ready``,
 ``txsched_txdma_job`` (``ebt_tx_job_t``). One job is one packet or one segment of a large
 send. A grant needs a credit: each port starts with ``Cfg.tx_jobs_port`` credits, and txoff
-returns one per job when the job has left txoff (sent or dropped) on ``txoff_txsched_credit``
+returns one per job when the job has left txoff (sent or dropped, and its completion
+request, if any, taken by cmpl) on ``txoff_txsched_credit``
 (pulse, at most one per cycle, in job order: a flushed job's credit, and a dropped job's,
 wait for the earlier jobs of the port; per port instance; txdma takes the same pulse as ``txoff_txdma_credit [NumPorts]`` for
 the reset drain, see "Function-level reset"). ``seq`` increments by one per job of the port. ``probe`` and
@@ -379,7 +383,8 @@ in section "Reset length bound").
    descriptors or its cut, a buffer of it not yet cut into reads (only until the end of
    step 2, below), a payload read of it cut
    and not yet answered, or a job of it sent to txoff without ``flush`` whose credit txoff
-   has not yet returned (its frame has left on the port or was dropped). A job of the
+   has not yet returned (its frame has left on the port or was dropped, and its completion
+   request was taken by cmpl). A job of the
    function waiting in txdma's job queue behind another function's job, its reads all
    answered, is not its work: the queue scrub of step 2 has changed its queue's epoch, so
    it is flushed whole when it reaches the head of the port's drain (flush meta, no data,

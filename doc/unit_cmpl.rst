@@ -296,7 +296,12 @@ of the old epoch is discarded and the ring restarts at the next ``QOP_ENABLE``.
 Drain
 -----
 
-``qm_cmpl_drain`` is taken into the state pipeline behind the queue's completions. At p1 it
+``qm_cmpl_drain`` is taken into the state pipeline behind the queue's completions: it takes
+priority over completion requests at the input, but qm sends it only after the queue's
+acknowledgements, and those follow cmpl's take of each of the queue's completions (txoff
+returns a job's credit, and rxdma counts a frame as retired, only once its completion
+request has been taken), so no completion of the queue waits at the input when the drain
+arrives, however long cmpl has had no room. At p1 it
 closes the queue: its state word is written disabled, disarmed, with the count and the timer
 cleared, and its timer entry stopped. A completion, a re-arm (CQDB) or a timer expiry of the
 queue that enters after the drain finds the queue disabled: the completion is discarded

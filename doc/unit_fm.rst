@@ -306,8 +306,9 @@ A transmit job of ``f`` returns its credit only once cmpl has taken its completi
 port's completion FIFO is taken at once (dead), but one behind another function's live
 request waits with it for room in cmpl, and so does a frame of ``f`` whose commit finds that
 four-entry FIFO full. Another function's held completion writes can take cmpl's room away
-for as long as they are held, so ``B`` assumes that cmpl has room within ``P``; no test
-measures a reset with such a request of ``f`` behind another function's.
+for as long as they are held, so ``B`` assumes that cmpl has room within ``P``. The
+top-level test drain_order places such a request of ``f`` behind another function's with
+that function's writes held (its reset rounds; the bound is not checked there).
 
 Drain time-out rule. The drain of ``f`` starts at qm's done of its walk (at most ``16 + Q``
 cycles after ``R``) and expires ``FLR_DRAIN_CYCLES`` (65,536) to ``FLR_DRAIN_CYCLES +

@@ -391,11 +391,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    jobs flushed at txoff's intake behind its own and function 2's earlier jobs on port 0);
    before the in-order return it failed (Compact seed 1: an old 1,442-byte frame of the reset
    function ended on the wire 98 cycles after done plus the port's margin; Dual seed 1: the
-   dropped job's TX error counted in the new incarnation). Still possible, not tested: a completion request of such a job can wait in
-   txoff's four-entry completion FIFO behind another function's request after its credit
-   (the credit follows the frame, not its completion), and is counted after the scrub if
-   it waits there through the whole scrub. A buffer of the reset function whose reads wait for
-   reorder-ring space behind another function's held reads no longer holds its drain: fm's level
+   dropped job's TX error counted in the new incarnation). A job's credit also waits until
+   cmpl has taken its completion request, so a request of the reset function waiting in
+   txoff's four-entry completion FIFO behind another function's request holds the drain
+   until cmpl takes it (and discards it, the function being in reset); while another
+   function's completion writes are held, that wait can outlast the function manager
+   page's bound, which assumes cmpl has room. drain_order's reset rounds place such a request
+   there (no TX error of the old incarnation counted after done; its queue-disable rounds
+   check the same order for a TX and an RX queue). A buffer of the reset function whose
+   reads wait for reorder-ring space behind another function's held reads no longer holds
+   its drain: fm's level
    fm_txdma_flr_walked (end of the queue walk to done) leaves the function's buffers out of
    txdma_fm_tx_busy, and the read walker drops them without a read (transmit DMA reader page,
    "Function-level reset", "Reset walk level"). flr_ring checks it (`dv/tests/run_test.sh
@@ -589,12 +594,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     4 combining lines churn with more than two busy queues. A function in reset loses the
     completions still open in its combining lines, and its completions and interrupts between
     the state pipeline and the combining stage are dropped there, also after done (completion
-    engine page, "Function-level reset"). A drain closes its queue in the state pipeline, so
-    a completion of the queue still waiting at cmpl's input when the drain is taken is
-    discarded and never written. After every reset cmpl clears its vector RAM in 1,024 cycles
-    (64 on Compact); a register access to cmpl's page in that time waits, and the register
-    port's later answers wait behind it. The two interrupt wait FIFOs (8 entries each) are not
-    measured under moderation count 1 over many queues.
+    engine page, "Function-level reset"). After every reset cmpl clears its vector RAM in
+    1,024 cycles (64 on Compact); a register access to cmpl's page in that time waits, and
+    the register port's later answers wait behind it. The two interrupt wait FIFOs (8 entries
+    each) are not measured under moderation count 1 over many queues.
 13. regs: the four open requests are shared by reads and writes. fm: FN_ERR_COUNT is exact
     once waiting MSI write errors are added, which can take up to 4 x functions + 2 cycles;
     event MSIs are coalesced per function (the PF's end-of-reset MSIs coalesce when resets
