@@ -356,11 +356,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    "Function-level reset"): flr_cmpl_late_c1_s3 fails on it, a read 49 cycles after done
    (no completion or MSI write of the old incarnation after done). A payload write of the
    reset function that had already started when its queue was scrubbed still goes out, to
-   the function's own old buffer under its own stream ID, and the drain waits for it. Not
-   tested: a completion request of a job of the reset function (a dropped job's error
-   completion, say) can wait in txoff's four-entry completion FIFO behind another function's
-   request after its credit (the credit follows the frame, not its completion), and is
-   counted after the scrub if it waits there through the whole scrub. After a reset that ends by its time-out, its late transmit job is dropped
+   the function's own old buffer under its own stream ID, and the drain waits for it. A
+   job's credit waits until cmpl has taken its completion request, so a request of the reset
+   function waiting in txoff's four-entry completion FIFO behind another function's holds the
+   drain until cmpl takes it (and discards it, the function being in reset); while another
+   function's completion writes are held, that wait can outlast the function manager page's
+   bound, which assumes cmpl has room (drain_order's reset rounds place such a request there
+   and check that no TX error of the old incarnation is counted after done). After a reset that ends by its time-out, its late transmit job is dropped
    with an error and counts one TX error of the new incarnation (printed, not compared). The
    RX write slots have no per-function share: one function's held writes can take every
    slot, and the other functions' frames then wait in the RX buffer (bandwidth, not reset
@@ -495,9 +497,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     4 combining lines churn with more than two busy queues. A function in reset loses the
     completions still open in its combining lines, and its completions and interrupts between
     the state pipeline and the combining stage are dropped there, also after done (completion
-    engine page, "Function-level reset"). A drain closes its queue in the state pipeline, so
-    a completion of the queue still waiting at cmpl's input when the drain is taken is
-    discarded and never written (no test makes one wait there). After every reset cmpl clears
+    engine page, "Function-level reset"). A drain closes its queue in the state pipeline; the
+    acknowledgements it follows (txoff's job credit, rxdma's retirement) come only after cmpl
+    has taken the queue's completions (drain_order). After every reset cmpl clears
     its vector RAM in 1,024 cycles (64 on Compact); a register access to cmpl's page in that
     time waits, and the register port's later answers wait behind it. A queue configuration
     push that arrives while cmpl is still clearing its state RAMs after reset (2 x `num_txq`
