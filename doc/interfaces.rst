@@ -385,7 +385,8 @@ in section "Reset length bound").
    ``txdma_fm_tx_busy[f]`` is high while the function has transmit work of its own that can
    still make a payload read or a frame: a job of it taken by txdma and waiting for its
    descriptors or its cut, a buffer of it not yet cut into reads (only until the end of
-   step 2, below), a payload read of it cut
+   step 2, below, except a buffer of its previous incarnation, which counts until txdma
+   drops it), a payload read of it cut
    and not yet answered, or a job of it sent to txoff without ``flush`` whose credit txoff
    has not yet returned (its frame has left on the port or was dropped, and its completion
    request was taken by cmpl). A job of the
@@ -400,7 +401,9 @@ in section "Reset length bound").
    the function's walk) until done: txdma drops a buffer of the function that is not yet
    cut into reads without a read (a segment record without ring beats, which ends its job
    with ``flush``) and leaves such buffers out of ``txdma_fm_tx_busy[f]``, so a buffer waiting
-   behind another function's buffer for reorder space does not hold the drain either.
+   behind another function's buffer for reorder space does not hold the drain either; one
+   that reaches the read walker only after done is dropped there too (it was pushed before
+   done, which changes txdma's generation of the function).
    txsched's jobs in flight are not part of
    the drain. The AXI counts alone do not suffice: they are zero between two
    jobs' reads while txdma still holds a buffer of the function, whose reads would then be

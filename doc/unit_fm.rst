@@ -227,9 +227,12 @@ a job of another function, its own reads answered, is not counted: the queue wal
 changed its queue's epoch, so it is flushed whole at the head of the port's drain and sends
 nothing. A buffer of ``f`` not yet cut into reads is left out while
 ``fm_txdma_flr_walked[f]`` is high: txdma then drops it without a read wherever it waits
-(behind another function's buffer whose reads wait for a full reorder ring, say). The drain
-of ``f`` therefore waits for its own reads and frames only, never for another function's
-held reads. The scheduler's jobs in flight are not part of the condition (txsched has no
+(behind another function's buffer whose reads wait for a full reorder ring, say), and
+also when it gets there after done (txdma's generation of ``f`` changes at done). The
+drain of ``f`` therefore waits for its own reads and frames only, never for another
+function's held reads, except for a buffer of ``f``'s previous incarnation that still waits
+behind them when the reset begins (it counts until dropped). The scheduler's jobs in
+flight are not part of the condition (txsched has no
 output to fm).
 
 fm's own scrub in its slot: FN_EVENT_VEC and FN_ERR_CAUSE of the function to zero, its

@@ -334,7 +334,8 @@ see :doc:`interfaces`, section "Function-level reset", step 3) to fall. It is hi
 * a job of ``f`` taken from its port's scheduler and still in the pending queue (waiting for
   its descriptor responses, or a continuation waiting for its cut);
 * a buffer of ``f`` in a buffer queue or in a read cursor (``w0``), not yet cut into reads,
-  until ``f``'s queue walk has ended (``fm_txdma_flr_walked[f]``, below);
+  until ``f``'s queue walk has ended (``fm_txdma_flr_walked[f]``, below), and a buffer
+  pushed before ``f``'s last done (an older generation, below) until it is dropped;
 * a read of ``f`` cut from its buffer (``w1``, ``w2``, the AR register, the axi unit's slice,
   outstanding on the port) until its last R beat has returned;
 * a job of ``f`` that the drain took without ``flush`` (its meta went or goes to txoff, a
@@ -354,9 +355,9 @@ descriptor answer (or finds no context, for a continuation): it makes no read.
 ``ebt_txdma_fbusy`` keeps two counts per function (9 bits each on Dual, 7 on Compact). The
 work count: +1 for a job taken, a read cut from a buffer (every read), a job taken by a
 drain without ``flush``; -1 for a pending job's pop, a read's last beat (``r_s0``), a credit
-of a job that was taken without ``flush``. The buffer count: +1 for a buffer pushed
-(descriptor response or cut piece); -1 when the buffer leaves ``w0`` (its last read cut, or
-its rest dropped, below). A buffer whose last read is cut thus hands over to that read in
+of a job that was taken without ``flush``. The buffer counts, one per generation (below):
++1 for a buffer pushed (descriptor response or cut piece) with that generation; -1 when such
+a buffer leaves ``w0`` (its last read cut, or its rest dropped, below). A buffer whose last read is cut thus hands over to that read in
 one event, both counts registered alike. Every event is registered once before the counts (the function decodes and the small adds
 then start from flops); the pending pop is registered twice, so that the last piece a cut
 pushes one cycle after its job's pop is counted before the job leaves the count, and no
@@ -376,11 +377,15 @@ statistics scrub. Credits naming their function would need a function per credit
 txoff (three per cycle) and as many more decoders per function here; the in-order return
 costs a one-bit FIFO per port in txoff and no change here. The level is the count's OR, from
 flops: an event in cycle ``t`` shows at ``t + 2`` (``t + 3`` for a pop). The level is
-``work != 0 || (buffers != 0 && !walked)``, with ``walked`` the level from fm registered
-twice (below).
+``work != 0 || (current != 0 && !walked) || older != 0``, with ``current`` and ``older`` the
+buffer counts of ``f``'s generation and of the one before, and ``walked`` the level from fm
+registered twice (below).
 
 Checked by assertions: ``ebt_txdma_fbusy_chk`` (no count below zero or past its maximum, a
-credit only with a job recorded) and, at the top level, ``ebt_tx_drain_chk`` (verification
+credit only with a job recorded), ``ebt_txdma_rd_chk`` (no read cut from a buffer of a
+function whose walk has ended or of an older generation than its function's; while a
+function's walk has ended and its reset is active, every AR of it is one of the reads cut
+before the walk ended, counted from the cuts and the AR handshakes) and, at the top level, ``ebt_tx_drain_chk`` (verification
 page): it follows each port's jobs from txoff's meta to the finalize stage's drop or the
 port's last beat with its own record of their functions, and asserts that
 ``txdma_fm_tx_busy[f]`` is high in every cycle in which a job of ``f`` is in txoff.
@@ -404,9 +409,15 @@ so dropping it where it waits is not enough. Therefore:
   twice, so that a read cut from a buffer in the cycle before ``w0`` saw the level is in the
   work count when the buffer count is left out: the busy level never drops between the
   hand-over;
-* ``w0`` takes a buffer (or the rest of one) of a function whose level is high without a
-  read: it passes ``w1`` and ``w2`` as a segment record with ``no_beats`` set (one more bit
-  in ``txd_seg_t``; no tag, reorder space, pacing or AR, only a slot in the port's segment
+* every buffer carries its function's generation at its push (one bit per buffer queue
+  entry); ``ebt_txdma_fbusy`` keeps a generation bit per function (flops), flipped in the
+  cycle after ``fm_txdma_flr_walked[f]`` falls (done). Every buffer of ``f`` still queued
+  or in ``w0`` at done was pushed before done, for a job of ``f``'s old incarnation (the new
+  one has no job before done), so from done on it is of an older generation;
+* ``w0`` takes a buffer (or the rest of one) without a read when its function's level is
+  high, was high in the cycle before (done's own cycle, before the new generation shows), or
+  the buffer's generation is not its function's: it passes ``w1`` and ``w2`` as a segment
+  record with ``no_beats`` set (one more bit in ``txd_seg_t``; no tag, reorder space, pacing or AR, only a slot in the port's segment
   queue), with its buffer end. The port's eligibility at ``w0`` then does not ask for
   reorder space (Dual; Compact has no such check). The drain consumes such a record without
   reading the ring and without freeing a position; the job ends with ``flush``. Every job of
@@ -417,14 +428,20 @@ so dropping it where it waits is not enough. Therefore:
   gets an epoch-changing push while it is walked. A job with a dropped buffer is never reported as a payload error.
 
 ``f``'s drain then waits only for its own reads, its jobs taken and its jobs in txoff; its
-buffers are dropped whenever they reach ``w0`` while the level is high (after the other
-function's reads return). A buffer of ``f`` that reaches ``w0`` only after ``f``'s done (the
-level low again) is read as before; its job is flushed at the drain (old epoch), so nothing
-of it is sent, but its reads go out with ``f``'s stream ID after the reset has ended (a
-known weakness, README known issues). The top-level test flr_ring (Dual) fills port 0's ring
-with the withheld payload reads of one function, queues another function's packets behind
-them and resets the second one: its done comes within the bound, its timeout bit clear,
-while the reads are still withheld. Compact is not tested that way: its 8 read tags run out
+buffers are dropped whenever they reach ``w0``, during the reset or after its done (after
+the other function's reads return): every read of ``f``'s old incarnation is cut before the
+walk ends and issued before done (its answer may come later), and no buffer of it makes a
+read after done. On Compact (one port, no eligibility check at ``w0``) a buffer of ``f`` in
+the buffer queue waits while a read of another function waits at ``w2`` (for a tag, reorder
+space, the AR register or the pacing) and the shared stages hold behind it; it can reach
+``w0`` after done, and is dropped there. The older generation's buffers stay in ``f``'s
+level until dropped: a next reset of ``f`` that starts while one of them still waits behind
+another function's held reads waits for it (or ends by its time-out), so the generation bit
+never flips back while a buffer two generations old waits. A reset that ends by its
+time-out has no such guarantee (its own reads may be outstanding at its done as well). The
+top-level test flr_ring (Dual) fills port 0's ring with the withheld payload reads of one
+function, queues another function's packets behind them and resets the second one: its done
+comes within the bound, its timeout bit clear, while the reads are still withheld. Compact is not tested that way: its 8 read tags run out
 before its ring fills, and a read waiting for a tag at ``w2`` holds the shared stages.
 
 Queue state
@@ -651,7 +668,10 @@ level only at R beats and at the end). Every reset test checks that no frame of 
 flr_txbuf resets a function whose frames wait in txoff with none of its reads in flight:
 with the fault planted on a copy (the sent job's count-up and the credit FIFO's busy bit
 tied to zero) it fails on Compact seeds 1 to 3 by that check (verification page, "Faults
-the tests did not catch").
+the tests did not catch"). With the generation left out of ``w0``'s drop (a copy), the
+top-level flr_cmpl_late on Compact seed 24 stops on ``a_no_read_old_gen`` of
+``ebt_txdma_rd_chk`` in the cycle ``w0`` takes a buffer of function 2 pushed before its
+done, 26 cycles after that done.
 
 Not tested here: interaction with the real dfetch, txsched, axi and txoff (top-level tests),
 reset in the middle of traffic, and a ring mapping to single-port banks.

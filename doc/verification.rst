@@ -1064,11 +1064,16 @@ it). flr_cmpl_late seed 5 met the case in none of its 14 tries; seed 1 stopped o
 completion engine's assertion ``a_cfg_not_lost`` (a configuration push lost) at a reset of
 try 11, while the other functions' completion writes were held (not one of the defects these
 tests target; the same assertion fires when a queue of function 2 is enabled during such a
-hold; cmpl now takes a push whatever the write path's state). On this version's RTL (``.ci/run``)
-msi_vec_reset, mod_drain and drain_busy pass on every listed line, flr_cmpl_late passes on seed 2
-and fails on seed 3 (a known failure): no completion or MSI write of the old incarnation after
-done, but a read of function 2's old incarnation 49 cycles after its done, the transmit read
-walker's gap of README known issue 3.
+hold; cmpl now takes a push whatever the write path's state). On the RTL with those mends
+(``.ci/run``) msi_vec_reset, mod_drain and drain_busy pass on every listed line. Before
+txdma's buffer generation (transmit DMA reader page, "Function-level reset"), flr_cmpl_late on Compact
+(``dv/tests/run_test.sh``) showed a read of function 2's old incarnation after its done on
+seeds 24 and 35 (95 and 29 cycles after it: a buffer pushed 8 cycles before the walk's end
+reached the read walker 26 cycles after done); with it, seeds 1 to 40 show none.
+Seeds 1 and 2 pass; seed 3 fails, before and after, on the end-of-test counter check
+only (a known failure: port 0's no-destination drop counter 1, model 0); apart from those
+reads, seeds 4 to 40 (outside the test list) fail and pass alike before and after, 17 of
+them failing (not triaged, README known issue 3).
 
 mbox_reset on the RTL before the mailbox clear walk (Dual and Compact, seeds 1 and 2 each,
 the Makefile's testbenches, random initial state): in each run all 128 mailbox words of the

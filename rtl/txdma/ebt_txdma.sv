@@ -12,7 +12,7 @@
 //           segment) is ended at its next cut, so that no read of it follows the job that
 //           carries its completion. Counts each function's transmit work for fm's
 //           reset drain (ebt_txdma_fbusy); drops, without a read, the buffers of a function
-//           whose reset walk has ended (fm_txdma_flr_walked).
+//           whose reset walk has ended (fm_txdma_flr_walked) and those still queued at done.
 // Latency:  job grant to descriptor request 1 cycle; last descriptor to charge 3 cycles;
 //           first descriptor response to its first AR valid 6 cycles.
 // Handshakes: valid/ready on jobs, descriptor requests, AR, meta, data and qerr; descriptor
@@ -203,6 +203,7 @@ module ebt_txdma
   logic                           buf_valid         [NumPorts];
   logic                           buf_ready         [NumPorts];
   txd_buf_t                       buf_head          [NumPorts];
+  logic                           buf_gen           [NumPorts];
   logic             [SegCntW-1:0] seg_count         [NumPorts];
   // Per-function work events (ebt_txdma_fbusy)
   logic                           fb_take_valid;
@@ -211,12 +212,16 @@ module ebt_txdma
   logic             [ FUNC_W-1:0] fb_pop_func;
   logic                           fb_rsp_valid;
   logic             [ FUNC_W-1:0] fb_rsp_func;
+  logic                           fb_rsp_gen;
   logic                           fb_eo_valid;
   logic             [ FUNC_W-1:0] fb_eo_func;
+  logic                           fb_eo_gen;
   logic                           fb_read_valid;
   logic             [ FUNC_W-1:0] fb_read_func;
   logic                           fb_buf_done_valid;
   logic             [ FUNC_W-1:0] fb_buf_done_func;
+  logic                           fb_buf_done_gen;
+  logic             [NumFunc-1:0] fn_gen;
   logic                           fb_done_valid;
   logic             [ FUNC_W-1:0] fb_done_func;
   logic                           fb_sent_valid     [NumPorts];
@@ -273,14 +278,18 @@ module ebt_txdma
     .buf_valid                  (buf_valid),
     .buf_ready                  (buf_ready),
     .buf_head                   (buf_head),
+    .buf_gen                    (buf_gen),
+    .fn_gen                     (fn_gen),
     .fb_take_valid              (fb_take_valid),
     .fb_take_func               (fb_take_func),
     .fb_pop_valid               (fb_pop_valid),
     .fb_pop_func                (fb_pop_func),
     .fb_rsp_valid               (fb_rsp_valid),
     .fb_rsp_func                (fb_rsp_func),
+    .fb_rsp_gen                 (fb_rsp_gen),
     .fb_eo_valid                (fb_eo_valid),
     .fb_eo_func                 (fb_eo_func),
+    .fb_eo_gen                  (fb_eo_gen),
     .drn_fail_valid             (drn_fail_valid),
     .drn_fail                   (drn_fail),
     .off_fail_valid             (off_fail_valid),
@@ -395,8 +404,10 @@ module ebt_txdma
     .buf_valid          (buf_valid),
     .buf_ready          (buf_ready),
     .buf_data           (buf_head),
+    .buf_gen            (buf_gen),
     .seg_count          (seg_count),
     .fm_txdma_flr_walked(fm_txdma_flr_walked),
+    .fn_gen             (fn_gen),
     .txdma_axi_ar_valid (txdma_axi_ar_valid),
     .txdma_axi_ar_ready (txdma_axi_ar_ready),
     .txdma_axi_ar       (txdma_axi_ar),
@@ -415,6 +426,7 @@ module ebt_txdma
     .fb_read_func       (fb_read_func),
     .fb_buf_done_valid  (fb_buf_done_valid),
     .fb_buf_done_func   (fb_buf_done_func),
+    .fb_buf_done_gen    (fb_buf_done_gen),
     .fb_done_valid      (fb_done_valid),
     .fb_done_func       (fb_done_func)
   );
@@ -431,12 +443,15 @@ module ebt_txdma
     .pop_func           (fb_pop_func),
     .rsp_valid          (fb_rsp_valid),
     .rsp_func           (fb_rsp_func),
+    .rsp_gen            (fb_rsp_gen),
     .eo_valid           (fb_eo_valid),
     .eo_func            (fb_eo_func),
+    .eo_gen             (fb_eo_gen),
     .read_valid         (fb_read_valid),
     .read_func          (fb_read_func),
     .buf_done_valid     (fb_buf_done_valid),
     .buf_done_func      (fb_buf_done_func),
+    .buf_done_gen       (fb_buf_done_gen),
     .done_valid         (fb_done_valid),
     .done_func          (fb_done_func),
     .sent_valid         (fb_sent_valid),
@@ -444,6 +459,7 @@ module ebt_txdma
     .sent_func          (fb_sent_func),
     .txoff_txdma_credit (txoff_txdma_credit),
     .fm_txdma_flr_walked(fm_txdma_flr_walked),
+    .fn_gen             (fn_gen),
     .txdma_fm_tx_busy   (txdma_fm_tx_busy)
   );
 

@@ -6,9 +6,11 @@
 //           function and sent bit of every job the drain took, popped by the credit, which
 //           comes back in job order). A job waiting in a job queue whose reads have all been
 //           answered is not counted: once its function's queues are scrubbed it is flushed
-//           at the head of its port's drain, and sends nothing. Buffers are counted apart
-//           and left out of the level while the function's reset walk has ended
-//           (fm_txdma_flr_walked): such a buffer makes no read when it reaches w0.
+//           at the head of its port's drain, and sends nothing. Buffers are counted apart,
+//           per reset generation (flipped at done), and the current generation's are left
+//           out of the level while the function's reset walk has ended
+//           (fm_txdma_flr_walked): such a buffer, like an older generation's, makes no read
+//           when it reaches w0.
 // Latency:  events registered once, count one cycle later: an event in cycle t shows in
 //           txdma_fm_tx_busy at t + 2. A pending job's pop is registered twice, so that the
 //           buffer a continuation's cut pushes one cycle after its pop is counted first.
@@ -31,14 +33,17 @@ module ebt_txdma_fbusy
   // Buffers pushed into a buffer queue: from a descriptor response, from a cut
   input  logic               rsp_valid,
   input  logic [ FUNC_W-1:0] rsp_func,
+  input  logic               rsp_gen,
   input  logic               eo_valid,
   input  logic [ FUNC_W-1:0] eo_func,
+  input  logic               eo_gen,
   // Read walker: a read cut from a buffer; a buffer leaves w0 (its last read cut, or its
   // rest dropped); a read's last beat returned
   input  logic               read_valid,
   input  logic [ FUNC_W-1:0] read_func,
   input  logic               buf_done_valid,
   input  logic [ FUNC_W-1:0] buf_done_func,
+  input  logic               buf_done_gen,
   input  logic               done_valid,
   input  logic [ FUNC_W-1:0] done_func,
   // Drains: a job taken (sent: not flushed), per port
@@ -49,6 +54,8 @@ module ebt_txdma_fbusy
   input  logic               txoff_txdma_credit [NumPorts],
   // From fm: per function, its reset walk has ended (level)
   input  logic [NumFunc-1:0] fm_txdma_flr_walked,
+  // Per function: its reset generation, kept with every buffer pushed (flops)
+  output logic [NumFunc-1:0] fn_gen,
   // To fm: per function, work of it is in txdma or in txoff (level)
   output logic [NumFunc-1:0] txdma_fm_tx_busy
 );
@@ -107,8 +114,10 @@ module ebt_txdma_fbusy
   // Buffer events: pushed from a response, pushed from a cut; leaves w0.
   logic [NumBufInc-1:0] binc_v_s1;
   logic [    FIdxW-1:0] binc_f_s1 [NumBufInc];
+  logic [NumBufInc-1:0] binc_g_s1;
   logic                 bdec_v_s1;
   logic [    FIdxW-1:0] bdec_f_s1;
+  logic                 bdec_g_s1;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -138,8 +147,11 @@ module ebt_txdma_fbusy
     if (take_valid) inc_f_s1[0] <= take_func[FIdxW-1:0];
     if (read_valid) inc_f_s1[1] <= read_func[FIdxW-1:0];
     if (rsp_valid) binc_f_s1[0] <= rsp_func[FIdxW-1:0];
+    if (rsp_valid) binc_g_s1[0] <= rsp_gen;
     if (eo_valid) binc_f_s1[1] <= eo_func[FIdxW-1:0];
+    if (eo_valid) binc_g_s1[1] <= eo_gen;
     if (buf_done_valid) bdec_f_s1 <= buf_done_func[FIdxW-1:0];
+    if (buf_done_valid) bdec_g_s1 <= buf_done_gen;
     if (pop_v_s0) dec_f_s1[0] <= pop_f_s0;
     if (done_valid) dec_f_s1[1] <= done_func[FIdxW-1:0];
     for (int p = 0; p < NumPorts; p++) begin
@@ -149,12 +161,13 @@ module ebt_txdma_fbusy
   end
 
   // ---------------------------------------------------------------------------- counts
+  // Buffers are counted per generation (index: the generation kept with the buffer).
   logic [CntW-1:0] work_cnt[NumFunc];
   logic [     3:0] work_inc[NumFunc];
   logic [     3:0] work_dec[NumFunc];
-  logic [CntW-1:0] buf_cnt [NumFunc];
-  logic [     1:0] buf_inc [NumFunc];
-  logic            buf_dec [NumFunc];
+  logic [CntW-1:0] buf_cnt [NumFunc] [2];
+  logic [     1:0] buf_inc [NumFunc] [2];
+  logic            buf_dec [NumFunc] [2];
 
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
@@ -166,22 +179,27 @@ module ebt_txdma_fbusy
       for (int i = 0; i < NumDec; i++) begin
         work_dec[f] = work_dec[f] + 4'(dec_v_s1[i] && (dec_f_s1[i] == FIdxW'(f)));
       end
-      buf_inc[f] = 2'(binc_v_s1[0] && (binc_f_s1[0] == FIdxW'(f))) +
-                   2'(binc_v_s1[1] && (binc_f_s1[1] == FIdxW'(f)));
-      buf_dec[f] = bdec_v_s1 && (bdec_f_s1 == FIdxW'(f));
+      for (int g = 0; g < 2; g++) begin
+        buf_inc[f][g] = 2'(binc_v_s1[0] && (binc_f_s1[0] == FIdxW'(f)) && (binc_g_s1[0] == g[0]))
+                      + 2'(binc_v_s1[1] && (binc_f_s1[1] == FIdxW'(f)) && (binc_g_s1[1] == g[0]));
+        buf_dec[f][g] = bdec_v_s1 && (bdec_f_s1 == FIdxW'(f)) && (bdec_g_s1 == g[0]);
+      end
     end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int f = 0; f < NumFunc; f++) begin
-        work_cnt[f] <= '0;
-        buf_cnt[f]  <= '0;
+        work_cnt[f]   <= '0;
+        buf_cnt[f][0] <= '0;
+        buf_cnt[f][1] <= '0;
       end
     end else begin
       for (int f = 0; f < NumFunc; f++) begin
         work_cnt[f] <= work_cnt[f] + CntW'(work_inc[f]) - CntW'(work_dec[f]);
-        buf_cnt[f]  <= buf_cnt[f] + CntW'(buf_inc[f]) - CntW'(buf_dec[f]);
+        for (int g = 0; g < 2; g++) begin
+          buf_cnt[f][g] <= buf_cnt[f][g] + CntW'(buf_inc[f][g]) - CntW'(buf_dec[f][g]);
+        end
       end
     end
   end
@@ -190,6 +208,10 @@ module ebt_txdma_fbusy
   // make a read or a frame, so it does not hold the function's drain. The level is used
   // here two cycles after w0 sees it, when the read of a buffer cut just before w0 saw it
   // is in the work count: the function's level never drops between the hand-over.
+  // The generation flips at done (the walk level falls), so that the buffers still queued
+  // then, all of the old incarnation, stay dropped at w0 after done. They stay in the
+  // level (stale count) until dropped: the function's next reset waits for them, so that no
+  // buffer is two generations old when the generation flips back.
   logic [NumFunc-1:0] walked_s1;
   logic [NumFunc-1:0] walked_s2;
 
@@ -197,15 +219,22 @@ module ebt_txdma_fbusy
     if (!core_rst_n) begin
       walked_s1 <= '0;
       walked_s2 <= '0;
+      fn_gen    <= '0;
     end else begin
       walked_s1 <= fm_txdma_flr_walked;
       walked_s2 <= walked_s1 & fm_txdma_flr_walked;
+      fn_gen    <= fn_gen ^ (walked_s1 & ~fm_txdma_flr_walked);
     end
   end
 
+  logic [NumFunc-1:0] buf_cur;  // buffers of the function's generation
+  logic [NumFunc-1:0] buf_stale;  // buffers of the generation before
+
   always_comb begin
     for (int f = 0; f < NumFunc; f++) begin
-      txdma_fm_tx_busy[f] = (work_cnt[f] != '0) || ((buf_cnt[f] != '0) && !walked_s2[f]);
+      buf_cur[f]          = buf_cnt[f][fn_gen[f]] != '0;
+      buf_stale[f]        = buf_cnt[f][!fn_gen[f]] != '0;
+      txdma_fm_tx_busy[f] = (work_cnt[f] != '0) || (buf_cur[f] && !walked_s2[f]) || buf_stale[f];
     end
   end
 

@@ -19,9 +19,9 @@ module ebt_txdma_fbusy_chk
   input logic [CntW-1:0] work_cnt          [ NumFunc],
   input logic [     3:0] work_inc          [ NumFunc],
   input logic [     3:0] work_dec          [ NumFunc],
-  input logic [CntW-1:0] buf_cnt           [ NumFunc],
-  input logic [     1:0] buf_inc           [ NumFunc],
-  input logic            buf_dec           [ NumFunc],
+  input logic [CntW-1:0] buf_cnt           [ NumFunc][2],
+  input logic [     1:0] buf_inc           [ NumFunc][2],
+  input logic            buf_dec           [ NumFunc][2],
   input logic            sent_valid        [NumPorts],
   input logic            sent_in_ready     [NumPorts],
   input logic            sent_out_valid    [NumPorts],
@@ -44,12 +44,14 @@ module ebt_txdma_fbusy_chk
     a_work_no_overflow :
     assert property (@(posedge core_clk) disable iff (!chk_on)
       (32'(work_cnt[f]) + 32'(work_inc[f]) - 32'(work_dec[f])) <= MaxWork);
-    a_buf_no_underflow :
-    assert property (@(posedge core_clk) disable iff (!chk_on)
-      (32'(buf_cnt[f]) + 32'(buf_inc[f])) >= 32'(buf_dec[f]));
-    a_buf_no_overflow :
-    assert property (@(posedge core_clk) disable iff (!chk_on)
-      (32'(buf_cnt[f]) + 32'(buf_inc[f]) - 32'(buf_dec[f])) <= MaxWork);
+    for (genvar g = 0; g < 2; g++) begin : g_gen
+      a_buf_no_underflow :
+      assert property (@(posedge core_clk) disable iff (!chk_on)
+        (32'(buf_cnt[f][g]) + 32'(buf_inc[f][g])) >= 32'(buf_dec[f][g]));
+      a_buf_no_overflow :
+      assert property (@(posedge core_clk) disable iff (!chk_on)
+        (32'(buf_cnt[f][g]) + 32'(buf_inc[f][g]) - 32'(buf_dec[f][g])) <= MaxWork);
+    end
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port

@@ -18,7 +18,8 @@ module ebt_txdma_jobs
   import ebt_txdma_pkg::*;
 #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg      = ebt_cfg_pkg::CFG_DUAL,
-  localparam int unsigned           NumPorts = Cfg.num_ports
+  localparam int unsigned           NumPorts = Cfg.num_ports,
+  localparam int unsigned           NumFunc  = Cfg.num_func
 ) (
   input  logic                           core_clk,
   input  logic                           core_rst_n,
@@ -55,6 +56,9 @@ module ebt_txdma_jobs
   output logic                           buf_valid                  [NumPorts],
   input  logic                           buf_ready                  [NumPorts],
   output txd_buf_t                       buf_head                   [NumPorts],
+  output logic                           buf_gen                    [NumPorts],
+  // Per function: its reset generation (ebt_txdma_fbusy), kept with each buffer pushed
+  input  logic             [NumFunc-1:0] fn_gen,
   // Per-function work events for the reset drain: job taken, pending pop, buffer pushes
   output logic                           fb_take_valid,
   output logic             [ FUNC_W-1:0] fb_take_func,
@@ -62,8 +66,10 @@ module ebt_txdma_jobs
   output logic             [ FUNC_W-1:0] fb_pop_func,
   output logic                           fb_rsp_valid,
   output logic             [ FUNC_W-1:0] fb_rsp_func,
+  output logic                           fb_rsp_gen,
   output logic                           fb_eo_valid,
   output logic             [ FUNC_W-1:0] fb_eo_func,
+  output logic                           fb_eo_gen,
   // Failures of large sends, per port: from the drain and from txoff
   input  logic                           drn_fail_valid             [NumPorts],
   input  ebt_tx_seg_fail_t               drn_fail                   [NumPorts],
@@ -80,6 +86,7 @@ module ebt_txdma_jobs
   localparam int unsigned PortIdxW = ebt_cfg_pkg::idx_w(NumPorts);
   localparam int unsigned NumCtx = Cfg.tso_ctx;
   localparam int unsigned CtxW = ebt_cfg_pkg::idx_w(NumCtx);
+  localparam int unsigned FIdxW = ebt_cfg_pkg::idx_w(NumFunc);
 
   if (JobDepth < 2) begin : g_bad_jobs
     $error("ebt_txdma_jobs: tx_jobs_port must be at least 2");
@@ -284,6 +291,7 @@ module ebt_txdma_jobs
   assign fb_pop_func   = pend_head.job.func;
   assign fb_rsp_valid  = rsp_push;
   assign fb_rsp_func   = rsp_buf.func;
+  assign fb_rsp_gen    = fn_gen[rsp_buf.func[FIdxW-1:0]];
 
   // ---------------------------------------------------------------------------- cutter
   txd_job_t                      cut_jq;
@@ -338,6 +346,7 @@ module ebt_txdma_jobs
 
   assign fb_eo_valid = eo_valid;
   assign fb_eo_func  = eo_buf.func;
+  assign fb_eo_gen   = fn_gen[eo_buf.func[FIdxW-1:0]];
 
   ebt_txdma_ctx #(
     .Cfg(Cfg)
@@ -409,15 +418,17 @@ module ebt_txdma_jobs
   assign jq_in  = jq_fin ? fin_jq : cut_jq;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic     buf_push_p;
-    txd_buf_t buf_in_p;
-    logic     jq_push;
-    logic     chg_fin;
-    logic     chg_ct;
+    logic      buf_push_p;
+    txd_bufq_t buf_in_p;
+    txd_bufq_t buf_out_p;
+    logic      jq_push;
+    logic      chg_fin;
+    logic      chg_ct;
 
     assign buf_push_p = (rsp_push && (pend_head.port == PORT_W'(p))) ||
                         (eo_valid && (eo_port == PORT_W'(p)));
-    assign buf_in_p = eo_valid ? eo_buf : rsp_buf;
+    assign buf_in_p.b = eo_valid ? eo_buf : rsp_buf;
+    assign buf_in_p.gen = eo_valid ? fb_eo_gen : fb_rsp_gen;
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -429,7 +440,7 @@ module ebt_txdma_jobs
     end
 
     ebt_fifo #(
-      .Width($bits(txd_buf_t)),
+      .Width($bits(txd_bufq_t)),
       .Depth(DescDepth)
     ) u_buf (
       .clk       (core_clk),
@@ -439,9 +450,12 @@ module ebt_txdma_jobs
       .in_data   (buf_in_p),
       .out_valid (buf_valid[p]),
       .out_ready (buf_ready[p]),
-      .out_data  (buf_head[p]),
+      .out_data  (buf_out_p),
       .fifo_count(desc_count[p])
     );
+
+    assign buf_head[p] = buf_out_p.b;
+    assign buf_gen[p] = buf_out_p.gen;
 
     assign jq_push = (jq_fin && (fin_port == PORT_W'(p))) ||
                      (jq_ct && (pend_head.port == PORT_W'(p)));

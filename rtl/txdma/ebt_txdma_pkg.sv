@@ -21,8 +21,9 @@ package ebt_txdma_pkg;
   endfunction
 
   // One payload read as the drain of its port consumes it (issue order per port). A record
-  // with no_beats set stands for a buffer of a function whose reset walk has ended: no read,
-  // no ring beats (lane, beats and byte counts unused); the drain ends the job with flush.
+  // with no_beats set stands for a buffer of a function whose reset walk has ended, or of
+  // an older generation: no read, no ring beats (lane, beats and byte counts unused); the
+  // drain ends the job with flush.
   typedef struct packed {
     logic                   no_beats;  // no read: the rest of the buffer is dropped
     logic [TXD_LANE_W-1:0]  lane;      // byte lane of the read's first byte in its first beat
@@ -39,6 +40,13 @@ package ebt_txdma_pkg;
     logic [ADDR_W-1:0]    addr;
     logic [BUF_LEN_W-1:0] len;   // 1..65535
   } txd_buf_t;
+
+  // One buffer queue entry: the buffer and its function's reset generation at the push (the
+  // generation changes at each reset's done; a buffer of an older one makes no read).
+  typedef struct packed {
+    logic     gen;
+    txd_buf_t b;
+  } txd_bufq_t;
 
   // Offload request of a packet's first descriptor, in either layout (host interface,
   // sections "TX descriptor" and "Tunnel offload fields"): tun != 0 selects the tunnel

@@ -5,9 +5,10 @@
 //           tag -> {port, ring position} in a flop table. Returning beats (any tag order,
 //           interleaved) are written at their reserved position one per cycle.
 //           Reads are paced to the R channel's one beat per cycle. A buffer at w0 of a
-//           function whose reset walk has ended (fm_txdma_flr_walked) makes no read: the rest
-//           of it passes as one segment record with no_beats set (no tag, reorder space,
-//           pacing or AR), which the drain consumes without reading the ring.
+//           function whose reset walk has ended (fm_txdma_flr_walked), or pushed before its
+//           function's last done (generation), makes no read: the rest of it passes as one
+//           segment record with no_beats set (no tag, reorder space, pacing or AR), which
+//           the drain consumes without reading the ring.
 // Latency:  buffer at the input to AR valid: 3 cycles (chunk, beats, issue); R beat to
 //           reorder-buffer write: 2 cycles.
 // Handshakes: buf valid/ready; AR valid/ready (registered, held until accepted); R has no
@@ -33,9 +34,12 @@ module ebt_txdma_rd
   input  logic                          buf_valid          [NumPorts],
   output logic                          buf_ready          [NumPorts],
   input  txd_buf_t                      buf_data           [NumPorts],
+  input  logic                          buf_gen            [NumPorts],
   input  logic           [ SegCntW-1:0] seg_count          [NumPorts],
   // Per function: its reset walk has ended, its buffers make no more reads (level)
   input  logic           [ NumFunc-1:0] fm_txdma_flr_walked,
+  // Per function: its reset generation; a buffer pushed with another one makes no read
+  input  logic           [ NumFunc-1:0] fn_gen,
   // AXI read address to the axi unit
   output logic                          txdma_axi_ar_valid,
   input  logic                          txdma_axi_ar_ready,
@@ -61,6 +65,7 @@ module ebt_txdma_rd
   output logic           [  FUNC_W-1:0] fb_read_func,
   output logic                          fb_buf_done_valid,
   output logic           [  FUNC_W-1:0] fb_buf_done_func,
+  output logic                          fb_buf_done_gen,
   output logic                          fb_done_valid,
   output logic           [  FUNC_W-1:0] fb_done_func
 );
@@ -91,8 +96,9 @@ module ebt_txdma_rd
   // space and segment queue can take every read in w1 and w2 plus this one, so a port whose
   // drain is stalled never blocks the other port's reads in the shared stages.
   logic w0_valid[NumPorts];
-  logic [NumPorts-1:0] w0_drop;  // the port's buffer makes no read (reset walk ended)
+  logic [NumPorts-1:0] w0_drop;  // the port's buffer makes no read (reset, older generation)
   logic [FUNC_W-1:0] w0_func[NumPorts];
+  logic w0_gen[NumPorts];
   logic [ADDR_W-1:0] w0_addr[NumPorts];
   logic [BUF_LEN_W-1:0] w0_rem[NumPorts];
   logic [NumPorts-1:0] w0_elig;
@@ -106,6 +112,7 @@ module ebt_txdma_rd
   logic [PageW:0] w0_to_bound;
   logic w0_done;
   logic w0s_drop;
+  logic w0s_gen;
   logic [TXD_CHUNK_W-1:0] w0_chunk;
   // Stage w1: one read, its beats and the bytes of its first and last beat.
   logic w1_valid;
@@ -138,8 +145,24 @@ module ebt_txdma_rd
   logic [FreeW-1:0] rob_free[NumPorts];
   logic [RobAddrW-1:0] rob_alloc_ptr[NumPorts];
 
+  // A buffer makes no read from the end of its function's reset walk until done, nor once
+  // done has changed the function's generation (it was pushed before done: its job belongs
+  // to the old incarnation). The walk level registered once covers done's own cycle, before
+  // the new generation shows.
+  logic [NumFunc-1:0] walked_s1;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      walked_s1 <= '0;
+    end else begin
+      walked_s1 <= fm_txdma_flr_walked;
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_elig
-    assign w0_drop[p] = fm_txdma_flr_walked[w0_func[p][FIdxW-1:0]];
+    logic [FIdxW-1:0] fi;
+    assign fi         = w0_func[p][FIdxW-1:0];
+    assign w0_drop[p] = fm_txdma_flr_walked[fi] || walked_s1[fi] || (w0_gen[p] != fn_gen[fi]);
     if (NumPorts > 1) begin : g_room
       // A dropped buffer needs a segment slot but no reorder space.
       assign w0_elig[p] = w0_valid[p] &&
@@ -175,6 +198,7 @@ module ebt_txdma_rd
   assign w0s_addr = w0_addr[w0_sel];
   assign w0s_rem = w0_rem[w0_sel];
   assign w0s_drop = w0_drop[w0_sel];
+  assign w0s_gen = w0_gen[w0_sel];
   assign w0_to_bound = (PageW + 1)'(TXD_READ_BYTES) - {1'b0, w0s_addr[PageW-1:0]};
   assign w0_done = w0s_drop || ({{(BUF_LEN_W - PageW - 1) {1'b0}}, w0_to_bound} >= w0s_rem);
   assign w0_chunk = (w0_done && !w0s_drop) ? w0s_rem[TXD_CHUNK_W-1:0] : w0_to_bound;
@@ -183,6 +207,7 @@ module ebt_txdma_rd
   assign fb_read_func = w0s_func;
   assign fb_buf_done_valid = w0_take && w0_done;
   assign fb_buf_done_func = w0s_func;
+  assign fb_buf_done_gen = w0s_gen;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_w0
     logic w0_adv;
@@ -200,6 +225,7 @@ module ebt_txdma_rd
     always_ff @(posedge core_clk) begin
       if (buf_ready[p] && buf_valid[p]) begin
         w0_func[p] <= buf_data[p].func;
+        w0_gen[p]  <= buf_gen[p];
         w0_addr[p] <= buf_data[p].addr;
         w0_rem[p]  <= buf_data[p].len;
       end else if (w0_adv) begin

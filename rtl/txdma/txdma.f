@@ -13,4 +13,5 @@ rtl/txdma/ebt_txdma_jobs_chk.sv
 rtl/txdma/ebt_txdma_col_chk.sv
 rtl/txdma/ebt_txdma_drain_chk.sv
 rtl/txdma/ebt_txdma_fbusy_chk.sv
+rtl/txdma/ebt_txdma_rd_chk.sv
 rtl/txdma/ebt_txdma_bind.sv

@@ -305,10 +305,10 @@ Not tagged. What the release requires and where it stands on this version:
   into 256-byte buffers (known issue 5), the 64-byte receive and transmit rates (known
   issue 8; the refusals are at admission, none in the port FIFOs), the transmit DMA
   reader's large-send latency budget on one seed of its unit test (known issue 25), the
-  next release's tunnel tests (known issue 26), and flr_cmpl_late on Compact seed 3, a
-  payload read of a reset function's old buffer after its done (known issue 3: nothing of it
-  is sent or written, but an IOMMU that unmaps the function at done faults the read). None
-  is data corruption or a hang.
+  next release's tunnel tests (known issue 26), and flr_cmpl_late on Compact seed 3, its
+  end-of-test count of frames without destination one above the model's (known issue 3:
+  one frame dropped at admission while function 2 is in reset, not triaged). None is
+  data corruption or a hang.
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
   known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
   to be under the two-hour limit (known issue 20); `make regress` was not run.
@@ -350,11 +350,24 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    in the order they become ready; a memory whose latency varies from read to read can still
    return a job's read after later ones, and the in-order drain then waits for it.
    Descriptor reads of dfetch are not paced.
-3. Function-level reset. A buffer of the reset function that reaches txdma's read walker
-   only after the reset's done is read (its job is flushed, nothing is sent), so reads of
-   the old incarnation go out under its stream ID after done (transmit DMA reader page,
-   "Function-level reset"): flr_cmpl_late_c1_s3 fails on it, a read 49 cycles after done
-   (no completion or MSI write of the old incarnation after done). A payload write of the
+3. Function-level reset. A buffer of the reset function's old incarnation that reaches
+   txdma's read walker only after the reset's done is dropped there without a read, but it
+   counts in the function's transmit work until then: a next reset of the function that
+   starts while such a buffer still waits behind another function's held reads waits for
+   it or ends by its time-out (transmit DMA reader page, "Function-level reset"), and if it
+   ends by its time-out while that buffer still waits, the buffer is read when it gets
+   there. flr_cmpl_late_c1_s3 fails on its end-of-test counter check: port 0's
+   no-destination drop counter reads 1 where the counter model predicts 0; the one such drop
+   is at admission about 30 cycles after the first reset's request, while function 2 is in
+   reset, and whose frame it is has not been found (the test's checks of the old
+   incarnation after each done, and the scoreboard, pass). On seeds outside the test list flr_cmpl_late
+   fails (not triaged): of Compact seeds 4 to 40, run on the RTL before txdma's buffer
+   generation, and again on this version with the same results, seeds 6, 9, 10, 16, 18, 20,
+   23, 24, 25, 26, 34, 35 and 36 with a completion write to an old completion ring of
+   function 2 (or, seed 6, an MSI to its old vector's address) 4,000 to 5,600 cycles after a
+   done, and seeds 11, 17, 21, 28 and 34 with a scoreboard error on the transmit of function
+   1 or 3 (a completion with another descriptor count and status 2 or 3, or a frame that
+   matches no queue head). A payload write of the
    reset function that had already started when its queue was scrubbed still goes out, to
    the function's own old buffer under its own stream ID, and the drain waits for it. A
    job's credit waits until cmpl has taken its completion request, so a request of the reset
