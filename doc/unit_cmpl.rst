@@ -152,8 +152,48 @@ of 64 queues in random order offered at 0.335 to 0.339 per cycle, 200-cycle resp
 interrupts firing and no payload writes; ``make build/unit/cmpl/result``, seeds 1 to 4):
 accepted at the offered rate, 1 waiting at the end. The step does not reach a
 saturated write path (that needs interrupt fires forcing lines out and payload beats on the
-write channel): with 32 outstanding writes it gives 0.338 as well. Compact has 4 outstanding
-writes: 4 x 4 / 200 cycles, about 40 M completions/s with full lines and 10 M with single
+write channel): with 32 outstanding writes it gives 0.338 as well.
+
+Measured at top level (perf_rx on Dual, seed 1: 100,000 UDP frames of 128 bytes on the wire at
+the line rate of both ports, 0.338 frames a cycle, over 64 queues of 16 functions, vectors
+masked, writes answered 200 cycles after their last W beat, the driver sweeping every 128
+cycles and re-arming each queue that had completions; ``dv/tests/run_test.sh perf_rx 0 1``,
+with ``+mod_count=C +mod_timer=T`` for the other two rows; the writes are counted by kind
+while the frames are offered, 295,995 cycles; no MSI write, the vectors being masked):
+
+=================  ======  ===========  ==========  ========  =========  =======
+moderation         drops   completions  completion  entries   W beats a  verdict
+                           a cycle      writes      a write   cycle
+=================  ======  ===========  ==========  ========  =========  =======
+count 32, timer 8  0       0.336        65,499      1.525     0.897      passes
+count 4, no timer  49,772  0.161        12,201      3.920     0.367      fails
+count 1, no timer  84,882  0.043        11,564      1.093     0.128      fails
+=================  ======  ===========  ==========  ========  =========  =======
+
+Every drop was at admission (STATS_FN_RX_DROPS), none in the port RX FIFOs. Two bounds:
+
+- The write channel carries one beat a cycle. A 128-byte frame is two payload beats, so at its
+  line rate 0.676 beats a cycle are payload and 0.324 are left for completion and MSI beats,
+  0.96 a frame: with masked vectors the completion writes must carry at least 1.04 entries
+  on average (1.525 at count 32, 0.897 beats a cycle in all, 0.676 of them payload); with an
+  MSI for every frame (count 1, vectors unmasked) a frame needs four beats, at most 0.25 frames
+  a cycle, 74% of the line. At counts 1 and 4 the channel carried 0.128 and 0.367 beats a
+  cycle: it was not what held them.
+- A line leaves only while the wait FIFO of interrupts attached to lines (8 entries) has
+  room, and an entry stays until the write responses up to its burst are in, about 205 cycles
+  (200 after the last W beat, plus issue and retirement): about 8 / 205 = 0.039 line writes a
+  cycle while every line carries an interrupt. With count 1 or 4 and no timer a re-armed queue
+  fires at its first or fourth completion and the fire forces its line out, so almost every
+  line leaves with an interrupt: the 0.039 and 0.041 completion writes a cycle measured are
+  that bound (11,564 and 12,201 in 295,995 cycles), the completions a cycle that rate times
+  the entries a write (at most 4, so at most about 0.16 a cycle). By this bound line rate at
+  128-byte frames needs on average at least about 8.7 completions per interrupt fire.
+
+The requirements' figure fixes no moderation; of the settings run it is met at count 32 and
+timer 8 ticks only. Other counts and timers, unmasked vectors at line rate and other seeds are
+not run.
+
+Compact has 4 outstanding writes: 4 x 4 / 200 cycles, about 40 M completions/s with full lines and 10 M with single
 entries, the limit the architecture states for Compact; its unit test measures 0.805 per
 cycle with 2-cycle responses (``make build/unit/cmpl_compact/result``, seeds 1 to 4). Compact's 4 lines combine well for up to
 two busy queues; with more, lines are forced out early to make room.

@@ -138,6 +138,7 @@ package ebt_tb_pkg;
   `include "ebt_csum_tap.sv"
   `include "ebt_test_perf_tx.sv"
   `include "ebt_test_perf_tx64.sv"
+  `include "ebt_wr_meter.sv"
   `include "ebt_test_perf_rx.sv"
   `include "ebt_test_perf_rx64.sv"
   `include "ebt_test_rx_latency.sv"

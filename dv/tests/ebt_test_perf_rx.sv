@@ -11,9 +11,12 @@
 // first frame to the last beat of the last, per port) and fails if any port offered less
 // than the line rate; counts the frames that never arrive ("drops in N frames") and reads
 // every port's RX FIFO drop counter; any drop of either kind fails. Prints the moderation,
-// the offer, the completions per core cycle and the rate delivered.
-// +frames=N sets N (default 100000, the requirement's figure). +rx_frame_len=L and
-// +rx_buf_log2=B set the length before the FCS and the RX buffer size 2^B.
+// the offer, the completions per core cycle, the writes while offering (completion-ring
+// writes and their entries, MSI writes, payload writes, W beats a cycle of each) and the rate
+// delivered. +frames=N sets N (default 100000, the requirement's figure). +rx_frame_len=L and
+// +rx_buf_log2=B set the length before the FCS and the RX buffer size 2^B. +mod_count=C and
+// +mod_timer=T set every queue's moderation count and timer in ticks (default 32 and 8; a
+// timer of 0 is no timer).
 class ebt_test_perf_rx extends ebt_test_base;
   localparam int QPerFn = 4;  // RX queues of each function
   localparam int MaxFn = 16;  // functions receiving
@@ -70,6 +73,10 @@ class ebt_test_perf_rx extends ebt_test_base;
     longint unsigned fn_drops;
     bit [31:0] lo;
     bit [31:0] hi;
+    ebt_wr_meter wm;
+    longint w0[7];
+    longint w1[7];
+    real wcyc;
     real offer_port[2];
     real offer_cyc;
     real need_cyc;
@@ -78,6 +85,8 @@ class ebt_test_perf_rx extends ebt_test_base;
     if (!$value$plusargs("frames=%d", n)) n = 100000;
     if (!$value$plusargs("mod_count=%d", mod_count)) mod_count = ModCount;
     if (!$value$plusargs("mod_timer=%d", mod_timer)) mod_timer = ModTimer;
+    wm = new();
+    env.axi.add_listener(wm);
     env.axi.set_fixed_latency(500, 200);
     env.sb.allow_drops = 1;
     env.host.poll_gap  = PollGap;
@@ -101,9 +110,11 @@ class ebt_test_perf_rx extends ebt_test_base;
       env.host.pf_set_defq(f, 0);
       env.host.pf_filter_add(48'h02_00_00_00_00_00 + 48'(f), 0, 0, 64'h1 << f);
       env.host.msi_setup(f, 0, 1);
+      wm.add_msi(ebt_host_drv::msi_addr(f, 0));
       for (int q = 0; q < QPerFn; q++) begin
         ebt_q_state s;
         env.host.q_setup(f, q, 1, RingLog2, CqLog2, buf_log2, 0, mod_count, mod_timer, s);
+        wm.add_ring(s.cq_base, 16 << s.cq_log2);
         qs.push_back(s);
       end
       rss_spread(f, QPerFn);
@@ -123,6 +134,7 @@ class ebt_test_perf_rx extends ebt_test_base;
     n_port = '{0, 0};
     t0     = g_cycle;
     c0     = env.sb.n_rx_cmpl;
+    wm.snapshot(w0);
     t_mid  = 0;
     c_mid  = 0;
     while (sent < n) begin
@@ -162,6 +174,7 @@ class ebt_test_perf_rx extends ebt_test_base;
     for (int p = 0; p < int'(env.cfg.num_ports); p++) while (!env.mac_rx[p].idle()) wait_cycles(1);
     t1 = g_cycle;
     c1 = env.sb.n_rx_cmpl;
+    wm.snapshot(w1);
     wait_quiet(20000, drops);
     drops += int'(env.sb.n_rx_dropped);
     // The offer as the MACs made it: frames per core cycle from the first beat of each port's
@@ -189,6 +202,15 @@ class ebt_test_perf_rx extends ebt_test_base;
                        env.cfg.line_gbps));
     $display("%s: completions consumed %0.3f a core cycle while offering, %0.3f in its %s", name,
              real'(c1 - c0) / real'(t1 - t0), real'(c1 - c_mid) / real'(t1 - t_mid), "second half");
+    wcyc = real'(t1 - t0);
+    $display("%s: while offering: %0d completion writes of %0d entries (%0.3f entries a %s", name,
+             w1[0] - w0[0], w1[1] - w0[1],
+             real'(w1[1] - w0[1]) / real'((w1[0] > w0[0]) ? w1[0] - w0[0] : 1), $sformatf(
+             "write), %0d MSI writes, %0d payload writes", w1[3] - w0[3], w1[5] - w0[5]));
+    $display("%s: W beats a core cycle while offering: payload %0.3f, completion %0.3f, %s", name,
+             real'(w1[6] - w0[6]) / wcyc, real'(w1[2] - w0[2]) / wcyc, $sformatf(
+             "MSI %0.3f, all %0.3f", real'(w1[4] - w0[4]) / wcyc,
+             real'(w1[6] - w0[6] + w1[2] - w0[2] + w1[4] - w0[4]) / wcyc));
     $display("%s: delivered %0.2f M frames/s per port (%0.2f%% of the line)", name,
              offered * real'(n - drops) / real'(n) * 1.0e-6,
              100.0 * offered * real'(n - drops) / real'(n) / line_fps(flen));

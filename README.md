@@ -268,7 +268,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | Large send: the rest at line rate (>= 98% of 100 Gb/s) | 100.00% over the 45 segments | `make test`, perf_tso |
 | Large sends preempted at segment boundaries: a 60-byte packet (64 on the wire) of another function behind one function's continuous 64 KB sends from two queues waits at most `tx_jobs_port` + 2 segment times (scheduler page: Dual 34, Compact 10) | longest 1,517 cycles = 24.66 segment times, mean 23.34, over 100 packets, the sends at 99.91% of the line; Compact longest 1,963 cycles = 7.98, mean 5.57, 99.78% | `make test`, tx_tso_wait |
 | A queue's 64-byte packets between its own 64 KB sends at the rate of a queue without large sends | ratio 1.123 (56.81% and 63.81% of the 64-byte line); Compact 1.000 (99.95% and 99.99%) | `make test`, tx_tso_mix |
-| RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames of 124 bytes before the FCS (128 on the wire), offered at 0.338 frames a core cycle (84.46 M frames/s per port, the test fails below the line rate), 16 functions of 4 RSS queues, moderation count 32 and timer 8 ticks on every queue, the driver polling every 128 cycles; 0.337 completions consumed a cycle, 0 port FIFO drops | `make test`, perf_rx |
+| RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames of 124 bytes before the FCS (128 on the wire), offered at 0.338 frames a core cycle (84.46 M frames/s per port, the test fails below the line rate), 16 functions of 4 RSS queues, moderation count 32 and timer 8 ticks on every queue, the driver polling every 128 cycles; 0.337 completions consumed a cycle, 0 port FIFO drops; with moderation count 4 or 1 and no timer 49,772 and 84,882 of 100,000 are dropped at admission (known issue 12) | `make test`, perf_rx; `dv/tests/run_test.sh perf_rx 0 1 +mod_count=4 +mod_timer=0` (and `=1`) |
 | RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 75) | `make test`, rx_latency |
 | Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port, and 0 port FIFO drops on seeds 1 to 5 (145 to 147 on port 0 before the front-end changes of known issue 8); Compact 0 drops, 0 FIFO drops (7,200 flood frames, seed 1) | `make test`, rx_isolation (Dual seeds 1 to 5) |
 | Function-level reset: done within the function manager page's bound after the later of its request and its own last response (45,000 Dual, 4,000 Compact), beside another function's writes held 10,000 cycles | 118 cycles (Compact 74) | `make test`, flr_hold |
@@ -484,7 +484,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     arming check (the firing rule, which counts the function events, covers them), and a
     re-arm of an already armed queue counts as an arming.
 11. qm: more than 16 queued disables stall Q_CTRL writes; the moderation timer resolution on
-    Dual is 2,048 cycles.
+    Dual is 2,048 cycles. mod_drain, which predicts a timer fire to within a tick, is listed
+    for Compact only: on Dual (`dv/tests/run_test.sh mod_drain 0 1`) its RX measurement saw
+    the fire 1,860 cycles after the completion with a 3-tick timer, inside the completion
+    engine page's 2 to 12 ticks on Dual but outside the test's 2 to 4 ticks, and it stops
+    there; its 24 TX tries before that saw no MSI after drained.
 12. cmpl on Compact accepts 0.805 completions per cycle with 2-cycle write responses (4 writes
     outstanding; `make build/unit/cmpl_compact/result`, seeds 1 to 4), and its
     4 combining lines churn with more than two busy queues. A function in reset loses the
@@ -496,8 +500,23 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     its vector RAM in 1,024 cycles (64 on Compact); a register access to cmpl's page in that
     time waits, and the register port's later answers wait behind it. A queue configuration
     push that arrives while cmpl is still clearing its state RAMs after reset (2 x `num_txq`
-    cycles) can be overwritten by the next one (no test pushes that early). The two interrupt
-    wait FIFOs (8 entries each) are not measured under moderation count 1 over many queues.
+    cycles) can be overwritten by the next one (no test pushes that early). Receive rate
+    against moderation on Dual (perf_rx's 100,000 frames of 128 bytes at line rate on both
+    ports over 64 queues, vectors masked, seed 1; `dv/tests/run_test.sh perf_rx 0 1
+    +mod_count=C +mod_timer=T`; completion engine page, "Bandwidth"): count 32 and timer 8
+    ticks (the test list's run) 0 drops, 0.336 completions a cycle at 1.525 entries a
+    completion write; count 4 and no timer 49,772 dropped, 0.161 a cycle at 3.920 entries;
+    count 1 and no timer 84,882 dropped, 0.043 a cycle at 1.093 entries; every drop at
+    admission, none in the port RX FIFOs. At counts 1 and 4 almost every line leaves with an
+    interrupt attached, and a line leaves only while the 8-entry wait FIFO of such interrupts
+    has room, each entry held about 205 cycles for its write responses: 0.039 and 0.041
+    completion writes a cycle were measured (about 8 / 205), while the write channel carried
+    0.128 and 0.367 of its one beat a cycle. The write channel's own bound: a 128-byte frame
+    is two payload beats, so line rate leaves 0.96 beats a frame for completions and MSIs,
+    which needs at least 1.04 entries a completion write with masked vectors (0.897 beats a
+    cycle at count 32) and allows at most 0.25 frames a cycle (74% of the line) with an MSI
+    for every frame. The requirements fix no moderation; other counts and timers, unmasked
+    vectors at line rate and other seeds are not run.
 13. regs: the four open requests are shared by reads and writes. fm: FN_ERR_COUNT is exact
     once waiting MSI write errors are added, which can take up to 4 x functions + 2 cycles;
     event MSIs are coalesced per function (the PF's end-of-reset MSIs coalesce when resets
