@@ -1005,7 +1005,8 @@ queue's disable (Compact, seeds 1 and 2, the Makefile's testbench, random initia
 Q_STATUS 00000002 after drained (no error, cause or index), FN_ERR_COUNT unchanged, FN_ERR_CAUSE
 zero; the plain packet's completion with status 0 and none of the send. On this version's RTL
 it passes on Compact seeds 1 and 2 (Q_STATUS 00022006, FN_ERR_COUNT 0 to 1, FN_ERR_CAUSE bit 2;
-the scapy recheck passes). It was not run on Dual.
+the scapy recheck passes). On Dual seed 1 (``dv/tests/run_test.sh tso_err_disable 0 1``) it
+passes with the same Q_STATUS, FN_ERR_COUNT and FN_ERR_CAUSE, and the scapy recheck passes.
 
 Vector and mailbox reset values, queue drains under interrupts, and a reset behind a stalled
 completion engine:
@@ -1070,6 +1071,30 @@ and fails on seed 3 (a known failure): no completion or MSI write of the old inc
 done, but a read of function 2's old incarnation 49 cycles after its done, the transmit read
 walker's gap of README known issue 3.
 
+On Dual (``dv/tests/run_test.sh TEST 0 SEED``, each run alone, random initial state):
+msi_vec_reset seed 1 passes (128 words at their reset value after the power-up reset and after
+a core reset alone); drain_busy seed 1 passes (15 disables, each drained within 805 cycles).
+mod_drain seed 1 stops at its RX measurement: with a 3-tick timer the MSI came 1,860 cycles
+after the completion, inside the Dual resolution of :doc:`unit_cmpl`, "Interrupts"
+(``mod_timer - 1`` to ``mod_timer + 9`` ticks), outside the test's 2 to 4 ticks; its 24 TX
+tries before that saw no MSI after drained. It is listed for Compact only. flr_cmpl_late
+seeds 1, 2 and 3 fail on the testbench, not on a request after a done:
+
+- ebt_flr_late_watch takes the rings of the incarnation being reset as old when the test
+  gives them, just before the reset's request, and measures them against the previous
+  reset's done; it reported 1, 2 and 6 completion writes to function 2's current RX ring
+  from 11 cycles before to 7 cycles after a reset's request, about 1,000 cycles before that
+  reset's done (for instance seed 2: request at cycle 64,925, write at 64,927, done after
+  65,940);
+- on seed 1 the test's burst and function 3's background traffic both rang function 3's TX
+  queue, and the doorbell with producer 82 reached the block after the one with 88 (cycles
+  16,956 and 16,965: the AXI4-Lite driver takes waiting accesses in no fixed order and the
+  value was taken before the wait). The producer stepped back, the descriptor fetcher read on
+  past the posted descriptors (reads of indices 88 to 117 before the host posted index 88;
+  host interface, "Rings": the driver never lets ``prod - cons`` exceed the ring), and from
+  index 88 on every descriptor completed alone with status 3 (TOO_LONG), its buffer address
+  a5a5a5a5a5a5f000 being unwritten memory; the run stopped there, in try 2.
+
 mbox_reset on the RTL before the mailbox clear walk (Dual and Compact, seeds 1 and 2 each,
 the Makefile's testbenches, random initial state): in each run all 128 mailbox words of the
 two functions read nonzero after the power-up reset (MBOX_OUT[0] of function 0 reads
@@ -1080,7 +1105,8 @@ runs as ``dv/run_top.sh`` makes them, one at a time): RSS_KEY[0] of the last fun
 answered 50 cycles after each release on Compact and 4,166 on Dual, FN_STATUS after it 134
 and 4,173 (bounds 160 and 4,192). With ``+first_lag=0`` (the read presented at the second edge after
 the release, while the block is still in reset) it passes on Compact seed 1 (``dv/tests/run_test.sh
-mbox_reset 1 1 +first_lag=0``); on the RTL before the register unit held its readies low in
+mbox_reset 1 1 +first_lag=0``) and on Dual seed 1 (``... mbox_reset 0 1 +first_lag=0``: FN_STATUS
+answered 4,173 cycles after each release); on the RTL before the register unit held its readies low in
 reset that read was never answered (the driver's time-out, 8,000 cycles, Compact and Dual
 seed 1).
 
