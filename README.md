@@ -281,7 +281,9 @@ core cycles and writes after 200; each line names the make target and the test t
 Every figure above was printed by its test (seed 1 unless noted): the three receive-rate rows
 (perf_rx on both configurations, perf_rx64) in the `.ci/run` of this version (commit
 66b764e), the others in the `.ci/run` of commit 9d47e68, whose design this version changed in
-cmpl, txdma, txoff, rxparse and port; those figures were not compared again.
+cmpl, txdma, txoff, rxparse and port; those figures were not compared again. The moderation
+count 4 and 1 figures of the 128-byte receive row are of single runs on the design of commit
+f55df17 (`dv/tests/run_test.sh`, as named there).
 
 Synthesis and layout (implementation page, "Results": each figure with its commit and whether
 the unit's RTL changed since; synthesis at the slow corner, before placement): the Compact whole
