@@ -1078,7 +1078,7 @@ mod_drain seed 1 stops at its RX measurement: with a 3-tick timer the MSI came 1
 after the completion, inside the Dual resolution of :doc:`unit_cmpl`, "Interrupts"
 (``mod_timer - 1`` to ``mod_timer + 9`` ticks), outside the test's 2 to 4 ticks; its 24 TX
 tries before that saw no MSI after drained. It is listed for Compact only. flr_cmpl_late
-seeds 1, 2 and 3 fail on the testbench, not on a request after a done:
+seeds 1, 2 and 3 failed there on the testbench, not on a request after a done:
 
 - ebt_flr_late_watch takes the rings of the incarnation being reset as old when the test
   gives them, just before the reset's request, and measures them against the previous
@@ -1094,6 +1094,15 @@ seeds 1, 2 and 3 fail on the testbench, not on a request after a done:
   host interface, "Rings": the driver never lets ``prod - cons`` exceed the ring), and from
   index 88 on every descriptor completed alone with status 3 (TOO_LONG), its buffer address
   a5a5a5a5a5a5f000 being unwritten memory; the run stopped there, in try 2.
+
+The watch now takes a reset's rings and MSI address as old from that reset's done (a request
+started after the done but before the test gives it is checked when it is given), and the host
+driver writes a queue's doorbells one at a time, each with the producer index as it is when
+written. With both, on a Dual testbench built at ``-O0`` from this version, flr_cmpl_late
+seeds 1, 2 and 3 pass (14 resets each, 5 with function 2's frame not completed before the
+done, 393 to 411 requests of its stream checked after a done; the scapy recheck passes), and
+so do tx_basic, rx_basic, drain_busy and tso_fail_reads seed 1. Those changes were not run on
+Compact.
 
 mbox_reset on the RTL before the mailbox clear walk (Dual and Compact, seeds 1 and 2 each,
 the Makefile's testbenches, random initial state): in each run all 128 mailbox words of the

@@ -488,7 +488,17 @@ class ebt_host_drv extends ebt_axi_listener;
   endtask
 
   task tx_doorbell(ebt_q_state qs);
-    reg_wr(qs.func, R_TXDB, (32'(qs.rel) << 16) | 32'(qs.prod));
+    db_write(qs, R_TXDB);
+  endtask
+
+  // A queue's doorbells rung by several threads reach the block in the order they are
+  // written: each waits until the queue's previous doorbell is answered and then writes the
+  // producer index as it is at that time, so the block never sees the producer step back.
+  local task db_write(ebt_q_state qs, int off);
+    while (qs.db_busy) @(negedge axil.vif.clk);
+    qs.db_busy = 1;
+    reg_wr(qs.func, off, (32'(qs.rel) << 16) | 32'(qs.prod));
+    qs.db_busy = 0;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -509,7 +519,7 @@ class ebt_host_drv extends ebt_axi_listener;
   endfunction
 
   task rx_doorbell(ebt_q_state qs);
-    reg_wr(qs.func, R_RXDB, (32'(qs.rel) << 16) | 32'(qs.prod));
+    db_write(qs, R_RXDB);
   endtask
 
   // ---------------------------------------------------------------------------------------

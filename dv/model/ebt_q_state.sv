@@ -20,4 +20,5 @@ class ebt_q_state;
   int        desc_cons;  // descriptors known consumed (from completions)
   int        rx_next_idx;  // scoreboard: ring index expected in the next RX completion
   bit        error;
+  bit        db_busy;  // host driver: a doorbell of the queue is being written
 endclass
