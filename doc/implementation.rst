@@ -501,23 +501,23 @@ Units of Dual-100G Server alone
 Target ``synth``: ``make synth SYN_CFG=dual SYN_UNIT=<unit>``; ``su``: ``make synth-units
 SYN_CFG=dual``, which runs the same per unit. In unit mode every port of the unit has 20% of
 its clock's period as input or output delay. Every row meets the 2.0 ns core clock after
-buffering; rxdma, with +55.0 ps, is the only one under 100 ps.
+buffering; rxdma, with +87.5 ps, is the only one under 100 ps.
 
 ======== ======= ====== ========= ======== ======= ====== ====== ======= ========
 unit     commit  target WNS       WNS      cells   flops  macros area    RTL since
                         synth.    buffered
 ======== ======= ====== ========= ======== ======= ====== ====== ======= ========
-regs     db37cc4 su     +1,106.8  +1,106.8 4,606   536    0      580     changed
-fm       3f1f32b su     +963.0    +874.6   60,351  8,482  1      11,022  changed
+regs     f55df17 synth  +1,093.7  +999.5   5,085   557    0      637     unchanged
+fm       f55df17 synth  +988.4    +876.6   69,951  10,200 1      12,376  unchanged
 qm       db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
 dfetch   db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
 txsched  c8ad92b synth  +300.7    +168.2   214,523 19,639 14     29,339  comments
-txdma    4417462 synth  -552.9    +271.9   275,856 43,002 72     56,447  changed
-txoff    4417462 synth  +375.3    +343.3   177,831 28,262 31     49,554  changed
+txdma    f55df17 synth  -482.5    +179.6   280,743 43,866 72     57,078  changed
+txoff    0af30df synth  +395.8    +306.3   179,153 28,316 31     49,657  unchanged
 rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
 rxclass  db37cc4 su     -2,177.6  +204.1   260,893 33,048 98     56,671  changed
 rxbuf    379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
-rxdma    86cb7ac synth  -848.5    +55.0    174,199 21,752 59     29,695  shared
+rxdma    0af30df synth  -513.2    +87.5    173,953 21,752 59     29,757  unchanged
 cmpl     4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
 stats    651a205 synth  +476.1    +450.9   81,510  10,222 149    49,188  shared
 axi      db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
@@ -526,24 +526,23 @@ port     4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   checker
 
 "comments": cmpl's folder gained an elaboration check and comment edits after 4417462; its
 Compact netlist before and after is the same file (``make synth SYN_CFG=compact SYN_UNIT=cmpl``,
-equal checksums). "checkers": port's folder changed in its bound checker only. The five rows
-of commit 4417462 (``make synth SYN_CFG=dual SYN_UNIT=<unit> SYN_THREADS=1``) are the units
-the repairs changed; txdma and txoff changed again after it (a failed send's error reported
-at its queue's disable; txoff's parser split and named offsets) and were not synthesized
-again; port also meets ``port_clk0`` (+1,434.9 ps
+equal checksums). "checkers": port's folder changed in its bound checker only. The rows of
+commits 4417462, f55df17 and 0af30df (``make synth SYN_CFG=dual SYN_UNIT=<unit>
+SYN_THREADS=1``) are the units this version changed; txdma changed again after f55df17 (no
+read of a reset function's old buffers after done) and was not synthesized again; port also meets ``port_clk0`` (+1,434.9 ps
 as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
 Worst paths after buffering, where recorded: regs the register read multiplexer; fm the MSI
 error arbiter to the error event register; dfetch a state read to the descriptor ready; txsched
 the registered charge's function (``chg_f``) through the 64:1 read of its deficit and the
-saturating subtract into the deficits; txdma the ``fm_txdma_flr_walked`` input, selected by the read's function, through the drop
-and buffer take into the read walker's ``w0_addr``; txoff the keep input through the beat's
+saturating subtract into the deficits; txdma the job intake's pending pointer (``u_jobs.u_pend.rd_ptr``) into the context RAM's read
+address; txoff the keep input through the beat's
 byte count and the tag-insert and template-merge adds into ``ebt_txoff_in.fb_nb``; rxparse the
 L4 extension stage ``s4_ext`` to ``s5_ext``; port the parser's ready input to the RX FIFO's
 register-file read enable; rxbuf the admission's
 release stage (``rel_func_s0``) and the port 0 writer's replication flops (``rep_left``) into
 the registered fit compares (``a_fit``); rxdma the selection's search stage 2 (``s2_v_start``)
-to the last-queue pointers and ``dr_left``; cmpl the state RAM's registered read bank through the 16-bank read
+to ``dr_left``; cmpl the state RAM's registered read bank through the 16-bank read
 multiplexer and the p1 state update into the RAM's write data (1.3 ns of it the select's buffer
 tree); stats a TX error bank's RAM output through the forwarding multiplexer and the
 32-bit low add into its s2 word. A negative figure as synthesized is an unbuffered fanout (such
@@ -580,19 +579,23 @@ This netlist is the one of the whole-block gate-level check.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr SYN_CFG=compact PNR_UNITS=<unit> SYN_THREADS=2``, on a host shared with other
-builds. State: "current", laid out with ``syn/ebt_nic.sdc`` as it is; "earlier", laid out
-earlier with the earlier constraints, those before commit 11532e8, in which every reset input of
-a unit was a false path (no recovery or removal check of a unit's ``core_rst_n`` tree was timed)
-and the port unit's core-to-port crossings were bounded by 3,200 ps instead of 2,000, so that
-such a layout is no sign-off with the current ones; "not laid out". Every unit laid out passed
-the check; "min" is the run time in minutes of wall clock.
+``make pnr SYN_CFG=compact PNR_UNITS=<unit> SYN_THREADS=<n>`` (2 threads for regs, fm and axi,
+4 for cmpl), one run per unit, on a host shared with other builds. State: "current", laid out
+with ``syn/ebt_nic.sdc`` as it is (``core_rst_n`` timed in unit mode with the recovery and
+removal checks of its tree, crossings bounded by 2,000 ps); "earlier", laid out with the
+constraints before commit 11532e8, in which every reset input of a unit was a false path and
+the port unit's core-to-port crossings were bounded by 3,200 ps, so that such a layout is no
+sign-off with the current ones; "not laid out". "RTL since": the unit's RTL at this version
+against the commit laid out ("checkers": only its bound checker changed; "netlist same": the
+folder changed in an elaboration check and comments, and ``make synth SYN_CFG=compact
+SYN_UNIT=cmpl`` gives the same netlist file before and after). Every unit laid out passed the
+check; "min" is the run time in minutes of wall clock.
 
 ======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
 unit    commit  state        RTL       cells  mac cell    die      util setup    hold  DRC unr min
                              since                um2     um2      %    WC       BC
 ======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
-regs    560653f earlier      shared    4,805  0   594.0   1,782.1  37.0 +772.8   +37.1 0   0   44
+regs    f55df17 current      unchanged 4,781  0   592.8   1,775.5  37.0 +752.2   +38.1 0   0   49
 fm      e62def8 earlier      changed   5,613  1   1,084.3 3,142.7  37.4 +1,033.5 +24.3 0   0   126
 qm      e62def8 earlier      shared    26,534 10  4,563.6 13,075.0 36.3 +74.2    +37.5 0   0   135
 dfetch  2fd726a earlier      shared    24,581 8   4,833.0 13,908.0 36.0 +133.8   +10.6 0   0   204
@@ -603,15 +606,19 @@ rxparse --      not laid out --        --     --  --      --       --   --      
 rxclass --      not laid out --        --     --  --      --       --   --       --    --  --  --
 rxbuf   --      not laid out --        --     --  --      --       --   --       --    --  --  --
 rxdma   --      not laid out --        --     --  --      --       --   --       --    --  --  --
-cmpl    --      not laid out --        --     --  --      --       --   --       --    --  --  --
+cmpl    4417462 current      netlist   53,134 7   8,595.8 24,587.5 35.9 +102.9   +0.8  0   0   284
+                             same
 stats   --      not laid out --        --     --  --      --       --   --       --    --  --  --
-axi     cc59adf earlier      changed   12,002 0   1,633.3 4,639.5  37.5 +903.3   +45.5 0   0   59
-port    6fa2000 current      unchanged 15,953 3   3,107.8 8,972.6  36.2 +637.7   +12.4 0   0   87
+axi     4417462 current      unchanged 12,561 0   1,710.1 4,833.2  37.7 +849.9   +49.0 0   0   125
+port    6fa2000 current      checkers  15,953 3   3,107.8 8,972.6  36.2 +637.7   +12.4 0   0   87
 ======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
 
-port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. Global route of regs:
-13.7% of the routing resource used, no overflow on any layer. The detailed route took most of
-each run; dfetch peaked at about 8 GB.
+port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. cmpl: its worst hold path
+(+0.8 ps at BC) from the state pipeline's operation register into the state RAM's register
+file; its detailed route took 1 h 58 min (violations 11,789, 1,028, 454 and 4 after its four
+passes, 0 after the last repair), with a peak of 18.8 GB, and its global route 68 min, much
+of both in pin access. regs' and axi's global routes show no overflow on any layer. A second detailed
+route (rxparse, fm) could not run beside cmpl's: the host has 24 GB.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -636,6 +643,11 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   txsched qm"``): pass. Sequential models against the kit's (run by each test below): 23 cells,
   0 mismatches, 2,977 to 3,000 samples per cell; flop chains in Verilator: 17 cells, 0
   mismatches.
+- 4417462 (cmpl, the netlist of its layout) and f55df17 (regs, fm, the netlists of their
+  layouts), reset from X of each alone (``make gates GATES_CHECKS=xcheck GATES_UNITS=...``):
+  pass; checked outputs known: cmpl 12 (8 of its 10 listed outputs to other units unknown
+  while their valid is low), regs 16, fm 6; axi's netlist of its layout on 4417462 passes
+  again (34 checked known).
 - 4417462, tx_basic, Compact, seed 1, on the RTL top level with the netlists of axi, regs,
   port, fm, txsched and qm (``make gates GATES_CHECKS=test GATES_UNITS="axi regs port fm
   txsched qm" GATES_OPT=-O0 GATES_JOBS=2``): pass; 153 TX frames and 154 TX completions
@@ -654,19 +666,22 @@ Run records
 What was run and what was not; the figures are in Results, each with its commit.
 
 - ``make synth SYN_CFG=compact SYN_UNIT=<unit>`` and ``SYN_CFG=dual``: every unit, each on the
-  commit of its row; no row is of this version's RTL of its unit ("RTL since").
+  commit of its row ("RTL since" says whether it is of this version's RTL).
 - ``make synth SYN_CFG=compact`` (whole block): on commit 4417462.
 - ``make synth SYN_CFG=dual`` (whole block): not run. Dual-100G Server is synthesized unit by
   unit only.
-- ``make size``: Compact on commit 4417462 (this version), Dual on commit 651a205; a Dual run on
-  this version was stopped unfinished, the shared host's free memory under 4 GB.
-- ``make pnr SYN_CFG=compact``: regs, fm, qm, dfetch and axi with the earlier constraints, port
-  with the current ones, one unit per run; txsched, txdma, txoff, rxparse, rxclass, rxbuf,
-  rxdma, cmpl and stats not laid out. The target has not been run over every unit, so Compact
-  has not passed ``make pnr``.
+- ``make size``: Compact on commit 4417462, Dual on commit 651a205; a Dual run on 4417462 was
+  stopped unfinished, the shared host's free memory under 4 GB.
+- ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, cmpl, axi
+  and port; with the earlier constraints qm and dfetch (and fm, whose RTL changed since);
+  txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma and stats not laid out. The target has
+  not been run over every unit with the current constraints, so Compact has not passed ``make
+  pnr``. A detailed route of 50,000 cells peaks near 19 GB, so on the project's 24 GB host the
+  large units lay out one at a time, about five hours each with the host shared.
 - Hold at the fast corner and the recovery and removal checks: in the layout check only (the
   synthesis reports give setup at the slow corner on data pins).
-- ``make gates``: the whole-block reset from X on commit f087532; unit netlists from X on
-  f087532 (axi, regs, port, fm, txsched, qm) and port on 6fa2000; the top-level test with unit
-  netlists joined as in "Gate-level results"; the top-level test on the whole-block netlist not
-  run, so a whole synthesized netlist passing a top-level test is not shown.
+- ``make gates``: the reset from X of the whole block on commit 4417462; of unit netlists alone
+  as in "Gate-level results"; the top-level test with unit netlists joined as in "Gate-level
+  results". The top-level test on the whole-block netlist was started on commit 4417462 and
+  stopped after 90 minutes in Verilator's front end (5 GB, no C++ written yet), its memory
+  needed by a layout; so a whole synthesized netlist passing a top-level test is not shown.

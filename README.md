@@ -287,15 +287,13 @@ f55df17 (`dv/tests/run_test.sh`, as named there).
 
 Synthesis and layout (implementation page, "Results": each figure with its commit and whether
 the unit's RTL changed since; synthesis at the slow corner, before placement): the Compact whole
-block (`make synth SYN_CFG=compact`, commit f087532): 505,937 cells with 128 RAM macros,
-meeting the 2.0 ns core clock by +308.9 ps as synthesized and +162.5 ps after fanout buffering.
-Every Compact unit alone (`make synth SYN_CFG=compact SYN_UNIT=<unit>`) meets 2.0 ns and is
-under 60,000 cells (port also meets 3.2 ns), and every Dual unit alone (`make synth
-SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the least
-(+55.0 ps); each unit figure is of an earlier state of its unit. Layout (`make pnr
-SYN_CFG=compact`, unit by unit): port passes with the current constraints on its current RTL;
-regs, fm, qm, dfetch and axi passed with the earlier constraints; the other nine units are not
-laid out (known issue 6).
+block (`make synth SYN_CFG=compact`, commit 4417462): 530,472 cells with 213 RAM macros,
+meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual unit alone
+(`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the
+least (+87.5 ps); those of cmpl, rxparse, port, txoff, rxdma, regs and fm are of this version's
+RTL, txdma's of the commit before its last change. Layout (`make pnr SYN_CFG=compact`, unit by
+unit, current constraints): regs, cmpl, axi and port pass on this version's RTL; qm and dfetch
+passed with the earlier constraints; the other units are not laid out (known issue 6).
 
 ## Release 1.0
 
@@ -314,22 +312,26 @@ Not tagged. What the release requires and where it stands on this version:
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
   known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
   to be under the two-hour limit (known issue 20); `make regress` was not run.
-- Layout (`make pnr SYN_CFG=compact`): port passes with the current constraints on its current
-  RTL (commit 6fa2000: setup +637.7 ps on the core clock and +1,632.9 ps on the port clock,
-  hold +12.4 and +28.4 ps, 0 DRC violations). regs, qm and dfetch passed with the earlier
-  constraints (every reset input of a unit a false path, crossings toward the port clock
-  bounded by 3,200 ps) and their own RTL is unchanged since; fm and axi passed with the earlier
-  constraints and changed since; txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma, cmpl
-  and stats are not laid out. Compact has not passed `make pnr` (known issue 6).
-- Gate level (`make gates`): the whole Compact netlist of commit f087532 passes the reset from
-  X in Icarus; the axi, regs, port, fm, txsched and qm netlists of this version pass alone from
-  X, and tx_basic and rx_basic pass on the RTL top level with those six netlists; the
+- Layout (`make pnr SYN_CFG=compact`, unit by unit, the current constraints: `core_rst_n`
+  timed in unit mode with the recovery and removal checks of its tree, crossings bounded by
+  2,000 ps): regs (commit f55df17: setup +752.2 ps, hold +38.1 ps), cmpl (4417462, the same
+  netlist as this version's: +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port
+  (6fa2000: +637.7 ps on the core clock and +1,632.9 ps on the port clock, hold +12.4 and
+  +28.4 ps) pass, each with 0 DRC violations and every net routed, on their RTL of this
+  version. qm and dfetch passed with the earlier constraints (every reset input of a unit a
+  false path, crossings toward the port clock bounded by 3,200 ps); fm passed with them and
+  changed since; txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma and stats are not laid
+  out. Compact has not passed `make pnr` (known issue 6).
+- Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
+  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm and cmpl pass alone from X;
+  tx_basic and rx_basic pass on the RTL top level with the first six of them joined; the
   top-level test on the whole netlist was not run (known issue 6).
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
-  commit 4417462) and unit by unit; on Dual every unit alone meets it after buffering, rxdma by
-  +55.0 ps; cmpl, rxparse, port, txoff and txdma on Dual on commit 4417462: +192.8, +570.8,
-  +1,113.6, +343.3 and +271.9 ps (txoff and txdma changed again after it); the Dual block was
-  not synthesized whole (known issue 7).
+  commit 4417462); on Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under
+  the implementation page's 100 ps margin); of this version's RTL: cmpl +192.8, rxparse
+  +570.8, port +1,113.6, txoff +306.3, rxdma +87.5, regs +999.5 and fm +876.6 ps; txdma
+  +179.6 ps on the commit before its last change; the Dual block was not synthesized whole
+  (known issue 7).
 
 ## Known issues
 
@@ -412,54 +414,59 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    cycles, so line rate needs frames of about 330 bytes and more: 320-byte frames lose 65 of
    5,000, 336-byte frames none (receive DMA writer page, "Latency and throughput"; the
    architecture page states the same limit).
-6. Size and layout: Compact synthesized whole (`make synth SYN_CFG=compact`, commit f087532)
-   is 505,937 cells (558,254 after fanout buffering), far over the 40,000 cells of a
+6. Size and layout: Compact synthesized whole (`make synth SYN_CFG=compact`, commit 4417462)
+   is 530,472 cells (588,923 after fanout buffering), far over the 40,000 cells of a
    whole-block layout, so `make pnr` lays Compact out unit by unit. Units alone (`make synth
-   SYN_CFG=compact SYN_UNIT=<unit>`; implementation page, "Size of Single-25G Compact"):
-   dfetch 24,210 cells; cmpl 54,006 (59,611 after fanout buffering, close to the 60,000-cell
-   unit limit; its burst queue, skid FIFO and combining banks are flops); stats 40,383 (38
-   register-file macros, each bank's 8 or 4 entries in a 32-row tile, so the unit has many
-   small macros to place); txoff 58,238 with the tunnel offload (32 macros; known issue 26).
-   cmpl and txoff were measured before their last RTL changes and not again; the other units
-   were not measured on this version. The stats port counters' carries between their 16-bit
-   segments are not reached by any test (the unit test counts about 30,000 port drops, under
-   2^16). Dual stats alone has 10,292 flop bits, the Dual block (`make size SIZE_CFGS=dual`)
-   289,485 flop bits and 1,356 macros. Layout (`make pnr SYN_CFG=compact`): port passes on
-   its current RTL with the current constraints (commit 6fa2000); dfetch (commit 2fd726a),
-   regs (commit 560653f) and qm passed on their current RTL and fm and axi on earlier
-   commits, all with the earlier constraints; the other units are not laid out. Gate level
-   (`make gates`, Compact): the whole-block netlist of commit f087532 started from X in Icarus
-   passes (all 37 outputs known from the first sample after the release, over 200 cycles);
-   the axi, regs, port, fm, txsched and qm netlists of this version pass alone from X, and
-   tx_basic and rx_basic (seed 1) pass on the RTL top level with those six netlists, each in
-   a shell generated from its netlist's port list, the other nine units in RTL. The Verilator
-   build reads models of the kit's sequential cells generated from its Liberty
-   (`dv/gates/gen_seq_models.py`, checked against the kit's models in Icarus before each
-   build), since Verilator 5.052 simulates the kit's UDP flop models with a race. The
-   top-level test was not run on the whole-block netlist.
-   dfetch keeps its descriptor caches in 448 register-file tiles on Dual; a single-port cache
-   would mainly cut the macro count, at the cost of a read-merge-write schedule; not built.
+   SYN_CFG=compact SYN_UNIT=<unit>`; implementation page, "Units of Single-25G Compact
+   alone"): cmpl 54,259 cells (53,134 laid out), close to the 60,000-cell unit limit (its
+   burst queue, skid FIFO and combining banks are flops); txoff 58,238 with the tunnel
+   offload (32 macros; known issue 26), measured before its last changes; stats 40,383 (38
+   register-file macros); the other units were not measured on this version. A detailed
+   route of 53,000 cells took 2 hours with a peak of 18.8 GB (cmpl), so on the project's
+   24 GB host the large units are laid out one at a time, about five hours each with the
+   host shared; of the 15 units, regs, cmpl, axi and port pass `make pnr` with the current
+   constraints on their RTL of this version; qm and dfetch passed with the earlier
+   constraints; fm passed with them before its mailbox clear; txsched, txdma, txoff,
+   rxparse, rxclass, rxbuf, rxdma and stats are not laid out. cmpl's hold slack at the fast
+   corner is +0.8 ps (the state pipeline's operation register into the state RAM). The
+   stats port counters' carries between their 16-bit segments are not reached by any test
+   (the unit test counts about 30,000 port drops, under 2^16). Dual stats alone has 10,292
+   flop bits, the Dual block (`make size SIZE_CFGS=dual`, commit 651a205) 289,485 flop bits
+   and 1,356 macros. Gate level (`make gates`, Compact): the whole-block netlist of commit
+   4417462 started from X in Icarus passes (all 37 outputs known from the first sample after
+   the release, over 200 cycles); the axi, regs, port, fm, txsched, qm and cmpl netlists pass
+   alone from X, and tx_basic and rx_basic (seed 1) pass on the RTL top level with the axi,
+   regs, port, fm, txsched and qm netlists joined, each in a shell generated from its
+   netlist's port list, the other units in RTL. The Verilator build reads models of the
+   kit's sequential cells generated from its Liberty (`dv/gates/gen_seq_models.py`, checked
+   against the kit's models in Icarus before each build), since Verilator 5.052 simulates
+   the kit's UDP flop models with a race. The top-level test on the whole-block netlist was
+   not run: its Verilator build was stopped after 90 minutes in the front end at 5 GB, its
+   memory needed by a layout. dfetch keeps its descriptor caches in 448 register-file tiles
+   on Dual; a single-port cache would mainly cut the macro count, at the cost of a
+   read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
    meets by +168.2 ps (+300.7 ps as synthesized; `nice -n 10 make synth SYN_CFG=dual
    SYN_UNIT=txsched SYN_THREADS=2`, the flow's flattened mapping, 1 hour 43 minutes on the
    loaded host; 214,523 cells, 19,639 flops, 14 macros; worst path the charge's function
    through the 64:1 deficit read and the saturating subtract into the deficits); Compact
-   txsched +569.6 ps (+678.8 ps as synthesized). Dual rxdma (`nice -n 10 make synth
-   SYN_CFG=dual SYN_UNIT=rxdma SYN_THREADS=2`) meets by only +55.0 ps (-848.5 ps as
-   synthesized, an unbuffered fanout), 45 ps short of the 100 ps margin, on the selection's
-   search stage 2 (`s2_v_start` to the last-queue pointers in `ebt_rxdma_sel`); not fixed.
+   txsched +569.6 ps (+678.8 ps as synthesized). Dual rxdma (`make synth SYN_CFG=dual
+   SYN_UNIT=rxdma SYN_THREADS=1`, commit 0af30df) meets by only +87.5 ps (-513.2 ps as
+   synthesized, an unbuffered fanout), short of the 100 ps margin, on the selection's search
+   stage 2 (`s2_v_start` into `dr_left`); not fixed.
    Dual rxbuf met by +129.7 ps (worst path the admission's release stage to its fit
    compares) before the cell RAM's write grants and the enqueue forwarding of known issue 8;
    their paths (write grant into the RAM's address and data select, the writer's pop and the
    next decision's take) are not timed: `nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf
    SYN_THREADS=2` on this version failed in the flow's ABC mapping (Yosys reported a syntax
    error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
-   stats meets by +450.9 ps. On commit 4417462 (`make synth SYN_CFG=dual SYN_UNIT=<unit>
+   stats meets by +450.9 ps. On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
    SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
-   +1,838.3 ps), txoff +343.3 ps and txdma +271.9 ps (txoff and txdma changed again after
-   that commit and were not timed again). Units changed since their figures are to be timed
-   again: on Dual regs, qm, fm, rxclass, rxdma, txdma and txoff; on Compact the units alone
-   are timed by their layouts (implementation page, "Layout results"). Dual was not
+   +1,838.3 ps), txoff +306.3 ps, rxdma +87.5 ps, regs +999.5 ps and fm +876.6 ps; txdma
+   +179.6 ps on commit f55df17, before its last change (no read of a reset function's old
+   buffers after done), not timed again. Units whose figures are of earlier states: on Dual
+   qm, dfetch, rxclass, rxbuf, axi and txdma; on Compact the units alone are timed by their
+   layouts (implementation page, "Layout results"). Dual was not
    synthesized whole. Compact whole (`make synth SYN_CFG=compact`, commit 4417462) meets the
    core clock by +253.7 ps after buffering (530,472 cells; -1,145.0 ps as synthesized, the
    unbuffered fanout of the exact-match engine's state in rxclass; implementation page,
@@ -680,3 +687,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     the cut of a failed send's end and txoff's taking of its meta, the send ends without a
     completion (the queue is stopped in its error state; inter-unit interfaces page, "Large
     sends (TSO)").
+    A failed send's status is kept in three places (txdma's context and drain, txoff's
+    finalize stage), matched by job number and by the order of meta and report.
+29. Found by reading the RTL, not tested: in rxdma a stale selection dropped before its
+    issue (`sel_skip`) counts as a retirement out of ring order, so a frame selected after a
+    disable could take the drain's count ahead of an older frame of the queue; txoff treats
+    an IPv6 Routing header of a type other than 2 and 4 (for example type 3, RFC 6554) with
+    segments left as MALFORMED (or a large send as TSO_BAD), which no document states.
