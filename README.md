@@ -691,6 +691,4 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     finalize stage), matched by job number and by the order of meta and report.
 29. Found by reading the RTL, not tested: in rxdma a stale selection dropped before its
     issue (`sel_skip`) counts as a retirement out of ring order, so a frame selected after a
-    disable could take the drain's count ahead of an older frame of the queue; txoff treats
-    an IPv6 Routing header of a type other than 2 and 4 (for example type 3, RFC 6554) with
-    segments left as MALFORMED (or a large send as TSO_BAD), which no document states.
+    disable could take the drain's count ahead of an older frame of the queue.
