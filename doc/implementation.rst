@@ -596,7 +596,7 @@ unit    commit  state        RTL       cells  mac cell    die      util setup   
                              since                um2     um2      %    WC       BC
 ======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
 regs    f55df17 current      unchanged 4,781  0   592.8   1,775.5  37.0 +752.2   +38.1 0   0   49
-fm      e62def8 earlier      changed   5,613  1   1,084.3 3,142.7  37.4 +1,033.5 +24.3 0   0   126
+fm      f55df17 current      unchanged 5,647  1   1,090.8 3,149.8  37.4 +1,046.6 +32.3 0   0   30
 qm      e62def8 earlier      shared    26,534 10  4,563.6 13,075.0 36.3 +74.2    +37.5 0   0   135
 dfetch  2fd726a earlier      shared    24,581 8   4,833.0 13,908.0 36.0 +133.8   +10.6 0   0   204
 txsched --      not laid out --        --     --  --      --       --   --       --    --  --  --
@@ -618,7 +618,9 @@ port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. cmpl: its w
 file; its detailed route took 1 h 58 min (violations 11,789, 1,028, 454 and 4 after its four
 passes, 0 after the last repair), with a peak of 18.8 GB, and its global route 68 min, much
 of both in pin access. regs' and axi's global routes show no overflow on any layer. A second detailed
-route (rxparse, fm) could not run beside cmpl's: the host has 24 GB.
+route could not run beside cmpl's (the host has 24 GB): fm's was stopped twice for memory and
+resumed from its global route afterwards; its 30 minutes are the sum of the steps that made
+its layout.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -648,6 +650,14 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   pass; checked outputs known: cmpl 12 (8 of its 10 listed outputs to other units unknown
   while their valid is low), regs 16, fm 6; axi's netlist of its layout on 4417462 passes
   again (34 checked known).
+- 4417462 (cmpl, axi, and port, txsched, qm of their unit runs) and f55df17 (regs, fm), the
+  netlists of the layouts where the unit was laid out: tx_basic, Compact, seed 1, on the RTL
+  top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl (``make gates
+  GATES_CHECKS=test GATES_UNITS="axi regs port fm txsched qm cmpl" GATES_OPT=-O0
+  GATES_JOBS=2``, the scripts of commit b3c5676): pass; 153 TX frames and 154 TX completions
+  against the model, 0 errors, 73 counters compared, 154 MSIs checked, the scapy recheck of
+  the 153 frames passes; build 769 s, run 15 s. rx_basic, seed 1, on the same build: pass; 171
+  RX completions, 0 errors, 121 MSIs checked. The other eight units stay RTL there.
 - 4417462, tx_basic, Compact, seed 1, on the RTL top level with the netlists of axi, regs,
   port, fm, txsched and qm (``make gates GATES_CHECKS=test GATES_UNITS="axi regs port fm
   txsched qm" GATES_OPT=-O0 GATES_JOBS=2``): pass; 153 TX frames and 154 TX completions
@@ -672,8 +682,8 @@ What was run and what was not; the figures are in Results, each with its commit.
   unit only.
 - ``make size``: Compact on commit 4417462, Dual on commit 651a205; a Dual run on 4417462 was
   stopped unfinished, the shared host's free memory under 4 GB.
-- ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, cmpl, axi
-  and port; with the earlier constraints qm and dfetch (and fm, whose RTL changed since);
+- ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm, cmpl,
+  axi and port; with the earlier constraints qm and dfetch;
   txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma and stats not laid out. The target has
   not been run over every unit with the current constraints, so Compact has not passed ``make
   pnr``. A detailed route of 50,000 cells peaks near 19 GB, so on the project's 24 GB host the

@@ -292,8 +292,8 @@ meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual un
 (`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the
 least (+87.5 ps); those of cmpl, rxparse, port, txoff, rxdma, regs and fm are of this version's
 RTL, txdma's of the commit before its last change. Layout (`make pnr SYN_CFG=compact`, unit by
-unit, current constraints): regs, cmpl, axi and port pass on this version's RTL; qm and dfetch
-passed with the earlier constraints; the other units are not laid out (known issue 6).
+unit, current constraints): regs, fm, cmpl, axi and port pass on this version's RTL; qm and
+dfetch passed with the earlier constraints; the other units are not laid out (known issue 6).
 
 ## Release 1.0
 
@@ -314,18 +314,19 @@ Not tagged. What the release requires and where it stands on this version:
   to be under the two-hour limit (known issue 20); `make regress` was not run.
 - Layout (`make pnr SYN_CFG=compact`, unit by unit, the current constraints: `core_rst_n`
   timed in unit mode with the recovery and removal checks of its tree, crossings bounded by
-  2,000 ps): regs (commit f55df17: setup +752.2 ps, hold +38.1 ps), cmpl (4417462, the same
-  netlist as this version's: +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port
+  2,000 ps): regs (commit f55df17: setup +752.2 ps, hold +38.1 ps), fm (f55df17: +1,046.6 ps,
+  +32.3 ps), cmpl (4417462, the same netlist as this version's: +102.9 ps, +0.8 ps), axi
+  (4417462: +849.9 ps, +49.0 ps) and port
   (6fa2000: +637.7 ps on the core clock and +1,632.9 ps on the port clock, hold +12.4 and
   +28.4 ps) pass, each with 0 DRC violations and every net routed, on their RTL of this
   version. qm and dfetch passed with the earlier constraints (every reset input of a unit a
-  false path, crossings toward the port clock bounded by 3,200 ps); fm passed with them and
-  changed since; txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma and stats are not laid
-  out. Compact has not passed `make pnr` (known issue 6).
+  false path, crossings toward the port clock bounded by 3,200 ps); txsched, txdma, txoff,
+  rxparse, rxclass, rxbuf, rxdma and stats are not laid out. Compact has not passed `make pnr`
+  (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
-  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm and cmpl pass alone from X;
-  tx_basic and rx_basic pass on the RTL top level with the first six of them joined; the
-  top-level test on the whole netlist was not run (known issue 6).
+  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm and cmpl pass alone from X,
+  and tx_basic and rx_basic pass on the RTL top level with those seven joined; the top-level
+  test on the whole netlist was not run (known issue 6).
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462); on Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under
   the implementation page's 100 ps margin); of this version's RTL: cmpl +192.8, rxparse
@@ -424,10 +425,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    register-file macros); the other units were not measured on this version. A detailed
    route of 53,000 cells took 2 hours with a peak of 18.8 GB (cmpl), so on the project's
    24 GB host the large units are laid out one at a time, about five hours each with the
-   host shared; of the 15 units, regs, cmpl, axi and port pass `make pnr` with the current
-   constraints on their RTL of this version; qm and dfetch passed with the earlier
-   constraints; fm passed with them before its mailbox clear; txsched, txdma, txoff,
-   rxparse, rxclass, rxbuf, rxdma and stats are not laid out. cmpl's hold slack at the fast
+   host shared; of the 15 units, regs, fm, cmpl, axi and port pass `make pnr` with the
+   current constraints on their RTL of this version; qm and dfetch passed with the earlier
+   constraints; txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma and stats are not laid
+   out. cmpl's hold slack at the fast
    corner is +0.8 ps (the state pipeline's operation register into the state RAM). The
    stats port counters' carries between their 16-bit segments are not reached by any test
    (the unit test counts about 30,000 port drops, under 2^16). Dual stats alone has 10,292
@@ -435,9 +436,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    and 1,356 macros. Gate level (`make gates`, Compact): the whole-block netlist of commit
    4417462 started from X in Icarus passes (all 37 outputs known from the first sample after
    the release, over 200 cycles); the axi, regs, port, fm, txsched, qm and cmpl netlists pass
-   alone from X, and tx_basic and rx_basic (seed 1) pass on the RTL top level with the axi,
-   regs, port, fm, txsched and qm netlists joined, each in a shell generated from its
-   netlist's port list, the other units in RTL. The Verilator build reads models of the
+   alone from X, and tx_basic and rx_basic (seed 1) pass on the RTL top level with those
+   seven netlists joined, each in a shell generated from its netlist's port list, the other
+   units in RTL. The Verilator build reads models of the
    kit's sequential cells generated from its Liberty (`dv/gates/gen_seq_models.py`, checked
    against the kit's models in Icarus before each build), since Verilator 5.052 simulates
    the kit's UDP flop models with a race. The top-level test on the whole-block netlist was
