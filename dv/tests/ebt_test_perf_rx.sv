@@ -135,8 +135,8 @@ class ebt_test_perf_rx extends ebt_test_base;
     t0     = g_cycle;
     c0     = env.sb.n_rx_cmpl;
     wm.snapshot(w0);
-    t_mid  = 0;
-    c_mid  = 0;
+    t_mid = 0;
+    c_mid = 0;
     while (sent < n) begin
       for (int p = 0; p < int'(env.cfg.num_ports) && sent < n; p++) begin
         if (env.mac_rx[p].q.size() < 16) begin
@@ -205,12 +205,12 @@ class ebt_test_perf_rx extends ebt_test_base;
     wcyc = real'(t1 - t0);
     $display("%s: while offering: %0d completion writes of %0d entries (%0.3f entries a %s", name,
              w1[0] - w0[0], w1[1] - w0[1],
-             real'(w1[1] - w0[1]) / real'((w1[0] > w0[0]) ? w1[0] - w0[0] : 1), $sformatf(
-             "write), %0d MSI writes, %0d payload writes", w1[3] - w0[3], w1[5] - w0[5]));
+             real'(w1[1] - w0[1]) / real'((w1[0] > w0[0]) ? w1[0] - w0[0] : 1),
+             $sformatf("write), %0d MSI writes, %0d payload writes", w1[3] - w0[3], w1[5] - w0[5]));
     $display("%s: W beats a core cycle while offering: payload %0.3f, completion %0.3f, %s", name,
-             real'(w1[6] - w0[6]) / wcyc, real'(w1[2] - w0[2]) / wcyc, $sformatf(
-             "MSI %0.3f, all %0.3f", real'(w1[4] - w0[4]) / wcyc,
-             real'(w1[6] - w0[6] + w1[2] - w0[2] + w1[4] - w0[4]) / wcyc));
+             real'(w1[6] - w0[6]) / wcyc, real'(w1[2] - w0[2]) / wcyc,
+             $sformatf("MSI %0.3f, all %0.3f", real'(w1[4] - w0[4]) / wcyc,
+                       real'(w1[6] - w0[6] + w1[2] - w0[2] + w1[4] - w0[4]) / wcyc));
     $display("%s: delivered %0.2f M frames/s per port (%0.2f%% of the line)", name,
              offered * real'(n - drops) / real'(n) * 1.0e-6,
              100.0 * offered * real'(n - drops) / real'(n) / line_fps(flen));

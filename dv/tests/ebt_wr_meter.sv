@@ -4,9 +4,9 @@
 // of each kind and the 16-byte completion entries written (strobed bytes / 16). A test takes
 // snapshot() at the ends of its window; the counts are from the start of the run.
 class ebt_wr_meter extends ebt_axi_listener;
-  bit     [63:0] ring_lo   [$];
-  bit     [63:0] ring_hi   [$];
-  bit            msi_at    [bit [63:0]];
+  bit     [63:0] ring_lo    [$];
+  bit     [63:0] ring_hi    [$];
+  bit            msi_at[bit      [63:0]];
   longint        cq_bursts;
   longint        cq_beats;
   longint        cq_bytes;
