@@ -263,27 +263,25 @@ core cycles and writes after 200; each line names the make target and the test t
 
 | target (requirements) | measured | by |
 |---|---|---|
-| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 99.87%, port 1 99.89% (wire bytes over the serialized wire time of the window's frames, never above the line; the window opens after the start-up, at each port's next frame once port 0 has sent 200 frames, and closes when every port has sent 2,000, so the time from the first doorbells is not in it); Compact 100.00% of 25 Gb/s, also over a window opened at the first frame (`+warm=0`) | `make test`, perf_tx |
-| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,103 cycles (ready reads answered whole, in any order); 1,110 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
+| TX 1518-byte frames, 64 queues over 16 functions, >= 98% of 100 Gb/s on both ports | port 0 100.00%, port 1 99.97% (wire bytes over the serialized wire time of the window's frames, never above the line; the window opens after the start-up, at each port's next frame once port 0 has sent 200 frames, and closes when every port has sent 2,000, so the time from the first doorbells is not in it); Compact 100.00% of 25 Gb/s, also over a window opened at the first frame (`+warm=0`) | `make test`, perf_tx |
+| Large send: first beat of a 64 KB send at MSS 1460 within 1,200 core cycles of its doorbell | 1,103 cycles (ready reads answered whole, in any order); 1,106 with the read beats of different IDs interleaved | `make test`, perf_tso; tx_tso |
 | Large send: the rest at line rate (>= 98% of 100 Gb/s) | 100.00% over the 45 segments | `make test`, perf_tso |
-| Large sends preempted at segment boundaries: a 60-byte packet (64 on the wire) of another function behind one function's continuous 64 KB sends from two queues waits at most `tx_jobs_port` + 2 segment times (scheduler page: Dual 34, Compact 10) | longest 1,517 cycles = 24.66 segment times, mean 23.34, over 100 packets, the sends at 99.91% of the line; Compact longest 1,963 cycles = 7.98, mean 5.57, 99.78% | `make test`, tx_tso_wait |
-| A queue's 64-byte packets between its own 64 KB sends at the rate of a queue without large sends | ratio 1.123 (56.81% and 63.81% of the 64-byte line); Compact 1.000 (99.95% and 99.99%) | `make test`, tx_tso_mix |
+| Large sends preempted at segment boundaries: a 60-byte packet (64 on the wire) of another function behind one function's continuous 64 KB sends from two queues waits at most `tx_jobs_port` + 2 segment times (scheduler page: Dual 34, Compact 10) | longest 1,506 cycles = 24.48 segment times, mean 23.25, over 100 packets, the sends at 99.91% of the line; Compact longest 1,706 cycles = 6.93, mean 5.71, 99.79% | `make test`, tx_tso_wait |
+| A queue's 64-byte packets between its own 64 KB sends at the rate of a queue without large sends | ratio 1.111 (56.65% and 62.92% of the 64-byte line); Compact 1.001 (99.95% and 100.03%) | `make test`, tx_tso_mix |
 | RX 128-byte frames at line rate on both ports over 64 queues, no drops in 100,000 | 0 drops in 100,000 frames of 124 bytes before the FCS (128 on the wire), offered at 0.338 frames a core cycle (84.46 M frames/s per port, the test fails below the line rate), 16 functions of 4 RSS queues, moderation count 32 and timer 8 ticks on every queue, the driver polling every 128 cycles; 0.337 completions consumed a cycle, 0 port FIFO drops; with moderation count 4 or 1 and no timer 49,772 and 84,882 of 100,000 are dropped at admission (known issue 12) | `make test`, perf_rx; `dv/tests/run_test.sh perf_rx 0 1 +mod_count=4 +mod_timer=0` (and `=1`) |
-| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 69 cycles (Compact 75) | `make test`, rx_latency |
-| Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port, and 0 port FIFO drops on seeds 1 to 5 (145 to 147 on port 0 before the front-end changes of known issue 8); Compact 0 drops, 0 FIFO drops (7,200 flood frames, seed 1) | `make test`, rx_isolation (Dual seeds 1 to 5) |
-| Function-level reset: done within the function manager page's bound after the later of its request and its own last response (45,000 Dual, 4,000 Compact), beside another function's writes held 10,000 cycles | 118 cycles (Compact 74) | `make test`, flr_hold |
-| The same bound with the reset function's frames queued in the receive DMA writer behind another function's writes held past the drain time-out | 1,038 cycles after the request (the exact-match table's reset walk, 1,024 cycles on Dual, is most of it; 138 before the table was wired in); Compact 153; timeout bit clear, the other function's writes still held | `make test`, flr_rxq |
-| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.30 / 28.58 / 57.12% for 1/7, 2/7, 4/7 (port 0; Compact 14.29 / 28.64 / 57.08%); limited functions within 0.58% of TXS_RATE / TXS_PERIOD | `make test`, tx_rate |
+| RX 64-byte idle latency, last beat to completion AW <= 150 cycles (payload write-response wait excluded) | 70 cycles (Compact 75) | `make test`, rx_latency |
+| Isolation: a 64-byte flood with no buffers causes no drop for a function receiving 1518-byte frames at 50 Gb/s | 0 drops in 400 frames while 21,711 flood frames arrived, with a second line-rate flood on the other port, and 0 port FIFO drops on seeds 1 to 5; Compact 0 drops, 0 FIFO drops (7,200 flood frames, seed 1) | `make test`, rx_isolation (Dual seeds 1 to 5) |
+| Function-level reset: done within the function manager page's bound after the later of its request and its own last response (45,000 Dual, 4,000 Compact), beside another function's writes held 10,000 cycles | 118 cycles (Compact 58) | `make test`, flr_hold |
+| The same bound with the reset function's frames queued in the receive DMA writer behind another function's writes held past the drain time-out | 1,047 cycles after the request (the exact-match table's reset walk, 1,024 cycles on Dual, is most of it); Compact 158; timeout bit clear, the other function's writes still held | `make test`, flr_rxq |
+| TX rate limit within 2% over a long window; weights 1:2:4 within 2% | shares 14.27 / 28.61 / 57.12% for 1/7, 2/7, 4/7 (port 0; Compact 14.40 / 28.59 / 57.01%); limited functions within 0.67% of TXS_RATE / TXS_PERIOD | `make test`, tx_rate |
 | Compact receive at 25 Gb/s (architecture: line rate from about 330-byte frames in whole buffers) | 320-byte frames into 256-byte buffers (two writes each), moderation count 32 and timer 8 ticks: 2,460 of 5,000 dropped (known issue 5); 336-byte frames into 512-byte buffers (one write each): 0 drops in 5,000 | `make test`, perf_rx on Compact (known failure); perf_rx on Compact `+rx_frame_len=336 +rx_buf_log2=9` |
-| 64-byte frames at line rate on both ports, 64 queues, no drop in 100,000 (architecture: front ends sustain 64-byte line rate) | 16 functions of 4 queues, moderation count 32 and timer 8 ticks: 77.46% of the line delivered (115.27 M of 148.81 M frames/s per port), 22,544 lost, all at admission, 0 in the port FIFOs; Compact (one function of 4 queues) 26.05%, 73,951 lost, all at admission (known issue 8) | `make test`, perf_rx64 (known failure) |
-| 64-byte packets at line rate on both ports from 64 queues over 16 functions | 19.50% of 100 Gb/s (port 0); Compact 19.31% of 25 Gb/s (known issue 8) | `make test`, perf_tx64 (known failure) |
+| 64-byte frames at line rate on both ports, 64 queues, no drop in 100,000 (architecture: front ends sustain 64-byte line rate) | 16 functions of 4 queues, moderation count 32 and timer 8 ticks: 77.21% of the line delivered (114.90 M of 148.81 M frames/s per port), 22,792 lost, all at admission, 0 in the port FIFOs; Compact (one function of 4 queues) 26.05%, 73,951 lost, all at admission (known issue 8) | `make test`, perf_rx64 (known failure) |
+| 64-byte packets at line rate on both ports from 64 queues over 16 functions | 19.49% of 100 Gb/s (port 0); Compact 19.31% of 25 Gb/s (known issue 8) | `make test`, perf_tx64 (known failure) |
 
-Every figure above was printed by its test (seed 1 unless noted): the three receive-rate rows
-(perf_rx on both configurations, perf_rx64) in the `.ci/run` of this version (commit
-66b764e), the others in the `.ci/run` of commit 9d47e68, whose design this version changed in
-cmpl, txdma, txoff, rxparse and port; those figures were not compared again. The moderation
-count 4 and 1 figures of the 128-byte receive row are of single runs on the design of commit
-f55df17 (`dv/tests/run_test.sh`, as named there).
+Every figure above was printed by its test (seed 1 unless noted) in the `.ci/run` of this
+version (commit 4130af5), but the moderation count 4 and 1 figures of the 128-byte receive row,
+which are of single runs on the design of commit f55df17 (`dv/tests/run_test.sh`, as named
+there).
 
 Synthesis and layout (implementation page, "Results": each figure with its commit and whether
 the unit's RTL changed since; synthesis at the slow corner, before placement): the Compact whole
@@ -571,10 +569,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
     block could make its exact predictions wrong. On Compact only 4 MSI responses can be
     withheld at once, so msi_err_count sees back-to-back errors only a few times a run.
-18. Coverage (`make coverage`, in CI; the `.ci/run` of commit 66b764e): the 255 passing unit
+18. Coverage (`make coverage`, in CI; the `.ci/run` of commit 4130af5): the 265 passing unit
     and top-level runs of both configurations merged, the 12 known failures left out by name:
-    lines 99.4%, branches 98.8% in total, every unit at or above 95.0% of branches (txsched
-    lowest), 400 points excluded with their reasons, the points never hit listed by the run
+    lines 99.4%, branches 98.9% in total, every unit at or above 95.0% of branches (txsched
+    lowest), 432 points excluded with their reasons, the points never hit listed by the run
     in build/cov/missed.txt, every test-plan cover bin hit (Dual-only bins on Dual runs) but
     those of the tunnel covergroups (cg_tun_*), which are excluded from the cover-bin check
     (dv/cov_exclusions.txt) while their tests are known failures (known issue 26).
@@ -588,9 +586,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     two-core runs gave no verdict (one stopped by a full disk after 116 minutes, one stopped at
     120 minutes with its top-level part ended after 76 and none of its 47 unit-test builds
     finished); no run was made on a host whose two cores are the run's own. On 8 cores the
-    `.ci/run` of this version (commit 66b764e) passed in 1,979 s (255 passed, 0 failed, 12
-    known failures; coverage, 18 proofs and the mutants passing) beside a layout at the
-    lowest priority. `make regress` (seeds 1 to 10) was not run.
+    `.ci/run` of this version (commit 4130af5) passed in 2,619 s for its make step (265
+    passed, 0 failed, 12 known failures; coverage, 18 proofs and the mutants passing) beside a
+    layout's detailed route. `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
@@ -602,7 +600,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     ordering (port page, "Resets"). On RX, frames that start while the port side is still in
     reset are dropped whole.
 23. Mutation testing (`make mutants`, in CI; verification page, "Mutation testing"): in the
-    `.ci/run` of commit 66b764e 26 of the 30 planted faults are killed, M06 and M19 proved
+    `.ci/run` of commit 4130af5 26 of the 30 planted faults are killed, M06 and M19 proved
     equivalent by eqy, M01 and M04 waived, the most allowed (M01: the scheduler's refill
     walk started by reset, visible only if a rate and burst are written within NumFunc + 2
     cycles of reset; M04: a default of txoff's job record that is rewritten before use,
