@@ -364,13 +364,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    is at admission about 30 cycles after the first reset's request, while function 2 is in
    reset, and whose frame it is has not been found (the test's checks of the old
    incarnation after each done, and the scoreboard, pass). On seeds outside the test list flr_cmpl_late
-   fails (not triaged): of Compact seeds 4 to 40, run on the RTL before txdma's buffer
-   generation, and again on this version with the same results, seeds 6, 9, 10, 16, 18, 20,
-   23, 24, 25, 26, 34, 35 and 36 with a completion write to an old completion ring of
-   function 2 (or, seed 6, an MSI to its old vector's address) 4,000 to 5,600 cycles after a
-   done, and seeds 11, 17, 21, 28 and 34 with a scoreboard error on the transmit of function
-   1 or 3 (a completion with another descriptor count and status 2 or 3, or a frame that
-   matches no queue head). A payload write of the
+   failed, on Compact seeds 4 to 40, with a completion write to an old completion ring of
+   function 2 (or an MSI to its old vector's address) thousands of cycles after a done, and
+   with scoreboard errors on the transmit of functions 1 and 3; both were testbench defects
+   (the late-access watch took a reset's rings as old from before its request, measured from
+   the previous done; two test threads rang one queue's doorbell with producer values out of
+   order, which the host interface forbids a driver to do), mended in the testbench. After
+   that mend Compact seeds 1, 2, 9, 11, 17, 21, 28 and 34 pass (`dv/tests/run_test.sh
+   flr_cmpl_late 1 SEED`) and seed 3 fails as above; the other seeds of 4 to 40 were not run
+   again. A payload write of the
    reset function that had already started when its queue was scrubbed still goes out, to
    the function's own old buffer under its own stream ID, and the drain waits for it. A
    job's credit waits until cmpl has taken its completion request, so a request of the reset
