@@ -854,7 +854,7 @@ job-order FIFO of the credits relies on.
   plain ones under random back-pressure.
 
 The suite runs seed 1 of both (``make build/unit/txoff/result``, ``txoff_compact``, with the
-coverage flags); both pass in the ``.ci/run`` of commit 66b764e. On the current RTL Compact
+coverage flags); both pass in the ``.ci/run`` of commit 4130af5. On the current RTL Compact
 seed 1 checks 7,502 jobs, 4,741 frames and 5,400 completions: latency at most 24 cycles,
 throughput 9,500 beats in 9,501 cycles, the 64 KB send 95 cycles per segment (latency at
 most 22). Figures of an earlier
