@@ -464,8 +464,9 @@ Units of Single-25G Compact alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Target ``synth``: ``make synth SYN_CFG=compact SYN_UNIT=<unit>``; ``su``: ``make synth-units
-SYN_CFG=compact``, which runs the same per unit. Every row meets the 2.0 ns core clock and is
-under the 60,000 cells; port also meets the 3.2 ns port clock (``port_clk0`` +2,150.7 ps as
+SYN_CFG=compact``, which runs the same per unit. Every row meets the 2.0 ns core clock, and
+every row but txoff is under the 60,000 cells: txoff on this version is 62,534 (70,281 after
+buffering), 2,534 over, and is not laid out (README, known issues); port also meets the 3.2 ns port clock (``port_clk0`` +2,150.7 ps as
 synthesized, +2,150.0 ps buffered). A dash: not recorded. rxclass has grown most since its row
 (18,296 flop bits and 72 macros by ``make size`` on this version, against 8,310 flops and none).
 
@@ -478,13 +479,13 @@ fm       f087532 synth    +1,092.9 +1,097.1  4,832   815    1      --      chang
 qm       f087532 synth    +626.1   +564.8    26,223  4,396  10     --      shared
 dfetch   e62def8 synth    +389.0   +210.6    24,210  3,846  8      4,604   shared
 txsched  c8ad92b synth    +678.8   +569.6    18,338  2,121  0      2,331   comments
-txdma    3f1f32b synth    +780.0   +653.8    45,802  8,139  10     8,692   changed
-txoff    44f7fec synth    +745.7   +681.1    58,238  9,259  32     12,778  changed
+txdma    7893fb0 synth    +710.6   +625.2    48,239  8,512  10     9,021   unchanged
+txoff    7893fb0 synth    +606.2   +612.6    62,534  9,656  32     13,297  unchanged
 rxparse  0041450 synth    +838     +774      46,070  10,042 16     8,257   changed
 rxclass  254f09d su       +852.7   +817.7    57,902  8,310  0      8,132   changed
 rxbuf    3f1f32b synth    +591.9   +580.2    23,263  4,203  16     12,064  changed
-rxdma    254f09d su       +583.2   +611.7    44,044  8,371  0      6,148   changed
-cmpl     e62def8 synth    +708.8   +594.4    54,006  10,649 7      8,250   changed
+rxdma    7893fb0 synth    +593.5   +442.9    54,913  10,211 0      7,589   unchanged
+cmpl     4417462 synth    +691.9   --        54,259  10,691 7      8,282   netlist same
 stats    651a205 synth    +523.7   +443.3    40,383  5,939  38     9,307   shared
 axi      f087532 synth    +901.2   +872.0    11,743  1,968  0      --      shared
 port     f087532 synth    +662.3   +1,128.2  15,529  2,946  3      --      changed
@@ -493,7 +494,8 @@ port     f087532 synth    +662.3   +1,128.2  15,529  2,946  3      --      chang
 Worst paths after buffering, where recorded: txsched the visited function's register through
 the deficit read and the quantum add into the deficits and the refresh register ``pq_d1``;
 stats an RX completion source's accumulator key compare through the lost-event count into
-``STATS_LOST``. cmpl is 59,611 cells after buffering, the closest unit to the 60,000.
+``STATS_LOST``. cmpl's row is the synthesis of its layout's commit (the netlist laid out,
+53,134 cells after the flow's repairs).
 
 Units of Dual-100G Server alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

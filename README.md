@@ -420,8 +420,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    whole-block layout, so `make pnr` lays Compact out unit by unit. Units alone (`make synth
    SYN_CFG=compact SYN_UNIT=<unit>`; implementation page, "Units of Single-25G Compact
    alone"): cmpl 54,259 cells (53,134 laid out), close to the 60,000-cell unit limit (its
-   burst queue, skid FIFO and combining banks are flops); txoff 58,238 with the tunnel
-   offload (32 macros; known issue 26), measured before its last changes; stats 40,383 (38
+   burst queue, skid FIFO and combining banks are flops); txoff 62,534 on this version (32
+   macros; the tunnel offload of known issue 26 and this version's failed-send end,
+   routing-header destination and completion-ordered credits), over the 60,000-cell limit by
+   2,534, so it is not laid out; txdma 48,239; rxdma 54,913; stats 40,383 (38
    register-file macros); the other units were not measured on this version. A detailed
    route of 53,000 cells took 2 hours with a peak of 18.8 GB (cmpl), so on the project's
    24 GB host the large units are laid out one at a time, about five hours each with the
