@@ -514,7 +514,7 @@ fm       f55df17 synth  +988.4    +876.6   69,951  10,200 1      12,376  unchang
 qm       db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
 dfetch   db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
 txsched  c8ad92b synth  +300.7    +168.2   214,523 19,639 14     29,339  comments
-txdma    f55df17 synth  -482.5    +179.6   280,743 43,866 72     57,078  changed
+txdma    7893fb0 synth  -307.8    +159.8   286,641 44,575 72     57,868  unchanged
 txoff    0af30df synth  +395.8    +306.3   179,153 28,316 31     49,657  unchanged
 rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
 rxclass  db37cc4 su     -2,177.6  +204.1   260,893 33,048 98     56,671  changed
@@ -529,16 +529,14 @@ port     4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   checker
 "comments": cmpl's folder gained an elaboration check and comment edits after 4417462; its
 Compact netlist before and after is the same file (``make synth SYN_CFG=compact SYN_UNIT=cmpl``,
 equal checksums). "checkers": port's folder changed in its bound checker only. The rows of
-commits 4417462, f55df17 and 0af30df (``make synth SYN_CFG=dual SYN_UNIT=<unit>
-SYN_THREADS=1``) are the units this version changed; txdma changed again after f55df17 (no
-read of a reset function's old buffers after done) and was not synthesized again; port also meets ``port_clk0`` (+1,434.9 ps
-as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
+commits 4417462, f55df17, 0af30df and 7893fb0 (``make synth SYN_CFG=dual SYN_UNIT=<unit>
+SYN_THREADS=1``) are the units this version changed; port also meets ``port_clk0``
+(+1,434.9 ps as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
 Worst paths after buffering, where recorded: regs the register read multiplexer; fm the MSI
 error arbiter to the error event register; dfetch a state read to the descriptor ready; txsched
 the registered charge's function (``chg_f``) through the 64:1 read of its deficit and the
-saturating subtract into the deficits; txdma the job intake's pending pointer (``u_jobs.u_pend.rd_ptr``) into the context RAM's read
-address; txoff the keep input through the beat's
+saturating subtract into the deficits; txdma the job intake's pending pointer (``u_jobs.u_pend.rd_ptr``) into a port's job queue; txoff the keep input through the beat's
 byte count and the tag-insert and template-merge adds into ``ebt_txoff_in.fb_nb``; rxparse the
 L4 extension stage ``s4_ext`` to ``s5_ext``; port the parser's ready input to the RX FIFO's
 register-file read enable; rxbuf the admission's

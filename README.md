@@ -288,8 +288,8 @@ the unit's RTL changed since; synthesis at the slow corner, before placement): t
 block (`make synth SYN_CFG=compact`, commit 4417462): 530,472 cells with 213 RAM macros,
 meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual unit alone
 (`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the
-least (+87.5 ps); those of cmpl, rxparse, port, txoff, rxdma, regs and fm are of this version's
-RTL, txdma's of the commit before its last change. Layout (`make pnr SYN_CFG=compact`, unit by
+least (+87.5 ps); those of cmpl, rxparse, port, txoff, txdma, rxdma, regs and fm are of this
+version's RTL. Layout (`make pnr SYN_CFG=compact`, unit by
 unit, current constraints): regs, fm, cmpl, axi and port pass on this version's RTL; qm and
 dfetch passed with the earlier constraints; the other units are not laid out (known issue 6).
 
@@ -328,9 +328,8 @@ Not tagged. What the release requires and where it stands on this version:
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462); on Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under
   the implementation page's 100 ps margin); of this version's RTL: cmpl +192.8, rxparse
-  +570.8, port +1,113.6, txoff +306.3, rxdma +87.5, regs +999.5 and fm +876.6 ps; txdma
-  +179.6 ps on the commit before its last change; the Dual block was not synthesized whole
-  (known issue 7).
+  +570.8, port +1,113.6, txoff +306.3, txdma +159.8, rxdma +87.5, regs +999.5 and fm +876.6
+  ps; the Dual block was not synthesized whole (known issue 7).
 
 ## Known issues
 
@@ -465,10 +464,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
    stats meets by +450.9 ps. On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
    SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
-   +1,838.3 ps), txoff +306.3 ps, rxdma +87.5 ps, regs +999.5 ps and fm +876.6 ps; txdma
-   +179.6 ps on commit f55df17, before its last change (no read of a reset function's old
-   buffers after done), not timed again. Units whose figures are of earlier states: on Dual
-   qm, dfetch, rxclass, rxbuf, axi and txdma; on Compact the units alone are timed by their
+   +1,838.3 ps), txoff +306.3 ps, txdma +159.8 ps, rxdma +87.5 ps, regs +999.5 ps and fm
+   +876.6 ps. Units whose figures are of earlier states: on Dual qm, dfetch, rxclass, rxbuf
+   and axi; on Compact the units alone are timed by their
    layouts (implementation page, "Layout results"). Dual was not
    synthesized whole. Compact whole (`make synth SYN_CFG=compact`, commit 4417462) meets the
    core clock by +253.7 ps after buffering (530,472 cells; -1,145.0 ps as synthesized, the
