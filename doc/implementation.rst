@@ -580,7 +580,7 @@ Layout results
 ~~~~~~~~~~~~~~
 
 ``make pnr SYN_CFG=compact PNR_UNITS=<unit> SYN_THREADS=<n>`` (2 threads for regs, fm and axi,
-4 for cmpl), one run per unit, on a host shared with other builds. State: "current", laid out
+3 for rxparse, 4 for cmpl), one run per unit, on a host shared with other builds. State: "current", laid out
 with ``syn/ebt_nic.sdc`` as it is (``core_rst_n`` timed in unit mode with the recovery and
 removal checks of its tree, crossings bounded by 2,000 ps); "earlier", laid out with the
 constraints before commit 11532e8, in which every reset input of a unit was a false path and
@@ -602,7 +602,7 @@ dfetch  2fd726a earlier      shared    24,581 8   4,833.0 13,908.0 36.0 +133.8  
 txsched --      not laid out --        --     --  --      --       --   --       --    --  --  --
 txdma   --      not laid out --        --     --  --      --       --   --       --    --  --  --
 txoff   --      not laid out --        --     --  --      --       --   --       --    --  --  --
-rxparse --      not laid out --        --     --  --      --       --   --       --    --  --  --
+rxparse 4417462 current      unchanged 49,331 16  9,187.5 25,840.6 36.5 +381.6   +23.9 0   0   356
 rxclass --      not laid out --        --     --  --      --       --   --       --    --  --  --
 rxbuf   --      not laid out --        --     --  --      --       --   --       --    --  --  --
 rxdma   --      not laid out --        --     --  --      --       --   --       --    --  --  --
@@ -618,9 +618,11 @@ port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. cmpl: its w
 file; its detailed route took 1 h 58 min (violations 11,789, 1,028, 454 and 4 after its four
 passes, 0 after the last repair), with a peak of 18.8 GB, and its global route 68 min, much
 of both in pin access. regs' and axi's global routes show no overflow on any layer. A second detailed
-route could not run beside cmpl's (the host has 24 GB): fm's was stopped twice for memory and
-resumed from its global route afterwards; its 30 minutes are the sum of the steps that made
-its layout.
+route could not run beside cmpl's (the host has 24 GB): rxparse's was held stopped for 101
+minutes until cmpl's had ended (its 356 minutes include them; its detailed route peaked at
+18.1 GB, violations 13,117, 1,645, 939 and 4 after its passes, 0 at the end), and fm's was
+stopped twice for memory and resumed from its global route afterwards (its 30 minutes are the
+sum of the steps that made its layout).
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -682,9 +684,9 @@ What was run and what was not; the figures are in Results, each with its commit.
   unit only.
 - ``make size``: Compact on commit 4417462, Dual on commit 651a205; a Dual run on 4417462 was
   stopped unfinished, the shared host's free memory under 4 GB.
-- ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm, cmpl,
-  axi and port; with the earlier constraints qm and dfetch;
-  txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma and stats not laid out. The target has
+- ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm,
+  rxparse, cmpl, axi and port; with the earlier constraints qm and dfetch; txsched, txdma,
+  txoff, rxclass, rxbuf, rxdma and stats not laid out. The target has
   not been run over every unit with the current constraints, so Compact has not passed ``make
   pnr``. A detailed route of 50,000 cells peaks near 19 GB, so on the project's 24 GB host the
   large units lay out one at a time, about five hours each with the host shared.

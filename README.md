@@ -290,7 +290,7 @@ meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual un
 (`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the
 least (+87.5 ps); those of cmpl, rxparse, port, txoff, txdma, rxdma, regs and fm are of this
 version's RTL. Layout (`make pnr SYN_CFG=compact`, unit by
-unit, current constraints): regs, fm, cmpl, axi and port pass on this version's RTL; qm and
+unit, current constraints): regs, fm, rxparse, cmpl, axi and port pass on this version's RTL; qm and
 dfetch passed with the earlier constraints; the other units are not laid out (known issue 6).
 
 ## Release 1.0
@@ -313,13 +313,12 @@ Not tagged. What the release requires and where it stands on this version:
 - Layout (`make pnr SYN_CFG=compact`, unit by unit, the current constraints: `core_rst_n`
   timed in unit mode with the recovery and removal checks of its tree, crossings bounded by
   2,000 ps): regs (commit f55df17: setup +752.2 ps, hold +38.1 ps), fm (f55df17: +1,046.6 ps,
-  +32.3 ps), cmpl (4417462, the same netlist as this version's: +102.9 ps, +0.8 ps), axi
-  (4417462: +849.9 ps, +49.0 ps) and port
-  (6fa2000: +637.7 ps on the core clock and +1,632.9 ps on the port clock, hold +12.4 and
-  +28.4 ps) pass, each with 0 DRC violations and every net routed, on their RTL of this
+  +32.3 ps), rxparse (4417462: +381.6 ps, +23.9 ps), cmpl (4417462, the same netlist as this
+  version's: +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port (6fa2000:
+  +637.7 ps on the core clock and +1,632.9 ps on the port clock, hold +12.4 and +28.4 ps) pass, each with 0 DRC violations and every net routed, on their RTL of this
   version. qm and dfetch passed with the earlier constraints (every reset input of a unit a
   false path, crossings toward the port clock bounded by 3,200 ps); txsched, txdma, txoff,
-  rxparse, rxclass, rxbuf, rxdma and stats are not laid out. Compact has not passed `make pnr`
+  rxclass, rxbuf, rxdma and stats are not laid out. Compact has not passed `make pnr`
   (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
   X in Icarus; the netlists of axi, regs, port, fm, txsched, qm and cmpl pass alone from X,
@@ -426,9 +425,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    register-file macros); the other units were not measured on this version. A detailed
    route of 53,000 cells took 2 hours with a peak of 18.8 GB (cmpl), so on the project's
    24 GB host the large units are laid out one at a time, about five hours each with the
-   host shared; of the 15 units, regs, fm, cmpl, axi and port pass `make pnr` with the
+   host shared; of the 15 units, regs, fm, rxparse, cmpl, axi and port pass `make pnr` with the
    current constraints on their RTL of this version; qm and dfetch passed with the earlier
-   constraints; txsched, txdma, txoff, rxparse, rxclass, rxbuf, rxdma and stats are not laid
+   constraints; txsched, txdma, txoff, rxclass, rxbuf, rxdma and stats are not laid
    out. cmpl's hold slack at the fast
    corner is +0.8 ps (the state pipeline's operation register into the state RAM). The
    stats port counters' carries between their 16-bit segments are not reached by any test
