@@ -650,8 +650,8 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
 - 4417462 (cmpl, the netlist of its layout) and f55df17 (regs, fm, the netlists of their
   layouts), reset from X of each alone (``make gates GATES_CHECKS=xcheck GATES_UNITS=...``):
   pass; checked outputs known: cmpl 12 (8 of its 10 listed outputs to other units unknown
-  while their valid is low), regs 16, fm 6; axi's netlist of its layout on 4417462 passes
-  again (34 checked known).
+  while their valid is low), regs 16, fm 6; axi's and rxparse's netlists of their layouts on
+  4417462 pass too (34 and 4 checked known).
 - 4417462 (cmpl, axi, and port, txsched, qm of their unit runs) and f55df17 (regs, fm), the
   netlists of the layouts where the unit was laid out: tx_basic, Compact, seed 1, on the RTL
   top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl (``make gates

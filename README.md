@@ -321,8 +321,8 @@ Not tagged. What the release requires and where it stands on this version:
   rxclass, rxbuf, rxdma and stats are not laid out. Compact has not passed `make pnr`
   (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
-  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm and cmpl pass alone from X,
-  and tx_basic and rx_basic pass on the RTL top level with those seven joined; the top-level
+  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, cmpl and rxparse pass alone
+  from X, and tx_basic and rx_basic pass on the RTL top level with the first seven joined; the top-level
   test on the whole netlist was not run (known issue 6).
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462); on Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under
