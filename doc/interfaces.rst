@@ -82,7 +82,14 @@ rxdma, cmpl. Each stores the fields it needs (section "State ownership" of :doc:
   re-arm or a timer expiry of the queue that reaches cmpl after it is discarded and fires
   nothing, until the next ``QOP_ENABLE``. Then Q_STATUS.drained is set.
 - ``QOP_STOP``: the queue entered error state (qm decided it from an error report); like a
-  disable it carries a new epoch and units stop new work; no acknowledgement.
+  disable it carries a new epoch and units stop new work; no acknowledgement. Work already
+  taken goes on as without the stop: on TX, txsched grants no further packet of the queue,
+  but every job granted before the stop, and every large send whose probe was granted before
+  it, runs to its end (txsched keeps granting the send's continuations, txdma keeps its
+  context and the queue's epoch, txoff keeps its live send), each sent job with its
+  completion. So the whole packets before a failing descriptor are sent, large sends among
+  them. A large send that fails ends as in section "Large sends (TSO)". The disable that
+  must follow before the next enable ends what is left.
 - ``QOP_SCRUB``: function-level reset; clear every per-queue field; carries a new epoch.
 
 Epoch rule: every job, descriptor read, payload read, payload write and completion carries the
@@ -222,7 +229,9 @@ txsched rules, per queue ``q`` of the port:
   the queue's other cached packets are.
 - ``seg_active[q]`` is set by a charge with ``seg_more``; a grant of ``q`` while it is set is
   a *continuation* (``cont`` set, no packet count taken). It is cleared by a charge without
-  ``seg_more`` and by ``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB`` of ``q``.
+  ``seg_more`` and by ``QOP_DISABLE`` and ``QOP_SCRUB`` of ``q``. ``QOP_STOP`` leaves it and
+  ``hold`` as they are: after a stop, ``q`` gets no packet or probe grant, but its send in
+  progress (a held probe or continuation, or ``seg_active``) keeps its continuations to its end.
 - After a probe or continuation grant, ``q`` is not granted again until the job's charge
   (``hold``) arrives. Plain packet grants keep their rate.
 - With no context credit, queues whose next grant would be a probe are skipped; every other
@@ -245,8 +254,9 @@ txdma rules, per port:
   Every segment's meta repeats the send's ``first_idx``, ``desc_count``, offload fields,
   ``mss`` and ``hdr_len``.
 - The context is freed when the last segment is cut (``seg_last``; its charge has ``ctx_rel``
-  and no ``seg_more``), or when ``QOP_DISABLE``, ``QOP_STOP`` or ``QOP_SCRUB`` of the owning
-  queue arrives with the send unfinished (``txdma_txsched_ctx_free`` pulse). A continuation
+  and no ``seg_more``), or when ``QOP_DISABLE`` or ``QOP_SCRUB`` of the owning queue arrives
+  with the send unfinished (``txdma_txsched_ctx_free`` pulse). ``QOP_STOP`` frees no context
+  and does not end a probe that is collecting its descriptors. A continuation
   job that finds no context of its queue is a stale job: flush meta, charge with ``hold``,
   zero bytes and no ``seg_more``.
 - Limits checked by txdma on the first segment (the specification's limits, ``ebt_pkg``):
@@ -262,8 +272,8 @@ txdma rules, per port:
   ``ctx_rel``, no ``seg_more``; the context freed); segments cut before it are sent as they
   are. A payload read error in a segment that does not end its send is reported
   (``QERR_PAY_RD``) with the send's last job, after which the queue's later jobs in that epoch
-  are flushed and qm's ``QOP_STOP`` follows; a queue operation that frees the context first
-  ends the send without the report and without a completion.
+  are flushed and qm's ``QOP_STOP`` follows; a ``QOP_DISABLE`` or ``QOP_SCRUB`` that frees
+  the context first ends the send without the report and without a completion.
 - Failure report (txoff -> txdma), per port: ``txoff_txdma_fail_valid [NumPorts]`` (pulse),
   ``txoff_txdma_fail [NumPorts]`` (``ebt_tx_seg_fail_t``: context and the first segment's
   ``seq``), no ready, at most one per cycle: the first segment of a send that does not end
@@ -290,7 +300,8 @@ txoff rules, per port:
   its end, ``seg_end``), when no read of it is left. A first segment that fails and is not the
   send's last is reported to txdma on ``txoff_txdma_fail`` at its commit. A send whose
   segments all pass gets ``TXS_OK`` when its last segment is committed. A send whose context
-  is forgotten by a queue operation, or whose segment ends with ``flush``, has no completion.
+  is forgotten by a ``QOP_DISABLE`` or ``QOP_SCRUB`` of its queue (``QOP_STOP`` forgets
+  nothing), or whose segment ends with ``flush``, has no completion.
 - A context number may be reused by a new send's first segment immediately after the old
   send's last segment in the port's job order: txoff reads what a segment needs of its
   context before it takes the next job's first beat, and writes a template no earlier than
@@ -372,7 +383,8 @@ in section "Reset length bound").
    queue of the function's ranges: the context returns to its reset state with the epoch
    advanced (disabled), a disable in progress is abandoned, and a ``QOP_SCRUB`` push goes to
    every unit (at most one push per ``QCFG_GAP`` cycles). ``qm_fm_flr_done`` (pulse) follows
-   the last push. Units treat ``QOP_SCRUB`` like ``QOP_STOP`` plus clearing the queue's state:
+   the last push. Units treat ``QOP_SCRUB`` like ``QOP_DISABLE`` (with no acknowledgement) plus
+clearing the queue's state:
    dfetch drops the queue's cache and marks its reads in flight stale, txdma and txoff free
    its segmentation context, rxbuf frees the queue's frames (cells and replica reference
    counts return to the pool and to the function's quota), rxdma and cmpl clear the queue's
