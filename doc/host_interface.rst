@@ -387,6 +387,9 @@ Queue setup sequence
    count and timer are cleared). A TX packet caught by the disable is either sent, with
    status 0 unless one of its own reads fails, or flushed without a completion.
 
+An enable from the error state does not wait for interrupts the queue fired before it: one may
+follow the enable.
+
 Exact-match steering
 --------------------
 

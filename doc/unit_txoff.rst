@@ -342,17 +342,6 @@ credits, so they always come back.
 
 A job-order FIFO of ``Cfg.tx_jobs_port`` one-bit entries (flush or not) is written with each
 meta; jobs in txoff never exceed the scheduler's credits, so it never refuses a meta
-<<<<<<< ours
-(asserted). A count (up to ``Cfg.tx_jobs_port``) holds the frames the reader has released
-and whose credit has not yet been returned. The FIFO's head returns its credit when it is a
-flush entry, or when it is another job and the count is not zero (the count then drops by
-one); a flush meta's credit therefore waits for every earlier job of the port, and a
-dropped job's for the earlier frames still leaving (at most the TX buffer's contents at line
-rate, the port term of the function manager page's reset length bound). The pulse comes
-from flops (FIFO head and count): a release or a flush meta in cycle ``t`` gives its credit
-at ``t + 1`` at the earliest. Cost per port: ``Cfg.tx_jobs_port`` flops of the
-FIFO, its pointers and a count (6 bits on Dual, 4 on Compact).
-=======
 (asserted). A commit-order FIFO of as many one-bit entries (the frame has a completion
 request) is written when the finalize stage commits a frame; a count (up to
 ``Cfg.tx_jobs_port``) holds the frames the reader has released, another the completion
@@ -369,7 +358,6 @@ requests still waiting for cmpl. The pulse comes from flops (FIFO heads and coun
 release, a take or a flush meta in cycle ``t`` gives its credit at ``t + 1`` at the
 earliest. Cost per port: 2 x ``Cfg.tx_jobs_port`` flops of the two FIFOs, their pointers
 and two counts (6 bits each on Dual, 4 on Compact).
->>>>>>> theirs
 
 TX buffer (ebt_txoff_txbuf)
 ---------------------------

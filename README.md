@@ -473,9 +473,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    "Compact, whole block").
 8. 64-byte traffic. Receive: perf_rx64 fails, at admission only, with no port FIFO drop:
    with 16 functions of 4 queues and moderation count 32 and timer 8 ticks, Dual refuses
-   22,544 of 100,000 frames and delivers 115.27 M of 148.81 M frames/s per port (77.46%;
-   `dv/tests/run_test.sh perf_rx64 0 1`); Compact (one function of 4 queues) refuses 73,951
-   and delivers 9.69 M of 37.20 M frames/s (26.05%; `... perf_rx64 1 1`). Every stage of a
+   22,792 of 100,000 frames and delivers 114.90 M of 148.81 M frames/s per port (77.21%);
+   Compact (one function of 4 queues) refuses 73,951 and delivers 9.69 M of 37.20 M frames/s
+   (26.05%; both `make test`, perf_rx64, as in "Measured results"). Every stage of a
    port's front end takes a 64-byte frame in at most 2 core cycles against the 3.36 of line
    rate on both ports (receive buffer page, "Latency and throughput"), and rx_isolation on
    Dual (a line-rate flood on port 0, the victim's port at full line) shows no port FIFO drop
@@ -491,7 +491,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    destination). A queue being read takes a list operation every 3 cycles when its enqueues
    and dequeues alternate (enqueues alone are forwarded, one per cycle). The front end's
    grant, pop and forwarding paths are not timed (known issue 7). Transmit: perf_tx64 fails,
-   19.62% of 100 Gb/s on Dual and 19.40% of 25 Gb/s on Compact: one payload read per packet,
+   19.49% of 100 Gb/s on Dual and 19.31% of 25 Gb/s on Compact (`make test`, perf_tx64, as in
+   "Measured results"): one payload read per packet,
    and the requirements' 64 (8) reads outstanding at the 500-cycle read latency carry about
    29 M (7 M) packets/s per port; line rate would need about 300 (40). Not redesigned.
 9. Header windows: txoff inserts an L4 checksum only when the L4 checksum field and the
