@@ -84,12 +84,16 @@ rxdma, cmpl. Each stores the fields it needs (section "State ownership" of :doc:
 - ``QOP_STOP``: the queue entered error state (qm decided it from an error report); like a
   disable it carries a new epoch and units stop new work; no acknowledgement. Work already
   taken goes on as without the stop: on TX, txsched grants no further packet of the queue,
-  but every job granted before the stop, and every large send whose probe was granted before
-  it, runs to its end (txsched keeps granting the send's continuations, txdma keeps its
+  and every job whose descriptors dfetch has given out, and every large send whose probe has
+  them, runs to its end (txsched keeps granting the send's continuations, txdma keeps its
   context and the queue's epoch, txoff keeps its live send), each sent job with its
-  completion. So the whole packets before a failing descriptor are sent, large sends among
-  them. A large send that fails ends as in section "Large sends (TSO)". The disable that
-  must follow before the next enable ends what is left.
+  completion. dfetch holds a descriptor error's report until txdma has asked for every
+  whole packet before the failing index, so those packets are sent, large sends among them.
+  A packet granted before a stop raised by another unit's report whose descriptor request
+  reaches dfetch after the stop gets a stale answer and is flushed without a completion, as
+  at a disable. A large send that fails ends as in section "Large sends (TSO)". A disable
+  ends what is left; an enable straight from the error state (no disable) frees a stopped
+  send's context in txdma, and its old jobs are flushed by the new epoch.
 - ``QOP_SCRUB``: function-level reset; clear every per-queue field; carries a new epoch.
 
 Epoch rule: every job, descriptor read, payload read, payload write and completion carries the
@@ -384,7 +388,7 @@ in section "Reset length bound").
    advanced (disabled), a disable in progress is abandoned, and a ``QOP_SCRUB`` push goes to
    every unit (at most one push per ``QCFG_GAP`` cycles). ``qm_fm_flr_done`` (pulse) follows
    the last push. Units treat ``QOP_SCRUB`` like ``QOP_DISABLE`` (with no acknowledgement) plus
-clearing the queue's state:
+   clearing the queue's state:
    dfetch drops the queue's cache and marks its reads in flight stale, txdma and txoff free
    its segmentation context, rxbuf frees the queue's frames (cells and replica reference
    counts return to the pool and to the function's quota), rxdma and cmpl clear the queue's
