@@ -83,6 +83,8 @@ Per-queue and per-function state
 state               size (Dual)                    storage
 =================== ============================== =======================================
 enabled on the port 1,024 x 1                      flops (reset)
+live (enabled or    1,024 x 1                      flops (reset)
+stopped)
 eligible bitmap     1,024 x 1 (32 words of 32)     flops (reset)
 cached packets      1,024 x 5 (0..16), as          ``ebt_txsched_qcnt``: 6 ``ebt_ram_1r1w``
                     announcements A and packet     of 128 x 40 (8 queues a word; A and D,
@@ -146,22 +148,32 @@ Per-queue tables in RAM, each read one cycle before the stage that uses it:
   configured queue (whose work leaves), port G the function and epoch of the queue granted
   in stage B for its job in stage C, which also gives the count update's function. A
   charge's function is the job's (``txdma_txsched_charge.func``): a held queue is not
-  configured again before its job's charge, so it is the queue's (the checker asserts it).
+  enabled again before its job's charge (a stop or disable writes no table entry), so it is
+  the queue's (the checker asserts it).
 
 The availability is registered on entry and the configuration a second time (after the
 push register of ``ebt_txsched``), so that their count reads are issued a cycle ahead; a
 configuration is applied two cycles after the push, within the eight the interface allows.
 
-A queue of this port becomes enabled with ``QOP_ENABLE`` whose ``port`` is ``Port`` (count
-zero, function and epoch stored); every TX configuration sets the queue's count to zero.
-``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB`` disable it at once: count zero, bit clear,
-``head_tso`` and ``seg_active`` clear, its function's work
-reduced by the queue's share, and a grant of that queue in the same cycle is cancelled.
-``hold`` is kept: the held job's charge still comes (one charge per job) and clears it; the
-next enable follows the drain acknowledgement, which is after that charge. Availability events
-of a disabled queue
-are accepted and dropped (its cache was cleared). The availability channel is not ready in
-the configuration's read cycle.
+A queue of this port becomes enabled and live with ``QOP_ENABLE`` whose ``port`` is ``Port``
+(count zero, function and epoch stored); every TX configuration sets the queue's count to
+zero, clears its eligibility bit and ``head_tso``, and cancels a grant of that queue in the
+same cycle. ``QOP_DISABLE`` and ``QOP_SCRUB`` disable it at once: not enabled, not live,
+``seg_active`` clear, its function's work reduced by the queue's share. ``QOP_STOP`` stops
+new work only: the queue is no longer enabled (no availability is counted, no packet or
+probe granted) but stays live, and ``seg_active`` and ``hold`` are kept, so a large send in
+progress (a probe or continuation held, or ``seg_active``) gets its continuations to its
+end, each granted with the job's function and the epoch of the queue's enable, which txdma
+keeps across the stop. Its function's work loses the queue's packets and keeps its
+continuation (one in ``pk`` while ``seg_active`` and not held). A probe's charge that comes
+after the stop with ``seg_more`` still sets ``seg_active``; the send's last charge leaves
+the stopped queue with no work. The disable or scrub that follows ends what is left. A job
+granted in the cycle before a configuration's (stage C in its cycle) still leaves: after a
+disable or scrub txdma finds it stale, after a stop it runs. ``hold`` is kept by every
+configuration: the held job's charge still comes (one charge per job) and clears it; after
+a disable the next enable follows the drain acknowledgement, which is after that charge.
+Availability events of a queue that is not enabled are accepted and dropped (its cache was
+cleared). The availability channel is not ready in the configuration's read cycle.
 
 Token buckets
 -------------
@@ -251,10 +263,10 @@ The rules are those of :doc:`interfaces`, section "Large sends (TSO)", per queue
   whatever the queue's other cached packets are. The grant is in stage B and ``head_tso`` is
   written in stage C; the queue's eligibility bit is clear for the two cycles after its grant
   (below), so no search sees the old head's flag after the head has moved on.
-* ``seg_active[q]`` is set by a charge with ``seg_more`` (of an enabled queue) and cleared by
-  a charge without it and by ``QOP_DISABLE``, ``QOP_STOP`` and ``QOP_SCRUB``. While it is set
-  the queue's grant is a continuation (``job.cont``), which takes no packet count and no
-  credit.
+* ``seg_active[q]`` is set by a charge with ``seg_more`` of a live queue (enabled or
+  stopped; a stop in the charge's cycle keeps it live) and cleared by a charge without it
+  and by every configuration but ``QOP_STOP``. While it is set the queue's grant is a
+  continuation (``job.cont``), which takes no packet count and no credit.
 * ``hold[q]`` is set by a probe or continuation grant and cleared by the job's charge (which
   has ``hold``); a held queue is not grantable, so a send's segments are granted one at a
   time, each after the previous one's charge, and the queue's next packet only after the
@@ -262,21 +274,25 @@ The rules are those of :doc:`interfaces`, section "Large sends (TSO)", per queue
 * Context credits return on ``ctx_rel`` of a charge and on ``txdma_txsched_ctx_free`` (a
   pulse; both may come in one cycle). Charges and pulses are registered on entry.
 
-Grantable bitmap: ``enabled and not hold and (seg_active or (elig and count > 0 and (not
+Grantable bitmap: ``live and not hold and (seg_active or (elig and count > 0 and (not
 head_tso or credit free)))``, a bitwise expression over the 1,024 queues (``count > 0`` is a
 flag per entry of the count array); stage A's word summaries and stage B's re-read use it.
-Every condition of a grant is in the bitmap, so stage B takes the first set bit with no
-per-queue read after its search (the large-send kind of the found queue is read through the
-candidate word, a 32:1 multiplexer on the bit index); the checker asserts each condition at
-every grant (enabled, count or send in progress, not held, credit for a probe, kind). Using
+``elig`` is set only for an enabled queue and cleared by every configuration, so it implies
+enabled: a stopped queue is grantable for its continuations only, and the bitmap has the
+depth it had with the enable bit in place of the live bit. Every condition of a grant is in
+the bitmap, so stage B takes the first set bit with no per-queue read after its search (the
+large-send kind of the found queue is read through the candidate word, a 32:1 multiplexer on
+the bit index); the checker asserts each condition at every grant (live, enabled for a
+packet or probe, count or send in progress, not held, credit for a probe, kind). Using
 it, so with no credit left the queues whose next grant would be a probe are skipped while
 every other queue (plain packets, continuations) is scheduled as usual. A probe in stage B
 sees the credit count after the previous cycle's grant, so two probes never share one
 credit.
 
 Work per function: a queue counts, by its state, nothing while held, one continuation in
-``pk`` while mid-send, its cached packets in ``pt`` while ``head_tso`` (its next grant needs
-a credit), else its cached packets in ``pk``; a packet grant that moves the head to a packet
+``pk`` while mid-send (stopped or not), its cached packets in ``pt`` while ``head_tso`` (its
+next grant needs a credit), else its cached packets in ``pk`` (none for a stopped queue: its
+count is zero and no availability is counted); a packet grant that moves the head to a packet
 of the other kind moves the remaining packets from one count to the other. Every event
 (availability, count update, charge ending a hold, configuration) adds the change of its
 queue's share; events of one cycle on the same function are summed. The changes are
@@ -292,11 +308,21 @@ neither costs search slots nor collects DWRR quanta for visits that would find n
 
 Same-cycle hazards handled: an availability of a queue granted in the same cycle or in its
 count-update cycle (the share moves with the count after that update); a charge and an
-availability of one held queue (the packet is counted at the charge). A configuration in the
+availability of one held queue (the packet is counted at the charge); a charge and a stop of
+one held queue (a charge with ``seg_more`` makes the stopped queue mid-send and counts its
+continuation, a charge without it counts nothing, since the stop took the packets). A
+configuration in the
 count-update cycle of a grant cannot happen (stage B grants nothing in the
 configuration's read cycle); the work-count logic for it (the share before the grant leaves)
 is kept. A charge with hold in the count-update cycle of its own grant cannot happen (the
 job passes the job FIFO and txdma first); the checker asserts it.
+
+The large-send checker asserts the stop rule: every grant is of a live queue and every packet
+or probe grant of an enabled one; the live bits cover the enabled ones and every
+``seg_active``; a stopped queue has no cached packet, eligibility bit or ``head_tso``, and
+its send, once its charge is back, is grantable; the cycle after a stop the queue is live and
+not enabled with ``hold`` and ``seg_active`` as before it (or, with its hold charge in the
+stop's cycle, released with ``seg_active`` from the charge's ``seg_more``).
 
 Other traffic behind large sends
 --------------------------------

@@ -5,9 +5,10 @@
 //           each grant is one job (a packet, a probe of a possible large send holding a
 //           context credit, or the next segment of a send: ebt_txsched_lsend) to txdma,
 //           needs one of Cfg.tx_jobs_port credits, and its queue is kept in an in-flight
-//           FIFO in seq order until txoff returns the credit. A QOP_DISABLE or QOP_STOP
-//           stops scheduling the queue at once; the DISABLE is acknowledged when no job of
-//           the queue is in flight. Registers TXS_* of the port (ebt_txsched_regs).
+//           FIFO in seq order until txoff returns the credit. A QOP_DISABLE stops scheduling
+//           the queue at once and is acknowledged when no job of the queue is in flight; a
+//           QOP_STOP stops its packets and lets its send in progress run to its end.
+//           Registers TXS_* of the port (ebt_txsched_regs).
 // Latency:  availability accepted to job valid: 9 cycles on an idle port (availability
 //           register 1, eligible and work-count change 1, work count 1, decision 1, range
 //           stage 1, stages A, B and C 3, job FIFO 1). The function table's enable and reset

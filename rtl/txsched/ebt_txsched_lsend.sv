@@ -2,13 +2,15 @@
 // Function: per TX queue three flop bitmaps: head_tso (the queue's oldest cached packet not
 //           yet granted is a large send, so its grant is a probe), seg_active (its send has
 //           more segments: the next grant is a continuation) and hold (a probe or continuation
-//           is granted and its charge is not back). The port's context credits start at Cfg.tso_ctx; a probe
-//           takes one, a charge with ctx_rel and a ctx_free pulse return one each. The
-//           grantable mask is: enabled, not held, and a continuation, or cached packets that
-//           need no credit or find one. Per function it counts the work a search can find:
-//           pk (plain packets and continuations) and pt (packets of queues whose head is a
-//           large send, usable only with a credit); held and mid-send queues count nothing, so a function is
-//           selected only when one of its queues can be granted.
+//           is granted and its charge is not back); a QOP_STOP clears the queue's packets but
+//           keeps seg_active and hold, so a send in progress runs to its end. Context credits
+//           start at Cfg.tso_ctx; a probe takes one, a charge with ctx_rel and a ctx_free
+//           pulse return one each. The grantable mask is: live, not held, and a continuation,
+//           or cached packets (of an enabled queue) that need no credit or find one. Per
+//           function it counts the work a search can find: pk (plain packets and
+//           continuations) and pt (packets of queues whose head is a large send, usable only
+//           with a credit); a held queue counts nothing, a stopped one its continuation only,
+//           so a function is selected only when one of its queues can be granted.
 // Latency:  flags and credits are written the cycle after their event, work counts the cycle
 //           after that; charges and ctx_free pulses are registered on entry.
 // Handshakes: none (events come from ebt_txsched_queue; charge and ctx_free have no ready).
@@ -26,16 +28,19 @@ module ebt_txsched_lsend
   input  logic                core_clk,
   input  logic                core_rst_n,
   // Queue state of ebt_txsched_queue
-  input  logic [    NumQ-1:0] q_en,
+  input  logic [    NumQ-1:0] q_en,          // enabled and not stopped: takes packets
+  input  logic [    NumQ-1:0] q_live,        // enabled or stopped: its send in progress goes on
   input  logic [    NumQ-1:0] elig,          // cached packets, not just granted
   input  logic [    NumQ-1:0] cnt_nz,        // cached packet count not zero
   output logic [    NumQ-1:0] grantable,
   output logic [    NumQ-1:0] seg_map,       // seg_active, for the grant's job kind
   output logic [    NumQ-1:0] tso_map,       // head_tso, for the grant's job kind
-  // Configuration of queue qcq this cycle (any op clears its large-send state)
+  // Configuration of queue qcq this cycle (any op clears its packets; any but a stop its
+  // send in progress)
   input  logic                cfg_en,
   input  logic [      QW-1:0] qcq,
   input  logic [TS_CNT_W-1:0] cnt_c,         // its cached packets
+  input  logic                cfg_stop,      // an error stop
   /* verilator lint_off UNUSEDSIGNAL */  // the enable's function, for the checker's shadow
   input  logic                cfg_on,        // an enable of this port
   input  logic [   FIdxW-1:0] cfg_func,
@@ -126,7 +131,10 @@ module ebt_txsched_lsend
   logic [    CtxW-1:0] ctx_cnt;
   logic                ctx_ok;
   logic                unhold;  // the registered charge ends a hold
-  logic                h_live;  // ... of an enabled queue not being configured
+  logic                h_cf;  // a configuration of the charge's queue in the same cycle
+  logic                h_seg;  // ... of a live queue whose send goes on (seg_more)
+  logic                h_pkt;  // ... of an enabled queue whose send ended: packets count again
+  logic                h_live;  // the charge changes its queue's work (h_seg or h_pkt)
   logic                h_same_a;  // an availability of the charge's queue in the same cycle
   logic [TS_CNT_W-1:0] h_cnt;  // its cached packets after this cycle's availability
   logic                h_tso;  // ... and whether they go to the credit-gated count
@@ -139,7 +147,12 @@ module ebt_txsched_lsend
 
   assign ctx_ok    = (ctx_cnt != '0);
   assign unhold    = h_valid && h_hold && hold[h_q];
-  assign h_live    = unhold && q_en[h_q] && !(cfg_en && qcq == h_q);
+  // A stop in the charge's cycle keeps the send going (its charge with seg_more still sets
+  // seg_active) but takes the queue's packets: they are not counted again.
+  assign h_cf      = cfg_en && (qcq == h_q);
+  assign h_seg     = unhold && h_more && q_live[h_q] && !(h_cf && !cfg_stop);
+  assign h_pkt     = unhold && !h_more && q_en[h_q] && !h_cf;
+  assign h_live    = h_seg || h_pkt;
   assign h_same_a  = a_ok && (qa == h_q);
   assign h_cnt     = cnt_h + TS_CNT_W'(h_same_a);
   assign h_tso     = (cnt_h != '0) ? head_tso[h_q] : (h_same_a && a_tso);
@@ -150,22 +163,25 @@ module ebt_txsched_lsend
   assign cnt_a_pkt = cnt_a - TS_CNT_W'(gc_pkt && gc_q == qa);
   assign a_head    = a_ok && (cnt_a_pkt == '0);
 
-  // Every condition of a grant is in the bitmap (enabled, not held, a send in progress or
-  // a cached packet that needs no credit or finds one), so the grant takes the first set
-  // bit with no per-queue check after the search. A bit of a queue whose count is zero
-  // without a send in progress is never set (elig implies a count; cnt_nz keeps the rule
-  // in the bitmap rather than in a 1,024:1 read after it).
-  assign grantable = ~hold & q_en & (seg_act | (elig & cnt_nz & ~(head_tso &{NumQ{!ctx_ok}})));
+  // Every condition of a grant is in the bitmap (live, not held, a send in progress or a
+  // cached packet that needs no credit or finds one), so the grant takes the first set bit
+  // with no per-queue check after the search. A bit of a queue whose count is zero without
+  // a send in progress is never set (elig implies a count; cnt_nz keeps the rule in the
+  // bitmap rather than in a 1,024:1 read after it). elig implies q_en (it is set only for
+  // an enabled queue and cleared by every configuration), so a stopped queue, live but not
+  // enabled, is grantable only for its send's continuations; q_live in place of q_en keeps
+  // the bitmap's depth.
+  assign grantable = ~hold & q_live & (seg_act | (elig & cnt_nz & ~(head_tso &{NumQ{!ctx_ok}})));
   assign seg_map   = seg_act;
   assign tso_map   = head_tso;
 
   // The first matching event below wins. A configuration and an availability never share a
   // cycle; a grant needs a queue without hold and a hold charge needs one with it, so those
-  // two never meet on one queue either. The head moves on at a packet grant's count update (stage C):
-  // the next cached packet's flag, or with none left the flag of an availability of the
-  // queue in the same cycle (the grant's rule covers it); an availability that finds its
-  // queue empty makes its packet the head. The queue's eligibility bit is clear in the two
-  // cycles after its grant, so no search reads head_tso before stage C has written it.
+  // two never meet on one queue either. The head moves on at a packet grant's count update
+  // (stage C): the next cached packet's flag, or with none left the flag of an availability
+  // of the queue in the same cycle (the grant's rule covers it); an availability that finds
+  // its queue empty makes its packet the head. The queue's eligibility bit is clear in the
+  // two cycles after its grant, so no search reads head_tso before stage C has written it.
   // The flags are written bit by bit from one-hot decodes of the events' queues: one
   // multiplexer per flag bit between its events and an enable, instead of an indexed write
   // per event.
@@ -236,11 +252,12 @@ module ebt_txsched_lsend
         end else if (oh_uh[q]) begin
           hold[q] <= 1'b0;
         end
-        // Configuration, then the charge ending the hold.
-        if (oh_cf[q]) begin
+        // Configuration other than a stop, then the charge ending the hold (a stop of its
+        // queue in the same cycle leaves it live).
+        if (oh_cf[q] && !cfg_stop) begin
           seg_act[q] <= 1'b0;
         end else if (oh_uh[q]) begin
-          seg_act[q] <= h_live && h_more;
+          seg_act[q] <= h_more && q_live[h_q];
         end
       end
     end
@@ -303,9 +320,11 @@ module ebt_txsched_lsend
   assign a_kind = (gc_pkt && gc_q == qa) ? gc_next : (a_head ? a_tso : head_tso[qa]);
 
   // Configuration: the queue's share leaves; with a grant update of the queue dropped in
-  // this cycle the share is the one before that grant.
+  // this cycle the share is the one before that grant. A stop takes the packets only: a
+  // queue mid-send between two segments keeps its continuation in pk (a stopped queue has
+  // no packets, so its later disable or scrub takes that continuation alone).
   always_comb begin
-    cf_v   = cfg_en && q_en[qcq];
+    cf_v   = cfg_en && q_live[qcq];
     cf_dpk = '0;
     cf_dpt = '0;
     if (gc_valid && gc_q == qcq) begin
@@ -319,7 +338,11 @@ module ebt_txsched_lsend
     end else if (hold[qcq]) begin
       cf_v = 1'b0;
     end else if (seg_act[qcq]) begin
-      cf_dpk = -delta_t'(1);
+      if (cfg_stop) begin
+        cf_v = 1'b0;
+      end else begin
+        cf_dpk = -delta_t'(1);
+      end
     end else if (head_tso[qcq]) begin
       cf_dpt = -dcnt(cnt_c);
     end else begin

@@ -4,14 +4,16 @@
 //           with packets is the flag of its oldest one (shadow flags); a continuation only
 //           for a send in progress; a held queue is not granted before its charge; a hold
 //           charge only for a held queue, not in its grant's count-update cycle; a grant is
-//           of an enabled queue with a cached packet or a send in progress. Against a shadow
-//           count per queue: the eligibility bit is set for every enabled queue with packets
-//           outside its two cycles after a grant, and, whenever no work-count change is in
-//           flight, each function's pk and pt equal the sum of its queues' shares, and a
-//           function with a grantable queue is selectable; the counts read for the
-//           availability, configuration, grant and charge equal it. Against a shadow function
-//           per queue: the functions read from the table and the charge's at the end of a
-//           hold. The one-hot claims of the decision and search stages match their functions.
+//           of an enabled queue with a cached packet or of a live (enabled or stopped) queue
+//           with a send in progress; a stop keeps the queue's seg_active and hold, leaves it
+//           no packet, and its continuation stays grantable. Against a shadow count per
+//           queue: the eligibility bit is set for every enabled queue with packets outside
+//           its two cycles after a grant, and, whenever no work-count change is in flight,
+//           each function's pk and pt equal the sum of its queues' shares, and a function
+//           with a grantable queue is selectable; the counts read for the availability,
+//           configuration, grant and charge equal it. Against a shadow function per queue:
+//           the functions read from the table and the charge's at the end of a hold. The
+//           one-hot claims of the decision and search stages match their functions.
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_txsched_lsend_chk
@@ -28,12 +30,14 @@ module ebt_txsched_lsend_chk
   input logic                core_clk,
   input logic                core_rst_n,
   input logic [    NumQ-1:0] q_en,
+  input logic [    NumQ-1:0] q_live,
   input logic [    NumQ-1:0] elig,
   input logic [    NumQ-1:0] cnt_nz,
   input logic [    NumQ-1:0] grantable,
   input logic [    CtxW-1:0] ctx_cnt,
   input logic                cfg_en,
   input logic                cfg_on,
+  input logic                cfg_stop,
   input logic [   FIdxW-1:0] cfg_func,
   input logic [      QW-1:0] qcq,
   input logic                a_ok,
@@ -56,6 +60,7 @@ module ebt_txsched_lsend_chk
   input logic [    NumQ-1:0] head_tso,
   input logic                h_valid,
   input logic                h_hold,
+  input logic                h_more,
   input logic                h_rel,
   input logic [      QW-1:0] h_q,
   input logic                free_r,
@@ -100,8 +105,11 @@ module ebt_txsched_lsend_chk
   a_cont_active :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     g_ok && g_cont |-> seg_act[qg] && !g_probe);
+  a_grant_live :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) g_ok |-> q_live[qg]);
+  // No packet or probe of a stopped queue: only its send's continuations.
   a_grant_enabled :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) g_ok |-> q_en[qg]);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) g_ok && !g_cont |-> q_en[qg]);
   a_grant_count :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) g_ok && !g_cont |-> cnt_nz[qg]);
   a_grant_kind :
@@ -127,6 +135,57 @@ module ebt_txsched_lsend_chk
 
   a_work_range :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !work_wrap);
+
+  // ------------------------------------------------------------------ stopped queues
+  // Live covers enabled; a send in progress only on a live queue; a stopped queue (live,
+  // not enabled) has no packet, eligibility or large-send head (no availability counted
+  // after the stop), and its send's next continuation is grantable once its charge is back.
+  logic [NumQ-1:0] stopped;
+
+  assign stopped = q_live & ~q_en;
+
+  a_live_covers_en :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) (q_en & ~q_live) == '0);
+  a_seg_live :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) (seg_act & ~q_live) == '0);
+  a_stopped_no_pkt :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (stopped & (cnt_nz | elig | head_tso)) == '0);
+  a_stopped_cont :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    (stopped & seg_act & ~hold & ~grantable) == '0);
+
+  // A stop of a live queue keeps its send in progress: the cycle after, the queue is live
+  // and not enabled, with hold and seg_active as before the stop, or, when the queue's
+  // hold charge came in the stop's cycle, released with seg_active from the charge.
+  logic          st_v;
+  logic [QW-1:0] st_q;
+  logic          st_seg;
+  logic          st_hold;
+  logic          st_chg;
+  logic          st_more;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      st_v <= 1'b0;
+    end else begin
+      st_v <= cfg_en && cfg_stop && q_live[qcq];
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    st_q    <= qcq;
+    st_seg  <= seg_act[qcq];
+    st_hold <= hold[qcq];
+    st_chg  <= h_valid && h_hold && hold[h_q] && (h_q == qcq);
+    st_more <= h_more;
+  end
+
+  a_stop_keeps_send :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    st_v |-> q_live[st_q] && !q_en[st_q] &&
+    (st_chg ? (!hold[st_q] && (seg_act[st_q] == st_more)) :
+              ((hold[st_q] == st_hold) && (seg_act[st_q] == st_seg))));
 
   // ------------------------------------------------------------------ shadow counts
   // Packets announced minus packets granted (a continuation takes none), cleared by every
@@ -204,7 +263,7 @@ module ebt_txsched_lsend_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n) a_ok |-> 32'(cnt_a) == sh_cnt[qa]);
   a_cnt_cfg :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    cfg_en && q_en[qcq] |-> 32'(cnt_c) == sh_cnt[qcq]);
+    cfg_en && q_live[qcq] |-> 32'(cnt_c) == sh_cnt[qcq]);
   a_cnt_grant :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     gu_ok |-> 32'(cnt_u) == sh_cnt[gc_q]);
@@ -256,7 +315,7 @@ module ebt_txsched_lsend_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n) a_ok |-> 32'(fs) == sh_func[qa]);
   a_func_cfg :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-    cfg_en && q_en[qcq] && !cfg_on |-> 32'(fs) == sh_func[qcq]);
+    cfg_en && q_live[qcq] && !cfg_on |-> 32'(fs) == sh_func[qcq]);
   a_func_grant :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
     gc_valid |-> 32'(fg) == sh_func[gc_q]);

@@ -1,18 +1,18 @@
 // ebt_txsched_queue: per-queue state of one port's scheduler and the pipelined queue search.
-// Function: per TX queue of the port: enable, count of cached packets and each one's
-//           large-send flag (ebt_txsched_qcnt, RAMs), function and epoch (ebt_txsched_qtab:
-//           two RAM copies, read by the availability and by the grant), an eligibility
-//           bitmap (count > 0) masked into a grantable bitmap by the large-send state and the
-//           per-function work counts of ebt_txsched_lsend. A search for function f looks at
-//           [txq_base, txq_base + txq_count), starting after the function's last granted
-//           queue: stage A picks the first word with a grantable queue in [start, end), else
-//           in [base, start) (edge words masked), stage B reads the candidate words afresh,
-//           masks their edges by registered edge words and masks, and picks the first bit
-//           (a probe or a continuation by the queue's state); stage C updates the counts
-//           (a continuation takes no packet). A granted queue's bit is clear for two cycles
-//           after its grant, then set again if it still has packets, so the searches behind
-//           it never grant it twice; a grant needs a non-zero count (or a send in progress).
-//           The job leaves in stage C with the function and epoch read in stage B.
+// Function: per TX queue of the port: enable and live bits (a QOP_STOP ends the packets, not
+//           a send in progress), count of cached packets and each one's large-send flag
+//           (ebt_txsched_qcnt, RAMs), function and epoch (ebt_txsched_qtab: two RAM copies,
+//           read by the availability and by the grant), an eligibility bitmap (count > 0)
+//           masked into a grantable bitmap by the large-send state and the per-function work
+//           counts of ebt_txsched_lsend. A search for function f looks at [txq_base,
+//           txq_base + txq_count) after the function's last granted queue: stage A picks the
+//           first word with a grantable queue in [start, end), else in [base, start) (edge
+//           words masked), stage B reads the candidate words afresh, masks their edges by
+//           registered edge words and masks, and picks the first bit (a probe or a
+//           continuation by the queue's state); stage C updates the counts (a continuation
+//           takes no packet) and sends the job with the function and epoch read in stage B.
+//           A granted queue's bit is clear for two cycles after its grant, then set again if
+//           it still has packets; a grant needs a non-zero count (or a send in progress).
 // Latency:  decision registered into the range stage (the function's range and start), R
 //           into A, A into B, grant in B, job out in C: 4 cycles after the decision.
 //           Availability to eligible: 1 cycle.
@@ -78,7 +78,8 @@ module ebt_txsched_queue
   end
 
   // ------------------------------------------------------------------ per-queue arrays
-  logic [NumQ-1:0] q_en;
+  logic [NumQ-1:0] q_en;  // enabled on this port and not stopped: takes packets
+  logic [NumQ-1:0] q_live;  // enabled or stopped: a large send in progress goes on
   logic [NumQ-1:0] elig;
   logic [NumQ-1:0] cnt_nz;  // count not zero, per queue
   logic a_ok;  // availability counted
@@ -98,6 +99,7 @@ module ebt_txsched_queue
   /* verilator lint_on UNUSEDSIGNAL */
   logic cfg_en;  // configuration of a TX queue this cycle
   logic cfg_on;  // the configuration enables it on this port
+  logic cfg_stop;  // the configuration is an error stop: the queue's send in progress goes on
   logic [QW-1:0] qa;
   logic [QW-1:0] qg;
   logic [QW-1:0] qcq;
@@ -139,9 +141,10 @@ module ebt_txsched_queue
     end
   end
 
-  assign cfg_on = (qcr.op == QOP_ENABLE) && (32'(qcr.port) == Port);
-  assign qa     = av_q;
-  assign qcq    = QW'(qcr.qid);
+  assign cfg_on   = (qcr.op == QOP_ENABLE) && (32'(qcr.port) == Port);
+  assign cfg_stop = (qcr.op == QOP_STOP);
+  assign qa       = av_q;
+  assign qcq      = QW'(qcr.qid);
 
   // Cached packets per queue: announcements minus packet grants in RAMs (port S for the
   // availability and the configuration, port G for the grant, port H for the charge).
@@ -196,7 +199,7 @@ module ebt_txsched_queue
   logic [QW-1:0] r1_q;
   logic r_hold;  // the availability's queue is inside its two cycles after a grant
 
-  // The availability of a disabled queue is dropped (its cache was cleared).
+  // The availability of a disabled or stopped queue is dropped (its cache was cleared).
   assign a_ok  = av_valid && q_en[qa];
   // A configuration of the queue in the update cycle clears its count (and subtracts the
   // count, this packet included, from its function): the update is dropped.
@@ -268,6 +271,7 @@ module ebt_txsched_queue
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       q_en     <= '0;
+      q_live   <= '0;
       elig     <= '0;
       r1_valid <= 1'b0;
       r2_valid <= 1'b0;
@@ -289,7 +293,12 @@ module ebt_txsched_queue
         end else if (oh_rs[q]) begin
           elig[q] <= rs_bit;
         end
-        if (oh_cf[q]) q_en[q] <= cfg_on;
+        // A stop takes the packets away (the count is cleared as by every configuration)
+        // and keeps the queue live for the continuations of its send in progress.
+        if (oh_cf[q]) begin
+          q_en[q]   <= cfg_on;
+          q_live[q] <= cfg_on || (cfg_stop && q_live[q]);
+        end
       end
     end
   end
@@ -401,6 +410,7 @@ module ebt_txsched_queue
     .core_clk    (core_clk),
     .core_rst_n  (core_rst_n),
     .q_en        (q_en),
+    .q_live      (q_live),
     .elig        (elig),
     .cnt_nz      (cnt_nz),
     .grantable   (grantable),
@@ -410,6 +420,7 @@ module ebt_txsched_queue
     .qcq         (qcq),
     .cnt_c       (cnt_s),
     .cfg_on      (cfg_on),
+    .cfg_stop    (cfg_stop),
     .cfg_func    (FIdxW'(qcr.func)),
     .a_ok        (a_ok),
     .qa          (qa),
@@ -715,8 +726,9 @@ module ebt_txsched_queue
   // A configuration's read cycle grants nothing, so its clearing of the count finds the
   // count RAMs' grant write port free in the next cycle (the search is a miss).
   assign g_ok = b_valid && (b_hit[0] || b_hit[1]) && !(cfg_en && qcq == qg) && !cfg_rd;
-  // The job of stage C: a configuration of the queue in this cycle does not cancel it (its
-  // old epoch makes it stale in txdma), as for a job already in the job FIFO.
+  // The job of stage C: a configuration of the queue in this cycle does not cancel it, as
+  // for a job already in the job FIFO: after a disable or scrub its old epoch makes it stale
+  // in txdma; a stop leaves it to run, since it was granted before the stop.
   assign gr_valid = gc_valid;
   assign gr_qid = QID_W'(gc_q);
   assign gr_func = FUNC_W'(tab_g[TabW-1-:FIdxW]);
