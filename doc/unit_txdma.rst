@@ -12,7 +12,7 @@ of :doc:`interfaces` (sections "Transmit path", "Large sends (TSO)", "Descriptor
 :doc:`host_interface`.
 
 Files: ``ebt_txdma_pkg.sv`` (internal records), ``ebt_txdma.sv`` (top: per-port segment and
-error queues, queue epochs and stop bits, error report output), ``ebt_txdma_jobs.sv`` (job
+error queues, queue epochs and hold bits, error report output), ``ebt_txdma_jobs.sv`` (job
 intake, pending jobs, job and buffer queues, charges), ``ebt_txdma_col.sv`` (descriptor
 collector and probe end, stage ``fin``), ``ebt_txdma_ctx.sv`` (segmentation contexts: valid
 bits, send fields, cursors, descriptor RAM, lookup, frees by queue operations),
@@ -20,7 +20,7 @@ bits, send fields, cursors, descriptor RAM, lookup, frees by queue operations),
 tags, AR, read-data placement), ``ebt_txdma_drain.sv`` (one port's in-order drain, meta rebuild
 and ring), ``ebt_txdma_pack.sv`` (one port's byte packer), ``ebt_txdma_fbusy.sv`` (per-function
 transmit work for the reset drain), ``ebt_txdma_chk.sv``, ``ebt_txdma_jobs_chk.sv``,
-``ebt_txdma_col_chk.sv``, ``ebt_txdma_drain_chk.sv``, ``ebt_txdma_fbusy_chk.sv`` and
+``ebt_txdma_col_chk.sv``, ``ebt_txdma_ctx_chk.sv``, ``ebt_txdma_drain_chk.sv``, ``ebt_txdma_fbusy_chk.sv`` and
 ``ebt_txdma_bind.sv`` (assertions).
 
 Block diagram
@@ -37,7 +37,7 @@ Block diagram
                                            +--> contexts: alloc (prio_enc), rows (1r1w RAM)
    continuation at the pending head --> cut: look, cut, emit --> eo --> buffer queue[p]
                                         |  (context fields, cursor, rows)  +--> charge[p]
-   qcfg (DISABLE, STOP, SCRUB) --> contexts --> txdma_txsched_ctx_free[p]
+   qcfg (DISABLE, SCRUB, ENABLE) --> contexts --> txdma_txsched_ctx_free[p]
    buffer queue[p] --> w0[p] (per-port cursor) --> rr --> w1 (beats) --> w2 (issue)
                                                               |   tag bitmap + prio_enc
                                                               |   reorder space[p]
@@ -121,11 +121,12 @@ value, so the check is the sum's overflow); for a tunneled send (``tun`` != 0, b
 * outside the limits: one meta with ``tso_bad`` and no data (reads already made are
   discarded by the drain), the context freed, charge of the packet's length with ``hold``
   and ``ctx_rel``;
-* a ``QOP_DISABLE``, ``QOP_STOP`` or ``QOP_SCRUB`` of the queue since the grant (seen as a
-  changed epoch or the queue's stop bit, both looked up with the last response, or as a queue
-  operation in the last two cycles): the send is dropped here, since no later operation would
-  free its context: flush meta, context freed, charge of zero bytes with ``hold`` and
-  ``ctx_rel``;
+* a ``QOP_DISABLE`` or ``QOP_SCRUB`` of the queue since the grant, or a ``QOP_ENABLE`` that
+  follows a stop directly (seen as a changed epoch, looked up with the last response, or as
+  such a queue operation in the last two cycles): the send is dropped here, since no later
+  operation would free its context: flush meta, context freed, charge of zero bytes with
+  ``hold`` and ``ctx_rel``. A ``QOP_STOP`` keeps the epoch and ends nothing here: the probe
+  goes on to one of the outcomes below and its send runs to its end;
 * a send of one segment: the first segment's meta (``seg``, ``seg_first``, ``seg_last``),
   context freed, charge of its bytes with ``hold`` and ``ctx_rel``;
 * otherwise the context becomes live with bytes left = length - ``hdr_len`` - ``mss``;
@@ -165,17 +166,27 @@ entry, so the job queue keeps its 128 bits), sends a charge of zero bytes with `
 sends that meta after the reads of every earlier job of the port, so txoff's completion of the
 send, requested at that job, follows every read of it. The send's payload error, deferred to
 that end, is reported once txoff has taken the meta (a last segment with data reports it at its
-last beat, after its meta too): qm's ``QOP_STOP`` makes txoff forget the queue's live context,
-and an end that reached txoff after that would be dropped as a segment of a forgotten send,
-with no completion. Segments cut before the failure was known are read and sent as usual (txoff
-drops them). A failure after the last segment's cut changes nothing: that segment is the send's
+last beat, after its meta too), so the report and qm's ``QOP_STOP`` after it follow the send's
+end into txoff; the stop frees no context here and forgets no send in txoff, so the end
+completes the send in either order. A failed send whose end is cut before a stop that comes
+from another error of the queue (a completion-write error, for example) ends the same way,
+with its completion. Segments cut before the failure was known are read and sent as usual
+(txoff drops them). A failure after the last segment's cut changes nothing: that segment is the send's
 last job.
 
-Queue operations. A ``QOP_DISABLE``, ``QOP_STOP`` or ``QOP_SCRUB`` of a queue frees its live
-context and pulses ``txdma_txsched_ctx_free`` of the port one cycle after the push's stage
-``s0``, unless the same cycle's cut frees it as the last segment or as the end of a failed
-send (its charge carries ``ctx_rel``). A context of a probe still collecting is not live; the
-probe end drops the send (above). So each context returns exactly one credit.
+Queue operations. A ``QOP_STOP`` frees no context and ends no probe: the send in progress
+keeps its context and its epoch, the scheduler keeps granting its continuations, and its last
+segment (or the end of a failed send) frees the context with ``ctx_rel`` as without the stop.
+A ``QOP_DISABLE`` or ``QOP_SCRUB`` of a queue frees its live context on the push's port and
+pulses ``txdma_txsched_ctx_free`` of the port one cycle after the push's stage ``s0``, unless
+the same cycle's cut frees it as the last segment or as the end of a failed send (its charge
+carries ``ctx_rel``). qm also enables a queue in error state without a disable; such a
+``QOP_ENABLE`` frees a live context the stopped queue still holds in the same way, on
+whichever port it is (the enable may name another), so that the new enable's first large send
+never shares the queue number with it and its credit returns; after a disable no context of
+the queue is live at its enable. A context of a probe still collecting is not live; the probe
+end drops the send when a disable, scrub or enable came since the grant (above). So each
+context returns exactly one credit, and a queue owns at most one live context.
 
 Where the descriptors live. The architecture keeps a large send's descriptors in dfetch's
 descriptor cache until its last segment. This design copies them into the segmentation
@@ -299,7 +310,10 @@ pushes ``{rx 0, qid, QERR_PAY_RD, idx = first descriptor}`` into the port's erro
 waits for room) and sets the queue's hold bit, so later jobs of the same queue and epoch are
 flushed and the queue is reported once; the ports' FIFOs are merged round robin onto
 ``txdma_qm_qerr``. The hold bit is cleared by the queue's next ``QOP_ENABLE``. Other queues
-are not affected. A payload error on a flushed or refused job is not reported (its queue is
+are not affected. A large send of the queue in progress when the hold is set keeps its
+context through the stop that follows: its remaining segments are granted, cut and read, and
+each is flushed (no frame, no completion) until its last one frees the context, or until the
+queue's disable or scrub frees it first. A payload error on a flushed or refused job is not reported (its queue is
 already disabled or stopped, or nothing of it is sent).
 
 In a large send, a payload error in a segment that does not end the send (meta
@@ -308,9 +322,10 @@ contexts, section "Failed sends") and keeps a pending report per context, which 
 last job makes (the end of a failed send once txoff has taken its meta, a last segment cut
 earlier with its last beat); then the hold bit flushes the queue's later jobs and qm's
 ``QOP_STOP`` follows.
-A report made at the failing segment would let qm's stop free the context before the send's
-end, and the send would end without its completion, or complete while the reads of the
-segments cut after the failing one were still outstanding. Per context the drain keeps the
+A report made at the failing segment would set the hold bit at once, which flushes the
+queue's later jobs of the epoch, the send's end among them, so the send would end without its
+completion; and a completion made then would come while the reads of the segments cut after
+the failing one were still outstanding. Per context the drain keeps the
 first segment's ``seq`` (the send's name in the failure report), the pending bit (cleared by
 the next first or last segment of the context) and the failed send's queue and first
 descriptor. A disable or scrub of that queue before the send's last job is taken (it flushes
@@ -448,11 +463,11 @@ Queue state
 -----------
 
 From every TX ``qm_all_qcfg`` push (registered, applied two cycles later) txdma keeps the
-queue's epoch (1,024 x 4 flops; a stop keeps the epoch so that jobs already read finish),
-clears the hold bit on ``QOP_ENABLE``, and keeps a stop bit (set by ``QOP_STOP``, cleared by
-the next push of the queue) for the probe end. The drains read epoch and hold combinationally
-by queue number; the collector reads epoch and stop bit with a probe's last response. The
-registered push also frees the queue's live context (above).
+queue's epoch (1,024 x 4 flops; a stop keeps the epoch so that the jobs granted before it
+finish and a large send in progress gets its remaining segments) and clears the hold bit on
+``QOP_ENABLE``. The drains read epoch and hold combinationally by queue number; the
+collector reads the epoch with a probe's last response. The registered push also frees the
+queue's live context (above).
 
 Latency and throughput
 ----------------------

@@ -5,14 +5,14 @@
 //           (ebt_txdma_jobs, ebt_txdma_ctx), walks the buffers into payload reads
 //           (ebt_txdma_rd: 1 KB split, tags, reorder space reserved at issue), and drains each
 //           port's reorder ring in job order (ebt_txdma_drain): meta first, then the packet
-//           realigned to lane 0 (a continuation segment to its lane). Keeps the epoch and
-//           stop state of every TX queue to flush stale jobs, and reports a payload read
-//           error once per queue and epoch (in a large send, with the send's last job). A
-//           large send that fails (a payload read error, or txoff's report of its first
-//           segment) is ended at its next cut, so that no read of it follows the job that
-//           carries its completion. Counts each function's transmit work for fm's
-//           reset drain (ebt_txdma_fbusy); drops, without a read, the buffers of a function
-//           whose reset walk has ended (fm_txdma_flr_walked) and those still queued at done.
+//           realigned to lane 0 (a continuation segment to its lane). Keeps each TX queue's
+//           epoch (a stop keeps it: work taken before, large sends included, runs to its end)
+//           and hold state to flush stale jobs; reports a payload read error once per queue
+//           and epoch (in a large send, with its last job). A failed large send (payload read
+//           error, or txoff's report of its first segment) is ended at its next cut, so no
+//           read of it follows the job carrying its completion. Counts each function's work
+//           for fm's reset drain (ebt_txdma_fbusy); drops, without a read, the buffers of a
+//           function whose reset walk has ended (fm_txdma_flr_walked) and those queued at done.
 // Latency:  job grant to descriptor request 1 cycle; last descriptor to charge 3 cycles;
 //           first descriptor response to its first AR valid 6 cycles.
 // Handshakes: valid/ready on jobs, descriptor requests, AR, meta, data and qerr; descriptor
@@ -103,9 +103,8 @@ module ebt_txdma
   end
 
   // ---------------------------------------------------------------------------- queue state
-  // Epoch of every TX queue, a hold bit set by a reported payload error (cleared by the
-  // next enable) so that later jobs of the same epoch are flushed, not sent, and a stop bit
-  // set by QOP_STOP (cleared by the next enable) that keeps a large send from starting.
+  // Epoch of every TX queue and a hold bit set by a reported payload error (cleared by the
+  // next enable) so that later jobs of the same epoch are flushed, not sent.
   logic                   qcfg_s0_valid;
   ebt_qop_e               qcfg_s0_op;
   logic     [  QID_W-1:0] qcfg_s0_qid;
@@ -113,10 +112,8 @@ module ebt_txdma
   logic     [EPOCH_W-1:0] qcfg_s0_epoch;
   logic     [EPOCH_W-1:0] q_epoch       [  NumTxq];
   logic     [ NumTxq-1:0] q_hold;
-  logic     [ NumTxq-1:0] q_stop;
   logic     [  QID_W-1:0] fin_lk_qid;
   logic     [EPOCH_W-1:0] fin_lk_epoch;
-  logic                   fin_lk_stop;
   logic                   hold_set      [NumPorts];
   logic     [  QID_W-1:0] hold_qid      [NumPorts];
   logic     [  QID_W-1:0] lk_qid        [NumPorts];
@@ -140,10 +137,12 @@ module ebt_txdma
     end
   end
 
-  // An error stop (QOP_STOP) ends new work only (the scheduler and the descriptor fetcher
-  // stop the queue): jobs whose descriptors were read finish, so the packets before a
-  // descriptor error are still sent; after a payload read error the queue's later jobs are
-  // flushed through the error flags above. A disable or scrub changes the epoch and flushes them.
+  // An error stop (QOP_STOP) ends new work only (the scheduler grants no further packet of
+  // the queue and the descriptor fetcher stops it) and keeps the epoch: the jobs granted
+  // before it finish and a large send in progress gets its remaining segments (its context
+  // is kept), so the packets before a descriptor error are still sent; after a payload read
+  // error the queue's later jobs are flushed through the hold bit below. A disable or scrub
+  // changes the epoch and flushes them.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       for (int q = 0; q < NumTxq; q++) begin
@@ -174,16 +173,7 @@ module ebt_txdma
     end
   end
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      q_stop <= '0;
-    end else if (qcfg_s0_valid) begin
-      q_stop[qcfg_s0_qid[QIdxW-1:0]] <= (qcfg_s0_op == QOP_STOP);
-    end
-  end
-
   assign fin_lk_epoch = q_epoch[fin_lk_qid[QIdxW-1:0]];
-  assign fin_lk_stop  = q_stop[fin_lk_qid[QIdxW-1:0]];
 
   // A smaller configuration leaves the upper queue-number bits zero.
   if (QIdxW < QID_W) begin : g_qid_hi
@@ -271,7 +261,6 @@ module ebt_txdma
     .qcfg_s0_port               (qcfg_s0_port),
     .fin_lk_qid                 (fin_lk_qid),
     .fin_lk_epoch               (fin_lk_epoch),
-    .fin_lk_stop                (fin_lk_stop),
     .jq_valid                   (jq_valid),
     .jq_ready                   (job_pop),
     .jq_head                    (jq_head),

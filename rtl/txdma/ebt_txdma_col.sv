@@ -47,7 +47,6 @@ module ebt_txdma_col
   // Queue state lookup with the last response (combinational in the caller)
   output logic             [     QID_W-1:0] fin_lk_qid,
   input  logic             [   EPOCH_W-1:0] fin_lk_epoch,
-  input  logic                              fin_lk_stop,
   // Stage fin: job-queue entry, charge and context outcome of the finished job
   output logic                              fin_valid,
   output logic             [    PORT_W-1:0] fin_port,
@@ -261,8 +260,8 @@ module ebt_txdma_col
   logic         [ BUF_LEN_W-1:0] fin_cur_off;
   logic                          fin_kill;
   logic         [   EPOCH_W-1:0] fin_epoch_q;  // the queue's epoch at the last response
-  logic                          fin_stop_q;  // the queue's stop bit at the last response
-  logic                          qcfg_s1_free;  // queue operation of the previous cycle
+  logic                          qcfg_s0_ep;  // a queue operation that changes the epoch
+  logic                          qcfg_s1_ep;  // ... in the previous cycle
   logic         [     QID_W-1:0] qcfg_s1_qid;
   logic                          fin_good;
   logic                          fin_single;
@@ -279,7 +278,6 @@ module ebt_txdma_col
     if (col_end) begin
       fin_port    <= pend_head.port;
       fin_epoch_q <= fin_lk_epoch;
-      fin_stop_q  <= fin_lk_stop;
       fin_job     <= pend_head.job;
       fin_stale   <= rsp_s0.stale;
       fin_d0      <= col_d0;
@@ -298,21 +296,24 @@ module ebt_txdma_col
     end
   end
 
-  // A queue operation since the grant (seen as a changed epoch or a stop, or in this very
-  // cycle) means no one would free the context later: the send is dropped here.
-  // The queue state is looked up with the last response (it changes the cycle after a
-  // queue operation's stage s0), so the operations of that cycle and the next are compared
-  // here directly.
+  // A queue operation since the grant that changes the queue's epoch (a disable or scrub,
+  // or an enable straight after a stop; seen as a changed epoch, or in this very cycle)
+  // means no one would free the context later: the send is dropped here. A stop keeps the
+  // epoch and leaves the probe to go on: its send runs to its end and frees the context.
+  // The epoch is looked up with the last response (it changes the cycle after a queue
+  // operation's stage s0), so the operations of that cycle and the next are compared here
+  // directly.
+  assign qcfg_s0_ep = qcfg_s0_valid && (qcfg_s0_op != QOP_STOP);
   assign fin_lk_qid = pend_head.job.qid;
-  assign fin_kill = (fin_epoch_q != fin_job.epoch) || fin_stop_q ||
-                    (qcfg_s0_valid && (qcfg_s0_op != QOP_ENABLE) && (qcfg_s0_qid == fin_job.qid)) ||
-                    (qcfg_s1_free && (qcfg_s1_qid == fin_job.qid));
+  assign fin_kill = (fin_epoch_q != fin_job.epoch) ||
+                    (qcfg_s0_ep && (qcfg_s0_qid == fin_job.qid)) ||
+                    (qcfg_s1_ep && (qcfg_s1_qid == fin_job.qid));
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      qcfg_s1_free <= 1'b0;
+      qcfg_s1_ep <= 1'b0;
     end else begin
-      qcfg_s1_free <= qcfg_s0_valid && (qcfg_s0_op != QOP_ENABLE);
+      qcfg_s1_ep <= qcfg_s0_ep;
     end
   end
 

@@ -4,8 +4,8 @@
 //           send's descriptors (address, length) in one ebt_ram_1r1w row per descriptor.
 //           A free context comes from a priority encoder over the port's valid bits; a
 //           continuation finds its context by queue and epoch (compare over the port's
-//           contexts); a QOP_DISABLE, QOP_STOP or QOP_SCRUB of a queue frees its live
-//           context with a ctx_free pulse, unless the same cycle's cut frees it already.
+//           contexts); a queue operation other than QOP_STOP frees the queue's live context
+//           with a ctx_free pulse, unless the same cycle's cut frees it already.
 //           A failed bit per context is set by a failure of the send (a payload read error
 //           seen by the drain, or txoff's report of its first segment), matched by the
 //           send's first job number; the next cut then ends the send.
@@ -146,13 +146,23 @@ module ebt_txdma_ctx
   assign rd_failed     = ctx_fail[rd_port][rd_ctx];
 
   // ---------------------------------------------------------------------------- queue ops
-  // One queue owns at most one live context, so free_hit is one-hot or zero per port.
-  assign qcfg_free     = qcfg_s0_valid && (qcfg_s0_op != QOP_ENABLE);
+  // A stop frees nothing: a send in progress runs to its end, and its last cut frees the
+  // context. A disable or scrub frees the queue's live context on the push's port. An
+  // enable finds one only when it follows a stop directly (qm enables a queue in error
+  // state) with the stopped send unfinished: it frees it too, so that the new enable's
+  // first large send does not share the queue with it and its credit returns; it matches
+  // on every port, since the enable's port need not be the stopped send's. One queue owns
+  // at most one live context, so free_hit is one-hot or zero.
+  logic qcfg_any_port;  // the operation frees its queue's context on whichever port
+
+  assign qcfg_free     = qcfg_s0_valid && (qcfg_s0_op != QOP_STOP);
+  assign qcfg_any_port = (qcfg_s0_op == QOP_ENABLE);
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_hit
     for (genvar c = 0; c < NumCtx; c++) begin : g_c
-      assign free_hit[p][c] = qcfg_free && (qcfg_s0_port == PORT_W'(p)) && ctx_valid[p][c] &&
-                              ctx_live[p][c] && (ctx_f[p][c].qid == qcfg_s0_qid);
+      assign free_hit[p][c] = qcfg_free && (qcfg_any_port || (qcfg_s0_port == PORT_W'(p))) &&
+                              ctx_valid[p][c] && ctx_live[p][c] &&
+                              (ctx_f[p][c].qid == qcfg_s0_qid);
     end
   end
 

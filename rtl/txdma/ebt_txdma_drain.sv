@@ -383,9 +383,9 @@ module ebt_txdma_drain
   assign pk_beat.first = cur_first;
 
   // The end of a failed send without data reports the send's error once txoff has taken
-  // its meta: qm's QOP_STOP, which makes txoff forget the queue's context, then finds the
-  // send's end already in txoff, so the end still completes the send. Reports made due by
-  // a queue operation go before the beat walk's.
+  // its meta, so the report, and qm's QOP_STOP after it, follow the send's end into txoff
+  // (a stop forgets no send in txoff, so the end completes the send in either order).
+  // Reports made due by a queue operation go before the beat walk's.
   assign qrep_push = dr_due_any && err_room && !cur_rep_due;
   assign err_push = (cur_rep_due && err_room) || qrep_push || (beat_go && beat_report);
   assign err_data.rx = 1'b0;

@@ -139,7 +139,7 @@ module ebt_txdma_drain_chk
   a_err_room :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) err_push |-> err_room);
   // Outside a beat walk only the end of a failed send reports, and only after txoff has
-  // taken its meta (qm's stop, which makes txoff forget the context, follows the report),
+  // taken its meta (the report, and qm's stop after it, follow the send's end into txoff),
   // or a failed send's pending report made due by its queue's disable or scrub.
   a_end_rep_due :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -47,7 +47,6 @@ module ebt_txdma_jobs
   // the caller)
   output logic             [  QID_W-1:0] fin_lk_qid,
   input  logic             [EPOCH_W-1:0] fin_lk_epoch,
-  input  logic                           fin_lk_stop,
   // Job queues to the drains, per port
   output logic                           jq_valid                   [NumPorts],
   input  logic                           jq_ready                   [NumPorts],
@@ -269,7 +268,6 @@ module ebt_txdma_jobs
     .qcfg_s0_qid                (qcfg_s0_qid),
     .fin_lk_qid                 (fin_lk_qid),
     .fin_lk_epoch               (fin_lk_epoch),
-    .fin_lk_stop                (fin_lk_stop),
     .fin_valid                  (fin_valid),
     .fin_port                   (fin_port),
     .fin_jq                     (fin_jq),

@@ -11,6 +11,7 @@ rtl/txdma/ebt_txdma.sv
 rtl/txdma/ebt_txdma_chk.sv
 rtl/txdma/ebt_txdma_jobs_chk.sv
 rtl/txdma/ebt_txdma_col_chk.sv
+rtl/txdma/ebt_txdma_ctx_chk.sv
 rtl/txdma/ebt_txdma_drain_chk.sv
 rtl/txdma/ebt_txdma_fbusy_chk.sv
 rtl/txdma/ebt_txdma_rd_chk.sv
