@@ -73,8 +73,8 @@ Block diagram
 Input and jobs
 --------------
 
-txdma decides staleness: a job of a disabled, stopped or scrubbed queue arrives as a meta
-with ``flush`` set and no beats; it returns a credit and has no completion (``TXS_FLUSHED``
+txdma decides staleness: a job of a disabled or scrubbed queue, or a later job of a queue
+after its payload read error, arrives as a meta with ``flush`` set and no beats; it returns a credit and has no completion (``TXS_FLUSHED``
 is therefore never produced by txoff). txoff keeps no queue epochs. A job whose last beat
 carries ``flush`` (txdma flushed it after its meta: its queue was disabled or scrubbed, or its
 function's reset walk ended, while its reads were walked) is dropped like a silent one: nothing
@@ -543,10 +543,11 @@ Checks and completion
 Context reuse and forgetting
   A new send may take a context right after the old send's last segment: the old segment's
   template reads end before its last beat enters, and the new send writes the template at
-  its first segment's routed beats, strictly later. A ``QOP_DISABLE``, ``QOP_STOP`` or
-  ``QOP_SCRUB`` push of a send's queue clears the context's live bit: a later continuation
-  of it (not a flush) is dropped silently without template reads; segments accepted before
-  the push finish normally.
+  its first segment's routed beats, strictly later. A ``QOP_DISABLE`` or ``QOP_SCRUB`` push
+  of a send's queue clears the context's live bit: a later continuation of it (not a flush)
+  is dropped silently without template reads; segments accepted before the push finish
+  normally. A ``QOP_STOP`` push forgets nothing: the send's remaining segments, or the end
+  of a failed send, still arrive and complete it, with the status of its segments.
 
 Throughput and latency of segments
   A continuation costs one input cycle more than its beats (the template read). The unit

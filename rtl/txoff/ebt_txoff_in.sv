@@ -1,7 +1,7 @@
 // ebt_txoff_in: input stage of the transmit offload pipeline of one port.
 // Function: takes a job's meta and then its beats from txdma; keeps which segmentation
-//           contexts are live and for which queue (a queue operation other than enable
-//           forgets its context); builds a continuation segment from its context's header
+//           contexts are live and for which queue (a disable or scrub forgets its context,
+//           a stop does not); builds a continuation segment from its context's header
 //           template (ebt_ram_1r1w, written by the route stage with the first segment's
 //           window beats) and its payload beats, which txdma placed behind the template's
 //           last byte; inserts the VLAN tag after the source MAC (vlan_ins), with one more
@@ -88,9 +88,11 @@ module ebt_txoff_in #(
   // Segmentation contexts: which are live, and for which queue
   // ------------------------------------------------------------------------------------
   // A context is live from its send's first segment to its last (at the meta). A
-  // QOP_DISABLE, QOP_STOP or QOP_SCRUB push of the send's queue forgets it: txdma frees the
-  // context at the same push, and a later segment that still arrives is dropped silently.
-  // txdma decides staleness (flush metas), so txoff keeps no queue epochs.
+  // QOP_DISABLE or QOP_SCRUB push of the send's queue forgets it: txdma frees the context at
+  // the same push, and a later segment that still arrives is dropped silently. A QOP_STOP
+  // forgets nothing: the send's remaining segments, or the end of a failed send, still
+  // come and complete it. txdma decides staleness (flush metas), so txoff keeps no queue
+  // epochs.
   logic [NumCtx-1:0] ctx_live;
   logic [ QID_W-1:0] ctx_qid                                                    [NumCtx];
   logic              ctx_set;  // a send's first segment takes its context
@@ -99,7 +101,8 @@ module ebt_txoff_in #(
 
   logic [NumCtx-1:0] ctx_live_now;  // live, with a forget of this cycle applied
 
-  assign forget = qm_all_qcfg_valid && !qm_all_qcfg.rx && (qm_all_qcfg.op != QOP_ENABLE);
+  assign forget = qm_all_qcfg_valid && !qm_all_qcfg.rx &&
+                  ((qm_all_qcfg.op == QOP_DISABLE) || (qm_all_qcfg.op == QOP_SCRUB));
 
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
