@@ -194,11 +194,14 @@ Descriptor errors
 
 The architecture's rule for an error response on a descriptor read is that descriptors of
 beats before the error are kept and used and the queue stops at the failing index. qm
-answers an error report with ``QOP_STOP`` (new epoch), which ends the queue's work in every
-unit: dfetch empties the cache, txsched stops scheduling the queue, txdma flushes jobs of
-the old epoch. A report sent as soon as the failing read retires would therefore discard
-the good descriptors of the same batch before they are used. dfetch holds the report back
-instead:
+answers an error report with ``QOP_STOP`` (new epoch), which stops new work in every unit:
+dfetch empties the cache (a later request of the old epoch gets a stale answer), txsched
+grants no further packet of the queue, rxdma selects no further frame of it. Work already
+taken goes on (:doc:`interfaces`, "Queue configuration push"): on TX every job granted
+before the stop runs to its end, a large send whose probe was granted before it with all
+its segments. A report sent as soon as the failing read retires would therefore discard
+the good descriptors of the same batch that no request has taken yet. dfetch holds the
+report back instead:
 
 * at the failing retire the queue gets ``err`` (no read is issued beyond the failing index
   from then on, the refetch rule and the issue size both check it) and the good
@@ -224,17 +227,16 @@ instead:
 A zero-length TX descriptor (``QERR_BAD_DESC``) follows the same path (the packets before
 it are sent).
 
-Known limitation in the full block (TX): dfetch only knows when txdma has asked for a
-packet's descriptors, not when the packet has left. txdma (at its drain stage) and txoff
-discard jobs whose epoch is no longer the queue's, so packets handed out but still waiting
-for their payload when ``QOP_STOP`` arrives are dropped without being sent. In the
-top-level test ``tx_error`` some of the eight packets before the failing index are
-therefore still not sent (all eight on Dual seed 1; seven, five and three on Compact seeds
-1-3). With txdma and txoff also keeping the epoch across a ``QOP_STOP`` (the disable that
-must follow before any re-enable still changes it) the test passes (Dual seed 1, Compact
-seeds 1-3); with that change alone, without the held report, it fails (Compact seeds
-1-3). That change, or a stop that waits for the TX drain set as a disable does, belongs to
-txdma, txoff or qm.
+In the full block (TX): dfetch knows when txdma has asked for a packet's descriptors, not
+when the packet has left, and that is enough. When the report is released every whole
+packet before the failing index has been asked for, so its job was granted and its
+descriptors reach txdma; the stop ends none of them: txdma keeps the queue's epoch and a
+large send's segmentation context, txsched keeps granting the send's continuations, txoff
+keeps its live send. Each packet is sent with its completion, a large send with every
+segment (a failed one ends with its completion, as any failed send). A stop that comes from
+another unit's error report (a completion-write error, for example) finds no held report: a
+job granted before it whose descriptor request reaches dfetch after it is answered stale
+(the cache is gone) and is flushed without a completion.
 
 Disable, stop and drain acknowledgement
 ---------------------------------------
