@@ -10,8 +10,10 @@
 //           for large sends; small packets beside a queue's sends as closely spaced as on a
 //           queue without sends; DWRR byte shares with and without segments; a rate-limited
 //           function's rate; plain packets while every context is held; round robin at one
-//           grant per cycle; drain, stop, scrub, function disable and function-level reset
-//           during a send; announcements in their queue's grant cycles (no grant by the
+//           grant per cycle; drain, scrub, function disable and function-level reset
+//           during a send; error stops during a send (its continuations to its end, no
+//           packet or probe of the stopped queue, one credit per context, the disable that
+//           follows); announcements in their queue's grant cycles (no grant by the
 //           searches behind a grant) and right after its enable (counted for its function).
 // Latency:  n/a (testbench). Handshakes: drives and checks the DUT's channels.
 module tb_txsched;
@@ -228,9 +230,10 @@ module tb_txsched;
   // Written from the transmit-path and large-send rules: one charge per job in job order,
   // a probe of a packet that is not a large send (or is refused, or stale) charged with hold
   // and ctx_rel, a large send's segments charged with hold and seg_more until the last (hold
-  // and ctx_rel), a stale job charged zero bytes; a disable, stop or scrub of a queue with a
-  // send in progress frees its context with a ctx_free pulse, and a continuation that finds
-  // no context is stale.
+  // and ctx_rel), a stale job charged zero bytes; a disable or scrub of a queue with a send
+  // in progress frees its context with a ctx_free pulse, and a continuation that finds no
+  // context is stale. An error stop frees nothing and keeps the queue's epoch: jobs granted
+  // before it, and the send in progress to its last segment, are charged as without it.
   typedef struct {
     longint unsigned due;
     int unsigned     q;
@@ -268,16 +271,51 @@ module tb_txsched;
     return f_min[f] + $urandom % (f_max[f] - f_min[f] + 1);
   endfunction
 
+  // Error stops. A push is stored within QCFG_GAP cycles, and grants made before that leave
+  // the job FIFO in grant order. The first cycle without a job offered, StopLat or more
+  // cycles after the stop's push, therefore follows every job granted before the stop
+  // (stop_push keeps the job port ready meanwhile); from then on (q_stop_armed) the queue
+  // gets no packet or probe grant, only the continuations of its send in progress, to the
+  // send's end.
+  localparam int unsigned StopLat = 16;
+  bit q_stop[NumQ];  // stopped, no disable, scrub or enable since
+  bit q_stop_armed[NumQ];  // every job granted before the stop has left
+  int stop_arm_q;  // stopped queue not yet armed, -1 none
+  longint unsigned q_stop_at[NumQ];  // cycle of the stop's push
+  bit q_stop_send[NumQ];  // a send was in progress at the stop
+  int unsigned n_stops;
+  int unsigned n_stop_sends;  // stops with a send in progress (segments or a held job)
+  int unsigned n_stop_cont;  // continuations granted after a stop
+  int unsigned n_stop_more;  // probes granted before a stop, charged with seg_more after it
+  int unsigned n_stop_end;  // sends of stopped queues ended by their last segment
+
+  // A probe or continuation of the queue waits for its charge (the queue is held).
+  function automatic bit job_held(int unsigned q);
+    foreach (job_q[i]) if (job_q[i].q == q && (job_q[i].probe || job_q[i].cont)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // txdma sees each configuration push of this port's queues as it is sent.
   always @(posedge core_clk) begin
     if (core_rst_n && qm_all_qcfg_valid && !qm_all_qcfg.rx && 32'(qm_all_qcfg.port) == Port) begin
       int unsigned q;
-      q        = qm_all_qcfg.qid;
-      tx_ep[q] = qm_all_qcfg.epoch;
-      if (qm_all_qcfg.op != QOP_ENABLE && seg_on[q]) begin
-        seg_on[q] = 0;
-        ctx_busy--;
-        free_q.push_back(cycle + 1 + $urandom % 8);
+      q = qm_all_qcfg.qid;
+      if (qm_all_qcfg.op == QOP_STOP) begin
+        q_stop[q]       = 1;
+        q_stop_armed[q] = 0;
+        q_stop_at[q]    = cycle;
+        q_stop_send[q]  = seg_on[q] || job_held(q);
+        n_stops++;
+        if (q_stop_send[q]) n_stop_sends++;
+      end else begin
+        q_stop[q]       = 0;
+        q_stop_armed[q] = 0;
+        tx_ep[q]        = qm_all_qcfg.epoch;
+        if (qm_all_qcfg.op != QOP_ENABLE && seg_on[q]) begin
+          seg_on[q] = 0;
+          ctx_busy--;
+          free_q.push_back(cycle + 1 + $urandom % 8);
+        end
       end
     end
   end
@@ -290,6 +328,11 @@ module tb_txsched;
       txoff_txsched_credit       <= 1'b0;
     end else begin
       txsched_txdma_job_ready <= ($urandom % 100) < job_ready_pct;
+      if (stop_arm_q >= 0 && q_stop[stop_arm_q] && cycle >= q_stop_at[stop_arm_q] + StopLat &&
+          !txsched_txdma_job_valid) begin
+        q_stop_armed[stop_arm_q] = 1;
+        stop_arm_q               = -1;
+      end
       if (txsched_txdma_job_valid && txsched_txdma_job_ready) begin
         int unsigned q;
         int unsigned f;
@@ -306,6 +349,15 @@ module tb_txsched;
           $fatal(1, "job seq %0d, expected %0d", txsched_txdma_job.seq, seq_exp);
         if (drain_after && int'(q) == drain_q) $fatal(1, "job for drained queue %0d", q);
         if (int'(q) == forbid_q) $fatal(1, "job for stopped queue %0d", q);
+        if (q_stop_armed[q] && !txsched_txdma_job.cont)
+          $fatal(
+            1,
+            "%s of queue %0d granted after its stop (pushed %0d cycles before)",
+            txsched_txdma_job.probe ? "probe" : "packet",
+            q,
+            cycle - q_stop_at[q]
+          );
+        if (q_stop_armed[q]) n_stop_cont++;
         if (int'(f) == forbid_f) $fatal(1, "job for disabled function %0d", f);
         if (txsched_txdma_job.probe && txsched_txdma_job.cont) $fatal(1, "probe and cont");
         if (f == 3) f_grants3++;
@@ -393,6 +445,7 @@ module tb_txsched;
             seg_on[j.q] = 0;
             ctx_busy--;
             n_sends++;
+            if (q_stop[j.q]) n_stop_end++;
           end else begin
             c.seg_more = 1'b1;
           end
@@ -402,6 +455,7 @@ module tb_txsched;
           c.seg_more    = 1'b1;
           seg_on[j.q]   = 1;
           seg_left[j.q] = j.pkt.segs - 1;
+          if (q_stop[j.q]) n_stop_more++;
           ctx_busy++;
           if (ctx_busy > Cfg.tso_ctx) $fatal(1, "more sends than contexts");
           if (ctx_busy > ctx_busy_max) ctx_busy_max = ctx_busy;
@@ -412,6 +466,7 @@ module tb_txsched;
           if (j.probe && j.pkt.tso && !j.pkt.bad) n_sends++;
         end
         if (c.ctx_rel) ctx_out--;
+        if (ctx_out < 0) $fatal(1, "context credit of queue %0d returned twice", j.q);
         txdma_txsched_charge_valid <= 1'b1;
         txdma_txsched_charge       <= c;
         f_bytes[j.f] += c.bytes;
@@ -427,6 +482,7 @@ module tb_txsched;
         txdma_txsched_ctx_free <= 1'b1;
         ctx_out--;
         n_free++;
+        if (ctx_out < 0) $fatal(1, "context credit freed twice");
       end
       // txoff: jobs leave in seq order at line rate (or at once), one credit each.
       txoff_txsched_credit <= 1'b0;
@@ -567,12 +623,51 @@ module tb_txsched;
     q_pkts[q].delete();
   endtask
 
-  // Stop and scrub carry a new epoch too; a disable follows before the next enable.
-  task automatic stop_q(int unsigned q, ebt_qop_e op);
-    q_keep[q]  = 0;
-    q_epoch[q] = (q_epoch[q] + 1) % 16;
-    qcfg(q, op, Port);
-    wait_qcfg();
+  // Error stop of a queue (new epoch, no acknowledgement), with the job port kept ready
+  // from the push until StopLat cycles after it (see the stop monitor).
+  task automatic stop_push(int unsigned q);
+    int unsigned pct;
+    pct           = job_ready_pct;
+    job_ready_pct = 100;
+    q_keep[q]     = 0;
+    q_epoch[q]    = (q_epoch[q] + 1) % 16;
+    stop_arm_q    = q;
+    qcfg(q, QOP_STOP, Port);
+    for (int n = 0; n < 2000 && stop_arm_q >= 0; n++) @(posedge core_clk);
+    if (stop_arm_q >= 0) $fatal(1, "stop of queue %0d: the job FIFO never ran empty", q);
+    job_ready_pct = pct;
+  endtask
+
+  // The stopped queue's send in progress runs to its last segment: no job of the queue
+  // left waiting for its charge and no send holding a context.
+  task automatic stop_send_end(int unsigned q);
+    longint unsigned t0;
+    t0 = cycle;
+    while ((seg_on[q] || job_held(q)) && cycle < t0 + 40000) @(posedge core_clk);
+    if (seg_on[q] || job_held(q))
+      $fatal(
+        1,
+        "queue %0d stopped at cycle %0d: its send was not continued to its end (%0d %s",
+        q,
+        q_stop_at[q],
+        seg_left[q],
+        "segments left)"
+      );
+  endtask
+
+  // Stop and scrub carry a new epoch too; a disable follows before the next enable. After a
+  // stop the queue's send in progress goes on: the disable comes at a random time, or once
+  // the send has ended (end_first).
+  task automatic stop_q(int unsigned q, ebt_qop_e op, bit end_first = 0);
+    if (op == QOP_STOP) begin
+      stop_push(q);
+      if (end_first) stop_send_end(q);
+    end else begin
+      q_keep[q]  = 0;
+      q_epoch[q] = (q_epoch[q] + 1) % 16;
+      qcfg(q, op, Port);
+      wait_qcfg();
+    end
     repeat ($urandom % 200) @(posedge core_clk);
     disable_wait(q);
   endtask
@@ -614,6 +709,7 @@ module tb_txsched;
   end
 
   `include "tb_txsched_races.svh"
+  `include "tb_txsched_stop.svh"
 
   // ---------------------------------------------------------------- test sequence
   initial begin
@@ -650,6 +746,12 @@ module tb_txsched;
     n_sends                = 0;
     n_free                 = 0;
     n_flr                  = 0;
+    n_stops                = 0;
+    n_stop_sends           = 0;
+    n_stop_cont            = 0;
+    n_stop_more            = 0;
+    n_stop_end             = 0;
+    stop_arm_q             = -1;
     seq_seen               = 0;
     seq_exp                = 0;
     regs_txsched_req_valid = 1'b0;
@@ -664,18 +766,21 @@ module tb_txsched;
       f_max[f]           = 1518;
     end
     for (int q = 0; q < NumQ; q++) begin
-      q_en[q]        = 0;
-      q_here[q]      = 0;
-      q_epoch[q]     = $urandom % 16;
-      q_func[q]      = 0;
-      q_cached[q]    = 0;
-      q_grants[q]    = 0;
-      q_keep[q]      = 0;
-      q_tso_pct[q]   = 0;
-      tx_ep[q]       = 0;
-      seg_on[q]      = 0;
-      seg_left[q]    = 0;
-      q_job_epoch[q] = q_epoch[q];
+      q_en[q]         = 0;
+      q_here[q]       = 0;
+      q_epoch[q]      = $urandom % 16;
+      q_func[q]       = 0;
+      q_cached[q]     = 0;
+      q_grants[q]     = 0;
+      q_keep[q]       = 0;
+      q_tso_pct[q]    = 0;
+      tx_ep[q]        = 0;
+      seg_on[q]       = 0;
+      seg_left[q]     = 0;
+      q_stop[q]       = 0;
+      q_stop_armed[q] = 0;
+      q_stop_send[q]  = 0;
+      q_job_epoch[q]  = q_epoch[q];
     end
     for (int f = 0; f < NumFunc; f++) plain_grants[f] = 0;
     clear_stats();
@@ -815,7 +920,8 @@ module tb_txsched;
     end
 
     // ------------------------------------------------------------ stop and function off
-    // A stopped queue gets no further job and no acknowledgement; a disabled function is
+    // A stopped queue (plain packets only, no send in progress) gets no further job and no
+    // acknowledgement, and is disabled before it is enabled again; a disabled function is
     // not scheduled until it is enabled again.
     begin
       int unsigned q;
@@ -830,10 +936,8 @@ module tb_txsched;
       repeat (500) @(posedge core_clk);
       acks0   = n_acks;
       ack_any = 1;
-      qcfg(q, QOP_STOP, Port);
-      while (qcfg_q.size() != 0) @(posedge core_clk);
+      stop_push(q);
       repeat (40) @(posedge core_clk);
-      q_keep[q]   = 0;
       forbid_q    = q;
       q_here[q]   = 0;  // its cache is gone: announcements are dropped
       q_cached[q] = 0;
@@ -849,8 +953,9 @@ module tb_txsched;
       repeat (20000) @(posedge core_clk);
       if (f_grants3 == 0) $fatal(1, "function not scheduled after it was enabled again");
       drain_all();
-      ack_any  = 0;
       forbid_q = -1;
+      disable_wait(q);
+      ack_any = 0;
     end
 
     // ------------------------------------------------------------ large sends: DWRR shares
@@ -905,10 +1010,13 @@ module tb_txsched;
 
     // ------------------------------------------------------------ large sends: random mix
     // Random packets and large sends on every queue, random charge latency and txdma
-    // readiness; queues are disabled, stopped or scrubbed (often with a send in progress,
-    // so txdma frees the context with a ctx_free pulse and later jobs are stale) and enabled
-    // again. The txdma model checks every job: no probe without a credit, continuations only
-    // inside a send and before the queue's next packet.
+    // readiness; queues are disabled, stopped or scrubbed (often with a send in progress or
+    // a job waiting for its charge) and enabled again. A disable or scrub ends the send
+    // (txdma frees the context with a ctx_free pulse and later jobs are stale); a stop lets
+    // it run on, and the disable that follows it comes at a random time or after the
+    // send's last segment. The txdma model checks every job: no probe without a credit,
+    // continuations only inside a send and before the queue's next packet, no packet or
+    // probe of a stopped queue.
     begin
       int unsigned rounds;
       rounds        = 16;
@@ -938,9 +1046,11 @@ module tb_txsched;
         if (($urandom % 4) != 0) begin
           for (int n = 0; n < 4000 && !job_waits(q); n++) @(posedge core_clk);
         end
-        case ($urandom % 3)
+        // Each kind of operation in a quarter of the rounds.
+        case (r % 4)
           0: disable_wait(q);
           1: stop_q(q, QOP_STOP);
+          2: stop_q(q, QOP_STOP, 1'b1);
           default: stop_q(q, QOP_SCRUB);
         endcase
         repeat ($urandom % 100) @(posedge core_clk);
@@ -997,7 +1107,11 @@ module tb_txsched;
       end
       $display("random mix: probes %0d, continuations %0d, plain %0d, stale %0d, ctx_free %0d",
                n_probe, n_cont, n_plain, n_stale, n_free);
+      $display("  stops %0d (%0d with a send in progress): %0d continuations after them, %0d %s",
+               n_stops, n_stop_sends, n_stop_cont, n_stop_end, "sends ended by their last segment");
       if (n_free == 0) $fatal(1, "no context freed by a disable");
+      if (n_stop_sends == 0 || n_stop_cont == 0 || n_stop_end == 0)
+        $fatal(1, "no stop with a send in progress continued to its end");
       if (n_stale == 0) $fatal(1, "no stale job");
       if (n_flr != 2) $fatal(1, "function-level resets not run");
       drain_all();
@@ -1008,6 +1122,9 @@ module tb_txsched;
       if (ctx_out != 0 || ctx_busy != 0)
         $fatal(1, "context credits not all returned: %0d out, %0d busy", ctx_out, ctx_busy);
     end
+
+    // ------------------------------------------------------------ stops during a send
+    stop_during_send();
 
     // ------------------------------------------------------------ every context in use
     // More queues with long large sends than contexts, beside plain queues of the same and
