@@ -5,17 +5,17 @@
 //           refused sends) and their continuations after each charge, with context credits,
 //           queue holds and stray continuations. A descriptor fetcher model (some responses
 //           stale), an AXI memory model with random latency, out-of-order tags and beat
-//           interleaving, SLVERR on buffers in an error region, and disables, scrubs and
-//           error stops under traffic (some disables aimed at a send's last segment). Meta,
-//           bytes, lanes, charges, error reports and the context credits are compared with
-//           what the specification predicts from the generated packets. A txoff model
+//           interleaving, SLVERR on buffers in an error region, disables and scrubs under
+//           traffic (some aimed at a send's last segment), and error stops (after error
+//           reports, at random, aimed at live sends and collecting probes) that end no work
+//           already taken. Meta, bytes, lanes, charges, error reports, ctx_free pulses and
+//           context credits are compared with what the specification predicts. A txoff model
 //           reports failed first segments (and stray reports of no live send): the send must
 //           end at its next cut, and no read of a send may be outstanding or follow once its
 //           last job is out; a job flushed after its meta ends with flush, never with err.
-//           +perf: 1518-byte
-//           frames at 500-cycle memory without back-pressure against the line rate, then one
-//           64 KB send at MSS 1460. +seed=N seeds one random stream per process, so a run
-//           does not depend on the simulator's process order; +trace prints the handshakes.
+//           +perf: 1518-byte frames at 500-cycle memory without back-pressure against the
+//           line rate, then one 64 KB send at MSS 1460. +seed=N seeds one random stream per
+//           process (independent of process order); +trace prints the handshakes.
 // Latency:  testbench.
 // Handshakes: drives and checks every txdma channel.
 module ebt_txdma_tb
@@ -154,7 +154,14 @@ module ebt_txdma_tb
 
   // ---------------------------------------------------------------------------- state
   int unsigned q_epoch[NumPorts][QPerPort];
-  bit q_stopped[NumPorts][QPerPort];  // error stop: no grants until enabled
+  // Error stop: no new packet until the disable that follows it and the next enable; the
+  // send in progress gets its continuations to its end. txdma keeps the queue's epoch, so
+  // q_epoch (the jobs' epoch and txdma's) stays; the stop's push carries the next one, and
+  // the disable that follows the one after it (stop_bump).
+  bit q_stopped[NumPorts][QPerPort];
+  bit q_stop_bump[NumPorts][QPerPort];
+  // The disable after the stop waits for the end of the queue's send in progress.
+  bit q_stop_wait[NumPorts][QPerPort];
   bit q_disabled[NumPorts][QPerPort];  // disabled or scrubbed: no grants until enabled
   longint q_chg_time[NumPorts][QPerPort];  // cycle of the last epoch or hold change
   // Cycle of the last epoch-changing operation (enable, disable, scrub) sent for the queue.
@@ -221,6 +228,19 @@ module ebt_txdma_tb
   int unsigned n_race_hit = 0;  // queue operation freeing the context cut last in its cycle
   int unsigned n_ambig = 0;
   int unsigned n_late_stale = 0;  // packets ended with flush after a late disable or scrub
+  // Error stops: after an error report, at random, and aimed at a live send (between its
+  // segments) or at a probe collecting its descriptors; the sends they were aimed at that
+  // ended by their last segment, every segment cut and drained.
+  int unsigned n_stops = 0;
+  int unsigned n_stop_ext = 0;
+  int unsigned n_aim_live = 0;
+  int unsigned n_aim_probe = 0;
+  int unsigned n_live_done = 0;
+  int unsigned n_probe_done = 0;
+  localparam int unsigned AimMax = 8;  // aimed stops of each kind
+  // ctx_free pulses each port may still give: contexts of live sends freed by a disable or
+  // scrub (an error stop frees none).
+  int free_allow[NumPorts];
   int unsigned n_end_cut = 0;  // failed sends ended at a cut
   int unsigned n_notice = 0;  // txoff model's failure reports (of a live send)
   int unsigned n_stray = 0;  // failure reports naming no live send
@@ -464,9 +484,14 @@ module ebt_txdma_tb
     return (t >= q_chg_time[p][qi] + 1) && (t <= q_chg_time[p][qi] + 3);
   endfunction
 
-  // Queues a new job may be granted on.
+  // Queues a job may be granted on: a stopped queue only for its send in progress.
   function automatic bit q_grantable(int unsigned p, int unsigned qi);
-    return !q_stopped[p][qi] && !q_disabled[p][qi] && !q_wait_chg[p][qi];
+    return (!q_stopped[p][qi] || q_seg_active[p][qi]) && !q_disabled[p][qi] && !q_wait_chg[p][qi];
+  endfunction
+
+  // A stopped queue may now get the disable that follows its stop.
+  function automatic bit stop_may_end(int unsigned p, int unsigned qi);
+    return !q_stop_wait[p][qi] || (!q_seg_active[p][qi] && !q_wait_chg[p][qi]);
   endfunction
 
   // Every generated job has left, and no large send waits for more grants.
@@ -513,10 +538,13 @@ module ebt_txdma_tb
       last_done[p]  = 0;
       credits[p]    = Cfg.tso_ctx;
       cont_after[p] = 0;
+      free_allow[p] = 0;
       for (int q = 0; q < QPerPort; q++) begin
         q_epoch[p][q]      = 0;
         q_prev_epoch[p][q] = 0;
         q_stopped[p][q]    = 0;
+        q_stop_bump[p][q]  = 0;
+        q_stop_wait[p][q]  = 0;
         q_disabled[p][q]   = 0;
         q_chg_time[p][q]   = -100;
         q_ep_time[p][q]    = -100;
@@ -685,17 +713,28 @@ module ebt_txdma_tb
   end
 
   // ---------------------------------------------------------------------------- queue ops
-  // qm model: an error report stops the queue; random disables and scrubs under traffic,
-  // each followed later by an enable. A disable, scrub or stop ends the queue's large send.
+  // qm model: an error report stops the queue; random disables, scrubs and error stops (as
+  // qm stops a queue for another unit's error) under traffic, and error stops aimed at a
+  // live send between its segments or at a probe collecting its descriptors. A stop ends no
+  // work already taken (interface page, "Queue configuration push"): the send in progress
+  // keeps its continuations and its context. A disable or scrub ends the queue's large send;
+  // a stopped queue is disabled (at random, or once its send has ended) and every disabled
+  // queue enabled again later.
   int unsigned qcfg_gap = 0;
   int unsigned stop_q[$];
+  // Stopped by the model's qm for another unit's error: txdma's own error reports of the
+  // queue may then be absorbed (qm records a queue's first error), until the disable.
+  bit q_stop_ext[NumPorts][QPerPort];
+  int unsigned aim_p;
+  int unsigned aim_qi;
 
-  // A due aimed disable of a queue that is neither stopped nor disabled (others are dropped).
+  // A due aimed disable of a queue that is not disabled and may be disabled now (others are
+  // dropped).
   function automatic bit race_pick(output int unsigned rp, output int unsigned rqi);
     for (int p = 0; p < NumPorts; p++) begin
       for (int i = 0; i < QPerPort; i++) begin
         if (race_due[p][i] != 0 && longint'(cyc) >= race_due[p][i]) begin
-          if (q_stopped[p][i] || q_disabled[p][i]) begin
+          if (q_disabled[p][i] || (q_stopped[p][i] && q_stop_wait[p][i])) begin
             race_due[p][i] = 0;
           end else begin
             rp  = p;
@@ -726,7 +765,8 @@ module ebt_txdma_tb
   // A disable or scrub (end_op) of a queue whose send has a payload error waiting for the
   // send's last job: the error may be reported now (transmit DMA reader page, "Errors": the
   // report is due at the operation once the failing segment was walked; not when the
-  // operation caught that segment's walk, where its frame ends with flush).
+  // operation caught that segment's walk, where its frame ends with flush). The live send's
+  // context is freed, with one ctx_free pulse at most.
   task automatic free_push(int unsigned p, int unsigned qi, bit end_op);
     if (end_op && q_send[p][qi] != null && q_send[p][qi].rep_pending) begin
       ebt_qerr_t e;
@@ -742,8 +782,103 @@ module ebt_txdma_tb
       q_send[p][qi].freed    = 1;
       q_send[p][qi].freed_at = longint'(cyc);
       q_send[p][qi].alive    = 0;
+      free_allow[p]++;
     end
   endtask
+
+  // An error stop of a queue: its push carries the next epoch; txdma keeps the queue's.
+  task automatic push_stop(int unsigned p, int unsigned qi, bit wait_end, bit ext);
+    q_stopped[p][qi]   = 1;
+    q_stop_bump[p][qi] = 1;
+    q_stop_wait[p][qi] = wait_end;
+    q_stop_ext[p][qi]  = ext;
+    n_stops++;
+    qcfg_valid <= 1'b1;
+    qcfg       <= '0;
+    qcfg.op    <= QOP_STOP;
+    qcfg.qid   <= QID_W'(qi * NumPorts + p);
+    qcfg.epoch <= EPOCH_W'(q_epoch[p][qi] + 1);
+    qcfg.port  <= PORT_W'(p);
+    qcfg_gap = 8;
+  endtask
+
+  // A disable or scrub; the disable after a stop takes the epoch after the stop's.
+  task automatic push_end(int unsigned p, int unsigned qi, ebt_qop_e op);
+    q_prev_epoch[p][qi] = q_epoch[p][qi];
+    q_prev_held[p][qi]  = q_held[p][qi];
+    q_chg_time[p][qi]   = longint'(cyc);
+    q_ep_time[p][qi]    = longint'(cyc);
+    q_epoch[p][qi]      = (q_epoch[p][qi] + 1 + 32'(q_stop_bump[p][qi])) % 16;
+    q_stopped[p][qi]    = 0;
+    q_stop_bump[p][qi]  = 0;
+    q_stop_wait[p][qi]  = 0;
+    q_stop_ext[p][qi]   = 0;
+    q_disabled[p][qi]   = 1;
+    free_push(p, qi, 1'b1);
+    qcfg_valid <= 1'b1;
+    qcfg       <= '0;
+    qcfg.op    <= op;
+    qcfg.qid   <= QID_W'(qi * NumPorts + p);
+    qcfg.epoch <= EPOCH_W'(q_epoch[p][qi]);
+    qcfg.port  <= PORT_W'(p);
+    qcfg_gap = 8;
+  endtask
+
+  // A queue running normally: neither stopped, disabled nor held by an error.
+  function automatic bit q_running(int unsigned p, int unsigned qi);
+    return !q_stopped[p][qi] && !q_disabled[p][qi] && !q_held[p][qi];
+  endfunction
+
+  // Aim: a live send with no failure coming, its queue running.
+  function automatic bit aim_live(output int unsigned ap, output int unsigned aqi);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < QPerPort; i++) begin
+        txdma_pkt s;
+        bit       ok;
+        s  = q_send[p][i];
+        ok = q_seg_active[p][i] && q_running(p, i) && s != null;
+        if (ok && s.alive && !s.err && !s.may_end && !s.stop_probe && s.epoch == q_epoch[p][i]) begin
+          ap  = p;
+          aqi = i;
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Aim: a probe of a large send of several segments (no read error in it) whose
+  // descriptors are being returned, else one waiting for them, its queue running.
+  function automatic txdma_pkt aim_probe();
+    txdma_pkt c[$];
+    if (rsp_pkt != null) c.push_back(rsp_pkt);
+    foreach (fetch_q[i]) c.push_back(fetch_q[i]);
+    foreach (accepted[i]) c.push_back(accepted[i]);
+    foreach (c[i]) begin
+      txdma_pkt    k;
+      int unsigned qi;
+      bit          send;
+      k    = c[i];
+      qi   = k.qid / NumPorts;
+      send = k.probe && k.is_tso() && k.tso_ok(Cfg.max_frame_bytes) && k.nsegs() > 1;
+      if (send && !k.stale && !k.err && q_running(k.port, qi) && k.epoch == q_epoch[k.port][qi])
+        return k;
+    end
+    return null;
+  endfunction
+
+  // Aimed stops are due now: each kind AimMax times at most, at random moments.
+  txdma_pkt aim_k;
+  function automatic bit aim_live_due();
+    if (perf || n_aim_live >= AimMax || urand(rng_qcfg, 0, 99) >= 2) return 0;
+    return aim_live(aim_p, aim_qi);
+  endfunction
+
+  function automatic bit aim_probe_due();
+    if (perf || n_aim_probe >= AimMax) return 0;
+    aim_k = aim_probe();
+    return aim_k != null && urand(rng_qcfg, 0, 3) == 0;
+  endfunction
 
   always @(posedge core_clk) begin
     qcfg_valid <= 1'b0;
@@ -752,81 +887,59 @@ module ebt_txdma_tb
       int unsigned q;
       int unsigned p;
       int unsigned qi;
-      q                   = stop_q.pop_front();
-      p                   = q % NumPorts;
-      qi                  = q / NumPorts;
-      q_prev_epoch[p][qi] = q_epoch[p][qi];
-      q_prev_held[p][qi]  = q_held[p][qi];
-      q_epoch[p][qi]      = (q_epoch[p][qi] + 1) % 16;
-      q_chg_time[p][qi]   = longint'(cyc);
-      q_stopped[p][qi]    = 1;
-      free_push(p, qi, 1'b0);
-      qcfg_valid <= 1'b1;
-      qcfg       <= '0;
-      qcfg.op    <= QOP_STOP;
-      qcfg.qid   <= QID_W'(q);
-      qcfg.epoch <= EPOCH_W'(q_epoch[p][qi]);
-      qcfg.port  <= PORT_W'(p);
-      qcfg_gap = 8;
+      q  = stop_q.pop_front();
+      p  = q % NumPorts;
+      qi = q / NumPorts;
+      // qm stops a queue once; a late report of a disabled queue stops nothing.
+      if (!q_stopped[p][qi] && !q_disabled[p][qi]) push_stop(p, qi, urand(rng_qcfg, 0, 1), 1'b0);
     end else if (core_rst_n && !perf && qcfg_gap == 0 && race_pending()) begin
       int unsigned p;
       int unsigned qi;
-      int unsigned q;
       void'(race_pick(p, qi));
-      race_due[p][qi]     = 0;
-      q                   = qi * NumPorts + p;
-      q_prev_epoch[p][qi] = q_epoch[p][qi];
-      q_prev_held[p][qi]  = q_held[p][qi];
-      q_chg_time[p][qi]   = longint'(cyc);
-      q_epoch[p][qi]      = (q_epoch[p][qi] + 1) % 16;
-      q_disabled[p][qi]   = 1;
-      q_ep_time[p][qi]    = longint'(cyc);
-      free_push(p, qi, 1'b1);
-      qcfg_valid <= 1'b1;
-      qcfg       <= '0;
-      qcfg.op    <= QOP_DISABLE;
-      qcfg.qid   <= QID_W'(q);
-      qcfg.epoch <= EPOCH_W'(q_epoch[p][qi]);
-      qcfg.port  <= PORT_W'(p);
-      qcfg_gap = 8;
+      race_due[p][qi] = 0;
+      push_end(p, qi, QOP_DISABLE);
+    end else if (core_rst_n && qcfg_gap == 0 && aim_live_due()) begin
+      q_send[aim_p][aim_qi].stop_live = 1;
+      n_aim_live++;
+      push_stop(aim_p, aim_qi, 1'b1, 1'b1);
+    end else if (core_rst_n && qcfg_gap == 0 && aim_probe_due()) begin
+      aim_k.stop_probe = 1;
+      n_aim_probe++;
+      push_stop(aim_k.port, aim_k.qid / NumPorts, 1'b1, 1'b1);
     end else if (core_rst_n && !perf && qcfg_gap == 0 && urand(rng_qcfg, 0, 999) < 3) begin
       int unsigned p;
       int unsigned qi;
-      int unsigned q;
-      ebt_qop_e    op;
+      int unsigned r;
       p  = urand(rng_qcfg, 0, NumPorts - 1);
       qi = urand(rng_qcfg, 0, QPerPort - 1);
       for (int i = 0; i < QPerPort; i++) begin
-        if (q_stopped[p][i] || q_disabled[p][i]) qi = i;
+        if ((q_stopped[p][i] && stop_may_end(p, i)) || q_disabled[p][i]) qi = i;
       end
-      q                   = qi * NumPorts + p;
-      q_prev_epoch[p][qi] = q_epoch[p][qi];
-      q_prev_held[p][qi]  = q_held[p][qi];
-      q_chg_time[p][qi]   = longint'(cyc);
+      r = urand(rng_qcfg, 0, 19);
       if (q_stopped[p][qi]) begin
-        // Re-enable after an error stop, with a new epoch.
-        op               = QOP_ENABLE;
-        q_epoch[p][qi]   = (q_epoch[p][qi] + 1) % 16;
-        q_stopped[p][qi] = 0;
-        q_held[p][qi]    = 0;
+        // The disable that must follow a stop ends what is left; not before the end of the
+        // queue's send when the stop waits for it.
+        if (stop_may_end(p, qi)) push_end(p, qi, QOP_DISABLE);
       end else if (q_disabled[p][qi]) begin
-        op                = QOP_ENABLE;
-        q_disabled[p][qi] = 0;
-        q_held[p][qi]     = 0;
+        q_prev_epoch[p][qi] = q_epoch[p][qi];
+        q_prev_held[p][qi]  = q_held[p][qi];
+        q_chg_time[p][qi]   = longint'(cyc);
+        q_ep_time[p][qi]    = longint'(cyc);
+        q_disabled[p][qi]   = 0;
+        q_held[p][qi]       = 0;
+        qcfg_valid <= 1'b1;
+        qcfg       <= '0;
+        qcfg.op    <= QOP_ENABLE;
+        qcfg.qid   <= QID_W'(qi * NumPorts + p);
+        qcfg.epoch <= EPOCH_W'(q_epoch[p][qi]);
+        qcfg.port  <= PORT_W'(p);
+        qcfg_gap = 8;
+      end else if (r < 4) begin
+        n_stop_ext++;
+        push_stop(p, qi, urand(rng_qcfg, 0, 1), 1'b1);
       end else begin
-        op                = (urand(rng_qcfg, 0, 9) == 0) ? QOP_SCRUB : QOP_DISABLE;
-        q_epoch[p][qi]    = (q_epoch[p][qi] + 1) % 16;
-        q_disabled[p][qi] = 1;
-        free_push(p, qi, 1'b1);
+        push_end(p, qi, (r < 6) ? QOP_SCRUB : QOP_DISABLE);
       end
-      q_ep_time[p][qi] = longint'(cyc);
-      qcfg_valid <= 1'b1;
-      qcfg       <= '0;
-      qcfg.op    <= op;
-      qcfg.qid   <= QID_W'(q);
-      qcfg.epoch <= EPOCH_W'(q_epoch[p][qi]);
-      qcfg.port  <= PORT_W'(p);
-      qcfg_gap = 8;
     end
   end
 
@@ -1117,6 +1230,7 @@ module ebt_txdma_tb
           j.freed    = 1;
           j.freed_at = q_free_time[p][qi];
           j.alive    = 0;
+          free_allow[p]++;
         end
         if (e_more) q_send[p][qi] = j;
       end
@@ -1164,11 +1278,22 @@ module ebt_txdma_tb
         credits[gp]++;
         n_ctx_free++;
         if (credits[gp] > int'(Cfg.tso_ctx)) fail($sformatf("port %0d: context freed twice", gp));
+        // Only a disable or scrub of a live send's queue frees its context by a pulse.
+        if (free_allow[gp] == 0) begin
+          fail($sformatf("port %0d: ctx_free without a disable or scrub of a live send", gp));
+        end
+        free_allow[gp]--;
       end
     end
   end
 
   // ---------------------------------------------------------------------------- meta, data
+  // The job is a segment of a large send (its charge has settled its outcome).
+  function automatic bit is_seg_job(txdma_pkt k);
+    if (k.cont) return !k.cut_stale && !k.cut_end;
+    return k.probe && !k.stale && !k.killed && k.is_tso() && k.tso_ok(Cfg.max_frame_bytes);
+  endfunction
+
   // Expected meta fields of a job whose outcome the charge has settled. The drain's own
   // flush (epoch changed, earlier error of the queue) is predicted as for packets.
   task automatic check_meta(int unsigned p, txdma_pkt k, ebt_tx_meta_t m);
@@ -1262,7 +1387,8 @@ module ebt_txdma_tb
         e.qid   = QID_W'(k.qid);
         e.cause = QERR_PAY_RD;
         e.idx   = RING_IDX_W'(s.first_idx);
-        exp_qerr.push_back(e);
+        if (q_stop_ext[p][qi]) opt_qerr.push_back(e);
+        else exp_qerr.push_back(e);
         q_held[p][qi] = 1'b1;
         s.rep_pending = 0;
       end
@@ -1372,7 +1498,8 @@ module ebt_txdma_tb
       e.qid   = QID_W'(k.qid);
       e.cause = QERR_PAY_RD;
       e.idx   = RING_IDX_W'(s.first_idx);
-      exp_qerr.push_back(e);
+      if (q_stop_ext[p][qi]) opt_qerr.push_back(e);
+      else exp_qerr.push_back(e);
       q_held[p][qi] = 1'b1;
     end
   endtask
@@ -1466,6 +1593,7 @@ module ebt_txdma_tb
             begin
               txdma_pkt s;
               s = k.cont ? k.send : k;
+              if (is_seg_job(k) && !d_flush[gp]) s.segs_out++;
               if (exp_send_end[gp][0]) begin
                 if (s.rd_out != 0) begin
                   fail($sformatf(
@@ -1473,6 +1601,11 @@ module ebt_txdma_tb
                        ));
                 end
                 s.ended = 1;
+                // A send its queue's stop was aimed at: every segment cut and drained.
+                if (s.is_tso() && s.segs_out == s.nsegs() && !d_err[gp]) begin
+                  if (s.stop_live) n_live_done++;
+                  if (s.stop_probe) n_probe_done++;
+                end
               end else if (s.is_tso() && (k.cont || k.probe) && d_err[gp]) begin
                 // The drain marked the send failed when it walked this beat: its next cut
                 // ends it.
@@ -1609,6 +1742,12 @@ module ebt_txdma_tb
                n_race_arm, n_race_hit);
       $display("flushed %0d (epoch race %0d), with error %0d, max reads %0d", n_flush, n_ambig,
                n_err, max_outst);
+      $display("error stops %0d (%0d at random), aimed at a live send %0d (%0d ran to %s", n_stops,
+               n_stop_ext, n_aim_live, n_live_done, "their end)");
+      $display("  aimed at a probe collecting its descriptors %0d (%0d ran to their end)",
+               n_aim_probe, n_probe_done);
+      if (!perf && (n_live_done == 0 || n_probe_done == 0))
+        fail("no send stopped in its segments and none stopped in its probe ran to its end");
       if (n_pkts == 0) fail("no packet delivered");
       if (!perf && NumPorts > 1) begin
         $display("port 1 jobs done while port 0 was stalled: %0d", other_at_to - other_at_from);

@@ -58,6 +58,12 @@ package ebt_txdma_tb_pkg;
     bit                 rep_pending;
     bit                 ended;
     int                 rd_out;  // reads of the packet or send issued and not yet answered
+    // Error stops of the send's queue aimed at the send: while its segments were being cut
+    // (stop_live) or while its probe was collecting its descriptors (stop_probe). Neither
+    // ends the send (interface page, "Queue configuration push").
+    bit                 stop_live;
+    bit                 stop_probe;
+    int unsigned        segs_out;  // segments drained with their data (not flushed)
 
     function int unsigned total();
       int unsigned t = 0;
