@@ -1,8 +1,10 @@
 // tb_txoff: unit test of ebt_txoff against the behavioural reference txoff_ref_pkg.
 // Directed cases (TCP/UDP over IPv4 with options and IPv6 with extension headers, with and
 // without offload, VLAN present and inserted, padding, UDP zero -> FFFF, malformed, too
-// long, read error, stale and flushed jobs, TSO flag), then random jobs with random gaps
-// and random port and completion back-pressure, then a latency and a throughput run.
+// long, read error, stale and flushed jobs, TSO flag, large sends, their queue disabled,
+// scrubbed or stopped in mid-send), then random jobs and sends (with error stops) with
+// random gaps and random port and completion back-pressure, then a latency and a
+// throughput run.
 // Checks every frame byte, every completion, the credit count, frame continuity on the port.
 module tb_txoff #(
   parameter int unsigned CfgSel = 0
@@ -794,6 +796,8 @@ module tb_txoff #(
     in_frame       = 0;
     tb_reset       = 0;
     sav_fit_pct    = 75;
+    n_stop_sends   = 0;
+    n_mix_stops    = 0;
     seg_lat_on     = 0;
     seg_lat_max    = 0;
     seg_t_first    = -1;
@@ -858,6 +862,8 @@ module tb_txoff #(
       $display("large sends, directed%s: %0d jobs, %0d frames", pass ? " with back-pressure" : "",
                n_jobs, n_frames);
     end
+    $display("large sends stopped in mid-send: %0d", n_stop_sends);
+    if (n_stop_sends == 0) $fatal(1, "no large send stopped in mid-send");
     for (int phase = 0; phase < 4; phase++) begin
       in_gap_pct     = (phase == 0) ? 0 : urange(0, 30);
       port_ready_pct = (phase == 0) ? 100 : urange(30, 100);
@@ -867,8 +873,9 @@ module tb_txoff #(
       drain();
     end
     for (int f = 0; f < int'(NumQ / 2); f++) sav_tab[f] = '0;
-    $display("large sends, random: %0d jobs, %0d frames, %0d completions", n_jobs, n_frames,
-             n_cmpls);
+    $display("large sends, random: %0d jobs, %0d frames, %0d completions, %0d error stops", n_jobs,
+             n_frames, n_cmpls, n_mix_stops);
+    if (n_mix_stops == 0) $fatal(1, "no error stop among the random sends");
 
     // Latency: one frame at a time, port ready.
     in_gap_pct     = 0;

@@ -7,6 +7,8 @@
   localparam int unsigned NumCtx = Cfg.tso_ctx;
 
   int unsigned sav_fit_pct;  // share of frames of a checked function made to pass
+  int unsigned n_stop_sends;  // directed sends whose queue was stopped in mid-send
+  int unsigned n_mix_stops;  // error stops among the random sends
 
   // Source MAC (and outer VLAN ID, inserted or present) of a packet made to match one of
   // its function's allowed entries, when the function is checked and the draw says so.
@@ -202,6 +204,13 @@
     started = 0;
     for (int c = 0; c < int'(NumCtx); c++) free_ctx.push_back(c);
     while ((started < nsends) || (act_list.size() != 0)) begin
+      // Now and then an error stop, mostly of the queue of a send in progress: txoff
+      // forgets nothing, so every send still gets all its frames and its completion.
+      if (urange(0, 15) == 0) begin
+        add_push(QOP_STOP, ((pend.size() != 0) && (urange(0, 3) != 0)) ?
+                 32'(pend[urange(0, pend.size() - 1)].m.qid) : urange(0, NumQ - 1));
+        n_mix_stops++;
+      end
       if ((started < nsends) && (act_list.size() < max_active) && (free_ctx.size() != 0)
           && ((act_list.size() == 0) || (urange(0, 2) == 0))) begin
         int ctx;
@@ -246,9 +255,9 @@
     end
   endtask
 
-  // A send whose queue is disabled (or stopped, or scrubbed) after `keep` segments: txoff
-  // forgets it, and its later segments (data or flush metas) are dropped silently, with no
-  // completion; the context is then reused at once.
+  // A send whose queue is disabled or scrubbed after `keep` segments: txoff forgets it, and
+  // its later segments (data or flush metas) are dropped silently, with no completion; the
+  // context is then reused at once.
   task automatic forget_send(ebt_qop_e op, int unsigned keep, bit as_flush);
     job_t        jobs[$];
     pkt_cfg_t    c;
@@ -273,12 +282,44 @@
     add_send(pkt, hdr_len, 128, 1, 5, 0);
   endtask
 
+  // A send of six segments whose queue gets an error stop (QOP_STOP) before segment `keep`:
+  // a stop makes txoff forget nothing (interface page, "Large sends (TSO)", txoff rules), so
+  // every later segment is still built and sent and the send gets its one completion at its
+  // last job, with the status of a segment that failed (err_seg, end_early as for
+  // build_send). With dis_at > keep, the disable that must follow the stop comes before
+  // segment dis_at: from there the send is forgotten, with no completion. The context is
+  // then reused at once.
+  task automatic stop_send(int unsigned keep, int unsigned dis_at, int err_seg, bit end_early);
+    job_t        jobs[$];
+    pkt_cfg_t    c;
+    bytes_t      pkt;
+    int unsigned hdr_len;
+    int unsigned ctx;
+    ctx = 1 % NumCtx;
+    c   = cfg_default();
+    pkt = tso_pkt(c, 5 * 100 + 7, hdr_len);
+    build_send(pkt, hdr_len, 100, 0, 4, ctx, err_seg, end_early, jobs);
+    foreach (jobs[i]) begin
+      if (i == keep) add_push(QOP_STOP, 4);
+      if (dis_at > keep && i == dis_at) add_push(QOP_DISABLE, 4);
+      if (dis_at > keep && i >= dis_at) begin
+        jobs[i].has_frame = 0;
+        jobs[i].has_cmpl  = 0;
+      end
+      emit(jobs[i]);
+    end
+    n_stop_sends++;
+    pkt = tso_pkt(c, 300, hdr_len);
+    add_send(pkt, hdr_len, 128, 1, 4, ctx);
+  endtask
+
   // Directed cases are listed first and run by one loop, so that the simulator compiles each
   // sequence once.
   typedef enum int {
     T_SEND,     // a large send of configuration c with `pay` payload bytes
     T_TSO_BAD,  // a send refused by txdma
-    T_FORGET,   // a send whose queue is disabled, stopped or scrubbed in mid-send
+    T_FORGET,   // a send whose queue is disabled or scrubbed in mid-send
+    T_STOP,     // a send whose queue is stopped in mid-send (and disabled later)
     T_PKT,      // a packet of configuration c
     T_RAW       // a packet of raw_n random bytes
   } todo_kind_e;
@@ -300,6 +341,7 @@
     bit          l4;
     ebt_qop_e    op;
     int unsigned keep;
+    int unsigned dis_at;      // T_STOP: segment the disable after the stop precedes (0: none)
     bit          as_flush;
     int unsigned raw_n;
   } todo_t;
@@ -324,6 +366,7 @@
     t.l4         = 0;
     t.op         = QOP_DISABLE;
     t.keep       = 0;
+    t.dis_at     = 0;
     t.as_flush   = 0;
     t.raw_n      = 0;
     return t;
@@ -374,6 +417,7 @@
         end
         T_TSO_BAD: add_tso_bad(t.q);
         T_FORGET: forget_send(t.op, t.keep, t.as_flush);
+        T_STOP: stop_send(t.keep, t.dis_at, t.err_seg, t.end_early);
         T_PKT: add_job(build(c), t.ip, t.l4, t.vins, 0, 0, 0, t.q);
         default: add_job(rand_bytes(t.raw_n), 0, 0, 0, 0, 0, 0, t.q);
       endcase
@@ -479,12 +523,23 @@
       todo_send(c, 1000, 300, k % 2, 7, 0, k, 1);
       todo_send(c, 1000, 300, 0, 7, 0, k, 0);
     end
-    // Queue disabled, stopped or scrubbed in mid-send; then the context is reused.
+    // Queue disabled or scrubbed in mid-send; then the context is reused.
     for (int i = 0; i < 3; i++) begin
       t          = todo_new(T_FORGET, c);
-      t.op       = (i == 0) ? QOP_DISABLE : (i == 1) ? QOP_STOP : QOP_SCRUB;
+      t.op       = (i == 2) ? QOP_SCRUB : QOP_DISABLE;
       t.keep     = i + 1;
       t.as_flush = (i == 1);
+      todo.push_back(t);
+    end
+    // Queue stopped before the first segment, after it, in mid-send and before the last
+    // segment; stopped after a failed segment (the send ended by txdma, or its later
+    // segments dropped); a failure after the stop; a stop and later the disable.
+    for (int i = 0; i < 8; i++) begin
+      t           = todo_new(T_STOP, c);
+      t.keep      = (i < 4) ? ((i == 3) ? 5 : 2 * i) : 2;
+      t.err_seg   = (i == 4) ? 1 : (i == 5) ? 0 : (i == 6) ? 3 : -1;
+      t.end_early = (i == 4);
+      t.dis_at    = (i == 7) ? 4 : 0;
       todo.push_back(t);
     end
     // Context reuse back to back with the smallest segments.
