@@ -610,6 +610,18 @@ module ebt_txdma_tb
         end
       end
       if (dreq_valid) $display("T %0d dreq q%0d rdy%0d", cyc, dreq.qid, dreq_ready);
+      if (qcfg_valid) $display("T %0d qcfg q%0d op%0d ep%0d", cyc, qcfg.qid, qcfg.op, qcfg.epoch);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (chg_valid[p]) begin
+          $display("T %0d chg p%0d q%0d bytes%0d hold%0d more%0d rel%0d", cyc, p, chg[p].qid,
+                   chg[p].bytes, chg[p].hold, chg[p].seg_more, chg[p].ctx_rel);
+        end
+        if (ctx_free[p]) $display("T %0d ctx_free p%0d", cyc, p);
+        if (meta_valid[p] && meta_ready[p]) begin
+          $display("T %0d meta p%0d q%0d seq%0d ep%0d flush%0d seg%0d", cyc, p, meta[p].qid,
+                   meta[p].seq, meta[p].epoch, meta[p].flush, meta[p].seg);
+        end
+      end
       if (drsp_valid) $display("T %0d drsp idx%0d last%0d", cyc, drsp.idx, drsp.last);
       if (ar_valid) begin
         $display("T %0d ar %h len%0d tag%0d rdy%0d", cyc, ar.addr, ar.len, ar.tag, ar_ready);

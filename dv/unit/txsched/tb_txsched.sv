@@ -307,6 +307,8 @@ module tb_txsched;
         q_stop_send[q]  = seg_on[q] || job_held(q);
         n_stops++;
         if (q_stop_send[q]) n_stop_sends++;
+        $display("[%0d] stop of queue %0d: send in progress %0d, %0d segments to grant", cycle, q,
+                 q_stop_send[q], seg_on[q] ? seg_left[q] : 0);
       end else begin
         q_stop[q]       = 0;
         q_stop_armed[q] = 0;
