@@ -1141,9 +1141,10 @@ module ebt_txdma_tb
     bit e_hold;
     bit e_more;
     bit e_rel;
-    e_hold = j.probe || j.cont;
-    e_more = 0;
-    e_rel  = j.probe;
+    e_hold   = j.probe || j.cont;
+    e_more   = 0;
+    e_rel    = j.probe;
+    j.chg_at = longint'(cyc);
     if (c.qid != QID_W'(j.qid) || c.func != FUNC_W'(j.func)) begin
       fail($sformatf(
            "port %0d charge qid %0d func %0d, expected %0d %0d", p, c.qid, c.func, j.qid, j.func));
@@ -1345,7 +1346,12 @@ module ebt_txdma_tb
     end
     want_flush = forced || (!k.cont && !bad && k.total() == 0) ||
                  (EPOCH_W'(k.epoch) != EPOCH_W'(ep_now)) || (held_now && k.epoch == ep_now);
-    ambig = epoch_ambiguous(p, qi, meta_rise[p] - 1) && !forced;
+    // A refused send's meta follows the answers of the reads made before the refusal
+    // (interface page, "Transmit path"): the drain may have decided it at any time since
+    // its charge, so a queue operation since then may or may not flush it.
+    ambig = (epoch_ambiguous(p, qi, meta_rise[p] - 1) ||
+             (bad && q_chg_time[p][qi] + 3 >= k.chg_at && q_chg_time[p][qi] < meta_rise[p])) &&
+      !forced;
     if (ambig) n_ambig++;
     if (!ambig && m.flush != want_flush) begin
       fail({

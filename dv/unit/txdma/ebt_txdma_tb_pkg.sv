@@ -33,6 +33,7 @@ package ebt_txdma_tb_pkg;
     logic        [63:0] addr                                                                   [$];
     int unsigned        len                                                                    [$];
     longint             grant_at;  // cycle the job was offered (its epoch was taken)
+    longint             chg_at;  // cycle of its charge
     // Outcome decided by the charge
     bit                 killed;  // a large send dropped at its first segment (queue operation)
     bit                 cut_stale;  // continuation found no context
