@@ -205,6 +205,8 @@ module tb_txsched;
           if (q_cached[a.q] == 0) ne_since[a.q] = cycle;
           last_av[a.q] = cycle;
           q_cached[a.q]++;
+          // dfetch's cache holds 16 descriptors: never more packets announced and not granted.
+          if (q_cached[a.q] > 16) $fatal(1, "testbench: queue %0d announced a 17th packet", a.q);
           q_pkts[a.q].push_back(a.pkt);
         end
         dfetch_txsched_avail_valid <= 1'b0;

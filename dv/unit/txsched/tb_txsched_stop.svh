@@ -60,6 +60,9 @@ task automatic stop_during_send();
   seg_min       = StopSegs;
   seg_max       = StopSegs;
   bad_pct       = 0;
+  // The plain queue stays backlogged with 8 packets throughout (refilled at each grant).
+  q_keep[qp]    = 1;
+  fill(qp, 8);
   for (int c = 0; c < 4; c++) begin
     int unsigned     more0;
     int unsigned     end0;
@@ -69,8 +72,6 @@ task automatic stop_during_send();
     longint unsigned t0;
     charge_lat = (c == 1 || c == 2) ? 60 : 8;
     fill(qa, 3);
-    q_keep[qp] = 1;
-    fill(qp, 8);
     t0 = cycle;
     while (cycle < t0 + 40000 && !stop_aim(c, qa)) @(posedge core_clk);
     if (!stop_aim(c, qa)) $fatal(1, "stop case %0d: queue %0d never reached its state", c, qa);
@@ -98,7 +99,6 @@ task automatic stop_during_send();
       if (n_stop_cont < cont0 + 2) $fatal(1, "stop case 3: no continuation after the stop");
       if (!seg_on[qa]) $fatal(1, "stop case 3: the send ended before the disable");
     end
-    q_keep[qp] = 0;
     disable_wait(qa);
     while (free_q.size() != 0) @(posedge core_clk);
     repeat (20) @(posedge core_clk);
@@ -112,6 +112,7 @@ task automatic stop_during_send();
     wait_qcfg();
     $display("stop case %0d: %0d continuations granted after the stop", c, n_stop_cont - cont0);
   end
+  q_keep[qp] = 0;
   drain_all();
   charge_lat    = 12;
   job_ready_pct = 90;
