@@ -879,17 +879,38 @@ module ebt_txdma_tb
     return null;
   endfunction
 
-  // Aimed stops are due now: each kind AimMax times at most, at random moments.
+  // Aimed stops are due now: each kind AimMax times at most, at random moments, none while
+  // port 0 is stalled (port 1's rate is measured then).
   txdma_pkt aim_k;
+  function automatic bit aim_window();
+    return !perf && !(longint'(cyc) >= StallFrom - 1000 && longint'(cyc) < StallTo);
+  endfunction
+
   function automatic bit aim_live_due();
-    if (perf || n_aim_live >= AimMax || urand(rng_qcfg, 0, 99) >= 2) return 0;
+    if (!aim_window() || n_aim_live >= AimMax || urand(rng_qcfg, 0, 99) >= 2) return 0;
     return aim_live(aim_p, aim_qi);
   endfunction
 
   function automatic bit aim_probe_due();
-    if (perf || n_aim_probe >= AimMax) return 0;
+    if (!aim_window() || n_aim_probe >= AimMax) return 0;
     aim_k = aim_probe();
     return aim_k != null && urand(rng_qcfg, 0, 3) == 0;
+  endfunction
+
+  // A stopped queue whose disable may come now (its send has ended, or the stop does not
+  // wait for it) gets it soon, so that it is enabled again about as often as before.
+  function automatic bit stop_end_due(output int unsigned ep, output int unsigned eqi);
+    if (perf || urand(rng_qcfg, 0, 99) >= 2) return 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < QPerPort; i++) begin
+        if (q_stopped[p][i] && stop_may_end(p, i)) begin
+          ep  = p;
+          eqi = i;
+          return 1;
+        end
+      end
+    end
+    return 0;
   endfunction
 
   always @(posedge core_clk) begin
@@ -910,6 +931,8 @@ module ebt_txdma_tb
       void'(race_pick(p, qi));
       race_due[p][qi] = 0;
       push_end(p, qi, QOP_DISABLE);
+    end else if (core_rst_n && qcfg_gap == 0 && stop_end_due(aim_p, aim_qi)) begin
+      push_end(aim_p, aim_qi, QOP_DISABLE);
     end else if (core_rst_n && qcfg_gap == 0 && aim_live_due()) begin
       q_send[aim_p][aim_qi].stop_live = 1;
       n_aim_live++;
