@@ -489,9 +489,18 @@ module ebt_txdma_tb
     return (!q_stopped[p][qi] || q_seg_active[p][qi]) && !q_disabled[p][qi] && !q_wait_chg[p][qi];
   endfunction
 
-  // A stopped queue may now get the disable that follows its stop.
+  // No job of the queue is offered or in txdma (every meta and beat of it has come out).
+  function automatic bit q_drained(int unsigned p, int unsigned qi);
+    if (cur_job[p] != null && cur_job[p].qid == qi * NumPorts + p) return 0;
+    foreach (exp_meta[p][i]) if (exp_meta[p][i].qid == qi * NumPorts + p) return 0;
+    foreach (exp_data[p][i]) if (exp_data[p][i].qid == qi * NumPorts + p) return 0;
+    return 1;
+  endfunction
+
+  // A stopped queue may now get the disable that follows its stop: at once, or once its
+  // send in progress has ended and every job of the queue has come out of txdma.
   function automatic bit stop_may_end(int unsigned p, int unsigned qi);
-    return !q_stop_wait[p][qi] || (!q_seg_active[p][qi] && !q_wait_chg[p][qi]);
+    return !q_stop_wait[p][qi] || (!q_seg_active[p][qi] && !q_wait_chg[p][qi] && q_drained(p, qi));
   endfunction
 
   // Every generated job has left, and no large send waits for more grants.
@@ -777,16 +786,22 @@ module ebt_txdma_tb
   // A disable or scrub (end_op) of a queue whose send has a payload error waiting for the
   // send's last job: the error may be reported now (transmit DMA reader page, "Errors": the
   // report is due at the operation once the failing segment was walked; not when the
-  // operation caught that segment's walk, where its frame ends with flush). The live send's
-  // context is freed, with one ctx_free pulse at most.
+  // operation caught that segment's walk, where its frame ends with flush). That send may
+  // be an earlier one than the queue's current send: its end cut, its end's meta not yet
+  // out. The live send's context is freed, with one ctx_free pulse at most.
+  txdma_pkt rep_sends[$];  // sends whose payload error report waits for their last job
   task automatic free_push(int unsigned p, int unsigned qi, bit end_op);
-    if (end_op && q_send[p][qi] != null && q_send[p][qi].rep_pending) begin
-      ebt_qerr_t e;
-      e.rx    = 1'b0;
-      e.qid   = QID_W'(qi * NumPorts + p);
-      e.cause = QERR_PAY_RD;
-      e.idx   = RING_IDX_W'(q_send[p][qi].first_idx);
-      opt_qerr.push_back(e);
+    for (int i = rep_sends.size() - 1; i >= 0; i--) begin
+      if (!rep_sends[i].rep_pending) begin
+        rep_sends.delete(i);
+      end else if (end_op && rep_sends[i].qid == qi * NumPorts + p) begin
+        ebt_qerr_t e;
+        e.rx    = 1'b0;
+        e.qid   = QID_W'(qi * NumPorts + p);
+        e.cause = QERR_PAY_RD;
+        e.idx   = RING_IDX_W'(rep_sends[i].first_idx);
+        opt_qerr.push_back(e);
+      end
     end
     q_seg_active[p][qi] = 0;
     q_free_time[p][qi]  = longint'(cyc);
@@ -1526,7 +1541,10 @@ module ebt_txdma_tb
       bit rep;
       defer = is_seg && (k.k + 1 < s.nsegs());
       rep   = defer ? 1'b0 : (s.range_err(from, to) || (is_seg && s.rep_pending));
-      if (defer && s.range_err(from, to)) s.rep_pending = 1;
+      if (defer && s.range_err(from, to) && !s.rep_pending) begin
+        s.rep_pending = 1;
+        rep_sends.push_back(s);
+      end
       if (is_seg && !defer) s.rep_pending = 0;
       exp_err[p].push_back(s.range_err(from, to));
       exp_rep[p].push_back(rep);
