@@ -13,4 +13,10 @@ class ebt_fn_state;
   int                  def_rxq;  // function-relative
   ebt_sav_set          sav;  // source address check (created by the model)
   int                  event_vec;
+  // Error reporting the model predicts (register map: FN_STATUS.error, FN_ERR_CAUSE bits,
+  // FN_ERR_COUNT) and the function events it raises on event_vec.
+  bit                  err;
+  bit           [15:0] err_cause;
+  int                  err_count;
+  int                  n_events;
 endclass

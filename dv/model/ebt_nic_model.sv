@@ -14,6 +14,9 @@
 //           tunneled segmentation). A single-destination IPv4 or IPv6 frame is looked up in
 //           the exact-match table (em, ebt_em_entry) after the filter and before RSS: queue,
 //           drop, mark (hash type 7) or queue and mark, completion flag 12, hit counts.
+//           A descriptor read error (desc_fail_index, tx_desc_error) stops a TX queue at
+//           the failing index: the packets it keeps from the wire are withdrawn, the
+//           queue's and function's error state and the function event are predicted.
 class ebt_nic_model;
   ebt_tb_cfg cfg;
   ebt_fn_state fn[];
@@ -290,6 +293,69 @@ class ebt_nic_model;
       e.frames.push_back(fr);
     end
     return e;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Descriptor errors (host programming model, "Descriptor errors"; architecture, errors)
+  // ---------------------------------------------------------------------------------------
+  // The failing index of a descriptor read of queue q answered with an error on the beat
+  // that holds ring index bad: descriptors of the beats before the error are kept, so the
+  // queue stops at the first descriptor of that beat, or at `first` when the read began
+  // inside the beat at ring index first (the caller knows where the read began).
+  function int desc_fail_index(ebt_q_state q, int first, int bad);
+    int dsz;
+    int slot;
+    int in_beat;
+    int idx;
+    dsz     = q.rx ? 8 : 16;
+    slot    = bad & ((1 << q.ring_log2) - 1);
+    in_beat = int'((q.ring_base + 64'(dsz * slot)) & (64'(cfg.beat_bytes) - 1)) / dsz;
+    idx     = bad - in_beat;
+    if (((bad - first) & 16'hFFFF) < ((bad - idx) & 16'hFFFF)) idx = first;
+    return idx & 16'hFFFF;
+  endfunction
+
+  // A descriptor read error stops TX queue q at ring index idx (cause descriptor read):
+  // the whole packets before idx are sent, each with its TX completion, large sends among
+  // them with every segment; a packet at idx or left incomplete by it (descriptors on both
+  // sides) sends nothing and gets no completion, and neither does any later one. Then
+  // Q_STATUS shows the error, cause and index, the function's error status, cause bit and
+  // error count are set and one function event is raised on its event vector. The queue's
+  // predictions still open in sb are taken in ring order from the oldest, whose first
+  // descriptor must not lie after idx; those that are not sent are withdrawn.
+  function void tx_desc_error(ebt_q_state q, int idx, ebt_scoreboard sb);
+    ebt_tx_expect ps[$];
+    int base;
+    int lim;
+    int n_frames;
+    int n_cmpl;
+    q.error                                     = 1;
+    q.err_cause                                 = ebt_pkg::QERR_DESC_RD;
+    q.err_idx                                   = idx & 16'hFFFF;
+    fn[q.func].err                              = 1;
+    fn[q.func].err_cause[ebt_pkg::QERR_DESC_RD] = 1'b1;
+    fn[q.func].err_count++;
+    fn[q.func].n_events++;
+    if (!sb.txc_exp.exists(q.abs_q) || sb.txc_exp[q.abs_q].size() == 0) return;
+    ps       = sb.txc_exp[q.abs_q];
+    base     = ps[0].desc_idx;
+    lim      = (idx - base) & 16'hFFFF;
+    n_frames = 0;
+    n_cmpl   = 0;
+    if (lim >= (1 << q.ring_log2))
+      $fatal(
+        1, "model: queue %0d stops at %0d, behind its oldest open packet at %0d", q.abs_q, idx, base
+      );
+    foreach (ps[i]) begin
+      int d;
+      d = (ps[i].desc_idx - base) & 16'hFFFF;
+      if (n_cmpl == 0 && d + ps[i].desc_count <= lim) continue;
+      n_cmpl++;
+      n_frames += ps[i].frames.size();
+      tx_cnt.withdraw(q.abs_q, ps[i].host_len, ps[i].tso, ps[i].hdr_len, ps[i].frames.size(),
+                      ps[i].status);
+    end
+    sb.withdraw_tx(q.abs_q, n_frames, n_cmpl);
   endfunction
 
   // ---------------------------------------------------------------------------------------

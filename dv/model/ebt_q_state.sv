@@ -20,5 +20,7 @@ class ebt_q_state;
   int        desc_cons;  // descriptors known consumed (from completions)
   int        rx_next_idx;  // scoreboard: ring index expected in the next RX completion
   bit        error;
+  int        err_cause;  // model: Q_STATUS error cause and index once error is set
+  int        err_idx;
   bit        db_busy;  // host driver: a doorbell of the queue is being written
 endclass

@@ -36,6 +36,20 @@ class ebt_tx_count;
     end
   endfunction
 
+  // A prediction made with account() that the model takes back (a packet a descriptor
+  // error keeps from being sent): its counts removed again.
+  function void withdraw(int q, int len, bit tso, int hdr, int nseg, int status);
+    touch(q);
+    if (status != ebt_pkg::TXS_OK) errs_q[q]--;
+    if (!tso) begin
+      pkts_q[q]--;
+      bytes_q[q] -= longint'(len);
+    end else if (status == ebt_pkg::TXS_OK) begin
+      pkts_q[q] -= longint'(nseg);
+      bytes_q[q] -= longint'(len + hdr * (nseg - 1));
+    end
+  endfunction
+
   // A test changed a prediction of queue q from OK to an error status after the fact (a
   // payload read error it injects): one error more, packet counts no longer exact.
   function void to_error(int q);
