@@ -59,6 +59,8 @@ TX 64-byte packets >= 98% of the line per port   measured over wire time, assert
 payload read error: completion status 1, queue   completion, Q_STATUS, FN_ERR_CAUSE, MSI      tx_error
 stops, others unaffected
 descriptor read error mid batch                  sent prefix, Q_STATUS cause and index         tx_error, desc_err
+large send before a failing descriptor           every segment and its completion, Q_STATUS,   tso_desc_err
+                                                 function event
 RX parse: Eth, 2 VLAN tags, IPv4 options, IPv6   completion types and flags vs model vs       rx_basic
 ext headers, TCP, UDP                            corpus (scapy)
 RX checksum check, good and bad                  flags                                        rx_basic
@@ -279,7 +281,9 @@ a completion racing its own payload writes                      cmpl_race (compl
                                                                 only at its response; ordering
                                                                 monitor), rx_basic
 an error response in the middle of a descriptor batch           tx_error, desc_err (each of the
-                                                                eight positions, TX and RX)
+                                                                eight positions, TX and RX),
+                                                                tso_desc_err (a large send
+                                                                before the failing beat)
 a sum equal to FFFF                                             tx_basic (UDP sent as FFFF, TCP
                                                                 as 0000), rx_basic (corpus
                                                                 sum_ffff_* on IPv4 and IPv6)

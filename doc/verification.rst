@@ -1008,6 +1008,34 @@ it passes on Compact seeds 1 and 2 (Q_STATUS 00022006, FN_ERR_COUNT 0 to 1, FN_E
 the scapy recheck passes). On Dual seed 1 (``dv/tests/run_test.sh tso_err_disable 0 1``) it
 passes with the same Q_STATUS, FN_ERR_COUNT and FN_ERR_CAUSE, and the scapy recheck passes.
 
+A large send before a failing descriptor:
+
+============== ================================================================================
+test           what it drives and checks
+============== ================================================================================
+tso_desc_err   function 1, one TX queue of 256 descriptors, enabled and idle; descriptor reads
+               answered after 40 cycles, payload reads after 300. Compact: a TCP/IPv4 large
+               send (62-byte header with 8 bytes of TCP options, MSS 536, 6,427 payload bytes,
+               12 segments, the last short) in descriptors 0-2 and a 342-byte packet in
+               descriptor 3, TXDB producer 4; Dual: a plain packet in descriptor 0, the send at
+               MSS 256 (40 segments, the last short) in descriptors 1-3 and the 342-byte packet
+               in descriptor 4, which starts a 64-byte beat, producer 5. The fetcher reads the
+               batch in one burst; the memory answers the beat of the last descriptor with
+               SLVERR, once (checked: one read of it, which also carries the send's
+               descriptors, and one error beat). Seeds above 1 draw the MSS (64 to 1,460), 2
+               to 40 segments with a last one of 1 byte to the MSS, and SLVERR or DECERR.
+               Expected from the model (descriptor errors: the whole packets before the
+               failing index sent, each with its completion; the failing index the first
+               descriptor of the failing beat): every segment of the send (rechecked with
+               scapy) and on Dual the packet before it, their completions (the send's with
+               status 0 and count 3), nothing of the failing descriptor's packet, Q_STATUS
+               error with cause 1 and index 3 (Dual 4), FN_STATUS.error, FN_ERR_CAUSE bit 1,
+               FN_ERR_COUNT 1 and one function-event MSI. The frames and completions must
+               arrive within 30,000 cycles of the doorbell (plus 600 per segment on seeds
+               above 1); a timeout prints each kept packet's frames and completion and names
+               the send's missing segments. Dual and Compact.
+============== ================================================================================
+
 Vector and mailbox reset values, queue drains under interrupts, and a reset behind a stalled
 completion engine:
 

@@ -336,6 +336,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "tso_desc_err": begin
+      ebt_test_tso_desc_err t;
+      t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction
