@@ -693,3 +693,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 29. Found by reading the RTL, not tested: in rxdma a stale selection dropped before its
     issue (`sel_skip`) counts as a retirement out of ring order, so a frame selected after a
     disable could take the drain's count ahead of an older frame of the queue.
+30. A large send before a failing descriptor is lost: when a descriptor read answered SLVERR
+    or DECERR stops a TX queue, a large send of the queue that precedes the failing index and
+    whose descriptors txdma has already taken sends no segment and gets no completion, where
+    the inter-unit interfaces page (`QOP_STOP`) has it run to its end with its completion.
+    tso_desc_err fails on it (`dv/tests/run_test.sh tso_desc_err CFG 1`): Compact, 0 of the
+    12 segments of the send in descriptors 0-2 within 30,000 cycles, no completion; Dual, the
+    plain packet in descriptor 0 sent and completed, 0 of the 40 segments of the send in
+    descriptors 1-3. Q_STATUS (error, cause 1, index 3 on Compact and 4 on Dual) and the
+    function-event MSI are as the reference model has them on both.
