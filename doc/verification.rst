@@ -1036,14 +1036,6 @@ tso_desc_err   function 1, one TX queue of 256 descriptors, enabled and idle; de
                the send's missing segments. Dual and Compact.
 ============== ================================================================================
 
-On this version's RTL tso_desc_err fails on both configurations (README known issue 30,
-``dv/known_failures.txt``; ``dv/tests/run_test.sh tso_desc_err CFG SEED``): Compact seed 1,
-none of the send's 12 segments within 30,000 cycles of the doorbell and no completion of it;
-Dual seed 1, the plain packet in descriptor 0 sent and completed, none of the 40 segments;
-Q_STATUS 00031004 on Compact and 00041004 on Dual (error, cause 1, index 3 and 4) and one
-function-event MSI, as the model has them. Compact seeds 2 (MSS 675, 32 segments, DECERR)
-and 3 (MSS 237, 24 segments, SLVERR) fail the same way.
-
 Vector and mailbox reset values, queue drains under interrupts, and a reset behind a stalled
 completion engine:
 

@@ -684,21 +684,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 28. A large send that ends early (its first segment refused by txoff's header or source
     check, or a payload read error in a segment before its last) ends with an end-of-send
     job that reads nothing; the statistics unit counts that job as one TX packet of 0 bytes
-    (transmit DMA reader page, "Large sends"). If another error stops the same queue between
-    the cut of a failed send's end and txoff's taking of its meta, the send ends without a
-    completion (the queue is stopped in its error state; inter-unit interfaces page, "Large
-    sends (TSO)").
-    A failed send's status is kept in three places (txdma's context and drain, txoff's
-    finalize stage), matched by job number and by the order of meta and report.
+    (transmit DMA reader page, "Large sends"). A failed send's status is kept in three
+    places (txdma's context and drain, txoff's finalize stage), matched by job number and by
+    the order of meta and report. An error stop ends new work only, so a large send in
+    flight at a stop of its queue runs to its end with its completion; but a packet or probe
+    granted just before a stop raised by another unit's report (a completion-write error,
+    say), whose descriptor request reaches dfetch after the stop, gets dfetch's stale answer
+    and is flushed without a completion, as at a disable (inter-unit interfaces page,
+    `QOP_STOP`). A descriptor-read error cannot cause this: dfetch holds its report until
+    txdma has asked for every whole packet before the failing index.
 29. Found by reading the RTL, not tested: in rxdma a stale selection dropped before its
     issue (`sel_skip`) counts as a retirement out of ring order, so a frame selected after a
     disable could take the drain's count ahead of an older frame of the queue.
-30. A large send before a failing descriptor is lost: when a descriptor read answered SLVERR
-    or DECERR stops a TX queue, a large send of the queue that precedes the failing index and
-    whose descriptors txdma has already taken sends no segment and gets no completion, where
-    the inter-unit interfaces page (`QOP_STOP`) has it run to its end with its completion.
-    tso_desc_err fails on it (`dv/tests/run_test.sh tso_desc_err CFG 1`): Compact, 0 of the
-    12 segments of the send in descriptors 0-2 within 30,000 cycles, no completion; Dual, the
-    plain packet in descriptor 0 sent and completed, 0 of the 40 segments of the send in
-    descriptors 1-3. Q_STATUS (error, cause 1, index 3 on Compact and 4 on Dual) and the
-    function-event MSI are as the reference model has them on both.
