@@ -691,10 +691,11 @@ sends (TSO)"):
   send, of a refused send (``tso_bad``) or of a one-segment send ``hold`` and ``ctx_rel``; a
   probe of a longer send its first segment with ``hold`` and ``seg_more`` (a context is then
   busy); each continuation its segment with ``hold`` and ``seg_more``, the last one with
-  ``hold`` and ``ctx_rel``; a stale job (its queue disabled, stopped or scrubbed since the
-  grant, or a continuation whose context is gone) zero bytes, ``hold`` for a probe or
-  continuation, ``ctx_rel`` for a probe. A disable, stop or scrub of a queue whose send holds
-  a context frees it with a ``txdma_txsched_ctx_free`` pulse 1-8 cycles later;
+  ``hold`` and ``ctx_rel``; a stale job (its queue disabled or scrubbed since the grant, or
+  a continuation whose context is gone) zero bytes, ``hold`` for a probe or continuation,
+  ``ctx_rel`` for a probe. A disable or scrub of a queue whose send holds a context frees it
+  with a ``txdma_txsched_ctx_free`` pulse 1-8 cycles later; a stop frees nothing and keeps
+  the epoch, so the stopped queue's send goes on;
 * a txoff model sends charged jobs in order at line rate (25 bytes per cycle Dual, 6
   Compact) and returns one credit per job.
 
@@ -716,14 +717,22 @@ plain packet. Scenarios:
   over a longer window, 1.17 of 1.20);
 * drain: a queue disabled with jobs in flight: the acknowledgement comes only after their
   credits returned, and no job of the queue follows;
-* stop and function off: a stopped queue gets no job afterwards and no acknowledgement; a
-  function disabled in the function table gets no job until it is enabled again, then it
-  is scheduled;
+* stop and function off: a stopped queue gets no packet or probe once the jobs granted
+  before the stop have left, and no acknowledgement; it is disabled before it is enabled
+  again; a function disabled in the function table gets no job until it is enabled again,
+  then it is scheduled;
+* stop during a send (directed): the stop lands between two segments, while the probe waits
+  for its charge (which then comes with ``seg_more``), while a continuation waits for its
+  charge, and mid-send with the disable before the send ends: continuations to the send's
+  last segment, no packet or probe of the stopped queue for 2,000 cycles while packets are
+  cached, the other queue served, the disable acknowledged only with no job in flight,
+  ``ctx_free`` only in the last case, no credit returned twice;
 * DWRR with large sends: the same four functions, every second queue sending large sends for
   half its packets (2 to 6 segments, one in ten refused): byte shares within the same 7 %
   (Dual seed 1: 0.0997, 0.2004, 0.3010, 0.3990), the line never idle;
 * random mix: 16 rounds in which a queue (one with a send in progress when there is one,
-  mostly while one of its jobs waits for its charge) is disabled, stopped or scrubbed and
+  mostly while one of its jobs waits for its charge) is disabled, stopped (in a quarter of
+  the rounds; then disabled at a random time or after the send ends) or scrubbed and
   enabled again, with random charge latency, segment counts (2 to 13) and refusals; stale
   jobs and ``ctx_free`` pulses occur on every seed; then twice a function-level reset of a
   function with a send in progress (``flr_active``: no job of the function from then on,
