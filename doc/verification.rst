@@ -1226,8 +1226,9 @@ design that differs fails the named test and one of the two must change.
   checked: the reset value is one and the scrub clears it); FN_EVENT_VEC, FN_ERR_CAUSE,
   FN_ERR_COUNT, RSS_KEY, RSS_IND, RSS_CTRL, MBOX_IN, MBOX_PF_IN and the mailbox busy and
   valid bits read zero; TXS_WEIGHT survives as a TX weight. RX_DEFQ is not relied on: the
-  tests use default queue 0 for a function that is reset (the receive classifier holds
-  RX_DEFQ at zero during the reset).
+  tests use default queue 0 for a function that is reset (RX_DEFQ, written by the PF,
+  survives the reset; receive classifier page, "RSS key and table: shadow and active
+  copies").
 - A reset whose drain never finishes ends within ``FLR_DRAIN_CYCLES`` + 4,096 cycles of the
   request (the queue scrub, the function scrub and done take far less than 4,096), and not
   before ``FLR_DRAIN_CYCLES``.
