@@ -89,9 +89,9 @@ p0     header registered; set index; set RAM read; CAM compare; the CAM's first 
        and first VLAN-agnostic hit with their maps; Toeplitz input bits and type
 p1     way compare; precedence (VLAN-specific ways, specific CAM hit, agnostic ways, agnostic
        CAM hit)
-p2     map AND enabled functions (enable and not ``flr_active``); priority encoder; decision;
-       the function's active copy and RSS_CTRL.enable; key RAM read of the active copy (ten
-       32-bit RAMs, one per RSS_KEY word); exact-match key registered
+p2     map AND enabled functions (FN_CFG.enable); priority encoder; decision; the function's
+       active copy and RSS_CTRL.enable; key RAM read of the active copy (ten 32-bit RAMs, one
+       per RSS_KEY word); exact-match key and the destination's ``flr_active`` registered
 p3     Toeplitz: four partial XORs of 72 input bits each; exact-match lookup (bucket row
        read from the port's copy, CAM compare)
 p4     hash (XOR of the partials); indirection RAM read of the same copy (two entries per
@@ -102,7 +102,9 @@ p6     classification into the output FIFO (16 entries)
 =====  ==========================================================================================
 
 Decision: no hit: miss, counted in FILT_MISSES (both ports in one cycle counted), then with
-RX_MISS = 1 the PF's default queue (func 0) or with RX_MISS = 0 drop. A hit whose map has no
+RX_MISS = 1 the PF's default queue (func 0) or with RX_MISS = 0 drop. An enabled function is
+one with FN_CFG.enable set; a function in its function-level reset is still one (section
+"RSS key and table: shadow and active copies", its reset paragraph). A hit whose map has no
 enabled function: drop (not a miss). Unicast destination (I/G bit clear) and exactly one
 enabled function: that function; an exact-match hit acts first (section "Exact-match
 five-tuple table": its queue, a drop, or the mark); else RSS when its RSS_CTRL.enable is set
@@ -174,27 +176,32 @@ so they no longer use a port's lookup pipeline; the refresh reads the image. So,
 refresh or scrub runs, every port's shadow copy of every function equals the image.
 
 Function-level reset: while the function's ``flr_active`` is high, its RSS_KEY, RSS_IND and
-RSS_COMMIT writes are answered and ignored, its RSS_CTRL.enable (its own setting) is held at
-zero and the function is removed from every map. When ``flr_active`` rises the function's
-scrub is queued (functions in priority order, one at a time, each after the running refresh
-or scrub): it sets the active-copy bit to 0 and writes zero into both copies of the key and
-table in every port's tables and into the image: each cycle one indirection word of both
-copies and of the image and one key word of the image, and in its first two cycles the whole
-key of copy 0, then of copy 1, in every port's key RAMs: ``max(rss_table / 2, 10)`` cycles
-per function (Dual 64, Compact 10). After
-the reset both copies and the image read zero and copy 0 is active. The scrub of a function
-ends at most ``2 * words + NumFunc * (3 * words + 1)`` cycles after its ``flr_active`` rises
-(Dual 12,480, Compact 144): the running refresh or scrub (at most ``2 * words``), then for
-each scrub up to its own, the functions' ahead of it included (at most ``NumFunc``), one
-refresh (``words + 1``) and the scrub (at most ``2 * words``, accesses of other functions
-pausing it). ``rxclass_fm_scrub_busy[f]`` is high from the cycle ``flr_active`` of ``f``
-rises until the last cycle of its walk, and fm ends the function's reset only after it
-(function manager page, "Reset length bound"). After the block's
-reset the same scrub runs once for every function (Dual 4,096 cycles, Compact 40, without
-pauses); meanwhile each function's RSS registers wait only for its own scrub (function 0's
-first, then 1, and so on), and a function whose scrub is done is served at once. RX_DEFQ, written
-by the PF, survives the reset and PF writes to it take effect during it. The range check on
-every indirection entry and default queue stays as a second guard.
+RSS_COMMIT writes are answered and ignored and its RSS_CTRL.enable (its own setting) is held at
+zero. The function stays in the maps: a frame whose single destination it is takes no
+exact-match lookup and goes to its RX_DEFQ (RSS_CTRL.enable reads clear from the cycle after
+``flr_active`` rises), and a replicated frame keeps its replica; rxbuf refuses each at
+admission as a drop of the function and queue (cause FUNC_OFF, receive buffer page), so that it
+is counted for the function, never as a port no-destination drop (an RX_DEFQ outside the
+function's queue range still makes the frame one, as for any function). When ``flr_active``
+rises the function's scrub is queued (functions in priority order, one at a time, each after
+the running refresh or scrub): it sets the active-copy bit to 0 and writes zero into both
+copies of the key and table in every port's tables and into the image: each cycle one
+indirection word of both copies and of the image and one key word of the image, and in its
+first two cycles the whole key of copy 0, then of copy 1, in every port's key RAMs:
+``max(rss_table / 2, 10)`` cycles per function (Dual 64, Compact 10). After the reset both
+copies and the image read zero and copy 0 is active. The scrub of a function ends at most
+``2 * words + NumFunc * (3 * words + 1)`` cycles after its ``flr_active`` rises (Dual 12,480,
+Compact 144): the running refresh or scrub (at most ``2 * words``), then for each scrub up to
+its own, the functions' ahead of it included (at most ``NumFunc``), one refresh (``words + 1``)
+and the scrub (at most ``2 * words``, accesses of other functions pausing it).
+``rxclass_fm_scrub_busy[f]`` is high from the cycle ``flr_active`` of ``f`` rises until the
+last cycle of its walk, and fm ends the function's reset only after it (function manager page,
+"Reset length bound"). After the block's reset the same scrub runs once for every function
+(Dual 4,096 cycles, Compact 40, without pauses); meanwhile each function's RSS registers wait
+only for its own scrub (function 0's first, then 1, and so on), and a function whose scrub is
+done is served at once. RX_DEFQ, written by the PF, survives the reset and PF writes to it take
+effect during it. The range check on every indirection entry and default queue stays as a
+second guard.
 
 Tables and memory, per port (each port has its own copy, so both ports look up in the same
 cycle):
@@ -284,9 +291,10 @@ Exact-match five-tuple table
 The exact-match table steers a known flow of a function to a chosen queue whatever its
 hash, drops it, or marks its completions with a 32-bit value. It is looked up for every frame
 whose filter decision is a single destination function (unicast hit on one enabled function,
-the frames that RSS would steer) and whose L3 type is IPv4 or IPv6, after the filter and
-before RSS; a miss falls through to RSS and RX_DEFQ as before. Filter misses (the PF's default
-queue), replicated frames and frames without IP are not looked up. Module ``ebt_rxclass_em``
+the frames that RSS would steer), whose function is not in its function-level reset and
+whose L3 type is IPv4 or IPv6, after the filter and before RSS; a miss falls through to RSS
+and RX_DEFQ as before. Filter misses (the PF's default queue), replicated frames and frames
+without IP are not looked up. Module ``ebt_rxclass_em``
 (table copies, lookup ports, command engine, hit counters, entries held, function-level reset
 walk), ``ebt_rxclass_em_regs`` (operand RAM, command loader, EM_* registers, quotas),
 ``ebt_rxclass_em_pkg.sv`` (key, entry and command layout, bucket hash).
@@ -337,8 +345,9 @@ Place in the pipeline (per port; stages of section "Lookup pipeline"):
 =====  ==========================================================================================
 stage  exact-match work
 =====  ==========================================================================================
-p2     decision; the key (the single function and the five-tuple) registered at the end of p2
-       when the decision is a single destination and the L3 type is IPv4 or IPv6
+p2     decision; the key (the single function and the five-tuple) and the function's
+       ``flr_active`` registered at the end of p2; looked up when the decision is a single
+       destination not in reset and the L3 type is IPv4 or IPv6
 p3     lookup (cycle ``L = H + 4``): bucket hash of the key, the port's copy of the entry RAM
        read, the CAM compared; the bucket's valid bits, the CAM entries and the CAM valid bits
        sampled at the end of ``L``
@@ -487,8 +496,10 @@ rises,
   a word whose bit is clear reads zero and is loaded as zero by a command, so the words read
   zero from the first cycle of the reset without a walk of the RAM. Its EM_CMD busy, status
   and slot are cleared.
-- while ``flr_active`` is high its EM_CMD and operand writes are answered and ignored, and its
-  frames are removed from the maps as before, so none is looked up. A command of another
+- while ``flr_active`` is high its EM_CMD and operand writes are answered and ignored, and
+  none of its frames is looked up (its ``flr_active`` is taken in p2, ``H + 3``, with the
+  enables): an entry's drop would make the frame a port no-destination drop, where rxbuf
+  refuses it as a drop of the function (FUNC_OFF). A command of another
   function (or of the PF) naming it as owner answers not owned.
 
 ``rxclass_fm_scrub_busy[f]`` is also high while the function's walk is pending or runs, so fm

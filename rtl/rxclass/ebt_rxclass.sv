@@ -65,15 +65,17 @@ module ebt_rxclass
   // ---------------------------------------------------------------------------------------
   // Function settings
   // ---------------------------------------------------------------------------------------
-  logic [NumFunc-1:0]            func_rx_en;
+  logic [NumFunc-1:0]            func_en;
   logic [NumFunc-1:0][QID_W-1:0] rxq_base;
   logic [NumFunc-1:0][  QID_W:0] rxq_count;
   logic [NumFunc-1:0]            rss_en;
   logic [NumFunc-1:0][QID_W-1:0] defq;
   logic                          miss_to_pf;
 
+  // A function in its function-level reset stays a destination: rxbuf refuses its frames and
+  // replicas at admission and counts them as drops of the function (FUNC_OFF).
   for (genvar f = 0; f < NumFunc; f++) begin : g_func
-    assign func_rx_en[f]         = fm_all_func_cfg[f].enable && !fm_all_func_cfg[f].flr_active;
+    assign func_en[f]            = fm_all_func_cfg[f].enable;
     assign rxq_base[f]           = fm_all_func_cfg[f].rxq_base;
     assign rxq_count[f]          = fm_all_func_cfg[f].rxq_count;
     assign rxclass_rxbuf_defq[f] = defq[f];
@@ -322,7 +324,8 @@ module ebt_rxclass
       .ind_wr_en   (ind_wr_en),
       .ind_wr_addr (ind_wr_addr),
       .ind_wr_data (ind_wr_data),
-      .func_rx_en  (func_rx_en),
+      .func_en     (func_en),
+      .flr_active  (flr_active),
       .rss_en      (rss_en),
       .rss_bank    (rss_bank),
       .defq        (defq),

@@ -2,10 +2,11 @@
 // Function: p0 set read, CAM compare and CAM hit select, p1 way compare and entry select,
 //           p2 enabled functions and decision, the function's active copy and RSS enable,
 //           key read of that copy, p3 Toeplitz partial XORs and the exact-match lookup of a
-//           single-destination IP frame (ebt_rxclass_em), p4 hash and indirection read of
-//           the same copy, p5 exact-match action, queue translation and range check, p6
-//           result into the output FIFO. Writes from the command engine and the register
-//           side go to this copy at the same edge as to every other copy.
+//           single-destination IP frame whose function is not in reset (ebt_rxclass_em), p4
+//           hash and indirection read of the same copy, p5 exact-match action, queue
+//           translation and range check, p6 result into the output FIFO. Writes from the
+//           command engine and the register side go to this copy at the same edge as to
+//           every other copy.
 // Latency:  classification in the output FIFO 7 cycles after the header is accepted,
 //           visible one cycle later. One header per cycle sustained.
 // Handshakes: hdr valid/ready (ready from the registered count of frames in flight and in
@@ -56,7 +57,8 @@ module ebt_rxclass_lookup
   input  logic            [     IndAddrW-1:0]            ind_wr_addr,
   input  logic            [2*RSS_IND_E_W-1:0]            ind_wr_data,
   // function settings
-  input  logic            [      NumFunc-1:0]            func_rx_en,    // enabled and not in reset
+  input  logic            [      NumFunc-1:0]            func_en,       // FN_CFG.enable
+  input  logic            [      NumFunc-1:0]            flr_active,    // in function-level reset
   input  logic            [      NumFunc-1:0]            rss_en,
   input  logic            [      NumFunc-1:0]            rss_bank,      // active copy
   input  logic            [      NumFunc-1:0][QID_W-1:0] defq,          // function-relative
@@ -88,7 +90,7 @@ module ebt_rxclass_lookup
   end
 
   typedef enum logic [1:0] {
-    DEC_DROP      = 2'd0,  // no enabled destination
+    DEC_DROP      = 2'd0,  // no enabled destination (FN_CFG.enable)
     DEC_SINGLE    = 2'd1,  // unicast to one function: RSS or its default queue
     DEC_REPLICATE = 2'd2,  // broadcast, multicast or several functions
     DEC_MISS      = 2'd3   // filter miss, PF's default queue
@@ -317,14 +319,18 @@ module ebt_rxclass_lookup
   // ---------------------------------------------------------------------------------------
   // p2: enabled destinations, decision, key read
   // ---------------------------------------------------------------------------------------
+  // A function in its function-level reset stays in the map: its frame or replica reaches
+  // rxbuf, which refuses it at admission as a drop of the function and queue (FUNC_OFF).
   logic [      63:0] p2_map_en;
   logic              p2_any;
   logic [       5:0] p2_first;
   logic              p2_single;
   dec_e              p2_dec;
   logic [FUNC_W-1:0] p2_func;
+  logic              p2_fn_rst;  // a destination is in reset (a single one: that function)
 
-  assign p2_map_en = p2_map & 64'(func_rx_en);
+  assign p2_map_en = p2_map & 64'(func_en);
+  assign p2_fn_rst = |(p2_map_en & 64'(flr_active));
 
   ebt_prio_enc #(
     .N(64)
@@ -380,6 +386,7 @@ module ebt_rxclass_lookup
 
   logic                          p3_valid;
   dec_e                          p3_dec;
+  logic                          p3_fn_rst;
   logic                          p3_bank;
   logic                          p3_rss_en;
   logic           [  FUNC_W-1:0] p3_func;
@@ -398,6 +405,7 @@ module ebt_rxclass_lookup
   always_ff @(posedge clk) begin
     if (p2_valid) begin
       p3_dec    <= p2_dec;
+      p3_fn_rst <= p2_fn_rst;
       p3_bank   <= p2_bank;
       p3_rss_en <= p2_rss_en;
       p3_func   <= p2_func;
@@ -444,7 +452,10 @@ module ebt_rxclass_lookup
     end
   end
 
-  assign em_lk_valid = p3_valid && (p3_dec == DEC_SINGLE) && (p3_htype != HASH_NONE);
+  // A function in reset is not looked up: an entry's drop would make its frame a port
+  // no-destination drop instead of the function's refusal at admission. flr_active is
+  // sampled in p2 with the enables.
+  assign em_lk_valid = p3_valid && (p3_dec == DEC_SINGLE) && (p3_htype != HASH_NONE) && !p3_fn_rst;
 
   always_comb begin
     for (int unsigned g = 0; g < RSS_GROUPS; g++) begin
