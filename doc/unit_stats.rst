@@ -88,9 +88,11 @@ port RX drops       a ``port_stats_rx_drop`` pulse (frame the MAC delivered whil
                     FIFO had no room)
 port no-destination an rxbuf admission drop event of port ``p`` with cause NO_DEST: a frame
 drops               for which the classifier found no destination (a filter miss with
-                    RX_MISS = 0, a filter hit whose function map names no enabled function,
-                    or a single destination whose RSS entry and RX_DEFQ both lie outside
-                    its RX queue range); counted for the port only
+                    RX_MISS = 0, a filter hit whose function map names no function with
+                    FN_CFG.enable set, or a single destination whose RSS entry and RX_DEFQ
+                    both lie outside its RX queue range); counted for the port only; a
+                    frame refused because its function is in reset is the function's RX
+                    drop (FUNC_OFF), not this
 =================== ======================================================================
 
 Queue counters exist per TX queue (packets, bytes, errors) and per RX queue (packets, bytes,
