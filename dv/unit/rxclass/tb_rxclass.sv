@@ -3,17 +3,19 @@
 //           receive-side scaling specification and against a software model; filter add,
 //           update, delete, set full with CAM overflow and table full through FILT_CMD with
 //           the expected slots; VLAN-specific and VLAN-agnostic entries; broadcast, multicast
-//           and multi-function replication with disabled functions removed; miss policies and
-//           FILT_MISSES; random traffic on every port in the same cycles with back-pressure,
-//           RSS register reads during traffic; a sustained one-per-cycle phase with latency
-//           and stall checks; filter commands and RSS rewrites under traffic, each frame
-//           checked exactly against a staged model (each part of the state taken in the cycle
-//           the specification gives), with frames on both sides of every kind of change; RSS
-//           shadow writes and commits (two copies per function in the model, refresh timing,
-//           writes held during the refresh, writes of a function in reset ignored); the
-//           exact-match table through its registers (every status, quota, query, counters,
-//           queue, drop, mark, queue and mark, function-level reset) with a table model.
-//           Expected classifications come from rxclass_model_pkg and that model.
+//           and multi-function replication with disabled functions removed; a function in
+//           function-level reset kept as a destination (unicast and multicast, alone and
+//           beside others, its exact-match entries not acting, its RSS held off); miss
+//           policies and FILT_MISSES; random traffic on every port in the same cycles with
+//           back-pressure, RSS register reads during traffic; a sustained one-per-cycle phase
+//           with latency and stall checks; filter commands and RSS rewrites under traffic,
+//           each frame checked exactly against a staged model (each part of the state taken in
+//           the cycle the specification gives), with frames on both sides of every kind of
+//           change; RSS shadow writes and commits (two copies per function in the model,
+//           refresh timing, writes held during the refresh, writes of a function in reset
+//           ignored); the exact-match table through its registers (every status, quota, query,
+//           counters, queue, drop, mark, queue and mark, function-level reset) with a table
+//           model. Expected classifications come from rxclass_model_pkg and that model.
 // Latency:  test only. Plusargs: +seed=N (default 1), +hdrs=N random headers per port.
 // Handshakes: drives the header channels and the register bus, consumes the outputs.
 module tb_rxclass;
@@ -132,6 +134,7 @@ module tb_rxclass;
     int unsigned           hsh;
     ebt_hash_type_e        htype;
     int                    ind;
+    bit                    f_rst;  // single destination in reset (H + 3)
     bit                    em_hit;  // exact-match entry found in H + 4
     int                    em_t;  // its action type, queue and mark
     int                    em_q;
@@ -172,11 +175,30 @@ module tb_rxclass;
     return {kf, 1'b0, 24'h0, l3, l4, sa, da, sp, dp};
   endfunction
 
-  // Read cycle H+4: the exact-match table, for a single destination with IPv4 or IPv6.
+  // Entries of a function in reset still held by the table: every walk takes at least
+  // 2 * Buckets cycles from its start, and a function whose reset starts during a walk waits
+  // for the next one (section "Exact-match five-tuple table"), so while another function's
+  // walk runs the entries of the later function stay in their buckets. em_held_until is the
+  // last cycle the test knows them held (em_held_key); em_rst_held counts the lookups of
+  // frames of a function in reset that would hit one of them up to then (the case in which
+  // an entry could act but must not).
+  localparam int unsigned EmBuckets = Cfg.em_hashed / Cfg.em_ways;
+  longint em_held_until = -1;
+  bit em_held_key[logic [324:0]];
+  int unsigned em_rst_held = 0;
+
+  // Read cycle H+4: the exact-match table, for a single destination with IPv4 or IPv6 that is
+  // not in function-level reset (a function in reset stays a destination, but its entries do
+  // not act on its frames: they go to rxbuf, which refuses them for the function).
   function automatic void stage_em(frame_c fr);
     logic [324:0] k;
     fr.em_hit = 0;
-    if ((fr.dec == 2) && ((fr.h.l3_type == L3_IPV4) || (fr.h.l3_type == L3_IPV6))) begin
+    if ((fr.dec == 2) && fr.f_rst && (cycle <= em_held_until) &&
+        ((fr.h.l3_type == L3_IPV4) || (fr.h.l3_type == L3_IPV6))) begin
+      if (em_held_key.exists(em_key(fr.h, fr.f))) em_rst_held++;
+    end
+    if ((fr.dec == 2) && !fr.f_rst &&
+        ((fr.h.l3_type == L3_IPV4) || (fr.h.l3_type == L3_IPV6))) begin
       k = em_key(fr.h, fr.f);
       if (m_em.exists(k)) begin
         fr.em_hit  = 1;
@@ -221,12 +243,15 @@ module tb_rxclass;
   endfunction
 
   // Read cycle H+3: enabled functions, decision, the active copy and RSS enable of a single
-  // destination and the key of that copy.
+  // destination and the key of that copy. A function is enabled by FN_CFG.enable alone: one in
+  // function-level reset stays in the map and is the classification's destination (rxbuf
+  // refuses its frames and counts them as its drops; interface specification,
+  // "Function-level reset"); its RSS_CTRL.enable is held at zero meanwhile.
   function automatic void stage_decide(frame_c fr);
     logic [63:0] en;
     int          nset;
     en = '0;
-    for (int i = 0; i < NumFunc; i++) en[i] = fcfg[i].enable && !fcfg[i].flr_active;
+    for (int i = 0; i < NumFunc; i++) en[i] = fcfg[i].enable;
     fr.map = fr.map & en;
     nset   = $countones(fr.map);
     fr.f   = 0;
@@ -234,10 +259,12 @@ module tb_rxclass;
     else if (nset == 0) fr.dec = 1;
     else if ((nset == 1) && !fr.h.dmac[40]) fr.dec = 2;
     else fr.dec = 3;
+    fr.f_rst = 0;
     if (fr.dec == 2) begin
       for (int i = 0; i < NumFunc; i++) if (fr.map[i]) fr.f = i;
+      fr.f_rst  = fcfg[fr.f].flr_active;
       fr.bank   = m_bank[fr.f];
-      fr.rss_en = m_rss_en[fr.f];
+      fr.rss_en = m_rss_en[fr.f] && !fr.f_rst;
       for (int i = 0; i < 40; i++) fr.key[i] = m_key[fr.f][fr.bank][i];
     end
   endfunction
@@ -1010,6 +1037,167 @@ module tb_rxclass;
     foreach (n_em_status[i]) if (n_em_status[i] == 0) fail($sformatf("no EM status %0d", i));
   endtask
 
+  // An add that the placement rule says must succeed (the phase's frames need the entry).
+  task automatic add_present(logic [47:0] mac, logic [63:0] map);
+    add(mac, 0, 0, map);
+    if (!m_slot.exists(fkey(mac, 0, 0))) fail($sformatf("test error: no room for %h", mac));
+  endtask
+
+  // A function in function-level reset as a destination (interface specification,
+  // "Function-level reset", step 1; classifier page, "Decision" and "Exact-match five-tuple
+  // table"): it stays in every filter map, so a unicast frame of it alone or beside a
+  // disabled function is classified to it (its RX_DEFQ: RSS_CTRL.enable is held at zero)
+  // and a unicast frame beside another enabled function, a multicast and a broadcast frame
+  // are replicated with it in the map; rxbuf then refuses its part and counts it for it. Its
+  // exact-match entries (queue, drop, mark) do not act on its frames: its reset starts while
+  // another function's walk runs, so they are still held in their buckets while its frames
+  // are looked up. Frames before, during and after the reset are checked against the model.
+  task automatic flr_dest_phase();
+    int                  fx;
+    int                  fy;
+    int                  s;
+    int unsigned         d;
+    int                  guard;
+    logic         [47:0] m_ux;  // unicast, fx alone
+    logic         [47:0] m_uxy;  // unicast, fx and fy
+    logic         [47:0] m_uxo;  // unicast, fx and f_off (disabled)
+    logic         [47:0] m_mx;  // multicast, fx alone
+    logic         [47:0] m_mxy;  // multicast, fx and fy
+    ebt_rx_hdr_t         h_q;  // flows of fx's entries: queue,
+    ebt_rx_hdr_t         h_d;  // drop,
+    ebt_rx_hdr_t         h_m;  // mark
+    ebt_rx_hdr_t         h_n;  // no entry
+    ebt_rx_hdr_t         hs                                         [ $];
+    ebt_rx_hdr_t         h;
+    byte unsigned        k                                          [40];
+    fx    = 2 % NumFunc;
+    fy    = f_rss;
+    m_ux  = 48'h02_00_00_00_0C_01;
+    m_uxy = 48'h02_00_00_00_0C_02;
+    m_uxo = 48'h02_00_00_00_0C_03;
+    m_mx  = 48'h01_00_5E_00_0C_04;
+    m_mxy = 48'h01_00_5E_00_0C_05;
+    // Room in the filter: the entries of the placement section go (the run-time section
+    // deletes them first anyway).
+    foreach (mac_set[i]) del(mac_set[i], 0, 0);
+    add_present(m_ux, 64'd1 << fx);
+    add_present(m_uxy, (64'd1 << fx) | (64'd1 << fy));
+    add_present(m_uxo, (64'd1 << fx) | (64'd1 << f_off));
+    add_present(m_mx, 64'd1 << fx);
+    add_present(m_mxy, (64'd1 << fx) | (64'd1 << fy));
+    // fx: RSS onto queue 1, RX_DEFQ 0, and three exact-match entries.
+    foreach (k[i]) k[i] = 8'($urandom);
+    set_key(fx, k);
+    for (int w = 0; w < RssN / 2; w++) set_ind(fx, 1, 1, w);
+    commit_now(fx);
+    set_rss(fx, 1);
+    set_defq(fx, 0);
+    h_q          = mk_hdr(m_ux, 0, 0, 1, 1, 0);
+    h_d          = mk_hdr(m_ux, 0, 0, 1, 2, 0);
+    h_m          = mk_hdr(m_ux, 0, 0, 2, 1, 0);
+    h_n          = mk_hdr(m_ux, 0, 0, 1, 1, 0);
+    h_n.src_port = h_q.src_port + 16'd1;
+    h_n.src_ip   = h_q.src_ip;
+    h_n.dst_ip   = h_q.dst_ip;
+    h_n.dst_port = h_q.dst_port;
+    wr(1, fx, 'h928, 3);
+    em_cmd(fx, 1, 0, h_q, 0, QPerF - 1, 0, 0, 0, s);
+    m_em[em_key(h_q, fx)] = '{0, QPerF - 1, 0};
+    em_cmd(fx, 1, 0, h_d, 1, 0, 0, 0, 0, s);
+    m_em[em_key(h_d, fx)] = '{1, 0, 0};
+    em_cmd(fx, 1, 0, h_m, 2, 0, 32'hBEEF_0C01, 0, 0, s);
+    m_em[em_key(h_m, fx)] = '{2, 0, 32'hBEEF_0C01};
+    // The frames, in this order on every port: the entries' flows to fx alone and beside the
+    // disabled function first (looked up in the first cycles of the reset), then a flow
+    // without an entry to each entry of the phase, broadcast (the disabled function removed,
+    // fx kept), a disabled function alone (no destination), a miss, fy alone.
+    hs                    = {};
+    hs.push_back(h_q);
+    hs.push_back(h_d);
+    hs.push_back(h_m);
+    h      = h_q;
+    h.dmac = m_uxo;
+    hs.push_back(h);
+    h      = h_d;
+    h.dmac = m_uxo;
+    hs.push_back(h);
+    h      = h_m;
+    h.dmac = m_uxo;
+    hs.push_back(h);
+    begin
+      logic [47:0] ms[9];
+      ms = '{
+        m_ux,
+        m_uxy,
+        m_uxo,
+        m_mx,
+        m_mxy,
+        mac_b,
+        48'h02_00_00_00_00_0F,
+        48'h02_00_DE_AD_0C_00,
+        mac_a
+      };
+      foreach (ms[i]) begin
+        h      = h_n;
+        h.dmac = ms[i];
+        hs.push_back(h);
+        hs.push_back(mk_hdr(ms[i], 0, 0, 2, 2, 0));
+      end
+    end
+    // Before the reset: the entries act, RSS steers fx's other frames onto queue 1.
+    em_send(hs, 1);
+    // The disabled function's reset starts its walk (it holds no entry); two cycles later
+    // fx's reset starts, and fx's frames are looked up while that walk still runs.
+    @(negedge clk);
+    fcfg[f_off].flr_active = 1'b1;
+    m_rss_en[f_off]        = 0;
+    m_bank[f_off]          = 0;
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < 40; i++) m_key[f_off][b][i] = 0;
+      for (int i = 0; i < RssN; i++) m_ind[f_off][b][i] = 0;
+    end
+    em_held_until = cycle + 2 * EmBuckets - 1;
+    repeat (2) @(negedge clk);
+    fcfg[fx].flr_active = 1'b1;
+    m_rss_en[fx]        = 0;
+    m_bank[fx]          = 0;
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < 40; i++) m_key[fx][b][i] = 0;
+      for (int i = 0; i < RssN; i++) m_ind[fx][b][i] = 0;
+    end
+    // The walk deletes the entries; the model drops them now, as they do not act meanwhile.
+    em_held_key[em_key(h_q, fx)] = 1;
+    em_held_key[em_key(h_d, fx)] = 1;
+    em_held_key[em_key(h_m, fx)] = 1;
+    foreach (em_held_key[hk]) m_em.delete(hk);
+    em_send(hs, 1);
+    if (em_rst_held == 0)
+      fail("no frame of the function in reset looked up while its entries were held");
+    guard = 0;
+    while (scrub_busy[fx] || scrub_busy[f_off]) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 200000) $fatal(1, "function-level reset scrubs do not end");
+    end
+    rd(1, fx, 'h92C, d);
+    if (d != 0) fail($sformatf("EM_USED of function %0d is %0d after its reset", fx, d));
+    rd(0, fx, 12'h230, d);
+    if (d != 0) fail("RSS_CTRL not cleared by the function-level reset");
+    @(negedge clk);
+    fcfg[fx].flr_active    = 1'b0;
+    fcfg[f_off].flr_active = 1'b0;
+    em_held_key.delete();
+    // After the reset: no entry, RSS off, every frame of fx on RX_DEFQ.
+    em_send(hs, 1);
+    $display("function-level reset destinations: %0d lookups of the function in reset %s",
+             em_rst_held, "while its exact-match entries were held");
+    del(m_ux, 0, 0);
+    del(m_uxy, 0, 0);
+    del(m_uxo, 0, 0);
+    del(m_mx, 0, 0);
+    del(m_mxy, 0, 0);
+  endtask
+
   initial begin
     int unsigned d;
     int          tgt;
@@ -1413,10 +1601,11 @@ module tb_rxclass;
     if (d != m_misses) fail($sformatf("FILT_MISSES %0d, expected %0d", d, m_misses));
     kinds["sustained"] = 1;
 
-    // 8. Function-level reset of f_rss: removed from maps, RSS state cleared and scrubbed.
+    // 8. Function-level reset of f_rss: it stays the destination of its frames (classified to
+    //    it on RX_DEFQ, RSS held off; rxbuf refuses them), RSS state cleared and scrubbed.
     //    The function's own RSS_CTRL is cleared; RX_DEFQ is the PF's assignment and survives
     //    (interface specification, "Function-level reset"), so it is set to the function's
-    //    last queue first: the frames after the reset (RSS off) must go there.
+    //    last queue first: the frames during and after the reset (RSS off) must go there.
     set_defq(f_rss, QPerF - 1);
     @(negedge clk);
     fcfg[f_rss].flr_active = 1'b1;
@@ -1482,6 +1671,10 @@ module tb_rxclass;
     // 8b. Exact-match table through its registers and in the pipeline.
     em_phase();
     kinds["exact match"] = 1;
+
+    // 8c. A function in function-level reset stays a destination.
+    flr_dest_phase();
+    kinds["function in reset as a destination"] = 1;
 
     // 9. Run-time changes under traffic: filter adds and deletes (set spill into the CAM,
     //    full table, not found, updates in place), RSS key and indirection rewrites, RSS
