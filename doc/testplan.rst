@@ -231,6 +231,11 @@ FLR while the completion engine's combining      no write to an old completion r
 stage is stalled by other functions' writes,     MSI address, no request of its stream ID
 the function's completions inside the engine     before its new setup (ebt_flr_late_watch);
                                                  the new incarnation exact
+frames to a function in reset: unicast alone,    read during the reset: the function's RX     rx_flr_dest
+beside another function and beside a disabled    drops once per destination on its RX_DEFQ,
+one, multicast alone and with another,           the other function's replicas delivered,
+broadcast; frames to nobody                      STATS_PORT_NODEST only the frames to
+                                                 nobody; after done its counters zero
 queue disable while the completion engine has    rings read after drained: each packet on     drain_order
 no room (another function's completion writes    the wire has its completion, each one
 held): TX packets sent, an RX frame written,     without sent nothing; the frame has its

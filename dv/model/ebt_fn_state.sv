@@ -1,6 +1,7 @@
 // ebt_fn_state: the model's view of one function's configuration as the host programmed it.
 class ebt_fn_state;
   bit                  enable;
+  bit                  in_reset;  // flr_active
   bit                  rx_discard;
   bit           [15:0] stream_id;
   int                  txq_base;

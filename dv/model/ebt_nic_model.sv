@@ -14,6 +14,8 @@
 //           tunneled segmentation). A single-destination IPv4 or IPv6 frame is looked up in
 //           the exact-match table (em, ebt_em_entry) after the filter and before RSS: queue,
 //           drop, mark (hash type 7) or queue and mark, completion flag 12, hit counts.
+//           A function in function-level reset (in_reset) stays a destination: its frame is
+//           predicted as a delivery (on RX_DEFQ when alone), which the admission model refuses.
 class ebt_nic_model;
   ebt_tb_cfg cfg;
   ebt_fn_state fn[];
@@ -454,28 +456,31 @@ class ebt_nic_model;
       out.push_back(new_rx(fr, 0, fn[0].def_rxq, p, flags));
       return;
     end
-    // A hit naming no enabled function: no destination.
-    begin
-      bit any;
-      any = 0;
-      for (int f = 0; f < int'(cfg.num_func); f++) if (map[f] && fn[f].enable) any = 1;
-      if (!any) begin
-        n_rx_drop_pred++;
-        if (cnt != null) cnt.nodest(fr.port);
-        return;
-      end
+    // The map's enabled functions (FN_CFG.enable; a function in function-level reset stays a
+    // destination, refused by the receive buffer). A hit naming none: no destination.
+    for (int f = 0; f < int'(cfg.num_func); f++) if (!fn[f].enable) map[f] = 0;
+    for (int f = int'(cfg.num_func); f < 64; f++) map[f] = 0;
+    if (map == 0) begin
+      n_rx_drop_pred++;
+      if (cnt != null) cnt.nodest(fr.port);
+      return;
     end
+    // Broadcast or multicast, or several enabled functions: a replica per function on its
+    // default queue; else the single enabled function (classifier page, "Decision").
     if (dmac[40] || $countones(map) > 1) begin
       for (int f = 0; f < int'(cfg.num_func); f++)
       if (map[f] && fn[f].enable) out.push_back(new_rx(fr, f, fn[f].def_rxq, p, flags));
       return;
     end
+    // A single destination in function-level reset: its exact-match entries do not act and
+    // its RSS_CTRL.enable is held at zero, so its frame goes to RX_DEFQ (the receive buffer
+    // then refuses it for the function; interface specification, "Function-level reset").
     for (int f = 0; f < int'(cfg.num_func); f++) begin
       ebt_em_entry hit_e;
       if (!map[f] || !fn[f].enable) continue;
       // Exact-match lookup of the single destination's IPv4 or IPv6 frame.
       hit_e = null;
-      if (p.l3_type == 1 || p.l3_type == 2) begin
+      if ((p.l3_type == 1 || p.l3_type == 2) && !fn[f].in_reset) begin
         int i;
         i = em_find(ebt_em_entry::key_of(p, f));
         if (i >= 0) begin
@@ -487,7 +492,7 @@ class ebt_nic_model;
         em_predict(fr, f, p, flags, hit_e, out);
         continue;
       end
-      if (fn[f].rss_en) begin
+      if (fn[f].rss_en && !fn[f].in_reset) begin
         byte unsigned in[$];
         int ht;
         bit [31:0] h;

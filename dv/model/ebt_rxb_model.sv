@@ -6,7 +6,9 @@
 //           fits RXB_POOL_SIZE (pool bucket); else it is dropped (NO_SPACE). An admitted
 //           frame holds its cells (its length in cells) in its bucket until released.
 //           Drops are counted per function and per absolute queue, as the statistics unit
-//           counts them; a frame of a disabled function or one in reset is a FUNC_OFF drop.
+//           counts them; a delivery to a function in reset (set_off) is a FUNC_OFF drop,
+//           refused before any space check (receive buffer page, "Admission": NO_DEST,
+//           FUNC_OFF, QUEUE_OFF, NO_SPACE in that order).
 // Use:      exact while every earlier frame's reservation has been trimmed to its cells
 //           before the next decision (frames spaced) or when frames are a whole number of
 //           R cells (a 1,518-byte frame is R cells in both configurations).
@@ -24,6 +26,7 @@ class ebt_rxb_model;
   longint unsigned drops_f[int];
   longint unsigned drops_q[int];
   longint unsigned admits_f[int];
+  bit off[int];  // functions whose frames are refused (FUNC_OFF)
   // Admitted frames still in the buffer per absolute queue: bucket (0 quota, 1 pool) and
   // cells, in arrival order.
   int held_bucket[int][$];
@@ -69,13 +72,20 @@ class ebt_rxb_model;
     drops_q[abs_q] = cnt(drops_q, abs_q) + 1;
   endfunction
 
+  // Function f's frames are refused (FUNC_OFF) from now on (v set: its reset has begun) or
+  // admitted by space again (v clear: its reset is done).
+  function void set_off(int f, bit v);
+    off[f] = v;
+  endfunction
+
   // Admission of one delivery of len bytes to function f's absolute queue abs_q; returns 1
   // when admitted (its cells are then held), 0 when dropped (counted).
   function bit admit(int f, int abs_q, int len);
     int b;
     int n;
     b = -1;
-    if (cells_total - stored < r_cells) b = -1;
+    if (off.exists(f) && off[f]) b = -1;
+    else if (cells_total - stored < r_cells) b = -1;
     else if (get(used_q, f) + r_cells <= get(quota, f)) b = 0;
     else if (get(used_p, f) + r_cells <= get(pool_lim, f) && pool_used + r_cells <= pool_size)
       b = 1;

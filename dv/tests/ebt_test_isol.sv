@@ -54,8 +54,8 @@ class ebt_test_isol extends ebt_test_base;
 
   // Counters of function f and of its queues that the end-of-test check cannot predict
   // exactly: traffic around a reset or a disable is tolerated, not predicted, and the
-  // statistics scrub races the function's counter events still in flight. Frames to f while
-  // it is in reset find no enabled destination and count as port no-destination drops.
+  // statistics scrub races the function's counter events still in flight. The frames to f
+  // around the reset are not predicted, so neither are the port no-destination counters.
   function void cnt_inexact(int f);
     ebt_fn_state s;
     s                         = env.model.fn[f];

@@ -336,6 +336,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "rx_flr_dest": begin
+      ebt_test_rx_flr_dest t;
+      t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction
