@@ -621,6 +621,20 @@ db_foreign     TXDB, RXDB, CQDB and the queue window beyond the function's count
                function's queues): ignored, no AXI request, exact DB_DROPPED, the other
                function's queue unchanged; traffic; then the PF moves the queue ranges (queues
                drained first) and both functions run on the new translation.
+rx_flr_dest    functions 1 (RSS onto queue 1, RX_DEFQ 0) and 2 with unicast entries (1, 2, 1
+               and 2, 1 and the disabled function 3, 3 alone), multicast (1, 1 and 2) and
+               broadcast (1 to 3); every kind received, then every write into function 1's
+               memory withheld with one of its payload writes issued, and the PF resets
+               function 1, whose drain waits for that write. While FN_FLR reads busy, frames of
+               every kind and misses (RX_MISS 0): read during the reset, function 1's RX drops
+               count each of its frames once per destination on the function and on queue 0
+               (RX_DEFQ: RSS held off), none on queue 1, its RX packets its old incarnation's,
+               function 2 no drop, STATS_PORT_NODEST only the frames to nobody (model and
+               admission model, FUNC_OFF). After the release and done: function 1's counters
+               zero (scrubbed: every drop before the scrub request), the port counters
+               unchanged, every replica of function 2 delivered; function 1 set up again
+               receives every kind and, with RSS, the unicast to 1 and 3 on queue 1. Dual and
+               Compact.
 ============== ================================================================================
 
 Core reset alone, drops after a descriptor-read error, queue status, steering updates and
@@ -1038,10 +1052,13 @@ flr_cmpl_late  Compact, functions 1 to 3 (ebt_fn_traffic); each of 14 tries hold
                completion-ring write responses of functions 1 and 3 for 500 to 900 cycles with
                a burst of their packets, sends packets and frames of function 2 (swept into the
                hold), and the PF resets function 2 shortly (swept) after the payload write
-               response of its last frame. ebt_flr_late_watch: from the done the test reads, no
-               write to an old completion ring or MSI address of function 2, no request of its
-               stream ID before its new setup, none outside its memory. Function 2 then runs
-               again with new rings and a new vector, checked exactly.
+               response of its last frame (a write of function 2 answered into each RX buffer
+               of that frame, found by address: the frames take the ring's descriptors in
+               order once function 2's earlier frames are delivered). ebt_flr_late_watch:
+               from the done the test reads, no write to an old completion ring or MSI address
+               of function 2, no request of its stream ID before its new setup, none outside
+               its memory. Function 2 then runs again with new rings and a new vector, checked
+               exactly.
 mbox_reset     Mailbox words 0 to 15 both ways of function 0 and of the last function, through
                every view (MBOX_OUT and MBOX_IN on the function's page, MBOX_PF_OUT and
                MBOX_PF_IN with FSEL at the function), and MBOX_CTRL and MBOX_PF_CTRL read 0

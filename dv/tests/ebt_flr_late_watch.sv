@@ -9,8 +9,9 @@
 //     of its stream ID may start at all;
 //   - no write of its stream ID may address memory outside the function's window (an MSI
 //     of the old incarnation through a cleared vector would).
-// It also records the response cycle of the function's last write, for timing the reset,
-// and counts the writes started into a probe range (a ring the test follows).
+// It also tells when every buffer of a frame the test follows (the frame's own posted RX
+// buffers, by address) has had a write of the function's stream answered, for timing the
+// reset, and counts the writes started into a probe range (a ring the test follows).
 class ebt_flr_late_watch extends ebt_axi_listener;
   int f;
   bit [15:0] sid;
@@ -23,7 +24,9 @@ class ebt_flr_late_watch extends ebt_axi_listener;
   ebt_axi_txn seen[$];  // requests started while ranges wait for their done
   longint done_at = -1;  // the reset's done seen at this cycle (-1: none yet)
   bit quiet = 0;  // between done and the function's new setup
-  longint last_b = -1;  // response cycle of the function's last write
+  bit [63:0] buf_lo[$];  // the followed frame's buffers [lo, hi), and whether a write of the
+  bit [63:0] buf_hi[$];  // function's stream into each has been answered since follow()
+  bit buf_done[$];
   int n_bad = 0;
   int n_seen = 0;  // requests of the function checked after a done
   bit [63:0] probe_lo = 0;  // writes started into [probe_lo, probe_hi) are counted
@@ -34,6 +37,21 @@ class ebt_flr_late_watch extends ebt_axi_listener;
   function new(int func, bit [15:0] stream_id);
     f   = func;
     sid = stream_id;
+  endfunction
+
+  // Follow a frame whose buffers are [lo[i], hi[i]): writes answered from now on count.
+  function void follow(bit [63:0] lo[$], bit [63:0] hi[$]);
+    buf_lo = lo;
+    buf_hi = hi;
+    buf_done.delete();
+    foreach (lo[i]) buf_done.push_back(0);
+  endfunction
+
+  // Every buffer of the followed frame has had a write answered.
+  function bit followed_written();
+    if (buf_lo.size() == 0) return 0;
+    foreach (buf_done[i]) if (!buf_done[i]) return 0;
+    return 1;
   endfunction
 
   function void add_old(bit [63:0] lo, bit [63:0] hi, string what);
@@ -116,6 +134,7 @@ class ebt_flr_late_watch extends ebt_axi_listener;
   endfunction
 
   virtual function void on_b(ebt_axi_txn t);
-    if (t.user == sid) last_b = t.resp_cycle;
+    if (t.user != sid) return;
+    foreach (buf_lo[i]) if (t.addr >= buf_lo[i] && t.addr < buf_hi[i]) buf_done[i] = 1;
   endfunction
 endclass

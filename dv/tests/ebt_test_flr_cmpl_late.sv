@@ -2,20 +2,21 @@
 // stage is stalled by other functions' writes (requirements: late data must never reach a
 // reused queue; architecture, "Isolation"; receive DMA writer page, "Function-level reset":
 // such a frame's completion is dropped). Functions 1 to 3 send and receive at random gaps
-// with random latencies (ebt_fn_traffic). Each try: function 2's traffic pauses; the
-// completion-ring writes of functions 1 and 3 are answered H (500 to 900) cycles late, and a
-// burst of 6 small packets on each of their TX queues takes the completion engine's write
-// slots and lines, so that its combining stage stalls; d1 cycles later (swept over the
-// tries) two packets of function 2 are rung and one to three of its frames arrive, and d2
-// cycles (swept) after the payload write response of the last frame the PF resets function
-// 2, so that its completions are inside the engine, behind the stalled combining stage, when
-// the reset begins. From the cycle the test sees the reset done (FN_STATUS), no write may go
-// to an old completion ring or an old MSI address of function 2, no request of its stream ID
-// may start before its queues are set up again, and none may address outside its memory
-// (ebt_flr_late_watch). The holds then end; once every late response has come, function 2
-// is set up again
-// with new rings and a new vector, and its traffic resumes and is checked exactly, as every
-// other function's throughout; counters at the end. +tries=N (default 14, at most 15).
+// with random latencies (ebt_fn_traffic). Each try: function 2's traffic pauses and its
+// frames are delivered; the completion-ring writes of functions 1 and 3 are answered H (500
+// to 900) cycles late, and a burst of 6 small packets on each of their TX queues takes the
+// completion engine's write slots and lines, so that its combining stage stalls; d1 cycles
+// later (swept over the tries) two packets of function 2 are rung and one to three of its
+// frames arrive, and d2 cycles (swept) after the payload write response of the last frame
+// (the answer to a write of function 2 into each RX buffer that frame takes, by address)
+// the PF resets function 2, so that its completions are inside the engine, behind the
+// stalled combining stage, when the reset begins. From the cycle the test sees the reset done
+// (FN_STATUS), no write may go to an old completion ring or an old MSI address of function
+// 2, no request of its stream ID may start before its queues are set up again, and none may
+// address outside its memory (ebt_flr_late_watch). The holds then end; once every late
+// response has come, function 2 is set up again with new rings and a new vector, and its
+// traffic resumes and is checked exactly, as every other function's throughout; counters at
+// the end. +tries=N (default 14, at most 15).
 class ebt_test_flr_cmpl_late extends ebt_test_isol;
   ebt_fn_traffic tr[int];
   ebt_flr_late_watch watch;
@@ -53,7 +54,6 @@ class ebt_test_flr_cmpl_late extends ebt_test_isol;
     int d2;
     int nfr;
     ebt_frame frs[$];
-    longint b0;
     bit [31:0] flr;
     longint unsigned at;
     ebt_q_state old_rq;
@@ -61,10 +61,19 @@ class ebt_test_flr_cmpl_late extends ebt_test_isol;
     d1           = 40 * (k % 16) + int'(env.rng.range(0, 39));
     d2           = 6 * (k % 10) + int'(env.rng.range(0, 5));
     nfr          = int'(env.rng.range(1, 3));
-    // Function 2 pauses; its frames on the wire get in.
+    // Function 2 pauses; its frames on the wire get in and are delivered, so that the try's
+    // frames take its RX ring's descriptors from the first one not yet consumed, in order.
     tr[2].paused = 1;
     while (tr[2].wire_busy()) wait_cycles(10);
     wait_cycles(300);
+    begin
+      int t;
+      t = 0;
+      while (tr[2].rx_pending() != 0) begin
+        wait_cycles(10);
+        if (++t > 5000) $fatal(1, "%s: try %0d: function 2's frames not delivered", name, k);
+      end
+    end
     // The other functions' completion writes are held, and their packets fill the engine.
     hold_cq(1, h);
     hold_cq(3, h);
@@ -97,14 +106,42 @@ class ebt_test_flr_cmpl_late extends ebt_test_isol;
         $fatal(1, "%s: try %0d: function 2's frame not admitted", name, k);
     end
     if (frs.size() == 0) $fatal(1, "%s: try %0d: function 2's quota holds no frame", name, k);
+    // The last frame's own buffers: its descriptors follow those of the frames before it.
+    begin
+      bit [63:0] lo[$];
+      bit [63:0] hi[$];
+      int idx;
+      int bsz;
+      bsz = 1 << old_rq.buf_log2;
+      idx = old_rq.desc_cons;
+      foreach (frs[i]) begin
+        int nb;
+        nb = (frs[i].data.size() + bsz - 1) / bsz;
+        for (int b = 0; b < nb && i == frs.size() - 1; b++) begin
+          bit [63:0] a;
+          int ahead;
+          int slot;
+          ahead = (old_rq.prod - (idx + b)) & 16'hFFFF;
+          if (ahead == 0 || ahead > (1 << old_rq.ring_log2))
+            $fatal(1, "%s: try %0d: descriptor %0d of function 2 not posted", name, k, idx + b);
+          slot   = (idx + b) & ((1 << old_rq.ring_log2) - 1);
+          a      = env.mem.rd_le(old_rq.ring_base + 64'(8 * slot), 8);
+          a[5:0] = 0;
+          lo.push_back(a);
+          hi.push_back(a + 64'(bsz));
+        end
+        idx += nb;
+      end
+      watch.follow(lo, hi);
+    end
     while (frs[$].last_cycle == 0) wait_cycles(2);
-    b0 = watch.last_b;
     begin
       int t;
       t = 0;
-      while (watch.last_b == b0 || watch.last_b <= frs[$].last_cycle) begin
+      while (!watch.followed_written()) begin
         wait_cycles(1);
-        if (++t > 3000) $fatal(1, "%s: try %0d: no payload write response of function 2", name, k);
+        if (++t > 3000)
+          $fatal(1, "%s: try %0d: no payload write response of function 2's last frame", name, k);
       end
     end
     wait_cycles(d2);
