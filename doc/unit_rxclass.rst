@@ -723,10 +723,21 @@ model, the placement rule and the decision rules above.
   input gaps and output back-pressure on every port at once, with RSS_KEY and RSS_IND reads
   checked during the traffic.
 - Sustained phase: one header per cycle on every port, no stall, latency <= 16.
-- RSS tables read zero after reset; a function-level reset removes the function from the
-  maps (frames dropped), clears RSS_CTRL and scrubs the key and table; RX_DEFQ, set to the
-  function's last queue before the reset, reads back unchanged, a PF write during the reset
-  takes effect, and the frames after the reset (RSS off) must reach that queue.
+- RSS tables read zero after reset; a function-level reset keeps the function as the
+  destination of its frames (on its RX_DEFQ, RSS held off), clears RSS_CTRL and scrubs the
+  key and table; RX_DEFQ, set to the function's last queue before the reset, reads back
+  unchanged, a PF write during the reset takes effect, and the frames during and after the
+  reset (RSS off) must reach that queue.
+- A function in reset as a destination: entries of unicast to it alone, to it and another
+  enabled function, to it and a disabled function, multicast to it alone and to it and
+  another; frames to each, to broadcast, to a disabled function alone and misses, before,
+  during and after its reset. Its RSS (onto queue 1) and three exact-match entries (queue,
+  drop, mark) act before the reset; during it every frame of which it is the single
+  destination goes to RX_DEFQ without an exact-match action, the others are replicated with
+  it in the map. Its reset starts two cycles after a disabled function's, whose exact-match
+  walk then runs, so its entries are still in their buckets when its frames are looked up
+  (at least ``2 * Buckets`` cycles); the test requires such lookups (6 on Compact, 12 on
+  Dual).
 - Shadow and commit: shadow writes change no classification until RSS_COMMIT; reads return
   the shadow; after a commit the shadow reads the committed values and a partial rewrite
   (one key word, one table word) plus a commit gives the old copy with those words changed;
@@ -751,7 +762,12 @@ model, the placement rule and the decision rules above.
 The model of the other sections is the same staged model; between their changes the traffic
 drains, so there the timing does not matter.
 
-Seeds 1 to 4 pass on both configurations. The earlier form of p1, which read the CAM function
+Seeds 1 to 4 pass on both configurations with a function in reset kept as a destination
+and its exact-match lookup skipped; on the classifier that took it out of the maps both
+configurations fail in the function-level reset section (its frames classified as drops),
+and a copy that still looks up a function in reset fails the destination section (Compact
+seed 1: a queue entry's and a drop entry's action on frames of the function in reset).
+The earlier form of p1, which read the CAM function
 maps one cycle after the hit bits (an in-place update of a CAM entry then reached frames one
 cycle before every other change), fails the run-time phase; so does a command engine that
 writes the set RAM one cycle after the valid bits (a frame then sees a valid way with its old

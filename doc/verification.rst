@@ -637,6 +637,14 @@ rx_flr_dest    functions 1 (RSS onto queue 1, RX_DEFQ 0) and 2 with unicast entr
                Compact.
 ============== ================================================================================
 
+rx_flr_dest (``dv/tests/run_test.sh rx_flr_dest CFGSEL 1``) on the classifier as built,
+which takes a function in reset out of the filter maps (README known issue 30), fails on
+both configurations during the reset: function 1's RX drops read 0 where the model counts
+12. With the classifier keeping the function as a destination (in a copy, the classifier's
+change merged) it passes on Dual and Compact seed 1: 12 drops of function 1 during its
+reset, 6 frames without destination in all, done about 70 cycles after the withheld write's
+answer, every counter against the model.
+
 Core reset alone, drops after a descriptor-read error, queue status, steering updates and
 small packets beside large sends:
 
@@ -1088,10 +1096,14 @@ txdma's buffer generation (transmit DMA reader page, "Function-level reset"), fl
 (``dv/tests/run_test.sh``) showed a read of function 2's old incarnation after its done on
 seeds 24 and 35 (95 and 29 cycles after it: a buffer pushed 8 cycles before the walk's end
 reached the read walker 26 cycles after done); with it, seeds 1 to 40 show none.
-Seeds 1 and 2 pass; seed 3 fails, before and after, on the end-of-test counter check
-only (a known failure: port 0's no-destination drop counter 1, model 0); apart from those
-reads, seeds 4 to 40 (outside the test list) fail and pass alike before and after, 17 of
-them failing (not triaged, README known issue 3).
+With the reset timed from any write response of function 2 (a wait that an earlier
+completion or payload write could end), seeds 1 and 2 passed and seed 3 failed, before and
+after, on the end-of-test counter check only (port 0's no-destination drop counter 1, model
+0); apart from those reads, seeds 4 to 40 (outside the test list) failed and passed alike
+before and after, 17 of them failing (not triaged, README known issue 3). Timed from the
+answers into the last frame's own RX buffers, Compact seeds 1 to 3 and Dual seed 1 pass, on
+the classifier as built and with a function in reset kept as a destination (README known
+issue 30).
 
 On Dual (``dv/tests/run_test.sh TEST 0 SEED``, each run alone, random initial state):
 msi_vec_reset seed 1 passes (128 words at their reset value after the power-up reset and after

@@ -303,9 +303,8 @@ Not tagged. What the release requires and where it stands on this version:
   into 256-byte buffers (known issue 5), the 64-byte receive and transmit rates (known
   issue 8; the refusals are at admission, none in the port FIFOs), the transmit DMA
   reader's large-send latency budget on one seed of its unit test (known issue 25), the
-  next release's tunnel tests (known issue 26), and flr_cmpl_late on Compact seed 3, its
-  end-of-test count of frames without destination one above the model's (known issue 3:
-  one frame dropped at admission while function 2 is in reset, not triaged). None is
+  next release's tunnel tests (known issue 26), and the classifier's unit tests and
+  rx_flr_dest on frames to a function in function-level reset (known issue 30). None is
   data corruption or a hang.
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
   known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
@@ -354,46 +353,45 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 3. Function-level reset. A buffer of the reset function's old incarnation that reaches
    txdma's read walker only after the reset's done is dropped there without a read, but it
    counts in the function's transmit work until then: a next reset of the function that
-   starts while such a buffer still waits behind another function's held reads waits for
-   it or ends by its time-out (transmit DMA reader page, "Function-level reset"), and if it
+   starts while such a buffer still waits behind another function's held reads waits for it
+   or ends by its time-out (transmit DMA reader page, "Function-level reset"), and if it
    ends by its time-out while that buffer still waits, the buffer is read when it gets
-   there. flr_cmpl_late_c1_s3 fails on its end-of-test counter check: port 0's
-   no-destination drop counter reads 1 where the counter model predicts 0; the one such drop
-   is at admission about 30 cycles after the first reset's request, while function 2 is in
-   reset, and whose frame it is has not been found (the test's checks of the old
-   incarnation after each done, and the scoreboard, pass). On seeds outside the test list flr_cmpl_late
-   failed, on Compact seeds 4 to 40, with a completion write to an old completion ring of
-   function 2 (or an MSI to its old vector's address) thousands of cycles after a done, and
-   with scoreboard errors on the transmit of functions 1 and 3; both were testbench defects
-   (the late-access watch took a reset's rings as old from before its request, measured from
-   the previous done; two test threads rang one queue's doorbell with producer values out of
-   order, which the host interface forbids a driver to do), mended in the testbench. After
-   that mend Compact seeds 1, 2, 9, 11, 17, 21, 28 and 34 pass (`dv/tests/run_test.sh
-   flr_cmpl_late 1 SEED`) and seed 3 fails as above; the other seeds of 4 to 40 were not run
-   again. A payload write of the
-   reset function that had already started when its queue was scrubbed still goes out, to
-   the function's own old buffer under its own stream ID, and the drain waits for it. A
+   there. flr_cmpl_late times each reset from the answer to a write of function 2 into each
+   RX buffer of the try's last frame (found by address), so that frame has been classified
+   before the reset; Compact seeds 1 to 3 and Dual seed 1 pass. On seeds outside the test
+   list flr_cmpl_late failed, on Compact seeds 4 to 40, with a completion write to an old
+   completion ring of function 2 (or an MSI to its old vector's address) thousands of cycles
+   after a done, and with scoreboard errors on the transmit of functions 1 and 3; both were
+   testbench defects (the late-access watch took a reset's rings as old from before its
+   request, measured from the previous done; two test threads rang one queue's doorbell with
+   producer values out of order, which the host interface forbids a driver to do), mended in
+   the testbench. After that mend Compact seeds 1, 2, 9, 11, 17, 21, 28 and 34 passed
+   (`dv/tests/run_test.sh flr_cmpl_late 1 SEED`), with the reset timed from any write
+   response of function 2; the other seeds of 4 to 40 were not run again. A payload write of
+   the reset function that had already started when its queue was scrubbed still goes out,
+   to the function's own old buffer under its own stream ID, and the drain waits for it. A
    job's credit waits until cmpl has taken its completion request, so a request of the reset
-   function waiting in txoff's four-entry completion FIFO behind another function's holds the
-   drain until cmpl takes it (and discards it, the function being in reset); while another
-   function's completion writes are held, that wait can outlast the function manager page's
-   bound, which assumes cmpl has room (drain_order's reset rounds place such a request there
-   and check that no TX error of the old incarnation is counted after done). After a reset that ends by its time-out, its late transmit job is dropped
-   with an error and counts one TX error of the new incarnation (printed, not compared). The
-   RX write slots have no per-function share: one function's held writes can take every
-   slot, and the other functions' frames then wait in the RX buffer (bandwidth, not reset
-   length); answered entries waiting to retire behind another function's held write count
-   against the retirement ring (twice the write slots, 256 on Dual). One RX queue fed by
-   both ports with small frames at line rate needs up to 7 maximum-frame reservations per
-   port of headroom in its function's quota (receive buffer page, "Admission"). The reset
-   tests' TX check (no frame of the old incarnation ends on a TX wire after done plus the
-   port's margin, 74 cycles Dual, 120 Compact) skips a reset that ends by its time-out, and
-   takes done from the polling read's return, up to about 50 cycles after the real done. On
-   Dual flr_txbuf reaches its case (seeds 1 to 3 pass) but does not catch the planted fault
-   that leaves the jobs sent to txoff out of txdma's work count (Dual seed 1, on a copy: the
-   drain waits for the function's completion-write responses, which outlast its frames in
-   the TX buffer); a shorter write latency for this test is not tried. flr_pair +payload on
-   Compact seeds 6, 7 and 10 (outside the test list) is not run on this version.
+   function waiting in txoff's four-entry completion FIFO behind another function's holds
+   the drain until cmpl takes it (and discards it, the function being in reset); while
+   another function's completion writes are held, that wait can outlast the function manager
+   page's bound, which assumes cmpl has room (drain_order's reset rounds place such a
+   request there and check that no TX error of the old incarnation is counted after done).
+   After a reset that ends by its time-out, its late transmit job is dropped with an error
+   and counts one TX error of the new incarnation (printed, not compared). The RX write
+   slots have no per-function share: one function's held writes can take every slot, and the
+   other functions' frames then wait in the RX buffer (bandwidth, not reset length);
+   answered entries waiting to retire behind another function's held write count against the
+   retirement ring (twice the write slots, 256 on Dual). One RX queue fed by both ports with
+   small frames at line rate needs up to 7 maximum-frame reservations per port of headroom
+   in its function's quota (receive buffer page, "Admission"). The reset tests' TX check (no
+   frame of the old incarnation ends on a TX wire after done plus the port's margin, 74
+   cycles Dual, 120 Compact) skips a reset that ends by its time-out, and takes done from
+   the polling read's return, up to about 50 cycles after the real done. On Dual flr_txbuf
+   reaches its case (seeds 1 to 3 pass) but does not catch the planted fault that leaves the
+   jobs sent to txoff out of txdma's work count (Dual seed 1, on a copy: the drain waits for
+   the function's completion-write responses, which outlast its frames in the TX buffer); a
+   shorter write latency for this test is not tried. flr_pair +payload on Compact seeds 6, 7
+   and 10 (outside the test list) is not run on this version.
 4. Counters of a function reset under traffic are compared with the model at the end of
    every reset test (they restart from zero at done); after a drain time-out they are only
    printed, since late events of the old incarnation may still count. rxdma's drop of a
@@ -693,3 +691,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 29. Found by reading the RTL, not tested: in rxdma a stale selection dropped before its
     issue (`sel_skip`) counts as a retirement out of ring order, so a frame selected after a
     disable could take the drain's count ahead of an older frame of the queue.
+30. A function in its function-level reset is taken out of every filter map by the
+    classifier as built, where the interface specification ("Function-level reset", step 1)
+    has rxclass and rxbuf refuse its frames at frame start as drops of the function: its
+    unicast frames count as port no-destination drops and its replicas of multicast and
+    broadcast frames are counted nowhere. The unit tests rxclass and rxclass_compact (a
+    frame to the function in reset is classified as no destination where the model has it
+    on the function's RX_DEFQ) and rx_flr_dest on both configurations (function 1's RX drops
+    read 0 during its reset where the model counts 12) fail on it.
