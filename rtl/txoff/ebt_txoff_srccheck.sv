@@ -1,6 +1,6 @@
 // ebt_txoff_srccheck: source address check of the transmit offload pipeline.
 // Function: sends the allowed-set lookup of a job's function at its meta, keeps the answers
-//           in order in a four-entry FIFO, and checks the frame's first beat as sent (after
+//           in order in a two-entry FIFO, and checks the frame's first beat as sent (after
 //           VLAN insertion): with the check enabled, the source MAC (bytes 6-11) must equal
 //           a valid entry, the outer VLAN ID (bytes 14-15 when bytes 12-13 are 8100 or 88A8)
 //           a valid entry, an untagged frame needs untagged_ok; a frame too short to hold
@@ -57,15 +57,18 @@ module ebt_txoff_srccheck #(
   end
 
   // Answers wait in order for their frame's first beat; one arriving in the cycle that beat
-  // routes is used at once.
+  // routes is used at once. At most two lookups are ever unused: the one of the first beat
+  // waiting in the stage register and the one of the job whose beats follow it. The next
+  // meta is taken only with that job's last beat, which enters the stage register only
+  // once the waiting first beat has routed and used its answer.
   assign ans_valid = f_valid || due[SAV_LAT-1];
   assign head      = f_valid ? f_head : sav_txoff_rsp;
   assign push      = due[SAV_LAT-1] && !(chk_pop && !f_valid);
 
-  logic [$clog2(4 + 1)-1:0] fifo_count;  // fill level, not needed
+  logic [$clog2(2 + 1)-1:0] fifo_count;  // fill level, not needed
   ebt_fifo #(
     .Width($bits(ebt_sav_entry_t)),
-    .Depth(4)
+    .Depth(2)
   ) u_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
