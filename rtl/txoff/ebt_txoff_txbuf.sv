@@ -5,11 +5,12 @@
 //           = two beats per cycle) and reads (the same) both exceed the one beat per cycle
 //           of the stream. A body row waiting in its single register takes the write slot
 //           first; header rows from the finalize stage take the others. Frames reach the
-//           reader only when whole; it prefetches rows into a two-row output buffer and sends
-//           each frame at one beat per cycle, padding frames under 60 bytes with zeros.
-//           Rows are freed in order as they are sent, or all at once for a dropped frame.
-//           The first row of a frame may be sent straight from the RAM output in the cycle
-//           after its read, while it is also captured into the output buffer.
+//           reader only when whole; it prefetches rows into a two-row output buffer (the
+//           head row in a register, the next in the RAM's output, which holds it until the
+//           next read) and sends each frame at one beat per cycle, padding frames under 60
+//           bytes with zeros. Rows are freed in order as they are sent, or all at once for a
+//           dropped frame. A row is sent straight from the RAM output while the head register
+//           is empty, and is captured into it as it arrives or as the head row leaves.
 // Latency:  record in to first beat out: 1 or 2 cycles (read slot, RAM).
 // Handshakes: body_wr (valid, written pulse), hold_wr valid-ready, rd valid-ready,
 //           port valid-ready (valid stays high from first to last beat while ready is low
@@ -119,10 +120,10 @@ module ebt_txoff_txbuf #(
   logic      [    RowAddrW-1:0] iss_row;
   logic      [TXOFF_NROW_W-1:0] iss_left;
   logic                         rd_pending;  // a row read was issued last cycle
-  logic      [             1:0] ob_count;
-  logic                         ob_head;
+  logic      [             1:0] ob_count;  // rows held: the head register, then the RAM output
   logic                         ob_pop;
-  logic      [        RowW-1:0] ob_data                                         [ObRows];
+  logic                         ob_load;  // the head register takes the RAM output row
+  logic      [        RowW-1:0] ob_head;
 
   // A record starts its row reads when the previous frame's reads are all issued.
   assign rec_valid = rd_valid;
@@ -169,19 +170,23 @@ module ebt_txoff_txbuf #(
     end
   end
 
-  // Output buffer: rows in read order.
+  // Output buffer of ObRows rows in read order: the head row in ob_head, a second row in the
+  // RAM output. A read is issued only while fewer than two rows are held or in flight, so
+  // the RAM output is never read over while it holds the second row; the head register
+  // takes a row as it arrives when it will be the head, or from the RAM output when the
+  // head leaves with two rows held.
+  assign ob_load = (rd_pending && ((ob_count == '0) || ob_pop)) || (ob_pop && (ob_count == 2'd2));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ob_count <= '0;
-      ob_head  <= 1'b0;
     end else begin
       ob_count <= ob_count + {1'b0, rd_pending} - {1'b0, ob_pop};
-      if (ob_pop) ob_head <= !ob_head;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_pending) ob_data[ob_head^ob_count[0]] <= ram_rdata;
+    if (ob_load) ob_head <= ram_rdata;
   end
 
   // ------------------------------------------------------------------------------------
@@ -201,7 +206,7 @@ module ebt_txoff_txbuf #(
   assign out_nbeats = (out_len + TXOFF_LEN_W'(BeatBytes - 1)) >> ByteIdxW;
   assign out_send = info_valid && !info.drop;
   assign out_bir = out_beat[1:0];
-  assign out_row = (ob_count != '0) ? ob_data[ob_head] : ram_rdata;
+  assign out_row = (ob_count != '0) ? ob_head : ram_rdata;
 
   assign port_valid = out_send && ((ob_count != '0) || rd_pending);
   assign port_last = (out_beat == out_nbeats - 1'b1);
