@@ -420,47 +420,93 @@ module ebt_txoff_fin #(
 
   // Fields written into the header rows, each at its frame offset (network-order words at
   // even offsets): an enable per field, and per word of the row the field's value.
-  localparam int unsigned NumFld = 9;
-  localparam int unsigned PosW = TXOFF_OFS_W + 1;
-
-  logic [NumFld-1:0]           f_en;
-  logic [NumFld-1:0][PosW-1:0] f_pos;
-  logic [NumFld-1:0][    15:0] f_val;  // network order
-  logic [      15:0]           c_hc;
-
-  assign c_hc     = c_seg ? incr_hc : c_ip_csum;
   // 0: IPv4 total length or IPv6 payload length; 1: IPv4 identification; 2: IPv4 header
   // checksum (the IP fields lie in bytes 16 to 33); 3, 4: TCP sequence number; 5: TCP data
   // offset and flags; 6: TCP/UDP checksum, or a tunnel's outer UDP checksum or zero (the L4
   // fields lie from byte 38); 7: inner IPv4 header checksum; 8: inner TCP/UDP checksum (the
   // inner fields lie from byte 74: Ethernet, IPv4, UDP, VXLAN, inner Ethernet, + 10).
+  localparam int unsigned NumFld = 9;
+  localparam int unsigned WinWords = WinBytes / 2;
+  localparam int unsigned TagSets = 3;  // L3 offset 14, 18 or 22: no, one or two tags
+
+  logic [NumFld-1:0]       f_en;
+  logic [NumFld-1:0][15:0] f_val;  // network order
+  logic [      15:0]       c_hc;
+
+  assign c_hc     = c_seg ? incr_hc : c_ip_csum;
   assign f_en[0]  = c_seg;
-  assign f_pos[0] = {1'b0, c_prs.l3_ofs} + (c_prs.ipv6 ? PosW'(4) : PosW'(2));
   assign f_val[0] = c_prs.ip_len_new;
   assign f_en[1]  = c_seg && !c_prs.ipv6;
-  assign f_pos[1] = {1'b0, c_prs.l3_ofs} + PosW'(4);
   assign f_val[1] = c_prs.ip_id_new;
   assign f_en[2]  = c_prs.ip_en;
-  assign f_pos[2] = {1'b0, c_prs.l3_ofs} + PosW'(10);
   assign f_val[2] = c_hc;
   assign f_en[3]  = c_seg;
-  assign f_pos[3] = {1'b0, c_prs.l4_ofs} + PosW'(4);
   assign f_val[3] = c_prs.seq_new[31:16];
   assign f_en[4]  = c_seg;
-  assign f_pos[4] = {1'b0, c_prs.l4_ofs} + PosW'(6);
   assign f_val[4] = c_prs.seq_new[15:0];
   assign f_en[5]  = c_seg;
-  assign f_pos[5] = {1'b0, c_prs.l4_ofs} + PosW'(12);
   assign f_val[5] = {8'h00, c_prs.flags_new};
   assign f_en[6]  = c_prs.l4_en || c_prs.ozero;
-  assign f_pos[6] = {1'b0, c_prs.l4_ofs} + (c_prs.udp ? PosW'(6) : PosW'(16));
   assign f_val[6] = c_prs.ozero ? 16'h0000 : (c_prs.tun ? c_ocsum : c_l4_csum);
   assign f_en[7]  = c_prs.iip_en;
-  assign f_pos[7] = {1'b0, c_prs.iip_pos};
   assign f_val[7] = ~c_iip_sum;
   assign f_en[8]  = c_prs.il4_en;
-  assign f_pos[8] = {1'b0, c_prs.il4_pos};
   assign f_val[8] = c_il4_csum;
+
+  // Each field's word (offset / 2) from one decode of the offset it is placed from: the IP
+  // fields from the L3 offset (total length at + 2, IPv6 payload length at + 4,
+  // identification at + 4, checksum at + 10), the L4 fields from the L4 offset (sequence
+  // number at + 4 and + 6, flags at + 12, TCP checksum at + 16, UDP checksum at + 6), the
+  // inner fields from their own offsets. w_hit[q][f]: field f lies in window word q.
+  localparam int unsigned L4FldLo = 19;  // the lowest word of an L4 field (byte 38)
+  localparam int unsigned L4Lo = L4FldLo - 8;  // the lowest L4 offset word that places one
+  localparam int unsigned InLo = 37;  // the lowest word of an inner field (byte 74)
+
+  logic [    TagSets-1:0]             l3_at;  // L3 offset 14 + 4 t
+  logic [WinWords-3:L4Lo]             l4_at;  // L4 offset 2 q
+  logic [WinWords-1:InLo]             iip_at;  // inner IPv4 checksum at 2 q
+  logic [WinWords-1:InLo]             il4_at;  // inner TCP/UDP checksum at 2 q
+  logic [   WinWords-1:0][NumFld-1:0] w_hit;
+
+  for (genvar t = 0; t < TagSets; t++) begin : g_l3_at
+    assign l3_at[t] = (c_prs.l3_ofs == TXOFF_OFS_W'(14 + 4 * t));
+  end
+
+  for (genvar q = L4Lo; q <= WinWords - 3; q++) begin : g_l4_at
+    assign l4_at[q] = (c_prs.l4_ofs == TXOFF_OFS_W'(2 * q));
+  end
+
+  for (genvar q = InLo; q < WinWords; q++) begin : g_in_at
+    assign iip_at[q] = (c_prs.iip_pos == TXOFF_OFS_W'(2 * q));
+    assign il4_at[q] = (c_prs.il4_pos == TXOFF_OFS_W'(2 * q));
+  end
+
+  // A field is only looked for where it can lie.
+  for (genvar q = 0; q < WinWords; q++) begin : g_w_hit
+    logic [2:0] at;  // the IP fields
+    always_comb begin
+      at = '0;
+      for (int unsigned t = 0; t < TagSets; t++) begin
+        if (q == 8 + 2 * t) at[0] = l3_at[t] && !c_prs.ipv6;
+        if (q == 9 + 2 * t) at[0] = l3_at[t] && c_prs.ipv6;
+        if (q == 9 + 2 * t) at[1] = l3_at[t];
+        if (q == 12 + 2 * t) at[2] = l3_at[t];
+      end
+    end
+    if (q >= L4FldLo) begin : g_l4
+      assign w_hit[q][6:3] = {
+        c_prs.udp ? l4_at[q-3] : l4_at[q-8], l4_at[q-6], l4_at[q-3], l4_at[q-2]
+      } & f_en[6:3];
+    end else begin : g_no_l4
+      assign w_hit[q][6:3] = '0;
+    end
+    if (q >= InLo) begin : g_inner
+      assign w_hit[q][8:7] = {il4_at[q], iip_at[q]} & f_en[8:7];
+    end else begin : g_no_inner
+      assign w_hit[q][8:7] = '0;
+    end
+    assign w_hit[q][2:0] = at[2:0] & f_en[2:0];
+  end
 
   // The row as read, then every word with the field that lies in it.
   logic [RowW-1:0] c_row_raw;
@@ -481,15 +527,7 @@ module ebt_txoff_fin #(
       hit = '0;
       val = '0;
       for (int unsigned r = 0; r < WinRows; r++) begin
-        for (int unsigned f = 0; f < NumFld; f++) begin
-          int unsigned ofs;
-          ofs = r * RowBytes + 2 * w;
-          // A field is only looked for where it can lie.
-          if (((f < 3) && (ofs >= 16) && (ofs < 34)) || ((f >= 3) && (f < 7) && (ofs >= 38))
-              || ((f >= 7) && (ofs >= 74))) begin
-            if ((32'(c_row) == r) && f_en[f] && (f_pos[f] == PosW'(ofs))) hit[f] = 1'b1;
-          end
-        end
+        if (32'(c_row) == r) hit = hit | w_hit[r*RowWords+w];
       end
       for (int unsigned f = 0; f < NumFld; f++) begin
         if (hit[f]) val = val | {f_val[f][7:0], f_val[f][15:8]};
