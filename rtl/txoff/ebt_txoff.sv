@@ -220,7 +220,10 @@ module ebt_txoff #(
   logic [TXOFF_LEN_W-1:0] rt_len;  // bytes before the next beat, saturating
   logic [RingIdxW-1:0] rt_base;
   logic [RowAddrW:0] rt_start;
-  txoff_job_t rt_job;
+  // The stage register holds every beat of a job with the job's record; only the fields
+  // its first beat sets differ for the later beats.
+  logic rt_sav_deny;
+  logic rt_runt;
   logic [TXOFF_LEN_W-1:0] cur_beat;
   logic [TXOFF_LEN_W:0] cur_len;  // bytes through this beat
   logic [RingIdxW-1:0] cur_base;
@@ -235,19 +238,20 @@ module ebt_txoff #(
   logic [RowAddrW-1:0] body_addr;
   logic [RowW-1:0] body_row;
   logic [DataW-1:0] body_stage[RowBeats-1];
+  logic [DataW-1:0] body_first;  // beat 0 of the row waiting for its write slot
+  logic [DataW-1:0] body_end;  // the beat that completed it
 
   assign cur_beat  = fb_first ? '0 : rt_beat;
   assign cur_len   = (fb_first ? '0 : {1'b0, rt_len}) + (TXOFF_LEN_W + 1)'(fb_nb);
   assign cur_base  = fb_first ? ring_wr : rt_base;
   assign cur_start = fb_first ? alloc_ptr : rt_start;
-  txoff_job_t fb_job_chk;  // the job with its source address check result
 
   always_comb begin
-    fb_job_chk          = fb_job;
-    fb_job_chk.sav_deny = sav_deny_now;
+    cur_job          = fb_job;
+    cur_job.sav_deny = fb_first ? sav_deny_now : rt_sav_deny;
+    cur_job.runt     = fb_first ? fb_job.runt : rt_runt;
   end
 
-  assign cur_job = fb_first ? fb_job_chk : rt_job;
   assign cur_win = (cur_beat < TXOFF_LEN_W'(WinBeats));
   assign cur_row = cur_beat >> 2;
   assign cur_row_end = !cur_win && (fb_last || (cur_beat[1:0] == 2'(RowBeats - 1)))
@@ -279,9 +283,10 @@ module ebt_txoff #(
 
   always_ff @(posedge clk) begin
     if (route_fire && fb_first) begin
-      rt_base  <= ring_wr;
-      rt_start <= alloc_ptr;
-      rt_job   <= fb_job_chk;
+      rt_base     <= ring_wr;
+      rt_start    <= alloc_ptr;
+      rt_sav_deny <= sav_deny_now;
+      rt_runt     <= fb_job.runt;
     end
   end
 
@@ -340,15 +345,24 @@ module ebt_txoff #(
     end
   end
 
+  // A row completed in cycle t is written in t + 1 or t + 2 (the next write slot). The next
+  // row's beat b routes in t + 1 + b at the earliest and overwrites body_stage[b] at the end
+  // of that cycle, so beats 1 and 2 are read from body_stage; beat 0 is kept apart with the
+  // completing beat. Lanes after a partial row's last beat are not frame bytes (the reader
+  // sends zeros there).
+  if (RowBeats != 4) begin : g_bad_row_beats
+    $error("ebt_txoff: body rows are staged for four beats");
+  end
+
   always_ff @(posedge clk) begin
     if (route_fire && cur_row_end) begin
-      body_addr <= RowAddrW'(cur_start) + RowAddrW'(cur_row);
-      for (int unsigned b = 0; b < RowBeats; b++) begin
-        if (b == 32'(cur_beat[1:0])) body_row[b*DataW+:DataW] <= fb_data;
-        else if (b < 32'(cur_beat[1:0])) body_row[b*DataW+:DataW] <= body_stage[b];
-      end
+      body_addr  <= RowAddrW'(cur_start) + RowAddrW'(cur_row);
+      body_first <= (cur_beat[1:0] == 2'd0) ? fb_data : body_stage[0];
+      body_end   <= fb_data;
     end
   end
+
+  assign body_row = {body_end, body_stage[2], body_stage[1], body_first};
 
   // Body checksum: every beat after the window; a frame without body sends one empty beat
   // (its last, a window beat) so that every frame has one body sum, in order.
