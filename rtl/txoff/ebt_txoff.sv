@@ -476,6 +476,10 @@ module ebt_txoff #(
   // ------------------------------------------------------------------------------------
   logic                         dec_valid;
   txoff_dec_t                   dec;
+  logic                         sv_valid;
+  txoff_sval_t                  sv;
+  logic                         sv_in_ready;
+  logic                         sv_head_valid;
   logic                         prs_valid;
   txoff_pfix_t                  prs;
   logic                         wres_valid;
@@ -529,6 +533,8 @@ module ebt_txoff #(
     .sc_st    (sc_st),
     .dec_valid(dec_valid),
     .dec      (dec),
+    .sv_valid (sv_valid),
+    .sv       (sv),
     .prs_valid(prs_valid),
     .prs      (prs)
   );
@@ -536,29 +542,33 @@ module ebt_txoff #(
   ebt_txoff_scan #(
     .Cfg(Cfg)
   ) u_scan (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .sc_valid    (sc_valid),
-    .sc_data     (sc_data),
-    .sc_nb       (sc_nb),
-    .sc_wlast    (sc_wlast),
-    .sc_nw       (sc_nw),
-    .sc_seg      (sc_seg),
-    .sc_st       (sc_st),
-    .dec_valid   (dec_valid),
-    .dec         (dec),
-    .prs_valid   (prs_valid),
-    .prs         (prs),
-    .wres_valid  (wres_valid),
-    .wres_ready  (wres_ready),
-    .wres        (wres),
-    .res_push    (res_push),
-    .res_in_ready(res_in_ready),
-    .dec_push    (dec_push),
-    .dec_in_ready(dec_in_ready),
-    .ip_out_valid(ip_out_valid),
-    .l4_out_valid(l4_out_valid),
-    .al_valid    (al_valid)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sc_valid     (sc_valid),
+    .sc_data      (sc_data),
+    .sc_nb        (sc_nb),
+    .sc_wlast     (sc_wlast),
+    .sc_nw        (sc_nw),
+    .sc_seg       (sc_seg),
+    .sc_st        (sc_st),
+    .dec_valid    (dec_valid),
+    .dec          (dec),
+    .sv_valid     (sv_valid),
+    .sv           (sv),
+    .prs_valid    (prs_valid),
+    .prs          (prs),
+    .wres_valid   (wres_valid),
+    .wres_ready   (wres_ready),
+    .wres         (wres),
+    .res_push     (res_push),
+    .res_in_ready (res_in_ready),
+    .dec_push     (dec_push),
+    .dec_in_ready (dec_in_ready),
+    .sv_in_ready  (sv_in_ready),
+    .sv_head_valid(sv_head_valid),
+    .ip_out_valid (ip_out_valid),
+    .l4_out_valid (l4_out_valid),
+    .al_valid     (al_valid)
   );
 
   ebt_txoff_fin #(

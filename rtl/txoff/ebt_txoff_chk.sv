@@ -2,7 +2,8 @@
 // Function: handshakes (valid and payload stable until ready, on every channel in and out),
 //           frames leave at one beat per cycle once started, every internal per-frame FIFO
 //           has room when pushed (frames in flight bound them), the four window checksum
-//           engines answer together with the frame's delayed parse result, inner checksums
+//           engines answer together with the frame's delayed parse result, a segment's
+//           rewritten fields are there with its decision and sums, inner checksums
 //           only in a frame parsed as a tunnel, a body row waits at most one write slot,
 //           frames in flight and ring occupancy stay within their bounds; large sends: template
 //           reads only of a live context, a continuation's lane right after its header,
@@ -51,6 +52,9 @@ module ebt_txoff_chk #(
   input logic                                 res_in_ready,
   input logic                                 dec_push,
   input logic                                 dec_in_ready,
+  input logic                                 sv_push,
+  input logic                                 sv_in_ready,
+  input logic                                 sv_head_valid,
   input logic                                 ip_out_valid,
   input logic                                 l4_out_valid,
   input logic                                 iip_out_valid,
@@ -150,6 +154,11 @@ module ebt_txoff_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) res_push |-> res_in_ready);
   a_dec_room :
   assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> dec_in_ready);
+  a_sv_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sv_push |-> sv_in_ready);
+  // A segment's rewritten fields are at their FIFO's output when its decision and sums are.
+  a_sv_with_dec :
+  assert property (@(posedge clk) disable iff (!rst_n) sv_head_valid);
   a_engines_together :
   assert property (@(posedge clk) disable iff (!rst_n) ip_out_valid == l4_out_valid);
   a_inner_engines_together :

@@ -10,12 +10,14 @@
 //           passes the beat on with the frame's parse state, so a header found in a beat is decoded
 //           by the next stage from the same beat; fields only the decision reads wait in record
 //           queues (ebt_ram_1r1w, a row per frame). At the window's last beat: the decision
-//           (checksums, malformed, field positions), out at once; then a segment's values and the
-//           fix sums the window sums leave out. The beats leave after the inner headers, with their
-//           state, for ebt_txoff_scan.
+//           (checksums, malformed, field positions, a segment's header check and the fields it
+//           takes from the template), out at once; then a segment's rewritten fields, out at
+//           once, and the fix sums the window sums leave out. The beats leave after the inner
+//           headers, with their state, for ebt_txoff_scan.
 // Latency:  beat in to its beat out (to the sums) 9 cycles; window's last beat in to the
-//           decision 10, to the parse values 14 cycles. One beat per cycle, any gap.
-// Handshakes: wb_valid (no ready) in; sc_valid, dec_valid, prs_valid (no ready) out.
+//           decision 10, to the segment values 11, to the fix sums 14 cycles. One beat per
+//           cycle, any gap.
+// Handshakes: wb_valid (no ready) in; sc_valid, dec_valid, sv_valid, prs_valid (no ready) out.
 module ebt_txoff_parse #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           DataW = Cfg.data_w,
@@ -41,7 +43,10 @@ module ebt_txoff_parse #(
   // decision, at the window's last beat
   output logic                                   dec_valid,
   output ebt_txoff_pkg::txoff_dec_t              dec,
-  // the values computed after the decision (segment values, fix sums)
+  // a segment's rewritten fields, the cycle after the decision
+  output logic                                   sv_valid,
+  output ebt_txoff_pkg::txoff_sval_t             sv,
+  // the fix sums, computed after the decision
   output logic                                   prs_valid,
   output ebt_txoff_pkg::txoff_pfix_t             prs
 );
@@ -525,12 +530,32 @@ module ebt_txoff_parse #(
   assign dc_iip_pos = dc_il3 + TXOFF_IPEND_W'(32'd10);
   assign dc_il4_pos = dc_il4 + (dc_itcp ? TXOFF_IPEND_W'(32'd16) : TXOFF_IPEND_W'(32'd6));
 
+  // Large send: the header check of a first segment (TCP over IPv4/IPv6, no fragment, the
+  // minimum header in the window, the TCP header ending at hdr_end inside the window), the
+  // flags it sends (FIN and PSH on the last segment only, CWR on the first only) and the
+  // one's-complement sum of the template's total length and identification.
+  logic                 dc_hdr_ok;
+  logic [TXOFF_OFS_W:0] dc_tcp_end;  // end of the TCP header
+  logic [          7:0] dc_flags_clr;  // flags this segment clears
+
+  assign dc_hdr_ok = (dc_ipv4_ok || dc_ipv6_ok) && !dc_ext_bad && !dc_st.frag && dc_tcp
+                  && dc_l4_in_win && (dc_win.tun == 2'd0) && !dc_st.rh_bad;
+  assign dc_tcp_end = {1'b0, dc_st.cur[TXOFF_OFS_W-1:0]}
+                    + (TXOFF_OFS_W + 1)'({dc_wt[15:12], 2'b00});
+  assign dc_flags_clr = (dc_win.seg.last ? 8'h00 : (TCP_FLAG_FIN | TCP_FLAG_PSH))
+                      | (dc_win.seg.first ? 8'h00 : TCP_FLAG_CWR);
+
   always_comb begin
-    dc_prs           = '0;
-    dc_prs.base      = dc_win.base;
-    dc_prs.nw        = dc_win.nw;
-    dc_prs.ip_en     = dc_win.req_ip && dc_ip_ok;
-    dc_prs.l4_en     = dc_win.req_l4 && dc_l4_ok;
+    dc_prs = '0;
+    dc_prs.tso_bad   = !dc_hdr_ok || (dc_wt[15:12] < 4'd5)
+                    || (dc_tcp_end != {1'b0, dc_win.seg.hdr_end})
+                    || (dc_win.seg.hdr_end > dc_win.win_bytes);
+    dc_prs.flags_new = dc_wt[7:0] & ~dc_flags_clr;
+    dc_prs.ip_m_old = ebt_csum_pkg::ones_add16(l3q_rd_data.tl, l3q_rd_data.id);
+    dc_prs.base = dc_win.base;
+    dc_prs.nw = dc_win.nw;
+    dc_prs.ip_en = dc_win.req_ip && dc_ip_ok;
+    dc_prs.l4_en = dc_win.req_l4 && dc_l4_ok;
     dc_prs.malformed = dc_win.runt || (dc_win.req_ip && !dc_ip_ok) || (dc_win.req_l4 && !dc_l4_ok);
     // A large send implies both checksums (the IPv4 one on IPv4 only); a header that does
     // not fit is refused by the segment check instead of being malformed.
@@ -583,31 +608,22 @@ module ebt_txoff_parse #(
   assign dec_valid = dc_valid;
   assign dec       = prs_dec(dc_prs);
 
-  // Raw fields for the segment stage, and the decision's fields it reads.
-  typedef struct packed {
-    logic        hdr_ok;  // TCP over IPv4/IPv6, no fragment, minimum header in the window
-    logic [3:0]  doff;
-    logic [7:0]  flags;
-    logic [31:0] seq;
-    logic [15:0] tl;
-    logic [15:0] id;
-  } seg_raw_t;
-
+  // Fields for the segment stage, and the decision's fields it and the fix stages read.
   typedef struct packed {
     logic [TXOFF_OFS_W-1:0] l3_ofs;
-    logic [TXOFF_OFS_W-1:0] l4_ofs;
     logic                   ipv6;
     logic                   seg_tcp;
-    logic [15:0]            l4_fix;
-    logic [15:0]            il4_fix;
-    logic                   l4_hdr_dst;
-  } seg_dec_t;
+    logic [7:0]             flags_new;
+    logic [31:0]            seq;
+    logic [15:0]            id;
+  } seg_raw_t;
 
-  logic                         sr_valid;
-  seg_dec_t                     sr_dec;
-  txoff_seg_t                   sr_seg;
-  seg_raw_t                     sr_raw;
-  logic       [TXOFF_OFS_W-1:0] sr_win_bytes;
+  logic                                 sr_valid;
+  txoff_pfix_t                          sr_fix;
+  seg_raw_t                             sr_raw;
+  logic        [ebt_pkg::PKT_LEN_W-1:0] sr_off;
+  logic        [ebt_pkg::SEG_IDX_W-1:0] sr_idx;
+  logic        [       TXOFF_LEN_W-1:0] sr_len;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sr_valid <= 1'b0;
@@ -616,61 +632,44 @@ module ebt_txoff_parse #(
 
   always_ff @(posedge clk) begin
     if (dc_valid) begin
-      sr_dec.l3_ofs <= dc_prs.l3_ofs;
-      sr_dec.l4_ofs <= dc_prs.l4_ofs;
-      sr_dec.ipv6 <= dc_prs.ipv6;
-      sr_dec.seg_tcp <= dc_prs.seg_tcp;
-      sr_dec.l4_fix <= dc_prs.l4_fix;
-      sr_dec.il4_fix <= dc_prs.il4_fix;
+      sr_fix.l4_fix     <= dc_prs.l4_fix;
+      sr_fix.il4_fix    <= dc_prs.il4_fix;
       // The window sums' masks give the IPv6 header's destination to the IPv4 header engine
       // (on the beat state's v6) and a final destination's bytes to the L4 engine.
-      sr_dec.l4_hdr_dst <= dc_st.v6 && !dc_st.rh_fin;
-      sr_seg <= dc_win.seg;
-      sr_win_bytes <= dc_win.win_bytes;
-      sr_raw.hdr_ok <= (dc_ipv4_ok || dc_ipv6_ok) && !dc_ext_bad && !dc_st.frag && dc_tcp
-                    && dc_l4_in_win && (dc_win.tun == 2'd0) && !dc_st.rh_bad;
-      sr_raw.doff <= dc_wt[15:12];
-      sr_raw.flags <= dc_wt[7:0];
-      sr_raw.seq <= {dc_wu, dc_wsl};
-      sr_raw.tl <= l3q_rd_data.tl;
-      sr_raw.id <= l3q_rd_data.id;
+      sr_fix.l4_hdr_dst <= dc_st.v6 && !dc_st.rh_fin;
+      sr_raw.l3_ofs     <= dc_prs.l3_ofs;
+      sr_raw.ipv6       <= dc_prs.ipv6;
+      sr_raw.seg_tcp    <= dc_prs.seg_tcp;
+      sr_raw.flags_new  <= dc_prs.flags_new;
+      sr_raw.seq        <= {dc_wu, dc_wsl};
+      sr_raw.id         <= l3q_rd_data.id;
+      sr_off            <= dc_win.seg.off;
+      sr_idx            <= dc_win.seg.idx;
+      sr_len            <= dc_win.seg.len;
     end
   end
 
   // ------------------------------------------------------------------------------------
-  // Values of a segment of a large send (unused for a packet)
+  // Rewritten fields of a segment of a large send (unused for a packet): out at once
   // ------------------------------------------------------------------------------------
-  txoff_pfix_t        sg_d;
-  logic        [ 9:0] sg_tcp_end;  // end of the TCP header
-  logic        [15:0] sg_ip_len;
-  logic        [15:0] sg_ip_id;
-  logic        [ 7:0] sg_clr;  // flags this segment clears
+  logic [15:0] sg_ip_len;
+  logic [15:0] sg_ip_id;
 
-  assign sg_tcp_end = {1'b0, sr_dec.l4_ofs} + {4'b0000, sr_raw.doff, 2'b00};
-  assign sg_ip_len  = sr_dec.ipv6 ? sr_seg.len - 16'(sr_dec.l3_ofs) - 16'd40
-                                  : sr_seg.len - 16'(sr_dec.l3_ofs);
-  assign sg_ip_id = sr_raw.id + sr_seg.idx;
-  assign sg_clr     = (sr_seg.last ? 8'h00 : (TCP_FLAG_FIN | TCP_FLAG_PSH))
-                    | (sr_seg.first ? 8'h00 : TCP_FLAG_CWR);
+  assign sg_ip_len = sr_raw.ipv6 ? sr_len - 16'(sr_raw.l3_ofs) - 16'd40
+                                 : sr_len - 16'(sr_raw.l3_ofs);
+  assign sg_ip_id = sr_raw.id + sr_idx;
 
-  always_comb begin
-    sg_d.l4_fix = sr_dec.l4_fix;
-    sg_d.il4_fix = sr_dec.il4_fix;
-    sg_d.l4_hdr_dst = sr_dec.l4_hdr_dst;
-    sg_d.tso_bad    = !sr_raw.hdr_ok || (sr_raw.doff < 4'd5)
-                   || (sg_tcp_end != {1'b0, sr_seg.hdr_end})
-                   || (sr_seg.hdr_end > sr_win_bytes);
-    sg_d.ip_len_new = sg_ip_len;
-    sg_d.ip_id_new = sg_ip_id;
-    sg_d.seq_new = sr_raw.seq + 32'(sr_seg.off);
-    sg_d.flags_new = sr_raw.flags & ~sg_clr;
-    sg_d.ip_m_old = ebt_csum_pkg::ones_add16(sr_raw.tl, sr_raw.id);
-    sg_d.ip_m_new = ebt_csum_pkg::ones_add16(sg_ip_len, sg_ip_id);
-  end
+  assign sv_valid = sr_valid;
+  assign sv.ip_len_new = sg_ip_len;
+  assign sv.ip_id_new = sg_ip_id;
+  assign sv.seq_new = sr_raw.seq + 32'(sr_off);
+  assign sv.ip_m_new = ebt_csum_pkg::ones_add16(sg_ip_len, sg_ip_id);
 
-  logic        sg_valid;
-  logic        sg_seg_tcp;
-  txoff_pfix_t sg_prs;
+  logic               sg_valid;
+  logic               sg_seg_tcp;
+  txoff_pfix_t        sg_fix;
+  logic        [31:0] sg_seq;
+  logic        [ 7:0] sg_flags;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sg_valid <= 1'b0;
@@ -679,8 +678,10 @@ module ebt_txoff_parse #(
 
   always_ff @(posedge clk) begin
     if (sr_valid) begin
-      sg_prs     <= sg_d;
-      sg_seg_tcp <= sr_dec.seg_tcp;
+      sg_fix     <= sr_fix;
+      sg_seg_tcp <= sr_raw.seg_tcp;
+      sg_seq     <= sv.seq_new;
+      sg_flags   <= sr_raw.flags_new;
     end
   end
 
@@ -689,7 +690,7 @@ module ebt_txoff_parse #(
   // sum and, for a segment over TCP, its sequence number words and flags.
   // ------------------------------------------------------------------------------------
   logic               fa_valid;
-  txoff_pfix_t        fa_prs;
+  txoff_pfix_t        fa_fix;
   logic        [15:0] fa_seq;  // sequence number words, summed
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -704,17 +705,17 @@ module ebt_txoff_parse #(
 
   always_ff @(posedge clk) begin
     if (sg_valid) begin
-      fa_prs <= sg_prs;
+      fa_fix <= sg_fix;
       if (sg_seg_tcp) begin
-        fa_prs.l4_fix <= ebt_csum_pkg::ones_add16(sg_prs.l4_fix, {8'h00, sg_prs.flags_new});
-        fa_seq        <= ebt_csum_pkg::ones_add16(sg_prs.seq_new[31:16], sg_prs.seq_new[15:0]);
+        fa_fix.l4_fix <= ebt_csum_pkg::ones_add16(sg_fix.l4_fix, {8'h00, sg_flags});
+        fa_seq        <= ebt_csum_pkg::ones_add16(sg_seq[31:16], sg_seq[15:0]);
       end else begin
         fa_seq <= '0;
       end
     end
     if (fa_valid) begin
-      prs        <= fa_prs;
-      prs.l4_fix <= ebt_csum_pkg::ones_add16(fa_prs.l4_fix, fa_seq);
+      prs        <= fa_fix;
+      prs.l4_fix <= ebt_csum_pkg::ones_add16(fa_fix.l4_fix, fa_seq);
     end
   end
 
@@ -722,8 +723,8 @@ module ebt_txoff_parse #(
   logic unused_parse;
   assign unused_parse = ^{dc_l4_len[TXOFF_IPEND_W-1:16], dc_il4_len[TXOFF_IPEND_W-1:16],
                          dc_iip_pos[TXOFF_IPEND_W-1:TXOFF_OFS_W],
-                         dc_il4_pos[TXOFF_IPEND_W-1:TXOFF_OFS_W], bt_nb[NumStg], sr_seg.seg,
-                         sr_seg.ctx, bt_nw[NumStg], bt_tun[NumStg:STN+1],
+                         dc_il4_pos[TXOFF_IPEND_W-1:TXOFF_OFS_W], bt_nb[NumStg],
+                         bt_nw[NumStg], bt_tun[NumStg:STN+1],
                          bt_sseg[NumStg:SIL4+1], dc_st.rh_dst};
 
 endmodule

@@ -200,6 +200,9 @@ package ebt_txoff_pkg;
   // at the window's last beat, as the decision stage takes them. It waits in a FIFO from the
   // decision to the finalize stage.
   typedef struct packed {
+    logic                     tso_bad;
+    logic [7:0]               flags_new;
+    logic [15:0]              ip_m_old;
     logic [TXOFF_RING_W-1:0]  base;
     logic [TXOFF_NW_W-1:0]    nw;
     logic                     malformed;
@@ -223,37 +226,32 @@ package ebt_txoff_pkg;
     logic [15:0]              il4_orig;
   } txoff_dec_t;
 
-  // Values of a frame that the parser computes after its decision (segment stage and fix
-  // stages): they travel to the engines' answer, where the fixes join the sums.
+  // Sums of a frame that the parser computes after its decision (fix stages): they travel
+  // to the engines' answer, where they join the sums.
   typedef struct packed {
     logic [15:0] l4_fix;      // as txoff_prs_t (added to the L4 sum at the answer)
     logic [15:0] il4_fix;     // as txoff_prs_t (added to the inner L4 sum at the answer)
-    logic        tso_bad;
-    logic [15:0] ip_len_new;
-    logic [15:0] ip_id_new;
-    logic [31:0] seq_new;
-    logic [7:0]  flags_new;
-    logic [15:0] ip_m_old;
-    logic [15:0] ip_m_new;
     // IPv6 without a final destination in a routing header: the header's destination
     // (summed by the IPv4 header engine, which has no header to sum) is added to the L4 sum.
     logic        l4_hdr_dst;
   } txoff_pfix_t;
 
-  // Window sums of a frame with the segment stage's values (window sums -> finalize), in
-  // their own FIFO beside the decision's.
+  // Rewritten fields of a segment that the segment stage computes (parse -> finalize), in
+  // their own FIFO beside the decision's (values unused for a packet).
   typedef struct packed {
-    logic        tso_bad;     // as txoff_prs_t
-    logic [15:0] ip_len_new;
+    logic [15:0] ip_len_new;  // as txoff_prs_t
     logic [15:0] ip_id_new;
     logic [31:0] seq_new;
-    logic [7:0]  flags_new;
-    logic [15:0] ip_m_old;
     logic [15:0] ip_m_new;
-    logic [15:0] ip_sum;      // IPv4 header, checksum field excluded
-    logic [15:0] l4_sum;      // addresses and L4 bytes in the window, rewritten fields excluded
-    logic [15:0] iip_sum;     // inner IPv4 header, checksum field excluded
-    logic [15:0] il4_sum;     // inner addresses and L4 bytes in the window, field excluded
+  } txoff_sval_t;
+
+  // Window sums of a frame (window sums -> finalize), in their own FIFO beside the
+  // decision's.
+  typedef struct packed {
+    logic [15:0] ip_sum;   // IPv4 header, checksum field excluded
+    logic [15:0] l4_sum;   // addresses and L4 bytes in the window, rewritten fields excluded
+    logic [15:0] iip_sum;  // inner IPv4 header, checksum field excluded
+    logic [15:0] il4_sum;  // inner addresses and L4 bytes in the window, field excluded
   } txoff_wsum_t;
 
   // Window result of a frame as the finalize stage takes it: decision and sums joined.
@@ -276,6 +274,9 @@ package ebt_txoff_pkg;
   function automatic txoff_dec_t prs_dec(txoff_prs_t p);
     /* verilator lint_on UNUSEDSIGNAL */
     txoff_dec_t d;
+    d.tso_bad   = p.tso_bad;
+    d.flags_new = p.flags_new;
+    d.ip_m_old  = p.ip_m_old;
     d.base      = p.base;
     d.nw        = p.nw;
     d.malformed = p.malformed;
@@ -300,9 +301,10 @@ package ebt_txoff_pkg;
     return d;
   endfunction
 
-  // The window result of a frame from its decision and its sums (the fix sums are already
-  // in the L4 sums; seg_tcp, l4_fix and il4_fix are not used after the sums).
-  function automatic txoff_wres_t wres_join(txoff_dec_t d, txoff_wsum_t s);
+  // The window result of a frame from its decision, its segment values and its sums (the fix
+  // sums are already in the L4 sums; seg_tcp, l4_fix and il4_fix are not used after the
+  // sums).
+  function automatic txoff_wres_t wres_join(txoff_dec_t d, txoff_sval_t v, txoff_wsum_t s);
     txoff_wres_t r;
     r                = '0;
     r.prs.base       = d.base;
@@ -326,13 +328,13 @@ package ebt_txoff_pkg;
     r.prs.il4_excl   = d.il4_excl;
     r.prs.iip_orig   = d.iip_orig;
     r.prs.il4_orig   = d.il4_orig;
-    r.prs.tso_bad    = s.tso_bad;
-    r.prs.ip_len_new = s.ip_len_new;
-    r.prs.ip_id_new  = s.ip_id_new;
-    r.prs.seq_new    = s.seq_new;
-    r.prs.flags_new  = s.flags_new;
-    r.prs.ip_m_old   = s.ip_m_old;
-    r.prs.ip_m_new   = s.ip_m_new;
+    r.prs.tso_bad    = d.tso_bad;
+    r.prs.flags_new  = d.flags_new;
+    r.prs.ip_m_old   = d.ip_m_old;
+    r.prs.ip_len_new = v.ip_len_new;
+    r.prs.ip_id_new  = v.ip_id_new;
+    r.prs.seq_new    = v.seq_new;
+    r.prs.ip_m_new   = v.ip_m_new;
     r.ip_sum         = s.ip_sum;
     r.l4_sum         = s.l4_sum;
     r.iip_sum        = s.iip_sum;

@@ -8,9 +8,10 @@
 //           segment over TCP its sequence number and flags excluded (the parser's l4_fix adds
 //           the pseudo-header sum and the segment's values). Every byte a mask selects lies
 //           after the fields that place it, so the state of its own beat decides it; offsets
-//           are even (no swap). The parse values, delayed to the engines' answer, join the sums
-//           into the sums FIFO; the decision waits in its own FIFO (both ebt_fifo_ram); the
-//           heads together are the window result. A tunneled frame also feeds two inner
+//           are even (no swap). The fix sums, delayed to the engines' answer, join the sums
+//           into the sums FIFO; the decision and a segment's rewritten fields wait in their own
+//           FIFOs (all three ebt_fifo_ram); the heads together are the window result. A
+//           tunneled frame also feeds two inner
 //           engines (inner IPv4 header; inner L4 part and addresses), and its outer L4 sum
 //           leaves both inner checksum fields out (the finalize stage adds them as inserted).
 // Latency:  window's last beat in to its sums csum_latency + 1 cycles (6 on Compact, 7 on
@@ -30,8 +31,8 @@ module ebt_txoff_scan #(
   input  logic                       [DataW-1:0] sc_data,
   input  logic                       [  NbW-1:0] sc_nb,
   input  logic                                   sc_wlast,
-  input  logic                       [  NwW-1:0] sc_nw,         // frame beat + 1
-  input  logic                                   sc_seg,        // frame is a segment
+  input  logic                       [  NwW-1:0] sc_nw,          // frame beat + 1
+  input  logic                                   sc_seg,         // frame is a segment
   // The parse state of which the masks read some fields.
   /* verilator lint_off UNUSEDSIGNAL */
   input  ebt_txoff_pkg::txoff_pst_t              sc_st,
@@ -39,7 +40,10 @@ module ebt_txoff_scan #(
   // decisions (the window's last beat, 5 cycles before its parse values)
   input  logic                                   dec_valid,
   input  ebt_txoff_pkg::txoff_dec_t              dec,
-  // parse values, csum_latency - 5 cycles ahead of the frame's sums
+  // a segment's rewritten fields (the cycle after its decision)
+  input  logic                                   sv_valid,
+  input  ebt_txoff_pkg::txoff_sval_t             sv,
+  // fix sums, csum_latency - 5 cycles ahead of the frame's sums
   input  logic                                   prs_valid,
   input  ebt_txoff_pkg::txoff_pfix_t             prs,
   // window sums
@@ -51,6 +55,8 @@ module ebt_txoff_scan #(
   output logic                                   res_in_ready,
   output logic                                   dec_push,
   output logic                                   dec_in_ready,
+  output logic                                   sv_in_ready,
+  output logic                                   sv_head_valid,  // with the decision's
   output logic                                   ip_out_valid,
   output logic                                   l4_out_valid,
   output logic                                   al_valid
@@ -379,6 +385,9 @@ module ebt_txoff_scan #(
   txoff_dec_t             dec_f;
   logic                   wres_pop;
   logic        [CntW-1:0] dec_fifo_count;  // fill level, not needed
+  logic                   sv_f_valid;
+  txoff_sval_t            sv_f;
+  logic        [CntW-1:0] sv_fifo_count;  // fill level, not needed
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rs_valid <= 1'b0;
@@ -387,13 +396,6 @@ module ebt_txoff_scan #(
 
   always_ff @(posedge clk) begin
     if (ip_out_valid) begin
-      res_d.tso_bad <= al_prs.tso_bad;
-      res_d.ip_len_new <= al_prs.ip_len_new;
-      res_d.ip_id_new <= al_prs.ip_id_new;
-      res_d.seq_new <= al_prs.seq_new;
-      res_d.flags_new <= al_prs.flags_new;
-      res_d.ip_m_old <= al_prs.ip_m_old;
-      res_d.ip_m_new <= al_prs.ip_m_new;
       // IPv6: ip_sum is the header's destination (the finalize stage uses it only on IPv4).
       res_d.ip_sum <= ip_out_sum;
       res_d.l4_sum <= ones_add3(
@@ -410,11 +412,11 @@ module ebt_txoff_scan #(
   assign res_empty  = (res_fifo_count == '0);
   assign sum_valid  = res_f_valid || (rs_valid && res_empty);
   assign sum        = res_f_valid ? res_f : res_d;
-  assign wres_valid = sum_valid && dec_f_valid;
+  assign wres_valid = sum_valid && dec_f_valid && sv_f_valid;
   assign wres_pop   = wres_valid && wres_ready;
   assign res_bypass = rs_valid && res_empty && wres_pop;
   assign res_push   = rs_valid && !res_bypass;
-  assign wres       = wres_join(dec_f, sum);
+  assign wres       = wres_join(dec_f, sv_f, sum);
 
   ebt_fifo_ram #(
     .Width($bits(txoff_wsum_t)),
@@ -450,10 +452,30 @@ module ebt_txoff_scan #(
     .fifo_count(dec_fifo_count)
   );
 
+  // A segment's rewritten fields are pushed the cycle after its decision, so they are at
+  // their FIFO's output with the decision (asserted).
+  ebt_fifo_ram #(
+    .Width($bits(txoff_sval_t)),
+    .Depth(TXOFF_REC_DEPTH)
+  ) u_sv_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (sv_valid),
+    .in_ready  (sv_in_ready),
+    .in_data   (sv),
+    .out_valid (sv_f_valid),
+    .out_ready (wres_pop),
+    .out_data  (sv_f),
+    .fifo_count(sv_fifo_count)
+  );
+
+  assign sv_head_valid = !(sum_valid && dec_f_valid) || sv_f_valid;
+
   // The FIFOs hold at most the frames in flight (TXOFF_MAX_FRAMES), so they are never full
   // on a push; the checker asserts it, that the engines answer together and that the
   // delayed parse values are there when they do.
   logic unused_scan;
-  assign unused_scan = ^{dec_fifo_count, l4_out_valid, al_valid, iip_out_valid, il4_out_valid};
+  assign unused_scan = ^{dec_fifo_count, sv_fifo_count, l4_out_valid, al_valid, iip_out_valid,
+                        il4_out_valid};
 
 endmodule
