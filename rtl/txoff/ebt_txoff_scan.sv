@@ -105,7 +105,6 @@ module ebt_txoff_scan #(
   logic                 m_tcp;
   logic                 m_l4_known;  // the walk ended at TCP or UDP
   logic                 m_seg;  // segment over TCP: sequence number and flags excluded
-  logic [     PosW-1:0] m_beat_ofs;
 
   assign m_l3 = PosW'(sc_st.l3);
   assign m_hdr_end = PosW'(sc_st.hdr_end);
@@ -123,7 +122,6 @@ module ebt_txoff_scan #(
   assign m_l4_known = m_tcp || (sc_st.nh == IP_PROTO_UDP);
   assign m_l4_pos = m_l4 + (m_tcp ? PosW'(32'd16) : PosW'(32'd6));
   assign m_seg = sc_seg && m_tcp;
-  assign m_beat_ofs = PosW'(sc_nw - 1'b1) << $clog2(BeatBytes);
   assign m_iip_pos = sc_st.il3 + PosW'(32'd10);
   assign m_itcp = (sc_st.inh == IP_PROTO_TCP);
   assign m_il4_known = sc_st.tn && (sc_st.iv4 || sc_st.iv6)
@@ -138,38 +136,52 @@ module ebt_txoff_scan #(
                     && ({{(TXOFF_IPEND_W - PosW) {1'b0}}, m_il4_pos} + TXOFF_IPEND_W'(32'd2)
                         <= sc_st.ip_end);
 
-  // Each range boundary x is compared with the beat once: r = x - (first frame byte of the
-  // beat), then byte j of the beat lies at or after x when r <= j, in the word of x when
-  // r >> 1 equals j >> 1 (every beat starts on an even byte), and at x when r equals j.
-  // One subtraction per boundary and compares with constants per byte, instead of a
-  // magnitude compare per byte and boundary.
-  typedef logic signed [TXOFF_IPEND_W+1:0] rel_t;
+  // Byte j of the beat lies at frame byte (beat index) x BeatBytes + j. A range boundary x is
+  // split into its beat xh and its lane xl: byte j lies at or after x when the beat is after
+  // xh, or is xh and j >= xl; in the word of x when the beat is xh and j / 2 equals xl / 2
+  // (every beat starts on an even byte); at x when the beat is xh and j equals xl. One
+  // compare of the beat index and one decode of the lane per boundary, with no subtraction
+  // and no magnitude compare per byte.
+  localparam int unsigned ByteIdxW = $clog2(BeatBytes);
+  localparam int unsigned BixW = TXOFF_IPEND_W - ByteIdxW;
 
-  function automatic rel_t rel_of(logic [TXOFF_IPEND_W-1:0] x, logic [PosW-1:0] beat_ofs);
-    return rel_t'({2'b00, x}) - rel_t'({{(TXOFF_IPEND_W - PosW + 2) {1'b0}}, beat_ofs});
-  endfunction
+  typedef logic [BixW-1:0] bix_t;  // beat index of a frame offset
 
-  function automatic logic [BeatBytes-1:0] at_or_after(rel_t r);
+  function automatic logic [BeatBytes-1:0] at_or_after(logic [TXOFF_IPEND_W-1:0] x, bix_t bi);
     logic [BeatBytes-1:0] m;
-    for (int unsigned j = 0; j < BeatBytes; j++) m[j] = (r <= rel_t'(j));
+    for (int unsigned j = 0; j < BeatBytes; j++) begin
+      m[j] = (x[TXOFF_IPEND_W-1:ByteIdxW] < bi)
+          || ((x[TXOFF_IPEND_W-1:ByteIdxW] == bi) && (ByteIdxW'(j) >= x[ByteIdxW-1:0]));
+    end
     return m;
   endfunction
 
-  function automatic logic [BeatBytes-1:0] in_word_of(rel_t r);
+  // The byte within the word is not compared.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BeatBytes-1:0] in_word_of(logic [TXOFF_IPEND_W-1:0] x, bix_t bi);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [BeatBytes-1:0] m;
-    for (int unsigned j = 0; j < BeatBytes; j++) m[j] = ((r >>> 1) == rel_t'(j / 2));
+    for (int unsigned j = 0; j < BeatBytes; j++) begin
+      m[j] = (x[TXOFF_IPEND_W-1:ByteIdxW] == bi) && ((ByteIdxW - 1)'(j / 2) == x[ByteIdxW-1:1]);
+    end
     return m;
   endfunction
 
-  function automatic logic [BeatBytes-1:0] at_byte(rel_t r);
+  function automatic logic [BeatBytes-1:0] at_byte(logic [TXOFF_IPEND_W-1:0] x, bix_t bi);
     logic [BeatBytes-1:0] m;
-    for (int unsigned j = 0; j < BeatBytes; j++) m[j] = (r == rel_t'(j));
+    for (int unsigned j = 0; j < BeatBytes; j++) begin
+      m[j] = (x[TXOFF_IPEND_W-1:ByteIdxW] == bi) && (ByteIdxW'(j) == x[ByteIdxW-1:0]);
+    end
     return m;
   endfunction
 
   function automatic logic [TXOFF_IPEND_W-1:0] ext(logic [PosW-1:0] x);
     return {{(TXOFF_IPEND_W - PosW) {1'b0}}, x};
   endfunction
+
+  bix_t m_bi;  // index of this beat in the frame
+
+  assign m_bi = bix_t'(sc_nw) - bix_t'(1);
 
   logic [BeatBytes-1:0] b_valid;
   logic [BeatBytes-1:0] b_in_ip;
@@ -192,57 +204,57 @@ module ebt_txoff_scan #(
   end
 
   assign b_in_ip = {BeatBytes{sc_st.v4}} & at_or_after(
-    rel_of(ext(m_l3), m_beat_ofs)
+    ext(m_l3), m_bi
   ) & ~at_or_after(
-    rel_of(ext(m_hdr_end), m_beat_ofs)
+    ext(m_hdr_end), m_bi
   );
-  assign b_ip_field = in_word_of(rel_of(ext(m_ip_pos), m_beat_ofs));
+  assign b_ip_field = in_word_of(ext(m_ip_pos), m_bi);
   assign b_in_addr = {BeatBytes{sc_st.v4 || sc_st.v6}} & at_or_after(
-    rel_of(ext(m_addr_lo), m_beat_ofs)
+    ext(m_addr_lo), m_bi
   ) & ~at_or_after(
-    rel_of(ext(m_addr_hi), m_beat_ofs)
+    ext(m_addr_hi), m_bi
   );
   assign b_in_dst6 = {BeatBytes{sc_st.v6}} & at_or_after(
-    rel_of(ext(m_dst_lo), m_beat_ofs)
+    ext(m_dst_lo), m_bi
   ) & ~at_or_after(
-    rel_of(ext(m_dst_hi), m_beat_ofs)
+    ext(m_dst_hi), m_bi
   );
   // The final destination lies after the routing header's type and segments left, which
   // set rh_fin from their own beat on.
   assign b_in_fin = {BeatBytes{sc_st.v6 && sc_st.rh_fin}} & at_or_after(
-    rel_of(ext(sc_st.rh_dst), m_beat_ofs)
+    ext(sc_st.rh_dst), m_bi
   ) & ~at_or_after(
-    rel_of(ext(m_fin_hi), m_beat_ofs)
+    ext(m_fin_hi), m_bi
   );
   assign b_in_l4 = {BeatBytes{m_l4_known}} & at_or_after(
-    rel_of(ext(m_l4), m_beat_ofs)
+    ext(m_l4), m_bi
   ) & ~at_or_after(
-    rel_of(sc_st.ip_end, m_beat_ofs)
+    sc_st.ip_end, m_bi
   );
-  assign b_l4_field = in_word_of(rel_of(ext(m_l4_pos), m_beat_ofs));
+  assign b_l4_field = in_word_of(ext(m_l4_pos), m_bi);
   assign b_seq = {BeatBytes{m_seg}} & at_or_after(
-    rel_of(ext(m_l4 + PosW'(32'd4)), m_beat_ofs)
+    ext(m_l4 + PosW'(32'd4)), m_bi
   ) & ~at_or_after(
-    rel_of(ext(m_l4 + PosW'(32'd8)), m_beat_ofs)
+    ext(m_l4 + PosW'(32'd8)), m_bi
   );
-  assign b_flags = {BeatBytes{m_seg}} & at_byte(rel_of(ext(m_l4 + PosW'(32'd13)), m_beat_ofs));
+  assign b_flags = {BeatBytes{m_seg}} & at_byte(ext(m_l4 + PosW'(32'd13)), m_bi);
   assign b_in_iip = {BeatBytes{sc_st.tn && sc_st.iv4}} & at_or_after(
-    rel_of(ext(sc_st.il3), m_beat_ofs)
+    ext(sc_st.il3), m_bi
   ) & ~at_or_after(
-    rel_of(ext(sc_st.ihdr_end), m_beat_ofs)
+    ext(sc_st.ihdr_end), m_bi
   );
-  assign b_iip_field = in_word_of(rel_of(ext(m_iip_pos), m_beat_ofs));
+  assign b_iip_field = in_word_of(ext(m_iip_pos), m_bi);
   assign b_in_iaddr = {BeatBytes{m_il4_known}} & at_or_after(
-    rel_of(ext(m_iaddr_lo), m_beat_ofs)
+    ext(m_iaddr_lo), m_bi
   ) & ~at_or_after(
-    rel_of(ext(m_iaddr_hi), m_beat_ofs)
+    ext(m_iaddr_hi), m_bi
   );
   assign b_in_il4 = {BeatBytes{m_il4_known}} & at_or_after(
-    rel_of(ext(sc_st.icur), m_beat_ofs)
+    ext(sc_st.icur), m_bi
   ) & ~at_or_after(
-    rel_of(sc_st.iip_end, m_beat_ofs)
+    sc_st.iip_end, m_bi
   );
-  assign b_il4_field = in_word_of(rel_of(ext(m_il4_pos), m_beat_ofs));
+  assign b_il4_field = in_word_of(ext(m_il4_pos), m_bi);
 
   assign ip_mask = b_valid & ((b_in_ip & ~b_ip_field) | b_in_dst6);
   assign l4_mask = b_valid & (b_in_addr | b_in_fin | (b_in_l4 & ~b_l4_field & ~b_seq & ~b_flags
