@@ -509,6 +509,8 @@ module ebt_txoff #(
   logic                         dec_in_ready;
   logic                         ip_out_valid;
   logic                         l4_out_valid;
+  logic                         ip_split_bad;
+  logic                         ip_part_bad;
   logic                         al_valid;
 
   logic          [     NwW-1:0] sc_nw;
@@ -568,6 +570,8 @@ module ebt_txoff #(
     .sv_head_valid(sv_head_valid),
     .ip_out_valid (ip_out_valid),
     .l4_out_valid (l4_out_valid),
+    .ip_split_bad (ip_split_bad),
+    .ip_part_bad  (ip_part_bad),
     .al_valid     (al_valid)
   );
 

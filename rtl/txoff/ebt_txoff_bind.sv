@@ -43,6 +43,8 @@ bind ebt_txoff ebt_txoff_chk #(
   .l4_out_valid(l4_out_valid),
   .iip_out_valid(u_scan.iip_out_valid),
   .il4_out_valid(u_scan.il4_out_valid),
+  .ip_split_bad(ip_split_bad),
+  .ip_part_bad(ip_part_bad),
   .wres_valid(wres_valid),
   .wres_tun(wres.prs.tun),
   .wres_inner(wres.prs.iip_en || wres.prs.il4_en || wres.prs.ozero),

@@ -2,7 +2,8 @@
 // Function: handshakes (valid and payload stable until ready, on every channel in and out),
 //           frames leave at one beat per cycle once started, every internal per-frame FIFO
 //           has room when pushed (frames in flight bound them), the four window checksum
-//           engines answer together with the frame's delayed parse result, a segment's
+//           engines answer together with the frame's delayed parse result (a shared outer
+//           and inner IPv4 header engine sums each part in its own beats), a segment's
 //           rewritten fields are there with its decision and sums, inner checksums
 //           only in a frame parsed as a tunnel, a body row waits at most one write slot,
 //           frames in flight and ring occupancy stay within their bounds; large sends: template
@@ -59,6 +60,8 @@ module ebt_txoff_chk #(
   input logic                                 l4_out_valid,
   input logic                                 iip_out_valid,
   input logic                                 il4_out_valid,
+  input logic                                 ip_split_bad,
+  input logic                                 ip_part_bad,
   // window result to the finalize stage: tunnel and inner insertion flags
   input logic                                 wres_valid,
   input logic                                 wres_tun,
@@ -161,6 +164,10 @@ module ebt_txoff_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sv_head_valid);
   a_engines_together :
   assert property (@(posedge clk) disable iff (!rst_n) ip_out_valid == l4_out_valid);
+  // A shared outer and inner IPv4 header engine: each part's bytes only in its own beats,
+  // and a frame's first-part result taken before the next.
+  a_ip_split :
+  assert property (@(posedge clk) disable iff (!rst_n) !ip_split_bad && !ip_part_bad);
   a_inner_engines_together :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ip_out_valid == iip_out_valid) && (ip_out_valid == il4_out_valid));

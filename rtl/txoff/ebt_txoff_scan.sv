@@ -1,23 +1,22 @@
 // ebt_txoff_scan: window checksum sums of the transmit offload pipeline, on the streaming beats.
-// Function: takes each window beat from the parser after the extension header walk, with
-//           the frame's parse state as of that beat, and feeds ebt_csum engines with byte masks
-//           from that state: the IPv4 header (checksum field excluded; on IPv6 the header's
-//           destination) and the L4 part of the window plus the pseudo-header addresses (IPv6:
-//           the source and a routing header's final destination; the header's destination is
-//           added from the other engine when there is none), the L4 checksum field and for a
-//           segment over TCP its sequence number and flags excluded (the parser's l4_fix adds
-//           the pseudo-header sum and the segment's values). Every byte a mask selects lies
-//           after the fields that place it, so the state of its own beat decides it; offsets
-//           are even (no swap). The fix sums, delayed to the engines' answer, join the sums
-//           into the sums FIFO; the decision and a segment's rewritten fields wait in their own
-//           FIFOs (all three ebt_fifo_ram); the heads together are the window result. A
-//           tunneled frame also feeds two inner
-//           engines (inner IPv4 header; inner L4 part and addresses), and its outer L4 sum
-//           leaves both inner checksum fields out (the finalize stage adds them as inserted).
+// Function: takes each window beat from the parser after the extension header walk, with its
+//           frame's parse state as of that beat, into ebt_csum engines with byte masks from that
+//           state: the IPv4 header (checksum field excluded; on IPv6 the header's destination)
+//           and the L4 part of the window plus the pseudo-header addresses (IPv6: the source and
+//           a routing header's final destination; the header's destination is added from the
+//           other engine when there is none), the L4 checksum field and for a segment over TCP
+//           its template's sequence number and flags excluded (l4_fix adds the segment's). Every
+//           byte a mask selects lies after the fields that place it, so the state of its own
+//           beat decides it; offsets are even (no swap). The fix sums, delayed to the engines'
+//           answer, join the sums into the sums FIFO; the decision and a segment's rewritten
+//           fields wait in FIFOs of their own (all three ebt_fifo_ram); the heads together are
+//           the window result. A tunneled frame also feeds the inner IPv4 header (its own
+//           engine, or with beats of 16 bytes the outer header's after that header) and the
+//           inner L4 part and addresses; its outer L4 sum leaves both inner checksum fields out.
 // Latency:  window's last beat in to its sums csum_latency + 1 cycles (6 on Compact, 7 on
 //           Dual); the sums go to the finalize stage at once when their FIFO is empty.
-// Handshakes: sc_valid, dec_valid, prs_valid (no ready: fixed latencies); wres_valid and
-//           wres_ready out (each FIFO holds at most TXOFF_MAX_FRAMES, the frames in flight).
+// Handshakes: sc_valid, dec_valid, sv_valid, prs_valid (no ready: fixed latencies); wres_valid
+//           and wres_ready out (each FIFO holds at most TXOFF_MAX_FRAMES, the frames in flight).
 module ebt_txoff_scan #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg   = ebt_cfg_pkg::CFG_DUAL,
   localparam int unsigned           DataW = Cfg.data_w,
@@ -59,6 +58,10 @@ module ebt_txoff_scan #(
   output logic                                   sv_head_valid,  // with the decision's
   output logic                                   ip_out_valid,
   output logic                                   l4_out_valid,
+  // shared IPv4 header engine: bytes of one part in the other's beats; a first part
+  // result while one still waits
+  output logic                                   ip_split_bad,
+  output logic                                   ip_part_bad,
   output logic                                   al_valid
 );
 
@@ -278,21 +281,6 @@ module ebt_txoff_scan #(
 
   ebt_csum #(
     .Lanes(Lanes)
-  ) u_csum_ip (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (sc_valid),
-    .in_start (sc_first),
-    .in_last  (sc_wlast),
-    .in_swap  (1'b0),
-    .in_data  (sc_data),
-    .in_mask  (ip_mask),
-    .out_valid(ip_out_valid),
-    .out_sum  (ip_out_sum)
-  );
-
-  ebt_csum #(
-    .Lanes(Lanes)
   ) u_csum_l4 (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -304,21 +292,6 @@ module ebt_txoff_scan #(
     .in_mask  (l4_mask),
     .out_valid(l4_out_valid),
     .out_sum  (l4_out_sum)
-  );
-
-  ebt_csum #(
-    .Lanes(Lanes)
-  ) u_csum_iip (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (sc_valid),
-    .in_start (sc_first),
-    .in_last  (sc_wlast),
-    .in_swap  (1'b0),
-    .in_data  (sc_data),
-    .in_mask  (iip_mask),
-    .out_valid(iip_out_valid),
-    .out_sum  (iip_out_sum)
   );
 
   ebt_csum #(
@@ -335,6 +308,112 @@ module ebt_txoff_scan #(
     .out_valid(il4_out_valid),
     .out_sum  (il4_out_sum)
   );
+
+  // The outer IPv4 header (on IPv6 the header's destination) and the inner IPv4 header.
+  // Where a beat holds at most 16 bytes (ShareIp) they never share a beat: the inner header
+  // starts at least 30 bytes after the last outer byte (outer UDP 8, tunnel header 8, inner
+  // Ethernet 14), so one engine sums both, the outer range as the frame's first part (its
+  // beats up to the one holding the last outer byte, from the fields of beat 1 on) and the
+  // inner range as the rest of the window. The first part's result arrives before the
+  // window's and waits in ip_held; a frame whose window ends within the first part has no
+  // second part (inner sum zero). Wider beats use an engine each.
+  localparam bit ShareIp = (BeatBytes <= 16);
+
+  if (ShareIp) begin : g_ip_shared
+    logic [BixW-1:0] sp_last;  // beat holding the last outer byte, at least beat 1
+    logic            sp_end;  // this beat ends the first part
+    logic            sp_in2;  // this beat belongs to the second part
+    logic            sp_after;  // a first part of this frame ended on an earlier beat
+    logic            sp_first2;  // ... on the previous beat
+    logic            sh_out_valid;
+    logic [    15:0] sh_out_sum;
+    logic            ip_held_valid;  // the frame's first-part result waits
+    logic [    15:0] ip_held;
+    logic [PosW-1:0] sp_end_ofs;  // the last outer byte
+
+    assign sp_end_ofs = sc_st.v4 ? m_hdr_end - PosW'(1) : m_l3 + PosW'(IPV6_HDR_BYTES - 1);
+    assign sp_last = ((sc_st.v4 || sc_st.v6) && (sp_end_ofs >= PosW'(2 * BeatBytes)))
+                   ? bix_t'(sp_end_ofs >> ByteIdxW) : bix_t'(1);
+    assign sp_in2 = !sc_first && sp_after;
+    assign sp_end = !sp_in2 && (sc_wlast || (m_bi == sp_last));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sp_after  <= 1'b0;
+        sp_first2 <= 1'b0;
+      end else if (sc_valid) begin
+        sp_after  <= !sc_wlast && (sp_in2 || sp_end);
+        sp_first2 <= !sc_wlast && sp_end;
+      end
+    end
+
+    ebt_csum #(
+      .Lanes(Lanes)
+    ) u_csum_ip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sc_valid),
+      .in_start (sc_first || (sp_in2 && sp_first2)),
+      .in_last  (sc_wlast || sp_end),
+      .in_swap  (1'b0),
+      .in_data  (sc_data),
+      .in_mask  (sp_in2 ? iip_mask : ip_mask),
+      .out_valid(sh_out_valid),
+      .out_sum  (sh_out_sum)
+    );
+
+    // A result that is not the window's (the L4 engine answers with every window) is a
+    // first part; the next result of the engine is then its frame's second part.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ip_held_valid <= 1'b0;
+      else if (l4_out_valid) ip_held_valid <= 1'b0;
+      else if (sh_out_valid) ip_held_valid <= 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      if (sh_out_valid && !l4_out_valid) ip_held <= sh_out_sum;
+    end
+
+    assign ip_out_valid  = sh_out_valid && l4_out_valid;
+    assign iip_out_valid = ip_out_valid;
+    assign ip_out_sum    = ip_held_valid ? ip_held : sh_out_sum;
+    assign iip_out_sum   = ip_held_valid ? sh_out_sum : 16'h0000;
+    assign ip_split_bad  = sc_valid && ((sp_in2 ? ip_mask : iip_mask) != '0);
+    assign ip_part_bad   = sh_out_valid && !l4_out_valid && ip_held_valid;
+  end else begin : g_ip_apart
+    ebt_csum #(
+      .Lanes(Lanes)
+    ) u_csum_ip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sc_valid),
+      .in_start (sc_first),
+      .in_last  (sc_wlast),
+      .in_swap  (1'b0),
+      .in_data  (sc_data),
+      .in_mask  (ip_mask),
+      .out_valid(ip_out_valid),
+      .out_sum  (ip_out_sum)
+    );
+
+    ebt_csum #(
+      .Lanes(Lanes)
+    ) u_csum_iip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sc_valid),
+      .in_start (sc_first),
+      .in_last  (sc_wlast),
+      .in_swap  (1'b0),
+      .in_data  (sc_data),
+      .in_mask  (iip_mask),
+      .out_valid(iip_out_valid),
+      .out_sum  (iip_out_sum)
+    );
+
+    assign ip_split_bad = 1'b0;
+    assign ip_part_bad  = 1'b0;
+  end
 
   // ------------------------------------------------------------------------------------
   // Parse values delayed to the engines' answer; the sums with them into the sums FIFO;
