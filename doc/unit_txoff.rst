@@ -420,22 +420,23 @@ longer frame's header is final earlier; its body sum is final 6 cycles after its
 Timing (500 MHz)
 ----------------
 
-Measured on an earlier version of the unit, with the tunnel offload of packets and the
-per-frame records in RAM but before its failed-send completions, flushed last beats and
-Routing header destinations (the current RTL was not synthesized), with ``nice -n 10 make
-synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2`` and ``SYN_CFG=compact``: the unit alone
-(one port) with the configuration's parameters, slow corner, ideal clocks, 20% of the 2.0 ns
-period as input and output delay on every port; WNS as synthesized (OpenSTA, high-fanout
-nets unbuffered) and after fanout buffering (``repair_design -pre_placement``, fanout 16,
-wire load models, no placement), the second being the one that says whether the logic depth
-fits. Cells, flops, macros and area as synthesized (cells after buffering in brackets).
+Measured with ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txoff SYN_THREADS=2`` (and
+``SYN_CFG=dual``): the unit alone (one port) with the configuration's parameters, slow
+corner, ideal clocks, 20% of the 2.0 ns period as input and output delay on every port; WNS
+as synthesized (OpenSTA, high-fanout nets unbuffered) and after fanout buffering
+(``repair_design -pre_placement``, fanout 16, wire load models, no placement), the second
+being the one that says whether the logic depth fits. Cells, flops, macros and area as
+synthesized (cells after buffering in brackets). Compact on this version; Dual on an earlier
+version of the unit, with the tunnel offload of packets and the per-frame records in RAM but
+before its failed-send completions, flushed last beats, routing header destinations and the
+storage of section "Size".
 
 ============ ========= ========= ================= ====== ====== =========
 config       WNS ps    WNS ps    cells             flops  macros area um2
              synth.    buffered
 ============ ========= ========= ================= ====== ====== =========
 Dual         +410.8    +312.5    167,011 (185,887) 27,745     31 48,371
-Compact      +745.7    +681.1    58,238 (65,496)    9,259     32 12,778
+Compact      +696.7    +637.1    51,720 (58,514)    7,665     31 11,841
 ============ ========= ========= ================= ====== ====== =========
 
 Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. On
@@ -443,34 +444,60 @@ Dual the worst path runs from the ``txdma_txoff_keep`` input through the beat's 
 sum of the 64 keep bits) into the stage register's byte count ``fb_nb``; the extra-beat test
 of an inserted tag reads keep bit ``BeatBytes`` - 4 (a job that inserts a tag is a packet or
 a first segment, whose keep is contiguous from lane 0: asserted), so that sum does not reach
-the source-check request ``txoff_sav_req_valid``. On Compact the worst path after buffering is
-in the segment stage (the decision's L3 offset through a segment's rewritten length into its
-one's-complement sum with the identification), then the inner header stage's offset compare
-from the beat index into the state register; the TX buffer's output record to the port is at
-+759.6 ps as synthesized. The parser's decision stage (the L4 length, the pseudo-header sum)
-and the finalize stage's field writes are not among the five worst paths.
+the source-check request ``txoff_sav_req_valid``. On Compact that path is the worst as
+synthesized; after buffering the worst is the TX buffer reader's record (its frame length)
+through the padding compare into ``txoff_port_keep`` (+637.1 ps), then the inner header
+stage's offset compare from the beat index into the state register and the template's
+length and identification sum from the IPv4 record queue's RAM into the decision FIFO
+(+655.7 ps).
 
 Size
 ----
 
 Each Compact unit must lay out alone on the project's machine: at most 60,000 cells as
-synthesized (implementation page, "Size of Single-25G Compact"); Compact txoff is 58,238
-(above). The per-frame records are in register-file macros: the decision, window sums and
-frame end FIFOs are ``ebt_fifo_ram`` instances (a RAM each, the read data as the output
-word), and the window record, the IPv4 words and the TCP/UDP words that only the decision
-reads wait in three record queues (sections "Parse" and "Checksums"); only the segment values
-and fix sums travel down the later stages with the beats; the tunnel header and the inner
-IPv4 length checks are reduced to flags where they are read; the window masks compare each
-range boundary with the beat once. The 32 macros take 4,730 um2. The source check answers
-(an answer must be usable in the cycle it arrives) and the completion FIFO stay in flops.
+synthesized (implementation page, "Size of Single-25G Compact"); Compact txoff is 51,720
+(section "Timing"). What keeps it there:
+
+- Per-frame records in register-file macros: the decision, segment values, window sums and
+  frame end FIFOs are ``ebt_fifo_ram`` instances (a RAM each, the read data as the output
+  word), and the window record, the IPv4 words and the TCP/UDP words that only the decision
+  reads wait in three record queues (sections "Parse" and "Checksums"). A segment's header
+  check, flags and template sum of total length and identification are taken with the
+  decision into its FIFO; the rewritten lengths, identification, sequence number and the
+  segment's sum go from the segment stage into their own FIFO, read with the decision; only
+  the fix sums travel down the later stages with the beats, and the sums FIFO holds only
+  the four sums. The tunnel header and the inner IPv4 length checks are reduced to flags
+  where they are read. The 31 macros take 4,794 um2.
+- No second copy of what a register already holds. The TX buffer reader's two-row output
+  buffer keeps its head row in a register and the next row in the RAM's output, which holds
+  it until the next read (no read is issued while two rows are held). A completed body row
+  is written within two cycles, before the next row's beats 1 and 2 reach the stage, so only
+  its beat 0 and its completing beat are kept apart from the stage. The route stage keeps of
+  a frame's first beat only the two job fields that differ from the later beats' (the
+  source check result and the runt flag). The source check answers wait in a two-entry
+  FIFO: at most two lookups are unused at a time, the one of a first beat waiting in the
+  stage register and the one of the job behind it, whose beats can enter only once that
+  first beat has routed. The answers stay in flops (an answer must be usable in the cycle
+  it arrives), and so does the completion FIFO (a RAM would put each request out a cycle
+  later).
+- Decodes instead of arithmetic per lane or word: the window masks split each range
+  boundary into its beat and lane (a compare of the beat index and a lane decode, no
+  subtraction per boundary), and the header row writer places each field from one decode
+  of the offset it is placed from (the L3 offset's three values, the L4 offset, the two
+  inner checksum positions).
 
 Each stage of the parse chain exists once and extracts its fields from the beat by offset
 compare: the inner header stages read offsets that only the outer walk gives, so one set of
-stages used for both layers would need every beat to pass it twice (half the beat rate). The
-engines are five: the four window sums and the body sum take the same beats in the same
-cycles. On Compact the outer and inner IPv4 headers never share a 16-byte beat (they are 30
-bytes or more apart), so one engine with a second result point inside the frame could sum
-both; that is not built.
+stages used for both layers would need every beat to pass it twice (half the beat rate).
+The window sums and the body sum take the same beats in the same cycles, so each has its
+engine, with one exception: with beats of 16 bytes (Compact) the outer and inner IPv4
+headers never share a beat (the inner header starts at least 30 bytes after the last byte
+the outer engine sums: outer UDP 8, tunnel header 8, inner Ethernet 14), so one engine sums
+the outer range as the frame's first part, up to the beat holding its last byte (known from
+the fields of beat 1 on), and the inner range as the rest of the window; the first part's
+result waits in a register for the window's and both join the sums in the same cycle as
+from two engines (asserted: neither part's bytes in the other's beats). Compact has four
+engines, Dual five.
 
 Large sends (segmentation)
 --------------------------
