@@ -169,14 +169,15 @@ decision    At the window's last beat: IPv4 (version 4, IHL >= 5, header inside 
             offset; TCP data offset >= 5; the minimum L4 header inside the window and inside
             the IP datagram; UDP length equal to the IP length minus the L4 offset; not a
             fragment. Field positions and the pseudo-header sum of protocol and L4 length.
-segment     Segment of a large send (values unused for a packet): the header check, the
-            rewritten IPv4 total length or IPv6 payload length, identification + k,
-            sequence number + ``seg_off``, flags, and the one's-complement sums of the
-            template's and of the segment's total length and identification. From the
-            decision on, only these values and the fix sums travel down the stages; the
-            decision's record (checksum enables, malformed, offsets, datagram end, inner
-            positions and fields as written) goes at once into the decision FIFO of the
-            window sums.
+segment     Segment of a large send (values unused for a packet): the rewritten IPv4
+            total length or IPv6 payload length, identification + k, sequence number +
+            ``seg_off`` and the one's-complement sum of the segment's total length and
+            identification, at once into their own FIFO of the window sums. The header
+            check, the flags and the sum of the template's total length and
+            identification are taken at the decision, whose record (checksum enables,
+            malformed, offsets, datagram end, inner positions and fields as written, and
+            these) goes at once into the decision FIFO of the window sums. From the
+            decision on, only the fix sums travel down the stages.
 fix 1, 2    The sum of the values the window's L4 sum leaves out: the pseudo-header sum and,
             for a segment over TCP, its sequence number words and flags (two adder levels).
 =========== ================================================================================
@@ -256,17 +257,19 @@ without a final destination in a routing header, the header's destination to the
 window sums are ready ``csum_latency`` + 1 cycles after the last window beat left the walk
 (Dual 7, Compact 6), in order, into the sums FIFO (used directly when it holds nothing). The
 frame's decision waits in the decision FIFO from the decision on (five cycles or more before
-its sums); the finalize stage takes the two heads together as the frame's window result.
-Both FIFOs, and the frame end FIFO, are ``ebt_fifo_ram`` instances: an ``ebt_ram_1r1w``
+its sums), a segment's rewritten fields in theirs from the cycle after; the finalize stage
+takes the three heads together as the frame's window result. The three FIFOs, and the frame
+end FIFO, are ``ebt_fifo_ram`` instances: an ``ebt_ram_1r1w``
 of ``TXOFF_REC_DEPTH`` (32) rows, the smallest register-file macro, of which the frames in
 flight use ``TXOFF_MAX_FRAMES`` (8), with the RAM's read data as the output word (it holds
 until the next read, so no word is kept in flops; the next word is read in the cycle the
-head pops); a word written into an empty FIFO is at its output two cycles later. Bytes are selected for the
-engines by comparing each range boundary with the beat once (its offset minus the beat's
-first frame byte) and that difference with each byte's lane, not by a magnitude compare per
-byte and boundary. A third
-engine sums the body beats (the whole beat up to the frame's last byte) as they stream; a
-frame without body gives it one empty beat, so every frame has one body sum, in order. All
+head pops); a word written into an empty FIFO is at its output two cycles later. Bytes are
+selected for the engines by splitting each range boundary into its beat and lane: a byte
+lies at or after the boundary when its beat is after the boundary's, or is that beat and its
+lane is at or after the boundary's lane; one compare of the beat index and one decode of the
+lane per boundary, not a magnitude compare per byte and boundary. A third engine sums the
+body beats (the whole beat up to the frame's last byte) as they stream; a frame without body
+gives it one empty beat, so every frame has one body sum, in order. All
 offsets are even, so no byte swap is needed. The finalize stage adds window and body L4 sums,
 then inserts ``~sum`` (TCP/UDP; a UDP result of 0000 is sent as FFFF) and ``~sum`` of the
 IPv4 header, in network byte order. One's-complement sums are exact under this reordering:
@@ -589,7 +592,8 @@ Source address check
 At each meta that needs a check (a packet or a first segment) txoff sends
 ``txoff_sav_req_valid`` with the job's function; the answer (``ebt_sav_entry_t``) arrives
 ``SAV_LAT`` (2) cycles later, which is no later than the job's first beat can reach the route
-stage, and waits in order in a four-entry FIFO (used directly when it arrives in that cycle).
+stage, and waits in order in a two-entry FIFO (used directly when it arrives in that cycle;
+at most two lookups are unused at a time, section "Size").
 On the frame's first beat as sent (after VLAN insertion), with ``enable``: the source MAC
 (bytes 6-11, network order, as the entry's 48-bit value) must equal a valid entry; if bytes
 12-13 are 8100 or 88A8, the outer VLAN ID (low 12 bits of bytes 14-15) must equal a valid
@@ -684,9 +688,10 @@ Offload decisions of a tunneled frame (``tun`` != 0)
     frame end), else MALFORMED, as for a plain frame.
 
 Two checksum layers (``ebt_txoff_scan``, ``ebt_txoff_fin``)
-  Four window engines (``ebt_csum``) take each window beat as it leaves the walk, each with
-  its own byte mask from the beat's state. Plain frames use the first two only (the inner
-  masks are empty).
+  Four window sums take each window beat as it leaves the walk, each with its own byte mask
+  from the beat's state. Plain frames use the first two only (the inner masks are empty).
+  Each has its ``ebt_csum`` engine, except on Compact, where the outer and inner IPv4 header
+  sums share one (section "Size").
 
   =================== =========================================================================
   engine              bytes summed
@@ -774,9 +779,11 @@ Assertions (ebt_txoff_chk)
 Valid and payload stable until ready on meta, data, port and completion channels; port
 frames continuous once started and full beats before the last; keep contiguous from lane 0
 on the beats of a job that inserts a tag (the input stage's extra-beat test reads one keep
-bit); the per-frame FIFOs (decisions, window sums, body sums, frame ends, source check
-answers) never full on a push; the two window engines answer together, with the frame's delayed parse
-result; a pending body row written within one cycle; frames
+bit); the per-frame FIFOs (decisions, segment values, window sums, body sums, frame ends,
+source check answers) never full on a push; the window engines answer together, with the
+frame's delayed parse result, and a segment's rewritten fields are there with them; a shared
+outer and inner IPv4 header engine finds neither part's bytes in the other's beats; a
+pending body row written within one cycle; frames
 in flight at most 8. Large sends: template reads only for a continuation that found its
 context live at its meta; a continuation's lane equal to its header length (+ 4) modulo the
 beat; one completion per send; never more credits returned than jobs taken; the job-order
