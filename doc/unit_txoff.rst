@@ -429,16 +429,13 @@ corner, ideal clocks, 20% of the 2.0 ns period as input and output delay on ever
 as synthesized (OpenSTA, high-fanout nets unbuffered) and after fanout buffering
 (``repair_design -pre_placement``, fanout 16, wire load models, no placement), the second
 being the one that says whether the logic depth fits. Cells, flops, macros and area as
-synthesized (cells after buffering in brackets). Compact on this version; Dual on an earlier
-version of the unit, with the tunnel offload of packets and the per-frame records in RAM but
-before its failed-send completions, flushed last beats, routing header destinations and the
-storage of section "Size".
+synthesized (cells after buffering in brackets), on this version.
 
 ============ ========= ========= ================= ====== ====== =========
 config       WNS ps    WNS ps    cells             flops  macros area um2
              synth.    buffered
 ============ ========= ========= ================= ====== ====== =========
-Dual         +410.8    +312.5    167,011 (185,887) 27,745     31 48,371
+Dual         +442.5    +397.3    157,601 (176,286) 24,103     30 46,730
 Compact      +696.7    +637.1    51,720 (58,514)    7,665     31 11,841
 ============ ========= ========= ================= ====== ====== =========
 
