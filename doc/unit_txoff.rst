@@ -169,14 +169,15 @@ decision    At the window's last beat: IPv4 (version 4, IHL >= 5, header inside 
             offset; TCP data offset >= 5; the minimum L4 header inside the window and inside
             the IP datagram; UDP length equal to the IP length minus the L4 offset; not a
             fragment. Field positions and the pseudo-header sum of protocol and L4 length.
-segment     Segment of a large send (values unused for a packet): the header check, the
-            rewritten IPv4 total length or IPv6 payload length, identification + k,
-            sequence number + ``seg_off``, flags, and the one's-complement sums of the
-            template's and of the segment's total length and identification. From the
-            decision on, only these values and the fix sums travel down the stages; the
-            decision's record (checksum enables, malformed, offsets, datagram end, inner
-            positions and fields as written) goes at once into the decision FIFO of the
-            window sums.
+segment     Segment of a large send (values unused for a packet): the rewritten IPv4
+            total length or IPv6 payload length, identification + k, sequence number +
+            ``seg_off`` and the one's-complement sum of the segment's total length and
+            identification, at once into their own FIFO of the window sums. The header
+            check, the flags and the sum of the template's total length and
+            identification are taken at the decision, whose record (checksum enables,
+            malformed, offsets, datagram end, inner positions and fields as written, and
+            these) goes at once into the decision FIFO of the window sums. From the
+            decision on, only the fix sums travel down the stages.
 fix 1, 2    The sum of the values the window's L4 sum leaves out: the pseudo-header sum and,
             for a segment over TCP, its sequence number words and flags (two adder levels).
 =========== ================================================================================
@@ -256,17 +257,19 @@ without a final destination in a routing header, the header's destination to the
 window sums are ready ``csum_latency`` + 1 cycles after the last window beat left the walk
 (Dual 7, Compact 6), in order, into the sums FIFO (used directly when it holds nothing). The
 frame's decision waits in the decision FIFO from the decision on (five cycles or more before
-its sums); the finalize stage takes the two heads together as the frame's window result.
-Both FIFOs, and the frame end FIFO, are ``ebt_fifo_ram`` instances: an ``ebt_ram_1r1w``
+its sums), a segment's rewritten fields in theirs from the cycle after; the finalize stage
+takes the three heads together as the frame's window result. The three FIFOs, and the frame
+end FIFO, are ``ebt_fifo_ram`` instances: an ``ebt_ram_1r1w``
 of ``TXOFF_REC_DEPTH`` (32) rows, the smallest register-file macro, of which the frames in
 flight use ``TXOFF_MAX_FRAMES`` (8), with the RAM's read data as the output word (it holds
 until the next read, so no word is kept in flops; the next word is read in the cycle the
-head pops); a word written into an empty FIFO is at its output two cycles later. Bytes are selected for the
-engines by comparing each range boundary with the beat once (its offset minus the beat's
-first frame byte) and that difference with each byte's lane, not by a magnitude compare per
-byte and boundary. A third
-engine sums the body beats (the whole beat up to the frame's last byte) as they stream; a
-frame without body gives it one empty beat, so every frame has one body sum, in order. All
+head pops); a word written into an empty FIFO is at its output two cycles later. Bytes are
+selected for the engines by splitting each range boundary into its beat and lane: a byte
+lies at or after the boundary when its beat is after the boundary's, or is that beat and its
+lane is at or after the boundary's lane; one compare of the beat index and one decode of the
+lane per boundary, not a magnitude compare per byte and boundary. A third engine sums the
+body beats (the whole beat up to the frame's last byte) as they stream; a frame without body
+gives it one empty beat, so every frame has one body sum, in order. All
 offsets are even, so no byte swap is needed. The finalize stage adds window and body L4 sums,
 then inserts ``~sum`` (TCP/UDP; a UDP result of 0000 is sent as FFFF) and ``~sum`` of the
 IPv4 header, in network byte order. One's-complement sums are exact under this reordering:
@@ -408,22 +411,20 @@ longer frame's header is final earlier; its body sum is final 6 cycles after its
 Timing (500 MHz)
 ----------------
 
-Measured on an earlier version of the unit, with the tunnel offload of packets and the
-per-frame records in RAM but before its failed-send completions, flushed last beats and
-Routing header destinations (the current RTL was not synthesized), with ``nice -n 10 make
-synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2`` and ``SYN_CFG=compact``: the unit alone
-(one port) with the configuration's parameters, slow corner, ideal clocks, 20% of the 2.0 ns
-period as input and output delay on every port; WNS as synthesized (OpenSTA, high-fanout
-nets unbuffered) and after fanout buffering (``repair_design -pre_placement``, fanout 16,
-wire load models, no placement), the second being the one that says whether the logic depth
-fits. Cells, flops, macros and area as synthesized (cells after buffering in brackets).
+Measured with ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txoff SYN_THREADS=2`` (and
+``SYN_CFG=dual``): the unit alone (one port) with the configuration's parameters, slow
+corner, ideal clocks, 20% of the 2.0 ns period as input and output delay on every port; WNS
+as synthesized (OpenSTA, high-fanout nets unbuffered) and after fanout buffering
+(``repair_design -pre_placement``, fanout 16, wire load models, no placement), the second
+being the one that says whether the logic depth fits. Cells, flops, macros and area as
+synthesized (cells after buffering in brackets), on this version.
 
 ============ ========= ========= ================= ====== ====== =========
 config       WNS ps    WNS ps    cells             flops  macros area um2
              synth.    buffered
 ============ ========= ========= ================= ====== ====== =========
-Dual         +410.8    +312.5    167,011 (185,887) 27,745     31 48,371
-Compact      +745.7    +681.1    58,238 (65,496)    9,259     32 12,778
+Dual         +442.5    +397.3    157,601 (176,286) 24,103     30 46,730
+Compact      +696.7    +637.1    51,720 (58,514)    7,665     31 11,841
 ============ ========= ========= ================= ====== ====== =========
 
 Both configurations meet the 2.0 ns core clock with more than 300 ps after buffering. On
@@ -431,34 +432,60 @@ Dual the worst path runs from the ``txdma_txoff_keep`` input through the beat's 
 sum of the 64 keep bits) into the stage register's byte count ``fb_nb``; the extra-beat test
 of an inserted tag reads keep bit ``BeatBytes`` - 4 (a job that inserts a tag is a packet or
 a first segment, whose keep is contiguous from lane 0: asserted), so that sum does not reach
-the source-check request ``txoff_sav_req_valid``. On Compact the worst path after buffering is
-in the segment stage (the decision's L3 offset through a segment's rewritten length into its
-one's-complement sum with the identification), then the inner header stage's offset compare
-from the beat index into the state register; the TX buffer's output record to the port is at
-+759.6 ps as synthesized. The parser's decision stage (the L4 length, the pseudo-header sum)
-and the finalize stage's field writes are not among the five worst paths.
+the source-check request ``txoff_sav_req_valid``. On Compact that path is the worst as
+synthesized; after buffering the worst is the TX buffer reader's record (its frame length)
+through the padding compare into ``txoff_port_keep`` (+637.1 ps), then the inner header
+stage's offset compare from the beat index into the state register and the template's
+length and identification sum from the IPv4 record queue's RAM into the decision FIFO
+(+655.7 ps).
 
 Size
 ----
 
 Each Compact unit must lay out alone on the project's machine: at most 60,000 cells as
-synthesized (implementation page, "Size of Single-25G Compact"); Compact txoff is 58,238
-(above). The per-frame records are in register-file macros: the decision, window sums and
-frame end FIFOs are ``ebt_fifo_ram`` instances (a RAM each, the read data as the output
-word), and the window record, the IPv4 words and the TCP/UDP words that only the decision
-reads wait in three record queues (sections "Parse" and "Checksums"); only the segment values
-and fix sums travel down the later stages with the beats; the tunnel header and the inner
-IPv4 length checks are reduced to flags where they are read; the window masks compare each
-range boundary with the beat once. The 32 macros take 4,730 um2. The source check answers
-(an answer must be usable in the cycle it arrives) and the completion FIFO stay in flops.
+synthesized (implementation page, "Size of Single-25G Compact"); Compact txoff is 51,720
+(section "Timing"). What keeps it there:
+
+- Per-frame records in register-file macros: the decision, segment values, window sums and
+  frame end FIFOs are ``ebt_fifo_ram`` instances (a RAM each, the read data as the output
+  word), and the window record, the IPv4 words and the TCP/UDP words that only the decision
+  reads wait in three record queues (sections "Parse" and "Checksums"). A segment's header
+  check, flags and template sum of total length and identification are taken with the
+  decision into its FIFO; the rewritten lengths, identification, sequence number and the
+  segment's sum go from the segment stage into their own FIFO, read with the decision; only
+  the fix sums travel down the later stages with the beats, and the sums FIFO holds only
+  the four sums. The tunnel header and the inner IPv4 length checks are reduced to flags
+  where they are read. The 31 macros take 4,794 um2.
+- No second copy of what a register already holds. The TX buffer reader's two-row output
+  buffer keeps its head row in a register and the next row in the RAM's output, which holds
+  it until the next read (no read is issued while two rows are held). A completed body row
+  is written within two cycles, before the next row's beats 1 and 2 reach the stage, so only
+  its beat 0 and its completing beat are kept apart from the stage. The route stage keeps of
+  a frame's first beat only the two job fields that differ from the later beats' (the
+  source check result and the runt flag). The source check answers wait in a two-entry
+  FIFO: at most two lookups are unused at a time, the one of a first beat waiting in the
+  stage register and the one of the job behind it, whose beats can enter only once that
+  first beat has routed. The answers stay in flops (an answer must be usable in the cycle
+  it arrives), and so does the completion FIFO (a RAM would put each request out a cycle
+  later).
+- Decodes instead of arithmetic per lane or word: the window masks split each range
+  boundary into its beat and lane (a compare of the beat index and a lane decode, no
+  subtraction per boundary), and the header row writer places each field from one decode
+  of the offset it is placed from (the L3 offset's three values, the L4 offset, the two
+  inner checksum positions).
 
 Each stage of the parse chain exists once and extracts its fields from the beat by offset
 compare: the inner header stages read offsets that only the outer walk gives, so one set of
-stages used for both layers would need every beat to pass it twice (half the beat rate). The
-engines are five: the four window sums and the body sum take the same beats in the same
-cycles. On Compact the outer and inner IPv4 headers never share a 16-byte beat (they are 30
-bytes or more apart), so one engine with a second result point inside the frame could sum
-both; that is not built.
+stages used for both layers would need every beat to pass it twice (half the beat rate).
+The window sums and the body sum take the same beats in the same cycles, so each has its
+engine, with one exception: with beats of 16 bytes (Compact) the outer and inner IPv4
+headers never share a beat (the inner header starts at least 30 bytes after the last byte
+the outer engine sums: outer UDP 8, tunnel header 8, inner Ethernet 14), so one engine sums
+the outer range as the frame's first part, up to the beat holding its last byte (known from
+the fields of beat 1 on), and the inner range as the rest of the window; the first part's
+result waits in a register for the window's and both join the sums in the same cycle as
+from two engines (asserted: neither part's bytes in the other's beats). Compact has four
+engines, Dual five.
 
 Large sends (segmentation)
 --------------------------
@@ -551,7 +578,8 @@ Source address check
 At each meta that needs a check (a packet or a first segment) txoff sends
 ``txoff_sav_req_valid`` with the job's function; the answer (``ebt_sav_entry_t``) arrives
 ``SAV_LAT`` (2) cycles later, which is no later than the job's first beat can reach the route
-stage, and waits in order in a four-entry FIFO (used directly when it arrives in that cycle).
+stage, and waits in order in a two-entry FIFO (used directly when it arrives in that cycle;
+at most two lookups are unused at a time, section "Size").
 On the frame's first beat as sent (after VLAN insertion), with ``enable``: the source MAC
 (bytes 6-11, network order, as the entry's 48-bit value) must equal a valid entry; if bytes
 12-13 are 8100 or 88A8, the outer VLAN ID (low 12 bits of bytes 14-15) must equal a valid
@@ -646,9 +674,10 @@ Offload decisions of a tunneled frame (``tun`` != 0)
     frame end), else MALFORMED, as for a plain frame.
 
 Two checksum layers (``ebt_txoff_scan``, ``ebt_txoff_fin``)
-  Four window engines (``ebt_csum``) take each window beat as it leaves the walk, each with
-  its own byte mask from the beat's state. Plain frames use the first two only (the inner
-  masks are empty).
+  Four window sums take each window beat as it leaves the walk, each with its own byte mask
+  from the beat's state. Plain frames use the first two only (the inner masks are empty).
+  Each has its ``ebt_csum`` engine, except on Compact, where the outer and inner IPv4 header
+  sums share one (section "Size").
 
   =================== =========================================================================
   engine              bytes summed
@@ -736,9 +765,11 @@ Assertions (ebt_txoff_chk)
 Valid and payload stable until ready on meta, data, port and completion channels; port
 frames continuous once started and full beats before the last; keep contiguous from lane 0
 on the beats of a job that inserts a tag (the input stage's extra-beat test reads one keep
-bit); the per-frame FIFOs (decisions, window sums, body sums, frame ends, source check
-answers) never full on a push; the two window engines answer together, with the frame's delayed parse
-result; a pending body row written within one cycle; frames
+bit); the per-frame FIFOs (decisions, segment values, window sums, body sums, frame ends,
+source check answers) never full on a push; the window engines answer together, with the
+frame's delayed parse result, and a segment's rewritten fields are there with them; a shared
+outer and inner IPv4 header engine finds neither part's bytes in the other's beats; a
+pending body row written within one cycle; frames
 in flight at most 8. Large sends: template reads only for a continuation that found its
 context live at its meta; a continuation's lane equal to its header length (+ 4) modulo the
 beat; one completion per send; never more credits returned than jobs taken; the job-order
