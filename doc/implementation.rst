@@ -464,11 +464,11 @@ Units of Single-25G Compact alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Target ``synth``: ``make synth SYN_CFG=compact SYN_UNIT=<unit>``; ``su``: ``make synth-units
-SYN_CFG=compact``, which runs the same per unit. Every row meets the 2.0 ns core clock, and
-every row but txoff is under the 60,000 cells: txoff on this version is 62,534 (70,281 after
-buffering), 2,534 over, and is not laid out (README, known issues); port also meets the 3.2 ns port clock (``port_clk0`` +2,150.7 ps as
-synthesized, +2,150.0 ps buffered). A dash: not recorded. rxclass has grown most since its row
-(18,296 flop bits and 72 macros by ``make size`` on this version, against 8,310 flops and none).
+SYN_CFG=compact``, which runs the same per unit. Every row meets the 2.0 ns core clock after
+buffering, and every row but rxclass is under the 60,000 cells: rxclass is 105,610 (45,610
+over; its exact-match table's engine, entry and port RAMs and compares are in it) and cannot
+be laid out as one unit (README, known issues); port also meets the 3.2 ns port clock
+(``port_clk0`` +2,150.7 ps as synthesized, +2,150.0 ps buffered). A dash: not recorded.
 
 ======== ======= ======== ======== ========= ======= ====== ====== ======= ========
 unit     commit  target   WNS      WNS       cells   flops  macros area    RTL since
@@ -478,22 +478,21 @@ regs     f087532 synth    +1,091.2 +1,028.0  4,509   512    0      --      share
 fm       f087532 synth    +1,092.9 +1,097.1  4,832   815    1      --      changed
 qm       f087532 synth    +626.1   +564.8    26,223  4,396  10     --      shared
 dfetch   e62def8 synth    +389.0   +210.6    24,210  3,846  8      4,604   shared
-txsched  c8ad92b synth    +678.8   +569.6    18,338  2,121  0      2,331   comments
-txdma    7893fb0 synth    +710.6   +625.2    48,239  8,512  10     9,021   unchanged
-txoff    7893fb0 synth    +606.2   +612.6    62,534  9,656  32     13,297  unchanged
+txsched  8993f77 synth    +771.4   +661.7    19,105  2,129  0      2,417   unchanged
+txdma    8993f77 synth    +665.1   +599.9    47,944  8,503  10     9,008   unchanged
+txoff    a86619e synth    +696.7   +637.1    51,720  7,665  31     11,841  changed
 rxparse  0041450 synth    +838     +774      46,070  10,042 16     8,257   changed
-rxclass  254f09d su       +852.7   +817.7    57,902  8,310  0      8,132   changed
-rxbuf    3f1f32b synth    +591.9   +580.2    23,263  4,203  16     12,064  changed
+rxclass  fa509fe synth    -1,801.1 +568.6    105,610 15,540 72     20,151  changed
+rxbuf    fa509fe synth    +669.3   +640.8    26,002  4,763  16     12,455  unchanged
 rxdma    7893fb0 synth    +593.5   +442.9    54,913  10,211 0      7,589   unchanged
 cmpl     4417462 synth    +691.9   --        54,259  10,691 7      8,282   netlist same
-stats    651a205 synth    +523.7   +443.3    40,383  5,939  38     9,307   shared
+stats    fa509fe synth    +523.7   +443.3    40,383  5,939  38     9,307   unchanged
 axi      f087532 synth    +901.2   +872.0    11,743  1,968  0      --      shared
 port     f087532 synth    +662.3   +1,128.2  15,529  2,946  3      --      changed
 ======== ======= ======== ======== ========= ======= ====== ====== ======= ========
 
-Worst paths after buffering, where recorded: txsched the visited function's register through
-the deficit read and the quantum add into the deficits and the refresh register ``pq_d1``;
-stats an RX completion source's accumulator key compare through the lost-event count into
+Worst paths after buffering, where recorded: txsched the registered function (``d_f``)
+through the per-function work counts into ``pt`` and ``pk``; stats an RX completion source's accumulator key compare through the lost-event count into
 ``STATS_LOST``. cmpl's row is the synthesis of its layout's commit (the netlist laid out,
 53,134 cells after the flow's repairs).
 
