@@ -32,7 +32,7 @@ module tb_ram_asap7;
     128,  // txdma reorder buffer
     128,  // txoff header templates and final-stage banks
     64,  // dfetch RX descriptor caches
-    80,  // txdma job contexts
+    80,  // txdma job contexts, txoff segment value FIFO
     160,  // dfetch engine state
     127,  // cmpl queue state
     8,  // rxbuf free list and cell links
@@ -45,8 +45,8 @@ module tb_ram_asap7;
     36,  // txoff IPv4 record queue
     44,  // txoff TCP/UDP record queue
     93,  // txoff window record queue
-    108,  // txoff decision FIFO
-    169,  // txoff scan result FIFO
+    133,  // txoff decision FIFO
+    64,  // txoff sums FIFO
     193,  // stats RX completion counter banks
     129,  // stats TX packet counter banks
     65,  // stats TX error and RX drop counter banks
