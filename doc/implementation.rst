@@ -224,24 +224,24 @@ held until the next read, a write leaves the output unchanged, the old word on a
 macro and tile). There is one checker for each of the 38 shapes of the table below, on the
 table's macro and tile: single-port 512x256, 512x128, 32x128, 94x64, 207x16, 1476x16, 32x40 and
 32x64; 1R1W 128x512, 112x256, 31x288, 8x256, 128x128, 32x68, 64x64, 50x32, 1476x16, 410x16,
-146x32, 104x16, 207x32, 160x16, 127x16, 134x32, 80x32, 128x16, the record FIFOs of txoff
-(162x32, 36x32, 44x32, 93x32, 108x32, 169x32), the statistics counter banks (193x32, 129x32,
-65x32) and overflow FIFOs (114x32, 82x32); two-clock 147x128. Besides these: single-port 500x4
-(flops) and 40x300 (five banks); 1R1W 103x16 (the last of three columns partly used) and 192x8
-(flops); two-clock 579x64 and 578x16 (the port FIFOs of Dual-100G Server), 146x16, 40x300 (three
-banks) and 8x4 (flops). Each two-clock shape runs with the write clock faster and then slower
-than the read clock. Planted faults, each in a copy of a wrapper, were caught: bank select not
-registered; bank index registered on the write clock; macro read clock on the write clock; the
-write data of the 33rd column taken from the first column (a five-bit column index), in the
-single-port wrapper and, separately, in the two-clock wrapper that ``ebt_ram_1r1w`` is built on:
-each was caught by the 1476x16 checker of that kind only, every other checker of the run
-reporting no mismatch.
+146x32, 104x16, 207x32, 160x16, 127x16, 134x32, 80x32 (also txoff's segment value FIFO),
+128x16, the other record FIFOs of txoff (162x32, 36x32, 44x32, 93x32, 133x32, 64x32), the
+statistics counter banks (193x32, 129x32, 65x32) and overflow FIFOs (114x32, 82x32); two-clock
+147x128. Besides these: single-port 500x4 (flops) and 40x300 (five banks); 1R1W 103x16 (the
+last of three columns partly used) and 192x8 (flops); two-clock 579x64 and 578x16 (the port
+FIFOs of Dual-100G Server), 146x16, 40x300 (three banks) and 8x4 (flops). Each two-clock shape
+runs with the write clock faster and then slower than the read clock. Planted faults, each in a
+copy of a wrapper, were caught: bank select not registered; bank index registered on the write
+clock; macro read clock on the write clock; the write data of the 33rd column taken from the
+first column (a five-bit column index), in the single-port wrapper and, separately, in the
+two-clock wrapper that ``ebt_ram_1r1w`` is built on: each was caught by the 1476x16 checker of
+that kind only, every other checker of the run reporting no mismatch.
 
 RAM shapes of Single-25G Compact
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every wrapper instance that maps to macros, from the netlist of ``make size SIZE_CFGS=compact``
-on commit f55df17 (instance names without ``ebt_nic.``; type ``2c`` is ``ebt_ram_1r1w_2c``; a
+on commit d147eaf (instance names without ``ebt_nic.``; type ``2c`` is ``ebt_ram_1r1w_2c``; a
 tile is columns x banks):
 
 ================================================ ==== ========== ================== ======== ===
@@ -264,6 +264,7 @@ instance                                         type W x D      macro          
 ``g_port[0].u_port.u_rx_fifo``                   2c   147x128    fakeregfile_128x64 3x1      3
 ``u_dfetch.u_rx_stream.g_bank[0..1].u_bank``     1r1w 64x64      fakeregfile_64x64  1x1      1+1
 ``u_stats`` source overflow FIFOs (5)            1r1w 50x32      fakeregfile_64x64  1x1      5
+``g_port[0].u_txoff.u_scan.u_res_fifo``          1r1w 64x32      fakeregfile_64x64  1x1      1
 ``u_rxclass.u_em.g_lk[0].u_port_ram``            1r1w 1476x16    fakeregfile_32x46  33x1     33
 ``g_port[0].u_rxparse.u_hdr_fifo``               1r1w 410x16     fakeregfile_32x46  9x1      9
 ``g_port[0].u_rxparse.u_dat_fifo``               1r1w 146x32     fakeregfile_32x46  4x1      4
@@ -274,22 +275,28 @@ instance                                         type W x D      macro          
 ``u_rxbuf.g_wr[0].u_wr.u_stage``                 1r1w 134x32     fakeregfile_32x46  3x1      3
 ``u_txdma.u_jobs.u_ctx.u_rows``                  1r1w 80x32      fakeregfile_32x46  2x1      2
 ``u_txoff``: ``u_in.u_tpl``, ``u_fin`` banks (3) 1r1w 128x16     fakeregfile_32x46  3x1      9
-``u_txoff`` per-frame record FIFOs (6)           1r1w 36-169x32  fakeregfile_32x46  1x1-4x1  15
+``g_port[0].u_txoff.u_end_fifo``                 1r1w 162x32     fakeregfile_32x46  4x1      3
+``g_port[0].u_txoff.u_scan.u_dec_fifo``          1r1w 133x32     fakeregfile_32x46  3x1      3
+``g_port[0].u_txoff.u_scan.u_sv_fifo``           1r1w 80x32      fakeregfile_32x46  2x1      2
+``g_port[0].u_txoff.u_parse.u_recq.u_win_q``     1r1w 93x32      fakeregfile_32x46  3x1      3
+``g_port[0].u_txoff.u_parse.u_recq.u_l4_q``      1r1w 44x32      fakeregfile_32x46  1x1      1
+``g_port[0].u_txoff.u_parse.u_recq.u_l3_q``      1r1w 36x32      fakeregfile_32x46  1x1      1
 ``u_stats`` counter banks (10)                   1r1w 65-193x32  fakeregfile_32x46  2x1-5x1  28
 ``u_stats`` source overflow FIFOs (2)            1r1w 82, 114x32 fakeregfile_32x46  2x1, 3x1 5
 ================================================ ==== ========== ================== ======== ===
 
-Total: 213 macros: 2 fakeram7_256x256, 9 fakeram7_128x64, 4 fakeram7_64x25, 38
-fakeram_32x46, 4 fakeram_64x20, 26 fakeregfile_128x64, 7 fakeregfile_64x64 and 123
+Total: 212 macros: 2 fakeram7_256x256, 9 fakeram7_128x64, 4 fakeram7_64x25, 38
+fakeram_32x46, 4 fakeram_64x20, 26 fakeregfile_128x64, 8 fakeregfile_64x64 and 121
 fakeregfile_32x46. Of the 4x1 tile of ``u_end_fifo`` three macros remain after the
-optimisation of ``make size`` (its second column is removed). The statistics counter banks
-have at least the 32 rows of the smallest register file (rows above their 8 or 4 entries
-unused), so that their counters are in register files rather than flops. The other wrapper
-instances stay in flops: under 1,024 bits, or shallow arrays with no tile two thirds smaller
-than their flops (a shallow array fills a 32-row register file only partly): the largest are
-the filter set RAM and the lookup set RAM of rxclass (500x4), ``u_rxdma.u_wr.u_w.u_rows``
-(525x4) and the SAV copies (250x4). No wrapper shape of Compact is impossible with the kit's
-macros; no memory left to the flow is over 4,096 bits (largest 2,784, a flop FIFO of txdma).
+optimisation of ``make size`` (its second column is removed), so the tiles as elaborated hold
+213. The statistics counter banks have at least the 32 rows of the smallest register file
+(rows above their 8 or 4 entries unused), so that their counters are in register files rather
+than flops. The other wrapper instances stay in flops: under 1,024 bits, or shallow arrays with
+no tile two thirds smaller than their flops (a shallow array fills a 32-row register file only
+partly): the largest are the filter set RAM and the lookup set RAM of rxclass (500x4),
+``u_rxdma.u_wr.u_w.u_rows`` (525x4) and the SAV copies (250x4). No wrapper shape of Compact is
+impossible with the kit's macros; no memory left to the flow is over 4,096 bits (largest 2,816,
+a flop FIFO of txdma).
 
 Dual-100G Server's wrapper instances over 4,096 bits can all be tiled (its macro list is every
 macro of the kit); the deep 1R1W ones become many register files (128x4096 in
@@ -438,24 +445,24 @@ synth-report``), both setup at the slow corner, ideal clocks, before placement.
 Size
 ~~~~
 
-``make size SIZE_CFGS=compact`` on commit 4417462 (this version): 97,560 flop bits (42,622 in
-registers, 54,938 in flop arrays) and 213 macros. Per unit:
+``make size SIZE_CFGS=compact`` on commit d147eaf: 95,974 flop bits (42,486 in registers,
+53,488 in flop arrays) and 212 macros. Per unit:
 
 ======== ========= ====== ====== ====== ======== ========= ====== ====== ======
 unit     registers arrays flops  macros unit     registers arrays flops  macros
 ======== ========= ====== ====== ====== ======== ========= ====== ====== ======
-rxclass  7,912     10,384 18,296 72     stats    4,925     964    5,889  38
-rxparse  7,412     3,102  10,514 16     rxbuf    1,627     3,586  5,213  16
-cmpl     2,354     7,916  10,270 7      qm       1,668     2,668  4,336  10
-txoff    6,074     3,691  9,765  32     dfetch   1,321     2,632  3,953  8
-rxdma    1,519     8,178  9,697  0      port     348       2,614  2,962  3
-txdma    3,593     4,950  8,543  10     sav      588       2,001  2,589  0
-txsched  1,321     928    2,249  0      axi      948       1,032  1,980  0
-fm       729       68     797    1      regs     281       224    505    0
+rxclass  7,913     10,384 18,297 72     qm       1,668     2,668  4,336  10
+rxparse  7,412     3,102  10,514 16     dfetch   1,321     2,632  3,953  8
+cmpl     2,354     7,916  10,270 7      port     348       2,614  2,962  3
+rxdma    1,519     8,178  9,697  0      sav      588       2,001  2,589  0
+txdma    3,620     5,035  8,655  10     txsched  1,329     928    2,257  0
+txoff    5,898     2,156  8,054  31     axi      948       1,032  1,980  0
+stats    4,925     964    5,889  38     fm       732       68     800    1
+rxbuf    1,627     3,586  5,213  16     regs     282       224    506    0
 ======== ========= ====== ====== ====== ======== ========= ====== ====== ======
 
 Plus 2 flop bits of the top level's reset synchronizer. The largest flop arrays: txdma's job
-buffer FIFO (87x32, 2,784 bits), cmpl's burst queue (594x4), rxdma's descriptor FIFO (74x32),
+buffer FIFO (88x32, 2,816 bits), cmpl's burst queue (594x4), rxdma's descriptor FIFO (74x32),
 the port TX FIFO (145x16), rxdma's W rows (525x4). ``make size SIZE_CFGS=dual`` on commit
 651a205: 289,485 flop bits and 1,356 macros (its stats unit 10,290 bits and 149 macros); RTL
 changed since in most units.
