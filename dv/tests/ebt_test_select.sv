@@ -241,6 +241,16 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "core_reset_tso": begin
+      ebt_test_core_reset_tso t;
+      t = new(env);
+      return t;
+    end
+    "core_reset_twice": begin
+      ebt_test_core_reset_twice t;
+      t = new(env);
+      return t;
+    end
     "tx_tso_mix": begin
       ebt_test_tx_tso_mix t;
       t = new(env);
