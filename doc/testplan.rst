@@ -259,6 +259,21 @@ core and port resets together in the     AXI, AXI4-Lite and stream protocol chec
 middle of TX and RX traffic on every     stay on across the reset; agents forget what
 port, then the block programmed from     was in flight; the second burst passes every
 scratch                                  normal check; Dual and Compact
+core reset alone during a large send,    the moment reached, the segment ended with   core_reset_tso
+mid-segment, at a segment's header beat  tuser (mid, header); the send's first
+or at a segment boundary, plain traffic  segments only, in order, none after the
+beside it on both ports; then a new      reset (model, Python prefix recheck); no
+large send and plain traffic after the   old frame on any port and no abort from 50
+block is set up again                    cycles after it; 13 registers at their
+                                         reset values; the new send and burst
+                                         against the model, Python recheck,
+                                         counters; Dual and Compact
+two core resets alone in one run, TX     at each reset the TX and RX rules above      core_reset_twice
+and RX traffic between and after, the    (no RX frame joined across a reset); 13
+second while the second setup's traffic  registers at their reset values after
+is in flight                             each; 60 completions each way checked
+                                         between the resets; the third burst
+                                         whole; Dual and Compact
 no reliance on initial values of flops   every run of ``dv/tests/tests.txt`` starts   all
 and RAMs                                 from a random initial state seeded by the
                                          run's seed

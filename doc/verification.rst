@@ -304,6 +304,8 @@ Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, 
 ``+trace_axi``, ``+tx_sends=FILE``, ``+tx_model_capture=FILE``; per test ``+pkts=N``
 (tx_basic), ``+corpus=FILE`` and ``+reps=N`` (rx_basic), ``+frames=N`` and ``+warm=N``
 (perf_tx, perf_tx64, perf_rx, perf_rx64), ``+pkts=N`` (reset_traffic, second burst),
+``+moment=mid|header|boundary`` and ``+pkts=N`` (core_reset_tso), ``+pkts=N``
+(core_reset_twice, third burst),
 ``+sends=N`` (tx_tso_rand,
 default 48 Dual, 24 Compact), ``+window=N`` (tx_rate, core cycles per measurement window,
 default 100,000 Dual, 200,000 Compact), ``+frames=N`` (cmpl_race, rx_dma_err), ``+rounds=N``
@@ -735,9 +737,65 @@ different old and new result) and Dual seeds 1 and 2 (3,000 frames, 14 and 12 co
 39 such frames). The last runs were on the design with the port, queue manager, RX DMA,
 statistics, scheduler and classifier changes merged, after the host driver's TX post was
 made to ring a queue's doorbell before it waits for ring space (core_reset Dual seed 3 had
-waited for completions of packets never rung). Not run: a core reset during a large send, a
-core reset repeated within one run, a function-level reset during a commit's shadow
-refresh.
+waited for completions of packets never rung). Not run: a function-level reset during a
+commit's shadow refresh.
+
+Core resets alone during a large send and repeated (:doc:`integration`, "Resets"; the large
+send's rules in :doc:`interfaces`, "Large sends (TSO)"). Both tests share
+``ebt_test_core_reset_base``: the reset is asserted at a falling core clock edge, held 2 to 40
+cycles with every port_rst_n high; from 50 core cycles after the assertion no TX frame of
+before the reset may end on a port (a frame of before it ends whole only if its last beat was
+offered before the port saw the reset, 3 to 4 port cycles later) and no frame may be aborted
+(at most one per port before that); a TX frame the MAC was inside at the assertion must have
+ended by then, with the closing beat or whole; the RX frame a MAC is delivering leaves the
+deliveries allowed, so no frame joined across a reset passes. Thirteen registers of function 1
+and the PF page's view of it (FSEL, FN_TXQ, FN_RXQ, FN_STREAM, FN_CFG, FN_TXQ_INFO,
+MSI_ADDR_LO and MSI_CTRL of vector 0, RSS_CTRL, STATS_FN_TX_PKTS_LO, QSEL, and Q_STATUS and
+Q_RING_LO of TX queue 0) must read other than their register-map reset values
+(``ebt_regmap_pkg``) before each reset and exactly those values after its release.
+
+================ ==============================================================================
+test             what it drives and checks
+================ ==============================================================================
+core_reset_tso   reset_traffic's traffic beside function 2's 64 KB IPv4 TCP send (65,536 bytes,
+                 MSS 1460, 45 segments, CWR, PSH and FIN in the template) from a queue of port
+                 0. After 1 to 33 of its segments the core reset comes at one of three moments
+                 of port 0's wire, by seed (1 mid, 2 header, 3 boundary, then again) or
+                 ``+moment=``: mid, inside a segment of the send with at least two beats taken
+                 and eight to come; header, after a segment's first beat and no other;
+                 boundary, just after a segment's last beat, inside no frame. The moment must
+                 come, and at mid and header the segment must end with the closing beat
+                 (``tuser``). The send's segments on the wire must be its first ones, in order,
+                 each once, and none may end after the reset (a segment of at least 20 beats
+                 cannot have its last beat offered in time at these moments); the Python
+                 recheck is told the send shows exactly those (``prefix:k``). After the
+                 release the block is set up again: a 65,000-byte IPv6 send (an extension
+                 header, MSS 1400, VLAN insertion, 47 segments, a short last one) and a second
+                 burst both ways (``+pkts=N``, 150) with every check: segments and frames
+                 against the model, the Python recheck of every frame and both sends,
+                 completions, MSIs, counters. Dual and Compact.
+core_reset_twice reset_traffic's traffic and two core resets, each while port 0's MAC is inside a
+                 TX frame: the first in burst 1; the second in burst 2 of the second setup,
+                 once at least 60 TX and 60 RX completions of it have been checked and while it
+                 is in flight (predictions pending, AXI requests open). Burst 3 of the third
+                 setup (``+pkts=N``, 150 each way) must pass whole with every check, counters
+                 included. Dual and Compact.
+================ ==============================================================================
+
+Runs (``dv/tests/run_test.sh TEST CFGSEL SEED``, each alone): core_reset_tso and
+core_reset_twice pass on seeds 1 to 3 of both configurations, scapy recheck included (the
+test list runs core_reset_tso on seeds 1 to 3 and core_reset_twice on seed 1 of each). In
+core_reset_tso the reset came on Dual after 15 (mid: 448 bytes into segment 15, closed with
+``tuser`` after 577), 15 (header: 64 bytes in, closed after 193) and 14 (boundary: the next
+frame cut after 193 bytes) of the 45 segments, on Compact after 4 (mid, 160 bytes in, closed
+after 209), 18 (header, 16 bytes in, closed after 49) and 7 (boundary, the next frame cut
+after 17); the segments seen before the reset and no other were on the wire, and the new
+send's 47 segments and the second burst (151 TX and 150 RX completions) passed. In
+core_reset_twice 63 to 256 RX and 69 to 91 TX completions of the second setup were checked
+between the resets; each reset closed one frame on port 0 with ``tuser`` (on Dual sometimes one
+on port 1 as well), but Dual seed 3's first reset, where port 0's frame had its last beat
+offered and was sent whole (86 bytes); no frame of before a reset ended after it, and no RX
+frame was delivered joined or cut.
 
 Exact-match steering (:doc:`unit_rxclass`, "Exact-match five-tuple table"; :doc:`host_interface`,
 "Exact-match steering"):

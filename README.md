@@ -560,8 +560,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     cases time their stimulus with hierarchical probes into the unit (verification page,
     "Faults the tests did not catch").
 16. Not yet tested at top level: seeds beyond the two of CI (`make regress`, seeds 1 to 10,
-    was not run on this version); a core reset during a large send, two core resets in one
-    run, a function-level reset during an RSS shadow refresh.
+    was not run on this version); a function-level reset during an RSS shadow refresh. A core
+    reset during a large send (mid-segment, at a segment's header beat and at a segment
+    boundary) is tested by core_reset_tso, and two core resets in one run by
+    core_reset_twice (seeds 1 to 3 on both configurations).
 17. rx_limit_change predicts admission within windows around each decision and trim (about
     twice the specified latencies); frames inside a window are accepted either way and then
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
