@@ -238,6 +238,13 @@ beside another function and beside a disabled    drops once per destination on i
 one, multicast alone and with another,           the other function's replicas delivered,
 broadcast; frames to nobody                      STATS_PORT_NODEST only the frames to
                                                  nobody; after done its counters zero
+filter miss with RX_MISS = 1 while the PF is     after each phase STATS_PORT_NODEST per port, rx_miss_pf
+disabled (refused by the receive buffer, an RX   function 0's RX drops and packets and its
+drop of function 0 and its RX_DEFQ, not a        queues', FILT_MISSES against the model;
+no-destination drop), enabled, and with its      every counter, drops included, at the end
+RX_DEFQ outside its range; misses with
+RX_MISS = 0, PF enabled and disabled; a hit on
+the PF alone while it is disabled
 queue disable while the completion engine has    rings read after drained: each packet on     drain_order
 no room (another function's completion writes    the wire has its completion, each one
 held): TX packets sent, an RX frame written,     without sent nothing; the frame has its

@@ -131,9 +131,11 @@ Reference model
   status). Receive: flags (IPv4 header checksum good/bad, L4 good/bad/not checked, fragment,
   runt, FCS error, bad length, oversize, VLAN), L3/L4 types, outer VLAN tag, filter lookup,
   broadcast/multicast replication to each subscribed function's default queue, filter misses
-  to the PF's default queue or dropped, the Toeplitz hash with the function's key and
-  indirection table (hash types per :doc:`host_interface`), buffer count for the queue's
-  buffer size; a single-destination IPv4 or IPv6 frame looked up in the exact-match table
+  to the PF's default queue (with RX_MISS = 1; a disabled PF's refused by the receive buffer,
+  an RX drop of function 0 and of that queue; an RX_DEFQ outside the PF's range no
+  destination) or dropped (RX_MISS = 0, no destination), the Toeplitz hash with the
+  function's key and indirection table (hash types per :doc:`host_interface`), buffer count
+  for the queue's buffer size; a single-destination IPv4 or IPv6 frame looked up in the exact-match table
   after the filter and before RSS (:doc:`unit_rxclass`, "Exact-match five-tuple table": the
   key with L4 type 0 and ports 0 for fragments, queue with the fall-back to RX_DEFQ, drop as
   a port no-destination drop, mark in the hash field with hash type 7, flag 12, a hit count
@@ -635,6 +637,17 @@ rx_flr_dest    functions 1 (RSS onto queue 1, RX_DEFQ 0) and 2 with unicast entr
                unchanged, every replica of function 2 delivered; function 1 set up again
                receives every kind and, with RSS, the unicast to 1 and 3 on queue 1. Dual and
                Compact.
+rx_miss_pf     the PF (two RX queues, RX_DEFQ 1) and function 1 with entries (unicast to 1, to
+               the PF alone, broadcast to both); rounds of a miss per port, a frame to 1, to
+               the PF's entry and broadcast: PF enabled with RX_MISS 1 (misses on queue 1); PF
+               disabled (FN_CFG.enable clear): each miss refused by the receive buffer, an RX
+               drop of function 0 and of queue 1, not a no-destination drop, the PF's entry a
+               no-destination drop, broadcast to 1 alone; PF enabled again; RX_MISS 0 with the
+               PF enabled and disabled (misses without destination); RX_MISS 1 with RX_DEFQ 2,
+               outside the PF's range (no destination), then 1 again. After each phase
+               STATS_PORT_NODEST of every port, function 0's RX drops and packets and those of
+               its queues, function 1's drops and FILT_MISSES against the model; every counter,
+               drops included, at the end. Dual and Compact.
 ============== ================================================================================
 
 rx_flr_dest (``dv/tests/run_test.sh rx_flr_dest CFGSEL 1``) on the classifier as built,
@@ -644,6 +657,11 @@ both configurations during the reset: function 1's RX drops read 0 where the mod
 change merged) it passes on Dual and Compact seed 1: 12 drops of function 1 during its
 reset, 6 frames without destination in all, done about 70 cycles after the withheld write's
 answer, every counter against the model.
+
+rx_miss_pf (``dv/tests/run_test.sh rx_miss_pf CFGSEL SEED``) passes on Compact seeds 1 to 3
+and Dual seed 1: on Compact 34 frames, 9 misses, 2 of them (the PF disabled, RX_MISS 1)
+function 0's RX drops on its queue 1, 6 frames without destination; on Dual 43 frames, 18
+misses, 4 drops of function 0, 9 without destination; every counter against the model.
 
 Core reset alone, drops after a descriptor-read error, queue status, steering updates and
 small packets beside large sends:

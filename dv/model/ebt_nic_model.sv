@@ -19,6 +19,8 @@
 //           queue's and function's error state and the function event are predicted.
 //           A function in function-level reset (in_reset) stays a destination: its frame is
 //           predicted as a delivery (on RX_DEFQ when alone), which the admission model refuses.
+//           A filter miss with RX_MISS = 1 while the PF is disabled is predicted as an RX drop
+//           of function 0 and its RX_DEFQ (refused by the receive buffer as FUNC_OFF).
 class ebt_nic_model;
   ebt_tb_cfg cfg;
   ebt_fn_state fn[];
@@ -30,7 +32,7 @@ class ebt_nic_model;
   longint unsigned n_rx_drop_pred = 0;
   ebt_tx_count tx_cnt;
   ebt_txs_model txs;
-  ebt_cnt_model cnt;  // counter model: no-destination drops predicted here (may be null)
+  ebt_cnt_model cnt;  // counter model: no-destination and disabled-PF drops (may be null)
 
   function new(ebt_tb_cfg c);
     cfg    = c;
@@ -513,10 +515,23 @@ class ebt_nic_model;
       map = filt[i].func_map;
       break;
     end
+    // A miss (classifier page, "Decision"): with RX_MISS = 0 no destination; with RX_MISS = 1
+    // the PF's RX_DEFQ, whatever FN_CFG.enable of the PF says (the enable takes functions
+    // out of a hit's map only). An RX_DEFQ outside the PF's RX range drops the frame as the
+    // range check does for any function: no destination either. A disabled PF is then
+    // refused by the receive buffer (receive buffer page, "Admission": FUNC_OFF), an RX drop
+    // of function 0 and of that queue, never a port no-destination drop (statistics page,
+    // "What is counted"). A PF in function-level reset is predicted as a delivery, which
+    // the admission model refuses, as for any function in reset.
     if (!hit) begin
-      if (!rx_miss_pf || !fn[0].enable) begin
+      if (!rx_miss_pf || fn[0].def_rxq >= fn[0].rxq_count) begin
         n_rx_drop_pred++;
         if (cnt != null) cnt.nodest(fr.port);
+        return;
+      end
+      if (!fn[0].enable) begin
+        n_rx_drop_pred++;
+        if (cnt != null) cnt.rx_drop(0, fn[0].rxq_base + fn[0].def_rxq);
         return;
       end
       out.push_back(new_rx(fr, 0, fn[0].def_rxq, p, flags));

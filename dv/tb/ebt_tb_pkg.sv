@@ -224,5 +224,6 @@ package ebt_tb_pkg;
   `include "ebt_test_flr_cmpl_late.sv"
   `include "ebt_test_tso_desc_err.sv"
   `include "ebt_test_rx_flr_dest.sv"
+  `include "ebt_test_rx_miss_pf.sv"
   `include "ebt_test_select.sv"
 endpackage

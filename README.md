@@ -147,10 +147,10 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
 - Receive classifier: hashed 4-way MAC/VLAN filter (256 entries, 16 on Compact) with an
   overflow CAM, PF add/delete commands placed by hardware, function bitmap, broadcast and
   multicast replication map, Toeplitz hash with each function's 40-byte key, indirection table
-  (128, 16 on Compact), miss to the PF default queue or drop [rx_basic]. The RSS key and
-  table are double-buffered per function: writes go to a shadow copy and RSS_COMMIT switches
-  every later frame to it in one cycle, so a frame is classified wholly with the old or the
-  new key and table [rss_commit]. Next release, built: the exact-match five-tuple table
+  (128, 16 on Compact), miss to the PF default queue or drop [rx_basic, rx_miss_pf]. The RSS
+  key and table are double-buffered per function: writes go to a shadow copy and RSS_COMMIT
+  switches every later frame to it in one cycle, so a frame is classified wholly with the old
+  or the new key and table [rss_commit]. Next release, built: the exact-match five-tuple table
   (2,048 entries in 512 four-way buckets plus an 8-entry overflow CAM on Dual, 64 + 4 on
   Compact), looked up by every single-destination IPv4 or IPv6 frame after the filter and
   before RSS without changing the classification latency or the one-header-per-cycle rate
@@ -179,7 +179,7 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   the ordering monitor `dv/sva/ebt_order_mon.sv`].
 - Statistics: packet, byte, drop and error counters per queue and per function, and RX FIFO
   drops and frames without a destination per port (PF region), 64-bit, in SRAM, readable by
-  each function for its own queues [drv_steer, rx_filter].
+  each function for its own queues [drv_steer, rx_filter, rx_miss_pf].
 - AXI4 manager: read and write arbitration, ID map, whole-burst W order, AxUSER = stream ID of
   the requesting function, per-function outstanding counts.
 
