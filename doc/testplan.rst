@@ -245,6 +245,13 @@ no-destination drop), enabled, and with its      every counter, drops included, 
 RX_DEFQ outside its range; misses with
 RX_MISS = 0, PF enabled and disabled; a hit on
 the PF alone while it is disabled
+function-level reset requested while the         the other function's frames and RSS words    flr_rss_refresh
+function's RSS shadow refresh runs (RSS_COMMIT   against its own tables; the reset one's
+and the request back to back), another           shadow write in its reset ignored, its RSS
+function's RSS traffic throughout                registers at their reset values after done,
+                                                 then its frames by copy 0 as scrubbed, by a
+                                                 partial commit and by new tables; the
+                                                 request inside the refresh (tapped) required
 queue disable while the completion engine has    rings read after drained: each packet on     drain_order
 no room (another function's completion writes    the wire has its completion, each one
 held): TX packets sent, an RX frame written,     without sent nothing; the frame has its

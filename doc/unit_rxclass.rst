@@ -802,7 +802,8 @@ compares, two 16-input priority encoders and two 64-bit multiplexers), p1 (four 
 compares, a 10-input priority encoder, a 64-bit multiplexer) and p2 (64-bit priority encoder
 and one-hot compare before the key RAM address).
 
-Not tested: reset under traffic, a function-level reset arriving during the reset scrub or
-during a refresh (the scrub then waits for the refresh; no test makes them meet). The filter set
+Not tested: reset under traffic, a function-level reset arriving during the reset scrub; a
+function-level reset arriving during a refresh (the scrub then waits for the refresh) is made
+only by the top-level test flr_rss_refresh (:doc:`verification`), no unit test. The filter set
 index hash is not a good spread for MACs that differ only in bits that
 fold together; no distribution test was run.

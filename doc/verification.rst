@@ -710,6 +710,36 @@ tx_tso_mix     function 1's queue 1 sends four runs of 64 60-byte packets (never
                95% of queue 1's (:doc:`unit_txsched`, "Large sends"). Dual and Compact.
 ============== ================================================================================
 
+Function-level reset during an RSS shadow refresh:
+
+================ ==============================================================================
+test             what it drives and checks
+================ ==============================================================================
+flr_rss_refresh  functions 1 (three RX queues) and 2 (four) steered by RSS; function 2's random
+                 TCP/UDP frames on every port throughout, each checked against its own key and
+                 table. Three rounds: function 1's frames checked, then flowing unpredicted, a
+                 new key and table in its shadow, short frames of function 2 queued, RSS_COMMIT
+                 and the reset request (FN_CTRL, or FN_FLR of the PF) written back to back (the
+                 second 0 to words / 2 cycles after the first); the testbench taps the commit's
+                 acceptance A at rxclass, the first cycle R of flr_active and every header
+                 record. Function 2's RSS words read right after; a shadow write of function 1
+                 in its reset ignored; after done its RSS registers at their reset values
+                 (RSS_COMMIT zero) with the rest of the reset state; set up again, its frames by
+                 copy 0 as scrubbed (RSS_CTRL without a commit: hash 0, queue 0), by copy 1
+                 after a partial shadow write and a commit, and by a whole new key and table.
+                 The run needs a round with A < R <= A + words + 1 (inside the refresh), a
+                 shadow write inside a reset, and a frame and a word read of function 2 between
+                 A and the latest end of the scrub (A + 3 words + 1). Dual and Compact.
+================ ==============================================================================
+
+flr_rss_refresh (``dv/tests/run_test.sh flr_rss_refresh CFGSEL SEED``) passes on Compact seeds
+1 to 3 and Dual seed 1, every round inside the refresh: flr_active rose 4 to 8 cycles after the
+commit's acceptance on Compact (refresh 11 cycles), 4, 12 and 23 on Dual (65); 4 or 5 frames
+of function 2 classified from A to the latest end of the scrub on Compact, 18 on Dual; every
+shadow write of function 1 made in its reset; done 162 to 391 cycles after the later of the
+request and the function's last response on Compact, 968 to 1,019 on Dual. Not run: a reset of
+one function during another function's refresh; no planted fault was run against this test.
+
 Port reset alone at arbitrary times:
 
 ================ ==============================================================================
@@ -754,8 +784,7 @@ different old and new result) and Dual seeds 1 and 2 (3,000 frames, 14 and 12 co
 statistics, scheduler and classifier changes merged, after the host driver's TX post was
 made to ring a queue's doorbell before it waits for ring space (core_reset Dual seed 3 had
 waited for completions of packets never rung). Not run: a core reset during a large send, a
-core reset repeated within one run, a function-level reset during a commit's shadow
-refresh.
+core reset repeated within one run.
 
 Exact-match steering (:doc:`unit_rxclass`, "Exact-match five-tuple table"; :doc:`host_interface`,
 "Exact-match steering"):

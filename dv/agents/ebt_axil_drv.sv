@@ -4,7 +4,8 @@
 //           a random delay. Counts SLVERR and DECERR answers. write_read overlaps a write and
 //           a read: AW and W at once, AR lag cycles after both were accepted (B may still be
 //           outstanding), B and R ready at once; the block may serve the two in either
-//           order.
+//           order. write_pair overlaps two writes the same way (the second lag cycles after
+//           the first was accepted).
 // Timing:   drives on the falling core clock edge, samples 10 ps later.
 class ebt_axil_drv;
   virtual ebt_axil_if vif;
@@ -156,6 +157,56 @@ class ebt_axil_drv;
     init();
     n_wr++;
     n_rd++;
+    busy = 0;
+  endtask
+
+  // Two writes overlapped on the register port: the first's AW and W at once, the second's
+  // lag cycles after both of the first were accepted (its B may still be outstanding), B
+  // ready at once for both; the block answers them in order. last_wr_cycle is the second's.
+  task write_pair(bit [31:0] addr1, bit [31:0] data1, bit [31:0] addr2, bit [31:0] data2, int lag,
+                  output bit [1:0] resp1, output bit [1:0] resp2);
+    bit aw_done[2];
+    bit w_done [2];
+    int n_b;
+    int k;
+    int dly;
+    int t;
+    lock();
+    aw_done = '{0, 0};
+    w_done  = '{0, 0};
+    n_b     = 0;
+    k       = 0;
+    dly     = lag;
+    t       = 0;
+    while (n_b < 2) begin
+      @(negedge vif.clk);
+      if (k == 1 && dly > 0) dly--;
+      vif.awvalid = (k < 2) && !aw_done[k%2] && (k == 0 || dly <= 0);
+      vif.awaddr  = 18'((k == 0) ? addr1 : addr2);
+      vif.wvalid  = (k < 2) && !w_done[k%2] && (k == 0 || dly <= 0);
+      vif.wdata   = (k == 0) ? data1 : data2;
+      vif.wstrb   = 4'hF;
+      vif.bready  = (n_b < k);
+      #0.01;
+      if (k < 2) begin
+        if (vif.awvalid && vif.awready) aw_done[k] = 1;
+        if (vif.wvalid && vif.wready) w_done[k] = 1;
+        if (aw_done[k] && w_done[k]) begin
+          last_wr_cycle = g_cycle + 1;
+          if (omon != null) omon.note_reg_wr((k == 0) ? addr1 : addr2, (k == 0) ? data1 : data2);
+          k++;
+        end
+      end
+      if (vif.bready && vif.bvalid) begin
+        if (n_b == 0) resp1 = vif.bresp;
+        else resp2 = vif.bresp;
+        n_b++;
+      end
+      if (++t > int'(timeout)) $fatal(1, "axil: write pair %h, %h timed out", addr1, addr2);
+    end
+    @(negedge vif.clk);
+    init();
+    n_wr += 2;
     busy = 0;
   endtask
 

@@ -171,6 +171,34 @@ class ebt_host_drv extends ebt_axi_listener;
     end
   endtask
 
+  // Two writes overlapped on the register port (page f1 offset off1, then page f2 offset
+  // off2, the second's AW and W lag cycles after the first was accepted); both must answer
+  // OKAY.
+  task reg_wr_pair(int f1, int off1, bit [31:0] d1, int f2, int off2, bit [31:0] d2, int lag);
+    bit [1:0] r1;
+    bit [1:0] r2;
+    axil.write_pair(32'(f1) * 32'h1000 + 32'(off1), d1, 32'(f2) * 32'h1000 + 32'(off2), d2, lag, r1,
+                    r2);
+    if (trace)
+      $display(
+        "[%0d] host: wr page %0d +%03h = %08h, page %0d +%03h = %08h -> %0d/%0d",
+        g_cycle,
+        f1,
+        off1,
+        d1,
+        f2,
+        off2,
+        d2,
+        r1,
+        r2
+      );
+    if (r1 != 2'b00 || r2 != 2'b00) begin
+      n_reg_err++;
+      $fatal(1, "host: writes page %0d offset %03h and page %0d offset %03h answered %0d/%0d", f1,
+             off1, f2, off2, r1, r2);
+    end
+  endtask
+
   // PF: assign queues, stream ID and enable to function f.
   task pf_assign(int f, int txq_base, int txq_count, int rxq_base, int rxq_count,
                  bit [15:0] stream_id);

@@ -13,10 +13,14 @@ package ebt_tb_pkg;
   // g_cls_tap_on is set: per port the core cycle H of every header record rxclass accepts,
   // and the cycle A and function of every RSS_COMMIT write with [0] set that rxclass accepts
   // on its register bus.
+  // Also the first cycle of every rise of a function's flr_active on fm's function table
+  // (what rxclass sees), with the function.
   bit g_cls_tap_on = 0;
   longint unsigned g_hdr_cyc[2][$];
   longint unsigned g_commit_cyc[$];
   int g_commit_fn[$];
+  longint unsigned g_flr_rise_cyc[$];
+  int g_flr_rise_fn[$];
   // Function-event tap: set by the testbench top where it sees fm's function events to cmpl
   // (not in the gate-level build); g_fn_ev counts the events taken per {function, vector}.
   bit g_fn_ev_tap = 0;
@@ -225,5 +229,6 @@ package ebt_tb_pkg;
   `include "ebt_test_tso_desc_err.sv"
   `include "ebt_test_rx_flr_dest.sv"
   `include "ebt_test_rx_miss_pf.sv"
+  `include "ebt_test_flr_rss_refresh.sv"
   `include "ebt_test_select.sv"
 endpackage

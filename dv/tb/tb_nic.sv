@@ -375,6 +375,20 @@ module tb_nic #(
       ebt_tb_pkg::g_commit_fn.push_back(int'(u_dut.regs_rxclass_req.func));
     end
   end
+  // Rises of flr_active on fm's function table: the first cycle it reads high.
+  for (genvar f = 0; f < int'(Cfg.num_func); f++) begin : g_flr_tap
+    logic flr_seen;
+    always @(posedge core_clk) begin
+      if (!core_rst_n) flr_seen <= 1'b0;
+      else begin
+        flr_seen <= u_dut.fm_all_func_cfg[f].flr_active;
+        if (ebt_tb_pkg::g_cls_tap_on && u_dut.fm_all_func_cfg[f].flr_active && !flr_seen) begin
+          ebt_tb_pkg::g_flr_rise_cyc.push_back(ebt_tb_pkg::g_cycle);
+          ebt_tb_pkg::g_flr_rise_fn.push_back(f);
+        end
+      end
+    end
+  end
 `else
   always @(posedge core_clk) begin
     if (ebt_tb_pkg::g_cls_tap_on)

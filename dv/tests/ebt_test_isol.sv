@@ -384,8 +384,11 @@ class ebt_test_isol extends ebt_test_base;
   // What a reset clears of function f, read back: vectors (address, data, pending), RSS key,
   // table and enable, event vector, error cause and count, function counters; and what
   // survives: the PF-written assignment as the model holds it, RXB settings, weight.
-  // Vectors in skip_vec (a bit per vector) were programmed again since the reset.
-  task flr_check_state(int f, bit [31:0] weight_exp, bit [15:0] skip_vec = 16'h0);
+  // Vectors in skip_vec (a bit per vector) were programmed again since the reset. With
+  // drops_exact clear the function's RX drops are printed only (frames of the function that
+  // arrived after the scrub request count in the new incarnation).
+  task flr_check_state(int f, bit [31:0] weight_exp, bit [15:0] skip_vec = 16'h0,
+                       bit drops_exact = 1);
     bit [31:0] v;
     longint unsigned c;
     ebt_fn_state s;
@@ -429,7 +432,8 @@ class ebt_test_isol extends ebt_test_base;
     rd64(f, R_STATS_FN_RX_PKTS, c);
     expect_eq($sformatf("STATS_FN_RX_PKTS of function %0d after reset", f), c, 0);
     rd64(f, R_STATS_FN_RX_DROPS, c);
-    expect_eq($sformatf("STATS_FN_RX_DROPS of function %0d after reset", f), c, 0);
+    if (drops_exact) expect_eq($sformatf("STATS_FN_RX_DROPS of function %0d after reset", f), c, 0);
+    else $display("%s: STATS_FN_RX_DROPS of function %0d after reset: %0d", name, f, c);
     env.host.reg_wr(0, R_FSEL, 32'(f));
     for (int i = 0; i < 16; i++) begin
       env.host.reg_rd(0, R_MBOX_PF_IN + 4 * i, v);

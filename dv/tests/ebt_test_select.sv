@@ -351,6 +351,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "flr_rss_refresh": begin
+      ebt_test_flr_rss_refresh t;
+      t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction

@@ -147,14 +147,15 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
 - Receive classifier: hashed 4-way MAC/VLAN filter (256 entries, 16 on Compact) with an
   overflow CAM, PF add/delete commands placed by hardware, function bitmap, broadcast and
   multicast replication map, Toeplitz hash with each function's 40-byte key, indirection table
-  (128, 16 on Compact), miss to the PF default queue or drop [rx_basic, rx_miss_pf]. The RSS
-  key and table are double-buffered per function: writes go to a shadow copy and RSS_COMMIT
-  switches every later frame to it in one cycle, so a frame is classified wholly with the old
-  or the new key and table [rss_commit]. Next release, built: the exact-match five-tuple table
-  (2,048 entries in 512 four-way buckets plus an 8-entry overflow CAM on Dual, 64 + 4 on
-  Compact), looked up by every single-destination IPv4 or IPv6 frame after the filter and
-  before RSS without changing the classification latency or the one-header-per-cycle rate
-  (a table copy per port): queue, drop, mark (completion hash type 7) or queue and mark,
+  (128, 16 on Compact), miss to the PF default queue or drop [rx_basic, rx_miss_pf]. The RSS key
+  and table are double-buffered per function: writes go to a shadow copy and RSS_COMMIT switches
+  every later frame to it in one cycle, so a frame is classified wholly with the old or the new
+  key and table [rss_commit]; a function-level reset during the refresh that follows a commit
+  leaves both copies zero [flr_rss_refresh]. Next release, built: the exact-match five-tuple
+  table (2,048 entries in 512 four-way buckets plus an 8-entry overflow CAM on Dual, 64 + 4 on
+  Compact), looked up by every single-destination IPv4 or IPv6 frame after the filter and before
+  RSS without changing the classification latency or the one-header-per-cycle rate (a table copy
+  per port): queue, drop, mark (completion hash type 7) or queue and mark,
   completion flag 12 on a hit, a hit counter per entry; add, delete, query and counter read
   through EM_* registers by the owning function or the PF, per-function quotas, statuses
   done, full, duplicate, not found, not owned; a function-level reset deletes the function's
@@ -561,7 +562,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     "Faults the tests did not catch").
 16. Not yet tested at top level: seeds beyond the two of CI (`make regress`, seeds 1 to 10,
     was not run on this version); a core reset during a large send, two core resets in one
-    run, a function-level reset during an RSS shadow refresh.
+    run.
 17. rx_limit_change predicts admission within windows around each decision and trim (about
     twice the specified latencies); frames inside a window are accepted either way and then
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
