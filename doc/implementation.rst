@@ -519,11 +519,11 @@ regs     f55df17 synth  +1,093.7  +999.5   5,085   557    0      637     unchang
 fm       f55df17 synth  +988.4    +876.6   69,951  10,200 1      12,376  unchanged
 qm       db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
 dfetch   db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
-txsched  c8ad92b synth  +300.7    +168.2   214,523 19,639 14     29,339  comments
+txsched  8465c9d synth  +351.0    +198.0   223,754 20,663 14     30,307  unchanged
 txdma    7893fb0 synth  -307.8    +159.8   286,641 44,575 72     57,868  unchanged
-txoff    0af30df synth  +395.8    +306.3   179,153 28,316 31     49,657  unchanged
+txoff    a86619e synth  +442.5    +397.3   157,601 24,103 30     46,731  changed
 rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
-rxclass  db37cc4 su     -2,177.6  +204.1   260,893 33,048 98     56,671  changed
+rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      unchanged
 rxbuf    379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
 rxdma    0af30df synth  -513.2    +87.5    173,953 21,752 59     29,757  unchanged
 cmpl     4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
@@ -603,9 +603,9 @@ unit    commit  state        RTL       cells  mac cell    die      util setup   
 ======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
 regs    f55df17 current      unchanged 4,781  0   592.8   1,775.5  37.0 +752.2   +38.1 0   0   49
 fm      f55df17 current      unchanged 5,647  1   1,090.8 3,149.8  37.4 +1,046.6 +32.3 0   0   30
-qm      e62def8 earlier      shared    26,534 10  4,563.6 13,075.0 36.3 +74.2    +37.5 0   0   135
+qm      fa509fe current      unchanged 26,548 10  4,569.4 13,075.0 36.3 +201.1   +37.7 0   0   212
 dfetch  2fd726a earlier      shared    24,581 8   4,833.0 13,908.0 36.0 +133.8   +10.6 0   0   204
-txsched --      not laid out --        --     --  --      --       --   --       --    --  --  --
+txsched 8993f77 current      unchanged 19,403 0   2,475.7 7,243.0  36.0 +422.0   +30.5 0   0   109
 txdma   --      not laid out --        --     --  --      --       --   --       --    --  --  --
 txoff   --      not laid out --        --     --  --      --       --   --       --    --  --  --
 rxparse 4417462 current      unchanged 49,331 16  9,187.5 25,840.6 36.5 +381.6   +23.9 0   0   356
