@@ -520,7 +520,7 @@ fm       f55df17 synth  +988.4    +876.6   69,951  10,200 1      12,376  unchang
 qm       db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
 dfetch   db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
 txsched  8465c9d synth  +351.0    +198.0   223,754 20,663 14     30,307  unchanged
-txdma    7893fb0 synth  -307.8    +159.8   286,641 44,575 72     57,868  unchanged
+txdma    8465c9d synth  -399.8    +219.7   281,251 43,550 72     57,123  unchanged
 txoff    a86619e synth  +442.5    +397.3   157,601 24,103 30     46,731  changed
 rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
 rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      unchanged
@@ -535,14 +535,18 @@ port     4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   checker
 "comments": cmpl's folder gained an elaboration check and comment edits after 4417462; its
 Compact netlist before and after is the same file (``make synth SYN_CFG=compact SYN_UNIT=cmpl``,
 equal checksums). "checkers": port's folder changed in its bound checker only. The rows of
-commits 4417462, f55df17, 0af30df and 7893fb0 (``make synth SYN_CFG=dual SYN_UNIT=<unit>
-SYN_THREADS=1``) are the units this version changed; port also meets ``port_clk0``
+commits 4417462, f55df17 and 8465c9d (``make synth SYN_CFG=dual SYN_UNIT=<unit>
+SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass; both ``SYN_THREADS=2``) are the units
+this version changed, txoff's and rxclass's on the RTL of those commits (since then txoff's
+input stage keeps a large send across an error stop, and rxclass's folder is the same); port also meets ``port_clk0``
 (+1,434.9 ps as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
 Worst paths after buffering, where recorded: regs the register read multiplexer; fm the MSI
 error arbiter to the error event register; dfetch a state read to the descriptor ready; txsched
-the registered charge's function (``chg_f``) through the 64:1 read of its deficit and the
-saturating subtract into the deficits; txdma the job intake's pending pointer (``u_jobs.u_pend.rd_ptr``) into a port's job queue; txoff the keep input through the beat's
+the current function register (``u_func.cur``) through the deficit update into the deficits;
+txdma the cut's state (``u_jobs.u_cut.ct_state``) into the context rows' register-file read
+address; rxclass the register request into the RSS key image's address, then the function
+table into the p2 key RAM's read address; txoff the keep input through the beat's
 byte count and the tag-insert and template-merge adds into ``ebt_txoff_in.fb_nb``; rxparse the
 L4 extension stage ``s4_ext`` to ``s5_ext``; port the parser's ready input to the RX FIFO's
 register-file read enable; rxbuf the admission's
