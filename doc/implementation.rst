@@ -632,7 +632,10 @@ route could not run beside cmpl's (the host has 24 GB): rxparse's was held stopp
 minutes until cmpl's had ended (its 356 minutes include them; its detailed route peaked at
 18.1 GB, violations 13,117, 1,645, 939 and 4 after its passes, 0 at the end), and fm's was
 stopped twice for memory and resumed from its global route afterwards (its 30 minutes are the
-sum of the steps that made its layout).
+sum of the steps that made its layout). qm and txsched (2 threads each, the host shared with
+simulation builds): qm's detailed route took 2 h 18 min with a peak of 8.7 GB (violations
+6,238, 743, 416 and 4 after its passes, 0 at the end), txsched's 1 h 13 min with a peak of
+6.0 GB (4,785, 478, 233, 5, 4 and 4, then 0); txsched's ran beside qm's and dfetch's.DFETCH_NOTE
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -682,6 +685,18 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   models, tx_basic with the qm netlist stops in its setup at 4.7 us (an AXI4-Lite write of
   ``Q_CTRL`` times out: the race above, traced to qm's context pipeline valid flops).
 
+- This version: the netlists of qm and dfetch (commit fa509fe), txsched and txdma (8993f77)
+  and rxdma (013b9bd), the netlists of their layouts or layout runs (RTL unchanged since),
+  reset from X of each alone (``make gates GATES_CHECKS=xcheck GATES_UNITS=<unit>``): pass;
+  checked outputs known: qm 12, dfetch 10, txsched 5, txdma 7, rxdma 11 (the others of each
+  unit's list, outputs to other units, unknown while their valid is low).
+- This version (commit b9f95c0): tx_basic, Compact, seed 1, on the RTL top level with the
+  netlists of axi, regs, port, fm, txsched, qm and cmpl (``make gates GATES_CHECKS=test
+  GATES_UNITS="axi regs port fm txsched qm cmpl" GATES_OPT=-O0 GATES_JOBS=2``; txsched's and
+  qm's the netlists of their layouts, the others from ``make synth SYN_CFG=compact
+  SYN_UNIT=<unit>`` on that commit): pass, scapy recheck included; build 980 s, run 58 s.
+  rx_basic, seed 1, the same way (``GATES_TEST=rx_basic``): pass; build 1,012 s, run 43 s.
+
 Run records
 -----------
 
@@ -695,11 +710,13 @@ What was run and what was not; the figures are in Results, each with its commit.
 - ``make size``: Compact on commit 4417462, Dual on commit 651a205; a Dual run on 4417462 was
   stopped unfinished, the shared host's free memory under 4 GB.
 - ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm,
-  rxparse, cmpl, axi and port; with the earlier constraints qm and dfetch; txsched, txdma,
-  txoff, rxclass, rxbuf, rxdma and stats not laid out. The target has
-  not been run over every unit with the current constraints, so Compact has not passed ``make
-  pnr``. A detailed route of 50,000 cells peaks near 19 GB, so on the project's 24 GB host the
-  large units lay out one at a time, about five hours each with the host shared.
+  qm, txsched, RUNREC_DFETCH rxparse, cmpl, axi and port; txdma, txoff, rxbuf, rxdma and
+  stats not laid out; rxclass (105,610 cells) over the unit limit. The layouts of rxdma
+  (commit 013b9bd) and txdma (8993f77) were started and stopped before their detailed
+  routes, for want of memory beside the others. The target has not been run over every unit
+  with the current constraints, so Compact has not passed ``make pnr``. A detailed route of
+  50,000 cells peaks near 19 GB, so on the project's 24 GB host the large units lay out one
+  at a time, about five hours each with the host shared.
 - Hold at the fast corner and the recovery and removal checks: in the layout check only (the
   synthesis reports give setup at the slow corner on data pins).
 - ``make gates``: the reset from X of the whole block on commit 4417462; of unit netlists alone

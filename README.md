@@ -311,22 +311,25 @@ Not tagged. What the release requires and where it stands on this version:
 - Layout (`make pnr SYN_CFG=compact`, unit by unit, the current constraints: `core_rst_n`
   timed in unit mode with the recovery and removal checks of its tree, crossings bounded by
   2,000 ps): regs (commit f55df17: setup +752.2 ps, hold +38.1 ps), fm (f55df17: +1,046.6 ps,
-  +32.3 ps), rxparse (4417462: +381.6 ps, +23.9 ps), cmpl (4417462, the same netlist as this
-  version's: +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port (6fa2000:
-  +637.7 ps on the core clock and +1,632.9 ps on the port clock, hold +12.4 and +28.4 ps) pass, each with 0 DRC violations and every net routed, on their RTL of this
-  version. qm and dfetch passed with the earlier constraints (every reset input of a unit a
-  false path, crossings toward the port clock bounded by 3,200 ps); txsched, txdma, txoff,
-  rxclass, rxbuf, rxdma and stats are not laid out. Compact has not passed `make pnr`
-  (known issue 6).
+  +32.3 ps), qm (fa509fe: +201.1 ps, +37.7 ps), txsched (8993f77: +422.0 ps, +30.5 ps),
+  rxparse (4417462: +381.6 ps, +23.9 ps), cmpl (4417462, the same netlist as this version's:
+  +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port (6fa2000: +637.7 ps on
+  the core clock and +1,632.9 ps on the port clock, hold +12.4 and +28.4 ps) pass, each with
+  0 DRC violations and every net routed, on their RTL of this version. DFETCH_LAYOUT
+  txdma, txoff, rxbuf, rxdma and stats are not laid out; rxclass (105,610 cells on Compact)
+  is over the 60,000-cell unit limit and cannot be laid out as one unit. Compact has not
+  passed `make pnr` (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
-  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, cmpl and rxparse pass alone
-  from X, and tx_basic and rx_basic pass on the RTL top level with the first seven joined; the top-level
-  test on the whole netlist was not run (known issue 6).
+  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, rxdma, cmpl
+  and rxparse of this version's RTL pass alone from X; GATES_JOINED the top-level test on
+  the whole netlist was not run (known issue 6).
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
-  commit 4417462); on Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under
-  the implementation page's 100 ps margin); of this version's RTL: cmpl +192.8, rxparse
-  +570.8, port +1,113.6, txoff +306.3, txdma +159.8, rxdma +87.5, regs +999.5 and fm +876.6
-  ps; the Dual block was not synthesized whole (known issue 7).
+  commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
+  Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under the
+  implementation page's 100 ps margin); of this version's RTL: cmpl +192.8, rxparse +570.8,
+  port +1,113.6, txsched +198.0, txdma +219.7, rxdma +87.5, rxclass +423.7, regs +999.5 and
+  fm +876.6 ps, and txoff +397.3 ps on its RTL before its input stage's error-stop rule; the
+  Dual block was not synthesized whole (known issue 7).
 
 ## Known issues
 
@@ -414,41 +417,41 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    is 530,472 cells (588,923 after fanout buffering), far over the 40,000 cells of a
    whole-block layout, so `make pnr` lays Compact out unit by unit. Units alone (`make synth
    SYN_CFG=compact SYN_UNIT=<unit>`; implementation page, "Units of Single-25G Compact
-   alone"): cmpl 54,259 cells (53,134 laid out), close to the 60,000-cell unit limit (its
-   burst queue, skid FIFO and combining banks are flops); txoff 62,534 on this version (32
-   macros; the tunnel offload of known issue 26 and this version's failed-send end,
-   routing-header destination and completion-ordered credits), over the 60,000-cell limit by
-   2,534, so it is not laid out; txdma 48,239; rxdma 54,913; stats 40,383 (38
-   register-file macros); the other units were not measured on this version. A detailed
-   route of 53,000 cells took 2 hours with a peak of 18.8 GB (cmpl), so on the project's
-   24 GB host the large units are laid out one at a time, about five hours each with the
-   host shared; of the 15 units, regs, fm, rxparse, cmpl, axi and port pass `make pnr` with the
-   current constraints on their RTL of this version; qm and dfetch passed with the earlier
-   constraints; txsched, txdma, txoff, rxclass, rxbuf, rxdma and stats are not laid
-   out. cmpl's hold slack at the fast
-   corner is +0.8 ps (the state pipeline's operation register into the state RAM). The
-   stats port counters' carries between their 16-bit segments are not reached by any test
-   (the unit test counts about 30,000 port drops, under 2^16). Dual stats alone has 10,292
-   flop bits, the Dual block (`make size SIZE_CFGS=dual`, commit 651a205) 289,485 flop bits
-   and 1,356 macros. Gate level (`make gates`, Compact): the whole-block netlist of commit
-   4417462 started from X in Icarus passes (all 37 outputs known from the first sample after
-   the release, over 200 cycles); the axi, regs, port, fm, txsched, qm and cmpl netlists pass
-   alone from X, and tx_basic and rx_basic (seed 1) pass on the RTL top level with those
-   seven netlists joined, each in a shell generated from its netlist's port list, the other
-   units in RTL. The Verilator build reads models of the
-   kit's sequential cells generated from its Liberty (`dv/gates/gen_seq_models.py`, checked
-   against the kit's models in Icarus before each build), since Verilator 5.052 simulates
-   the kit's UDP flop models with a race. The top-level test on the whole-block netlist was
-   not run: its Verilator build was stopped after 90 minutes in the front end at 5 GB, its
-   memory needed by a layout. dfetch keeps its descriptor caches in 448 register-file tiles
-   on Dual; a single-port cache would mainly cut the macro count, at the cost of a
-   read-merge-write schedule; not built.
+   alone"): rxclass 105,610 cells (commit fa509fe; 72 macros), over the 60,000-cell unit limit
+   by 45,610: it holds the next release's exact-match table (engine, entry and port RAMs,
+   compares) beside the filter and RSS, and cannot be laid out as one unit until the table
+   is a unit of its own or smaller on Compact (not done); cmpl 54,259 (53,134 laid out),
+   close to the limit (its burst queue, skid FIFO and combining banks are flops); rxdma
+   54,913; txoff 51,720 (commit a86619e; under the limit since its record FIFOs and the
+   rewritten fields of a segment moved into register files and Compact shares one IPv4
+   header checksum engine between the outer and inner headers: transmit offload page,
+   "Size"); txdma 47,944; stats 40,383; rxbuf 26,002. A detailed route of 50,000 cells peaks
+   near 19 GB, so on the project's 24 GB host the large units are laid out one at a time,
+   about five hours each with the host shared, and a unit of 25,000 cells takes about 9 GB
+   and two to four hours. Of the 15 units, regs, fm, qm, txsched, rxparse, cmpl, axi and
+   port DFETCH6 pass `make pnr` with the current constraints on their RTL of this version;
+   txdma, txoff, rxbuf, rxdma and stats are not laid out, and rxclass cannot be. cmpl's hold
+   slack at the fast corner is +0.8 ps (the state pipeline's operation register into the
+   state RAM). The stats port counters' carries between their 16-bit segments are not
+   reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
+   stats alone has 10,292 flop bits, the Dual block (`make size SIZE_CFGS=dual`, commit
+   651a205) 289,485 flop bits and 1,356 macros. Gate level (`make gates`, Compact): the
+   whole-block netlist of commit 4417462 started from X in Icarus passes (all 37 outputs
+   known from the first sample after the release, over 200 cycles); the unit netlists of
+   axi, regs, port, fm, cmpl and rxparse (4417462 or f55df17, their RTL unchanged since),
+   and of qm, dfetch, rxdma, txsched and txdma (this version) pass alone from X. GATES6 The
+   Verilator build reads models of the kit's sequential cells generated from its Liberty
+   (`dv/gates/gen_seq_models.py`, checked against the kit's models in Icarus before each
+   build), since Verilator 5.052 simulates the kit's UDP flop models with a race. The
+   top-level test on the whole-block netlist was not run: its Verilator build was stopped
+   after 90 minutes in the front end at 5 GB, its memory needed by a layout. dfetch keeps its
+   descriptor caches in 448 register-file tiles on Dual; a single-port cache would mainly
+   cut the macro count, at the cost of a read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
-   meets by +168.2 ps (+300.7 ps as synthesized; `nice -n 10 make synth SYN_CFG=dual
-   SYN_UNIT=txsched SYN_THREADS=2`, the flow's flattened mapping, 1 hour 43 minutes on the
-   loaded host; 214,523 cells, 19,639 flops, 14 macros; worst path the charge's function
-   through the 64:1 deficit read and the saturating subtract into the deficits); Compact
-   txsched +569.6 ps (+678.8 ps as synthesized). Dual rxdma (`make synth SYN_CFG=dual
+   meets by +198.0 ps (+351.0 ps as synthesized; `make synth SYN_CFG=dual SYN_UNIT=txsched
+   SYN_THREADS=1`, commit 8465c9d; 223,754 cells, 20,663 flops, 14 macros; worst path the
+   current function register through the deficit update into the deficits); Compact
+   txsched +661.7 ps (+771.4 ps as synthesized). Dual rxdma (`make synth SYN_CFG=dual
    SYN_UNIT=rxdma SYN_THREADS=1`, commit 0af30df) meets by only +87.5 ps (-513.2 ps as
    synthesized, an unbuffered fanout), short of the 100 ps margin, on the selection's search
    stage 2 (`s2_v_start` into `dr_left`); not fixed.
@@ -460,9 +463,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
    stats meets by +450.9 ps. On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
    SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
-   +1,838.3 ps), txoff +306.3 ps, txdma +159.8 ps, rxdma +87.5 ps, regs +999.5 ps and fm
-   +876.6 ps. Units whose figures are of earlier states: on Dual qm, dfetch, rxclass, rxbuf
-   and axi; on Compact the units alone are timed by their
+   +1,838.3 ps), txsched +198.0 ps, txdma +219.7 ps, rxdma +87.5 ps, rxclass +423.7 ps
+   (`SYN_THREADS=2`; -3,251.6 ps as synthesized, an unbuffered fanout of the register
+   request into the indirection RAM's write address), regs +999.5 ps and fm +876.6 ps;
+   txoff +397.3 ps on its RTL before its input stage's error-stop rule (commit a86619e).
+   Units whose figures are of earlier states: on Dual qm, dfetch, rxbuf and axi; on Compact the units alone are timed by their
    layouts (implementation page, "Layout results"). Dual was not
    synthesized whole. Compact whole (`make synth SYN_CFG=compact`, commit 4417462) meets the
    core clock by +253.7 ps after buffering (530,472 cells; -1,145.0 ps as synthesized, the
