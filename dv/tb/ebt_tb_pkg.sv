@@ -21,6 +21,41 @@ package ebt_tb_pkg;
   // (not in the gate-level build); g_fn_ev counts the events taken per {function, vector}.
   bit g_fn_ev_tap = 0;
   int g_fn_ev[int];
+  // Queue-stop tap: while g_stop_tap_q names an absolute TX queue (-1: off), the testbench
+  // top logs that queue's job grants (txsched -> txdma), charges (txdma -> txsched), job
+  // metas taken by txoff, queue operations pushed by qm and error reports taken by qm, each
+  // with the core cycle of its accepting edge, so that a test can tell where a stop fell
+  // among a large send's segments (observed only, never to predict). Flags and value per
+  // kind: TAP_GRANT [0] probe, [1] continuation; TAP_CHARGE [0] hold, [1] seg_more,
+  // [2] ctx_rel, value the bytes; TAP_META [0] seg, [1] seg_first, [2] seg_last, [3] seg_end,
+  // [4] flush, [5] tso_bad, value the first descriptor's index; TAP_QOP value the operation
+  // (ebt_qop_e); TAP_QERR flags the source (TAP_SRC_*), value {cause, index}. Not in the
+  // gate-level build.
+  localparam int TAP_GRANT = 0;
+  localparam int TAP_CHARGE = 1;
+  localparam int TAP_META = 2;
+  localparam int TAP_QOP = 3;
+  localparam int TAP_QERR = 4;
+  localparam int TAP_SRC_DFETCH = 0;
+  localparam int TAP_SRC_TXDMA = 1;
+  localparam int TAP_SRC_CMPL = 2;
+  typedef struct packed {
+    longint unsigned cyc;
+    bit [3:0]        kind;
+    bit [7:0]        flags;
+    bit [31:0]       val;
+  } ebt_stop_tap_t;
+  int g_stop_tap_q = -1;
+  ebt_stop_tap_t g_stop_tap[$];
+
+  function automatic void stop_tap_add(int kind, bit [7:0] flags, bit [31:0] val);
+    ebt_stop_tap_t t;
+    t.cyc   = g_cycle;
+    t.kind  = 4'(kind);
+    t.flags = flags;
+    t.val   = val;
+    g_stop_tap.push_back(t);
+  endfunction
 
   // Register offsets of the register map (function region, then PF-reserved region).
   localparam int R_TXDB = 'h000;

@@ -375,10 +375,70 @@ module tb_nic #(
       ebt_tb_pkg::g_commit_fn.push_back(int'(u_dut.regs_rxclass_req.func));
     end
   end
+  // ---------------------------------------------------------------------------------------
+  // Queue-stop tap: grants, charges and job metas of one TX queue on every port, qm's pushes
+  // for it and the error reports qm takes for it (ebt_tb_pkg::g_stop_tap_q; flag layouts
+  // there).
+  // ---------------------------------------------------------------------------------------
+  for (genvar p = 0; p < int'(NumPorts); p++) begin : g_stop_tap
+    ebt_pkg::ebt_tx_job_t          job;
+    ebt_pkg::ebt_tx_charge_t       chg;
+    ebt_pkg::ebt_tx_meta_t         meta;
+    logic                    [7:0] job_flags;
+    logic                    [7:0] chg_flags;
+    logic                    [7:0] meta_flags;
+    assign job = u_dut.txsched_txdma_job[p];
+    assign chg = u_dut.txdma_txsched_charge[p];
+    assign meta = u_dut.txdma_txoff_meta[p];
+    assign job_flags = {6'h0, job.cont, job.probe};
+    assign chg_flags = {5'h0, chg.ctx_rel, chg.seg_more, chg.hold};
+    assign meta_flags = {
+      2'h0, meta.tso_bad, meta.flush, meta.seg_end, meta.seg_last, meta.seg_first, meta.seg
+    };
+    always @(posedge core_clk) begin
+      if (core_rst_n && ebt_tb_pkg::g_stop_tap_q >= 0) begin
+        if (u_dut.txsched_txdma_job_valid[p] && u_dut.txsched_txdma_job_ready[p] &&
+            int'(job.qid) == ebt_tb_pkg::g_stop_tap_q)
+          ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_GRANT, job_flags, 32'h0);
+        if (u_dut.txdma_txsched_charge_valid[p] && int'(chg.qid) == ebt_tb_pkg::g_stop_tap_q)
+          ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_CHARGE, chg_flags, 32'(chg.bytes));
+        if (u_dut.txdma_txoff_meta_valid[p] && u_dut.txdma_txoff_meta_ready[p] &&
+            int'(meta.qid) == ebt_tb_pkg::g_stop_tap_q)
+          ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_META, meta_flags, 32'(meta.first_idx));
+      end
+    end
+  end
+  ebt_pkg::ebt_qerr_t dfetch_qerr;
+  ebt_pkg::ebt_qerr_t txdma_qerr;
+  ebt_pkg::ebt_qerr_t cmpl_qerr;
+  assign dfetch_qerr = u_dut.dfetch_qm_qerr;
+  assign txdma_qerr  = u_dut.txdma_qm_qerr;
+  assign cmpl_qerr   = u_dut.cmpl_qm_qerr;
+  always @(posedge core_clk) begin
+    if (core_rst_n && ebt_tb_pkg::g_stop_tap_q >= 0) begin
+      if (u_dut.qm_all_qcfg_valid && !u_dut.qm_all_qcfg.rx &&
+          int'(u_dut.qm_all_qcfg.qid) == ebt_tb_pkg::g_stop_tap_q)
+        ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_QOP, 8'h0, 32'(u_dut.qm_all_qcfg.op));
+      if (u_dut.dfetch_qm_qerr_valid && u_dut.dfetch_qm_qerr_ready && !dfetch_qerr.rx &&
+          int'(dfetch_qerr.qid) == ebt_tb_pkg::g_stop_tap_q)
+        ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_QERR, 8'(ebt_tb_pkg::TAP_SRC_DFETCH), {
+                                 12'h0, 4'(dfetch_qerr.cause), 16'(dfetch_qerr.idx)});
+      if (u_dut.txdma_qm_qerr_valid && u_dut.txdma_qm_qerr_ready && !txdma_qerr.rx &&
+          int'(txdma_qerr.qid) == ebt_tb_pkg::g_stop_tap_q)
+        ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_QERR, 8'(ebt_tb_pkg::TAP_SRC_TXDMA), {
+                                 12'h0, 4'(txdma_qerr.cause), 16'(txdma_qerr.idx)});
+      if (u_dut.cmpl_qm_qerr_valid && u_dut.cmpl_qm_qerr_ready && !cmpl_qerr.rx &&
+          int'(cmpl_qerr.qid) == ebt_tb_pkg::g_stop_tap_q)
+        ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_QERR, 8'(ebt_tb_pkg::TAP_SRC_CMPL), {
+                                 12'h0, 4'(cmpl_qerr.cause), 16'(cmpl_qerr.idx)});
+    end
+  end
 `else
   always @(posedge core_clk) begin
     if (ebt_tb_pkg::g_cls_tap_on)
       $fatal(1, "tb_nic: the gate-level build has no classification-time probes");
+    if (ebt_tb_pkg::g_stop_tap_q >= 0)
+      $fatal(1, "tb_nic: the gate-level build has no queue-stop probes");
   end
 `endif
   // ---------------------------------------------------------------------------------------
