@@ -257,5 +257,6 @@ package ebt_tb_pkg;
   `include "ebt_test_drain_order.sv"
   `include "ebt_flr_late_watch.sv"
   `include "ebt_test_flr_cmpl_late.sv"
+  `include "ebt_tx_stop.sv"
   `include "ebt_test_select.sv"
 endpackage
