@@ -205,6 +205,18 @@ segment reported when its queue is disabled      first descriptor), FN_ERR_COUNT
 before the send's end                            FN_ERR_CAUSE bit 2; segments before the
                                                  failing one on the wire, none after; no
                                                  completion, or one with status 1
+an error stop while a large send is cut: the     every segment and the send's completion      tso_stop_mid
+completion write of the packet before it answers (status 0) against the model, no frame or    (known failure)
+SLVERR and the stop falls between the send's     completion of the later packets, no packet
+segments                                         granted after the stop (queue-stop tap),
+                                                 Q_STATUS cause 4 index 0, FN_ERR_COUNT + 1,
+                                                 FN_ERR_CAUSE bit 4, event MSI
+an error stop between the cut of a failed large  the failed send's one completion (status 4,  tso_stop_mid
+send's end and txoff's take of it (the send      or 1 with the segments before the failing    (known failure)
+refused by the source check or failed by a       one sent), nothing of the later packets,
+payload read error, then a descriptor read error Q_STATUS the first error qm took; the next
+of the next packets)                             doorbell swept over the send's end, each
+                                                 stop placed by the queue-stop tap
 RX UDP over IPv6 with checksum field 0000 is     flags vs model vs scapy corpus, on a frame   rx_udp6_zero
 L4 bad; over IPv4 not checked                    whose sum is FFFF with the field zero
 TX TCP/UDP checksum over IPv6 with a type 2      model, Python recheck (in6_chksum over the   tx_ipv6_rthdr

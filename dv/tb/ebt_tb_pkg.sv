@@ -258,5 +258,7 @@ package ebt_tb_pkg;
   `include "ebt_flr_late_watch.sv"
   `include "ebt_test_flr_cmpl_late.sv"
   `include "ebt_tx_stop.sv"
+  `include "ebt_stop_log.sv"
+  `include "ebt_test_tso_stop_mid.sv"
   `include "ebt_test_select.sv"
 endpackage
