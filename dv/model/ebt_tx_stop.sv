@@ -43,6 +43,8 @@ class ebt_tx_stop;
         e.status
       );
     sb.withdraw_tx(q, e.frames.size() - k, 0);
+    if (k == 0) e.frames.delete();
+    else e.frames = e.frames[0:k-1];
     e.status = ebt_pkg::TXS_RD_ERR;
     cnt.to_error(q);
   endfunction

@@ -48,6 +48,7 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
   longint cal_cut[2] = '{-1, -1};  // calibration: S's doorbell to its end's cut
   longint cal_take[2] = '{-1, -1};  // ... to txoff's take of its end
   longint cal_lat = -1;  // F's doorbell to the stop of its descriptor error
+  int k_want = -1;  // failing segment of the read-error sends (-1: random per round)
 
   function new(ebt_env e);
     super.new(e, "tso_stop_mid");
@@ -430,6 +431,7 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     int exp_cause;
     int exp_idx;
     longint unsigned t_db;
+    longint unsigned t_pre;
     longint unsigned t_dbf;
     longint t_stop;
     longint t_probe;
@@ -452,8 +454,12 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
       bit [63:0] line;
       bit found;
       found = 0;
-      for (int t = 0; t < 16 && !found; t++) begin
-        k = int'(env.rng.range(1, nseg - 2));
+      // The failing segment: k_want or the nearest one with a line of its own (the sweep
+      // keeps the calibration's end time), else a random one.
+      for (int t = 0; t < 2 * nseg && !found; t++) begin
+        if (k_want > 0) k = k_want + (((t % 2) == 0) ? t / 2 : -(t + 1) / 2);
+        else k = int'(env.rng.range(1, nseg - 2));
+        if (k < 1 || k > nseg - 2) continue;
         find_line(q, 0, nbuf, int'(d0.hdr_len) + k * mss, int'(d0.hdr_len) + (k + 1) * mss, line,
                   found);
       end
@@ -491,16 +497,18 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     end
     plain(q, $sformatf("%s_f", tag));
     plain(q, $sformatf("%s_g", tag));
+    t_pre = g_cycle;
     env.host.tx_doorbell(q);
     t_dbf = g_cycle;
     wait_stop(40000, t_stop);
     if (t_stop < 0) bad($sformatf("%s: the queue never stopped", tag));
     // The model: the queue stops at the first descriptor of the failing beat; the send's
-    // descriptors were read before, so the failing read starts at the first plain packet.
+    // descriptors were read before the plain packets were rung, so the failing read is one
+    // issued after that doorbell, and starts at the first plain packet.
     read_first = nbuf;
     foreach (watch.ar_addr[i])
-      if (watch.ar_addr[i] >= q.ring_base && watch.ar_addr[i] <= fa &&
-        watch.ar_addr[i] + 64'(watch.ar_bytes[i]) > fa)
+      if (watch.ar_cycle[i] > longint'(t_pre) && watch.ar_addr[i] >= q.ring_base &&
+        watch.ar_addr[i] <= fa && watch.ar_addr[i] + 64'(watch.ar_bytes[i]) > fa)
         read_first = int'((watch.ar_addr[i] - q.ring_base) >> 4);
     stop_idx = ebt_tx_stop::desc_stop_index(nbuf, read_first, int'(env.cfg.beat_bytes));
     nkeep    = ebt_tx_stop::packets_before(env.sb, q.abs_q, stop_idx);
@@ -662,6 +670,7 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     // 2. A failed send, then a descriptor read error: calibration, then a sweep of the
     // plain packets' doorbell over the failed send's end.
     round_fail("cal_denied", 1, 0, 0, mss2, (ns2 - 1) * mss2 + mss2 / 3, 0, 4, 0, 1);
+    k_want = int'(env.rng.range(ns2 / 4, ns2 / 2));
     round_fail("cal_rderr", 1, 0, 1, mss2, (ns2 - 1) * mss2 + mss2 / 3, 0, 4, 0, 1);
     if (cal_lat < 0 || cal_cut[0] < 0 || cal_take[0] < 0 || cal_cut[1] < 0 || cal_take[1] < 0)
       bad($sformatf(
@@ -690,6 +699,7 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
                  4, int'(lo + (hi - lo) * longint'(j) / longint'(nsweep - 1)), 0);
     end
     // 3. Random rounds.
+    k_want = -1;
     for (int r = 0; r < nrand; r++) round_rand(r);
     by_on = 0;
     while (by_running) wait_cycles(10);
