@@ -13,19 +13,21 @@
 //    entry 1), nothing of the later packets, Q_STATUS cause 4 index 0.
 // 2. Queue 1: a large send that fails (its first segment refused by the source check, or a
 //    payload read error in a middle segment), then two plain packets whose descriptor read
-//    answers SLVERR, rung D cycles after the send. A calibration round per failure measures
-//    when txdma cuts the failed send's end and when txoff takes it; D then sweeps over that
-//    span, so that some stops fall between the cut and the take. Expected: the failed
-//    send's one completion with its segment's status (4, or 1 with the segments before the
-//    failing one sent), nothing of the later packets, Q_STATUS the first error qm took (the
-//    descriptor error at the first failing descriptor; a payload error only when txdma's
-//    report came first, which it can only after txoff took the send's end).
+//    answers SLVERR. A calibration round per failure measures when txdma cuts the failed
+//    send's end and when txoff takes it; then a third of the rounds (+sweep=N per failure,
+//    default 6) ring the plain packets at times before the calibrated cut, the others at
+//    offsets after the observed cut up to past the take, so that stops fall before the
+//    cut, between the cut and the take, and after it. Expected: the failed send's one
+//    completion with its segment's status (4, or 1 with the segments before the failing one
+//    sent), nothing of the later packets, Q_STATUS the first error qm took (the descriptor
+//    error at the first failing descriptor; a payload error only from the send's end on).
 // 3. Queue 2: rounds of either kind with random MSS, payload, buffers, IP version, port,
-//    failure and timing (+rand_rounds=N, default 6; +sweep=N rounds per failure, default 6).
-// Expected frames, statuses and stop points come from the model (ebt_tx_stop, ebt_nic_model);
-// the testbench top's queue-stop tap only tells where each stop fell (ebt_stop_log). Every
-// round's faults are reported before the test fails; at least one stop per failure kind must
-// fall between the end's cut and its take, and one completion-error stop between segments.
+//    failure and timing (+rand_rounds=N, default 6).
+// Expected frames, completions and Q_STATUS come from the model (ebt_tx_stop, ebt_nic_model);
+// the testbench top's queue-stop tap (ebt_stop_log) tells where each stop fell and times the
+// rounds rung after a send's end is cut, never what is expected. Every round's faults are
+// reported before the test fails; at least one stop per failure kind must fall between the
+// end's cut and its take, and one completion-error stop between a send's segments.
 class ebt_test_tso_stop_mid extends ebt_test_base;
   localparam bit [47:0] MacA = 48'h02_00_00_00_10_01;  // function 1's allowed source
   localparam bit [47:0] MacD = 48'h02_00_00_00_10_0D;  // a source function 1 may not use
@@ -408,7 +410,7 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
   // the send are rung `delay` cycles after it (calib: once txoff has taken the send's end)
   // and their descriptor read answers SLVERR.
   task round_fail(string tag, int rel, int p, int fk, int mss, int pay, bit v6, int nbuf, int delay,
-                  bit calib);
+                  int after_cut, bit calib);
     ebt_q_state q;
     ebt_axi_err_rule rule;
     ebt_tx_expect es;
@@ -480,8 +482,9 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     $display("%s: %s: queue %0d port %0d: send of %0d segments (MSS %0d, %s, %0d buffers) %s",
              name, tag, q.abs_q, p, nseg, mss, v6 ? "IPv6" : "IPv4", nbuf, what);
     // The plain packets: never before the send's descriptors were read (so that their read
-    // is one of its own), then `delay` cycles after the send's doorbell, or in calibration
-    // once txoff has taken the send's end.
+    // is one of its own), then `delay` cycles after the send's doorbell, or `after_cut`
+    // cycles after the tap shows the failed send's end cut, or in calibration once txoff has
+    // taken the send's end.
     begin
       longint unsigned t0;
       t0 = g_cycle;
@@ -491,6 +494,15 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
         if (ebt_stop_log::fail_end_take(-1) < 0)
           bad($sformatf("%s: calibration: txoff never took the failed send's end", tag));
         wait_cycles(100);
+      end else if (after_cut >= 0) begin
+        longint tc;
+        tc = -1;
+        while (tc < 0 && g_cycle - t0 < 60000) begin
+          tc = ebt_stop_log::fail_end_cut(-1);
+          if (tc < 0) wait_cycles(1);
+        end
+        if (tc < 0) bad($sformatf("%s: the failed send's end was never cut", tag));
+        while (g_cycle < tc + longint'(after_cut)) wait_cycles(1);
       end else begin
         while (g_cycle < t_db + longint'(delay)) wait_cycles(1);
       end
@@ -605,7 +617,11 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
       longint hi;
       hi = (cal_take[kind-1] > 0 && cal_lat > 0) ? cal_take[kind-1] - cal_lat + 300 : 2000;
       if (hi < 100) hi = 100;
-      round_fail(tag, 2, p, kind - 1, mss, pay, v6, nbuf, int'(env.rng.range(20, int'(hi))), 0);
+      // The plain packets rung at a random time after the send, or soon after its end's cut.
+      if (env.rng.chance(50))
+        round_fail(tag, 2, p, kind - 1, mss, pay, v6, nbuf, int'(env.rng.range(20, int'(hi))), -1,
+                   0);
+      else round_fail(tag, 2, p, kind - 1, mss, pay, v6, nbuf, 0, int'(env.rng.range(0, 300)), 0);
     end
   endtask
 
@@ -669,9 +685,9 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
                  2, 1);
     // 2. A failed send, then a descriptor read error: calibration, then a sweep of the
     // plain packets' doorbell over the failed send's end.
-    round_fail("cal_denied", 1, 0, 0, mss2, (ns2 - 1) * mss2 + mss2 / 3, 0, 4, 0, 1);
+    round_fail("cal_denied", 1, 0, 0, mss2, (ns2 - 1) * mss2 + mss2 / 3, 0, 4, 0, -1, 1);
     k_want = int'(env.rng.range(ns2 / 4, ns2 / 2));
-    round_fail("cal_rderr", 1, 0, 1, mss2, (ns2 - 1) * mss2 + mss2 / 3, 0, 4, 0, 1);
+    round_fail("cal_rderr", 1, 0, 1, mss2, (ns2 - 1) * mss2 + mss2 / 3, 0, 4, 0, -1, 1);
     if (cal_lat < 0 || cal_cut[0] < 0 || cal_take[0] < 0 || cal_cut[1] < 0 || cal_take[1] < 0)
       bad($sformatf(
           "calibration incomplete: cut %0d/%0d, take %0d/%0d, latency %0d",
@@ -684,19 +700,33 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     $display("%s: calibration: end cut at +%0d/+%0d, taken at +%0d/+%0d (%s), %s +%0d", name,
              cal_cut[0], cal_cut[1], cal_take[0], cal_take[1], "source denied/read error",
              "stop after the plain packets' doorbell", cal_lat);
+    // Per failure: a third of the rounds rung at times before the calibrated cut, the others
+    // at offsets after the observed cut from 0 to past the calibrated take.
     for (int fk = 0; fk < 2; fk++) begin
-      longint lo;
-      longint hi;
-      string  kn;
-      lo = (cal_cut[fk] > 0 && cal_lat > 0) ? cal_cut[fk] - cal_lat - 60 : 200;
-      hi = (cal_take[fk] > 0 && cal_lat > 0) ? cal_take[fk] - cal_lat + 60 : 1200;
-      if (lo < 20) lo = 20;
-      if (hi < lo + longint'(nsweep)) hi = lo + longint'(nsweep);
+      int nb;
+      longint w;
+      string kn;
+      nb = (nsweep + 2) / 3;
+      w  = (cal_take[fk] > 0 && cal_cut[fk] > 0) ? cal_take[fk] - cal_cut[fk] - cal_lat : 300;
+      if (w < 0) w = 0;
       kn = "denied";
       if (fk == 1) kn = "rderr";
-      for (int j = 0; j < nsweep; j++)
-      round_fail($sformatf("%s%0d", kn, j), 1, 0, fk, mss2, (ns2 - 1) * mss2 + mss2 / 3, j % 2 == 1,
-                 4, int'(lo + (hi - lo) * longint'(j) / longint'(nsweep - 1)), 0);
+      for (int j = 0; j < nsweep; j++) begin
+        longint d;
+        longint off;
+        d   = -1;
+        off = -1;
+        if (j < nb) begin
+          d = (cal_cut[fk] > 0) ? cal_cut[fk] - cal_lat - 60 - 90 * longint'(j) : 200;
+          if (d < 20) d = 20;
+        end else if (nsweep - nb > 1) begin
+          off = (w + 60) * longint'(j - nb) / longint'(nsweep - nb - 1);
+        end else begin
+          off = 0;
+        end
+        round_fail($sformatf("%s%0d", kn, j), 1, 0, fk, mss2, (ns2 - 1) * mss2 + mss2 / 3,
+                   j % 2 == 1, 4, int'(d), int'(off), 0);
+      end
     end
     // 3. Random rounds.
     k_want = -1;
