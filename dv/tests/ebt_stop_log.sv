@@ -53,20 +53,16 @@ class ebt_stop_log;
     return first(TAP_GRANT, 3, 1);
   endfunction
 
-  // The charge that ends a large send after cycle `after`: hold, ctx_rel, no seg_more (its
-  // last segment, or the end of a failed send).
+  // A large send's end is its last job: the end job of a failed send (a meta with seg_end,
+  // no data), or its last segment when every segment was cut before the failure was known.
+  // The charge that cuts it after cycle `after`: hold, ctx_rel, no seg_more.
   static function longint send_end_charge(longint after);
     return first(TAP_CHARGE, 7, 5, after);
   endfunction
 
-  // The charge of a failed send's end (zero bytes, hold, ctx_rel, no seg_more): the end cut.
-  static function longint fail_end_cut(longint after);
-    return first(TAP_CHARGE, 7, 5, after, 0);
-  endfunction
-
-  // txoff takes the meta of a failed send's end (seg_end).
-  static function longint fail_end_take(longint after);
-    return first(TAP_META, 8, 8, after);
+  // txoff takes the meta of a send's last job (seg_last) after cycle `after`.
+  static function longint send_end_take(longint after);
+    return first(TAP_META, 4, 4, after);
   endfunction
 
   // The first error report qm took for the queue: source (TAP_SRC_*), cause and index.

@@ -490,15 +490,15 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
       t0 = g_cycle;
       while (watch.reads_in(fa - 64'd16, fa) == 0 && g_cycle - t0 < 20000) wait_cycles(2);
       if (calib) begin
-        while (ebt_stop_log::fail_end_take(-1) < 0 && g_cycle - t0 < 60000) wait_cycles(4);
-        if (ebt_stop_log::fail_end_take(-1) < 0)
+        while (ebt_stop_log::send_end_take(-1) < 0 && g_cycle - t0 < 60000) wait_cycles(4);
+        if (ebt_stop_log::send_end_take(-1) < 0)
           bad($sformatf("%s: calibration: txoff never took the failed send's end", tag));
         wait_cycles(100);
       end else if (after_cut >= 0) begin
         longint tc;
         tc = -1;
         while (tc < 0 && g_cycle - t0 < 60000) begin
-          tc = ebt_stop_log::fail_end_cut(-1);
+          tc = ebt_stop_log::send_end_charge(-1);
           if (tc < 0) wait_cycles(1);
         end
         if (tc < 0) bad($sformatf("%s: the failed send's end was never cut", tag));
@@ -528,8 +528,8 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     wait_q(q.abs_q, 1, nfr, ncq);
     // Where the stop fell relative to the failed send's end.
     t_probe = ebt_stop_log::probe_grant();
-    t_cut   = ebt_stop_log::fail_end_cut(t_probe);
-    t_take  = ebt_stop_log::fail_end_take(t_probe);
+    t_cut   = ebt_stop_log::send_end_charge(t_probe);
+    t_take  = ebt_stop_log::send_end_take(t_probe);
     if (t_stop < 0 || t_cut < 0 || t_take < 0) begin
       cls   = 3;
       cls_s = "not placed (no stop, or the send's end never cut or taken)";
