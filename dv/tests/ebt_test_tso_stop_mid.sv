@@ -257,6 +257,16 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     end
   endtask
 
+  // Reads of queue q's descriptor ring not yet answered by the memory.
+  function int ring_reads(ebt_q_state q);
+    int n = 0;
+    foreach (env.axi.rd_q[i])
+    if (env.axi.rd_q[i].addr >= q.ring_base &&
+        env.axi.rd_q[i].addr < q.ring_base + 64'(16 << q.ring_log2))
+      n++;
+    return n;
+  endfunction
+
   // What a failing round left pending becomes optional, and no frame of it may appear later.
   function void give_up(int q);
     env.sb.abandon_tx(q);
@@ -471,10 +481,7 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
       ebt_tx_stop::pay_error(env.sb, env.model.tx_cnt, q.abs_q, k);
       env.host.sends_expect(env.host.last_send_id, $sformatf("prefix:%0d", k));
     end
-    // The descriptors after the send answer SLVERR.
-    fa   = q.ring_base + 64'(16 * nbuf);
-    rule = new(0, fa, fa + 64'd16, 2'b10);
-    env.axi.add_rule(rule);
+    fa = q.ring_base + 64'(16 * nbuf);
     env.host.tx_doorbell(q);
     t_db = g_cycle;
     what = "refused by the source check";
@@ -507,6 +514,15 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
         while (g_cycle < t_db + longint'(delay)) wait_cycles(1);
       end
     end
+    // The descriptors after the send answer SLVERR: the rule is planted once the send's own
+    // descriptor read is answered, since on Dual a beat of that read may also span them.
+    begin
+      longint unsigned t0;
+      t0 = g_cycle;
+      while (ring_reads(q) > 0 && g_cycle - t0 < 20000) wait_cycles(1);
+    end
+    rule = new(0, fa, fa + 64'd16, 2'b10);
+    env.axi.add_rule(rule);
     plain(q, $sformatf("%s_f", tag));
     plain(q, $sformatf("%s_g", tag));
     t_pre = g_cycle;
