@@ -369,13 +369,12 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
       bit [127:0] e;
       int t;
       t = 0;
-      do begin
-        e = env.mem.rd128(q.cq_base + 64'(16 * i));
-        if (e[127]) break;
+      e = env.mem.rd128(q.cq_base + 64'(16 * i));
+      while (!e[127] && t < Quiet / 20) begin
         wait_cycles(20);
-      end while (
-      ++t
-      < Quiet / 20);
+        e = env.mem.rd128(q.cq_base + 64'(16 * i));
+        t++;
+      end
       if (!e[127]) begin
         string what;
         what = "the send's";
@@ -417,8 +416,9 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
   // ---------------------------------------------------------------------------------------
   // fk 0: the send's first segment is refused by the source check (status 4); fk 1: a
   // payload read of a middle segment answers DECERR (status 1). The two plain packets after
-  // the send are rung `delay` cycles after it (calib: once txoff has taken the send's end)
-  // and their descriptor read answers SLVERR.
+  // the send, whose descriptor read answers SLVERR, are rung `delay` cycles after the send,
+  // or `after_cut` cycles after its end's cut (>= 0), or in calibration once txoff has taken
+  // the send's end.
   task round_fail(string tag, int rel, int p, int fk, int mss, int pay, bit v6, int nbuf, int delay,
                   int after_cut, bit calib);
     ebt_q_state q;
