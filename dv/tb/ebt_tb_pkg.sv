@@ -257,6 +257,8 @@ package ebt_tb_pkg;
   `include "ebt_test_drain_order.sv"
   `include "ebt_flr_late_watch.sv"
   `include "ebt_test_flr_cmpl_late.sv"
+  `include "ebt_test_tso_desc_err.sv"
+  `include "ebt_test_rx_flr_dest.sv"
   `include "ebt_tx_stop.sv"
   `include "ebt_stop_log.sv"
   `include "ebt_test_tso_stop_mid.sv"
