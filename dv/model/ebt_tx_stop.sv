@@ -2,17 +2,19 @@
 // sends is in flight, written from the inter-unit interfaces page ("Queue configuration
 // push", QOP_STOP; "Error reports"; "Large sends (TSO)"), the host programming model
 // ("Descriptor errors", TX completion) and the register map (Q_STATUS). A stop stops new work
-// only: every packet granted before it, and every large send whose probe was granted before
-// it, runs to its end with its completion; no later packet of the queue is granted, sent or
-// completed. While a large send is in flight its queue is granted nothing but the send's
-// continuations, so a stop that falls before the send's last segment is cut keeps exactly
-// the packets up to and including the send. A large send that fails at segment k (payload
-// read error there) sends segments 0 to k-1 and gets its one completion with status 1; one
-// refused at its first segment sends nothing and completes with that segment's status. A
-// descriptor read error stops the queue at the first descriptor of the failing beat: no
-// packet with a descriptor at or past it is fetched. qm records the first error report it
-// takes for the queue (cause and index in Q_STATUS). The functions act on the scoreboard's
-// predictions of one queue, in ring order, of packets not yet completed.
+// only: txsched grants no further packet of the queue, and every packet whose descriptors
+// dfetch gave out before the stop, and every large send whose probe has them, runs to its end
+// with its completion; a packet whose descriptor request reaches dfetch after the stop is
+// flushed without a completion, and no later packet is sent or completed. While a large send
+// is in flight its queue is granted nothing but the send's continuations, so a stop that
+// falls before the send's last segment is cut keeps exactly the packets up to and including
+// the send. A large send that fails at segment k (payload read error there) sends segments 0
+// to k-1 and gets its one completion with status 1; one refused at its first segment sends
+// nothing and completes with that segment's status. A descriptor read error stops the queue
+// at the first descriptor of the failing beat (ebt_nic_model::desc_fail_index): no packet
+// with a descriptor at or past it is fetched. qm records the first error report it takes for
+// the queue (cause and index in Q_STATUS). The functions act on the scoreboard's predictions
+// of one queue, in ring order, of packets not yet completed.
 class ebt_tx_stop;
   // Keep the first n predictions of queue q not yet completed; withdraw the frames and
   // completions of every later one (none of them may have sent a frame yet).
@@ -26,6 +28,40 @@ class ebt_tx_stop;
         1, "tx_stop: queue %0d: %0d frames to withdraw, %0d predicted", q, nfr, sb.tx_exp[q].size()
       );
     sb.withdraw_tx(q, nfr, sb.txc_exp[q].size() > n ? sb.txc_exp[q].size() - n : 0);
+  endfunction
+
+  // Keep the first n predictions of queue q; the next m may or may not run (their descriptor
+  // requests reached dfetch while it was storing the stop): they are taken out of the
+  // required predictions and returned, their frames allowed on the wire; every later one is
+  // withdrawn. The caller judges the optional packets' completions.
+  static function void keep_optional(ebt_scoreboard sb, int q, int n, int m,
+                                     ref ebt_tx_expect opt[$]);
+    ebt_tx_expect l[$];
+    opt = {};
+    keep_first(sb, q, n + m);
+    if (m == 0) return;
+    l = sb.txc_exp[q];
+    for (int i = n; i < n + m && i < l.size(); i++) opt.push_back(l[i]);
+    foreach (opt[i]) begin
+      foreach (opt[i].frames[k]) sb.tolerated[q].push_back(opt[i].frames[k]);
+    end
+    begin
+      int nfr;
+      nfr = 0;
+      foreach (opt[i]) nfr += opt[i].frames.size();
+      sb.withdraw_tx(q, nfr, opt.size());
+    end
+    if (!sb.tol_deadline.exists(q) || sb.tol_deadline[q] < longint'(g_cycle))
+      sb.tol_deadline[q] = 64'h7FFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  // Frames of prediction e still allowed and not seen on the wire (sb.tolerated, queue q).
+  static function bit frames_pending(ebt_scoreboard sb, int q, ebt_tx_expect e);
+    if (!sb.tolerated.exists(q)) return 0;
+    foreach (e.frames[k])
+    foreach (sb.tolerated[q][i])
+    if (ebt_scoreboard::same(e.frames[k].data, sb.tolerated[q][i].data)) return 1;
+    return 0;
   endfunction
 
   // The last prediction of queue q, a large send of ns segments, fails at segment k by a
@@ -59,16 +95,6 @@ class ebt_tx_stop;
     sb.txc_exp[q] = l;
     sb.cnt.tx_done(e);
     return e;
-  endfunction
-
-  // Ring index at which a descriptor read error stops the queue: the first descriptor of the
-  // beat that failed, or the read's first descriptor when that beat is the read's first and
-  // the read starts inside it (a beat is bb bytes, aligned; a TX descriptor is 16 bytes;
-  // indices relative to the ring's start, unwrapped).
-  static function int desc_stop_index(int fail_idx, int read_first, int bb);
-    int beat_first;
-    beat_first = (fail_idx * 16 / bb) * bb / 16;
-    return (beat_first > read_first) ? beat_first : read_first;
   endfunction
 
   // Packets of queue q not yet completed whose descriptors all lie before ring index stop

@@ -23,7 +23,8 @@ package ebt_tb_pkg;
   int g_fn_ev[int];
   // Queue-stop tap: while g_stop_tap_q names an absolute TX queue (-1: off), the testbench
   // top logs that queue's job grants (txsched -> txdma), charges (txdma -> txsched), job
-  // metas taken by txoff, queue operations pushed by qm and error reports taken by qm, each
+  // metas taken by txoff, descriptor requests taken by dfetch (txdma -> dfetch), queue
+  // operations pushed by qm and error reports taken by qm, each
   // with the core cycle of its accepting edge, so that a test can tell where a stop fell
   // among a large send's segments (observed only, never to predict). Flags and value per
   // kind: TAP_GRANT [0] probe, [1] continuation; TAP_CHARGE [0] hold, [1] seg_more,
@@ -36,6 +37,7 @@ package ebt_tb_pkg;
   localparam int TAP_META = 2;
   localparam int TAP_QOP = 3;
   localparam int TAP_QERR = 4;
+  localparam int TAP_DREQ = 5;
   localparam int TAP_SRC_DFETCH = 0;
   localparam int TAP_SRC_TXDMA = 1;
   localparam int TAP_SRC_CMPL = 2;

@@ -376,9 +376,9 @@ module tb_nic #(
     end
   end
   // ---------------------------------------------------------------------------------------
-  // Queue-stop tap: grants, charges and job metas of one TX queue on every port, qm's pushes
-  // for it and the error reports qm takes for it (ebt_tb_pkg::g_stop_tap_q; flag layouts
-  // there).
+  // Queue-stop tap: grants, charges and job metas of one TX queue on every port, its
+  // descriptor requests to dfetch, qm's pushes for it and the error reports qm takes for it
+  // (ebt_tb_pkg::g_stop_tap_q; flag layouts there).
   // ---------------------------------------------------------------------------------------
   for (genvar p = 0; p < int'(NumPorts); p++) begin : g_stop_tap
     ebt_pkg::ebt_tx_job_t          job;
@@ -411,6 +411,8 @@ module tb_nic #(
   ebt_pkg::ebt_qerr_t dfetch_qerr;
   ebt_pkg::ebt_qerr_t txdma_qerr;
   ebt_pkg::ebt_qerr_t cmpl_qerr;
+  ebt_pkg::ebt_tx_desc_req_t desc_req;
+  assign desc_req    = u_dut.txdma_dfetch_desc_req;
   assign dfetch_qerr = u_dut.dfetch_qm_qerr;
   assign txdma_qerr  = u_dut.txdma_qm_qerr;
   assign cmpl_qerr   = u_dut.cmpl_qm_qerr;
@@ -419,6 +421,9 @@ module tb_nic #(
       if (u_dut.qm_all_qcfg_valid && !u_dut.qm_all_qcfg.rx &&
           int'(u_dut.qm_all_qcfg.qid) == ebt_tb_pkg::g_stop_tap_q)
         ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_QOP, 8'h0, 32'(u_dut.qm_all_qcfg.op));
+      if (u_dut.txdma_dfetch_desc_req_valid && u_dut.txdma_dfetch_desc_req_ready &&
+          int'(desc_req.qid) == ebt_tb_pkg::g_stop_tap_q)
+        ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_DREQ, 8'h0, 32'h0);
       if (u_dut.dfetch_qm_qerr_valid && u_dut.dfetch_qm_qerr_ready && !dfetch_qerr.rx &&
           int'(dfetch_qerr.qid) == ebt_tb_pkg::g_stop_tap_q)
         ebt_tb_pkg::stop_tap_add(ebt_tb_pkg::TAP_QERR, 8'(ebt_tb_pkg::TAP_SRC_DFETCH), {

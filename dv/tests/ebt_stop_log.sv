@@ -1,7 +1,8 @@
 // ebt_stop_log: reads the queue-stop tap of the testbench top (ebt_tb_pkg::g_stop_tap, one TX
-// queue's grants, charges, metas taken by txoff, queue operations and error reports taken
-// by qm) to place a stop among a large send's jobs. Every time is a core cycle (-1: none).
-// Observation only: expected outcomes come from the model (ebt_tx_stop).
+// queue's grants, charges, metas taken by txoff, descriptor requests taken by dfetch, queue
+// operations and error reports taken by qm) to place a stop among a large send's jobs.
+// Every time is a core cycle (-1: none). Observation only: expected outcomes come from the
+// model (ebt_tx_stop).
 class ebt_stop_log;
   // Start logging queue q (absolute TX queue), forgetting what was logged before.
   static function void start(int q);
@@ -63,6 +64,11 @@ class ebt_stop_log;
   // txoff takes the meta of a send's last job (seg_last) after cycle `after`.
   static function longint send_end_take(longint after);
     return first(TAP_META, 4, 4, after);
+  endfunction
+
+  // Descriptor requests dfetch took in cycles (lo, hi] (txdma asks once per packet grant).
+  static function int desc_reqs(longint lo, longint hi);
+    return count(TAP_DREQ, 0, 0, lo, hi);
   endfunction
 
   // The first error report qm took for the queue: source (TAP_SRC_*), cause and index.

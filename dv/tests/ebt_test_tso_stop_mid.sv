@@ -1,8 +1,8 @@
 // ebt_test_tso_stop_mid: an error stop (QOP_STOP) that meets a large send in flight
 // (inter-unit interfaces page, "Queue configuration push": a stop stops new work only; every
-// job granted before it and every large send whose probe was granted before it runs to its
-// end with its completion; a failed send ends through its end job with its one completion,
-// the failing segment's status). Function 1 owns three TX queues, each used by one part;
+// packet whose descriptors dfetch has given out and every large send whose probe has them
+// runs to its end with its completion; a failed send ends through its last job with its one
+// completion, the failing segment's status). Function 1 owns three TX queues, each used by one part;
 // function 2 sends plain packets on every port throughout. Payload reads of function 1 are
 // answered after 300 cycles, other reads after 20, writes after 200. Each round sets its
 // queue up afresh, and ends by disabling it (Q_STATUS keeps the error through the drain).
@@ -305,6 +305,10 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     bit mid;
     string where;
     int n;
+    int n_amb;
+    int n_opt;
+    string what;
+    ebt_tx_expect opt[$];
     n_rounds++;
     err_before(cnt0, ev0);
     new_q(rel, p, 0, q);
@@ -336,19 +340,18 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     end
     wait_cycles(Gap + 2);
     // Where the stop fell: before the send's last charge, only the send's continuations can
-    // have been granted since its probe; after it, the packets granted by then go on.
+    // have been granted since its probe. The packets whose descriptors dfetch gave out before
+    // the stop go on, those asked for while dfetch stored it (Gap cycles) may, later ones are
+    // flushed. The plain packet's own request is the first; its completion is not predicted.
     t_probe = ebt_stop_log::probe_grant();
     t_end   = (t_probe >= 0) ? ebt_stop_log::send_end_charge(t_probe) : -1;
     mid     = t_probe >= 0 && t_probe < t_stop && (t_end < 0 || t_end > t_stop + Gap);
-    if (mid) begin
-      keep = 1;
-      n    = ebt_stop_log::packet_grants(-1, t_stop + Gap);
-      if (n != 2)
-        bad($sformatf("%s: %0d packet grants by the stop, expected 2 (packet, probe)", tag, n));
-    end else begin
-      keep = ebt_stop_log::packet_grants(-1, t_stop + Gap) - 1;
-      if (keep < 0) keep = 0;
-    end
+    n       = ebt_stop_log::desc_reqs(-1, t_stop);
+    keep    = (n > 0) ? n - 1 : 0;
+    n_amb   = ebt_stop_log::desc_reqs(t_stop, t_stop + Gap);
+    if (mid && (n != 2 || n_amb != 0))
+      bad($sformatf(
+          "%s: %0d descriptor requests by the stop, expected 2 (packet, probe)", tag, n + n_amb));
     n_cont = ebt_stop_log::cont_grants(-1, t_stop);
     where  = "between the send's segments";
     if (!mid) where = "not inside the send";
@@ -358,7 +361,7 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
     if (mid) n_mid++;
     else if (directed)
       bad($sformatf("%s: arrangement: the stop (cycle %0d) is not inside the send", tag, t_stop));
-    ebt_tx_stop::keep_first(env.sb, q.abs_q, keep);
+    ebt_tx_stop::keep_optional(env.sb, q.abs_q, keep, n_amb, opt);
     wait_q(q.abs_q, 0, nfr, ncq);
     if (nfr > 0) begin
       bad($sformatf("%s: %0d frames never sent (the send has %0d segments)", tag, nfr, nseg));
@@ -385,7 +388,36 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
       env.sb.tx_cmpl(q.abs_q, e);
     end
     wait_cycles(Settle);
-    for (int i = keep + 1; i < keep + 4; i++)
+    // A packet asked for while dfetch stored the stop: sent with its completion, or flushed
+    // without either; its completions follow in ring order.
+    n_opt = 0;
+    foreach (opt[j]) begin
+      bit [127:0] e;
+      ebt_pkg::ebt_tx_cmpl_t c;
+      string want;
+      e = env.mem.rd128(q.cq_base + 64'(16 * (keep + 1 + j)));
+      c = e;
+      if (!e[127]) break;
+      n_opt++;
+      want = $sformatf("index %0d count %0d status %0d", opt[j].desc_idx, opt[j].desc_count,
+                       opt[j].status);
+      if (int'(c.desc_idx) != opt[j].desc_idx || int'(c.desc_count) != opt[j].desc_count ||
+          int'(c.status) != opt[j].status)
+        bad($sformatf("%s: completion %h after the stop, expected %s", tag, e, want));
+      if (ebt_tx_stop::frames_pending(env.sb, q.abs_q, opt[j]))
+        bad($sformatf(
+            "%s: completion of the packet at %0d, its frame never sent", tag, opt[j].desc_idx));
+      env.sb.cnt.tx_done(opt[j]);
+    end
+    for (int j = n_opt; j < opt.size(); j++)
+      if (!ebt_tx_stop::frames_pending(env.sb, q.abs_q, opt[j]))
+        bad($sformatf("%s: packet at %0d sent without a completion", tag, opt[j].desc_idx));
+    if (opt.size() > 0) begin
+      what = $sformatf("%0d of %0d packets asked for as the stop came", n_opt, opt.size());
+      $display("%s: %s: %s were sent", name, tag, what);
+    end
+    env.sb.tol_deadline[q.abs_q] = longint'(g_cycle);
+    for (int i = keep + n_opt + 1; i < keep + n_opt + 4; i++)
       if (env.mem.rd128(q.cq_base + 64'(16 * i)) != 128'h0)
         bad($sformatf("%s: completion in ring entry %0d, expected none after the stop", tag, i));
     if (env.sb.txc_exp[q.abs_q].size() > 0 || env.sb.tx_exp[q.abs_q].size() > 0) give_up(q.abs_q);
@@ -538,7 +570,7 @@ class ebt_test_tso_stop_mid extends ebt_test_base;
       if (watch.ar_cycle[i] > longint'(t_pre) && watch.ar_addr[i] >= q.ring_base &&
         watch.ar_addr[i] <= fa && watch.ar_addr[i] + 64'(watch.ar_bytes[i]) > fa)
         read_first = int'((watch.ar_addr[i] - q.ring_base) >> 4);
-    stop_idx = ebt_tx_stop::desc_stop_index(nbuf, read_first, int'(env.cfg.beat_bytes));
+    stop_idx = env.model.desc_fail_index(q, read_first, nbuf);
     nkeep    = ebt_tx_stop::packets_before(env.sb, q.abs_q, stop_idx);
     ebt_tx_stop::keep_first(env.sb, q.abs_q, nkeep);
     wait_q(q.abs_q, 1, nfr, ncq);
