@@ -42,8 +42,11 @@ class ebt_tx_stop;
     if (m == 0) return;
     l = sb.txc_exp[q];
     for (int i = n; i < n + m && i < l.size(); i++) opt.push_back(l[i]);
-    foreach (opt[i]) begin
-      foreach (opt[i].frames[k]) sb.tolerated[q].push_back(opt[i].frames[k]);
+    begin
+      ebt_frame tl[$];
+      if (sb.tolerated.exists(q)) tl = sb.tolerated[q];
+      foreach (opt[i]) foreach (opt[i].frames[k]) tl.push_back(opt[i].frames[k]);
+      sb.tolerated[q] = tl;
     end
     begin
       int nfr;
