@@ -208,13 +208,13 @@ before the send's end                            FN_ERR_CAUSE bit 2; segments be
                                                  failing one on the wire, none after; no
                                                  completion, or one with status 1
 an error stop while a large send is cut: the     every segment and the send's completion      tso_stop_mid
-completion write of the packet before it answers (status 0) against the model, no frame or    (known failure)
+completion write of the packet before it answers (status 0) against the model, no frame or
 SLVERR and the stop falls between the send's     completion of the later packets, no packet
 segments                                         granted after the stop (queue-stop tap),
                                                  Q_STATUS cause 4 index 0, FN_ERR_COUNT + 1,
                                                  FN_ERR_CAUSE bit 4, event MSI
 an error stop between the cut of a failed large  the failed send's one completion (status 4,  tso_stop_mid
-send's end and txoff's take of it (the send      or 1 with the segments before the failing    (known failure)
+send's end and txoff's take of it (the send      or 1 with the segments before the failing
 refused by the source check or failed by a       one sent), nothing of the later packets,
 payload read error, then a descriptor read error Q_STATUS the first error qm took; the next
 of the next packets)                             doorbell swept over the send's end, each

@@ -1058,6 +1058,63 @@ tso_desc_err   function 1, one TX queue of 256 descriptors, enabled and idle; de
                the send's missing segments. Dual and Compact.
 ============== ================================================================================
 
+An error stop that meets a large send in flight (inter-unit interfaces page, ``QOP_STOP``: a
+stop stops new work only; every packet whose descriptors dfetch has given out, and every large
+send whose probe has them, runs to its end with its completion; a packet asked for after a stop
+raised by another unit is flushed without a completion):
+
+================= ================================================================================
+test              what it drives and checks
+================= ================================================================================
+tso_stop_mid      payload reads of function 1 answered after 300 cycles, other reads after 20,
+                  writes after 200; function 2 sends plain packets on every port throughout.
+                  Each round sets one of function 1's TX queues up afresh and ends with its
+                  disable (Q_STATUS must keep error, cause and index through the drain), and
+                  checks FN_ERR_COUNT one more, FN_ERR_CAUSE the cause's bit alone and a
+                  function-event MSI. Queue 0, three rounds: a plain packet, a TCP large send
+                  (Compact MSS 536, 40 segments; Dual MSS 100, 250 segments) and two plain
+                  packets, the plain packet's completion write answered SLVERR after 0 and two
+                  larger delays, so that cmpl's report stops the queue between the send's
+                  segments: every segment and the send's completion (ring entry 1, status 0),
+                  nothing of the later packets, Q_STATUS cause 4 index 0. Queue 1: a large send
+                  (20 segments; Dual 150) refused at its first segment by the source check
+                  (status 4) or failed by a DECERR in a middle segment (status 1, the segments
+                  before it sent), then two plain packets whose descriptor read answers SLVERR;
+                  a calibration round per failure measures when the send's end (its last job)
+                  is cut and when txoff takes it, then of six rounds per failure (``+sweep=N``)
+                  two ring the plain packets before the calibrated cut and four at offsets after
+                  the observed cut up to past the take: the failed send's one completion with
+                  its segment's status, no other completion, Q_STATUS the first error qm took
+                  (the descriptor error at the failing index of the model's
+                  ``desc_fail_index``; the payload error only from the send's end on, when
+                  txdma's report came first). Queue 2: six random rounds (``+rand_rounds=N``)
+                  of either kind, random MSS, payload, buffers, IP version, port, failure and
+                  timing; where a completion-error stop falls after the send's end, the packets
+                  whose descriptor requests dfetch took before the stop must be sent and
+                  completed, those asked for while dfetch stores it (``QCFG_GAP`` cycles) may be
+                  (whole, with their completion, or not at all), later ones not. The model's
+                  rules are ``ebt_tx_stop``; the queue-stop tap of the testbench top (the
+                  queue's grants, charges, descriptor requests, metas taken by txoff, qm's
+                  pushes and the error reports qm took) places each stop and times the rounds
+                  rung after the cut; no packet grant may follow a stop by more than
+                  ``QCFG_GAP``. The test fails unless a completion-error stop fell between a
+                  send's segments and, per failure, a descriptor-error stop between the end's
+                  cut and its take. Every segment is rechecked with scapy. Dual and Compact.
+================= ================================================================================
+
+On this version's RTL it passes on Compact seeds 1 to 16
+(``dv/tests/run_test.sh tso_stop_mid 1 N``) and Dual seeds 1 to 4, the scapy recheck of every
+frame and send included, with 3 to 6 completion-error stops between a send's segments and 2 to
+6 descriptor-error stops between a failed send's end cut and its take per failure on each run;
+no run drew a descriptor request inside a stop's storing time, so the optional packets' path
+has not run. On the RTL before txsched, txdma and txoff carried a stopped queue's large send to
+its end (``dv/tests/run_test.sh``, seed 1) it failed in 19 of the 23 rounds on Compact and 16
+on Dual: after a completion-error stop between segments no continuation of the send was
+granted, its later segments were never sent and it had no completion; a failed send whose
+descriptor-error stop fell before its end was cut or before txoff took it had no completion.
+The rounds whose stop followed the take passed, with Q_STATUS, FN_ERR_COUNT, FN_ERR_CAUSE and
+the event MSI as expected.
+
 Vector and mailbox reset values, queue drains under interrupts, and a reset behind a stalled
 completion engine:
 

@@ -93,14 +93,17 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   send is known per packet from its announcement, so a queue's small packets between its
   large sends keep their rate [tx_tso_mix].
 - Transmit DMA: gather of up to 16 buffers, reads of at most 1 KB that never cross 1 KB or
-  4 KB, 64 outstanding (8 on Compact), a reorder buffer per port reserved at issue, realignment
-  of unaligned buffers, reads paced to the one beat per cycle that R returns, so that a job's
-  data is not spread over the reads issued after it, payload errors stop that queue only
-  and are reported to its function, a large send's deferred one also when its queue is
-  disabled before the send's end [tx_basic, tx_error, tso_err_disable]; for a large
-  send a segmentation context holds the send's descriptors and cursor, the header is read
-  once and each segment reads only its payload, realigned behind the header; the large-send
-  limits (MSS, header length, segment size, send size) are checked first [tx_tso_rand].
+  4 KB, 64 outstanding (8 on Compact), a reorder buffer per port reserved at issue,
+  realignment of unaligned buffers, reads paced to the one beat per cycle that R returns, so
+  that a job's data is not spread over the reads issued after it, payload errors stop that
+  queue only and are reported to its function, a large send's deferred one also when its
+  queue is disabled before the send's end [tx_basic, tx_error, tso_err_disable]; an error
+  stop of a queue (a descriptor, payload or completion write error) stops new work only, so
+  a large send in flight runs to its end with its completion, a failed one with its failing
+  segment's status [tso_desc_err, tso_stop_mid]; for a large send a segmentation context
+  holds the send's descriptors and cursor, the header is read once and each segment reads
+  only its payload, realigned behind the header; the large-send limits (MSS, header length,
+  segment size, send size) are checked first [tx_tso_rand].
 - Transmit offload per port: Ethernet, two VLAN tags, IPv4 with options, IPv6 with extension
   headers, TCP, UDP; IPv4 header and TCP/UDP checksum insertion over the pseudo-header (UDP
   zero sent as FFFF), VLAN insertion, padding to 60 bytes, a single-port TX buffer with fixed
