@@ -250,6 +250,20 @@ beside another function and beside a disabled    drops once per destination on i
 one, multicast alone and with another,           the other function's replicas delivered,
 broadcast; frames to nobody                      STATS_PORT_NODEST only the frames to
                                                  nobody; after done its counters zero
+filter miss with RX_MISS = 1 while the PF is     after each phase STATS_PORT_NODEST per port, rx_miss_pf
+disabled (refused by the receive buffer, an RX   function 0's RX drops and packets and its
+drop of function 0 and its RX_DEFQ, not a        queues', FILT_MISSES against the model;
+no-destination drop), enabled, and with its      every counter, drops included, at the end
+RX_DEFQ outside its range; misses with
+RX_MISS = 0, PF enabled and disabled; a hit on
+the PF alone while it is disabled
+function-level reset requested while the         the other function's frames and RSS words    flr_rss_refresh
+function's RSS shadow refresh runs (RSS_COMMIT   against its own tables; the reset one's
+and the request back to back), another           shadow write in its reset ignored, its RSS
+function's RSS traffic throughout                registers at their reset values after done,
+                                                 then its frames by copy 0 as scrubbed, by a
+                                                 partial commit and by new tables; the
+                                                 request inside the refresh (tapped) required
 queue disable while the completion engine has    rings read after drained: each packet on     drain_order
 no room (another function's completion writes    the wire has its completion, each one
 held): TX packets sent, an RX frame written,     without sent nothing; the frame has its
@@ -271,6 +285,21 @@ core and port resets together in the     AXI, AXI4-Lite and stream protocol chec
 middle of TX and RX traffic on every     stay on across the reset; agents forget what
 port, then the block programmed from     was in flight; the second burst passes every
 scratch                                  normal check; Dual and Compact
+core reset alone during a large send,    the moment reached, the segment ended with   core_reset_tso
+mid-segment, at a segment's header beat  tuser (mid, header); the send's first
+or at a segment boundary, plain traffic  segments only, in order, none after the
+beside it on both ports; then a new      reset (model, Python prefix recheck); no
+large send and plain traffic after the   old frame on any port and no abort from 50
+block is set up again                    cycles after it; 13 registers at their
+                                         reset values; the new send and burst
+                                         against the model, Python recheck,
+                                         counters; Dual and Compact
+two core resets alone in one run, TX     at each reset the TX and RX rules above      core_reset_twice
+and RX traffic between and after, the    (no RX frame joined across a reset); 13
+second while the second setup's traffic  registers at their reset values after
+is in flight                             each; 60 completions each way checked
+                                         between the resets; the third burst
+                                         whole; Dual and Compact
 no reliance on initial values of flops   every run of ``dv/tests/tests.txt`` starts   all
 and RAMs                                 from a random initial state seeded by the
                                          run's seed

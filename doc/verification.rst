@@ -131,9 +131,11 @@ Reference model
   status). Receive: flags (IPv4 header checksum good/bad, L4 good/bad/not checked, fragment,
   runt, FCS error, bad length, oversize, VLAN), L3/L4 types, outer VLAN tag, filter lookup,
   broadcast/multicast replication to each subscribed function's default queue, filter misses
-  to the PF's default queue or dropped, the Toeplitz hash with the function's key and
-  indirection table (hash types per :doc:`host_interface`), buffer count for the queue's
-  buffer size; a single-destination IPv4 or IPv6 frame looked up in the exact-match table
+  to the PF's default queue (with RX_MISS = 1; a disabled PF's refused by the receive buffer,
+  an RX drop of function 0 and of that queue; an RX_DEFQ outside the PF's range no
+  destination) or dropped (RX_MISS = 0, no destination), the Toeplitz hash with the
+  function's key and indirection table (hash types per :doc:`host_interface`), buffer count
+  for the queue's buffer size; a single-destination IPv4 or IPv6 frame looked up in the exact-match table
   after the filter and before RSS (:doc:`unit_rxclass`, "Exact-match five-tuple table": the
   key with L4 type 0 and ports 0 for fragments, queue with the fall-back to RX_DEFQ, drop as
   a port no-destination drop, mark in the hash field with hash type 7, flag 12, a hit count
@@ -304,6 +306,8 @@ Plusargs: ``+test=NAME``, ``+seed=N`` (default 1), ``+max_cycles=N`` (watchdog, 
 ``+trace_axi``, ``+tx_sends=FILE``, ``+tx_model_capture=FILE``; per test ``+pkts=N``
 (tx_basic), ``+corpus=FILE`` and ``+reps=N`` (rx_basic), ``+frames=N`` and ``+warm=N``
 (perf_tx, perf_tx64, perf_rx, perf_rx64), ``+pkts=N`` (reset_traffic, second burst),
+``+moment=mid|header|boundary`` and ``+pkts=N`` (core_reset_tso), ``+pkts=N``
+(core_reset_twice, third burst),
 ``+sends=N`` (tx_tso_rand,
 default 48 Dual, 24 Compact), ``+window=N`` (tx_rate, core cycles per measurement window,
 default 100,000 Dual, 200,000 Compact), ``+frames=N`` (cmpl_race, rx_dma_err), ``+rounds=N``
@@ -635,6 +639,17 @@ rx_flr_dest    functions 1 (RSS onto queue 1, RX_DEFQ 0) and 2 with unicast entr
                unchanged, every replica of function 2 delivered; function 1 set up again
                receives every kind and, with RSS, the unicast to 1 and 3 on queue 1. Dual and
                Compact.
+rx_miss_pf     the PF (two RX queues, RX_DEFQ 1) and function 1 with entries (unicast to 1, to
+               the PF alone, broadcast to both); rounds of a miss per port, a frame to 1, to
+               the PF's entry and broadcast: PF enabled with RX_MISS 1 (misses on queue 1); PF
+               disabled (FN_CFG.enable clear): each miss refused by the receive buffer, an RX
+               drop of function 0 and of queue 1, not a no-destination drop, the PF's entry a
+               no-destination drop, broadcast to 1 alone; PF enabled again; RX_MISS 0 with the
+               PF enabled and disabled (misses without destination); RX_MISS 1 with RX_DEFQ 2,
+               outside the PF's range (no destination), then 1 again. After each phase
+               STATS_PORT_NODEST of every port, function 0's RX drops and packets and those of
+               its queues, function 1's drops and FILT_MISSES against the model; every counter,
+               drops included, at the end. Dual and Compact.
 ============== ================================================================================
 
 rx_flr_dest (``dv/tests/run_test.sh rx_flr_dest CFGSEL 1``) on the classifier as built,
@@ -644,6 +659,11 @@ both configurations during the reset: function 1's RX drops read 0 where the mod
 change merged) it passes on Dual and Compact seed 1: 12 drops of function 1 during its
 reset, 6 frames without destination in all, done about 70 cycles after the withheld write's
 answer, every counter against the model.
+
+rx_miss_pf (``dv/tests/run_test.sh rx_miss_pf CFGSEL SEED``) passes on Compact seeds 1 to 3
+and Dual seed 1: on Compact 34 frames, 9 misses, 2 of them (the PF disabled, RX_MISS 1)
+function 0's RX drops on its queue 1, 6 frames without destination; on Dual 43 frames, 18
+misses, 4 drops of function 0, 9 without destination; every counter against the model.
 
 Core reset alone, drops after a descriptor-read error, queue status, steering updates and
 small packets beside large sends:
@@ -692,6 +712,36 @@ tx_tso_mix     function 1's queue 1 sends four runs of 64 60-byte packets (never
                95% of queue 1's (:doc:`unit_txsched`, "Large sends"). Dual and Compact.
 ============== ================================================================================
 
+Function-level reset during an RSS shadow refresh:
+
+================ ==============================================================================
+test             what it drives and checks
+================ ==============================================================================
+flr_rss_refresh  functions 1 (three RX queues) and 2 (four) steered by RSS; function 2's random
+                 TCP/UDP frames on every port throughout, each checked against its own key and
+                 table. Three rounds: function 1's frames checked, then flowing unpredicted, a
+                 new key and table in its shadow, short frames of function 2 queued, RSS_COMMIT
+                 and the reset request (FN_CTRL, or FN_FLR of the PF) written back to back (the
+                 second 0 to words / 2 cycles after the first); the testbench taps the commit's
+                 acceptance A at rxclass, the first cycle R of flr_active and every header
+                 record. Function 2's RSS words read right after; a shadow write of function 1
+                 in its reset ignored; after done its RSS registers at their reset values
+                 (RSS_COMMIT zero) with the rest of the reset state; set up again, its frames by
+                 copy 0 as scrubbed (RSS_CTRL without a commit: hash 0, queue 0), by copy 1
+                 after a partial shadow write and a commit, and by a whole new key and table.
+                 The run needs a round with A < R <= A + words + 1 (inside the refresh), a
+                 shadow write inside a reset, and a frame and a word read of function 2 between
+                 A and the latest end of the scrub (A + 3 words + 1). Dual and Compact.
+================ ==============================================================================
+
+flr_rss_refresh (``dv/tests/run_test.sh flr_rss_refresh CFGSEL SEED``) passes on Compact seeds
+1 to 3 and Dual seed 1, every round inside the refresh: flr_active rose 4 to 8 cycles after the
+commit's acceptance on Compact (refresh 11 cycles), 4, 12 and 23 on Dual (65); 4 or 5 frames
+of function 2 classified from A to the latest end of the scrub on Compact, 18 on Dual; every
+shadow write of function 1 made in its reset; done 162 to 391 cycles after the later of the
+request and the function's last response on Compact, 968 to 1,019 on Dual. Not run: a reset of
+one function during another function's refresh; no planted fault was run against this test.
+
 Port reset alone at arbitrary times:
 
 ================ ==============================================================================
@@ -735,10 +785,23 @@ different old and new result) and Dual seeds 1 and 2 (3,000 frames, 14 and 12 co
 39 such frames). The last runs were on the design with the port, queue manager, RX DMA,
 statistics, scheduler and classifier changes merged, after the host driver's TX post was
 made to ring a queue's doorbell before it waits for ring space (core_reset Dual seed 3 had
-waited for completions of packets never rung). Not run: a core reset during a large send, a
-core reset repeated within one run, a function-level reset during a commit's shadow
-refresh.
+waited for completions of packets never rung).
 
+Core resets alone during a large send and repeated (:doc:`integration`, "Resets"; the large
+send's rules in :doc:`interfaces`, "Large sends (TSO)"). Both tests share
+``ebt_test_core_reset_base``: the reset is asserted at a falling core clock edge, held 2 to 40
+cycles with every port_rst_n high; from 50 core cycles after the assertion no TX frame of
+before the reset may end on a port (a frame of before it ends whole only if its last beat was
+offered before the port saw the reset, 3 to 4 port cycles later) and no frame may be aborted
+(at most one per port before that); a TX frame the MAC was inside at the assertion must have
+ended by then, with the closing beat or whole; the RX frame a MAC is delivering leaves the
+deliveries allowed, so no frame joined across a reset passes. Thirteen registers of function 1
+and the PF page's view of it (FSEL, FN_TXQ, FN_RXQ, FN_STREAM, FN_CFG, FN_TXQ_INFO,
+MSI_ADDR_LO and MSI_CTRL of vector 0, RSS_CTRL, STATS_FN_TX_PKTS_LO, QSEL, and Q_STATUS and
+Q_RING_LO of TX queue 0) must read other than their register-map reset values
+(``ebt_regmap_pkg``) before each reset and exactly those values after its release.
+
+================ =======================================================================
 Exact-match steering (:doc:`unit_rxclass`, "Exact-match five-tuple table"; :doc:`host_interface`,
 "Exact-match steering"):
 

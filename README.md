@@ -150,14 +150,15 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
 - Receive classifier: hashed 4-way MAC/VLAN filter (256 entries, 16 on Compact) with an
   overflow CAM, PF add/delete commands placed by hardware, function bitmap, broadcast and
   multicast replication map, Toeplitz hash with each function's 40-byte key, indirection table
-  (128, 16 on Compact), miss to the PF default queue or drop [rx_basic]. The RSS key and
-  table are double-buffered per function: writes go to a shadow copy and RSS_COMMIT switches
-  every later frame to it in one cycle, so a frame is classified wholly with the old or the
-  new key and table [rss_commit]. Next release, built: the exact-match five-tuple table
-  (2,048 entries in 512 four-way buckets plus an 8-entry overflow CAM on Dual, 64 + 4 on
-  Compact), looked up by every single-destination IPv4 or IPv6 frame after the filter and
-  before RSS without changing the classification latency or the one-header-per-cycle rate
-  (a table copy per port): queue, drop, mark (completion hash type 7) or queue and mark,
+  (128, 16 on Compact), miss to the PF default queue or drop [rx_basic, rx_miss_pf]. The RSS key
+  and table are double-buffered per function: writes go to a shadow copy and RSS_COMMIT switches
+  every later frame to it in one cycle, so a frame is classified wholly with the old or the new
+  key and table [rss_commit]; a function-level reset during the refresh that follows a commit
+  leaves both copies zero [flr_rss_refresh]. Next release, built: the exact-match five-tuple
+  table (2,048 entries in 512 four-way buckets plus an 8-entry overflow CAM on Dual, 64 + 4 on
+  Compact), looked up by every single-destination IPv4 or IPv6 frame after the filter and before
+  RSS without changing the classification latency or the one-header-per-cycle rate (a table copy
+  per port): queue, drop, mark (completion hash type 7) or queue and mark,
   completion flag 12 on a hit, a hit counter per entry; add, delete, query and counter read
   through EM_* registers by the owning function or the PF, per-function quotas, statuses
   done, full, duplicate, not found, not owned; a function-level reset deletes the function's
@@ -182,7 +183,7 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   the ordering monitor `dv/sva/ebt_order_mon.sv`].
 - Statistics: packet, byte, drop and error counters per queue and per function, and RX FIFO
   drops and frames without a destination per port (PF region), 64-bit, in SRAM, readable by
-  each function for its own queues [drv_steer, rx_filter].
+  each function for its own queues [drv_steer, rx_filter, rx_miss_pf].
 - AXI4 manager: read and write arbitration, ID map, whole-burst W order, AxUSER = stream ID of
   the requesting function, per-function outstanding counts.
 
@@ -563,8 +564,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     cases time their stimulus with hierarchical probes into the unit (verification page,
     "Faults the tests did not catch").
 16. Not yet tested at top level: seeds beyond the two of CI (`make regress`, seeds 1 to 10,
-    was not run on this version); a core reset during a large send, two core resets in one
-    run, a function-level reset during an RSS shadow refresh.
+    was not run on this version). A core reset during a large send (mid-segment, at a
+    segment's header beat and at a segment boundary) is tested by core_reset_tso, two core
+    resets in one run by core_reset_twice (seeds 1 to 3 on both configurations), and a
+    function-level reset during an RSS shadow refresh by flr_rss_refresh, which prints the
+    reset function's RX drops after done rather than compares them (a frame refused after the
+    scrub request counts in the new incarnation, which the counter model does not predict).
 17. rx_limit_change predicts admission within windows around each decision and trim (about
     twice the specified latencies); frames inside a window are accepted either way and then
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
