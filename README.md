@@ -324,8 +324,9 @@ Not tagged. What the release requires and where it stands on this version:
   passed `make pnr` (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
   X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, rxdma, cmpl
-  and rxparse of this version's RTL pass alone from X; GATES_JOINED the top-level test on
-  the whole netlist was not run (known issue 6).
+  and rxparse of this version's RTL pass alone from X, and tx_basic and rx_basic pass on the
+  RTL top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined; the
+  top-level test on the whole netlist was not run (known issue 6).
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
   Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under the
@@ -442,7 +443,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    whole-block netlist of commit 4417462 started from X in Icarus passes (all 37 outputs
    known from the first sample after the release, over 200 cycles); the unit netlists of
    axi, regs, port, fm, cmpl and rxparse (4417462 or f55df17, their RTL unchanged since),
-   and of qm, dfetch, rxdma, txsched and txdma (this version) pass alone from X. GATES6 The
+   and of qm, dfetch, rxdma, txsched and txdma (this version) pass alone from X; tx_basic and rx_basic (seed 1) pass on the RTL top level
+   with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, each in a shell
+   generated from its netlist's port list, the other units in RTL. The
    Verilator build reads models of the kit's sequential cells generated from its Liberty
    (`dv/gates/gen_seq_models.py`, checked against the kit's models in Icarus before each
    build), since Verilator 5.052 simulates the kit's UDP flop models with a race. The
