@@ -87,7 +87,9 @@ rxdma, cmpl. Each stores the fields it needs (section "State ownership" of :doc:
   and every job whose descriptors dfetch has given out, and every large send whose probe has
   them, runs to its end (txsched keeps granting the send's continuations, txdma keeps its
   context and the queue's epoch, txoff keeps its live send), each sent job with its
-  completion. dfetch holds a descriptor error's report until txdma has asked for every
+  completion; after a payload read error of the queue, though, txdma flushes the queue's
+  later jobs of the epoch (no frame, no completion), a large send's segments included.
+  dfetch holds a descriptor error's report until txdma has asked for every
   whole packet before the failing index, so those packets are sent, large sends among them.
   A packet granted before a stop raised by another unit's report whose descriptor request
   reaches dfetch after the stop gets a stale answer and is flushed without a completion, as
