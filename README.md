@@ -692,7 +692,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     while the poller re-arms after every sweep: a planted extra firing went unseen in
     rss_commit, rx_limit_change and flr_rxq; top-level verification page, "MSI firing rule"),
     and the gate-level build has no function-event tap, so there the rule leaves out the
-    vectors function events may use.
+    vectors function events may use. The reference model does not apply the queue-range
+    check to a single destination (an indirection entry outside the function's queues
+    falling back to RX_DEFQ, an RX_DEFQ outside them a no-destination drop) nor to a
+    replica whose default queue is outside its function's range; no test sets these up.
+    tso_stop_mid accepts either outcome for a packet whose descriptor request meets a stop
+    within 8 cycles (sent with its completion, or neither); no run has produced that case.
 28. A large send that ends early (its first segment refused by txoff's header or source
     check, or a payload read error in a segment before its last) ends with an end-of-send
     job that reads nothing; the statistics unit counts that job as one TX packet of 0 bytes
