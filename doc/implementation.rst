@@ -589,8 +589,8 @@ This netlist is the one of the whole-block gate-level check.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr SYN_CFG=compact PNR_UNITS=<unit> SYN_THREADS=<n>`` (2 threads for regs, fm and axi,
-3 for rxparse, 4 for cmpl), one run per unit, on a host shared with other builds. State: "current", laid out
+``make pnr SYN_CFG=compact PNR_UNITS=<unit> SYN_THREADS=<n>`` (2 threads for regs, fm, axi,
+qm, dfetch and txsched, 3 for rxparse, 4 for cmpl), one run per unit, on a host shared with other builds. State: "current", laid out
 with ``syn/ebt_nic.sdc`` as it is (``core_rst_n`` timed in unit mode with the recovery and
 removal checks of its tree, crossings bounded by 2,000 ps); "earlier", laid out with the
 constraints before commit 11532e8, in which every reset input of a unit was a false path and
@@ -608,7 +608,7 @@ unit    commit  state        RTL       cells  mac cell    die      util setup   
 regs    f55df17 current      unchanged 4,781  0   592.8   1,775.5  37.0 +752.2   +38.1 0   0   49
 fm      f55df17 current      unchanged 5,647  1   1,090.8 3,149.8  37.4 +1,046.6 +32.3 0   0   30
 qm      fa509fe current      unchanged 26,548 10  4,569.4 13,075.0 36.3 +201.1   +37.7 0   0   212
-dfetch  2fd726a earlier      shared    24,581 8   4,833.0 13,908.0 36.0 +133.8   +10.6 0   0   204
+dfetch  fa509fe current      unchanged 24,588 8   4,833.9 13,908.0 36.0 +125.3   +11.4 0   0   325
 txsched 8993f77 current      unchanged 19,403 0   2,475.7 7,243.0  36.0 +422.0   +30.5 0   0   109
 txdma   --      not laid out --        --     --  --      --       --   --       --    --  --  --
 txoff   --      not laid out --        --     --  --      --       --   --       --    --  --  --
@@ -635,7 +635,9 @@ stopped twice for memory and resumed from its global route afterwards (its 30 mi
 sum of the steps that made its layout). qm and txsched (2 threads each, the host shared with
 simulation builds): qm's detailed route took 2 h 18 min with a peak of 8.7 GB (violations
 6,238, 743, 416 and 4 after its passes, 0 at the end), txsched's 1 h 13 min with a peak of
-6.0 GB (4,785, 478, 233, 5, 4 and 4, then 0); txsched's ran beside qm's and dfetch's.DFETCH_NOTE
+6.0 GB (4,785, 478, 233, 5, 4 and 4, then 0); txsched's ran beside qm's and dfetch's. dfetch's (2 threads) took 1 h 43 min with a peak
+of 9.0 GB (5,463, 492, 303 and 9, then 0); it was held stopped for 152 minutes until qm's had
+ended, which its 325 minutes include.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -710,7 +712,7 @@ What was run and what was not; the figures are in Results, each with its commit.
 - ``make size``: Compact on commit 4417462, Dual on commit 651a205; a Dual run on 4417462 was
   stopped unfinished, the shared host's free memory under 4 GB.
 - ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm,
-  qm, txsched, RUNREC_DFETCH rxparse, cmpl, axi and port; txdma, txoff, rxbuf, rxdma and
+  qm, dfetch, txsched, rxparse, cmpl, axi and port; txdma, txoff, rxbuf, rxdma and
   stats not laid out; rxclass (105,610 cells) over the unit limit. The layouts of rxdma
   (commit 013b9bd) and txdma (8993f77) were started and stopped before their detailed
   routes, for want of memory beside the others. The target has not been run over every unit

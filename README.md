@@ -292,10 +292,11 @@ the unit's RTL changed since; synthesis at the slow corner, before placement): t
 block (`make synth SYN_CFG=compact`, commit 4417462): 530,472 cells with 213 RAM macros,
 meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual unit alone
 (`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the
-least (+87.5 ps); those of cmpl, rxparse, port, txoff, txdma, rxdma, regs and fm are of this
-version's RTL. Layout (`make pnr SYN_CFG=compact`, unit by
-unit, current constraints): regs, fm, rxparse, cmpl, axi and port pass on this version's RTL; qm and
-dfetch passed with the earlier constraints; the other units are not laid out (known issue 6).
+least (+87.5 ps); those of cmpl, rxparse, port, txsched, txdma, rxdma, rxclass, regs and fm
+are of this version's RTL. Layout (`make pnr SYN_CFG=compact`, unit by unit, current
+constraints): regs, fm, qm, dfetch, txsched, rxparse, cmpl, axi and port pass on this
+version's RTL; txdma, txoff, rxbuf, rxdma and stats are not laid out, and rxclass is over the
+unit limit (known issue 6).
 
 ## Release 1.0
 
@@ -314,14 +315,15 @@ Not tagged. What the release requires and where it stands on this version:
 - Layout (`make pnr SYN_CFG=compact`, unit by unit, the current constraints: `core_rst_n`
   timed in unit mode with the recovery and removal checks of its tree, crossings bounded by
   2,000 ps): regs (commit f55df17: setup +752.2 ps, hold +38.1 ps), fm (f55df17: +1,046.6 ps,
-  +32.3 ps), qm (fa509fe: +201.1 ps, +37.7 ps), txsched (8993f77: +422.0 ps, +30.5 ps),
+  +32.3 ps), qm (fa509fe: +201.1 ps, +37.7 ps), dfetch (fa509fe: +125.3 ps, +11.4 ps),
+  txsched (8993f77: +422.0 ps, +30.5 ps),
   rxparse (4417462: +381.6 ps, +23.9 ps), cmpl (4417462, the same netlist as this version's:
   +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port (6fa2000: +637.7 ps on
   the core clock and +1,632.9 ps on the port clock, hold +12.4 and +28.4 ps) pass, each with
-  0 DRC violations and every net routed, on their RTL of this version. DFETCH_LAYOUT
-  txdma, txoff, rxbuf, rxdma and stats are not laid out; rxclass (105,610 cells on Compact)
-  is over the 60,000-cell unit limit and cannot be laid out as one unit. Compact has not
-  passed `make pnr` (known issue 6).
+  0 DRC violations and every net routed, on their RTL of this version; txdma, txoff, rxbuf,
+  rxdma and stats are not laid out; rxclass (105,610 cells on Compact) is over the
+  60,000-cell unit limit and cannot be laid out as one unit. Compact has not passed `make
+  pnr` (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
   X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, rxdma, cmpl
   and rxparse of this version's RTL pass alone from X, and tx_basic and rx_basic pass on the
@@ -432,8 +434,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    "Size"); txdma 47,944; stats 40,383; rxbuf 26,002. A detailed route of 50,000 cells peaks
    near 19 GB, so on the project's 24 GB host the large units are laid out one at a time,
    about five hours each with the host shared, and a unit of 25,000 cells takes about 9 GB
-   and two to four hours. Of the 15 units, regs, fm, qm, txsched, rxparse, cmpl, axi and
-   port DFETCH6 pass `make pnr` with the current constraints on their RTL of this version;
+   and two to four hours. Of the 15 units, regs, fm, qm, dfetch, txsched, rxparse, cmpl, axi
+   and port pass `make pnr` with the current constraints on their RTL of this version;
    txdma, txoff, rxbuf, rxdma and stats are not laid out, and rxclass cannot be. cmpl's hold
    slack at the fast corner is +0.8 ps (the state pipeline's operation register into the
    state RAM). The stats port counters' carries between their 16-bit segments are not
