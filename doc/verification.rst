@@ -652,13 +652,9 @@ rx_miss_pf     the PF (two RX queues, RX_DEFQ 1) and function 1 with entries (un
                drops included, at the end. Dual and Compact.
 ============== ================================================================================
 
-rx_flr_dest (``dv/tests/run_test.sh rx_flr_dest CFGSEL 1``) on the classifier as built,
-which takes a function in reset out of the filter maps (README known issue 30), fails on
-both configurations during the reset: function 1's RX drops read 0 where the model counts
-12. With the classifier keeping the function as a destination (in a copy, the classifier's
-change merged) it passes on Dual and Compact seed 1: 12 drops of function 1 during its
-reset, 6 frames without destination in all, done about 70 cycles after the withheld write's
-answer, every counter against the model.
+rx_flr_dest (``dv/tests/run_test.sh rx_flr_dest CFGSEL 1``) passes on Dual and Compact seed
+1: 12 drops of function 1 during its reset, 6 frames without destination in all, done about
+70 cycles after the withheld write's answer, every counter against the model.
 
 rx_miss_pf (``dv/tests/run_test.sh rx_miss_pf CFGSEL SEED``) passes on Compact seeds 1 to 3
 and Dual seed 1: on Compact 34 frames, 9 misses, 2 of them (the PF disabled, RX_MISS 1)
@@ -1249,9 +1245,7 @@ completion or payload write could end), seeds 1 and 2 passed and seed 3 failed, 
 after, on the end-of-test counter check only (port 0's no-destination drop counter 1, model
 0); apart from those reads, seeds 4 to 40 (outside the test list) failed and passed alike
 before and after, 17 of them failing (not triaged, README known issue 3). Timed from the
-answers into the last frame's own RX buffers, Compact seeds 1 to 3 and Dual seed 1 pass, on
-the classifier as built and with a function in reset kept as a destination (README known
-issue 30).
+answers into the last frame's own RX buffers, Compact seeds 1 to 3 and Dual seed 1 pass.
 
 On Dual (``dv/tests/run_test.sh TEST 0 SEED``, each run alone, random initial state):
 msi_vec_reset seed 1 passes (128 words at their reset value after the power-up reset and after
