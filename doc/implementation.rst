@@ -563,8 +563,9 @@ Compact, whole block
 
 ``make synth SYN_CFG=compact SYN_THREADS=2`` on commit 4417462 (Yosys 45 min, peak 2.2 GB,
 on the shared host). RTL since: changed in regs (readies held in reset), fm (mailbox clear),
-txdma and txoff (see "Units of Dual-100G Server alone"), which are laid out on the later commit
-(Layout results).
+txsched, txdma and txoff (an error stop carries a large send in flight to its end; txoff also
+its size cut) and rxclass (a function in reset stays a destination); see the units' rows
+above and "Layout results".
 
 =============================== =================================================================
 cells                           530,472 as synthesized (91,116 flops, 213 macros); 588,923
