@@ -2091,14 +2091,14 @@ flr_txbuf on Dual, whose case was made reachable after that commit) had ended by
 at 120 minutes none of its 47 unit-test builds had finished, and it was stopped there. Again
 over the limit on this host; not measured on two cores of the run's own.
 
-This version (commit 4130af5), ``.ci/run`` in a fresh clone with an empty HOME on the 8-core
-host, beside a layout's detailed route (about 18 GB): exit 0 after 2,619 s of make (44
-minutes): ``make test`` 265 passed, 0 failed, 12 known failures; ``make coverage`` lines 99.4%,
-branches 98.9% (lowest: txsched branches 95.0%), 432 points excluded, every test-plan cover
-bin hit but the excluded tunnel covergroups, ``c_cq_stall`` hit 19,655 times; ``make formal`` 18
-complete proofs; ``make mutants`` 26 killed, 2 proved equivalent, 2 waived, none survived. The
-run before it, of commit b3c5676, stopped on the format check of two testbench files (the
-top-level part had ended, 226 runs, only listed known failures failing).
+This version (commit 36c5e2d), ``.ci/run`` in a fresh clone with an empty HOME on the 8-core
+host: exit 0 after 2,884 s of make (48 minutes): ``make test`` 290 passed, 0 failed, 11 known
+failures; ``make coverage`` lines 99.5%, branches 98.9% (lowest: txsched branches 95.0%), 446
+points excluded, every test-plan cover bin hit but the excluded tunnel covergroups,
+``c_cq_stall`` hit 19,655 times; ``make formal`` 18 complete proofs; ``make mutants`` 26
+killed, 2 proved equivalent, 2 waived, none survived. The run before it, of commit aaf5c97
+(the same RTL and tests), passed every target but ``make mutants``, whose row M09 no longer
+built (its fault named a signal the error-stop rule removed): mended in the table.
 
 
 Formal proofs

@@ -283,7 +283,7 @@ core cycles and writes after 200; each line names the make target and the test t
 | 64-byte packets at line rate on both ports from 64 queues over 16 functions | 19.49% of 100 Gb/s (port 0); Compact 19.31% of 25 Gb/s (known issue 8) | `make test`, perf_tx64 (known failure) |
 
 Every figure above was printed by its test (seed 1 unless noted) in the `.ci/run` of this
-version (commit 4130af5), but the moderation count 4 and 1 figures of the 128-byte receive row,
+version (commit 36c5e2d), but the moderation count 4 and 1 figures of the 128-byte receive row,
 which are of single runs on the design of commit f55df17 (`dv/tests/run_test.sh`, as named
 there).
 
@@ -585,10 +585,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
     block could make its exact predictions wrong. On Compact only 4 MSI responses can be
     withheld at once, so msi_err_count sees back-to-back errors only a few times a run.
-18. Coverage (`make coverage`, in CI; the `.ci/run` of commit 4130af5): the 265 passing unit
-    and top-level runs of both configurations merged, the 12 known failures left out by name:
-    lines 99.4%, branches 98.9% in total, every unit at or above 95.0% of branches (txsched
-    lowest), 432 points excluded with their reasons, the points never hit listed by the run
+18. Coverage (`make coverage`, in CI; the `.ci/run` of commit 36c5e2d): the 290 passing unit
+    and top-level runs of both configurations merged, the 11 known failures left out by name:
+    lines 99.5%, branches 98.9% in total, every unit at or above 95.0% of branches (txsched
+    lowest), 446 points excluded with their reasons, the points never hit listed by the run
     in build/cov/missed.txt, every test-plan cover bin hit (Dual-only bins on Dual runs) but
     those of the tunnel covergroups (cg_tun_*), which are excluded from the cover-bin check
     (dv/cov_exclusions.txt) while their tests are known failures (known issue 26).
@@ -602,9 +602,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     two-core runs gave no verdict (one stopped by a full disk after 116 minutes, one stopped at
     120 minutes with its top-level part ended after 76 and none of its 47 unit-test builds
     finished); no run was made on a host whose two cores are the run's own. On 8 cores the
-    `.ci/run` of this version (commit 4130af5) passed in 2,619 s for its make step (265
-    passed, 0 failed, 12 known failures; coverage, 18 proofs and the mutants passing) beside a
-    layout's detailed route. `make regress` (seeds 1 to 10) was not run.
+    `.ci/run` of this version (commit 36c5e2d) passed in 2,884 s for its make step (290
+    passed, 0 failed, 11 known failures; coverage, 18 proofs and the mutants passing). `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
@@ -616,12 +615,14 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     ordering (port page, "Resets"). On RX, frames that start while the port side is still in
     reset are dropped whole.
 23. Mutation testing (`make mutants`, in CI; verification page, "Mutation testing"): in the
-    `.ci/run` of commit 4130af5 26 of the 30 planted faults are killed, M06 and M19 proved
+    `.ci/run` of commit 36c5e2d 26 of the 30 planted faults are killed, M06 and M19 proved
     equivalent by eqy, M01 and M04 waived, the most allowed (M01: the scheduler's refill
     walk started by reset, visible only if a rate and burst are written within NumFunc + 2
     cycles of reset; M04: a default of txoff's job record that is rewritten before use,
     equivalent but not provable with eqy's paired state). M07 and M15 plant their fault on
-    the line that holds the logic of their drawn line, which their unit's redesign removed.
+    the line that holds the logic of their drawn line, which their unit's redesign removed;
+    M09's drawn fault named txdma's stop bits, which the error-stop rule removed, so it ties
+    the looked-up hold bit to zero instead.
 24. Next release: the exact-match five-tuple table is in the classifier's pipeline on both
     configurations, with its registers (EM_*), the completion mark and flag 12, the
     function-level reset walk and the driver calls. It is tested at the unit level (`make
