@@ -64,9 +64,9 @@ class ebt_test_flr_txbuf extends ebt_test_isol;
     env.host.tx_doorbell(q2);
     // Function 1's frames wait in the TX buffer behind function 2's, none of its reads in
     // flight. Dual: every completion of function 1 in (its jobs are then all in the TX buffer
-    // or gone, none is left to read or to flush; with the earlier condition below the reset
-    // flushed its jobs before they reached the buffer). Compact: two of its frames left (the
-    // buffer holds about five frames, full behind them).
+    // or gone, none is left to read or to flush; on Dual a reset once two of its frames have
+    // left meets its jobs before the TX buffer and flushes them). Compact: two of its frames
+    // left (the buffer holds about five frames, full behind them).
     t = 0;
     while (before_request(
       q1, n1
