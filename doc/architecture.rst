@@ -187,7 +187,7 @@ Performance arithmetic (Dual-100G Server, 500 MHz core, memory reads 500 cycles,
 - Single-25G Compact keeps 8 reads and 4 writes outstanding. A write holds its slot for its
   own beats, the 200-cycle response and about 4 cycles of registers, so with one write per
   frame (a buffer that holds the frame whole) it sustains 4 x 500 MHz / (beats + 204) RX
-  frames/s: 25 Gb/s line rate for frames of about 330 bytes and more. An earlier estimate of
-  about 10 M frames/s from about 300 bytes counted 200 cycles per write and left out the
+  frames/s: 25 Gb/s line rate for frames of about 330 bytes and more. An estimate of 200
+  cycles per write (about 10 M frames/s, line rate from about 300 bytes) leaves out the
   burst's beats and the turnaround; the arithmetic is in :doc:`unit_rxdma`. A frame spread
   over two buffers takes two slots and halves the rate.

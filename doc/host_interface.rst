@@ -192,8 +192,8 @@ window as built is dropped as MALFORMED when it asks for a checksum.
 TX descriptor: tunnel request
   A non-zero ``tun`` selects the tunnel layout of bytes 11 to 13 of the packet's first
   descriptor. This is the format change of the feature and ``tun`` is its version field: a
-  descriptor with ``tun`` = 0 (every descriptor that software writes now) keeps the layout
-  of section "TX descriptor" bit for bit.
+  descriptor with ``tun`` = 0 (every descriptor of a packet without a tunnel request) keeps
+  the layout of section "TX descriptor" bit for bit.
 
   ============ ======= =====================================================================
   bytes        field   meaning (first descriptor of a packet, ``tun`` != 0)
@@ -250,7 +250,7 @@ TX descriptor: tunnel request
   VXLAN header with the I flag set or a GENEVE header of version 0 and Protocol Type 6558,
   an inner Ethernet header, an inner IPv4 header for ``iipcs``, inner TCP or UDP over IPv4
   or IPv6 for ``il4cs``), or that reaches past the tunnel header window, is dropped with status 2
-  (MALFORMED), as a plain packet is now; ``ipcs`` over outer IPv6 and ``iipcs`` over inner
+  (MALFORMED), as a plain packet is; ``ipcs`` over outer IPv6 and ``iipcs`` over inner
   IPv6 are malformed too. The outer UDP destination port is not compared with the port's
   tunnel ports: the descriptor says what follows the UDP header. ``tun`` 1 or 2 with no
   request is sent as it is; ``tun`` = 3 is MALFORMED with or without a request (a large send

@@ -532,13 +532,13 @@ axi      db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
 port     4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   checkers
 ======== ======= ====== ========= ======== ======= ====== ====== ======= ========
 
-"comments": cmpl's folder gained an elaboration check and comment edits after 4417462; its
-Compact netlist before and after is the same file (``make synth SYN_CFG=compact SYN_UNIT=cmpl``,
-equal checksums). "checkers": port's folder changed in its bound checker only. The rows of
+"comments": cmpl's folder differs from 4417462 in an elaboration check and comments; its
+Compact netlist of both is the same file (``make synth SYN_CFG=compact SYN_UNIT=cmpl``,
+equal checksums). "checkers": port's folder differs in its bound checker only. The rows of
 commits 4417462, f55df17 and 8465c9d (``make synth SYN_CFG=dual SYN_UNIT=<unit>
-SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass; both ``SYN_THREADS=2``) are the units
-this version changed, txoff's and rxclass's on the RTL of those commits (since then txoff's
-input stage keeps a large send across an error stop, and rxclass's folder is the same); port also meets ``port_clk0``
+SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass; both ``SYN_THREADS=2``) are of this
+version's RTL but for txoff, whose input stage on this version keeps a large send across an
+error stop and on a86619e does not; port also meets ``port_clk0``
 (+1,434.9 ps as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
 Worst paths after buffering, where recorded: regs the register read multiplexer; fm the MSI
@@ -597,9 +597,9 @@ removal checks of its tree, crossings bounded by 2,000 ps); "earlier", laid out 
 constraints before commit 11532e8, in which every reset input of a unit was a false path and
 the port unit's core-to-port crossings were bounded by 3,200 ps, so that such a layout is no
 sign-off with the current ones; "not laid out". "RTL since": the unit's RTL at this version
-against the commit laid out ("checkers": only its bound checker changed; "netlist same": the
-folder changed in an elaboration check and comments, and ``make synth SYN_CFG=compact
-SYN_UNIT=cmpl`` gives the same netlist file before and after). Every unit laid out passed the
+against the commit laid out ("checkers": only its bound checker differs; "netlist same": the
+folder differs in an elaboration check and comments, and ``make synth SYN_CFG=compact
+SYN_UNIT=cmpl`` gives the same netlist file for both). Every unit laid out passed the
 check; "min" is the run time in minutes of wall clock.
 
 ======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===

@@ -368,15 +368,15 @@ coverage database (``verilator --coverage-user``).
   deliveries of the pair (none, one, both); rx_quota_edge fails on Dual unless the same-cycle
   bin is hit.
 
-Tunnel offload (specification, not yet built)
----------------------------------------------
+Tunnel offload (transmit side of packets built)
+-----------------------------------------------
 
 The tests, model parts and cover points that the VXLAN and GENEVE feature needs (host
-interface page, section "Tunnel offload fields (specification, not yet built)", and the
+interface page, section "Tunnel offload fields", and the
 sections of the same name on the pages of the transmit offload pipeline, receive parser,
 receive classifier and checksum engine). Expected values come from the reference model and,
 for transmitted frames, from the Python recheck, both written from those sections. The
-transmit side exists now: the model's tunnel parse, both checksum layers and tunneled
+transmit side exists: the model's tunnel parse, both checksum layers and tunneled
 segmentation, the transmit corpus, the recheck, the tests tun_tx_csum, tun_malformed and
 tun_tso on both configurations and their cover points. The transmit RTL is built for
 packets within the plain header window; packets whose headers reach past it (the larger

@@ -130,8 +130,8 @@ equal an independent count taken on the manager port (at the latencies above) in
 cycle, and all counts are zero after the traffic. Back-pressure and client gaps change every
 500 cycles. One reset in the middle of the traffic drops what is in flight (clients and memory
 model forget it, counts restart at zero) and the traffic continues. Seeds 1-3 pass on both
-configurations (rerun on both with the write clients' limits). A planted fault (order FIFO
-popped on every W beat instead of WLAST) fails the test (rerun on Compact); write clients
+configurations, the write clients at their limits. A planted fault (order FIFO popped on
+every W beat instead of WLAST) fails the test on Compact; write clients
 with 24 writes outstanding fail the checker's limit assertion on Compact.
 
 Not done: per-function or per-client outstanding limits inside this unit (clients limit

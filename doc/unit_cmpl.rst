@@ -549,12 +549,16 @@ Not done or not tested
   ``ebt_ram_1r1w`` uses single-port banks, its conflict rule must allow that.
 - Timing: the tag compare is at wl, ahead of w0 (see Write combining); w0 holds the
   priority encoder, the line address compare and the metadata update of the hit line.
-  Measured on an earlier version of the unit with the lookup stage (the current RTL, with
-  128 outstanding writes on Dual, the vector clear walk, the drain's closing of its queue
-  and the dead flags behind p1, was not synthesized): Compact (``make synth SYN_CFG=compact
-  SYN_UNIT=cmpl``) +714.7 ps as synthesized and +629.2 ps buffered, worst path in the MSI
-  engine; Dual +106.4 ps as synthesized and +272.7 ps after fanout buffering (TNS 0 both),
-  worst path the register request input to the MSI vector RAM's chip enable.
+  The unit alone on commit 4417462 (its RTL that of this version but for comments and an
+  elaboration check; implementation page, "Units of Single-25G Compact alone" and "Units of
+  Dual-100G Server alone"): Compact (``make synth SYN_CFG=compact SYN_UNIT=cmpl``) +691.9 ps
+  as synthesized; Dual (``make synth SYN_CFG=dual SYN_UNIT=cmpl SYN_THREADS=1``) -477.7 ps
+  as synthesized, +192.8 ps after fanout buffering. On commit f8c32f7 (the lookup stage,
+  without 128 outstanding writes on Dual, the vector clear walk, the drain's closing of its
+  queue and the dead flags behind p1): Compact +714.7 ps as synthesized and +629.2 ps
+  buffered, worst path in the MSI engine; Dual +106.4 ps as synthesized and +272.7 ps after
+  fanout buffering (TNS 0 both), worst path the register request input to the MSI vector
+  RAM's chip enable.
 - The lookup's hazard rule is checked by an assertion (the corrected hit vector against a
   direct compare at w0); a planted fault with the forwarding removed is caught by it. No
   coverage run, no formal proof.

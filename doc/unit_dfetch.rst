@@ -293,19 +293,22 @@ Latency and throughput
   load about half the engine's slots remain for them.
 * Streams: one descriptor per cycle per direction.
 
-Timing notes (not yet synthesised with the ASAP7 library): a generic-gate mapping with
-Yosys and abc (two-input gates and multiplexers, longest topological path) gives 57 levels
-for the unit (s1: stream query, forward multiplexer and the five-way minimum of the issue
-size) and 52 for the tag table (retirement priority encoder to the age-matrix update). The s2
-read-modify-write loop (forward multiplexer, 16-bit adds) is shorter. These are the first
-paths to check at 500 MHz.
+Timing notes: a generic-gate mapping with Yosys and abc (two-input gates and multiplexers,
+longest topological path) of the unit's RTL of commit 3e03b9f gives 57 levels for the unit
+(s1: stream query, forward multiplexer and the five-way minimum of the issue size) and 52
+for the tag table (retirement priority encoder to the age-matrix update); the s2
+read-modify-write loop (forward multiplexer, 16-bit adds) is shorter. On ASAP7 the unit
+alone meets the 2.0 ns clock after fanout buffering on both configurations (Dual ``make
+synth-units SYN_CFG=dual``, commit db37cc4, +250.9 ps; Compact ``make synth
+SYN_CFG=compact SYN_UNIT=dfetch``, commit e62def8, +210.6 ps) and passes its Compact layout
+(``make pnr SYN_CFG=compact``, commit fa509fe; implementation page, "Results").
 
 Verification
 ------------
 
 Unit tests ``dv/unit/dfetch`` (Dual) and ``dv/unit/dfetch_compact`` (Compact), one
-testbench ``tb_dfetch.sv``; seeds 1-4 pass on both (seeds 1-20 before the RX case with too
-few good descriptors was added). The testbench models are written from
+testbench ``tb_dfetch.sv``; seeds 1-4 pass on both (seeds 1-20 on commit b871cdd, whose
+testbench has no RX case with too few good descriptors). The testbench models are written from
 the interface and host-interface pages:
 
 * host memory with TX and RX rings on 12 TX and 12 RX queues (all 8 + 8 on Compact), ring

@@ -402,10 +402,9 @@ at least one and at most one per reset, the last after the last end. Seeds 1-4 p
 configurations. Planted faults caught by seed 1 on Compact (applied to copies): the scrub
 slot given only while no function drains (the other two functions end after the stuck one's
 time-out, the bound check fails), and a function's timeout bit taken from any function's
-flag (FN_FLR.timeout wrong for the others). Planted faults caught by seed 1 (before the
-resets ran concurrently): scrub
-pulse without waiting for the drain; event MSIs not masked during a reset; mailbox valid
-bits not scrubbed.
+flag (FN_FLR.timeout wrong for the others). Planted faults caught by seed 1 on commit 8ee9cd7
+(whose fm resets one function at a time): scrub pulse without waiting for the drain; event
+MSIs not masked during a reset; mailbox valid bits not scrubbed.
 
 Planted faults caught by seed 1: a pending bit per function instead of the waiting count
 (MSI write errors of one function merged while one waits; caught by the FN_ERR_COUNT

@@ -230,9 +230,9 @@ epochs, states). Checked:
   free); and the walk of a disabled function's ranges.
 
 Seeds 1 to 4 pass on both configurations with the function-level reset steps (seeds 5 to 8
-passed before those steps were added); with the Q_STATUS checks seeds 1 to 3 pass on both
-(enable_pend seen 74 times on Dual, 19 on Compact), and a planted fault on a copy that
-never reads the enable as pending (the old behaviour) is caught on Dual seed 1. A
+pass on commit 939424b, whose testbench has no such steps); with the Q_STATUS checks seeds 1
+to 3 pass on both (enable_pend seen 74 times on Dual, 19 on Compact), and a planted fault on
+a copy that never reads the enable as pending is caught on Dual seed 1. A
 planted fault in the walk (one queue past the TX range) is caught by ``ebt_qm_flr_chk``. Three planted faults (no forwarding, no miss-queue
 ordering check, fill not written) are each caught.
 

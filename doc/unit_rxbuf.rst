@@ -129,7 +129,7 @@ Admission
   decide cycle compares the counts less the releases in that stage, so a decision sees a
   release from the cycle after its arrival, as it would if the release went into the count
   at once, and the registers RXB_USED, RXB_POOL_USED and ``rxbuf_fm_idle`` show it one cycle
-  later. The response comes the cycle after the decide cycle, as before the split. A
+  later. The response comes the cycle after the decide cycle. A
   destination is refused, in this order, when the classification found none (NO_DEST), the
   function is disabled or in function-level reset (FUNC_OFF), the queue is not enabled or a
   replica's default queue is outside the function's range (QUEUE_OFF), or there is no space
@@ -210,8 +210,8 @@ Enqueue engine pipeline
     a two-entry frame FIFO in flops. The grant depends only on the FIFO's count (a flop),
     never on the list pipeline, so the port FIFO heads and the arbitration end in flops.
     A unicast frame's charge is trimmed to its cells here (release ``d`` to admission, one
-    per cycle), so its reservation ends when it leaves the port writer, as early as before
-    the split; a replica's is trimmed at issue.
+    per cycle), so its reservation ends when it leaves the port writer; a replica's is
+    trimmed at issue.
   B (destination, ``ebt_rxbuf_esel``)
     From the frame FIFO's head: a unicast frame's function, queue and bucket; for a
     replicated frame the lowest subscribed function not yet served, its default queue made
@@ -229,11 +229,11 @@ Enqueue engine pipeline
     replica's charge trimmed (or a dropped destination's charge released), in this cycle. The destination register is reloaded
     from B in the cycle it is issued, so the stages pass one destination per cycle.
 
-  Priority and throughput are unchanged: one list operation per cycle, a dequeue for rxdma
-  first, then the enqueue engine's destination, then the flush. The stages only add
-  latency: a frame ready at a port writer is issued two cycles later than before the split
-  (stage A's frame FIFO and stage B's register), so status to head event goes from 4 to 6
-  cycles. A frame per port every 3.4 cycles at 64-byte line rate (both ports, 0.6
+  Priority and throughput: one list operation per cycle, a dequeue for rxdma first, then
+  the enqueue engine's destination, then the flush. The stages add latency only: stage A's
+  frame FIFO and stage B's register take two cycles between a frame ready at a port writer
+  and its issue, so status to head event is 6 cycles (4 in the unsplit engine of commit
+  a339f8f). A frame per port every 3.4 cycles at 64-byte line rate (both ports, 0.6
   destinations per cycle) passes them with room, and the port writer's stored-frame FIFO
   (four frames) absorbs the stalls of stage C.
 
@@ -246,8 +246,9 @@ Enqueue engine pipeline
   of the RAM's, the head and tail that the enqueue in s2 is writing (its new tail, the head
   kept or set), or, failing that, those written in the previous cycle (a register of the
   last enqueue's write and queue), and the queue counts as non-empty; the link from the old
-  tail is written with these. Dequeues are never forwarded, so their RAM read addresses are
-  as before; the forwarded values come from flops. The issue stage's registered queue
+  tail is written with these. Dequeues are never forwarded, so no forwarding multiplexer is
+  in their RAM read addresses; the forwarded values come from flops. The issue stage's
+  registered queue
   number keeps the compares off the selection path. ``ebt_rxbuf_q_chk`` asserts that at
   most one list operation is issued per cycle and that it is one of the three kinds; that
   an issued operation's queue is in neither s1 nor s2 unless the operation and those of
@@ -347,7 +348,7 @@ Latency and throughput
   row waits at most one round for its slot.
   Measured by the unit test (``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``, seed 1): last
   beat to head event 18 cycles with the status 12 cycles after the last beat, status to
-  head event 6 (16 and 4 before the enqueue engine's split).
+  head event 6 (16 and 4 with the unsplit enqueue engine of commit a339f8f).
 - Admission: one decision per port every two cycles (250 M/s per port, above the 148.8 Mpps
   of 64-byte frames), so a flooding function is dropped at frame start at line rate.
 - Storage: see "Cell RAM schedule". Frames of up to four beats take one row; 64-byte frames
@@ -364,15 +365,16 @@ Front-end rate
   Gb/s, 500 MHz), whether they are admitted or refused, so that the port FIFO drops only
   while the core clock is stopped or the block is in reset (:doc:`unit_port`). 128-byte
   frames need one per 5.92 cycles. Per-frame cost of each stage on Dual for a frame of
-  ``b`` beats (64 bytes per beat; one beat for a 64-byte frame), in core cycles, before and
-  after the changes of this section (the earlier figures are how the 4-cycle limit arose):
+  ``b`` beats (64 bytes per beat; one beat for a 64-byte frame), in core cycles, in this
+  design and in the design of commit 26f190d, whose row write held the front end to one
+  frame per 4 cycles per port:
 
   ==================================== ============================= =========================
-  stage                                earlier design                this design
+  stage                                commit 26f190d                this design
   ==================================== ============================= =========================
-  port FIFO read side                  ``b``, none between frames    as before
-  rxparse                              ``b`` (one window per cycle)  as before
-  rxclass                              1 per header per port         as before
+  port FIFO read side                  ``b``, none between frames    ``b``, none between frames
+  rxparse                              ``b`` (one window per cycle)  ``b`` (one window per cycle)
+  rxclass                              1 per header per port         1 per header per port
   admission (request and decide/apply) 2 per destination; 4 when the 2 per destination
                                        decision FIFO still held a
                                        decision as the next came
@@ -390,29 +392,30 @@ Front-end rate
                                        row, no enqueue               row, no enqueue
   ==================================== ============================= =========================
 
-  The row write set the earlier rate: a one-row frame every 4 cycles per port, 125 M of the
-  148.8 M frames/s, so admitted 64-byte traffic backed up into the port FIFO, which then
-  dropped frames whole. Admitted frames of both ports into one queue were held to one per
-  three cycles by the list interlock (166.7 M/s for both ports together, against 223 M/s
-  in the isolation test's flood before the function's quota fills). With the schedule
+  In the design of commit 26f190d the row write set the rate: a one-row frame every 4
+  cycles per port, 125 M of the 148.8 M frames/s, so admitted 64-byte traffic backed up
+  into the port FIFO, which then dropped frames whole; admitted frames of both ports into
+  one queue were held to one per three cycles by the list interlock (166.7 M/s for both
+  ports together, against 223 M/s in the isolation test's flood before the function's quota
+  fills). With the schedule
   above and enqueue forwarding every stage takes a 64-byte frame in at most 2 cycles per
   port (the admission's decision), under the 3.36 the line needs. A
   replicated frame takes two admission cycles per subscribed function, so broadcast or
   multicast 64-byte frames with two or more subscribers at line rate still exceed the
   admission's rate (a known limit).
 
-  Measured at the top level on Dual (``dv/tests/run_test.sh TEST 0 SEED``): rx_isolation,
-  a line-rate 64-byte flood on port 0 and the flood at the rest of the line beside
-  1518-byte frames on port 1, all to one queue without buffers, no port FIFO drop on seeds
-  1 to 5 (145 to 147 on port 0 with the earlier design); perf_rx64, 64-byte frames at line
-  rate on both ports over 64 queues, no port FIFO drop (8,954 with the earlier design),
+  Measured at the top level on Dual (``dv/tests/run_test.sh TEST 0 SEED``, commit 048fe93):
+  rx_isolation, a line-rate 64-byte flood on port 0 and the flood at the rest of the line
+  beside 1518-byte frames on port 1, all to one queue without buffers, no port FIFO drop on
+  seeds 1 to 5 (145 to 147 on port 0 on commit 26f190d); perf_rx64, 64-byte frames at line
+  rate on both ports over 64 queues, no port FIFO drop (8,954 on commit 26f190d),
   but 22,287 of 100,000 frames refused at admission and 77.72% of the line delivered: an
   admitted 64-byte frame costs one row write and one row read, 1.19 accesses per cycle at
   line rate on both ports, and rxdma takes a frame every two cycles, so the buffer fills
   and admission refuses the rest (a known limit; see also "Short frames in less than a
-  cell"). perf_rx (128-byte frames) still delivers 100% with no drop, and rx_latency's idle
-  64-byte latency is 69 cycles (Compact 75). The unit test's figures are unchanged: last
-  beat to head event 18 cycles, 3,000 128-byte frames at 167.4 Mpps on Dual.
+  cell"). perf_rx (128-byte frames) delivers 100% with no drop, and rx_latency's idle
+  64-byte latency is 69 cycles (Compact 75). The unit test: last beat to head event 18
+  cycles, 3,000 128-byte frames at 167.4 Mpps on Dual.
 
 Short frames in less than a cell (specified, not built)
 -------------------------------------------------------

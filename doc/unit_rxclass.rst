@@ -172,7 +172,7 @@ The register image (``ebt_rxclass_rss``): one single-port copy of every function
 key (``NumFunc x 10`` words of 32 bits) and shadow table (``NumFunc x rss_table / 2`` words of
 20 bits). Bus writes go to the image and to the shadow copy of every port in the same cycle;
 bus reads of RSS_KEY and RSS_IND are answered from the image (two cycles after acceptance),
-so they no longer use a port's lookup pipeline; the refresh reads the image. So, whenever no
+so they do not use a port's lookup pipeline; the refresh reads the image. So, whenever no
 refresh or scrub runs, every port's shadow copy of every function equals the image.
 
 Function-level reset: while the function's ``flr_active`` is high, its RSS_KEY, RSS_IND and
@@ -216,8 +216,8 @@ per copy)
 
 and once, in the register image: key ``ebt_ram_1rw`` 640 x 32 (Compact 40 x 32), indirection
 ``ebt_ram_1rw`` 4,096 x 20 (Compact 32 x 20). Totals: Dual 409,600 bits in the two ports'
-tables plus 102,400 in the image, 512,000 bits (204,800 with one copy and no image before the
-double buffer), plus 64 active-copy flops; Compact 3,840 + 1,920 = 5,760 bits (1,920 before).
+tables plus 102,400 in the image, 512,000 bits (one copy without the image would be 204,800),
+plus 64 active-copy flops; Compact 3,840 + 1,920 = 5,760 bits (one copy: 1,920).
 The key RAMs are addressed ``{copy, function}``, so a scrub writes the ten words of one copy
 in one cycle; the indirection copies are separate RAMs, so a scrub writes both in one cycle
 and the reset's length does not grow with the double buffer.
@@ -293,7 +293,7 @@ hash, drops it, or marks its completions with a 32-bit value. It is looked up fo
 whose filter decision is a single destination function (unicast hit on one enabled function,
 the frames that RSS would steer), whose function is not in its function-level reset and
 whose L3 type is IPv4 or IPv6, after the filter and before RSS; a miss falls through to RSS
-and RX_DEFQ as before. Filter misses (the PF's default queue), replicated frames and frames
+and RX_DEFQ. Filter misses (the PF's default queue), replicated frames and frames
 without IP are not looked up. Module ``ebt_rxclass_em``
 (table copies, lookup ports, command engine, hit counters, entries held, function-level reset
 walk), ``ebt_rxclass_em_regs`` (operand RAM, command loader, EM_* registers, quotas),
@@ -318,10 +318,10 @@ dst_port   16     destination port, 0 when l4_type is 0
 
 The frame's key is taken from the same fields as the Toeplitz input (section "Lookup
 pipeline"): l4_type is TCP or UDP exactly when the frame would be hashed with its ports. The
-tunnel fields exist in every entry and in the bucket hash now, always zero, so that the
-tunnel feature, when it is built, fills them (and the addresses and ports with the inner
-ones) without a change of the entry layout, the RAM width or the registers. Until then every
-frame's key has them zero, so an entry added with them set matches no frame.
+tunnel fields exist in every entry and in the bucket hash, always zero, so that the tunnel
+feature, when it is built, fills them (and the addresses and ports with the inner ones)
+without a change of the entry layout, the RAM width or the registers. While it is not built
+every frame's key has them zero, so an entry added with them set matches no frame.
 
 Action (``ebt_em_act_t``, 44 bits): type (2 bits: 0 queue, 1 drop, 2 mark, 3 queue and
 mark), queue (10 bits, function-relative), mark (32 bits).
@@ -774,18 +774,18 @@ The model of the other sections is the same staged model; between their changes 
 drains, so there the timing does not matter.
 
 Seeds 1 to 4 pass on both configurations with a function in reset kept as a destination
-and its exact-match lookup skipped; on the classifier that took it out of the maps both
-configurations fail in the function-level reset section (its frames classified as drops),
-and a copy that still looks up a function in reset fails the destination section (Compact
-seed 1: a queue entry's and a drop entry's action on frames of the function in reset).
-The earlier form of p1, which read the CAM function
-maps one cycle after the hit bits (an in-place update of a CAM entry then reached frames one
+and its exact-match lookup skipped; on the classifier of commit fa509fe, which takes such a
+function out of the maps, both configurations fail in the function-level reset section (its
+frames classified as drops), and a copy that looks up a function in reset fails the
+destination section (Compact seed 1: a queue entry's and a drop entry's action on frames of
+the function in reset). The p1 of commit 939424b, which reads the CAM function
+maps one cycle after the hit bits (an in-place update of a CAM entry then reaches frames one
 cycle before every other change), fails the run-time phase; so does a command engine that
 writes the set RAM one cycle after the valid bits (a frame then sees a valid way with its old
 entry). Five hand-made one-line faults were each caught:
 precedence of VLAN-specific entries, Toeplitz key window off by one bit, miss counter losing
-a port's miss in a shared cycle, indirection range check off by one, and an add that no longer
-finds a same-key CAM entry (caught once an in-place update of a CAM entry was added).
+a port's miss in a shared cycle, indirection range check off by one, and an add that does not
+find a same-key CAM entry (caught by the in-place update of a CAM entry).
 
 With the double-buffered RSS state, seeds 1 to 4 pass on both configurations (``make
 build/unit/rxclass/result``, ``rxclass_compact``; the simulator binary run with
@@ -797,10 +797,16 @@ active bit instead of the one taken in p2 (two forms), shadow writes into the ac
 the refresh written into the active copy, writes of a function in reset not ignored, a scrub
 that clears only key copy 0, only indirection copy 0, and RSS_CTRL read in p5 again.
 
-Not synthesized or timed yet: the deepest stages are expected to be p0 (16 61-bit CAM
-compares, two 16-input priority encoders and two 64-bit multiplexers), p1 (four 61-bit
-compares, a 10-input priority encoder, a 64-bit multiplexer) and p2 (64-bit priority encoder
-and one-hot compare before the key RAM address).
+Timing (slow corner, before placement; implementation page, "Units of Single-25G Compact
+alone" and "Units of Dual-100G Server alone"): Dual ``make synth SYN_CFG=dual SYN_UNIT=rxclass
+SYN_THREADS=2`` on commit e0556be (this version's RTL) -3,251.6 ps as synthesized, an
+unbuffered fanout, and +423.7 ps after fanout buffering, worst path the register request into
+the RSS key image's address, then the function table into the p2 key RAM's read address;
+Compact ``make synth SYN_CFG=compact SYN_UNIT=rxclass`` on commit fa509fe -1,801.1 ps as
+synthesized, +568.6 ps after buffering, 105,610 cells. By structure the deep stages are p0
+(16 61-bit CAM compares, two 16-input priority encoders and two 64-bit multiplexers), p1
+(four 61-bit compares, a 10-input priority encoder, a 64-bit multiplexer) and p2 (64-bit
+priority encoder and one-hot compare before the key RAM address).
 
 Not tested: reset under traffic, a function-level reset arriving during the reset scrub; a
 function-level reset arriving during a refresh (the scrub then waits for the refresh) is made

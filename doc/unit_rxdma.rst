@@ -275,11 +275,12 @@ Latency and throughput
   On Dual the 128 slots and 256 ring entries leave room for the bound of every frame in flight.
   On Compact a frame that finds fewer free slots than its bound is issued as the partial
   frame and takes the rest as they free up, so the 4 slots stay in use; the next frame waits
-  for that frame's last AW. Measured on Compact by ``perf_rx`` (5,000 frames, seed 1):
-  320-byte frames into 256-byte buffers 2,472 dropped, as before the reservation; 336-byte
-  frames into 512-byte buffers none. Without the partial frame's issue on its own
-  function's outstanding write (a free slot required), the second lost 61 frames and the
-  first 2,570: a frame waiting at issue reaches its AW about 10 cycles after the slot frees.
+  for that frame's last AW. Measured on Compact by ``perf_rx`` (5,000 frames, seed 1, commit
+  ae45e14): 320-byte frames into 256-byte buffers 2,472 dropped, as many as without the
+  reservation; 336-byte frames into 512-byte buffers none. Without the partial frame's issue
+  on its own function's outstanding write (a free slot required), the second lost 61 frames
+  and the first 2,570: a frame waiting at issue reaches its AW about 10 cycles after the slot
+  frees.
 
 Function-level reset
 --------------------
@@ -379,32 +380,35 @@ not answered it asserts that a write response answers a busy tag and that an AW 
 that is free or freed by the response of the same cycle (tags unique among outstanding
 writes, whether they are the ring entries or taken from the tag bitmap).
 
-Runs with the reservation and its checker (``dv/tests/run_test.sh``, seed 1 unless named):
-on Compact ``flr_hold``, ``flr_pair`` (also ``+payload``), ``flr_pf``, ``flr_rx``,
-``flr_stall``, ``flr_random`` (seed 2, ``+by_disable``, seed 3 ``+by_disable``, seed 2
-``+late``), ``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency`` (76
-cycles) and ``perf_rx`` with 336-byte frames pass, ``flr_random`` seeds 1 and 13 fail (known
-failures: a TX error counter), ``perf_rx`` with 320-byte frames and ``perf_rx64`` keep their
-earlier figures (2,472 and 74,015 dropped); ``dv/unit/rxbuf_compact`` and ``dv/unit/rxbuf``
-(Dual) pass. At the top level on Dual, with the reservation before the partial frame's issue
-on its own function's outstanding write (which needs every one of the 128 slots taken to
-act), ``flr_hold`` (58 cycles after the later of request and last response), ``flr_pair``
-(also ``+payload``), ``flr_pf``, ``flr_rx``, ``flr_random`` (also ``+by_disable``),
-``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency`` (70 cycles) and
-``perf_rx`` (0 drops in 100,000 128-byte frames) pass and ``flr_stall`` fails (the
-retirement ring then had 128 entries, as many as the write slots). With the ring of ``2 x
-rx_wr_outst`` entries and, on Dual, the AXI tags from the tag bitmap, on Dual: ``flr_stall``
-seeds 1 to 3 (its reset of function 1 with 128 writes of function 2 unanswered, done 78
-cycles after the request), ``flr_hold`` (58 cycles), ``flr_pair``, ``flr_pf``, ``flr_rx``,
-``flr_random``, ``rx_basic``, ``rx_quota``, ``desc_err``, ``rx_latency`` (70 cycles) and
-``perf_rx`` (0 drops in 100,000 128-byte frames, 82.24 M frames/s per port, the line rate)
-pass; on Compact, where the ring (16) and the tags are as before, ``flr_stall`` and
-``flr_random`` seed 2 pass and ``flr_random`` seeds 1 and 13 fail as before (known failures;
-the transmit drain lets an error completion of the function's old incarnation count after
-the statistics scrub, not an rxdma fault); ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``
-pass with the tag assertions. Not run on this version: ``perf_rx64`` and the other runs
-listed above. No test yet places a frame of a reset function behind another function's held
-writes in rxdma. A planted fault, applied to a copy, that reserves a frame's whole piece
+The reservation's checker is bound in every top-level run and in the rxbuf unit tests of
+``make test``. Runs of single tests (``dv/tests/run_test.sh``, seed 1 unless named):
+
+- Commit ae45e14 (the reservation, a retirement ring of as many entries as write slots), on
+  Compact: ``flr_hold``, ``flr_pair`` (also ``+payload``), ``flr_pf``, ``flr_rx``,
+  ``flr_stall``, ``flr_random`` (seed 2, ``+by_disable``, seed 3 ``+by_disable``, seed 2
+  ``+late``), ``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency`` (76
+  cycles) and ``perf_rx`` with 336-byte frames pass, ``flr_random`` seeds 1 and 13 fail (a
+  TX error counter), ``perf_rx`` with 320-byte frames drops 2,472 and ``perf_rx64`` 74,015;
+  ``dv/unit/rxbuf_compact`` and ``dv/unit/rxbuf`` (Dual) pass. On Dual, where the partial
+  frame's issue on its own function's outstanding write needs every one of the 128 slots
+  taken to act: ``flr_hold`` (58 cycles after the later of request and last response),
+  ``flr_pair`` (also ``+payload``), ``flr_pf``, ``flr_rx``, ``flr_random`` (also
+  ``+by_disable``), ``rx_basic`` (seeds 1, 2), ``rx_quota``, ``desc_err``, ``rx_latency``
+  (70 cycles) and ``perf_rx`` (0 drops in 100,000 128-byte frames) pass and ``flr_stall``
+  fails (the retirement ring of 128 entries, as many as the write slots).
+- Commit 00ae1b9 (the ring of ``2 x rx_wr_outst`` entries and, on Dual, the AXI tags from
+  the tag bitmap), on Dual: ``flr_stall`` seeds 1 to 3 (its reset of function 1 with 128
+  writes of function 2 unanswered, done 78 cycles after the request), ``flr_hold`` (58
+  cycles), ``flr_pair``, ``flr_pf``, ``flr_rx``, ``flr_random``, ``rx_basic``,
+  ``rx_quota``, ``desc_err``, ``rx_latency`` (70 cycles) and ``perf_rx`` (0 drops in
+  100,000 128-byte frames, 82.24 M frames/s per port, the line rate) pass; on Compact
+  (ring 16, tags the ring entries) ``flr_stall`` and ``flr_random`` seed 2 pass and
+  ``flr_random`` seeds 1 and 13 fail (the transmit drain lets an error completion of the
+  function's old incarnation count after the statistics scrub, not an rxdma fault);
+  ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact`` pass with the tag assertions.
+
+flr_rxq places frames of a reset function behind another function's held writes in rxdma
+(:doc:`verification`). A planted fault, applied to a copy, that reserves a frame's whole piece
 bound of write slots without checking the free slots fails ``a_pend_ref`` of
 ``ebt_rxdma_resv_chk`` in ``dv/unit/rxbuf_compact`` (seed of its plusargs, cycle 7,595).
 

@@ -227,10 +227,11 @@ the L4 range end one byte long (caught through the padding bytes, which the buil
 non-zero at random and in four directed frames).
 
 Not tested: reset in the middle of traffic, frames longer than 16383 bytes. Timing: the unit
-alone meets the 2.0 ns core clock after fanout buffering on both configurations on an
-earlier version (implementation page, "Units of Dual-100G Server alone" and "Units of
-Single-25G Compact alone": Dual +519.7 ps, worst path the L4 stage s4 to s5); the current
-RTL, with the zero UDP field over IPv6 and the routing-header flag, was not synthesized. The
+alone, on commit 4417462 (this version's RTL), meets the 2.0 ns core clock: Dual ``make synth
+SYN_CFG=dual SYN_UNIT=rxparse SYN_THREADS=1`` +513.9 ps as synthesized and +570.8 ps after
+fanout buffering, worst path the L4 extension stage ``s4_ext`` to ``s5_ext``; on Compact its
+layout (``make pnr SYN_CFG=compact``) passes with +381.6 ps of setup slack (implementation
+page, "Units of Dual-100G Server alone" and "Layout results"). The
 deepest stages are the extension header walk (two steps of a 17-way multiplexer and an add
 per stage) and the per-lane range compares of c1.
 

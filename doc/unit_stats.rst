@@ -439,15 +439,15 @@ before the walk does. The model drops every event of the function whose
 handshake is in the scrub request's cycle or earlier and counts the later ones. Metas with
 ``tso_bad`` (one in ten) are sent throughout and must not count.
 
-With the rxdma drop source, the no-buffer completions and the port no-destination counters
-(this version), seeds 1 to 3 pass in both configurations (``make build/unit/stats/result``,
-``build/unit/stats_compact/result``, then ``+seed=N`` on the same binaries); a planted fault
-on a copy that counts NO_DEST as a drop of its function again is caught on Compact seed 1
-(a register read of function 0's RX drops above the model). Before that change:
-seeds 1 to 4 pass in both configurations with the exact scrubs under traffic (seed 1 by
-``make build/unit/stats/result`` and ``build/unit/stats_compact/result``, seeds 2 to 4 with
-``+seed=N`` on the same binaries; seeds 5 to 10 passed before the scrub and ``tso_bad`` steps
-were added). The last function loses its TX queues just before its scrub, so its TX function
+Seed 1 passes in both configurations in ``make test`` (``make build/unit/stats/result``,
+``build/unit/stats_compact/result``; the ``.ci/run`` of commit 36c5e2d). On commit d9d5b78
+(with the rxdma drop source, the no-buffer completions and the port no-destination
+counters) seeds 1 to 3 pass in both configurations (``+seed=N`` on the same binaries), and
+a planted fault on a copy that counts NO_DEST as a drop of its function is caught on
+Compact seed 1 (a register read of function 0's RX drops above the model). On commit
+7b7dd12 (without those sources) seeds 1 to 4 pass in both configurations with the exact
+scrubs under traffic, and on commit 6821d33 (no scrub or ``tso_bad`` steps) seeds 5 to 10
+pass. The last function loses its TX queues just before its scrub, so its TX function
 counters must be cleared without a queue row: a planted fault that clears the function entry only
 with a queue row is caught. Nine planted faults were each caught by seed 1
 (Dual; the drop sum also on Compact): no s2 forwarding, no s3 forwarding, accumulator
@@ -477,13 +477,15 @@ Not done or not tested
 
 - The PF cannot read another function's counters.
 - Dual-100G Server unit alone (``make synth SYN_CFG=dual SYN_UNIT=stats``, slow corner,
-  before placement, ideal clocks): with the port drop pulse registered and the carry-select
-  counter, +158.6 ps as synthesized and +18.4 ps after fanout buffering, on the drop
-  counter's path from the low half into the high half; with the segmented port counters and
-  the register-file source FIFOs (this version), +476.1 ps as synthesized and +450.9 ps after
-  buffering, worst path a bank's RAM output through the s1 add. Single-25G Compact: +523.7 ps
-  and +443.3 ps, 40,383 cells (85,912 before), 38 register-file macros (implementation page,
-  "Size of Single-25G Compact").
+  before placement, ideal clocks): on commit 651a205 (the segmented port counters and the
+  register-file source FIFOs; its stats folder that of this version), +476.1 ps as
+  synthesized and +450.9 ps after buffering, worst path a bank's RAM output through the s1
+  add; on commit c8054b1 (the port drop pulse registered, the carry-select counter, counters
+  in flops), +158.6 ps as synthesized and +18.4 ps after fanout buffering, on the drop
+  counter's path from the low half into the high half. Single-25G Compact (``make synth
+  SYN_CFG=compact SYN_UNIT=stats``, commit fa509fe): +523.7 ps and +443.3 ps, 40,383 cells,
+  38 register-file macros (85,912 cells on commit 6e4a0ed, counters in flops;
+  implementation page, "Units of Single-25G Compact alone").
 - The carries between the port counters' 16-bit segments are not reached by any test (the
   unit test counts about 30,000 port drops, below 2^16), and no planted fault was run on
   ``ebt_stats_cnt``.

@@ -502,11 +502,12 @@ Latency and throughput
   before the send, the send's one-beat header read waits in the shared read pacing behind
   that frame's reads (7 and 16 beats; README known issues). Compact: 167.1 cycles per
   segment.
-* Large send at the top level (Dual, memory answering after 500 cycles, MAC at line rate):
-  with the read pacing the first beat leaves 1,097 cycles after the doorbell when the memory
-  answers whole bursts of ready reads in any order (perf_tso) and 1,109 when it interleaves
-  the beats of all ready reads (tx_tso); the 45 segments leave at 100.1% of line rate
-  (perf_tso). Unpaced, the reads of the first 20 or so segments (as many as the port's 512
+* Large send at the top level (Dual, memory answering after 500 cycles, MAC at line rate;
+  ``make test``, the ``.ci/run`` of commit 36c5e2d): with the read pacing the first beat
+  leaves 1,103 cycles after the doorbell when the memory answers whole bursts of ready reads
+  in any order (perf_tso) and 1,106 when it interleaves the beats of all ready reads
+  (tx_tso); the 45 segments leave at 100.00% of line rate (perf_tso). Unpaced, the reads of
+  the first 20 or so segments (as many as the port's 512
   reorder beats hold) would be issued within a few hundred cycles, become ready together and
   be served in any order, and the in-order drain would wait for each segment's oldest read
   (section "Reads", read pacing).
@@ -516,9 +517,16 @@ Latency and throughput
 Timing (500 MHz)
 ----------------
 
-Measured on an earlier version of the unit (before its failed-send ends, flushed last beats
-and deferred error reports; the current RTL was not synthesized) with ``make synth-units
-SYN_CFG=dual SYN_UNITS=txdma`` and ``SYN_CFG=compact``: the unit alone with the configuration's parameters, slow corner, ideal clocks, 20% of the 2.0 ns
+This version's RTL (implementation page, "Units of Dual-100G Server alone" and "Units of
+Single-25G Compact alone"): Dual ``make synth SYN_CFG=dual SYN_UNIT=txdma SYN_THREADS=1`` on
+commit 8465c9d -399.8 ps as synthesized and +219.7 ps after fanout buffering (281,251 cells,
+43,550 flops, 72 macros), worst path the cut's state (``u_jobs.u_cut.ct_state``) into the
+context rows' register-file read address; Compact ``make synth SYN_CFG=compact
+SYN_UNIT=txdma`` on commit 8993f77 +665.1 ps and +599.9 ps (47,944 cells, 8,503 flops, 10
+macros). The figures below are of the RTL of commit 1438f6f (without failed-send ends,
+flushed last beats and deferred error reports), ``make synth-units SYN_CFG=dual
+SYN_UNITS=txdma`` and ``SYN_CFG=compact``: the unit alone with the configuration's
+parameters, slow corner, ideal clocks, 20% of the 2.0 ns
 period as input and output delay on every port; WNS as synthesized (OpenSTA, high-fanout nets
 unbuffered) and after fanout buffering (``repair_design -pre_placement``, fanout 16, wire
 load models, no placement), the second being the one that says whether the logic depth fits.
@@ -535,7 +543,8 @@ Compact      +780.0    +653.8    45,802 (50,015)     8,139     10 8,692 (9,024)
 
 Both meet the 2.0 ns core clock after buffering; no path has negative slack there. Since
 buffering alone removes every failing path of Dual, its
-negative figure as synthesized comes from unbuffered high-fanout nets. Worst paths:
+negative figure as synthesized comes from unbuffered high-fanout nets. Worst paths on commit
+1438f6f:
 
 * Dual, after buffering: the cutter's state register through the selects of the cutting
   stage (port and context of the row read, the context's cursor) into the read address of the
@@ -551,7 +560,8 @@ negative figure as synthesized comes from unbuffered high-fanout nets. Worst pat
   buffer queue. As synthesized: a drain's read pointer through the beat decision into its own
   increment.
 
-The same logic with the collector inside another module gave on Dual -231.3 ps as
+The same logic of commit 1438f6f with the collector inside another module gave on Dual
+-231.3 ps as
 synthesized and +145.5 ps after buffering, with the same two worst paths, and 2,431 cells
 fewer: a single run's figure is no more precise than about 180 ps of worst slack.
 

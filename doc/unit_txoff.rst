@@ -398,9 +398,9 @@ Latency
 -------
 
 Last beat in to frame valid at the port, idle port (measured over the test's frame mix): on
-the current RTL Compact at most 24 cycles (``make build/unit/txoff_compact/result``, seed 1);
-on an earlier version of the unit with the tunnel stages (seed 1, built without coverage)
-Dual at most 21 cycles, Compact 23. The unit test fails any frame or segment above 24
+the RTL of commit 924d527 Compact at most 24 cycles (``make build/unit/txoff_compact/result``,
+seed 1); on the RTL of commit 359cb74 (seed 1, built without coverage) Dual at most 21
+cycles, Compact 23. The unit test fails any frame or segment above 24
 cycles on every run. Path for a frame ending in its last window beat on
 Dual: VLAN and route registers 2, parse stages to the window sums 9, checksum engine 6,
 result register 1, finalize join 0 (the row read issued), row from the RAM output 1, header
@@ -417,7 +417,8 @@ corner, ideal clocks, 20% of the 2.0 ns period as input and output delay on ever
 as synthesized (OpenSTA, high-fanout nets unbuffered) and after fanout buffering
 (``repair_design -pre_placement``, fanout 16, wire load models, no placement), the second
 being the one that says whether the logic depth fits. Cells, flops, macros and area as
-synthesized (cells after buffering in brackets), on this version.
+synthesized (cells after buffering in brackets), on commit a86619e (this version's RTL but
+for the input stage, which on this version keeps a large send across an error stop).
 
 ============ ========= ========= ================= ====== ====== =========
 config       WNS ps    WNS ps    cells             flops  macros area um2
@@ -874,18 +875,18 @@ job-order FIFO of the credits relies on.
   plain ones under random back-pressure.
 
 The suite runs seed 1 of both (``make build/unit/txoff/result``, ``txoff_compact``, with the
-coverage flags); both pass in the ``.ci/run`` of commit 4130af5. On the current RTL Compact
-seed 1 checks 7,502 jobs, 4,741 frames and 5,400 completions: latency at most 24 cycles,
-throughput 9,500 beats in 9,501 cycles, the 64 KB send 95 cycles per segment (latency at
-most 22). Figures of an earlier
-version of the unit with the tunnel offload, seeds 1 to 3 on both configurations (built
+coverage flags); both pass in the ``.ci/run`` of commit 36c5e2d. On the RTL of commit
+924d527 Compact seed 1 checks 7,502 jobs, 4,741 frames and 5,400 completions: latency at
+most 24 cycles, throughput 9,500 beats in 9,501 cycles, the 64 KB send 95 cycles per
+segment (latency at most 22). Figures of the RTL of commit 359cb74 (the unit with the
+tunnel offload), seeds 1 to 3 on both configurations (built
 without the coverage flags): Dual latency at most 21 cycles, Compact 23 and 24; throughput
 2,400 beats in 2,401 cycles on Dual, 9,500 in 9,501 on Compact; the 64 KB send 24 cycles per
 segment on Dual (latency at most 15), 95 on Compact (at most 23). Planted faults (on copies),
 each caught on seed 1: the outer UDP sum adding the inner IPv4 header checksum field as
 written instead of as inserted (Compact, in the first tunnel phase: the outer UDP checksum
-bytes of a frame differ); on earlier versions of the unit (not planted again on the current
-RTL), the incremental update given the template's sum as the new value (wrong IPv4 header
+bytes of a frame differ); on the RTL of commit f79c07a and before (not planted on this
+version's), the incremental update given the template's sum as the new value (wrong IPv4 header
 checksum), FIN and PSH kept on every segment, later segments of a failed send not dropped,
 an untagged frame passing a check without ``untagged_ok``. Not tested here: a real txdma in
 front (the test's driver follows the interface), frames over 3,000 bytes that are not large
