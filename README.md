@@ -351,8 +351,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    the 34 segment times the scheduler page allows on Dual) is set by the port's 32 job
    credits, each of which a segment can hold until it has left on the port; an in-flight
    byte limit sized to the bandwidth-delay product would shorten it (not built). In
-   tx_tso_mix on Dual the reference queue itself reaches only about 57% of the 64-byte line
-   rate (see 8), so its ratio check (at least 95% of the reference) is weaker there.
+   tx_tso_mix on Dual the reference queue itself reaches only 56.65% of the 64-byte line
+   rate (`make test`, "Measured results"; see 8), so its ratio check (at least 95% of the
+   reference) is weaker there.
 2. txdma paces its reads to R's one beat per cycle (4 beats ahead), which keeps a job's data
    from waiting behind the reads issued after it as long as the memory answers reads roughly
    in the order they become ready; a memory whose latency varies from read to read can still
@@ -364,20 +365,24 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    starts while such a buffer still waits behind another function's held reads waits for it
    or ends by its time-out (transmit DMA reader page, "Function-level reset"), and if it
    ends by its time-out while that buffer still waits, the buffer is read when it gets
-   there. flr_cmpl_late times each reset from the answer to a write of function 2 into each
-   RX buffer of the try's last frame (found by address), so that frame has been classified
-   before the reset; Compact seeds 1 to 3 and Dual seed 1 pass. On seeds outside the test
-   list flr_cmpl_late failed, on Compact seeds 4 to 40, with a completion write to an old
-   completion ring of function 2 (or an MSI to its old vector's address) thousands of cycles
-   after a done, and with scoreboard errors on the transmit of functions 1 and 3; both were
-   testbench defects (the late-access watch took a reset's rings as old from before its
-   request, measured from the previous done; two test threads rang one queue's doorbell with
-   producer values out of order, which the host interface forbids a driver to do), mended in
-   the testbench. After that mend Compact seeds 1, 2, 9, 11, 17, 21, 28 and 34 passed
-   (`dv/tests/run_test.sh flr_cmpl_late 1 SEED`), with the reset timed from any write
-   response of function 2; the other seeds of 4 to 40 were not run again. A payload write of
-   the reset function that had already started when its queue was scrubbed still goes out,
-   to the function's own old buffer under its own stream ID, and the drain waits for it. A
+   there. flr_cmpl_late (in the test list on Compact seeds 2 and 3, which pass in `make
+   test`, the `.ci/run` of commit 36c5e2d) resets function 2 in each of 14 tries while the
+   completion-ring writes of functions 1 and 3 are held 500 to 900 cycles and their packets
+   fill the completion engine, 0 to 59 cycles after the answers to function 2's writes into
+   each RX buffer that the try's last frame takes (found by address, so that frame has been
+   classified before the reset); from each done the test reads it checks that no write goes
+   to function 2's old completion rings or old MSI address, that no request of its stream ID
+   starts before its new setup and none outside its memory, and then function 2's traffic
+   with new rings and a new vector exactly. On commit 37e5d9f (the RTL and testbench of
+   36c5e2d) it passes on Compact seeds 1 to 40 (`dv/tests/run_test.sh flr_cmpl_late 1
+   SEED`; 10 to 14 of a run's 14 resets with function 2's last frame not completed before
+   the done) and on Dual seeds 1 to 10 (`dv/tests/run_test.sh flr_cmpl_late 0 SEED`; 1 to 6
+   such resets); Dual is not in the test list, and other seeds were not run. A run does not
+   fail when no reset meets that case (it prints the count), and requests between the real
+   done and the FN_STATUS poll that shows it (up to 98 cycles in these runs) are not
+   checked. A payload write of the reset function that had already started when its queue
+   was scrubbed still goes out, to the function's own old buffer under its own stream ID,
+   and the drain waits for it. A
    job's credit waits until cmpl has taken its completion request, so a request of the reset
    function waiting in txoff's four-entry completion FIFO behind another function's holds
    the drain until cmpl takes it (and discards it, the function being in reset); while
@@ -398,14 +403,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    reaches its case (seeds 1 to 3 pass) but does not catch the planted fault that leaves the
    jobs sent to txoff out of txdma's work count (Dual seed 1, on a copy: the drain waits for
    the function's completion-write responses, which outlast its frames in the TX buffer); a
-   shorter write latency for this test is not tried. flr_pair +payload on Compact seeds 6, 7
-   and 10 (outside the test list) is not run on this version.
+   shorter write latency for this test is not tried. flr_pair +payload passes on Compact
+   seeds 6, 7 and 10 (outside the test list; `dv/tests/run_test.sh flr_pair 1 SEED +payload`
+   on commit 37e5d9f: function 2's reset done 35 to 260 cycles after its request, function
+   1's by its time-out).
 4. Counters of a function reset under traffic are compared with the model at the end of
    every reset test (they restart from zero at done); after a drain time-out they are only
    printed, since late events of the old incarnation may still count. rxdma's drop of a
    frame taken before its function's scrub carries the old generation and is discarded; only
-   flr_hold on Dual exercises it (16 such drops; the stats unit test drives
-   current-generation drops only). With one generation bit, a frame that waits in rxdma
+   flr_hold on Dual exercises it (16 such drops in its run of `make test` recorded at commit
+   1ca32e1; the stats unit test drives current-generation drops only). With one generation
+   bit, a frame that waits in rxdma
    through two whole resets of its function would count in the newest incarnation (no test
    reaches it). The stats unit tests' "stale accumulator" step sees the lost event through
    STATS_LOST read a few cycles before the scrub request, so it relies on no event being lost
@@ -416,9 +424,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    bytes), and the requirements' 4 writes outstanding, answered 200 cycles after their last
    beat, carry two frames per about 222 cycles (4.5 M of the 9.08 M frames/s of line rate).
    With one write per frame (512-byte buffers) a write of n beats holds its slot n + 204
-   cycles, so line rate needs frames of about 330 bytes and more: 320-byte frames lose 65 of
-   5,000, 336-byte frames none (receive DMA writer page, "Latency and throughput"; the
-   architecture page states the same limit).
+   cycles, so line rate needs frames of about 330 bytes and more: 320-byte frames lose 53 of
+   5,000, all at admission (`dv/tests/run_test.sh perf_rx 1 1 +frames=5000 +rx_frame_len=320
+   +rx_buf_log2=9`, commit 37e5d9f), 336-byte frames none (`make test`, perf_rx on Compact
+   `+rx_frame_len=336 +rx_buf_log2=9`; receive DMA writer page, "Latency and throughput";
+   the architecture page states the same limit).
 6. Size and layout: Compact synthesized whole (`make synth SYN_CFG=compact`, commit 4417462)
    is 530,472 cells (588,923 after fanout buffering), far over the 40,000 cells of a
    whole-block layout, so `make pnr` lays Compact out unit by unit. Units alone (`make synth
@@ -543,7 +553,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     cycles) can be overwritten by the next one (no test pushes that early). Receive rate
     against moderation on Dual (perf_rx's 100,000 frames of 128 bytes at line rate on both
     ports over 64 queues, vectors masked, seed 1; `dv/tests/run_test.sh perf_rx 0 1
-    +mod_count=C +mod_timer=T`; completion engine page, "Bandwidth"): count 32 and timer 8
+    +mod_count=C +mod_timer=T` on commit f55df17; completion engine page, "Bandwidth"): count
+    32 and timer 8
     ticks (the test list's run) 0 drops, 0.336 completions a cycle at 1.525 entries a
     completion write; count 4 and no timer 49,772 dropped, 0.161 a cycle at 3.920 entries;
     count 1 and no timer 84,882 dropped, 0.043 a cycle at 1.093 entries; every drop at
@@ -569,7 +580,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     availabilities kept for the first of its two cycles only) are proved equivalent by
     SymbiYosys on the Compact queue search only (`dv/formal/txsched_guard`, in `make
     formal`); Dual is not proved. txdma freeing a context twice in one cycle is caught only
-    when its race is met (9 of 10 seeds run; the test does not require it), txdma's work count
+    when its race is met (9 of 10 runs of the txdma unit tests on seeds 1 to 5 of both
+    configurations, recorded at commit 73c18f2; the test does not require it), txdma's work count
     without the jobs sent to txoff only on Compact (known issue 3), and the rxdma and txdma
     cases time their stimulus with hierarchical probes into the unit (verification page,
     "Faults the tests did not catch").
@@ -596,12 +608,14 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     stays set is granted before N + Ways other grants, not N (a requester set in the cycle of
     the look-ahead summary search can see its word skipped once).
 20. CI time on two cores is not shown to be under the two-hour limit. On the shared host (the
-    other six cores running other builds, memory full, swap in use) a two-core `.ci/run` of an
-    earlier version, in a fresh clone with an empty HOME, took 7,268 s for its make step (about
-    67 minutes in the top-level part, 30 in the unit tests, 21 in the mutants), and two later
-    two-core runs gave no verdict (one stopped by a full disk after 116 minutes, one stopped at
-    120 minutes with its top-level part ended after 76 and none of its 47 unit-test builds
-    finished); no run was made on a host whose two cores are the run's own. On 8 cores the
+    other six cores running other builds, memory full, swap in use) the two-core `.ci/run`
+    recorded at commit c5cbef5, in a fresh clone with an empty HOME, took 7,268 s for its make
+    step (about 67 minutes in the top-level part, 30 in the unit tests, 21 in the mutants),
+    and the two-core runs recorded at commits 5e425d5 and 9105348 gave no verdict (one
+    stopped by a full disk after 116 minutes, one stopped at 120 minutes with its top-level
+    part ended after 76 and none of its 47 unit-test builds finished; verification page,
+    "Continuous integration"); no run was made on a host whose two cores are the run's own. On
+    8 cores the
     `.ci/run` of this version (commit 36c5e2d) passed in 2,884 s for its make step (290
     passed, 0 failed, 11 known failures; coverage, 18 proofs and the mutants passing). `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
@@ -620,9 +634,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     walk started by reset, visible only if a rate and burst are written within NumFunc + 2
     cycles of reset; M04: a default of txoff's job record that is rewritten before use,
     equivalent but not provable with eqy's paired state). M07 and M15 plant their fault on
-    the line that holds the logic of their drawn line, which their unit's redesign removed;
-    M09's drawn fault named txdma's stop bits, which the error-stop rule removed, so it ties
-    the looked-up hold bit to zero instead.
+    the line that holds the logic of their drawn line, which the RTL does not have; M09's
+    drawn fault names txdma's stop bits, which the RTL does not have (an error stop keeps a
+    queue's work running), so M09 ties the looked-up hold bit to zero.
 24. Next release: the exact-match five-tuple table is in the classifier's pipeline on both
     configurations, with its registers (EM_*), the completion mark and flag 12, the
     function-level reset walk and the driver calls. It is tested at the unit level (`make
@@ -677,15 +691,18 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     pass, scapy recheck included; Dual tun_tx_csum passes without its 12 (99 packets), and
     Dual tun_malformed passes. The throughput and large-send targets with tunneled traffic are
     not measured. The parse chain's three tunnel stages add three cycles to every frame's
-    last beat in to frame valid at the port (transmit offload page, "Latency"). Size, before
-    this version's txoff changes: Compact txoff 58,238 cells as synthesized (`nice -n 10 make
-    synth SYN_CFG=compact SYN_UNIT=txoff SYN_THREADS=2`; +745.7 ps, 65,496 cells and +681.1 ps
-    after buffering; 9,259 flops, 32 macros, 12,778 um2), 1,762 under the 60,000-cell unit
-    limit, with the decision, window sums and frame end records as FIFOs in register-file
-    RAMs (transmit offload page, "Size"); the larger window's cells were not estimated; Dual
-    txoff (`nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txoff SYN_THREADS=2`) 167,011 cells,
-    27,745 flops, 31 macros, 48,371 um2, +410.8 ps as synthesized, +312.5 ps and 185,887
-    cells after fanout buffering. Compact txoff was not laid out.
+    last beat in to frame valid at the port (transmit offload page, "Latency"). Size with
+    the tunnel stages for packets: on commit a86619e (this version's txoff but for its input
+    stage's error-stop rule; `nice -n 10 make synth SYN_CFG=<compact|dual> SYN_UNIT=txoff
+    SYN_THREADS=2`; implementation page, "Units of Single-25G Compact alone" and "Units of
+    Dual-100G Server alone") Compact txoff 51,720 cells as synthesized, 7,665 flops, 31
+    macros, +696.7 ps and +637.1 ps after buffering, under the 60,000-cell unit limit
+    (known issue 6), and Dual 157,601 cells, 24,103 flops, 30 macros, +442.5 ps and +397.3 ps
+    after buffering; on commit 1ad07c8 (per-frame records in register-file RAMs, before the
+    size cut) Compact 58,238 cells (+745.7 ps, 65,496 cells and +681.1 ps after buffering;
+    9,259 flops, 32 macros, 12,778 um2) and Dual 167,011 cells (27,745 flops, 31 macros,
+    48,371 um2, +410.8 ps, +312.5 ps and 185,887 cells after buffering). The larger window's
+    cells were not estimated. Compact txoff was not laid out.
 27. Checks with gaps: tx_disable_caught reads the completion ring 3,000 cycles after drained,
     so a completion written later to an old round's ring would go unseen; port_reset_async
     accepts a received frame cut by the port's closing beat (its bytes so far and one zero
