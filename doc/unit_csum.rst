@@ -124,13 +124,15 @@ instances and composition for tunneled packets; not yet built: the second
 
 Instances
   ========================== ==================================== ==========================
-  user                       before the tunnel feature            with tunnels
+  user                       without tunnel offload               with tunnel offload
   ========================== ==================================== ==========================
   transmit offload, per port 3 ``ebt_csum`` (IPv4 header, L4      5 (outer IPv4 header,
                              window, body), 1 ``ebt_csum_incr``   outer L4 window, inner
                                                                   IPv4 header, inner L4
-                                                                  window, body; built), 2
-                                                                  ``ebt_csum_incr`` (outer
+                                                                  window, body; built; on
+                                                                  Compact the two IPv4
+                                                                  header sums share one),
+                                                                  2 ``ebt_csum_incr`` (outer
                                                                   and inner IPv4 header of
                                                                   a segment; the second not
                                                                   yet built)

@@ -484,8 +484,9 @@ Verification
 
 ``dv/unit/rxbuf`` (Dual) and ``dv/unit/rxbuf_compact`` (Compact) run one test of rxbuf and
 rxdma together (``tb_rxbuf``), with assertions on, seeds 1 to 4 passing in both
-configurations with the reset drain checks and the limits changed under traffic (seeds up to
-30 passed before those were added). Planted faults caught: a completion not waiting for its write responses, port 1
+configurations with the reset drain checks and the limits changed under traffic (seeds 1 to
+30 pass on commit 939424b, whose test has neither). Planted faults caught: a completion not
+waiting for its write responses, port 1
 ignoring port 0's same-cycle charge, a shared frame's count one short, a consumed frame's
 cells released to the other bucket (Compact, by the checker's pool underflow assertion),
 use counts as wide as the buffer's cell count (Compact, RXB_POOL_USED reads 256 for the 768

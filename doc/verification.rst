@@ -1997,7 +1997,7 @@ with the count rule on, the count rule stops them first at the same MSIs. rss_co
 rx_limit_change and flr_rxq (seed 1, Compact) pass with the fault although it sends more
 MSIs (413, 58 and 15 checked, against 154, 15 and 9 without it): their receive queues fire
 at a count of 4 or by their timer, and the poller's CQDBs to the still armed queue back the
-extra MSIs under both rules (README known issue 27).
+extra MSIs under both rules (README, "Known issues", checks with gaps).
 
 Run times (recorded at commit dc3a8d4; seconds, one run at a time of two, load average 20 to
 55; a build with two
