@@ -180,11 +180,12 @@ function at most (Dual), about 16,400 cycles; a function with 16 queues each way
 Latency and throughput
 ----------------------
 
-- Doorbell accepted to fetch request valid on a cached queue: 9 cycles (measured). Budget
-  doorbell to descriptor AR: 24 cycles in total.
+- Doorbell accepted to fetch request valid on a cached queue: 9 cycles (measured by ``make
+  build/unit/qm/result`` on commit 37e5d9f). Budget doorbell to descriptor AR: 24 cycles in
+  total.
 - Register answers: posted writes and local reads 3 cycles after acceptance; window reads
   about 5 cycles on a hit, about 15 on a miss.
-- Doorbells: one per cycle sustained on hits (64 doorbells in 64 cycles, measured). Misses
+- Doorbells: one per cycle sustained on hits (64 doorbells in 64 cycles, the same run). Misses
   are served one at a time, about ten cycles each, while hits continue.
 
 Timing notes: ``c0`` is a 32 x 11-bit compare and a priority encoder; ``c2`` is the

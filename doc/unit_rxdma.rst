@@ -243,8 +243,9 @@ Latency and throughput
   answered within 1 to 4 cycles.
 - One frame per two cycles through selection, issue and AW generation (frame start with its
   first descriptor, then one AW per cycle), above the 2.96 cycles per frame of 128-byte frames
-  on both ports. Measured: 3,000 128-byte frames on both ports over 64 queues at 167 Mpps
-  (168.9 offered) with 200-cycle write responses, no drop.
+  on both ports. Measured by the unit test that holds rxdma (``make
+  build/unit/rxbuf/result``, Dual): 3,000 128-byte frames on both ports over 64 queues at
+  167 Mpps (168.9 offered) with 200-cycle write responses, no drop.
 - Write responses: 128 tags cover 169 M writes/s at 200 cycles (Little's law: about 70).
 - Compact's 4 write slots. The memory of the performance runs answers a write 200 cycles
   after its last W beat, so a write of ``n`` beats (16 bytes each) holds its slot for

@@ -233,8 +233,8 @@ start, to the end, from the base, to the queue before the start), all decoded fr
 search record alone. Stage B compares each candidate word with the two edge words of its
 pass, beside the word read, and applies the mask of each edge that it is (both when the
 pass's first and last queue are in the same word); a word that is no edge is searched
-whole. The result is the same bit range as before, one cycle later in the computation and
-not in series with the encoders.
+whole. The result is the bit range that the encoders' outputs give, found one cycle later in
+the computation and not in series with the encoders.
 
 The two searches behind a grant started from ``last[f]`` as it was before that grant. A
 granted queue's bit is therefore cleared at grant and set again two cycles later (if it
@@ -384,7 +384,7 @@ Choices where the specification leaves room:
   the channels of the instance summary table: a function that is disabled or in FLR is not
   scheduled, from the cycle after the flag changes (the enable and reset flags are
   registered so that the decision starts from flops; a decision or search already in
-  flight may still grant, as before, and fm's drain follows the queue scrub, long after).
+  flight may still grant, and fm's drain follows the queue scrub, long after).
   txsched has no output to fm: fm's drain of a function takes its transmit work from txdma
   (the transmit DMA reader's page, "Function-level reset"). The ranges
   are copied by a walk (one function per cycle, 64 cycles per round);
@@ -404,7 +404,9 @@ Latency and throughput
   ~6 cycles from the last R beat this fits the 16-cycle budget from descriptor return to
   grant.
 * One grant per cycle sustained: measured 1.00 grants per cycle with 256 eligible queues of
-  one function (Dual) and with 8 queues (Compact), credits returned at once.
+  one function (Dual) and with 8 queues (Compact), credits returned at once (the unit
+  tests' "round robin and rate" scenario, ``make build/unit/txsched/result`` and
+  ``build/unit/txsched_compact/result``).
 * 1518-byte frames at 100 Gb/s need one grant per ~60 cycles per port; 64-byte frames one
   per ~7 cycles.
 * Large sends: a charge that ends a hold (with ``seg_more``) to the next segment's job valid
@@ -429,14 +431,24 @@ period as input or output delay). Two figures per run: the netlist as synthesize
 (``synth_report.txt``) and after ``repair_design`` fanout buffering
 (``synth_report_buffered.txt``).
 
-Changes made for 500 MHz (behaviour and the one grant per cycle unchanged; unit tests and
+This version's RTL (implementation page, "Units of Single-25G Compact alone" and "Units of
+Dual-100G Server alone"): Compact ``make synth SYN_CFG=compact SYN_UNIT=txsched`` on commit
+8993f77, +771.4 ps as synthesized and +661.7 ps after buffering, 19,105 cells, 2,129 flops,
+no macro, worst path the registered function (``d_f``) through the per-function work counts
+into ``pt`` and ``pk``; Dual ``make synth SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=1`` on
+commit 8465c9d, +351.0 ps as synthesized and +198.0 ps after buffering, 223,754 cells,
+20,663 flops, 14 macros, worst path the current function register (``u_func.cur``) through
+the deficit update into the deficits.
+
+Design for 500 MHz (each step keeps the behaviour and one grant per cycle; unit tests and
 the top-level runs listed under Verification):
 
 * token refill in three register steps (values of the walked function registered, amount
   computed, amount added), so no cycle holds a 64:1 multiplexer, a subtract and the
   saturating add in series;
 * stage A's second candidate word found beside the first (lowest candidate with another
-  candidate below it, by a prefix OR) instead of a second search after clearing the first;
+  candidate below it, by a prefix OR) rather than by a second search after clearing the
+  first;
 * the candidates' bit ranges taken off stage A's word encoders ("Queue search"): the range
   stage computes the range's last queue, the queue before the start and the passes'
   emptiness, stage A registers the edge words and masks, and stage B compares the
@@ -444,28 +456,29 @@ the top-level runs listed under Verification):
   record through the word choice and the encoders to the candidate bit range; about 150
   flops more per instance);
 * every grant condition in the grantable bitmap, so stage B has no 1,024:1 read after its
-  bit search (the earlier guards are assertions of the large-send checker); the found
+  bit search (the grant-time guards are assertions of the large-send checker); the found
   queue's large-send kind is read through its candidate word;
 * per-function work-count changes registered and added one cycle later, so the availability
   input's state reads and the per-function sum are in different cycles (one more claim, see
   "Large sends");
 * the claims of the searches in flight (stages A, B, C and the change register) kept as
   one-hot function vectors moved along with the search (the selection's decoded on entry to
-  stage A), so the next selection's candidates start from flops instead of four function
-  compares per function (the Dual path from stage A's valid bit through the DWRR decision
-  to stage A's range and round-robin start);
+  stage A), so the next selection's candidates start from flops rather than from four
+  function compares per function (the Dual path from stage A's valid bit through the DWRR
+  decision to stage A's range and round-robin start);
 * every per-queue bitmap (enabled, eligible, count not zero, ``head_tso``, ``seg_active``,
   ``hold``) and every per-function array (tokens, deficits, deficit + quantum flags, work
   counts ``pk`` and ``pt``, range copies, last queue) written entry by entry: each event's
   queue is decoded once into a one-hot vector (``ebt_txsched_dec``, two levels of at most 32
-  outputs) and each entry takes the first matching event in the order of the old indexed
+  outputs) and each entry takes the first matching event in the precedence of indexed
   writes (later writes first), so an entry has one multiplexer between its events and an
-  enable instead of an indexed write (a decode, a merge and a hold multiplexer per bit) per
-  event; the availability's and the configuration's work-count changes, which never share a
-  cycle, are one registered source (three instead of four), and the deficit + quantum
-  refreshes of the entries written last cycle take the written deficits from registers
-  instead of 64:1 reads (the quanta are still read in the refresh cycle). The same grants
-  and counts in every cycle; see "Size of the flattened netlist" below;
+  enable, where an indexed write costs a decode, a merge and a hold multiplexer per bit and
+  per event; the availability's and the configuration's work-count changes, which never
+  share a cycle, are one registered source (three sources, not four), and the deficit +
+  quantum refreshes of the entries written last cycle take the written deficits from
+  registers, not from 64:1 reads (the quanta are read in the refresh cycle). The grants and
+  counts are those of indexed writes in every cycle; see "Size of the flattened netlist"
+  below;
 * the function table's enable and reset flags registered (``func_on``), and the decision
   and the range stage split (D and R in "Pipeline"): the decision's candidates are all
   flops (registered flags, work counts, one-hot claims, token and deficit flags, the credit
@@ -475,137 +488,130 @@ the top-level runs listed under Verification):
   stage A). The range stage takes one claim more (five, counts saturated at 6) and one
   cycle of latency; one grant per cycle is kept.
 
-=========================== ============ ============ ==================== ======= ======
-run                         WNS as       WNS after    worst path           cells   flops
-                            synthesized  buffering
-=========================== ============ ============ ==================== ======= ======
-Compact, before the changes +280.5 ps    not taken    availability input   15,360  1,253
-                                                      to ``pk``
-Compact, with the changes   +537.9 ps    +383.5 ps    registered change    16,170  1,397
-                                                      (``d_f``) or ``pt``
-                                                      to ``pt``
-Dual, with the changes      not finished not finished
-Compact, RAMs and one-hot   +551.1 ps    +443.3 ps    registered change    18,093  1,757
-claims                                                (``d_f``) to ``pt``
-                                                      and ``pk``
-Dual, RAMs (h)              -265.9 ps    -384.6 ps    ``a_valid`` through  238,425 19,351
-                                                      the claims, the DWRR
-                                                      decision and the
-                                                      range to stage A
-Dual, RAMs and one-hot      -195.7 ps    -221.1 ps    function table input 236,965 19,600
-claims (h)                                            (enable) or credit
-                                                      count through the
-                                                      DWRR decision and
-                                                      the range to stage A
-Compact, decision and range +650.5 ps    +514.9 ps    registered change    20,550  2,083
-stage split, large-send                               (``d_f``) to ``pt``
-flag ring
-Dual, decision and range    +172.1 ps    -21.4 ps     stage A: search      218,379 19,651
-stage split, large-send                               record through the
-flag ring (flattened)                                 word choice to the
-                                                      candidate bit range
-Compact, bit range off the  +505.6 ps    +401.5 ps    registered change    19,621  2,074
-word encoders                                         (``d_f``) to ``pt``
-Compact, entry-by-entry     +678.8 ps    +569.6 ps    visited function     18,338  2,121
-writes                                                (``vis_f``) through
-                                                      the deficit read and
-                                                      the quantum add to
-                                                      ``deficit`` and
-                                                      ``pq_d1``
-Dual, entry-by-entry writes +300.7 ps    +168.2 ps    charge's function    214,523 19,639
-(flattened)                                           (``chg_f``) through
-                                                      the deficit read and
-                                                      subtract to
-                                                      ``deficit``
-=========================== ============ ============ ==================== ======= ======
+Runs of the unit alone on the commits of these steps (``make synth SYN_CFG=<compact|dual>
+SYN_UNIT=txsched`` unless noted below):
 
-The row before the last is ``nice -n 10 make synth SYN_CFG=compact SYN_UNIT=txsched
-SYN_THREADS=2`` on the design before the entry-by-entry writes (21,094 cells after
-buffering, area 2,468.1 um2, no macro); the Dual run of that design (``nice -n 10 make synth
-SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=2``) was stopped in the flow's cell mapping before
-it finished, on a host loaded far beyond its processors (implementation page, "Units of
-Dual-100G Server alone"). The last row is the same command on the design of this page
-(19,712 cells after buffering, area 2,331.1 um2 as synthesized, no macro; in the netlist the
-visited-function register and the current function are one flop, both loaded with the
-visit). The Dual row is ``nice -n 10 make synth SYN_CFG=dual SYN_UNIT=txsched
-SYN_THREADS=2`` on the design of this page, the flow's flattened mapping (230,561 cells after
-buffering, 14 ``fakeregfile_128x64`` macros, area 29,338.9 um2, 1 hour 43 minutes of wall
-clock on the shared host, 30 minutes of processor time in Yosys): Dual txsched meets the
-2.0 ns clock with 168.2 ps after fanout buffering, past the 100 ps margin; its worst paths
-are the token-bucket and DWRR charge update (the charge's 64:1 deficit read and the
-saturating subtract), no longer the queue search (implementation page, "Units of Dual-100G
-Server alone").
+======= ======= ======================== ========= ========= ==================== ======= ======
+commit  config  design                   WNS ps    WNS ps    worst path           cells   flops
+                                         synth.    buffered
+======= ======= ======================== ========= ========= ==================== ======= ======
+dc6317c Compact large sends, none of the +280.5    not taken availability input   15,360  1,253
+                steps above                                  to ``pk``
+f08601f Compact refill steps, second     +537.9    +383.5    registered change    16,170  1,397
+                candidate, guards in the                     (``d_f``) or ``pt``
+                bitmap, work-count                           to ``pt``
+                register
+f08601f Dual    the same                 not       not
+                                         finished  finished
+3108582 Compact count and table RAMs,    +551.1    +443.3    registered change    18,093  1,757
+                one-hot claims                               (``d_f``) to ``pt``
+                                                             and ``pk``
+d0c2e57 Dual    count and table RAMs (h) -265.9    -384.6    ``a_valid`` through  238,425 19,351
+                                                             the claims, the DWRR
+                                                             decision and the
+                                                             range to stage A
+3108582 Dual    count and table RAMs,    -195.7    -221.1    function table input 236,965 19,600
+                one-hot claims (h)                           (enable) or credit
+                                                             count through the
+                                                             DWRR decision and
+                                                             the range to stage A
+31beff0 Compact decision and range stage +650.5    +514.9    registered change    20,550  2,083
+                split, large-send flag                       (``d_f``) to ``pt``
+                ring
+31beff0 Dual    the same (flattened)     +172.1    -21.4     stage A: search      218,379 19,651
+                                                             record through the
+                                                             word choice to the
+                                                             candidate bit range
+8b4b8da Compact bit range off the word   +505.6    +401.5    registered change    19,621  2,074
+                encoders                                     (``d_f``) to ``pt``
+b73186f Compact entry-by-entry writes    +678.8    +569.6    visited function     18,338  2,121
+                                                             (``vis_f``) through
+                                                             the deficit read and
+                                                             the quantum add to
+                                                             ``deficit`` and
+                                                             ``pq_d1``
+b73186f Dual    entry-by-entry writes    +300.7    +168.2    charge's function    214,523 19,639
+                (flattened)                                  (``chg_f``) through
+                                                             the deficit read and
+                                                             subtract to
+                                                             ``deficit``
+======= ======= ======================== ========= ========= ==================== ======= ======
+
+The Compact rows of 8b4b8da and b73186f are ``nice -n 10 make synth SYN_CFG=compact
+SYN_UNIT=txsched SYN_THREADS=2`` (8b4b8da: 21,094 cells after buffering, area 2,468.1 um2,
+no macro; b73186f: 19,712 cells after buffering, area 2,331.1 um2 as synthesized, no macro;
+in its netlist the visited-function register and the current function are one flop, both
+loaded with the visit). The Dual run on 8b4b8da (``nice -n 10 make synth SYN_CFG=dual
+SYN_UNIT=txsched SYN_THREADS=2``) was stopped in the flow's cell mapping before it
+finished, on a host loaded far beyond its processors. The Dual row of b73186f is ``nice -n
+10 make synth SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=2``, the flow's flattened mapping
+(230,561 cells after buffering, 14 ``fakeregfile_128x64`` macros, area 29,338.9 um2, 1 hour
+43 minutes of wall clock on the shared host, 30 minutes of processor time in Yosys): it
+meets the 2.0 ns clock with 168.2 ps after fanout buffering, past the 100 ps margin; its
+worst paths are the token-bucket and DWRR charge update (the charge's 64:1 deficit read and
+the saturating subtract), not the queue search. The f08601f Compact row (the checkers are
+not synthesized): area 1,983.7 um2, no macro, worst paths the per-function work-count
+update: a registered change's function compared with every function, the sum of up to four
+changes and the write of ``pk`` and ``pt`` (about 1.4 ns as synthesized, 1.6 ns after
+buffering); the f08601f Dual run did not finish ("Per-queue tables in RAM").
 
 (h): ``SYN_FLOW_ARGS="SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 ABC_AREA=1"``: the
 flow's cell mapping module by module with its single-pass mapping script (``abc_area``:
 choice computation, delay-driven mapping with area recovery, gate sizing against the
-2.0 ns clock) instead of the five-pass script, which had not finished on the large-send
+2.0 ns clock) in place of the five-pass script, which did not finish on the large-send
 module in 21 minutes on the shared host. The clock and the delays are those of every run.
 The report script's cell section does not read the hierarchical netlist (``Error 2204``, so
 the target reports the unit as failed); cells, flops, macros and area of these rows are from
 the flow's ``synth_stat.txt``.
 
-The runs of this version, with ``make synth-units SYN_CFG=<compact|
-dual> SYN_THREADS=2 SYN_UNITS=txsched`` (Dual with the (h) arguments): Compact 2,247.8 um2,
-no macro (8 queues: the RAM wrappers are flops). Dual before the one-hot claims 30,558 um2
-with 10 ``fakeregfile_128x64`` macros (2,751.9 um2): large-send module 73,633 cells, function
+The (h) runs with ``make synth-units SYN_CFG=<compact|dual> SYN_THREADS=2
+SYN_UNITS=txsched`` (Dual with the (h) arguments): Compact on commit 3108582 2,247.8 um2,
+no macro (8 queues: the RAM wrappers are flops). Dual on commit d0c2e57 30,558 um2 with 10
+``fakeregfile_128x64`` macros (2,751.9 um2): large-send module 73,633 cells, function
 selection 60,382, queue search 55,249, registers 26,548, count RAMs' logic 10,872, table
-1,191. Dual with the one-hot claims (the design of this page) 30,499.9 um2 with the same 10
-macros. Its worst paths all end in stage A's search record: as synthesized from the
-function table input (``fm_all_func_cfg``, enable and reset flags, 20 % of the period as
-input delay: 446 ps) through the candidate flags, the DWRR decision (64-way priority
-encoders, ``sel_func`` at 1,211 ps) and the range and round-robin start of the selected
-function (64:1 multiplexers of ``rg_base``, ``rg_end`` and ``last_q``, the start compare:
-about 960 ps) to ``a_s``; after buffering from the credit count (``ctx_cnt``, through every
-function's work sum) the same way. Not met: Dual misses the 2.0 ns clock by 221 ps after
-buffering. The next step was to register the function table's flags and to take the
-decided function's range multiplexers out of the decision's cycle: built in this version
-(below).
+1,191. Dual on commit 3108582 (the one-hot claims) 30,499.9 um2 with the same 10 macros.
+Its worst paths all end in stage A's search record: as synthesized from the function table
+input (``fm_all_func_cfg``, enable and reset flags, 20 % of the period as input delay:
+446 ps) through the candidate flags, the DWRR decision (64-way priority encoders,
+``sel_func`` at 1,211 ps) and the range and round-robin start of the selected function
+(64:1 multiplexers of ``rg_base``, ``rg_end`` and ``last_q``, the start compare: about 960
+ps) to ``a_s``; after buffering from the credit count (``ctx_cnt``, through every
+function's work sum) the same way; it misses the 2.0 ns clock by 221 ps after buffering.
+The registered function table flags and the range stage (commit 31beff0 on) take the
+decided function's range multiplexers out of the decision's cycle.
 
-This version (the decision and range stage split with the function table's flags registered,
-and the large-send flag ring): Compact, ``make synth SYN_CFG=compact SYN_UNIT=txsched``,
-+650.5 ps as synthesized and +514.9 ps after buffering (TNS 0), 20,550 cells (22,161
-buffered), 2,083 flops, area 2,585.5 um2, no macro; its worst paths are still the
+Commit 31beff0 (the decision and range stage split with the function table's flags
+registered, and the large-send flag ring): Compact, ``make synth SYN_CFG=compact
+SYN_UNIT=txsched``, +650.5 ps as synthesized and +514.9 ps after buffering (TNS 0), 20,550
+cells (22,161 buffered), 2,083 flops, area 2,585.5 um2, no macro; its worst paths are the
 per-function work-count update (a registered change's function to ``pt``). Dual, ``nice -n
 10 make synth SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=2`` (the flattened mapping of the
-stock flow): it finished, the unit's first flattened Dual figure: +172.1 ps as synthesized
-(TNS 0), -21.4 ps after buffering (TNS -105.4 ps), 218,379 cells (234,802 buffered), 19,651
-flops, 14 ``fakeregfile_128x64`` macros, area 30,122.9 um2 (macros 3,852.6 um2), in 1 hour
-27 minutes wall clock with a Yosys peak of 1.3 GB (the host shared with other builds and a
-layout run, load average 13 to 30 on 8 cores: the cell mapping had about a third of a
-processor). The decision's path is gone from the worst paths; the five worst after buffering
-(-21.4 to -21.0 ps) are stage A alone: the search record's start (``a_s``) through the
-decode of the start and edge words, the 32:1 word reads of the grantable bitmap and their
-masks, the candidate flags and the word priority encoders, then the compare of the chosen
-word with the start and end words that gives its bit range (``a_lo``, ``a_hi``) into
-``b_lo`` and ``b_hi``. Not met: 21.4 ps short of the period, 121.4 ps short of the 100 ps
-margin. The next step, not built: take the bit range off the encoder's output, by
-registering the chosen words' pass and the search's edge words and bits and computing the
-range in stage B beside its word read, or by deriving "the first candidate is the start
-(end) word" from the candidate flags beside the encoder (the first candidate of pass 1 is
-the start word exactly when the start word is a candidate). Yosys's generic synthesis of
-this version (``synth -noabc`` of ``ebt_txsched``, Dual, with the RAM wrappers of the ASAP7
-mapping, flattened, before cell mapping) gives 192,608 cells, 115,469 of them 2:1
-multiplexers, and 19,571 flops (192,038, 113,539 and 19,137 before the changes of this
-version): the multiplexer count was not reduced, and the mapping finished all the same (what
-made it converge was not examined). It is still the slowest unit to map. By
-structure (an estimate from the RTL, not a measurement): the function module's 64:1 reads of
+stock flow): +172.1 ps as synthesized (TNS 0), -21.4 ps after buffering (TNS -105.4 ps),
+218,379 cells (234,802 buffered), 19,651 flops, 14 ``fakeregfile_128x64`` macros, area
+30,122.9 um2 (macros 3,852.6 um2), in 1 hour 27 minutes wall clock with a Yosys peak of 1.3
+GB (the host shared with other builds and a layout run, load average 13 to 30 on 8 cores:
+the cell mapping had about a third of a processor). The decision's path is not among the
+worst paths; the five worst after buffering (-21.4 to -21.0 ps) are stage A alone: the
+search record's start (``a_s``) through the decode of the start and edge words, the 32:1
+word reads of the grantable bitmap and their masks, the candidate flags and the word
+priority encoders, then the compare of the chosen word with the start and end words that
+gives its bit range (``a_lo``, ``a_hi``) into ``b_lo`` and ``b_hi``: 21.4 ps short of the
+period, 121.4 ps short of the 100 ps margin. Commit 8b4b8da takes the bit range off the
+encoders' output (the third step above). Yosys's generic synthesis of commit 31beff0
+(``synth -noabc`` of ``ebt_txsched``, Dual, with the RAM wrappers of the ASAP7 mapping,
+flattened, before cell mapping) gives 192,608 cells, 115,469 of them 2:1 multiplexers, and
+19,571 flops (commit 3108582: 192,038, 113,539 and 19,137): about the same multiplexer
+count, and the flow's mapping finished on 31beff0 (why was not examined). By structure (an
+estimate from the RTL of 31beff0, not a measurement): the function module's 64:1 reads of
 tokens, deficits and settings (about 380 bits, 24,000 multiplexers) and their write ports
 (7,000), the work-count update's four write ports over ``pk`` and ``pt`` with their 64:1
 reads (16,000), the single-bit reads of the per-queue bitmaps at the events' queues (about
 14 reads, 14,000) and their write ports (about 15, 15,000), stage A's and B's word reads of
-the grantable bitmap (10,000) and the register target (about 10,000). Not done, in that
-order: keep the TXS settings in a RAM read by the refill walk (weights in flops), merge the
-availability's and the configuration's work-count sources (they never share a cycle) and
-carry the deficit flags' refresh values in registers instead of re-reading the arrays, and
-read each event's queue state once as a registered word instead of bit by bit.
-
-Compact with the changes was measured with ``make synth SYN_CFG=compact SYN_UNIT=txsched``
-on the design of this page (the checkers are not synthesized); area 1,983.7 um2, no macro.
-Its worst paths are the per-function work-count update: a registered change's function
-compared with every function, the sum of up to four changes and the write of ``pk`` and
-``pt`` (about 1.4 ns as synthesized, 1.6 ns after buffering). Dual with the changes did not
-finish (below).
+the grantable bitmap (10,000) and the register target (about 10,000). The entry-by-entry
+writes (commit b73186f) merge the availability's and the configuration's work-count
+sources and take the deficit flags' refresh values from registers; not done: the TXS
+settings in a RAM read by the refill walk (weights in flops), and each event's queue state
+read once as a registered word rather than bit by bit.
 
 Size of the flattened netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -615,11 +621,11 @@ script maps the whole unit as one network), and its size is set by multiplexers.
 with Yosys's generic synthesis of ``ebt_txsched`` (Dual, the RAM wrappers of the ASAP7
 mapping as in ``syn/config.mk``, the read options of the flow's slang front end, ``synth
 -flatten -noabc``, before cell mapping; multiplexers counted by the source file of each
-cell, the bitmaps' word reads carry none), on the design before the entry-by-entry writes
-and with them:
+cell, the bitmaps' word reads carry none), on commit 8b4b8da (indexed writes) and commit
+b73186f (entry-by-entry writes):
 
 ============================ ============ ============
-count                        before       with them
+count                        8b4b8da      b73186f
 ============================ ============ ============
 cells                        189,866      151,264
 2:1 multiplexers             113,532      74,320
@@ -631,38 +637,39 @@ multiplexers, count RAMs     5,198        3,150
 multiplexers, word reads     10,564       10,564
 ============================ ============ ============
 
-Before, an indexed write ``a[i] <= v`` of an array of flops became a decode, a bit merge
-and a hold multiplexer per bit and per writing event (the work counts' four sources alone
-took 22,920 multiplexers with their reads, the token and deficit writes 13,312, the six
-bitmaps' writes about 19,000). With the writes entry by entry the hold multiplexer becomes
-the flop's enable and an entry has one multiplexer per event after the first (flops: the
-two registered deficits of the flag refreshes added, the work counts' fourth change
-register removed, 43 more in all). What remains by structure (with them): the ten word reads
-of the 1,024-bit bitmaps (stage A four of the grantable bitmap, stage B two each of the
-grantable, ``seg_active`` and ``head_tso`` bitmaps: 10,230), the function module's 64:1
-reads of tokens, deficits, rates, bursts and quanta (about 17,000), the single-bit reads of
-the per-queue bitmaps at the events' queues (13 reads, 13,300), the work counts (reads
-2,835 each of ``pk`` and ``pt``, writes 3,840) and the register target's reads (4,095).
-Not done: the TXS settings in a RAM read by the refill walk, and the events' bitmap reads
-as one registered word per event.
+With indexed writes, a write ``a[i] <= v`` of an array of flops becomes a decode, a bit merge
+and a hold multiplexer per bit and per writing event (on 8b4b8da the work counts' four
+sources alone take 22,920 multiplexers with their reads, the token and deficit writes
+13,312, the six bitmaps' writes about 19,000). With the writes entry by entry the hold
+multiplexer becomes the flop's enable and an entry has one multiplexer per event after the
+first (flops: the two registered deficits of the flag refreshes, less the work counts'
+fourth change register, 43 more in all). What remains by structure on b73186f: the ten word
+reads of the 1,024-bit bitmaps (stage A four of the grantable bitmap, stage B two each of
+the grantable, ``seg_active`` and ``head_tso`` bitmaps: 10,230), the function module's
+64:1 reads of tokens, deficits, rates, bursts and quanta (about 17,000), the single-bit
+reads of the per-queue bitmaps at the events' queues (13 reads, 13,300), the work counts
+(reads 2,835 each of ``pk`` and ``pt``, writes 3,840) and the register target's reads
+(4,095). Not done: the TXS settings in a RAM read by the refill walk, and the events'
+bitmap reads as one registered word per event.
 
 Per-queue tables in RAM
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The Dual unit alone never finished the flow's final cell mapping (abc) with the per-queue
-count, function and epoch tables in flops: about 1 hour 55 minutes with the timing changes
-above, and in a run with ``SYNTH_HIERARCHICAL=1`` (cell mapping module by module) the
+With the per-queue count, function and epoch tables in flops (commit f08601f), the Dual unit
+alone does not finish the flow's final cell mapping (abc): it was stopped after about 1 hour
+55 minutes, and in a run with ``SYNTH_HIERARCHICAL=1`` (cell mapping module by module) the
 large-send module alone had taken 21 minutes (8.5 minutes of processor time on the shared
-host) without finishing when stopped. Yosys's generic synthesis of that design (``synth
--flatten -noabc`` of ``ebt_txsched``, Dual, the RAM wrappers of the ASAP7 mapping, before cell
-mapping) gives 270,580 cells, 172,115 of them 2:1 multiplexers, and 33,152 flops: the three
-tables had six combinational read ports each over 1,024 entries (about 92,000 multiplexers)
-and three write ports each. This version keeps them in RAMs ("Per-queue and per-function
-state"): the same generic synthesis gives 192,038 cells (113,539 multiplexers), 19,137 flops
-and 10 ``fakeregfile_128x64`` macros. What remains in flops per queue is the six bitmaps
-(enabled, eligible, count not zero, ``head_tso``, ``seg_active``, ``hold``; 6,144 bits), read
-as single bits at the queue of an event (availability, configuration, charge, re-set,
-count update) and as a whole by the grantable bitmap and stage A.
+host) without finishing when stopped. Yosys's generic synthesis of that commit (``synth
+-flatten -noabc`` of ``ebt_txsched``, Dual, the RAM wrappers of the ASAP7 mapping, before
+cell mapping) gives 270,580 cells, 172,115 of them 2:1 multiplexers, and 33,152 flops: the
+three tables have six combinational read ports each over 1,024 entries (about 92,000
+multiplexers) and three write ports each. The design keeps them in RAMs ("Per-queue and
+per-function state"): the same generic synthesis of commit 3108582 gives 192,038 cells
+(113,539 multiplexers), 19,137 flops and 10 ``fakeregfile_128x64`` macros. What remains in
+flops per queue is the six bitmaps (enabled, eligible, count not zero, ``head_tso``,
+``seg_active``, ``hold``; 6,144 bits), read as single bits at the queue of an event
+(availability, configuration, charge, re-set, count update) and as a whole by the grantable
+bitmap and stage A.
 
 The Dual paths to watch are those Compact does not have: stage B's bit search driving the
 grant port's RAM addresses (count and table copies) and the grant fan-out (``elig``,
@@ -680,7 +687,10 @@ Verification
 ------------
 
 Unit tests ``dv/unit/txsched`` (Dual, Port 1) and ``dv/unit/txsched_compact`` (Compact,
-Port 0), one testbench ``tb_txsched.sv``; seeds 1-20 pass on both (about 3 s each). The
+Port 0), one testbench ``tb_txsched.sv``. On commit 37e5d9f seeds 1 to 10 pass on both
+(``make build/unit/txsched/result`` and ``build/unit/txsched_compact/result``, then the
+binaries with ``+seed=2`` to ``+seed=10``; on the loaded host 68 to 107 s a run on Dual, 4
+to 7 s on Compact); seeds 1-20 pass on both on commit 952dc77. The
 models are written from the specification (:doc:`interfaces`, "Transmit path" and "Large
 sends (TSO)"):
 
@@ -778,45 +788,40 @@ continuation after the re-enable), no hold at a probe or continuation grant (cau
 checker's work-count range), probes never marked (a large send granted as a packet), the
 ``ctx_free`` pulse ignored (Compact: credits leak and the sends never drain) each fail the
 test. The credit check is in the grantable bitmap, with the checker's probe-credit
-assertion behind it (with the earlier guard at grant also present, removing both failed the
-test; the guard is now that assertion).
+assertion behind it; on commit 557b405, whose stage B also had a credit guard at grant,
+removing both the guard and the bitmap's credit term failed the test.
 
-Planted faults of the plain scheduler (before large sends): the drain acknowledgement
-ignoring jobs in flight, a credit off by one and a visit granted without the deficit check
-each fail the test. Two did not: dropping the count check at grant (the bitmap already
-implies a non-zero count; the check stays as a guard) and holding a granted queue's bit
-against availability events for one cycle instead of two (the test's availability events
-never arrive in the first cycle after a grant). Both are settled now, see "Races" below.
+Planted faults of the scheduler without large sends (commit 3e03b9f): the drain
+acknowledgement ignoring jobs in flight, a credit off by one and a visit granted without the
+deficit check each fail the test. Two pass it: dropping the count check at grant (the
+bitmap implies a non-zero count) and holding a granted queue's bit against availability
+events for one cycle instead of two (the test's availability events never arrive in the
+first cycle after a grant); "Races" below covers both.
 
-Top level with this scheduler (``dv/tests/run_test.sh``): tx_basic on Dual and Compact
-(seed 1) and perf_tx on Dual (seed 1: 99.96 % and 99.94 % of 100 Gb/s on the two ports, as
-before) and Compact (seed 1: 100.00 % of 25 Gb/s) pass, so plain traffic is unchanged. A
-large send at the top level needs txdma's side of the rules (charges with ``hold``,
-``seg_more`` and ``ctx_rel``, the context-free pulse): a probe charged without ``hold``
-leaves its queue held. tx_tso and flr (Dual seed 1) fail as listed in the known failures
-(the send completes with status TOO_LONG).
+Top level on commit dc6317c (the scheduler's large sends without txdma's side of the
+rules; ``dv/tests/run_test.sh``): tx_basic on Dual and Compact (seed 1) and perf_tx on Dual
+(seed 1: 99.96 % and 99.94 % of 100 Gb/s on the two ports) and Compact (seed 1: 100.00 %
+of 25 Gb/s) pass. A large send at the top level needs txdma's side of the rules (charges
+with ``hold``, ``seg_more`` and ``ctx_rel``, the context-free pulse): a probe charged
+without ``hold`` leaves its queue held; there tx_tso and flr (Dual seed 1) fail (the send
+completes with status TOO_LONG).
 
-With the timing changes of "Timing and size": unit tests seeds 1-4 pass on both
-configurations (Dual seed 1: 1.00 grants per cycle with 256 queues, rate 5.09 of 5.00 bytes
-per cycle, 11 and 209 plain jobs while every context is held; Compact seed 1: 1.00 grants
-per cycle with 8 queues, rate 1.18 of 1.20); tx_basic on Dual and Compact (seed 1, 153
-frames rechecked each) and perf_tx on Dual (seed 1: 99.90 % and 99.85 % of 100 Gb/s) pass.
+On commit e965611 (the first four timing steps of "Timing and size"): unit tests seeds 1-4
+pass on both configurations (Dual seed 1: 1.00 grants per cycle with 256 queues, rate 5.09
+of 5.00 bytes per cycle, 11 and 209 plain jobs while every context is held; Compact seed
+1: 1.00 grants per cycle with 8 queues, rate 1.18 of 1.20); tx_basic on Dual and Compact
+(seed 1, 153 frames rechecked each) and perf_tx on Dual (seed 1: 99.90 % and 99.85 % of
+100 Gb/s) pass.
 
-tx_basic seed 2 on Dual (``+pkts=300``) stopped with frames pending and nothing outstanding
-on AXI with these changes. A trace of the scheduler's inputs showed every announced packet
-granted on both ports and queue 2 taken off port 0 by a ``QOP_STOP`` from qm: the queue had
-been stopped by an error. The cause was in the test's host model: cutting a packet into
-buffers, cut points bumped past the packet's end were clamped to the end, so the last
-buffers could be empty; a zero-length descriptor is ``QERR_BAD_DESC`` by the specification and
-stops the queue, and the test then waited for ring space forever. The cut points depend on
-the random stream, which the test shares with timing-dependent threads, so the changed
-scheduler timing moved this seed onto such a packet (a model of the cutting gives an empty
-buffer for about 0.5 % of multi-buffer packets of 42 to 200 bytes). The host model now pulls
-such cuts back below the end (every buffer keeps at least one byte); the scheduler's RTL was
-not changed for it.
+The host model cuts a packet into buffers of at least one byte each: a zero-length
+descriptor is ``QERR_BAD_DESC`` by the specification and stops the queue, and a test then
+waits for ring space for ever (a cut that clamps cut points to the packet's end gives an
+empty buffer for about 0.5 % of multi-buffer packets of 42 to 200 bytes; tx_basic seed 2
+on Dual, ``+pkts=300``, met one on commit e965611).
 
-Checks added against this class of fault (``ebt_txsched_lsend_chk``, ``ebt_txsched_chk``,
-bound in the unit tests and at the top level):
+Checks against faults that leave a queue or a function without grants
+(``ebt_txsched_lsend_chk``, ``ebt_txsched_chk``, bound in the unit tests and at the top
+level):
 
 * a shadow packet count per queue (announcements minus packet grants, cleared by a
   configuration) against the count array's zero flags, and the eligibility bit set for every
@@ -829,89 +834,89 @@ bound in the unit tests and at the top level):
 * bounded wait: while a function that is on, within its rate and with unclaimed work can be
   selected (a credit and job FIFO room free), a grant follows within 16,384 cycles.
 
-The unit tests now run from a random initial state of every flop (as the top-level runs do).
-Run with the checks and the host-model correction: both unit tests (``make test-unit``, seed
-1), tx_basic on Dual seed 1 (153 frames rechecked) and seeds 2 to 6 with ``+pkts=300``
-(303 frames rechecked each, no assertion) and tx_basic on Compact seeds 1-3 (153 frames
-each) pass; tx_rate, tx_tso_rand, perf_tx and flr_random were not run on this version.
-Planted faults (Dual, seed 1, each on a copy): an availability's work-count change dropped
-when it meets a grant's change of the same function fails the test at cycle 430 (the
-work-share check: function 0 counted 46 packets, its queues held 79); the re-set after a
-grant without the availability that arrives in its cycle is not caught (the test's
-availability events never arrive in that cycle, as noted below), so the eligibility check
-is exercised only by the top-level runs there.
+The unit tests run from a random initial state of every flop (as the top-level runs do).
+On commit f08601f (the checks and the host model's cuts): both unit tests (``make
+test-unit``, seed 1), tx_basic on Dual seed 1 (153 frames rechecked) and seeds 2 to 6 with
+``+pkts=300`` (303 frames rechecked each, no assertion) and tx_basic on Compact seeds 1-3
+(153 frames each) pass; tx_rate, tx_tso_rand, perf_tx and flr_random were not run on that
+commit. Planted faults there (Dual, seed 1, each on a copy): an availability's work-count
+change dropped when it meets a grant's change of the same function fails the test at cycle
+430 (the work-share check: function 0 counted 46 packets, its queues held 79); the re-set
+after a grant without the availability that arrives in its cycle passes it (the test's
+availability events never arrive in that cycle), so there the eligibility check is
+exercised only by the top-level runs; "announcement meets grant" (below) catches it.
 
-Planted faults against tx_tso_wait (Compact, seed 1, each on a copy, on the design before
-the count and table RAMs): the current function
+Planted faults against tx_tso_wait (Compact, seed 1, each on a copy, on commit e402092,
+before the count and table RAMs): the current function
 kept while it is a candidate whatever its deficit (the DWRR deficit check of the stay
 decision removed) fails the test (the first small packet under the sends is not at the MAC
 100,000 cycles after its doorbell); a copy of the test with function A's ``TXS_WEIGHT`` at
 65,535 bytes, outside the bound's equal weights, fails it with a longest wait of 12,038
 cycles, 48.92 segment times (mean 23.85).
-With the count and table RAMs (this version) the unit tests have a scenario more,
-"announcement meets grant": one function with two queues kept at one or two cached packets
+The scenario "announcement meets grant": one function with two queues kept at one or two
+cached packets
 by announcements at random moments, credits back at once, so that an announcement is often
 applied in the count-update cycle of its queue's grant with one packet cached before it
 (Compact seed 1: 5,062 jobs in 20,000 cycles; Dual seed 1: 5,065). The lsend checker
 also compares every count read from the RAMs (availability, configuration, count update,
 charge) with the shadow count, and every function read from the table, and the charge's
 function at the end of a hold, with a shadow function per queue set by its enable, and the
-one-hot claims with the stages' functions. Run on the design of this page: both unit tests
-(``make build/unit/txsched/result build/unit/txsched_compact/result``, then the binaries
-with ``+seed=2`` to ``+seed=10``), seeds 1-10 pass on both. Planted faults (each on a copy,
-Compact seeds 1-3): the forward of the
-announcement words or of the grant words removed fails (``a_cnt_avail``); stage B granting in
-a configuration's read cycle fails (``a_d_port``); the grant's count-not-zero update without
-the announcement of its queue in the same cycle passed every seed before the new scenario
-(Dual seeds 1-3 too) and fails with it (``a_count_shadow``); the re-set after a grant without
-the announcement of its cycle, which had not been caught before, now fails
-(``a_elig_kept``). Not caught then: the table's forward to port S removed (no announcement
-came in the cycle after an enable's table write in these tests; dfetch announces a queue
-only after fetching for it); caught now, see "Races" below.
+one-hot claims with the stages' functions. On commit 3108582 (the count and table RAMs, the
+one-hot claims): both unit tests (``make build/unit/txsched/result
+build/unit/txsched_compact/result``, then the binaries with ``+seed=2`` to ``+seed=10``),
+seeds 1-10 pass on both. Planted faults there (each on a copy, Compact seeds 1-3): the
+forward of the announcement words or of the grant words removed fails (``a_cnt_avail``);
+stage B granting in a configuration's read cycle fails (``a_d_port``); the grant's
+count-not-zero update without the announcement of its queue in the same cycle passes every
+seed without this scenario (Dual seeds 1-3 too) and fails with it (``a_count_shadow``); the
+re-set after a grant without the announcement of its cycle fails (``a_elig_kept``). The
+table's forward to port S removed passes these scenarios (no announcement comes in the
+cycle after an enable's table write; dfetch announces a queue only after fetching for it);
+"announcement at an enable" catches it ("Races" below).
 
-Top level (``dv/tests/run_test.sh``, seed 1), on the design of this page before the one-hot
-claims (the count and table RAMs in): Compact tx_basic (153 frames rechecked), tx_tso,
+Top level (``dv/tests/run_test.sh``, seed 1), on commit d0c2e57 (the count and table RAMs,
+before the one-hot claims): Compact tx_basic (153 frames rechecked), tx_tso,
 tx_tso_rand, tx_rate (port 0 shares 0.1416, 0.2852, 0.5732 for 1/7, 2/7, 4/7; limited
 function 0.9982 of 1.0000 bytes per cycle), perf_tx (100.00 % of 25 Gb/s) and flr pass;
 Dual tx_basic (153 frames rechecked), tx_tso, tx_tso_rand (2,093 frames and 70 large sends
 rechecked), perf_tx (100.00 % and 100.04 % of 100 Gb/s on the two ports), tx_rate (port 0
 shares 0.1428, 0.2861, 0.5710; limited functions within 0.34 %), flr and flr_random pass.
-On the design of this page: Compact tx_basic (153 frames), tx_tso, tx_tso_rand (1,045
-frames and 42 large sends rechecked), perf_tx (100.00 %) and tx_rate (the same shares) pass;
-Dual was not run again (its testbench
-build takes about 30 minutes here).
+On commit 3108582: Compact tx_basic (153 frames), tx_tso, tx_tso_rand (1,045 frames and 42
+large sends rechecked), perf_tx (100.00 %) and tx_rate (the same shares) pass; Dual was
+not run on it (its testbench build took about 30 minutes on the shared host).
 
-Large-send kind per packet and the decision split (this version): the lsend checker keeps
+Large-send kind per packet and the decision split: the lsend checker keeps
 a shadow flag per announced packet (by announcement number) and asserts that every packet
 grant is a probe exactly when its packet was announced as a large send (``a_grant_large``)
 and that ``head_tso`` of every enabled queue with packets is the flag of its oldest one
 (``a_head_flag``); the claim of the range stage is checked as the others' (``a_claim_s2``),
 and the top checker asserts that a decision selects only a function whose registered
-enable and reset flags allowed it in the cycle before (``a_sel_on``). Run: both unit tests
-(``make build/unit/txsched/result build/unit/txsched_compact/result``, seed 1, then the
-binaries with ``+seed=2`` to ``+seed=8``) pass, one grant per cycle with 256 queues (Dual)
-and 8 (Compact) as before. Planted fault (Compact, seed 1, on a copy): the head flag kept set
-once a large send was at the head (``head_tso`` ored with its old value at a packet grant,
-so a queue's later packets are probes, the earlier behaviour) fails ``a_head_flag``; the
-mutation row of ``seg_map`` (now ``head_tso`` in its place) fails ``a_cont_active``.
+enable and reset flags allowed it in the cycle before (``a_sel_on``). On commit 31beff0
+both unit tests (``make build/unit/txsched/result build/unit/txsched_compact/result``, seed
+1, then the binaries with ``+seed=2`` to ``+seed=8``) pass, one grant per cycle with 256
+queues (Dual) and 8 (Compact). Planted fault (Compact, seed 1, on a copy): the head flag
+kept set once a large send was at the head (``head_tso`` ored with its old value at a
+packet grant, so a queue's later packets are probes) fails ``a_head_flag``; the mutation
+row drawn on ``seg_map``, planted on ``head_tso``, fails ``a_cont_active``.
 
-Top level on this version (``dv/tests/run_test.sh``, seed 1 unless noted; the Dual runs
-with the checkers before ``a_range_stage`` was added): Compact tx_basic (153 frames
+Top level on commit 31beff0 (``dv/tests/run_test.sh``, seed 1 unless noted; the Dual runs
+without the checker's ``a_range_stage``): Compact tx_basic (153 frames
 rechecked), tx_tso, tx_tso_rand (957 frames and 41 large sends rechecked), tx_drops,
 tx_rate (port 0 shares 0.1425, 0.2858, 0.5717 for 1/7, 2/7, 4/7; limited function 0.9982 of
 1.0000 bytes per cycle), tx_tso_wait (longest wait 1,706 cycles, 6.93 segment times, mean
 5.71; the sends 99.81 % of the line), perf_tx (100.00 % of 25 Gb/s), flr, flr_random and
 flr_stall pass; Dual tx_basic (seed 1, 153 frames; seed 2 with ``+pkts=300``, 303 frames),
 tx_tso, tx_tso_rand (2,044 frames and 65 large sends), tx_drops, perf_tso (first beat 1,101
-cycles after the doorbell, 45 segments at 100.10 % of 100 Gb/s, as before), tx_rate (port 0
+cycles after the doorbell, 45 segments at 100.10 % of 100 Gb/s), tx_rate (port 0
 shares 0.1428, 0.2856, 0.5716; limited functions within 0.66 %), tx_tso_wait (longest wait
 1,531 cycles, 24.89 segment times, mean 23.35; 99.91 % of the line) and perf_tx (100.00 %
 and 100.01 % of 100 Gb/s) pass.
 
-Races. These faults had not been caught (each planted on a copy of the tree, the unit tests
-built and run there with the Makefile's rules; the one-cycle hold read both ways):
+Races. Three faults that the scenarios above do not show, each planted on a copy of the
+tree, the unit tests built and run there with the Makefile's rules (the one-cycle hold read
+both ways):
 
-* the grant-time credit guard and the count check at grant removed. This design has
+* the grant-time credit guard and the count check at grant removed. The design has
   neither: every grant condition is in the grantable bitmap that stage B searches, so the
   faults are the design itself. Whether a race could need them (a credit taken, or the queue
   disabled or stopped, in the grant's cycle): the bitmap is computed in the grant's cycle
@@ -923,9 +928,9 @@ built and run there with the Makefile's rules; the one-cycle hold read both ways
   that at every grant a probe finds a context credit and a packet grant a non-zero count,
   so a guard written with either condition never refuses a grant. The same run fails, as it
   must, on copies with the credit term, or the count and eligibility terms, taken out of
-  the bitmap. An eqy comparison of the RTL with each guard written back was tried first and
-  did not close (its partitions cut at stage B's named nets and candidate registers, so a
-  partition saw the grant without the bitmap it came from). Dual was not proved (the same
+  the bitmap. An eqy comparison of the RTL with each guard written back does not close (its
+  partitions cut at stage B's named nets and candidate registers, so a partition sees the
+  grant without the bitmap it comes from). Dual is not proved (the same
   logic per queue bit, 1,024 queues);
 * the availability's hold against a granted queue's bit kept for one of its two cycles.
   Kept for the first cycle only (the second dropped): equivalent, since the re-set of the
@@ -944,7 +949,8 @@ built and run there with the Makefile's rules; the one-cycle hold read both ways
   not bound (Compact), the test's own wait (the packet of the newly enabled function never
   granted).
 
-The design passes seeds 1 to 3 of both unit tests with these scenarios (Compact seed 1: 15,910
+On commit f99169a the design passes seeds 1 to 3 of both unit tests with these scenarios
+(Compact seed 1: 15,910
 jobs in the announcement-at-a-grant scenario, 9,706 announcements 1 to 4 cycles before
 their queue's job, no job too soon; 36 of 48 enable announcements in the first ready cycle;
 Dual seed 1: 18,939 jobs, 9,438 such announcements). The
