@@ -698,8 +698,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     Dual-100G Server alone") Compact txoff 51,720 cells as synthesized, 7,665 flops, 31
     macros, +696.7 ps and +637.1 ps after buffering, under the 60,000-cell unit limit
     (known issue 6), and Dual 157,601 cells, 24,103 flops, 30 macros, +442.5 ps and +397.3 ps
-    after buffering; on commit 1ad07c8 (per-frame records in register-file RAMs, before the
-    size cut) Compact 58,238 cells (+745.7 ps, 65,496 cells and +681.1 ps after buffering;
+    after buffering; on commit 1ad07c8 (per-frame records in register-file RAMs, without
+    a86619e's size cut) Compact 58,238 cells (+745.7 ps, 65,496 cells and +681.1 ps after buffering;
     9,259 flops, 32 macros, 12,778 um2) and Dual 167,011 cells (27,745 flops, 31 macros,
     48,371 um2, +410.8 ps, +312.5 ps and 185,887 cells after buffering). The larger window's
     cells were not estimated. Compact txoff was not laid out.
