@@ -53,6 +53,12 @@ package ebt_tb_pkg;
   } ebt_stop_tap_t;
   int g_stop_tap_q = -1;
   ebt_stop_tap_t g_stop_tap[$];
+  // Stale-selection tap, counted by the testbench top (not in the gate-level build): rxdma's
+  // selections dropped before issue as stale while a queue disable's drain still counts
+  // frames and granted after that disable (observed only, to count the case). A test that
+  // reads it sets g_skip_tap_on.
+  bit g_skip_tap_on = 0;
+  longint unsigned g_skip_late = 0;
 
   function automatic void stop_tap_add(int kind, bit [7:0] flags, bit [31:0] val);
     ebt_stop_tap_t t;
@@ -271,6 +277,8 @@ package ebt_tb_pkg;
   `include "ebt_test_rx_flr_dest.sv"
   `include "ebt_test_rx_miss_pf.sv"
   `include "ebt_test_flr_rss_refresh.sv"
+  `include "ebt_drain_wr_log.sv"
+  `include "ebt_test_drain_stale.sv"
   `include "ebt_tx_stop.sv"
   `include "ebt_stop_log.sv"
   `include "ebt_test_tso_stop_mid.sv"

@@ -452,12 +452,38 @@ module tb_nic #(
                                  12'h0, 4'(cmpl_qerr.cause), 16'(cmpl_qerr.idx)});
     end
   end
+  // ---------------------------------------------------------------------------------------
+  // Stale-selection tap: rxdma's grants and selection FIFO pops counted since reset (the
+  // n-th pop takes the n-th grant's selection), the grants a disable's drain counts (those
+  // up to its snapshot), and ebt_tb_pkg::g_skip_late, the stale selections dropped before
+  // issue while a drain still counts frames, granted after that drain's disable (observed
+  // only, to count the case).
+  // ---------------------------------------------------------------------------------------
+  longint unsigned skip_grants;
+  longint unsigned skip_pops;
+  longint unsigned skip_bound;
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      skip_grants <= 0;
+      skip_pops   <= 0;
+      skip_bound  <= 0;
+    end else begin
+      if (u_dut.u_rxdma.dr_start) skip_bound <= skip_grants + longint'(u_dut.u_rxdma.grant_valid);
+      if (u_dut.u_rxdma.u_wr.sel_skip && u_dut.u_rxdma.dr_active && !u_dut.u_rxdma.dr_start &&
+          (u_dut.u_rxdma.dr_left != '0) && (skip_pops >= skip_bound))
+        ebt_tb_pkg::g_skip_late++;
+      skip_grants <= skip_grants + longint'(u_dut.u_rxdma.grant_valid);
+      skip_pops   <= skip_pops + longint'(u_dut.u_rxdma.u_wr.sel_pop);
+    end
+  end
 `else
   always @(posedge core_clk) begin
     if (ebt_tb_pkg::g_cls_tap_on)
       $fatal(1, "tb_nic: the gate-level build has no classification-time probes");
     if (ebt_tb_pkg::g_stop_tap_q >= 0)
       $fatal(1, "tb_nic: the gate-level build has no queue-stop probes");
+    if (ebt_tb_pkg::g_skip_tap_on)
+      $fatal(1, "tb_nic: the gate-level build has no stale-selection probe");
   end
 `endif
   // ---------------------------------------------------------------------------------------
