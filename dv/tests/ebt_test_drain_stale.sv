@@ -156,6 +156,7 @@ class ebt_test_drain_stale extends ebt_test_isol;
     int quiet;
     int late_aw;
     int late_b;
+    longint margin;  // the old round's last response, in cycles after the drained read
     bit met;
     outst = int'(ebt_cfg_pkg::cfg_of(ebt_cfg_pkg::ebt_cfg_sel_e'(env.cfg.cfg_sel)).rx_wr_outst);
     // Frames that fill the writes outstanding but for a few: Dual 21 (2 left, fewer than the
@@ -221,14 +222,14 @@ class ebt_test_drain_stale extends ebt_test_isol;
     check_b_new(r, fr_new);
     late_aw = wlog.aw_after("a_old", t_seen);
     late_b  = wlog.b_after("a_old", t_seen);
+    margin  = wlog.last_b("a_old") - longint'(t_seen);
     met     = (g_skip_late != skip0);
     if (met) n_met++;
     $display("%s: [%0d] try %0d: %s, function 2's frame %s the disable (%0d cycles), reset %0d %s",
              name, g_cycle, r, met ? "race met" : "race not met", b_first ? "before" : "after",
              d_b, d_f, "cycles later");
     $display("%s: try %0d: drained read %0d cycles after the disable; %0d writes of the old %s %0d",
-             name, r, t_seen - t_dis, wlog.n_aw("a_old"), "round, last answered at",
-             wlog.last_b("a_old") - longint'(t_seen));
+             name, r, t_seen - t_dis, wlog.n_aw("a_old"), "round, last answered at", margin);
     if (late_aw > 0 || late_b > 0) begin
       n_bad++;
       $display("%s: ERROR: try %0d: %0d writes of the old round accepted and %0d answered %s",
