@@ -89,6 +89,9 @@ dv/tests/ebt_flr_meter.sv       AXI listener: per stream ID the cycle of the las
                                 FN_STATUS polls) and the function's last response before done
 dv/tests/ebt_fn_traffic.sv      one function's background TX and RX traffic for the FLR tests,
                                 admitted only while its quota certainly holds every frame
+dv/tests/ebt_drain_wr_log.sv    AXI listener: the write bursts into named address windows (a
+                                queue's old round), with the cycles of their address acceptance
+                                and of their response
 dv/sva/ebt_axi_mgr_chk.sv       AXI4 manager protocol: AW/W/AR stable until ready, size = full beat,
                                 INCR, AxCACHE 0011, AxPROT 000, no burst over or across 4 KB, W
                                 beats = AWLEN + 1 with WLAST (W may lead AW), no B/R without an
@@ -1200,6 +1203,22 @@ drain_busy     Compact, functions 1 to 3 with two TX and two RX queues each, mod
                error (DECERR: status 1, Q_STATUS cause payload read). Each disable must read
                drained within 20,000 cycles; when one does not, a disable of another
                function's queue is tried and reported. Traffic against the model throughout.
+drain_stale    Functions 1 and 2, 12 tries (``+tries=N``), timing swept: function 1's RX queue
+               gets frames of 1,518 bytes into 256-byte buffers until their payload writes,
+               held by the memory 800 to 4,000 cycles (Dual 2,500 to 9,000), take all but a
+               few of the writes outstanding (Dual 20 or 21 frames, Compact none or one), then
+               one of 1,300 to 1,518 bytes, whose later writes wait for those answers. Once it
+               has begun to write: Q_CTRL 0 on the queue and a frame to function 2's queue, in
+               either order, 0 to 300 cycles apart; 0 to 600 cycles later the PF resets
+               function 2, which sets its queue up again and receives one new frame; function
+               1's Q_STATUS is polled throughout. Writes are committed at their response: no
+               write into the old round's buffers or completion ring may be accepted or
+               answered after the read that showed drained (:doc:`interfaces`, ``QOP_DISABLE``:
+               every frame selected before the disable has retired), and function 2's new ring
+               holds exactly its new frame. A try meets the race when a selection made after
+               the disable is dropped as stale (function 2's queue enabled again with a new
+               epoch) while the drain still counts frames; a probe of the testbench top counts
+               those tries, and a run without one fails. Dual and Compact.
 flr_cmpl_late  Compact, functions 1 to 3 (ebt_fn_traffic); each of 14 tries holds the
                completion-ring write responses of functions 1 and 3 for 500 to 900 cycles with
                a burst of their packets, sends packets and frames of function 2 (swept into the
@@ -1294,6 +1313,27 @@ mbox_reset 1 1 +first_lag=0``) and on Dual seed 1 (``... mbox_reset 0 1 +first_l
 answered 4,173 cycles after each release); on the RTL before the register unit held its readies low in
 reset that read was never answered (the driver's time-out, 8,000 cycles, Compact and Dual
 seed 1).
+
+drain_stale (``dv/tests/run_test.sh drain_stale CFG SEED``, random initial state) fails on this
+version's RTL on every listed line (known failures; README known issue 29), and in each run
+exactly the tries that met the race failed: Compact seeds 1 and 2 met it in 6 and 9 of 12
+tries, Dual seeds 1 and 2 in 7 and 7. In each of those the queue's last frame had its writes
+answered (committed) after the read that showed drained, up to 5,866 and 7,271 cycles after it
+on Compact (where 2 of its 6 writes were also accepted after it) and 7,824 and 8,119 on Dual;
+the other tries had the old round's last response 48 to 73 cycles before that read. The
+receive DMA writer counts a retirement of a stale selection (one dropped before issue because
+its queue was enabled again with a new epoch, :doc:`unit_rxdma`, "Issue") against the drain's
+snapshot, and that selection retires ahead of every frame in the retirement ring; made after
+the disable, it takes the count of the queue's youngest frame, which is still writing. On Dual
+the tries with 20 frames before the last one never meet the race: the last frame's six writes
+all fit the free slots, so nothing waits at issue. With the drain counting such a selection
+only while selections made before the disable still wait for issue (a change not in this
+version's RTL, with an assertion in ``ebt_rxdma_chk`` that a drain's count never falls below
+its selections still waiting), drain_stale passes on both configurations, seeds 1 and 2
+(Compact 6 and 7 of 12 tries met the race, Dual 3 and 8; the old round's last response 48 to
+73 cycles before the drained read in every try), and so do rx_basic (seeds 1 and 2),
+drain_order, q_status and flr_rxq on both configurations, drain_busy (seeds 1 and 2) and
+mod_drain on Compact, and the unit tests ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``.
 
 Readings of the specification
 -----------------------------
