@@ -229,7 +229,13 @@ Drain
   loaded; a frame without one (a drop, a dummy entry) retires when it leaves the ring, which
   it does only while the output register is empty, so retirements are counted in ring order
   and at most one per cycle (a selection dropped before issue retires in a cycle without
-  another). The acknowledgement, and the drain operation qm then sends to cmpl, therefore
+  another). A selection dropped before issue retires ahead of every frame in the ring, all
+  selected before it, so it counts only when it was itself selected before the disable: the
+  snapshot also takes the number of selections then waiting for issue, and since selections
+  leave the selection FIFO in selection order, a dropped one belongs to the count while
+  some of those are still waiting. A selection made after the disable (of a queue scrubbed
+  and enabled again meanwhile) therefore never ends the count while an older frame of the
+  queue still has payload writes to load or answers to wait for. The acknowledgement, and the drain operation qm then sends to cmpl, therefore
   come after every completion of the frames counted has entered cmpl's state pipeline:
   while cmpl has no room (its write path full), the acknowledgement waits with it, and
   cmpl's room never depends on rxdma. ``QOP_STOP`` and ``QOP_SCRUB`` clear the enable without an

@@ -1314,26 +1314,24 @@ answered 4,173 cycles after each release); on the RTL before the register unit h
 reset that read was never answered (the driver's time-out, 8,000 cycles, Compact and Dual
 seed 1).
 
-drain_stale (``dv/tests/run_test.sh drain_stale CFG SEED``, random initial state) fails on this
-version's RTL on every listed line (known failures; README known issue 29), and in each run
-exactly the tries that met the race failed: Compact seeds 1 and 2 met it in 6 and 9 of 12
-tries, Dual seeds 1 and 2 in 7 and 7. In each of those the queue's last frame had its writes
-answered (committed) after the read that showed drained, up to 5,866 and 7,271 cycles after it
-on Compact (where 2 of its 6 writes were also accepted after it) and 7,824 and 8,119 on Dual;
-the other tries had the old round's last response 48 to 73 cycles before that read. The
-receive DMA writer counts a retirement of a stale selection (one dropped before issue because
-its queue was enabled again with a new epoch, :doc:`unit_rxdma`, "Issue") against the drain's
-snapshot, and that selection retires ahead of every frame in the retirement ring; made after
-the disable, it takes the count of the queue's youngest frame, which is still writing. On Dual
-the tries with 20 frames before the last one never meet the race: the last frame's six writes
-all fit the free slots, so nothing waits at issue. With the drain counting such a selection
-only while selections made before the disable still wait for issue (a change not in this
-version's RTL, with an assertion in ``ebt_rxdma_chk`` that a drain's count never falls below
-its selections still waiting), drain_stale passes on both configurations, seeds 1 and 2
+drain_stale (``dv/tests/run_test.sh drain_stale CFG SEED``, random initial state) failed on
+the RTL before the receive DMA writer's drain counted a stale selection (one dropped before
+issue because its queue was enabled again with a new epoch, :doc:`unit_rxdma`, "Issue") only
+while selections made before the disable still waited for issue, and in each run exactly the
+tries that met the race failed: Compact seeds 1 and 2 met it in 6 and 9 of 12 tries, Dual
+seeds 1 and 2 in 7 and 7. In each of those the queue's last frame had its writes answered
+(committed) after the read that showed drained, up to 5,866 and 7,271 cycles after it on
+Compact (where 2 of its 6 writes were also accepted after it) and 7,824 and 8,119 on Dual: the
+stale selection, made after the disable, retired ahead of every frame in the retirement ring
+and took the count of the queue's youngest frame, which was still writing. On this version's
+RTL (with ``a_drain_sel`` of ``ebt_rxdma_chk``: a drain's count never falls below its
+selections still waiting for issue) drain_stale passes on both configurations, seeds 1 and 2
 (Compact 6 and 7 of 12 tries met the race, Dual 3 and 8; the old round's last response 48 to
-73 cycles before the drained read in every try), and so do rx_basic (seeds 1 and 2),
-drain_order, q_status and flr_rxq on both configurations, drain_busy (seeds 1 and 2) and
-mod_drain on Compact, and the unit tests ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``.
+73 cycles before the drained read in every try). On Dual the tries with 20 frames before the
+last one never meet the race: the last frame's six writes all fit the free slots, so nothing
+waits at issue. rx_basic (seeds 1 and 2), drain_order, q_status and flr_rxq on both
+configurations, drain_busy (seeds 1 and 2) and mod_drain on Compact, and the unit tests
+``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact`` pass on it.
 
 Readings of the specification
 -----------------------------

@@ -230,6 +230,8 @@ module ebt_rxdma
 
   // ------------------------------------------------------------------ writer
   logic retire_valid;
+  logic retire_skip;
+  logic sel_popped;
   logic [NumFunc-1:0] func_gen;
 
   always_comb begin
@@ -295,7 +297,9 @@ module ebt_rxdma
     .func_gen      (func_gen),
     .stop_valid    (stop_valid),
     .stop_q        (stop_q),
-    .retire_valid  (retire_valid)
+    .retire_valid  (retire_valid),
+    .retire_skip   (retire_skip),
+    .sel_popped    (sel_popped)
   );
 
   // ------------------------------------------------------------------ drain
@@ -303,39 +307,57 @@ module ebt_rxdma
   // cycle's grant) and waits for that many retirements and for rxbuf's flushed event. A frame
   // with a completion retires when cmpl takes the completion, so the acknowledgement, and
   // the drain qm then sends to cmpl, come after every such completion is in cmpl's pipeline.
+  // Retirements from the ring come in grant order, but a stale selection dropped before
+  // issue retires at once, ahead of every frame in the ring (all granted before it). It is
+  // one of the snapshot's frames only while selections of the snapshot are still waiting
+  // for issue (selections leave the selection FIFO in grant order); one granted after the
+  // disable must not take the count of an older frame still writing into the queue.
   logic [ FlyW-1:0] in_flight;
   logic [ FlyW-1:0] in_flight_next;
+  logic [ FlyW-1:0] sel_wait;  // selections granted, not yet issued or dropped
+  logic [ FlyW-1:0] sel_wait_next;
   logic             dr_active;
   logic [QIdxW-1:0] dr_q;
   logic [ FlyW-1:0] dr_left;
+  logic [ FlyW-1:0] dr_sel_left;  // selections of the snapshot not yet issued or dropped
+  logic             dr_retire;  // a retirement of a frame of the snapshot
   logic             dr_flushed;
   logic             dr_start;
   logic             dr_done;
 
   assign in_flight_next = in_flight + FlyW'(grant_valid) - FlyW'(retire_valid);
+  assign sel_wait_next  = sel_wait + FlyW'(grant_valid) - FlyW'(sel_popped);
   assign dr_start       = cfg_rx && (qm_all_qcfg.op == QOP_DISABLE);
   assign dr_done        = dr_active && dr_flushed && (dr_left == '0);
+  assign dr_retire      = retire_valid && (!retire_skip || (dr_sel_left != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight  <= '0;
-      dr_active  <= 1'b0;
-      dr_q       <= '0;
-      dr_left    <= '0;
-      dr_flushed <= 1'b0;
+      in_flight   <= '0;
+      sel_wait    <= '0;
+      dr_active   <= 1'b0;
+      dr_q        <= '0;
+      dr_left     <= '0;
+      dr_sel_left <= '0;
+      dr_flushed  <= 1'b0;
     end else begin
       in_flight <= in_flight_next;
+      sel_wait  <= sel_wait_next;
       if (dr_start) begin
-        dr_active  <= 1'b1;
-        dr_q       <= cfg_q;
-        dr_left    <= in_flight_next;
-        dr_flushed <= 1'b0;
+        dr_active   <= 1'b1;
+        dr_q        <= cfg_q;
+        dr_left     <= in_flight_next;
+        dr_sel_left <= sel_wait_next;
+        dr_flushed  <= 1'b0;
       end else begin
         if (dr_done) begin
           dr_active <= 1'b0;
         end
-        if (dr_active && retire_valid && (dr_left != '0)) begin
+        if (dr_active && dr_retire && (dr_left != '0)) begin
           dr_left <= dr_left - 1'b1;
+        end
+        if (dr_active && sel_popped && (dr_sel_left != '0)) begin
+          dr_sel_left <= dr_sel_left - 1'b1;
         end
         if (dr_active && flushed_valid && (flushed_q == dr_q)) begin
           dr_flushed <= 1'b1;

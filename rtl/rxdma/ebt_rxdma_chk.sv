@@ -3,8 +3,9 @@
 //           dequeue, descriptor request), AW within one 4 KB page, outstanding-frame count
 //           bounds, a frame retired when cmpl takes its completion, a dropped selection with
 //           at least one descriptor, the drain acknowledgement only while a drain is
-//           pending; drop events with an rxdma cause only, a no-buffer completion as
-//           specified and always with its DESC_ERR drop.
+//           pending, a drain's count never below its selections waiting for issue; drop
+//           events with an rxdma cause only, a no-buffer completion as specified and always
+//           with its DESC_ERR drop.
 // Latency:  none (checker).
 // Handshakes: none (observes only).
 module ebt_rxdma_chk
@@ -45,6 +46,8 @@ module ebt_rxdma_chk
   input logic                         sel_drop,
   input logic             [      2:0] sel_bufs,
   input logic             [      9:0] in_flight,
+  input logic             [      9:0] dr_left,
+  input logic             [      9:0] dr_sel_left,
   input logic                         rxdma_stats_drop_valid,
   input ebt_rxbuf_drop_t              rxdma_stats_drop
 );
@@ -140,5 +143,9 @@ module ebt_rxdma_chk
   assert property (rxdma_cmpl_req_valid && rxdma_cmpl_req_ready |-> retire_valid);
   a_qack :
   assert property (rxdma_qm_qack_valid |-> dr_active);
+  // the frames a drain still counts include its selections still waiting for issue (a stale
+  // selection granted after the disable takes no frame's count)
+  a_drain_sel :
+  assert property (dr_active |-> (dr_sel_left <= dr_left));
 
 endmodule

@@ -93,10 +93,13 @@ module ebt_rxdma_wr
   output logic                           drop_gen,
   // function generations (stats), sampled when a frame's completion information is pushed
   input  logic             [NumFunc-1:0] func_gen,
-  // to ebt_rxdma: queue stopped by a write error, frame retired
+  // to ebt_rxdma: queue stopped by a write error, frame retired (in ring order, or a stale
+  // selection dropped before issue), head selection popped (issued or dropped as stale)
   output logic                           stop_valid,
   output logic             [  QIdxW-1:0] stop_q,
-  output logic                           retire_valid
+  output logic                           retire_valid,
+  output logic                           retire_skip,
+  output logic                           sel_popped
 );
 
   localparam int unsigned Outst = Cfg.rx_wr_outst;
@@ -663,6 +666,8 @@ module ebt_rxdma_wr
   );
 
   assign retire_valid = ret_now || sel_skip;
+  assign retire_skip  = sel_skip;
+  assign sel_popped   = sel_pop;
 
   // Room in these FIFOs is guaranteed by the credits and checks above.
   logic unused_ready;
