@@ -602,27 +602,27 @@ folder differs in an elaboration check and comments, and ``make synth SYN_CFG=co
 SYN_UNIT=cmpl`` gives the same netlist file for both). Every unit laid out passed the
 check; "min" is the run time in minutes of wall clock.
 
-======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
-unit    commit  state        RTL       cells  mac cell    die      util setup    hold  DRC unr min
-                             since                um2     um2      %    WC       BC
-======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
-regs    f55df17 current      unchanged 4,781  0   592.8   1,775.5  37.0 +752.2   +38.1 0   0   49
-fm      f55df17 current      unchanged 5,647  1   1,090.8 3,149.8  37.4 +1,046.6 +32.3 0   0   30
-qm      fa509fe current      unchanged 26,548 10  4,569.4 13,075.0 36.3 +201.1   +37.7 0   0   212
-dfetch  fa509fe current      unchanged 24,588 8   4,833.9 13,908.0 36.0 +125.3   +11.4 0   0   325
-txsched 8993f77 current      unchanged 19,403 0   2,475.7 7,243.0  36.0 +422.0   +30.5 0   0   109
-txdma   --      not laid out --        --     --  --      --       --   --       --    --  --  --
-txoff   --      not laid out --        --     --  --      --       --   --       --    --  --  --
-rxparse 4417462 current      unchanged 49,331 16  9,187.5 25,840.6 36.5 +381.6   +23.9 0   0   356
-rxclass --      not laid out --        --     --  --      --       --   --       --    --  --  --
-rxbuf   --      not laid out --        --     --  --      --       --   --       --    --  --  --
-rxdma   --      not laid out --        --     --  --      --       --   --       --    --  --  --
-cmpl    4417462 current      netlist   53,134 7   8,595.8 24,587.5 35.9 +102.9   +0.8  0   0   284
+======= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
+unit    commit  state        RTL       cells  mac cell     die      util setup    hold  DRC unr min
+                             since                um2      um2      %    WC       BC
+======= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
+regs    f55df17 current      unchanged 4,781  0   592.8    1,775.5  37.0 +752.2   +38.1 0   0   49
+fm      f55df17 current      unchanged 5,647  1   1,090.8  3,149.8  37.4 +1,046.6 +32.3 0   0   30
+qm      fa509fe current      unchanged 26,548 10  4,569.4  13,075.0 36.3 +201.1   +37.7 0   0   212
+dfetch  fa509fe current      unchanged 24,588 8   4,833.9  13,908.0 36.0 +125.3   +11.4 0   0   325
+txsched 8993f77 current      unchanged 19,403 0   2,475.7  7,243.0  36.0 +422.0   +30.5 0   0   109
+txdma   8993f77 current      unchanged 49,002 10  9,358.2  26,629.7 36.1 +234.7   +21.0 0   0   222
+txoff   37e5d9f current      unchanged 55,478 31  12,929.8 36,310.1 36.4 +118.4   +17.7 0   0   300
+rxparse 4417462 current      unchanged 49,331 16  9,187.5  25,840.6 36.5 +381.6   +23.9 0   0   356
+rxclass --      not laid out --        --     --  --       --       --   --       --    --  --  --
+rxbuf   --      not laid out --        --     --  --       --       --   --       --    --  --  --
+rxdma   013b9bd current      changed   53,935 0   7,805.8  22,275.9 36.0 +172.1   +29.2 0   0   391
+cmpl    4417462 current      netlist   53,134 7   8,595.8  24,587.5 35.9 +102.9   +0.8  0   0   284
                              same
-stats   --      not laid out --        --     --  --      --       --   --       --    --  --  --
-axi     4417462 current      unchanged 12,561 0   1,710.1 4,833.2  37.7 +849.9   +49.0 0   0   125
-port    6fa2000 current      checkers  15,953 3   3,107.8 8,972.6  36.2 +637.7   +12.4 0   0   87
-======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
+stats   --      not laid out --        --     --  --       --       --   --       --    --  --  --
+axi     4417462 current      unchanged 12,561 0   1,710.1  4,833.2  37.7 +849.9   +49.0 0   0   125
+port    6fa2000 current      checkers  15,953 3   3,107.8  8,972.6  36.2 +637.7   +12.4 0   0   87
+======= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
 
 port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. cmpl: its worst hold path
 (+0.8 ps at BC) from the state pipeline's operation register into the state RAM's register
@@ -639,6 +639,21 @@ simulation builds): qm's detailed route took 2 h 18 min with a peak of 8.7 GB (v
 6.0 GB (4,785, 478, 233, 5, 4 and 4, then 0); txsched's ran beside qm's and dfetch's. dfetch's (2 threads) took 1 h 43 min with a peak
 of 9.0 GB (5,463, 492, 303 and 9, then 0); it was held stopped for 152 minutes until qm's had
 ended, which its 325 minutes include.
+
+txdma, txoff and rxdma (6 threads each, one detailed route at a time, each held stopped at
+its start until the one before it had ended; the host shared with simulation builds): rxdma's
+detailed route took 1 h 44 min with a peak of 18.4 GB (violations 10,597, 839, 328 and 2 after
+its passes, 0 at the end), txdma's about 1 h 14 min with a peak of 18.6 GB (11,402, 966, 597
+and 15, then 0; held 85 minutes), txoff's about 1 h 51 min with a peak of 20.5 GB (17,580,
+2,999, 2,218, 87, 3 and 3, then 0; held 116 minutes). Their minutes are the sums of two runs
+each: the layouts of rxdma and txdma were stopped for memory, rxdma's after its global route
+and txdma's after its clock tree, and resumed from those results (the flow's own files) on
+the same commits. Worst setup paths: txdma the job collector's allocation fields
+into a port's job FIFO, txoff its TX buffer's allocation pointer to ``txoff_sav_req_valid``,
+rxdma the W row FIFO's read pointer to ``rxdma_axi_w_strb``; removal of ``core_rst_n`` at the
+fast corner: txdma +233.5 ps, txoff +245.0 ps, rxdma +231.9 ps. rxdma's RTL changed after its
+layout (a disable's drain counts a stale selection only when it was selected before the
+disable: receive DMA writer page, "Drain"), so its row is of the RTL before that rule.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -692,7 +707,12 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   and rxdma (013b9bd), the netlists of their layouts or layout runs (RTL unchanged since),
   reset from X of each alone (``make gates GATES_CHECKS=xcheck GATES_UNITS=<unit>``): pass;
   checked outputs known: qm 12, dfetch 10, txsched 5, txdma 7, rxdma 11 (the others of each
-  unit's list, outputs to other units, unknown while their valid is low).
+  unit's list, outputs to other units, unknown while their valid is low). rxdma's RTL changed
+  after that netlist (its drain's stale-selection rule).
+- 37e5d9f, the netlist of txoff's layout (51,849 cells as synthesized), reset from X alone
+  (``make gates GATES_CHECKS=xcheck GATES_UNITS=txoff``): pass; 6 checked outputs known from
+  the first sample after the release over 2,613 samples, the 6 listed outputs of its data
+  paths unknown while their valid is low (``txoff_txsched_credit`` known throughout); 14 s.
 - This version (commit b9f95c0): tx_basic, Compact, seed 1, on the RTL top level with the
   netlists of axi, regs, port, fm, txsched, qm and cmpl (``make gates GATES_CHECKS=test
   GATES_UNITS="axi regs port fm txsched qm cmpl" GATES_OPT=-O0 GATES_JOBS=2``; txsched's and
@@ -713,11 +733,12 @@ What was run and what was not; the figures are in Results, each with its commit.
 - ``make size``: Compact on commit 4417462, Dual on commit 651a205; a Dual run on 4417462 was
   stopped unfinished, the shared host's free memory under 4 GB.
 - ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm,
-  qm, dfetch, txsched, rxparse, cmpl, axi and port; txdma, txoff, rxbuf, rxdma and
-  stats not laid out; rxclass (105,610 cells) over the unit limit. The layouts of rxdma
-  (commit 013b9bd) and txdma (8993f77) were started and stopped before their detailed
-  routes, for want of memory beside the others. The target has not been run over every unit
-  with the current constraints, so Compact has not passed ``make pnr``. A detailed route of
+  qm, dfetch, txsched, txdma, txoff, rxparse, cmpl, axi and port on their RTL of this
+  version, and rxdma on its RTL before the drain's stale-selection rule (commit 013b9bd);
+  rxbuf and stats not laid out; rxclass (105,610 cells) over the unit limit. The layouts of
+  rxdma and txdma were each stopped once for memory and resumed from the flow's results of
+  their stopped run. The target has not been run over every unit with the current
+  constraints, so Compact has not passed ``make pnr``. A detailed route of
   50,000 cells peaks near 19 GB, so on the project's 24 GB host the large units lay out one
   at a time, about five hours each with the host shared.
 - Hold at the fast corner and the recovery and removal checks: in the layout check only (the

@@ -292,11 +292,12 @@ the unit's RTL changed since; synthesis at the slow corner, before placement): t
 block (`make synth SYN_CFG=compact`, commit 4417462): 530,472 cells with 213 RAM macros,
 meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual unit alone
 (`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the
-least (+87.5 ps); those of cmpl, rxparse, port, txsched, txdma, rxdma, rxclass, regs and fm
-are of this version's RTL. Layout (`make pnr SYN_CFG=compact`, unit by unit, current
-constraints): regs, fm, qm, dfetch, txsched, rxparse, cmpl, axi and port pass on this
-version's RTL; txdma, txoff, rxbuf, rxdma and stats are not laid out, and rxclass is over the
-unit limit (known issue 6).
+least (+87.5 ps, on commit 0af30df, before its drain's stale-selection rule); those of cmpl,
+rxparse, port, txsched, txdma, rxclass, regs and fm are of this version's RTL. Layout (`make
+pnr SYN_CFG=compact`, unit by unit, current constraints): regs, fm, qm, dfetch, txsched,
+txdma, txoff, rxparse, cmpl, axi and port pass on this version's RTL, rxdma on its RTL before
+the drain's stale-selection rule (commit 013b9bd); rxbuf and stats are not laid out, and
+rxclass is over the unit limit (known issue 6).
 
 ## Release 1.0
 
@@ -316,26 +317,30 @@ Not tagged. What the release requires and where it stands on this version:
   timed in unit mode with the recovery and removal checks of its tree, crossings bounded by
   2,000 ps): regs (commit f55df17: setup +752.2 ps, hold +38.1 ps), fm (f55df17: +1,046.6 ps,
   +32.3 ps), qm (fa509fe: +201.1 ps, +37.7 ps), dfetch (fa509fe: +125.3 ps, +11.4 ps),
-  txsched (8993f77: +422.0 ps, +30.5 ps),
+  txsched (8993f77: +422.0 ps, +30.5 ps), txdma (8993f77: +234.7 ps, +21.0 ps), txoff
+  (37e5d9f: +118.4 ps, +17.7 ps),
   rxparse (4417462: +381.6 ps, +23.9 ps), cmpl (4417462, the same netlist as this version's:
   +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port (6fa2000: +637.7 ps on
   the core clock and +1,632.9 ps on the port clock, hold +12.4 and +28.4 ps) pass, each with
-  0 DRC violations and every net routed, on their RTL of this version; txdma, txoff, rxbuf,
-  rxdma and stats are not laid out; rxclass (105,610 cells on Compact) is over the
-  60,000-cell unit limit and cannot be laid out as one unit. Compact has not passed `make
-  pnr` (known issue 6).
+  0 DRC violations and every net routed, on their RTL of this version; rxdma (013b9bd:
+  +172.1 ps, +29.2 ps) passes on its RTL before the drain's stale-selection rule, so it is
+  to be laid out again; rxbuf and stats are not laid out; rxclass (105,610 cells on Compact)
+  is over the 60,000-cell unit limit and cannot be laid out as one unit. Compact has not
+  passed `make pnr` (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
-  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, rxdma, cmpl
-  and rxparse of this version's RTL pass alone from X, and tx_basic and rx_basic pass on the
+  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, txoff, cmpl
+  and rxparse of this version's RTL, and rxdma's before its drain's stale-selection rule,
+  pass alone from X, and tx_basic and rx_basic pass on the
   RTL top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined; the
   top-level test on the whole netlist was not run (known issue 6).
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
   Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under the
-  implementation page's 100 ps margin); of this version's RTL: cmpl +192.8, rxparse +570.8,
-  port +1,113.6, txsched +198.0, txdma +219.7, rxdma +87.5, rxclass +423.7, regs +999.5 and
-  fm +876.6 ps, and txoff +397.3 ps on its RTL before its input stage's error-stop rule; the
-  Dual block was not synthesized whole (known issue 7).
+  implementation page's 100 ps margin, on its RTL before the drain's stale-selection rule);
+  of this version's RTL: cmpl +192.8, rxparse +570.8, port +1,113.6, txsched +198.0, txdma
+  +219.7, rxclass +423.7, regs +999.5 and fm +876.6 ps, and txoff +397.3 ps on its RTL
+  before its input stage's error-stop rule; the Dual block was not synthesized whole (known
+  issue 7).
 
 ## Known issues
 
@@ -438,15 +443,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    compares) beside the filter and RSS, and cannot be laid out as one unit until the table
    is a unit of its own or smaller on Compact (not done); cmpl 54,259 (53,134 laid out),
    close to the limit (its burst queue, skid FIFO and combining banks are flops); rxdma
-   54,913; txoff 51,720 (commit a86619e; under the limit since its record FIFOs and the
-   rewritten fields of a segment moved into register files and Compact shares one IPv4
+   54,913 (commit 7893fb0); txoff 51,849 (commit 37e5d9f, 55,478 laid out; its record FIFOs
+   and the rewritten fields of a segment are in register files and Compact shares one IPv4
    header checksum engine between the outer and inner headers: transmit offload page,
    "Size"); txdma 47,944; stats 40,383; rxbuf 26,002. A detailed route of 50,000 cells peaks
-   near 19 GB, so on the project's 24 GB host the large units are laid out one at a time,
-   about five hours each with the host shared, and a unit of 25,000 cells takes about 9 GB
-   and two to four hours. Of the 15 units, regs, fm, qm, dfetch, txsched, rxparse, cmpl, axi
-   and port pass `make pnr` with the current constraints on their RTL of this version;
-   txdma, txoff, rxbuf, rxdma and stats are not laid out, and rxclass cannot be. cmpl's hold
+   at 18 to 21 GB (txoff's 20.5 GB), so on the project's 24 GB host the large units are laid
+   out one at a time, three to six hours each with the host shared, and a unit of 25,000
+   cells takes about 9 GB and two to four hours. Of the 15 units, regs, fm, qm, dfetch,
+   txsched, txdma, txoff, rxparse, cmpl, axi and port pass `make pnr` with the current
+   constraints on their RTL of this version; rxdma passes on its RTL before the drain's
+   stale-selection rule (commit 013b9bd: +172.1 ps setup, +29.2 ps hold) and is to be laid
+   out again; rxbuf and stats are not laid out, and rxclass cannot be. cmpl's hold
    slack at the fast corner is +0.8 ps (the state pipeline's operation register into the
    state RAM). The stats port counters' carries between their 16-bit segments are not
    reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
@@ -455,7 +462,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    whole-block netlist of commit 4417462 started from X in Icarus passes (all 37 outputs
    known from the first sample after the release, over 200 cycles); the unit netlists of
    axi, regs, port, fm, cmpl and rxparse (4417462 or f55df17, their RTL unchanged since),
-   and of qm, dfetch, rxdma, txsched and txdma (this version) pass alone from X; tx_basic and rx_basic (seed 1) pass on the RTL top level
+   and of qm, dfetch, txsched, txdma and txoff (this version) and rxdma (commit 013b9bd)
+   pass alone from X; tx_basic and rx_basic (seed 1) pass on the RTL top level
    with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, each in a shell
    generated from its netlist's port list, the other units in RTL. The
    Verilator build reads models of the kit's sequential cells generated from its Liberty
@@ -472,7 +480,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    txsched +661.7 ps (+771.4 ps as synthesized). Dual rxdma (`make synth SYN_CFG=dual
    SYN_UNIT=rxdma SYN_THREADS=1`, commit 0af30df) meets by only +87.5 ps (-513.2 ps as
    synthesized, an unbuffered fanout), short of the 100 ps margin, on the selection's search
-   stage 2 (`s2_v_start` into `dr_left`); not fixed.
+   stage 2 (`s2_v_start` into `dr_left`); not fixed. The drain's stale-selection rule adds a
+   gate on the path into `dr_left` (a retirement counts only if it is no stale selection or
+   the snapshot's selections still wait); Dual rxdma was not synthesized again with it.
    Dual rxbuf met by +129.7 ps (worst path the admission's release stage to its fit
    compares) before the cell RAM's write grants and the enqueue forwarding of known issue 8;
    their paths (write grant into the RAM's address and data select, the writer's pop and the
@@ -481,7 +491,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
    stats meets by +450.9 ps. On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
    SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
-   +1,838.3 ps), txsched +198.0 ps, txdma +219.7 ps, rxdma +87.5 ps, rxclass +423.7 ps
+   +1,838.3 ps), txsched +198.0 ps, txdma +219.7 ps, rxdma +87.5 ps (commit 0af30df, above), rxclass +423.7 ps
    (`SYN_THREADS=2`; -3,251.6 ps as synthesized, an unbuffered fanout of the register
    request into the indirection RAM's write address), regs +999.5 ps and fm +876.6 ps;
    txoff +397.3 ps on its RTL before its input stage's error-stop rule (commit a86619e).
@@ -702,7 +712,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     a86619e's size cut) Compact 58,238 cells (+745.7 ps, 65,496 cells and +681.1 ps after buffering;
     9,259 flops, 32 macros, 12,778 um2) and Dual 167,011 cells (27,745 flops, 31 macros,
     48,371 um2, +410.8 ps, +312.5 ps and 185,887 cells after buffering). The larger window's
-    cells were not estimated. Compact txoff was not laid out.
+    cells were not estimated. Compact txoff, laid out on commit 37e5d9f (implementation page, "Layout results"), passes.
 27. Checks with gaps: tx_disable_caught reads the completion ring 3,000 cycles after drained,
     so a completion written later to an old round's ring would go unseen; port_reset_async
     accepts a received frame cut by the port's closing beat (its bytes so far and one zero
@@ -730,6 +740,3 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     and is flushed without a completion, as at a disable (inter-unit interfaces page,
     `QOP_STOP`). A descriptor-read error cannot cause this: dfetch holds its report until
     txdma has asked for every whole packet before the failing index.
-29. Found by reading the RTL, not tested: in rxdma a stale selection dropped before its
-    issue (`sel_skip`) counts as a retirement out of ring order, so a frame selected after a
-    disable could take the drain's count ahead of an older frame of the queue.
