@@ -491,11 +491,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
    stats meets by +450.9 ps. On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
    SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
-   +1,838.3 ps), txsched +198.0 ps, txdma +219.7 ps, rxdma +87.5 ps (commit 0af30df, above), rxclass +423.7 ps
-   (`SYN_THREADS=2`; -3,251.6 ps as synthesized, an unbuffered fanout of the register
-   request into the indirection RAM's write address), regs +999.5 ps and fm +876.6 ps;
-   txoff +397.3 ps on its RTL before its input stage's error-stop rule (commit a86619e).
-   Units whose figures are of earlier states: on Dual qm, dfetch, rxbuf and axi; on Compact the units alone are timed by their
+   +1,838.3 ps), txsched +198.0 ps, txdma +219.7 ps, rxclass +423.7 ps (`SYN_THREADS=2`;
+   -3,251.6 ps as synthesized, an unbuffered fanout of the register request into the
+   indirection RAM's write address), regs +999.5 ps and fm +876.6 ps; txoff +397.3 ps on its
+   RTL before its input stage's error-stop rule (commit a86619e). Units whose figures are of
+   earlier states: on Dual qm, dfetch, rxbuf, axi and rxdma (above); on Compact the units alone are timed by their
    layouts (implementation page, "Layout results"). Dual was not
    synthesized whole. Compact whole (`make synth SYN_CFG=compact`, commit 4417462) meets the
    core clock by +253.7 ps after buffering (530,472 cells; -1,145.0 ps as synthesized, the
