@@ -10,6 +10,7 @@
 -f rtl/txoff/txoff.f
 -f rtl/port/port.f
 -f rtl/rxparse/rxparse.f
+-f rtl/rxem/rxem.f
 -f rtl/rxclass/rxclass.f
 -f rtl/rxbuf/rxbuf.f
 -f rtl/rxdma/rxdma.f

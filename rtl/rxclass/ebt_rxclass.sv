@@ -1,50 +1,77 @@
 // ebt_rxclass: receive classifier: MAC/VLAN filter, replication map, RSS queue selection.
 // Function: one lookup pipeline per port (ebt_rxclass_lookup), each with its own copy of the
-//           filter set RAM, RSS key RAM and indirection RAM; the command engine
-//           (ebt_rxclass_filt) owns the filter valid bits and the overflow CAM and writes
-//           every set RAM copy in the same cycle; the RSS register side (ebt_rxclass_rss:
-//           image, active-copy bits, refresh, scrub) writes every RSS copy in the same cycle.
-//           The exact-match table (ebt_rxclass_em, a table copy per port) is looked up in p3
-//           by every single-destination IP frame and acts in p5; its register side is
-//           ebt_rxclass_em_regs. Both ports look up in the same cycle.
+//           filter set RAM; the command engine (ebt_rxclass_filt) owns the filter valid bits
+//           and the overflow CAM and writes every set RAM copy in the same cycle; the RSS
+//           register side (ebt_rxclass_rss: image, active-copy bits, refresh, scrub) writes
+//           every port's RSS key and table copy, held by the hash unit rxclass_hash, through
+//           registers here. The hash unit hashes each frame from p2's registers and returns
+//           the hash and indirection words in p5.
+//           Every single-destination IP frame is looked up in the exact-match table of the
+//           unit rxem (key from a p2 register, result from rxem's registers in p5, every
+//           port in the same cycle); exact-match register requests are forwarded to rxem
+//           from registers and its answers passed to the register bus.
 // Latency:  classification 8 cycles after its header record (RX_CLS_LAT is 16).
 // Handshakes: per port hdr valid/ready in, cls valid/ready out, once per frame in order,
 //           one per cycle sustained; register bus request valid/ready, response without
-//           ready. rxclass_rxbuf_defq gives each function's RX_DEFQ (function-relative), for
-//           the replicas that rxbuf makes on each function's default queue.
+//           ready; to rxem a request pulse with one request outstanding, its answer pulse.
+//           rxclass_rxbuf_defq gives each function's RX_DEFQ (function-relative), for the
+//           replicas that rxbuf makes on each function's default queue.
 module ebt_rxclass
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
   import ebt_rxclass_pkg::*;
-  import ebt_rxclass_em_pkg::*;
+  import ebt_rxem_pkg::*;
 #(
   parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
   localparam int unsigned NumPorts = Cfg.num_ports,
   localparam int unsigned NumFunc  = Cfg.num_func
 ) (
-  input  logic                        core_clk,
-  input  logic                        core_rst_n,
+  input  logic                              core_clk,
+  input  logic                              core_rst_n,
   // header records (rxparse -> rxclass), per port
-  input  logic                        rxparse_rxclass_hdr_valid[NumPorts],
-  output logic                        rxparse_rxclass_hdr_ready[NumPorts],
-  input  ebt_rx_hdr_t                 rxparse_rxclass_hdr      [NumPorts],
+  input  logic                              rxparse_rxclass_hdr_valid[NumPorts],
+  output logic                              rxparse_rxclass_hdr_ready[NumPorts],
+  input  ebt_rx_hdr_t                       rxparse_rxclass_hdr      [NumPorts],
   // register bus
-  input  logic                        regs_rxclass_req_valid,
-  output logic                        regs_rxclass_req_ready,
-  input  ebt_reg_req_t                regs_rxclass_req,
-  output logic                        rxclass_regs_rsp_valid,
-  output ebt_reg_rsp_t                rxclass_regs_rsp,
+  input  logic                              regs_rxclass_req_valid,
+  output logic                              regs_rxclass_req_ready,
+  input  ebt_reg_req_t                      regs_rxclass_req,
+  output logic                              rxclass_regs_rsp_valid,
+  output ebt_reg_rsp_t                      rxclass_regs_rsp,
   // function table
-  input  ebt_func_cfg_t               fm_all_func_cfg          [ NumFunc],
+  input  ebt_func_cfg_t                     fm_all_func_cfg          [ NumFunc],
   // classifications (rxclass -> rxbuf), per port
-  output logic                        rxclass_rxbuf_cls_valid  [NumPorts],
-  input  logic                        rxclass_rxbuf_cls_ready  [NumPorts],
-  output ebt_rx_cls_t                 rxclass_rxbuf_cls        [NumPorts],
+  output logic                              rxclass_rxbuf_cls_valid  [NumPorts],
+  input  logic                              rxclass_rxbuf_cls_ready  [NumPorts],
+  output ebt_rx_cls_t                       rxclass_rxbuf_cls        [NumPorts],
   // default RX queue of every function (rxclass -> rxbuf), for replicas
-  output logic          [  QID_W-1:0] rxclass_rxbuf_defq       [ NumFunc],
+  output logic               [   QID_W-1:0] rxclass_rxbuf_defq       [ NumFunc],
+  // exact-match lookups (rxclass -> rxem) and their results, per port
+  output logic                              rxclass_rxem_lk_valid    [NumPorts],
+  output ebt_em_key_t                       rxclass_rxem_lk_key      [NumPorts],
+  input  logic                              rxem_rxclass_res_valid   [NumPorts],
+  input  logic                              rxem_rxclass_res_hit     [NumPorts],
+  input  ebt_em_act_t                       rxem_rxclass_res_act     [NumPorts],
+  // exact-match register requests (rxclass -> rxem) and their answers
+  output logic                              rxclass_rxem_req_valid,
+  output ebt_reg_req_t                      rxclass_rxem_req,
+  input  logic                              rxem_rxclass_rsp_valid,
+  input  ebt_reg_rsp_t                      rxem_rxclass_rsp,
+  // exact-match walk of the function pending or running (rxem)
+  input  logic               [ NumFunc-1:0] rxem_rxclass_walk_busy,
+  // RSS hash unit: each port's p2 registers, the active copies, the copies' writes
+  output logic                              rxclass_hash_valid       [NumPorts],
+  output logic               [        63:0] rxclass_hash_map         [NumPorts],
+  output logic               [RSS_IN_W-1:0] rxclass_hash_in          [NumPorts],
+  output logic               [ NumFunc-1:0] rxclass_hash_bank,
+  output ebt_rss_key_wr_t                   rxclass_hash_key_wr,
+  output ebt_rss_ind_wr_t                   rxclass_hash_ind_wr,
+  // RSS hash and both copies' indirection words of each port's frame in p5
+  input  logic               [        31:0] hash_rxclass_hash        [NumPorts],
+  input  ebt_rss_ind_words_t                hash_rxclass_ind         [NumPorts],
   // function-level reset: RSS key and table walk or exact-match walk of the function
   // pending or running
-  output logic          [NumFunc-1:0] rxclass_fm_scrub_busy
+  output logic               [ NumFunc-1:0] rxclass_fm_scrub_busy
 );
 
   localparam int unsigned Ways = Cfg.filt_ways;
@@ -115,14 +142,7 @@ module ebt_rxclass
   logic             [             11:0]           cmd_slot;
   logic             [     NumPorts-1:0]           miss_pulse;
   logic             [         Sets-1:0][Ways-1:0] set_valid;
-  logic                                           em_is;
-  logic                                           em_is_ram;
-  logic                                           em_ready;
-  logic                                           em_accept;
-  logic             [             31:0]           em_rd_data;
-  logic             [             31:0]           em_ram_rdata;
   logic             [      NumFunc-1:0]           rss_scrub_busy;
-  logic             [      NumFunc-1:0]           em_walk_busy;
   ebt_filt_entry_t  [         CamN-1:0]           cam_entry;
   logic             [         CamN-1:0]           cam_valid;
   logic                                           set_wr_en;
@@ -163,12 +183,10 @@ module ebt_rxclass
     .cmd_status            (cmd_status),
     .cmd_slot              (cmd_slot),
     .miss_pulse            (miss_pulse),
-    .em_is                 (em_is),
-    .em_is_ram             (em_is_ram),
-    .em_ready              (em_ready),
-    .em_accept             (em_accept),
-    .em_rd_data            (em_rd_data),
-    .em_ram_rdata          (em_ram_rdata)
+    .rxclass_rxem_req_valid(rxclass_rxem_req_valid),
+    .rxclass_rxem_req      (rxclass_rxem_req),
+    .rxem_rxclass_rsp_valid(rxem_rxclass_rsp_valid),
+    .rxem_rxclass_rsp      (rxem_rxclass_rsp)
   );
 
   for (genvar f = 0; f < NumFunc; f++) begin : g_flr
@@ -226,73 +244,59 @@ module ebt_rxclass
   );
 
   // ---------------------------------------------------------------------------------------
-  // Exact-match table and its registers
+  // Writes into the hash unit's key and table copies leave from registers: every copy is
+  // written one cycle after the image. No frame reads a shadow, and a refresh or scrub
+  // write, which can meet a frame's read, comes later than the frame's read by one cycle
+  // more (section "RSS key and table: shadow and active copies" of the classifier page).
   // ---------------------------------------------------------------------------------------
-  logic        [NumPorts-1:0]                em_lk_valid;
-  ebt_em_key_t [NumPorts-1:0]                em_lk_key;
-  logic        [NumPorts-1:0]                em_res_valid;
-  logic        [NumPorts-1:0]                em_res_hit;
-  logic        [NumPorts-1:0][EM_SLOT_W-1:0] em_res_slot;
-  ebt_em_act_t [NumPorts-1:0]                em_res_act;
-  logic                                      em_cmd_valid;
-  logic                                      em_cmd_ready;
-  ebt_em_cmd_t                               em_cmd;
-  logic                                      em_cmd_done;
-  ebt_em_rsp_t                               em_cmd_rsp;
-  logic        [ NumFunc-1:0][EM_USED_W-1:0] em_quota;
-  logic        [ NumFunc-1:0][EM_USED_W-1:0] em_used;
+  logic                          key_wr_en_q;
+  logic                          key_wr_all_q;
+  logic                          key_wr_bank_q;
+  logic [                   3:0] key_wr_word_q;
+  logic [            FUNC_W-1:0] key_wr_func_q;
+  logic [                  31:0] key_wr_data_q;
+  logic [        RSS_COPIES-1:0] ind_wr_en_q;
+  logic [RSS_IND_ADDR_MAX_W-1:0] ind_wr_addr_q;
+  logic [     2*RSS_IND_E_W-1:0] ind_wr_data_q;
 
-  ebt_rxclass_em_regs #(
-    .Cfg(Cfg)
-  ) u_em_regs (
-    .clk         (core_clk),
-    .rst_n       (core_rst_n),
-    .req         (regs_rxclass_req),
-    .is_em       (em_is),
-    .is_em_ram   (em_is_ram),
-    .em_ready    (em_ready),
-    .em_accept   (em_accept),
-    .em_rd_data  (em_rd_data),
-    .em_ram_rdata(em_ram_rdata),
-    .cmd_valid   (em_cmd_valid),
-    .cmd_ready   (em_cmd_ready),
-    .cmd         (em_cmd),
-    .cmd_done    (em_cmd_done),
-    .cmd_rsp     (em_cmd_rsp),
-    .quota       (em_quota),
-    .used        (em_used),
-    .flr_active  (flr_active)
-  );
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      key_wr_en_q <= 1'b0;
+      ind_wr_en_q <= '0;
+    end else begin
+      key_wr_en_q <= key_wr_en;
+      ind_wr_en_q <= ind_wr_en;
+    end
+  end
 
-  ebt_rxclass_em #(
-    .Cfg(Cfg)
-  ) u_em (
-    .clk       (core_clk),
-    .rst_n     (core_rst_n),
-    .lk_valid  (em_lk_valid),
-    .lk_key    (em_lk_key),
-    .res_valid (em_res_valid),
-    .res_hit   (em_res_hit),
-    .res_slot  (em_res_slot),
-    .res_act   (em_res_act),
-    .cmd_valid (em_cmd_valid),
-    .cmd_ready (em_cmd_ready),
-    .cmd       (em_cmd),
-    .cmd_done  (em_cmd_done),
-    .cmd_rsp   (em_cmd_rsp),
-    .quota     (em_quota),
-    .used      (em_used),
-    .flr_active(flr_active),
-    .walk_busy (em_walk_busy)
-  );
+  always_ff @(posedge core_clk) begin
+    if (key_wr_en) begin
+      key_wr_all_q  <= key_wr_all;
+      key_wr_bank_q <= key_wr_bank;
+      key_wr_word_q <= key_wr_word;
+      key_wr_func_q <= FUNC_W'(key_wr_func);
+      key_wr_data_q <= key_wr_data;
+    end
+    if (ind_wr_en != '0) begin
+      ind_wr_addr_q <= RSS_IND_ADDR_MAX_W'(ind_wr_addr);
+      ind_wr_data_q <= ind_wr_data;
+    end
+  end
+
+  assign rxclass_hash_key_wr = '{
+      en: key_wr_en_q,
+      all: key_wr_all_q,
+      bank: key_wr_bank_q,
+      word: key_wr_word_q,
+      func: key_wr_func_q,
+      data: key_wr_data_q
+    };
+  assign rxclass_hash_ind_wr = '{en: ind_wr_en_q, addr: ind_wr_addr_q, data: ind_wr_data_q};
+  assign rxclass_hash_bank = rss_bank;
 
   // fm ends a function's reset only when its RSS state and its exact-match entries are
-  // scrubbed (its exact-match operands read zero at once: ebt_rxclass_em_regs).
-  assign rxclass_fm_scrub_busy = rss_scrub_busy | em_walk_busy;
-
-  // The slot of a hit is counted inside the table; the classifier does not report it.
-  logic unused_em_slot;
-  assign unused_em_slot = ^em_res_slot;
+  // scrubbed (its exact-match operands read zero at once: rxem's register target).
+  assign rxclass_fm_scrub_busy = rss_scrub_busy | rxem_rxclass_walk_busy;
 
   // ---------------------------------------------------------------------------------------
   // Lookup pipelines, one per port
@@ -315,15 +319,6 @@ module ebt_rxclass
       .set_wr_en   (set_wr_en),
       .set_wr_addr (set_wr_addr),
       .set_wr_data (set_wr_data),
-      .key_wr_en   (key_wr_en),
-      .key_wr_all  (key_wr_all),
-      .key_wr_bank (key_wr_bank),
-      .key_wr_word (key_wr_word),
-      .key_wr_func (key_wr_func),
-      .key_wr_data (key_wr_data),
-      .ind_wr_en   (ind_wr_en),
-      .ind_wr_addr (ind_wr_addr),
-      .ind_wr_data (ind_wr_data),
       .func_en     (func_en),
       .flr_active  (flr_active),
       .rss_en      (rss_en),
@@ -333,11 +328,16 @@ module ebt_rxclass
       .rxq_count   (rxq_count),
       .miss_to_pf  (miss_to_pf),
       .miss_pulse  (miss_pulse[p]),
-      .em_lk_valid (em_lk_valid[p]),
-      .em_lk_key   (em_lk_key[p]),
-      .em_res_valid(em_res_valid[p]),
-      .em_res_hit  (em_res_hit[p]),
-      .em_res_act  (em_res_act[p])
+      .em_lk_valid (rxclass_rxem_lk_valid[p]),
+      .em_lk_key   (rxclass_rxem_lk_key[p]),
+      .em_res_valid(rxem_rxclass_res_valid[p]),
+      .em_res_hit  (rxem_rxclass_res_hit[p]),
+      .em_res_act  (rxem_rxclass_res_act[p]),
+      .hash_valid  (rxclass_hash_valid[p]),
+      .hash_map    (rxclass_hash_map[p]),
+      .hash_in     (rxclass_hash_in[p]),
+      .hash_p5     (hash_rxclass_hash[p]),
+      .hash_ind_p5 (hash_rxclass_ind[p])
     );
   end
 

@@ -1,4 +1,5 @@
-// ebt_rxclass_bind: attaches ebt_rxclass_chk to every ebt_rxclass instance.
+// ebt_rxclass_bind: attaches the classifier's checkers to every instance of ebt_rxclass, its
+//           lookup, its RSS register side and its hash unit.
 // Function: assertion attachment only.
 // Latency:  none.
 // Handshakes: none.
@@ -28,4 +29,19 @@ bind ebt_rxclass_rss ebt_rxclass_rss_chk #(
   .ref_key_q  (ref_key_q),
   .ref_ind_q  (ref_ind_q),
   .ind_wr_en  (ind_wr_en)
+);
+
+bind ebt_rxclass_hash ebt_rxclass_hash_chk #(
+  .NumPorts(NumPorts),
+  .NumFunc (NumFunc),
+  .IndWords(IndWords)
+) u_hash_chk (
+  .core_clk           (core_clk),
+  .core_rst_n         (core_rst_n),
+  .rxclass_hash_valid (rxclass_hash_valid),
+  .rxclass_hash_map   (rxclass_hash_map),
+  .rxclass_hash_in    (rxclass_hash_in),
+  .rxclass_hash_key_wr(rxclass_hash_key_wr),
+  .rxclass_hash_ind_wr(rxclass_hash_ind_wr),
+  .ind_rd_en          (ind_rd_en)
 );

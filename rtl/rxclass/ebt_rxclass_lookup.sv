@@ -1,12 +1,13 @@
-// ebt_rxclass_lookup: classification pipeline of one port, with its copies of the tables.
+// ebt_rxclass_lookup: classification pipeline of one port, with its copy of the filter sets.
 // Function: p0 set read, CAM compare and CAM hit select, p1 way compare and entry select,
 //           p2 enabled functions and decision, the function's active copy and RSS enable,
-//           key read of that copy, p3 Toeplitz partial XORs and the exact-match lookup of a
-//           single-destination IP frame whose function is not in reset (ebt_rxclass_em), p4
-//           hash and indirection read of the same copy, p5 exact-match action, queue
-//           translation and range check, p6 result into the output FIFO. Writes from the
-//           command engine and the register side go to this copy at the same edge as to
-//           every other copy.
+//           the exact-match key of a single-destination IP frame whose function is not in
+//           reset registered; from p2's registers the hash unit (rxclass_hash) reads the
+//           key of that copy, hashes in p3 and p4 and reads the indirection word, while the
+//           exact-match unit (rxem) looks the key up in p3; p5 exact-match action and RSS
+//           entry (both units' results), queue translation and range check, p6 result into
+//           the output FIFO. Filter writes from the command engine go to this copy at the
+//           same edge as to every other copy.
 // Latency:  classification in the output FIFO 7 cycles after the header is accepted,
 //           visible one cycle later. One header per cycle sustained.
 // Handshakes: hdr valid/ready (ready from the registered count of frames in flight and in
@@ -15,7 +16,7 @@ module ebt_rxclass_lookup
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
   import ebt_rxclass_pkg::*;
-  import ebt_rxclass_em_pkg::*;
+  import ebt_rxem_pkg::*;
 #(
   parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
   localparam int unsigned NumFunc  = Cfg.num_func,
@@ -24,65 +25,57 @@ module ebt_rxclass_lookup
   localparam int unsigned SetW     = idx_w(Sets),
   localparam int unsigned CamN     = Cfg.filt_cam,
   localparam int unsigned CamW     = idx_w(CamN),
-  localparam int unsigned IndW     = $clog2(Cfg.rss_table),
-  localparam int unsigned IndWords = NumFunc * Cfg.rss_table / 2,
-  localparam int unsigned IndAddrW = idx_w(IndWords),
   localparam int unsigned FuncIdxW = idx_w(NumFunc)
 ) (
-  input  logic                                           clk,
-  input  logic                                           rst_n,
+  input  logic                                         clk,
+  input  logic                                         rst_n,
   // header record in
-  input  logic                                           hdr_valid,
-  output logic                                           hdr_ready,
-  input  ebt_rx_hdr_t                                    hdr,
+  input  logic                                         hdr_valid,
+  output logic                                         hdr_ready,
+  input  ebt_rx_hdr_t                                  hdr,
   // classification out
-  output logic                                           cls_valid,
-  input  logic                                           cls_ready,
-  output ebt_rx_cls_t                                    cls,
+  output logic                                         cls_valid,
+  input  logic                                         cls_ready,
+  output ebt_rx_cls_t                                  cls,
   // filter state (command engine)
-  input  logic            [         Sets-1:0][ Ways-1:0] set_valid,
-  input  ebt_filt_entry_t [         CamN-1:0]            cam_entry,
-  input  logic            [         CamN-1:0]            cam_valid,
-  input  logic                                           set_wr_en,
-  input  logic            [         SetW-1:0]            set_wr_addr,
-  input  ebt_filt_entry_t [         Ways-1:0]            set_wr_data,
-  // RSS table writes (register side)
-  input  logic                                           key_wr_en,
-  input  logic                                           key_wr_all,    // every key word
-  input  logic                                           key_wr_bank,
-  input  logic            [              3:0]            key_wr_word,
-  input  logic            [     FuncIdxW-1:0]            key_wr_func,
-  input  logic            [             31:0]            key_wr_data,
-  input  logic            [   RSS_COPIES-1:0]            ind_wr_en,     // per copy
-  input  logic            [     IndAddrW-1:0]            ind_wr_addr,
-  input  logic            [2*RSS_IND_E_W-1:0]            ind_wr_data,
+  input  logic               [    Sets-1:0][ Ways-1:0] set_valid,
+  input  ebt_filt_entry_t    [    CamN-1:0]            cam_entry,
+  input  logic               [    CamN-1:0]            cam_valid,
+  input  logic                                         set_wr_en,
+  input  logic               [    SetW-1:0]            set_wr_addr,
+  input  ebt_filt_entry_t    [    Ways-1:0]            set_wr_data,
   // function settings
-  input  logic            [      NumFunc-1:0]            func_en,       // FN_CFG.enable
-  input  logic            [      NumFunc-1:0]            flr_active,    // in function-level reset
-  input  logic            [      NumFunc-1:0]            rss_en,
-  input  logic            [      NumFunc-1:0]            rss_bank,      // active copy
-  input  logic            [      NumFunc-1:0][QID_W-1:0] defq,          // function-relative
-  input  logic            [      NumFunc-1:0][QID_W-1:0] rxq_base,
-  input  logic            [      NumFunc-1:0][  QID_W:0] rxq_count,
-  input  logic                                           miss_to_pf,    // RX_MISS
+  input  logic               [ NumFunc-1:0]            func_en,       // FN_CFG.enable
+  input  logic               [ NumFunc-1:0]            flr_active,    // in function-level reset
+  input  logic               [ NumFunc-1:0]            rss_en,
+  input  logic               [ NumFunc-1:0]            rss_bank,      // active copy
+  input  logic               [ NumFunc-1:0][QID_W-1:0] defq,          // function-relative
+  input  logic               [ NumFunc-1:0][QID_W-1:0] rxq_base,
+  input  logic               [ NumFunc-1:0][  QID_W:0] rxq_count,
+  input  logic                                         miss_to_pf,    // RX_MISS
   // filter miss of a frame (one pulse per frame)
-  output logic                                           miss_pulse,
-  // exact-match lookup (p3) and its result (p5)
-  output logic                                           em_lk_valid,
-  output ebt_em_key_t                                    em_lk_key,
-  input  logic                                           em_res_valid,
-  input  logic                                           em_res_hit,
-  input  ebt_em_act_t                                    em_res_act
+  output logic                                         miss_pulse,
+  // exact-match lookup (p3, from registers) and its result (p5, rxem's registers)
+  output logic                                         em_lk_valid,
+  output ebt_em_key_t                                  em_lk_key,
+  input  logic                                         em_res_valid,
+  input  logic                                         em_res_hit,
+  input  ebt_em_act_t                                  em_res_act,
+  // RSS hash unit: p2 registers out, hash and indirection words of both copies in p5
+  output logic                                         hash_valid,
+  output logic               [        63:0]            hash_map,
+  output logic               [RSS_IN_W-1:0]            hash_in,
+  input  logic               [        31:0]            hash_p5,
+  input  ebt_rss_ind_words_t                           hash_ind_p5
 );
 
   localparam int unsigned OutDepth = 16;
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
-  localparam int unsigned GroupBits = RSS_IN_W / RSS_GROUPS;
 
   if (Sets * Ways != Cfg.filt_hashed) begin : g_bad_sets
     $error("ebt_rxclass_lookup: filt_hashed must be a multiple of filt_ways");
   end
-  if ((1 << IndW) != Cfg.rss_table) begin : g_bad_ind
+  if ((1 << $clog2(Cfg.rss_table)) != Cfg.rss_table) begin : g_bad_ind
     $error("ebt_rxclass_lookup: rss_table must be a power of two");
   end
   if (Cfg.rss_table > 128) begin : g_bad_ind_size
@@ -357,42 +350,86 @@ module ebt_rxclass_lookup
   assign p2_func    = (p2_dec == DEC_SINGLE) ? p2_first : '0;
   assign miss_pulse = p2_valid && !p2_hit;
 
-  // The function's active copy and RSS enable are taken here, once, for both the key read
-  // below and the indirection read of p4: a frame uses one copy wholly. For a single
-  // destination the enabled map has one bit, so an AND-OR over it selects that function's
-  // bits without waiting for the priority encoder; other decisions do not use them.
+  // The function's active copy and RSS enable are taken here, once: the hash unit takes the
+  // same copy from the same active-copy bits in this cycle for the key read and the
+  // indirection read of p4, so a frame uses one copy wholly. For a single destination the
+  // enabled map has one bit, so an AND-OR over it selects that function's bits without
+  // waiting for the priority encoder; other decisions do not use them.
   logic p2_bank;
   logic p2_rss_en;
 
-  assign p2_bank   = |(p2_map_en & 64'(rss_bank));
-  assign p2_rss_en = |(p2_map_en & 64'(rss_en));
+  assign p2_bank    = |(p2_map_en & 64'(rss_bank));
+  assign p2_rss_en  = |(p2_map_en & 64'(rss_en));
 
-  logic [RSS_KEY_WORDS-1:0][31:0] p3_key_words;
+  // The hash unit reads the key of the frame's function and copy from p2's registers.
+  assign hash_valid = p2_valid;
+  assign hash_map   = p2_map;
+  assign hash_in    = p2_rss_in;
 
-  for (genvar k = 0; k < RSS_KEY_WORDS; k++) begin : g_key
-    ebt_ram_1r1w #(
-      .Width(32),
-      .Depth(RSS_COPIES * NumFunc)
-    ) u_key_ram (
-      .clk    (clk),
-      .wr_en  (key_wr_en && (key_wr_all || (key_wr_word == 4'(unsigned'(k))))),
-      .wr_addr({key_wr_bank, key_wr_func}),
-      .wr_data(key_wr_data),
-      .rd_en  (p2_valid),
-      .rd_addr({p2_bank, FuncIdxW'(p2_func)}),
-      .rd_data(p3_key_words[RSS_KEY_WORDS-1-k])
-    );
+  // Exact-match key from the Toeplitz input: the addresses, and the ports exactly when the
+  // frame is hashed with them (TCP or UDP, not a fragment), which is the key's l4_type. Key
+  // and lookup valid are registered at the end of p2, so that they leave for rxem from
+  // registers in p3. A function in reset is not looked up: an entry's drop would make its
+  // frame a port no-destination drop instead of the function's refusal at admission.
+  // flr_active is sampled in p2 with the enables.
+  ebt_em_key_t p2_em_key;
+  logic        p2_em_valid;
+  logic        p3_em_valid;
+  ebt_em_key_t p3_em_key;
+
+  always_comb begin
+    p2_em_key      = '0;
+    p2_em_key.func = EM_FUNC_W'(p2_func);
+    case (p2_htype)
+      HASH_IPV4, HASH_IPV4_TCP, HASH_IPV4_UDP: begin
+        p2_em_key.l3_type  = 2'd1;
+        p2_em_key.src_ip   = IP_ADDR_W'(p2_rss_in[RSS_IN_W-1-:32]);
+        p2_em_key.dst_ip   = IP_ADDR_W'(p2_rss_in[RSS_IN_W-33-:32]);
+        p2_em_key.src_port = p2_rss_in[RSS_IN_W-65-:16];
+        p2_em_key.dst_port = p2_rss_in[RSS_IN_W-81-:16];
+      end
+      HASH_IPV6, HASH_IPV6_TCP, HASH_IPV6_UDP: begin
+        p2_em_key.l3_type  = 2'd2;
+        p2_em_key.src_ip   = p2_rss_in[RSS_IN_W-1-:IP_ADDR_W];
+        p2_em_key.dst_ip   = p2_rss_in[RSS_IN_W-IP_ADDR_W-1-:IP_ADDR_W];
+        p2_em_key.src_port = p2_rss_in[31:16];
+        p2_em_key.dst_port = p2_rss_in[15:0];
+      end
+      default: ;
+    endcase
+    if ((p2_htype == HASH_IPV4_TCP) || (p2_htype == HASH_IPV6_TCP)) begin
+      p2_em_key.l4_type = 4'(L4_TCP);
+    end else if ((p2_htype == HASH_IPV4_UDP) || (p2_htype == HASH_IPV6_UDP)) begin
+      p2_em_key.l4_type = 4'(L4_UDP);
+    end
   end
 
-  logic                          p3_valid;
-  dec_e                          p3_dec;
-  logic                          p3_fn_rst;
-  logic                          p3_bank;
-  logic                          p3_rss_en;
-  logic           [  FUNC_W-1:0] p3_func;
-  logic           [        63:0] p3_map;
-  logic           [RSS_IN_W-1:0] p3_rss_in;
-  ebt_hash_type_e                p3_htype;
+  assign p2_em_valid = p2_valid && (p2_dec == DEC_SINGLE) && (p2_htype != HASH_NONE) && !p2_fn_rst;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_em_valid <= 1'b0;
+    end else begin
+      p3_em_valid <= p2_em_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_em_valid) begin
+      p3_em_key <= p2_em_key;
+    end
+  end
+
+  assign em_lk_valid = p3_em_valid;
+  assign em_lk_key   = p3_em_key;
+
+  logic                        p3_valid;
+  dec_e                        p3_dec;
+  logic                        p3_bank;
+  logic                        p3_rss_en;
+  logic           [FUNC_W-1:0] p3_func;
+  logic           [      63:0] p3_map;
+  ebt_hash_type_e              p3_htype;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,64 +442,17 @@ module ebt_rxclass_lookup
   always_ff @(posedge clk) begin
     if (p2_valid) begin
       p3_dec    <= p2_dec;
-      p3_fn_rst <= p2_fn_rst;
       p3_bank   <= p2_bank;
       p3_rss_en <= p2_rss_en;
       p3_func   <= p2_func;
       p3_map    <= p2_map_en;
-      p3_rss_in <= p2_rss_in;
       p3_htype  <= p2_htype;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // p3: Toeplitz partial XORs over four groups of input bits
+  // p3 and p4: the hash unit computes the hash and reads the indirection words
   // ---------------------------------------------------------------------------------------
-  logic [RSS_KEY_W-1:0] p3_key;
-  logic [         31:0] p3_part[RSS_GROUPS];
-
-  assign p3_key = p3_key_words;
-
-  // Exact-match key from the Toeplitz input: the addresses, and the ports exactly when the
-  // frame is hashed with them (TCP or UDP, not a fragment), which is the key's l4_type.
-  always_comb begin
-    em_lk_key      = '0;
-    em_lk_key.func = EM_FUNC_W'(p3_func);
-    case (p3_htype)
-      HASH_IPV4, HASH_IPV4_TCP, HASH_IPV4_UDP: begin
-        em_lk_key.l3_type  = 2'd1;
-        em_lk_key.src_ip   = IP_ADDR_W'(p3_rss_in[RSS_IN_W-1-:32]);
-        em_lk_key.dst_ip   = IP_ADDR_W'(p3_rss_in[RSS_IN_W-33-:32]);
-        em_lk_key.src_port = p3_rss_in[RSS_IN_W-65-:16];
-        em_lk_key.dst_port = p3_rss_in[RSS_IN_W-81-:16];
-      end
-      HASH_IPV6, HASH_IPV6_TCP, HASH_IPV6_UDP: begin
-        em_lk_key.l3_type  = 2'd2;
-        em_lk_key.src_ip   = p3_rss_in[RSS_IN_W-1-:IP_ADDR_W];
-        em_lk_key.dst_ip   = p3_rss_in[RSS_IN_W-IP_ADDR_W-1-:IP_ADDR_W];
-        em_lk_key.src_port = p3_rss_in[31:16];
-        em_lk_key.dst_port = p3_rss_in[15:0];
-      end
-      default: ;
-    endcase
-    if ((p3_htype == HASH_IPV4_TCP) || (p3_htype == HASH_IPV6_TCP)) begin
-      em_lk_key.l4_type = 4'(L4_TCP);
-    end else if ((p3_htype == HASH_IPV4_UDP) || (p3_htype == HASH_IPV6_UDP)) begin
-      em_lk_key.l4_type = 4'(L4_UDP);
-    end
-  end
-
-  // A function in reset is not looked up: an entry's drop would make its frame a port
-  // no-destination drop instead of the function's refusal at admission. flr_active is
-  // sampled in p2 with the enables.
-  assign em_lk_valid = p3_valid && (p3_dec == DEC_SINGLE) && (p3_htype != HASH_NONE) && !p3_fn_rst;
-
-  always_comb begin
-    for (int unsigned g = 0; g < RSS_GROUPS; g++) begin
-      p3_part[g] = toeplitz_part(p3_rss_in, p3_key, g * GroupBits, GroupBits);
-    end
-  end
-
   logic                        p4_valid;
   dec_e                        p4_dec;
   logic                        p4_bank;
@@ -470,7 +460,6 @@ module ebt_rxclass_lookup
   logic           [FUNC_W-1:0] p4_func;
   logic           [      63:0] p4_map;
   ebt_hash_type_e              p4_htype;
-  logic           [      31:0] p4_part   [RSS_GROUPS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,56 +477,19 @@ module ebt_rxclass_lookup
       p4_func   <= p3_func;
       p4_map    <= p3_map;
       p4_htype  <= p3_htype;
-      p4_part   <= p3_part;
     end
   end
 
-  // ---------------------------------------------------------------------------------------
-  // p4: hash, indirection read (two entries per word, as in RSS_IND)
-  // ---------------------------------------------------------------------------------------
-  logic [             31:0]                    p4_hash;
-  logic [     IndAddrW-1:0]                    ind_rd_addr;
-  logic [   RSS_COPIES-1:0][2*RSS_IND_E_W-1:0] p5_ind_copy;
-  logic [2*RSS_IND_E_W-1:0]                    p5_ind_word;
+  logic           [2*RSS_IND_E_W-1:0] p5_ind_word;
+  logic           [             31:0] p5_hash;
 
-  always_comb begin
-    p4_hash = '0;
-    for (int unsigned g = 0; g < RSS_GROUPS; g++) begin
-      p4_hash = p4_hash ^ p4_part[g];
-    end
-  end
-
-  if (IndW > 1) begin : g_ind_addr
-    assign ind_rd_addr = IndAddrW'({FuncIdxW'(p4_func), p4_hash[IndW-1:1]});
-  end else begin : g_ind_addr_one
-    assign ind_rd_addr = IndAddrW'(p4_func);
-  end
-
-  // One RAM per copy, so that a scrub writes both in one cycle; only the frame's copy is
-  // read.
-  for (genvar c = 0; c < RSS_COPIES; c++) begin : g_ind
-    ebt_ram_1r1w #(
-      .Width(2 * RSS_IND_E_W),
-      .Depth(IndWords)
-    ) u_ind_ram (
-      .clk    (clk),
-      .wr_en  (ind_wr_en[c]),
-      .wr_addr(ind_wr_addr),
-      .wr_data(ind_wr_data),
-      .rd_en  (p4_valid && (p4_bank == 1'(c))),
-      .rd_addr(ind_rd_addr),
-      .rd_data(p5_ind_copy[c])
-    );
-  end
-
-  logic                        p5_valid;
-  dec_e                        p5_dec;
-  logic                        p5_bank;
-  logic                        p5_rss_en;
-  logic           [FUNC_W-1:0] p5_func;
-  logic           [      63:0] p5_map;
-  ebt_hash_type_e              p5_htype;
-  logic           [      31:0] p5_hash;
+  logic                               p5_valid;
+  dec_e                               p5_dec;
+  logic                               p5_bank;
+  logic                               p5_rss_en;
+  logic           [       FUNC_W-1:0] p5_func;
+  logic           [             63:0] p5_map;
+  ebt_hash_type_e                     p5_htype;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -555,11 +507,13 @@ module ebt_rxclass_lookup
       p5_func   <= p4_func;
       p5_map    <= p4_map;
       p5_htype  <= p4_htype;
-      p5_hash   <= p4_hash;
     end
   end
 
-  assign p5_ind_word = p5_ind_copy[p5_bank];
+  // The hash unit's results of this frame: its hash register and the indirection word of
+  // the frame's copy.
+  assign p5_hash     = hash_p5;
+  assign p5_ind_word = hash_ind_p5[p5_bank];
 
   // ---------------------------------------------------------------------------------------
   // p5: queue: RSS entry or default queue, range-checked against the function's queues

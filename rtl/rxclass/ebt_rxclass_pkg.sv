@@ -1,6 +1,7 @@
 // ebt_rxclass_pkg: constants, records and functions of the receive classifier.
 // Function: filter entry layout, filter command encodings, register offsets of the
-//           classifier's ranges, the set index hash and the Toeplitz hash.
+//           classifier's ranges, the writes into the RSS key and table copies of the hash
+//           unit, the set index hash and the Toeplitz hash.
 // Latency:  none (package).
 // Handshakes: none (package).
 package ebt_rxclass_pkg;
@@ -53,6 +54,29 @@ package ebt_rxclass_pkg;
   localparam int unsigned RSS_IND_E_W = 10;  // function-relative queue per entry
   localparam int unsigned RSS_GROUPS = 4;  // partial XOR groups of the first stage
   localparam int unsigned RSS_COPIES = 2;  // active and shadow copy of the key and table
+  localparam int unsigned RSS_IND_ADDR_MAX_W = 12;  // indirection words: 64 functions x 64
+
+  // A write into every port's key copies (rxclass -> rxclass_hash): one 32-bit word, or every
+  // word of the function's copy (a scrub); func and word name the RAM row and column.
+  typedef struct packed {
+    logic              en;
+    logic              all;   // every key word
+    logic              bank;  // copy written
+    logic [3:0]        word;  // RSS_KEY word
+    logic [FUNC_W-1:0] func;
+    logic [31:0]       data;
+  } ebt_rss_key_wr_t;
+
+  // Indirection words of both copies, as read for one frame (two entries per word).
+  typedef logic [RSS_COPIES-1:0][2*RSS_IND_E_W-1:0] ebt_rss_ind_words_t;
+
+  // A write into every port's indirection copies: one word (two entries) of the copies whose
+  // enable is set, at {function, word}.
+  typedef struct packed {
+    logic [RSS_COPIES-1:0]         en;
+    logic [RSS_IND_ADDR_MAX_W-1:0] addr;
+    logic [2*RSS_IND_E_W-1:0]      data;
+  } ebt_rss_ind_wr_t;
 
   // Set index of a destination MAC: the MAC's bits XOR-folded to set_w bits.
   function automatic logic [7:0] set_hash(logic [MAC_W-1:0] mac, int unsigned set_w);

@@ -4,18 +4,21 @@
 //           (FSEL), RX_MISS, the FILT_* operands, FILT_CMD (starts the command engine) and
 //           FILT_MISSES are flops. A function's RSS_KEY, RSS_IND and RSS_COMMIT writes are
 //           ignored while its flr_active is high, and its RSS enable is held at zero. The
-//           PF-written default queue survives the reset. Exact-match registers are
-//           decoded, held and answered by ebt_rxclass_em_regs (em_* signals).
+//           PF-written default queue survives the reset. Exact-match registers (EM_* offsets)
+//           are forwarded to the unit rxem from registers and its answer is passed on.
 // Latency:  one request at a time: flop registers and every write answer one cycle after
-//           acceptance, RSS table reads two cycles after (image read, answer). A FILT_CMD
-//           write waits while a command runs; a function's RSS table accesses wait while
-//           its rss_hold bit is high, its RSS_COMMIT writes also while commit_hold is high.
+//           acceptance, RSS table reads two cycles after (image read, answer), exact-match
+//           requests one cycle after rxem's answer. A FILT_CMD write waits while a command
+//           runs; a function's RSS table accesses wait while its rss_hold bit is high, its
+//           RSS_COMMIT writes also while commit_hold is high.
 // Handshakes: regs_rxclass_req valid/ready; rxclass_regs_rsp valid without ready, one answer
-//           per request in order.
+//           per request in order; to rxem a request pulse (the next request is accepted only
+//           after the answer), rxem's answer pulse.
 module ebt_rxclass_regs
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
   import ebt_rxclass_pkg::*;
+  import ebt_rxem_pkg::*;
 #(
   parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
   localparam int unsigned NumFunc  = Cfg.num_func,
@@ -59,13 +62,11 @@ module ebt_rxclass_regs
   input  logic             [        11:0]            cmd_slot,
   // filter misses of the ports this cycle
   input  logic             [NumPorts-1:0]            miss_pulse,
-  // exact-match registers (ebt_rxclass_em_regs)
-  input  logic                                       em_is,
-  input  logic                                       em_is_ram,
-  input  logic                                       em_ready,
-  output logic                                       em_accept,
-  input  logic             [        31:0]            em_rd_data,
-  input  logic             [        31:0]            em_ram_rdata
+  // exact-match registers (rxclass -> rxem), one request outstanding
+  output logic                                       rxclass_rxem_req_valid,
+  output ebt_reg_req_t                               rxclass_rxem_req,
+  input  logic                                       rxem_rxclass_rsp_valid,
+  input  ebt_reg_rsp_t                               rxem_rxclass_rsp
 );
 
   localparam int unsigned KeyEnd = 32'(RSS_KEY_OFS) + 4 * RSS_KEY_WORDS;
@@ -74,7 +75,7 @@ module ebt_rxclass_regs
   typedef enum logic [1:0] {
     REG_IDLE    = 2'd0,
     REG_WAIT_RD = 2'd1,  // an RSS table read of the image answers next cycle
-    REG_WAIT_EM = 2'd2   // an exact-match operand read answers next cycle
+    REG_WAIT_EM = 2'd2   // an exact-match request is in rxem until its answer
   } reg_state_e;
 
   reg_state_e                  state_q;
@@ -87,6 +88,7 @@ module ebt_rxclass_regs
   logic                        is_commit;
   logic                        fn_flr;  // the request's function is in reset
   logic                        fn_hold;  // the request's function's RSS accesses wait
+  logic                        em_is;  // an exact-match register: forwarded to rxem
   logic         [         3:0] key_word;
   logic         [         5:0] ind_word;
   logic         [FuncIdxW-1:0] fidx;
@@ -109,13 +111,12 @@ module ebt_rxclass_regs
   assign is_commit = !req.pf && func_ok && req.wr && (req.addr == RSS_COMMIT_OFS);
   assign fn_flr = func_ok && fm_all_func_cfg[fidx].flr_active;
   assign fn_hold = func_ok && rss_hold[fidx];
+  assign em_is = em_reg_hit(req.pf, req.addr);
 
   assign regs_rxclass_req_ready = (state_q == REG_IDLE) && !(is_cmd_wr && cmd_busy) &&
-                                  !(em_is && !em_ready) &&
                                   !((is_key || is_ind || is_commit) && fn_hold) &&
                                   !(is_commit && commit_hold);
   assign req_accept = regs_rxclass_req_valid && regs_rxclass_req_ready;
-  assign em_accept = req_accept && em_is;
 
   // ---------------------------------------------------------------------------------------
   // RSS shadow access and commit. Writes of a function in reset are answered and ignored,
@@ -130,15 +131,41 @@ module ebt_rxclass_regs
   assign commit_en = req_accept && is_commit && req.wdata[0] && !fn_flr;
   assign commit_func = fidx;
 
+  reg_state_e state_d;
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      REG_IDLE: begin
+        if (tbl_rd_en) state_d = REG_WAIT_RD;
+        else if (req_accept && em_is) state_d = REG_WAIT_EM;
+      end
+      REG_WAIT_RD: state_d = REG_IDLE;
+      REG_WAIT_EM: if (rxem_rxclass_rsp_valid) state_d = REG_IDLE;
+      default:     state_d = REG_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= REG_IDLE;
-    end else if (tbl_rd_en) begin
-      state_q <= REG_WAIT_RD;
-    end else if (em_accept && em_is_ram && !req.wr) begin
-      state_q <= REG_WAIT_EM;
     end else begin
-      state_q <= REG_IDLE;
+      state_q <= state_d;
+    end
+  end
+
+  // Exact-match requests leave for rxem from registers, one at a time: the register target
+  // accepts nothing while the request is in rxem.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxclass_rxem_req_valid <= 1'b0;
+    end else begin
+      rxclass_rxem_req_valid <= req_accept && em_is;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_accept && em_is) begin
+      rxclass_rxem_req <= req;
     end
   end
 
@@ -223,9 +250,7 @@ module ebt_rxclass_regs
 
   always_comb begin
     rd_data = '0;
-    if (em_is) begin
-      rd_data = em_rd_data;
-    end else if (!req.pf) begin
+    if (!req.pf) begin
       if ((req.addr == RSS_CTRL_OFS) && func_ok) begin
         rd_data = {31'd0, rss_en[fidx]};
       end else if ((req.addr == RSS_COMMIT_OFS) && func_ok) begin
@@ -250,8 +275,9 @@ module ebt_rxclass_regs
     if (!rst_n) begin
       rxclass_regs_rsp_valid <= 1'b0;
     end else begin
-      rxclass_regs_rsp_valid <= (req_accept && !tbl_rd_en && !(em_is_ram && !req.wr)) ||
-                                (state_q == REG_WAIT_RD) || (state_q == REG_WAIT_EM);
+      rxclass_regs_rsp_valid <= (req_accept && !tbl_rd_en && !em_is) ||
+                                (state_q == REG_WAIT_RD) ||
+                                ((state_q == REG_WAIT_EM) && rxem_rxclass_rsp_valid);
     end
   end
 
@@ -259,9 +285,8 @@ module ebt_rxclass_regs
     if (state_q == REG_WAIT_RD) begin
       rxclass_regs_rsp.rdata <= tbl_rdata;
       rxclass_regs_rsp.err   <= 1'b0;
-    end else if (state_q == REG_WAIT_EM) begin
-      rxclass_regs_rsp.rdata <= em_ram_rdata;
-      rxclass_regs_rsp.err   <= 1'b0;
+    end else if ((state_q == REG_WAIT_EM) && rxem_rxclass_rsp_valid) begin
+      rxclass_regs_rsp <= rxem_rxclass_rsp;
     end else if (req_accept) begin
       rxclass_regs_rsp.rdata <= req.wr ? '0 : rd_data;
       rxclass_regs_rsp.err   <= 1'b0;

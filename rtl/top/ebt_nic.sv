@@ -127,6 +127,14 @@ module ebt_nic
 
   // One bit per function (function-level reset state between fm and the units).
   typedef logic [NumFunc-1:0] fn_bits_t;
+  // Exact-match lookup key and action (rxclass <-> rxem).
+  typedef ebt_rxem_pkg::ebt_em_key_t em_key_t;
+  typedef ebt_rxem_pkg::ebt_em_act_t em_act_t;
+  // RSS hash unit (rxclass <-> rxclass_hash): Toeplitz input, copy writes, indirection words.
+  typedef logic [ebt_rxclass_pkg::RSS_IN_W-1:0] rss_in_t;
+  typedef ebt_rxclass_pkg::ebt_rss_key_wr_t rss_key_wr_t;
+  typedef ebt_rxclass_pkg::ebt_rss_ind_wr_t rss_ind_wr_t;
+  typedef ebt_rxclass_pkg::ebt_rss_ind_words_t rss_ind_t;
 
   // --------------------------------------------------------------------------------------
   // channels between units (names as in the interface pages)
@@ -307,6 +315,24 @@ module ebt_nic
   logic                          rxclass_rxbuf_cls_ready     [NumPorts];
   ebt_rx_cls_t                   rxclass_rxbuf_cls           [NumPorts];
   logic             [ QID_W-1:0] rxclass_rxbuf_defq          [ NumFunc];
+  logic                          rxclass_rxem_lk_valid       [NumPorts];
+  em_key_t                       rxclass_rxem_lk_key         [NumPorts];
+  logic                          rxem_rxclass_res_valid      [NumPorts];
+  logic                          rxem_rxclass_res_hit        [NumPorts];
+  em_act_t                       rxem_rxclass_res_act        [NumPorts];
+  logic                          rxclass_rxem_req_valid;
+  ebt_reg_req_t                  rxclass_rxem_req;
+  logic                          rxem_rxclass_rsp_valid;
+  ebt_reg_rsp_t                  rxem_rxclass_rsp;
+  fn_bits_t                      rxem_rxclass_walk_busy;
+  logic                          rxclass_hash_valid          [NumPorts];
+  logic             [      63:0] rxclass_hash_map            [NumPorts];
+  rss_in_t                       rxclass_hash_in             [NumPorts];
+  fn_bits_t                      rxclass_hash_bank;
+  rss_key_wr_t                   rxclass_hash_key_wr;
+  rss_ind_wr_t                   rxclass_hash_ind_wr;
+  logic             [      31:0] hash_rxclass_hash           [NumPorts];
+  rss_ind_t                      hash_rxclass_ind            [NumPorts];
   logic                          rxbuf_rxdma_qev_valid;
   logic                          rxbuf_rxdma_qev_ready;
   ebt_rxbuf_qev_t                rxbuf_rxdma_qev;
@@ -766,7 +792,65 @@ module ebt_nic
     .rxclass_rxbuf_cls_ready  (rxclass_rxbuf_cls_ready),
     .rxclass_rxbuf_cls        (rxclass_rxbuf_cls),
     .rxclass_rxbuf_defq       (rxclass_rxbuf_defq),
+    .rxclass_rxem_lk_valid    (rxclass_rxem_lk_valid),
+    .rxclass_rxem_lk_key      (rxclass_rxem_lk_key),
+    .rxem_rxclass_res_valid   (rxem_rxclass_res_valid),
+    .rxem_rxclass_res_hit     (rxem_rxclass_res_hit),
+    .rxem_rxclass_res_act     (rxem_rxclass_res_act),
+    .rxclass_rxem_req_valid   (rxclass_rxem_req_valid),
+    .rxclass_rxem_req         (rxclass_rxem_req),
+    .rxem_rxclass_rsp_valid   (rxem_rxclass_rsp_valid),
+    .rxem_rxclass_rsp         (rxem_rxclass_rsp),
+    .rxem_rxclass_walk_busy   (rxem_rxclass_walk_busy),
+    .rxclass_hash_valid       (rxclass_hash_valid),
+    .rxclass_hash_map         (rxclass_hash_map),
+    .rxclass_hash_in          (rxclass_hash_in),
+    .rxclass_hash_bank        (rxclass_hash_bank),
+    .rxclass_hash_key_wr      (rxclass_hash_key_wr),
+    .rxclass_hash_ind_wr      (rxclass_hash_ind_wr),
+    .hash_rxclass_hash        (hash_rxclass_hash),
+    .hash_rxclass_ind         (hash_rxclass_ind),
     .rxclass_fm_scrub_busy    (rxclass_fm_scrub_busy)
+  );
+
+  // --------------------------------------------------------------------------------------
+  // RSS hash unit of the classifier
+  // --------------------------------------------------------------------------------------
+  ebt_rxclass_hash #(
+    .Cfg(Cfg)
+  ) u_rxclass_hash (
+    .core_clk           (core_clk),
+    .core_rst_n         (core_rst_n_sync),
+    .rxclass_hash_valid (rxclass_hash_valid),
+    .rxclass_hash_map   (rxclass_hash_map),
+    .rxclass_hash_in    (rxclass_hash_in),
+    .rxclass_hash_bank  (rxclass_hash_bank),
+    .rxclass_hash_key_wr(rxclass_hash_key_wr),
+    .rxclass_hash_ind_wr(rxclass_hash_ind_wr),
+    .fm_all_func_cfg    (fm_all_func_cfg),
+    .hash_rxclass_hash  (hash_rxclass_hash),
+    .hash_rxclass_ind   (hash_rxclass_ind)
+  );
+
+  // --------------------------------------------------------------------------------------
+  // exact-match five-tuple table
+  // --------------------------------------------------------------------------------------
+  ebt_rxem #(
+    .Cfg(Cfg)
+  ) u_rxem (
+    .core_clk              (core_clk),
+    .core_rst_n            (core_rst_n_sync),
+    .rxclass_rxem_lk_valid (rxclass_rxem_lk_valid),
+    .rxclass_rxem_lk_key   (rxclass_rxem_lk_key),
+    .rxem_rxclass_res_valid(rxem_rxclass_res_valid),
+    .rxem_rxclass_res_hit  (rxem_rxclass_res_hit),
+    .rxem_rxclass_res_act  (rxem_rxclass_res_act),
+    .rxclass_rxem_req_valid(rxclass_rxem_req_valid),
+    .rxclass_rxem_req      (rxclass_rxem_req),
+    .rxem_rxclass_rsp_valid(rxem_rxclass_rsp_valid),
+    .rxem_rxclass_rsp      (rxem_rxclass_rsp),
+    .fm_all_func_cfg       (fm_all_func_cfg),
+    .rxem_rxclass_walk_busy(rxem_rxclass_walk_busy)
   );
 
   // --------------------------------------------------------------------------------------

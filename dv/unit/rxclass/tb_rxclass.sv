@@ -1,4 +1,4 @@
-// tb_rxclass: unit test of ebt_rxclass.
+// tb_rxclass: unit test of ebt_rxclass with its hash unit and the exact-match unit beside it.
 // Function: checks the Toeplitz hash against the verification key and vectors of the
 //           receive-side scaling specification and against a software model; filter add,
 //           update, delete, set full with CAM overflow and table full through FILT_CMD with
@@ -15,7 +15,10 @@
 //           refresh timing, writes held during the refresh, writes of a function in reset
 //           ignored); the exact-match table through its registers (every status, quota, query,
 //           counters, queue, drop, mark, queue and mark, function-level reset) with a table
-//           model. Expected classifications come from rxclass_model_pkg and that model.
+//           model. rxclass, ebt_rxclass_hash and ebt_rxem are connected as in ebt_nic (p2
+//           registers, copy writes, hash and indirection words; exact-match key and result,
+//           forwarded register requests and answers, walk busy). Expected classifications
+//           come from rxclass_model_pkg and that model.
 // Latency:  test only. Plusargs: +seed=N (default 1), +hdrs=N random headers per port.
 // Handshakes: drives the header channels and the register bus, consumes the outputs.
 module tb_rxclass;
@@ -56,6 +59,33 @@ module tb_rxclass;
   // A function's RSS scrub is pending or running.
   logic          [NumFunc-1:0] scrub_busy;
 
+  // Channels between rxclass and rxem, and between rxclass and its hash unit.
+  typedef ebt_rxem_pkg::ebt_em_key_t em_key_t;
+  typedef ebt_rxem_pkg::ebt_em_act_t em_act_t;
+  typedef logic [ebt_rxclass_pkg::RSS_IN_W-1:0] rss_in_t;
+  typedef ebt_rxclass_pkg::ebt_rss_key_wr_t key_wr_t;
+  typedef ebt_rxclass_pkg::ebt_rss_ind_wr_t ind_wr_t;
+  typedef ebt_rxclass_pkg::ebt_rss_ind_words_t ind_t;
+
+  logic                       em_lk_valid  [NumPorts];
+  em_key_t                    em_lk_key    [NumPorts];
+  logic                       em_res_valid [NumPorts];
+  logic                       em_res_hit   [NumPorts];
+  em_act_t                    em_res_act   [NumPorts];
+  logic                       em_req_valid;
+  ebt_reg_req_t               em_req;
+  logic                       em_rsp_valid;
+  ebt_reg_rsp_t               em_rsp;
+  logic         [NumFunc-1:0] em_walk_busy;
+  logic                       hs_valid     [NumPorts];
+  logic         [       63:0] hs_map       [NumPorts];
+  rss_in_t                    hs_in        [NumPorts];
+  logic         [NumFunc-1:0] hs_bank;
+  key_wr_t                    hs_key_wr;
+  ind_wr_t                    hs_ind_wr;
+  logic         [       31:0] hs_hash      [NumPorts];
+  ind_t                       hs_ind       [NumPorts];
+
   ebt_rxclass #(
     .Cfg(Cfg)
   ) dut (
@@ -74,7 +104,59 @@ module tb_rxclass;
     .rxclass_rxbuf_cls_ready  (cls_ready),
     .rxclass_rxbuf_cls        (cls),
     .rxclass_rxbuf_defq       (defq_abs),
+    .rxclass_rxem_lk_valid    (em_lk_valid),
+    .rxclass_rxem_lk_key      (em_lk_key),
+    .rxem_rxclass_res_valid   (em_res_valid),
+    .rxem_rxclass_res_hit     (em_res_hit),
+    .rxem_rxclass_res_act     (em_res_act),
+    .rxclass_rxem_req_valid   (em_req_valid),
+    .rxclass_rxem_req         (em_req),
+    .rxem_rxclass_rsp_valid   (em_rsp_valid),
+    .rxem_rxclass_rsp         (em_rsp),
+    .rxem_rxclass_walk_busy   (em_walk_busy),
+    .rxclass_hash_valid       (hs_valid),
+    .rxclass_hash_map         (hs_map),
+    .rxclass_hash_in          (hs_in),
+    .rxclass_hash_bank        (hs_bank),
+    .rxclass_hash_key_wr      (hs_key_wr),
+    .rxclass_hash_ind_wr      (hs_ind_wr),
+    .hash_rxclass_hash        (hs_hash),
+    .hash_rxclass_ind         (hs_ind),
     .rxclass_fm_scrub_busy    (scrub_busy)
+  );
+
+  ebt_rxclass_hash #(
+    .Cfg(Cfg)
+  ) dut_hash (
+    .core_clk           (clk),
+    .core_rst_n         (rst_n),
+    .rxclass_hash_valid (hs_valid),
+    .rxclass_hash_map   (hs_map),
+    .rxclass_hash_in    (hs_in),
+    .rxclass_hash_bank  (hs_bank),
+    .rxclass_hash_key_wr(hs_key_wr),
+    .rxclass_hash_ind_wr(hs_ind_wr),
+    .fm_all_func_cfg    (fcfg),
+    .hash_rxclass_hash  (hs_hash),
+    .hash_rxclass_ind   (hs_ind)
+  );
+
+  ebt_rxem #(
+    .Cfg(Cfg)
+  ) dut_em (
+    .core_clk              (clk),
+    .core_rst_n            (rst_n),
+    .rxclass_rxem_lk_valid (em_lk_valid),
+    .rxclass_rxem_lk_key   (em_lk_key),
+    .rxem_rxclass_res_valid(em_res_valid),
+    .rxem_rxclass_res_hit  (em_res_hit),
+    .rxem_rxclass_res_act  (em_res_act),
+    .rxclass_rxem_req_valid(em_req_valid),
+    .rxclass_rxem_req      (em_req),
+    .rxem_rxclass_rsp_valid(em_rsp_valid),
+    .rxem_rxclass_rsp      (em_rsp),
+    .fm_all_func_cfg       (fcfg),
+    .rxem_rxclass_walk_busy(em_walk_busy)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -1,4 +1,4 @@
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
--f rtl/rxclass/rxclass_em.f
+-f rtl/rxem/rxem.f
 dv/unit/rxclass_em/tb_rxclass_em.sv

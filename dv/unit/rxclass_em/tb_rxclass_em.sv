@@ -1,4 +1,4 @@
-// tb_rxclass_em: unit test of ebt_rxclass_em, the exact-match five-tuple table.
+// tb_rxclass_em: unit test of ebt_rxem_table, the exact-match five-tuple table of rxem.
 // Function: a model written from the classifier page (section "Exact-match five-tuple
 //           table"): the bucket hash computed bit by bit from its LFSR definition, placement
 //           (first free way, then first free CAM slot), statuses, quotas, hit counters and the
@@ -13,7 +13,7 @@ module tb_rxclass_em;
 
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
-  import ebt_rxclass_em_pkg::*;
+  import ebt_rxem_pkg::*;
 
   parameter int unsigned CfgSel = 0;
   localparam ebt_cfg_t Cfg = cfg_of(ebt_cfg_sel_e'(CfgSel));
@@ -44,7 +44,7 @@ module tb_rxclass_em;
   logic        [ NumFunc-1:0]                flr_active;
   logic        [ NumFunc-1:0]                walk_busy;
 
-  ebt_rxclass_em #(
+  ebt_rxem_table #(
     .Cfg(Cfg)
   ) dut (
     .clk       (clk),

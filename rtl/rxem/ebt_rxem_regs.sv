@@ -1,22 +1,23 @@
-// ebt_rxclass_em_regs: register side of the exact-match table.
+// ebt_rxem_regs: register target of the exact-match table (requests forwarded by rxclass).
 // Function: the operand RAM (16 words per function: EM_KEY_SRC[0..3], EM_KEY_DST[0..3],
 //           EM_KEY_PORT, EM_KEY_TYPE, EM_KEY_VNI, EM_ACT, EM_MARK, EM_COUNT), EM_CMD (busy,
 //           status and slot per function), EM_QUOTA and EM_USED (FSEL). An EM_CMD write loads
-//           the page's 13 operand words into a command record, hands it to ebt_rxclass_em,
+//           the page's 13 operand words into a command record, hands it to ebt_rxem_table,
 //           writes the results (EM_ACT, EM_MARK of a query, EM_COUNT of a counter read) into
 //           the page's words and sets the page's status. A valid bit per word, cleared by
 //           the block's reset and the function's reset, makes an unwritten word read zero.
-// Latency:  the register target answers a flop read or any write one cycle after
-//           acceptance and an operand read two cycles after (the word, em_ram_rdata, in the
-//           cycle after acceptance). A command: 14 cycles of load, the engine, up to two
-//           cycles of results.
-// Handshakes: em_ready for the request presented (an EM_CMD write waits while a command is
-//           in progress, an operand access while the loader uses the RAM), em_accept from
-//           the register target; cmd valid/ready, cmd_done.
-module ebt_rxclass_em_regs
+// Latency:  a request is held from the cycle after its req_valid pulse and taken when it may
+//           proceed; a flop read or any write is answered one cycle after it is taken, an
+//           operand read two cycles after. A command: 14 cycles of load, the table, up to
+//           two cycles of results.
+// Handshakes: req_valid pulse, at most one request outstanding (the next only after the
+//           answer); rsp_valid pulse, one per request, in order. A held EM_CMD write waits
+//           while a command is in progress, an operand access while the loader uses the
+//           RAM. Table: cmd valid/ready, cmd_done.
+module ebt_rxem_regs
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
-  import ebt_rxclass_em_pkg::*;
+  import ebt_rxem_pkg::*;
 #(
   parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
   localparam int unsigned NumFunc  = Cfg.num_func,
@@ -24,14 +25,11 @@ module ebt_rxclass_em_regs
 ) (
   input  logic                                      clk,
   input  logic                                      rst_n,
-  // register request (from ebt_rxclass_regs)
-  input  ebt_reg_req_t                              req,
-  output logic                                      is_em,         // the request is ours
-  output logic                                      is_em_ram,     // an operand word access
-  output logic                                      em_ready,
-  input  logic                                      em_accept,
-  output logic         [       31:0]                em_rd_data,    // flop registers
-  output logic         [       31:0]                em_ram_rdata,  // operand word read
+  // register requests (rxclass -> rxem) and their answers
+  input  logic                                      req_valid,
+  input  ebt_reg_req_t                              req_in,
+  output logic                                      rsp_valid,
+  output ebt_reg_rsp_t                              rsp,
   // exact-match table
   output logic                                      cmd_valid,
   input  logic                                      cmd_ready,
@@ -49,29 +47,39 @@ module ebt_rxclass_em_regs
   localparam logic [3:0] WordAct = 4'd11;
   localparam logic [3:0] WordMark = 4'd12;
   localparam logic [3:0] WordCount = 4'd13;
-  localparam logic [REG_OFS_W-1:0] OfsFirst = ebt_regmap_pkg::REG_EM_KEY_SRC;
-  localparam logic [REG_OFS_W-1:0] OfsCmd = ebt_regmap_pkg::REG_EM_CMD;
-  localparam logic [REG_OFS_W-1:0] OfsCount = ebt_regmap_pkg::REG_EM_COUNT;
-  localparam logic [REG_OFS_W-1:0] OfsQuota = ebt_regmap_pkg::REG_EM_QUOTA;
-  localparam logic [REG_OFS_W-1:0] OfsUsed = ebt_regmap_pkg::REG_EM_USED;
+  localparam logic [REG_OFS_W-1:0] OfsFirst = EM_OFS_FIRST;
+  localparam logic [REG_OFS_W-1:0] OfsCmd = EM_OFS_CMD;
+  localparam logic [REG_OFS_W-1:0] OfsCount = EM_OFS_COUNT;
+  localparam logic [REG_OFS_W-1:0] OfsQuota = EM_OFS_QUOTA;
+  localparam logic [REG_OFS_W-1:0] OfsUsed = EM_OFS_USED;
 
   if (NumFunc > (1 << EM_FUNC_W)) begin : g_bad_func
-    $error("ebt_rxclass_em_regs: too many functions for the owner field");
+    $error("ebt_rxem_regs: too many functions for the owner field");
   end
   if (32'(OfsCount) != 32'(OfsFirst) + 4 * 14 || 32'(OfsCmd) != 32'(OfsFirst) + 4 * 13)
   begin : g_bad_map
-    $error("ebt_rxclass_em_regs: EM_* offsets do not follow the operand layout");
+    $error("ebt_rxem_regs: EM_* offsets do not follow the operand layout");
   end
 
   // ---------------------------------------------------------------------------------------
-  // Decode
+  // Held request and decode
   // ---------------------------------------------------------------------------------------
-  logic [FuncIdxW-1:0] fidx;
-  logic                func_ok;
-  logic                is_op_word;  // EM_KEY_*, EM_ACT, EM_MARK
-  logic                is_cmd;
-  logic                is_count;
-  logic [         3:0] req_word;
+  // The request is registered at the unit's input and decoded from that register; it is
+  // taken (em_accept) in the first cycle in which it may proceed.
+  ebt_reg_req_t                req;
+  logic                        req_pend;
+  logic                        is_em;  // the request is one of the exact-match registers
+  logic                        is_em_ram;  // an operand word access
+  logic                        em_ready;
+  logic                        em_accept;
+  logic         [        31:0] em_rd_data;  // flop registers
+  logic         [        31:0] em_ram_rdata;  // operand word read
+  logic         [FuncIdxW-1:0] fidx;
+  logic                        func_ok;
+  logic                        is_op_word;  // EM_KEY_*, EM_ACT, EM_MARK
+  logic                        is_cmd;
+  logic                        is_count;
+  logic         [         3:0] req_word;
 
   assign fidx = FuncIdxW'(req.func);
   assign func_ok = (32'(req.func) < NumFunc);
@@ -82,6 +90,24 @@ module ebt_rxclass_em_regs
   assign is_em      = is_em_ram || is_cmd || (req.pf && ((req.addr == OfsQuota) ||
                                                          (req.addr == OfsUsed)));
   assign req_word = is_count ? WordCount : 4'((req.addr - OfsFirst) >> 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_pend <= 1'b0;
+    end else if (req_valid) begin
+      req_pend <= 1'b1;
+    end else if (em_accept) begin
+      req_pend <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid) begin
+      req <= req_in;
+    end
+  end
+
+  assign em_accept = req_pend && em_ready;
 
   // ---------------------------------------------------------------------------------------
   // Command loader
@@ -339,6 +365,35 @@ module ebt_rxclass_em_regs
       em_rd_data = 32'(used[fidx]);
     end
   end
+
+  // ---------------------------------------------------------------------------------------
+  // Answers: a flop read or a write one cycle after it is taken, an operand read (the RAM
+  // word in the cycle after it is taken) two cycles after. A forwarded request that is not
+  // an exact-match register of a function in range reads zero.
+  // ---------------------------------------------------------------------------------------
+  logic        ram_rd_q;  // an operand read was taken last cycle
+  logic [31:0] rsp_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_rd_q  <= 1'b0;
+      rsp_valid <= 1'b0;
+    end else begin
+      ram_rd_q  <= em_accept && is_em_ram && !req.wr;
+      rsp_valid <= (em_accept && !(is_em_ram && !req.wr)) || ram_rd_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_rd_q) begin
+      rsp_rdata <= em_ram_rdata;
+    end else if (em_accept) begin
+      rsp_rdata <= (req.wr || !is_em) ? '0 : em_rd_data;
+    end
+  end
+
+  assign rsp.rdata = rsp_rdata;
+  assign rsp.err   = 1'b0;
 
   // Byte strobes are treated as 0xF (register page).
   logic unused_wstrb;

@@ -1,4 +1,4 @@
-// ebt_rxclass_em: exact-match five-tuple table: lookups of every port, hit counters, and the
+// ebt_rxem_table: exact-match five-tuple table: lookups of every port, hit counters, and the
 //           command engine (add, delete, query, counter read, quota, function-level reset
 //           walk).
 // Function: every port has its own copy of the entry RAM (a row per bucket of Ways entries,
@@ -15,10 +15,10 @@
 // Handshakes: lk_valid[p] any cycle; cmd valid/ready (ready while idle with no walk
 //           pending), cmd_done pulse with the response. walk_busy[f] from the cycle
 //           flr_active[f] rises until the walk that deletes its entries has ended.
-module ebt_rxclass_em
+module ebt_rxem_table
   import ebt_pkg::*;
   import ebt_cfg_pkg::*;
-  import ebt_rxclass_em_pkg::*;
+  import ebt_rxem_pkg::*;
 #(
   parameter  ebt_cfg_t    Cfg      = CFG_DUAL,
   localparam int unsigned NumPorts = Cfg.num_ports,
@@ -58,13 +58,13 @@ module ebt_rxclass_em
   localparam int unsigned CntAddrW = idx_w(Slots);
 
   if ((1 << WayW) != Ways || (1 << BucketW) != Buckets || Buckets < 2) begin : g_bad_geom
-    $error("ebt_rxclass_em: ways and buckets must be powers of two");
+    $error("ebt_rxem_table: ways and buckets must be powers of two");
   end
   if (Slots > (1 << EM_SLOT_W) || BucketW > EM_HASH_MAX_W) begin : g_bad_size
-    $error("ebt_rxclass_em: table too large for the slot field or the hash");
+    $error("ebt_rxem_table: table too large for the slot field or the hash");
   end
   if (NumFunc > (1 << EM_FUNC_W) || Slots >= (1 << EM_USED_W)) begin : g_bad_func
-    $error("ebt_rxclass_em: too many functions or slots for the key or the counts");
+    $error("ebt_rxem_table: too many functions or slots for the key or the counts");
   end
 
   // ---------------------------------------------------------------------------------------

@@ -1,10 +1,10 @@
-// ebt_rxclass_em_chk: concurrent assertions of ebt_rxclass_em, bound to every instance.
+// ebt_rxem_table_chk: concurrent assertions of ebt_rxem_table, bound to every instance.
 // Function: a lookup's result comes two cycles after it; a command is taken only while
 //           ready and answered by one done pulse; no command is answered while a walk runs;
 //           no function holds more entries than the table has.
 // Latency:  checker only.
 // Handshakes: observes the lookup, command and walk signals.
-module ebt_rxclass_em_chk #(
+module ebt_rxem_table_chk #(
   parameter int unsigned NumPorts = 2,
   parameter int unsigned NumFunc  = 64,
   parameter int unsigned Slots    = 2056,

@@ -1,10 +1,10 @@
-// ebt_rxclass_em_pkg: records and functions of the exact-match five-tuple table.
-// Function: key, action and entry layout, command operations and statuses, and the H3
-//           bucket hash (constants from a 32-bit maximal-length LFSR, computed at
-//           elaboration).
+// ebt_rxem_pkg: records and functions of the exact-match five-tuple table (unit rxem).
+// Function: key, action and entry layout, command operations and statuses, the H3 bucket
+//           hash (constants from a 32-bit maximal-length LFSR, computed at elaboration), and
+//           the decode of the exact-match registers that rxclass forwards to rxem.
 // Latency:  none (package).
 // Handshakes: none (package).
-package ebt_rxclass_em_pkg;
+package ebt_rxem_pkg;
 
   import ebt_pkg::*;
 
@@ -113,6 +113,22 @@ package ebt_rxclass_em_pkg;
       h[j] = ^(key & EM_HASH_MASKS[j]);
     end
     return h;
+  endfunction
+
+  // Exact-match registers: EM_KEY_SRC[0] to EM_COUNT in the function region, EM_QUOTA and
+  // EM_USED in the PF region. rxclass, the register target of the classifier's offsets,
+  // forwards exactly these requests to rxem.
+  localparam logic [REG_OFS_W-1:0] EM_OFS_FIRST = ebt_regmap_pkg::REG_EM_KEY_SRC;
+  localparam logic [REG_OFS_W-1:0] EM_OFS_CMD = ebt_regmap_pkg::REG_EM_CMD;
+  localparam logic [REG_OFS_W-1:0] EM_OFS_COUNT = ebt_regmap_pkg::REG_EM_COUNT;
+  localparam logic [REG_OFS_W-1:0] EM_OFS_QUOTA = ebt_regmap_pkg::REG_EM_QUOTA;
+  localparam logic [REG_OFS_W-1:0] EM_OFS_USED = ebt_regmap_pkg::REG_EM_USED;
+
+  function automatic logic em_reg_hit(logic pf, logic [REG_OFS_W-1:0] addr);
+    if (pf) begin
+      return (addr == EM_OFS_QUOTA) || (addr == EM_OFS_USED);
+    end
+    return (addr >= EM_OFS_FIRST) && (addr <= EM_OFS_COUNT);
   endfunction
 
 endpackage
