@@ -369,6 +369,67 @@ RX completion (rxdma -> cmpl): ``rxdma_cmpl_req_valid``, ``_ready``, ``rxdma_cmp
 (``ebt_cmpl_req_t``, entry an ``ebt_rx_cmpl_t``), per queue in ring order, only after every
 payload write of the frame has its response.
 
+Classifier units (rxclass -> rxclass_hash, rxclass -> rxem)
+-----------------------------------------------------------
+
+The receive classifier is laid out as three units: ``rxclass`` (filter lookup, decision,
+queue selection, output FIFO, filter command engine, the register target of the classifier's
+offsets and the RSS register side), ``rxclass_hash`` (every port's copies of the RSS keys and
+indirection tables, the Toeplitz hash and the indirection read) and ``rxem`` (the exact-match
+five-tuple table and its registers). Every signal between them leaves its unit from a register
+(a RAM's read data counts as one), so that each unit is timed and laid out alone with the
+input and output delays of the unit constraints. Cycles are those of the classifier's lookup
+pipeline (:doc:`unit_rxclass`, "Lookup pipeline"): a header accepted in cycle ``H`` is in p2
+in ``H + 3`` and in p5 in ``H + 6``; the split changes none of them.
+
+RSS hash (rxclass -> rxclass_hash, per port): ``rxclass_hash_valid [NumPorts]``,
+``rxclass_hash_map [NumPorts]`` (64 bits, the filter's function map of the frame before the
+enables) and ``rxclass_hash_in [NumPorts]`` (``RSS_IN_W`` bits, the Toeplitz input) are
+rxclass's p2 registers, *no ready*, one frame per cycle per port. rxclass_hash takes from them,
+in the same cycle as rxclass's p2, the frame's function (first function of the map with
+``FN_CFG.enable``; for a single destination the only one) and its active copy from
+``rxclass_hash_bank [NumFunc]`` (rxclass's active-copy registers), reads that row of its key
+copies, and returns, for the frame in rxclass's p5 (three cycles later), the hash
+``hash_rxclass_hash [NumPorts]`` (32 bits, a register) and the indirection word of each copy
+``hash_rxclass_ind [NumPorts]`` (``ebt_rss_ind_words_t``, the RAMs' read data; only the frame's
+copy is read, the other holds its last word). rxclass uses both only for a single-destination
+frame and selects the copy it took in p2. A frame of another decision reads a row rxclass
+does not use.
+
+RSS copy writes (rxclass -> rxclass_hash): ``rxclass_hash_key_wr`` (``ebt_rss_key_wr_t``: one
+key word, or every word of a copy, of one function) and ``rxclass_hash_ind_wr``
+(``ebt_rss_ind_wr_t``: one indirection word into the copies whose enable is set), *no
+ready*, at most one of each per cycle, registered in rxclass: every port's copy is written one
+cycle after the RSS register side makes the write (the register image is written in the cycle
+itself). Order and timing of the writes are the RSS register side's (:doc:`unit_rxclass`,
+"RSS key and table: shadow and active copies").
+
+Exact-match lookup (rxclass -> rxem, per port): ``rxclass_rxem_lk_valid [NumPorts]`` and
+``rxclass_rxem_lk_key [NumPorts]`` (``ebt_em_key_t``) are rxclass's p3 registers (set at the end
+of p2), *no ready*: a lookup of a single-destination IPv4 or IPv6 frame whose function is not
+in its function-level reset, at most one per cycle per port, in cycle ``L = H + 4``. rxem
+answers every lookup exactly two cycles later, from registers: ``rxem_rxclass_res_valid
+[NumPorts]`` (``res_valid`` in ``L + 2`` equals ``lk_valid`` in ``L``), ``rxem_rxclass_res_hit
+[NumPorts]`` and ``rxem_rxclass_res_act [NumPorts]`` (``ebt_em_act_t``), used by rxclass in
+p5. The table's state a lookup sees is that sampled at the end of ``L``.
+
+Exact-match registers (rxclass -> rxem): rxclass accepts an exact-match register request
+(EM_KEY_SRC to EM_COUNT in the function region, EM_QUOTA and EM_USED in the PF region) like
+any other, then sends it on ``rxclass_rxem_req_valid`` (a one-cycle pulse) with
+``rxclass_rxem_req`` (``ebt_reg_req_t``), both registers, and accepts no other request until
+rxem's answer ``rxem_rxclass_rsp_valid`` (a one-cycle pulse, a register) with
+``rxem_rxclass_rsp`` (``ebt_reg_rsp_t``): at most one request outstanding, one answer per
+request, *no ready* either way. rxem holds the request in a register from the cycle after the
+pulse until it may proceed (an EM_CMD write while a command is in progress, an operand access
+while the command loader uses the operand RAM), takes it, and answers one cycle after taking a
+flop register or any write, two cycles after taking an operand read. rxclass answers on the
+register bus one cycle after rxem's answer.
+
+Exact-match walk (rxem -> rxclass): ``rxem_rxclass_walk_busy [NumFunc]``, a register, high from
+the cycle after the function's ``flr_active`` rises until the cycle after the last cycle of the
+walk that deletes its entries. rxclass ORs it into ``rxclass_fm_scrub_busy`` with its RSS scrub
+busy, which is high from the cycle of the rise, so fm sees the function busy without a gap.
+
 Function-level reset (fm -> all)
 --------------------------------
 
@@ -470,25 +531,30 @@ Outstanding per function: ``axi_fm_rd_outst [NumFunc]`` and ``axi_fm_wr_outst [N
 Unit instance summary
 ---------------------
 
-======== =========== =================================================================
-unit     instances   channels in / out
-======== =========== =================================================================
-regs     1           AXI4-Lite / register bus to each target (stats included)
-fm       1           regs, qm fn_err, flr done, axi counts, rxbuf idle, TX busy, scrub dones /
-                     func_cfg, fn_msi, flr to qm, function scrub
-qm       1           regs, qerr, qack, flr / qcfg, fetch, cqdb, fn_err, flr done
-dfetch   1           qcfg, fetch, AXI R, desc requests / AXI AR, avail, desc responses
-txsched  per port    qcfg, avail, charge, ctx free, credit, regs / job, qack, TX busy
-txdma    1           qcfg, jobs, desc responses, AXI R, credit, fail / AXI AR, desc requests,
-                     meta+data
-txoff    per port    qcfg, meta+data, sav rsp / frame to port, cmpl req, credit, sav req, fail
-sav      1           regs, sav req per port / sav rsp per port
-port     per port    frame to MAC, frame from MAC / frame in
-rxparse  per port    frame in / hdr, data, status
-rxclass  1           hdr per port, regs / cls per port
-rxbuf    1           cls, data, status per port, qcfg, regs, defq / frames to rxdma, drops
-rxdma    1           rxbuf, desc, qcfg, AXI B / AXI AW W, cmpl req, qerr, qack
-cmpl     1           cmpl reqs, cqdb, qcfg, fn_msi, regs, AXI B / AXI AW W, qerr, qack
-axi      1           client channels / AXI4 manager port
-stats    1           observed channels, drop events, regs / register answers
-======== =========== =================================================================
+============ =========== =================================================================
+unit         instances   channels in / out
+============ =========== =================================================================
+regs         1           AXI4-Lite / register bus to each target (stats included)
+fm           1           regs, qm fn_err, flr done, axi counts, rxbuf idle, TX busy, scrub dones /
+                         func_cfg, fn_msi, flr to qm, function scrub
+qm           1           regs, qerr, qack, flr / qcfg, fetch, cqdb, fn_err, flr done
+dfetch       1           qcfg, fetch, AXI R, desc requests / AXI AR, avail, desc responses
+txsched      per port    qcfg, avail, charge, ctx free, credit, regs / job, qack, TX busy
+txdma        1           qcfg, jobs, desc responses, AXI R, credit, fail / AXI AR, desc requests,
+                         meta+data
+txoff        per port    qcfg, meta+data, sav rsp / frame to port, cmpl req, credit, sav req, fail
+sav          1           regs, sav req per port / sav rsp per port
+port         per port    frame to MAC, frame from MAC / frame in
+rxparse      per port    frame in / hdr, data, status
+rxclass      1           hdr per port, regs, hash and em results, em answers, walk busy / cls per
+                         port, defq, hash requests and copy writes, em lookups and requests
+rxclass_hash 1           hash requests per port, copy writes, func_cfg / hash and indirection
+                         words per port
+rxem         1           em lookups per port, em requests, func_cfg / em results per port, em
+                         answers, walk busy
+rxbuf        1           cls, data, status per port, qcfg, regs, defq / frames to rxdma, drops
+rxdma        1           rxbuf, desc, qcfg, AXI B / AXI AW W, cmpl req, qerr, qack
+cmpl         1           cmpl reqs, cqdb, qcfg, fn_msi, regs, AXI B / AXI AW W, qerr, qack
+axi          1           client channels / AXI4 manager port
+stats        1           observed channels, drop events, regs / register answers
+============ =========== =================================================================
