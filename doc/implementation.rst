@@ -42,7 +42,8 @@ the flow's own folders. ``SYN_CFG`` selects the configuration (``compact``, the 
 configuration's parameter set, a per-port unit once, as port 0), ``SYN_THREADS`` the flow's
 thread count (default 4) and ``SYN_FLOW_ARGS`` extra flow variables for an experiment.
 ``SYN_UNITS`` lists the units: regs, fm, qm, dfetch, txsched, txdma, txoff, rxparse, rxclass,
-rxbuf, rxdma, cmpl, stats, axi and port.
+rxclass_hash, rxem, rxbuf, rxdma, cmpl, stats, axi and port (the receive classifier is three
+units: classifier page, "Units").
 
 - ``make synth``: the flow's ``synth`` step (Yosys with the slang front end, flattened) in
   ``$(BUILD)/syn/<cfg>[_<unit>]``, then ``make synth-report``.
@@ -242,7 +243,8 @@ RAM shapes of Single-25G Compact
 
 Every wrapper instance that maps to macros, from the netlist of ``make size SIZE_CFGS=compact``
 on commit d147eaf (instance names without ``ebt_nic.``; type ``2c`` is ``ebt_ram_1r1w_2c``; a
-tile is columns x banks):
+tile is columns x banks). The exact-match table's RAMs are named as they are now, in the unit
+rxem (on d147eaf they were inside ``u_rxclass``); their shapes did not change:
 
 ================================================ ==== ========== ================== ======== ===
 instance                                         type W x D      macro              tile     n
@@ -252,20 +254,20 @@ instance                                         type W x D      macro          
 ``u_fm.u_mbox.u_ram``                            1rw  32x128     fakeram7_128x64    1x1      1
 ``u_cmpl.u_msi.u_vec_ram``                       1rw  94x64      fakeram7_64x25     4x1      4
 ``u_qm.u_ctx.u_miss.u_ctx_sram``                 1rw  207x16     fakeram_32x46      5x1      5
-``u_rxclass.u_em.u_entry_ram``                   1rw  1476x16    fakeram_32x46      33x1     33
+``u_rxem.u_table.u_entry_ram``                   1rw  1476x16    fakeram_32x46      33x1     33
 ``u_rxclass.u_rss.u_key_img``                    1rw  32x40      fakeram_64x20      2x1      2
-``u_rxclass.u_em_regs.u_op_ram``                 1rw  32x64      fakeram_64x20      2x1      2
+``u_rxem.u_regs.u_op_ram``                       1rw  32x64      fakeram_64x20      2x1      2
 ``u_txdma.g_port[0].u_drain.u_rob``              1r1w 128x512    fakeregfile_128x64 2x4      8
 ``u_rxbuf.u_q.u_rec``                            1r1w 112x256    fakeregfile_128x64 2x2      4
 ``u_rxbuf.u_q.u_link``                           1r1w 31x288     fakeregfile_128x64 1x3      3
 ``u_rxbuf.u_free``, ``u_rxbuf.u_next``           1r1w 8x256      fakeregfile_128x64 1x2      2+2
 ``u_dfetch.u_tx_stream.g_bank[0].u_bank``        1r1w 128x128    fakeregfile_128x64 2x1      2
-``u_rxclass.u_em.g_cnt[0]`` (2 RAMs)             1r1w 32x68      fakeregfile_128x64 1x1      1+1
+``u_rxem.u_table.g_cnt[0]`` (2 RAMs)             1r1w 32x68      fakeregfile_128x64 1x1      1+1
 ``g_port[0].u_port.u_rx_fifo``                   2c   147x128    fakeregfile_128x64 3x1      3
 ``u_dfetch.u_rx_stream.g_bank[0..1].u_bank``     1r1w 64x64      fakeregfile_64x64  1x1      1+1
 ``u_stats`` source overflow FIFOs (5)            1r1w 50x32      fakeregfile_64x64  1x1      5
 ``g_port[0].u_txoff.u_scan.u_res_fifo``          1r1w 64x32      fakeregfile_64x64  1x1      1
-``u_rxclass.u_em.g_lk[0].u_port_ram``            1r1w 1476x16    fakeregfile_32x46  33x1     33
+``u_rxem.u_table.g_lk[0].u_port_ram``            1r1w 1476x16    fakeregfile_32x46  33x1     33
 ``g_port[0].u_rxparse.u_hdr_fifo``               1r1w 410x16     fakeregfile_32x46  9x1      9
 ``g_port[0].u_rxparse.u_dat_fifo``               1r1w 146x32     fakeregfile_32x46  4x1      4
 ``g_port[0].u_rxparse.u_res_fifo``               1r1w 104x16     fakeregfile_32x46  3x1      3

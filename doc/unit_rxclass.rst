@@ -8,22 +8,34 @@ registers (function region 0x200-0x3FF), of the exact-match table's registers (f
 region 0x240-0x27F, PF region 0x928-0x92F) and of the filter registers (PF region
 0x900-0x93F). Single-destination IP frames are looked up in the exact-match five-tuple table
 after the filter and before RSS (section "Exact-match five-tuple table").
+
+The classifier is built and laid out as three units (section "Units"): ``ebt_rxclass``
+(filter, decision, queue selection, output FIFO, registers and the RSS register side),
+``ebt_rxclass_hash`` (``rtl/rxclass``: every port's RSS key and indirection copies, the
+Toeplitz hash and the indirection read) and ``ebt_rxem`` (``rtl/rxem``: the exact-match
+table and its registers). The channels between them are specified in the interface page,
+section "Classifier units"; every one leaves its unit from a register, and the pipeline
+cycles of this page are those of the three units together.
 Each function's RSS key and indirection table are double-buffered: software writes a shadow
 copy and switches every later frame to it in one cycle with RSS_COMMIT (section "RSS key and
 table: shadow and active copies").
 
-Files: ``ebt_rxclass.sv`` (top, wiring), ``ebt_rxclass_lookup.sv`` (lookup pipeline of one
-port with its table copies), ``ebt_rxclass_filt.sv`` (filter valid bits, overflow CAM,
-add/delete command engine), ``ebt_rxclass_regs.sv`` (register target),
-``ebt_rxclass_rss.sv`` (RSS register image, active-copy bits, shadow refresh and scrub),
-``ebt_rxclass_em.sv`` and ``ebt_rxclass_em_regs.sv`` (exact-match table and its register
-side), ``ebt_rxclass_em_pkg.sv``, ``ebt_rxclass_pkg.sv``
-(entry layout, offsets, set hash, Toeplitz), ``ebt_rxclass_chk.sv``,
-``ebt_rxclass_lookup_chk.sv``, ``ebt_rxclass_rss_chk.sv``, ``ebt_rxclass_em_chk.sv``,
-``ebt_rxclass_em_regs_chk.sv``, ``ebt_rxclass_bind.sv``, ``ebt_rxclass_em_bind.sv`` and
-``ebt_rxclass_em_regs_bind.sv`` (assertions). File list
-``rtl/rxclass/rxclass.f``; it needs the generated register map package
-``rtl/pkg/ebt_regmap_pkg.sv`` before it (register offsets and the RX_MISS reset value).
+Files in ``rtl/rxclass``: ``ebt_rxclass.sv`` (top of the unit rxclass, wiring, the
+registers of the copy writes), ``ebt_rxclass_lookup.sv`` (lookup pipeline of one port with
+its filter set copy), ``ebt_rxclass_filt.sv`` (filter valid bits, overflow CAM, add/delete
+command engine), ``ebt_rxclass_regs.sv`` (register target, forwarding of the exact-match
+registers), ``ebt_rxclass_rss.sv`` (RSS register image, active-copy bits, shadow refresh and
+scrub), ``ebt_rxclass_hash.sv`` (the unit rxclass_hash), ``ebt_rxclass_pkg.sv`` (entry
+layout, offsets, copy writes, set hash, Toeplitz), ``ebt_rxclass_chk.sv``,
+``ebt_rxclass_lookup_chk.sv``, ``ebt_rxclass_rss_chk.sv``, ``ebt_rxclass_hash_chk.sv`` and
+``ebt_rxclass_bind.sv`` (assertions); file list ``rtl/rxclass/rxclass.f``. In ``rtl/rxem``:
+``ebt_rxem.sv`` (top of the unit rxem), ``ebt_rxem_table.sv`` (the table),
+``ebt_rxem_regs.sv`` (its register target), ``ebt_rxem_pkg.sv`` (key, entry and command
+layout, bucket hash, the decode of the exact-match offsets, used by rxclass too),
+``ebt_rxem_chk.sv``, ``ebt_rxem_table_chk.sv``, ``ebt_rxem_regs_chk.sv`` and their bind
+files; file list ``rtl/rxem/rxem.f``, before ``rxclass.f``. Both need the generated register
+map package ``rtl/pkg/ebt_regmap_pkg.sv`` before them (register offsets and the RX_MISS reset
+value).
 
 Ports
 -----
@@ -39,6 +51,9 @@ Ports
 - Addition to the interface specification: ``rxclass_rxbuf_defq [NumFunc]`` (10 bits, each
   function's RX_DEFQ, function-relative, as the receive buffer's page asks for). rxbuf needs it
   for the replicas it makes (each on its function's default queue); RX_DEFQ lives here.
+- To and from rxclass_hash and rxem: the channels of the interface page, section "Classifier
+  units" (``rxclass_hash_*``, ``hash_rxclass_*``, ``rxclass_rxem_*``, ``rxem_rxclass_*``).
+  rxclass_hash and rxem also take ``fm_all_func_cfg`` (enable, ``flr_active``).
 
 Filter
 ------
@@ -90,14 +105,17 @@ p0     header registered; set index; set RAM read; CAM compare; the CAM's first 
 p1     way compare; precedence (VLAN-specific ways, specific CAM hit, agnostic ways, agnostic
        CAM hit)
 p2     map AND enabled functions (FN_CFG.enable); priority encoder; decision; the function's
-       active copy and RSS_CTRL.enable; key RAM read of the active copy (ten 32-bit RAMs, one
-       per RSS_KEY word); exact-match key and the destination's ``flr_active`` registered
-p3     Toeplitz: four partial XORs of 72 input bits each; exact-match lookup (bucket row
-       read from the port's copy, CAM compare)
-p4     hash (XOR of the partials); indirection RAM read of the same copy (two entries per
-       word); exact-match way compare, hit and action registered
-p5     exact-match action; entry or default queue; range check against ``rxq_count``;
-       absolute queue; the mark
+       active copy and RSS_CTRL.enable; exact-match key and lookup valid (with the
+       destination's ``flr_active``) registered. rxclass_hash, from p2's registers (frame
+       valid, function map, Toeplitz input): the same enabled map, function and active copy,
+       key RAM read of that copy (ten 32-bit RAMs, one per RSS_KEY word)
+p3     rxclass_hash: Toeplitz, four partial XORs of 72 input bits each. rxem: exact-match
+       lookup (bucket row read from the port's copy, CAM compare) of p3's key registers
+p4     rxclass_hash: hash (XOR of the partials); indirection RAM read of the same copy (two
+       entries per word). rxem: way compare, hit and action registered
+p5     exact-match action (rxem's registers); RSS entry (rxclass_hash's hash register and
+       the frame's copy of its indirection words); entry or default queue; range check
+       against ``rxq_count``; absolute queue; the mark
 p6     classification into the output FIFO (16 entries)
 =====  ==========================================================================================
 
@@ -136,18 +154,21 @@ other is the shadow.
   through the registers; RSS_COMMIT [8] tells which copy is active.
 - RSS_COMMIT (0x234) write with [0] set: the function's active-copy bit toggles at the end of
   the cycle in which the write is accepted, so the shadow becomes the active copy for every
-  later frame in one cycle. A write with [0] clear does nothing. The write is answered in the
-  next cycle like every flop register: its answer means the switch has been made.
+  later frame in one cycle (rxclass_hash takes the bit from rxclass's register in the
+  frame's p2, the cycle in which rxclass takes it). A write with [0] clear does nothing. The
+  write is answered in the next cycle like every flop register: its answer means the switch
+  has been made.
 - Shadow refresh: after the switch the new shadow (the old active copy) is rewritten from the
   register image (below) with the committed contents, so that software can change a few words
   and commit again. It reads one key word and one indirection word a cycle and writes them one
   cycle later: ``max(rss_table / 2, 10)`` words (Dual 64, Compact 10), RSS_COMMIT [31] of the
   committing function busy in the ``words + 1`` cycles after the commit's acceptance (Dual 65,
-  Compact 11). Its first
-  write is at the end of the second cycle after the commit; a frame that took the old copy in
-  the commit's cycle reads its indirection entry in that same second cycle, and the RAM
-  returns the old word for a read of the address written in the same cycle, so no frame
-  reads a word of its copy after the refresh has begun to rewrite it.
+  Compact 11). Each write reaches the port copies (in rxclass_hash) through the registers at
+  rxclass's boundary, one cycle after the refresh makes it, so its first write into the copies
+  is at the end of the third cycle after the commit, its last one cycle after busy has
+  fallen. A frame that took the old copy in the commit's cycle reads its indirection entry in
+  the second cycle after it (and its key in the commit's cycle), before that first write, so
+  no frame reads a word of its copy after the refresh has begun to rewrite it.
 - Wait rule (request not ready on the register bus; ``words = max(rss_table / 2, 10)``).
   An RSS_KEY or RSS_IND access of function ``f`` waits while ``f``'s own scrub is pending or
   runs, and while any refresh runs (at most ``words + 1`` cycles), so a write never meets the
@@ -170,10 +191,14 @@ other is the shadow.
 
 The register image (``ebt_rxclass_rss``): one single-port copy of every function's shadow
 key (``NumFunc x 10`` words of 32 bits) and shadow table (``NumFunc x rss_table / 2`` words of
-20 bits). Bus writes go to the image and to the shadow copy of every port in the same cycle;
-bus reads of RSS_KEY and RSS_IND are answered from the image (two cycles after acceptance),
-so they no longer use a port's lookup pipeline; the refresh reads the image. So, whenever no
-refresh or scrub runs, every port's shadow copy of every function equals the image.
+20 bits). Bus writes go to the image at the end of the acceptance cycle and to the shadow copy
+of every port (rxclass_hash) one cycle later, through rxclass's write registers; bus reads of
+RSS_KEY and RSS_IND are answered from the image (two cycles after acceptance), so they do not
+use a port's lookup pipeline; the refresh reads the image. Every write into the port copies
+(bus, refresh, scrub) takes the same one-cycle path, so their order is the order in which the
+register side makes them, and no frame reads a shadow. So, from the cycle after the end of a
+refresh or scrub until the next one starts, every port's shadow copy of every function equals
+the image.
 
 Function-level reset: while the function's ``flr_active`` is high, its RSS_KEY, RSS_IND and
 RSS_COMMIT writes are answered and ignored and its RSS_CTRL.enable (its own setting) is held at
@@ -187,24 +212,27 @@ rises the function's scrub is queued (functions in priority order, one at a time
 the running refresh or scrub): it sets the active-copy bit to 0 and writes zero into both
 copies of the key and table in every port's tables and into the image: each cycle one
 indirection word of both copies and of the image and one key word of the image, and in its
-first two cycles the whole key of copy 0, then of copy 1, in every port's key RAMs:
-``max(rss_table / 2, 10)`` cycles per function (Dual 64, Compact 10). After the reset both
-copies and the image read zero and copy 0 is active. The scrub of a function ends at most
+first two cycles the whole key of copy 0, then of copy 1, in every port's key RAMs (the port
+copies one cycle later than the image, as every write into them): ``max(rss_table / 2, 10)``
+cycles per function (Dual 64, Compact 10). After the reset both copies and the image read zero
+and copy 0 is active. The scrub of a function ends at most
 ``2 * words + NumFunc * (3 * words + 1)`` cycles after its ``flr_active`` rises (Dual 12,480,
 Compact 144): the running refresh or scrub (at most ``2 * words``), then for each scrub up to
 its own, the functions' ahead of it included (at most ``NumFunc``), one refresh (``words + 1``)
 and the scrub (at most ``2 * words``, accesses of other functions pausing it).
 ``rxclass_fm_scrub_busy[f]`` is high from the cycle ``flr_active`` of ``f`` rises until the
 last cycle of its walk, and fm ends the function's reset only after it (function manager page,
-"Reset length bound"). After the block's reset the same scrub runs once for every function
-(Dual 4,096 cycles, Compact 40, without pauses); meanwhile each function's RSS registers wait
-only for its own scrub (function 0's first, then 1, and so on), and a function whose scrub is
-done is served at once. RX_DEFQ, written by the PF, survives the reset and PF writes to it take
-effect during it. The range check on every indirection entry and default queue stays as a
-second guard.
+"Reset length bound"); the walk's last write into the port copies, one cycle after its last
+cycle, comes before any frame of the function can use RSS again (its RSS_CTRL.enable stays
+clear until ``flr_active`` has fallen and software has written it). After the block's reset the
+same scrub runs once for every function (Dual 4,096 cycles, Compact 40, without pauses);
+meanwhile each function's RSS registers wait only for its own scrub (function 0's first, then
+1, and so on), and a function whose scrub is done is served at once. RX_DEFQ, written by the
+PF, survives the reset and PF writes to it take effect during it. The range check on every
+indirection entry and default queue stays as a second guard.
 
-Tables and memory, per port (each port has its own copy, so both ports look up in the same
-cycle):
+Tables and memory, per port, in rxclass_hash (each port has its own copy, so both ports look
+up in the same cycle):
 
 ============================ ============================== ====================================
 RAM                          Dual                           Compact
@@ -258,7 +286,7 @@ later sees the new value, a read in ``A`` or earlier the old one. So:
 - RSS_KEY and RSS_IND writes change no frame's classification (they write the shadow).
 - An exact-match command whose table write is made at the end of cycle ``W`` (section
   "Exact-match five-tuple table") is seen by frames with ``H >= W - 3`` and not by frames with
-  ``H <= W - 4``; ``W`` is at least 16 cycles after the EM_CMD write's acceptance.
+  ``H <= W - 4``; ``W`` is at least 20 cycles after the EM_CMD write's acceptance.
 
 Seen at the block's boundary (``ebt_nic``, instance ``u_rxclass``): the AXI4-Lite B of the
 commit comes after rxclass's answer, so every frame whose header record rxclass accepts
@@ -294,10 +322,12 @@ whose filter decision is a single destination function (unicast hit on one enabl
 the frames that RSS would steer), whose function is not in its function-level reset and
 whose L3 type is IPv4 or IPv6, after the filter and before RSS; a miss falls through to RSS
 and RX_DEFQ as before. Filter misses (the PF's default queue), replicated frames and frames
-without IP are not looked up. Module ``ebt_rxclass_em``
-(table copies, lookup ports, command engine, hit counters, entries held, function-level reset
-walk), ``ebt_rxclass_em_regs`` (operand RAM, command loader, EM_* registers, quotas),
-``ebt_rxclass_em_pkg.sv`` (key, entry and command layout, bucket hash).
+without IP are not looked up. The table is the unit rxem (``rtl/rxem``, top ``ebt_rxem``):
+``ebt_rxem_table`` (table copies, lookup ports, command engine, hit counters, entries held,
+function-level reset walk), ``ebt_rxem_regs`` (operand RAM, command loader, EM_* registers,
+quotas), ``ebt_rxem_pkg.sv`` (key, entry and command layout, bucket hash). rxclass sends each
+lookup from its registers and takes the result from rxem's registers; it forwards every
+exact-match register request to rxem (interface page, section "Classifier units").
 
 Key (``ebt_em_key_t``, 325 bits):
 
@@ -345,10 +375,12 @@ Place in the pipeline (per port; stages of section "Lookup pipeline"):
 =====  ==========================================================================================
 stage  exact-match work
 =====  ==========================================================================================
-p2     decision; the key (the single function and the five-tuple) and the function's
-       ``flr_active`` registered at the end of p2; looked up when the decision is a single
-       destination not in reset and the L3 type is IPv4 or IPv6
-p3     lookup (cycle ``L = H + 4``): bucket hash of the key, the port's copy of the entry RAM
+p2     decision; the key (the single function and the five-tuple) and the lookup valid
+       registered at the end of p2 in rxclass; looked up when the decision is a single
+       destination not in reset (its ``flr_active`` sampled here) and the L3 type is IPv4 or
+       IPv6
+p3     lookup in rxem (cycle ``L = H + 4``), from rxclass's p3 key registers: bucket hash of
+       the key, the port's copy of the entry RAM
        read, the CAM compared; the bucket's valid bits, the CAM entries and the CAM valid bits
        sampled at the end of ``L``
 p4     way compare; hit, slot and action registered
@@ -462,8 +494,10 @@ cycle after the decision. The table's response (``ebt_em_rsp_t``) carries a coun
 a counter read answered done (zero otherwise); its action is meaningful for a query answered
 done only.
 The loader writes the results into the page's operand words
-(query: EM_ACT, EM_MARK; counter read: EM_COUNT), then busy falls. From the EM_CMD write's
-acceptance to busy low: at most 22 cycles when the engine is idle.
+(query: EM_ACT, EM_MARK; counter read: EM_COUNT), then busy falls. The EM_CMD write reaches
+rxem's register target two cycles after rxclass accepts it (the forwarding register, then
+rxem's request register), and the loader starts there. From the EM_CMD write's acceptance by
+rxclass to busy low: at most 24 cycles when the engine is idle.
 
 Atomicity under traffic: an entry is written whole at one edge (every copy of the row and
 the valid bit, or the CAM slot and its valid bit), and a lookup samples row, valid bits and
@@ -513,16 +547,21 @@ drops included, wrapping at 2^32. A counter read under traffic returns a count b
 counts at the EM_CMD write's acceptance and at busy low. The hit counters are not part of the
 statistics unit and are not scrubbed (a new entry's counter starts from zero).
 
-Assertions (``ebt_rxclass_em_chk``, bound by ``ebt_rxclass_em_bind``): a lookup's result
+Assertions (``ebt_rxem_table_chk``, bound by ``ebt_rxem_table_bind``): a lookup's result
 comes two cycles after it; a command is taken only while the engine is ready and answered by
 one done pulse; no command is answered and none is taken while a walk runs; no function's
-EM_USED exceeds the table. ``ebt_rxclass_em_regs_chk`` (bound by
-``ebt_rxclass_em_regs_bind``): a command handed to the table stays valid and unchanged until
-it is taken; a response comes only for a command in progress; an exact-match register
-request is taken only while ready.
+EM_USED exceeds the table. ``ebt_rxem_regs_chk`` (bound by ``ebt_rxem_regs_bind``): a
+command handed to the table stays valid and unchanged until it is taken; a response comes
+only for a command in progress; a held register request is taken only while it may proceed,
+and no request arrives while one is held; an operand read is answered two cycles after it is
+taken, any other request one cycle after. ``ebt_rxem_chk`` (bound by ``ebt_rxem_bind``, on
+the unit's boundary): a request arrives only while none is outstanding and every answer
+closes the one outstanding; each port's result comes two cycles after its lookup, whose key
+is known; a function's walk busy rises only after its ``flr_active``.
 
 Verification of the table: ``dv/unit/rxclass_em`` (Dual) and ``rxclass_em_compact``,
-testbench ``tb_rxclass_em``, with a model in the testbench written from this section: the
+testbench ``tb_rxclass_em`` on ``ebt_rxem_table`` alone (its lookup and command interfaces),
+with a model in the testbench written from this section: the
 bucket hash computed bit by bit from its LFSR definition, placement, statuses, quotas, the
 hit counters and the walk. Directed: every status (query and delete not found, add, duplicate,
 query with the action, counter read by the owner, by another function (not owned) and by the
@@ -679,14 +718,62 @@ function's active copy, other bits zero. RSS_IND reads ``{entry 2w+1, entry 2w}`
 and [9:0]; Compact has words 0..7, higher words read zero and ignore writes. FILT_MAC_HI keeps bits
 [28:0]. FILT_MISSES wraps at 2^32.
 
-Exact-match registers (``ebt_rxclass_em_regs``): the operand words (EM_KEY_*, EM_ACT,
-EM_MARK) and EM_COUNT are words of the operand RAM: writes are answered one cycle after
-acceptance, reads two cycles after; they wait while a command's load or result write uses
-the operand RAM. EM_CMD, EM_QUOTA and EM_USED are flops (or the table's counts) and answer
-one cycle after acceptance; an EM_CMD write waits while another command is in progress. The
-operand words keep all 32 bits written (a read returns them); a command uses only the fields
-the register page lists. Every exact-match access of the PF region and of the function
-region goes through this register side; the rest of the register target is as above.
+Exact-match registers (``ebt_rxem_regs``, in rxem): rxclass accepts the request like any
+other, forwards it from a register in the next cycle and answers one cycle after rxem's
+answer; meanwhile it accepts no other request. rxem holds the request from the cycle after
+the forward until it may proceed and takes it then: an operand access waits while a command's
+load or result write uses the operand RAM, an EM_CMD write while another command is in
+progress. The operand words (EM_KEY_*, EM_ACT, EM_MARK) and EM_COUNT are words of the operand
+RAM: writes are answered by rxem one cycle after it takes them, reads two cycles after.
+EM_CMD, EM_QUOTA and EM_USED are flops (or the table's counts), answered one cycle after
+rxem takes them. Without waiting, a write or a flop read is answered on the register bus four
+cycles after rxclass accepts it and an operand read five cycles after. The operand words keep
+all 32 bits written (a read returns them); a command uses only the fields the register page
+lists. Every exact-match access of the PF region and of the function region goes through this
+register side; the rest of the register target is as above.
+
+Units
+-----
+
+Single-25G Compact is laid out unit by unit, each unit under the 60,000 cells of a unit
+layout (implementation page, "Size of Single-25G Compact"). With the exact-match table in
+it, the classifier was one unit of 105,610 cells (commit fa509fe). Its parts synthesized
+alone on Compact (``make synth SYN_CFG=compact SYN_UNIT=<module without ebt_>`` on commit
+37e5d9f, the cell counts of the flow's synthesis; the flow's timing step of a part stops on
+the constraints, whose clock and reset ports are the units'):
+
+============================ ======= ====== ====== ===================================
+part                         cells   flops  macros what
+============================ ======= ====== ====== ===================================
+``ebt_rxclass_lookup``       59,147  7,943  0      pipeline of the port: filter set copy,
+                                                   RSS key and indirection copies in
+                                                   flops, Toeplitz, output FIFO
+``ebt_rxclass_em``           29,804  4,123  68     exact-match table: entry RAM copies,
+                                                   CAM, compares, counters, engine
+``ebt_rxclass_em_regs``      3,148   658    2      exact-match operand RAM and loader
+filter engine, RSS register  13,511  2,816  2      by difference from the whole unit
+side, register target
+============================ ======= ====== ====== ===================================
+
+Taking the table out alone would have left about 72,000 cells in rxclass. The classifier is
+therefore three units, cut at pipeline registers that already existed:
+
+- ``rxclass``: header input, filter lookup (p0, p1), decision (p2), the exact-match key
+  register, queue selection (p5), output FIFO (p6), the filter command engine, the register
+  target and the RSS register side (image, active-copy bits, refresh, scrub), and the
+  registers of the writes into the RSS copies.
+- ``rxclass_hash``: every port's RSS key and indirection copies, the Toeplitz hash (p3, p4)
+  and the indirection read; it repeats p2's choice of function and copy from p2's
+  registers and the same enables and active-copy bits, so that its key read stays in p2.
+- ``rxem``: the exact-match table and its register target.
+
+The pipeline keeps its cycles: the key read of p2, the lookup of p3 and the results of p5 are
+where they were. What the cut adds: every write into the RSS port copies is one cycle later
+than the register side makes it (section "RSS key and table: shadow and active copies"),
+and an exact-match register access is answered three cycles later than when the table was
+inside rxclass (forwarding register, rxem's request register, rxem's answer register;
+section "Registers"); a command's table write is two cycles later (section "Run-time
+changes"). rxclass's register target still takes one request at a time.
 
 Latency and throughput
 ----------------------
@@ -695,7 +782,8 @@ Classification 8 cycles after the header record is accepted (written at p6, read
 cycle), under ``RX_CLS_LAT`` (16). ``hdr_ready`` depends only on a registered count of frames
 in flight plus the output FIFO level (register accesses never take a pipeline slot): one
 header per cycle per port is sustained, both ports in the same cycle, as each has its own table
-copies (the exact-match table included: section "Exact-match five-tuple table"). Measured
+copies (the RSS copies in rxclass_hash, the exact-match table in rxem: section "Exact-match
+five-tuple table"). Measured
 (``make build/unit/rxclass/result``): 500 headers per port back to back, no stall, every
 classification within 16 cycles, with the exact-match table in the pipeline and empty.
 
@@ -705,7 +793,10 @@ Assertions
 ``ebt_rxclass_lookup_chk`` (per port): output valid and payload stable until accepted; a
 replicated classification has a non-empty map and is not a drop; the output FIFO never refuses
 a push. ``ebt_rxclass_chk``: a filter command starts only while the engine is idle;
-responses answer accepted requests, one at a time. ``ebt_rxclass_rss_chk``: a refresh and a
+responses answer accepted requests, one at a time. ``ebt_rxclass_hash_chk``: a frame's map
+and Toeplitz input are known when valid; a key or indirection write is known and names a
+function and word of the configuration; a port reads at most one indirection copy per
+cycle. ``ebt_rxclass_rss_chk``: a refresh and a
 scrub never run together; no bus write of the RSS tables is accepted while either runs; a
 refresh never starts while a scrub is pending; every refresh ends ``words + 1`` cycles after
 its commit.
@@ -714,7 +805,8 @@ Verification
 ------------
 
 Tests ``dv/unit/rxclass`` (Dual, two ports) and ``dv/unit/rxclass_compact``, testbench
-``tb_rxclass`` with ``rxclass_model_pkg``: a bit-serial Toeplitz model, the filter table
+``tb_rxclass`` with ``rxclass_model_pkg``, on the three units connected as in ``ebt_nic``
+(``ebt_rxclass``, ``ebt_rxclass_hash``, ``ebt_rxem``): a bit-serial Toeplitz model, the filter table
 model, the placement rule and the decision rules above.
 
 - Toeplitz: the model against the verification key and the IPv4 and IPv6 vectors (with and
@@ -797,10 +889,19 @@ active bit instead of the one taken in p2 (two forms), shadow writes into the ac
 the refresh written into the active copy, writes of a function in reset not ignored, a scrub
 that clears only key copy 0, only indirection copy 0, and RSS_CTRL read in p5 again.
 
-Not synthesized or timed yet: the deepest stages are expected to be p0 (16 61-bit CAM
-compares, two 16-input priority encoders and two 64-bit multiplexers), p1 (four 61-bit
-compares, a 10-input priority encoder, a 64-bit multiplexer) and p2 (64-bit priority encoder
-and one-hot compare before the key RAM address).
+With the classifier as three units (section "Units"; the testbench connects ``ebt_rxclass``,
+``ebt_rxclass_hash`` and ``ebt_rxem`` as ``ebt_nic`` does), seeds 1 to 4 pass on both
+configurations (commit 29aa3b6); seed 1: 9,811 classifications checked on Compact, 9,827 and
+9,797 on Dual's two ports, boundary frames filter 7 old and 9 new, commit 2 and 2 over 110
+commits (Compact), filter 28 and 29, commit 2 and 2 over 93 commits (Dual), 6 and 12 lookups
+of the function in reset while its exact-match entries were held. ``rxclass_em`` and
+``rxclass_em_compact`` pass on the renamed table. Two one-line faults on the new boundaries,
+each in a copy of the tree, fail the Compact test: the hash unit taking the active-copy bits
+one cycle late (7 classifications wrong in the run-time phase, around commits), and rxem
+answering an operand read one cycle after taking it, before the RAM word (EM_ACT and EM_MARK
+after a query read zero).
+
+Timing: see section "Units" and the implementation page (units of Single-25G Compact alone).
 
 Not tested: reset under traffic, a function-level reset arriving during the reset scrub; a
 function-level reset arriving during a refresh (the scrub then waits for the refresh) is made
