@@ -474,9 +474,11 @@ Units of Single-25G Compact alone
 
 Target ``synth``: ``make synth SYN_CFG=compact SYN_UNIT=<unit>``; ``su``: ``make synth-units
 SYN_CFG=compact``, which runs the same per unit. Every row meets the 2.0 ns core clock after
-buffering, and every row but rxclass is under the 60,000 cells: rxclass is 105,610 (45,610
-over; its exact-match table's engine, entry and port RAMs and compares are in it) and cannot
-be laid out as one unit (README, known issues); port also meets the 3.2 ns port clock
+buffering, and every row but rxclass is under the 60,000 cells: rxclass's row is the
+classifier as one unit, 105,610 (45,610 over; its exact-match table's engine, entry and port
+RAMs and compares were in it), which could not be laid out; the classifier is now three units,
+rxclass, rxclass_hash and rxem (classifier page, "Units"; below the table); port also meets
+the 3.2 ns port clock
 (``port_clk0`` +2,150.7 ps as synthesized, +2,150.0 ps buffered). A dash: not recorded.
 
 ======== ======= ======== ======== ========= ======= ====== ====== ======= ========
@@ -499,6 +501,10 @@ stats    fa509fe synth    +523.7   +443.3    40,383  5,939  38     9,307   uncha
 axi      f087532 synth    +901.2   +872.0    11,743  1,968  0      --      shared
 port     f087532 synth    +662.3   +1,128.2  15,529  2,946  3      --      changed
 ======== ======= ======== ======== ========= ======= ====== ====== ======= ========
+
+The classifier's three units (commit 29aa3b6; classifier page, "Units"): rxclass,
+rxclass_hash and rxem are not synthesized yet; the parts of the former single unit
+synthesized alone are in the classifier page's table.
 
 Worst paths after buffering, where recorded: txsched the registered function (``d_f``)
 through the per-function work counts into ``pt`` and ``pk``; stats an RX completion source's accumulator key compare through the lost-event count into
@@ -525,7 +531,7 @@ txsched  8465c9d synth  +351.0    +198.0   223,754 20,663 14     30,307  unchang
 txdma    8465c9d synth  -399.8    +219.7   281,251 43,550 72     57,123  unchanged
 txoff    a86619e synth  +442.5    +397.3   157,601 24,103 30     46,731  changed
 rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
-rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      unchanged
+rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      changed
 rxbuf    379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
 rxdma    0af30df synth  -513.2    +87.5    173,953 21,752 59     29,757  unchanged
 cmpl     4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
@@ -540,7 +546,9 @@ equal checksums). "checkers": port's folder changed in its bound checker only. T
 commits 4417462, f55df17 and 8465c9d (``make synth SYN_CFG=dual SYN_UNIT=<unit>
 SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass; both ``SYN_THREADS=2``) are the units
 this version changed, txoff's and rxclass's on the RTL of those commits (since then txoff's
-input stage keeps a large send across an error stop, and rxclass's folder is the same); port also meets ``port_clk0``
+input stage keeps a large send across an error stop, and rxclass's folder was the same until
+the classifier became three units, after which no Dual synthesis of its units was run); port
+also meets ``port_clk0``
 (+1,434.9 ps as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
 Worst paths after buffering, where recorded: regs the register read multiplexer; fm the MSI
@@ -625,6 +633,8 @@ stats   --      not laid out --        --     --  --      --       --   --      
 axi     4417462 current      unchanged 12,561 0   1,710.1 4,833.2  37.7 +849.9   +49.0 0   0   125
 port    6fa2000 current      checkers  15,953 3   3,107.8 8,972.6  36.2 +637.7   +12.4 0   0   87
 ======= ======= ============ ========= ====== === ======= ======== ==== ======== ===== === === ===
+
+rxclass_hash and rxem, units since commit 29aa3b6, are not laid out either.
 
 port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. cmpl: its worst hold path
 (+0.8 ps at BC) from the state pipeline's operation register into the state RAM's register
@@ -716,7 +726,8 @@ What was run and what was not; the figures are in Results, each with its commit.
   stopped unfinished, the shared host's free memory under 4 GB.
 - ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm,
   qm, dfetch, txsched, rxparse, cmpl, axi and port; txdma, txoff, rxbuf, rxdma and
-  stats not laid out; rxclass (105,610 cells) over the unit limit. The layouts of rxdma
+  stats not laid out; rxclass as one unit (105,610 cells) was over the unit limit, and its
+  three units of this version (rxclass, rxclass_hash, rxem) are not laid out. The layouts of rxdma
   (commit 013b9bd) and txdma (8993f77) were started and stopped before their detailed
   routes, for want of memory beside the others. The target has not been run over every unit
   with the current constraints, so Compact has not passed ``make pnr``. A detailed route of

@@ -756,7 +756,9 @@ side, register target
 ============================ ======= ====== ====== ===================================
 
 Taking the table out alone would have left about 72,000 cells in rxclass. The classifier is
-therefore three units, cut at pipeline registers that already existed:
+therefore three units, cut at pipeline registers that already existed (p2's, p4's hash, the
+exact-match result's) and at one that is new, the exact-match key registered at the end of
+p2 (it was formed in p3 from p3's registers):
 
 - ``rxclass``: header input, filter lookup (p0, p1), decision (p2), the exact-match key
   register, queue selection (p5), output FIFO (p6), the filter command engine, the register
