@@ -710,8 +710,8 @@ Registers
 
 One request at a time. Flop registers (RSS_CTRL, RSS_COMMIT, RX_DEFQ, RX_MISS, FILT_*,
 FILT_MISSES) answer one cycle after acceptance; RSS_KEY and RSS_IND writes too (they are
-written into the image and the shadow copies at the end of the acceptance cycle). RSS_KEY and
-RSS_IND reads are answered from the image two cycles after acceptance. RSS_KEY, RSS_IND and
+written into the image at the end of the acceptance cycle, into the port copies one cycle
+later). RSS_KEY and RSS_IND reads are answered from the image two cycles after acceptance. RSS_KEY, RSS_IND and
 RSS_COMMIT accesses wait by the wait rule of section "RSS key and table: shadow and active
 copies". RSS_COMMIT reads ``[31]`` busy (the function's own refresh or scrub) and ``[8]`` the
 function's active copy, other bits zero. RSS_IND reads ``{entry 2w+1, entry 2w}`` in [25:16]
