@@ -42,7 +42,8 @@ the flow's own folders. ``SYN_CFG`` selects the configuration (``compact``, the 
 configuration's parameter set, a per-port unit once, as port 0), ``SYN_THREADS`` the flow's
 thread count (default 4) and ``SYN_FLOW_ARGS`` extra flow variables for an experiment.
 ``SYN_UNITS`` lists the units: regs, fm, qm, dfetch, txsched, txdma, txoff, rxparse, rxclass,
-rxbuf, rxdma, cmpl, stats, axi and port.
+rxclass_hash, rxem, rxbuf, rxdma, cmpl, stats, axi and port (the receive classifier is three
+units: classifier page, "Units").
 
 - ``make synth``: the flow's ``synth`` step (Yosys with the slang front end, flattened) in
   ``$(BUILD)/syn/<cfg>[_<unit>]``, then ``make synth-report``.
@@ -242,7 +243,8 @@ RAM shapes of Single-25G Compact
 
 Every wrapper instance that maps to macros, from the netlist of ``make size SIZE_CFGS=compact``
 on commit d147eaf (instance names without ``ebt_nic.``; type ``2c`` is ``ebt_ram_1r1w_2c``; a
-tile is columns x banks):
+tile is columns x banks). The exact-match table's RAMs are named as they are now, in the unit
+rxem (on d147eaf they were inside ``u_rxclass``); their shapes did not change:
 
 ================================================ ==== ========== ================== ======== ===
 instance                                         type W x D      macro              tile     n
@@ -252,20 +254,20 @@ instance                                         type W x D      macro          
 ``u_fm.u_mbox.u_ram``                            1rw  32x128     fakeram7_128x64    1x1      1
 ``u_cmpl.u_msi.u_vec_ram``                       1rw  94x64      fakeram7_64x25     4x1      4
 ``u_qm.u_ctx.u_miss.u_ctx_sram``                 1rw  207x16     fakeram_32x46      5x1      5
-``u_rxclass.u_em.u_entry_ram``                   1rw  1476x16    fakeram_32x46      33x1     33
+``u_rxem.u_table.u_entry_ram``                   1rw  1476x16    fakeram_32x46      33x1     33
 ``u_rxclass.u_rss.u_key_img``                    1rw  32x40      fakeram_64x20      2x1      2
-``u_rxclass.u_em_regs.u_op_ram``                 1rw  32x64      fakeram_64x20      2x1      2
+``u_rxem.u_regs.u_op_ram``                       1rw  32x64      fakeram_64x20      2x1      2
 ``u_txdma.g_port[0].u_drain.u_rob``              1r1w 128x512    fakeregfile_128x64 2x4      8
 ``u_rxbuf.u_q.u_rec``                            1r1w 112x256    fakeregfile_128x64 2x2      4
 ``u_rxbuf.u_q.u_link``                           1r1w 31x288     fakeregfile_128x64 1x3      3
 ``u_rxbuf.u_free``, ``u_rxbuf.u_next``           1r1w 8x256      fakeregfile_128x64 1x2      2+2
 ``u_dfetch.u_tx_stream.g_bank[0].u_bank``        1r1w 128x128    fakeregfile_128x64 2x1      2
-``u_rxclass.u_em.g_cnt[0]`` (2 RAMs)             1r1w 32x68      fakeregfile_128x64 1x1      1+1
+``u_rxem.u_table.g_cnt[0]`` (2 RAMs)             1r1w 32x68      fakeregfile_128x64 1x1      1+1
 ``g_port[0].u_port.u_rx_fifo``                   2c   147x128    fakeregfile_128x64 3x1      3
 ``u_dfetch.u_rx_stream.g_bank[0..1].u_bank``     1r1w 64x64      fakeregfile_64x64  1x1      1+1
 ``u_stats`` source overflow FIFOs (5)            1r1w 50x32      fakeregfile_64x64  1x1      5
 ``g_port[0].u_txoff.u_scan.u_res_fifo``          1r1w 64x32      fakeregfile_64x64  1x1      1
-``u_rxclass.u_em.g_lk[0].u_port_ram``            1r1w 1476x16    fakeregfile_32x46  33x1     33
+``u_rxem.u_table.g_lk[0].u_port_ram``            1r1w 1476x16    fakeregfile_32x46  33x1     33
 ``g_port[0].u_rxparse.u_hdr_fifo``               1r1w 410x16     fakeregfile_32x46  9x1      9
 ``g_port[0].u_rxparse.u_dat_fifo``               1r1w 146x32     fakeregfile_32x46  4x1      4
 ``g_port[0].u_rxparse.u_res_fifo``               1r1w 104x16     fakeregfile_32x46  3x1      3
@@ -472,31 +474,41 @@ Units of Single-25G Compact alone
 
 Target ``synth``: ``make synth SYN_CFG=compact SYN_UNIT=<unit>``; ``su``: ``make synth-units
 SYN_CFG=compact``, which runs the same per unit. Every row meets the 2.0 ns core clock after
-buffering, and every row but rxclass is under the 60,000 cells: rxclass is 105,610 (45,610
-over; its exact-match table's engine, entry and port RAMs and compares are in it) and cannot
-be laid out as one unit (README, known issues); port also meets the 3.2 ns port clock
+buffering, and every row but "rxclass (one)" is under the 60,000 cells: that row is the
+classifier as one unit, 105,610 (45,610 over; its exact-match table's engine, entry and port
+RAMs and compares were in it), which could not be laid out; the classifier is three units,
+rxclass, rxclass_hash and rxem (classifier page, "Units"; below the table); port also meets
+the 3.2 ns port clock
 (``port_clk0`` +2,150.7 ps as synthesized, +2,150.0 ps buffered). A dash: not recorded.
 
-======== ======= ======== ======== ========= ======= ====== ====== ======= ========
-unit     commit  target   WNS      WNS       cells   flops  macros area    RTL since
-                          synth.   buffered
-======== ======= ======== ======== ========= ======= ====== ====== ======= ========
-regs     f087532 synth    +1,091.2 +1,028.0  4,509   512    0      --      shared
-fm       f087532 synth    +1,092.9 +1,097.1  4,832   815    1      --      changed
-qm       f087532 synth    +626.1   +564.8    26,223  4,396  10     --      shared
-dfetch   e62def8 synth    +389.0   +210.6    24,210  3,846  8      4,604   shared
-txsched  8993f77 synth    +771.4   +661.7    19,105  2,129  0      2,417   unchanged
-txdma    8993f77 synth    +665.1   +599.9    47,944  8,503  10     9,008   unchanged
-txoff    a86619e synth    +696.7   +637.1    51,720  7,665  31     11,841  changed
-rxparse  0041450 synth    +838     +774      46,070  10,042 16     8,257   changed
-rxclass  fa509fe synth    -1,801.1 +568.6    105,610 15,540 72     20,151  changed
-rxbuf    fa509fe synth    +669.3   +640.8    26,002  4,763  16     12,455  unchanged
-rxdma    7893fb0 synth    +593.5   +442.9    54,913  10,211 0      7,589   unchanged
-cmpl     4417462 synth    +691.9   --        54,259  10,691 7      8,282   netlist same
-stats    fa509fe synth    +523.7   +443.3    40,383  5,939  38     9,307   unchanged
-axi      f087532 synth    +901.2   +872.0    11,743  1,968  0      --      shared
-port     f087532 synth    +662.3   +1,128.2  15,529  2,946  3      --      changed
-======== ======= ======== ======== ========= ======= ====== ====== ======= ========
+============= ======= ======== ======== ========= ======= ====== ====== ======= ========
+unit          commit  target   WNS      WNS       cells   flops  macros area    RTL since
+                               synth.   buffered
+============= ======= ======== ======== ========= ======= ====== ====== ======= ========
+regs          f087532 synth    +1,091.2 +1,028.0  4,509   512    0      --      shared
+fm            f087532 synth    +1,092.9 +1,097.1  4,832   815    1      --      changed
+qm            f087532 synth    +626.1   +564.8    26,223  4,396  10     --      shared
+dfetch        e62def8 synth    +389.0   +210.6    24,210  3,846  8      4,604   shared
+txsched       8993f77 synth    +771.4   +661.7    19,105  2,129  0      2,417   unchanged
+txdma         8993f77 synth    +665.1   +599.9    47,944  8,503  10     9,008   unchanged
+txoff         a86619e synth    +696.7   +637.1    51,720  7,665  31     11,841  changed
+rxparse       0041450 synth    +838     +774      46,070  10,042 16     8,257   changed
+rxclass (one) fa509fe synth    -1,801.1 +568.6    105,610 15,540 72     20,151  changed
+rxclass       1e991dc synth    +691.9   +587.6    44,292  9,696  2      6,827   unchanged
+rxclass_hash  1e991dc synth    +1,214.5 +1,142.6  41,887  4,647  0      5,621   unchanged
+rxem          1e991dc synth    -1,849.4 +738.7    33,250  4,872  70     9,987   unchanged
+rxbuf         fa509fe synth    +669.3   +640.8    26,002  4,763  16     12,455  unchanged
+rxdma         7893fb0 synth    +593.5   +442.9    54,913  10,211 0      7,589   changed
+cmpl          4417462 synth    +691.9   --        54,259  10,691 7      8,282   netlist same
+stats         fa509fe synth    +523.7   +443.3    40,383  5,939  38     9,307   unchanged
+axi           f087532 synth    +901.2   +872.0    11,743  1,968  0      --      shared
+port          f087532 synth    +662.3   +1,128.2  15,529  2,946  3      --      changed
+============= ======= ======== ======== ========= ======= ====== ====== ======= ========
+
+The classifier's three units (classifier page, "Units"), ``SYN_THREADS=1``: each under the
+unit limit; rxem's -1,849.4 ps as synthesized is an unbuffered fanout. The parts of the
+former single unit synthesized alone are in the classifier page's table. rxdma's RTL differs
+from 7893fb0 in its drain's stale-selection rule (receive DMA writer page, "Drain").
 
 Worst paths after buffering, where recorded: txsched the registered function (``d_f``)
 through the per-function work counts into ``pt`` and ``pk``; stats an RX completion source's accumulator key compare through the lost-event count into
@@ -523,9 +535,9 @@ txsched  8465c9d synth  +351.0    +198.0   223,754 20,663 14     30,307  unchang
 txdma    8465c9d synth  -399.8    +219.7   281,251 43,550 72     57,123  unchanged
 txoff    a86619e synth  +442.5    +397.3   157,601 24,103 30     46,731  changed
 rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
-rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      unchanged
+rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      changed
 rxbuf    379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
-rxdma    0af30df synth  -513.2    +87.5    173,953 21,752 59     29,757  unchanged
+rxdma    0af30df synth  -513.2    +87.5    173,953 21,752 59     29,757  changed
 cmpl     4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
 stats    651a205 synth  +476.1    +450.9   81,510  10,222 149    49,188  shared
 axi      db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
@@ -538,7 +550,8 @@ equal checksums). "checkers": port's folder differs in its bound checker only. T
 commits 4417462, f55df17 and 8465c9d (``make synth SYN_CFG=dual SYN_UNIT=<unit>
 SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass; both ``SYN_THREADS=2``) are of this
 version's RTL but for txoff, whose input stage on this version keeps a large send across an
-error stop and on a86619e does not; port also meets ``port_clk0``
+error stop and on a86619e does not, and rxclass, which on this version is three units
+(rxclass, rxclass_hash, rxem) not synthesized on Dual; port also meets ``port_clk0``
 (+1,434.9 ps as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
 Worst paths after buffering, where recorded: regs the register read multiplexer; fm the MSI
@@ -623,6 +636,8 @@ stats   --      not laid out --        --     --  --       --       --   --     
 axi     4417462 current      unchanged 12,561 0   1,710.1  4,833.2  37.7 +849.9   +49.0 0   0   125
 port    6fa2000 current      checkers  15,953 3   3,107.8  8,972.6  36.2 +637.7   +12.4 0   0   87
 ======= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
+
+rxclass_hash and rxem, units since commit 29aa3b6, are not laid out either.
 
 port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. cmpl: its worst hold path
 (+0.8 ps at BC) from the state pipeline's operation register into the state RAM's register
@@ -735,9 +750,10 @@ What was run and what was not; the figures are in Results, each with its commit.
 - ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm,
   qm, dfetch, txsched, txdma, txoff, rxparse, cmpl, axi and port on their RTL of this
   version, and rxdma on its RTL before the drain's stale-selection rule (commit 013b9bd);
-  rxbuf and stats not laid out; rxclass (105,610 cells) over the unit limit. The layouts of
-  rxdma and txdma were each stopped once for memory and resumed from the flow's results of
-  their stopped run. The target has not been run over every unit with the current
+  rxbuf and stats not laid out; rxclass as one unit (105,610 cells) was over the unit limit,
+  and its three units of this version (rxclass, rxclass_hash, rxem) are not laid out. The
+  layouts of rxdma and txdma were each stopped once for memory and resumed from the flow's
+  results of their stopped run. The target has not been run over every unit with the current
   constraints, so Compact has not passed ``make pnr``. A detailed route of
   50,000 cells peaks near 19 GB, so on the project's 24 GB host the large units lay out one
   at a time, about five hours each with the host shared.
