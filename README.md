@@ -190,7 +190,7 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
 Every feature of the first release is in RTL and wired into `ebt_nic`; what is still short
 of its target or not yet run is in the known issues.
 
-Next release, in progress: the exact-match five-tuple steering table (`ebt_rxclass_em`,
+Next release, in progress: the exact-match five-tuple steering table (unit rxem, `ebt_rxem`,
 classifier page) is in the classifier's pipeline with its registers and driver calls, tested
 at the unit level and at the top level by em_regs and em_steer (known issue 24); VXLAN and
 GENEVE
@@ -296,8 +296,9 @@ least (+87.5 ps, on commit 0af30df, before its drain's stale-selection rule); th
 rxparse, port, txsched, txdma, rxclass, regs and fm are of this version's RTL. Layout (`make
 pnr SYN_CFG=compact`, unit by unit, current constraints): regs, fm, qm, dfetch, txsched,
 txdma, txoff, rxparse, cmpl, axi and port pass on this version's RTL, rxdma on its RTL before
-the drain's stale-selection rule (commit 013b9bd); rxbuf and stats are not laid out, and
-rxclass is over the unit limit (known issue 6).
+the drain's stale-selection rule (commit 013b9bd); rxbuf, stats and the classifier's three
+units (rxclass, rxclass_hash, rxem; each under the unit limit) are not laid out (known issue
+6).
 
 ## Release 1.0
 
@@ -324,9 +325,9 @@ Not tagged. What the release requires and where it stands on this version:
   the core clock and +1,632.9 ps on the port clock, hold +12.4 and +28.4 ps) pass, each with
   0 DRC violations and every net routed, on their RTL of this version; rxdma (013b9bd:
   +172.1 ps, +29.2 ps) passes on its RTL before the drain's stale-selection rule, so it is
-  to be laid out again; rxbuf and stats are not laid out; rxclass (105,610 cells on Compact)
-  is over the 60,000-cell unit limit and cannot be laid out as one unit. Compact has not
-  passed `make pnr` (known issue 6).
+  to be laid out again; rxbuf, stats and the classifier's three units (rxclass,
+  rxclass_hash and rxem, 44,292, 41,887 and 33,250 cells on Compact) are not laid out.
+  Compact has not passed `make pnr` (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
   X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, txoff, cmpl
   and rxparse of this version's RTL, and rxdma's before its drain's stale-selection rule,
@@ -438,10 +439,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    is 530,472 cells (588,923 after fanout buffering), far over the 40,000 cells of a
    whole-block layout, so `make pnr` lays Compact out unit by unit. Units alone (`make synth
    SYN_CFG=compact SYN_UNIT=<unit>`; implementation page, "Units of Single-25G Compact
-   alone"): rxclass 105,610 cells (commit fa509fe; 72 macros), over the 60,000-cell unit limit
-   by 45,610: it holds the next release's exact-match table (engine, entry and port RAMs,
-   compares) beside the filter and RSS, and cannot be laid out as one unit until the table
-   is a unit of its own or smaller on Compact (not done); cmpl 54,259 (53,134 laid out),
+   alone"): the receive classifier is three units, cut at pipeline registers without
+   changing its cycles (classifier page, "Units"): rxclass (filter, decision, queue
+   selection, registers) 44,292 cells, rxclass_hash (RSS key and indirection copies,
+   Toeplitz hash) 41,887 and rxem (the next release's exact-match table) 33,250 with 70
+   macros (commit 1e991dc; as one unit, commit fa509fe, 105,610, over the 60,000-cell unit
+   limit); cmpl 54,259 (53,134 laid out),
    close to the limit (its burst queue, skid FIFO and combining banks are flops); rxdma
    54,913 (commit 7893fb0); txoff 51,849 (commit 37e5d9f, 55,478 laid out; its record FIFOs
    and the rewritten fields of a segment are in register files and Compact shares one IPv4
@@ -449,11 +452,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    "Size"); txdma 47,944; stats 40,383; rxbuf 26,002. A detailed route of 50,000 cells peaks
    at 18 to 21 GB (txoff's 20.5 GB), so on the project's 24 GB host the large units are laid
    out one at a time, three to six hours each with the host shared, and a unit of 25,000
-   cells takes about 9 GB and two to four hours. Of the 15 units, regs, fm, qm, dfetch,
+   cells takes about 9 GB and two to four hours. Of the 17 units, regs, fm, qm, dfetch,
    txsched, txdma, txoff, rxparse, cmpl, axi and port pass `make pnr` with the current
    constraints on their RTL of this version; rxdma passes on its RTL before the drain's
    stale-selection rule (commit 013b9bd: +172.1 ps setup, +29.2 ps hold) and is to be laid
-   out again; rxbuf and stats are not laid out, and rxclass cannot be. cmpl's hold
+   out again; rxbuf, stats, rxclass, rxclass_hash and rxem are not laid out. cmpl's hold
    slack at the fast corner is +0.8 ps (the state pipeline's operation register into the
    state RAM). The stats port counters' carries between their 16-bit segments are not
    reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
@@ -660,9 +663,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     commands). Not tested at the top level: a function-level reset with entries under
     traffic (em_regs resets without frames; the unit test has it), IPv6 fragments, an
     out-of-range RX_DEFQ behind a queue entry, the walk meeting a command; a frame inside a
-    command's window has its queue and bytes checked, not its completion fields. Not
-    synthesized or timed: the table costs 2,267,136 bits of entry RAM on Dual (a copy per
-    port and the engine's, for one lookup per cycle per port) plus 263,168 of counters; p3
+    command's window has its queue and bytes checked, not its completion fields. The table
+    is the unit rxem: it takes its lookups from rxclass's registers and answers from its
+    own, so an exact-match register access takes three cycles more than within rxclass
+    (classifier page, "Units"). Compact rxem is 33,250 cells (commit 1e991dc, +738.7 ps after
+    buffering); not synthesized on Dual, where the table costs 2,267,136 bits of entry RAM
+    (a copy per port and the engine's, for one lookup per cycle per port) plus 263,168 of
+    counters; p3
     holds the 325-bit bucket hash before the entry RAM address and eight 325-bit CAM
     compares. A drop action is counted as a port no-destination drop, not for the function
     (the statistics page has no cause for it). While a command waits in the engine behind a
