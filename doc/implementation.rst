@@ -41,9 +41,9 @@ the flow's own folders. ``SYN_CFG`` selects the configuration (``compact``, the 
 ``dual``), ``SYN_UNIT`` one unit synthesized alone as the top (``ebt_<unit>`` with the
 configuration's parameter set, a per-port unit once, as port 0), ``SYN_THREADS`` the flow's
 thread count (default 4) and ``SYN_FLOW_ARGS`` extra flow variables for an experiment.
-``SYN_UNITS`` lists the units: regs, fm, qm, dfetch, txsched, txdma, txoff, rxparse, rxclass,
-rxclass_hash, rxem, rxbuf, rxdma, cmpl, stats, axi and port (the receive classifier is three
-units: classifier page, "Units").
+``SYN_UNITS`` lists the units: regs, fm, qm, dfetch, txsched, txdma, txoff, txoff_sav,
+rxparse, rxclass, rxclass_hash, rxem, rxbuf, rxdma, cmpl, stats, axi and port, every unit
+instance of ``ebt_nic`` (the receive classifier is three units: classifier page, "Units").
 
 - ``make synth``: the flow's ``synth`` step (Yosys with the slang front end, flattened) in
   ``$(BUILD)/syn/<cfg>[_<unit>]``, then ``make synth-report``.
@@ -492,6 +492,7 @@ dfetch        e62def8 synth    +389.0   +210.6    24,210  3,846  8      4,604   
 txsched       8993f77 synth    +771.4   +661.7    19,105  2,129  0      2,417   unchanged
 txdma         8993f77 synth    +665.1   +599.9    47,944  8,503  10     9,008   unchanged
 txoff         a86619e synth    +696.7   +637.1    51,720  7,665  31     11,841  changed
+txoff_sav     b2d9f9d synth    +1,264.9 +1,196.8  10,885  2,091  0      1,521   unchanged
 rxparse       0041450 synth    +838     +774      46,070  10,042 16     8,257   changed
 rxclass (one) fa509fe synth    -1,801.1 +568.6    105,610 15,540 72     20,151  changed
 rxclass       1e991dc synth    +691.9   +587.6    44,292  9,696  2      6,827   unchanged
@@ -637,7 +638,8 @@ axi     4417462 current      unchanged 12,561 0   1,710.1  4,833.2  37.7 +849.9 
 port    6fa2000 current      checkers  15,953 3   3,107.8  8,972.6  36.2 +637.7   +12.4 0   0   87
 ======= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
 
-rxclass_hash and rxem, units since commit 29aa3b6, are not laid out either.
+rxclass_hash, rxem and txoff_sav (the source check's tables, instantiated in ``ebt_nic``
+beside txoff) are not laid out either.
 
 port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. cmpl: its worst hold path
 (+0.8 ps at BC) from the state pipeline's operation register into the state RAM's register

@@ -449,14 +449,16 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    54,913 (commit 7893fb0); txoff 51,849 (commit 37e5d9f, 55,478 laid out; its record FIFOs
    and the rewritten fields of a segment are in register files and Compact shares one IPv4
    header checksum engine between the outer and inner headers: transmit offload page,
-   "Size"); txdma 47,944; stats 40,383; rxbuf 26,002. A detailed route of 50,000 cells peaks
+   "Size"); txdma 47,944; stats 40,383; rxbuf 26,002; txoff_sav (the source check's
+   allowed-set tables, beside txoff in `ebt_nic`) 10,885 (commit b2d9f9d). A detailed route of 50,000 cells peaks
    at 18 to 21 GB (txoff's 20.5 GB), so on the project's 24 GB host the large units are laid
    out one at a time, three to six hours each with the host shared, and a unit of 25,000
-   cells takes about 9 GB and two to four hours. Of the 17 units, regs, fm, qm, dfetch,
+   cells takes about 9 GB and two to four hours. Of the 18 units, regs, fm, qm, dfetch,
    txsched, txdma, txoff, rxparse, cmpl, axi and port pass `make pnr` with the current
    constraints on their RTL of this version; rxdma passes on its RTL before the drain's
    stale-selection rule (commit 013b9bd: +172.1 ps setup, +29.2 ps hold) and is to be laid
-   out again; rxbuf, stats, rxclass, rxclass_hash and rxem are not laid out. cmpl's hold
+   out again; rxbuf, stats, txoff_sav, rxclass, rxclass_hash and rxem are not laid out.
+   cmpl's hold
    slack at the fast corner is +0.8 ps (the state pipeline's operation register into the
    state RAM). The stats port counters' carries between their 16-bit segments are not
    reached by any test (the unit test counts about 30,000 port drops, under 2^16). Dual
