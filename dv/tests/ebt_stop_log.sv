@@ -71,6 +71,14 @@ class ebt_stop_log;
     return count(TAP_DREQ, 0, 0, lo, hi);
   endfunction
 
+  // Cycles of the descriptor requests dfetch took, in order (txdma asks for the queue's
+  // packets in ring order, one request per packet or probe grant).
+  static function void desc_req_times(ref longint t[$]);
+    t = {};
+    foreach (g_stop_tap[i])
+    if (int'(g_stop_tap[i].kind) == TAP_DREQ) t.push_back(longint'(g_stop_tap[i].cyc));
+  endfunction
+
   // The first error report qm took for the queue: source (TAP_SRC_*), cause and index.
   static function longint first_qerr(output int src, output int cause, output int idx);
     src   = -1;

@@ -301,6 +301,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "tso_stop_race": begin
+      ebt_test_tso_stop_race t;
+      t = new(env);
+      return t;
+    end
     "tx_disable_caught": begin
       ebt_test_tx_disable_caught t;
       t = new(env);
