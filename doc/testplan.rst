@@ -219,6 +219,11 @@ refused by the source check or failed by a       one sent), nothing of the later
 payload read error, then a descriptor read error Q_STATUS the first error qm took; the next
 of the next packets)                             doorbell swept over the send's end, each
                                                  stop placed by the queue-stop tap
+a stop raised by a completion write error        a request taken by the push's cycle: sent    tso_stop_race
+within 0 to 8 cycles of a plain packet's or      whole with its completion (a large send with
+probe's descriptor request at dfetch, in         every segment); a later one: flush meta, no
+either order (the error's timing swept)          frame, no completion; Q_STATUS cause 4 index
+                                                 0; the enable from the error state runs on
 RX UDP over IPv6 with checksum field 0000 is     flags vs model vs scapy corpus, on a frame   rx_udp6_zero
 L4 bad; over IPv4 not checked                    whose sum is FFFF with the field zero
 TX TCP/UDP checksum over IPv6 with a type 2      model, Python recheck (in6_chksum over the   tx_ipv6_rthdr

@@ -1159,9 +1159,35 @@ tso_stop_mid      payload reads of function 1 answered after 300 cycles, other r
                   ``QCFG_GAP``. The test fails unless a completion-error stop fell between a
                   send's segments and, per failure, a descriptor-error stop between the end's
                   cut and its take. Every segment is rechecked with scapy. Dual and Compact.
+tso_stop_race     a completion-error stop that meets a packet's or probe's descriptor request at
+                  dfetch (descriptor fetcher page, "Engine": a push is taken the cycle after it
+                  arrives, ahead of every request, so a request dfetch takes in the push's cycle
+                  or earlier gets the descriptors and runs to its end with its completion, a
+                  large send with every segment, and a later one is answered stale and flushed,
+                  no frame, no completion). Reads after 20 cycles, writes after 200. Each try
+                  sets function 1's TX queue 0 up afresh (port: try mod ports): a plain packet
+                  P0 (200 payload bytes, one buffer) whose completion write (ring entry 0)
+                  answers SLVERR after W cycles, then X (a plain packet, or a TCP large send of
+                  2 to 4 segments at MSS 64 to 400, in two buffers) and a plain packet Y in one,
+                  rung D cycles after P0. A calibration try per kind and port
+                  measures P0's doorbell to the stop and X's doorbell to its request; then 17
+                  tries per kind (``+race_lo=-10 +race_hi=6``) step W so that X's request falls
+                  from 10 cycles before the stop to 6 after it, W corrected from each try's
+                  observed distance. The tap tells which requests came by the stop's cycle
+                  (observation only); for every try the model's frames of exactly those packets
+                  (scoreboard, scapy recheck), their completions in ring entries 1 on, entry 0
+                  empty and no other entry, a flush meta per later request, one request per
+                  packet grant and none after ``QOP_STOP`` + ``QCFG_GAP``, cmpl's report the
+                  first qm took, Q_STATUS cause 4 index 0, FN_ERR_COUNT one more, FN_ERR_CAUSE
+                  bit 4 and the function-event MSI. Then the queue is enabled straight from its
+                  error state on the same rings: a plain packet, a large send and a plain packet
+                  with their completions from entry 0, Q_STATUS without error, and a disable
+                  (drained, no error). It prints how many requests fell 0 to 8 cycles before the
+                  stop and 1 to 8 after it, for plain packets and for probes, and fails when one
+                  of the four is zero. Dual and Compact.
 ================= ================================================================================
 
-On this version's RTL it passes on Compact seeds 1 to 16
+On this version's RTL tso_stop_mid passes on Compact seeds 1 to 16
 (``dv/tests/run_test.sh tso_stop_mid 1 N``) and Dual seeds 1 to 4, the scapy recheck of every
 frame and send included, with 3 to 6 completion-error stops between a send's segments and 2 to
 6 descriptor-error stops between a failed send's end cut and its take per failure on each run;
@@ -1173,6 +1199,17 @@ granted, its later segments were never sent and it had no completion; a failed s
 descriptor-error stop fell before its end was cut or before txoff took it had no completion.
 The rounds whose stop followed the take passed, with Q_STATUS, FN_ERR_COUNT, FN_ERR_CAUSE and
 the event MSI as expected.
+
+tso_stop_race passes on Compact and Dual, seeds 1 and 2 (``dv/tests/run_test.sh
+tso_stop_race 1 N``, ``0 N``), the scapy recheck of every frame and send included (253, 257,
+268 and 277 frames, 54 or 57 sends). Of the requests of X and Y, 12 to 17 per run fell 0 to 8
+cycles before the stop for plain packets and 9 to 11 for probes, 3 to 9 and 2 to 3 after it.
+Every request after the stop came 3 cycles after qm's push (none 1 or 2 after) and was
+answered stale; every request in the push's own cycle (4 to 6 per run) was answered with the
+descriptors and sent with its completion. So the window in which tso_stop_mid accepts either
+outcome has run on both of its sides, each with its one outcome. Tries aimed 4 to 6 cycles
+after the stop find X not yet granted when txsched applies the stop: nothing is asked for or
+sent.
 
 Vector and mailbox reset values, queue drains under interrupts, and a reset behind a stalled
 completion engine:
