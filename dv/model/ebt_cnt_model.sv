@@ -8,12 +8,14 @@
 // fcs_err, bad_len, oversize or dma_err. A counter a test cannot predict exactly (drops under
 // a flood, a refused large send) is marked inexact and is then only printed.
 // A frame for which the classifier finds no destination (a filter miss with RX_MISS = 0 or
-// with the PF's RX_DEFQ outside its RX range, or a hit naming no enabled function) counts in
-// its port's no-destination counter only (statistics page, "What is counted"), predicted
+// with the PF's RX_DEFQ outside its RX range, a hit naming no enabled function, or a single
+// destination that falls to an RX_DEFQ outside its RX range) counts in its port's
+// no-destination counter only (statistics page, "What is counted"), predicted
 // here from the model's classification; a miss with RX_MISS = 1 while the PF is disabled is
-// an RX drop of function 0 and its default queue (refused by the receive buffer). A
-// no-buffer completion (flag no_buf) counts as an RX drop of its function and queue, not as
-// an RX packet.
+// an RX drop of function 0 and its default queue (refused by the receive buffer), and a
+// replica whose RX_DEFQ is outside its function's range an RX drop of that function and of
+// no queue. A no-buffer completion (flag no_buf) counts as an RX drop of its function and
+// queue, not as an RX packet.
 class ebt_cnt_model;
   localparam int NCNT = 7;
   localparam int C_TX_PKTS = 0;

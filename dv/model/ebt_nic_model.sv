@@ -19,6 +19,13 @@
 //           queue's and function's error state and the function event are predicted.
 //           A function in function-level reset (in_reset) stays a destination: its frame is
 //           predicted as a delivery (on RX_DEFQ when alone), which the admission model refuses.
+//           Queue range check (classifier page, "Lookup pipeline"; receive buffer page,
+//           "Replication"): a single destination's indirection entry (or exact-match queue)
+//           not below the function's RX queue count falls back to RX_DEFQ, the hash still
+//           reported; an RX_DEFQ outside the range then makes the frame a port
+//           no-destination drop. A replica whose RX_DEFQ is outside its function's range is
+//           refused (QUEUE_OFF): an RX drop of that function and of no queue, while the
+//           frame's other replicas are delivered.
 //           A filter miss with RX_MISS = 1 while the PF is disabled is predicted as an RX drop
 //           of function 0 and its RX_DEFQ (refused by the receive buffer as FUNC_OFF).
 class ebt_nic_model;
@@ -443,25 +450,41 @@ class ebt_nic_model;
     return x;
   endfunction
 
-  // The queue and hash RSS (or RX_DEFQ) gives function f's frame, function-relative.
+  // The queue and hash RSS (or RX_DEFQ) gives function f's frame, function-relative. RSS
+  // applies when RSS_CTRL.enable is set (held clear in a function-level reset) and the frame
+  // is hashed (IPv4 or IPv6). An indirection entry not below the function's RX queue count is
+  // never used: the frame falls back to RX_DEFQ, and the hash and hash type are still
+  // reported (the hash was taken over the frame's tuple, as for an exact-match queue entry).
+  // The caller range-checks the result: an RX_DEFQ outside the range is no destination.
   local function void rss_choice(int f, ebt_pkt_info p, output int rel_q, output bit [31:0] h,
                                  output int ht);
     byte unsigned in[$];
+    int e;
     rel_q = fn[f].def_rxq;
     h     = 0;
     ht    = ebt_pkg::HASH_NONE;
-    if (!fn[f].rss_en) return;
+    if (!fn[f].rss_en || fn[f].in_reset) return;
     rss_input(p, in, ht);
     if (ht == ebt_pkg::HASH_NONE) return;
-    h     = ebt_toeplitz::hash(fn[f].rss_key, in);
-    rel_q = fn[f].rss_ind[h&32'(cfg.rss_table-1)];
+    h = ebt_toeplitz::hash(fn[f].rss_key, in);
+    e = fn[f].rss_ind[h&32'(cfg.rss_table-1)] & 'h3FF;
+    if (e < fn[f].rxq_count) rel_q = e;
+  endfunction
+
+  // A frame with no destination (classifier decision drop, receive buffer cause NO_DEST):
+  // counted for its port only.
+  local function void no_dest(ebt_frame fr);
+    n_rx_drop_pred++;
+    if (cnt != null) cnt.nodest(fr.port);
   endfunction
 
   // A frame of function f that matched entry e (classifier page, "Exact-match five-tuple
   // table"): drop (a port no-destination drop), or delivered with flag 12 to the entry's
   // queue (action queue, queue and mark; an entry queue not below the function's queue count
-  // falls back to RX_DEFQ) or the queue RSS gives (mark), the mark in rss_hash with hash type
-  // 7 for mark and queue and mark, the hash as RSS reports it for queue.
+  // falls back to RX_DEFQ) or the queue RSS gives (mark; an out-of-range indirection entry
+  // falls back to RX_DEFQ), the mark in rss_hash with hash type 7 for mark and queue and
+  // mark, the hash as RSS reports it for queue; an RX_DEFQ outside the range when it is
+  // used: no destination.
   local function void em_predict(ebt_frame fr, int f, ebt_pkt_info p, bit [15:0] flags,
                                  ebt_em_entry e, ref ebt_rx_expect out[$]);
     int rel_q;
@@ -469,8 +492,7 @@ class ebt_nic_model;
     int ht;
     ebt_rx_expect x;
     if (e.act == ebt_em_entry::ACT_DROP) begin
-      n_rx_drop_pred++;
-      if (cnt != null) cnt.nodest(fr.port);
+      no_dest(fr);
       return;
     end
     rss_choice(f, p, rel_q, h, ht);
@@ -478,8 +500,7 @@ class ebt_nic_model;
       rel_q = (e.queue < fn[f].rxq_count) ? e.queue : fn[f].def_rxq;
     if (rel_q >= fn[f].rxq_count) begin
       // An out-of-range RX_DEFQ drops the frame.
-      n_rx_drop_pred++;
-      if (cnt != null) cnt.nodest(fr.port);
+      no_dest(fr);
       return;
     end
     x = new_rx(fr, f, rel_q, p, flags | 16'h1000);
@@ -525,8 +546,7 @@ class ebt_nic_model;
     // the admission model refuses, as for any function in reset.
     if (!hit) begin
       if (!rx_miss_pf || fn[0].def_rxq >= fn[0].rxq_count) begin
-        n_rx_drop_pred++;
-        if (cnt != null) cnt.nodest(fr.port);
+        no_dest(fr);
         return;
       end
       if (!fn[0].enable) begin
@@ -542,15 +562,28 @@ class ebt_nic_model;
     for (int f = 0; f < int'(cfg.num_func); f++) if (!fn[f].enable) map[f] = 0;
     for (int f = int'(cfg.num_func); f < 64; f++) map[f] = 0;
     if (map == 0) begin
-      n_rx_drop_pred++;
-      if (cnt != null) cnt.nodest(fr.port);
+      no_dest(fr);
       return;
     end
     // Broadcast or multicast, or several enabled functions: a replica per function on its
-    // default queue; else the single enabled function (classifier page, "Decision").
+    // default queue; else the single enabled function (classifier page, "Decision"). A
+    // replica whose RX_DEFQ is not below its function's RX queue count is refused by the
+    // receive buffer (receive buffer page, "Replication": QUEUE_OFF; FUNC_OFF first for a
+    // function in reset, which counts the same): one RX drop of that function (statistics
+    // page, "What is counted": every refused replica counts for the function it was for).
+    // It counts on no queue: the function owns no queue it names, and a count on the
+    // absolute queue base + RX_DEFQ would land on another function's queue or past the
+    // block's queues. The other replicas proceed.
     if (dmac[40] || $countones(map) > 1) begin
-      for (int f = 0; f < int'(cfg.num_func); f++)
-      if (map[f] && fn[f].enable) out.push_back(new_rx(fr, f, fn[f].def_rxq, p, flags));
+      for (int f = 0; f < int'(cfg.num_func); f++) begin
+        if (!map[f] || !fn[f].enable) continue;
+        if (fn[f].def_rxq >= fn[f].rxq_count) begin
+          n_rx_drop_pred++;
+          if (cnt != null) cnt.rx_drop(f, -1);
+          continue;
+        end
+        out.push_back(new_rx(fr, f, fn[f].def_rxq, p, flags));
+      end
       return;
     end
     // A single destination in function-level reset: its exact-match entries do not act and
@@ -573,23 +606,23 @@ class ebt_nic_model;
         em_predict(fr, f, p, flags, hit_e, out);
         continue;
       end
-      if (fn[f].rss_en && !fn[f].in_reset) begin
-        byte unsigned in[$];
+      // RSS (an out-of-range entry falling back to RX_DEFQ) or RX_DEFQ; a queue outside the
+      // function's range (RX_DEFQ, when it is used) makes the frame one without a
+      // destination (statistics page, "What is counted": port no-destination drops).
+      begin
+        int rel_q;
         int ht;
         bit [31:0] h;
         ebt_rx_expect x;
-        rss_input(p, in, ht);
-        if (ht != ebt_pkg::HASH_NONE) begin
-          h           = ebt_toeplitz::hash(fn[f].rss_key, in);
-          x           = new_rx(fr, f, fn[f].rss_ind[h&32'(cfg.rss_table-1)], p, flags);
-          x.rss_hash  = h;
-          x.hash_type = ht;
-        end else begin
-          x = new_rx(fr, f, fn[f].def_rxq, p, flags);
+        rss_choice(f, p, rel_q, h, ht);
+        if (rel_q >= fn[f].rxq_count) begin
+          no_dest(fr);
+          continue;
         end
+        x           = new_rx(fr, f, rel_q, p, flags);
+        x.rss_hash  = h;
+        x.hash_type = ht;
         out.push_back(x);
-      end else begin
-        out.push_back(new_rx(fr, f, fn[f].def_rxq, p, flags));
       end
     end
   endfunction
