@@ -274,5 +274,6 @@ package ebt_tb_pkg;
   `include "ebt_tx_stop.sv"
   `include "ebt_stop_log.sv"
   `include "ebt_test_tso_stop_mid.sv"
+  `include "ebt_test_rx_qrange.sv"
   `include "ebt_test_select.sv"
 endpackage

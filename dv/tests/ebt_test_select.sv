@@ -371,6 +371,11 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "rx_qrange": begin
+      ebt_test_rx_qrange t;
+      t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction
