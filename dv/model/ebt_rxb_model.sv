@@ -8,7 +8,10 @@
 //           Drops are counted per function and per absolute queue, as the statistics unit
 //           counts them; a delivery to a function in reset (set_off) is a FUNC_OFF drop,
 //           refused before any space check (receive buffer page, "Admission": NO_DEST,
-//           FUNC_OFF, QUEUE_OFF, NO_SPACE in that order).
+//           FUNC_OFF, QUEUE_OFF, NO_SPACE in that order). Drops that may or may not count
+//           (frames in the window around a function-level reset's scrub request, see
+//           ebt_flr_drops) are kept apart (maybe_f, maybe_q) until a counter read resolves
+//           them (resolve).
 // Use:      exact while every earlier frame's reservation has been trimmed to its cells
 //           before the next decision (frames spaced) or when frames are a whole number of
 //           R cells (a 1,518-byte frame is R cells in both configurations).
@@ -26,6 +29,8 @@ class ebt_rxb_model;
   longint unsigned drops_f[int];
   longint unsigned drops_q[int];
   longint unsigned admits_f[int];
+  longint unsigned maybe_f[int];  // drops that may count or not, per function
+  longint unsigned maybe_q[int];  // ... per absolute queue
   bit off[int];  // functions whose frames are refused (FUNC_OFF)
   // Admitted frames still in the buffer per absolute queue: bucket (0 quota, 1 pool) and
   // cells, in arrival order.
@@ -70,6 +75,23 @@ class ebt_rxb_model;
   function void count_drop(int f, int abs_q);
     drops_f[f]     = cnt(drops_f, f) + 1;
     drops_q[abs_q] = cnt(drops_q, abs_q) + 1;
+  endfunction
+
+  // A drop of function f on abs_q that the counters may show or not.
+  function void count_maybe(int f, int abs_q);
+    maybe_f[f]     = cnt(maybe_f, f) + 1;
+    maybe_q[abs_q] = cnt(maybe_q, abs_q) + 1;
+  endfunction
+
+  // The counters read v_f for function f and v_q[q] for its queues q (every queue with drops
+  // that may count among them) settle those drops: the reads become the exact counts.
+  function void resolve(int f, longint unsigned v_f, longint unsigned v_q[int]);
+    drops_f[f] = v_f;
+    maybe_f.delete(f);
+    foreach (v_q[q]) begin
+      drops_q[q] = v_q[q];
+      maybe_q.delete(q);
+    end
   endfunction
 
   // Function f's frames are refused (FUNC_OFF) from now on (v set: its reset has begun) or
@@ -147,6 +169,10 @@ class ebt_rxb_model;
   function void clear_counts(int f, int qs[$]);
     drops_f.delete(f);
     admits_f.delete(f);
-    foreach (qs[i]) drops_q.delete(qs[i]);
+    maybe_f.delete(f);
+    foreach (qs[i]) begin
+      drops_q.delete(qs[i]);
+      maybe_q.delete(qs[i]);
+    end
   endfunction
 endclass

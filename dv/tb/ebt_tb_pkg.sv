@@ -208,6 +208,7 @@ package ebt_tb_pkg;
   `include "ebt_rxb_lim.sv"
   `include "ebt_rxb_frm.sv"
   `include "ebt_rxb_win.sv"
+  `include "ebt_flr_drops.sv"
   `include "ebt_rxb_use.sv"
   `include "ebt_cov_adm.sv"
   `include "ebt_flr_meter.sv"
