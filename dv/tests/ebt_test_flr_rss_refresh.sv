@@ -13,15 +13,26 @@
 // RSS_IND words, read from right after the request, hold its own values; a
 // shadow write of function 1 during its reset is ignored; after done every RSS register of
 // function 1 reads its reset value (key, table and RSS_CTRL zero, RSS_COMMIT zero: copy 0
-// active, not busy) with the rest of the reset state. Set up again, function 1's frames are
+// active, not busy) with the rest of the reset state. Function 1's unpredicted frames flow
+// on through its reset and after done (two more frames and up to 200 cycles) before its
+// queues are set up again; in rounds 0 and 2 its payload, completion and MSI writes are withheld from just
+// before the commit until 300 to 1,500 cycles after the shadow writes, so that the drain
+// waits and frames are refused between the request and the scrub request. Each of these
+// frames is admitted, or refused and counted on RX_DEFQ (queue 0), in the incarnation of the
+// side of the scrub request on which it is decided (ebt_test_isol::flr_settle_drops): after
+// done, function 1's RX drop counters (function and queues 0 to 2) must count every frame
+// decided for certain after the scrub request, none decided for certain before it, and any
+// number of those in the window between; the counts read then resolve the window, and every
+// later read of them is exact. Set up again, function 1's frames are
 // steered by copy 0 as scrubbed (RSS_CTRL set without a commit: hash 0, queue 0), then by
 // copy 1 after a partial shadow write and a commit (the image's zeros elsewhere), then by a
 // whole new key and table. The testbench taps the commit's acceptance A, the first cycle R
 // of flr_active and every header record; a round is in the window when A < R <= A + words
 // + 1. The run fails unless a round is (the first, at lag 0, is aimed there), a shadow write
-// reached function 1 in its reset, and a frame of function 2 was classified and a word of
+// reached function 1 in its reset, a frame of function 2 was classified and a word of
 // function 2 read (its AR accepted) from A to the latest end of the scrub (A + 3 * words +
-// 1) of some round.
+// 1) of some round, and some frame of function 1 was refused for certain before a scrub
+// request and some other decided for certain after one.
 // Plusargs: +rounds=N (default 3).
 class ebt_test_flr_rss_refresh extends ebt_test_isol;
   localparam bit [47:0] MAC_1 = 48'h02_00_00_00_00_01;
@@ -115,16 +126,22 @@ class ebt_test_flr_rss_refresh extends ebt_test_isol;
     end
   endtask
 
-  // Function 1's frames, not predicted, while f1_flow is set (around its commit and reset).
+  // Function 1's frames, not predicted, while f1_flow is set (around its commit and reset),
+  // recorded with the queue a refusal counts on (RX_DEFQ: RSS is held off in the reset and
+  // scrubbed by it).
   task f1_free_traffic();
     int k;
     k = 0;
     while (!stop_f1) begin
       if (f1_flow) begin
         int p;
+        ebt_frame fr;
         p = k % int'(env.cfg.num_ports);
         while (env.mac_rx[p].q.size() > 1) wait_cycles(4);
-        send(rss_frame(MAC_1), 1, p, 0);
+        if (!f1_flow) continue;
+        fr = rss_frame(MAC_1);
+        flr_drops.add(1, fr, env.model.fn[1].rxq_base + env.model.fn[1].def_rxq);
+        send(fr, 1, p, 0);
         k++;
         wait_cycles(int'(env.rng.range(60, 150)));
       end else wait_cycles(10);
@@ -218,6 +235,10 @@ class ebt_test_flr_rss_refresh extends ebt_test_isol;
     int nh;
     longint unsigned at;
     longint unsigned f2_ar[4];
+    bit hold;
+    int t;
+    int n0;
+    hold = (k % 2 == 0);
     // Function 1's frames with its tables before the round.
     f1_frames(8);
     // Its queues leave the scoreboard and the poller; its frames flow unpredicted.
@@ -231,6 +252,15 @@ class ebt_test_flr_rss_refresh extends ebt_test_isol;
       env.host.reg_wr(1, R_RSS_IND + 4 * w, (32'(env.rng.range(0, NQ1 - 1
                       )) << 16) | 32'(env.rng.range(0, NQ1 - 1)));
     wait_cycles(int'(env.rng.range(100, 300)));
+    if (hold) begin
+      // Function 1's writes withheld until one of them is outstanding: its drain then waits.
+      env.axi.add_wr_withhold(ebt_host_drv::fn_base(1), ebt_host_drv::fn_base(2));
+      t = 0;
+      while (env.axi.withheld_writes() == 0) begin
+        wait_cycles(4);
+        if (++t > 20000) $fatal(1, "%s: round %0d: no write of function 1 withheld", name, k);
+      end
+    end
     if (by_pf) env.host.reg_wr(0, R_FSEL, 32'd1);
     // Short frames of function 2 on every port just ahead of the commit, so that some are
     // classified during the refresh and the scrub.
@@ -258,8 +288,12 @@ class ebt_test_flr_rss_refresh extends ebt_test_isol;
     env.host.reg_wr(1, R_RSS_KEY + 4 * ki, ign_key);
     env.host.reg_wr(1, R_RSS_IND + 4 * wi, ign_ind);
     env.host.reg_rd(1, R_FN_STATUS, st);
-    f1_flow = 0;
-    wait_cycles(300);
+    if (hold) begin
+      wait_cycles(int'(env.rng.range(300, 1500)));
+      $display("%s: [%0d] round %0d: %0d withheld writes of function 1 released", name, g_cycle, k,
+               env.axi.withheld_writes());
+      env.axi.release_writes();
+    end
     flr_wait(1, FLR_DRAIN_CYCLES + 40000, flr, at);
     if (flr[FLR_TIMEOUT]) $fatal(1, "%s: FN_FLR.timeout set, the drain should finish", name);
     flr_check_bound(1);
@@ -272,6 +306,25 @@ class ebt_test_flr_rss_refresh extends ebt_test_isol;
       foreach (aq[i]) qs.push_back(aq[i].abs_q);
       rxb.clear_counts(1, qs);
     end
+    // Function 1's frames flow on into its new incarnation (its queues disabled), two more
+    // and up to 200 cycles, then stop; once every one is decided they are sorted by the side
+    // of the scrub request.
+    n0 = n_f1_free;
+    t  = 0;
+    while (n_f1_free < n0 + 2) begin
+      wait_cycles(10);
+      if (++t > 20000) $fatal(1, "%s: round %0d: function 1's frames stopped", name, k);
+    end
+    wait_cycles(int'(env.rng.range(0, 200)));
+    f1_flow = 0;
+    t       = 0;
+    while (!flr_drops.decided(
+      1, longint'(g_cycle)
+    )) begin
+      wait_cycles(10);
+      if (++t > 20000) $fatal(1, "%s: round %0d: function 1's frames not decided", name, k);
+    end
+    flr_settle_drops(1);
     // Where the reset landed.
     a = -1;
     r = -1;
@@ -315,7 +368,8 @@ class ebt_test_flr_rss_refresh extends ebt_test_isol;
       env.host.reg_wr(1, R_RSS_KEY + 4 * ki, 32'h0);
       env.host.reg_wr(1, R_RSS_IND + 4 * wi, 32'h0);
     end
-    flr_check_state(1, 32'd2048, 16'h0, 0);
+    flr_check_state(1, 32'd2048, 16'h0);
+    check_rx_drops("after its reset", 1, '{0, 1, 2});
     rss_commit_read("after its reset", 32'h0);
     // Set up again. Copy 0, as scrubbed, with RSS enabled and no commit: hash 0, entry 0.
     f1_queues();
@@ -411,6 +465,7 @@ class ebt_test_flr_rss_refresh extends ebt_test_isol;
     foreach (bq[i]) rx_sync(bq[i]);
     foreach (aq[i]) rx_sync(aq[i]);
     check_rx_drops("at the end", 2, '{0, 1, 2, 3});
+    check_rx_drops("at the end", 1, '{0, 1, 2});
     wait_cycles(1000);
     rxb_check("at the end", '{1, 2});
     expect_eq("RXB_FREE at the end (model)", rxb.free_cells(), rxb.cells_total);
@@ -428,6 +483,15 @@ class ebt_test_flr_rss_refresh extends ebt_test_isol;
       $fatal(1, "%s: no RSS word of function 2 read during a refresh and scrub", name);
     if (n_f2_window == 0)
       $fatal(1, "%s: no frame of function 2 classified during a refresh and scrub", name);
+    $display(
+      "%s: function 1's unpredicted frames: %0d decided before a scrub request (%0d %s), %s", name,
+      flr_drops.n_before + flr_drops.n_old, flr_drops.n_old, "of them refused in the reset",
+      $sformatf("%0d after one (new incarnation), %0d in a window", flr_drops.n_new,
+                flr_drops.n_win));
+    if (flr_drops.n_old == 0)
+      $fatal(1, "%s: no frame of function 1 refused for certain before a scrub request", name);
+    if (flr_drops.n_new == 0)
+      $fatal(1, "%s: no frame of function 1 decided for certain after a scrub request", name);
     finish();
   endtask
 endclass

@@ -8,6 +8,11 @@
 // is set up again with new rings and new data, and only then does the memory answer the
 // withheld reads (with the data of when they were issued): nothing of it may reach the
 // reused queue; function 1's new packets arrive exactly, and function 2 keeps running.
+// Frames to function 1 during its reset, and after done before its queue is set up again,
+// are refused; after done its RX drop counters (function and queue) must count those decided
+// after the scrub request, which follows the drain's time-out (ebt_test_isol::
+// flr_settle_drops): none of the first, all of the second; at the end they must equal the
+// model's count again.
 class ebt_test_flr_timeout extends ebt_test_isol;
   int n_f2_tx = 0;
   int n_f2_rx = 0;
@@ -118,10 +123,13 @@ class ebt_test_flr_timeout extends ebt_test_isol;
     env.host.reg_wr(1, R_TXDB, 32'h0000_0004);
     env.host.reg_rd(1, R_DB_DROPPED, dbd1);
     expect_eq("DB_DROPPED after three doorbells in reset", dbd1 - dbd0, 3);
-    // Frames to function 1 while it is in reset are dropped (not predicted).
-    for (int k = 0; k < 4; k++)
-      env.mac_rx[k%int'(env.cfg.num_ports)].send(
-        mk(48'h02_00_00_00_00_01, 300, 32'h0102_0000 | 32'(k)));
+    // Frames to function 1 while it is in reset are refused (not predicted; recorded).
+    for (int k = 0; k < 4; k++) begin
+      ebt_frame fr;
+      fr = mk(48'h02_00_00_00_00_01, 300, 32'h0102_0000 | 32'(k));
+      flr_drops.add(1, fr, r1.abs_q);
+      env.mac_rx[k%int'(env.cfg.num_ports)].send(fr);
+    end
     flr_wait(1, FLR_DRAIN_CYCLES + 4096 + 8000, flr, done_cycle);
     $display("%s: FLR done at %0d, %0d cycles after the request, FN_FLR %08h", name, done_cycle,
              done_cycle - req_cycle, flr);
@@ -144,6 +152,32 @@ class ebt_test_flr_timeout extends ebt_test_isol;
         done_cycle - req_cycle
       );
     env.sb.tol_deadline[q1.abs_q] = longint'(done_cycle) + 200;
+    // Two frames to function 1 after done, its queue not yet set up again: refused, drops of
+    // its new incarnation. Then its RX drops against the frames' sides of the scrub request.
+    for (int k = 0; k < 2; k++) begin
+      ebt_frame fr;
+      fr = mk(48'h02_00_00_00_00_01, 200, 32'h0103_0000 | 32'(k));
+      flr_drops.add(1, fr, r1.abs_q);
+      env.mac_rx[k%int'(env.cfg.num_ports)].send(fr);
+    end
+    t = 0;
+    while (!flr_drops.decided(
+      1, longint'(g_cycle)
+    )) begin
+      wait_cycles(10);
+      if (++t > 20000) $fatal(1, "%s: function 1's frames not decided", name);
+    end
+    rxb.clear_counts(1, '{r1.abs_q});
+    flr_settle_drops(1);
+    if (flr_drops.n_old != 4 || flr_drops.n_new != 2)
+      $fatal(
+        1,
+        "%s: test error: %0d of 4 frames refused in the reset, %0d of 2 after it",
+        name,
+        flr_drops.n_old,
+        flr_drops.n_new
+      );
+    check_rx_drops("after its reset", 1, '{0});
     wait_cycles(300);
     if (env.host.msi_total(0, 15) <= pf_msi0) $fatal(1, "%s: no FLR-done MSI to the PF", name);
     // Function 1 again: new rings and new data, then the memory answers the old reads.
@@ -166,6 +200,8 @@ class ebt_test_flr_timeout extends ebt_test_isol;
     wait_cycles(20000);
     stop_f2 = 1;
     wait_done(1000000);
+    rx_sync(r1);
+    check_rx_drops("at the end", 1, '{0});
     $display("%s: function 2 sent %0d packets and received %0d frames throughout", name, n_f2_tx,
              n_f2_rx);
     finish();

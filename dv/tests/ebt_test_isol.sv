@@ -7,7 +7,10 @@
 // that carry a unique tag. A reset's counters follow the statistics page: at its done the
 // model drops every count of the function and of its queues (the events of the old
 // incarnation, all generated before the scrub request when the drain completed) and predicts
-// the new incarnation's exactly; after a drain time-out they are only printed.
+// the new incarnation's exactly; after a drain time-out only the RX drops are predicted (the
+// others are printed). Frames a test sends to a function around its reset without a
+// prediction are recorded (flr_drops) and sorted by the side of the scrub request on which
+// they are decided (flr_settle_drops): their drops count exactly, or within a window.
 class ebt_test_isol extends ebt_test_base;
   localparam int R_FN_ERR_CAUSE = 'h04C;
   localparam int R_FN_ERR_COUNT = 'h050;
@@ -36,13 +39,15 @@ class ebt_test_isol extends ebt_test_base;
   ebt_rxb_model rxb;
   ebt_flr_meter meter;
   ebt_flr_tx_watch tx_watch;  // no old frame of a reset function on the wire after its done
+  ebt_flr_drops flr_drops;  // unpredicted frames to functions around their resets
   int n_checks = 0;  // register values compared with the model
   int flr_poll_gap = 8;  // cycles between FN_STATUS polls (the poller gets the bus)
 
   function new(ebt_env e, string n);
     super.new(e, n);
-    rxb   = new(e.cfg);
-    meter = new();
+    rxb       = new(e.cfg);
+    meter     = new();
+    flr_drops = new();
     env.axi.add_listener(meter);
     // Ahead of the scoreboard, which takes each frame off its predictions.
     tx_watch = new(env.sb, env.model, env.cfg);
@@ -56,11 +61,13 @@ class ebt_test_isol extends ebt_test_base;
   // exactly: traffic around a reset or a disable is tolerated, not predicted, and the
   // statistics scrub races the function's counter events still in flight. The frames to f
   // around the reset are not predicted, so neither are the port no-destination counters.
-  function void cnt_inexact(int f);
+  // With keep_drops set the RX drop counters stay predicted.
+  function void cnt_inexact(int f, bit keep_drops = 0);
     ebt_fn_state s;
     s                         = env.model.fn[f];
     env.sb.cnt.nodest_unknown = 1;
     for (int i = 0; i < ebt_cnt_model::NCNT; i++) begin
+      if (keep_drops && i == ebt_cnt_model::C_RX_DROPS) continue;
       env.sb.cnt.mark_inexact(f, -1, i);
       for (int k = 0; k < s.txq_count; k++) env.sb.cnt.mark_inexact(f, s.txq_base + k, i);
       for (int k = 0; k < s.rxq_count; k++) env.sb.cnt.mark_inexact(f, s.rxq_base + k, i);
@@ -70,6 +77,28 @@ class ebt_test_isol extends ebt_test_base;
   function void expect_eq(string what, longint unsigned got, longint unsigned exp);
     n_checks++;
     if (got != exp) $fatal(1, "%s: %s is %0d, expected %0d", name, what, got, exp);
+  endfunction
+
+  // A drop counter read got against the admission model: exp drops for certain and up to
+  // maybe more from a reset's window (exact when maybe is zero).
+  function void expect_drops(string what, longint unsigned got, longint unsigned exp,
+                             longint unsigned maybe);
+    if (maybe == 0) begin
+      expect_eq(what, got, exp);
+      return;
+    end
+    n_checks++;
+    if (got < exp || got > exp + maybe)
+      $fatal(
+        1,
+        "%s: %s is %0d, expected %0d to %0d (%0d in a reset's window)",
+        name,
+        what,
+        got,
+        exp,
+        exp + maybe,
+        maybe
+      );
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -173,18 +202,45 @@ class ebt_test_isol extends ebt_test_base;
     v = {hi, lo};
   endtask
 
-  // Function f's RX drop counter and its queue rel's RX drop counter against the model.
+  // Function f's RX drop counter and the RX drop counters of its queues rels against the
+  // model. Drops in a reset's window (rxb.maybe_f) are accepted counted or not; when every
+  // queue of f with such drops is among rels, the drops the reads show beyond the certain
+  // ones must be as many on the function as on its queues, and the reads then become the
+  // model's counts.
   task check_rx_drops(string when, int f, int rels[$]);
     longint unsigned v;
+    longint unsigned vq[int];
+    longint unsigned v_one;
+    longint unsigned e;
+    longint unsigned k_q;
+    bit all_q;
+    ebt_fn_state s;
+    s = env.model.fn[f];
     rd64(f, R_STATS_FN_RX_DROPS, v);
-    expect_eq($sformatf("STATS_FN_RX_DROPS of function %0d %s", f, when), v, rxb.cnt(rxb.drops_f, f
-              ));
+    e = rxb.cnt(rxb.drops_f, f);
+    expect_drops($sformatf("STATS_FN_RX_DROPS of function %0d %s", f, when), v, e, rxb.cnt(
+                 rxb.maybe_f, f));
+    k_q = 0;
     foreach (rels[i]) begin
+      int q;
+      q = s.rxq_base + rels[i];
       env.host.reg_wr(f, R_STATS_QSEL, 32'(rels[i]));
-      rd64(f, R_STATS_Q_RX_DROPS, v);
-      expect_eq($sformatf("STATS_Q_RX_DROPS of function %0d queue %0d %s", f, rels[i], when), v,
-                rxb.cnt(rxb.drops_q, env.model.fn[f].rxq_base + rels[i]));
+      rd64(f, R_STATS_Q_RX_DROPS, v_one);
+      vq[q] = v_one;
+      expect_drops($sformatf("STATS_Q_RX_DROPS of function %0d queue %0d %s", f, rels[i], when),
+                   vq[q], rxb.cnt(rxb.drops_q, q), rxb.cnt(rxb.maybe_q, q));
+      k_q += vq[q] - rxb.cnt(rxb.drops_q, q);
     end
+    if (rxb.cnt(rxb.maybe_f, f) == 0) return;
+    all_q = 1;
+    for (int q = s.rxq_base; q < s.rxq_base + s.rxq_count; q++)
+      if (rxb.cnt(rxb.maybe_q, q) > 0 && !vq.exists(q)) all_q = 0;
+    if (!all_q) return;
+    expect_eq($sformatf("drops of function %0d's reset window on its queues %s", f, when), k_q,
+              v - e);
+    $display("%s: function %0d %s: %0d of the %0d drops in its reset's window counted", name, f,
+             when, v - e, rxb.cnt(rxb.maybe_f, f));
+    rxb.resolve(f, v, vq);
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -204,10 +260,34 @@ class ebt_test_isol extends ebt_test_base;
 
   // Counters of f after its reset ended: scrubbed (the model restarts them from zero and
   // compares them exactly), or, after a drain time-out, only printed (an event of the old
-  // incarnation generated after the scrub request counts in the new one).
+  // incarnation generated after the scrub request counts in the new one), all but the RX
+  // drops. Those stay predicted: an RX drop event generated after the scrub request is the
+  // refusal of a frame decided after it, which the statistics page counts in the new
+  // incarnation (frames the test sends around the reset are sorted by flr_settle_drops), or
+  // rxdma's drop of a frame it took before the request, which carries the old generation and
+  // is discarded; the rxbuf flush of the function's queues comes with qm's walk, before the
+  // drain starts.
   function void flr_counters(int f, bit timed_out);
     env.sb.cnt.clear_func(f, env.model.fn[f]);
-    if (timed_out) cnt_inexact(f);
+    if (timed_out) cnt_inexact(f, 1);
+  endfunction
+
+  // The frames recorded for f (flr_drops) sorted against the scrub request of its reset just
+  // measured: later than the request and than the function's last AXI response before done
+  // (the drain waits for its outstanding transactions), or, after a drain time-out, than the
+  // request plus FLR_DRAIN_CYCLES; earlier than the return of the read that showed done. The
+  // caller waits until they are decided (flr_drops.decided).
+  function void flr_settle_drops(int f);
+    longint r;
+    longint s_lo;
+    longint s_hi;
+    if (!meter.measured(f)) $fatal(1, "%s: reset of function %0d was not measured", name, f);
+    r    = longint'(meter.req_cycle[f]);
+    s_hi = longint'(meter.done_hi[f]);
+    if (meter.timeout[f]) s_lo = r + FLR_DRAIN_CYCLES;
+    else s_lo = (longint'(meter.own_last[f]) > r) ? longint'(meter.own_last[f]) : r;
+    $display("%s: function %0d: scrub request in (%0d, %0d): %s", name, f, s_lo, s_hi,
+             flr_drops.settle(f, r, s_lo, s_hi, rxb));
   endfunction
 
   // Poll FN_STATUS of every function of fs (each on its own page, no FSEL) in turn until each
@@ -384,11 +464,10 @@ class ebt_test_isol extends ebt_test_base;
   // What a reset clears of function f, read back: vectors (address, data, pending), RSS key,
   // table and enable, event vector, error cause and count, function counters; and what
   // survives: the PF-written assignment as the model holds it, RXB settings, weight.
-  // Vectors in skip_vec (a bit per vector) were programmed again since the reset. With
-  // drops_exact clear the function's RX drops are printed only (frames of the function that
-  // arrived after the scrub request count in the new incarnation).
-  task flr_check_state(int f, bit [31:0] weight_exp, bit [15:0] skip_vec = 16'h0,
-                       bit drops_exact = 1);
+  // Vectors in skip_vec (a bit per vector) were programmed again since the reset. The
+  // function's RX drops are those of its new incarnation in the admission model (within the
+  // window of frames around the scrub request).
+  task flr_check_state(int f, bit [31:0] weight_exp, bit [15:0] skip_vec = 16'h0);
     bit [31:0] v;
     longint unsigned c;
     ebt_fn_state s;
@@ -432,8 +511,8 @@ class ebt_test_isol extends ebt_test_base;
     rd64(f, R_STATS_FN_RX_PKTS, c);
     expect_eq($sformatf("STATS_FN_RX_PKTS of function %0d after reset", f), c, 0);
     rd64(f, R_STATS_FN_RX_DROPS, c);
-    if (drops_exact) expect_eq($sformatf("STATS_FN_RX_DROPS of function %0d after reset", f), c, 0);
-    else $display("%s: STATS_FN_RX_DROPS of function %0d after reset: %0d", name, f, c);
+    expect_drops($sformatf("STATS_FN_RX_DROPS of function %0d after reset", f), c, rxb.cnt(
+                 rxb.drops_f, f), rxb.cnt(rxb.maybe_f, f));
     env.host.reg_wr(0, R_FSEL, 32'(f));
     for (int i = 0; i < 16; i++) begin
       env.host.reg_rd(0, R_MBOX_PF_IN + 4 * i, v);
