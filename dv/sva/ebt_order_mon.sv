@@ -9,11 +9,12 @@
 //              waiting); never more MSIs of a queue vector than armings of its queues before
 //              them (a firing disarms the queue; only an enable or a CQDB with the arm bit
 //              arms it), for every vector that is not its function's event vector; firing
-//              rule: never more MSIs of a queue vector than armings of its queues each backed
-//              by an answered completion that the arming leaves to report (index at or past
-//              the CQDB's consumer index; for an enable, any of the new ring), plus the
-//              function events taken on that vector (event vectors are checked only where
-//              the testbench top taps the events);
+//              rule: never more MSIs of a queue vector than firings that the re-arm rule
+//              allows its queues before them (ebt_irq_chain: one firing per arming, a CQDB
+//              arming only a queue that has fired since its last arming, each firing
+//              needing its count or timer from completions answered before the MSI), plus
+//              the function events taken on that vector (event vectors are checked only
+//              where the testbench top taps the events);
 //          (3) AxUSER of every request equals the stream ID of the function whose memory it
 //              addresses; (4) no request crosses a 4 KB boundary.
 // Records the AW-valid cycle of every completion entry for latency measurements.
@@ -33,22 +34,18 @@ class ebt_order_mon extends ebt_axi_listener;
   longint unsigned n_req = 0;
   int n_msi[int];  // {func, vector} -> MSIs seen
   bit trace = 0;  // +trace_msi: print armings, completion entries, responses and MSIs
-  // Firing rule (host programming model, "Interrupts", re-arm rule). An arming is backed
-  // once a completion it leaves to report has its write response.
-  typedef struct {
-    int     vk;    // {func, vector} of the queue at the arming
-    bit     en;    // queue enable: the ring restarts at index 0
-    int     cons;  // CQDB consumer index (mod 2^16)
-    longint cyc;   // accepted on the AXI4-Lite port
-  } arm_t;
-  arm_t arm_wait[int][$];  // {func, rx, queue} -> armings not yet backed
-  int arm_ok[int];  // {func, vector} -> backed armings
+  // Firing rule (host programming model, "Interrupts", re-arm rule): per queue and enable,
+  // the armings, completions and write responses that bound its firings (ebt_irq_chain).
+  // CQDB arrivals come from the testbench top's tap (ebt_tb_pkg::g_cqdb_tap) where it has
+  // one, else from the register writes (no bound on their arrival).
+  ebt_irq_chain chain_of[int];  // {func, rx, queue} -> the chain of its current enable
+  ebt_irq_chain vec_chains[int][$];  // {func, vector} -> the chains of every enable on it
+  ebt_irq_chain cq_chain[bit [63:0]];  // completion entry address -> chain of its last write
   int n_msi_fired[int];  // {func, vector} -> MSIs checked by the firing rule
   bit q_on[int];  // {func, rx, queue} -> enabled by a Q_CTRL write, not disabled since
   int cq_top[int];  // {func, rx, queue} -> index after the highest completion entry written
-  int cq_idx[bit [63:0]];  // completion entry address -> index of its last write (mod 2^16)
-  int ans_max[int];  // {func, rx, queue} -> highest completion index answered (mod 2^16)
-  longint ans_last[int];  // {func, rx, queue} -> B cycle of its last answered entry
+  int cq_idx[bit [63:0]];  // completion entry address -> index of its last write (0 at enable)
+  int qirq_of[int];  // {function, rx, relative queue} -> its Q_IRQ word
   longint unsigned n_fire_checked = 0;
   // Arming rule, from the register writes as the AXI4-Lite driver has them accepted.
   int qsel_of[int];  // function -> {rx, relative queue} of its QSEL
@@ -78,15 +75,16 @@ class ebt_order_mon extends ebt_axi_listener;
     cq_pay_wait.delete();
     cq_b.delete();
     n_msi.delete();
-    arm_wait.delete();
-    arm_ok.delete();
+    chain_of.delete();
+    vec_chains.delete();
+    cq_chain.delete();
     n_msi_fired.delete();
     q_on.delete();
     cq_top.delete();
     cq_idx.delete();
-    ans_max.delete();
-    ans_last.delete();
+    qirq_of.delete();
     ebt_tb_pkg::g_fn_ev.delete();
+    ebt_tb_pkg::g_cqdb.delete();
     qsel_of.delete();
     qvec_of.delete();
     arms.delete();
@@ -96,23 +94,28 @@ class ebt_order_mon extends ebt_axi_listener;
   endfunction
 
   // Register write accepted on the AXI4-Lite port (AW and W in): page f, offset, data.
-  // Tracks QSEL and Q_IRQ to know each queue's vector, counts the armings (Q_CTRL enable,
-  // CQDB with the arm bit) per vector, and the vectors that function events may use
-  // (FN_EVENT_VEC; vector 0 from reset and after a function-level reset).
+  // Tracks QSEL and Q_IRQ to know each queue's vector and moderation, counts the armings
+  // (Q_CTRL enable, CQDB with the arm bit) per vector, and the vectors that function events
+  // may use (FN_EVENT_VEC; vector 0 from reset and after a function-level reset). A
+  // function-level reset request ends its queues' enables (the reset scrubs them).
   function void note_reg_wr(bit [31:0] addr, bit [31:0] d);
     int f;
     int off;
     int q;
+    pull_cqdb_tap();
     f   = int'(addr >> 12);
     off = int'(addr[11:0]);
     q   = qsel_of.exists(f) ? qsel_of[f] : 0;
     case (off)
-      R_QSEL: qsel_of[f] = (int'(d[16]) << 10) | int'(d[9:0]);
-      R_Q_IRQ: qvec_of[(f<<11)|q] = int'(d[3:0]);
+      R_QSEL:  qsel_of[f] = (int'(d[16]) << 10) | int'(d[9:0]);
+      R_Q_IRQ: begin
+        qvec_of[(f<<11)|q] = int'(d[3:0]);
+        qirq_of[(f<<11)|q] = int'(d);
+      end
       R_Q_CTRL: begin
         if (d[0] && qvec_of.exists((f << 11) | q)) begin
           count_arm(f, qvec_of[(f<<11)|q]);
-          add_arm((f << 11) | q, 1, 0);
+          enable_arm((f << 11) | q);
         end
         if (!d[0]) q_on[(f<<11)|q] = 0;
       end
@@ -120,16 +123,24 @@ class ebt_order_mon extends ebt_axi_listener;
         q = (int'(d[30]) << 10) | int'(d[25:16]);
         if (d[31] && qvec_of.exists((f << 11) | q)) begin
           count_arm(f, qvec_of[(f<<11)|q]);
-          add_arm((f << 11) | q, 0, int'(d[15:0]));
+          if (!ebt_tb_pkg::g_cqdb_tap) cqdb_arm((f << 11) | q, int'(d[15:0]), longint'(g_cycle));
         end
       end
       R_FN_EVENT_VEC: begin
         ev_vec[(f<<4)|int'(d[3:0])] = 1;
         if (d[3:0] != 0) ev_set[f] = 1;
       end
-      R_FN_CTRL: if (d[0]) ev_set[f] = 0;
-      R_FN_FLR: if (d[0] && f == 0 && fsel >= 0) ev_set[fsel] = 0;
-      R_FSEL: if (f == 0) fsel = int'(d[5:0]);
+      R_FN_CTRL:
+      if (d[0]) begin
+        ev_set[f] = 0;
+        flr_off(f);
+      end
+      R_FN_FLR:
+      if (d[0] && f == 0 && fsel >= 0) begin
+        ev_set[fsel] = 0;
+        flr_off(fsel);
+      end
+      R_FSEL:  if (f == 0) fsel = int'(d[5:0]);
       default: ;
     endcase
   endfunction
@@ -144,47 +155,76 @@ class ebt_order_mon extends ebt_axi_listener;
     return ev_vec.exists(k) || ((k & 15) == 0 && !(ev_set.exists(k >> 4) && ev_set[k>>4]));
   endfunction
 
-  // Firing rule: an arming of queue qk (an enable, or a CQDB with the arm bit and consumer
-  // index cons), backed at once if a completion it leaves to report is already answered.
-  local function void add_arm(int qk, bit en, int cons);
-    arm_t a;
-    a.vk   = ((qk >> 11) << 4) | qvec_of[qk];
-    a.en   = en;
-    a.cons = cons;
-    a.cyc  = longint'(g_cycle);
-    if (en && !(q_on.exists(qk) && q_on[qk])) begin
-      // A new ring: its indices restart at 0.
-      q_on[qk]   = 1;
-      cq_top[qk] = 0;
-      ans_max.delete(qk);
-      ans_last.delete(qk);
+  // An enable of queue qk (Q_CTRL written 1): a new chain when the queue was off (its ring
+  // restarts at index 0), else an arming whatever the queue's state (an enable from the
+  // error state restarts it; one of an enabled queue does nothing).
+  local function void enable_arm(int qk);
+    int vk;
+    vk = ((qk >> 11) << 4) | qvec_of[qk];
+    if (!(q_on.exists(qk) && q_on[qk])) begin
+      ebt_irq_chain ch;
+      q_on[qk]     = 1;
+      cq_top[qk]   = 0;
+      ch           = new(vk, qirq_of[qk], longint'(g_cycle), ebt_tb_pkg::g_cqdb_tap);
+      chain_of[qk] = ch;
+      vec_chains[vk].push_back(ch);
+    end else if (chain_of.exists(qk)) begin
+      chain_of[qk].add_arming(longint'(g_cycle), cq_top[qk], 1);
     end
     if (trace)
       $display(
-        "[%0d] order_mon: arming of queue %0d/%0d of function %0d, vector %0d, %s %0d",
+        "[%0d] order_mon: enable of queue %0d/%0d of function %0d, vector %0d",
         g_cycle,
         (qk >> 10) & 1,
         qk & 1023,
         qk >> 11,
-        a.vk & 15,
-        en ? "enable" : "CQDB cons",
-        cons
+        vk & 15
       );
-    if (backed(qk, a)) arm_ok[a.vk] = arm_ok.exists(a.vk) ? arm_ok[a.vk] + 1 : 1;
-    else arm_wait[qk].push_back(a);
   endfunction
 
-  local function bit backed(int qk, arm_t a);
-    if (!ans_last.exists(qk)) return 0;
-    if (a.en) return ans_last[qk] > a.cyc;
-    return ((ans_max[qk] - a.cons) & 'hFFFF) < 'h8000;
+  // A CQDB with the arm bit for queue qk and consumer index cons (mod 2^16) reaching the
+  // completion engine at cycle h (or accepted then, without the tap).
+  local function void cqdb_arm(int qk, int cons, longint h);
+    int top;
+    int u;
+    if (!chain_of.exists(qk)) return;
+    top = cq_top.exists(qk) ? cq_top[qk] : 0;
+    u   = top - ((top - cons) & 'hFFFF);
+    chain_of[qk].add_arming(h, u, 0);
+    if (trace)
+      $display(
+        "[%0d] order_mon: CQDB arm of queue %0d/%0d of function %0d, vector %0d, cons %0d",
+        h,
+        (qk >> 10) & 1,
+        qk & 1023,
+        qk >> 11,
+        chain_of[qk].vk & 15,
+        u
+      );
   endfunction
 
-  // Write response of the completion entry of queue qk with index idx, at cycle c.
-  local function void cq_answered(int qk, int idx, longint c);
-    arm_t left[$];
-    if (!ans_max.exists(qk) || ((idx - ans_max[qk]) & 'hFFFF) < 'h8000) ans_max[qk] = idx;
-    ans_last[qk] = c;
+  // CQDBs that cmpl took since the last call (testbench top's tap), to their queues.
+  local function void pull_cqdb_tap();
+    while (ebt_tb_pkg::g_cqdb.size() > 0) begin
+      ebt_tb_pkg::cqdb_tap_t e;
+      e = ebt_tb_pkg::g_cqdb.pop_front();
+      for (int i = cq_q.size() - 1; i >= 0; i--)
+      if (cq_q[i].rx == e.rx && cq_q[i].abs_q == e.qid) begin
+        cqdb_arm(qkey(cq_q[i]), e.cons, longint'(e.cyc) + 1);
+        break;
+      end
+    end
+  endfunction
+
+  // A function-level reset request of f: its queues' enables end (the reset scrubs the
+  // queues; the next enable starts a new ring).
+  local function void flr_off(int f);
+    foreach (q_on[qk]) if ((qk >> 11) == f) q_on[qk] = 0;
+  endfunction
+
+  // Write response of the completion entry at a, of queue qk, with index idx, at cycle c.
+  local function void cq_answered(bit [63:0] a, int qk, int idx, longint c);
+    if (cq_chain.exists(a)) cq_chain[a].add_answer(idx);
     if (trace)
       $display(
         "[%0d] order_mon: B of completion %0d of queue %0d/%0d of function %0d",
@@ -194,15 +234,6 @@ class ebt_order_mon extends ebt_axi_listener;
         qk & 1023,
         qk >> 11
       );
-    if (!arm_wait.exists(qk)) return;
-    foreach (arm_wait[qk][i]) begin
-      if (backed(qk, arm_wait[qk][i]))
-        arm_ok[arm_wait[qk][i].vk] = arm_ok.exists(
-          arm_wait[qk][i].vk
-        ) ? arm_ok[arm_wait[qk][i].vk] + 1 : 1;
-      else left.push_back(arm_wait[qk][i]);
-    end
-    arm_wait[qk] = left;
   endfunction
 
   // Firing rule for an MSI of {func, vector} k seen at AW valid cycle c.
@@ -212,11 +243,12 @@ class ebt_order_mon extends ebt_axi_listener;
     if (ev_possible(k) && !ebt_tb_pkg::g_fn_ev_tap) return;
     n_fire_checked++;
     n_msi_fired[k] = n_msi_fired.exists(k) ? n_msi_fired[k] + 1 : 1;
-    b              = arm_ok.exists(k) ? arm_ok[k] : 0;
-    e              = ebt_tb_pkg::g_fn_ev.exists(k) ? ebt_tb_pkg::g_fn_ev[k] : 0;
+    b              = 0;
+    if (vec_chains.exists(k)) foreach (vec_chains[k][i]) b += vec_chains[k][i].fires(c);
+    e = ebt_tb_pkg::g_fn_ev.exists(k) ? ebt_tb_pkg::g_fn_ev[k] : 0;
     if (trace)
       $display(
-        "[%0d] order_mon: MSI %0d of function %0d vector %0d: %0d backed armings, %0d %s",
+        "[%0d] order_mon: MSI %0d of function %0d vector %0d: %0d firings allowed, %0d %s",
         c,
         n_msi_fired[k],
         k >> 4,
@@ -234,7 +266,7 @@ class ebt_order_mon extends ebt_axi_listener;
         k & 15,
         c,
         b,
-        "armings of its queues backed by an answered completion not covered by the arming, and",
+        "firings of its queues that their armings and answered completions allow, and",
         e,
         "function events on the vector, before it (host programming model, re-arm rule)"
       );
@@ -310,6 +342,7 @@ class ebt_order_mon extends ebt_axi_listener;
   endfunction
 
   virtual function void on_aw(ebt_axi_txn t);
+    pull_cqdb_tap();
     check_req(t, "write");
     if (msi_vec.exists(t.addr)) begin
       int k;
@@ -354,6 +387,7 @@ class ebt_order_mon extends ebt_axi_listener;
 
   virtual function void on_w_done(ebt_axi_txn t);
     ebt_q_state qs;
+    pull_cqdb_tap();
     qs = cq_of(t.addr);
     if (qs != null) begin
       cq_write(t, qs);
@@ -376,11 +410,18 @@ class ebt_order_mon extends ebt_axi_listener;
       a = t.beat_addr(b, beat_bytes);
       for (int e = 0; e < int'(beat_bytes) / 16; e++) begin
         bit [127:0] ent;
+        int idx;
+        longint lb;
         if (t.wstrb[b][16*e+:16] != 16'hFFFF) continue;
         ent                = t.wdata[b][128*e+:128];
         cq_aw[a+64'(16*e)] = t.valid_cycle;
-        cq_index(qs, a + 64'(16 * e), t.valid_cycle);
-        if (qs.rx) check_rx_cmpl(t, qs, ent, a + 64'(16 * e));
+        idx                = cq_index(qs, a + 64'(16 * e), t.valid_cycle);
+        lb                 = qs.rx ? check_rx_cmpl(t, qs, ent, a + 64'(16 * e)) : 0;
+        // The firing rule's bound: placed after its payload's write responses (RX).
+        if (chain_of.exists(qkey(qs))) begin
+          cq_chain[a+64'(16*e)] = chain_of[qkey(qs)];
+          chain_of[qkey(qs)].add_cmpl(idx, lb);
+        end
       end
     end
   endfunction
@@ -391,8 +432,8 @@ class ebt_order_mon extends ebt_axi_listener;
 
   // Index of a completion entry written at address a: of the indices that fall on its slot,
   // the one nearest to the queue's highest so far (entries are written in ring order, at
-  // most one ring ahead of the consumer).
-  local function void cq_index(ebt_q_state qs, bit [63:0] a, longint c);
+  // most one ring ahead of the consumer), counted from 0 at the queue's enable.
+  local function int cq_index(ebt_q_state qs, bit [63:0] a, longint c);
     int qk;
     int ring;
     int slot;
@@ -406,25 +447,31 @@ class ebt_order_mon extends ebt_axi_listener;
     d    = (slot - top) & (ring - 1);
     idx  = (d < (ring + 1) / 2) ? top + d : top + d - ring;
     if (idx + 1 > top) cq_top[qk] = idx + 1;
-    cq_idx[a] = idx & 'hFFFF;
+    cq_idx[a] = idx;
     if (trace)
       $display(
         "[%0d] order_mon: AW of completion %0d of queue %0d/%0d of function %0d",
         c,
-        idx & 'hFFFF,
+        idx,
         qs.rx,
         qs.rel,
         qs.func
       );
+    return idx;
   endfunction
 
-  local function void check_rx_cmpl(ebt_axi_txn t, ebt_q_state qs, bit [127:0] ent, bit [63:0] ea);
+  // Checks (1) for the RX completion ent at ea; returns the last write response of the
+  // payload writes it names (0: none found).
+  local function longint check_rx_cmpl(ebt_axi_txn t, ebt_q_state qs, bit [127:0] ent,
+                                       bit [63:0] ea);
     ebt_pkg::ebt_rx_cmpl_t c;
     int left;
     int bsz;
     longint wait_max;
+    longint b_last;
     c        = ent;
     wait_max = 0;
+    b_last   = 0;
     bsz      = 1 << qs.buf_log2;
     left     = int'(c.length);
     n_cq_checked++;
@@ -457,14 +504,17 @@ class ebt_order_mon extends ebt_axi_listener;
             w.resp_cycle
           );
         if (w.resp_cycle - w.wlast_cycle > wait_max) wait_max = w.resp_cycle - w.wlast_cycle;
+        if (w.resp_cycle > b_last) b_last = w.resp_cycle;
       end
       left -= n;
     end
     cq_pay_wait[ea] = wait_max;
+    return b_last;
   endfunction
 
   virtual function void on_b(ebt_axi_txn t);
     ebt_q_state qs;
+    pull_cqdb_tap();
     qs = cq_of(t.addr);
     // One answered entry per completion written in full by the burst.
     if (qs != null)
@@ -474,7 +524,7 @@ class ebt_order_mon extends ebt_axi_listener;
         if (t.wstrb[b][16*e+:16] != 16'hFFFF) continue;
         a = t.beat_addr(b, beat_bytes) + 64'(16 * e);
         cq_b[(qs.func<<4)|qs.vector].push_back(t.resp_cycle);
-        if (cq_idx.exists(a)) cq_answered(qkey(qs), cq_idx[a], t.resp_cycle);
+        if (cq_idx.exists(a)) cq_answered(a, qkey(qs), cq_idx[a], t.resp_cycle);
       end
   endfunction
 endclass

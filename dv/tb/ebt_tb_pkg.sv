@@ -25,6 +25,18 @@ package ebt_tb_pkg;
   // (not in the gate-level build); g_fn_ev counts the events taken per {function, vector}.
   bit g_fn_ev_tap = 0;
   int g_fn_ev[int];
+  // Completion-ring doorbell tap: set by the testbench top where it sees qm's CQDBs to cmpl
+  // (not in the gate-level build); g_cqdb holds every CQDB with the arm bit that cmpl took
+  // (past qm's ownership check), with the g_cycle of its accepting edge, until the ordering
+  // monitor takes it (firing rule).
+  typedef struct {
+    longint unsigned cyc;
+    bit              rx;
+    int              qid;   // absolute queue
+    int              cons;  // consumer index
+  } cqdb_tap_t;
+  bit g_cqdb_tap = 0;
+  cqdb_tap_t g_cqdb[$];
   // Queue-stop tap: while g_stop_tap_q names an absolute TX queue (-1: off), the testbench
   // top logs that queue's job grants (txsched -> txdma), charges (txdma -> txsched), job
   // metas taken by txoff, descriptor requests taken by dfetch (txdma -> dfetch), queue
@@ -165,6 +177,7 @@ package ebt_tb_pkg;
   `include "ebt_tx_seg.sv"
   `include "ebt_pkt_build.sv"
   `include "ebt_scoreboard.sv"
+  `include "ebt_irq_chain.sv"
   `include "ebt_order_mon.sv"
   `include "ebt_chunk_list.sv"
   `include "ebt_msi_rec.sv"

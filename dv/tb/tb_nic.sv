@@ -356,6 +356,22 @@ module tb_nic #(
     end
   end
   // ---------------------------------------------------------------------------------------
+  // Completion-ring doorbell tap: every CQDB with the arm bit cmpl takes from qm, for the
+  // ordering monitor's firing rule (when a re-arm reaches the completion engine).
+  // ---------------------------------------------------------------------------------------
+  initial ebt_tb_pkg::g_cqdb_tap = 1;
+  always @(posedge core_clk) begin
+    if (core_rst_n && u_dut.qm_cmpl_cqdb_valid && u_dut.qm_cmpl_cqdb_ready &&
+        u_dut.qm_cmpl_cqdb.arm) begin
+      ebt_tb_pkg::cqdb_tap_t e;
+      e.cyc  = ebt_tb_pkg::g_cycle;
+      e.rx   = u_dut.qm_cmpl_cqdb.rx;
+      e.qid  = int'(u_dut.qm_cmpl_cqdb.qid);
+      e.cons = int'(u_dut.qm_cmpl_cqdb.cons_idx);
+      ebt_tb_pkg::g_cqdb.push_back(e);
+    end
+  end
+  // ---------------------------------------------------------------------------------------
   // Classification-time taps: header records accepted by rxclass (per port) and RSS_COMMIT
   // writes accepted by rxclass, in core cycles (ebt_tb_pkg::g_cycle of the accepting edge).
   // ---------------------------------------------------------------------------------------
