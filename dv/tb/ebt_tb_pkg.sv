@@ -267,6 +267,7 @@ package ebt_tb_pkg;
   `include "ebt_test_tun_tso.sv"
   `include "ebt_axi_watch.sv"
   `include "ebt_test_tso_fail_reads.sv"
+  `include "ebt_old_range_watch.sv"
   `include "ebt_test_tx_disable_caught.sv"
   `include "ebt_test_tso_err_disable.sv"
   `include "ebt_test_rx_udp6_zero.sv"

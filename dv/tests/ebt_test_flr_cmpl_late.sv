@@ -195,7 +195,7 @@ class ebt_test_flr_cmpl_late extends ebt_test_isol;
     quota = (rxb.cells_total - rxb.r_cells) / 3;
     rxb_program(0, 0, 0, 0);
     env.host.pf_set_rx_miss(0);
-    watch = new(2, stream_of(2));
+    watch = new(2, stream_of(2), env.cfg.beat_bytes);
     env.axi.add_listener(watch);
     for (int f = 1; f <= 3; f++) begin
       env.host.pf_assign(f, f, 1, f, 1, stream_of(f));

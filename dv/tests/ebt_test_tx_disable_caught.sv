@@ -1,16 +1,23 @@
 // ebt_test_tx_disable_caught: packets caught by a queue disable (host interface, TX
 // completion: status 1 means an error response on a payload read; a job flushed by a queue
 // disable has no completion). Function 1, one TX queue; descriptor reads answered after 20
-// cycles, payload reads after 400. Each round: the queue set up (queue setup sequence), four
-// packets of 200 to 1,400 bytes in two buffers each, doorbell; Q_CTRL written 0 as soon as
-// the first payload read of the round is issued (+disable_lag=N waits N cycles more), then
-// Q_STATUS polled until drained; four rounds (+rounds=N). The packets' predictions become
-// optional at the disable; after the drain the test reads the completion ring itself and
-// checks every caught packet: either sent whole and as the model predicts with a completion
-// of status 0, or flushed (nothing sent) without a completion. No read is answered with an
-// error, so no completion may carry status 1, and FN_ERR_COUNT must not change.
+// cycles, payload reads after 400. Each round: the queue set up (queue setup sequence) on
+// its own vector (round r on vector r + 1, so at most 15 rounds), four packets of 200 to
+// 1,400 bytes in two buffers each, doorbell; Q_CTRL written 0 as soon as the first payload
+// read of the round is issued (+disable_lag=N waits N cycles more), then Q_STATUS polled
+// until drained; four rounds (+rounds=N). The packets' predictions become optional at the
+// disable; after the drain the test reads the completion ring itself and checks every
+// caught packet: either sent whole and as the model predicts with a completion of status 0,
+// or flushed (nothing sent) without a completion. No read is answered with an error, so no
+// completion may carry status 1, and FN_ERR_COUNT must not change. Once drained reads one,
+// no completion and no MSI of the queue may follow (queue setup sequence, step 5), and no
+// read of the round's buffers either (every job of the queue has left the offload pipeline):
+// from the cycle after that read to the end of the test (5,000 cycles after the last round),
+// no write into the round's completion ring, no write to its vector's MSI address and no
+// read of its payload buffers may start on the AXI port (ebt_old_range_watch).
 class ebt_test_tx_disable_caught extends ebt_test_base;
   ebt_axi_watch watch;
+  ebt_old_range_watch old_w;
   int n_bad = 0;
   int n_sent = 0;
   int n_flushed = 0;
@@ -81,7 +88,9 @@ class ebt_test_tx_disable_caught extends ebt_test_base;
     longint unsigned t0;
     int t;
     bit done[int];
-    env.host.q_setup(1, 0, 0, 6, 6, 0, 0, 1, 0, q);
+    longint dr;
+    env.host.msi_setup(1, r + 1);
+    env.host.q_setup(1, 0, 0, 6, 6, 0, r + 1, 1, 0, q);
     q.enabled = 0;  // the test reads this queue's completions itself
     lo        = env.host.next_free[1];
     for (int k = 0; k < 4; k++) begin
@@ -97,6 +106,14 @@ class ebt_test_tx_disable_caught extends ebt_test_base;
     end
     hi = env.host.next_free[1];
     env.axi.add_rd_latency(lo, hi, 400, 400);
+    old_w.add_old(q.cq_base, q.cq_base + 64'(16 << q.cq_log2), $sformatf(
+                  "round %0d's completion ring", r));
+    old_w.add_old(lo, hi, $sformatf("round %0d's payload buffers", r), 1);
+    begin
+      bit [63:0] a;
+      a = ebt_host_drv::msi_addr(1, r + 1);
+      old_w.add_old(a, a + 64'd4, $sformatf("round %0d's MSI address (vector %0d)", r, r + 1));
+    end
     env.host.tx_doorbell(q);
     t0 = g_cycle;
     while (watch.reads_in(
@@ -116,6 +133,9 @@ class ebt_test_tx_disable_caught extends ebt_test_base;
       env.host.reg_rd(1, R_Q_STATUS, st);
       if (++t > 2000) $fatal(1, "%s: round %0d: queue never drained (%08h)", name, r, st);
     end while (!st[1]);
+    dr = longint'(g_cycle);
+    old_w.close(dr);
+    $display("%s: round %0d: drained read at cycle %0d", name, r, dr);
     // Frames of packets past the drain are on their way to the MAC; let them arrive.
     wait_cycles(3000);
     read_cmpl(q, got);
@@ -172,17 +192,34 @@ class ebt_test_tx_disable_caught extends ebt_test_base;
     int lag;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
     if (!$value$plusargs("disable_lag=%d", lag)) lag = 0;
+    if (rounds > 15) rounds = 15;
     env.axi.set_fixed_latency(20, 200);
     watch = new(env.cfg.beat_bytes);
     env.axi.add_listener(watch);
+    old_w = new(name, env.cfg.beat_bytes);
+    env.axi.add_listener(old_w);
     env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
     env.host.pf_assign(1, 1, 1, 1, 1, stream_of(1));
     env.host.msi_setup(1, 0);
     env.host.reg_rd(1, int'(ebt_regmap_pkg::REG_FN_ERR_COUNT), err0);
     for (int r = 0; r < rounds; r++) round(r, lag);
+    wait_cycles(5000);
     env.host.reg_rd(1, int'(ebt_regmap_pkg::REG_FN_ERR_COUNT), err1);
     $display("%s: %0d packets sent with status 0, %0d flushed; FN_ERR_COUNT %0d -> %0d; %0d %s",
              name, n_sent, n_flushed, err0, err1, env.axi.n_err_resp, "error responses");
+    $display("%s: %0d requests started after a drained read checked against the old rounds' %s",
+             name, old_w.n_watched, "rings, MSI addresses and buffers");
+    if (old_w.n_bad != 0)
+      $fatal(
+        1,
+        "%s: %0d requests into an old round's ring, MSI address or buffers after %s%s",
+        name,
+        old_w.n_bad,
+        "its drained read; first: ",
+        old_w.first_bad
+      );
+    if (old_w.n_watched == 0)
+      $fatal(1, "%s: no request after a drained read was checked against the old rounds", name);
     if (env.axi.n_err_resp != 0)
       $fatal(1, "%s: %0d reads answered with an error (none planted)", name, env.axi.n_err_resp);
     if (err1 != err0) $fatal(1, "%s: FN_ERR_COUNT changed from %0d to %0d", name, err0, err1);
