@@ -4,7 +4,7 @@ class ebt_rx_expect;
   int                  func;
   int                  abs_q;
   int                  port;
-  byte unsigned        data                                                               [$];
+  byte unsigned        data                                                                   [$];
   int                  length;
   int                  buf_count;
   int                  l3_type;
@@ -16,4 +16,5 @@ class ebt_rx_expect;
   string               name;
   ebt_frame            frm;  // the frame as sent (its last-beat cycle is set when sent)
   bit                  dma_err;  // its payload write fails: buffer bytes are not compared
+  bit                  exact;  // optional (tolerated), but checked field by field if it comes
 endclass

@@ -25,6 +25,7 @@ class ebt_scoreboard extends ebt_frame_sink;
   ebt_frame tolerated[int][$];  // abs TX queue -> frames allowed, not required
   longint tol_deadline[int];  // ... if seen no later than this core cycle
   longint unsigned n_tolerated = 0;
+  longint unsigned n_rx_exact = 0;  // optional RX deliveries marked exact that came
   bit allow_drops = 0;  // RX predictions may be skipped (counted as dropped)
   longint unsigned n_rx_dropped = 0;
   ebt_cnt_model cnt;  // counters of every matched completion
@@ -220,7 +221,9 @@ class ebt_scoreboard extends ebt_frame_sink;
     ebt_pkg::ebt_rx_cmpl_t c;
     ebt_rx_expect x;
     int pidx;
-    c = entry;
+    bit optional;
+    c        = entry;
+    optional = 0;
     n_rx_cmpl++;
     x = null;
     for (int p = 0; p < 2 && x == null; p++) begin
@@ -244,13 +247,19 @@ class ebt_scoreboard extends ebt_frame_sink;
         end
       end
     end
-    // A delivery that may or may not happen (a frame cut by a port reset, say).
+    // A delivery that may or may not happen (a frame cut by a port reset, say); one marked
+    // exact is checked field by field below, as a required one is, when it happens.
     if (x == null && rx_tolerated.exists(abs_q))
       foreach (rx_tolerated[abs_q][i])
       if (same(data, rx_tolerated[abs_q][i].data)) begin
         x = rx_tolerated[abs_q][i];
         rx_tolerated[abs_q].delete(i);
         n_tolerated++;
+        if (x.exact) begin
+          optional = 1;
+          n_rx_exact++;
+          break;
+        end
         qs.rx_next_idx += int'(c.buf_count);
         cnt.rx_done(x.func, abs_q, int'(c.length), 16'(c.flags));
         return;
@@ -337,7 +346,7 @@ class ebt_scoreboard extends ebt_frame_sink;
             x.rss_hash,
             x.hash_type
             ));
-    if (x.frm != null && aw_cycle > x.frm.last_cycle) begin
+    if (!optional && x.frm != null && aw_cycle > x.frm.last_cycle) begin
       longint lat;
       lat = aw_cycle - x.frm.last_cycle;
       if (lat > rx_lat_raw_max) rx_lat_raw_max = lat;

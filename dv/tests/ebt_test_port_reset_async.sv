@@ -7,7 +7,9 @@
 // offset swept over the core period (never zero: try i of N in the i-th of N slices, a random
 // picosecond in it), holds it 2 to 40 cycles and releases it at another random offset. What
 // the port had in flight may be lost (optional, as in port_reset) or, for an RX frame rxparse
-// had begun, delivered cut at a beat boundary with the closing beat; every frame on its wire
+// had begun, delivered cut at a beat boundary with the closing beat, whose completion must
+// carry what the model predicts for the cut bytes with the FCS-error flag (and a whole
+// optional frame what was predicted for it), field by field; every frame on its wire
 // is whole or ended with tuser (one such per reset); the other port is checked strictly
 // throughout; 2,000 cycles after the release no optional frame may appear and the port's
 // traffic resumes, checked against the model, counters at the end included.
@@ -17,6 +19,8 @@
 // times every change, and any change off an edge fails the test after the other checks.
 class ebt_test_port_reset_async extends ebt_test_port_reset;
   localparam int PeriodPs = 2000;  // core clock period
+  ebt_rx_expect cut_exp[$];  // every cut delivery made optional
+  int n_cut_pred = 0;
 
   function new(ebt_env e);
     super.new(e, "port_reset_async");
@@ -47,7 +51,10 @@ class ebt_test_port_reset_async extends ebt_test_port_reset;
 
   // Port p's RX deliveries still expected become optional, and so does each one's cut by the
   // link reset: the full beats received before it and the closing beat (one byte, zero) that
-  // ends it for rxparse (port unit page, "Resets").
+  // ends it for rxparse with the error flag (port unit page, "Resets"), which the completion
+  // reports as an FCS error (host programming model, "Completion entry"). Each is checked
+  // field by field if it comes: a whole frame as predicted before, a cut one as the model
+  // predicts the cut bytes with the MAC error flag.
   function void rx_optional(int p);
     ebt_rx_expect mv  [$];
     ebt_rx_expect cuts[int][$];
@@ -55,25 +62,53 @@ class ebt_test_port_reset_async extends ebt_test_port_reset;
     foreach (env.sb.rx_exp[q][p][i]) mv.push_back(env.sb.rx_exp[q][p][i]);
     env.sb.port_optional(p);
     foreach (mv[i]) begin
+      bit again;
+      mv[i].exact = 1;
+      // Replicas of one frame share its cuts: predicted once, for every destination.
+      again       = 0;
+      for (int j = 0; j < i; j++) if (mv[j].frm == mv[i].frm) again = 1;
+      if (again) continue;
       for (
         int k = int'(env.cfg.beat_bytes); k < mv[i].data.size(); k += int'(env.cfg.beat_bytes)
       ) begin
-        ebt_rx_expect y = new();
-        y.func  = mv[i].func;
-        y.abs_q = mv[i].abs_q;
-        y.port  = p;
-        y.name  = $sformatf("%s_cut%0d", mv[i].name, k);
-        y.data  = mv[i].data[0:k-1];
-        y.data.push_back(8'h00);
-        cuts[y.abs_q].push_back(y);
+        ebt_frame fr = new(p);
+        ebt_rx_expect ys[$];
+        fr.data = mv[i].frm.data[0:k-1];
+        fr.data.push_back(8'h00);
+        fr.err  = 1'b1;
+        fr.name = $sformatf("%s_cut%0d", mv[i].name, k);
+        env.model.predict_rx(fr, ys);
+        foreach (ys[j]) begin
+          ys[j].exact = 1;
+          cuts[ys[j].abs_q].push_back(ys[j]);
+          n_cut_pred++;
+        end
       end
     end
     foreach (cuts[q]) begin
       ebt_rx_expect tl[$];
       if (env.sb.rx_tolerated.exists(q)) tl = env.sb.rx_tolerated[q];
-      foreach (cuts[q][i]) tl.push_back(cuts[q][i]);
+      foreach (cuts[q][i]) begin
+        tl.push_back(cuts[q][i]);
+        cut_exp.push_back(cuts[q][i]);
+      end
       env.sb.rx_tolerated[q] = tl;
     end
+  endfunction
+
+  // Cut deliveries that came (each checked by the scoreboard as it came).
+  function int cuts_seen();
+    int n;
+    n = 0;
+    foreach (cut_exp[i]) begin
+      bit left;
+      left = 0;
+      if (env.sb.rx_tolerated.exists(cut_exp[i].abs_q))
+        foreach (env.sb.rx_tolerated[cut_exp[i].abs_q][j])
+        if (env.sb.rx_tolerated[cut_exp[i].abs_q][j] == cut_exp[i]) left = 1;
+      if (!left) n++;
+    end
+    return n;
   endfunction
 
   // Wait for the next rising core_clk edge, then off_ps picoseconds.
@@ -150,6 +185,8 @@ class ebt_test_port_reset_async extends ebt_test_port_reset;
     $display("%s: %0d optional frames seen, %0d frames aborted with tuser; %0d/%0d packets %s",
              name, env.sb.n_tolerated, env.mac_tx[0].n_aborted + env.mac_tx[1].n_aborted,
              n_sent[0], n_sent[np-1], "sent per port");
+    $display("%s: %0d RX deliveries cut by a reset (of %0d cuts predicted), %0d optional %s", name,
+             cuts_seen(), n_cut_pred, env.sb.n_rx_exact, "RX deliveries checked field by field");
     for (int p = 0; p < np; p++) begin
       if (n_after[p] < 5 * n_resets[p])
         $fatal(
