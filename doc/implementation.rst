@@ -630,7 +630,7 @@ txoff   37e5d9f current      unchanged 55,478 31  12,929.8 36,310.1 36.4 +118.4 
 rxparse 4417462 current      unchanged 49,331 16  9,187.5  25,840.6 36.5 +381.6   +23.9 0   0   356
 rxclass --      not laid out --        --     --  --       --       --   --       --    --  --  --
 rxbuf   --      not laid out --        --     --  --       --       --   --       --    --  --  --
-rxdma   013b9bd current      changed   53,935 0   7,805.8  22,275.9 36.0 +172.1   +29.2 0   0   391
+rxdma   a78ffd8 current      unchanged 53,991 0   7,822.0  22,287.8 36.1 +150.8   +28.9 0   0   130
 cmpl    4417462 current      netlist   53,134 7   8,595.8  24,587.5 35.9 +102.9   +0.8  0   0   284
                              same
 stats   --      not laid out --        --     --  --       --       --   --       --    --  --  --
@@ -657,20 +657,21 @@ simulation builds): qm's detailed route took 2 h 18 min with a peak of 8.7 GB (v
 of 9.0 GB (5,463, 492, 303 and 9, then 0); it was held stopped for 152 minutes until qm's had
 ended, which its 325 minutes include.
 
-txdma, txoff and rxdma (6 threads each, one detailed route at a time, each held stopped at
-its start until the one before it had ended; the host shared with simulation builds): rxdma's
-detailed route took 1 h 44 min with a peak of 18.4 GB (violations 10,597, 839, 328 and 2 after
-its passes, 0 at the end), txdma's about 1 h 14 min with a peak of 18.6 GB (11,402, 966, 597
+txdma, txoff and rxdma (one detailed route at a time, each held stopped at its start until
+the one before it had ended; the host shared with simulation builds): rxdma's detailed route
+(8 threads) took about 1 h 12 min with a peak of 19.8 GB (violations 10,901, 916, 307 and 4
+after its passes, 0 at the end; held 16 minutes), txdma's (6 threads, as txoff's) about 1 h 14 min with a peak of 18.6 GB (11,402, 966, 597
 and 15, then 0; held 85 minutes), txoff's about 1 h 51 min with a peak of 20.5 GB (17,580,
-2,999, 2,218, 87, 3 and 3, then 0; held 116 minutes). Their minutes are the sums of two runs
-each: the layouts of rxdma and txdma were stopped for memory, rxdma's after its global route
-and txdma's after its clock tree, and resumed from those results (the flow's own files) on
-the same commits. Worst setup paths: txdma the job collector's allocation fields
+2,999, 2,218, 87, 3 and 3, then 0; held 116 minutes). The minutes of rxdma and txdma are the
+sums of two runs each: rxdma's layout was stopped after its global route and resumed from it
+with 8 threads in place of 6, txdma's was stopped for memory after its clock tree and resumed
+from it, on the same commits (the flow's own result files). Worst setup paths: txdma the job collector's allocation fields
 into a port's job FIFO, txoff its TX buffer's allocation pointer to ``txoff_sav_req_valid``,
 rxdma the W row FIFO's read pointer to ``rxdma_axi_w_strb``; removal of ``core_rst_n`` at the
-fast corner: txdma +233.5 ps, txoff +245.0 ps, rxdma +231.9 ps. rxdma's RTL changed after its
-layout (a disable's drain counts a stale selection only when it was selected before the
-disable: receive DMA writer page, "Drain"), so its row is of the RTL before that rule.
+fast corner: txdma +233.5 ps, txoff +245.0 ps, rxdma +240.7 ps. rxdma laid out on commit
+013b9bd, before its drain's stale-selection rule (receive DMA writer page, "Drain"), passed
+too (53,935 cells, setup +172.1 ps, hold +29.2 ps, 0 DRC, all routed; detailed route 1 h 44
+min, 6 threads, peak 18.4 GB).
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -725,7 +726,8 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   reset from X of each alone (``make gates GATES_CHECKS=xcheck GATES_UNITS=<unit>``): pass;
   checked outputs known: qm 12, dfetch 10, txsched 5, txdma 7, rxdma 11 (the others of each
   unit's list, outputs to other units, unknown while their valid is low). rxdma's RTL changed
-  after that netlist (its drain's stale-selection rule).
+  after that netlist (its drain's stale-selection rule); the netlist of its layout on
+  a78ffd8 (54,845 cells as synthesized) passes the same check: 11 checked outputs known, 19 s.
 - 37e5d9f, the netlist of txoff's layout (51,849 cells as synthesized), reset from X alone
   (``make gates GATES_CHECKS=xcheck GATES_UNITS=txoff``): pass; 6 checked outputs known from
   the first sample after the release over 2,613 samples, the 6 listed outputs of its data
@@ -750,11 +752,11 @@ What was run and what was not; the figures are in Results, each with its commit.
 - ``make size``: Compact on commit 4417462, Dual on commit 651a205; a Dual run on 4417462 was
   stopped unfinished, the shared host's free memory under 4 GB.
 - ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm,
-  qm, dfetch, txsched, txdma, txoff, rxparse, cmpl, axi and port on their RTL of this
-  version, and rxdma on its RTL before the drain's stale-selection rule (commit 013b9bd);
-  rxbuf and stats not laid out; rxclass as one unit (105,610 cells) was over the unit limit,
+  qm, dfetch, txsched, txdma, txoff, rxparse, rxdma, cmpl, axi and port on their RTL of
+  this version (rxdma also on 013b9bd, before its drain's stale-selection rule); rxbuf,
+  stats and txoff_sav not laid out; rxclass as one unit (105,610 cells) was over the unit limit,
   and its three units of this version (rxclass, rxclass_hash, rxem) are not laid out. The
-  layouts of rxdma and txdma were each stopped once for memory and resumed from the flow's
+  layouts of rxdma (a78ffd8) and txdma were each stopped once and resumed from the flow's
   results of their stopped run. The target has not been run over every unit with the current
   constraints, so Compact has not passed ``make pnr``. A detailed route of
   50,000 cells peaks near 19 GB, so on the project's 24 GB host the large units lay out one

@@ -295,10 +295,9 @@ meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual un
 least (+87.5 ps, on commit 0af30df, before its drain's stale-selection rule); those of cmpl,
 rxparse, port, txsched, txdma, rxclass, regs and fm are of this version's RTL. Layout (`make
 pnr SYN_CFG=compact`, unit by unit, current constraints): regs, fm, qm, dfetch, txsched,
-txdma, txoff, rxparse, cmpl, axi and port pass on this version's RTL, rxdma on its RTL before
-the drain's stale-selection rule (commit 013b9bd); rxbuf, stats and the classifier's three
-units (rxclass, rxclass_hash, rxem; each under the unit limit) are not laid out (known issue
-6).
+txdma, txoff, rxparse, rxdma, cmpl, axi and port pass on this version's RTL; rxbuf, stats,
+txoff_sav and the classifier's three units (rxclass, rxclass_hash, rxem; each under the unit
+limit) are not laid out (known issue 6).
 
 ## Release 1.0
 
@@ -323,15 +322,14 @@ Not tagged. What the release requires and where it stands on this version:
   rxparse (4417462: +381.6 ps, +23.9 ps), cmpl (4417462, the same netlist as this version's:
   +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port (6fa2000: +637.7 ps on
   the core clock and +1,632.9 ps on the port clock, hold +12.4 and +28.4 ps) pass, each with
-  0 DRC violations and every net routed, on their RTL of this version; rxdma (013b9bd:
-  +172.1 ps, +29.2 ps) passes on its RTL before the drain's stale-selection rule, so it is
-  to be laid out again; rxbuf, stats and the classifier's three units (rxclass,
-  rxclass_hash and rxem, 44,292, 41,887 and 33,250 cells on Compact) are not laid out.
+  0 DRC violations and every net routed, on their RTL of this version, and rxdma (a78ffd8:
+  +150.8 ps, +28.9 ps) too; rxbuf, stats, txoff_sav and the classifier's three units
+  (rxclass, rxclass_hash and rxem, 44,292, 41,887 and 33,250 cells on Compact) are not laid
+  out.
   Compact has not passed `make pnr` (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
-  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, txoff, cmpl
-  and rxparse of this version's RTL, and rxdma's before its drain's stale-selection rule,
-  pass alone from X, and tx_basic and rx_basic pass on the
+  X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, txoff, rxdma,
+  cmpl and rxparse of this version's RTL pass alone from X, and tx_basic and rx_basic pass on the
   RTL top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined; the
   top-level test on the whole netlist was not run (known issue 6).
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
@@ -454,10 +452,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    at 18 to 21 GB (txoff's 20.5 GB), so on the project's 24 GB host the large units are laid
    out one at a time, three to six hours each with the host shared, and a unit of 25,000
    cells takes about 9 GB and two to four hours. Of the 18 units, regs, fm, qm, dfetch,
-   txsched, txdma, txoff, rxparse, cmpl, axi and port pass `make pnr` with the current
-   constraints on their RTL of this version; rxdma passes on its RTL before the drain's
-   stale-selection rule (commit 013b9bd: +172.1 ps setup, +29.2 ps hold) and is to be laid
-   out again; rxbuf, stats, txoff_sav, rxclass, rxclass_hash and rxem are not laid out.
+   txsched, txdma, txoff, rxparse, rxdma, cmpl, axi and port pass `make pnr` with the
+   current constraints on their RTL of this version; rxbuf, stats, txoff_sav, rxclass,
+   rxclass_hash and rxem are not laid out.
    cmpl's hold
    slack at the fast corner is +0.8 ps (the state pipeline's operation register into the
    state RAM). The stats port counters' carries between their 16-bit segments are not
@@ -467,8 +464,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    whole-block netlist of commit 4417462 started from X in Icarus passes (all 37 outputs
    known from the first sample after the release, over 200 cycles); the unit netlists of
    axi, regs, port, fm, cmpl and rxparse (4417462 or f55df17, their RTL unchanged since),
-   and of qm, dfetch, txsched, txdma and txoff (this version) and rxdma (commit 013b9bd)
-   pass alone from X; tx_basic and rx_basic (seed 1) pass on the RTL top level
+   and of qm, dfetch, txsched, txdma, txoff and rxdma (this version) pass alone from X; tx_basic and rx_basic (seed 1) pass on the RTL top level
    with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, each in a shell
    generated from its netlist's port list, the other units in RTL. The
    Verilator build reads models of the kit's sequential cells generated from its Liberty
