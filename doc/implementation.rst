@@ -522,7 +522,8 @@ Units of Dual-100G Server alone
 Target ``synth``: ``make synth SYN_CFG=dual SYN_UNIT=<unit>``; ``su``: ``make synth-units
 SYN_CFG=dual``, which runs the same per unit. In unit mode every port of the unit has 20% of
 its clock's period as input or output delay. Every row meets the 2.0 ns core clock after
-buffering; rxdma, with +87.5 ps, is the only one under 100 ps.
+buffering; rxdma, with +68.9 ps (+87.5 ps on commit 0af30df, before its drain's
+stale-selection rule), is the only one under 100 ps.
 
 ======== ======= ====== ========= ======== ======= ====== ====== ======= ========
 unit     commit  target WNS       WNS      cells   flops  macros area    RTL since
@@ -538,7 +539,7 @@ txoff    a86619e synth  +442.5    +397.3   157,601 24,103 30     46,731  changed
 rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
 rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      changed
 rxbuf    379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
-rxdma    0af30df synth  -513.2    +87.5    173,953 21,752 59     29,757  changed
+rxdma    d831b08 synth  -631.6    +68.9    173,165 21,772 59     29,746  unchanged
 cmpl     4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
 stats    651a205 synth  +476.1    +450.9   81,510  10,222 149    49,188  shared
 axi      db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
@@ -566,7 +567,7 @@ L4 extension stage ``s4_ext`` to ``s5_ext``; port the parser's ready input to th
 register-file read enable; rxbuf the admission's
 release stage (``rel_func_s0``) and the port 0 writer's replication flops (``rep_left``) into
 the registered fit compares (``a_fit``); rxdma the selection's search stage 2 (``s2_v_start``)
-to ``dr_left``; cmpl the state RAM's registered read bank through the 16-bank read
+to the lock bits (``lock``); cmpl the state RAM's registered read bank through the 16-bank read
 multiplexer and the p1 state update into the RAM's write data (1.3 ns of it the select's buffer
 tree); stats a TX error bank's RAM output through the forwarding multiplexer and the
 32-bit low add into its s2 word. A negative figure as synthesized is an unbuffered fanout (such

@@ -292,8 +292,8 @@ the unit's RTL changed since; synthesis at the slow corner, before placement): t
 block (`make synth SYN_CFG=compact`, commit 4417462): 530,472 cells with 213 RAM macros,
 meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual unit alone
 (`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the
-least (+87.5 ps, on commit 0af30df, before its drain's stale-selection rule); those of cmpl,
-rxparse, port, txsched, txdma, rxclass, regs and fm are of this version's RTL. Layout (`make
+least (+68.9 ps); those of cmpl, rxparse, port, txsched, txdma, rxdma, regs and fm are of this
+version's RTL. Layout (`make
 pnr SYN_CFG=compact`, unit by unit, current constraints): regs, fm, qm, dfetch, txsched,
 txdma, txoff, rxparse, rxdma, cmpl, axi and port pass on this version's RTL; rxbuf, stats,
 txoff_sav and the classifier's three units (rxclass, rxclass_hash, rxem; each under the unit
@@ -334,8 +334,8 @@ Not tagged. What the release requires and where it stands on this version:
   top-level test on the whole netlist was not run (known issue 6).
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
-  Dual every unit alone meets it after buffering, rxdma by +87.5 ps (under the
-  implementation page's 100 ps margin, on its RTL before the drain's stale-selection rule);
+  Dual every unit alone meets it after buffering, rxdma by +68.9 ps (under the
+  implementation page's 100 ps margin);
   of this version's RTL: cmpl +192.8, rxparse +570.8, port +1,113.6, txsched +198.0, txdma
   +219.7, rxclass +423.7, regs +999.5 and fm +876.6 ps, and txoff +397.3 ps on its RTL
   before its input stage's error-stop rule; the Dual block was not synthesized whole (known
@@ -479,11 +479,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    SYN_THREADS=1`, commit 8465c9d; 223,754 cells, 20,663 flops, 14 macros; worst path the
    current function register through the deficit update into the deficits); Compact
    txsched +661.7 ps (+771.4 ps as synthesized). Dual rxdma (`make synth SYN_CFG=dual
-   SYN_UNIT=rxdma SYN_THREADS=1`, commit 0af30df) meets by only +87.5 ps (-513.2 ps as
-   synthesized, an unbuffered fanout), short of the 100 ps margin, on the selection's search
-   stage 2 (`s2_v_start` into `dr_left`); not fixed. The drain's stale-selection rule adds a
-   gate on the path into `dr_left` (a retirement counts only if it is no stale selection or
-   the snapshot's selections still wait); Dual rxdma was not synthesized again with it.
+   SYN_UNIT=rxdma SYN_THREADS=1`, commit d831b08; 173,165 cells, 21,772 flops, 59 macros)
+   meets by only +68.9 ps (-631.6 ps as synthesized, an unbuffered fanout), short of the
+   100 ps margin, on the selection's search stage 2 (`s2_v_start` into the lock bits
+   `lock`; on commit 0af30df, before the drain's stale-selection rule, +87.5 ps into
+   `dr_left`); not fixed.
    Dual rxbuf met by +129.7 ps (worst path the admission's release stage to its fit
    compares) before the cell RAM's write grants and the enqueue forwarding of known issue 8;
    their paths (write grant into the RAM's address and data select, the writer's pop and the
