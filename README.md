@@ -309,7 +309,10 @@ Not tagged. What the release requires and where it stands on this version:
   into 256-byte buffers (known issue 5), the 64-byte receive and transmit rates (known
   issue 8; the refusals are at admission, none in the port FIFOs), the transmit DMA
   reader's large-send latency budget on one seed of its unit test (known issue 25) and the
-  next release's tunnel tests (known issue 26). None is data corruption or a hang.
+  next release's tunnel tests (known issue 26), rx_qrange (a misconfigured replica's drop
+  counted on another function's queue, known issue 29) and tso_stop_race on Compact (the
+  ordering monitor's firing rule after an enable from the error state, known issue 30).
+  None is data corruption or a hang.
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
   known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
   to be under the two-hour limit (known issue 20); `make regress` was not run.
@@ -603,9 +606,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     was not run on this version). A core reset during a large send (mid-segment, at a
     segment's header beat and at a segment boundary) is tested by core_reset_tso, two core
     resets in one run by core_reset_twice (seeds 1 to 3 on both configurations), and a
-    function-level reset during an RSS shadow refresh by flr_rss_refresh, which prints the
-    reset function's RX drops after done rather than compares them (a frame refused after the
-    scrub request counts in the new incarnation, which the counter model does not predict).
+    function-level reset during an RSS shadow refresh by flr_rss_refresh. The reset tests
+    compare the reset function's RX drops after done with the model's prediction (a frame
+    refused after the scrub request counts in the new incarnation): exactly, except for the
+    frames that arrive within a window around the scrub request, which are accepted counted
+    in either incarnation and resolved by the counts read (verification page).
 17. rx_limit_change predicts admission within windows around each decision and trim (about
     twice the specified latencies); frames inside a window are accepted either way and then
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
@@ -635,7 +640,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
-    function. The driver's RSS call has no hash-type enables to set: the register map has
+    function (rx_qrange checks it against the model). The driver's RSS call has no hash-type
+    enables to set: the register map has
     only RSS_CTRL.enable. The filter has no duplicate status: an add of a key present updates
     it in place (the driver returns done with the same slot).
 22. Port resets: two resets of one port's link closer together than the return of the
@@ -721,21 +727,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     9,259 flops, 32 macros, 12,778 um2) and Dual 167,011 cells (27,745 flops, 31 macros,
     48,371 um2, +410.8 ps, +312.5 ps and 185,887 cells after buffering). The larger window's
     cells were not estimated. Compact txoff, laid out on commit 37e5d9f (implementation page, "Layout results"), passes.
-27. Checks with gaps: tx_disable_caught reads the completion ring 3,000 cycles after drained,
-    so a completion written later to an old round's ring would go unseen; port_reset_async
-    accepts a received frame cut by the port's closing beat (its bytes so far and one zero
-    byte) without checking its FCS-error flag; the ordering monitor's firing rule takes every
-    CQDB with the arm bit as an arming, also one to an armed queue or one the block drops, so
-    it misses an MSI whose only backing is such a CQDB (a queue that fires at a count above 1
-    while the poller re-arms after every sweep: a planted extra firing went unseen in
-    rss_commit, rx_limit_change and flr_rxq; top-level verification page, "MSI firing rule"),
-    and the gate-level build has no function-event tap, so there the rule leaves out the
-    vectors function events may use. The reference model does not apply the queue-range
-    check to a single destination (an indirection entry outside the function's queues
-    falling back to RX_DEFQ, an RX_DEFQ outside them a no-destination drop) nor to a
-    replica whose default queue is outside its function's range; no test sets these up.
-    tso_stop_mid accepts either outcome for a packet whose descriptor request meets a stop
-    within 8 cycles (sent with its completion, or neither); no run has produced that case.
+27. Checks with gaps: the gate-level build has no function-event tap, so there the ordering
+    monitor's firing rule leaves out the vectors function events may use. tso_stop_mid
+    accepts either outcome for a packet whose descriptor request falls within 8 cycles after
+    a stop (sent with its completion, or neither); tso_stop_race makes that case happen and
+    requires the one outcome the descriptor fetcher page fixes (known issue 30).
 28. A large send that ends early (its first segment refused by txoff's header or source
     check, or a payload read error in a segment before its last) ends with an end-of-send
     job that reads nothing; the statistics unit counts that job as one TX packet of 0 bytes
@@ -746,5 +742,25 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     granted just before a stop raised by another unit's report (a completion-write error,
     say), whose descriptor request reaches dfetch after the stop, gets dfetch's stale answer
     and is flushed without a completion, as at a disable (inter-unit interfaces page,
-    `QOP_STOP`). A descriptor-read error cannot cause this: dfetch holds its report until
-    txdma has asked for every whole packet before the failing index.
+    `QOP_STOP`). tso_stop_race sweeps a completion-write error's stop over such requests:
+    with the earlier firing rule of the ordering monitor, every request dfetch took by the
+    push's cycle was sent with its completion and every later one came 3 cycles after the
+    push and was flushed without a frame or completion, plain packets and probes alike
+    (Compact and Dual, seeds 1 and 2). A descriptor-read error cannot cause this: dfetch
+    holds its report until txdma has asked for every whole packet before the failing index.
+29. A replicated frame refused because its function's RX_DEFQ lies outside the function's
+    RX queue range is counted as an RX drop of the function, as the model predicts, and also
+    on the queue at the function's queue base plus RX_DEFQ, which belongs to another function
+    or to none (Compact: function 1's replicas on function 2's queue 0, function 3's, base 6
+    + 2, cut to the queue index, on the PF's queue 0; Dual: function 3's, base 1,022 + 2, on
+    the PF's queue 0): one function's misconfiguration moves another function's per-queue
+    drop counter. rx_qrange fails on it on both configurations, seeds 1 and 2 (known
+    failures); every completion, the no-destination counters and the function counters agree
+    with the model. Not mended.
+30. tso_stop_race fails on Compact, seeds 1 and 2 (known failures), on the ordering
+    monitor's firing rule, not on its own checks: after the queue is enabled straight from
+    its error state, the block's MSI for completion 0 of the new ring (its write issued before
+    a CQDB with consumer index 1, its response after it) is counted against no arming (seed 1:
+    MSI 78 of function 1's vector 0 at cycle 60,373, 77 firings allowed). Whether the host
+    programming model's re-arm rule ("Interrupts") allows that MSI, that is whether the block
+    or the monitor is wrong, is not settled.
