@@ -650,6 +650,20 @@ rx_miss_pf     the PF (two RX queues, RX_DEFQ 1) and function 1 with entries (un
                STATS_PORT_NODEST of every port, function 0's RX drops and packets and those of
                its queues, function 1's drops and FILT_MISSES against the model; every counter,
                drops included, at the end. Dual and Compact.
+rx_qrange      the queue-range check: four functions of two RX queues (function 3 at the top
+               of the queue space), function 1 with RSS over a table about half of whose
+               entries lie outside its queues, function 2 with RSS off; entries unicast to each
+               function, to 1 and 2, broadcast, multicast to 1 and 3, 2 and 3, 3 alone; random
+               mixes of IPv4 and IPv6, TCP, UDP and non-IP frames of every kind and misses, in
+               four phases: every RX_DEFQ in range (an entry outside function 1's range falls
+               back to RX_DEFQ, hash and type still reported); function 1's RX_DEFQ outside
+               (its unicast frames on such entries and its non-IP frames port no-destination
+               drops, its replicas RX drops of function 1 on no queue, the frames' other
+               replicas delivered); functions 2 and 3 outside (unicast with RSS off
+               no-destination drops; replicas refused, multicast to 3 alone too); all in range
+               again. Every completion against the model; after each phase RX packets and
+               drops of every function and owned queue, STATS_PORT_NODEST and FILT_MISSES;
+               each phase must produce each of its cases four times. Dual and Compact.
 ============== ================================================================================
 
 rx_flr_dest (``dv/tests/run_test.sh rx_flr_dest CFGSEL 1``) passes on Dual and Compact seed
@@ -660,6 +674,21 @@ rx_miss_pf (``dv/tests/run_test.sh rx_miss_pf CFGSEL SEED``) passes on Compact s
 and Dual seed 1: on Compact 34 frames, 9 misses, 2 of them (the PF disabled, RX_MISS 1)
 function 0's RX drops on its queue 1, 6 frames without destination; on Dual 43 frames, 18
 misses, 4 drops of function 0, 9 without destination; every counter against the model.
+
+rx_qrange (``dv/tests/run_test.sh rx_qrange CFGSEL SEED``) fails on Dual and Compact, seeds
+1 and 2 (known failures). Every completion agrees with the model (on Compact seed 1, 4 to 6
+frames per phase on an indirection entry outside function 1's range delivered on its RX_DEFQ
+with their hash, 4 without destination while that RX_DEFQ was outside too), and so do
+STATS_PORT_NODEST, FILT_MISSES and every function's RX packets and drops. But a refused
+replica is also counted as an RX drop of the absolute queue base + RX_DEFQ, which its
+function does not own: on Compact seed 1 function 2's queue 0 counts function 1's 6
+replicas, function 3's queue 1 function 2's 12, and the PF's queue 0 function 3's 15 (base
+6 + 2 = 8, cut to the counter bank's index); on Dual seed 1 function 2's queue 0 counts 12,
+the PF's queue 0 12 (base 1,022 + 2 = 1,024, cut to the 10-bit queue number), and function
+2's replicas go to queue 7, which no function owns. Compact 174 and 180 frames, 49 and 48
+drops predicted; Dual 218 and 208 frames, 55 and 43. With the model's range check,
+rx_basic, rss_commit, spread, rx_filter, rx_miss_pf, rx_flr_dest, em_steer and drv_steer
+pass on both configurations on seed 1 (rx_basic and em_steer on seed 2 too).
 
 Core reset alone, drops after a descriptor-read error, queue status, steering updates and
 small packets beside large sends:
