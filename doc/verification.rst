@@ -688,7 +688,10 @@ the PF's queue 0 12 (base 1,022 + 2 = 1,024, cut to the 10-bit queue number), an
 2's replicas go to queue 7, which no function owns. Compact 174 and 180 frames, 49 and 48
 drops predicted; Dual 218 and 208 frames, 55 and 43. With the model's range check,
 rx_basic, rss_commit, spread, rx_filter, rx_miss_pf, rx_flr_dest, em_steer and drv_steer
-pass on both configurations on seed 1 (rx_basic and em_steer on seed 2 too).
+pass on both configurations on seed 1 (rx_basic and em_steer on seed 2 too). Planted
+fault, on a copy outside the project: the model taking an out-of-range indirection entry as
+it is (no fall-back, so a frame without destination) fails Compact seed 1 at the first such
+frame, delivered on function 1's RX_DEFQ (queue 3) and matching no prediction.
 
 Core reset alone, drops after a descriptor-read error, queue status, steering updates and
 small packets beside large sends:
