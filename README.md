@@ -732,6 +732,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     accepts either outcome for a packet whose descriptor request falls within 8 cycles after
     a stop (sent with its completion, or neither); tso_stop_race makes that case happen and
     requires the one outcome the descriptor fetcher page fixes (known issue 30).
+    rx_qrange tests the queue-range check (an indirection entry outside the function's
+    queues falls back to RX_DEFQ with its hash reported; an RX_DEFQ outside them makes a
+    single destination a port no-destination drop; a replica whose RX_DEFQ is outside its
+    function's range is that function's RX drop), but not an exact-match mark action on an
+    out-of-range indirection entry, nor a function in reset whose RX_DEFQ is outside its
+    range.
 28. A large send that ends early (its first segment refused by txoff's header or source
     check, or a payload read error in a segment before its last) ends with an end-of-send
     job that reads nothing; the statistics unit counts that job as one TX packet of 0 bytes
@@ -756,7 +762,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     the PF's queue 0): one function's misconfiguration moves another function's per-queue
     drop counter. rx_qrange fails on it on both configurations, seeds 1 and 2 (known
     failures); every completion, the no-destination counters and the function counters agree
-    with the model. Not mended.
+    with the model. The statistics unit counts the queue of every drop but a REPLICA one;
+    counting it only when it lies in the event function's RX range would mend it (not
+    done).
 30. tso_stop_race fails on Compact, seeds 1 and 2 (known failures), on the ordering
     monitor's firing rule, not on its own checks: after the queue is enabled straight from
     its error state, the block's MSI for completion 0 of the new ring (its write issued before
