@@ -171,7 +171,10 @@ FLR of the PF itself under traffic               PF state scrubbed, its end-of-r
                                                  assignment and the other functions'
                                                  mailboxes survive; others exact
 counters of a function reset under traffic       exact against the counter model after the    flr, flr_rx,
-                                                 scrub (printed after a drain time-out)       flr_random
+                                                 scrub (after a drain time-out the RX drops   flr_random,
+                                                 only); drops of frames sent around the       flr_timeout,
+                                                 reset by the side of the scrub request,      flr_rss_refresh
+                                                 within a window around it
 FLR drain that never finishes                    FN_FLR.timeout within 65,536 + 4,096 cycles, flr_timeout
                                                  others keep running, late reads discarded
 FLR with the function's frames in the port's     no frame of the function's old incarnation   flr_txbuf
@@ -263,7 +266,9 @@ and the request back to back), another           shadow write in its reset ignor
 function's RSS traffic throughout                registers at their reset values after done,
                                                  then its frames by copy 0 as scrubbed, by a
                                                  partial commit and by new tables; the
-                                                 request inside the refresh (tapped) required
+                                                 request inside the refresh (tapped) required;
+                                                 its RX drops after done by the side of the
+                                                 scrub request (writes withheld in two rounds)
 queue disable while the completion engine has    rings read after drained: each packet on     drain_order
 no room (another function's completion writes    the wire has its completion, each one
 held): TX packets sent, an RX frame written,     without sent nothing; the frame has its

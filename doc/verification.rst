@@ -564,7 +564,10 @@ flr_timeout    every read of function 1 withheld; its reset must end with FN_FLR
                after the request, busy and doorbells counted meanwhile, PF event MSI; function 2
                sends and receives on every port throughout; function 1's queues set up again
                with new rings, then the withheld reads are answered: nothing of them may reach
-               the reused queues.
+               the reused queues. Four frames to function 1 in its reset (refused before the
+               scrub request, which follows the time-out) and two after done before its queue
+               is set up again (refused, new incarnation): after done its RX drop counters
+               (function and queue) read 2, and match the model at the end.
 flr_txbuf      functions 1 and 2 post 1,400-byte packets on port 0 (Dual 40 and 60, Compact 20
                and 30), the reads answered in 100 to 300 cycles, so the reads outrun the line and
                the port's transmit buffer fills with frames of both; with none of function
@@ -725,18 +728,43 @@ flr_rss_refresh  functions 1 (three RX queues) and 2 (four) steered by RSS; func
                  (RSS_COMMIT zero) with the rest of the reset state; set up again, its frames by
                  copy 0 as scrubbed (RSS_CTRL without a commit: hash 0, queue 0), by copy 1
                  after a partial shadow write and a commit, and by a whole new key and table.
-                 The run needs a round with A < R <= A + words + 1 (inside the refresh), a
-                 shadow write inside a reset, and a frame and a word read of function 2 between
-                 A and the latest end of the scrub (A + 3 words + 1). Dual and Compact.
+                 Function 1's unpredicted frames flow through its reset and into its new
+                 incarnation (two frames and up to 200 cycles after done, its queues
+                 disabled); in rounds 0 and 2 its writes are withheld from just before the
+                 commit until 300 to 1,500 cycles after the shadow writes, so that its drain
+                 waits and frames are refused before the scrub request. After done its RX
+                 drop counters (function, queues 0 to 2) against ``ebt_flr_drops``
+                 ("Readings of the specification"): every frame decided for certain after
+                 the scrub request counted on queue 0, none decided for certain before it,
+                 those in the window either way; exact from then on and at the end. The
+                 run needs a round with A < R <= A + words
+                 + 1 (inside the refresh), a shadow write inside a reset, a frame and a word
+                 read of function 2 between A and the latest end of the scrub (A + 3 words +
+                 1), and a frame of function 1 refused for certain before a scrub request and
+                 one decided for certain after one. Dual and Compact.
 ================ ==============================================================================
 
-flr_rss_refresh (``dv/tests/run_test.sh flr_rss_refresh CFGSEL SEED``) passes on Compact seeds
-1 to 3 and Dual seed 1, every round inside the refresh: flr_active rose 4 to 8 cycles after the
-commit's acceptance on Compact (refresh 11 cycles), 4, 12 and 23 on Dual (65); 4 or 5 frames
-of function 2 classified from A to the latest end of the scrub on Compact, 18 on Dual; every
-shadow write of function 1 made in its reset; done 162 to 391 cycles after the later of the
-request and the function's last response on Compact, 968 to 1,019 on Dual. Not run: a reset of
-one function during another function's refresh; no planted fault was run against this test.
+flr_rss_refresh (``dv/tests/run_test.sh flr_rss_refresh CFGSEL SEED``) with the RX drop
+comparison passes on seeds 1 and 2 in both configurations, every round inside the refresh:
+flr_active rose 4 to 6 cycles after the commit's acceptance on Compact (refresh 11 cycles), 4
+to 31 on Dual (65); 2 to 4 frames of function 2 classified from A to the latest end of the
+scrub on Compact, 18 and 19 on Dual; every shadow write of function 1 made in its reset. Per
+run, of function 1's unpredicted frames 26 and 31 (Compact), 49 (Dual) were decided before a
+scrub request for certain, 12 to 24 of them refused in the reset (rounds 0 and 2, one or two
+of its writes withheld), 7 to 9 decided after one for certain (counted exactly on queue 0),
+and 3 to 13 lay in windows; every window resolved with the function's and queue 0's counts
+agreeing. Done came 57 to 181 cycles after max(R, L) in the rounds with withheld writes, 58
+to 90 in round 1 on Compact and about 1,000 on Dual, whose round-1 window (about 1,000
+cycles: done waits for the classifier's walk of the key and table) held 9 and 10 frames,
+all counted. Two planted faults in the statistics unit, each on a copy of the design, are
+caught on Compact seeds 1 and 2 at the first reset: every RX drop event keyed with
+generation 0 (after a function's first reset its new drops are discarded as the old
+incarnation's: function 1's drops read 0, 4 to 6 and 3 to 4 expected; flr_timeout Compact
+seed 1 fails on it too, 0 read, 2 expected), and the RX drop pipelines' scrub walk given
+the function number with its lowest bit flipped (the old incarnation's drops stay in
+function 1's entry: 12 read, 4 to 6 and 3 to 4 expected). Before this comparison the test
+read function 1's drops after done only to print them. Not run: a reset of one function
+during another function's refresh.
 
 Port reset alone at arbitrary times:
 
@@ -1406,9 +1434,28 @@ design that differs fails the named test and one of the two must change.
 - Counters of a reset function: at its done the counter model drops every count of the
   function and of its queues and predicts the new incarnation exactly, as the statistics
   page's scrub states (every event of the old incarnation was generated no later than the
-  scrub request when the drain completed); after a drain time-out they are only printed.
-  Tests that send no frame to a function in reset and drop none predict every drop
-  counter as zero (flr_hold, flr_pair, flr_pf, flr_random without ``+by_disable``).
+  scrub request when the drain completed); after a drain time-out they are only printed,
+  except the RX drops, which stay predicted (an RX drop event generated after the scrub
+  request is the refusal of a frame decided after it, which counts in the new incarnation,
+  or rxdma's drop of a frame it took earlier, which carries the old generation and is
+  discarded). Tests that send no frame to a function in reset and drop none predict every
+  drop counter as zero (flr_hold, flr_pair, flr_pf, flr_random without ``+by_disable``).
+- Drops of frames sent to a function around its reset without a prediction
+  (``ebt_flr_drops``; flr_rss_refresh, flr_timeout): neither the admission decision nor the
+  scrub request is seen on the block's ports, so both are bounded. A frame is decided in
+  [first beat + 12, min(last beat, first beat + 48) + 80] (the bounds of rx_limit_change's
+  admission windows: header window, port FIFO, parser, classifier, admission). The scrub
+  request comes after the later of the request R and the function's last AXI response L
+  before done (fm's drain waits for its outstanding transactions), or after R + 65,536
+  when the drain timed out, and before the return of the FN_STATUS read that showed done.
+  A frame decided for certain after that window is a drop of the new incarnation, on its
+  RX_DEFQ queue (refused while the function is in reset, FUNC_OFF, or after done while the
+  queue stays disabled, QUEUE_OFF) and counted exactly; one decided for certain before it
+  is the old incarnation's (admitted, or refused and discarded); one whose decision window
+  overlaps it may count or not. The function's and its queues' RX drop counters must lie
+  between the exact count and the exact count plus the window, the window's drops counted
+  must be as many on the function as on its queues, and the values read then become the
+  model's counts, so every later read is exact.
 - Filter placement: FILT_CMD's slot is set x 4 + way for the hashed part, the first free way
   of the set, and the first free CAM slot when the set is full; an add to a full table and a
   delete of an absent key change nothing.
