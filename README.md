@@ -415,8 +415,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    on commit 37e5d9f: function 2's reset done 35 to 260 cycles after its request, function
    1's by its time-out).
 4. Counters of a function reset under traffic are compared with the model at the end of
-   every reset test (they restart from zero at done); after a drain time-out they are only
-   printed, since late events of the old incarnation may still count. rxdma's drop of a
+   every reset test (they restart from zero at done); after a drain time-out only the RX
+   drops are compared and the other counters are printed, since late events of the old
+   incarnation may still count; drops of frames sent to the function around its reset
+   without a prediction (flr_rss_refresh, flr_timeout) are compared exactly where the
+   frame's side of the scrub request is certain and within a window otherwise. rxdma's drop of a
    frame taken before its function's scrub carries the old generation and is discarded; only
    flr_hold on Dual exercises it (16 such drops in its run of `make test` recorded at commit
    1ca32e1; the stats unit test drives current-generation drops only). With one generation
@@ -608,9 +611,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     resets in one run by core_reset_twice (seeds 1 to 3 on both configurations), and a
     function-level reset during an RSS shadow refresh by flr_rss_refresh. The reset tests
     compare the reset function's RX drops after done with the model's prediction (a frame
-    refused after the scrub request counts in the new incarnation): exactly, except for the
-    frames that arrive within a window around the scrub request, which are accepted counted
-    in either incarnation and resolved by the counts read (verification page).
+    refused after the scrub request counts in the new incarnation): the testbench sees
+    neither a frame's admission decision nor the scrub request, so a frame whose decision
+    window overlaps the scrub request's bounds is accepted counted or not and settled by the
+    count read (3 to 13 such frames a run of flr_rss_refresh on seeds 1 and 2; about 1,000
+    cycles of window on Dual in its round without withheld writes).
 17. rx_limit_change predicts admission within windows around each decision and trim (about
     twice the specified latencies); frames inside a window are accepted either way and then
     rechecked against the others' outcomes, and up to 40% of frames may stay open; a slower
