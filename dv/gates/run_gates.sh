@@ -122,6 +122,8 @@ prepare_units() {
       return 1
     fi
     unit_files+=("$out/tb_units/ebt_${u}_gl.v" "$out/tb_units/ebt_${u}_shell.sv")
+    # the testbench leaves out its probes into a unit whose netlist replaces its RTL
+    unit_files+=("-DEBT_GL_${u^^}")
   done
   return 0
 }

@@ -473,8 +473,10 @@ module tb_nic #(
   // n-th pop takes the n-th grant's selection), the grants a disable's drain counts (those
   // up to its snapshot), and ebt_tb_pkg::g_skip_late, the stale selections dropped before
   // issue while a drain still counts frames, granted after that drain's disable (observed
-  // only, to count the case).
+  // only, to count the case). It reaches into rxdma, so a build with rxdma's netlist in
+  // place of its RTL (make gates GATES_UNITS=... rxdma, EBT_GL_RXDMA) has it not.
   // ---------------------------------------------------------------------------------------
+`ifndef EBT_GL_RXDMA
   longint unsigned skip_grants;
   longint unsigned skip_pops;
   longint unsigned skip_bound;
@@ -492,6 +494,12 @@ module tb_nic #(
       skip_pops   <= skip_pops + longint'(u_dut.u_rxdma.u_wr.sel_pop);
     end
   end
+`else
+  always @(posedge core_clk) begin
+    if (ebt_tb_pkg::g_skip_tap_on)
+      $fatal(1, "tb_nic: a build with rxdma's netlist has no stale-selection probe");
+  end
+`endif
 `else
   always @(posedge core_clk) begin
     if (ebt_tb_pkg::g_cls_tap_on)
