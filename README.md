@@ -310,7 +310,7 @@ Not tagged. What the release requires and where it stands on this version:
   issue 8; the refusals are at admission, none in the port FIFOs), the transmit DMA
   reader's large-send latency budget on one seed of its unit test (known issue 25) and the
   next release's tunnel tests (known issue 26), rx_qrange (a misconfigured replica's drop
-  counted on another function's queue, known issue 29) and tso_stop_race on Compact (the
+  counted on another function's queue, known issue 29) and tso_stop_race (the
   ordering monitor's firing rule after an enable from the error state, known issue 30).
   None is data corruption or a hang.
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
@@ -770,10 +770,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     with the model. The statistics unit counts the queue of every drop but a REPLICA one;
     counting it only when it lies in the event function's RX range would mend it (not
     done).
-30. tso_stop_race fails on Compact, seeds 1 and 2 (known failures), on the ordering
+30. tso_stop_race fails on both configurations, seeds 1 and 2 (known failures), on the ordering
     monitor's firing rule, not on its own checks: after the queue is enabled straight from
     its error state, the block's MSI for completion 0 of the new ring (its write issued before
     a CQDB with consumer index 1, its response after it) is counted against no arming (seed 1:
-    MSI 78 of function 1's vector 0 at cycle 60,373, 77 firings allowed). Whether the host
+    MSI 78 of function 1's vector 0 at cycle 60,373, 77 firings allowed; Dual seed 1: MSI 94
+    at cycle 70,574, 93 allowed). The test passed on both configurations with the monitor's
+    earlier rule, which took every CQDB with the arm bit as an arming. Whether the host
     programming model's re-arm rule ("Interrupts") allows that MSI, that is whether the block
     or the monitor is wrong, is not settled.
