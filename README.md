@@ -775,7 +775,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     its error state, the block's MSI for completion 0 of the new ring (its write issued before
     a CQDB with consumer index 1, its response after it) is counted against no arming (seed 1:
     MSI 78 of function 1's vector 0 at cycle 60,373, 77 firings allowed; Dual seed 1: MSI 94
-    at cycle 70,574, 93 allowed). The test passed on both configurations with the monitor's
-    earlier rule, which took every CQDB with the arm bit as an arming. Whether the host
+    at cycle 70,574, 93 allowed). On commit c7754e2, whose monitor takes every CQDB with the
+    arm bit as an arming, the test passes on both configurations, seeds 1 and 2. Whether the host
     programming model's re-arm rule ("Interrupts") allows that MSI, that is whether the block
     or the monitor is wrong, is not settled.
