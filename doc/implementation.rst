@@ -535,7 +535,7 @@ qm       db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
 dfetch   db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
 txsched  8465c9d synth  +351.0    +198.0   223,754 20,663 14     30,307  unchanged
 txdma    8465c9d synth  -399.8    +219.7   281,251 43,550 72     57,123  unchanged
-txoff    a86619e synth  +442.5    +397.3   157,601 24,103 30     46,731  changed
+txoff    d831b08 synth  +430.4    +437.9   157,835 24,103 30     46,694  unchanged
 rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
 rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      changed
 rxbuf    379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
@@ -551,9 +551,9 @@ Compact netlist of both is the same file (``make synth SYN_CFG=compact SYN_UNIT=
 equal checksums). "checkers": port's folder differs in its bound checker only. The rows of
 commits 4417462, f55df17 and 8465c9d (``make synth SYN_CFG=dual SYN_UNIT=<unit>
 SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass; both ``SYN_THREADS=2``) are of this
-version's RTL but for txoff, whose input stage on this version keeps a large send across an
-error stop and on a86619e does not, and rxclass, which on this version is three units
-(rxclass, rxclass_hash, rxem) not synthesized on Dual; port also meets ``port_clk0``
+version's RTL but for rxclass, which on this version is three units (rxclass, rxclass_hash,
+rxem) not synthesized on Dual (txoff on a86619e, before its input stage's error-stop rule:
++442.5 ps as synthesized, +397.3 ps after buffering); port also meets ``port_clk0``
 (+1,434.9 ps as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
 Worst paths after buffering, where recorded: regs the register read multiplexer; fm the MSI

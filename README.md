@@ -339,9 +339,8 @@ Not tagged. What the release requires and where it stands on this version:
   commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
   Dual every unit alone that was synthesized meets it after buffering, rxdma by +68.9 ps
   (under the implementation page's 100 ps margin); of this version's RTL: cmpl +192.8,
-  rxparse +570.8, port +1,113.6, txsched +198.0, txdma +219.7, rxdma +68.9, regs +999.5 and
-  fm +876.6 ps; txoff +397.3 ps on its RTL before its input stage's error-stop rule, and the
-  classifier as one unit +423.7 ps (its three units of this version are not synthesized on
+  rxparse +570.8, port +1,113.6, txsched +198.0, txdma +219.7, txoff +437.9, rxdma +68.9,
+  regs +999.5 and fm +876.6 ps; the classifier as one unit +423.7 ps (its three units of this version are not synthesized on
   Dual); the Dual block was not synthesized whole (known issue 7).
 
 ## Known issues
@@ -498,9 +497,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
    stats meets by +450.9 ps. On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
    SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
-   +1,838.3 ps), txsched +198.0 ps, txdma +219.7 ps, rxdma +68.9 ps (above), regs
-   +999.5 ps and fm +876.6 ps; txoff +397.3 ps on its RTL before its input stage's
-   error-stop rule (commit a86619e); the classifier as one unit (commit e0556be,
+   +1,838.3 ps), txsched +198.0 ps, txdma +219.7 ps, txoff +437.9 ps (commit d831b08;
+   157,835 cells; worst path the input stage's keep input into its beat count), rxdma
+   +68.9 ps (above), regs +999.5 ps and fm +876.6 ps; the classifier as one unit (commit e0556be,
    `SYN_THREADS=2`) +423.7 ps (-3,251.6 ps as synthesized, an unbuffered fanout of the
    register request into the indirection RAM's write address); its three units of this
    version (rxclass, rxclass_hash, rxem) and txoff_sav are not synthesized on Dual. Units
