@@ -739,6 +739,13 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   qm's the netlists of their layouts, the others from ``make synth SYN_CFG=compact
   SYN_UNIT=<unit>`` on that commit): pass, scapy recheck included; build 980 s, run 58 s.
   rx_basic, seed 1, the same way (``GATES_TEST=rx_basic``): pass; build 1,012 s, run 43 s.
+- Commit 073b600 with fa0fa66's gate scripts: tx_basic, Compact, seed 1, on the RTL top level
+  with the netlists of dfetch (fa509fe), txdma (8993f77), txoff (37e5d9f) and rxdma (a78ffd8),
+  the netlists of their layouts (``make gates GATES_CHECKS=test GATES_UNITS="dfetch txdma
+  txoff rxdma" GATES_OPT=-O0 GATES_JOBS=2``): fail. The ordering monitor stops the run at
+  2.8 us: an MSI of function 1's vector 0 (AW valid at cycle 1,396) with only one completion
+  entry of its queues answered before it. The same test passes on the RTL; the cause (one of
+  the four netlists, or the build) is not found. rx_basic on that build was not run.
 
 Run records
 -----------

@@ -333,8 +333,10 @@ Not tagged. What the release requires and where it stands on this version:
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
   X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, txoff, rxdma,
   cmpl and rxparse of this version's RTL pass alone from X, and tx_basic and rx_basic pass on the
-  RTL top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined; the
-  top-level test on the whole netlist was not run (known issue 6).
+  RTL top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, but
+  tx_basic with the netlists of dfetch, txdma, txoff and rxdma joined fails (an MSI before
+  its completion's write response at cycle 1,396; cause not found; known issue 6); the
+  top-level test on the whole netlist was not run.
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
   Dual every unit alone that was synthesized meets it after buffering, rxdma by +68.9 ps
@@ -471,7 +473,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    axi, regs, port, fm, cmpl and rxparse (4417462 or f55df17, their RTL unchanged since),
    and of qm, dfetch, txsched, txdma, txoff and rxdma (this version) pass alone from X; tx_basic and rx_basic (seed 1) pass on the RTL top level
    with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, each in a shell
-   generated from its netlist's port list, the other units in RTL. The
+   generated from its netlist's port list, the other units in RTL. tx_basic with the
+   netlists of dfetch, txdma, txoff and rxdma joined (the netlists of their layouts) fails:
+   the ordering monitor stops it at cycle 1,396 on an MSI of function 1's vector 0 with only
+   one completion entry of its queues answered before it; it passes on the RTL, and which
+   netlist (or the build) differs is not found. The
    Verilator build reads models of the kit's sequential cells generated from its Liberty
    (`dv/gates/gen_seq_models.py`, checked against the kit's models in Icarus before each
    build), since Verilator 5.052 simulates the kit's UDP flop models with a race. The
