@@ -9,7 +9,8 @@
 // the port had in flight may be lost (optional, as in port_reset) or, for an RX frame rxparse
 // had begun, delivered cut at a beat boundary with the closing beat, whose completion must
 // carry what the model predicts for the cut bytes with the FCS-error flag (and a whole
-// optional frame what was predicted for it), field by field; every frame on its wire
+// optional frame what was predicted for it), field by field, and at least one cut delivery
+// must come in the run (else that check has not run); every frame on its wire
 // is whole or ended with tuser (one such per reset); the other port is checked strictly
 // throughout; 2,000 cycles after the release no optional frame may appear and the port's
 // traffic resumes, checked against the model, counters at the end included.
@@ -187,6 +188,15 @@ class ebt_test_port_reset_async extends ebt_test_port_reset;
              n_sent[0], n_sent[np-1], "sent per port");
     $display("%s: %0d RX deliveries cut by a reset (of %0d cuts predicted), %0d optional %s", name,
              cuts_seen(), n_cut_pred, env.sb.n_rx_exact, "RX deliveries checked field by field");
+    // The cut frames' check must have run.
+    if (cuts_seen() == 0)
+      $fatal(
+        1,
+        "%s: no RX frame cut by a reset was delivered in %0d resets (%0d inside a frame)",
+        name,
+        tries,
+        n_in_frame
+      );
     for (int p = 0; p < np; p++) begin
       if (n_after[p] < 5 * n_resets[p])
         $fatal(
