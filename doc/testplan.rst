@@ -116,8 +116,9 @@ interrupt moderation count and timer, re-arm     MSI count and order; count, tim
                                                  every case of the re-arm rule, step by step
 MSIs never more than armings (enable, CQDB       ordering monitor, every MSI of a queue       all
 with the arm bit): a firing disarms              vector that is not an event vector
-each firing backed by its own arming and a       ordering monitor (firing rule), every MSI    all
-completion the arming leaves to report           of a queue vector, function events counted
+each firing from an arming of its own (a CQDB    ordering monitor (firing rule), every MSI    all
+arms only a queue that has fired since) and its  of a queue vector, function events counted
+own count or timer of answered completions
 MSI vector data, mask, pending                   MSI data checked; address/data read back;    tx_basic (data), msi
                                                  masked vector: pending, one MSI on unmask
 MSI after the completion's write response        ordering monitor                             tx_basic, rx_basic
@@ -141,7 +142,9 @@ traffic both ways, both ports on Dual            valid, last, err, data, keep to
                                                  change only at rising core_clk edges; in-
                                                  flight frames optional, wire frames whole or
                                                  with tuser, the other port strict, counters
-                                                 and later traffic against the model
+                                                 and later traffic against the model; a cut
+                                                 RX frame's completion field by field (FCS
+                                                 error flag)
 C driver (sw/): init, function and queue setup,  driver run through DPI-C against the RTL;    drv
 mailbox, TX post, RX post and poll, re-arm       traffic on its queues against the model
 C driver (sw/): RSS key and table, filter add    driver run through DPI-C against the RTL;    drv_steer
@@ -201,7 +204,9 @@ by a payload read error in a middle segment
 (status 1)
 TX packets caught by a queue disable: sent       completion ring read after drained; frames   tx_disable_caught
 whole with status 0, or flushed without a        against the model; no status 1 without an
-completion                                       error response; FN_ERR_COUNT unchanged
+completion; nothing of the queue after drained   error response; FN_ERR_COUNT unchanged; no
+                                                 write to its ring or MSI address and no read
+                                                 of its buffers starts after drained
 a large send's payload read error in a middle    Q_STATUS after drained (error, cause 2,      tso_err_disable
 segment reported when its queue is disabled      first descriptor), FN_ERR_COUNT + 1,
 before the send's end                            FN_ERR_CAUSE bit 2; segments before the

@@ -89,6 +89,11 @@ dv/tests/ebt_flr_meter.sv       AXI listener: per stream ID the cycle of the las
                                 FN_STATUS polls) and the function's last response before done
 dv/tests/ebt_fn_traffic.sv      one function's background TX and RX traffic for the FLR tests,
                                 admitted only while its quota certainly holds every frame
+dv/tests/ebt_old_range_watch.sv AXI listener: fails every request that starts into host memory a
+                                test has ended (completion ring or MSI address: writes; payload
+                                buffers: reads) after the cycle the test gives; ranges named before
+                                their cycle is known are checked back (tx_disable_caught;
+                                ``ebt_flr_late_watch`` builds on it)
 dv/sva/ebt_axi_mgr_chk.sv       AXI4 manager protocol: AW/W/AR stable until ready, size = full beat,
                                 INCR, AxCACHE 0011, AxPROT 000, no burst over or across 4 KB, W
                                 beats = AWLEN + 1 with WLAST (W may lead AW), no B/R without an
@@ -98,6 +103,9 @@ dv/sva/ebt_axil_chk.sv          AXI4-Lite: B/R stable until ready, responses onl
 dv/sva/ebt_axis_chk.sv          MAC streams: payload stable until tready (TX), tkeep contiguous from
                                 lane 0 and full on non-last beats, tuser never on TX
 dv/sva/ebt_order_mon.sv         ordering monitor by address (below)
+dv/sva/ebt_irq_chain.sv         one enable of one queue for the ordering monitor's firing rule: its
+                                armings, completions and write responses, and the earliest chain of
+                                firings they allow (below)
 dv/sva/ebt_tx_drain_chk.sv      transmit reset drain (bound to ebt_nic): per port its own record of
                                 the functions of the jobs in txoff (meta to the finalize stage's
                                 drop or the frame's last beat on the port); txdma_fm_tx_busy of a
@@ -205,20 +213,39 @@ Ordering monitor
   follows QSEL and Q_IRQ for each queue's vector, and leaves out the vectors that function
   events may use (a vector ever written to the function's FN_EVENT_VEC, and vector 0 from
   reset and after a function-level reset until FN_EVENT_VEC is written). Firing rule (host
-  programming model, "Interrupts": each firing needs an arming of its own, reports at least
-  one completion the arming leaves to report, and its MSI follows that completion's write
-  response): never more MSIs of a queue vector than the armings of its queues that are
-  backed, plus the function events cmpl took on that vector. An enable is backed by a
-  write response of its queue's completion after it; a CQDB with the arm bit and consumer
-  index ``c`` by a write response of its queue's completion of index ``c`` or later (modulo
-  2^16; the monitor numbers a ring's entries from its slots in ring order). The rule asks
-  nothing of the times between MSIs: write responses return out of order, and an MSI waits
-  until every burst issued before its completion has its response, so two firings' MSIs
-  may leave back to back after both responses, and the MSIs of two queues sharing a vector
-  in either order. Function events are counted by a tap on fm's event channel to cmpl in
-  the testbench top; the gate-level build has no tap and leaves the event vectors out of
-  this rule. ``+trace_msi`` prints every arming, completion entry (its AW and its write
-  response, with its index), and MSI with the counts of the rule. (3) AxUSER of every
+  programming model, "Interrupts", and the completion engine's page, "Interrupts"): never
+  more MSIs of a queue vector than the firings its queues can have made before the MSI's AW,
+  plus the function events cmpl took on that vector. Per queue and enable
+  (``ebt_irq_chain``): the queue is armed at its enable and fires at most once per arming;
+  a firing disarms it, and a CQDB with the arm bit arms it again only if it reaches the
+  completion engine after a firing (to an armed queue it does nothing; one qm drops, for a
+  queue the function does not own or a function in reset, never reaches the engine). A
+  firing of an arming with consumer index ``c`` needs, by count, completion ``c + n - 1``
+  placed (``n = max(mod_count, 1)``; at the re-arm itself when ``w >= n``) and answered
+  before the MSI, or, by timer, completion ``c`` or a later one placed and answered and
+  ``mod_timer - 1`` whole ticks from the later of the arming and completion ``c``'s
+  placement. What the engine does inside is bounded from outside: an RX completion is
+  placed after the write responses of the payload it names (a TX completion has no such
+  bound here, so its firing is taken at its arming), and a CQDB reaches the engine at the
+  cycle the testbench top sees cmpl take it from qm (a tap on the CQDB channel). The
+  monitor builds the chain of armings and firings that fires earliest: each firing as early
+  as its bounds allow, each arming the first CQDB that reaches the engine at or after it
+  (with the lowest consumer index of that and the later CQDBs); its firings before the
+  MSI's AW, summed over the queues on the vector and their enables, bound the MSIs. The rule
+  asks nothing of the times between MSIs: write responses return out of order, and an MSI
+  waits until every burst issued before its completion has its response, so two firings'
+  MSIs may leave back to back after both responses, and the MSIs of two queues sharing a
+  vector in either order. An enable written while the queue is on is taken as an arming
+  whatever the queue's state (from the error state it restarts the queue); a function-level
+  reset request ends the enables of the function's queues. The monitor numbers a ring's
+  entries from its slots in ring order, from 0 at the enable. Function events are counted by
+  a tap on fm's event channel to cmpl in the testbench top; the gate-level build has neither
+  tap: it leaves the event vectors out of this rule and takes the CQDBs as accepted on the
+  AXI4-Lite port, each possibly reaching the engine after any firing (so every CQDB with the
+  arm bit can count, each still needing its own count or timer of answered completions).
+  ``+trace_msi`` prints every enable, CQDB arming (with its arrival and unwrapped consumer
+  index), completion entry (its AW and its write response, with its index), and MSI with the
+  counts of the rule. (3) AxUSER of every
   request equals the stream ID of the function whose memory it addresses (each function has
   its own 256 MB window above 4 GB). (4) No request crosses 4 KB.
 
@@ -743,20 +770,37 @@ Port reset alone at arbitrary times:
 ================ ==============================================================================
 test             what it drives and checks
 ================ ==============================================================================
-port_reset_async port_reset's queues, traffic every 10 to 80 cycles both ways on every port, then
-                 24 resets (``+tries=N``) of port_rst_n alone, port 0 and port 1 in turn on Dual:
-                 each right after two frames of 1,000 to 1,400 bytes and two packets are queued
-                 on the port and while its MAC is inside an RX frame, at a rising core_clk edge
-                 plus an offset swept over the core period (try i in the i-th slice of it, never
-                 zero), released at another random offset after 2 to 40 cycles. The port's frames
-                 in flight are optional (an RX frame rxparse had begun also as its full beats and
-                 the one-byte closing beat); wire frames whole or ended with ``tuser`` (one per
-                 reset); the other port strict; from 2,000 cycles after the release no optional
-                 frame, new traffic and the counters against the model. ``ebt_port_edge_mon``
-                 (bound to ebt_nic) times every change of each port unit's core-side outputs
-                 (TX ready; valid, last, err, data, keep toward rxparse); a change off a rising
-                 core_clk edge while core_rst_n is high fails the test. Dual and Compact.
+port_reset_async port_reset's queues, traffic every 10 to 80 cycles both ways on every port,
+                 then 24 resets (``+tries=N``) of port_rst_n alone, port 0 and port 1 in turn on
+                 Dual: each right after two frames of 1,000 to 1,400 bytes and two packets are
+                 queued on the port and while its MAC is inside an RX frame, at a rising
+                 core_clk edge plus an offset swept over the core period (try i in the i-th
+                 slice of it, never zero), released at another random offset after 2 to 40
+                 cycles. The port's frames in flight are optional (an RX frame rxparse had begun
+                 also as its full beats and the one-byte closing beat); each optional delivery
+                 that comes is checked field by field as a required one
+                 (``ebt_rx_expect.exact``): a whole frame as predicted before the reset, a cut
+                 one as the model predicts the cut bytes with the MAC error flag, so its
+                 completion must carry the FCS-error flag (port page, "Resets": the closing beat
+                 carries ``err``; host interface, "Completion entry") and the length, buffer
+                 count, types and other flags of the cut bytes (a run without a cut delivery
+                 fails: the check has not run); wire frames whole or ended with ``tuser`` (one
+                 per reset); the other port strict; from 2,000 cycles after the release no
+                 optional frame, new traffic and the counters against the model.
+                 ``ebt_port_edge_mon`` (bound to ebt_nic) times every change of each port unit's
+                 core-side outputs (TX ready; valid, last, err, data, keep toward rxparse); a
+                 change off a rising core_clk edge while core_rst_n is high fails the test. Dual
+                 and Compact.
 ================ ==============================================================================
+
+port_reset_async's check of the cut frames (``dv/tests/run_test.sh port_reset_async CFGSEL
+SEED``): on Compact seeds 1 to 6 each of the 24 resets gave a cut delivery, on Dual 24 and 22
+of them did (seeds 1 and 2), each with its completion equal to the model's for the cut bytes
+with the FCS-error flag (on Compact seed 1 the first, ``p0_try0_rx0_cut80``, 81 bytes: flags
+00c1, IPv4 header checksum good, FCS error, bad length); with the whole optional deliveries,
+171 and 141 were checked field by field on Compact seeds 1 and 2, 101 and 95 on Dual. With the
+cut predicted without the MAC error flag (a copy outside the project), Compact seed 1 fails at
+its first cut (``p0_try0_rx0_cut80``: flags 00c1, expected 0081).
 
 What these tests were run on (``dv/tests/run_test.sh TEST CFGSEL SEED``, each run alone, seeds
 as listed). On the design before the changes they test, each fails: core_reset on Dual (s1)
@@ -1038,14 +1082,21 @@ tso_fail_reads    payload reads answered after 300 cycles, other reads after 20;
                   buffer chunks issued after the first write that covers its completion entry
                   must be none (the driver header: a TX completion frees its descriptors).
 tx_disable_caught function 1, one TX queue; descriptor reads answered after 20 cycles, payload
-                  reads after 400; four rounds (``+rounds=N``) of: the queue set up, four packets
+                  reads after 400; four rounds (``+rounds=N``, at most 15) of: the queue set up
+                  on its own vector (round r on vector r + 1, moderation count 1), four packets
                   of 200 to 1,400 bytes in two buffers each, doorbell, Q_CTRL written 0 as soon
                   as the round's first payload read is issued (``+disable_lag=N`` cycles later),
                   Q_STATUS polled until drained. The packets' frames are then optional; the test
                   reads the completion ring itself: every completion has status 0, the count of
                   its packet and the packet's frames seen whole (as the model predicts); a packet
                   without a completion has sent nothing; no read answered with an error,
-                  FN_ERR_COUNT unchanged (host interface, TX completion).
+                  FN_ERR_COUNT unchanged (host interface, TX completion). From the cycle after
+                  the read that showed drained to the end of the test (5,000 cycles after the
+                  last round), ``ebt_old_range_watch`` fails any write that starts (AW valid)
+                  into the round's completion ring or to its vector's MSI address, and any read
+                  that starts into its payload buffers (host interface, "Queue setup sequence",
+                  step 5: no completion and no MSI of the queue follows drained; the drain
+                  waits until every job of the queue has left the offload pipeline).
 rx_udp6_zero      the corpus ``dv/tests/cases/rx_udp6_zero.txt``: a 102-byte IPv6/UDP frame with
                   checksum field 0000 whose one chosen payload word makes the one's-complement
                   sum of pseudo-header and datagram FFFF (flags 0x0008), the plain zero-field
@@ -1080,6 +1131,19 @@ checksum over the IPv6 header's destination. The model's frames of tx_ipv6_rthdr
 (``+tx_model_capture``, 29 frames with the large-send segments) pass the scapy recheck, which
 fails the block's frame. On this version's RTL all four pass on both configurations, seeds 1 and
 2 (``.ci/run``).
+
+tx_disable_caught with its watch of the drained rounds (``dv/tests/run_test.sh
+tx_disable_caught CFGSEL SEED [+disable_lag=N]``): on the test list's default lag the disable
+meets every packet before its data returns, so on both configurations, seeds 1 and 2, all 16
+packets are flushed and nothing of the queue is written; with ``+disable_lag=450`` Dual sends
+13 and flushes 3 (seeds 1 and 2), with ``+disable_lag=600`` Compact sends 13 and 12 (seeds 1
+and 2), and one MSI of each round's vector follows its first completion. Every run passes, with
+27 to 47 requests started after a drained read checked against the old rounds (seeds 1 to 3 on
+Compact with lags 450 to 900 as well). The test list has the lag lines ``0 1 +disable_lag=450``
+and ``1 1 +disable_lag=600``. With the rounds' ranges taken as old from the Q_CTRL write
+instead of from the drained read (a copy outside the project), Compact seed 1 with lag 600
+fails at once: round 0's completion ring written 68 cycles and its MSI address 120 cycles after
+the disable, before drained.
 
 tso_err_disable, on the RTL before the drain reported a failed send's pending error at its
 queue's disable (Compact, seeds 1 and 2, the Makefile's testbench, random initial state):
@@ -1879,39 +1943,53 @@ stops at the arming rule (the sixth MSI of function 1's vector 2 after five armi
 at its own count (two MSIs of a disarmed vector); tx_basic (seed 1) still passes, its queues
 using vector 0, which the rule leaves out as a possible event vector.
 
-MSI firing rule. Before it, the ordering monitor printed a warning for an MSI of a vector
-with no completion answered since the vector's previous MSI: tx_ipv6_rthdr on Compact
-three (seed 1, function 1 vector 0, ``mod_count`` 1, no timer: MSIs with AW valid at 1,438,
-1,935 and 2,037) and four (seed 2), tx_tso_rand on Compact six (seed 1). In each case, from
-``+trace_msi``, the MSI is the second of two sent 2 or 3 cycles apart after the write
-responses of two firings' completions, each firing with its own arming and its own
-completion: the responses came back out of order (seed 1: completions 5 and 6 of the queue
-answered at 1,365 and 1,428, MSIs at 1,435 and 1,438), or an MSI waited for an earlier MSI's
-response (seed 2: completions 2 and 3 answered at 888 and 955, MSIs at 1,023 and 1,026),
-or, in tx_tso_rand, both queues of a function fired on their shared vector 0. On Dual
-(seed 1) the replay of that warning on the ``+trace_msi`` output gives 4 in tx_ipv6_rthdr
-(4 on seed 2) and 17 in tx_tso_rand, of the same kinds, and one more: function 2's queue
-1 re-armed with a stale consumer index (CQDB consumer index 2 at cycle 7,443, its
-completion 2 answered at 7,124 and not covered), which fires at once (MSI at 7,536, 377
-cycles after the previous one). The host programming model ("Interrupts") allows all of
-these: an MSI follows the write response of the last completion it reports, a re-arm with
-``w >= max(mod_count, 1)`` sends one at once, and the completion engine's page
-("Interrupts") sends a waiting interrupt once every burst up to its own, MSIs included,
-has its response. With the firing rule in place of the warning, every line of the test list
-on Compact was run on the testbench built by ``dv/tests/run_test.sh`` (the simulation
-alone, no Python recheck):
-83 pass and the seven known failures of Compact fail as listed (flr_cmpl_late seed 3,
-perf_rx with 320-byte frames, perf_rx64, perf_tx64, tun_tx_csum, tun_malformed, tun_tso).
-On Dual only tx_ipv6_rthdr (seeds 1 and 2) and tx_tso_rand (seed 1) were run with the
-firing rule, and pass. Planted fault, on a copy outside the project: a CQDB with the
-arm bit to a disarmed queue fires at once also with ``w = 0``. With the monitor's count
-rule switched off in that copy, the firing rule stops tx_ipv6_rthdr (MSI 4 of function 1
-vector 0, three backed armings), tx_tso_rand, tx_basic and rx_basic (seed 1, Compact);
-with the count rule on, the count rule stops them first at the same MSIs. rss_commit,
-rx_limit_change and flr_rxq (seed 1, Compact) pass with the fault although it sends more
-MSIs (413, 58 and 15 checked, against 154, 15 and 9 without it): their receive queues fire
-at a count of 4 or by their timer, and the poller's CQDBs to the still armed queue back the
-extra MSIs under both rules (README known issue 27).
+MSI firing rule. Before it, the ordering monitor printed a warning for an MSI of a vector with
+no completion answered since the vector's previous MSI: tx_ipv6_rthdr on Compact three (seed 1,
+function 1 vector 0, ``mod_count`` 1, no timer: MSIs with AW valid at 1,438, 1,935 and 2,037)
+and four (seed 2), tx_tso_rand on Compact six (seed 1). In each case, from ``+trace_msi``, the
+MSI is the second of two sent 2 or 3 cycles apart after the write responses of two firings'
+completions, each firing with its own arming and its own completion: the responses came back
+out of order (seed 1: completions 5 and 6 of the queue answered at 1,365 and 1,428, MSIs at
+1,435 and 1,438), or an MSI waited for an earlier MSI's response (seed 2: completions 2 and 3
+answered at 888 and 955, MSIs at 1,023 and 1,026), or, in tx_tso_rand, both queues of a
+function fired on their shared vector 0. On Dual (seed 1) the replay of that warning on the
+``+trace_msi`` output gives 4 in tx_ipv6_rthdr (4 on seed 2) and 17 in tx_tso_rand, of the same
+kinds, and one more: function 2's queue 1 re-armed with a stale consumer index (CQDB consumer
+index 2 at cycle 7,443, its completion 2 answered at 7,124 and not covered), which fires at
+once (MSI at 7,536, 377 cycles after the previous one). The host programming model
+("Interrupts") allows all of these: an MSI follows the write response of the last completion it
+reports, a re-arm with ``w >= max(mod_count, 1)`` sends one at once, and the completion
+engine's page ("Interrupts") sends a waiting interrupt once every burst up to its own, MSIs
+included, has its response. With the firing rule in place of the warning, every line of the
+test list on Compact was run on the testbench built by ``dv/tests/run_test.sh`` (the simulation
+alone, no Python recheck): 83 pass and the seven known failures of Compact fail as listed
+(flr_cmpl_late seed 3, perf_rx with 320-byte frames, perf_rx64, perf_tx64, tun_tx_csum,
+tun_malformed, tun_tso). On Dual only tx_ipv6_rthdr (seeds 1 and 2) and tx_tso_rand (seed 1)
+were run with the firing rule, and pass. Planted fault, on a copy outside the project: a CQDB
+with the arm bit to a disarmed queue fires at once also with ``w = 0``. With the monitor's
+count rule switched off in that copy, the firing rule stops tx_ipv6_rthdr (MSI 4 of function 1
+vector 0, three backed armings), tx_tso_rand, tx_basic and rx_basic (seed 1, Compact); with the
+count rule on, the count rule stops them first at the same MSIs. rss_commit, rx_limit_change
+and flr_rxq (seed 1, Compact) passed with the fault under the rule as it stood then, which took
+every CQDB with the arm bit as an arming, although the fault sent more MSIs (413, 58 and 15
+checked, against 154, 15 and 9 without it): their receive queues fire at a count of 4 or by
+their timer, and the poller's CQDBs to the still armed queue backed the extra MSIs. The rule
+now counts a CQDB only when it reaches the completion engine after a firing, and each firing
+only with its own count or timer of answered completions (section "Ordering monitor"). The same
+fault, planted again in the re-arm of ``ebt_cmpl_qstate`` on a copy outside the project, now
+stops all three at the firing rule on Compact, seeds 1 and 2: rss_commit at MSI 3 of function 1
+vector 0 (AW valid at cycles 1,794 and 1,755; two RSS queues had each fired at their fourth
+completion, MSIs 1 and 2, and each was then re-armed with nothing waiting, ``w = 0``: the
+fault's firings at those re-arms leave MSI 3 with no count of answered completions behind it),
+rx_limit_change at MSI 3 (seed 1) and MSI 2 (seed 2) of function 3 vector 0, flr_rxq at MSI 3
+of function 2 vector 0 (cycles 75,237 and 75,353); the copy without the fault passes the three.
+On this design every line of the test list with seed 1 gives its listed result on both
+configurations (the known failures fail as listed; every other line passes), flr_cmpl_late also
+on seeds 2 and 3 (Compact); rss_commit, rx_limit_change and flr_rxq check 158, 17 and 9 MSIs
+against the rule on Compact, 546, 49 and 36 on Dual. In rss_commit (Compact seed 1,
+``+trace_msi``) the rule's bound equals the MSIs seen at 88 of its 158 MSIs and is never below:
+a queue that fires at its count is allowed its next firing only once the completion that
+reaches the count is answered.
 
 Run times (seconds, one run at a time of two, load average 20 to 55; a build with two
 Verilator jobs): Dual build 1,447, Compact build 347, the Compact coverage build 967. The
