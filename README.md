@@ -741,8 +741,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     9,259 flops, 32 macros, 12,778 um2) and Dual 167,011 cells (27,745 flops, 31 macros,
     48,371 um2, +410.8 ps, +312.5 ps and 185,887 cells after buffering). The larger window's
     cells were not estimated. Compact txoff, laid out on commit 37e5d9f (implementation page, "Layout results"), passes.
-27. Checks with gaps: the gate-level build has no function-event tap, so there the ordering
-    monitor's firing rule leaves out the vectors function events may use. tso_stop_mid
+27. Checks with gaps: the gate-level build has neither the function-event tap nor the
+    completion-ring doorbell tap (the whole-block netlist is flat), so there the ordering
+    monitor's firing rule leaves out the vectors that function events may use and takes
+    every CQDB with the arm bit as possibly reaching the completion engine after a firing,
+    each firing still needing its own count or timer of answered completions (on the RTL a
+    CQDB counts as an arming only when it reaches the engine after a firing; top-level
+    verification page, "Ordering monitor"). A TX completion has no placement bound seen from
+    the AXI port, so for a TX queue the rule counts every CQDB with the arm bit after the
+    previous arming. At the test list's default lag tx_disable_caught flushes every packet
+    (no completion or MSI of the queue is written before drained); its lines with
+    +disable_lag=450 (Dual) and +disable_lag=600 (Compact) send most of them. tso_stop_mid
     accepts either outcome for a packet whose descriptor request falls within 8 cycles after
     a stop (sent with its completion, or neither); tso_stop_race makes that case happen and
     requires the one outcome the descriptor fetcher page fixes (known issue 30).
