@@ -81,21 +81,25 @@ rxdma, cmpl. Each stores the fields it needs (section "State ownership" of :doc:
   (their interrupts included). The drain request closes the queue in cmpl: a completion, a
   re-arm or a timer expiry of the queue that reaches cmpl after it is discarded and fires
   nothing, until the next ``QOP_ENABLE``. Then Q_STATUS.drained is set.
-- ``QOP_STOP``: the queue entered error state (qm decided it from an error report); like a
-  disable it carries a new epoch and units stop new work; no acknowledgement. Work already
+- ``QOP_STOP``: an error stop (qm decided it from an error report, see "Error reports"
+  below); like a disable it carries a new epoch and units stop new work, and the drain set
+  of the queue's direction other than dfetch acknowledges it: the txsched instance of the
+  queue's port (every job granted for the queue has left txoff with its completion request
+  taken by cmpl, and the queue has no large send in progress) or rxdma (every frame
+  selected before the stop has retired, its completion request taken by cmpl). Work already
   taken goes on as without the stop: on TX, txsched grants no further packet of the queue,
-  and every job whose descriptors dfetch has given out, and every large send whose probe has
-  them, runs to its end (txsched keeps granting the send's continuations, txdma keeps its
-  context and the queue's epoch, txoff keeps its live send), each sent job with its
+  and every job whose descriptors dfetch has given out, and every large send whose probe
+  has them, runs to its end (txsched keeps granting the send's continuations, txdma keeps
+  its context and the queue's epoch, txoff keeps its live send), each sent job with its
   completion; after a payload read error of the queue, though, txdma flushes the queue's
   later jobs of the epoch (no frame, no completion), a large send's segments included.
-  dfetch holds a descriptor error's report until txdma has asked for every
-  whole packet before the failing index, so those packets are sent, large sends among them.
-  A packet granted before a stop raised by another unit's report whose descriptor request
-  reaches dfetch after the stop gets a stale answer and is flushed without a completion, as
-  at a disable. A large send that fails ends as in section "Large sends (TSO)". A disable
-  ends what is left; an enable straight from the error state (no disable) frees a stopped
-  send's context in txdma, and its old jobs are flushed by the new epoch.
+  dfetch holds a descriptor error's report until txdma has asked for every whole packet
+  before the failing index (RX: until rxdma has read every cached descriptor before it),
+  so those packets are sent, large sends among them, and those frames are written and
+  completed. A packet granted before a stop raised by another unit's report whose
+  descriptor request reaches dfetch after the stop gets a stale answer and is flushed
+  without a completion, as at a disable. A large send that fails ends as in section "Large
+  sends (TSO)". dfetch does not acknowledge a stop.
 - ``QOP_SCRUB``: function-level reset; clear every per-queue field; carries a new epoch.
 
 Epoch rule: every job, descriptor read, payload read, payload write and completion carries the
@@ -107,16 +111,26 @@ drained still completes up to cmpl's drain request; a completion of an older epo
 is discarded.
 
 Drain acknowledgement ``<unit>_qm_qack_valid``, ``<unit>_qm_qack`` (``ebt_qack_t``), *no ready*,
-once per ``QOP_DISABLE`` (cmpl: once per drain request). ``qm`` handles one disable at a time.
+once per ``QOP_DISABLE`` (txsched and rxdma: also once per ``QOP_STOP``; cmpl: once per drain
+request). ``qm`` handles one disable or stop at a time.
 
 Error reports (units -> qm)
 ---------------------------
 
 ``<unit>_qm_qerr_valid``, ``<unit>_qm_qerr_ready``, ``<unit>_qm_qerr`` (``ebt_qerr_t``) from
-dfetch, txdma, rxdma and cmpl (no txoff event stops a queue). qm records the first error of a queue (cause, index),
-sets the queue's error state, sends ``QOP_STOP`` and notifies the function through fm
-(``qm_fm_fn_err``). A source reports a queue's error once; later errors of a stopped queue are
-not reported.
+dfetch, txdma, rxdma and cmpl (no txoff event stops a queue). A source reports a queue's
+error once; later errors of a stopped queue are not reported. qm records the first error of
+an enabled queue (cause, index) and stops it through its drain engine, which takes disables
+and error stops one at a time: it sends ``QOP_STOP``, waits for the acknowledgement of the
+txsched instance of the queue's port or of rxdma, asks cmpl to drain the queue's
+completions and waits for ``cmpl_qm_qack``, and only then sets the queue's error state
+(Q_STATUS shows the error, its cause and index) and notifies the function through fm
+(``qm_fm_fn_err``). So when the error shows, every packet and frame the queue took before
+the stop has been sent or written, its completion written and answered and its interrupt
+fired; an enable or a disable written then finds none of them in flight. Until then
+Q_STATUS reads the queue enabled and its doorbells are ignored; a disable written in that
+time notifies the function at once and drains the queue as any disable does (the stop is
+then not waited for).
 
 ``qm_fm_fn_err_valid``, ``qm_fm_fn_err_ready``, ``qm_fm_fn_err`` (``ebt_fn_err_t``): fm sets
 the function's error status and asks cmpl for an MSI on the function's event vector over

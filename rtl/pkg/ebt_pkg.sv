@@ -301,7 +301,7 @@ package ebt_pkg;
     QOP_ENABLE  = 2'd0,  // queue starts; indices restart at zero, epoch is the new one
     QOP_DISABLE = 2'd1,  // stop new work; each unit acknowledges when it holds none
     QOP_SCRUB   = 2'd2,  // function-level reset: clear every field of the queue
-    QOP_STOP    = 2'd3   // queue entered error state: stop new work, no acknowledgement
+    QOP_STOP    = 2'd3   // error stop: stop new work; txsched and rxdma acknowledge
   } ebt_qop_e;
 
   typedef struct packed {
@@ -338,7 +338,7 @@ package ebt_pkg;
     logic [RING_IDX_W-1:0] idx;    // ring index at which the queue stopped
   } ebt_qerr_t;
 
-  // Drain acknowledgement of a QOP_DISABLE (unit -> qm).
+  // Drain acknowledgement of a QOP_DISABLE or QOP_STOP (unit -> qm).
   typedef struct packed {
     logic             rx;
     logic [QID_W-1:0] qid;
