@@ -365,13 +365,25 @@ Descriptor errors
 
 A descriptor read answered SLVERR or DECERR, or a TX descriptor of length zero, stops the
 queue at the failing index: the descriptors before it are still used (TX: the whole packets
-before it are sent; descriptors of a packet left incomplete by the error are not), then
-Q_STATUS shows the error, its cause and the failing index and the function event is raised.
+before it are sent, each with its completion; descriptors of a packet left incomplete by the
+error are not; RX: the frames placed in buffers before it are written, each with its
+completion). Only when that work has ended does Q_STATUS show the error, its cause and the
+failing index, and is the function event raised: every packet sent and every frame written
+before the failing index then has its completion written (and any interrupt it was due
+fired), and no completion or interrupt of the queue follows until it is enabled again, so an
+enable or a disable written then finds none of that work in flight. Until the error shows,
+Q_STATUS reads the queue enabled with error, cause and index zero; doorbells written once the
+block has recorded the error are ignored (not counted). The queue's other errors (payload
+read or write, completion write) show in the same way, once the work the queue had in
+flight has ended (sent, written or flushed).
+
 On an RX queue the error becomes visible only once received frames have used the buffers
 cached before the failing index; a queue that receives nothing keeps them and shows no error
 yet. A frame that needs more buffers than are left before the failing index takes the rest
 of them and is reported by a completion with the no-buffer flag (above). A disable in the
-meantime ends the queue without the error.
+meantime ends the queue without the error if the block has not yet recorded it; a disable
+written once it is recorded (the queue still reads enabled) shows the error at once, raises
+the function event, and drains the queue as any disable does (poll Q_STATUS.drained).
 
 Queue setup sequence
 --------------------
@@ -387,8 +399,10 @@ Queue setup sequence
    count and timer are cleared). A TX packet caught by the disable is either sent, with
    status 0 unless one of its own reads fails, or flushed without a completion.
 
-An enable from the error state does not wait for interrupts the queue fired before it: one may
-follow the enable.
+An enable from the error state (Q_STATUS.error one, enabled and drained zero) meets no
+completion or interrupt of the queue's earlier work: that work ended before the error showed.
+A queue disabled while its error did not yet show is draining: wait for drained (step 5)
+before enabling it again.
 
 Exact-match steering
 --------------------

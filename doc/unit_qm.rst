@@ -5,8 +5,8 @@ The queue manager owns every queue's configuration, producer index and enable, d
 error state. It is the register target ``qm`` (offsets 0x000-0x03F of every function page),
 translates function-relative queue numbers, coalesces doorbells toward the descriptor
 fetcher, sends completion-ring doorbells to cmpl, and sequences enable, disable with drain,
-error stop and the function-level reset scrub through the queue configuration push. Sources: ``rtl/qm`` (file list
-``rtl/qm/qm.f``).
+error stop with drain and the function-level reset scrub through the queue configuration
+push. Sources: ``rtl/qm`` (file list ``rtl/qm/qm.f``).
 
 Modules
 -------
@@ -18,12 +18,14 @@ ebt_qm             front end (register decode, function table, QSEL, ownership, 
                    CQDB), error-report arbiter, instances below
 ebt_qm_ctx         context pipeline c0-c2, tag CAM, line RAM, qcfg and fn_err FIFOs
 ebt_qm_miss        miss queue, miss handler, victim choice, context SRAM and its clearing
-ebt_qm_drain       disable FIFO and the drain sequence, one queue at a time
+ebt_qm_drain       disable FIFO, stop-pending bitmaps (two ``ebt_bitmap_rr``) and the drain
+                   sequence of disables and error stops, one queue at a time
 ebt_qm_flr         function-level reset walk over a function's queue ranges
 ebt_qm_notify      pending bitmaps (two ``ebt_bitmap_rr``), producer index RAM, fetch output
 ebt_qm_pkg         queue context, register words, context operations, field functions
 ebt_qm_chk,        concurrent assertions (handshakes, qcfg gap, credited FIFOs, one tag
-ebt_qm_ctx_chk,    match, fill of an uncached key, the walk inside the function's ranges),
+ebt_qm_ctx_chk,    match, fill of an uncached key, error stops' context rules, the drain
+ebt_qm_drain_chk,  engine's states and handshakes, the walk inside the function's ranges),
 ebt_qm_flr_chk     bound in ``ebt_qm_bind``
 ================== ==========================================================================
 
@@ -51,7 +53,8 @@ Queue context and cache
 The context (``ebt_qm_ctx_t``, 207 bits): descriptor ring base and log2, completion ring
 base and log2, moderation timer and count, vector, TX port, RX buffer log2, producer index,
 state (disabled, enabled, draining, error), drained, error flag, cause and index, epoch and
-the function that enabled the queue. All 2 x ``num_txq`` contexts are in a single-port SRAM
+the function that enabled the queue. State enabled with the error flag set is "stopping": an
+error was recorded and its stop has not yet ended. All 2 x ``num_txq`` contexts are in a single-port SRAM
 (``ebt_ram_1rw``, 2,048 x 207 on Dual), cleared to "disabled" in the 2,048 cycles after reset
 (the front end waits).
 
@@ -66,7 +69,8 @@ Every operation on a context goes through one in-order pipeline:
   here (register answer, producer index and pending bit, qcfg push, fn_err, disable request).
 
 Operations: doorbell, window read, window write (Q_CTRL included), error report, drain
-start, drain done, and the miss handler's evict and fill. The requesters are prioritised
+start and done (``COP_DSTART``, ``COP_DDONE``), stop start and done (``COP_SSTART``,
+``COP_SDONE``), scrub, and the miss handler's evict and fill. The requesters are prioritised
 miss handler > error reports > drain engine > front end; the pipeline itself never stalls.
 
 Misses. An operation that misses, or that hits while an older operation of the same queue is
@@ -88,8 +92,10 @@ hand's way is taken. The hand moves past the victim.
 
 Credits keep the pipeline stall-free: a keyed operation enters only while the miss queue has
 room for every operation in ``c0``-``c2`` plus itself; an operation that may push (Q_CTRL,
-error, drain start) enters only while the qcfg FIFO, the fn_err FIFO (8 entries each) and the
-disable FIFO (16) have room for every such operation in flight or waiting in the miss queue.
+error, drain start, stop start and done, scrub) enters only while the qcfg FIFO, the fn_err
+FIFO (8 entries each) and the disable FIFO (16) have room for every such operation in flight
+or waiting in the miss queue. The stop-pending set is a bitmap, never full: an error report
+needs no other room.
 
 Doorbells and coalescing
 ------------------------
@@ -103,7 +109,7 @@ forwarding of a same-cycle write), so the latest index is delivered; TX and RX g
 alternate. One notification per queue is pending; a doorbell that arrives after the
 notification was formed (held in the output register for dfetch) makes the next one.
 
-A doorbell to a disabled, draining or stopped queue is ignored and not counted. Enabling a
+A doorbell to a disabled, draining, stopping or stopped queue is ignored and not counted. Enabling a
 queue writes producer index zero into the RAM, so a notification left over from the queue's
 previous life carries no stale work.
 
@@ -128,19 +134,50 @@ Enable, disable, drain, error
   11-bit key, no search. The pending time is bounded by the pushes ahead in the FIFO: at most
   ``QCFG_GAP`` cycles per queued push, 72 cycles with the FIFO full. ``enabled`` and
   ``enable_pend`` are never both one; both are zero in the states disabled, draining and
-  error.
-- Q_CTRL write 0 in state enabled or error: state draining; the queue enters the disable
-  FIFO. The drain engine takes one queue at a time: ``COP_DSTART`` (epoch + 1,
-  ``QOP_DISABLE``), then waits for dfetch's acknowledgement and that of txsched (only the
-  instance of the queue's port counts) or rxdma, then asks cmpl on ``qm_cmpl_drain`` and waits
-  for ``cmpl_qm_qack``, then ``COP_DDONE`` (state disabled, Q_STATUS.drained). An enable while
-  draining is ignored.
-- Error reports from dfetch, txdma, txoff (per port), rxdma and cmpl are arbitrated round
-  robin. On an enabled queue: state error, first cause and index recorded, epoch + 1,
-  ``QOP_STOP``, fn_err ``{func, cause}`` to fm. On a draining queue without an error: cause and
-  index recorded and fm notified, no push (the disable's epoch stands). Otherwise ignored.
+  error. A stopping queue reads as enabled (``enabled`` or ``enable_pend``) with error, cause
+  and index zero.
+- Q_CTRL write 0 in state enabled (stopping included) or error: state draining; the queue
+  enters the disable FIFO. On a stopping queue the recorded error shows at once (the error
+  flag stays set, Q_STATUS reads it) and fn_err ``{func, cause}`` goes to fm; the stop is then
+  skipped if it has not started; if it has, its drain runs to its end without effect and the
+  disable follows it. An enable while enabled, stopping or draining is ignored.
+- Error reports from dfetch, txdma, rxdma and cmpl are arbitrated round robin. On an enabled
+  queue without an error: the cause and index are recorded, hidden (the queue is stopping),
+  and the queue's bit is set in the TX or RX stop-pending bitmap; no push and no fn_err yet.
+  On a stopping queue: ignored (the first error is kept). On a draining queue without an
+  error: cause and index recorded and fm notified at once, no push (the disable's epoch
+  stands). Otherwise ignored.
 
 Configuration registers can be written at any time; they take effect at the next enable.
+
+Drain engine
+------------
+
+``ebt_qm_drain`` handles disables and error stops one queue at a time. Disables wait in the
+disable FIFO (16 entries); stops wait in two ``ebt_bitmap_rr`` of ``num_txq`` bits (TX, RX),
+like the doorbell bitmaps of ``ebt_qm_notify``; a set for a queue already in a bitmap's grant
+register adds nothing. While idle the engine takes the FIFO head or a granted stop,
+alternating when both wait (and TX with RX stops), into its own register (FIFO head and grant
+registers are flops; the choice is registered), and pops that source. Then:
+
+1. Start: ``COP_DSTART`` for a disable (if the queue is still draining: epoch + 1,
+   ``QOP_DISABLE``), ``COP_SSTART`` for a stop (if the queue is still stopping: epoch + 1,
+   ``QOP_STOP``, the only source of ``QOP_STOP``). A start that finds the queue otherwise (a
+   disable or scrub intervened) is skipped and the engine is idle again.
+2. Acknowledgements, counted only from the start's ``c2`` (the push leaves after it). A
+   disable waits for dfetch's and that of txsched (only the instance of the queue's port
+   counts) or rxdma; a stop waits for that of txsched of the queue's port or rxdma only
+   (dfetch does not acknowledge stops).
+3. cmpl's drain: request on ``qm_cmpl_drain``, wait for ``cmpl_qm_qack`` of the queue.
+4. Done: ``COP_DDONE`` (if still draining: state disabled, Q_STATUS.drained) or ``COP_SDONE``
+   (if still stopping: state error, the error shows in Q_STATUS, fn_err ``{func, cause}`` to
+   fm, credited like every push).
+
+So a stop's error shows only after the queue's unit has acknowledged the stop (no work of
+the queue in flight there, its completion requests taken by cmpl) and cmpl has written and
+answered every completion it held for the queue. A disable waits behind a stop under way and
+vice versa. The engine adds about ten cycles to the units' drains (section "Latency and
+throughput").
 
 Function-level reset
 --------------------
@@ -167,12 +204,14 @@ at a time (``fm_qm_flr_ready`` while idle) and latches the function's TX and RX 
    three cycles after its issue) the walk counts the pushes ahead of its own in the qcfg
    FIFO and pulses ``qm_fm_flr_done`` in the cycle that push is sent.
 
-A disable in progress of a scrubbed queue is abandoned: ``COP_DSTART`` and ``COP_DDONE`` act
-only on a queue still draining, so a disable still queued is skipped (no push) when its turn
-comes; a scrub of the queue the engine is draining ends its wait for the drain set (late
+A disable or stop in progress of a scrubbed queue is abandoned: ``COP_DSTART`` and
+``COP_DDONE`` act only on a queue still draining, ``COP_SSTART`` and ``COP_SDONE`` only on one
+still stopping, so a disable or stop still waiting is skipped (no push) when its turn comes;
+a scrub of the queue the engine is serving ends its wait for the acknowledgements (late
 acknowledgements do not match the next queue, or are ignored); a completion drain already
-requested from cmpl is still waited for (cmpl answers it). The abandoned disable leaves the
-FIFO without ``COP_DDONE``. The function may enable its queues again once fm's reset is done.
+requested from cmpl is still waited for (cmpl answers it). The abandoned disable or stop
+ends without its done operation (no fn_err). The function may enable its queues again once
+fm's reset is done.
 
 The walk takes about one queue per ``QCFG_GAP`` cycles (the push rate): 2,048 queues of one
 function at most (Dual), about 16,400 cycles; a function with 16 queues each way about 260.
@@ -180,11 +219,19 @@ function at most (Dual), about 16,400 cycles; a function with 16 queues each way
 Latency and throughput
 ----------------------
 
-- Doorbell accepted to fetch request valid on a cached queue: 9 cycles (measured by ``make
-  build/unit/qm/result`` on commit 37e5d9f). Budget doorbell to descriptor AR: 24 cycles in
-  total.
-- Register answers: posted writes and local reads 3 cycles after acceptance; window reads
-  about 5 cycles on a hit, about 15 on a miss.
+Counted as the unit test counts them (``make build/unit/qm/result``, its latency lines),
+from the clock edge that accepts the request to the first edge that samples the result
+valid: one more than the register stages (a posted write accepted at edge t is answered
+valid after edge t+2, counted 3):
+
+- Doorbell accepted to fetch request valid on a cached queue: 9 cycles. Budget doorbell to
+  descriptor AR: 24 cycles in total.
+- Register answers: posted writes and local reads 3 cycles; window reads 6 cycles on a hit,
+  about ten more on a miss.
+- Error stop (drain engine idle): the report taken to its ``QOP_STOP`` 11 cycles on a hit (23
+  on Dual, where the queue's context misses); the queue's unit acknowledgement to cmpl's
+  drain request 2; cmpl's acknowledgement to fn_err valid (the error visible in Q_STATUS) 6.
+  The error's visibility waits in addition for the units' drain of the queue.
 - Doorbells: one per cycle sustained on hits (64 doorbells in 64 cycles, the same run). Misses
   are served one at a time, about ten cycles each, while hits continue.
 
@@ -216,19 +263,41 @@ epochs, states). Checked:
   ``QOP_ENABLE`` push was seen: enable_pend must read one if the push plus ``QCFG_GAP``
   cycles was not reached by the answer, enabled one if it was reached by the issue, never
   both, both zero when the queue is not enabled; both states must be seen in the run;
-- error stop from each of the five sources (QOP_STOP with the new epoch, fn_err, Q_STATUS
-  cause and index), a second report ignored, doorbells to a stopped queue ignored;
-- disable with randomly delayed acknowledgements, a stray acknowledgement of the other port's
-  txsched ignored, cmpl drain only after the drain set, drained status, re-enable;
+- the testbench plays dfetch, txsched (each port) and rxdma for drains: dfetch and the
+  queue's unit acknowledge every ``QOP_DISABLE``, the unit alone every ``QOP_STOP``, after
+  random delays (or held back), with a stray acknowledgement of the other port's txsched
+  first; a tracker checks that one disable or stop is under way at a time, that cmpl's drain
+  request names it and follows its drain set's acknowledgements (a stop's without dfetch's),
+  and that no fn_err comes before the model knows its cause (a stop's only after cmpl's
+  acknowledgement of its drain);
+- error stop from each of the five report sources, the engine idle: the error recorded
+  hidden, ``QOP_STOP`` with the new epoch; while its acknowledgement is held back Q_STATUS
+  reads enabled with no error, a second report, a doorbell and an enable are ignored, no
+  fn_err, no cmpl drain request; released, Q_STATUS polled until the error shows (never
+  before cmpl's acknowledgement), then fn_err with the cause, cause and index in Q_STATUS;
+- a disable of a stopping queue whose stop waits behind another disable (fn_err and the
+  error at once, the stop skipped: no ``QOP_STOP``, one ``QOP_DISABLE``); a disable of a
+  queue whose stop is under way (fn_err at once, the stop's drain completes without a second
+  notification, then the disable's own epoch and a second cmpl drain request); a stop left
+  pending for a queue disabled, drained and enabled again before the engine reaches it (no
+  push, no fn_err, the queue serves doorbells), which also checks the alternation of the
+  disable FIFO and the stop bitmaps;
+- stops and disables of 6 to 8 queues interleaved (stop, disable, stop then disable, disable
+  then error) with random delays: per queue the allowed pushes with consecutive epochs, one
+  fn_err per queue with an error, the final Q_STATUS;
+- disable with randomly delayed acknowledgements, cmpl drain only after the drain set,
+  drained status, re-enable;
 - one doorbell per cycle, idle latency, qcfg pushes at least 8 cycles apart;
-- function-level reset walk of function 1 with two of its queues being disabled (one in the
-  drain engine at a random point, one queued), under random doorbells of other functions
+- function-level reset walk of function 1 with two of its queues being disabled and two
+  stopping (stop acknowledgements held back: the walk starts with one stop under way, the
+  other pending and the second disable queued), under random doorbells of other functions
   and of the function itself: exactly one ``QOP_SCRUB`` per queue of its ranges, with the
-  epoch advanced (after the disable's own push when that one started first), no other
-  push, the done pulse once and not before the last scrub push, the function's doorbells
-  counted in DB_DROPPED, other functions' notifications correct, contexts read back in reset
-  state, a queue enabled again at once and a later disable drained normally (the engine is
-  free); and the walk of a disabled function's ranges.
+  epoch advanced (after the disable's or stop's own push when that one started first), no
+  other push, no fn_err for the abandoned stops, the done pulse once and not before the last
+  scrub push, the function's doorbells counted in DB_DROPPED, other functions' notifications
+  correct, contexts read back in reset state, a queue enabled again at once and a later
+  disable drained normally (the engine is free); and the walk of a disabled function's
+  ranges.
 
 Seeds 1 to 4 pass on both configurations with the function-level reset steps (seeds 5 to 8
 pass on commit 939424b, whose testbench has no such steps); with the Q_STATUS checks seeds 1

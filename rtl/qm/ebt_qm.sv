@@ -3,14 +3,14 @@
 //           Front end s0/s1 translates function-relative queues (ownership check against
 //           the function table) and sends context operations to ebt_qm_ctx (32-entry
 //           write-back cache over the context SRAM). Doorbell coalescing toward dfetch in
-//           ebt_qm_notify, disable and drain in ebt_qm_drain, error reports arbitrated
-//           round robin into QOP_STOP and fn_err. CQDB goes to cmpl after translation.
+//           ebt_qm_notify, disables and error stops in ebt_qm_drain (error reports are
+//           arbitrated round robin). CQDB goes to cmpl after translation.
 //           Function-level reset: ebt_qm_flr walks the function's queues (QOP_SCRUB each);
 //           doorbells and window accesses of a function in reset are dropped and counted.
-// Latency:  register request to response: 2 cycles for doorbells and local registers
-//           (posted, one per cycle sustained); a queue window read answers from c2 (about
-//           5 cycles on a hit, about 15 on a miss) and holds the bus meanwhile.
-//           Doorbell to fetch request: 7 cycles on a hit.
+// Latency:  request accepted at edge t: a doorbell or local register answer is valid after
+//           edge t+2 (posted, one per cycle sustained); a window read answers from c2, after
+//           edge t+5 on a hit (about ten more on a miss), and holds the bus meanwhile.
+//           Doorbell accepted at edge t: fetch request valid after edge t+8 on a hit.
 // Handshakes: as in the inter-unit interface specification; responses have no ready.
 module ebt_qm
   import ebt_pkg::*;
@@ -427,6 +427,8 @@ module ebt_qm
   logic                                    dstart_skip;
   logic       [                PORT_W-1:0] dstart_port;
   logic                                    ddone;
+  logic                                    stop_set_valid;
+  logic       [              QM_KEY_W-1:0] stop_set_key;
   logic                                    flr_op_valid;
   logic                                    flr_op_ready;
   ebt_qm_op_t                              flr_op;
@@ -471,6 +473,8 @@ module ebt_qm
     .dstart_skip       (dstart_skip),
     .dstart_port       (dstart_port),
     .ddone             (ddone),
+    .stop_set_valid    (stop_set_valid),
+    .stop_set_key      (stop_set_key),
     .scrub_applied     (scrub_applied),
     .scrub_key         (scrub_key),
     .qcfg_count        (qcfg_count),
@@ -486,6 +490,8 @@ module ebt_qm
     .dis_push_valid       (dis_push_valid),
     .dis_push_key         (dis_push_key),
     .dis_count            (dis_count),
+    .stop_set_valid       (stop_set_valid),
+    .stop_set_key         (stop_set_key),
     .drn_op_valid         (drn_op_valid),
     .drn_op_ready         (drn_op_ready),
     .drn_op               (drn_op),

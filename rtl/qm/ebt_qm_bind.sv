@@ -6,4 +6,6 @@ bind ebt_qm ebt_qm_chk #(.NumErr(NumErr)) u_chk (.*);
 
 bind ebt_qm_ctx ebt_qm_ctx_chk u_ctx_chk (.*);
 
+bind ebt_qm_drain ebt_qm_drain_chk u_drain_chk (.*);
+
 bind ebt_qm_flr ebt_qm_flr_chk #(.Cfg(Cfg)) u_flr_chk (.*);

@@ -1,6 +1,6 @@
 // ebt_qm_ctx: queue context store: 32-entry write-back cache over the context SRAM.
-// Function: every operation on a queue context (doorbell, window read/write, error stop,
-//           drain steps) flows in order through a three-stage pipeline: c0 tag compare
+// Function: every operation on a queue context (doorbell, window read/write, error report,
+//           drain and stop steps) flows in order through a three-stage pipeline: c0 tag compare
 //           (tag CAM in flops), c1 read of the line RAM, c2 modify and write back with
 //           one-cycle forwarding. A miss goes to the miss queue; the miss handler
 //           (ebt_qm_miss) evicts a victim and fills the line with in-order pipeline
@@ -60,6 +60,8 @@ module ebt_qm_ctx
   output logic                         dstart_skip,
   output logic        [    PORT_W-1:0] dstart_port,
   output logic                         ddone,
+  output logic                         stop_set_valid,
+  output logic        [  QM_KEY_W-1:0] stop_set_key,
   // FLR walk: a scrub applied at c2 (its key), qcfg FIFO occupancy and sends
   output logic                         scrub_applied,
   output logic        [  QM_KEY_W-1:0] scrub_key,
@@ -307,12 +309,15 @@ module ebt_qm_ctx
   logic        fnerr_push;
   ebt_fn_err_t fnerr_data;
   logic        c2_dis_push;
+  logic        c2_stop_set;
   logic        c2_enable;
+  logic        c2_stopping;
   localparam int unsigned QErrCauseW = $bits(ebt_qerr_cause_e);
   logic [REG_DATA_W-1:0] c2_rdata;
   logic [QErrCauseW-1:0] c2_err_cause;
 
   assign c2_err_cause = c2_op.data[16+:QErrCauseW];
+  assign c2_stopping  = ctx_stopping(c2_base);
   assign c2_rdata     = ctx_reg_read(c2_base, c2_op.word);
 
   // Q_STATUS reads the queue's real state: an enabled queue whose QOP_ENABLE push is still
@@ -339,10 +344,12 @@ module ebt_qm_ctx
     fnerr_push  = 1'b0;
     fnerr_data  = '{func: c2_base.func, cause: ebt_qerr_cause_e'(c2_err_cause)};
     c2_dis_push = 1'b0;
+    c2_stop_set = 1'b0;
     c2_enable   = 1'b0;
     case (c2_eff_op)
+      // A stopping queue ignores doorbells, as a stopped one does.
       COP_DB: begin
-        if (c2_base.state == QS_ENABLED) begin
+        if ((c2_base.state == QS_ENABLED) && !c2_base.err) begin
           c2_new.prod = c2_op.data[RING_IDX_W-1:0];
           c2_mod      = 1'b1;
         end
@@ -376,23 +383,24 @@ module ebt_qm_ctx
           end
         end else if (!c2_op.data[0] && ((c2_base.state == QS_ENABLED)
                                         || (c2_base.state == QS_ERROR))) begin
+          // A disable of a stopping queue shows its error at once (the stop is skipped).
           c2_mod         = 1'b1;
           c2_new.state   = QS_DRAINING;
           c2_new.drained = 1'b0;
           c2_dis_push    = 1'b1;
+          fnerr_push     = c2_stopping;
+          fnerr_data     = '{func: c2_base.func, cause: c2_base.err_cause};
         end
       end
+      // The first error of an enabled queue is recorded, hidden, and the queue waits for
+      // the drain engine's stop; no push and no notification yet.
       COP_ERR: begin
-        if (c2_base.state == QS_ENABLED) begin
+        if ((c2_base.state == QS_ENABLED) && !c2_base.err) begin
           c2_mod           = 1'b1;
-          c2_new.state     = QS_ERROR;
-          c2_new.epoch     = c2_base.epoch + 1'b1;
           c2_new.err       = 1'b1;
           c2_new.err_cause = ebt_qerr_cause_e'(c2_err_cause);
           c2_new.err_idx   = c2_op.data[RING_IDX_W-1:0];
-          qcfg_push        = 1'b1;
-          qcfg_op          = QOP_STOP;
-          fnerr_push       = 1'b1;
+          c2_stop_set      = 1'b1;
         end else if ((c2_base.state == QS_DRAINING) && !c2_base.err) begin
           // Already stopping: record and notify, the disable's epoch stands.
           c2_mod           = 1'b1;
@@ -417,6 +425,24 @@ module ebt_qm_ctx
           c2_mod         = 1'b1;
           c2_new.state   = QS_DISABLED;
           c2_new.drained = 1'b1;
+        end
+      end
+      // A disable or a scrub since the error report ends the stop: it is skipped.
+      COP_SSTART: begin
+        if (c2_stopping) begin
+          c2_mod       = 1'b1;
+          c2_new.epoch = c2_base.epoch + 1'b1;
+          qcfg_push    = 1'b1;
+          qcfg_op      = QOP_STOP;
+        end
+      end
+      // The stop's drain has ended: the error shows and the function is notified.
+      COP_SDONE: begin
+        if (c2_stopping) begin
+          c2_mod       = 1'b1;
+          c2_new.state = QS_ERROR;
+          fnerr_push   = 1'b1;
+          fnerr_data   = '{func: c2_base.func, cause: c2_base.err_cause};
         end
       end
       // Reset state (all zero: disabled, no configuration) with the epoch advanced.
@@ -488,12 +514,14 @@ module ebt_qm_ctx
   assign pend_set       = (c2_eff_op == COP_DB);
   assign dis_push_valid = c2_apply && c2_dis_push;
   assign dis_push_key   = c2_op.key;
-  assign dstart_done    = c2_apply && (c2_eff_op == COP_DSTART);
-  assign dstart_skip    = c2_base.state != QS_DRAINING;
+  assign dstart_done    = c2_apply && ((c2_eff_op == COP_DSTART) || (c2_eff_op == COP_SSTART));
+  assign dstart_skip    = (c2_eff_op == COP_SSTART) ? !c2_stopping : (c2_base.state != QS_DRAINING);
   assign scrub_applied  = c2_apply && (c2_eff_op == COP_SCRUB);
   assign scrub_key      = c2_op.key;
   assign dstart_port    = c2_base.port;
-  assign ddone          = c2_apply && (c2_eff_op == COP_DDONE);
+  assign ddone          = c2_apply && ((c2_eff_op == COP_DDONE) || (c2_eff_op == COP_SDONE));
+  assign stop_set_valid = c2_apply && c2_stop_set;
+  assign stop_set_key   = c2_op.key;
 
   // -------------------------------------------------------------- qcfg and fn_err FIFOs
   logic            qcfg_out_valid;

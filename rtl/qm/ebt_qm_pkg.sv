@@ -20,7 +20,7 @@ package ebt_qm_pkg;
   // Queue state kept in the context.
   typedef enum logic [1:0] {
     QS_DISABLED = 2'd0,  // after reset and after a completed drain
-    QS_ENABLED  = 2'd1,  // doorbells accepted
+    QS_ENABLED  = 2'd1,  // doorbells accepted; with err set: stopping (error not yet shown)
     QS_DRAINING = 2'd2,  // disable requested; waiting for the drain set and cmpl
     QS_ERROR    = 2'd3   // stopped by an error report or an invalid enable
   } ebt_qm_qstate_e;
@@ -78,8 +78,21 @@ package ebt_qm_pkg;
     COP_DDONE  = 4'd5,  // drain engine: drain complete (if still draining)
     COP_EVICT  = 4'd6,  // miss handler: invalidate a way and write it back
     COP_FILL   = 4'd7,  // miss handler: install a line and apply the waiting operation
-    COP_SCRUB  = 4'd8   // function-level reset walk: reset state, new epoch, push QOP_SCRUB
+    COP_SCRUB  = 4'd8,  // function-level reset walk: reset state, new epoch, push QOP_SCRUB
+    COP_SSTART = 4'd9,  // drain engine: new epoch, push QOP_STOP (if still stopping)
+    COP_SDONE  = 4'd10  // drain engine: stop complete: state error, fn_err (if still stopping)
   } ebt_qm_cop_e;
+
+  // States of the drain engine (ebt_qm_drain), one disable or error stop at a time.
+  typedef enum logic [2:0] {
+    D_IDLE  = 3'd0,  // take a disable or a stop
+    D_START = 3'd1,  // COP_DSTART or COP_SSTART issued or waiting to issue; wait for it at c2
+    D_ACKS  = 3'd2,  // collect the drain set's acknowledgements
+    D_CMPL  = 3'd3,  // request cmpl's drain
+    D_CWAIT = 3'd4,  // wait for cmpl's acknowledgement
+    D_DONE  = 3'd5,  // issue COP_DDONE or COP_SDONE
+    D_DWAIT = 3'd6   // wait for the done operation at c2
+  } ebt_qm_drain_state_e;
 
   typedef struct packed {
     ebt_qm_cop_e           op;
@@ -108,7 +121,12 @@ package ebt_qm_pkg;
     return ok;
   endfunction
 
-  // Read of a queue window register from the context.
+  // An enabled queue with a recorded error is stopping: the error shows at the stop's end.
+  function automatic logic ctx_stopping(ebt_qm_ctx_t c);
+    return (c.state == QS_ENABLED) && c.err;
+  endfunction
+
+  // Read of a queue window register from the context (an enabled queue shows no error).
   function automatic logic [REG_DATA_W-1:0] ctx_reg_read(ebt_qm_ctx_t c, ebt_qm_reg_e w);
     logic [REG_DATA_W-1:0] r;
     r = '0;
@@ -122,7 +140,13 @@ package ebt_qm_pkg;
       QR_IRQ:       r = {c.mod_timer, c.mod_count, 4'd0, c.vector};
       QR_OPT:       r = {12'd0, c.buf_log2, 15'd0, c.port};
       QR_CTRL:      r = {31'd0, (c.state == QS_ENABLED) || (c.state == QS_ERROR)};
-      QR_STATUS:    r = {c.err_idx, c.err_cause, 9'd0, c.err, c.drained, c.state == QS_ENABLED};
+      QR_STATUS: begin
+        if (c.state == QS_ENABLED) begin
+          r = {30'd0, c.drained, 1'b1};
+        end else begin
+          r = {c.err_idx, c.err_cause, 9'd0, c.err, c.drained, 1'b0};
+        end
+      end
       QR_PROD:      r = {16'd0, c.prod};
       default:      r = '0;
     endcase

@@ -7,5 +7,6 @@ rtl/qm/ebt_qm_flr.sv
 rtl/qm/ebt_qm.sv
 rtl/qm/ebt_qm_chk.sv
 rtl/qm/ebt_qm_ctx_chk.sv
+rtl/qm/ebt_qm_drain_chk.sv
 rtl/qm/ebt_qm_flr_chk.sv
 rtl/qm/ebt_qm_bind.sv

@@ -3,9 +3,11 @@
 // Function: doorbell translation and ownership (DB_DROPPED), coalescing toward dfetch,
 //           context cache with more queues than cache entries (hit, miss, eviction,
 //           write-back checked by reading every context back), enable/disable/drain with
-//           delayed acknowledgements, error stop, one-doorbell-per-cycle throughput, and the
-//           function-level reset walk (scrub of exactly the function's ranges under other
-//           functions' doorbells, abandoned disables, done after the last push).
+//           delayed acknowledgements, error stops through the drain engine (error hidden
+//           until the stop's drain has ended; disables and stops interleaved, a disable of a
+//           stopping queue), one-doorbell-per-cycle throughput, and the function-level reset
+//           walk (scrub of exactly the function's ranges under other functions' doorbells,
+//           abandoned disables and stops, done after the last push).
 // Latency:  testbench; a cycle watchdog ends a hung run with $fatal.
 // Handshakes: drives and checks every channel of ebt_qm.
 module tb_qm;
@@ -93,11 +95,14 @@ module tb_qm;
   );
 
   // -------------------------------------------------------------- model
+  // M_STOP: an error was reported on the enabled queue; its stop has not yet ended
+  // (inter-unit interface specification, "Error reports"): it reads as enabled, no error.
   typedef enum int {
     M_DIS,
     M_EN,
     M_DRAIN,
-    M_ERR
+    M_ERR,
+    M_STOP
   } mstate_e;
 
   typedef struct {
@@ -115,6 +120,8 @@ module tb_qm;
     logic        drained;
     logic [3:0]  cause;
     logic [15:0] eidx;
+    logic [3:0]  pcause;     // M_STOP: the error recorded, shown when the stop ends
+    logic [15:0] pidx;
     logic [5:0]  func;
     logic [15:0] hist[$];    // producer indices written since the enable
     int          hist_pos;   // index in hist of the last notification
@@ -293,7 +300,7 @@ module tb_qm;
     t0 = cycle;
     while (pushes.size() == 0) begin
       @(posedge clk);
-      if (cycle - t0 > 200) begin
+      if (cycle - t0 > 400) begin
         fail($sformatf("no qcfg push %s for rx%0d q%0d", op.name(), rx, q));
         return;
       end
@@ -320,9 +327,27 @@ module tb_qm;
   endtask
 
   // -------------------------------------------------------------- fn_err monitor
-  ebt_fn_err_t fnerrs[$];
+  // Every notification must have a cause the model knows of by then (n_fnerr_allowed): a
+  // stop's only once cmpl has acknowledged the stop's drain.
+  ebt_fn_err_t fnerrs                                                  [$];
+  int unsigned last_fnerr_cycle = 0;
+  int unsigned fnerr_rise_cycle = 0;  // last cycle fn_err's valid rose
+  logic        fnerr_valid_q = 1'b0;
   always @(posedge clk) begin
-    if (qm_fm_fn_err_valid && qm_fm_fn_err_ready) fnerrs.push_back(qm_fm_fn_err);
+    if (qm_fm_fn_err_valid && !fnerr_valid_q) fnerr_rise_cycle = cycle;
+    fnerr_valid_q = qm_fm_fn_err_valid;
+    if (qm_fm_fn_err_valid && qm_fm_fn_err_ready) begin
+      fnerrs.push_back(qm_fm_fn_err);
+      last_fnerr_cycle = cycle;
+      n_fnerr_seen++;
+      if (n_fnerr_seen > n_fnerr_allowed)
+        fail($sformatf(
+             "fn_err %0d (f%0d %s) before its cause could show",
+             n_fnerr_seen,
+             qm_fm_fn_err.func,
+             qm_fm_fn_err.cause.name()
+             ));
+    end
     qm_fm_fn_err_ready <= ($urandom_range(3) != 0);
   end
 
@@ -343,60 +368,97 @@ module tb_qm;
   endtask
 
   // -------------------------------------------------------------- drain set and cmpl
-  // Acknowledge every QOP_DISABLE after random delays; the queue's port instance acks.
-  int unsigned ack_fetch_cycle;
-  int unsigned ack_unit_cycle;
-  bit          drain_req_seen;
-  int unsigned drain_req_cycle;
-  ebt_qack_t   drain_req_q;
+  // The testbench plays dfetch, txsched (each port) and rxdma for drains: every QOP_DISABLE
+  // is acknowledged by dfetch and by the queue's unit (txsched of its port, or rxdma),
+  // every QOP_STOP by the unit only (dfetch does not acknowledge stops), after random
+  // delays. hold_dis_acks / hold_stop_acks keep the units' acknowledgements back, as does
+  // hold_key for one queue (key rx * NumQ + queue). On TX
+  // the other port's instance first sends a stray acknowledgement, which must be ignored.
+  // One driver per unit sends at most one acknowledgement per cycle, in request order.
+  typedef struct {
+    int        unit;  // 0 dfetch, 1 txsched, 2 rxdma
+    int        port;
+    ebt_qack_t a;
+    bit        own;   // the acknowledgement of the queue's drain set (not the stray one)
+  } ackreq_t;
+  ackreq_t     ack_q                 [$];
+  bit          hold_dis_acks = 1'b0;
+  bit          hold_stop_acks = 1'b0;
+  bit          hold_key              [int];
 
-  initial begin
-    forever begin
-      @(posedge clk);
-      if (qm_all_qcfg_valid && (qm_all_qcfg.op == QOP_DISABLE)) begin
-        automatic ebt_qcfg_t p = qm_all_qcfg;
-        automatic int d1 = $urandom_range(40, 5);
-        automatic int d2 = $urandom_range(40, 5);
-        automatic ebt_qack_t a = '{rx: p.rx, qid: p.qid};
-        fork
-          begin
-            repeat (d1) @(posedge clk);
-            #0.1;
-            dfetch_qm_qack_valid = 1'b1;
-            dfetch_qm_qack       = a;
-            ack_fetch_cycle      = cycle;
-            @(posedge clk);
-            #0.1;
-            dfetch_qm_qack_valid = 1'b0;
-          end
-          begin
-            repeat (d2) @(posedge clk);
-            #0.1;
-            if (p.rx) begin
-              rxdma_qm_qack_valid = 1'b1;
-              rxdma_qm_qack       = a;
-            end else begin
-              // The other port's instance acknowledges nothing for this queue; a stray
-              // acknowledgement on it must be ignored.
-              if (NumPorts > 1) begin
-                txsched_qm_qack_valid[1-int'(p.port)] = 1'b1;
-                txsched_qm_qack[1-int'(p.port)]       = a;
-                @(posedge clk);
-                #0.1;
-                txsched_qm_qack_valid[1-int'(p.port)] = 1'b0;
-                repeat (5) @(posedge clk);
-                #0.1;
+  // Drain tracker, per queue key (rx * NumQ + queue): cycles of the last QOP_DISABLE or
+  // QOP_STOP push, of the acknowledgements sent after it, of cmpl's drain request and
+  // acknowledgement. The engine handles one disable or stop at a time: "open" is the one
+  // under way (from its push to cmpl's acknowledgement, or to a scrub of the queue before
+  // its drain request).
+  int unsigned trk_push              [int];
+  bit          trk_is_stop           [int];
+  int unsigned trk_fack              [int];
+  int unsigned trk_uack              [int];
+  int unsigned trk_req               [int];
+  int unsigned trk_cack              [int];
+  int unsigned trk_nreq              [int];
+  bit          open_valid = 1'b0;
+  int          open_key;
+  bit          open_req;
+  int unsigned n_drain_starts = 0;
+  // fn_err bound: notifications the model allows so far (immediate ones when issued, a
+  // stop's once cmpl's acknowledgement of its drain has been given).
+  int unsigned n_fnerr_allowed = 0;
+  int unsigned n_fnerr_seen = 0;
+
+  function automatic int key_of(bit rx, int q);
+    return rx ? int'(NumQ) + q : q;
+  endfunction
+
+  always @(posedge clk) begin
+    if (qm_all_qcfg_valid) begin
+      automatic int k = key_of(qm_all_qcfg.rx, int'(qm_all_qcfg.qid));
+      if (qm_all_qcfg.op inside {QOP_DISABLE, QOP_STOP}) begin
+        if (open_valid)
+          fail($sformatf(
+               "%s of key %0d while key %0d is under way", qm_all_qcfg.op.name(), k, open_key));
+        open_valid     = 1'b1;
+        open_key       = k;
+        open_req       = 1'b0;
+        trk_push[k]    = cycle;
+        trk_is_stop[k] = (qm_all_qcfg.op == QOP_STOP);
+        n_drain_starts++;
+        begin
+          automatic ebt_qcfg_t p = qm_all_qcfg;
+          automatic int d1 = $urandom_range(40, 5);
+          automatic int d2 = $urandom_range(40, 5);
+          automatic ebt_qack_t a = '{rx: p.rx, qid: p.qid};
+          automatic bit stop = (p.op == QOP_STOP);
+          fork
+            begin
+              if (!stop) begin
+                repeat (d1) @(posedge clk);
+                ack_q.push_back('{unit: 0, port: 0, a: a, own: 1'b1});
               end
-              txsched_qm_qack_valid[p.port] = 1'b1;
-              txsched_qm_qack[p.port]       = a;
             end
-            ack_unit_cycle = cycle;
-            @(posedge clk);
-            #0.1;
-            rxdma_qm_qack_valid = 1'b0;
-            for (int i = 0; i < NumPorts; i++) txsched_qm_qack_valid[i] = 1'b0;
-          end
-        join_none
+            begin
+              @(posedge clk);
+              while ((stop ? hold_stop_acks : hold_dis_acks) || hold_key.exists(
+                key_of(p.rx, int'(p.qid))
+              ))
+              @(posedge clk);
+              repeat (d2) @(posedge clk);
+              if (p.rx) begin
+                ack_q.push_back('{unit: 2, port: 0, a: a, own: 1'b1});
+              end else begin
+                if (NumPorts > 1) begin
+                  ack_q.push_back('{unit: 1, port: 1 - int'(p.port), a: a, own: 1'b0});
+                  repeat (6) @(posedge clk);
+                end
+                ack_q.push_back('{unit: 1, port: int'(p.port), a: a, own: 1'b1});
+              end
+            end
+          join_none
+        end
+      end else if ((qm_all_qcfg.op == QOP_SCRUB) && open_valid && (open_key == k)
+                   && !open_req) begin
+        open_valid = 1'b0;
       end
     end
   end
@@ -404,12 +466,65 @@ module tb_qm;
   initial begin
     forever begin
       @(posedge clk);
+      #0.1;
+      dfetch_qm_qack_valid = 1'b0;
+      rxdma_qm_qack_valid  = 1'b0;
+      for (int i = 0; i < NumPorts; i++) txsched_qm_qack_valid[i] = 1'b0;
+      begin
+        automatic bit used[3][2] = '{default: 1'b0};
+        automatic ackreq_t keep[$];
+        foreach (ack_q[i]) begin
+          automatic ackreq_t r = ack_q[i];
+          automatic int k = key_of(r.a.rx, int'(r.a.qid));
+          if (used[r.unit][r.port]) begin
+            keep.push_back(r);
+          end else begin
+            used[r.unit][r.port] = 1'b1;
+            case (r.unit)
+              0: begin
+                dfetch_qm_qack_valid = 1'b1;
+                dfetch_qm_qack       = r.a;
+              end
+              1: begin
+                txsched_qm_qack_valid[r.port] = 1'b1;
+                txsched_qm_qack[r.port]       = r.a;
+              end
+              default: begin
+                rxdma_qm_qack_valid = 1'b1;
+                rxdma_qm_qack       = r.a;
+              end
+            endcase
+            if (r.own && (r.unit == 0)) trk_fack[k] = cycle;
+            if (r.own && (r.unit != 0)) trk_uack[k] = cycle;
+          end
+        end
+        ack_q = keep;
+      end
+    end
+  end
+
+  // cmpl: takes each drain request after a random delay and acknowledges it later; the
+  // request must name the queue under way and follow its drain set's acknowledgements.
+  initial begin
+    forever begin
+      @(posedge clk);
       if (qm_cmpl_drain_valid && !qm_cmpl_drain_ready) begin
-        drain_req_seen  = 1'b1;
-        drain_req_cycle = cycle;
-        drain_req_q     = qm_cmpl_drain;
-        if ((cycle <= ack_fetch_cycle) || (cycle <= ack_unit_cycle))
-          fail("cmpl drain requested before the drain set acknowledged");
+        automatic ebt_qack_t r = qm_cmpl_drain;
+        automatic int k = key_of(r.rx, int'(r.qid));
+        if (!open_valid || (open_key != k)) begin
+          fail($sformatf("cmpl drain request of key %0d, not under way", k));
+        end else begin
+          if (!trk_uack.exists(k) || (trk_uack[k] <= trk_push[k]) || (cycle <= trk_uack[k]))
+            fail($sformatf("cmpl drain of key %0d before its unit's acknowledgement", k));
+          if (!trk_is_stop[k] && (!trk_fack.exists(
+              k
+            ) || (trk_fack[k] <= trk_push[k]) || (cycle <= trk_fack[k])))
+            fail($sformatf("cmpl drain of key %0d before dfetch's acknowledgement", k));
+        end
+        open_req   = 1'b1;
+        trk_req[k] = cycle;
+        if (!trk_nreq.exists(k)) trk_nreq[k] = 0;
+        trk_nreq[k]++;
         repeat ($urandom_range(6)) @(posedge clk);
         #0.1;
         qm_cmpl_drain_ready = 1'b1;
@@ -419,7 +534,10 @@ module tb_qm;
         repeat ($urandom_range(30, 2)) @(posedge clk);
         #0.1;
         cmpl_qm_qack_valid = 1'b1;
-        cmpl_qm_qack       = drain_req_q;
+        cmpl_qm_qack       = r;
+        trk_cack[k]        = cycle;
+        if (trk_is_stop.exists(k) && trk_is_stop[k]) n_fnerr_allowed++;
+        if (open_valid && (open_key == k)) open_valid = 1'b0;
         @(posedge clk);
         #0.1;
         cmpl_qm_qack_valid = 1'b0;
