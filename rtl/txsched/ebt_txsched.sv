@@ -7,7 +7,8 @@
 //           needs one of Cfg.tx_jobs_port credits, and its queue is kept in an in-flight
 //           FIFO in seq order until txoff returns the credit. A QOP_DISABLE stops scheduling
 //           the queue at once and is acknowledged when no job of the queue is in flight; a
-//           QOP_STOP stops its packets and lets its send in progress run to its end.
+//           QOP_STOP stops its packets, lets its send in progress run to its end and is
+//           acknowledged when, besides, that send has ended (seg_active and hold clear).
 //           Registers TXS_* of the port (ebt_txsched_regs).
 // Latency:  availability accepted to job valid: 9 cycles on an idle port (availability
 //           register 1, eligible and work-count change 1, work count 1, decision 1, range
@@ -64,6 +65,8 @@ module ebt_txsched
   localparam int unsigned JobDepth = 8;
   localparam int unsigned JobCntW = $clog2(JobDepth + 1);
   localparam int unsigned FIdxW = ebt_cfg_pkg::idx_w(NumFunc);
+  localparam int unsigned NumQ = Cfg.num_txq;
+  localparam int unsigned QW = ebt_cfg_pkg::idx_w(NumQ);
 
   if (!ebt_cfg_pkg::cfg_ok(Cfg)) begin : g_bad_cfg
     $error("ebt_txsched: inconsistent configuration");
@@ -171,6 +174,7 @@ module ebt_txsched
   logic [EPOCH_W-1:0] gr_epoch;
   logic               gr_probe;
   logic               gr_cont;
+  logic [   NumQ-1:0] send_map;
 
   ebt_txsched_queue #(
     .Cfg (Cfg),
@@ -197,6 +201,7 @@ module ebt_txsched
     .gr_probe       (gr_probe),
     .gr_cont        (gr_cont),
     .miss           (miss),
+    .send_map       (send_map),
     .inflight       (inflight)
   );
 
@@ -274,14 +279,25 @@ module ebt_txsched
   end
 
   // ------------------------------------------------------------------ drain acknowledgement
+  // One acknowledgement is pending at a time (qm handles one disable or stop at a time); a
+  // newer arming operation replaces it. A stop's acknowledgement also waits for the end of
+  // the queue's send, read from the large-send bitmap by a registered 1,024:1 multiplexer
+  // from the ack_qid flops: the read is one cycle old, which only delays the
+  // acknowledgement, since a stopped queue gets no probe, so once its seg_active and hold
+  // are clear they stay clear. A disable ends the queue's send itself (seg_active cleared; a
+  // held job's charge only clears hold), so its acknowledgement waits for the jobs in flight
+  // alone.
   logic             ack_pend;
   logic [QID_W-1:0] ack_qid;
+  logic             ack_stop;  // the pending acknowledgement is of a QOP_STOP
+  logic             ack_send;  // queue ack_qid had a send in progress in the last cycle
   logic             ack_busy;
   logic             ack_done;
-  logic             ack_req;  // a DISABLE of a queue of this port, applied next cycle
+  logic             ack_req;  // a DISABLE or STOP of a queue of this port, applied next cycle
   logic             ack_arm;  // ... applied by the queue search this cycle
 
-  assign ack_req = qc_valid && !qc.rx && (qc.op == QOP_DISABLE) && (32'(qc.port) == Port);
+  assign ack_req = qc_valid && !qc.rx && ((qc.op == QOP_DISABLE) || (qc.op == QOP_STOP)) &&
+                   (32'(qc.port) == Port);
 
   always_comb begin
     ack_busy = 1'b0;
@@ -290,7 +306,8 @@ module ebt_txsched
     end
   end
 
-  assign ack_done = ack_pend && !ack_busy;
+  // Not in the arming cycle: the read of a newly armed queue is valid from the next cycle.
+  assign ack_done = ack_pend && !ack_arm && !ack_busy && !(ack_stop && ack_send);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -309,7 +326,11 @@ module ebt_txsched
   end
 
   always_ff @(posedge core_clk) begin
-    if (ack_req) ack_qid <= qc.qid;
+    if (ack_req) begin
+      ack_qid  <= qc.qid;
+      ack_stop <= (qc.op == QOP_STOP);
+    end
+    if (ack_arm || ack_pend) ack_send <= send_map[QW'(ack_qid)];
     if (ack_done) begin
       txsched_qm_qack.rx  <= 1'b0;
       txsched_qm_qack.qid <= ack_qid;

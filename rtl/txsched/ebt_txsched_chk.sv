@@ -1,23 +1,40 @@
 // ebt_txsched_chk: concurrent assertions of ebt_txsched, bound to every instance.
 // Function: the job channel holds until accepted and its seq increments by one per job;
 //           grants never exceed the credits and find room in the job FIFO; credits return
-//           only for jobs in flight; a drain acknowledgement ends a pending drain. Bounded
-//           wait: while a function that is on, within its rate and has unclaimed work can be
-//           selected (a credit and job FIFO room free), a grant follows within MaxWait cycles.
-//           The decision selects only a function that was enabled and not in reset in the
-//           cycle before (the registered flags).
+//           only for jobs in flight. Drain acknowledgement, against a reference of the
+//           QOP_DISABLE and QOP_STOP pushes of this port's TX queues and a shadow of the
+//           jobs in flight: an acknowledgement only for such a push not yet acknowledged,
+//           never while a job of its queue is in flight nor, for a stop, while the queue's
+//           send is in progress (seg_active or hold), and exactly in the cycle after the
+//           first cycle, from the third after the push, with neither. Bounded wait: while a
+//           function that is on, within its rate and has unclaimed work can be selected (a
+//           credit and job FIFO room free), a grant follows within MaxWait cycles. The
+//           decision selects only a function that was enabled and not in reset in the cycle
+//           before (the registered flags).
 // Latency:  none (checker).
 // Handshakes: observes only.
 module ebt_txsched_chk
   import ebt_pkg::*;
 #(
   parameter  ebt_cfg_pkg::ebt_cfg_t Cfg     = ebt_cfg_pkg::CFG_DUAL,
+  parameter  int unsigned           Port    = 0,
   localparam int unsigned           NumFunc = Cfg.num_func,
-  localparam int unsigned           JobsW   = $clog2(Cfg.tx_jobs_port + 1),
-  localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc)
+  localparam int unsigned           NumQ    = Cfg.num_txq,
+  localparam int unsigned           Jobs    = Cfg.tx_jobs_port,
+  localparam int unsigned           JobsW   = $clog2(Jobs + 1),
+  localparam int unsigned           FIdxW   = ebt_cfg_pkg::idx_w(NumFunc),
+  localparam int unsigned           QW      = ebt_cfg_pkg::idx_w(NumQ),
+  localparam int unsigned           JIdxW   = ebt_cfg_pkg::idx_w(Jobs)
 ) (
   input logic                        core_clk,
   input logic                        core_rst_n,
+  input logic                        qm_all_qcfg_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // ring and completion fields
+  input ebt_qcfg_t                   qm_all_qcfg,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic          [  QID_W-1:0] gr_qid,
+  input ebt_qack_t                   txsched_qm_qack,
+  input logic          [   NumQ-1:0] send_map,
   input logic                        txsched_txdma_job_valid,
   input logic                        txsched_txdma_job_ready,
   input ebt_tx_job_t                 txsched_txdma_job,
@@ -113,6 +130,134 @@ module ebt_txsched_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n) txsched_qm_qack_valid |-> $past(
     ack_pend
   ));
+
+  // ------------------------------------------------------------------ drain acknowledgement
+  // Reference: the latest arming push (lat_*) and, for two cycles after it, the one before it
+  // if not yet acknowledged (old_*): its acknowledgement may still leave in the cycle the
+  // newer push is registered, after which the newer one replaces it. lat_age counts the
+  // cycles since the latest push (1 in the cycle after it, saturating at 7).
+  logic             arm_in;
+  logic             lat_pend;
+  logic             lat_stop;
+  logic [QID_W-1:0] lat_q;
+  logic [      2:0] lat_age;
+  logic             old_pend;
+  logic             old_stop;
+  logic [QID_W-1:0] old_q;
+  logic             match_lat;
+  logic             match_old;
+
+  assign arm_in = qm_all_qcfg_valid && !qm_all_qcfg.rx &&
+                  ((qm_all_qcfg.op == QOP_DISABLE) || (qm_all_qcfg.op == QOP_STOP)) &&
+                  (32'(qm_all_qcfg.port) == Port);
+  assign match_lat = txsched_qm_qack_valid && lat_pend && (txsched_qm_qack.qid == lat_q) &&
+                     (lat_age >= 3'd4);
+  assign match_old = txsched_qm_qack_valid && old_pend && (txsched_qm_qack.qid == old_q) &&
+                     (lat_age <= 3'd2);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      lat_pend <= 1'b0;
+      old_pend <= 1'b0;
+      lat_age  <= 3'd7;
+    end else if (arm_in) begin
+      old_pend <= lat_pend && !match_lat;
+      lat_pend <= 1'b1;
+      lat_age  <= 3'd1;
+    end else begin
+      if (match_lat) lat_pend <= 1'b0;
+      if (match_old || lat_age >= 3'd2) old_pend <= 1'b0;
+      if (lat_age != 3'd7) lat_age <= lat_age + 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (arm_in) begin
+      old_q    <= lat_q;
+      old_stop <= lat_stop;
+      lat_q    <= qm_all_qcfg.qid;
+      lat_stop <= (qm_all_qcfg.op == QOP_STOP);
+    end
+  end
+
+  // Shadow of the jobs in flight (grant to credit, in seq order) and its state of the last
+  // cycle; the large-send bitmap of the last two cycles.
+  logic [QID_W-1:0] sh_qid   [Jobs];
+  logic [ Jobs-1:0] sh_vld;
+  logic [JIdxW-1:0] sh_wr;
+  logic [JIdxW-1:0] sh_rd;
+  logic [QID_W-1:0] sh_qid_r [Jobs];
+  logic [ Jobs-1:0] sh_vld_r;
+  logic [ NumQ-1:0] send_r1;
+  logic [ NumQ-1:0] send_r2;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sh_vld   <= '0;
+      sh_vld_r <= '0;
+      sh_wr    <= '0;
+      sh_rd    <= '0;
+    end else begin
+      sh_vld_r <= sh_vld;
+      if (gr_valid) begin
+        sh_vld[sh_wr] <= 1'b1;
+        sh_wr         <= sh_wr + 1'b1;
+      end
+      if (txoff_txsched_credit) begin
+        sh_vld[sh_rd] <= 1'b0;
+        sh_rd         <= sh_rd + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (gr_valid) sh_qid[sh_wr] <= gr_qid;
+    sh_qid_r <= sh_qid;
+    send_r1  <= send_map;
+    send_r2  <= send_r1;
+  end
+
+  function automatic logic busy_in(logic [Jobs-1:0] v, logic [QID_W-1:0] ids[Jobs],
+                                   logic [QID_W-1:0] q);
+    for (int j = 0; j < Jobs; j++) begin
+      if (v[j] && ids[j] == q) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic             ack_is_stop;
+  logic             lat_busy;  // a job of the latest push's queue in flight
+  logic             ack_busy_r;  // a job of the acknowledged queue in flight in the last cycle
+  logic             prompt;
+  logic [QID_W-1:0] lat_q_r;
+
+  assign ack_is_stop = match_lat ? lat_stop : old_stop;
+
+  assign lat_busy = busy_in(sh_vld, sh_qid, lat_q);
+  assign ack_busy_r = busy_in(sh_vld_r, sh_qid_r, txsched_qm_qack.qid);
+
+  // The latest push applied, not yet acknowledged, none of its jobs in flight and, for a
+  // stop, its send over in the last cycle: acknowledged in the next cycle.
+  assign prompt = lat_pend && !match_lat && (lat_age >= 3'd3) && !lat_busy &&
+                  !(lat_stop && send_r1[QW'(lat_q)]);
+
+  always_ff @(posedge core_clk) begin
+    lat_q_r <= lat_q;
+  end
+
+  a_qack_armed :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    txsched_qm_qack_valid |-> (match_lat || match_old) && !txsched_qm_qack.rx);
+  a_qack_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    txsched_qm_qack_valid |-> !ack_busy_r);
+  a_qack_send :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    txsched_qm_qack_valid && ack_is_stop |->
+    !send_r1[QW'(txsched_qm_qack.qid)] && !send_r2[QW'(txsched_qm_qack.qid)]);
+  a_qack_prompt :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    prompt |=> txsched_qm_qack_valid && (txsched_qm_qack.qid == lat_q_r));
 
   // Consecutive jobs carry consecutive seq numbers.
   logic                 seq_seen;

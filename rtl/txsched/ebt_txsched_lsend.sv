@@ -10,7 +10,9 @@
 //           function it counts the work a search can find: pk (plain packets and
 //           continuations) and pt (packets of queues whose head is a large send, usable only
 //           with a credit); a held queue counts nothing, a stopped one its continuation only,
-//           so a function is selected only when one of its queues can be granted.
+//           so a function is selected only when one of its queues can be granted. The
+//           queues with a large send in progress (seg_active or hold) are given out as one
+//           bitmap, for the drain acknowledgement of a stop.
 // Latency:  flags and credits are written the cycle after their event, work counts the cycle
 //           after that; charges and ctx_free pulses are registered on entry.
 // Handshakes: none (events come from ebt_txsched_queue; charge and ctx_free have no ready).
@@ -35,6 +37,7 @@ module ebt_txsched_lsend
   output logic [    NumQ-1:0] grantable,
   output logic [    NumQ-1:0] seg_map,       // seg_active, for the grant's job kind
   output logic [    NumQ-1:0] tso_map,       // head_tso, for the grant's job kind
+  output logic [    NumQ-1:0] send_map,      // seg_active or hold: a send in progress
   // Configuration of queue qcq this cycle (any op clears its packets; any but a stop its
   // send in progress)
   input  logic                cfg_en,
@@ -174,6 +177,7 @@ module ebt_txsched_lsend
   assign grantable = ~hold & q_live & (seg_act | (elig & cnt_nz & ~(head_tso &{NumQ{!ctx_ok}})));
   assign seg_map   = seg_act;
   assign tso_map   = head_tso;
+  assign send_map  = seg_act | hold;
 
   // The first matching event below wins. A configuration and an availability never share a
   // cycle; a grant needs a queue without hold and a hold charge needs one with it, so those

@@ -60,6 +60,8 @@ module ebt_txsched_queue
   output logic                         gr_probe,
   output logic                         gr_cont,
   output logic                         miss,
+  // Queues with a large send in progress (seg_active or hold), for the drain acknowledgement
+  output logic           [   NumQ-1:0] send_map,
   // Selections, searches and grants in flight (range stage, stages A, B and C), for the
   // caller's credit accounting
   output logic           [        2:0] inflight
@@ -416,6 +418,7 @@ module ebt_txsched_queue
     .grantable   (grantable),
     .seg_map     (seg_map),
     .tso_map     (tso_map),
+    .send_map    (send_map),
     .cfg_en      (cfg_en),
     .qcq         (qcq),
     .cnt_c       (cnt_s),

@@ -290,6 +290,7 @@ module tb_txsched;
   int unsigned n_stop_cont;  // continuations granted after a stop
   int unsigned n_stop_more;  // probes granted before a stop, charged with seg_more after it
   int unsigned n_stop_end;  // sends of stopped queues ended by their last segment
+  int unsigned n_stop_scrubs;  // scrubs of a stopped queue before its acknowledgement
 
   // A probe or continuation of the queue waits for its charge (the queue is held).
   function automatic bit job_held(int unsigned q);
@@ -449,7 +450,10 @@ module tb_txsched;
             seg_on[j.q] = 0;
             ctx_busy--;
             n_sends++;
-            if (q_stop[j.q]) n_stop_end++;
+            if (q_stop[j.q]) begin
+              n_stop_end++;
+              q_stop_end_at[j.q] = cycle;
+            end
           end else begin
             c.seg_more = 1'b1;
           end
@@ -495,6 +499,7 @@ module tb_txsched;
           line_free = (line_mode == 1) ? cycle : cycle + (line_q[0] + 20) / LineB;
         end
         if (cycle >= line_free) begin
+          q_last_credit[line_qid[0]] = cycle;
           void'(line_q.pop_front());
           void'(line_qid.pop_front());
           txoff_txsched_credit <= 1'b1;
@@ -539,26 +544,112 @@ module tb_txsched;
   endfunction
 
   // ---------------------------------------------------------------- drain acks
-  int unsigned n_acks;
+  // qm's side, from "Queue configuration push" and "Drain acknowledgement": each QOP_DISABLE
+  // and QOP_STOP of a TX queue of this port is acknowledged once, only when no job of the
+  // queue is in flight (granted and its credit not returned: the txdma model's jobs and
+  // txoff's) and, for a stop, when the queue's large send has ended as well (no send
+  // holding a context, no probe or continuation waiting for its charge). qm handles one
+  // disable or stop at a time; the bulk disables of the phase changes (ack_any) do not, so
+  // there an acknowledgement is checked but may be missing (a newer push replaces it). Out
+  // of them it must come within AckLag cycles once its queue is idle, the push applied and
+  // the job FIFO empty (every job granted before the push taken by the txdma model).
+  localparam int unsigned AckLag = 8;
+  localparam int unsigned AckApply = 4;  // cycles from the push to its application
+  int unsigned n_acks;  // acknowledgements of drain_q
   int unsigned n_acks_any;
-  int          forbid_q;  // queue that must get no job, -1 none
-  int          forbid_f;  // function that must get no job, -1 none
+  int unsigned n_stop_acks;
+  int forbid_q;  // queue that must get no job, -1 none
+  int forbid_f;  // function that must get no job, -1 none
   int unsigned f_grants3;
-  bit          ack_any;  // acknowledgements of a bulk disable: checked, not counted
+  bit ack_any;  // bulk disables: acknowledgements checked, not required
+  bit ack_any_r;
+  bit ack_wait[NumQ];  // a disable or stop of the queue waits for its ack
+  bit ack_wait_stop[NumQ];
+  bit ack_wait_bulk[NumQ];  // ... pushed among bulk disables
+  longint unsigned ack_wait_at[NumQ];  // cycle its push was seen
+  longint unsigned ack_idle_at[NumQ];  // first cycle of the queue's idle run, 0 none
+  longint unsigned q_ack_at[NumQ];  // cycle of the queue's last acknowledgement
+  longint unsigned q_last_credit[NumQ];  // cycle of the last credit of a job of the queue
+  longint unsigned q_stop_end_at[NumQ];  // cycle of the last charge of a stopped queue's send
+  int unsigned ack_wait_list[$];  // queues waiting outside the bulk disables
+
+  function automatic bit send_live(int unsigned q);
+    return seg_on[q] || job_held(q);
+  endfunction
+
+  function automatic bit ack_idle(int unsigned q);
+    return !in_flight(q) && !(ack_wait_stop[q] && send_live(q));
+  endfunction
 
   always @(posedge core_clk) begin
-    if (core_rst_n && txsched_qm_qack_valid && ack_any) begin
-      if (in_flight(txsched_qm_qack.qid)) $fatal(1, "qack with jobs of the queue in flight");
-      n_acks_any++;
-    end else if (core_rst_n && txsched_qm_qack_valid) begin
-      if (drain_q < 0 || 32'(txsched_qm_qack.qid) != drain_q || txsched_qm_qack.rx)
-        $fatal(1, "unexpected qack");
+    if (core_rst_n && qm_all_qcfg_valid && !qm_all_qcfg.rx && 32'(qm_all_qcfg.port) == Port &&
+        (qm_all_qcfg.op == QOP_DISABLE || qm_all_qcfg.op == QOP_STOP)) begin
+      int unsigned q;
+      q = qm_all_qcfg.qid;
+      if (!ack_any) begin
+        if (ack_wait_list.size() != 0)
+          $fatal(1, "testbench: queue %0d armed while %0d waits", q, ack_wait_list[0]);
+        ack_wait_list.push_back(q);
+      end
+      ack_wait[q]      = 1;
+      ack_wait_stop[q] = (qm_all_qcfg.op == QOP_STOP);
+      ack_wait_bulk[q] = ack_any;
+      ack_wait_at[q]   = cycle;
+      ack_idle_at[q]   = 0;
+    end
+    if (core_rst_n && txsched_qm_qack_valid) begin
+      int unsigned q;
+      q = txsched_qm_qack.qid;
+      if (txsched_qm_qack.rx) $fatal(1, "RX acknowledgement from txsched");
+      if (!ack_wait[q])
+        $fatal(1, "acknowledgement of queue %0d without a disable or stop waiting for it", q);
       // Every job of the queue has left txoff: its credit has been returned.
-      if (in_flight(drain_q)) $fatal(1, "qack with jobs of the queue in flight");
-      n_acks++;
-      drain_after = 1;
+      if (in_flight(q)) $fatal(1, "qack with jobs of queue %0d in flight", q);
+      if (ack_wait_stop[q] && send_live(q))
+        $fatal(1, "stop of queue %0d acknowledged with its send in progress", q);
+      if (!ack_wait_bulk[q]) begin
+        string after_credit;
+        after_credit = "";
+        if (q_last_credit[q] > ack_wait_at[q])
+          after_credit = $sformatf(", %0d after its last credit", cycle - q_last_credit[q]);
+        $display("[%0d] %s of queue %0d acknowledged %0d cycles after its push%s", cycle,
+                 ack_wait_stop[q] ? "stop" : "disable", q, cycle - ack_wait_at[q], after_credit);
+        foreach (ack_wait_list[i]) if (ack_wait_list[i] == q) ack_wait_list.delete(i);
+      end
+      if (ack_wait_stop[q]) n_stop_acks++;
+      ack_wait[q] = 0;
+      q_ack_at[q] = cycle;
+      n_acks_any++;
+      if (!ack_any && int'(q) == drain_q) begin
+        n_acks++;
+        drain_after = 1;
+      end
+    end
+    // The end of a bulk: the acknowledgements still missing are not expected.
+    if (ack_any_r && !ack_any) begin
+      for (int q = 0; q < NumQ; q++) if (ack_wait_bulk[q]) ack_wait[q] = 0;
+    end
+    ack_any_r <= ack_any;
+    // An acknowledgement withheld: the waiting queue idle and the job FIFO empty for AckLag
+    // cycles in a row after the push's application.
+    foreach (ack_wait_list[i]) begin
+      int unsigned q;
+      q = ack_wait_list[i];
+      if (cycle >= ack_wait_at[q] + AckApply && ack_idle(q) && !txsched_txdma_job_valid) begin
+        if (ack_idle_at[q] == 0) ack_idle_at[q] = cycle;
+        if (cycle - ack_idle_at[q] >= AckLag)
+          $fatal(1, "queue %0d not acknowledged, idle since cycle %0d", q, ack_idle_at[q]);
+      end else begin
+        ack_idle_at[q] = 0;
+      end
     end
   end
+
+  // qm's drain engine waits for the acknowledgement of the disable or stop of a queue.
+  task automatic ack_wait_for(int unsigned q);
+    for (int n = 0; n < 200000 && ack_wait[q]; n++) @(posedge core_clk);
+    if (ack_wait[q]) $fatal(1, "no acknowledgement of queue %0d", q);
+  endtask
 
   // ---------------------------------------------------------------- register driver
   logic [31:0] rd_val;
@@ -610,25 +701,19 @@ module tb_txsched;
   // Disable a queue of this port with a new epoch, as qm does, and wait for the drain
   // acknowledgement; its cache is then empty.
   task automatic disable_wait(int unsigned q);
-    int unsigned a0;
-    bit          any0;
-    a0         = n_acks_any;
-    any0       = ack_any;
-    ack_any    = 1;
     q_keep[q]  = 0;
     q_epoch[q] = (q_epoch[q] + 1) % 16;
     qcfg(q, QOP_DISABLE, Port);
-    for (int n = 0; n < 200000 && n_acks_any == a0; n++) @(posedge core_clk);
-    if (n_acks_any == a0) $fatal(1, "no drain acknowledgement for queue %0d", q);
-    ack_any     = any0;
+    while (qcfg_q.size() != 0 || !ack_wait[q]) @(posedge core_clk);
+    ack_wait_for(q);
     q_here[q]   = 0;
     q_en[q]     = 0;
     q_cached[q] = 0;
     q_pkts[q].delete();
   endtask
 
-  // Error stop of a queue (new epoch, no acknowledgement), with the job port kept ready
-  // from the push until StopLat cycles after it (see the stop monitor).
+  // Error stop of a queue (new epoch), with the job port kept ready from the push until
+  // StopLat cycles after it (see the stop monitor); its acknowledgement is not waited for.
   task automatic stop_push(int unsigned q);
     int unsigned pct;
     pct           = job_ready_pct;
@@ -660,20 +745,31 @@ module tb_txsched;
   endtask
 
   // Stop and scrub carry a new epoch too; a disable follows before the next enable. After a
-  // stop the queue's send in progress goes on: the disable comes at a random time, or once
-  // the send has ended (end_first).
-  task automatic stop_q(int unsigned q, ebt_qop_e op, bit end_first = 0);
+  // stop the queue's send in progress goes on to its end, then the stop is acknowledged and
+  // qm's disable follows at a random time; or a scrub (a function-level reset) comes at a
+  // random time after the stop (scrub_after), its acknowledgement still to come or not,
+  // and ends the send: the stop is acknowledged once the send's jobs have returned.
+  task automatic stop_q(int unsigned q, ebt_qop_e op, bit scrub_after = 0);
     if (op == QOP_STOP) begin
       stop_push(q);
-      if (end_first) stop_send_end(q);
+      if (scrub_after) begin
+        repeat ($urandom % 200) @(posedge core_clk);
+        if (ack_wait[q]) n_stop_scrubs++;
+        scrub_push(q);
+      end
+      ack_wait_for(q);
     end else begin
-      q_keep[q]  = 0;
-      q_epoch[q] = (q_epoch[q] + 1) % 16;
-      qcfg(q, op, Port);
-      wait_qcfg();
+      scrub_push(q);
     end
     repeat ($urandom % 200) @(posedge core_clk);
     disable_wait(q);
+  endtask
+
+  task automatic scrub_push(int unsigned q);
+    q_keep[q]  = 0;
+    q_epoch[q] = (q_epoch[q] + 1) % 16;
+    qcfg(q, QOP_SCRUB, Port);
+    wait_qcfg();
   endtask
 
   task automatic fill(int unsigned q, int unsigned n);
@@ -737,6 +833,9 @@ module tb_txsched;
     forbid_f               = -1;
     f_grants3              = 0;
     n_acks_any             = 0;
+    n_stop_acks            = 0;
+    n_stop_scrubs          = 0;
+    ack_any_r              = 0;
     seg_min                = 2;
     seg_max                = 6;
     bad_pct                = 10;
@@ -756,6 +855,7 @@ module tb_txsched;
     n_stop_more            = 0;
     n_stop_end             = 0;
     stop_arm_q             = -1;
+    gap_watch_q            = -1;
     seq_seen               = 0;
     seq_exp                = 0;
     regs_txsched_req_valid = 1'b0;
@@ -770,21 +870,29 @@ module tb_txsched;
       f_max[f]           = 1518;
     end
     for (int q = 0; q < NumQ; q++) begin
-      q_en[q]         = 0;
-      q_here[q]       = 0;
-      q_epoch[q]      = $urandom % 16;
-      q_func[q]       = 0;
-      q_cached[q]     = 0;
-      q_grants[q]     = 0;
-      q_keep[q]       = 0;
-      q_tso_pct[q]    = 0;
-      tx_ep[q]        = 0;
-      seg_on[q]       = 0;
-      seg_left[q]     = 0;
-      q_stop[q]       = 0;
-      q_stop_armed[q] = 0;
-      q_stop_send[q]  = 0;
-      q_job_epoch[q]  = q_epoch[q];
+      q_en[q]          = 0;
+      q_here[q]        = 0;
+      q_epoch[q]       = $urandom % 16;
+      q_func[q]        = 0;
+      q_cached[q]      = 0;
+      q_grants[q]      = 0;
+      q_keep[q]        = 0;
+      q_tso_pct[q]     = 0;
+      tx_ep[q]         = 0;
+      seg_on[q]        = 0;
+      seg_left[q]      = 0;
+      q_stop[q]        = 0;
+      q_stop_armed[q]  = 0;
+      q_stop_send[q]   = 0;
+      q_job_epoch[q]   = q_epoch[q];
+      ack_wait[q]      = 0;
+      ack_wait_stop[q] = 0;
+      ack_wait_bulk[q] = 0;
+      ack_wait_at[q]   = 0;
+      ack_idle_at[q]   = 0;
+      q_ack_at[q]      = 0;
+      q_last_credit[q] = 0;
+      q_stop_end_at[q] = 0;
     end
     for (int f = 0; f < NumFunc; f++) plain_grants[f] = 0;
     clear_stats();
@@ -924,12 +1032,12 @@ module tb_txsched;
     end
 
     // ------------------------------------------------------------ stop and function off
-    // A stopped queue (plain packets only, no send in progress) gets no further job and no
-    // acknowledgement, and is disabled before it is enabled again; a disabled function is
-    // not scheduled until it is enabled again.
+    // A stopped queue (plain packets only, no send in progress, jobs in flight at the stop)
+    // gets no further job, is acknowledged once the jobs granted before the stop have
+    // returned their credits, and is disabled before it is enabled again; a disabled
+    // function is not scheduled until it is enabled again.
     begin
       int unsigned q;
-      int unsigned acks0;
       q = 2 * QPF;  // first queue of function 2
       for (int j = 0; j < NF * QPF; j++) begin
         if (q_here[j]) begin
@@ -938,8 +1046,7 @@ module tb_txsched;
         end
       end
       repeat (500) @(posedge core_clk);
-      acks0   = n_acks;
-      ack_any = 1;
+      while (!in_flight(q)) @(posedge core_clk);
       stop_push(q);
       repeat (40) @(posedge core_clk);
       forbid_q    = q;
@@ -950,7 +1057,9 @@ module tb_txsched;
       repeat (40) @(posedge core_clk);
       forbid_f = 3;
       repeat (20000) @(posedge core_clk);
-      if (n_acks != acks0) $fatal(1, "acknowledgement of a stop");
+      if (ack_wait[q]) $fatal(1, "stop of queue %0d not acknowledged", q);
+      if (q_last_credit[q] <= ack_wait_at[q])
+        $fatal(1, "stop of queue %0d: no job of it in flight at the stop", q);
       forbid_f                  = -1;
       fm_all_func_cfg[3].enable = 1'b1;
       f_grants3                 = 0;
@@ -959,7 +1068,6 @@ module tb_txsched;
       drain_all();
       forbid_q = -1;
       disable_wait(q);
-      ack_any = 0;
     end
 
     // ------------------------------------------------------------ large sends: DWRR shares
@@ -1017,10 +1125,11 @@ module tb_txsched;
     // readiness; queues are disabled, stopped or scrubbed (often with a send in progress or
     // a job waiting for its charge) and enabled again. A disable or scrub ends the send
     // (txdma frees the context with a ctx_free pulse and later jobs are stale); a stop lets
-    // it run on, and the disable that follows it comes at a random time or after the
-    // send's last segment. The txdma model checks every job: no probe without a credit,
-    // continuations only inside a send and before the queue's next packet, no packet or
-    // probe of a stopped queue.
+    // it run on to its last segment, is acknowledged after that segment's credit, and the
+    // disable follows at a random time; or a scrub comes at a random time after the stop,
+    // before or after its acknowledgement, and ends the send. The txdma model checks every
+    // job: no probe without a credit, continuations only inside a send and before the
+    // queue's next packet, no packet or probe of a stopped queue.
     begin
       int unsigned rounds;
       rounds        = 16;
@@ -1113,6 +1222,9 @@ module tb_txsched;
                n_probe, n_cont, n_plain, n_stale, n_free);
       $display("  stops %0d (%0d with a send in progress): %0d continuations after them, %0d %s",
                n_stops, n_stop_sends, n_stop_cont, n_stop_end, "sends ended by their last segment");
+      $display("  stops acknowledged %0d, scrubbed before their acknowledgement %0d", n_stop_acks,
+               n_stop_scrubs);
+      if (n_stop_acks != n_stops) $fatal(1, "%0d stops, %0d acknowledged", n_stops, n_stop_acks);
       if (n_free == 0) $fatal(1, "no context freed by a disable");
       if (n_stop_sends == 0 || n_stop_cont == 0 || n_stop_end == 0)
         $fatal(1, "no stop with a send in progress continued to its end");
@@ -1129,6 +1241,9 @@ module tb_txsched;
 
     // ------------------------------------------------------------ stops during a send
     stop_during_send();
+
+    // ------------------------------------------------------------ stop acknowledgements
+    stop_acks();
 
     // ------------------------------------------------------------ every context in use
     // More queues with long large sends than contexts, beside plain queues of the same and

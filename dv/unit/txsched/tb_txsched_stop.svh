@@ -1,8 +1,11 @@
 // Error-stop scenarios of tb_txsched (included in the module body), written from the
 // interface page: "Queue configuration push" (QOP_STOP stops new work only; every job
 // granted before the stop, and every large send whose probe was granted before it, runs to
-// its end) and "Large sends (TSO)" (QOP_STOP leaves seg_active and hold as they are: the
-// queue gets no packet or probe grant, but its send in progress keeps its continuations).
+// its end; the txsched instance of the queue's port acknowledges the stop once every job
+// granted for the queue has returned its credit and the queue has no large send in
+// progress), "Drain acknowledgement" (one per stop) and "Large sends (TSO)" (QOP_STOP
+// leaves seg_active and hold as they are: the queue gets no packet or probe grant, but its
+// send in progress keeps its continuations).
 
 // The state a stop is aimed at, by case: 0 and 3 a send between its segments (seg_active
 // set, at least StopSegLeft segments to go), 1 its probe waiting for its charge, 2 one of
@@ -29,14 +32,17 @@ endfunction
 // One function with a queue of large sends (StopSegs segments each, none refused) and a
 // queue of plain packets. The large-send queue is stopped (0) between two segments, (1)
 // while its probe waits for its charge, which comes after the stop with seg_more, (2) while
-// a continuation waits for its charge, and (3) between two segments with the disable two
-// continuations after the stop, before the send's end. In cases 0 to 2 every continuation
-// of the send is granted to its last segment, which returns the context's credit; then,
-// with packets cached, the queue gets no packet or probe grant for 2,000 cycles while the
-// plain queue keeps being granted. In every case the disable that follows is acknowledged
-// only once no job of the queue is in flight (drain acknowledgement check), case 3's frees
-// the context with a ctx_free pulse, and no credit is returned twice (txdma model). The
-// next phase ("every context in use") holds every context at once, so no credit was lost.
+// a continuation waits for its charge, and (3) between two segments with a scrub of the
+// queue (a function-level reset) two continuations after the stop, before the send's end.
+// In cases 0 to 2 every continuation of the send is granted to its last segment, which
+// returns the context's credit, and the stop is acknowledged only after that segment's
+// credit (not while a segment waits for its charge or the send waits for its next
+// segment, drain acknowledgement check), within AckLag cycles of it; then, with packets
+// cached, the queue gets no packet or probe grant for 2,000 cycles while the plain queue
+// keeps being granted, and qm's disable follows. In case 3 the scrub ends the send, frees
+// the context with a ctx_free pulse, and the stop is acknowledged once the send's jobs
+// have returned. No credit is returned twice (txdma model). The next phase ("every context
+// in use") holds every context at once, so no credit was lost.
 task automatic stop_during_send();
   int unsigned f;
   int unsigned qa;
@@ -84,6 +90,10 @@ task automatic stop_during_send();
       stop_send_end(qa);
       if (n_stop_end != end0 + 1)
         $fatal(1, "stop case %0d: the send of queue %0d did not end by its last segment", c, qa);
+      ack_wait_for(qa);
+      if (!(q_stop_end_at[qa] < q_last_credit[qa] && q_last_credit[qa] < q_ack_at[qa]))
+        $fatal(1, "stop case %0d: send end %0d, last credit %0d, acknowledgement %0d", c,
+               q_stop_end_at[qa], q_last_credit[qa], q_ack_at[qa]);
       if (c == 1 && n_stop_more != more0 + 1)
         $fatal(1, "stop case 1: the held probe was not charged with seg_more after the stop");
       if (n_stop_cont == cont0)
@@ -97,13 +107,16 @@ task automatic stop_during_send();
       t0 = cycle;
       while (n_stop_cont < cont0 + 2 && cycle < t0 + 20000) @(posedge core_clk);
       if (n_stop_cont < cont0 + 2) $fatal(1, "stop case 3: no continuation after the stop");
-      if (!seg_on[qa]) $fatal(1, "stop case 3: the send ended before the disable");
+      if (!seg_on[qa]) $fatal(1, "stop case 3: the send ended before the scrub");
+      if (!ack_wait[qa]) $fatal(1, "stop case 3: acknowledged before the send's end");
+      scrub_push(qa);
+      ack_wait_for(qa);
     end
     disable_wait(qa);
     while (free_q.size() != 0) @(posedge core_clk);
     repeat (20) @(posedge core_clk);
     if (c == 3 && n_free != free0 + 1)
-      $fatal(1, "stop case 3: %0d context frees by the disable", n_free - free0);
+      $fatal(1, "stop case 3: %0d context frees by the scrub", n_free - free0);
     if (c != 3 && n_free != free0)
       $fatal(1, "stop case %0d: a context freed for a send that ended by itself", c);
     if (ctx_out != 0 || ctx_busy != 0)
@@ -115,6 +128,156 @@ task automatic stop_during_send();
   q_keep[qp] = 0;
   drain_all();
   charge_lat    = 12;
+  job_ready_pct = 90;
+  seg_min       = 2;
+  seg_max       = 6;
+  bad_pct       = 10;
+  for (int q = 0; q < NumQ; q++) q_tso_pct[q] = 0;
+endtask
+
+// ---------------------------------------------------------------- stop acknowledgements
+// One function with three queues of this port, idle (qi), plain packets (qp) and large
+// sends (qs), and on Dual a queue of the other port (qo). (a) A stop of the idle queue is
+// acknowledged as promptly as a disable of it: both AckIdle cycles or less after the push,
+// in the same number of cycles. (b) A stop of qp with jobs of it in flight (1,400-byte
+// packets at line rate) is acknowledged after the last credit of its jobs, within AckLag
+// cycles of it. (c) A stop of qs during a send (StopSegs segments), credits back at once
+// and a long charge latency: the send's segments leave txoff while one waits for its
+// charge, and between a charge with seg_more and the next segment's grant no job of the
+// queue is in flight at all (counted: gap_cycles); the stop is acknowledged only after the
+// send's last charge, within AckLag cycles of it. (d) A stop of qo (the other port's) gets
+// no acknowledgement from this instance for 2,000 cycles (nothing waits for one: the ack
+// monitor fails on any). After each stop qm's disable follows.
+localparam int unsigned AckIdle = 5;
+
+int          gap_watch_q;  // queue whose send is watched, -1 none
+int unsigned gap_cycles;  // cycles its send was in progress with no job of it in txoff
+
+always @(posedge core_clk) begin
+  if (core_rst_n && gap_watch_q >= 0 && send_live(gap_watch_q)) begin
+    bit in_line;
+    in_line = 0;
+    foreach (line_qid[i]) if (line_qid[i] == gap_watch_q) in_line = 1;
+    if (!in_line) gap_cycles++;
+  end
+end
+
+task automatic stop_acks();
+  int unsigned     f;
+  int unsigned     base;
+  int unsigned     qi;
+  int unsigned     qp;
+  int unsigned     qs;
+  int unsigned     qo;
+  int unsigned     lat_stop;
+  int unsigned     lat_dis;
+  int unsigned     acks0;
+  longint unsigned t0;
+  all_queues_off();
+  f    = 1;
+  base = (NumQ >= 64) ? 300 : NumQ - 4;
+  qi   = base;
+  qp   = base + 1;
+  qs   = base + 2;
+  qo   = base + 3;
+  setup_func(f, base, 4);
+  q_tso_pct[qi] = 0;
+  q_tso_pct[qp] = 0;
+  q_tso_pct[qs] = 100;
+  enable_q(qi, f, Port);
+  enable_q(qp, f, Port);
+  enable_q(qs, f, Port);
+  if (Cfg.num_ports > 1) enable_q(qo, f, 1 - Port);
+  wait_qcfg();
+  line_mode     = 0;
+  job_ready_pct = 100;
+  charge_lat    = 12;
+  bad_pct       = 0;
+  f_min[f]      = 1400;
+  f_max[f]      = 1400;
+
+  // (a) Idle queue: stop, qm's disable, enable, disable.
+  stop_push(qi);
+  ack_wait_for(qi);
+  lat_stop = int'(q_ack_at[qi] - ack_wait_at[qi]);
+  disable_wait(qi);
+  enable_q(qi, f, Port);
+  wait_qcfg();
+  disable_wait(qi);
+  lat_dis = int'(q_ack_at[qi] - ack_wait_at[qi]);
+  $display("stop of an idle queue acknowledged %0d cycles after its push, a disable %0d",
+           lat_stop, lat_dis);
+  if (lat_stop > AckIdle || lat_stop != lat_dis)
+    $fatal(1, "idle queue %0d: stop acknowledged after %0d cycles, disable after %0d", qi,
+           lat_stop, lat_dis);
+
+  // (b) Plain packets with jobs in flight.
+  q_keep[qp] = 1;
+  fill(qp, 16);
+  t0 = cycle;
+  while (cycle < t0 + 20000) begin
+    int unsigned n;
+    n = 0;
+    foreach (line_qid[i]) if (line_qid[i] == qp) n++;
+    if (n >= 2 && cycle > t0 + 500) break;
+    @(posedge core_clk);
+  end
+  stop_push(qp);
+  ack_wait_for(qp);
+  $display("stop with jobs in flight: acknowledged %0d cycles after the push, %0d after %s",
+           q_ack_at[qp] - ack_wait_at[qp], q_ack_at[qp] - q_last_credit[qp],
+           "the last credit of its jobs");
+  if (q_last_credit[qp] <= ack_wait_at[qp])
+    $fatal(1, "stop of queue %0d: no job of it in flight at the stop", qp);
+  if (q_ack_at[qp] - q_last_credit[qp] > AckLag)
+    $fatal(1, "stop of queue %0d acknowledged %0d cycles after its last credit", qp,
+           q_ack_at[qp] - q_last_credit[qp]);
+  disable_wait(qp);
+
+  // (c) A large send, credits back at once, long charge latency.
+  line_mode  = 1;
+  charge_lat = 60;
+  seg_min    = StopSegs;
+  seg_max    = StopSegs;
+  f_min[f]   = 64;
+  f_max[f]   = 64;
+  fill(qs, 2);
+  t0 = cycle;
+  while (cycle < t0 + 40000 && !(seg_on[qs] && seg_left[qs] >= 4)) @(posedge core_clk);
+  if (!(seg_on[qs] && seg_left[qs] >= 4)) $fatal(1, "queue %0d: no send in progress", qs);
+  gap_cycles  = 0;
+  gap_watch_q = qs;
+  stop_push(qs);
+  ack_wait_for(qs);
+  gap_watch_q = -1;
+  $display("stop during a send: acknowledged %0d cycles after the push, %0d after %s (%0d %s)",
+           q_ack_at[qs] - ack_wait_at[qs], q_ack_at[qs] - q_stop_end_at[qs],
+           "its last charge", gap_cycles, "cycles with the send in progress and no job in txoff");
+  if (!(ack_wait_at[qs] < q_stop_end_at[qs] && q_stop_end_at[qs] < q_ack_at[qs]))
+    $fatal(1, "stop of queue %0d at %0d: send end %0d, acknowledgement %0d", qs,
+           ack_wait_at[qs], q_stop_end_at[qs], q_ack_at[qs]);
+  if (q_ack_at[qs] - q_stop_end_at[qs] > AckLag)
+    $fatal(1, "stop of queue %0d acknowledged %0d cycles after its send's end", qs,
+           q_ack_at[qs] - q_stop_end_at[qs]);
+  if (gap_cycles == 0) $fatal(1, "stop of queue %0d: its send never without a job in txoff", qs);
+  disable_wait(qs);
+  line_mode  = 0;
+  charge_lat = 12;
+
+  // (d) A queue of the other port.
+  if (Cfg.num_ports > 1) begin
+    acks0      = n_acks_any;
+    q_epoch[qo] = (q_epoch[qo] + 1) % 16;
+    qcfg(qo, QOP_STOP, 1 - Port);
+    wait_qcfg();
+    repeat (2000) @(posedge core_clk);
+    if (n_acks_any != acks0) $fatal(1, "acknowledgement of a stop of the other port");
+    $display("stop of the other port's queue %0d: no acknowledgement in 2000 cycles", qo);
+    q_en[qo] = 0;
+    qcfg(qo, QOP_DISABLE, 1 - Port);
+    wait_qcfg();
+  end
+  drain_all();
   job_ready_pct = 90;
   seg_min       = 2;
   seg_max       = 6;
