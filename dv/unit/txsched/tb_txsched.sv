@@ -552,12 +552,15 @@ module tb_txsched;
   // disable or stop at a time; the bulk disables of the phase changes (ack_any) do not, so
   // there an acknowledgement is checked but may be missing (a newer push replaces it). Out
   // of them it must come within AckLag cycles once its queue is idle, the push applied and
-  // the job FIFO empty (every job granted before the push taken by the txdma model).
+  // the job FIFO empty (every job granted before the push taken by the txdma model). A scrub
+  // of the queue ends qm's wait: the acknowledgement may still come, until two cycles after
+  // the next disable or stop, which replaces it (ack_opt_list).
   localparam int unsigned AckLag = 8;
   localparam int unsigned AckApply = 4;  // cycles from the push to its application
   int unsigned n_acks;  // acknowledgements of drain_q
   int unsigned n_acks_any;
   int unsigned n_stop_acks;
+  int unsigned n_ack_dropped;  // acknowledgements of scrubbed queues replaced
   int forbid_q;  // queue that must get no job, -1 none
   int forbid_f;  // function that must get no job, -1 none
   int unsigned f_grants3;
@@ -572,6 +575,8 @@ module tb_txsched;
   longint unsigned q_last_credit[NumQ];  // cycle of the last credit of a job of the queue
   longint unsigned q_stop_end_at[NumQ];  // cycle of the last charge of a stopped queue's send
   int unsigned ack_wait_list[$];  // queues waiting outside the bulk disables
+  int unsigned ack_opt_list[$];  // queues scrubbed while waiting: acknowledgement optional
+  longint unsigned ack_opt_until[NumQ];  // last cycle it may come, 0 no newer push yet
 
   function automatic bit send_live(int unsigned q);
     return seg_on[q] || job_held(q);
@@ -590,12 +595,19 @@ module tb_txsched;
         if (ack_wait_list.size() != 0)
           $fatal(1, "testbench: queue %0d armed while %0d waits", q, ack_wait_list[0]);
         ack_wait_list.push_back(q);
+        foreach (ack_opt_list[i]) ack_opt_until[ack_opt_list[i]] = cycle + 2;
       end
       ack_wait[q]      = 1;
       ack_wait_stop[q] = (qm_all_qcfg.op == QOP_STOP);
       ack_wait_bulk[q] = ack_any;
       ack_wait_at[q]   = cycle;
       ack_idle_at[q]   = 0;
+    end
+    if (core_rst_n && qm_all_qcfg_valid && !qm_all_qcfg.rx && 32'(qm_all_qcfg.port) == Port &&
+        qm_all_qcfg.op == QOP_SCRUB && !ack_any && ack_wait_list.size() != 0 &&
+        32'(qm_all_qcfg.qid) == ack_wait_list[0]) begin
+      ack_opt_list.push_back(ack_wait_list.pop_front());
+      ack_opt_until[ack_opt_list[$]] = 0;
     end
     if (core_rst_n && txsched_qm_qack_valid) begin
       int unsigned q;
@@ -615,6 +627,7 @@ module tb_txsched;
         $display("[%0d] %s of queue %0d acknowledged %0d cycles after its push%s", cycle,
                  ack_wait_stop[q] ? "stop" : "disable", q, cycle - ack_wait_at[q], after_credit);
         foreach (ack_wait_list[i]) if (ack_wait_list[i] == q) ack_wait_list.delete(i);
+        foreach (ack_opt_list[i]) if (ack_opt_list[i] == q) ack_opt_list.delete(i);
       end
       if (ack_wait_stop[q]) n_stop_acks++;
       ack_wait[q] = 0;
@@ -630,6 +643,17 @@ module tb_txsched;
       for (int q = 0; q < NumQ; q++) if (ack_wait_bulk[q]) ack_wait[q] = 0;
     end
     ack_any_r <= ack_any;
+    // A scrubbed queue's acknowledgement replaced by a newer push.
+    foreach (ack_opt_list[i]) begin
+      int unsigned q;
+      q = ack_opt_list[i];
+      if (ack_opt_until[q] != 0 && cycle > ack_opt_until[q]) begin
+        ack_wait[q] = 0;
+        n_ack_dropped++;
+        ack_opt_list.delete(i);
+        break;
+      end
+    end
     // An acknowledgement withheld: the waiting queue idle and the job FIFO empty for AckLag
     // cycles in a row after the push's application.
     foreach (ack_wait_list[i]) begin
@@ -834,6 +858,7 @@ module tb_txsched;
     f_grants3              = 0;
     n_acks_any             = 0;
     n_stop_acks            = 0;
+    n_ack_dropped          = 0;
     n_stop_scrubs          = 0;
     ack_any_r              = 0;
     seg_min                = 2;
@@ -893,6 +918,7 @@ module tb_txsched;
       q_ack_at[q]      = 0;
       q_last_credit[q] = 0;
       q_stop_end_at[q] = 0;
+      ack_opt_until[q] = 0;
     end
     for (int f = 0; f < NumFunc; f++) plain_grants[f] = 0;
     clear_stats();

@@ -142,12 +142,19 @@ endtask
 // in the same number of cycles. (b) A stop of qp with jobs of it in flight (1,400-byte
 // packets at line rate) is acknowledged after the last credit of its jobs, within AckLag
 // cycles of it. (c) A stop of qs during a send (StopSegs segments), credits back at once
-// and a long charge latency: the send's segments leave txoff while one waits for its
-// charge, and between a charge with seg_more and the next segment's grant no job of the
-// queue is in flight at all (counted: gap_cycles); the stop is acknowledged only after the
-// send's last charge, within AckLag cycles of it. (d) A stop of qo (the other port's) gets
+// and a long charge latency, once between two segments and once while its probe waits for
+// its charge: the send's jobs leave txoff while they wait for their charges, and between a
+// charge with seg_more and the next segment's grant no job of the queue is in flight at
+// all (counted: gap_cycles); the stop is acknowledged only after the send's last charge,
+// within AckLag cycles of it. (d) A stop of qo (the other port's) gets
 // no acknowledgement from this instance for 2,000 cycles (nothing waits for one: the ack
-// monitor fails on any). After each stop qm's disable follows.
+// monitor fails on any). After each stop qm's disable follows. (e) A disable of qs during a
+// send, its function turned off between two segments so that no job of the queue is in
+// flight and seg_active is set: acknowledged in as many cycles as the idle queue's disable
+// (a disable does not wait for the send state). (f) A stop of qp with its jobs in flight,
+// then a scrub of qp (a function-level reset ends qm's wait) and a disable of qi while the
+// stop's acknowledgement is still pending: qi's disable is acknowledged once, as fast as in
+// (a), and the stop's acknowledgement, replaced, does not come.
 localparam int unsigned AckIdle = 5;
 
 int          gap_watch_q;  // queue whose send is watched, -1 none
@@ -173,6 +180,7 @@ task automatic stop_acks();
   int unsigned     lat_dis;
   int unsigned     acks0;
   longint unsigned t0;
+  string           kind;
   all_queues_off();
   f    = 1;
   base = (NumQ >= 64) ? 300 : NumQ - 4;
@@ -234,35 +242,102 @@ task automatic stop_acks();
            q_ack_at[qp] - q_last_credit[qp]);
   disable_wait(qp);
 
-  // (c) A large send, credits back at once, long charge latency.
+  // (c) A large send, credits back at once, long charge latency: stopped between two
+  // segments (stop_aim case 0), then while its probe waits for its charge (case 1).
   line_mode  = 1;
   charge_lat = 60;
   seg_min    = StopSegs;
   seg_max    = StopSegs;
   f_min[f]   = 64;
   f_max[f]   = 64;
-  fill(qs, 2);
-  t0 = cycle;
-  while (cycle < t0 + 40000 && !(seg_on[qs] && seg_left[qs] >= 4)) @(posedge core_clk);
-  if (!(seg_on[qs] && seg_left[qs] >= 4)) $fatal(1, "queue %0d: no send in progress", qs);
-  gap_cycles  = 0;
-  gap_watch_q = qs;
-  stop_push(qs);
-  ack_wait_for(qs);
-  gap_watch_q = -1;
-  $display("stop during a send: acknowledged %0d cycles after the push, %0d after %s (%0d %s)",
-           q_ack_at[qs] - ack_wait_at[qs], q_ack_at[qs] - q_stop_end_at[qs],
-           "its last charge", gap_cycles, "cycles with the send in progress and no job in txoff");
-  if (!(ack_wait_at[qs] < q_stop_end_at[qs] && q_stop_end_at[qs] < q_ack_at[qs]))
-    $fatal(1, "stop of queue %0d at %0d: send end %0d, acknowledgement %0d", qs,
-           ack_wait_at[qs], q_stop_end_at[qs], q_ack_at[qs]);
-  if (q_ack_at[qs] - q_stop_end_at[qs] > AckLag)
-    $fatal(1, "stop of queue %0d acknowledged %0d cycles after its send's end", qs,
-           q_ack_at[qs] - q_stop_end_at[qs]);
-  if (gap_cycles == 0) $fatal(1, "stop of queue %0d: its send never without a job in txoff", qs);
-  disable_wait(qs);
+  for (int c = 0; c < 2; c++) begin
+    fill(qs, 2);
+    t0 = cycle;
+    while (cycle < t0 + 40000 && !stop_aim(c, qs)) @(posedge core_clk);
+    if (!stop_aim(c, qs)) $fatal(1, "queue %0d: no send in progress", qs);
+    gap_cycles  = 0;
+    gap_watch_q = qs;
+    stop_push(qs);
+    ack_wait_for(qs);
+    gap_watch_q = -1;
+    if (c == 0) kind = "between segments";
+    else kind = "probe held";
+    $display("stop during a send (%s): acknowledged %0d cycles after the push, %0d after %s",
+             kind, q_ack_at[qs] - ack_wait_at[qs], q_ack_at[qs] - q_stop_end_at[qs],
+             "its last charge");
+    $display("  %0d cycles with the send in progress and no job of it in txoff", gap_cycles);
+    if (!(ack_wait_at[qs] < q_stop_end_at[qs] && q_stop_end_at[qs] < q_ack_at[qs]))
+      $fatal(1, "stop of queue %0d at %0d: send end %0d, acknowledgement %0d", qs,
+             ack_wait_at[qs], q_stop_end_at[qs], q_ack_at[qs]);
+    if (q_ack_at[qs] - q_stop_end_at[qs] > AckLag)
+      $fatal(1, "stop of queue %0d acknowledged %0d cycles after its send's end", qs,
+             q_ack_at[qs] - q_stop_end_at[qs]);
+    if (gap_cycles == 0) $fatal(1, "stop of queue %0d: its send always had a job in txoff", qs);
+    disable_wait(qs);
+    enable_q(qs, f, Port);
+    wait_qcfg();
+  end
   line_mode  = 0;
   charge_lat = 12;
+
+  // (e) A disable during a send with no job of the queue in flight.
+  line_mode  = 1;
+  charge_lat = 60;
+  fill(qs, 2);
+  t0 = cycle;
+  while (cycle < t0 + 40000 && !(seg_on[qs] && seg_left[qs] >= 3)) @(posedge core_clk);
+  if (!(seg_on[qs] && seg_left[qs] >= 3)) $fatal(1, "queue %0d: no send in progress", qs);
+  fm_all_func_cfg[f].enable = 1'b0;
+  t0 = cycle;
+  while (cycle < t0 + 2000 && in_flight(qs)) @(posedge core_clk);
+  repeat (20) @(posedge core_clk);
+  if (in_flight(qs) || !seg_on[qs])
+    $fatal(1, "queue %0d: not between two segments with its function off", qs);
+  disable_wait(qs);
+  lat_stop = int'(q_ack_at[qs] - ack_wait_at[qs]);
+  fm_all_func_cfg[f].enable = 1'b1;
+  $display("disable between two segments, no job in flight: acknowledged %0d cycles %s",
+           lat_stop, "after its push");
+  if (lat_stop != lat_dis)
+    $fatal(1, "disable of queue %0d mid-send acknowledged after %0d cycles, idle %0d", qs,
+           lat_stop, lat_dis);
+  enable_q(qs, f, Port);
+  wait_qcfg();
+  line_mode  = 0;
+  charge_lat = 12;
+
+  // (f) A pending stop's acknowledgement replaced after a scrub.
+  enable_q(qp, f, Port);
+  enable_q(qi, f, Port);
+  wait_qcfg();
+  f_min[f]   = 1400;
+  f_max[f]   = 1400;
+  q_keep[qp] = 1;
+  fill(qp, 16);
+  t0 = cycle;
+  while (cycle < t0 + 20000) begin
+    int unsigned n;
+    n = 0;
+    foreach (line_qid[i]) if (line_qid[i] == qp) n++;
+    if (n >= 8) break;
+    @(posedge core_clk);
+  end
+  acks0 = n_ack_dropped;
+  stop_push(qp);
+  scrub_push(qp);
+  if (!ack_wait[qp] || !in_flight(qp))
+    $fatal(1, "queue %0d: stop acknowledged before the scrub, no overlap", qp);
+  disable_wait(qi);
+  lat_stop = int'(q_ack_at[qi] - ack_wait_at[qi]);
+  if (!in_flight(qp)) $fatal(1, "queue %0d: its jobs returned before the disable of %0d", qp, qi);
+  while (in_flight(qp)) @(posedge core_clk);
+  repeat (100) @(posedge core_clk);
+  $display("disable while a scrubbed queue's stop is pending: acknowledged %0d cycles %s",
+           lat_stop, "after its push; the stop's acknowledgement replaced");
+  if (lat_stop != lat_dis || n_ack_dropped != acks0 + 1)
+    $fatal(1, "disable of queue %0d after %0d cycles (idle %0d), %0d replaced", qi, lat_stop,
+           lat_dis, n_ack_dropped - acks0);
+  disable_wait(qp);
 
   // (d) A queue of the other port.
   if (Cfg.num_ports > 1) begin
