@@ -30,6 +30,8 @@ file                        contents
                             ``ebt_rxdma_bind.sv``
 ``ebt_rxdma_resv_chk.sv``   assertions on the reservations, the partial frame and the ring and slot
                             counts, bound by ``ebt_rxdma_bind.sv``
+``ebt_rxdma_drain_chk.sv``  assertions on the drain acknowledgement against the disable and stop
+                            pushes and the frames of the queue, bound by ``ebt_rxdma_bind.sv``
 =========================== ======================================================================
 
 Microarchitecture
@@ -189,17 +191,24 @@ Drop events
 
 Stops and descriptor-read errors
   The architecture's rule for a descriptor-read error is that the descriptors before the
-  failing beat are used and the queue stops at the failing index. dfetch holds its report
-  until rxdma has asked for every descriptor before that index (see :doc:`unit_dfetch`,
-  "Descriptor errors"), so when qm's ``QOP_STOP`` arrives every frame placed in those
-  descriptors has already been issued. The stop clears the queue's enable (no further
-  selection, and a frame selected but not yet issued asks for no descriptors and is
-  consumed without writes) but keeps the epoch, so the frames already issued are written
+  failing beat are used and the queue stops at the failing index, and that the error shows
+  (Q_STATUS, the function event) only once the work before it is done. dfetch holds its
+  report until rxdma has asked for every descriptor before that index (see
+  :doc:`unit_dfetch`, "Descriptor errors"), so when qm's ``QOP_STOP`` arrives every frame
+  placed in those descriptors has already been issued. The stop clears the queue's enable
+  (no further selection, and a frame selected but not yet issued asks for no descriptors and
+  is consumed without writes) but keeps the epoch, so the frames already issued are written
   and completed (cmpl keeps the enable epoch as well); no frame is ever given a descriptor
-  at or after the failing index, since dfetch never announces one. A stop caused by another
-  unit is handled the same way. A write error of the queue itself
-  sets ``stopped``, which discards its later frames; a disable or scrub changes the epoch,
-  which discards every frame of the queue not yet retired.
+  at or after the failing index, since dfetch never announces one. The stop starts rxdma's
+  drain as a disable does (section "Drain" below): its acknowledgement comes once every
+  frame selected before the stop has retired, each written one with its completion request
+  taken by cmpl. qm makes the error visible only after that acknowledgement and cmpl's drain
+  of the queue (:doc:`interfaces`, "Error reports"), so an enable or disable written when
+  the error shows finds none of those frames in flight. A stop caused by another unit is
+  handled the same way. A write error of the queue itself sets ``stopped``, which discards
+  its later frames (their buffers may have been written; they get no completion), and is
+  reported to qm, whose stop then drains the queue as above; a disable or scrub changes the
+  epoch, which discards every frame of the queue not yet retired.
 
   A head frame that needs more buffers than the good descriptors left before the failing
   index can never be placed, and without a request for those descriptors dfetch would hold
@@ -221,26 +230,33 @@ Stops and descriptor-read errors
   stop.
 
 Drain
-  On ``QOP_DISABLE`` of an RX queue rxdma snapshots the frames granted and not yet retired
-  and acknowledges on ``rxdma_qm_qack`` when those have retired and rxbuf's flushed event for
-  the queue has arrived. For this count (and the count of frames in flight it is taken from)
-  a frame with a completion request retires when cmpl takes the request from the one-entry
+  On ``QOP_DISABLE`` or ``QOP_STOP`` of an RX queue rxdma snapshots the frames granted and not
+  yet retired and acknowledges on ``rxdma_qm_qack`` when those have retired and rxbuf's
+  flushed event for the queue has arrived (rxbuf flushes the queue on either push). After a
+  disable the queue's frames in the snapshot retire discarded (new epoch); after a stop
+  those issued before it are written and retire with their completions, those not yet
+  issued are consumed without writes. qm handles one disable or stop at a time (a push that
+  starts a drain while another is pending, which qm gave up at a scrub, replaces it). For
+  this count (and the count of frames in flight it is taken from) a frame with a completion
+  request retires when cmpl takes the request from the one-entry
   output register (``rxdma_cmpl_req_valid`` and ``_ready``), not when the register is
   loaded; a frame without one (a drop, a dummy entry) retires when it leaves the ring, which
   it does only while the output register is empty, so retirements are counted in ring order
   and at most one per cycle (a selection dropped before issue retires in a cycle without
   another). A selection dropped before issue retires ahead of every frame in the ring, all
-  selected before it, so it counts only when it was itself selected before the disable: the
+  selected before it, so it counts only when it was itself selected before the push: the
   snapshot also takes the number of selections then waiting for issue, and since selections
   leave the selection FIFO in selection order, a dropped one belongs to the count while
-  some of those are still waiting. A selection made after the disable (of a queue scrubbed
+  some of those are still waiting. A selection made after the push (of a queue scrubbed
   and enabled again meanwhile) therefore never ends the count while an older frame of the
-  queue still has payload writes to load or answers to wait for. The acknowledgement, and the drain operation qm then sends to cmpl, therefore
-  come after every completion of the frames counted has entered cmpl's state pipeline:
+  queue still has payload writes to load or answers to wait for. The acknowledgement, and
+  the drain operation qm then sends to cmpl, therefore come after every completion of the frames counted has entered cmpl's state pipeline:
   while cmpl has no room (its write path full), the acknowledgement waits with it, and
-  cmpl's room never depends on rxdma. ``QOP_STOP`` and ``QOP_SCRUB`` clear the enable without an
-  acknowledgement (a stop keeps the epoch, see above); ``QOP_ENABLE`` restarts the queue's
-  state (no descriptors, no head, no descriptor end).
+  cmpl's room never depends on rxdma. A selection dropped as stale is of a queue enabled
+  again with a new epoch, never of the queue whose drain qm waits for, which is enabled
+  again only after the acknowledgement. ``QOP_SCRUB`` clears the enable without an
+  acknowledgement; ``QOP_ENABLE`` restarts the queue's state (no descriptors, no head, no
+  descriptor end).
 
 Latency and throughput
 ----------------------
@@ -346,9 +362,10 @@ Limits that remain:
   answered but that wait to retire behind an earlier unanswered one still count against it:
   one function's held write at the ring's oldest entry, with more than ``rx_wr_outst`` later
   pieces answered behind it, makes the ring the limit (the bandwidth coupling above).
-- A disable's acknowledgement waits for the retirement of the frames selected before it,
-  which is in order, so also behind another function's held writes. A reset uses
-  ``QOP_SCRUB``, which needs no acknowledgement.
+- A disable's or stop's acknowledgement waits for the retirement of the frames selected
+  before it, which is in order, so also behind another function's held writes (a stop's
+  error shows that much later). A reset uses ``QOP_SCRUB``, which needs no
+  acknowledgement.
 - The piece bound reserves a second piece for every buffer part of more than 64 bytes,
   although few buffers cross a 4 KB line; on Compact's 4 slots this can take a frame's
   place: see "Latency and throughput".
@@ -423,6 +440,45 @@ bound of write slots without checking the free slots fails ``a_pend_ref`` of
 ``RXB_DROP_QUEUE_OFF`` only, length zero; a ``DESC_ERR`` event only in the cycle its
 no-buffer completion (same queue and function) is loaded; a no-buffer completion with length
 zero, at least one buffer and no flag but ``no_buf``.
+
+``ebt_rxdma_drain_chk`` keeps its own record of the last ``QOP_DISABLE`` or ``QOP_STOP`` push
+of an RX queue and its own count, per queue, of the frames between their selection and their
+retirement (a stale selection retires at its drop; the frames that started in the AW
+generator retire in the order they started, mirrored), and asserts: an acknowledgement
+answers that push, once, after rxbuf's flushed event of the queue; unless the queue was
+enabled or scrubbed since the push (qm then gave the drain up), no frame of the queue is
+left in the writer and no completion request of it waits in the output register.
+
+The queue operations are tested by ``dv/unit/rxdma`` (Dual) and ``dv/unit/rxdma_compact``:
+rxdma with rxbuf in front of it, the testbench playing qm (one disable or stop at a time),
+dfetch's descriptor cache, the memory (write responses of one queue can be held) and cmpl
+(completions can be held). Its model, from the interface specification: an acknowledgement
+answers the disable or stop, once, and comes only when no payload write of the queue waits
+for its response and no completion request of it for cmpl; after a stop every buffer written
+in the queue's enable has its completion by then; after it no payload write, descriptor
+request or completion of the queue comes until the next enable, whose frames complete with
+the new epoch from descriptor zero; frames of other queues are all delivered, and each frame
+counts once, as one completion or one drop event (rxbuf's or rxdma's). Cases, each queue
+enabled again at once after its acknowledgement: a stop of an idle queue (after frames, and
+without any; acknowledged 4 cycles after the push), a stop and then a disable; a stop, and a
+disable, of a queue with frames being written (their responses held) and more waiting behind
+a held AW channel: no acknowledgement while the responses are held, nor, after the stop,
+while cmpl holds the queue's completion; every frame written before the stop completed
+(acknowledged about 1,125 cycles after the push, the test's hold); a stop whose count is two
+frames (the queue's written one, its response held, and another queue's frame waiting at
+issue for dfetch) while two (Compact) or three (Dual) selections made after the stop wait
+behind them and their queues are scrubbed and enabled again, so that those selections are
+dropped as stale: the acknowledgement still waits for the response; a payload write error,
+the testbench's stop 2 to 20 cycles after the report (as qm's drain engine), then the
+acknowledgement; then 30 (Compact) or 40 (Dual) random rounds of a stop or a disable of a
+queue under traffic, write responses of random latency and completions held at random, some
+stops followed by a disable, the enable at once or later. Both pass seeds 1 to 20 (Compact to
+40). Planted faults, each applied to a copy, Compact seeds 1 to 3: the stop starting no drain
+(no acknowledgement of the idle queue's stop); every stale selection counted by the drain
+(the stop of the stale case acknowledged with the write unanswered, caught by the
+testbench's model with the assertions off too); a frame retired when its completion is
+loaded rather than taken (``a_retire_at_take``; with the assertions off the testbench's
+model: an acknowledgement with the queue's completion not taken).
 
 Tested together with rxbuf by ``dv/unit/rxbuf`` and ``dv/unit/rxbuf_compact``; see
 :doc:`unit_rxbuf` for the list. SLVERR and DECERR are injected at random on the failing buffer.

@@ -2,8 +2,8 @@
 // Function: keeps the RX queues' enable, stop and epoch state from the queue configuration
 //           pushes, selects frames whose queue caches enough descriptors (ebt_rxdma_sel),
 //           writes them to host buffers and requests their completions after their write
-//           responses (ebt_rxdma_wr), and acknowledges a queue disable once rxbuf has
-//           flushed the queue and every frame selected before the disable has retired (its
+//           responses (ebt_rxdma_wr), and acknowledges a queue disable or stop once rxbuf
+//           has flushed the queue and every frame selected before the push has retired (its
 //           completion taken by cmpl, or none made).
 //           Every frame taken from rxbuf that gets no ordinary completion is reported to
 //           the statistics unit as a drop of its function and queue.
@@ -120,14 +120,14 @@ module ebt_rxdma
   assign q_on   = q_en & ~q_stop;
   assign q_live = ~q_stop;
 
-  // q_on gates selection and new descriptor requests. A QOP_STOP (an error reported by
-  // another unit, such as a descriptor-read error) ends new work only: it clears the enable
-  // but keeps the epoch, so frames already issued, whose descriptors were read before the
-  // stop, are still written and completed (cmpl keeps the enable epoch too). dfetch sends
-  // a descriptor-read error only after rxdma has asked for every good descriptor, so these
-  // frames are exactly those placed before the failing index. A disable or scrub changes
-  // the epoch and discards them; a write error of the queue (q_stop) discards its later
-  // frames.
+  // q_on gates selection and new descriptor requests. A QOP_STOP (qm's error stop) ends new
+  // work only: it clears the enable but keeps the epoch, so frames already issued, whose
+  // descriptors were asked for before the stop, are still written and completed (cmpl keeps
+  // the enable epoch too), and the stop's drain acknowledgement waits for them. dfetch
+  // releases a descriptor-read error only after rxdma has asked for every good descriptor,
+  // so these frames are exactly those placed before the failing index. A disable or scrub
+  // changes the epoch and discards them; a write error of the queue (q_stop) discards its
+  // later frames.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,15 +303,22 @@ module ebt_rxdma
   );
 
   // ------------------------------------------------------------------ drain
-  // Frames granted and not yet retired, counted; a disable snapshots the count (with this
-  // cycle's grant) and waits for that many retirements and for rxbuf's flushed event. A frame
-  // with a completion retires when cmpl takes the completion, so the acknowledgement, and
-  // the drain qm then sends to cmpl, come after every such completion is in cmpl's pipeline.
+  // Frames granted and not yet retired, counted; a disable or a stop snapshots the count
+  // (with this cycle's grant) and waits for that many retirements and for rxbuf's flushed
+  // event (rxbuf flushes the queue on either push). A frame with a completion retires when
+  // cmpl takes the completion, so the acknowledgement, and the drain qm then sends to cmpl,
+  // come after every such completion is in cmpl's pipeline. After a disable the queue's
+  // frames retire discarded (new epoch); after a stop (epoch kept) those issued before it
+  // are written and retire with their completions, and those still waiting for issue are
+  // consumed without writes. qm handles one disable or stop at a time; a push that starts a
+  // drain while another is pending (qm gave up that one at a scrub) replaces it.
   // Retirements from the ring come in grant order, but a stale selection dropped before
   // issue retires at once, ahead of every frame in the ring (all granted before it). It is
   // one of the snapshot's frames only while selections of the snapshot are still waiting
   // for issue (selections leave the selection FIFO in grant order); one granted after the
-  // disable must not take the count of an older frame still writing into the queue.
+  // push must not take the count of an older frame still writing into a queue. A stale
+  // selection is of a queue enabled again with a new epoch, never of the queue whose drain
+  // qm waits for: that queue is enabled again only after the acknowledgement.
   logic [ FlyW-1:0] in_flight;
   logic [ FlyW-1:0] in_flight_next;
   logic [ FlyW-1:0] sel_wait;  // selections granted, not yet issued or dropped
@@ -326,10 +333,10 @@ module ebt_rxdma
   logic             dr_done;
 
   assign in_flight_next = in_flight + FlyW'(grant_valid) - FlyW'(retire_valid);
-  assign sel_wait_next  = sel_wait + FlyW'(grant_valid) - FlyW'(sel_popped);
-  assign dr_start       = cfg_rx && (qm_all_qcfg.op == QOP_DISABLE);
-  assign dr_done        = dr_active && dr_flushed && (dr_left == '0);
-  assign dr_retire      = retire_valid && (!retire_skip || (dr_sel_left != '0));
+  assign sel_wait_next = sel_wait + FlyW'(grant_valid) - FlyW'(sel_popped);
+  assign dr_start = cfg_rx && ((qm_all_qcfg.op == QOP_DISABLE) || (qm_all_qcfg.op == QOP_STOP));
+  assign dr_done = dr_active && dr_flushed && (dr_left == '0);
+  assign dr_retire = retire_valid && (!retire_skip || (dr_sel_left != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -26,6 +26,31 @@ bind ebt_rxdma ebt_rxdma_epoch_chk #(
   .frm_empty     (u_wr.frmq_head.empty)
 );
 
+bind ebt_rxdma ebt_rxdma_drain_chk #(
+  .Cfg     (Cfg),
+  .RetDepth(RetDepth)
+) u_drain_chk (
+  .clk         (core_clk),
+  .rst_n       (core_rst_n),
+  .qcfg_valid  (qm_all_qcfg_valid),
+  .qcfg        (qm_all_qcfg),
+  .qev_valid   (rxbuf_rxdma_qev_valid),
+  .qev_ready   (rxbuf_rxdma_qev_ready),
+  .qev         (rxbuf_rxdma_qev),
+  .sel_valid   (sel_valid),
+  .sel_q       (sel_q),
+  .sel_skip    (u_wr.sel_skip),
+  .head_q      (u_wr.sel_head.q),
+  .ag_start    (u_wr.ag_start),
+  .meta_q      (u_wr.meta_head.q),
+  .retire_valid(retire_valid),
+  .retire_skip (retire_skip),
+  .cmpl_valid  (rxdma_cmpl_req_valid),
+  .cmpl        (rxdma_cmpl_req),
+  .qack_valid  (rxdma_qm_qack_valid),
+  .qack        (rxdma_qm_qack)
+);
+
 bind ebt_rxdma ebt_rxdma_credit_chk #(
   .FrmCredits(FrmCredits)
 ) u_credit_chk (

@@ -144,7 +144,7 @@ module ebt_rxdma_chk
   a_qack :
   assert property (rxdma_qm_qack_valid |-> dr_active);
   // the frames a drain still counts include its selections still waiting for issue (a stale
-  // selection granted after the disable takes no frame's count)
+  // selection granted after the disable or stop takes no frame's count)
   a_drain_sel :
   assert property (dr_active |-> (dr_sel_left <= dr_left));
 

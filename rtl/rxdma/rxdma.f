@@ -7,6 +7,7 @@ rtl/rxdma/ebt_rxdma_wr.sv
 rtl/rxdma/ebt_rxdma.sv
 rtl/rxdma/ebt_rxdma_chk.sv
 rtl/rxdma/ebt_rxdma_epoch_chk.sv
+rtl/rxdma/ebt_rxdma_drain_chk.sv
 rtl/rxdma/ebt_rxdma_credit_chk.sv
 rtl/rxdma/ebt_rxdma_resv_chk.sv
 rtl/rxdma/ebt_rxdma_bind.sv
