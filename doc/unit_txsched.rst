@@ -167,7 +167,9 @@ end, each granted with the job's function and the epoch of the queue's enable, w
 keeps across the stop. Its function's work loses the queue's packets and keeps its
 continuation (one in ``pk`` while ``seg_active`` and not held). A probe's charge that comes
 after the stop with ``seg_more`` still sets ``seg_active``; the send's last charge leaves
-the stopped queue with no work. The disable or scrub that follows ends what is left. A job
+the stopped queue with no work. The stop's acknowledgement waits for that end ("Credits,
+jobs and drain"), so qm's disable after it finds the send over; a scrub that comes during
+the stop (a function-level reset) ends what is left. A job
 granted in the cycle before a configuration's (stage C in its cycle) still leaves: after a
 disable or scrub txdma finds it stale, after a stop it runs. ``hold`` is kept by every
 configuration: the held job's charge still comes (one charge per job) and clears it; after
@@ -364,10 +366,29 @@ A decision is allowed only when ``jobs in flight + searches in flight < tx_jobs_
 the job FIFO (8 entries) has room for it and the searches ahead (stages R, A, B and C; the
 grant then always finds both).
 ``seq`` increments by one per grant. The queue of every granted job is kept in a FIFO of
-``tx_jobs_port`` entries in seq order; ``txoff_txsched_credit`` removes the oldest. On a
-``QOP_DISABLE`` of a queue of this port the queue stops being scheduled in the cycle the push
-is applied; ``txsched_qm_qack`` is sent when no entry of the in-flight FIFO holds the queue
-(parallel compare), that is when every job granted for it has left txoff.
+``tx_jobs_port`` entries in seq order; ``txoff_txsched_credit`` removes the oldest.
+
+Drain acknowledgement. A ``QOP_DISABLE`` or ``QOP_STOP`` of a TX queue whose ``port`` is
+``Port`` arms it; a push of another port's queue arms nothing. The queue stops being
+scheduled in the cycle the push is applied (a stopped queue keeps its send's
+continuations, "Large sends"). ``txsched_qm_qack`` is sent when no entry of the in-flight
+FIFO holds the queue (parallel compare), that is when every job granted for it has left
+txoff, and, for a stop, when besides the queue has no large send in progress:
+``seg_active`` and ``hold`` both clear, so every continuation of the send has been granted
+and the last one's charge is back; with the in-flight compare the acknowledgement of a
+stop therefore follows the credit of the send's last segment. The send state is read from
+``seg_active | hold`` (``send_map`` of ``ebt_txsched_lsend``) by a 1,024:1 multiplexer
+from the ``ack_qid`` flops into a flop, so it is one cycle old; that only delays the
+acknowledgement, since a stopped queue is granted no probe and its send, once over, does
+not start again. A disable clears ``seg_active`` itself and its acknowledgement does not
+use the read (a held job's charge only clears ``hold``), so it keeps its timing: the
+acknowledgement leaves in the cycle after the first cycle, from the third after the push,
+in which no job of the queue is in flight, 4 cycles after the push for a queue with none;
+a stop of an idle queue is acknowledged as fast. One acknowledgement is pending at a time,
+since qm handles one disable or stop at a time; a push that arms while one is pending
+(possible once a scrub has ended qm's wait for it) replaces it: the pending one may still
+leave in the cycle the push is registered, never after, and the new one is not
+acknowledged in its arming cycle, so each push gets at most one acknowledgement.
 
 Registers
 ---------
@@ -435,10 +456,18 @@ This version's RTL (implementation page, "Units of Single-25G Compact alone" and
 Dual-100G Server alone"): Compact ``make synth SYN_CFG=compact SYN_UNIT=txsched`` on commit
 8993f77, +771.4 ps as synthesized and +661.7 ps after buffering, 19,105 cells, 2,129 flops,
 no macro, worst path the registered function (``d_f``) through the per-function work counts
-into ``pt`` and ``pk``; Dual ``make synth SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=1`` on
-commit 8465c9d, +351.0 ps as synthesized and +198.0 ps after buffering, 223,754 cells,
-20,663 flops, 14 macros, worst path the current function register (``u_func.cur``) through
-the deficit update into the deficits.
+into ``pt`` and ``pk`` (not run again with the stop's acknowledgement); Dual ``make synth
+SYN_CFG=dual SYN_UNIT=txsched SYN_THREADS=1`` on commit 282ca13 (the stop's
+acknowledgement), +271.1 ps as synthesized and +158.9 ps after buffering (TNS 0), 223,553
+cells (241,176 buffered), 20,665 flops, 14 macros, area 30,349.1 um2, worst path after
+buffering the current function register (``u_func.cur``) through the deficit update into
+the deficits, as synthesized the context credit count (``ctx_cnt``) into ``hold``; on
+commit 8465c9d, before it: +351.0 and +198.0 ps, 223,754 cells, 20,663 flops, the same
+worst path after buffering. The acknowledgement's send-state read (``ack_qid`` through the
+1,024:1 multiplexer into ``ack_send``) arrives at 775.7 ps after buffering (slack +1,205.1
+ps; as synthesized +1,274.8 ps), the in-flight compare into ``ack_pend`` has +1,186.8 ps:
+neither is near the worst paths, whose logic did not change and whose slack differs from
+8465c9d's with the mapping of the changed netlist.
 
 Design for 500 MHz (each step keeps the behaviour and one grant per cycle; unit tests and
 the top-level runs listed under Verification):
@@ -687,7 +716,8 @@ Verification
 ------------
 
 Unit tests ``dv/unit/txsched`` (Dual, Port 1) and ``dv/unit/txsched_compact`` (Compact,
-Port 0), one testbench ``tb_txsched.sv``. On commit 37e5d9f seeds 1 to 10 pass on both
+Port 0), one testbench ``tb_txsched.sv``. On commit 376e508 (the stop's acknowledgement)
+seeds 1 to 6 pass on both. On commit 37e5d9f seeds 1 to 10 pass on both
 (``make build/unit/txsched/result`` and ``build/unit/txsched_compact/result``, then the
 binaries with ``+seed=2`` to ``+seed=10``; on the loaded host 68 to 107 s a run on Dual, 4
 to 7 s on Compact); seeds 1-20 pass on both on commit 952dc77. The
@@ -707,7 +737,18 @@ sends (TSO)"):
   with a ``txdma_txsched_ctx_free`` pulse 1-8 cycles later; a stop frees nothing and keeps
   the epoch, so the stopped queue's send goes on;
 * a txoff model sends charged jobs in order at line rate (25 bytes per cycle Dual, 6
-  Compact) and returns one credit per job.
+  Compact) and returns one credit per job;
+* a qm model pushes configurations at most one per 8 cycles and, as qm's drain engine,
+  waits for the acknowledgement of a disable or stop before its next disable or stop
+  (the bulk disables between phases excepted). Every ``QOP_DISABLE`` and ``QOP_STOP`` of a
+  queue of this port waits for one acknowledgement. An acknowledgement of a queue with none
+  waiting, one while a job of the queue is in flight (the txdma model's jobs not yet
+  charged and txoff's not yet credited) or, for a stop, one while its send is in progress
+  (a send holding a context, or a probe or continuation of it not yet charged) fails the
+  test; so does an acknowledgement missing 8 cycles after its queue became idle, the push
+  applied and the job port empty. A scrub of the waiting queue ends qm's wait: its
+  acknowledgement may then still come, until two cycles after the next disable or stop,
+  which replaces it; in the bulk disables a newer push may replace one too.
 
 Checks on every job: the queue is enabled on this port, function and epoch are the
 queue's, seq is consecutive, the queue had an announced packet (continuations excepted),
@@ -727,23 +768,41 @@ plain packet. Scenarios:
   over a longer window, 1.17 of 1.20);
 * drain: a queue disabled with jobs in flight: the acknowledgement comes only after their
   credits returned, and no job of the queue follows;
-* stop and function off: a stopped queue gets no packet or probe once the jobs granted
-  before the stop have left, and no acknowledgement; it is disabled before it is enabled
-  again; a function disabled in the function table gets no job until it is enabled again,
-  then it is scheduled;
+* stop and function off: a queue of plain packets stopped with jobs of it in flight gets no
+  packet or probe once the jobs granted before the stop have left, is acknowledged after
+  their credits returned, and is disabled before it is enabled again; a function disabled
+  in the function table gets no job until it is enabled again, then it is scheduled;
 * stop during a send (directed): the stop lands between two segments, while the probe waits
   for its charge (which then comes with ``seg_more``), while a continuation waits for its
-  charge, and mid-send with the disable before the send ends: continuations to the send's
-  last segment, no packet or probe of the stopped queue for 2,000 cycles while packets are
-  cached, the other queue served, the disable acknowledged only with no job in flight,
-  ``ctx_free`` only in the last case, no credit returned twice;
+  charge, and mid-send with a scrub (a function-level reset) before the send ends:
+  continuations to the send's last segment, the stop acknowledged after that segment's
+  credit (in the last case once the stale jobs have returned), no packet or probe of the
+  stopped queue for 2,000 cycles while packets are cached, the other queue served, the
+  disable acknowledged only with no job in flight, ``ctx_free`` only in the last case, no
+  credit returned twice;
+* stop acknowledgements (directed, ``tb_txsched_stop.svh``): a stop of an idle queue
+  acknowledged at most 5 cycles after its push and in as many cycles as a disable of it
+  (4 and 4 on both configurations); a stop of a queue with 1,400-byte packets in flight
+  acknowledged after their last credit, within 8 cycles of it (3); a stop during a send
+  with credits back at once and a charge latency of 60 cycles, between two segments and
+  while its probe waits for its charge, so that the send is in progress for hundreds of
+  cycles with no job of it in txoff (Dual seed 1: 512 and 580 cycles): acknowledged only
+  after the send's last charge, within 8 cycles of it (5); a disable during a send with the
+  function turned off between two segments (``seg_active`` set, no job of the queue in
+  flight): acknowledged in as many cycles as the idle queue's disable (4); a stop of a queue
+  with jobs in flight, then a scrub of it and a disable of the idle queue while the stop's
+  acknowledgement is pending: the disable acknowledged once, in 4 cycles, the stop's
+  acknowledgement replaced; on Dual a stop of a queue of the other port: no
+  acknowledgement in 2,000 cycles;
 * DWRR with large sends: the same four functions, every second queue sending large sends for
   half its packets (2 to 6 segments, one in ten refused): byte shares within the same 7 %
   (Dual seed 1: 0.0997, 0.2004, 0.3010, 0.3990), the line never idle;
 * random mix: 16 rounds in which a queue (one with a send in progress when there is one,
   mostly while one of its jobs waits for its charge) is disabled, stopped (in a quarter of
-  the rounds; then disabled at a random time or after the send ends) or scrubbed and
-  enabled again, with random charge latency, segment counts (2 to 13) and refusals; stale
+  the rounds: acknowledged once the send ended, then disabled at a random time), stopped
+  and scrubbed at a random time after the stop (a quarter: before or after the stop's
+  acknowledgement; every stop must be acknowledged) or scrubbed, and enabled again, with
+  random charge latency, segment counts (2 to 13) and refusals; stale
   jobs and ``ctx_free`` pulses occur on every seed; then twice a function-level reset of a
   function with a send in progress (``flr_active``: no job of the function from then on,
   its queues scrubbed, txdma frees the context, the queues enabled again once the reset is
@@ -790,6 +849,30 @@ checker's work-count range), probes never marked (a large send granted as a pack
 test. The credit check is in the grantable bitmap, with the checker's probe-credit
 assertion behind it; on commit 557b405, whose stage B also had a credit guard at grant,
 removing both the guard and the bitmap's credit term failed the test.
+
+Drain acknowledgement checks (``ebt_txsched_chk``, bound in the unit tests and at the top
+level), against a reference of the ``QOP_DISABLE`` and ``QOP_STOP`` pushes of this port's
+TX queues and a shadow of the jobs in flight (grant to credit): an acknowledgement is only
+for such a push not yet acknowledged (``a_qack_armed``: the latest push from the fourth
+cycle after it, the one it replaced until the second), never while a job of its queue was
+in flight in the cycle before (``a_qack_idle``), for a stop never while the queue's
+``seg_active`` or ``hold`` was set in either of the two cycles before (``a_qack_send``),
+and it leaves in the cycle after the first cycle, from the third after the push, in which
+no job of the queue is in flight and, for a stop, the queue had no send in progress in the
+cycle before (``a_qack_prompt``). For a disable that is the rule of the unit before stops
+were acknowledged, so every disable of every run checks that its timing is unchanged.
+Planted faults (each on a copy, Dual seed 1, run with the checkers bound and again
+without them): a stop acknowledged on its jobs in flight alone (the send condition
+removed) fails ``a_qack_send`` in the random mix, and without the checkers the test (a
+stop acknowledged with its send in progress); ``QOP_STOP`` not arming fails
+``a_qack_prompt`` in "stop and function off"; ``hold`` left out of the send bitmap fails
+the test in "stop acknowledgements" (the stop acknowledged while the probe, its credit
+back, waits for its charge), with or without the checkers (which read the same bitmap); the
+send condition applied to disables too fails ``a_qack_prompt`` in "stop acknowledgements"
+(the disable between two segments acknowledged a cycle late), and without the checkers the
+test (5 cycles against the idle queue's 4); the arming cycle not excluded fails
+``a_qack_armed`` there (the replacing disable acknowledged twice), and without the
+checkers the test (an acknowledgement with nothing waiting for it).
 
 Planted faults of the scheduler without large sends (commit 3e03b9f): the drain
 acknowledgement ignoring jobs in flight, a credit off by one and a visit granted without the
