@@ -435,8 +435,9 @@ While the reset is under way the function is quiesced: its doorbells, CQDBs and 
 register accesses are ignored and counted in DB_DROPPED, its queues are not scheduled, its
 received frames are dropped and counted, its completions and interrupts are discarded and it
 gets no event. The block then scrubs every queue of the function's ranges (each returns to
-its reset state, disabled, with a new epoch; a disable in progress is abandoned), waits for
-its outstanding AXI reads and writes and RX buffer frames to drain, and clears its
+its reset state, disabled, with a new epoch; a disable in progress is abandoned, and so is
+a queue error that does not show yet), waits for its outstanding AXI reads and writes and RX
+buffer frames to drain, and clears its
 completion-ring and moderation state, its 16 MSI vectors (address and data zero, masked, not
 pending), its counters and those of its queues, its RSS key and indirection table, its
 mailboxes both ways, its error cause and count and its event vector, and deletes its

@@ -238,7 +238,12 @@ valid after edge t+2, counted 3):
 Timing notes: ``c0`` is a 32 x 11-bit compare and a priority encoder; ``c2`` is the
 forwarding multiplexer, the register field logic and FIFO inputs; victim choice is two 32-bit
 priority encoders in one cycle; DB_DROPPED is a 64:1 multiplexer and a 32-bit incrementer in
-``s1``. No path has been timed yet.
+``s1``; the stop-pending bitmaps are set from ``c2`` as the doorbell bitmaps are, and the
+drain engine registers its choice between the FIFO head and the bitmaps' grant registers.
+Synthesis of qm alone on Compact (``make synth SYN_CFG=compact SYN_UNIT=qm``): 26,408 cells
+(10 macros, 4,442 flops), worst setup slack +867 ps at the 2.0 ns period at the slow corner
+(+848 ps after fanout buffering), on an input-to-output path (an error report's valid
+through the ``c0`` arbitration to ``regs_qm_req_ready``).
 
 Verification
 ------------
@@ -299,12 +304,20 @@ epochs, states). Checked:
   disable drained normally (the engine is free); and the walk of a disabled function's
   ranges.
 
-Seeds 1 to 4 pass on both configurations with the function-level reset steps (seeds 5 to 8
-pass on commit 939424b, whose testbench has no such steps); with the Q_STATUS checks seeds 1
-to 3 pass on both (enable_pend seen 74 times on Dual, 19 on Compact), and a planted fault on
-a copy that never reads the enable as pending is caught on Dual seed 1. A
-planted fault in the walk (one queue past the TX range) is caught by ``ebt_qm_flr_chk``. Three planted faults (no forwarding, no miss-queue
-ordering check, fill not written) are each caught.
+Seeds 1 to 8 pass on both configurations with the error-stop steps (``+seed=N`` on the unit
+builds). Planted faults, each on a copy of the tree and each caught on Compact seed 1 (the
+last two on Dual as well): a stop's done issued without cmpl's drain (by
+``ebt_qm_drain_chk`` and, with the checkers unbound, by the testbench: fn_err and the error
+before cmpl's acknowledgement); a stop waiting for dfetch's acknowledgement (error never
+shown); doorbells applied while stopping (by ``ebt_qm_ctx_chk``; unbound, by the stale
+producer index in a notification and Q_PROD); no fn_err at a disable of a stopping queue;
+Q_STATUS showing the error while stopping (unbound: the register read-back); a scrub not
+ending a stop's wait (cmpl drain of a queue no longer under way); the disable FIFO not
+alternating with the stop bitmaps; a pending stop acting on a queue enabled again; the
+other port's txsched acknowledgement taken (Dual). Earlier: a copy that never reads the
+enable as pending is caught on Dual seed 1; a fault in the walk (one queue past the TX
+range) by ``ebt_qm_flr_chk``; three faults (no forwarding, no miss-queue ordering check,
+fill not written) are each caught.
 
 Not done or not tested
 ----------------------
@@ -314,7 +327,13 @@ Not done or not tested
 - The Compact configuration has 16 contexts, fewer than the cache entries: no eviction there.
 - The race of a hit and an eviction of the same line is covered by random traffic and
   read-back, not by a directed case.
-- More than 16 disables waiting for the drain engine hold Q_CTRL writes, and with them the
-  function's register bus, until the engine takes the next one (disables are rare; one drain
-  at a time as the interface specifies).
-- No coverage run, no formal proof, no timing run yet.
+- More than 16 disables waiting for the drain engine (besides the one under way) hold Q_CTRL
+  writes, and with them the function's register bus, until the engine takes the next one
+  (disables are rare; one drain at a time as the interface specifies). Error reports never
+  wait for room there: the stop-pending set is a bitmap.
+- The engine matches an acknowledgement by queue, not by epoch: a late acknowledgement of an
+  abandoned disable or stop that arrived after a new disable or stop of the same queue had
+  started would be taken for the new one (it needs the function's reset, a new enable and a
+  new error or disable of the queue within the old acknowledgement's delay; not tested).
+- No formal proof of the drain engine or of the context rules; their checkers run in the
+  unit and top-level simulations.
