@@ -150,6 +150,7 @@ class ebt_axil_drv;
         r_done = 1;
         rdata  = vif.rdata;
         rresp  = vif.rresp;
+        if (omon != null) omon.note_reg_rd(raddr, rdata);
       end
       if (++t > int'(timeout)) $fatal(1, "axil: write %h with read %h timed out", waddr, raddr);
     end
@@ -235,6 +236,7 @@ class ebt_axil_drv;
         r_done = 1;
         data   = vif.rdata;
         resp   = vif.rresp;
+        if (omon != null) omon.note_reg_rd(addr, data);
       end
       if (++t > int'(timeout)) $fatal(1, "axil: read %h timed out", addr);
     end

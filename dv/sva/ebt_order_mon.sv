@@ -43,6 +43,7 @@ class ebt_order_mon extends ebt_axi_listener;
   ebt_irq_chain cq_chain[bit [63:0]];  // completion entry address -> chain of its last write
   int n_msi_fired[int];  // {func, vector} -> MSIs checked by the firing rule
   bit q_on[int];  // {func, rx, queue} -> enabled by a Q_CTRL write, not disabled since
+  bit q_err[int];  // {func, rx, queue} -> its last Q_STATUS read showed the error state
   int cq_top[int];  // {func, rx, queue} -> index after the highest completion entry written
   int cq_idx[bit [63:0]];  // completion entry address -> index of its last write (0 at enable)
   int qirq_of[int];  // {function, rx, relative queue} -> its Q_IRQ word
@@ -117,7 +118,10 @@ class ebt_order_mon extends ebt_axi_listener;
           count_arm(f, qvec_of[(f<<11)|q]);
           enable_arm((f << 11) | q);
         end
-        if (!d[0]) q_on[(f<<11)|q] = 0;
+        if (!d[0]) begin
+          q_on[(f<<11)|q]  = 0;
+          q_err[(f<<11)|q] = 0;
+        end
       end
       R_CQDB: begin
         q = (int'(d[30]) << 10) | int'(d[25:16]);
@@ -155,13 +159,27 @@ class ebt_order_mon extends ebt_axi_listener;
     return ev_vec.exists(k) || ((k & 15) == 0 && !(ev_set.exists(k >> 4) && ev_set[k>>4]));
   endfunction
 
-  // An enable of queue qk (Q_CTRL written 1): a new chain when the queue was off (its ring
-  // restarts at index 0), else an arming whatever the queue's state (an enable from the
-  // error state restarts it; one of an enabled queue does nothing).
+  // Register read answered on the AXI4-Lite port: page f, offset, data. A Q_STATUS read
+  // records whether the selected queue shows the error state, which only an enable, a
+  // disable or a function-level reset ends.
+  function void note_reg_rd(bit [31:0] addr, bit [31:0] d);
+    int f;
+    int q;
+    f = int'(addr >> 12);
+    if (int'(addr[11:0]) != R_Q_STATUS) return;
+    q                = qsel_of.exists(f) ? qsel_of[f] : 0;
+    q_err[(f<<11)|q] = d[2];
+  endfunction
+
+  // An enable of queue qk (Q_CTRL written 1): a new chain when the queue was off or was read
+  // in the error state (its ring restarts at index 0; the old chain keeps bounding the
+  // vector's firings), else an arming whatever the queue's state (the queue may be in the
+  // error state unread; an enable of an enabled queue does nothing).
   local function void enable_arm(int qk);
     int vk;
     vk = ((qk >> 11) << 4) | qvec_of[qk];
-    if (!(q_on.exists(qk) && q_on[qk])) begin
+    if (!(q_on.exists(qk) && q_on[qk]) || (q_err.exists(qk) && q_err[qk])) begin
+      q_err[qk]    = 0;
       ebt_irq_chain ch;
       q_on[qk]     = 1;
       cq_top[qk]   = 0;
