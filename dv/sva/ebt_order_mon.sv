@@ -179,8 +179,8 @@ class ebt_order_mon extends ebt_axi_listener;
     int vk;
     vk = ((qk >> 11) << 4) | qvec_of[qk];
     if (!(q_on.exists(qk) && q_on[qk]) || (q_err.exists(qk) && q_err[qk])) begin
-      q_err[qk]    = 0;
       ebt_irq_chain ch;
+      q_err[qk]    = 0;
       q_on[qk]     = 1;
       cq_top[qk]   = 0;
       ch           = new(vk, qirq_of[qk], longint'(g_cycle), ebt_tb_pkg::g_cqdb_tap);
