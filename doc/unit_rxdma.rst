@@ -57,7 +57,10 @@ Selection
   the function's queues: the function's range (RXQ base and count from the function table)
   is searched from the queue after its last grant, first word-level (32 words of 32 bits,
   range masks from thermometer codes), then bit-level on the live bitmap, so a bit cleared
-  meanwhile is never granted. A search starts every other cycle (one frame per two cycles);
+  meanwhile is never granted. The word-level stage also chooses the word and its range mask
+  and registers them, so that the bit-level stage starts from flops: it reads the chosen
+  word's eligibility and enable bits, finds the lowest candidate and grants it (the queue's
+  lock and eligibility bits, its function's pointer). A search starts every other cycle (one frame per two cycles);
   a granted queue's bit is cleared and the queue locked until its selection event has
   claimed the descriptors, so a queue is never granted twice for one head frame. A bit found
   on a queue that is no longer enabled is cleared without a grant. A queue's disable, stop

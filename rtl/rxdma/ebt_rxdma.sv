@@ -332,10 +332,38 @@ module ebt_rxdma
   logic             dr_start;
   logic             dr_done;
 
-  assign in_flight_next = in_flight + FlyW'(grant_valid) - FlyW'(retire_valid);
-  assign sel_wait_next = sel_wait + FlyW'(grant_valid) - FlyW'(sel_popped);
-  assign dr_start = cfg_rx && ((qm_all_qcfg.op == QOP_DISABLE) || (qm_all_qcfg.op == QOP_STOP));
-  assign dr_done = dr_active && dr_flushed && (dr_left == '0);
+  // The counts plus or minus one come from their flops; the late grant, retirement and
+  // issue only select among them (the grant ends the selection's search stage 2).
+  logic [ FlyW-1:0] in_flight_inc;
+  logic [ FlyW-1:0] in_flight_dec;
+  logic [ FlyW-1:0] sel_wait_inc;
+  logic [ FlyW-1:0] sel_wait_dec;
+
+  assign in_flight_inc = in_flight + 1'b1;
+  assign in_flight_dec = in_flight - 1'b1;
+  assign sel_wait_inc  = sel_wait + 1'b1;
+  assign sel_wait_dec  = sel_wait - 1'b1;
+
+  logic [1:0] fly_step;  // {grant, retirement}
+  logic [1:0] wait_step;  // {grant, issue or drop}
+  assign fly_step  = {grant_valid, retire_valid};
+  assign wait_step = {grant_valid, sel_popped};
+
+  always_comb begin
+    case (fly_step)
+      2'b10:   in_flight_next = in_flight_inc;
+      2'b01:   in_flight_next = in_flight_dec;
+      default: in_flight_next = in_flight;
+    endcase
+    case (wait_step)
+      2'b10:   sel_wait_next = sel_wait_inc;
+      2'b01:   sel_wait_next = sel_wait_dec;
+      default: sel_wait_next = sel_wait;
+    endcase
+  end
+
+  assign dr_start  = cfg_rx && ((qm_all_qcfg.op == QOP_DISABLE) || (qm_all_qcfg.op == QOP_STOP));
+  assign dr_done   = dr_active && dr_flushed && (dr_left == '0);
   assign dr_retire = retire_valid && (!retire_skip || (dr_sel_left != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin

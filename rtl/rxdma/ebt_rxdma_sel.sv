@@ -474,13 +474,47 @@ module ebt_rxdma_sel
     end
   end
 
+  // The word to search: the first with a candidate at or after the start, else the first
+  // from the range's low end (wrapping). It and its mask are chosen here from the registered
+  // search values and registered, so that stage 2 starts from flops.
+  logic             ws_found;
+  logic [WordW-1:0] ws_idx;
+  logic             wl_found;
+  logic [WordW-1:0] wl_idx;
+
+  ebt_prio_enc #(
+    .N(Words)
+  ) u_ws (
+    .req  (v_start),
+    .found(ws_found),
+    .idx  (ws_idx)
+  );
+
+  ebt_prio_enc #(
+    .N(Words)
+  ) u_wl (
+    .req  (v_lo),
+    .found(wl_found),
+    .idx  (wl_idx)
+  );
+
+  logic             s1_found;
+  logic [WordW-1:0] s1_pick_w;
+  logic [ WayN-1:0] s1_pick_mask;
+
+  assign s1_found = ws_found || wl_found;
+  assign s1_pick_w = ws_found ? ws_idx : wl_idx;
+  assign s1_pick_mask = ws_found ? word_mask(
+    ws_idx, s1_start, s1_hi
+  ) : word_mask(
+    wl_idx, s1_lo, s1_hi
+  );
+
   logic                s2_valid;
   logic [FuncIdxW-1:0] s2_f;
-  logic [   QIdxW-1:0] s2_lo;
-  logic [   QIdxW-1:0] s2_hi;
-  logic [   QIdxW-1:0] s2_start;
-  logic [   Words-1:0] s2_v_start;
-  logic [   Words-1:0] s2_v_lo;
+  logic                s2_found;
+  logic [   WordW-1:0] s2_pick_w;
+  logic [    WayN-1:0] s2_pick_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -492,47 +526,22 @@ module ebt_rxdma_sel
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_f       <= s1_f;
-      s2_lo      <= s1_lo;
-      s2_hi      <= s1_hi;
-      s2_start   <= s1_start;
-      s2_v_start <= v_start;
-      s2_v_lo    <= v_lo;
+      s2_f         <= s1_f;
+      s2_found     <= s1_found;
+      s2_pick_w    <= s1_pick_w;
+      s2_pick_mask <= s1_pick_mask;
     end
   end
 
   // ------------------------------------------------------------------ search, stage 2
-  logic             ws_found;
-  logic [WordW-1:0] ws_idx;
-  logic             wl_found;
-  logic [WordW-1:0] wl_idx;
-  logic [WordW-1:0] pick_w;
-  logic [QIdxW-1:0] pick_x;
   logic [ WayN-1:0] pick_bits;
   logic             pick_found;
   logic [ WayW-1:0] pick_b;
   logic [QIdxW-1:0] pick_q;
+  logic [ WayN-1:0] on_bits;  // q_on of the picked word
 
-  ebt_prio_enc #(
-    .N(Words)
-  ) u_ws (
-    .req  (s2_v_start),
-    .found(ws_found),
-    .idx  (ws_idx)
-  );
-
-  ebt_prio_enc #(
-    .N(Words)
-  ) u_wl (
-    .req  (s2_v_lo),
-    .found(wl_found),
-    .idx  (wl_idx)
-  );
-
-  assign pick_w    = ws_found ? ws_idx : wl_idx;
-  assign pick_x    = ws_found ? s2_start : s2_lo;
   // The bitmap is read live: a bit cleared since stage 1 is not granted.
-  assign pick_bits = elig[pick_w] & word_mask(pick_w, pick_x, s2_hi);
+  assign pick_bits = elig[s2_pick_w] & s2_pick_mask;
 
   ebt_prio_enc #(
     .N(WayN)
@@ -542,17 +551,21 @@ module ebt_rxdma_sel
     .idx  (pick_b)
   );
 
+  // The queue's enable is read as the picked word's bits (from the registered word) and
+  // then the found bit, not through a multiplexer of every queue after the bit search.
   if (Words > 1) begin : g_pick_multi
-    assign pick_q = {pick_w, pick_b};
+    assign pick_q  = {s2_pick_w, pick_b};
+    assign on_bits = q_on[s2_pick_w*WayN+:WayN];
   end else begin : g_pick_single
-    assign pick_q = QIdxW'(pick_b);
+    assign pick_q  = QIdxW'(pick_b);
+    assign on_bits = WayN'(q_on);
   end
 
   // A found bit of a queue that is no longer enabled is cleared without a grant.
-  assign clr_en      = s2_valid && (ws_found || wl_found) && pick_found;
+  assign clr_en      = s2_valid && s2_found && pick_found;
   assign clr_q       = pick_q;
   assign clr_f       = s2_f;
-  assign g_grant     = clr_en && q_on[pick_q];
+  assign g_grant     = clr_en && on_bits[pick_b];
   assign grant_valid = g_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
