@@ -212,8 +212,8 @@ report back instead:
   packet; they are not waited for. With no whole packet cached the report is sent at once;
 * RX: the report is sent when rxdma has read every cached descriptor before the failing
   index, by the request that makes ``cons = valid``. rxdma reads descriptors only for
-  frames, so the error becomes visible (Q_STATUS, function event) only once frames have
-  used the buffers before the failing index; until then the queue keeps receiving into them.
+  frames, so the report is released only once frames have taken the buffers before the
+  failing index; until then the queue keeps receiving into them.
   The failing read's availability event is marked ``last`` (sent even when it adds no
   descriptor), so rxdma knows that no more will come: a head frame that needs more buffers
   than are left takes the rest and is dropped (:doc:`unit_rxdma`, "Stops and
@@ -227,16 +227,23 @@ report back instead:
 A zero-length TX descriptor (``QERR_BAD_DESC``) follows the same path (the packets before
 it are sent).
 
-In the full block (TX): dfetch knows when txdma has asked for a packet's descriptors, not
-when the packet has left, and that is enough. When the report is released every whole
-packet before the failing index has been asked for, so its job was granted and its
-descriptors reach txdma; the stop ends none of them: txdma keeps the queue's epoch and a
-large send's segmentation context, txsched keeps granting the send's continuations, txoff
-keeps its live send. Each packet is sent with its completion, a large send with every
-segment (a failed one ends with its completion, as any failed send). A stop that comes from
-another unit's error report (a completion-write error, for example) finds no held report: a
-job granted before it whose descriptor request reaches dfetch after it is answered stale
-(the cache is gone) and is flushed without a completion.
+In the full block: dfetch knows when txdma has asked for a packet's descriptors (RX: when
+rxdma has read them), not when the packet has left or the frame has been written. When the
+report is released every whole packet before the failing index has been asked for, so its
+job was granted and its descriptors reach txdma; the stop ends none of them: txdma keeps
+the queue's epoch and a large send's segmentation context, txsched keeps granting the
+send's continuations, txoff keeps its live send. Each packet is sent with its completion, a
+large send with every segment (a failed one ends with its completion, as any failed send);
+on RX each frame that took a buffer before the failing index is written with its
+completion. qm makes the error visible only after its drain engine has seen the stop
+through (inter-unit interfaces page, "Error reports"): the acknowledgement of the txsched
+instance of the queue's port (every job of the queue back, no large send in progress) or of
+rxdma (every frame selected before the stop retired), then cmpl's drain of the queue's
+completions and their interrupts. So when Q_STATUS first shows the error and the function
+event is raised, that work is done, and an enable or a disable written then finds none of it
+in flight. A stop that comes from another unit's error report (a completion-write error, for
+example) finds no held report: a job granted before it whose descriptor request reaches
+dfetch after it is answered stale (the cache is gone) and is flushed without a completion.
 
 Disable, stop and drain acknowledgement
 ---------------------------------------
