@@ -79,11 +79,11 @@ RX packets, bytes   an rxdma completion request handshake without ``no_buf``: on
 RX errors           the same completion with any of ``ip_bad``, ``l4_bad``, ``runt``,
                     ``fcs_err``, ``bad_len``, ``oversize``, ``dma_err`` (``fragment``, the
                     good flags and ``vlan`` are not errors)
-RX drops            an rxbuf drop event other than NO_DEST: function ``func``; queue ``qid``
-                    too, except for cause REPLICA, which carries no queue and counts for the
-                    function only; and an rxdma drop event (frame handed to rxdma and
-                    dropped there, the ``no_buf`` completion's frame included): function
-                    and queue
+RX drops            an rxbuf drop event other than NO_DEST, and an rxdma drop event (frame
+                    handed to rxdma and dropped there, the ``no_buf`` completion's frame
+                    included): function ``func``; queue ``qid`` too when it lies in the
+                    function's RX range (below), except for cause REPLICA, which carries no
+                    queue and counts for the function only
 port RX drops       a ``port_stats_rx_drop`` pulse (frame the MAC delivered while the port
                     FIFO had no room)
 port no-destination an rxbuf admission drop event of port ``p`` with cause NO_DEST: a frame
@@ -105,6 +105,21 @@ charged for traffic addressed to nobody). Every other dropped frame (or replica)
 RX drop of the function it was for, so each frame that reaches the receive path is counted
 exactly once per destination: as an RX packet, as an RX drop, or as a port no-destination
 drop (or, before it, as a port RX drop at the FIFO).
+
+A drop event's queue is counted only when it lies in its function's RX range: the queue
+is one the configuration has (below ``Cfg.num_rxq``) and its distance above the function's
+``rxq_base``, counted modulo the 1,024 queue numbers, is below ``rxq_count`` (the test the
+classifier applies to an indirection entry and rxbuf to RX_DEFQ, and the translation of the
+register window). Otherwise the event counts for the function only. Such events come from the
+drops whose queue the function did not choose through its own range: a replica whose RX_DEFQ
+is outside its function's range, refused at admission (QUEUE_OFF, or FUNC_OFF while the
+function is disabled or in reset) or at enqueue, carries rxbuf's ``rxq_base + RX_DEFQ``, a
+queue of another function, of none, or past the configuration's queues (a number whose low
+bits would name another function's row of a smaller bank); a flushed or rxdma-dropped frame
+carries the queue it was stored for, which the PF may since have given to another function.
+Counting them on that queue would let one function's configuration move another function's
+per-queue counter. The range is read from the function table one cycle after the event's
+handshake, so an event within a cycle of a table write may be judged by either table.
 
 Choices where the specification leaves room:
 
@@ -148,8 +163,8 @@ events generated after the scrub request, whatever was buffered in the unit:
 - Every function has a generation bit, toggled in the cycle after its scrub request. An event
   takes its function's bit in its handshake cycle (the cycle of the pulse for a drop). An
   event whose handshake is in the scrub request's cycle or earlier is the old incarnation's;
-  wherever it is still buffered when the bit toggles, it is discarded: an accumulator holding
-  it is dropped (neither pushed nor merged into, so a merge never carries an old part into the
+  wherever it is still buffered when the bit toggles, it is discarded: a drop event in the
+  range stage is not passed on, an accumulator holding it is dropped (neither pushed nor merged into, so a merge never carries an old part into the
   new generation; an event arriving meanwhile replaces it and is not counted as lost), and a
   FIFO head holding it is popped without asking the arbiter, so its slot goes to the next
   request. A discarded event is not lost and not counted in ``STATS_LOST``.
@@ -200,6 +215,15 @@ Observation
   (``gen`` the function's generation in the handshake cycle; an rxdma drop whose returned bit
   is not its function's current one is not registered) and one 32-bit increment per
   counter of the pipeline (packets 1, bytes, errors 0/1).
+  An RX drop event then passes a range stage: from the observe register (flops only) the
+  function's ``rxq_base`` and ``rxq_count`` are selected from the function table (a flop
+  array in fm; 64:1 on Dual-100G Server), the queue's distance above the base is formed in
+  10 bits and compared with the count, and the result is registered into the key: ``qen`` is
+  cleared, and ``qid`` zeroed, when the queue is outside the range, so that every queue-less
+  drop of one function has one key and merges in the accumulator. The stage also discards an
+  event whose function's scrub was requested in its handshake cycle (its generation already
+  old), so a drop event reaches its source buffer no more out of date than the other sources'
+  events. One stage per drop source (``NumPorts + 3``).
 
 Source buffer (``ebt_stats_src``)
   An accumulator register in front of a FIFO of 34 entries: a two-entry head in flops
@@ -360,7 +384,8 @@ Latency and throughput
 ----------------------
 
 - Event handshake to counter RAM: 6 cycles on an idle pipeline (observe, accumulator, FIFO
-  head, s0, s1, s2). A register read started after that sees the event.
+  head, s0, s1, s2), 7 for an RX drop event (its range stage after the observe register). A
+  register read started after that sees the event.
 - Register answer, handshake to answer: 2 cycles for flop registers, 7 for a counter on an
   idle pipeline, 5 more per further RX drop part (17 on Dual, 12 on Compact for RX drops).
   Measured by the unit test. One request is held at a time.
@@ -386,7 +411,13 @@ Assertions
 ``ebt_stats_chk``: one register request open at a time and one answer per request; pipeline
 read requests held until taken, at most one pipeline asked, answers only for taken reads; the
 observed TX meta and TX/RX completion channels hold valid and payload until ready (the counts
-assume one handshake per event). ``ebt_stats_bank_chk``: no update during the reset sweep, the
+assume one handshake per event); every RX drop event of a function (not NO_DEST) leaves the
+range stage two cycles after its handshake, unless its function's scrub was requested in that
+cycle (rxbuf's always, rxdma's at most that), with its function, with ``qen`` set exactly when
+its cause is not REPLICA and its queue lies in the function's RX range of the table one cycle
+after the handshake, and then with its queue (an account of its own, computed without the
+modulo: the distance from the base taken around the end of the queue numbers).
+``ebt_stats_bank_chk``: no update during the reset sweep, the
 sweep runs once, forwarding hits only name valid updates. ``ebt_stats_pipe_chk``: no event
 of a generation older than its function's (as it stood at the grant) is ever applied in s0;
 a scrub starts only while no walk runs; fresh updates are events only. The common cells'
@@ -400,9 +431,17 @@ Verification
 every counter, written from this page: one RX completion in twenty carries ``no_buf`` (not
 counted), admission drop events carry NO_DEST (function 0, no queue: counted in the port's
 no-destination counter only, read exactly at every readout as a PF-region request with a
-random FSEL as its function, and zero after a reset), and rxdma drop events (DESC_ERR or QUEUE_OFF) arrive at the enqueue drops' rate
-and count for their function and queue. Function table: functions own contiguous queue ranges
-of random size, one owns no TX queue and one no RX queue. Phases:
+random FSEL as its function, and zero after a reset), and rxdma drop events (DESC_ERR or
+QUEUE_OFF) arrive at the enqueue drops' rate and count for their function and queue. Outside
+the floods, 12 % of the drop events (rxbuf's of every cause but NO_DEST and REPLICA, and
+rxdma's) names a queue outside its function's RX range, half the time one of another
+function's range, else any queue number outside it (on Single-25G Compact mostly numbers past
+the 8 queues, whose low bits name another function's row); these draws have a generator of
+their own, so the rest of the stimulus is that of the test without them. REPLICA events carry
+a queue number of their function, as rxbuf's enqueue engine sends it. The model counts a drop
+on its queue only when the queue lies in the range, as "What is counted" states. Function
+table: functions own contiguous queue ranges of random size, one owns no TX queue and one no
+RX queue. Phases:
 
 1. Events from every source, same key, in the first cycles after reset (held during the
    sweep, counted after it).
@@ -438,6 +477,23 @@ function 0's last, which the walk reaches last, so events of the new generation 
 before the walk does. The model drops every event of the function whose
 handshake is in the scrub request's cycle or earlier and counts the later ones. Metas with
 ``tso_bad`` (one in ten) are sent throughout and must not count.
+
+After the stale-accumulator step, the range step: on Single-25G Compact the last function's
+RX range is made to reach two numbers past the last queue (base 6, count 4), and enqueue and
+flush drops of queue numbers 8 and 9 come in every cycle for 40 cycles (counted for the
+function only, never on rows 0 and 1); then, on both configurations, every function is given
+its whole region of RX queues (the rows no function owned become owned) and every counter is
+read exactly, then the ranges are restored. At least one out-of-range drop must have been sent.
+
+With the range stage, seeds 1 to 3 pass in both configurations (5,484 to 5,561 out-of-range
+drop events a run on Dual, 3,414 to 3,603 on Compact). Three planted faults, each on a copy, run on seed 1
+in both configurations: no range check (every queue counted) fails the first exact readout on
+both (function 0's queue 0 drops above the model); the range compared with ``txq_count``
+instead of ``rxq_count`` is caught by ``a_drop_range`` on both and, with that assertion removed,
+by the first exact readout; the bound on the configuration's queues left out passes on Dual
+(where every queue number is a queue) and is caught on Compact by ``a_drop_range`` in the range
+step and, with that assertion removed, by the readout after it (function 0's queue 0 drops 40,
+model 0).
 
 Seed 1 passes in both configurations in ``make test`` (``make build/unit/stats/result``,
 ``build/unit/stats_compact/result``; the ``.ci/run`` of commit 36c5e2d). On commit d9d5b78

@@ -4,16 +4,17 @@
 //           (txdma meta; flush and refused large sends excluded) and TX errors (txoff
 //           completions not OK); per RX queue and function RX packets, bytes and errors (rxdma
 //           completions without no_buf) and RX drops (rxbuf drops other than NO_DEST, rxdma
-//           drops); per port RX FIFO drops and NO_DEST drops. Counter pipelines
-//           (ebt_stats_pipe) hold queue and function counters in RAM: TX packets, TX errors, RX
-//           completions, RX drops in NumPorts + 1 parts that a read sums; port counters and
-//           the lost-event count are flops. Register target "stats" (ebt_stats_regs). A
-//           function-level reset scrub clears the function's and its queues' counters (each
-//           pipeline walks its rows, at least one per four cycles), then pulses
-//           stats_fm_scrub_done; its request toggles the function's generation, so every event
-//           still buffered from before it is discarded.
+//           drops; on the queue only when it is in the function's RX range); per port RX FIFO
+//           drops and NO_DEST drops. Counter pipelines (ebt_stats_pipe) hold queue and
+//           function counters in RAM: TX packets, TX errors, RX completions, RX drops in
+//           NumPorts + 1 parts that a read sums; port counters and the lost-event count are
+//           flops. Register target "stats" (ebt_stats_regs). A function-level reset scrub
+//           clears the function's and its queues' counters (each pipeline walks its rows, at
+//           least one per four cycles), then pulses stats_fm_scrub_done; its request toggles
+//           the function's generation: every event still buffered from before it is dropped.
 // Latency:  event to counter RAM 6 cycles on an idle pipeline (observe register, buffer,
-//           arbiter, read, add, write); register reads as in ebt_stats_regs.
+//           arbiter, read, add, write), 7 for an RX drop (its range stage); register reads
+//           as in ebt_stats_regs.
 // Handshakes: events are sampled on valid && ready (valid for no-ready channels and port
 //           pulses); register bus as in the interface specification. Counting waits for the
 //           reset sweep of the counter RAMs (Cfg.num_rxq cycles); events wait in the buffers.
@@ -194,11 +195,20 @@ module ebt_stats
     end
   end
 
-  // RX drops: rxbuf drop events, then rxdma's. A replica has no queue: it counts for the
-  // function only. A frame with no destination counts for its port only (below), never as
-  // a drop of a function.
-  logic                                     rxd_valid    [NumDropSrc];
-  ebt_stats_key_t                           rxd_key      [NumDropSrc];
+  // RX drops: rxbuf drop events, then rxdma's, in two registered stages. The observe stage
+  // (s0) takes the event; a replica has no queue and counts for the function only, and a
+  // frame with no destination counts for its port only (below), never as a drop of a
+  // function. The range stage (s1) looks up the event's function in the function table
+  // (flops in fm) and keeps the queue only when it lies in the function's RX range: a
+  // replica whose RX_DEFQ is outside the range (QUEUE_OFF, or FUNC_OFF while its function is
+  // in reset), or a frame whose queue the PF has given to another function, names a queue of
+  // another function or of none, and must not move that queue's counter. The range stage also
+  // discards an event whose handshake was in its function's scrub request cycle (its
+  // generation is already old there).
+  logic                                     rxd_valid_s0 [NumDropSrc];
+  ebt_stats_key_t                           rxd_key_s0   [NumDropSrc];
+  logic                                     rxd_valid_s1 [NumDropSrc];
+  ebt_stats_key_t                           rxd_key_s1   [NumDropSrc];
   logic            [RX_DROP_CNTS*INC_W-1:0] rxd_inc      [NumDropSrc];
   logic                                     drop_in_valid[NumDropSrc];
   ebt_rxbuf_drop_t                          drop_in      [NumDropSrc];
@@ -218,9 +228,13 @@ module ebt_stats
   end
 
   for (genvar d = 0; d < NumDropSrc; d++) begin : g_drop
-    logic drop_qen;
-    logic drop_func;
-    logic drop_old;
+    logic                      drop_qen;
+    logic                      drop_func;
+    logic                      drop_old;
+    ebt_func_cfg_t             range_cfg_s0;
+    logic          [QID_W-1:0] range_rel_s0;
+    logic                      range_in_s0;
+    logic                      range_stale_s0;
     assign drop_qen  = (drop_in[d].cause != RXB_DROP_REPLICA);
     assign drop_func = (drop_in[d].cause != RXB_DROP_NO_DEST);
     // An rxdma drop of a frame taken before its function's scrub request belongs to the old
@@ -234,23 +248,58 @@ module ebt_stats
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
-        rxd_valid[d] <= 1'b0;
+        rxd_valid_s0[d] <= 1'b0;
       end else begin
-        rxd_valid[d] <= drop_in_valid[d] && drop_func && !drop_old;
+        rxd_valid_s0[d] <= drop_in_valid[d] && drop_func && !drop_old;
       end
     end
 
     always_ff @(posedge core_clk) begin
       if (drop_in_valid[d]) begin
-        rxd_key[d] <= '{
+        rxd_key_s0[d] <= '{
           qen: drop_qen,
           qid: drop_qen ? drop_in[d].qid : '0,
           func: drop_in[d].func,
           gen: func_gen[drop_in[d].func[FIdxW-1:0]]
         };
-        rxd_inc[d] <= INC_W'(1);
       end
     end
+
+    // Range stage, from flops only: the queue's distance above the function's first RX queue
+    // (modulo the queue numbers, as the register window translates STATS_QSEL) must be below
+    // its queue count, and the queue one the configuration has (a larger number would alias
+    // a row of a smaller bank). The table is read one cycle after the event's handshake.
+    assign range_cfg_s0 = fm_all_func_cfg[rxd_key_s0[d].func[FIdxW-1:0]];
+    assign range_rel_s0 = rxd_key_s0[d].qid - range_cfg_s0.rxq_base;
+    assign range_in_s0    = ({1'b0, range_rel_s0} < range_cfg_s0.rxq_count) &&
+                            ({1'b0, rxd_key_s0[d].qid} < (QID_W + 1)'(Cfg.num_rxq));
+    assign range_stale_s0 = (rxd_key_s0[d].gen != func_gen[rxd_key_s0[d].func[FIdxW-1:0]]);
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        rxd_valid_s1[d] <= 1'b0;
+      end else begin
+        rxd_valid_s1[d] <= rxd_valid_s0[d] && !range_stale_s0;
+      end
+    end
+
+    always_ff @(posedge core_clk) begin
+      if (rxd_valid_s0[d]) begin
+        rxd_key_s1[d] <= '{
+          qen: rxd_key_s0[d].qen && range_in_s0,
+          qid: range_in_s0 ? rxd_key_s0[d].qid : '0,
+          func: rxd_key_s0[d].func,
+          gen: rxd_key_s0[d].gen
+        };
+      end
+    end
+
+    // Every drop counts one.
+    assign rxd_inc[d] = INC_W'(1);
+
+    // The rest of the function's entry is not needed here.
+    logic unused_cfg;
+    assign unused_cfg = ^range_cfg_s0;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -424,8 +473,8 @@ module ebt_stats
     logic           [RX_DROP_CNTS*CNT_W-1:0] part_rsp_f;
 
     for (genvar k = 0; k < NumSrcD; k++) begin : g_src
-      assign part_valid[k]      = rxd_valid[FirstD+k];
-      assign part_key[k]        = rxd_key[FirstD+k];
+      assign part_valid[k]      = rxd_valid_s1[FirstD+k];
+      assign part_key[k]        = rxd_key_s1[FirstD+k];
       assign part_inc[k]        = rxd_inc[FirstD+k];
       assign rxd_lost[FirstD+k] = part_lost[k];
     end

@@ -16,6 +16,9 @@
 //           the scrubbed function, and with its event in an accumulator whose FIFO stays full
 //           of other functions' events, checked exactly (events up to the scrub request's
 //           cycle discarded, later ones counted). A meta with flush or tso_bad is no packet.
+//           Some drop events name a queue outside their function's RX range (counted for the
+//           function only); a last exact readout with every function owning its whole region
+//           shows the rows no function owned.
 // Latency: not measured. Handshakes: register bus as in the interface specification.
 // Configurations: CfgSel 0 Dual-100G Server, 1 Single-25G Compact.
 module tb_stats;
@@ -242,8 +245,50 @@ module tb_stats;
     c.entry = 128'(e);
   endtask
 
+  // Whether absolute RX queue q lies in function f's RX range as the function table holds it
+  // (the unit page, "What is counted"): a queue the configuration has, whose distance above
+  // rxq_base, modulo the queue numbers, is below rxq_count.
+  function automatic bit rx_in_range(int unsigned f, int unsigned q);
+    int unsigned rel;
+    rel = (q - int'(fm_all_func_cfg[f].rxq_base)) & ((1 << QID_W) - 1);
+    return (q < NumRxq) && (rel < int'(fm_all_func_cfg[f].rxq_count));
+  endfunction
+
+  // Drop events outside the flood carry a queue outside their function's RX range this often
+  // (a replica whose RX_DEFQ is outside the range, refused at admission or at enqueue; a
+  // frame whose queue moved to another function): half the time a queue of another
+  // function's range, else any queue number outside the range (on Single-25G Compact mostly
+  // beyond the configuration's queues, whose low bits name another function's row).
+  // These draws come from a generator of their own (xorshift, seeded from the test's seed),
+  // so the other stimulus is the same as without them.
+  int unsigned pct_oor = 12;
+  int unsigned n_oor;  // drop events sent with a queue outside the range
+  int unsigned oor_state;
+
+  function automatic int unsigned oor_rand(int unsigned n);
+    oor_state ^= oor_state << 13;
+    oor_state ^= oor_state >> 17;
+    oor_state ^= oor_state << 5;
+    return oor_state % n;
+  endfunction
+
+  task automatic out_of_range(input int unsigned f, inout ebt_rxbuf_drop_t d);
+    int unsigned g;
+    int unsigned q;
+    if (flood || oor_rand(100) >= pct_oor) return;
+    g = oor_rand(NumFunc);
+    if (oor_rand(2) == 0 && g != f && rxq_cnt[g] != 0) begin
+      q = g * Region + oor_rand(rxq_cnt[g]);
+    end else begin
+      do q = oor_rand(1 << QID_W); while (rx_in_range(f, q));
+    end
+    d.qid = QID_W'(q);
+  endtask
+
   // An rxbuf drop event of source src (below NumPorts: admission at that port). NO_DEST only
-  // comes from admission, with the function rxclass gives a miss (0) and no queue.
+  // comes from admission, with the function rxclass gives a miss (0) and no queue. A REPLICA
+  // event carries a queue number here (rxbuf's enqueue engine sends the replica's), which
+  // must not be counted.
   task automatic new_drop(input int unsigned src, output ebt_rxbuf_drop_t d);
     int unsigned f;
     int unsigned q;
@@ -261,8 +306,9 @@ module tb_stats;
         d.qid  = '0;
         d.func = '0;
       end else if (d.cause == RXB_DROP_REPLICA) begin
-        d.qid  = '0;
         d.func = FUNC_W'($urandom_range(NumFunc - 1));
+      end else begin
+        out_of_range(f, d);
       end
     end
   endtask
@@ -276,6 +322,7 @@ module tb_stats;
     d.func  = FUNC_W'(f);
     d.qid   = QID_W'(q);
     d.cause = ($urandom_range(1) == 0) ? RXB_DROP_DESC_ERR : RXB_DROP_QUEUE_OFF;
+    out_of_range(f, d);
   endtask
 
   // Model updates, from the handshakes of this cycle.
@@ -349,7 +396,12 @@ module tb_stats;
       return;
     end
     m_fn[int'(d.func)][5] += 1;
-    if (d.cause != RXB_DROP_REPLICA) m_rxq[int'(d.qid)][2] += 1;
+    // The queue only when it is the function's: a REPLICA event names none, and a queue
+    // outside the function's RX range is another function's or no function's.
+    if (d.cause != RXB_DROP_REPLICA) begin
+      if (rx_in_range(int'(d.func), int'(d.qid))) m_rxq[int'(d.qid)][2] += 1;
+      else n_oor++;
+    end
     m_ev[3] += 1;
   endtask
 
@@ -815,6 +867,49 @@ module tb_stats;
     $display("stale accumulator case readout passed");
   endtask
 
+  // The function table's RX queue count of function f (the model's rxq_cnt is left as it is).
+  function automatic void set_rxq_count(int unsigned f, int unsigned n);
+    fm_all_func_cfg[f].rxq_count = (QID_W + 1)'(n);
+  endfunction
+
+  // Rows no function owned: every function takes its whole region of RX queues (the unit
+  // page: a counter belongs to the absolute queue and moves with it), and every counter is
+  // read exactly, so a drop event counted on a row outside its function's range shows, on
+  // another function's row or on one of nobody's. Then the earlier ranges come back.
+  task automatic range_grow_case();
+    int unsigned cnt_was[NumFunc];
+    if (n_oor == 0) $fatal(1, "no drop event outside its function's RX range was sent");
+    // Queue numbers past the configuration's queues (Single-25G Compact; on Dual-100G Server
+    // every queue number is a queue): the last function's RX range is made to reach two
+    // numbers past the last queue, and enqueue and flush drops of those two numbers (as
+    // rxbuf sends for a base plus RX_DEFQ past the end) come in every cycle for a while. They
+    // count for the function only, never on the rows their low bits would name.
+    if (NumRxq < (1 << QID_W)) begin
+      set_rxq_count(NumFunc - 1, NumRxq + 2 - (NumFunc - 1) * Region);
+      dir_drop[0] = drop_of(NumFunc - 1, NumRxq);
+      dir_drop[1] = drop_of(NumFunc - 1, NumRxq + 1);
+      dir_valid   = '{1'b1, 1'b1, 1'b0};
+      dir_on      = 1'b1;
+      repeat (40) @(posedge core_clk);
+      @(negedge core_clk);
+      dir_on = 1'b0;
+      foreach (dir_valid[i]) dir_valid[i] = 1'b0;
+      drain();
+      set_rxq_count(NumFunc - 1, rxq_cnt[NumFunc-1]);
+    end
+    for (int f = 0; f < NumFunc; f++) begin
+      cnt_was[f] = rxq_cnt[f];
+      rxq_cnt[f] = Region;
+      set_rxq_count(f, Region);
+    end
+    read_all(CMP_EXACT, 1'b0);
+    for (int f = 0; f < NumFunc; f++) begin
+      rxq_cnt[f] = cnt_was[f];
+      set_rxq_count(f, cnt_was[f]);
+    end
+    $display("range readout passed: %0d drop events outside their function's RX range", n_oor);
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------------------
@@ -831,6 +926,8 @@ module tb_stats;
     flood                = 1'b0;
     n_reads              = 0;
     n_foreign            = 0;
+    n_oor                = 0;
+    oor_state            = 32'h9E37_79B9 ^ seed;
     setup_funcs();
     model_clear();
     set_rates(0, 0, 0, 0, 0, 0, 100, 0);
@@ -933,6 +1030,7 @@ module tb_stats;
     read_all(CMP_EXACT, 1'b0);
     $display("scrub under a flood readout passed");
     stale_acc_case();
+    range_grow_case();
 
     // Reset under traffic: every counter reads zero after the sweep.
     traffic_on = 1'b1;
