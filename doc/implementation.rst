@@ -525,34 +525,38 @@ its clock's period as input or output delay. Every row meets the 2.0 ns core clo
 buffering; rxdma, with +68.9 ps (+87.5 ps on commit 0af30df, before its drain's
 stale-selection rule), is the only one under 100 ps.
 
-======== ======= ====== ========= ======== ======= ====== ====== ======= ========
-unit     commit  target WNS       WNS      cells   flops  macros area    RTL since
-                        synth.    buffered
-======== ======= ====== ========= ======== ======= ====== ====== ======= ========
-regs     f55df17 synth  +1,093.7  +999.5   5,085   557    0      637     unchanged
-fm       f55df17 synth  +988.4    +876.6   69,951  10,200 1      12,376  unchanged
-qm       db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
-dfetch   db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
-txsched  8465c9d synth  +351.0    +198.0   223,754 20,663 14     30,307  unchanged
-txdma    8465c9d synth  -399.8    +219.7   281,251 43,550 72     57,123  unchanged
-txoff    d831b08 synth  +430.4    +437.9   157,835 24,103 30     46,694  unchanged
-rxparse  4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
-rxclass  e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      changed
-rxbuf    379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
-rxdma    d831b08 synth  -631.6    +68.9    173,165 21,772 59     29,746  unchanged
-cmpl     4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
-stats    651a205 synth  +476.1    +450.9   81,510  10,222 149    49,188  shared
-axi      db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
-port     4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   checkers
-======== ======= ====== ========= ======== ======= ====== ====== ======= ========
+============= ======= ====== ========= ======== ======= ====== ====== ======= ========
+unit          commit  target WNS       WNS      cells   flops  macros area    RTL since
+                             synth.    buffered
+============= ======= ====== ========= ======== ======= ====== ====== ======= ========
+regs          f55df17 synth  +1,093.7  +999.5   5,085   557    0      637     unchanged
+fm            f55df17 synth  +988.4    +876.6   69,951  10,200 1      12,376  unchanged
+qm            db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
+dfetch        db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
+txsched       8465c9d synth  +351.0    +198.0   223,754 20,663 14     30,307  unchanged
+txdma         8465c9d synth  -399.8    +219.7   281,251 43,550 72     57,123  unchanged
+txoff         d831b08 synth  +430.4    +437.9   157,835 24,103 30     46,694  unchanged
+rxparse       4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
+rxclass (one) e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      changed
+rxclass       a37a7af synth  +180.8    +437.3   78,103  11,707 39     23,189  unchanged
+rxclass_hash  a37a7af synth  -499.6    +898.3   48,122  948    148    46,547  unchanged
+rxem          a37a7af synth  -4,110.8  +549.7   160,197 16,387 276    126,025 unchanged
+rxbuf         379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
+rxdma         d831b08 synth  -631.6    +68.9    173,165 21,772 59     29,746  unchanged
+cmpl          4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
+stats         651a205 synth  +476.1    +450.9   81,510  10,222 149    49,188  shared
+axi           db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
+port          4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   checkers
+============= ======= ====== ========= ======== ======= ====== ====== ======= ========
 
 "comments": cmpl's folder differs from 4417462 in an elaboration check and comments; its
 Compact netlist of both is the same file (``make synth SYN_CFG=compact SYN_UNIT=cmpl``,
 equal checksums). "checkers": port's folder differs in its bound checker only. The rows of
-commits 4417462, f55df17 and 8465c9d (``make synth SYN_CFG=dual SYN_UNIT=<unit>
-SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass; both ``SYN_THREADS=2``) are of this
-version's RTL but for rxclass, which on this version is three units (rxclass, rxclass_hash,
-rxem) not synthesized on Dual (txoff on a86619e, before its input stage's error-stop rule:
+commits 4417462, f55df17, 8465c9d and a37a7af (``make synth SYN_CFG=dual SYN_UNIT=<unit>
+SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass (one); both ``SYN_THREADS=2``) are of
+this version's RTL but for "rxclass (one)", the classifier as one unit, which on this version
+is the three units rxclass, rxclass_hash and rxem (classifier page, "Units"; their rows are of
+this version) (txoff on a86619e, before its input stage's error-stop rule:
 +442.5 ps as synthesized, +397.3 ps after buffering); port also meets ``port_clk0``
 (+1,434.9 ps as synthesized, +1,838.3 ps after buffering, worst crossing +1,826.1 ps).
 
@@ -560,8 +564,12 @@ Worst paths after buffering, where recorded: regs the register read multiplexer;
 error arbiter to the error event register; dfetch a state read to the descriptor ready; txsched
 the current function register (``u_func.cur``) through the deficit update into the deficits;
 txdma the cut's state (``u_jobs.u_cut.ct_state``) into the context rows' register-file read
-address; rxclass the register request into the RSS key image's address, then the function
-table into the p2 key RAM's read address; txoff the keep input through the beat's
+address; rxclass (one) the register request into the RSS key image's address, then the function
+table into the p2 key RAM's read address; rxclass the function table (``fm_all_func_cfg``)
+through p2's decision into the exact-match key registers (``em_lk_key``); rxclass_hash the
+indirection RAM's registered bank index through its bank read multiplexer to the unit's output
+``hash_rxclass_ind``; rxem the lookup key input through the bucket hash into the valid-bit
+select (``l1_wvalid``); txoff the keep input through the beat's
 byte count and the tag-insert and template-merge adds into ``ebt_txoff_in.fb_nb``; rxparse the
 L4 extension stage ``s4_ext`` to ``s5_ext``; port the parser's ready input to the RX FIFO's
 register-file read enable; rxbuf the admission's
@@ -571,7 +579,9 @@ to the lock bits (``lock``); cmpl the state RAM's registered read bank through t
 multiplexer and the p1 state update into the RAM's write data (1.3 ns of it the select's buffer
 tree); stats a TX error bank's RAM output through the forwarding multiplexer and the
 32-bit low add into its s2 word. A negative figure as synthesized is an unbuffered fanout (such
-as rxbuf's frame FIFO read pointer driving the cell RAM's address).
+as rxbuf's frame FIFO read pointer driving the cell RAM's address, rxem's bucket hash driving
+the select of 512 rows of valid bits, and rxclass_hash's indirection write address input
+driving every port's indirection RAMs).
 
 Compact, whole block
 ~~~~~~~~~~~~~~~~~~~~
