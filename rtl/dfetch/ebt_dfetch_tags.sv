@@ -222,6 +222,13 @@ module ebt_dfetch_tags
   localparam int unsigned EopBit = ADDR_W + BUF_LEN_W;
   localparam int unsigned TsoBit = ADDR_W + BUF_LEN_W + 3;
 
+  // Cache slot of lane l of a TX beat at row offset rowq. The unsigned return type matters:
+  // a size cast of a signed (int) sum is signed, and as an index its top bit would make
+  // slots 8 to 15 negative, out of range.
+  function automatic logic [DF_SLOT_W-1:0] tx_slot(logic [TxRowQW-1:0] rowq, int l);
+    return DF_SLOT_W'((int'(rowq) << TxLaneLg) + l);
+  endfunction
+
   always_comb begin
     b_eop  = '0;
     b_tso  = '0;
@@ -231,11 +238,11 @@ module ebt_dfetch_tags
     end
     for (int l = 0; l < TxLanes; l++) begin
       if (b_keep[l] && !b_rx && r_data_s0[l*TX_DESC_BYTES*8+EopBit]) begin
-        b_eop[DF_SLOT_W'((int'(b_tx_rowq)<<TxLaneLg)+l)] = 1'b1;
-        b_pkts                                           = b_pkts + 1'b1;
+        b_eop[tx_slot(b_tx_rowq, l)] = 1'b1;
+        b_pkts                       = b_pkts + 1'b1;
       end
       if (b_keep[l] && !b_rx && r_data_s0[l*TX_DESC_BYTES*8+TsoBit]) begin
-        b_tso[DF_SLOT_W'((int'(b_tx_rowq)<<TxLaneLg)+l)] = 1'b1;
+        b_tso[tx_slot(b_tx_rowq, l)] = 1'b1;
       end
     end
   end
