@@ -400,6 +400,18 @@ Compact; a missing netlist, model, tool or result line fails. Results: "Gate-lev
   its inputs from other units valids 0, readies 1 and every other bit X (as an unreset
   datapath register of the driving unit would be); its block outputs and its valid and ready
   outputs must be known, its other outputs are listed as known or unknown. Seconds per unit.
+- ``shadow`` (``GATES_UNITS`` only; not part of ``all``): each named unit's own Compact unit
+  test (``dv/unit/<unit>_compact``; fm, txoff_sav, rxclass_hash and rxem in the ``regs_fm``,
+  ``sav`` and ``rxclass`` benches; seed 1, random initial state) on its RTL, with the unit's
+  netlist in lock step beside it: ``gen_unit_gates.py shadow`` writes a module bound into the
+  RTL module that runs the netlist's shell (renamed ``ebt_<unit>_gls``) on the RTL instance's
+  inputs and, at every falling core clock edge out of reset, compares every valid output, the
+  other outputs of a valid's interface (``<base>_valid`` and ``<base>_*``) while the RTL's
+  valid is high, and every output of no interface always. A unit passes when its test passes
+  and no output differs; a mismatch names the output, the time and both values, so a
+  netlist's first divergence is found in the unit test's own stimulus rather than as a
+  downstream symptom of the top-level test. A unit without a Compact unit test of its module
+  (rxdma) fails. One to seven minutes per unit.
 
 The X check tells the two kinds of netlist apart: the unit testbenches on Yosys generic
 netlists (``synth -flatten``) of axi, regs and port of the commit before f087532, whose AXI,
@@ -488,10 +500,10 @@ unit          commit  target   WNS      WNS       cells   flops  macros area    
 regs          f087532 synth    +1,091.2 +1,028.0  4,509   512    0      --      shared
 fm            f087532 synth    +1,092.9 +1,097.1  4,832   815    1      --      changed
 qm            f087532 synth    +626.1   +564.8    26,223  4,396  10     --      shared
-dfetch        e62def8 synth    +389.0   +210.6    24,210  3,846  8      4,604   shared
+dfetch        cdd6daa synth    +482.2   +324.2    24,617  3,846  8      4,653   unchanged
 txsched       8993f77 synth    +771.4   +661.7    19,105  2,129  0      2,417   unchanged
 txdma         8993f77 synth    +665.1   +599.9    47,944  8,503  10     9,008   unchanged
-txoff         a86619e synth    +696.7   +637.1    51,720  7,665  31     11,841  changed
+txoff         a37a7af synth    +697.5   +623.6    51,849  7,665  31     11,867  unchanged
 txoff_sav     b2d9f9d synth    +1,264.9 +1,196.8  10,885  2,091  0      1,521   unchanged
 rxparse       0041450 synth    +838     +774      46,070  10,042 16     8,257   changed
 rxclass (one) fa509fe synth    -1,801.1 +568.6    105,610 15,540 72     20,151  changed
@@ -624,7 +636,7 @@ unit    commit  state        RTL       cells  mac cell     die      util setup  
 regs    f55df17 current      unchanged 4,781  0   592.8    1,775.5  37.0 +752.2   +38.1 0   0   49
 fm      f55df17 current      unchanged 5,647  1   1,090.8  3,149.8  37.4 +1,046.6 +32.3 0   0   30
 qm      fa509fe current      unchanged 26,548 10  4,569.4  13,075.0 36.3 +201.1   +37.7 0   0   212
-dfetch  fa509fe current      unchanged 24,588 8   4,833.9  13,908.0 36.0 +125.3   +11.4 0   0   325
+dfetch  fa509fe current      changed   24,588 8   4,833.9  13,908.0 36.0 +125.3   +11.4 0   0   325
 txsched 8993f77 current      unchanged 19,403 0   2,475.7  7,243.0  36.0 +422.0   +30.5 0   0   109
 txdma   8993f77 current      unchanged 49,002 10  9,358.2  26,629.7 36.1 +234.7   +21.0 0   0   222
 txoff   37e5d9f current      unchanged 55,478 31  12,929.8 36,310.1 36.4 +118.4   +17.7 0   0   300
@@ -723,12 +735,15 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   ``Q_CTRL`` times out: the race above, traced to qm's context pipeline valid flops).
 
 - This version: the netlists of qm and dfetch (commit fa509fe), txsched and txdma (8993f77)
-  and rxdma (013b9bd), the netlists of their layouts or layout runs (RTL unchanged since),
+  and rxdma (013b9bd), the netlists of their layouts or layout runs (RTL unchanged since but
+  dfetch's and rxdma's),
   reset from X of each alone (``make gates GATES_CHECKS=xcheck GATES_UNITS=<unit>``): pass;
   checked outputs known: qm 12, dfetch 10, txsched 5, txdma 7, rxdma 11 (the others of each
   unit's list, outputs to other units, unknown while their valid is low). rxdma's RTL changed
   after that netlist (its drain's stale-selection rule); the netlist of its layout on
   a78ffd8 (54,845 cells as synthesized) passes the same check: 11 checked outputs known, 19 s.
+  dfetch's RTL changed after its netlist (the tags' slot index, below); its netlist of
+  ``make synth`` on cdd6daa passes the same check: 10 checked outputs known, 5 s.
 - 37e5d9f, the netlist of txoff's layout (51,849 cells as synthesized), reset from X alone
   (``make gates GATES_CHECKS=xcheck GATES_UNITS=txoff``): pass; 6 checked outputs known from
   the first sample after the release over 2,613 samples, the 6 listed outputs of its data
@@ -739,13 +754,40 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   qm's the netlists of their layouts, the others from ``make synth SYN_CFG=compact
   SYN_UNIT=<unit>`` on that commit): pass, scapy recheck included; build 980 s, run 58 s.
   rx_basic, seed 1, the same way (``GATES_TEST=rx_basic``): pass; build 1,012 s, run 43 s.
-- Commit 073b600 with fa0fa66's gate scripts: tx_basic, Compact, seed 1, on the RTL top level
-  with the netlists of dfetch (fa509fe), txdma (8993f77), txoff (37e5d9f) and rxdma (a78ffd8),
-  the netlists of their layouts (``make gates GATES_CHECKS=test GATES_UNITS="dfetch txdma
-  txoff rxdma" GATES_OPT=-O0 GATES_JOBS=2``): fail. The ordering monitor stops the run at
-  2.8 us: an MSI of function 1's vector 0 (AW valid at cycle 1,396) with only one completion
-  entry of its queues answered before it. The same test passes on the RTL; the cause (one of
-  the four netlists, or the build) is not found. rx_basic on that build was not run.
+- a37a7af, the netlists of dfetch (24,210 cells), txdma (47,944), txoff (51,849) and rxdma
+  (54,845) of ``make synth SYN_CFG=compact SYN_UNIT=<unit>``; tx_basic, Compact, seed 1, with
+  one of them at a time (``make gates GATES_CHECKS=test GATES_UNITS=<unit> GATES_OPT=-O0
+  GATES_JOBS=2``): txdma, txoff and rxdma pass (builds 228 to 242 s, runs 13 to 14 s); dfetch
+  fails as the four joined did (the netlists of their layouts, on commit 073b600): the ordering
+  monitor stops the run at 2.8 us on the second MSI of function 1's vector 0 (AW valid at
+  cycle 1,396) with one completion entry of its queues answered. Vector 0 is both queue 0's
+  and the function's event vector, and the count rule counts function events too.
+- Cause, found with the shadow check on a37a7af (``GATES_CHECKS=shadow GATES_UNITS=dfetch``,
+  dfetch_compact): the dfetch netlist's first output difference at 748 ns, the large-send flag
+  of a TX availability (RTL 1, netlist 0), then descriptor responses to txdma answered empty;
+  with the netlist in place of the RTL the unit test stops on an unexpected queue error (bad
+  descriptor). In tx_basic, with the netlist beside the RTL of the top level, the first
+  difference is at cycle 1,129 (a descriptor response to txdma). The descriptor tags' eop and
+  tso flags of cache slots 8 to 15 were never set in the netlist: their slot index was a size
+  cast of a signed ``int`` sum, itself signed, so slots 8 to 15 were negative indices. Verilator
+  took them as unsigned; slang, which the flow reads, and Icarus follow the language and drop
+  the writes. A packet ending in those slots then looked unfinished, and a queue with 16 such
+  descriptors cached is stopped as too long. The same RTL is in Dual (four lanes, slots 8 to 15
+  alike) and in the netlist of dfetch's layout (fa509fe). The slot index is unsigned on
+  cdd6daa (``ebt_dfetch_tags``); a search of the RTL finds no other size cast of a signed
+  expression used as an index.
+- cdd6daa, the dfetch netlist (24,617 cells, +482.2 ps as synthesized, +324.2 ps buffered) with
+  the a37a7af netlists of txdma, txoff and rxdma (their RTL unchanged since): the shadow check
+  of dfetch, txdma and txoff (``make gates GATES_CHECKS=shadow GATES_UNITS="dfetch txdma
+  txoff"``): pass, no output different over each unit's Compact unit test (17, 19 and 13
+  outputs; 49, 113 and 372 s; dfetch's unit test also on seeds 2 to 5, no difference);
+  tx_basic with dfetch's netlist alone: pass (build 162 s, run 13 s); tx_basic, Compact, seed
+  1, with the four joined (``make gates GATES_CHECKS=test GATES_UNITS="dfetch txdma txoff
+  rxdma" GATES_OPT=-O0 GATES_JOBS=2``): pass; 153 TX frames and 154 TX completions against the
+  model, 0 errors, 73 counters compared, 154 MSIs checked, the scapy recheck of the 153 frames
+  passes; build 1,230 s, run 20 s. rx_basic, seed 1, on the same build (its binary run with
+  the plusargs of ``make gates``): pass; 171 RX completions, 0 errors, 121 MSIs checked; run
+  20 s. tx_basic and rx_basic on seeds 2 and 3 of the same build: pass.
 
 Run records
 -----------
@@ -773,6 +815,8 @@ What was run and what was not; the figures are in Results, each with its commit.
   synthesis reports give setup at the slow corner on data pins).
 - ``make gates``: the reset from X of the whole block on commit 4417462; of unit netlists alone
   as in "Gate-level results"; the top-level test with unit netlists joined as in "Gate-level
-  results". The top-level test on the whole-block netlist was started on commit 4417462 and
-  stopped after 90 minutes in Verilator's front end (5 GB, no C++ written yet), its memory
-  needed by a layout; so a whole synthesized netlist passing a top-level test is not shown.
+  results"; the shadow check on dfetch, txdma and txoff only (the other units' netlists of
+  this version not made). The top-level test on the whole-block netlist was started on commit
+  4417462 and stopped after 90 minutes in Verilator's front end (5 GB, no C++ written yet), its
+  memory needed by a layout; so a whole synthesized netlist passing a top-level test is not
+  shown.

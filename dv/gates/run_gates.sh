@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Gate-level checks of the synthesized Single-25G Compact netlist (make gates).
-# Usage: dv/gates/run_gates.sh BUILD NETLIST [test|xcheck|all]
+# Usage: dv/gates/run_gates.sh BUILD NETLIST [test|xcheck|shadow|all]
 #   test    the top-level testbench (Verilator) with the netlist in place of the RTL of
 #           ebt_nic (dv/gates/ebt_nic.sv, built with EBT_GATE_LEVEL and EBT_NO_BINDS: no bind);
 #           or, with GATES_UNITS naming units (e.g. "regs axi"), the RTL top level with those
@@ -16,6 +16,13 @@
 #           its port list by dv/gates/gen_unit_gates.py xtb: block inputs idle and known,
 #           inputs from other units valid 0, ready 1, the rest X; the block outputs and the
 #           unit's valid and ready outputs checked known after the reset release).
+#   shadow  with GATES_UNITS, each named unit's own Compact unit test (dv/unit/<unit>_compact)
+#           on its RTL with the unit's netlist in lock step beside it (dv/gates/gen_unit_gates.py
+#           shadow, bound into the RTL module: the netlist takes the RTL instance's inputs and
+#           its outputs are compared at every falling core clock edge out of reset: valids
+#           always, the rest of a valid's interface while the RTL's valid is high, outputs of
+#           no interface always). A unit passes when its test passes with no mismatch; a unit
+#           without a Compact unit test of its module (rxdma) fails. Not part of all.
 # Cell models: the kit's ASAP7 RVT standard-cell models and empty.v, read where the flow
 # keeps them (FLOW_HOME), and the project's RAM macro models (syn/ram_asap7_models.f). The
 # Verilator build (test) reads, in place of the kit's sequential cell file, models of those
@@ -27,8 +34,8 @@
 # GATES_JOBS (default 2) sets the Verilator build's parallel jobs; the C++ of the whole
 # netlist is compiled with -O0 (GATES_OPT), since its compile time, not its run time, rules.
 set -uo pipefail
-build=${1:?usage: dv/gates/run_gates.sh BUILD NETLIST [test|xcheck|all]}
-netlist=${2:?usage: dv/gates/run_gates.sh BUILD NETLIST [test|xcheck|all]}
+build=${1:?usage: dv/gates/run_gates.sh BUILD NETLIST [test|xcheck|shadow|all]}
+netlist=${2:?usage: dv/gates/run_gates.sh BUILD NETLIST [test|xcheck|shadow|all]}
 what=${3:-all}
 out=$build/gates
 mkdir -p "$out"
@@ -364,10 +371,101 @@ run_xcheck() {
     "after the reset release ($(tr '\n' ' ' < "$out/x/times.txt"))"
 }
 
+# One unit's Compact unit test with its netlist in lock step (GATES_UNITS); fails, the reason
+# in why. Needs vl_models (prepare_vl_models).
+shadow_unit() {
+  local u=$1 t nl dir rc start n
+  why=""
+  # the Compact unit test of the unit's module (fm, txoff_sav, rxclass_hash and rxem are in
+  # the regs_fm, sav and rxclass benches)
+  case $u in
+    fm) t=regs_fm_compact ;;
+    txoff_sav) t=sav_compact ;;
+    rxclass_hash | rxem) t=rxclass_compact ;;
+    *) t=${u}_compact ;;
+  esac
+  nl=$build/syn/compact_$u/results/asap7/ebt_${u}_compact/base/1_2_yosys.v
+  dir=$out/shadow_$u
+  if [ ! -s "dv/unit/$t/tb.f" ] || [ ! -s "dv/unit/$t/top" ]; then
+    why="unit $u: no Compact unit test (dv/unit/$t)"
+    return 1
+  fi
+  if [ ! -s "$nl" ]; then
+    why="no netlist of unit $u: $nl (run make synth SYN_CFG=compact SYN_UNIT=$u first)"
+    return 1
+  fi
+  mkdir -p "$dir"
+  rm -f "$dir/sim"
+  if ! sed "s/^module ebt_$u(/module ebt_${u}_gl(/" "$nl" > "$dir/ebt_${u}_gl.v" \
+    || ! python3 dv/gates/gen_unit_gates.py shell "rtl/$u/ebt_$u.sv" "$nl" "$u" \
+      "$dir/ebt_${u}_gls.sv" "ebt_${u}_gls" > "$dir/gen.log" 2>&1 \
+    || ! python3 dv/gates/gen_unit_gates.py shadow "rtl/$u/ebt_$u.sv" "$u" \
+      "$dir/ebt_${u}_shadow.sv" >> "$dir/gen.log" 2>&1; then
+    why="unit $u: shell or shadow not generated (see $dir/gen.log)"
+    return 1
+  fi
+  start=$(date +%s)
+  # shellcheck disable=SC2046
+  nice -n 10 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --timescale 1ns/1ps -j "${GATES_JOBS:-2}" \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --top-module "$(cat "dv/unit/$t/top")" $(cat "dv/unit/$t/args" 2> /dev/null) \
+    "${vl_models[@]}" -f syn/ram_asap7_models.f -f "dv/unit/$t/tb.f" "$dir/ebt_${u}_gl.v" \
+    "$dir/ebt_${u}_gls.sv" "$dir/ebt_${u}_shadow.sv" -Mdir "$dir/obj" -o ../sim \
+    > "$dir/build.log" 2>&1
+  rc=$?
+  if [ $rc -ne 0 ] || [ ! -x "$dir/sim" ]; then
+    why="unit $u: Verilator build of $t with the shadow failed (see $dir/build.log)"
+    return 1
+  fi
+  # shellcheck disable=SC2046
+  nice -n 10 "$dir/sim" +seed=1 $(cat "dv/unit/$t/plusargs" 2> /dev/null) \
+    +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run.log" 2>&1
+  rc=$?
+  unit_times+="$u $(( $(date +%s) - start )) s; "
+  n=$(sed -n "s/^SHADOW $u: \([0-9]*\) outputs compared, 0 mismatches$/\1/p" "$dir/run.log")
+  if grep -q '^SHADOW MISMATCH' "$dir/run.log"; then
+    why="unit $u: $t, $(sed -n "s/^SHADOW $u: .*, \([0-9]*\) mismatches$/\1/p" "$dir/run.log")"
+    why+=" mismatches, the first: $(grep -m1 '^SHADOW MISMATCH' "$dir/run.log" | cut -c17-160)"
+    why+=" (see $dir/run.log)"
+    return 1
+  fi
+  if [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$dir/run.log" || [ -z "$n" ]; then
+    why="unit $u: $t failed or printed no shadow summary (exit $rc, see $dir/run.log)"
+    return 1
+  fi
+  unit_summary+="$u $n outputs in $t; "
+  return 0
+}
+
+run_shadow() {
+  local u fail=0 reasons=""
+  if [ -z "${GATES_UNITS:-}" ]; then
+    verdict shadow "FAIL gates shadow check: GATES_UNITS names no unit"
+    return 1
+  fi
+  prepare_models || { verdict shadow FAIL gates shadow check: "$why"; return 1; }
+  command -v verilator > /dev/null || { verdict shadow "FAIL gates shadow check: verilator not" \
+    "found"; return 1; }
+  prepare_vl_models || { verdict shadow FAIL gates shadow check: "$why"; return 1; }
+  unit_summary=""
+  unit_times=""
+  for u in $GATES_UNITS; do
+    shadow_unit "$u" || { fail=1; reasons+="$why; "; }
+  done
+  if [ $fail -ne 0 ]; then
+    verdict shadow "FAIL gates shadow check: ${reasons%; }"
+    return 1
+  fi
+  verdict shadow "PASS gates shadow check of $GATES_UNITS: every output equal to the RTL's," \
+    "${unit_summary%; } (${unit_times%; })"
+}
+
 fail=0
 case $what in
   test) run_test || fail=1 ;;
   xcheck) run_xcheck || fail=1 ;;
+  shadow) run_shadow || fail=1 ;;
   all)
     run_xcheck || fail=1
     run_test || fail=1
