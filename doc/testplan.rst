@@ -61,6 +61,12 @@ stops, others unaffected
 descriptor read error mid batch                  sent prefix, Q_STATUS cause and index         tx_error, desc_err
 large send before a failing descriptor           every segment and its completion, Q_STATUS,   tso_desc_err
                                                  function event
+an enable written the moment a descriptor read   at the error's read: every frame before the  desc_err_enable,
+error shows (TX large send or plain packet       failing index sent (TX) or written (RX), its rx_desc_err_enable
+before it; RX frames filling the buffers before  completion in host memory, the queue's MSI;
+it)                                              event MSI after those completions; no old
+                                                 buffer read or written after the enable; the
+                                                 work posted after it completed
 RX parse: Eth, 2 VLAN tags, IPv4 options, IPv6   completion types and flags vs model vs       rx_basic
 ext headers, TCP, UDP                            corpus (scapy)
 RX checksum check, good and bad                  flags                                        rx_basic

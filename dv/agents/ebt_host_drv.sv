@@ -28,6 +28,7 @@ class ebt_host_drv extends ebt_axi_listener;
   bit poll_on = 0;
   int poll_gap = 8;  // cycles between sweeps
   bit auto_repost = 1;  // repost one RX buffer per consumed buffer
+  bit reuse_chunks = 1;  // 0: every buffer posted is memory no buffer used before
   bit cq_arm = 1;  // CQDB with the arm bit after each sweep
   ebt_msi_rec msis[$];
   int msi_cnt[int][int];
@@ -120,7 +121,7 @@ class ebt_host_drv extends ebt_axi_listener;
   endfunction
 
   function void put_chunk(int f, int lg, bit [63:0] a);
-    free_chunks[f][lg].push_back(a);
+    if (reuse_chunks) free_chunks[f][lg].push_back(a);
   endfunction
 
   // Reset hook: queues, buffers in use and MSIs of before a reset of the block are forgotten;
@@ -413,6 +414,20 @@ class ebt_host_drv extends ebt_axi_listener;
     if (omon != null) omon.add_queue(qs);
     active.push_back(qs);
   endtask
+
+  // The host's side of an enable of queue qs on the rings and registers it has (from its
+  // error state, Q_CTRL written by the caller): producer, consumer and completion indices
+  // from zero, the completion ring cleared, no error. The descriptors are posted afresh.
+  function void q_restart(ebt_q_state qs);
+    for (int i = 0; i < (1 << qs.cq_log2); i++) mem.wr128(qs.cq_base + 64'(16 * i), 128'h0);
+    qs.prod        = 0;
+    qs.cq_cons     = 0;
+    qs.desc_cons   = 0;
+    qs.rx_next_idx = 0;
+    qs.error       = 0;
+    qs.enabled     = 1;
+    if (tx_chunks.exists(qs.abs_q)) tx_chunks.delete(qs.abs_q);
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Transmit

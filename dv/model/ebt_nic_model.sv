@@ -16,7 +16,8 @@
 //           drop, mark (hash type 7) or queue and mark, completion flag 12, hit counts.
 //           A descriptor read error (desc_fail_index, tx_desc_error) stops a TX queue at
 //           the failing index: the packets it keeps from the wire are withdrawn, the
-//           queue's and function's error state and the function event are predicted.
+//           queue's and function's error state and the function event (desc_error, also
+//           of an RX queue) are predicted.
 //           A function in function-level reset (in_reset) stays a destination: its frame is
 //           predicted as a delivery (on RX_DEFQ when alone), which the admission model refuses.
 //           Queue range check (classifier page, "Lookup pipeline"; receive buffer page,
@@ -326,20 +327,11 @@ class ebt_nic_model;
     return idx & 16'hFFFF;
   endfunction
 
-  // A descriptor read error stops TX queue q at ring index idx (cause descriptor read):
-  // the whole packets before idx are sent, each with its TX completion, large sends among
-  // them with every segment; a packet at idx or left incomplete by it (descriptors on both
-  // sides) sends nothing and gets no completion, and neither does any later one. Then
-  // Q_STATUS shows the error, cause and index, the function's error status, cause bit and
-  // error count are set and one function event is raised on its event vector. The queue's
-  // predictions still open in sb are taken in ring order from the oldest, whose first
-  // descriptor must not lie after idx; those that are not sent are withdrawn.
-  function void tx_desc_error(ebt_q_state q, int idx, ebt_scoreboard sb);
-    ebt_tx_expect ps[$];
-    int base;
-    int lim;
-    int n_frames;
-    int n_cmpl;
+  // The state a descriptor read error leaves once it shows (TX or RX queue q stopped at ring
+  // index idx): Q_STATUS shows the error, cause descriptor read and the index, the function's
+  // error status, cause bit and error count are set and one function event is raised on its
+  // event vector.
+  function void desc_error(ebt_q_state q, int idx);
     q.error                                     = 1;
     q.err_cause                                 = ebt_pkg::QERR_DESC_RD;
     q.err_idx                                   = idx & 16'hFFFF;
@@ -347,6 +339,22 @@ class ebt_nic_model;
     fn[q.func].err_cause[ebt_pkg::QERR_DESC_RD] = 1'b1;
     fn[q.func].err_count++;
     fn[q.func].n_events++;
+  endfunction
+
+  // A descriptor read error stops TX queue q at ring index idx (cause descriptor read):
+  // the whole packets before idx are sent, each with its TX completion, large sends among
+  // them with every segment; a packet at idx or left incomplete by it (descriptors on both
+  // sides) sends nothing and gets no completion, and neither does any later one. Then the
+  // error shows (desc_error). The queue's predictions still open in sb are taken in ring
+  // order from the oldest, whose first descriptor must not lie after idx; those that are not
+  // sent are withdrawn.
+  function void tx_desc_error(ebt_q_state q, int idx, ebt_scoreboard sb);
+    ebt_tx_expect ps[$];
+    int base;
+    int lim;
+    int n_frames;
+    int n_cmpl;
+    desc_error(q, idx);
     if (!sb.txc_exp.exists(q.abs_q) || sb.txc_exp[q.abs_q].size() == 0) return;
     ps       = sb.txc_exp[q.abs_q];
     base     = ps[0].desc_idx;

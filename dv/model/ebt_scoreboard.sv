@@ -65,6 +65,19 @@ class ebt_scoreboard extends ebt_frame_sink;
     repeat (m) if (txc_exp[abs_q].size() > 0) void'(txc_exp[abs_q].pop_back());
   endfunction
 
+  // Withdraw every delivery still predicted for RX queue abs_q (a test that knows they never
+  // complete); returns how many.
+  function int withdraw_rx(int abs_q);
+    int n;
+    n = 0;
+    if (!rx_exp.exists(abs_q)) return 0;
+    for (int p = 0; p < 2; p++) begin
+      n += rx_exp[abs_q][p].size();
+      rx_exp[abs_q][p].delete();
+    end
+    return n;
+  endfunction
+
   // A queue's outstanding predictions become optional (function-level reset, disable):
   // their frames may still appear until the deadline set later; completions are dropped.
   function void abandon_tx(int abs_q);

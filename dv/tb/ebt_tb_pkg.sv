@@ -299,5 +299,8 @@ package ebt_tb_pkg;
   `include "ebt_test_tso_stop_mid.sv"
   `include "ebt_test_tso_stop_race.sv"
   `include "ebt_test_rx_qrange.sv"
+  `include "ebt_err_show.sv"
+  `include "ebt_test_desc_err_enable.sv"
+  `include "ebt_test_rx_desc_err_enable.sv"
   `include "ebt_test_select.sv"
 endpackage

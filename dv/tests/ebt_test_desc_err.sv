@@ -17,7 +17,9 @@ class ebt_test_desc_err extends ebt_test_base;
     super.new(e, "desc_err");
   endfunction
 
-  function ebt_frame rx_frame(bit [47:0] dmac, int k, string tag);
+  // A UDP/IPv4 frame to dmac, the k-th of its tag, of 42 + n payload bytes (n < 0: 40 +
+  // (37 k mod 900)).
+  function ebt_frame rx_frame(bit [47:0] dmac, int k, string tag, int n = -1);
     ebt_pkt_build b = new();
     byte unsigned d[$];
     byte unsigned pay[$];
@@ -25,7 +27,8 @@ class ebt_test_desc_err extends ebt_test_base;
     b.dmac = dmac;
     b.udp  = 1;
     b.src4 = 32'h0A05_0000 | 32'(k);
-    for (int i = 0; i < 40 + (k * 37) % 900; i++) pay.push_back(8'(env.rng.next32()));
+    if (n < 0) n = 40 + (k * 37) % 900;
+    for (int i = 0; i < n; i++) pay.push_back(8'(env.rng.next32()));
     b.build(d, pay, env.rng);
     f.data = d;
     f.name = $sformatf("%s%0d", tag, k);

@@ -386,6 +386,16 @@ function automatic ebt_test_base ebt_test_select(string name, ebt_env env);
       t = new(env);
       return t;
     end
+    "desc_err_enable": begin
+      ebt_test_desc_err_enable t;
+      t = new(env);
+      return t;
+    end
+    "rx_desc_err_enable": begin
+      ebt_test_rx_desc_err_enable t;
+      t = new(env);
+      return t;
+    end
     default: return null;
   endcase
 endfunction

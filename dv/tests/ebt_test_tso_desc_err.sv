@@ -28,8 +28,8 @@ class ebt_test_tso_desc_err extends ebt_test_base;
     super.new(e, "tso_desc_err");
   endfunction
 
-  // A plain UDP/IPv4 packet of 42 + pay bytes with the L4 checksum offloaded, in one buffer.
-  task post_plain(int id, int pay, string nm);
+  // A plain UDP/IPv4 packet of 42 + pay bytes with the L4 checksum offloaded, in nbuf buffers.
+  task post_plain(int id, int pay, string nm, int nbuf = 1);
     ebt_pkt_build b = new();
     byte unsigned pkt[$];
     byte unsigned p[$];
@@ -41,7 +41,47 @@ class ebt_test_tso_desc_err extends ebt_test_base;
     b.build(pkt, p, env.rng);
     d0         = '0;
     d0.l4_csum = 1;
-    env.host.tx_post(q, pkt, d0, 1, nm);
+    env.host.tx_post(q, pkt, d0, nbuf, nm);
+  endtask
+
+  // The large send: TCP/IPv4 with two words of TCP options (header length 62), `pay`
+  // payload bytes at `mss`, in three buffers; e is the model's prediction.
+  task post_send(int pay, int mss, string nm, output ebt_tx_expect e);
+    byte unsigned pkt[$];
+    ebt_pkg::ebt_tx_desc_t d0;
+    ebt_pkt_build b = new();
+    b.tcp_opt_words = 2;
+    b.tcp_flags     = 8'h18;
+    b.src4          = 32'h0A51_1000;
+    b.sport         = 16'h5200;
+    ebt_tso_pkt::make(b, pay, mss, env.rng, pkt, d0);
+    if (int'(d0.hdr_len) != 62) $fatal(1, "%s: header ends at %0d, not 62", name, d0.hdr_len);
+    env.host.tx_post(q, pkt, d0, 3, nm);
+    e = env.sb.last_tx(q.abs_q);
+  endtask
+
+  // Function 1 and its TX queue q of 256 descriptors on port 0, enabled and idle, events on
+  // vector EvVec; descriptor reads answered after 40 cycles, payload reads (every buffer
+  // lies above the rings) after 300, writes after 200; every read and write logged (watch).
+  // With poll, the host's poller consumes the completions.
+  task setup(bit poll);
+    env.axi.set_fixed_latency(40, 200);
+    watch = new(env.cfg.beat_bytes);
+    env.axi.add_listener(watch);
+    env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
+    env.host.pf_assign(1, 1, 1, 1, 1, stream_of(1));
+    env.host.msi_setup(1, 0);
+    env.host.msi_setup(1, EvVec);
+    env.host.reg_wr(1, R_FN_EVENT_VEC, 32'(EvVec));
+    env.model.fn[1].event_vec = EvVec;
+    env.host.q_setup(1, 0, 0, 8, 8, 0, 0, 1, 0, q);
+    env.axi.add_rd_latency(env.host.next_free[1], ebt_host_drv::fn_base(1) + 64'h0FF0_0000, 300,
+                           300);
+    if (poll)
+      fork
+        env.host.poll_loop();
+      join_none
+    wait_cycles(200);
   endtask
 
   // Frames of prediction e not yet seen on the wire.
@@ -94,8 +134,6 @@ class ebt_test_tso_desc_err extends ebt_test_base;
   virtual task run();
     ebt_tx_expect snd;
     ebt_axi_err_rule rule;
-    byte unsigned pkt[$];
-    ebt_pkg::ebt_tx_desc_t d0;
     bit [31:0] st;
     bit [31:0] cause;
     bit [31:0] cnt;
@@ -128,37 +166,10 @@ class ebt_test_tso_desc_err extends ebt_test_base;
       resp = env.rng.chance(50) ? 2'b10 : 2'b11;
     end
     bound = longint'(Bound) + ((seed == 1) ? 0 : longint'(nseg) * 600);
-    env.axi.set_fixed_latency(40, 200);
-    watch = new(env.cfg.beat_bytes);
-    env.axi.add_listener(watch);
-    env.host.pf_assign(0, 0, 1, 0, 1, stream_of(0));
-    env.host.pf_assign(1, 1, 1, 1, 1, stream_of(1));
-    env.host.msi_setup(1, 0);
-    env.host.msi_setup(1, EvVec);
-    env.host.reg_wr(1, R_FN_EVENT_VEC, 32'(EvVec));
-    env.model.fn[1].event_vec = EvVec;
-    env.host.q_setup(1, 0, 0, 8, 8, 0, 0, 1, 0, q);
-    // Every buffer lies above the rings: payload reads are answered after 300 cycles.
-    env.axi.add_rd_latency(env.host.next_free[1], ebt_host_drv::fn_base(1) + 64'h0FF0_0000, 300,
-                           300);
-    fork
-      env.host.poll_loop();
-    join_none
-    wait_cycles(200);
+    setup(1);
     if (dual) post_plain(0, 200, "plain_before");
-    // The large send: TCP/IPv4 with two words of TCP options (header length 62), 3 buffers.
-    begin
-      ebt_pkt_build b = new();
-      b.tcp_opt_words = 2;
-      b.tcp_flags     = 8'h18;
-      b.src4          = 32'h0A51_1000;
-      b.sport         = 16'h5200;
-      ebt_tso_pkt::make(b, pay, mss, env.rng, pkt, d0);
-    end
-    if (int'(d0.hdr_len) != 62) $fatal(1, "%s: header ends at %0d, not 62", name, d0.hdr_len);
     first = q.prod;
-    env.host.tx_post(q, pkt, d0, 3, "tso");
-    snd = env.sb.last_tx(q.abs_q);
+    post_send(pay, mss, "tso", snd);
     if (snd.status != int'(ebt_pkg::TXS_OK) || snd.frames.size() != nseg)
       $fatal(
         1,
