@@ -1448,14 +1448,15 @@ desc_err_enable     the setup of tso_desc_err, seed 1 (descriptor reads after 40
                     Dual, the send at MSS 256 (40 segments) behind a 142-byte packet in
                     descriptor 0, the 342-byte packet in descriptor 4; SLVERR on the last
                     descriptor's beat, once. When Q_STATUS shows the error the driver waits for
-                    FN_ERR_CAUSE, clears it, writes the queue's registers again with Q_CTRL = 1,
-                    masks the queue's vector, and posts a send of 6 segments in descriptors 0-2
-                    and a 242-byte packet in descriptor 3, producer 4. ``+plain``: each send
-                    is a 1,442-byte plain packet in three buffers. Checked against the model:
-                    at the read that shows the error (cause 1, index 3, Dual 4) every frame of
-                    the packets before the failing index is on the wire, their completions
-                    are in host memory (status 0, their descriptor counts) and the queue's
-                    vector has been written; the function-event MSI's address comes after those
+                    FN_ERR_CAUSE, clears it, writes the queue's registers again with Q_CTRL = 1
+                    and posts a send of 6 segments in descriptors 0-2 and a 242-byte packet in
+                    descriptor 3, producer 4. ``+plain``: each send is a 1,442-byte plain
+                    packet in three buffers. Checked against the model: every Q_STATUS read
+                    before the error reads the queue enabled with cause and index zero; at the
+                    read that shows the error (cause 1, index 3, Dual 4) every frame of the
+                    packets before the failing index is on the wire, their completions are in
+                    host memory (status 0, their descriptor counts) and the queue's MSI has
+                    been issued; the function-event MSI's address comes after those
                     completions' responses; FN_STATUS, FN_ERR_CAUSE and FN_ERR_COUNT before the
                     clear and at the end; no read of an old packet's buffers starts after the
                     enable's write (``ebt_old_range_watch``); the new packets are sent and
@@ -1465,21 +1466,20 @@ rx_desc_err_enable  function 1's RX queue of 32 descriptors of 2 KB buffers, all
                     descriptor reads after 40 cycles, writes 400 cycles after their last beat;
                     every beat of descriptors 24-31 answered DECERR (the queue stops at 24 on
                     both configurations); 24 UDP/IPv4 frames of 1,000 bytes on port 0 at line
-                    rate. When Q_STATUS shows the error the driver writes QSEL and Q_CTRL = 1,
-                    masks the queue's vector and posts a new ring of 8 buffers from descriptor
-                    0 (fresh memory), RXDB producer 8, for 8 more frames. Checked: at the read
-                    that shows the error (cause 1, index 24) all 24 completions are in host
-                    memory, each frame's bytes and completion fields exact against the model,
-                    and the queue's vector has been written; the function-event MSI after the
-                    24 completions' responses; FN_STATUS, FN_ERR_CAUSE, FN_ERR_COUNT; no payload
-                    write into an old buffer starts after the enable's write; the 8 new frames
-                    completed in the new ring from its entry 0, nothing more. Dual and Compact.
+                    rate. When Q_STATUS shows the error the driver writes QSEL and Q_CTRL = 1
+                    and posts a new ring of 8 buffers from descriptor 0 (fresh memory), RXDB
+                    producer 8, for 8 more frames. Checked: every Q_STATUS read before the
+                    error as in desc_err_enable; at the read that shows the error (cause 1,
+                    index 24) all 24 completions are in host memory, each frame's bytes and
+                    completion fields exact against the model, and the queue's MSI has been
+                    issued; the function-event MSI after the 24 completions' responses;
+                    FN_STATUS, FN_ERR_CAUSE, FN_ERR_COUNT; no payload write into an old buffer
+                    starts after the enable's write; the 8 new frames completed in the new ring
+                    from its entry 0, nothing more. Dual and Compact.
 =================== ================================================================================
 
-The queue's vector is masked from the enable on in both: the ordering monitor's firing rule
-takes a ring restarted by an enable from the error state for the old ring continued (it maps
-the new entry 0 onto the old indices), so an MSI of the new ring could be counted against no
-firing.
+The ordering monitor checks the MSIs of the ring restarted by the enable against a new
+interrupt chain (the enable follows a Q_STATUS read that showed the error).
 
 Vector and mailbox reset values, queue drains under interrupts, and a reset behind a stalled
 completion engine:

@@ -113,8 +113,9 @@ class ebt_err_show extends ebt_axi_listener;
   endfunction
 
   // Poll Q_STATUS of q back to back (QSEL written first) until it shows the error, for at
-  // most `bound` cycles; every read before it must show the queue enabled. st is the value
-  // read last and t the cycle at which the read that showed the error returned (-1: none).
+  // most `bound` cycles; every read before it must show the queue enabled with error, cause
+  // and index zero (register map, Q_STATUS). st is the value read last and t the cycle at
+  // which the read that showed the error returned (-1: none).
   task wait_error(longint unsigned bound, output bit [31:0] st, output longint t);
     longint unsigned t0;
     int n_off;
@@ -128,11 +129,12 @@ class ebt_err_show extends ebt_axi_listener;
         t = longint'(g_cycle);
         break;
       end
-      if (!st[0]) n_off++;
+      if (!st[0] || st[31:12] != 0) n_off++;
       if (g_cycle - t0 > bound) break;
     end
     if (n_off > 0)
-      bad($sformatf("%0d Q_STATUS reads before the error show the queue disabled", n_off));
+      bad($sformatf(
+          "%0d Q_STATUS reads before the error not enabled with cause and index zero", n_off));
     if (t < 0) bad($sformatf("Q_STATUS %08h: no error within %0d cycles", st, bound));
   endtask
 

@@ -9,13 +9,13 @@
 // clears FN_ERR_CAUSE, writes the queue's registers again with Q_CTRL = 1 (enable from the
 // error state), then posts a send of 6 segments in descriptors 0-2 and a 242-byte packet in
 // descriptor 3, producer 4. +plain: each send is a 1,442-byte plain packet in 3 buffers.
-// Checked against the model: at the read that shows the error (cause 1, the failing index)
-// every frame of the packets before the failing index has been on the wire and their
-// completions (status 0, their descriptor counts) are in host memory, the queue's vector
-// answered; the function-event MSI after those completions' responses; FN_STATUS, FN_ERR_CAUSE,
+// Checked against the model: every Q_STATUS read before the error reads the queue enabled
+// with cause and index zero; at the read that shows the error (cause 1, the failing index)
+// every frame of the packets before that index has been on the wire, their completions
+// (status 0, their descriptor counts) are in host memory and the queue's MSI was issued;
+// the function-event MSI after those completions' responses; FN_STATUS, FN_ERR_CAUSE,
 // FN_ERR_COUNT; no read of an old packet's buffers starts after the enable; the new packets
-// sent and completed from ring entry 0, nothing more. The queue's vector is masked after the
-// enable (the ordering monitor's firing rule counts a restarted ring as the old one).
+// sent and completed from ring entry 0 (the ordering monitor checks their MSI), nothing more.
 class ebt_test_desc_err_enable extends ebt_test_tso_desc_err;
   ebt_err_show chk;
 
@@ -130,7 +130,6 @@ class ebt_test_desc_err_enable extends ebt_test_tso_desc_err;
     env.host.q_setup(1, 0, 0, 8, 8, 0, 0, 1, 0, q, q0.ring_base, q0.cq_base);
     t_en = longint'(env.axil.last_wr_cycle);
     chk.enabled(t_en);
-    env.host.reg_wr(1, R_MSI_CTRL, 32'h1);
     env.host.reg_rd(1, R_Q_STATUS, st);
     if (st[2] || !st[0]) chk.bad($sformatf("Q_STATUS %08h after the enable", st));
     // The new packets, from ring index 0.

@@ -9,13 +9,13 @@
 // configurations). 24 UDP/IPv4 frames of 1,000 bytes arrive for the queue on port 0 at line
 // rate. The driver reads Q_STATUS back to back; when it shows the error it writes QSEL and
 // Q_CTRL = 1 (enable from the error state) and posts a new ring: 8 buffers from descriptor 0,
-// RXDB producer 8, for 8 more frames. Checked: at the read that shows the error (cause 1,
-// index 24) all 24 completions are in host memory (each frame's bytes and completion fields
-// exact, against the model) and the queue's vector answered; the function-event MSI after
-// those completions' responses; FN_STATUS, FN_ERR_CAUSE, FN_ERR_COUNT; no payload write into
-// an old buffer starts after the enable; the 8 new frames completed in the new ring from its
-// entry 0, nothing more. The queue's vector is masked after the enable (the ordering
-// monitor's firing rule counts a restarted ring as the old one).
+// RXDB producer 8, for 8 more frames. Checked: every Q_STATUS read before the error reads the
+// queue enabled with cause and index zero; at the read that shows the error (cause 1, index
+// 24) all 24 completions are in host memory (each frame's bytes and completion fields exact,
+// against the model) and the queue's MSI was issued; the function-event MSI after those
+// completions' responses; FN_STATUS, FN_ERR_CAUSE, FN_ERR_COUNT; no payload write into an old
+// buffer starts after the enable; the 8 new frames completed in the new ring from its entry
+// 0 (the ordering monitor checks their MSI), nothing more.
 class ebt_test_rx_desc_err_enable extends ebt_test_desc_err;
   localparam int EvVec = 15;  // function-event vector
   localparam int NOld = 24;  // frames before the failing index
@@ -96,7 +96,6 @@ class ebt_test_rx_desc_err_enable extends ebt_test_desc_err;
     t_en = longint'(env.axil.last_wr_cycle);
     chk.enabled(t_en);
     env.axi.rules.delete();
-    env.host.reg_wr(1, R_MSI_CTRL, 32'h1);
     t = 0;
     do begin
       env.host.reg_rd(1, R_Q_STATUS, st);
