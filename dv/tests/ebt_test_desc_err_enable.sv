@@ -24,14 +24,15 @@ class ebt_test_desc_err_enable extends ebt_test_tso_desc_err;
     name = "desc_err_enable";
   endfunction
 
-  // The packet in place of a large send: the send of `pay` bytes at `mss` in three buffers
-  // (nseg segments), or with plain a 1,442-byte plain packet in three buffers.
+  // The packet in place of a large send, its flow (or plain packet) numbered id: the send of
+  // `pay` bytes at `mss` in three buffers (nseg segments), or with plain a 1,442-byte plain
+  // packet in three buffers.
   task post_big(bit plain, int id, int pay, int mss, int nseg, string nm, output ebt_tx_expect e);
     if (plain) begin
       post_plain(id, 1400, nm, 3);
       e = env.sb.last_tx(q.abs_q);
     end else begin
-      post_send(pay, mss, nm, e);
+      post_send(pay, mss, nm, e, id);
     end
     if (e.status != int'(ebt_pkg::TXS_OK) || e.frames.size() != (plain ? 1 : nseg))
       $fatal(

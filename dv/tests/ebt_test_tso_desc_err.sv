@@ -45,15 +45,16 @@ class ebt_test_tso_desc_err extends ebt_test_base;
   endtask
 
   // The large send: TCP/IPv4 with two words of TCP options (header length 62), `pay`
-  // payload bytes at `mss`, in three buffers; e is the model's prediction.
-  task post_send(int pay, int mss, string nm, output ebt_tx_expect e);
+  // payload bytes at `mss`, in three buffers, of flow `flow` (source address and port);
+  // e is the model's prediction.
+  task post_send(int pay, int mss, string nm, output ebt_tx_expect e, input int flow = 0);
     byte unsigned pkt[$];
     ebt_pkg::ebt_tx_desc_t d0;
     ebt_pkt_build b = new();
     b.tcp_opt_words = 2;
     b.tcp_flags     = 8'h18;
-    b.src4          = 32'h0A51_1000;
-    b.sport         = 16'h5200;
+    b.src4          = 32'h0A51_1000 | 32'(flow);
+    b.sport         = 16'h5200 + 16'(flow);
     ebt_tso_pkt::make(b, pay, mss, env.rng, pkt, d0);
     if (int'(d0.hdr_len) != 62) $fatal(1, "%s: header ends at %0d, not 62", name, d0.hdr_len);
     env.host.tx_post(q, pkt, d0, 3, nm);
