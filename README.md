@@ -75,9 +75,12 @@ brackets; unit tests in `dv/unit/` cover each unit alone):
   [drv, drv_steer].
 - Queue manager: contexts for all TX and RX queues in SRAM behind a 32-entry write-back cache,
   doorbell coalescing, ownership check and translation of function-relative queue numbers,
-  enable with configuration push, disable with drain, error stop, per-queue epoch;
-  Q_STATUS.enabled reads the queue's real state, enable_pend while an enable is on its way
-  [q_status].
+  enable with configuration push, disable with drain, error stop through the same drain
+  engine (Q_STATUS shows the error and the function event is raised only once the queue's
+  taken work and its completions have ended), per-queue epoch; Q_STATUS.enabled reads the
+  queue's real state, enable_pend while an enable is on its way [q_status]; a queue enabled
+  the moment it shows a descriptor error loses none of the packets or frames before the
+  failing index [desc_err_enable, rx_desc_err_enable].
 - Descriptor fetcher: up to 8 descriptors per read, 16-entry per-queue caches, 32 reads
   outstanding (8 on Compact) returning out of order and reordered, refetch at half empty,
   never across the ring end, abort and late-data discard by epoch; an error in the middle of a
@@ -309,10 +312,7 @@ Not tagged. What the release requires and where it stands on this version:
   into 256-byte buffers (known issue 5), the 64-byte receive and transmit rates (known
   issue 8; the refusals are at admission, none in the port FIFOs), the transmit DMA
   reader's large-send latency budget on one seed of its unit test (known issue 25) and the
-  next release's tunnel tests (known issue 26), rx_qrange (a misconfigured replica's drop
-  counted on another function's queue, known issue 29) and tso_stop_race (the
-  ordering monitor's firing rule after an enable from the error state, known issue 30).
-  None is data corruption or a hang.
+  next release's tunnel tests (known issue 26). None is data corruption or a hang.
 - Closure checks in CI (`make lint test elab coverage formal mutants` from `.ci/run`): see
   known issues 18, 20 and 23 for this version's run; the two-core CI time is not yet shown
   to be under the two-hour limit (known issue 20); `make regress` was not run.
@@ -649,8 +649,9 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     0 failed, 11 known failures; coverage, 18 proofs and the mutants passing). The `.ci/run`
     of commit 75d06ab took 3,700 s for its make step on 8 cores shared with a gate-level
     build and a synthesis: lint, elab, 18 proofs and the mutants passed; `make test` gave 294
-    passed and 4 failed, the four runs of tso_stop_race (listed since as known failures,
-    known issue 30), so its coverage ran after it, as in 18. `make regress` (seeds 1 to 10) was not run.
+    passed and 4 failed, the four runs of tso_stop_race (then listed as known failures; they
+    pass since the ordering monitor's mend of known issue 27), so its coverage ran after it,
+    as in 18. `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
@@ -754,7 +755,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     +disable_lag=450 (Dual) and +disable_lag=600 (Compact) send most of them. tso_stop_mid
     accepts either outcome for a packet whose descriptor request falls within 8 cycles after
     a stop (sent with its completion, or neither); tso_stop_race makes that case happen and
-    requires the one outcome the descriptor fetcher page fixes (known issue 30).
+    requires the one outcome the descriptor fetcher page fixes. An enable of a queue whose
+    last Q_STATUS read showed the error state starts a new interrupt chain in the monitor
+    (the completion ring restarts at index 0); an enable written from the error state
+    without such a read is still taken as an arming of the old chain, whose completion
+    indices then do not match the new ring's.
     rx_qrange tests the queue-range check (an indirection entry outside the function's
     queues falls back to RX_DEFQ with its hash reported; an RX_DEFQ outside them makes a
     single destination a port no-destination drop; a replica whose RX_DEFQ is outside its
@@ -771,29 +776,29 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     granted just before a stop raised by another unit's report (a completion-write error,
     say), whose descriptor request reaches dfetch after the stop, gets dfetch's stale answer
     and is flushed without a completion, as at a disable (inter-unit interfaces page,
-    `QOP_STOP`). tso_stop_race sweeps a completion-write error's stop over such requests:
-    with the earlier firing rule of the ordering monitor, every request dfetch took by the
-    push's cycle was sent with its completion and every later one came 3 cycles after the
-    push and was flushed without a frame or completion, plain packets and probes alike
-    (Compact and Dual, seeds 1 and 2). A descriptor-read error cannot cause this: dfetch
-    holds its report until txdma has asked for every whole packet before the failing index.
-29. A replicated frame refused because its function's RX_DEFQ lies outside the function's
-    RX queue range is counted as an RX drop of the function, as the model predicts, and also
-    on the queue at the function's queue base plus RX_DEFQ, which belongs to another function
-    or to none (Compact: function 1's replicas on function 2's queue 0, function 3's, base 6
-    + 2, cut to the queue index, on the PF's queue 0; Dual: function 3's, base 1,022 + 2, on
-    the PF's queue 0): one function's misconfiguration moves another function's per-queue
-    drop counter. rx_qrange fails on it on both configurations, seeds 1 and 2 (known
-    failures); every completion, the no-destination counters and the function counters agree
-    with the model. The statistics unit counts the queue of every drop but a REPLICA one;
-    counting it only when it lies in the event function's RX range would mend it (not
-    done).
-30. tso_stop_race fails on both configurations, seeds 1 and 2 (known failures), on the ordering
-    monitor's firing rule, not on its own checks: after the queue is enabled straight from
-    its error state, the block's MSI for completion 0 of the new ring (its write issued before
-    a CQDB with consumer index 1, its response after it) is counted against no arming (seed 1:
-    MSI 78 of function 1's vector 0 at cycle 60,373, 77 firings allowed; Dual seed 1: MSI 94
-    at cycle 70,574, 93 allowed). On commit c7754e2, whose monitor takes every CQDB with the
-    arm bit as an arming, the test passes on both configurations, seeds 1 and 2. Whether the host
-    programming model's re-arm rule ("Interrupts") allows that MSI, that is whether the block
-    or the monitor is wrong, is not settled.
+    `QOP_STOP`). tso_stop_race sweeps a completion-write error's stop over such requests and
+    requires each to be sent with its completion or flushed with neither (it passes on both
+    configurations, seeds 1 and 2, in `make test`). A descriptor-read error cannot cause
+    this: dfetch holds its report until txdma has asked for every whole packet before the
+    failing index, and qm shows any error only once the stop's drain has ended (every job of
+    the queue back, its completions written and their interrupts fired), so an enable or a
+    disable written on seeing it finds none of that work in flight (desc_err_enable,
+    rx_desc_err_enable).
+29. Found this version and not mended or not verified:
+    - mod_drain fails on Dual (it is in the test list on Compact only): in its measuring try
+      the RX queue's timer MSI comes 1,860 cycles after the completion with 3 ticks of 256
+      set (the test allows 3 ticks plus 100 cycles); the same on commit f0b05d7, before this
+      version's changes (`dv/tests/run_test.sh mod_drain 0 1`); whether the block's timer or
+      the test's completion time is wrong on Dual is not triaged.
+    - qm's drain engine matches an acknowledgement by queue, not by epoch: an
+      acknowledgement of a drain that a function-level reset abandoned, arriving very late,
+      could count for a later disable or stop of the same queue (queue manager page); no test
+      reaches it.
+    - A receive frame selected before a stop raised by another unit's report (a payload-write
+      or completion-write error), whose descriptor request reaches dfetch only after the
+      stop, keeps its epoch in rxdma and is written to the buffer that dfetch's answer for
+      the stopped queue names; whether that answer can name a buffer the driver no longer
+      owns is not checked by any test.
+    - An error stop and a disable share qm's drain engine, one at a time: an error shows only
+      after any drain ahead of it, and a disable waits behind a stop's drain (up to a large
+      send's remaining segments on TX).
