@@ -639,30 +639,38 @@ folder differs in an elaboration check and comments, and ``make synth SYN_CFG=co
 SYN_UNIT=cmpl`` gives the same netlist file for both). Every unit laid out passed the
 check; "min" is the run time in minutes of wall clock.
 
-======= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
-unit    commit  state        RTL       cells  mac cell     die      util setup    hold  DRC unr min
-                             since                um2      um2      %    WC       BC
-======= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
-regs    f55df17 current      unchanged 4,781  0   592.8    1,775.5  37.0 +752.2   +38.1 0   0   49
-fm      f55df17 current      unchanged 5,647  1   1,090.8  3,149.8  37.4 +1,046.6 +32.3 0   0   30
-qm      fa509fe current      unchanged 26,548 10  4,569.4  13,075.0 36.3 +201.1   +37.7 0   0   212
-dfetch  fa509fe current      changed   24,588 8   4,833.9  13,908.0 36.0 +125.3   +11.4 0   0   325
-txsched 8993f77 current      unchanged 19,403 0   2,475.7  7,243.0  36.0 +422.0   +30.5 0   0   109
-txdma   8993f77 current      unchanged 49,002 10  9,358.2  26,629.7 36.1 +234.7   +21.0 0   0   222
-txoff   37e5d9f current      unchanged 55,478 31  12,929.8 36,310.1 36.4 +118.4   +17.7 0   0   300
-rxparse 4417462 current      unchanged 49,331 16  9,187.5  25,840.6 36.5 +381.6   +23.9 0   0   356
-rxclass --      not laid out --        --     --  --       --       --   --       --    --  --  --
-rxbuf   --      not laid out --        --     --  --       --       --   --       --    --  --  --
-rxdma   a78ffd8 current      unchanged 53,991 0   7,822.0  22,287.8 36.1 +150.8   +28.9 0   0   130
-cmpl    4417462 current      netlist   53,134 7   8,595.8  24,587.5 35.9 +102.9   +0.8  0   0   284
-                             same
-stats   --      not laid out --        --     --  --       --       --   --       --    --  --  --
-axi     4417462 current      unchanged 12,561 0   1,710.1  4,833.2  37.7 +849.9   +49.0 0   0   125
-port    6fa2000 current      checkers  15,953 3   3,107.8  8,972.6  36.2 +637.7   +12.4 0   0   87
-======= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
+========= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
+unit      commit  state        RTL       cells  mac cell     die      util setup    hold  DRC unr min
+                               since                um2      um2      %    WC       BC
+========= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
+regs      f55df17 current      unchanged 4,781  0   592.8    1,775.5  37.0 +752.2   +38.1 0   0   49
+fm        f55df17 current      unchanged 5,647  1   1,090.8  3,149.8  37.4 +1,046.6 +32.3 0   0   30
+qm        1ff63df current      unchanged 26,753 10  4,599.4  13,183.4 36.2 +234.5   +32.3 0   0   133
+dfetch    fa509fe current      changed   24,588 8   4,833.9  13,908.0 36.0 +125.3   +11.4 0   0   325
+txsched   1ff63df current      unchanged 18,841 0   2,415.6  7,056.7  36.0 +374.5   +35.7 0   0   86
+txdma     8993f77 current      unchanged 49,002 10  9,358.2  26,629.7 36.1 +234.7   +21.0 0   0   222
+txoff     37e5d9f current      unchanged 55,478 31  12,929.8 36,310.1 36.4 +118.4   +17.7 0   0   300
+rxparse   4417462 current      unchanged 49,331 16  9,187.5  25,840.6 36.5 +381.6   +23.9 0   0   356
+rxclass   --      not laid out --        --     --  --       --       --   --       --    --  --  --
+rxbuf     --      not laid out --        --     --  --       --       --   --       --    --  --  --
+rxdma     328b98c current      unchanged 53,917 0   7,810.7  22,264.2 36.1 +151.9   +29.3 0   0   107
+txoff_sav f0b05d7 current      unchanged 10,751 0   1,572.4  4,612.9  36.4 +1,015.0 +36.6 0   0   67
+cmpl      4417462 current      netlist   53,134 7   8,595.8  24,587.5 35.9 +102.9   +0.8  0   0   284
+                               same
+stats     --      not laid out --        --     --  --       --       --   --       --    --  --  --
+axi       4417462 current      unchanged 12,561 0   1,710.1  4,833.2  37.7 +849.9   +49.0 0   0   125
+port      6fa2000 current      checkers  15,953 3   3,107.8  8,972.6  36.2 +637.7   +12.4 0   0   87
+========= ======= ============ ========= ====== === ======== ======== ==== ======== ===== === === ===
 
-rxclass_hash, rxem and txoff_sav (the source check's tables, instantiated in ``ebt_nic``
-beside txoff) are not laid out either.
+rxclass_hash and rxem are not laid out either. This version changed two comments of the
+package after these commits. txoff_sav is the source check's tables,
+instantiated in ``ebt_nic`` beside txoff (3 threads; its detailed route took 51 minutes with a
+peak of 4.8 GB). qm, txsched (3 threads each, 1 h 33 min and 1 h 3 min of detailed route, peaks
+10.2 and 6.4 GB) and rxdma (its detailed route on 8 threads, 1 h 37 min, peak 19.7 GB) were
+laid out again for the error stop's drain (qm's engine, the acknowledgement of a stop in
+txsched and rxdma) and rxdma's selection pipelining. rxbuf's layout (4 threads) was stopped in
+its detailed route, after its global route, for the memory of those three; it is not laid
+out.
 
 port on ``port_clk0``: setup +1,632.9 ps at WC, hold +28.4 ps at BC. cmpl: its worst hold path
 (+0.8 ps at BC) from the state pipeline's operation register into the state RAM's register
