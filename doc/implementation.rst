@@ -646,7 +646,7 @@ unit      commit  state        RTL       cells  mac cell     die      util setup
 regs      f55df17 current      unchanged 4,781  0   592.8    1,775.5  37.0 +752.2   +38.1 0   0   49
 fm        f55df17 current      unchanged 5,647  1   1,090.8  3,149.8  37.4 +1,046.6 +32.3 0   0   30
 qm        1ff63df current      unchanged 26,753 10  4,599.4  13,183.4 36.2 +234.5   +32.3 0   0   133
-dfetch    fa509fe current      changed   24,588 8   4,833.9  13,908.0 36.0 +125.3   +11.4 0   0   325
+dfetch    e304f76 current      unchanged 24,947 8   4,872.5  14,048.4 35.9 +161.8   +6.8  0   0   132
 txsched   1ff63df current      unchanged 18,841 0   2,415.6  7,056.7  36.0 +374.5   +35.7 0   0   86
 txdma     8993f77 current      unchanged 49,002 10  9,358.2  26,629.7 36.1 +234.7   +21.0 0   0   222
 txoff     37e5d9f current      unchanged 55,478 31  12,929.8 36,310.1 36.4 +118.4   +17.7 0   0   300
@@ -668,7 +668,9 @@ instantiated in ``ebt_nic`` beside txoff (3 threads; its detailed route took 51 
 peak of 4.8 GB). qm, txsched (3 threads each, 1 h 33 min and 1 h 3 min of detailed route, peaks
 10.2 and 6.4 GB) and rxdma (its detailed route on 8 threads, 1 h 37 min, peak 19.7 GB) were
 laid out again for the error stop's drain (qm's engine, the acknowledgement of a stop in
-txsched and rxdma) and rxdma's selection pipelining. rxbuf's layout (4 threads) was stopped in
+txsched and rxdma) and rxdma's selection pipelining, and dfetch (3 threads; its detailed route
+2 h 8 min, of which about an hour held stopped while rxdma's ran, peak 9.5 GB) for the
+unsigned cache slot index of its TX eop and tso flags. rxbuf's layout (4 threads) was stopped in
 its detailed route, after its global route, for the memory of those three; it is not laid
 out.
 
