@@ -294,13 +294,13 @@ Synthesis and layout (implementation page, "Results": each figure with its commi
 the unit's RTL changed since; synthesis at the slow corner, before placement): the Compact whole
 block (`make synth SYN_CFG=compact`, commit 4417462): 530,472 cells with 213 RAM macros,
 meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual unit alone
-(`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxdma by the
-least (+68.9 ps); those of cmpl, rxparse, port, txsched, txdma, rxdma, regs and fm are of this
-version's RTL. Layout (`make
+(`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, txsched by
+the least (+158.9 ps); those of cmpl, rxparse, port, txsched, txdma, txoff, rxdma, rxclass,
+rxclass_hash, rxem, regs and fm are of this version's RTL. Layout (`make
 pnr SYN_CFG=compact`, unit by unit, current constraints): regs, fm, qm, dfetch, txsched,
-txdma, txoff, rxparse, rxdma, cmpl, axi and port pass on this version's RTL; rxbuf, stats,
-txoff_sav and the classifier's three units (rxclass, rxclass_hash, rxem; each under the unit
-limit) are not laid out (known issue 6).
+txdma, txoff, txoff_sav, rxparse, rxdma, cmpl, axi and port pass on this version's RTL;
+rxbuf, stats and the classifier's three units (rxclass, rxclass_hash, rxem; each under the
+unit limit) are not laid out (known issue 6).
 
 ## Release 1.0
 
@@ -319,16 +319,16 @@ Not tagged. What the release requires and where it stands on this version:
 - Layout (`make pnr SYN_CFG=compact`, unit by unit, the current constraints: `core_rst_n`
   timed in unit mode with the recovery and removal checks of its tree, crossings bounded by
   2,000 ps): regs (commit f55df17: setup +752.2 ps, hold +38.1 ps), fm (f55df17: +1,046.6 ps,
-  +32.3 ps), qm (fa509fe: +201.1 ps, +37.7 ps), dfetch (fa509fe: +125.3 ps, +11.4 ps),
-  txsched (8993f77: +422.0 ps, +30.5 ps), txdma (8993f77: +234.7 ps, +21.0 ps), txoff
-  (37e5d9f: +118.4 ps, +17.7 ps),
+  +32.3 ps), qm (1ff63df: +234.5 ps, +32.3 ps), dfetch (e304f76: +161.8 ps, +6.8 ps),
+  txsched (1ff63df: +374.5 ps, +35.7 ps), txdma (8993f77: +234.7 ps, +21.0 ps), txoff
+  (37e5d9f: +118.4 ps, +17.7 ps), txoff_sav (f0b05d7: +1,015.0 ps, +36.6 ps),
   rxparse (4417462: +381.6 ps, +23.9 ps), cmpl (4417462, the same netlist as this version's:
   +102.9 ps, +0.8 ps), axi (4417462: +849.9 ps, +49.0 ps) and port (6fa2000: +637.7 ps on
   the core clock and +1,632.9 ps on the port clock, hold +12.4 and +28.4 ps) pass, each with
-  0 DRC violations and every net routed, on their RTL of this version, and rxdma (a78ffd8:
-  +150.8 ps, +28.9 ps) too; rxbuf, stats, txoff_sav and the classifier's three units
-  (rxclass, rxclass_hash and rxem, 44,292, 41,887 and 33,250 cells on Compact) are not laid
-  out.
+  0 DRC violations and every net routed, on their RTL of this version, and rxdma (328b98c:
+  +151.9 ps, +29.3 ps) too; rxbuf (its layout stopped in its detailed route for memory),
+  stats and the classifier's three units (rxclass, rxclass_hash and rxem, 44,292, 41,887
+  and 33,250 cells on Compact) are not laid out.
   Compact has not passed `make pnr` (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
   X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, txoff, rxdma,
@@ -339,11 +339,11 @@ Not tagged. What the release requires and where it stands on this version:
   top-level test on the whole netlist was not run.
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
-  Dual every unit alone that was synthesized meets it after buffering, rxdma by +68.9 ps
-  (under the implementation page's 100 ps margin); of this version's RTL: cmpl +192.8,
-  rxparse +570.8, port +1,113.6, txsched +198.0, txdma +219.7, txoff +437.9, rxdma +68.9,
-  regs +999.5 and fm +876.6 ps; the classifier as one unit +423.7 ps (its three units of this version are not synthesized on
-  Dual); the Dual block was not synthesized whole (known issue 7).
+  Dual every unit alone that was synthesized meets it after buffering with the
+  implementation page's 100 ps margin; of this version's RTL: cmpl +192.8, rxparse +570.8,
+  port +1,113.6, txsched +158.9, txdma +219.7, txoff +437.9, rxdma +364.5, rxclass +437.3,
+  rxclass_hash +898.3, rxem +549.7, regs +999.5 and fm +876.6 ps; the Dual block was not
+  synthesized whole (known issue 7).
 
 ## Known issues
 
@@ -459,9 +459,10 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    at 18 to 21 GB (txoff's 20.5 GB), so on the project's 24 GB host the large units are laid
    out one at a time, three to six hours each with the host shared, and a unit of 25,000
    cells takes about 9 GB and two to four hours. Of the 18 units, regs, fm, qm, dfetch,
-   txsched, txdma, txoff, rxparse, rxdma, cmpl, axi and port pass `make pnr` with the
-   current constraints on their RTL of this version; rxbuf, stats, txoff_sav, rxclass,
-   rxclass_hash and rxem are not laid out.
+   txsched, txdma, txoff, txoff_sav, rxparse, rxdma, cmpl, axi and port pass `make pnr`
+   with the current constraints on their RTL of this version; rxbuf, stats, rxclass,
+   rxclass_hash and rxem are not laid out (rxbuf's run was stopped in its detailed route,
+   after its global route, to free memory for the mended units' layouts).
    cmpl's hold
    slack at the fast corner is +0.8 ps (the state pipeline's operation register into the
    state RAM). The stats port counters' carries between their 16-bit segments are not
@@ -486,15 +487,18 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    descriptor caches in 448 register-file tiles on Dual; a single-port cache would mainly
    cut the macro count, at the cost of a read-merge-write schedule; not built.
 7. Timing (slow corner, before placement, after fanout buffering, units alone): Dual txsched
-   meets by +198.0 ps (+351.0 ps as synthesized; `make synth SYN_CFG=dual SYN_UNIT=txsched
-   SYN_THREADS=1`, commit 8465c9d; 223,754 cells, 20,663 flops, 14 macros; worst path the
-   current function register through the deficit update into the deficits); Compact
-   txsched +661.7 ps (+771.4 ps as synthesized). Dual rxdma (`make synth SYN_CFG=dual
-   SYN_UNIT=rxdma SYN_THREADS=1`, commit d831b08; 173,165 cells, 21,772 flops, 59 macros)
-   meets by only +68.9 ps (-631.6 ps as synthesized, an unbuffered fanout), short of the
-   100 ps margin, on the selection's search stage 2 (`s2_v_start` into the lock bits
-   `lock`; on commit 0af30df, before the drain's stale-selection rule, +87.5 ps into
-   `dr_left`); not fixed.
+   meets by +158.9 ps (+271.1 ps as synthesized; `make synth SYN_CFG=dual SYN_UNIT=txsched
+   SYN_THREADS=1`, commit 282ca13; 223,553 cells, 20,665 flops; worst path the current
+   function register through the deficit update into the deficits, the stop's new
+   acknowledgement read +1,205.1 ps); Compact txsched +661.7 ps (+771.4 ps as synthesized,
+   an earlier commit). Dual rxdma (`make synth SYN_CFG=dual SYN_UNIT=rxdma SYN_THREADS=1`,
+   commit 55c635f; 172,440 cells, 21,716 flops, 59 macros) meets by +364.5 ps (-658.5 ps as
+   synthesized, an unbuffered fanout: the W row FIFO's read pointer into the row RAM's
+   read-pending flop), its selection's word choice now registered in stage 1; worst path the
+   selection's state RAM read into the per-function eligible counts (`elig_cnt`). The
+   classifier's three units (commit a37a7af): rxclass +437.3 ps, rxclass_hash +898.3 ps,
+   rxem +549.7 ps (implementation page, "Units of Dual-100G Server alone", with their worst
+   paths).
    Dual rxbuf met by +129.7 ps (worst path the admission's release stage to its fit
    compares) before the cell RAM's write grants and the enqueue forwarding of known issue 8;
    their paths (write grant into the RAM's address and data select, the writer's pop and the
