@@ -545,7 +545,7 @@ regs          f55df17 synth  +1,093.7  +999.5   5,085   557    0      637     un
 fm            f55df17 synth  +988.4    +876.6   69,951  10,200 1      12,376  unchanged
 qm            db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
 dfetch        db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
-txsched       8465c9d synth  +351.0    +198.0   223,754 20,663 14     30,307  unchanged
+txsched       282ca13 synth  +271.1    +158.9   223,553 20,665 14     30,349  unchanged
 txdma         8465c9d synth  -399.8    +219.7   281,251 43,550 72     57,123  unchanged
 txoff         d831b08 synth  +430.4    +437.9   157,835 24,103 30     46,694  unchanged
 rxparse       4417462 synth  +513.9    +570.8   68,938  14,356 25     12,357  unchanged
@@ -554,7 +554,7 @@ rxclass       a37a7af synth  +180.8    +437.3   78,103  11,707 39     23,189  un
 rxclass_hash  a37a7af synth  -499.6    +898.3   48,122  948    148    46,547  unchanged
 rxem          a37a7af synth  -4,110.8  +549.7   160,197 16,387 276    126,025 unchanged
 rxbuf         379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
-rxdma         d831b08 synth  -631.6    +68.9    173,165 21,772 59     29,746  unchanged
+rxdma         55c635f synth  -658.5    +364.5   172,440 21,716 59     29,731  unchanged
 cmpl          4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
 stats         651a205 synth  +476.1    +450.9   81,510  10,222 149    49,188  shared
 axi           db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
@@ -564,7 +564,7 @@ port          4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   ch
 "comments": cmpl's folder differs from 4417462 in an elaboration check and comments; its
 Compact netlist of both is the same file (``make synth SYN_CFG=compact SYN_UNIT=cmpl``,
 equal checksums). "checkers": port's folder differs in its bound checker only. The rows of
-commits 4417462, f55df17, 8465c9d and a37a7af (``make synth SYN_CFG=dual SYN_UNIT=<unit>
+commits 4417462, f55df17, 8465c9d, a37a7af, 282ca13 and 55c635f (``make synth SYN_CFG=dual SYN_UNIT=<unit>
 SYN_THREADS=1``), a86619e (txoff) and e0556be (rxclass (one); both ``SYN_THREADS=2``) are of
 this version's RTL but for "rxclass (one)", the classifier as one unit, which on this version
 is the three units rxclass, rxclass_hash and rxem (classifier page, "Units"; their rows are of
@@ -586,8 +586,9 @@ byte count and the tag-insert and template-merge adds into ``ebt_txoff_in.fb_nb`
 L4 extension stage ``s4_ext`` to ``s5_ext``; port the parser's ready input to the RX FIFO's
 register-file read enable; rxbuf the admission's
 release stage (``rel_func_s0``) and the port 0 writer's replication flops (``rep_left``) into
-the registered fit compares (``a_fit``); rxdma the selection's search stage 2 (``s2_v_start``)
-to the lock bits (``lock``); cmpl the state RAM's registered read bank through the 16-bank read
+the registered fit compares (``a_fit``); rxdma the selection's state RAM read (and the
+``qm_all_qcfg`` input) into the per-function eligible counts (``elig_cnt``), as synthesized the
+W row FIFO's read pointer into the row RAM's read-pending flop; cmpl the state RAM's registered read bank through the 16-bank read
 multiplexer and the p1 state update into the RAM's write data (1.3 ns of it the select's buffer
 tree); stats a TX error bank's RAM output through the forwarding multiplexer and the
 32-bit low add into its s2 word. A negative figure as synthesized is an unbuffered fanout (such
