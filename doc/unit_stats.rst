@@ -493,7 +493,12 @@ instead of ``rxq_count`` is caught by ``a_drop_range`` on both and, with that as
 by the first exact readout; the bound on the configuration's queues left out passes on Dual
 (where every queue number is a queue) and is caught on Compact by ``a_drop_range`` in the range
 step and, with that assertion removed, by the readout after it (function 0's queue 0 drops 40,
-model 0).
+model 0). At the top level, on commit 539e695 (``dv/tests/run_test.sh TEST CFG SEED``):
+rx_qrange passes on both configurations, seeds 1 and 2 (Compact 174 and 180 frames, 49 and 48
+drops predicted; Dual 218 and 208 frames, 55 and 43; 115 and 119 values compared, none
+wrong), and on seed 1 rx_basic, rx_isolation, rx_nobuf, flr, flr_rx, flr_random, rx_filter,
+rx_miss_pf, rx_flr_dest, rx_dma_err, reset_traffic and drv pass on both, rx_quota and flr_rxq
+on Compact.
 
 Seed 1 passes in both configurations in ``make test`` (``make build/unit/stats/result``,
 ``build/unit/stats_compact/result``; the ``.ci/run`` of commit 36c5e2d). On commit d9d5b78
@@ -539,9 +544,14 @@ Not done or not tested
   add; on commit c8054b1 (the port drop pulse registered, the carry-select counter, counters
   in flops), +158.6 ps as synthesized and +18.4 ps after fanout buffering, on the drop
   counter's path from the low half into the high half. Single-25G Compact (``make synth
-  SYN_CFG=compact SYN_UNIT=stats``, commit fa509fe): +523.7 ps and +443.3 ps, 40,383 cells,
-  38 register-file macros (85,912 cells on commit 6e4a0ed, counters in flops;
-  implementation page, "Units of Single-25G Compact alone").
+  SYN_CFG=compact SYN_UNIT=stats``, commit 539e695, with the drop events' range stage):
+  +668.1 ps as synthesized and +531.3 ps after fanout buffering, worst path a TX error
+  accumulator key through the lost-event count, 42,010 cells, 6,015 flops, 38 register-file
+  macros, 9,485.5 um2 (40,383 cells and 5,939 flops on commit fa509fe without the range
+  stage; 85,912 cells on commit 6e4a0ed, counters in flops; implementation page, "Units of
+  Single-25G Compact alone"). The Dual-100G Server unit was not synthesized with the range
+  stage (five 64:1 selections of a function's RX base and count, each from flops to a
+  register through a 10-bit subtraction and an 11-bit compare).
 - The carries between the port counters' 16-bit segments are not reached by any test (the
   unit test counts about 30,000 port drops, below 2^16), and no planted fault was run on
   ``ebt_stats_cnt``.
