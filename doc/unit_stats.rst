@@ -164,10 +164,11 @@ events generated after the scrub request, whatever was buffered in the unit:
   takes its function's bit in its handshake cycle (the cycle of the pulse for a drop). An
   event whose handshake is in the scrub request's cycle or earlier is the old incarnation's;
   wherever it is still buffered when the bit toggles, it is discarded: a drop event in the
-  range stage is not passed on, an accumulator holding it is dropped (neither pushed nor merged into, so a merge never carries an old part into the
-  new generation; an event arriving meanwhile replaces it and is not counted as lost), and a
-  FIFO head holding it is popped without asking the arbiter, so its slot goes to the next
-  request. A discarded event is not lost and not counted in ``STATS_LOST``.
+  range stage is not passed on, an accumulator holding it is dropped (neither pushed nor
+  merged into, so a merge never carries an old part into the new generation; an event
+  arriving meanwhile replaces it and is not counted as lost), and a FIFO head holding it is
+  popped without asking the arbiter, so its slot goes to the next request. A discarded event
+  is not lost and not counted in ``STATS_LOST``.
 - This is exact because fm starts the scrub only after the function's drain: every event of
   the old incarnation was generated before the scrub request (rxdma's drop events excepted,
   see the next item), and every event generated
@@ -417,8 +418,8 @@ cycle (rxbuf's always, rxdma's at most that), with its function, with ``qen`` se
 its cause is not REPLICA and its queue lies in the function's RX range of the table one cycle
 after the handshake, and then with its queue (an account of its own, computed without the
 modulo: the distance from the base taken around the end of the queue numbers).
-``ebt_stats_bank_chk``: no update during the reset sweep, the
-sweep runs once, forwarding hits only name valid updates. ``ebt_stats_pipe_chk``: no event
+``ebt_stats_bank_chk``: no update during the reset sweep, the sweep runs once, forwarding
+hits only name valid updates. ``ebt_stats_pipe_chk``: no event
 of a generation older than its function's (as it stood at the grant) is ever applied in s0;
 a scrub starts only while no walk runs; fresh updates are events only. The common cells'
 checkers cover the FIFOs and arbiters.
@@ -434,7 +435,7 @@ no-destination counter only, read exactly at every readout as a PF-region reques
 random FSEL as its function, and zero after a reset), and rxdma drop events (DESC_ERR or
 QUEUE_OFF) arrive at the enqueue drops' rate and count for their function and queue. Outside
 the floods, 12 % of the drop events (rxbuf's of every cause but NO_DEST and REPLICA, and
-rxdma's) names a queue outside its function's RX range, half the time one of another
+rxdma's) name a queue outside its function's RX range, half the time one of another
 function's range, else any queue number outside it (on Single-25G Compact mostly numbers past
 the 8 queues, whose low bits name another function's row); these draws have a generator of
 their own, so the rest of the stimulus is that of the test without them. REPLICA events carry
@@ -486,19 +487,19 @@ its whole region of RX queues (the rows no function owned become owned) and ever
 read exactly, then the ranges are restored. At least one out-of-range drop must have been sent.
 
 With the range stage, seeds 1 to 3 pass in both configurations (5,484 to 5,561 out-of-range
-drop events a run on Dual, 3,414 to 3,603 on Compact). Three planted faults, each on a copy, run on seed 1
-in both configurations: no range check (every queue counted) fails the first exact readout on
-both (function 0's queue 0 drops above the model); the range compared with ``txq_count``
-instead of ``rxq_count`` is caught by ``a_drop_range`` on both and, with that assertion removed,
-by the first exact readout; the bound on the configuration's queues left out passes on Dual
-(where every queue number is a queue) and is caught on Compact by ``a_drop_range`` in the range
-step and, with that assertion removed, by the readout after it (function 0's queue 0 drops 40,
-model 0). At the top level, on commit 539e695 (``dv/tests/run_test.sh TEST CFG SEED``):
-rx_qrange passes on both configurations, seeds 1 and 2 (Compact 174 and 180 frames, 49 and 48
-drops predicted; Dual 218 and 208 frames, 55 and 43; 115 and 119 values compared, none
-wrong), and on seed 1 rx_basic, rx_isolation, rx_nobuf, flr, flr_rx, flr_random, rx_filter,
-rx_miss_pf, rx_flr_dest, rx_dma_err, reset_traffic and drv pass on both, rx_quota and flr_rxq
-on Compact.
+drop events a run on Dual, 3,414 to 3,603 on Compact). Three planted faults, each on a copy,
+run on seed 1 in both configurations: no range check (every queue counted) fails the first
+exact readout on both (function 0's queue 0 drops above the model); the range compared with
+``txq_count`` instead of ``rxq_count`` is caught by ``a_drop_range`` on both and, with that
+assertion removed, by the first exact readout; the bound on the configuration's queues left
+out passes on Dual (where every queue number is a queue) and is caught on Compact by
+``a_drop_range`` in the range step and, with that assertion removed, by the readout after it
+(function 0's queue 0 drops 40, model 0). At the top level, on commit 539e695
+(``dv/tests/run_test.sh TEST CFG SEED``): rx_qrange passes on both configurations, seeds 1
+and 2 (Compact 174 and 180 frames, 49 and 48 drops predicted; Dual 218 and 208 frames, 55 and
+43; 115 and 119 values compared, none wrong), and on seed 1 rx_basic, rx_isolation, rx_nobuf,
+flr, flr_rx, flr_random, rx_filter, rx_miss_pf, rx_flr_dest, rx_dma_err, reset_traffic and
+drv pass on both, rx_quota and flr_rxq on Compact.
 
 Seed 1 passes in both configurations in ``make test`` (``make build/unit/stats/result``,
 ``build/unit/stats_compact/result``; the ``.ci/run`` of commit 36c5e2d). On commit d9d5b78
@@ -537,21 +538,25 @@ Not done or not tested
 ----------------------
 
 - The PF cannot read another function's counters.
-- Dual-100G Server unit alone (``make synth SYN_CFG=dual SYN_UNIT=stats``, slow corner,
-  before placement, ideal clocks): on commit 651a205 (the segmented port counters and the
-  register-file source FIFOs; its stats folder that of this version), +476.1 ps as
-  synthesized and +450.9 ps after buffering, worst path a bank's RAM output through the s1
-  add; on commit c8054b1 (the port drop pulse registered, the carry-select counter, counters
-  in flops), +158.6 ps as synthesized and +18.4 ps after fanout buffering, on the drop
-  counter's path from the low half into the high half. Single-25G Compact (``make synth
-  SYN_CFG=compact SYN_UNIT=stats``, commit 539e695, with the drop events' range stage):
-  +668.1 ps as synthesized and +531.3 ps after fanout buffering, worst path a TX error
+- Units alone (``make synth SYN_CFG=<cfg> SYN_UNIT=stats``, slow corner, before placement,
+  ideal clocks), on commit 539e695 (with the drop events' range stage): Dual-100G Server
+  (``SYN_THREADS=2``) +446.7 ps as synthesized and +293.5 ps after fanout buffering, worst
+  path a function-table input (400 ps input delay in unit mode) through the register
+  window's queue translation into a high-half latch (the table's bits also feed the five
+  range stages, so their buffer trees are deep), 93,648 cells, 10,317 flops, 149 macros,
+  50,375.8 um2; Single-25G Compact +668.1 ps and +531.3 ps, worst path a TX error
   accumulator key through the lost-event count, 42,010 cells, 6,015 flops, 38 register-file
-  macros, 9,485.5 um2 (40,383 cells and 5,939 flops on commit fa509fe without the range
-  stage; 85,912 cells on commit 6e4a0ed, counters in flops; implementation page, "Units of
-  Single-25G Compact alone"). The Dual-100G Server unit was not synthesized with the range
-  stage (five 64:1 selections of a function's RX base and count, each from flops to a
-  register through a 10-bit subtraction and an 11-bit compare).
+  macros, 9,485.5 um2. The range stages' own worst paths (OpenSTA on the same netlists,
+  endpoints the range stages' key registers), each from a function-table input through the
+  function selection, the subtraction and the compare: Dual +615.4 ps as synthesized and
+  +641.9 ps after buffering, Compact +844.0 ps and +827.4 ps. Without the range stage: Dual
+  on commit 651a205 (the segmented port counters and the register-file source FIFOs)
+  +476.1 ps and +450.9 ps, worst path a bank's RAM output through the s1 add, 81,510 cells,
+  10,222 flops; Compact on commit fa509fe +523.7 ps and +443.3 ps, 40,383 cells, 5,939
+  flops; on commit c8054b1 (Dual, the port drop pulse registered, the carry-select counter,
+  counters in flops) +158.6 ps and +18.4 ps, on the drop counter's path from the low half
+  into the high half; 85,912 cells on commit 6e4a0ed (Compact, counters in flops;
+  implementation page, "Units of Single-25G Compact alone").
 - The carries between the port counters' 16-bit segments are not reached by any test (the
   unit test counts about 30,000 port drops, below 2^16), and no planted fault was run on
   ``ebt_stats_cnt``.
