@@ -41,8 +41,7 @@ class ebt_test_desc_err_enable extends ebt_test_tso_desc_err;
   endtask
 
   // Consume the queue's completions (the scoreboard checks them) until every kept packet's
-  // frames and completion are in, for at most `bound` cycles;
-  // returns the packets still short.
+  // frames and completion are in, for at most `bound` cycles; n_left: the packets short.
   task wait_kept(longint unsigned bound, output int n_left);
     longint unsigned t0;
     int n;
@@ -108,15 +107,14 @@ class ebt_test_desc_err_enable extends ebt_test_tso_desc_err;
       name, t_err, t_err - longint'(t0), st, n, nk, "completions in host memory");
     if (n_left > 0)
       chk.bad($sformatf(
-              "at the error read, %0d cycles after the doorbell: %0d of %0d packets %s, %0d of %s",
+              "at the error read, %0d cycles after the doorbell: %0d of %0d %s (%0d of %0d %s)",
               t_err - longint'(t0),
               n_left,
               nk,
-              "before the failing index not on the wire whole with their completion",
+              "packets before the failing index not on the wire whole with their completion",
               chk.n_used(),
-              $sformatf(
-                "%0d old buffers read", q.prod
-              )
+              q.prod,
+              "old buffers read"
               ));
     chk.check_status(st, int'(ebt_pkg::QERR_DESC_RD), idx);
     chk.check_irq(1, t_err);
