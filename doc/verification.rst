@@ -1481,6 +1481,21 @@ rx_desc_err_enable  function 1's RX queue of 32 descriptors of 2 KB buffers, all
 The ordering monitor checks the MSIs of the ring restarted by the enable against a new
 interrupt chain (the enable follows a Q_STATUS read that showed the error).
 
+On the RTL of commit a37a7af, whose qm showed an error as soon as dfetch released its report
+(recorded on Compact, seeds 1 and 2, ``dv/tests/run_test.sh``), both tests fail.
+desc_err_enable: Q_STATUS shows the error (cause 1, index 3) 86 cycles after the doorbell,
+before any payload read of the large send, with no completion in host memory and no MSI of the
+queue, and the event MSI precedes the send's completion; after the enable six reads of the old
+send's buffers start, and none of its 12 segments is ever sent nor the send completed; with
+``+plain`` the same, without reads after the enable. rx_desc_err_enable: the error shows with
+18 of the 24 completions in host memory while the payload writes of all 24 frames have
+started; completions 18 to 20 are answered after that read, those of the frames in buffers 21
+to 23 are never written. With qm's drain engine (commit 35e70e4) both pass on both
+configurations, seeds 1 and 2, and ``+plain`` seed 1, the scapy recheck included: the error
+read comes 1,923 cycles after the doorbell on Compact (1,143 on Dual; 945 and 858 with
+``+plain``) with every segment on the wire and the completions in host memory, and on RX 4,861
+cycles after the frames were queued (1,870 on Dual) with 24 of 24.
+
 Vector and mailbox reset values, queue drains under interrupts, and a reset behind a stalled
 completion engine:
 
