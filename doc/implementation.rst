@@ -513,7 +513,7 @@ rxem          1e991dc synth    -1,849.4 +738.7    33,250  4,872  70     9,987   
 rxbuf         fa509fe synth    +669.3   +640.8    26,002  4,763  16     12,455  unchanged
 rxdma         7893fb0 synth    +593.5   +442.9    54,913  10,211 0      7,589   changed
 cmpl          4417462 synth    +691.9   --        54,259  10,691 7      8,282   netlist same
-stats         fa509fe synth    +523.7   +443.3    40,383  5,939  38     9,307   unchanged
+stats         539e695 synth    +668.1   +531.3    42,010  6,015  38     9,486   unchanged
 axi           f087532 synth    +901.2   +872.0    11,743  1,968  0      --      shared
 port          f087532 synth    +662.3   +1,128.2  15,529  2,946  3      --      changed
 ============= ======= ======== ======== ========= ======= ====== ====== ======= ========
@@ -556,7 +556,7 @@ rxem          a37a7af synth  -4,110.8  +549.7   160,197 16,387 276    126,025 un
 rxbuf         379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
 rxdma         55c635f synth  -658.5    +364.5   172,440 21,716 59     29,731  unchanged
 cmpl          4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
-stats         651a205 synth  +476.1    +450.9   81,510  10,222 149    49,188  shared
+stats         539e695 synth  +446.7    +293.5   93,648  10,317 149    50,376  unchanged
 axi           db37cc4 su     +817.3    +817.3   39,964  6,376  0      5,330   changed
 port          4417462 synth  +534.4    +1,113.6 14,689  3,089  23     5,509   checkers
 ============= ======= ====== ========= ======== ======= ====== ====== ======= ========

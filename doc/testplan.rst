@@ -276,8 +276,8 @@ no-destination drop), enabled, and with its      every counter, drops included, 
 RX_DEFQ outside its range; misses with
 RX_MISS = 0, PF enabled and disabled; a hit on
 the PF alone while it is disabled
-queue-range check: an RSS entry outside the      completions against the model (queue, hash   rx_qrange (known
-function's RX queues falls back to RX_DEFQ       and type on a fallen-back frame); after each failure)
+queue-range check: an RSS entry outside the      completions against the model (queue, hash   rx_qrange
+function's RX queues falls back to RX_DEFQ       and type on a fallen-back frame); after each
 (hash reported); with RX_DEFQ outside too, or    phase STATS_PORT_NODEST per port, RX packets
 RSS off or non-IP, a port no-destination drop;   and drops of every function and owned queue
 a replica whose RX_DEFQ is outside its           (a refused replica counts for its function

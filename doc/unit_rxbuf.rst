@@ -309,8 +309,8 @@ register of every function, a flop array in rxclass wired to rxbuf (level, no ha
 (``ebt_rxbuf_drop_t``: function, absolute queue, cause, length), no ready: one event per
 dropped destination; index ``p`` is admission at port ``p``, ``NumPorts`` the enqueue engine
 (queue disabled after admission, errored frame discarded), ``NumPorts + 1`` the flush. The
-statistics unit counts them per function and queue, except cause NO_DEST, which it counts
-per port (:doc:`unit_stats`). The cause ``RXB_DROP_DESC_ERR`` of ``ebt_rxbuf_drop_t`` is
+statistics unit counts them per function and, when the queue lies in the function's RX
+range, per queue, except cause NO_DEST, which it counts per port (:doc:`unit_stats`). The cause ``RXB_DROP_DESC_ERR`` of ``ebt_rxbuf_drop_t`` is
 never sent by rxbuf: rxdma uses the struct for its own drop events (:doc:`unit_rxdma`).
 
 Registers

@@ -711,18 +711,17 @@ disabled, RX_MISS 1)
 function 0's RX drops on its queue 1, 6 frames without destination; on Dual 43 frames, 18
 misses, 4 drops of function 0, 9 without destination; every counter against the model.
 
-rx_qrange (``dv/tests/run_test.sh rx_qrange CFGSEL SEED``) fails on Dual and Compact, seeds
-1 and 2 (known failures). Every completion agrees with the model (on Compact seed 1, 4 to 6
-frames per phase on an indirection entry outside function 1's range delivered on its RX_DEFQ
-with their hash, 4 without destination while that RX_DEFQ was outside too), and so do
-STATS_PORT_NODEST, FILT_MISSES and every function's RX packets and drops. But a refused
-replica is also counted as an RX drop of the absolute queue base + RX_DEFQ, which its
-function does not own: on Compact seed 1 function 2's queue 0 counts function 1's 6
-replicas, function 3's queue 1 function 2's 12, and the PF's queue 0 function 3's 15 (base
-6 + 2 = 8, cut to the counter bank's index); on Dual seed 1 function 2's queue 0 counts 12,
-the PF's queue 0 12 (base 1,022 + 2 = 1,024, cut to the 10-bit queue number), and function
-2's replicas go to queue 7, which no function owns. Compact 174 and 180 frames, 49 and 48
-drops predicted; Dual 218 and 208 frames, 55 and 43. With the model's range check,
+rx_qrange (``dv/tests/run_test.sh rx_qrange CFGSEL SEED``) passes on Dual and Compact, seeds
+1 and 2 (115 counter values compared on Compact, 119 on Dual, none wrong). Every completion
+agrees with the model (on Compact seed 1, 4 to 6 frames per phase on an indirection entry
+outside function 1's range delivered on its RX_DEFQ with their hash, 4 without destination
+while that RX_DEFQ was outside too), and so do STATS_PORT_NODEST, FILT_MISSES and every
+function's and owned queue's RX packets and drops: a refused replica whose RX_DEFQ is
+outside its function's range counts for its function on no queue (the statistics unit
+counts a drop's queue only when it lies in the event function's RX range; on the RTL before
+that rule function 2's queue 0, function 3's queue 1 and the PF's queue 0 counted other
+functions' replicas, and the test failed on both configurations). Compact 174 and 180
+frames, 49 and 48 drops predicted; Dual 218 and 208 frames, 55 and 43. With the model's range check,
 rx_basic, rss_commit, spread, rx_filter, rx_miss_pf, rx_flr_dest, em_steer and drv_steer
 pass on both configurations on seed 1 (rx_basic and em_steer on seed 2 too). Planted
 fault, on a copy outside the project: the model taking an out-of-range indirection entry as

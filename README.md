@@ -454,7 +454,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    54,913 (commit 7893fb0); txoff 51,849 (commit 37e5d9f, 55,478 laid out; its record FIFOs
    and the rewritten fields of a segment are in register files and Compact shares one IPv4
    header checksum engine between the outer and inner headers: transmit offload page,
-   "Size"); txdma 47,944; stats 40,383; rxbuf 26,002; txoff_sav (the source check's
+   "Size"); txdma 47,944; stats 42,010 (commit 539e695); rxbuf 26,002; txoff_sav (the source check's
    allowed-set tables, beside txoff in `ebt_nic`) 10,885 (commit b2d9f9d). A detailed route of 50,000 cells peaks
    at 18 to 21 GB (txoff's 20.5 GB), so on the project's 24 GB host the large units are laid
    out one at a time, three to six hours each with the host shared, and a unit of 25,000
@@ -505,15 +505,15 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    next decision's take) are not timed: `nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf
    SYN_THREADS=2` on this version failed in the flow's ABC mapping (Yosys reported a syntax
    error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
-   stats meets by +450.9 ps. On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
+   stats meets by +293.5 ps (commit 539e695; 93,648 cells, 10,317 flops; the drop events'
+   queue-range stage +641.9 ps). On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
    SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
-   +1,838.3 ps), txsched +198.0 ps, txdma +219.7 ps, txoff +437.9 ps (commit d831b08;
-   157,835 cells; worst path the input stage's keep input into its beat count), rxdma
-   +68.9 ps (above), regs +999.5 ps and fm +876.6 ps; the classifier as one unit (commit e0556be,
-   `SYN_THREADS=2`) +423.7 ps (-3,251.6 ps as synthesized, an unbuffered fanout of the
-   register request into the indirection RAM's write address); its three units of this
-   version (rxclass, rxclass_hash, rxem) and txoff_sav are not synthesized on Dual. Units
-   whose figures are of earlier states: on Dual qm, dfetch, rxbuf and axi; on Compact the
+   +1,838.3 ps), txsched +158.9 ps (above), txdma +219.7 ps, txoff +437.9 ps (commit
+   d831b08; 157,835 cells; worst path the input stage's keep input into its beat count),
+   rxdma +364.5 ps (above), rxclass, rxclass_hash and rxem (above), regs +999.5 ps and fm
+   +876.6 ps; the classifier as one unit, which this version no longer has (commit e0556be,
+   `SYN_THREADS=2`), was +423.7 ps. txoff_sav is not synthesized on Dual. Units whose
+   figures are of earlier states: on Dual qm, dfetch, rxbuf and axi; on Compact the
    units alone are timed by their
    layouts (implementation page, "Layout results"). Dual was not
    synthesized whole. Compact whole (`make synth SYN_CFG=compact`, commit 4417462) meets the
