@@ -388,7 +388,10 @@ Compact; a missing netlist, model, tool or result line fails. Results: "Gate-lev
   in a shell ``ebt_<unit>`` that ``dv/gates/gen_unit_gates.py shell`` writes from the RTL module's
   header and the netlist's ports: an unpacked array port is packed into, or unpacked from, the
   netlist's vector as the slang front end flattens it (element ``[0]`` in the highest bits, the
-  last index varying fastest); a width that differs stops the build.
+  last index varying fastest); a width that differs stops the build. With ``GATES_SHADOW=1``
+  the units' RTL stays in the top level and each netlist runs beside it in lock step, as in
+  ``shadow`` below: the test fails on any difference of a netlist's outputs, which names the
+  unit, output and time, and covers a unit without a unit test of its own (rxdma).
 - ``xcheck``: ``dv/gates/tb_gates_x.sv`` in Icarus Verilog with the whole-block netlist. No
   flop, latch or RAM word has an initial value; clocks run from the start (core 2.0 ns, port 3.2
   ns); both resets are asserted at 0.5 ns for 20 core cycles and released together; every

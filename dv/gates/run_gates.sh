@@ -10,7 +10,9 @@
 #           tx_basic) on Compact, seed GATES_SEED (default 1),
 #           checked against the reference model as the RTL run is, then the scapy recheck of
 #           the frames captured on the TX port (PYTHON with scapy; default a venv in
-#           BUILD/venv, made with scapy 2.8.0 as dv/tests/run_test.sh does).
+#           BUILD/venv, made with scapy 2.8.0 as dv/tests/run_test.sh does). With
+#           GATES_SHADOW=1 the named units' RTL stays and each netlist runs beside it in lock
+#           step (as in shadow below), every difference of its outputs failing the test.
 #   xcheck  the netlist from X in Icarus Verilog (dv/gates/tb_gates_x.sv); or, with
 #           GATES_UNITS, each named unit's netlist alone from X (a testbench generated from
 #           its port list by dv/gates/gen_unit_gates.py xtb: block inputs idle and known,
@@ -120,9 +122,22 @@ prepare_units() {
       why="unit $u: no module ebt_$u in $nl or no rtl/$u/ebt_$u.sv in the RTL list"
       return 1
     fi
-    grep -vx "rtl/$u/ebt_$u.sv" "$rtl_list" > "$rtl_list.tmp" && mv "$rtl_list.tmp" "$rtl_list"
     sed "s/^module ebt_$u(/module ebt_${u}_gl(/" "$nl" > "$out/tb_units/ebt_${u}_gl.v" \
       || { why="cannot copy $nl"; return 1; }
+    if [ "${GATES_SHADOW:-0}" = 1 ]; then
+      # the RTL stays; the netlist runs beside it in lock step
+      if ! python3 dv/gates/gen_unit_gates.py shell "rtl/$u/ebt_$u.sv" "$nl" "$u" \
+        "$out/tb_units/ebt_${u}_gls.sv" "ebt_${u}_gls" > "$out/tb_units/shell_$u.log" 2>&1 \
+        || ! python3 dv/gates/gen_unit_gates.py shadow "rtl/$u/ebt_$u.sv" "$u" \
+          "$out/tb_units/ebt_${u}_shadow.sv" >> "$out/tb_units/shell_$u.log" 2>&1; then
+        why="unit $u: no shell or shadow generated (see $out/tb_units/shell_$u.log)"
+        return 1
+      fi
+      unit_files+=("$out/tb_units/ebt_${u}_gl.v" "$out/tb_units/ebt_${u}_gls.sv"
+        "$out/tb_units/ebt_${u}_shadow.sv")
+      continue
+    fi
+    grep -vx "rtl/$u/ebt_$u.sv" "$rtl_list" > "$rtl_list.tmp" && mv "$rtl_list.tmp" "$rtl_list"
     if ! python3 dv/gates/gen_unit_gates.py shell "rtl/$u/ebt_$u.sv" "$nl" "$u" \
       "$out/tb_units/ebt_${u}_shell.sv" > "$out/tb_units/shell_$u.log" 2>&1; then
       why="unit $u: no shell generated (see $out/tb_units/shell_$u.log)"
@@ -200,7 +215,7 @@ prepare_vl_models() {
 }
 
 run_test() {
-  local sim rc python start dir what_ran opt
+  local sim rc python start dir what_ran opt u
   prepare_models || { verdict test FAIL gates test: "$why"; return 1; }
   command -v verilator > /dev/null || { verdict test "FAIL gates test: verilator not found"; \
     return 1; }
@@ -209,6 +224,7 @@ run_test() {
     prepare_units || { verdict test FAIL gates test: "$why"; return 1; }
     dir=$out/tb_units
     what_ran="the RTL top level with the netlists of ${GATES_UNITS}"
+    [ "${GATES_SHADOW:-0}" = 1 ] && what_ran+=" beside their RTL in lock step"
     opt=${GATES_OPT:-}
     dut=(-DEBT_NO_BINDS -f "$rtl_list" -f syn/ram_asap7_models.f "${unit_files[@]}"
       -f dv/tb/tb_nic.f)
@@ -244,6 +260,16 @@ run_test() {
     verdict test "FAIL gates test: $test_name compact seed $seed on $what_ran" \
       "(exit $rc, see $dir/run.log)"
     return 1
+  fi
+  if [ -n "${GATES_UNITS:-}" ] && [ "${GATES_SHADOW:-0}" = 1 ]; then
+    for u in $GATES_UNITS; do
+      if ! grep -q "^SHADOW $u: [0-9]* outputs compared, 0 mismatches$" "$dir/run.log"; then
+        verdict test "FAIL gates test: $test_name compact seed $seed on $what_ran: $u's" \
+          "netlist differs, the first: $(grep -m1 "^SHADOW MISMATCH $u " "$dir/run.log" \
+          | cut -c17-160) (see $dir/run.log)"
+        return 1
+      fi
+    done
   fi
   if [ -s "$dir/tx.cap" ]; then
     python=${PYTHON:-}
