@@ -769,8 +769,10 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   dfetch_compact): the dfetch netlist's first output difference at 748 ns, the large-send flag
   of a TX availability (RTL 1, netlist 0), then descriptor responses to txdma answered empty;
   with the netlist in place of the RTL the unit test stops on an unexpected queue error (bad
-  descriptor). In tx_basic, with the netlist beside the RTL of the top level, the first
-  difference is at cycle 1,129 (a descriptor response to txdma). The descriptor tags' eop and
+  descriptor). In tx_basic with the netlist beside the RTL of the top level (``make gates
+  GATES_CHECKS=test GATES_SHADOW=1 GATES_UNITS=dfetch``): fail, the first difference at
+  2,296 ns (cycle 1,129 of the testbench count), a descriptor response to txdma answered
+  empty, 29,165 in all; build 199 s. The descriptor tags' eop and
   tso flags of cache slots 8 to 15 were never set in the netlist: their slot index was a size
   cast of a signed ``int`` sum, itself signed, so slots 8 to 15 were negative indices. Verilator
   took them as unsigned; slang, which the flow reads, and Icarus follow the language and drop
@@ -790,7 +792,11 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   model, 0 errors, 73 counters compared, 154 MSIs checked, the scapy recheck of the 153 frames
   passes; build 1,230 s, run 20 s. rx_basic, seed 1, on the same build (its binary run with
   the plusargs of ``make gates``): pass; 171 RX completions, 0 errors, 121 MSIs checked; run
-  20 s. tx_basic and rx_basic on seeds 2 and 3 of the same build: pass.
+  20 s. tx_basic and rx_basic on seeds 2 and 3 of the same build: pass. The four netlists
+  beside the RTL of the top level (``make gates GATES_CHECKS=test GATES_SHADOW=1
+  GATES_UNITS="dfetch txdma txoff rxdma"``): tx_basic passes with no output of any of the
+  four different from its RTL's (17, 19, 13 and 24 outputs compared); build 982 s, run 30 s;
+  rx_basic on the same build likewise.
 
 Run records
 -----------
@@ -818,8 +824,8 @@ What was run and what was not; the figures are in Results, each with its commit.
   synthesis reports give setup at the slow corner on data pins).
 - ``make gates``: the reset from X of the whole block on commit 4417462; of unit netlists alone
   as in "Gate-level results"; the top-level test with unit netlists joined as in "Gate-level
-  results"; the shadow check on dfetch, txdma and txoff only (the other units' netlists of
-  this version not made). The top-level test on the whole-block netlist was started on commit
+  results"; the shadow check on dfetch, txdma and txoff only, and ``GATES_SHADOW=1`` with
+  those and rxdma only (the other units' netlists of this version not made). The top-level test on the whole-block netlist was started on commit
   4417462 and stopped after 90 minutes in Verilator's front end (5 GB, no C++ written yet), its
   memory needed by a layout; so a whole synthesized netlist passing a top-level test is not
   shown.
