@@ -332,11 +332,14 @@ Not tagged. What the release requires and where it stands on this version:
   Compact has not passed `make pnr` (known issue 6).
 - Gate level (`make gates`): the whole Compact netlist of commit 4417462 passes the reset from
   X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, txoff, rxdma,
-  cmpl and rxparse of this version's RTL pass alone from X, and tx_basic and rx_basic pass on the
-  RTL top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, but
-  tx_basic with the netlists of dfetch, txdma, txoff and rxdma joined fails (an MSI before
-  its completion's write response at cycle 1,396; cause not found; known issue 6); the
-  top-level test on the whole netlist was not run.
+  cmpl and rxparse of this version's RTL pass alone from X (qm, txsched, rxdma and dfetch
+  those of their layouts of this version); tx_basic and rx_basic pass on the RTL top level
+  with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, and tx_basic with
+  the netlists of dfetch and rxdma of their layouts of this version and those of txdma and
+  txoff joined. The earlier joined failure was a dfetch netlist that lost the end-of-packet
+  and large-send flags of cache slots 8 to 15 (a signed slot index that Verilator read as
+  unsigned and the flow's front end as the language says; mended, dfetch laid out again;
+  known issue 6). The top-level test on the whole netlist was not run.
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
   Dual every unit alone that was synthesized meets it after buffering with the
@@ -472,13 +475,21 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    whole-block netlist of commit 4417462 started from X in Icarus passes (all 37 outputs
    known from the first sample after the release, over 200 cycles); the unit netlists of
    axi, regs, port, fm, cmpl and rxparse (4417462 or f55df17, their RTL unchanged since),
-   and of qm, dfetch, txsched, txdma, txoff and rxdma (this version) pass alone from X; tx_basic and rx_basic (seed 1) pass on the RTL top level
-   with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, each in a shell
-   generated from its netlist's port list, the other units in RTL. tx_basic with the
-   netlists of dfetch, txdma, txoff and rxdma joined (the netlists of their layouts) fails:
-   the ordering monitor stops it at cycle 1,396 on an MSI of function 1's vector 0 with only
-   one completion entry of its queues answered before it; it passes on the RTL, and which
-   netlist (or the build) differs is not found. The
+   and of qm, dfetch, txsched, txdma, txoff and rxdma (this version; qm, txsched, rxdma and
+   dfetch those of their layouts) pass alone from X; tx_basic and rx_basic (seed 1) pass on
+   the RTL top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined,
+   each in a shell generated from its netlist's port list, the other units in RTL, and
+   tx_basic with the netlists of dfetch and rxdma (of their layouts of this version), txdma
+   and txoff joined (rx_basic on the same build: see the implementation page, "Gate-level
+   results"). That joined run failed before on an MSI the ordering monitor stopped: the
+   dfetch netlist never set the end-of-packet and large-send flags of its cache slots 8 to
+   15, whose index was a size cast of a signed sum (negative for those slots); Verilator
+   took it as unsigned, the flow's front end and Icarus as the language says and dropped the
+   writes. The index is unsigned now and dfetch is laid out again; no other size cast of a
+   signed expression is used as an index in the RTL. `make gates GATES_CHECKS=shadow`
+   runs a unit's netlist beside its RTL through its Compact unit test and compares every
+   output (dfetch, txdma and txoff: no difference); `GATES_SHADOW=1` does the same in the
+   top-level test (the four netlists through tx_basic and rx_basic: no difference). The
    Verilator build reads models of the kit's sequential cells generated from its Liberty
    (`dv/gates/gen_seq_models.py`, checked against the kit's models in Icarus before each
    build), since Verilator 5.052 simulates the kit's UDP flop models with a race. The
@@ -515,7 +526,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    `SYN_THREADS=2`), was +423.7 ps. txoff_sav is not synthesized on Dual. Units whose
    figures are of earlier states: on Dual qm, dfetch, rxbuf and axi; on Compact the
    units alone are timed by their
-   layouts (implementation page, "Layout results"). Dual was not
+   layouts (implementation page, "Layout results"). Dual dfetch's figure is of its RTL
+   before the slot index mend of known issue 6. Dual was not
    synthesized whole. Compact whole (`make synth SYN_CFG=compact`, commit 4417462) meets the
    core clock by +253.7 ps after buffering (530,472 cells; -1,145.0 ps as synthesized, the
    unbuffered fanout of the exact-match engine's state in rxclass; implementation page,
@@ -655,7 +667,11 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     build and a synthesis: lint, elab, 18 proofs and the mutants passed; `make test` gave 294
     passed and 4 failed, the four runs of tso_stop_race (then listed as known failures; they
     pass since the ordering monitor's mend of known issue 27), so its coverage ran after it,
-    as in 18. `make regress` (seeds 1 to 10) was not run.
+    as in 18. The `.ci/run` of commit f511576 (fresh clone, HOME empty, 8 cores shared with a
+    layout's detailed route and gate-level builds) passed: 4,547 s for its make step; lint,
+    elab, 18 proofs and the mutants (26 killed, 2 equivalent, 2 waived, 0 survived); `make
+    test` 316 passed, 0 failed, 11 known failures; coverage lines 99.5%, branches 99.0%, 509
+    points excluded by the unchanged exclusion list, every cover bin hit. `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
@@ -803,6 +819,13 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
       stop, keeps its epoch in rxdma and is written to the buffer that dfetch's answer for
       the stopped queue names; whether that answer can name a buffer the driver no longer
       owns is not checked by any test.
+    - The dfetch unit test (`make test` runs seed 1) fails on the RTL on Compact seeds 2
+      ("qerr on 9 at 46, expected 62", which looks like the testbench injecting a read error
+      before the failing index is produced) and 7 ("no rest request after a last RX
+      availability"); neither is triaged.
+    - The ordering monitor's count rule counts function-event MSIs on a vector that a queue
+      shares (vector 0 is the default event vector), so a queue error's event on such a
+      vector can be reported as an ordering failure instead of the error itself.
     - An error stop and a disable share qm's drain engine, one at a time: an error shows only
       after any drain ahead of it, and a disable waits behind a stop's drain (up to a large
       send's remaining segments on TX).
