@@ -671,7 +671,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
     layout's detailed route and gate-level builds) passed: 4,547 s for its make step; lint,
     elab, 18 proofs and the mutants (26 killed, 2 equivalent, 2 waived, 0 survived); `make
     test` 316 passed, 0 failed, 11 known failures; coverage lines 99.5%, branches 99.0%, 509
-    points excluded by the unchanged exclusion list, every cover bin hit. `make regress` (seeds 1 to 10) was not run.
+    points excluded by the unchanged exclusion list, every cover bin hit but the tunnel
+    covergroups' bins excluded for the tunnel tests' known failures (known issue 26). `make regress` (seeds 1 to 10) was not run.
 21. Frames without a destination (filter miss with RX_MISS = 0) are counted per port in
     STATS_PORT_NODEST, for no function; a single destination whose RSS entry and RX_DEFQ are
     both outside its queue range (a misconfiguration) is counted there too, not for the
