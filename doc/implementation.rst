@@ -818,6 +818,15 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   GATES_UNITS="dfetch txdma txoff rxdma"``): tx_basic passes with no output of any of the
   four different from its RTL's (17, 19, 13 and 24 outputs compared); build 982 s, run 30 s;
   rx_basic on the same build likewise.
+- This version's layouts: the netlists of qm and txsched (commit 1ff63df), rxdma (328b98c)
+  and dfetch (e304f76), each the netlist of its layout of this version, reset from X alone
+  (``make gates GATES_CHECKS=xcheck GATES_UNITS="qm txsched rxdma dfetch"``): pass; checked
+  outputs known: qm 12, txsched 5, rxdma 11, dfetch 10; 6, 5, 13 and 5 s. tx_basic, Compact,
+  seed 1, on the RTL top level with the layout netlists of dfetch and rxdma and the a37a7af
+  netlists of txdma and txoff (their RTL unchanged since) joined (``make gates
+  GATES_CHECKS=test GATES_UNITS="dfetch txdma txoff rxdma" GATES_OPT=-O0 GATES_JOBS=3``, on
+  commit 040b8b7): pass; build 1,241 s, run 18 s. rx_basic on that build
+  (``GATES_TEST=rx_basic``): started, not ended when this page was written; no result.
 
 Run records
 -----------
@@ -832,12 +841,16 @@ What was run and what was not; the figures are in Results, each with its commit.
 - ``make size``: Compact on commit 4417462, Dual on commit 651a205; a Dual run on 4417462 was
   stopped unfinished, the shared host's free memory under 4 GB.
 - ``make pnr SYN_CFG=compact``, one unit per run: with the current constraints regs, fm,
-  qm, dfetch, txsched, txdma, txoff, rxparse, rxdma, cmpl, axi and port on their RTL of
-  this version (rxdma also on 013b9bd, before its drain's stale-selection rule); rxbuf,
-  stats and txoff_sav not laid out; rxclass as one unit (105,610 cells) was over the unit limit,
-  and its three units of this version (rxclass, rxclass_hash, rxem) are not laid out. The
-  layouts of rxdma (a78ffd8) and txdma were each stopped once and resumed from the flow's
-  results of their stopped run. The target has not been run over every unit with the current
+  qm, dfetch, txsched, txdma, txoff, txoff_sav, rxparse, rxdma, cmpl, axi and port on their
+  RTL of this version (qm, txsched, rxdma and dfetch laid out again for this version's
+  repairs; earlier layouts of them passed on their earlier RTL); rxbuf (stopped in its
+  detailed route for memory, then not resumed) and stats not laid out; rxclass as one unit
+  (105,610 cells) was over the unit limit, and its three units of this version (rxclass,
+  rxclass_hash, rxem) are not laid out. The layouts of rxdma (a78ffd8) and txdma were each
+  stopped once and resumed from the flow's results of their stopped run; rxdma's of 328b98c
+  was run to its global route, then to its end by ``make pnr``, and the detailed routes of
+  qm, rxdma and dfetch of this version were held stopped (SIGSTOP) while another ran, for
+  memory. The target has not been run over every unit with the current
   constraints, so Compact has not passed ``make pnr``. A detailed route of
   50,000 cells peaks near 19 GB, so on the project's 24 GB host the large units lay out one
   at a time, about five hours each with the host shared.
