@@ -848,7 +848,10 @@ What was run and what was not; the figures are in Results, each with its commit.
   (105,610 cells) was over the unit limit, and its three units of this version (rxclass,
   rxclass_hash, rxem) are not laid out. The layouts of rxdma (a78ffd8) and txdma were each
   stopped once and resumed from the flow's results of their stopped run; rxdma's of 328b98c
-  was run to its global route, then to its end by ``make pnr``, and the detailed routes of
+  was run to its global route, then to its end by ``make pnr`` (a second flow started in the
+  same folder by mistake ran its detailed placement again beside the first and failed; the
+  first flow's placement, which its clock tree and global route had used, was put back as
+  that stage's result before the rest ran), and the detailed routes of
   qm, rxdma and dfetch of this version were held stopped (SIGSTOP) while another ran, for
   memory. The target has not been run over every unit with the current
   constraints, so Compact has not passed ``make pnr``. A detailed route of
