@@ -826,7 +826,7 @@ SYN_UNIT=<unit>``. Netlist commit, check (target), result:
   netlists of txdma and txoff (their RTL unchanged since) joined (``make gates
   GATES_CHECKS=test GATES_UNITS="dfetch txdma txoff rxdma" GATES_OPT=-O0 GATES_JOBS=3``, on
   commit 040b8b7): pass; build 1,241 s, run 18 s. rx_basic on that build
-  (``GATES_TEST=rx_basic``): started, not ended when this page was written; no result.
+  (``GATES_TEST=rx_basic``, which built again: 944 s): pass, run 21 s.
 
 Run records
 -----------

@@ -334,9 +334,9 @@ Not tagged. What the release requires and where it stands on this version:
   X in Icarus; the netlists of axi, regs, port, fm, txsched, qm, dfetch, txdma, txoff, rxdma,
   cmpl and rxparse of this version's RTL pass alone from X (qm, txsched, rxdma and dfetch
   those of their layouts of this version); tx_basic and rx_basic pass on the RTL top level
-  with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, and tx_basic with
-  the netlists of dfetch and rxdma of their layouts of this version and those of txdma and
-  txoff joined. The earlier joined failure was a dfetch netlist that lost the end-of-packet
+  with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined, and with the
+  netlists of dfetch and rxdma of their layouts of this version and those of txdma and txoff
+  joined. The earlier joined failure was a dfetch netlist that lost the end-of-packet
   and large-send flags of cache slots 8 to 15 (a signed slot index that Verilator read as
   unsigned and the flow's front end as the language says; mended, dfetch laid out again;
   known issue 6). The top-level test on the whole netlist was not run.
@@ -479,9 +479,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    dfetch those of their layouts) pass alone from X; tx_basic and rx_basic (seed 1) pass on
    the RTL top level with the netlists of axi, regs, port, fm, txsched, qm and cmpl joined,
    each in a shell generated from its netlist's port list, the other units in RTL, and
-   tx_basic with the netlists of dfetch and rxdma (of their layouts of this version), txdma
-   and txoff joined (rx_basic on the same build: see the implementation page, "Gate-level
-   results"). That joined run failed before on an MSI the ordering monitor stopped: the
+   tx_basic and rx_basic with the netlists of dfetch and rxdma (of their layouts of this
+   version), txdma and txoff joined. That joined run failed before on an MSI the ordering monitor stopped: the
    dfetch netlist never set the end-of-packet and large-send flags of its cache slots 8 to
    15, whose index was a size cast of a signed sum (negative for those slots); Verilator
    took it as unsigned, the flow's front end and Icarus as the language says and dropped the
