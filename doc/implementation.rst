@@ -556,7 +556,8 @@ rxclass (one) e0556be synth  -3,251.6  +423.7   289,149 28,008 463    --      ch
 rxclass       a37a7af synth  +180.8    +437.3   78,103  11,707 39     23,189  unchanged
 rxclass_hash  a37a7af synth  -499.6    +898.3   48,122  948    148    46,547  unchanged
 rxem          a37a7af synth  -4,110.8  +549.7   160,197 16,387 276    126,025 unchanged
-rxbuf         379d9b0 synth  -613.1    +129.7   201,989 26,391 180    229,970 changed
+txoff_sav     a37a7af synth  +1,120.9  +1,123.2 4,473   911    12     3,401   unchanged
+rxbuf         a37a7af synth  -1,705.3  +43.1    201,597 26,453 180    --      unchanged
 rxdma         55c635f synth  -658.5    +364.5   172,440 21,716 59     29,731  unchanged
 cmpl          4417462 synth  -477.7    +192.8   161,953 24,448 68     41,051  comments
 stats         539e695 synth  +446.7    +293.5   93,648  10,317 149    50,376  unchanged

@@ -294,8 +294,8 @@ Synthesis and layout (implementation page, "Results": each figure with its commi
 the unit's RTL changed since; synthesis at the slow corner, before placement): the Compact whole
 block (`make synth SYN_CFG=compact`, commit 4417462): 530,472 cells with 213 RAM macros,
 meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual unit alone
-(`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, txsched by
-the least (+158.9 ps); those of cmpl, rxparse, port, txsched, txdma, txoff, rxdma, rxclass,
+(`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxbuf by
+the least (+43.1 ps, under the 100 ps margin, known issue 7); those of cmpl, rxparse, port, txsched, txdma, txoff, rxdma, rxclass,
 rxclass_hash, rxem, regs and fm are of this version's RTL. Layout (`make
 pnr SYN_CFG=compact`, unit by unit, current constraints): regs, fm, qm, dfetch, txsched,
 txdma, txoff, txoff_sav, rxparse, rxdma, cmpl, axi and port pass on this version's RTL;
@@ -342,11 +342,12 @@ Not tagged. What the release requires and where it stands on this version:
   known issue 6). The top-level test on the whole netlist was not run.
 - Timing: before placement Compact meets the core clock whole (+253.7 ps after buffering,
   commit 4417462, before this version's changes to txsched, txdma, txoff and rxclass); on
-  Dual every unit alone that was synthesized meets it after buffering with the
-  implementation page's 100 ps margin; of this version's RTL: cmpl +192.8, rxparse +570.8,
+  Dual every unit alone that was synthesized meets it after buffering; of this version's
+  RTL: cmpl +192.8, rxparse +570.8,
   port +1,113.6, txsched +158.9, txdma +219.7, txoff +437.9, rxdma +364.5, rxclass +437.3,
-  rxclass_hash +898.3, rxem +549.7, regs +999.5 and fm +876.6 ps; the Dual block was not
-  synthesized whole (known issue 7).
+  rxclass_hash +898.3, rxem +549.7, txoff_sav +1,123.2, regs +999.5 and fm +876.6 ps, but
+  rxbuf by only +43.1 ps (under the margin; known issue 7); the Dual block was not
+  synthesized whole.
 
 ## Known issues
 
@@ -509,12 +510,17 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    classifier's three units (commit a37a7af): rxclass +437.3 ps, rxclass_hash +898.3 ps,
    rxem +549.7 ps (implementation page, "Units of Dual-100G Server alone", with their worst
    paths).
-   Dual rxbuf met by +129.7 ps (worst path the admission's release stage to its fit
-   compares) before the cell RAM's write grants and the enqueue forwarding of known issue 8;
-   their paths (write grant into the RAM's address and data select, the writer's pop and the
-   next decision's take) are not timed: `nice -n 10 make synth SYN_CFG=dual SYN_UNIT=rxbuf
-   SYN_THREADS=2` on this version failed in the flow's ABC mapping (Yosys reported a syntax
-   error in ABC's output netlist after 25 minutes on the loaded host), not repeated. Dual
+   Dual rxbuf (`make synth SYN_CFG=dual SYN_UNIT=rxbuf SYN_THREADS=1`, commit a37a7af, the
+   RTL of this version; 201,597 cells, 26,453 flops, 180 macros) meets by only +43.1 ps after
+   buffering (-1,705.3 ps as synthesized, an unbuffered fanout: the port 1 staging FIFO head
+   into the free list's count), short of the 100 ps margin: every path under 100 ps starts at
+   a port writer's replication map (`rep_left`) and runs through its function encoder and
+   admission's selects by that function into the fit compares (`a_fit`). Holding the next
+   function to decide in a register loaded with the map (same decisions and cycles) gave
+   +181.9 ps in a trial run with rxbuf's unit tests passing; that change is not in this
+   version (it came after the last CI run). The flow's ABC failure of an earlier rxbuf run
+   did not come back in two runs. Dual txoff_sav meets by +1,123.2 ps (a37a7af; 4,473
+   cells). Dual
    stats meets by +293.5 ps (commit 539e695; 93,648 cells, 10,317 flops; the drop events'
    queue-range stage +641.9 ps). On this version's RTL (`make synth SYN_CFG=dual SYN_UNIT=<unit>
    SYN_THREADS=1`): cmpl +192.8 ps, rxparse +570.8 ps, port +1,113.6 ps (`port_clk0`
@@ -522,8 +528,8 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    d831b08; 157,835 cells; worst path the input stage's keep input into its beat count),
    rxdma +364.5 ps (above), rxclass, rxclass_hash and rxem (above), regs +999.5 ps and fm
    +876.6 ps; the classifier as one unit, which this version no longer has (commit e0556be,
-   `SYN_THREADS=2`), was +423.7 ps. txoff_sav is not synthesized on Dual. Units whose
-   figures are of earlier states: on Dual qm, dfetch, rxbuf and axi; on Compact the
+   `SYN_THREADS=2`), was +423.7 ps. Units whose figures are of earlier states: on Dual qm,
+   dfetch and axi; on Compact the
    units alone are timed by their
    layouts (implementation page, "Layout results"). Dual dfetch's figure is of its RTL
    before the slot index mend of known issue 6. Dual was not
