@@ -295,7 +295,7 @@ the unit's RTL changed since; synthesis at the slow corner, before placement): t
 block (`make synth SYN_CFG=compact`, commit 4417462): 530,472 cells with 213 RAM macros,
 meeting the 2.0 ns core clock by +253.7 ps after fanout buffering. Every Dual unit alone
 (`make synth SYN_CFG=dual SYN_UNIT=<unit>`) meets 2.0 ns after fanout buffering, rxbuf by
-the least (+43.1 ps, under the 100 ps margin, known issue 7); those of cmpl, rxparse, port, txsched, txdma, txoff, rxdma, rxclass,
+the least (+43.1 ps, under the 100 ps margin, known issue 7); those of cmpl, rxparse, port, txsched, txdma, txoff, txoff_sav, rxdma, rxbuf, rxclass,
 rxclass_hash, rxem, regs and fm are of this version's RTL. Layout (`make
 pnr SYN_CFG=compact`, unit by unit, current constraints): regs, fm, qm, dfetch, txsched,
 txdma, txoff, txoff_sav, rxparse, rxdma, cmpl, axi and port pass on this version's RTL;
