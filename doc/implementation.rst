@@ -546,8 +546,8 @@ unit          commit  target WNS       WNS      cells   flops  macros area    RT
 ============= ======= ====== ========= ======== ======= ====== ====== ======= ========
 regs          f55df17 synth  +1,093.7  +999.5   5,085   557    0      637     unchanged
 fm            f55df17 synth  +988.4    +876.6   69,951  10,200 1      12,376  unchanged
-qm            db37cc4 su     +586.7    +586.7   56,805  8,601  27     32,593  changed
-dfetch        db37cc4 su     -11,484.0 +250.9   94,740  10,791 448    135,458 shared
+qm            040b8b7 synth  +640.9    --       82,190  10,946 27     35,731  unchanged
+dfetch        040b8b7 synth  -11,410.8 --       98,759  11,466 448    136,019 unchanged
 txsched       282ca13 synth  +271.1    +158.9   223,553 20,665 14     30,349  unchanged
 txdma         8465c9d synth  -399.8    +219.7   281,251 43,550 72     57,123  unchanged
 txoff         d831b08 synth  +430.4    +437.9   157,835 24,103 30     46,694  unchanged

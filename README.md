@@ -528,8 +528,12 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    d831b08; 157,835 cells; worst path the input stage's keep input into its beat count),
    rxdma +364.5 ps (above), rxclass, rxclass_hash and rxem (above), regs +999.5 ps and fm
    +876.6 ps; the classifier as one unit, which this version no longer has (commit e0556be,
-   `SYN_THREADS=2`), was +423.7 ps. Units whose figures are of earlier states: on Dual qm,
-   dfetch and axi; on Compact the
+   `SYN_THREADS=2`), was +423.7 ps. qm and dfetch of this version (`make synth SYN_CFG=dual
+   SYN_UNIT=<unit>`, 4 and 3 threads, commit 040b8b7) as synthesized only: qm +640.9 ps
+   (82,190 cells, 10,946 flops, with its stop-pending bitmaps), dfetch -11,410.8 ps (98,759
+   cells; an unbuffered fanout, as on its earlier RTL, whose figure after buffering was
+   +250.9 ps); their figures after buffering are not measured. Units whose figures are of
+   earlier states: on Dual axi; on Compact the
    units alone are timed by their
    layouts (implementation page, "Layout results"). Dual dfetch's figure is of its RTL
    before the slot index mend of known issue 6. Dual was not
