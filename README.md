@@ -535,8 +535,7 @@ Each line: what, and why. The failing test cases are listed in `dv/known_failure
    +250.9 ps); their figures after buffering are not measured. Units whose figures are of
    earlier states: on Dual axi; on Compact the
    units alone are timed by their
-   layouts (implementation page, "Layout results"). Dual dfetch's figure is of its RTL
-   before the slot index mend of known issue 6. Dual was not
+   layouts (implementation page, "Layout results"). Dual was not
    synthesized whole. Compact whole (`make synth SYN_CFG=compact`, commit 4417462) meets the
    core clock by +253.7 ps after buffering (530,472 cells; -1,145.0 ps as synthesized, the
    unbuffered fanout of the exact-match engine's state in rxclass; implementation page,
